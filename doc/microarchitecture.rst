@@ -1,0 +1,148 @@
+==============================
+Sirsa-DEMOD Microarchitecture
+==============================
+
+1 Data Path
+===========
+
+The block runs on one clock (``clk``, 425 MHz). The mixer bank and the CIC
+bank process every valid input sample in 16 parallel lanes and never stall.
+From the CIC bank on, one shared pipeline carries the samples and symbols of
+all carriers, each item tagged with its carrier. The units and the buses
+between them are fixed by ``rtl/sir_demod.v``, and every width, tag field,
+state code and settings field is a localparam of ``rtl/common/sir_defs.vh``.
+
+::
+
+  sample bus -> mixer bank -> CIC bank -> filter engine -> timing recovery
+    -> acq_ctrl (symbol queue, issue) -> equalizer -> frame sync -> carrier recovery
+    -> demapper -> output buffer -> AXI4-Stream
+  frame sync <-> header decoder, frame sync -> acq_ctrl (barrier, events)
+  frame sync, carrier recovery, acq_ctrl -> mixer bank (NCO steering)
+  carrier recovery -> equalizer (phase for DD-LMS), -> frame sync (tracked frequency)
+
+2 Number Formats
+================
+
+The formats used on the buses are listed in the following table. All samples
+are two's complement.
+
+================  ======  ===================================================
+Quantity          Bits    Format
+================  ======  ===================================================
+Input sample      12      signed integer, full scale 2047
+Mixer output      12      signed, rounded and saturated, same scale as input
+CIC output        16      signed, after the per-carrier shift, round, saturate
+Engine output     16      signed
+T/2 sample        16      signed, same scale as the engine output
+Symbol            16      signed Q3.12 at the equalizer output, unit 4096
+Phase             16      unsigned, 65536 is one cycle
+Frequency         20      signed, units of 2^-20 cycles per symbol
+NCO word          32      unsigned, 2^32 is one cycle per input sample
+Timing step       26      U2.24, nominal value two over engine samples per symbol
+Noise variance    16      unsigned, 65536 is the squared unit symbol
+LLR               6       signed, -31 to +31, never zero
+================  ======  ===================================================
+
+3 Tags
+======
+
+Every item after the CIC bank carries a tag of ``SIR_TAG_W`` bits. The fields
+are listed in the following table.
+
+==========  ======  =========================================================
+Field       Bits    Meaning
+==========  ======  =========================================================
+car         3:0     carrier index
+gen         5:4     carrier generation at the time the item was produced
+sat         6       saturation seen in the item's span (see section 6)
+retune      7       the item follows a frame-sync retune or a steering clear
+ontime      8       T/2 stream only: 1 on-time sample, 0 midpoint sample
+first       9       first data symbol of a frame (frame sync onwards)
+seq         21:10   per-carrier symbol sequence number, assigned at issue
+==========  ======  =========================================================
+
+A unit drops every input item whose ``gen`` differs from ``rf_gen`` of its
+carrier. Every context entry stores its generation, and a stale write-back,
+pointer update or steering write is dropped.
+
+4 Buses Between Units
+=====================
+
+Each bus is a set of nets named ``<unit>_<bus>_*`` in ``sir_demod.v``. Buses
+without a ready signal never stall, and the producer guarantees the rate
+stated here. The buses are listed in the following table.
+
+=====================  ==================  =================================================================
+Bus                    From, to            Contract
+=====================  ==================  =================================================================
+rf_cfg                 regfile, all        active settings, ``SIR_CFG_W`` bits per carrier, carrier k at
+                                           bits ``k*SIR_CFG_W`` upward. Changes only at a restart of k.
+rf_gen                 regfile, all        current generation of every carrier
+rf_restart             regfile, all        one-clock pulse with the carrier. Every unit clears that
+                                           carrier's context in the same clock. A clear wins over a
+                                           write to the same context in that clock.
+rf_steer_en            regfile, mixer,     global NCO steering enable. While low, retunes, offloads and
+                       fs, cr              steering clears are ignored by the mixer bank.
+mix                    mixer, CIC          ``mix_valid`` once per valid input sample, all 16 lanes at once
+cic                    CIC, engine         one pair of consecutive CIC outputs of one carrier per clock at
+                                           most. ``cic_data`` is {q1, i1, q0, i0}, sample 0 older. The
+                                           tag holds car, gen, sat and retune ORed over both windows.
+fe                     engine, timing      one sample per clock with ``fe_ready``. ``fe_last`` marks the
+                                           last output of a burst.
+fe_start               engine, acq_ctrl    pulse when a burst of a carrier starts. It was allowed by
+                                           ``acq_room``.
+acq_room               acq_ctrl, engine    per carrier: the symbol queue has room for
+                                           ``SIR_BURST_SYMS`` more symbols than all bursts in flight.
+tim                    timing, acq_ctrl    one T/2 sample per clock at most, midpoint then on-time.
+tim_bend               timing, acq_ctrl    pulse when the last input of a burst has been consumed, so its
+                                           room reservation can be released.
+iss                    acq_ctrl, eq        one symbol pair (midpoint, on-time) every two clocks at most,
+                                           one per carrier every 8 clocks at most, with ``seq`` set.
+eq                     eq, fs              one symbol per issued symbol. The output with ``seq`` s is
+                                           centred on input symbol s, so it leaves after the input
+                                           with ``seq`` s + ``SIR_EQ_LOOKAHEAD`` has been issued.
+fs                     fs, cr              the equalizer output with its kind, index in the part, the
+                                           frame's modulation, ``first`` in the tag, ``fs_last`` on the
+                                           last data symbol, ``fs_discard`` for a frame whose header
+                                           failed, and the phase and frequency that carrier recovery
+                                           loads at the first data symbol (valid only with ``first``).
+fs_bar, fs_rel         fs, acq_ctrl        barrier set: issue of carrier k stops before the symbol
+                                           with ``seq`` = ``fs_bar_seq``. Release lifts it.
+fs_evt                 fs, acq_ctrl, rf    one-hot or multi-hot ``SIR_FSE_*`` events of one carrier
+fs_ret                 fs, mixer           frequency retune, added to the steering offset, in NCO units
+fs_nv                  fs, demapper        header noise variance measured after decoding
+hd_in                  fs, header dec      36 hard bits, bit i is codeword coefficient c_i, so header
+                                           symbol n carries bit 35-n. One header per clock at most.
+hd_out                 header dec, fs,     result in input order, fixed latency: ok, 18 header bits
+                       ob, rf              (c_35 to c_18), correction count, corrected codeword
+cr                     cr, demapper        derotated symbol with the annotations of ``fs``, ``cr_slip``
+                                           (a slip in this frame or one carried over) and ``cr_lost``
+cr_fb                  cr, eq              per processed symbol: phase used to derotate it, whether it was
+                                           decided in decision-directed mode, and the modulation
+cr_freq, cr_lock       cr, fs, acq_ctrl    tracked frequency and PLL lock, per carrier
+cr_off                 cr, mixer           frequency offload, added to the steering offset, NCO units
+acq_clr                acq_ctrl, mixer     steering offset of the carrier set to zero, marked as a retune
+dm                     demapper, ob        one data symbol of a kept frame: up to three LLRs, first LLR in
+                                           bits 5:0, count in ``dm_nllr``, frame flags
+counter events         units, rf           ``*_valid`` pulse with the carrier, one count each
+=====================  ==================  =================================================================
+
+5 Recursions and Determinism
+============================
+
+The issue rule gives every carrier at least 8 clocks between two symbols, so a
+per-carrier recursion in the back end closes within 8 clocks or uses a fixed
+delay. The equalizer applies the carrier-recovery feedback of symbol
+``seq - SIR_FB_DELAY`` when it processes symbol ``seq``. While steering is
+disabled, every carrier's output is a bit-exact function of its own input
+samples and its own settings.
+
+6 Saturation
+============
+
+The ADC flag and mixer overflow are ORed over each CIC window. The filter
+engine counts flagged CIC samples over the span of its filters and sets the
+``sat`` tag bit while their share exceeds the carrier's ``SATTH`` setting, so
+an isolated clipped sample does not freeze a slow carrier. A symbol with
+``sat`` set freezes that carrier's loops and skips its data-aided updates.
