@@ -1,0 +1,191 @@
+=========================
+Sirsa-DEMOD Design Review
+=========================
+
+1 Method
+========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it (operations
+that meet on the same state, full queues, errors and resets in mid-operation)
+and recomputed its budgets. Each fault they could show is listed below with
+its fix and the test or run that covers it. A second reading of the plan
+added the cases of section 3. "Not yet covered" means that no test of the
+project exercises the case yet.
+
+2 First Review
+==============
+
+The findings of the first review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Issue held at the first data symbol starves the equalizer of the two
+       look-ahead symbols it needs for the last header symbols, so the
+       header never completes and the queue fills.
+     - Serious
+     - Issue stops at the first data symbol plus the look-ahead. The mode
+       switch happens at the equalizer output of the first data symbol,
+       marked in its tag. A header-wait timeout releases with the frame
+       discarded.
+     - @R1@
+   * - R2
+     - One full symbol queue stalls timing recovery, which stalls the shared
+       engine, and every input buffer overflows.
+     - Serious
+     - A burst of a carrier starts only when its symbol queue has room for
+       the most symbols the burst can produce (``acq_room``).
+     - @R2@
+   * - R3
+     - A weight-4 error with S1 = S3 = 0 raises the register length to 4,
+       and a locator cut to four coefficients passes as one correction.
+     - Serious
+     - The x^4 coefficient is kept. Failure when L > 3, when the degree
+       differs from L or from the number of roots in the 36 kept positions.
+     - @R3@
+   * - R4
+     - SOF-only derotation leaves 0.44 rad rms at the last header symbol at
+       Es/N0 = 4 dB, so the header error rate exceeds 1%.
+     - Serious
+     - In frame lock and track the header is derotated with the tracked
+       frequency and the SOF phase. In search and acquire the SOF estimate
+       is refined decision-directed over the header.
+     - @R4@
+   * - R5
+     - Small retunes were not marked, the marker could be lost by
+       decimation, two writers shared one NCO add port, and a retune at
+       detection corrupted the header in flight.
+     - Serious
+     - Every frame-sync retune is marked and ORed through decimation. The
+       NCO has two add inputs. The retune is sent after the detected
+       frame's header has passed. A settle timeout returns to search.
+     - @R5@
+   * - R6
+     - Behind the matched filter at a 10% offset the Gardner detector and
+       the SOF correlator lose the band edge, so the first SOF is missed.
+     - Serious
+     - A wider search filter replaces the RRC in the search state.
+     - @R6@
+   * - R7
+     - Nearest-bin RRC selection from 8 bins costs about 0.33 dB for 8PSK at
+       roll-off 0.05.
+     - Serious
+     - RRC taps are interpolated at restart between grid tables, so the
+       mismatch costs at most 0.05 dB.
+     - @R7@
+   * - R8
+     - Credits summing past the buffer let a stall empty the free list with
+       no carrier over its credit, so frames stay open or mix. A restart
+       leaked pages.
+     - Serious
+     - Credit sums past the buffer are refused. An empty free list counts as
+       an exhausted credit. The terminator is a pending flag that needs no
+       slot. A restart returns its pages.
+     - @R8@
+   * - R9
+     - A write-back of the old generation after a restart revives old state,
+       and a 2-bit generation can wrap while old items are live.
+     - Serious
+     - The generation is stored with every context and carried by every
+       write-back, and stale ones are dropped. A clear wins in the same
+       clock. Restarts of one carrier are held for ``SIR_RESTART_GUARD``
+       clocks.
+     - @R9@
+   * - R10
+     - A clipping burst over a pilot block or an SOF rotates the PLL, counts
+       false slips or loads a biased frequency.
+     - Serious
+     - Every data-aided update is gated on the saturation flags of the
+       symbols it uses, and each skip is counted.
+     - @R10@
+   * - R11
+     - A failed header in track left the barrier and the flywheel undefined.
+     - Minor
+     - The barrier is released with the frame discarded, carrier recovery
+       holds until the next SOF, and the flywheel accepts the next SOF at any
+       legal frame end.
+     - @R11@
+   * - R12
+     - Three carriers at R = 2 and thirteen at R = 34 sum to exactly
+       400 MS/s but round-up table entries push the sum past the limit.
+     - Minor
+     - The limit constant allows for the rounding of 16 entries.
+     - @R12@
+   * - R13
+     - A full-scale input at 45 degrees needs a 13th bit in the mixer.
+     - Minor
+     - The product saturates and ORs into the saturation flag.
+     - @R13@
+   * - R14
+     - Header symbols pass the demapper before they are decoded, so their
+       noise cannot be measured there.
+     - Minor
+     - The frame synchronizer measures the header noise from its store.
+     - @R14@
+   * - R15
+     - A slip found at the next SOF of a frame without pilots comes after
+       the frame's TLAST.
+     - Minor
+     - It is flagged on the next frame and counted.
+     - @R15@
+
+3 Second Review
+===============
+
+The cases of the second reading are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - A truncated frame's terminator waits behind the next frame's beats
+       when a stall frees a page while the terminator is pending, so frames
+       mix, and one flag stands for two terminators.
+     - Serious
+     - A carrier accepts no new frame until its pending terminator has been
+       sent. A frame that starts meanwhile is dropped whole and counted as
+       truncated.
+     - @S1@
+   * - S2
+     - A clipping burst over the SOF and header of a frame of unknown length
+       leaves the flywheel coasting on the previous length, so every
+       prediction misses and lock is lost.
+     - Serious
+     - After a lost header the carrier stays locked and accepts an SOF at any
+       legal frame end. A miss counts only after the longest frame.
+     - @S2@
+   * - S3
+     - False SOF detections in search add random retunes that accumulate in
+       the steering offset and push the NCO outside the search range.
+     - Serious
+     - Every entry to search sets the steering offset to zero and marks it
+       as a retune.
+     - @S3@
+   * - S4
+     - Isolated clipped samples flag every symbol of a slow carrier, because
+       the flag is held for the long filter span, so its loops never run.
+     - Serious
+     - The engine counts flagged samples over its span and sets the flag only
+       above a per-carrier share.
+     - @S4@
+   * - S5
+     - With a neighbour 20 dB stronger at the band edge, the wide search
+       filter admits enough of it that no SOF threshold works.
+     - Serious
+     - When a wide search times out, the matched filter is used for the same
+       time, and the two alternate until a header decodes.
+     - @S5@
