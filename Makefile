@@ -18,7 +18,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit synth clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test unit synth mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -41,12 +41,14 @@ elab:
 # ----------------------------------------------------------------------------
 unit: $(addprefix unit-,$(UNITS))
 
-unit-%:
+unit-build-%:
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
-	cd dv/unit/$* && ../../../$(BUILD)/unit-$*/sim $(RUN_FLAGS)
+
+unit-%: unit-build-%
+	cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS)
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -54,6 +56,12 @@ unit-%:
 -include dv/tb/top.mk
 
 test: unit test-top
+
+# ----------------------------------------------------------------------------
+# Planted faults
+# ----------------------------------------------------------------------------
+mutants:
+	python3 dv/mutants/mutants.py run --jobs 4
 
 clean:
 	rm -rf $(BUILD)

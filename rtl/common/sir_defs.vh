@@ -1,7 +1,9 @@
 // ============================================================================
 // sir_defs.vh : shared widths, tags, states and field layouts
 // ============================================================================
-// Included inside module bodies, so everything here is a localparam.
+// Included inside module bodies, so everything here is a localparam. Each
+// module uses a subset, so unused-parameter lint is off for this file alone.
+/* verilator lint_off UNUSEDPARAM */
 
 // ----------------------------------------------------------------------------
 // Carriers and generations
@@ -170,3 +172,5 @@ localparam integer SIR_CFG_SATTH_LSB   = 240;  // 8 bits: clipped share that fre
 // word 8, STEER
 localparam integer SIR_CFG_SCALE_LSB   = 256;  // 24 bits: NCO units per 2^-20 cycle/symbol, U10.14
 // word 9, reserved
+
+/* verilator lint_on UNUSEDPARAM */

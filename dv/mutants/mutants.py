@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run the planted-fault table
+# =============================================================================
+"""Planted faults (mutants) are deliberate test bugs.
+
+draw: picks lines once with shuf across the units, half in control logic, and
+      gives each the first operator of a fixed list that applies to it. Later
+      draws only add rows.
+run:  applies each fault of a joined unit to a copy of the tree and runs the
+      unit's test there. A failing test (or its cycle watchdog) kills the
+      mutant. A build error is no kill.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "joined"]
+
+# RTL folder -> unit test target
+UNIT_TESTS = {
+    "mixer": "unit-mixer",
+    "cic": "unit-cic",
+    "filter": "unit-filter",
+    "timing": "unit-timing",
+    "acq": "unit-acq",
+    "equalizer": "unit-equalizer",
+    "frame_sync": "unit-frame_sync",
+    "header": "unit-header",
+    "carrier": "unit-carrier",
+    "demapper": "unit-demapper",
+    "outbuf": "unit-outbuf",
+    "regfile": "unit-regfile",
+}
+
+# fixed operator list, first match wins
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r">>>", ">>"),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|count|cnt|ptr|credit|room|gen|restart|last|first|"
+    r"bar|evt|busy|pend|grant|sel|full|empty|lock|timer|miss|wrap|strobe")
+LOGIC = re.compile(r"(<=|=|\bif\b|\?)")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|"
+                  r"module|endmodule|integer|genvar|\.|\)|case|end|begin)")
+
+
+def candidates():
+    rows = []
+    for unit in sorted(UNIT_TESTS):
+        folder = os.path.join(ROOT, "rtl", unit)
+        if not os.path.isdir(folder):
+            continue
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".v") or "table" in name or "coef" in name:
+                continue
+            path = os.path.join("rtl", unit, name)
+            with open(os.path.join(ROOT, path)) as handle:
+                for number, text in enumerate(handle, 1):
+                    code = text.split("//")[0].rstrip()
+                    if SKIP.match(code) or not LOGIC.search(code):
+                        continue
+                    if not any(re.search(op, code) for op, _ in OPERATORS):
+                        continue
+                    kind = "control" if CONTROL.search(code) else "data"
+                    rows.append((unit, path, number, kind, code))
+    return rows
+
+
+def shuf(lines, count, seed):
+    # shuf takes its random bytes from a file, so the draw repeats
+    seed_file = os.path.join(ROOT, "build", "mutants", "seed-" + seed)
+    os.makedirs(os.path.dirname(seed_file), exist_ok=True)
+    with open(seed_file, "wb") as handle:
+        handle.write((seed * 4096).encode()[:65536])
+    proc = subprocess.run(["shuf", "-n", str(count),
+                           "--random-source=" + seed_file],
+                          input="\n".join(lines) + "\n", text=True,
+                          capture_output=True, check=True)
+    return [line for line in proc.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Planted faults: deliberate test bugs, each applied to a "
+                     "copy of the tree.\n# Drawn by dv/mutants/mutants.py draw; "
+                     "rows are only ever added.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    pool = [c for c in candidates() if (c[1], c[2]) not in taken]
+    picked = []
+    for kind in ("control", "data"):
+        keys = ["%s:%d" % (c[1], c[2]) for c in pool if c[3] == kind]
+        chosen = set(shuf(keys, args.count // 2, args.seed + kind))
+        picked += [c for c in pool if "%s:%d" % (c[1], c[2]) in chosen]
+    for unit, path, number, kind, code in picked:
+        for op, new in OPERATORS:
+            match = re.search(op, code)
+            if match:
+                old_text = code.strip()
+                new_text = (code[:match.start()] + new.replace("\\", "") +
+                            code[match.end():]).strip()
+                break
+        rows.append({"id": "M%02d" % (len(rows) + 1), "unit": unit,
+                     "file": path, "line": number, "class": kind,
+                     "old": old_text, "new": new_text,
+                     "test": UNIT_TESTS[unit], "joined": "no"})
+    write_table(rows)
+    print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
+
+
+def run_one(row, jobs_root):
+    work = os.path.join(jobs_root, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns(
+        "build", ".git", "__pycache__"))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or row["old"] not in lines[number - 1]:
+        return row["id"], "line gone"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    unit = row["test"][len("unit-"):]
+    build = subprocess.run(["make", "-s", "unit-build-" + unit],
+                           cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        return row["id"], "no build"
+    test = subprocess.run(["make", "-s", row["test"]], cwd=work,
+                          capture_output=True, text=True)
+    shutil.rmtree(work, ignore_errors=True)
+    return row["id"], "killed" if test.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = [row for row in read_table() if row["joined"] == "yes"]
+    if not rows:
+        print("no joined mutants")
+        return 1
+    jobs_root = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(jobs_root, exist_ok=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for ident, verdict in pool.map(lambda r: run_one(r, jobs_root), rows):
+            results[ident] = verdict
+            print("%s %s" % (ident, verdict), flush=True)
+    killed = sum(v == "killed" for v in results.values())
+    missed = len(results) - killed
+    print("%d passed, %d failed" % (killed, missed))
+    return 0 if missed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", default="sirsa")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
