@@ -16,6 +16,12 @@ SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique +incdir+rtl/common
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
+RTL_FILES := $(abspath $(filter %.v,$(shell cat rtl/common/files.f \
+               $(filter-out rtl/common/files.f,$(wildcard rtl/*/files.f)))) rtl/sir_demod.v)
+ORFS_WORK := $(abspath $(BUILD))/orfs
+ORFS_OBJ  := $(ORFS_WORK)/objects/asap7/sir_demod/base
+ORFS_RES  := $(ORFS_WORK)/results/asap7/sir_demod/base
+
 export TMPDIR := /tmp
 
 .PHONY: all lint elab test unit synth mutants clean $(addprefix unit-,$(UNITS))
@@ -56,6 +62,16 @@ unit-%: unit-build-%
 -include dv/tb/top.mk
 
 test: unit test-top
+
+# ----------------------------------------------------------------------------
+# Synthesis of the full design, timed at the slow corner
+# ----------------------------------------------------------------------------
+synth:
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(ORFS_WORK) SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" synth
+	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_synth.v \
+	  SIR_STA_LIBS="$(wildcard $(ORFS_OBJ)/lib/*.lib)" \
+	  sta -exit syn/sta.tcl | tee $(BUILD)/synth_timing.rpt
 
 # ----------------------------------------------------------------------------
 # Planted faults

@@ -1,0 +1,36 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for sir_demod on ASAP7
+# ============================================================================
+# SIR_ROOT and SIR_RTL_FILES are passed in by the project Makefile.
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = sir_demod
+export DESIGN_NICKNAME      = sir_demod
+
+export VERILOG_FILES        = $(SIR_RTL_FILES)
+export VERILOG_INCLUDE_DIRS = $(SIR_ROOT)/rtl/common
+export VERILOG_DEFINES      = -DSIR_ASAP7_MACROS
+export SDC_FILE             = $(SIR_ROOT)/syn/sir_demod.sdc
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE      :=
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+export CORNER               = WC
+export CORNERS              = WC BC
+export SIR_MACROS           = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS      = $(foreach m,$(SIR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS      = $(foreach m,$(SIR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO     = 2 2
+export GDS_ALLOW_EMPTY      = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION     = 40
+export PLACE_DENSITY        = 0.55
