@@ -24,7 +24,8 @@ ORFS_RES  := $(ORFS_WORK)/results/asap7/sir_demod/base
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit synth mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test unit synth mutants clean \
+        $(addprefix unit-,$(UNITS)) $(addprefix unit-build-,$(UNITS))
 
 all: lint elab test
 
@@ -47,13 +48,13 @@ elab:
 # ----------------------------------------------------------------------------
 unit: $(addprefix unit-,$(UNITS))
 
-unit-build-%:
+$(addprefix unit-build-,$(UNITS)): unit-build-%:
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 
-unit-%: unit-build-%
+$(addprefix unit-,$(UNITS)): unit-%: unit-build-%
 	cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS)
 
 # ----------------------------------------------------------------------------
