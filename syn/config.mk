@@ -15,6 +15,9 @@ export SDC_FILE             = $(SIR_ROOT)/syn/sir_demod.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE      :=
+# The NCO quarter-wave tables (15 kbit each) are constant tables and
+# synthesize to logic. RAMs past 4 kbit are macros behind the RAM wrapper.
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # ----------------------------------------------------------------------------
 # Corners and macros
