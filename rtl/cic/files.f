@@ -1,0 +1,3 @@
+rtl/cic/sir_cic_integ.v
+rtl/cic/sir_cic.v
+rtl/cic/sir_cic_bank.v
