@@ -15,9 +15,10 @@ export SDC_FILE             = $(SIR_ROOT)/syn/sir_demod.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE      :=
-# The NCO quarter-wave tables (15 kbit each) are constant tables and
-# synthesize to logic. RAMs past 4 kbit are macros behind the RAM wrapper.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# Constant tables (the NCO quarter waves, 15 kbit each, and the RRC grid,
+# 70 kbit) synthesize to logic. RAMs past 4 kbit are macros behind the RAM
+# wrapper, so the limit only has to admit the tables.
+export SYNTH_MEMORY_MAX_BITS = 131072
 
 # ----------------------------------------------------------------------------
 # Corners and macros
