@@ -1,0 +1,376 @@
+=============================
+Sirsa-DEMOD Filter Engine
+=============================
+
+1 Design
+========
+
+The filter engine (``sir_filter_engine``) is one pipeline shared by the 16
+carriers. For every CIC pair it runs a half-band decimator by two, a CIC
+droop compensator and a 63-tap matched filter, and it produces one complex
+output sample. Pairs wait in per-carrier regions of an input buffer. A
+scheduler takes them out in bursts of ``SIR_FE_BURST`` (32) pairs of one
+carrier, and the delay lines of the three filters are swapped between
+carriers through a context store without losing a clock. The output rate of
+carrier k is fs/(2R) with fs = 425 MHz, which is 2 to 3 samples per symbol.
+
+::
+
+  cic bus -> input register -> input buffer (16 regions of 128 pairs)
+          -> scheduler issue -> half-band (19 taps, decimate by 2)
+          -> compensator (9 taps) -> RRC or search filter (63 taps)
+          -> output register -> fe bus
+
+  context stores: half-band, compensator, RRC delay lines (1R1W RAM each)
+  coefficient store: RRC and search taps per carrier, formed at restart
+
+The ports are listed in the following table. Widths come from
+``sir_defs.vh``.
+
+============================  =====  =========================================
+Port                          Dir    Use
+============================  =====  =========================================
+rf_cfg, rf_gen                in     active settings and generations
+rf_restart_valid, _car        in     restart pulse of one carrier
+cic_valid, cic_tag, cic_data  in     one pair per clock at most, never held
+acq_room                      in     per carrier, a burst may be started
+acq_wide                      in     per carrier, use the search filter
+fe_valid                      out    output sample valid
+fe_ready                      in     transfer when fe_valid and fe_ready
+fe_tag, fe_i, fe_q            out    output sample, tag with car, gen, sat,
+                                     retune
+fe_last                       out    last output of a burst
+fe_start_valid, _car, _gen    out    one-clock pulse when a burst starts
+fe_ovf_valid, _car            out    one-clock pulse for a dropped pair
+============================  =====  =========================================
+
+The settings fields used by the engine are listed in the following table. All
+are sampled when a carrier restarts or when one of its bursts is decided.
+
+================  ==========================================================
+Field             Use
+================  ==========================================================
+ROLLOFF           RRC and search table set (0.05, 0.10, 0.20, 0.35)
+RATIO             compensator class: R = 2, 3, 4 to 7, 8 or more
+SPSFRAC           samples per symbol at the output, 2 + SPSFRAC/256
+SATTH             share of clipped pairs that sets ``sat``, U0.8
+================  ==========================================================
+
+2 Input Buffer
+==============
+
+The cic bus is registered at the engine input. In the following clock the
+pair is checked and written. A pair is dropped without a report when its
+generation differs from ``rf_gen`` of its carrier, or when a restart of its
+carrier is on ``rf_restart`` in that clock. Otherwise it is written to the
+carrier's region unless the region already holds 128 pairs, in which case the
+newest pair is dropped and ``fe_ovf_valid`` pulses with the carrier one clock
+later. A retune marker on a dropped pair is carried to the next stored pair
+of that carrier.
+
+The buffer is one ``sir_ram_1r1w`` of 2048 words of 66 bits (the pair, the
+saturation flag and the retune marker), addressed by carrier and a 7-bit
+slot. Each carrier has a write pointer, a read pointer and a reservation
+pointer, all cleared by its restart. A region of 128 pairs is four bursts.
+
+3 Scheduling
+============
+
+A carrier is eligible when its unreserved fill (pairs written minus pairs
+reserved by decided bursts) is at least 32, its ``acq_room`` bit is set and
+its coefficient sets have been formed since its last restart. Among eligible
+carriers the one with the largest unreserved fill is chosen, and a tie goes
+to the lower carrier index. The selector is pipelined over three clocks, so
+a decision uses ``acq_room`` of three clocks earlier and buffer fills of four
+clocks earlier. A
+carrier restarted in the last four clocks is not taken.
+
+A decision reserves 32 pairs of the carrier and prepares the next burst. At
+most one burst is prepared at a time, and two decisions, or a decision and a
+burst start, are at least 7 clocks apart. The prepared burst starts when the
+running burst issues its last pair and every context and coefficient shadow
+it needs is loaded, so consecutive bursts follow without a gap. At the start
+``fe_start_valid`` pulses for one clock with the carrier and generation, in
+the clock of the first issue. ``acq_room`` must reflect that burst no later
+than the fourth clock after the pulse. The search filter choice
+(``acq_wide``) is sampled at the decision, so a change takes effect at a burst
+boundary.
+
+A burst issues one pair per clock while the output stage advances. A restart
+of the running carrier ends its burst at once. Its samples still in the
+filters are dropped at the output stage, so ``fe_last`` is not emitted for
+it, and the prepared burst then starts as usual. When the restart comes
+before the first issue of the burst, one sample that reads no pair is still
+issued, because the shadows committed at the start are released only when a
+sample of the burst reaches them. That sample is dropped at the output like
+the others. A restart of the prepared carrier cancels the preparation and its
+reservation.
+
+4 Contexts
+==========
+
+Each filter keeps its delay line in registers and records the carrier and
+generation that own it. When the first sample of a burst with another
+carrier or generation reaches the filter's delay-line stage, the line is
+exchanged with a shadow register in that clock. The shadow then holds the
+previous owner's line, which is written to the filter's context RAM, and
+afterwards the next prepared carrier's line is read into it. A burst of the
+same carrier and generation as the previous one needs no exchange.
+
+The context stores are listed in the following table.
+
+===========  ================================  ======  =========  ===========
+Filter       Contents                          Bits    Words      RAM
+===========  ================================  ======  =========  ===========
+half-band    17 samples, 80 flags, count       631     1          16 x 631
+compensator  8 samples                         256     1          16 x 256
+RRC          62 samples                        1984    4          64 x 496
+===========  ================================  ======  =========  ===========
+
+Every store and load carries the generation. A store whose generation is no
+longer current, or that meets a restart of its carrier in the same clock, is
+not written. Each store has a valid bit per carrier, set by the last word of
+a current store and cleared by a restart (the clear wins). A load of a
+carrier whose bit is clear returns the zero context, so a restart takes
+effect in one clock without a RAM walk. With the burst schedule above the RRC
+line is exchanged 15 clocks after the first issue, stored in 4 clocks and
+reloaded in 5, well inside the 32 clocks of a burst.
+
+5 Filters
+=========
+
+All three filters are direct form with symmetric taps folded before the
+multipliers. The multiplies (17-bit folded sample by 16-bit tap) have a stage
+of their own and are followed by an adder tree with one level per stage in
+40-bit arithmetic. Each filter output is rounded half up (add half an LSB,
+shift right arithmetically) and saturated to 16 bits. The filters are listed
+in the following table.
+
+============  =====  ======  ==========  ===========  ========  ===========
+Filter        Taps   Rate    Tap format  Shift        Gain      Multipliers
+============  =====  ======  ==========  ===========  ========  ===========
+half-band     19     2 in    Q1.15       15           DC 1      10
+compensator   9      1 in    Q2.14       14           DC 1      10
+RRC, search   63     1 in    Q1.15       15           DC 1      64
+============  =====  ======  ==========  ===========  ========  ===========
+
+The half-band filter takes both samples of a pair, with the newer sample
+(sample 1) in the newest slot, so output m uses pairs m-9 to m. Its centre tap
+is one half and its other even-offset taps are zero, so it has five distinct
+taps. The compensator set is chosen by the class of R. Both have a DC gain of
+exactly one (their taps sum to 2^15 and 2^14). The RRC taps are normalized
+before quantization so that the DC gain is one, which is also the gain at the
+symbol centre for a transmitter with a unit-energy RRC pulse, so a symbol of
+amplitude A leaves with amplitude A. The search filter has the same DC gain.
+
+The tables are written by ``tools/gen_filter_tables.py`` into
+``rtl/filter/sir_fe_tables.vh``. The half-band and compensator taps are given
+in the following table (h[0] to the centre tap, the rest is mirrored).
+
+=================  ===========================================================
+Set                Taps
+=================  ===========================================================
+half-band          130 0 -451 0 1176 0 -2844 0 10181 16384
+comp R = 2         -6 -15 150 -950 18026
+comp R = 3         -3 -27 198 -1162 18372
+comp R = 4 to 7    -2 -33 225 -1277 18558
+comp R >= 8        -2 -36 237 -1329 18644
+=================  ===========================================================
+
+The half-band filter is equiripple with its passband to 0.169 cycles per
+input sample (the RRC band edge at roll-off 0.35 and 2 samples per symbol).
+It deviates by at most 0.022 dB there and rejects at least 52 dB from 0.331 to
+0.5, which is where a neighbour 20 dB stronger folds back onto the band. The
+compensator is a least-squares fit to the inverse of the CIC droop (four
+stages) and the half-band response over its class. The residual droop to
+0.3375 cycles per output sample is at most 0.034, 0.035, 0.063 and 0.042 dB
+for the four classes.
+
+6 Matched Filter Coefficients
+=============================
+
+The RRC taps depend on the roll-off and on the exact samples per symbol. The
+tables hold the 32 distinct taps for each roll-off on a grid of 17 points,
+sps = 2 + g/16 for g = 0 to 16, with a Kaiser window of beta 2.0 (roll-off
+0.05, 0.10, 0.20) or 3.0 (0.35). At every restart the engine forms the taps of
+the carrier by linear interpolation, with g = SPSFRAC[7:4] and
+f = SPSFRAC[3:0]:
+
+  tap[u] = T[g][u] + (((T[g+1][u] - T[g][u]) * f + 8) >>> 4)
+
+where ``>>>`` is an arithmetic shift. Word (r*2 + s)*17 + g of
+``SIR_FE_RRC_ROM`` holds T[g] for roll-off code r and set s (0 for the RRC, 1
+for the search filter), with tap u (u = 31 is the centre) in bits 16u+15 to
+16u. The half-band and compensator constants use the same packing. The RRC set and the search set are both
+formed and kept in a coefficient store (``sir_ram_1r1w`` of 32 words of 512
+bits). Forming one carrier takes 26 clocks with four small interpolation
+multipliers. Restarts are queued, lowest carrier first, and a carrier is not
+scheduled before its sets are stored. The set used by a burst is loaded into
+a shadow register and switched in the multiply stage of the first sample of
+the burst.
+
+The grid is the coarsest power-of-two grid whose interpolation mismatch
+costs at most half of the 0.05 dB allowance. The mismatch loss is the
+difference in 8PSK SNR loss at BER 1e-3 (Es/N0 = 14.78 dB, ISI treated as
+Gaussian noise, best sampling phase) between interpolated and exact taps,
+taken midway between grid points, where it is largest. The generator gives
+the figures in the following table.
+
+==============  ========  ========  ========  ========
+Grid intervals  0.05      0.10      0.20      0.35
+==============  ========  ========  ========  ========
+4               0.342     0.102     0.017     0.004
+8               0.062     0.015     0.002     0.001
+16 (used)       0.012     0.003     0.000     0.000
+==============  ========  ========  ========  ========
+
+The losses of the quantized grid tables themselves (truncation, window,
+quantization, at the best phase) and the interference from a neighbour
+20 dB stronger whose spectrum starts at the band edge are given in the
+following table in dB. The total treats the interference as noise at
+Es/N0 = 14.78 dB.
+
+=========  =====  ============  ==============  ==========
+Roll-off   sps    ISI + noise   Neighbour ISR   Total
+=========  =====  ============  ==============  ==========
+0.05       2.00   0.029         -29.4           0.176
+0.05       2.50   0.063         -24.5           0.494
+0.05       3.00   0.110         -20.5           1.120
+0.10       2.00   0.004         -39.8           0.018
+0.10       3.00   0.017         -32.8           0.085
+0.20       3.00   0.002         -41.9           0.011
+0.35       3.00   0.001         -49.6           0.003
+=========  =====  ============  ==============  ==========
+
+At roll-off 0.10 and above the engine stays below 0.1 dB in every case. At
+roll-off 0.05 a 63-tap filter cannot reject a neighbour 20 dB stronger that
+starts at the band edge: the transition band is 5% of the symbol rate, and
+about 150 taps would be needed at 3 samples per symbol. Without such a
+neighbour the loss at roll-off 0.05 stays at or below 0.11 dB. A guard band
+helps only in part: with a carrier spacing of 1.2 symbol rates the total at
+roll-off 0.05 is 0.035, 0.116 and 0.305 dB at 2, 2.5 and 3 samples per
+symbol.
+
+7 Search Filter
+===============
+
+The search filter replaces the RRC while ``acq_wide`` of the carrier is set.
+It is a Kaiser-windowed (beta 5.0) lowpass of 63 taps with its passband edge
+at (0.5(1+a) + 0.1) symbol rates, that is the roll-off plus 10% of the symbol
+rate on each side, and its cutoff 0.06 symbol rates higher. The passband
+deviation is at most 0.02 dB at 2 samples per symbol and 0.28 dB at 3. Its
+taps are interpolated on the same grid as the RRC, which changes the
+passband response by at most 0.073 dB against exact taps. At roll-off 0.35
+and 2 samples per symbol the half-band filter attenuates the outer edge of
+the search band by 0.41 dB. The search filter
+uses the same delay line, so a switch between the two filters needs no
+context change.
+
+8 Tags
+======
+
+The output tag carries the carrier, the generation, ``sat`` and ``retune``.
+The other tag bits are zero. ``retune`` is set on exactly the output whose
+newest pair carried the retune marker.
+
+The saturation flag of each pair is kept in an 80-pair history per carrier,
+which is the span of the three filters (output m depends on pairs m-79 to
+m). ``sat`` is set on an output when
+
+  count * 256 > SATTH * 80
+
+where count is the number of flagged pairs among the last 80, the current
+one included. One isolated clipped pair is a share of 1.25%, so any SATTH of
+4 or more ignores it, while SATTH = 16 (6.25%) sets ``sat`` once 6 of the
+last 80 pairs are flagged. At R = 128 (1.66 M pairs per second) a 5 us
+clipping burst covers 8 pairs.
+
+9 Output and Timing
+===================
+
+The output stage holds its sample while ``fe_ready`` is low, and the whole
+pipeline, including the buffer read, holds with it, so nothing is lost. A
+sample whose generation is stale or whose carrier restarts in that clock is
+not loaded into the output register. A sample already presented is kept
+until it is taken.
+
+The latencies are listed in the following table, counted from the clock of
+the ``fe_start`` pulse (which is the clock of the first issue), without
+``fe_ready`` holds.
+
+===================================  =======
+Event                                Clocks
+===================================  =======
+half-band delay-line exchange        1
+compensator delay-line exchange      8
+RRC delay-line exchange              15
+RRC coefficient switch               17
+first output (``fe_valid``)          25
+===================================  =======
+
+At the plan limit of 400 MS/s (0.94 pairs per clock) the engine is busy 94%
+of the clocks. Each burst spends 32 clocks, a carrier switch costs none, and
+each ``fe_ready`` hold costs one clock. With holds on fewer than 5% of the
+clocks the 128-pair regions never fill for an accepted plan. At the plan
+limit with all carriers in phase and 2% holds the testbench sees at most 79
+pairs in one region.
+
+10 Resources
+============
+
+The engine has 84 filter multipliers (17 by 16 bits) and four small
+interpolation multipliers (17 by 5 bits). The RAMs are listed in the
+following table.
+
+=====================  ============  ==========
+RAM                    Words x bits  kbit
+=====================  ============  ==========
+input buffer           2048 x 66     135.2
+half-band context      16 x 631      10.1
+compensator context    16 x 256      4.1
+RRC context            64 x 496      31.7
+coefficient store      32 x 512      16.4
+=====================  ============  ==========
+
+The grid tables are a constant of 136 words of 512 bits, read once per
+formation step.
+
+11 Verification
+===============
+
+The engine has its own testbench (``make unit-filter``). Its reference model
+is written from this specification: a per-carrier integer model of the three
+filters, the rounding and saturation, the tap interpolation, the saturation
+share and the retune rule, fed with the pairs that the acceptance rule of
+section 2 admits. Outputs are checked bit-exactly in order per carrier, and
+each burst must use one filter set, equal to ``acq_wide`` where that has been
+stable. The bound checkers assert the output handshake, the fullest-carrier
+rule, the shadow protocol and the buffer pointers.
+
+The test phases are listed in the following table.
+
+==================  ==========================================================
+Phase               Content
+==================  ==========================================================
+single carrier      one carrier, search filter switched on and off
+interleaved         16 carriers, every roll-off, ratio class and search set,
+                    sps on and midway between grid points, acq_room drops
+plan limit          3 carriers at R = 2 and 13 at R = 34 (0.941 pairs per
+                    clock), all in phase, 2% fe_ready holds, restarts of a
+                    prepared carrier (3), in the clock of a burst's first
+                    issue (4) and in mid-burst (6), with the generation
+                    changing with the pulse or one clock after it
+overflow            one carrier held by acq_room, 148 pairs sent, exactly 20
+                    overflows reported, then drained and resumed
+isolation           one carrier alone, then the same input with 15 others at
+                    the plan limit, outputs compared bit for bit
+random              random settings and rates, 40 random events (restart,
+                    filter choice, acq_room drop), holds of 1 to 3 clocks
+reset in traffic    reset asserted under traffic from 8 carriers, a pair in
+                    the first clock after it, then restarts and traffic
+==================  ==========================================================
+
+Every phase ends by draining and checking that each carrier has produced one
+output for every pair of its complete bursts. The run on the fixed seed
+takes about 135,000 clocks and makes about 520,000 checks with no failure. The
+same testbench passes with the seeds 1 to 5, 11 and 99.

@@ -1,0 +1,41 @@
+// ============================================================================
+// sir_fe_coef_sva.sv : coefficient store checker
+// ============================================================================
+
+module sir_fe_coef_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        swap,
+    input wire        commit,
+    input wire        ready,
+    input wire [ 1:0] sh_state_q,
+    input wire        want_valid,
+    input wire [ 3:0] want_car,
+    input wire [15:0] coef_ok
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_swap_locked :
+  assert property (swap |-> sh_state_q == 2'd3);
+
+  a_commit_ready :
+  assert property (commit |-> ready);
+
+  // a set is only wanted once the carrier's taps are formed
+  a_want_formed :
+  assert property (want_valid && !$past(want_valid) |-> coef_ok[want_car]);
+
+endmodule
+
+bind sir_fe_coef sir_fe_coef_sva u_sir_fe_coef_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .swap      (swap),
+    .commit    (commit),
+    .ready     (ready),
+    .sh_state_q(sh_state_q),
+    .want_valid(want_valid),
+    .want_car  (want_car),
+    .coef_ok   (coef_ok)
+);

@@ -1,0 +1,91 @@
+// ============================================================================
+// sir_filter_engine_sva.sv : filter engine output and handshake checker
+// ============================================================================
+
+module sir_filter_engine_sva (
+    input wire            clk,
+    input wire            rst_n,
+    input wire [16*2-1:0] rf_gen,
+    input wire            rf_restart_valid,
+    input wire [     3:0] rf_restart_car,
+    input wire            cic_valid,
+    input wire            fe_valid,
+    input wire            fe_ready,
+    input wire [    21:0] fe_tag,
+    input wire [    15:0] fe_i,
+    input wire [    15:0] fe_q,
+    input wire            fe_last,
+    input wire            fe_start_valid,
+    input wire [     3:0] fe_start_car,
+    input wire [     1:0] fe_start_gen,
+    input wire            fe_ovf_valid
+);
+
+  `include "sir_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // output held while the timing unit holds
+  a_hold :
+  assert property (fe_valid && !fe_ready |=> fe_valid && $stable(
+      fe_tag
+  ) && $stable(
+      fe_i
+  ) && $stable(
+      fe_q
+  ) && $stable(
+      fe_last
+  ));
+
+  a_known :
+  assert property (fe_valid |-> !$isunknown({fe_tag, fe_i, fe_q, fe_last}));
+
+  a_last_valid :
+  assert property (fe_last |-> fe_valid);
+
+  a_tag_fields :
+  assert property (fe_valid |-> fe_tag[SIR_TAG_W-1:SIR_TAG_RETUNE+1] == '0);
+
+  // a new output of a stale generation only right after its restart
+  a_gen_current :
+  assert property (fe_valid && !$past(
+      fe_valid && !fe_ready
+  ) |-> fe_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] ==
+      rf_gen[fe_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]*SIR_GEN_W+:SIR_GEN_W] ||
+      (rf_restart_valid && rf_restart_car == fe_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]) || ($past(
+      rf_restart_valid
+  ) && $past(
+      rf_restart_car
+  ) == fe_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]));
+
+  a_start_known :
+  assert property (fe_start_valid |-> !$isunknown({fe_start_car, fe_start_gen}));
+
+  a_start_gap :
+  assert property (fe_start_valid |=> !fe_start_valid);
+
+  a_ovf_needs_input :
+  assert property (fe_ovf_valid |-> $past(cic_valid, 2));
+
+endmodule
+
+bind sir_filter_engine sir_filter_engine_sva u_sir_filter_engine_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rf_gen          (rf_gen),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
+    .cic_valid       (cic_valid),
+    .fe_valid        (fe_valid),
+    .fe_ready        (fe_ready),
+    .fe_tag          (fe_tag),
+    .fe_i            (fe_i),
+    .fe_q            (fe_q),
+    .fe_last         (fe_last),
+    .fe_start_valid  (fe_start_valid),
+    .fe_start_car    (fe_start_car),
+    .fe_start_gen    (fe_start_gen),
+    .fe_ovf_valid    (fe_ovf_valid)
+);

@@ -1,0 +1,846 @@
+// ============================================================================
+// tb_filter.sv : filter engine testbench with reference model
+// ============================================================================
+
+module tb_filter;
+
+  import sir_fe_ref_pkg::sir_fe_ref;
+
+  `include "sir_defs.vh"
+  `include "sir_fe_tables.vh"
+
+  localparam int NC = SIR_NCAR;
+  localparam int BURST = SIR_FE_BURST;
+  localparam int REGION = 128;
+  localparam longint WATCHDOG = 2_000_000;
+  localparam int ISO_CAR = 5;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                    clk = 1'b0;
+  logic                    rst_n;
+  logic [NC*SIR_CFG_W-1:0] rf_cfg;
+  logic [NC*SIR_GEN_W-1:0] rf_gen;
+  logic                    rf_restart_valid;
+  logic [   SIR_CAR_W-1:0] rf_restart_car;
+  logic                    cic_valid;
+  logic [   SIR_TAG_W-1:0] cic_tag;
+  logic [ 4*SIR_CIC_W-1:0] cic_data;
+  logic [          NC-1:0] acq_wide;
+  logic [          NC-1:0] acq_room;
+  logic                    fe_valid;
+  logic                    fe_ready;
+  logic [   SIR_TAG_W-1:0] fe_tag;
+  logic [   SIR_SMP_W-1:0] fe_i;
+  logic [   SIR_SMP_W-1:0] fe_q;
+  logic                    fe_last;
+  logic                    fe_start_valid;
+  logic [   SIR_CAR_W-1:0] fe_start_car;
+  logic [   SIR_GEN_W-1:0] fe_start_gen;
+  logic                    fe_ovf_valid;
+  logic [   SIR_CAR_W-1:0] fe_ovf_car;
+
+  always #1 clk = ~clk;
+
+  sir_filter_engine u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_cfg          (rf_cfg),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .cic_valid       (cic_valid),
+      .cic_tag         (cic_tag),
+      .cic_data        (cic_data),
+      .acq_wide        (acq_wide),
+      .acq_room        (acq_room),
+      .fe_valid        (fe_valid),
+      .fe_ready        (fe_ready),
+      .fe_tag          (fe_tag),
+      .fe_i            (fe_i),
+      .fe_q            (fe_q),
+      .fe_last         (fe_last),
+      .fe_start_valid  (fe_start_valid),
+      .fe_start_car    (fe_start_car),
+      .fe_start_gen    (fe_start_gen),
+      .fe_ovf_valid    (fe_ovf_valid),
+      .fe_ovf_car      (fe_ovf_car)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int     passed = 0;
+  int     failed = 0;
+  longint cyc = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) $display("FAIL @%0d: %s", cyc, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  typedef sir_fe_ref_pkg::pair_t pair_t;
+
+  sir_fe_ref ref_m      [NC];
+  pair_t     acc_q      [NC]                                   [$];  // accepted, not yet consumed
+  int        acc_cnt    [NC];  // accepted since restart
+  int        out_cnt    [NC];  // checked outputs since restart
+  bit        pend_ret   [NC];
+  bit        ovf_mode   [NC];
+  longint    restart_cyc[NC];
+  int        expect_ovf [ $];
+
+  task automatic model_restart(int k);
+    acc_q[k].delete();
+    acc_cnt[k]  = 0;
+    out_cnt[k]  = 0;
+    pend_ret[k] = 0;
+    ref_m[k].restart(rf_cfg[k*SIR_CFG_W+:SIR_CFG_W]);
+    restart_cyc[k] = cyc;
+  endtask
+
+  // ==========================================================================
+  // Stimulus: CIC pair sources and the pair arbiter
+  // ==========================================================================
+  typedef struct packed {
+    logic [3:0] car;
+    logic [1:0] gen;
+    pair_t      p;
+  } item_t;
+
+  item_t       fifo             [ $];
+  int unsigned rng              [NC];
+  int          period           [NC];
+  int          phase            [NC];
+  bit          src_on           [NC];
+  int          amp              [NC];
+  int          clip_left        [NC];
+  int          clip_rate        [NC];
+  int          retune_rate      [NC];
+  int          sent             [NC];
+  int          ready_pct;
+  bit          inject_first = 0;
+  int          hold_max = 1;
+  int          hold_left = 0;
+
+  function automatic int unsigned xorshift(inout int unsigned s);
+    s ^= s << 13;
+    s ^= s >> 17;
+    s ^= s << 5;
+    return s;
+  endfunction
+
+  // full amplitude selects a full-scale square wave, whose overshoot saturates the filters
+  function automatic logic signed [15:0] sample (int k);
+    int v;
+    if (amp[k] >= 32767) begin
+      v = ((sent[k] / 24) % 2 != 0) ? 32767 : -32768;
+      return v[15:0];
+    end
+    v = int'(xorshift(rng[k]) % (2 * amp[k] + 1)) - amp[k];
+    return v[15:0];
+  endfunction
+
+  function automatic pair_t make_pair(int k);
+    pair_t p;
+    p.i0 = sample (k);
+    p.q0 = sample (k);
+    p.i1 = sample (k);
+    p.q1 = sample (k);
+    if (clip_left[k] > 0) begin
+      clip_left[k]--;
+      p.sat = 1'b1;
+    end else if (clip_rate[k] != 0 && xorshift(rng[k]) % clip_rate[k] == 0) begin
+      clip_left[k] = int'(xorshift(rng[k]) % 40);
+      p.sat = 1'b1;
+    end else begin
+      p.sat = 1'b0;
+    end
+    p.retune = (retune_rate[k] != 0) && (xorshift(rng[k]) % retune_rate[k] == 0);
+    return p;
+  endfunction
+
+  // ==========================================================================
+  // Output checker state
+  // ==========================================================================
+  int     burst_car;
+  int     burst_gen;
+  int     burst_len;
+  int     burst_set;
+  bit     burst_open;
+  int     start_q_car   [ $];
+  int     start_q_gen   [ $];
+  longint start_q_cyc   [ $];
+  longint wide_change   [NC];
+  longint room_low_since[NC];
+  int     lat_min;
+  int     lat_max;
+  bit     iso_record;
+  bit     iso_compare;
+  int     iso_i         [ $];
+  int     iso_q         [ $];
+  int     iso_tag       [ $];
+  int     iso_idx;
+  bit     mon_valid;
+  item_t  mon_item;
+  int     stale_outputs;
+  int     ovf_seen;
+  int     sat_seen;
+  int     retune_seen;
+  int     clip_seen;
+  int     cov_set       [ 4] [2];
+  int     cov_cls       [ 4];
+  int     cov_mid;
+  int     fill_max;
+  int     starts_seen;
+  int     bursts_done;
+
+  function automatic int cur_gen(int k);
+    return int'(rf_gen[k*SIR_GEN_W+:SIR_GEN_W]);
+  endfunction
+
+  task automatic close_burst();
+    logic [SIR_CFG_W-1:0] cfg;
+    if (burst_open && burst_len == BURST && burst_set >= 0) begin
+      cfg = rf_cfg[burst_car*SIR_CFG_W+:SIR_CFG_W];
+      cov_set[cfg[SIR_CFG_ROLLOFF_LSB+:2]][burst_set]++;
+      cov_cls[ref_m[burst_car].cls]++;
+      if (cfg[SIR_CFG_SPSFRAC_LSB+:4] == 4'd8) cov_mid++;
+    end
+    if (burst_open && burst_len > 0) begin
+      if (burst_set >= 0 && cyc - wide_change[burst_car] > 200) begin
+        check(burst_set == int'(acq_wide[burst_car]), $sformatf(
+              "car %0d burst used set %0d, acq_wide %0d", burst_car, burst_set, acq_wide[burst_car]
+              ));
+      end
+    end
+    burst_open = 0;
+    burst_len  = 0;
+    burst_set  = -1;
+  endtask
+
+  longint present_cyc;
+  bit     presenting;
+  longint last_xfer_cyc;
+  int     last_xfer_car;
+  bit     last_xfer_last;
+  int     tight_switch;
+
+  task automatic on_output();
+    int k, g, yi[2], yq[2];
+    bit sat, retune, mr, mw;
+    pair_t p;
+    k = int'(fe_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+    g = int'(fe_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W]);
+    // the model forgets a carrier in the clock of its restart
+    if (g != cur_gen(k) || restart_cyc[k] == cyc) begin
+      stale_outputs++;
+      check(present_cyc <= restart_cyc[k], $sformatf("stale output of car %0d gen %0d", k, g));
+      return;
+    end
+
+    // burst framing
+    if (burst_open && burst_car != k) begin
+      check(cur_gen(burst_car) != burst_gen || cyc - restart_cyc[burst_car] < 100, $sformatf(
+            "burst of car %0d cut after %0d outputs by car %0d", burst_car, burst_len, k));
+      close_burst();
+    end
+    if (!burst_open) begin
+      while (start_q_car.size() > 0 && (start_q_gen[0] != cur_gen(
+          start_q_car[0]
+      ) || (start_q_car[0] != k && cyc - restart_cyc[start_q_car[0]] < 100))) begin
+        void'(start_q_car.pop_front());
+        void'(start_q_gen.pop_front());
+        void'(start_q_cyc.pop_front());
+      end
+      check(start_q_car.size() > 0 && start_q_car[0] == k && start_q_gen[0] == g, $sformatf(
+            "burst of car %0d without matching fe_start", k));
+      if (start_q_car.size() > 0) begin
+        if (int'(cyc - start_q_cyc[0]) < lat_min) lat_min = int'(cyc - start_q_cyc[0]);
+        if (int'(cyc - start_q_cyc[0]) > lat_max) lat_max = int'(cyc - start_q_cyc[0]);
+        void'(start_q_car.pop_front());
+        void'(start_q_gen.pop_front());
+        void'(start_q_cyc.pop_front());
+      end
+      burst_open = 1;
+      burst_car  = k;
+      burst_gen  = g;
+      burst_len  = 0;
+      burst_set  = -1;
+    end
+    burst_len++;
+    check(fe_last == (burst_len == BURST), $sformatf(
+          "car %0d fe_last %0d at output %0d of burst", k, fe_last, burst_len));
+
+    // values
+    if (acc_q[k].size() == 0) begin
+      check(0, $sformatf("output of car %0d without an input pair", k));
+      return;
+    end
+    p = acc_q[k].pop_front();
+    ref_m[k].step(p, yi, yq, sat, retune);
+    out_cnt[k]++;
+    mr = (int'($signed(fe_i)) == yi[0]) && (int'($signed(fe_q)) == yq[0]);
+    mw = (int'($signed(fe_i)) == yi[1]) && (int'($signed(fe_q)) == yq[1]);
+    check(mr || mw, $sformatf(
+          "car %0d output %0d: got %0d,%0d want rrc %0d,%0d wide %0d,%0d",
+          k,
+          out_cnt[k],
+          $signed(
+              fe_i
+          ),
+          $signed(
+              fe_q
+          ),
+          yi[0],
+          yq[0],
+          yi[1],
+          yq[1]
+          ));
+    if (burst_set < 0) begin
+      if (mr && !mw) burst_set = 0;
+      if (mw && !mr) burst_set = 1;
+    end else begin
+      check((burst_set == 0) ? mr : mw, $sformatf("car %0d filter changed inside a burst", k));
+    end
+    check(fe_tag[SIR_TAG_SAT] == sat, $sformatf(
+          "car %0d output %0d sat %0d want %0d", k, out_cnt[k], fe_tag[SIR_TAG_SAT], sat));
+    check(fe_tag[SIR_TAG_RETUNE] == retune, $sformatf("car %0d output %0d retune", k, out_cnt[k]));
+    check(fe_tag[SIR_TAG_W-1:SIR_TAG_RETUNE+1] == '0, "unused tag bits set");
+    sat_seen += int'(sat);
+    retune_seen += int'(retune);
+    clip_seen += int'($signed(fe_i) == 32767 || $signed(fe_i) == -32768);
+
+    if (k == ISO_CAR && iso_record) begin
+      iso_i.push_back(int'($signed(fe_i)));
+      iso_q.push_back(int'($signed(fe_q)));
+      iso_tag.push_back(int'(fe_tag) & ~(3 << SIR_TAG_GEN_LSB));
+    end
+    if (k == ISO_CAR && iso_compare) begin
+      check(iso_idx < iso_i.size() && iso_i[iso_idx] == int'($signed(fe_i
+            )) && iso_q[iso_idx] == int'($signed(fe_q
+            )) && iso_tag[iso_idx] == (int'(fe_tag) & ~(3 << SIR_TAG_GEN_LSB)), $sformatf(
+            "isolation: car %0d output %0d differs from the run alone", k, iso_idx));
+      iso_idx++;
+    end
+
+    if (fe_last) begin
+      bursts_done++;
+      close_burst();
+    end
+  endtask
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $display("watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+    if (!rst_n) begin
+      mon_valid = 0;
+    end else begin
+      // pair taken in the previous clock: generation and clear apply now
+      if (mon_valid) begin
+        int k;
+        k = int'(mon_item.car);
+        if (int'(mon_item.gen) == cur_gen(k) && !(rf_restart_valid && rf_restart_car == k)) begin
+          if (ovf_mode[k] && acc_cnt[k] >= REGION) begin
+            expect_ovf.push_back(k);
+            if (mon_item.p.retune) pend_ret[k] = 1;
+          end else begin
+            pair_t p;
+            p = mon_item.p;
+            p.retune = p.retune | pend_ret[k];
+            pend_ret[k] = 0;
+            acc_q[k].push_back(p);
+            acc_cnt[k]++;
+          end
+        end
+      end
+      mon_valid = cic_valid;
+      mon_item.car = cic_tag[3:0];
+      mon_item.gen = cic_tag[5:4];
+      mon_item.p = {cic_data, 1'b0, 1'b0};
+      mon_item.p.sat = cic_tag[SIR_TAG_SAT];
+      mon_item.p.retune = cic_tag[SIR_TAG_RETUNE];
+
+      if (rf_restart_valid) model_restart(int'(rf_restart_car));
+
+      if (fe_valid && !presenting) begin
+        presenting  = 1;
+        present_cyc = cyc;
+      end
+      if (fe_valid && fe_ready) begin
+        on_output();
+        presenting = 0;
+        if (last_xfer_last && last_xfer_cyc == cyc - 1 &&
+            last_xfer_car != int'(fe_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W])) begin
+          tight_switch++;
+        end
+        last_xfer_cyc  = cyc;
+        last_xfer_car  = int'(fe_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+        last_xfer_last = fe_last;
+      end
+
+      if (fe_start_valid) begin
+        int k;
+        k = int'(fe_start_car);
+        starts_seen++;
+        start_q_car.push_back(k);
+        start_q_gen.push_back(int'(fe_start_gen));
+        start_q_cyc.push_back(cyc);
+        check(int'(fe_start_gen) == cur_gen(k) || cyc - restart_cyc[k] <= 2, $sformatf(
+              "fe_start car %0d with stale gen", k));
+        check(!(room_low_since[k] >= 0 && cyc - room_low_since[k] > 16), $sformatf(
+              "fe_start car %0d while acq_room low", k));
+      end
+
+      for (int k = 0; k < NC; k++) begin
+        int f;
+        f = int'(u_dut.u_inbuf.wr_ptr_q[k] - u_dut.u_inbuf.rd_ptr_q[k]);
+        if (f > fill_max && !ovf_mode[k]) fill_max = f;
+      end
+
+      if (fe_ovf_valid) begin
+        check(expect_ovf.size() > 0 && expect_ovf[0] == int'(fe_ovf_car), $sformatf(
+              "unexpected overflow of car %0d", fe_ovf_car));
+        if (expect_ovf.size() > 0) void'(expect_ovf.pop_front());
+        ovf_seen++;
+      end
+    end
+  end
+
+  task automatic model_reset_all();
+    for (int k = 0; k < NC; k++) begin
+      acc_q[k].delete();
+      acc_cnt[k] = 0;
+      out_cnt[k] = 0;
+      pend_ret[k] = 0;
+      restart_cyc[k] = cyc;
+    end
+    expect_ovf.delete();
+    start_q_car.delete();
+    start_q_gen.delete();
+    start_q_cyc.delete();
+    burst_open = 0;
+    burst_len = 0;
+    burst_set = -1;
+    presenting = 0;
+    last_xfer_last = 0;
+    fifo.delete();
+  endtask
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+  longint cyc_drv = 0;
+  always @(posedge clk) begin
+    cyc_drv <= cyc_drv + 1;
+    if (!rst_n) begin
+      // a pair waiting for the first clock after reset
+      cic_valid <= inject_first;
+      cic_tag   <= '0;
+      cic_data  <= 64'h0123_4567_89ab_cdef;
+      fe_ready  <= 1'b1;
+    end else begin
+      for (int k = 0; k < NC; k++) begin
+        if (src_on[k] && period[k] > 0 && (cyc_drv % period[k]) == phase[k]) begin
+          item_t it;
+          it.car = k[3:0];
+          it.gen = rf_gen[k*SIR_GEN_W+:SIR_GEN_W];
+          it.p   = make_pair(k);
+          fifo.push_back(it);
+          sent[k]++;
+        end
+      end
+      if (fifo.size() > 0) begin
+        item_t it;
+        it = fifo.pop_front();
+        cic_valid <= 1'b1;
+        cic_tag <= '0;
+        cic_tag[3:0] <= it.car;
+        cic_tag[5:4] <= it.gen;
+        cic_tag[SIR_TAG_SAT] <= it.p.sat;
+        cic_tag[SIR_TAG_RETUNE] <= it.p.retune;
+        cic_data <= {it.p.q1, it.p.i1, it.p.q0, it.p.i0};
+      end else begin
+        cic_valid <= 1'b0;
+        cic_data  <= 'x;
+      end
+      // the timing unit holds for one clock at a time
+      if (hold_left > 0) begin
+        hold_left <= hold_left - 1;
+        fe_ready  <= 1'b0;
+      end else if (fe_ready && int'($urandom_range(99)) < ready_pct) begin
+        hold_left <= int'($urandom_range(hold_max - 1));
+        fe_ready  <= 1'b0;
+      end else begin
+        fe_ready <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Control tasks
+  // ==========================================================================
+  task automatic tick(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic set_cfg(int k, int roll, int ratio, int spsfrac, int satth);
+    logic [SIR_CFG_W-1:0] cfg;
+    cfg = '0;
+    cfg[SIR_CFG_ENABLE] = 1'b1;
+    cfg[SIR_CFG_ROLLOFF_LSB+:2] = roll[1:0];
+    cfg[SIR_CFG_RATIO_LSB+:8] = ratio[7:0];
+    cfg[SIR_CFG_SPSFRAC_LSB+:8] = spsfrac[7:0];
+    cfg[SIR_CFG_SATTH_LSB+:8] = satth[7:0];
+    rf_cfg[k*SIR_CFG_W+:SIR_CFG_W] <= cfg;
+  endtask
+
+  // Restarts are driven from one process. The generation changes with the
+  // pulse, or one clock after it, and a restart can be aimed at the clock in
+  // which a burst of the carrier starts.
+  bit late_gen = 0;
+  bit req_pending = 0;
+  int req_car;
+  bit req_late;
+  bit req_at_start;
+  bit req_at_prep;
+  int late_car = -1;
+
+  always @(posedge clk) begin
+    rf_restart_valid <= 1'b0;
+    if (!rst_n) rf_gen <= '0;
+    if (late_car >= 0) begin
+      rf_gen[late_car*SIR_GEN_W+:SIR_GEN_W] <= rf_gen[late_car*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
+      late_car = -1;
+    end
+    if (req_pending && ((!req_at_start && !req_at_prep) ||
+        (req_at_start && u_dut.u_sched.start && int'(u_dut.u_sched.prep_car_q) == req_car) ||
+        (req_at_prep && u_dut.u_sched.prep_valid_q && int'(u_dut.u_sched.prep_car_q) == req_car)))
+        begin
+      rf_restart_valid <= 1'b1;
+      rf_restart_car   <= 4'(req_car);
+      if (req_late) late_car = req_car;
+      else rf_gen[req_car*SIR_GEN_W+:SIR_GEN_W] <= rf_gen[req_car*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
+      req_pending = 0;
+    end
+  end
+
+  task automatic restart(int k, int roll, int ratio, int spsfrac, int satth, bit at_start = 0,
+                         bit at_prep = 0);
+    set_cfg(k, roll, ratio, spsfrac, satth);
+    req_car = k;
+    req_late = late_gen;
+    req_at_start = at_start;
+    req_at_prep = at_prep;
+    req_pending = 1;
+    while (req_pending) tick(1);
+    tick(3);
+  endtask
+
+  task automatic set_room(int k, bit v);
+    acq_room[k] <= v;
+    if (!v && acq_room[k]) room_low_since[k] = cyc + 1;
+    if (v) room_low_since[k] = -1;
+  endtask
+
+  task automatic set_wide(int k, bit v);
+    if (acq_wide[k] != v) wide_change[k] = cyc + 1;
+    acq_wide[k] <= v;
+  endtask
+
+  task automatic stop_sources();
+    for (int k = 0; k < NC; k++) src_on[k] = 0;
+  endtask
+
+  // wait for the FIFO to empty and the engine to finish every full burst
+  task automatic drain(string name);
+    int quiet;
+    stop_sources();
+    quiet = 0;
+    while (quiet < 600) begin
+      tick(1);
+      if (fifo.size() == 0 && !fe_valid && !cic_valid) quiet++;
+      else quiet = 0;
+    end
+    for (int k = 0; k < NC; k++) begin
+      if (acq_room[k]) begin
+        check(out_cnt[k] == acc_cnt[k] - (acc_cnt[k] % BURST), $sformatf(
+              "%s: car %0d has %0d outputs for %0d accepted pairs", name, k, out_cnt[k], acc_cnt[k]
+              ));
+      end
+    end
+    check(expect_ovf.size() == 0, $sformatf(
+          "%s: %0d expected overflows missing", name, expect_ovf.size()));
+    expect_ovf.delete();
+    $display("%s: done at clock %0d, %0d bursts so far", name, cyc, bursts_done);
+  endtask
+
+  task automatic source(int k, int per, int ph, int a, int clip, int ret);
+    period[k] = per;
+    phase[k] = ph;
+    amp[k] = a;
+    clip_rate[k] = clip;
+    retune_rate[k] = ret;
+    clip_left[k] = 0;
+    sent[k] = 0;
+    src_on[k] = 1;
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  int rolls [16] = '{0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3};
+  int ratios[16] = '{2, 3, 4, 5, 6, 7, 8, 9, 12, 16, 34, 64, 128, 2, 3, 100};
+  int fracs [16] = '{0, 8, 24, 40, 100, 128, 136, 200, 255, 248, 72, 56, 17, 183, 231, 1};
+  int satths[16] = '{16, 0, 255, 32, 8, 64, 16, 4, 128, 20, 12, 40, 2, 200, 16, 24};
+
+  initial begin
+    rst_n = 1'b0;
+    rf_cfg = '0;
+
+    acq_wide = '0;
+    acq_room = '1;
+    ready_pct = 0;
+    lat_min = 1 << 30;
+    lat_max = 0;
+    burst_set = -1;
+    for (int k = 0; k < NC; k++) begin
+      ref_m[k] = new();
+      rng[k] = 32'h1234_5678 + 32'h9e37_79b9 * (k + 1);
+      src_on[k] = 0;
+      wide_change[k] = -1000;
+      room_low_since[k] = -1;
+      restart_cyc[k] = -1000;
+      ovf_mode[k] = 0;
+    end
+    tick(5);
+    rst_n = 1'b1;
+    tick(5);
+
+    // ------------------------------------------------------------------------
+    // 1: one carrier alone, every set switch at burst boundaries
+    // ------------------------------------------------------------------------
+    restart(3, 3, 2, 128, 16);
+    ready_pct = 5;
+    source(3, 4, 0, 12000, 300, 97);
+    tick(3000);
+    set_wide(3, 1);
+    tick(2000);
+    set_wide(3, 0);
+    tick(1500);
+    drain("single carrier");
+
+    // ------------------------------------------------------------------------
+    // 2: sixteen carriers interleaved, every class, roll-off and sps
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < NC; k++) begin
+      restart(k, rolls[k], ratios[k], fracs[k], satths[k]);
+      set_wide(k, (k % 5) == 0);
+    end
+    for (int k = 0; k < NC; k++) begin
+      source(k, 16 + 3 * k, k % 3, (k == 7) ? 32767 : 9000 + 1000 * k, 150 + 20 * k, 211);
+    end
+    ready_pct = 8;
+    for (int step = 0; step < 20; step++) begin
+      tick(1000);
+      set_wide(step % NC, !acq_wide[step%NC]);
+      if (step % 4 == 1) begin
+        set_room((step * 7) % NC, 0);
+        tick(60);
+        set_room((step * 7) % NC, 1);
+      end
+    end
+    drain("interleaved");
+
+    // ------------------------------------------------------------------------
+    // 3: plan at 400 MS/s, worst phase alignment, random holds, restarts
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < NC; k++) begin
+      restart(k, rolls[k], (k < 3) ? 2 : 34, fracs[k], satths[k]);
+      set_wide(k, 0);
+    end
+    // three carriers at R = 2 and thirteen at R = 34 give 0.941 pairs per clock
+    for (int k = 0; k < NC; k++) begin
+      source(k, (k < 3) ? 4 : 68, 0, 11000, 400, 0);
+    end
+    ready_pct = 2;
+    tick(12000);
+    // restarts of the prepared carrier before its burst starts
+    for (int n = 0; n < 3; n++) begin
+      restart(n * 5 + 4, rolls[n*5+4], 34, fracs[n*5+4], satths[n*5+4], 0, 1);
+      tick(1500);
+    end
+    // restarts in the clock of the first issue of a burst
+    for (int n = 0; n < 4; n++) begin
+      late_gen = n[0];
+      restart(n * 4 + 2, rolls[n*4+2], (n == 0) ? 2 : 34, fracs[n*4+2], satths[n*4+2], 1);
+      tick(1500);
+    end
+    // restarts in mid-burst
+    for (int n = 0; n < 6; n++) begin
+      int victim;
+      victim = (n * 5 + 1) % NC;
+      while (!(fe_start_valid && fe_start_car == victim)) tick(1);
+      tick(3 + 9 * n);
+      late_gen = n[0];
+      restart(victim, rolls[victim], (victim < 3) ? 2 : 34, fracs[victim], satths[victim]);
+      tick(1500);
+    end
+    late_gen = 0;
+    tick(6000);
+    drain("plan limit");
+    check(lat_min < (1 << 30), "latency measured");
+    check(tight_switch > 100, $sformatf("%0d carrier switches without a gap", tight_switch));
+
+    // ------------------------------------------------------------------------
+    // 4: overflow of one held carrier, the others untouched
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 4; k++) restart(k, rolls[k], 2, fracs[k], 16);
+    set_room(1, 0);
+    ovf_mode[1] = 1;
+    source(0, 5, 0, 8000, 0, 0);
+    source(1, 5, 1, 8000, 0, 7);
+    source(2, 9, 2, 8000, 0, 0);
+    source(3, 11, 3, 8000, 0, 0);
+    while (sent[1] < REGION + 20) tick(1);
+    src_on[1] = 0;
+    tick(200);
+    set_room(1, 1);
+    while (acc_q[1].size() > 0) tick(1);
+    ovf_mode[1] = 0;
+    source(1, 5, 1, 8000, 0, 0);
+    tick(4000);
+    drain("overflow");
+    check(ovf_seen == 20, $sformatf("%0d overflows reported, 20 expected", ovf_seen));
+
+    // ------------------------------------------------------------------------
+    // 5: isolation, one carrier alone and then with fifteen others
+    // ------------------------------------------------------------------------
+    rng[ISO_CAR] = 32'hcafe_f00d;
+    restart(ISO_CAR, 0, 3, 136, 20);
+    iso_record = 1;
+    source(ISO_CAR, 6, 0, 15000, 250, 0);
+    while (sent[ISO_CAR] < 1600) tick(1);
+    src_on[ISO_CAR] = 0;
+    drain("isolation, alone");
+    iso_record   = 0;
+
+    rng[ISO_CAR] = 32'hcafe_f00d;
+    // two carriers at R = 2, this one at R = 3 and thirteen at R = 24: 0.937 pairs per clock
+    for (int k = 0; k < NC; k++) restart(k, rolls[k], (k < 2) ? 2 : 24, fracs[k], satths[k]);
+    restart(ISO_CAR, 0, 3, 136, 20);
+    iso_compare = 1;
+    iso_idx = 0;
+    for (int k = 0; k < NC; k++) begin
+      if (k != ISO_CAR) source(k, (k < 2) ? 4 : 48, 0, 11000, 400, 0);
+    end
+    source(ISO_CAR, 6, 0, 15000, 250, 0);
+    ready_pct = 2;
+    while (sent[ISO_CAR] < 1600) tick(1);
+    src_on[ISO_CAR] = 0;
+    drain("isolation, shared");
+    iso_compare = 0;
+    check(iso_idx == iso_i.size() && iso_idx > 0, $sformatf(
+          "isolation: %0d of %0d outputs compared", iso_idx, iso_i.size()));
+
+    // ------------------------------------------------------------------------
+    // 6: random restarts, filter and room changes, holds of up to 3 clocks
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < NC; k++) begin
+      restart(k, int'($urandom_range(3)), (k < 2) ? 2 : int'($urandom_range(128, 3)),
+              int'($urandom_range(255)), int'($urandom_range(64)));
+      set_wide(k, $urandom_range(1));
+    end
+    for (int k = 0; k < NC; k++) begin
+      source(k, (k < 2) ? 4 : int'($urandom_range(200, 40)), int'($urandom_range(3)),
+             int'($urandom_range(30000, 2000)), int'($urandom_range(400, 50)), 131);
+    end
+    ready_pct = 3;
+    hold_max  = 3;
+    for (int n = 0; n < 40; n++) begin
+      int k;
+      tick(int'($urandom_range(900, 300)));
+      k = int'($urandom_range(NC - 1));
+      case ($urandom_range(
+          2
+      ))
+        0: begin
+          if (cyc - restart_cyc[k] > SIR_RESTART_GUARD) begin
+            restart(k, int'($urandom_range(3)), (k < 2) ? 2 : int'($urandom_range(128, 3)),
+                    int'($urandom_range(255)), int'($urandom_range(64)));
+          end
+        end
+        1: set_wide(k, !acq_wide[k]);
+        default: begin
+          if (k >= 2) begin
+            set_room(k, 0);
+            tick(int'($urandom_range(60, 5)));
+            set_room(k, 1);
+          end
+        end
+      endcase
+    end
+    hold_max = 1;
+    drain("random");
+
+    // ------------------------------------------------------------------------
+    // 6: reset in mid-traffic, a pair in the first clock after it
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 8; k++) restart(k, rolls[k], ratios[k], fracs[k], satths[k]);
+    for (int k = 0; k < 8; k++) source(k, 12 + 5 * k, k, 10000, 300, 150);
+    ready_pct = 5;
+    tick(3000);
+    @(negedge clk);
+    rst_n = 1'b0;
+    stop_sources();
+    model_reset_all();
+    inject_first = 1;
+    tick(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    tick(1);
+    inject_first = 0;
+    tick(20);
+    check(acc_cnt[0] == 1, "pair in the first clock after reset accepted");
+    for (int k = 0; k < 8; k++) restart(k, rolls[k], ratios[k], fracs[k], satths[k]);
+    for (int k = 0; k < 8; k++) source(k, 12 + 5 * k, k, 10000, 300, 150);
+    tick(4000);
+    drain("reset in traffic");
+
+    for (int r = 0; r < 4; r++) begin
+      for (int f = 0; f < 2; f++) begin
+        check(cov_set[r][f] > 0, $sformatf("no burst with roll-off %0d filter %0d", r, f));
+      end
+      check(cov_cls[r] > 0, $sformatf("no burst with ratio class %0d", r));
+    end
+    check(cov_mid > 0, "no burst midway between grid points");
+    check(sat_seen > 0 && retune_seen > 0 && clip_seen > 0, "tags and clipping exercised");
+    check(starts_seen - bursts_done >= 10, "restarts aborted running bursts");
+    $display("bursts %0d, starts %0d, stale outputs held %0d", bursts_done, starts_seen,
+             stale_outputs);
+    $display("outputs with sat %0d, retune %0d, clipped %0d, midway bursts %0d", sat_seen,
+             retune_seen, clip_seen, cov_mid);
+    $display("carrier switches without a gap %0d", tight_switch);
+    $display("largest region fill outside the overflow test %0d pairs", fill_max);
+    $display("latency fe_start to first output: %0d to %0d clocks", lat_min, lat_max);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "filter engine test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
++incdir+rtl/filter
+rtl/filter/sir_fe_mac.v
+rtl/filter/sir_fe_fold.v
+rtl/filter/sir_fe_ctx.v
+rtl/filter/sir_fe_halfband.v
+rtl/filter/sir_fe_comp.v
+rtl/filter/sir_fe_rrc.v
+rtl/filter/sir_fe_coef.v
+rtl/filter/sir_fe_inbuf.v
+rtl/filter/sir_fe_sched.v
+rtl/filter/sir_filter_engine.v

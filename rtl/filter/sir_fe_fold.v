@@ -1,0 +1,136 @@
+// ============================================================================
+// sir_fe_fold.v : delay line and symmetric fold of one filter
+// ============================================================================
+
+module sir_fe_fold #(
+    parameter integer N = 9
+) (
+    clk,
+    rst_n,
+    adv,
+    in_valid,
+    in_info,
+    in_data,
+    ctx_swap,
+    ctx_old_valid,
+    ctx_old_car,
+    ctx_old_gen,
+    ctx_old,
+    ctx_shadow,
+    pre_valid,
+    pre_info,
+    pre_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sir_defs.vh"
+  `include "sir_fe_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer KEEP = N - 1;
+  localparam integer U = (N + 1) / 2;
+  localparam integer CTX_W = KEEP * SIR_FE_CPX_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire adv;
+  input wire in_valid;
+  input wire [SIR_FE_INFO_W-1:0] in_info;
+  input wire [SIR_FE_CPX_W-1:0] in_data;
+  output wire ctx_swap;
+  output wire ctx_old_valid;
+  output wire [SIR_CAR_W-1:0] ctx_old_car;
+  output wire [SIR_GEN_W-1:0] ctx_old_gen;
+  output wire [CTX_W-1:0] ctx_old;
+  input wire [CTX_W-1:0] ctx_shadow;
+  output wire pre_valid;
+  output wire [SIR_FE_INFO_W-1:0] pre_info;
+  output wire [2*U*SIR_FE_PRE_W-1:0] pre_data;
+
+  // ==========================================================================
+  // Delay line and owner
+  // ==========================================================================
+  reg own_valid_q;
+  reg [SIR_CAR_W-1:0] own_car_q;
+  reg [SIR_GEN_W-1:0] own_gen_q;
+  reg [N*SIR_FE_CPX_W-1:0] win_q;
+
+  wire [SIR_CAR_W-1:0] in_car = in_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_GEN_W-1:0] in_gen = in_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W];
+  wire step = adv && in_valid;
+  wire [CTX_W-1:0] cur_ctx = win_q[CTX_W-1:0];
+
+  wire swap_sel = in_valid && (!own_valid_q || (own_car_q != in_car) || (own_gen_q != in_gen));
+
+  assign ctx_swap      = adv && swap_sel;
+  assign ctx_old_valid = own_valid_q;
+  assign ctx_old_car   = own_car_q;
+  assign ctx_old_gen   = own_gen_q;
+  assign ctx_old       = cur_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_valid_q <= 1'b0;
+      own_car_q   <= {SIR_CAR_W{1'b0}};
+      own_gen_q   <= {SIR_GEN_W{1'b0}};
+    end else if (step) begin
+      own_valid_q <= 1'b1;
+      own_car_q   <= in_car;
+      own_gen_q   <= in_gen;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step) begin
+      win_q <= {swap_sel ? ctx_shadow : cur_ctx, in_data};
+    end
+  end
+
+  // ==========================================================================
+  // Fold
+  // ==========================================================================
+  reg                        win_valid_q;
+  reg [   SIR_FE_INFO_W-1:0] win_info_q;
+  reg                        pre_valid_q;
+  reg [   SIR_FE_INFO_W-1:0] pre_info_q;
+  reg [2*U*SIR_FE_PRE_W-1:0] pre_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_valid_q <= 1'b0;
+      pre_valid_q <= 1'b0;
+    end else if (adv) begin
+      win_valid_q <= in_valid;
+      pre_valid_q <= win_valid_q;
+    end
+  end
+
+  integer u, lane;
+  always @(posedge clk) begin
+    if (adv) begin
+      win_info_q <= in_info;
+      pre_info_q <= win_info_q;
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        for (u = 0; u < U; u = u + 1) begin
+          if (u == N - 1 - u) begin
+            pre_q[(lane*U+u)*SIR_FE_PRE_W+:SIR_FE_PRE_W] <= {
+              win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+SIR_SMP_W-1],
+              win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+:SIR_SMP_W]
+            };
+          end else begin
+            pre_q[(lane*U+u)*SIR_FE_PRE_W+:SIR_FE_PRE_W] <=
+                {win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+SIR_SMP_W-1],
+                 win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+:SIR_SMP_W]} +
+                {win_q[(N-1-u)*SIR_FE_CPX_W+lane*SIR_SMP_W+SIR_SMP_W-1],
+                 win_q[(N-1-u)*SIR_FE_CPX_W+lane*SIR_SMP_W+:SIR_SMP_W]};
+          end
+        end
+      end
+    end
+  end
+
+  assign pre_valid = pre_valid_q;
+  assign pre_info  = pre_info_q;
+  assign pre_data  = pre_q;
+
+endmodule

@@ -1,0 +1,157 @@
+// ============================================================================
+// sir_fe_mac.v : multiply, adder tree, round and saturate
+// ============================================================================
+
+module sir_fe_mac #(
+    parameter integer TERMS = 5,
+    parameter integer EXTRA = 0,
+    parameter integer SHIFT = 15,
+    parameter integer LANES = 2
+) (
+    clk,
+    rst_n,
+    adv,
+    in_valid,
+    in_info,
+    in_pre,
+    in_coef,
+    in_extra,
+    out_valid,
+    out_info,
+    out_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sir_defs.vh"
+  `include "sir_fe_defs.vh"
+  `include "sir_fe_tables.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire adv;
+  input wire in_valid;
+  input wire [SIR_FE_INFO_W-1:0] in_info;
+  input wire [LANES*TERMS*SIR_FE_PRE_W-1:0] in_pre;
+  input wire [TERMS*SIR_FE_COEF_W-1:0] in_coef;
+  input wire [LANES*SIR_FE_ACC_W-1:0] in_extra;
+  output wire out_valid;
+  output wire [SIR_FE_INFO_W-1:0] out_info;
+  output wire [LANES*SIR_SMP_W-1:0] out_data;
+
+  function integer clog2;
+    input integer value;
+    integer v;
+    begin
+      v = value - 1;
+      clog2 = 0;
+      while (v > 0) begin
+        clog2 = clog2 + 1;
+        v = v >> 1;
+      end
+    end
+  endfunction
+
+  localparam integer LEAVES = TERMS + EXTRA;
+  localparam integer LEVELS = clog2(LEAVES);
+  localparam integer P = 1 << LEVELS;
+  localparam integer DEPTH = LEVELS + 2;
+  localparam integer COEF_W = SIR_FE_COEF_W;
+  localparam signed [SIR_FE_ACC_W-1:0] ROUND = 1 <<< (SHIFT - 1);
+  localparam signed [SIR_FE_ACC_W-1:0] SMP_MAX = (1 <<< (SIR_SMP_W - 1)) - 1;
+  localparam signed [SIR_FE_ACC_W-1:0] SMP_MIN = -(1 <<< (SIR_SMP_W - 1));
+
+  // ==========================================================================
+  // Sideband pipeline
+  // ==========================================================================
+  reg [DEPTH-1:0] valid_q;
+  reg [SIR_FE_INFO_W-1:0] info_q[0:DEPTH-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {DEPTH{1'b0}};
+    end else if (adv) begin
+      valid_q <= {valid_q[DEPTH-2:0], in_valid};
+    end
+  end
+
+  integer s;
+  always @(posedge clk) begin
+    if (adv) begin
+      info_q[0] <= in_info;
+      for (s = 1; s < DEPTH; s = s + 1) begin
+        info_q[s] <= info_q[s-1];
+      end
+    end
+  end
+
+  assign out_valid = valid_q[DEPTH-1];
+
+  generate
+    if (EXTRA == 0) begin : g_no_extra
+      wire unused_extra = ^in_extra;
+    end
+  endgenerate
+  assign out_info = info_q[DEPTH-1];
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  genvar lane, j;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      reg signed [SIR_FE_ACC_W-1:0] node_q[1:2*P-1];
+      reg signed [SIR_SMP_W-1:0] out_q;
+      wire signed [SIR_FE_ACC_W-1:0] rounded = node_q[1] + ROUND;
+      wire signed [SIR_FE_ACC_W-1:0] scaled = rounded >>> SHIFT;
+
+      // products and padding leaves
+      for (j = 0; j < P; j = j + 1) begin : g_leaf
+        if (j < TERMS) begin : g_prod
+          wire signed [SIR_FE_PRE_W-1:0] pre = in_pre[(lane*TERMS+j)*SIR_FE_PRE_W+:SIR_FE_PRE_W];
+          wire signed [COEF_W-1:0] coef = in_coef[j*COEF_W+:COEF_W];
+          always @(posedge clk) begin
+            if (adv) begin
+              node_q[P+j] <= pre * coef;
+            end
+          end
+        end else if (j == TERMS && EXTRA != 0) begin : g_extra
+          always @(posedge clk) begin
+            if (adv) begin
+              node_q[P+j] <= in_extra[lane*SIR_FE_ACC_W+:SIR_FE_ACC_W];
+            end
+          end
+        end else begin : g_pad
+          always @(posedge clk) begin
+            node_q[P+j] <= {SIR_FE_ACC_W{1'b0}};
+          end
+        end
+      end
+
+      // adder tree, one level per stage
+      for (j = 1; j < P; j = j + 1) begin : g_node
+        always @(posedge clk) begin
+          if (adv) begin
+            node_q[j] <= node_q[2*j] + node_q[2*j+1];
+          end
+        end
+      end
+
+      // round half up and saturate
+      always @(posedge clk) begin
+        if (adv) begin
+          if (scaled > SMP_MAX) begin
+            out_q <= SMP_MAX[SIR_SMP_W-1:0];
+          end else if (scaled < SMP_MIN) begin
+            out_q <= SMP_MIN[SIR_SMP_W-1:0];
+          end else begin
+            out_q <= scaled[SIR_SMP_W-1:0];
+          end
+        end
+      end
+
+      assign out_data[lane*SIR_SMP_W+:SIR_SMP_W] = out_q;
+    end
+  endgenerate
+
+endmodule
