@@ -1,0 +1,4 @@
++incdir+rtl/common
+-f rtl/timing/files.f
+dv/sva/sir_timing_sva.sv
+dv/unit/timing/tb_timing.sv

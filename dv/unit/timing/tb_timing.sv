@@ -1,0 +1,877 @@
+// ============================================================================
+// tb_timing.sv : timing recovery unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module automatic tb_timing;
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer LOOP_DELAY = 10;
+  localparam integer WATCHDOG = 2_000_000;
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic [NC*SIR_CFG_W-1:0] rf_cfg = '0;
+  logic [NC*SIR_GEN_W-1:0] rf_gen = '0;
+  logic                    rf_restart_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] rf_restart_car = '0;
+  logic                    fe_valid = 1'b0;
+  logic                    fe_ready;
+  logic [   SIR_TAG_W-1:0] fe_tag = '0;
+  logic [   SIR_SMP_W-1:0] fe_i = '0;
+  logic [   SIR_SMP_W-1:0] fe_q = '0;
+  logic                    fe_last = 1'b0;
+  logic                    tim_valid;
+  logic [   SIR_TAG_W-1:0] tim_tag;
+  logic [   SIR_SMP_W-1:0] tim_i;
+  logic [   SIR_SMP_W-1:0] tim_q;
+  logic                    tim_bend_valid;
+  logic [   SIR_CAR_W-1:0] tim_bend_car;
+  logic [   SIR_GEN_W-1:0] tim_bend_gen;
+
+  sir_timing u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_cfg          (rf_cfg),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .fe_valid        (fe_valid),
+      .fe_ready        (fe_ready),
+      .fe_tag          (fe_tag),
+      .fe_i            (fe_i),
+      .fe_q            (fe_q),
+      .fe_last         (fe_last),
+      .tim_valid       (tim_valid),
+      .tim_tag         (tim_tag),
+      .tim_i           (tim_i),
+      .tim_q           (tim_q),
+      .tim_bend_valid  (tim_bend_valid),
+      .tim_bend_car    (tim_bend_car),
+      .tim_bend_gen    (tim_bend_gen)
+  );
+
+  always #1 clk = !clk;
+
+  int unsigned cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Reference model, written from the arithmetic in the timing datasheet
+  // ==========================================================================
+  typedef struct {
+    int i;
+    int q;
+    bit ontime;
+    bit sat;
+    bit retune;
+    int sym;
+  } out_t;
+
+  typedef struct {
+    int hist_i[3];
+    int hist_q[3];
+    longint resid;
+    longint step;
+    bit step_ok;
+    bit ontime_next;
+    int sym;
+    bit pend_sat;
+    bit pend_retune;
+    longint ring[LOOP_DELAY];
+    int prev_i;
+    int prev_q;
+    bit prev_sat;
+    bit prev_ok;
+    int mid_i;
+    int mid_q;
+    bit mid_sat;
+    longint avg;
+    longint integ;
+  } ref_t;
+
+  ref_t ref_state[NC];
+  longint integ_log[NC][$];
+  longint ref_cfg_step[NC];
+  int ref_cfg_kp[NC];
+  int ref_cfg_ki[NC];
+
+  function automatic void ref_clear(int car);
+    ref_t blank;
+    blank.hist_i = '{0, 0, 0};
+    blank.hist_q = '{0, 0, 0};
+    blank.resid = 0;
+    blank.step = 0;
+    blank.step_ok = 0;
+    blank.ontime_next = 0;
+    blank.sym = 0;
+    blank.pend_sat = 0;
+    blank.pend_retune = 0;
+    foreach (blank.ring[n]) blank.ring[n] = 0;
+    blank.prev_i = 0;
+    blank.prev_q = 0;
+    blank.prev_sat = 0;
+    blank.prev_ok = 0;
+    blank.mid_i = 0;
+    blank.mid_q = 0;
+    blank.mid_sat = 0;
+    blank.avg = 0;
+    blank.integ = 0;
+    ref_state[car] = blank;
+  endfunction
+
+  function automatic longint clamp(longint v, longint lo, longint hi);
+    return (v < lo) ? lo : (v > hi) ? hi : v;
+  endfunction
+
+  function automatic longint clamp_step(longint v);
+    return clamp(v, 64'd8388608, 64'd17825792);  // 0.5 to 1.0625 in U2.24
+  endfunction
+
+  function automatic longint seed(int index);
+    longint den = 129 + 2 * index;
+    return (2 * (64'd1 << 23) + den) / (2 * den);
+  endfunction
+
+  function automatic int calc_mu(longint num, longint step);
+    longint half = (step >> 24) & 1;
+    longint norm = half ? ((step >> 1) & 64'hFFFFFF) : (step & 64'hFFFFFF);
+    longint r0 = seed(int'((norm >> 17) & 63));
+    longint e = ((norm >> 6) * r0) >> 16;
+    longint f = ((64'd1 << 18) - e) & 64'h3FFFF;
+    longint r1 = ((r0 * f) >> 16) & 64'h3FFFF;
+    longint frac = (num >> 7) * r1;
+    if (half) begin
+      if ((frac >> 34) != 0) return 16'hFFFF;
+      return int'((frac >> 18) & 64'hFFFF);
+    end
+    if ((frac >> 33) != 0) return 16'hFFFF;
+    return int'((frac >> 17) & 64'hFFFF);
+  endfunction
+
+  function automatic int farrow(int x0, int x1, int x2, int x3, int mu);
+    longint c3 = x3 - x0 + 3 * (x1 - x2);
+    longint c2 = 3 * (x0 + x2 - 2 * x1);
+    longint c1 = 6 * x2 - 2 * x0 - 3 * x1 - x3;
+    longint h2 = ((c3 * mu) >>> 12) + (c2 * 16);
+    longint h1 = ((h2 * mu) >>> 16) + (c1 * 16);
+    longint p1 = (h1 * mu) >>> 16;
+    longint sc = (p1 * 10923) >>> 16;
+    longint y = (x1 * 16 + sc + 8) >>> 4;
+    return int'(clamp(y, -32768, 32767));
+  endfunction
+
+  function automatic int lead_one(longint v);
+    int pos = 0;
+    for (int b = 0; b < 32; b++) if ((v >> b) & 1) pos = b;
+    return pos;
+  endfunction
+
+  function automatic void ref_loop(int car, out_t o);
+    ref_t s = ref_state[car];
+    if (!o.ontime) begin
+      s.mid_i   = o.i;
+      s.mid_q   = o.q;
+      s.mid_sat = o.sat;
+    end else begin
+      longint ted = longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
+      longint pwr = (longint'(o.i) * o.i + longint'(o.q) * o.q) >> 1;
+      bit frozen = o.sat || s.prev_sat || s.mid_sat || !s.prev_ok;
+      int lead = lead_one(s.avg);
+      int shift = (lead > 12) ? lead - 12 : 0;
+      longint wide = ted * 1024;
+      longint prop = (frozen || ref_cfg_kp[car] == 15) ? 0 : clamp(
+          wide >>> (shift + ref_cfg_kp[car]), -1048576, 1048576
+      );
+      longint inc = (frozen || ref_cfg_ki[car] == 15) ? 0 : clamp(
+          wide >>> (shift + ref_cfg_ki[car]), -1048576, 1048576
+      );
+      if (!o.sat) s.avg = (s.avg == 0) ? pwr : s.avg - (s.avg >> 3) + (pwr >> 3);
+      s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
+      s.integ = clamp(s.integ + inc, -524288, 524288);
+      integ_log[car].push_back(s.integ);
+      s.prev_i   = o.i;
+      s.prev_q   = o.q;
+      s.prev_sat = o.sat;
+      s.prev_ok  = 1;
+    end
+    ref_state[car] = s;
+  endfunction
+
+  // outputs of one input, in order, loop applied
+  function automatic void ref_input(int car, int xi, int xq, bit sat, bit retune,
+                                    ref out_t outs[$]);
+    ref_t s = ref_state[car];
+    longint nominal = clamp_step(ref_cfg_step[car]);
+    longint step = s.step_ok ? s.step : nominal;
+    longint d = s.resid - step;
+    int strobes = (d >= 0) ? 0 : (d >= -(64'd1 << 24)) ? 1 : 2;
+    bit first_on = s.ontime_next;
+    bit has_on = (strobes == 2) || (strobes == 1 && first_on);
+    longint load = clamp_step(nominal + s.ring[s.sym]);
+    bit ev_sat = sat || s.pend_sat;
+    bit ev_ret = retune || s.pend_retune;
+    int on_sym = s.sym;
+    outs = {};
+    for (int j = 0; j < strobes; j++) begin
+      out_t o;
+      int   mu = calc_mu(j ? s.resid + (64'd1 << 24) : s.resid, step);
+      o.i = farrow(s.hist_i[2], s.hist_i[1], s.hist_i[0], xi, mu);
+      o.q = farrow(s.hist_q[2], s.hist_q[1], s.hist_q[0], xq, mu);
+      o.ontime = j ? !first_on : first_on;
+      o.sat = ev_sat;
+      o.retune = j ? 1'b0 : ev_ret;
+      o.sym = on_sym;
+      outs.push_back(o);
+    end
+    s.hist_i[2] = s.hist_i[1];
+    s.hist_i[1] = s.hist_i[0];
+    s.hist_i[0] = xi;
+    s.hist_q[2] = s.hist_q[1];
+    s.hist_q[1] = s.hist_q[0];
+    s.hist_q[0] = xq;
+    s.resid = d & 64'hFFFFFF;
+    s.ontime_next = first_on ^ strobes[0];
+    s.pend_sat = (strobes == 0) && ev_sat;
+    s.pend_retune = (strobes == 0) && ev_ret;
+    if (has_on) begin
+      s.step = load;
+      s.step_ok = 1;
+      s.sym = (s.sym + 1) % LOOP_DELAY;
+    end
+    ref_state[car] = s;
+    foreach (outs[n]) ref_loop(car, outs[n]);
+  endfunction
+
+  // ==========================================================================
+  // Stimulus and scoreboard
+  // ==========================================================================
+  typedef struct {
+    int car;
+    int i;
+    int q;
+    bit sat;
+    bit retune;
+    bit last;
+    bit restart;
+    bit stale;
+  } item_t;
+
+  item_t stim[$];
+  out_t expect_q[NC][$];
+  int bend_expect[NC][$];  // outputs expected before each burst end
+  int got_count[NC];
+  int exp_count[NC];
+  int bend_count[NC];
+  int mismatches;
+  int stale_seen;
+  int ready_low;
+  int doubles_seen;
+  int gap_max;
+  int ontime_log_i[$];
+  int ontime_log_q[$];
+  int log_car;
+  bit order_bad;
+  bit last_ontime[NC];
+  bit seen_any[NC];
+
+  always @(posedge clk) begin
+    if (rst_n && tim_valid) begin
+      int c = int'(tim_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+      if (tim_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] != rf_gen[c*SIR_GEN_W+:SIR_GEN_W]) begin
+        stale_seen++;
+      end else if (expect_q[c].size() == 0) begin
+        mismatches++;
+        if (mismatches < 10) $display("unexpected output car %0d", c);
+      end else begin
+        out_t e = expect_q[c].pop_front();
+        bit ok = (e.i == $signed(
+            tim_i
+        )) && (e.q == $signed(
+            tim_q
+        )) && (e.ontime == tim_tag[SIR_TAG_ONTIME]) && (e.sat == tim_tag[SIR_TAG_SAT]) &&
+            (e.retune == tim_tag[SIR_TAG_RETUNE]) && (tim_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W] == 0) &&
+            !tim_tag[SIR_TAG_FIRST];
+        if (!ok) begin
+          mismatches++;
+          if (mismatches < 10) begin
+            $display(
+                "mismatch car %0d out %0d: got %0d %0d on%0b sat%0b ret%0b exp %0d %0d on%0b sat%0b ret%0b",
+                c, got_count[c], $signed(tim_i), $signed(tim_q), tim_tag[SIR_TAG_ONTIME],
+                tim_tag[SIR_TAG_SAT], tim_tag[SIR_TAG_RETUNE], e.i, e.q, e.ontime, e.sat, e.retune);
+          end
+        end
+        if (seen_any[c] && last_ontime[c] == tim_tag[SIR_TAG_ONTIME]) order_bad = 1;
+        seen_any[c] = 1;
+        last_ontime[c] = tim_tag[SIR_TAG_ONTIME];
+        got_count[c]++;
+        if (c == log_car && tim_tag[SIR_TAG_ONTIME]) begin
+          ontime_log_i.push_back($signed(tim_i));
+          ontime_log_q.push_back($signed(tim_q));
+        end
+      end
+    end
+    if (rst_n && tim_bend_valid) begin
+      int c = int'(tim_bend_car);
+      if (tim_bend_gen == rf_gen[c*SIR_GEN_W+:SIR_GEN_W]) begin
+        int due;
+        due = (bend_expect[c].size() != 0) ? bend_expect[c].pop_front() : -1;
+        // every output of the burst has left by its end marker
+        if (due != got_count[c]) begin
+          mismatches++;
+          if (mismatches < 10)
+            $display("burst end car %0d after %0d outputs, expected %0d", c, got_count[c], due);
+        end
+        bend_count[c]++;
+      end
+    end
+    if (rst_n && !fe_ready) ready_low++;
+  end
+
+  // --------------------------------------------------------------------------
+  // Driver
+  // --------------------------------------------------------------------------
+  task automatic drive(input int gap_pct);
+    int n = 0;
+    while (n < stim.size()) begin
+      if (stim[n].restart) begin
+        @(negedge clk);
+        fe_valid = 1'b0;
+        rf_restart_valid = 1'b1;
+        rf_restart_car = stim[n].car[SIR_CAR_W-1:0];
+        rf_gen[stim[n].car*SIR_GEN_W+:SIR_GEN_W] += 1;
+        expect_q[stim[n].car] = {};
+        bend_expect[stim[n].car] = {};
+        got_count[stim[n].car] = 0;
+        seen_any[stim[n].car] = 0;
+        @(negedge clk);
+        rf_restart_valid = 1'b0;
+        n++;
+        continue;
+      end
+      @(negedge clk);
+      if ($urandom_range(99) < gap_pct) begin
+        fe_valid = 1'b0;
+        continue;
+      end
+      fe_valid = 1'b1;
+      fe_tag = '0;
+      fe_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W] = stim[n].car[SIR_CAR_W-1:0];
+      fe_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] = rf_gen[stim[n].car*SIR_GEN_W+:SIR_GEN_W] +
+                                           (stim[n].stale ? 2'd3 : 2'd0);
+      fe_tag[SIR_TAG_SAT] = stim[n].sat;
+      fe_tag[SIR_TAG_RETUNE] = stim[n].retune;
+      fe_i = stim[n].i[15:0];
+      fe_q = stim[n].q[15:0];
+      fe_last = stim[n].last;
+      @(posedge clk);
+      while (!fe_ready) @(posedge clk);
+      n++;
+    end
+    @(negedge clk);
+    fe_valid = 1'b0;
+    repeat (40) @(posedge clk);
+  endtask
+
+  // restart expectations after a mid-stream restart are rebuilt by the driver
+  task automatic run_case(input string name, input int gap_pct);
+    int bad_before = failed;
+    for (int c = 0; c < NC; c++) begin
+      got_count[c]  = 0;
+      bend_count[c] = 0;
+      seen_any[c]   = 0;
+    end
+    mismatches = 0;
+    stale_seen = 0;
+    order_bad  = 0;
+    prepare_split();
+    drive(gap_pct);
+    check(mismatches == 0, {name, ": outputs bit-exact"});
+    for (int c = 0; c < NC; c++) begin
+      check(expect_q[c].size() == 0, $sformatf(
+            "%s: car %0d all outputs seen (%0d left)", name, c, expect_q[c].size()));
+    end
+    check(stale_seen == 0, {name, ": no stale output"});
+    check(!order_bad, {name, ": midpoint and on-time alternate"});
+    if (failed == bad_before) $display("case %s ok", name);
+  endtask
+
+  // expectations for stimulus with restarts: each restart starts a fresh reference
+  item_t tail[$];
+  task automatic prepare_split();
+    // reference runs up to the first restart, the rest is prepared when the
+    // driver reaches each restart
+    for (int c = 0; c < NC; c++) ref_clear(c);
+    for (int c = 0; c < NC; c++) begin
+      expect_q[c] = {};
+      bend_expect[c] = {};
+      exp_count[c] = 0;
+    end
+    foreach (stim[n]) begin
+      out_t outs[$];
+      if (stim[n].restart) begin
+        // later items of this carrier belong to the new generation
+        ref_clear(stim[n].car);
+        restart_marks.push_back(n);
+        continue;
+      end
+      if (stim[n].stale) continue;
+      ref_input(stim[n].car, stim[n].i, stim[n].q, stim[n].sat, stim[n].retune, outs);
+      if (pending_after_restart(stim[n].car, n)) begin
+        foreach (outs[m]) post_q[stim[n].car].push_back(outs[m]);
+        post_count[stim[n].car] += outs.size();
+        if (stim[n].last) post_bend[stim[n].car].push_back(post_count[stim[n].car]);
+      end else begin
+        foreach (outs[m]) expect_q[stim[n].car].push_back(outs[m]);
+        exp_count[stim[n].car] += outs.size();
+        if (stim[n].last) bend_expect[stim[n].car].push_back(exp_count[stim[n].car]);
+      end
+    end
+  endtask
+
+  int restart_marks[$];
+  out_t post_q[NC][$];
+  int post_bend[NC][$];
+  int post_count[NC];
+
+  function automatic bit pending_after_restart(int car, int index);
+    foreach (restart_marks[m]) begin
+      if (stim[restart_marks[m]].car == car && restart_marks[m] < index) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit same_outs(out_t a[$], out_t b[$]);
+    if (a.size() != b.size()) return 0;
+    foreach (a[n]) begin
+      if (a[n].i != b[n].i || a[n].q != b[n].q || a[n].ontime != b[n].ontime) return 0;
+    end
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Signal generators
+  // ==========================================================================
+  function automatic real rc_pulse(real t, real beta);
+    real pi = 3.14159265358979;
+    real s;
+    real den;
+    if (t > -1e-9 && t < 1e-9) return 1.0;
+    s   = $sin(pi * t) / (pi * t);
+    den = 1.0 - (2.0 * beta * t) * (2.0 * beta * t);
+    if (den < 1e-6 && den > -1e-6) return (pi / 4.0) * s;
+    return s * $cos(pi * beta * t) / den;
+  endfunction
+
+  int sym_i[];
+  int sym_q[];
+
+  // raised-cosine QPSK sampled at sps_true samples per symbol, offset tau symbols
+  task automatic make_psk(input int car, input int nsamp, input real sps_true, input real tau,
+                          input real amp, input int seed_value, ref int xs_i[$], ref int xs_q[$]);
+    int nsym = int'(nsamp / sps_true) + 40;
+    int unused = $urandom(seed_value);
+    sym_i = new[nsym];
+    sym_q = new[nsym];
+    foreach (sym_i[k]) begin
+      sym_i[k] = $urandom_range(1) ? 1 : -1;
+      sym_q[k] = $urandom_range(1) ? 1 : -1;
+    end
+    xs_i = {};
+    xs_q = {};
+    for (int n = 0; n < nsamp; n++) begin
+      real t = n / sps_true - tau;
+      real vi = 0.0;
+      real vq = 0.0;
+      int  k0 = int'($floor(t));
+      for (int k = k0 - 8; k <= k0 + 8; k++) begin
+        if (k >= 0 && k < nsym) begin
+          real p = rc_pulse(t - k, 0.35);
+          vi += sym_i[k] * p;
+          vq += sym_q[k] * p;
+        end
+      end
+      xs_i.push_back(int'(clamp(longint'($rtoi(vi * amp + (vi >= 0 ? 0.5 : -0.5))), -32768, 32767
+                     )));
+      xs_q.push_back(int'(clamp(longint'($rtoi(vq * amp + (vq >= 0 ? 0.5 : -0.5))), -32768, 32767
+                     )));
+    end
+  endtask
+
+  function automatic longint step_of(real sps);
+    return longint'($rtoi(2.0 / sps * 16777216.0 + 0.5));
+  endfunction
+
+  task automatic set_cfg(input int car, input longint step, input int kp, input int ki);
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_ENABLE] = 1'b1;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_STEP_LSB+:SIR_TIM_STEP_W] = step[SIR_TIM_STEP_W-1:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KP_LSB+:4] = kp[3:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KI_LSB+:4] = ki[3:0];
+    ref_cfg_step[car] = step;
+    ref_cfg_kp[car] = kp;
+    ref_cfg_ki[car] = ki;
+  endtask
+
+  task automatic restart_all();
+    for (int c = 0; c < NC; c++) begin
+      @(negedge clk);
+      rf_restart_valid = 1'b1;
+      rf_restart_car   = c[SIR_CAR_W-1:0];
+      rf_gen[c*SIR_GEN_W+:SIR_GEN_W] += 1;
+    end
+    @(negedge clk);
+    rf_restart_valid = 1'b0;
+    for (int c = 0; c < NC; c++) ref_clear(c);
+  endtask
+
+  // items for one carrier in bursts of 32 with the last flag
+  task automatic push_burst(input int car, input int xs_i[$], input int xs_q[$], input int from,
+                            input int count, input int sat_pct);
+    for (int n = from; n < from + count && n < xs_i.size(); n++) begin
+      item_t it;
+      it.car = car;
+      it.i = xs_i[n];
+      it.q = xs_q[n];
+      it.sat = ((n * 7919 + car * 104729) % 100) < sat_pct;
+      it.retune = ((n * 6007 + car * 3001) % 100) < 2;
+      it.last = (n == from + count - 1) || (n == xs_i.size() - 1);
+      it.restart = 0;
+      it.stale = 0;
+      stim.push_back(it);
+    end
+  endtask
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+  int   xa_i[$];
+  int   xa_q[$];
+  int   xb_i[$];
+  int   xb_q[$];
+  out_t solo[$];
+
+  initial begin
+    int seed_ok;
+    seed_ok = $urandom(20261);
+    log_car = -1;
+    for (int c = 0; c < NC; c++) set_cfg(c, step_of(2.5), 15, 15);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    check(fe_ready === 1'b1, "ready after reset");
+
+    // ------------------------------------------------------------------------
+    // Seed table against its formula
+    // ------------------------------------------------------------------------
+    begin
+      int bad = 0;
+      for (int n = 0; n < 64; n++) begin
+        real exact = 32768.0 / (0.5 + (n + 0.5) / 128.0);
+        if (seed(n) - exact > 0.5 || exact - seed(n) > 0.5) bad++;
+      end
+      check(bad == 0, "reciprocal seed formula");
+    end
+
+    // ------------------------------------------------------------------------
+    // Known case: a cubic input is interpolated exactly
+    // ------------------------------------------------------------------------
+    begin
+      real worst = 0.0;
+      for (int m = 0; m < 2000; m++) begin
+        int mu = $urandom_range(65535);
+        real t = mu / 65536.0;
+        real a = $urandom_range(40) - 20.0;
+        real b = $urandom_range(400) - 200.0;
+        real c = $urandom_range(4000) - 2000.0;
+        real d = $urandom_range(8000) - 4000.0;
+        int x[4];
+        real diff;
+        for (int k = 0; k < 4; k++) begin
+          x[k] = $rtoi(a * (k - 1) * (k - 1) * (k - 1) + b * (k - 1) * (k - 1) + c * (k - 1) + d);
+        end
+        diff = farrow(x[0], x[1], x[2], x[3], mu) - (a * t * t * t + b * t * t + c * t + d);
+        if (diff < 0.0) diff = -diff;
+        if (diff > worst) worst = diff;
+      end
+      check(worst <= 1.0, $sformatf(
+            "reference interpolates cubics within 1 LSB (worst %0.3f)", worst));
+    end
+
+    // ------------------------------------------------------------------------
+    // Fixed sps values, loop off, single carrier, back to back
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 5; k++) begin
+      real sps = 2.0 + 0.25 * k;
+      int  outs_seen;
+      restart_all();
+      set_cfg(3, step_of(sps), 15, 15);
+      make_psk(3, 600, sps, 0.3, 4000.0, 11 + k, xa_i, xa_q);
+      stim = {};
+      for (int n = 0; n < 600; n += 32) push_burst(3, xa_i, xa_q, n, 32, 0);
+      restart_marks = {};
+      run_case($sformatf("sps %0.2f", sps), 0);
+      outs_seen = got_count[3];
+      check(outs_seen >= int'(2.0 * 600 / sps) - 2 && outs_seen <= int'(2.0 * 600 / sps) + 2,
+            $sformatf("sps %0.2f: two outputs per symbol (%0d)", sps, outs_seen));
+    end
+
+    // ------------------------------------------------------------------------
+    // Wrap every few symbols: step above one doubles, below one skips
+    // ------------------------------------------------------------------------
+    begin
+      int low_before;
+      restart_all();
+      set_cfg(5, 64'd17616077, 15, 15);  // 1.05: a double every 20 inputs
+      make_psk(5, 800, 1.905, 0.1, 6000.0, 5, xa_i, xa_q);
+      stim = {};
+      for (int n = 0; n < 800; n += 32) push_burst(5, xa_i, xa_q, n, 32, 0);
+      restart_marks = {};
+      low_before = ready_low;
+      run_case("step 1.05", 0);
+      check(ready_low - low_before >= 35 && ready_low - low_before <= 45, $sformatf(
+            "step 1.05: engine held once per double (%0d)", ready_low - low_before));
+      check(got_count[5] >= 836 && got_count[5] <= 842, $sformatf(
+            "step 1.05: output count (%0d)", got_count[5]));
+
+      // loop on while doubling, the tightest case for the correction ring
+      restart_all();
+      set_cfg(5, 64'd17616077, 6, 12);
+      make_psk(5, 3000, 1.905 / 1.0002, 0.1, 6000.0, 7, xa_i, xa_q);
+      stim = {};
+      for (int n = 0; n < 3000; n += 32) push_burst(5, xa_i, xa_q, n, 32, 2);
+      restart_marks = {};
+      run_case("step 1.05 loop on", 0);
+
+      restart_all();
+      set_cfg(6, step_of(2.2), 15, 15);
+      make_psk(6, 800, 2.2, 0.6, 6000.0, 6, xa_i, xa_q);
+      stim = {};
+      for (int n = 0; n < 800; n += 32) push_burst(6, xa_i, xa_q, n, 32, 0);
+      restart_marks = {};
+      run_case("sps 2.2 skips", 20);
+    end
+
+    // ------------------------------------------------------------------------
+    // Inputs of an old generation are consumed and ignored
+    // ------------------------------------------------------------------------
+    begin
+      restart_all();
+      set_cfg(7, step_of(2.6), 6, 12);
+      make_psk(7, 900, 2.6, 0.2, 5000.0, 8, xa_i, xa_q);
+      stim = {};
+      for (int n = 0; n < 900; n += 32) push_burst(7, xa_i, xa_q, n, 32, 0);
+      for (int n = 0; n < stim.size(); n += 7) begin
+        item_t junk = stim[n];
+        junk.stale = 1;
+        junk.last = 0;
+        junk.i = 12345;
+        junk.q = -12345;
+        stim.insert(n, junk);
+      end
+      restart_marks = {};
+      run_case("stale inputs", 10);
+    end
+
+    // ------------------------------------------------------------------------
+    // Two carriers, loop on, alone and interleaved
+    // ------------------------------------------------------------------------
+    begin
+      out_t alone_a[$];
+      out_t alone_b[$];
+      restart_all();
+      set_cfg(1, step_of(2.5), 6, 12);
+      set_cfg(9, step_of(2.1), 6, 12);
+      make_psk(1, 3000, 2.5 / 1.0002, 0.4, 3000.0, 21, xa_i, xa_q);
+      make_psk(9, 3000, 2.1 * 1.0003, 0.1, 9000.0, 22, xb_i, xb_q);
+
+      // alone
+      stim = {};
+      for (int n = 0; n < 3000; n += 32) push_burst(1, xa_i, xa_q, n, 32, 3);
+      restart_marks = {};
+      prepare_split();
+      alone_a = expect_q[1];
+      run_case("carrier 1 alone", 0);
+
+      // sample by sample
+      restart_all();
+      stim = {};
+      for (int n = 0; n < 3000; n++) begin
+        push_burst(1, xa_i, xa_q, n, 1, 3);
+        push_burst(9, xb_i, xb_q, n, 1, 3);
+      end
+      restart_marks = {};
+      prepare_split();
+      check(same_outs(expect_q[1], alone_a), "reference: carrier 1 independent of carrier 9");
+      alone_b = expect_q[9];
+      run_case("interleaved by sample", 10);
+
+      // bursts of 32, random order
+      restart_all();
+      stim = {};
+      begin
+        int na = 0;
+        int nb = 0;
+        while (na < 3000 || nb < 3000) begin
+          if (nb >= 3000 || (na < 3000 && $urandom_range(1))) begin
+            push_burst(1, xa_i, xa_q, na, 32, 3);
+            na += 32;
+          end else begin
+            push_burst(9, xb_i, xb_q, nb, 32, 3);
+            nb += 32;
+          end
+        end
+      end
+      restart_marks = {};
+      prepare_split();
+      check(same_outs(expect_q[9], alone_b), "reference: carrier 9 independent of order");
+      run_case("interleaved by burst", 5);
+    end
+
+    // ------------------------------------------------------------------------
+    // Restart in mid traffic
+    // ------------------------------------------------------------------------
+    begin
+      item_t it;
+      restart_all();
+      set_cfg(2, step_of(2.4), 6, 12);
+      set_cfg(12, step_of(2.9), 6, 12);
+      make_psk(2, 1200, 2.4, 0.2, 5000.0, 31, xa_i, xa_q);
+      make_psk(12, 1200, 2.9, 0.7, 5000.0, 32, xb_i, xb_q);
+      stim = {};
+      for (int n = 0; n < 600; n++) begin
+        push_burst(2, xa_i, xa_q, n, 1, 0);
+        push_burst(12, xb_i, xb_q, n, 1, 0);
+      end
+      it.car = 2;
+      it.restart = 1;
+      stim.push_back(it);
+      for (int n = 600; n < 1200; n++) begin
+        push_burst(2, xa_i, xa_q, n, 1, 0);
+        push_burst(12, xb_i, xb_q, n, 1, 0);
+      end
+      restart_marks = {};
+      run_restart_case();
+    end
+
+    // ------------------------------------------------------------------------
+    // Gardner loop pulls in a 100 ppm clock error
+    // ------------------------------------------------------------------------
+    pull_in(2048.0, 7, 14, 1);
+    pull_in(16384.0, 6, 12, 1);
+    pull_in(4096.0, 15, 15, 0);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "timing unit test failed");
+    $finish;
+  end
+
+  // restart case: expectations before and after the restart
+  task automatic run_restart_case();
+    int mark = -1;
+    foreach (stim[n]) if (stim[n].restart) mark = n;
+    for (int c = 0; c < NC; c++) begin
+      got_count[c] = 0;
+      bend_count[c] = 0;
+      seen_any[c] = 0;
+      post_q[c] = {};
+      post_bend[c] = {};
+      post_count[c] = 0;
+    end
+    mismatches = 0;
+    stale_seen = 0;
+    order_bad = 0;
+    restart_marks = {};
+    prepare_split();
+    fork
+      drive(0);
+      begin
+        // swap in the new generation's expectations right after the restart
+        wait (rf_restart_valid);
+        @(negedge clk);
+        expect_q[stim[mark].car] = post_q[stim[mark].car];
+        bend_expect[stim[mark].car] = post_bend[stim[mark].car];
+      end
+    join
+    check(mismatches == 0, "restart: outputs bit-exact before and after");
+    check(expect_q[2].size() == 0 && expect_q[12].size() == 0, "restart: all outputs seen");
+    check(stale_seen == 0, "restart: no stale output");
+    check(got_count[2] > 450, $sformatf("restart: new generation output (%0d)", got_count[2]));
+  endtask
+
+  // long run with a clock error, eye measured in windows of 500 symbols
+  task automatic pull_in(input real amp, input int kp, input int ki, input bit expect_lock);
+    real sps_nom = 2.5;
+    real worst_late = -100.0;
+    real worst_any = -100.0;
+    real integ_mean = 0.0;
+    longint ideal = step_of(sps_nom) / 10000;
+    int total;
+    int windows;
+    restart_all();
+    set_cfg(4, step_of(sps_nom), kp, ki);
+    make_psk(4, 50000, sps_nom / 1.0001, 0.45, amp, 41, xa_i, xa_q);
+    stim = {};
+    for (int n = 0; n < 50000; n += 32) push_burst(4, xa_i, xa_q, n, 32, 0);
+    restart_marks = {};
+    ontime_log_i = {};
+    ontime_log_q = {};
+    integ_log[4] = {};
+    log_car = 4;
+    run_case($sformatf("pull-in amp %0.0f kp %0d", amp, kp), 0);
+    log_car = -1;
+    total   = ontime_log_i.size();
+    windows = total / 500;
+    for (int w = 0; w < windows; w++) begin
+      real err_sum = 0.0;
+      real mse;
+      for (int n = w * 500; n < (w + 1) * 500; n++) begin
+        real ei = $itor(ontime_log_i[n]) - (ontime_log_i[n] >= 0 ? amp : -amp);
+        real eq = $itor(ontime_log_q[n]) - (ontime_log_q[n] >= 0 ? amp : -amp);
+        err_sum += ei * ei + eq * eq;
+      end
+      mse = 10.0 * $log10(err_sum / (1000.0 * amp * amp));
+      if (mse > worst_any) worst_any = mse;
+      if (w >= windows / 2 && mse > worst_late) worst_late = mse;
+    end
+    for (int n = integ_log[4].size() / 2; n < integ_log[4].size(); n++) begin
+      integ_mean += integ_log[4][n];
+    end
+    integ_mean /= (integ_log[4].size() - integ_log[4].size() / 2);
+    $display(
+        "pull-in amp %0.0f kp %0d ki %0d: mean integrator %0.0f (ideal %0d), eye error %0.1f dB late, %0.1f dB worst",
+        amp, kp, ki, integ_mean, ideal, worst_late, worst_any);
+    if (expect_lock) begin
+      check(worst_late < -20.0, $sformatf("pull-in amp %0.0f: eye error below -20 dB", amp));
+      check(integ_mean > ideal * 0.8 && integ_mean < ideal * 1.2, $sformatf(
+            "pull-in amp %0.0f: integrator within 20%% of the clock error", amp));
+    end else begin
+      check(worst_any > -6.0, "loop off: clock error closes the eye");
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,409 @@
+// ============================================================================
+// sir_timing_loop.v : Gardner detector and PI loop filter
+// ============================================================================
+
+module sir_timing_loop (
+    clk,
+    rst_n,
+    rf_cfg,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    out_valid_s13,
+    out_car_s13,
+    out_gen_s13,
+    out_ontime_s13,
+    out_sym_s13,
+    out_sat_s13,
+    out_i_s13,
+    out_q_s13,
+    upd_valid_s18,
+    upd_car_s18,
+    upd_sym_s18,
+    upd_step_s18
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer TIM_SYM_W = 4;
+  localparam integer TIM_CORR_W = 21;
+  localparam integer TIM_CORR_MAX = 524288;  // 2^-5 of the step, in 2^-24
+  localparam integer TIM_PWR_W = 32;
+  localparam integer TIM_PWR_SHIFT = 3;
+  localparam integer TIM_NORM_BASE = 12;
+  localparam integer TIM_ERR_GAIN = 10;
+  localparam [3:0] TIM_GAIN_OFF = 4'd15;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SIR_NCAR*SIR_CFG_W-1:0] rf_cfg;
+  input wire [SIR_NCAR*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire out_valid_s13;
+  input wire [SIR_CAR_W-1:0] out_car_s13;
+  input wire [SIR_GEN_W-1:0] out_gen_s13;
+  input wire out_ontime_s13;
+  input wire [TIM_SYM_W-1:0] out_sym_s13;
+  input wire out_sat_s13;
+  input wire [SIR_SMP_W-1:0] out_i_s13;
+  input wire [SIR_SMP_W-1:0] out_q_s13;
+  output wire upd_valid_s18;
+  output wire [SIR_CAR_W-1:0] upd_car_s18;
+  output wire [TIM_SYM_W-1:0] upd_sym_s18;
+  output wire [TIM_CORR_W-1:0] upd_step_s18;
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer SW = SIR_SMP_W;
+  localparam integer PW = TIM_PWR_W;
+  localparam integer CW = TIM_CORR_W;
+
+  // --------------------------------------------------------------------------
+  // Generation checks
+  // --------------------------------------------------------------------------
+  function automatic live;
+    input [SIR_CAR_W-1:0] car;
+    input [SIR_GEN_W-1:0] gen;
+    input [NC*SIR_GEN_W-1:0] gens;
+    input restart_valid;
+    input [SIR_CAR_W-1:0] restart_car;
+    begin
+      live = (gens[car*SIR_GEN_W+:SIR_GEN_W] == gen) && !(restart_valid && restart_car == car);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stage s13: sample context
+  // ==========================================================================
+  reg [NC*SW-1:0] prev_i_q;
+  reg [NC*SW-1:0] prev_q_q;
+  reg [NC-1:0] prev_sat_q;
+  reg [NC-1:0] prev_ok_q;
+  reg [NC*SW-1:0] mid_i_q;
+  reg [NC*SW-1:0] mid_q_q;
+  reg [NC-1:0] mid_sat_q;
+
+  wire live_s13 = out_valid_s13 && live(
+      out_car_s13, out_gen_s13, rf_gen, rf_restart_valid, rf_restart_car
+  );
+  wire signed [SW-1:0] prev_i_s13 = prev_i_q[out_car_s13*SW+:SW];
+  wire signed [SW-1:0] prev_q_s13 = prev_q_q[out_car_s13*SW+:SW];
+  wire signed [SW-1:0] y_i_s13 = out_i_s13;
+  wire signed [SW-1:0] y_q_s13 = out_q_s13;
+  wire signed [SW:0] diff_i_s13 = y_i_s13 - prev_i_s13;
+  wire signed [SW:0] diff_q_s13 = y_q_s13 - prev_q_s13;
+  wire               frozen_s13 = out_sat_s13 || prev_sat_q[out_car_s13] ||
+                                  mid_sat_q[out_car_s13] || !prev_ok_q[out_car_s13];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_i_q   <= {NC * SW{1'b0}};
+      prev_q_q   <= {NC * SW{1'b0}};
+      prev_sat_q <= {NC{1'b0}};
+      prev_ok_q  <= {NC{1'b0}};
+      mid_i_q    <= {NC * SW{1'b0}};
+      mid_q_q    <= {NC * SW{1'b0}};
+      mid_sat_q  <= {NC{1'b0}};
+    end else begin
+      if (live_s13 && out_ontime_s13) begin
+        prev_i_q[out_car_s13*SW+:SW] <= out_i_s13;
+        prev_q_q[out_car_s13*SW+:SW] <= out_q_s13;
+        prev_sat_q[out_car_s13]      <= out_sat_s13;
+        prev_ok_q[out_car_s13]       <= 1'b1;
+      end
+      if (live_s13 && !out_ontime_s13) begin
+        mid_i_q[out_car_s13*SW+:SW] <= out_i_s13;
+        mid_q_q[out_car_s13*SW+:SW] <= out_q_s13;
+        mid_sat_q[out_car_s13]      <= out_sat_s13;
+      end
+      if (rf_restart_valid) begin
+        prev_i_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
+        prev_q_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
+        prev_sat_q[rf_restart_car]      <= 1'b0;
+        prev_ok_q[rf_restart_car]       <= 1'b0;
+        mid_i_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
+        mid_q_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
+        mid_sat_q[rf_restart_car]       <= 1'b0;
+      end
+    end
+  end
+
+  reg                        valid_s14;
+  reg        [SIR_CAR_W-1:0] car_s14;
+  reg        [SIR_GEN_W-1:0] gen_s14;
+  reg        [TIM_SYM_W-1:0] sym_s14;
+  reg                        frozen_s14;
+  reg                        clip_s14;
+  reg signed [         SW:0] diff_i_s14;
+  reg signed [         SW:0] diff_q_s14;
+  reg signed [       SW-1:0] mid_i_s14;
+  reg signed [       SW-1:0] mid_q_s14;
+  reg signed [       SW-1:0] on_i_s14;
+  reg signed [       SW-1:0] on_q_s14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s14 <= 1'b0;
+    end else begin
+      valid_s14 <= live_s13 && out_ontime_s13;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_s14    <= out_car_s13;
+    gen_s14    <= out_gen_s13;
+    sym_s14    <= out_sym_s13;
+    frozen_s14 <= frozen_s13;
+    clip_s14   <= out_sat_s13;
+    diff_i_s14 <= diff_i_s13;
+    diff_q_s14 <= diff_q_s13;
+    mid_i_s14  <= mid_i_q[out_car_s13*SW+:SW];
+    mid_q_s14  <= mid_q_q[out_car_s13*SW+:SW];
+    on_i_s14   <= out_i_s13;
+    on_q_s14   <= out_q_s13;
+  end
+
+  // ==========================================================================
+  // Stage s14: products
+  // ==========================================================================
+  reg                         valid_s15;
+  reg         [SIR_CAR_W-1:0] car_s15;
+  reg         [SIR_GEN_W-1:0] gen_s15;
+  reg         [TIM_SYM_W-1:0] sym_s15;
+  reg                         frozen_s15;
+  reg                         clip_s15;
+  reg signed  [       2*SW:0] ted_i_s15;
+  reg signed  [       2*SW:0] ted_q_s15;
+  reg         [     2*SW-1:0] pwr_i_s15;
+  reg         [     2*SW-1:0] pwr_q_s15;
+
+  wire signed [     2*SW-1:0] sq_i_s14 = on_i_s14 * on_i_s14;
+  wire signed [     2*SW-1:0] sq_q_s14 = on_q_s14 * on_q_s14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s15 <= 1'b0;
+    end else begin
+      valid_s15 <= valid_s14;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_s15    <= car_s14;
+    gen_s15    <= gen_s14;
+    sym_s15    <= sym_s14;
+    frozen_s15 <= frozen_s14;
+    clip_s15   <= clip_s14;
+    ted_i_s15  <= diff_i_s14 * mid_i_s14;
+    ted_q_s15  <= diff_q_s14 * mid_q_s14;
+    pwr_i_s15  <= sq_i_s14;
+    pwr_q_s15  <= sq_q_s14;
+  end
+
+  // ==========================================================================
+  // Stage s15: sums
+  // ==========================================================================
+  reg                        valid_s16;
+  reg        [SIR_CAR_W-1:0] car_s16;
+  reg        [SIR_GEN_W-1:0] gen_s16;
+  reg        [TIM_SYM_W-1:0] sym_s16;
+  reg                        frozen_s16;
+  reg                        clip_s16;
+  reg signed [     2*SW+1:0] ted_s16;
+  reg        [       PW-1:0] pwr_s16;
+
+  wire       [       2*SW:0] pwr_sum_s15 = {1'b0, pwr_i_s15} + {1'b0, pwr_q_s15};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s16 <= 1'b0;
+    end else begin
+      valid_s16 <= valid_s15;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_s16    <= car_s15;
+    gen_s16    <= gen_s15;
+    sym_s16    <= sym_s15;
+    frozen_s16 <= frozen_s15;
+    clip_s16   <= clip_s15;
+    ted_s16    <= ted_i_s15 + ted_q_s15;
+    pwr_s16    <= pwr_sum_s15[2*SW:1];
+  end
+
+  // ==========================================================================
+  // Stage s16: power average and normalization
+  // ==========================================================================
+  reg [NC*PW-1:0] avg_q;
+
+  wire live_s16 = valid_s16 && live(car_s16, gen_s16, rf_gen, rf_restart_valid, rf_restart_car);
+  wire [PW-1:0] avg_s16 = avg_q[car_s16*PW+:PW];
+  // the first unclipped symbol after a restart loads the average directly
+  wire [PW-1:0] avg_next_s16 = (avg_s16 == {PW{1'b0}}) ? pwr_s16 :
+                               avg_s16 - (avg_s16 >> TIM_PWR_SHIFT) + (pwr_s16 >> TIM_PWR_SHIFT);
+
+  // leading one of the average power
+  reg [4:0] lead_s16;
+  integer b;
+  always @(*) begin
+    lead_s16 = 5'd0;
+    for (b = 0; b < PW; b = b + 1) begin
+      if (avg_s16[b]) begin
+        lead_s16 = b[4:0];
+      end
+    end
+  end
+
+  // normalization and gain shifts
+  wire [SIR_CFG_W-1:0] cfg_s16 = rf_cfg[car_s16*SIR_CFG_W+:SIR_CFG_W];
+  wire [3:0] kp_s16 = cfg_s16[SIR_CFG_TIM_KP_LSB+:4];
+  wire [3:0] ki_s16 = cfg_s16[SIR_CFG_TIM_KI_LSB+:4];
+  wire [4:0] norm_sh_s16 = (lead_s16 > TIM_NORM_BASE[4:0]) ? (lead_s16 - TIM_NORM_BASE[4:0]) : 5'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_q <= {NC * PW{1'b0}};
+    end else begin
+      if (live_s16 && !clip_s16) begin
+        avg_q[car_s16*PW+:PW] <= avg_next_s16;
+      end
+      if (rf_restart_valid) begin
+        avg_q[rf_restart_car*PW+:PW] <= {PW{1'b0}};
+      end
+    end
+  end
+
+  reg                        valid_s17;
+  reg        [SIR_CAR_W-1:0] car_s17;
+  reg        [SIR_GEN_W-1:0] gen_s17;
+  reg        [TIM_SYM_W-1:0] sym_s17;
+  reg signed [     2*SW+1:0] ted_s17;
+  reg        [          5:0] shift_p_s17;
+  reg        [          5:0] shift_i_s17;
+  reg                        off_p_s17;
+  reg                        off_i_s17;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s17 <= 1'b0;
+    end else begin
+      valid_s17 <= valid_s16;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_s17     <= car_s16;
+    gen_s17     <= gen_s16;
+    sym_s17     <= sym_s16;
+    ted_s17     <= ted_s16;
+    shift_p_s17 <= {1'b0, norm_sh_s16} + {2'b00, kp_s16};
+    shift_i_s17 <= {1'b0, norm_sh_s16} + {2'b00, ki_s16};
+    off_p_s17   <= frozen_s16 || (kp_s16 == TIM_GAIN_OFF);
+    off_i_s17   <= frozen_s16 || (ki_s16 == TIM_GAIN_OFF);
+  end
+
+  // ==========================================================================
+  // Stage s17: proportional and integral terms
+  // ==========================================================================
+  localparam integer WW = 2 * SW + 2 + TIM_ERR_GAIN;
+  localparam integer TW = CW + 1;
+  localparam signed [31:0] TERM_MAX_INT = 2 * TIM_CORR_MAX;
+  localparam signed [31:0] TERM_MIN_INT = -2 * TIM_CORR_MAX;
+  localparam signed [WW-1:0] TERM_HI = {{(WW - 32) {1'b0}}, TERM_MAX_INT};
+  localparam signed [WW-1:0] TERM_LO = {{(WW - 32) {1'b1}}, TERM_MIN_INT};
+
+  function automatic signed [TW-1:0] clamp_term;
+    input signed [WW-1:0] value;
+    begin
+      if (value > TERM_HI) begin
+        clamp_term = TERM_HI[TW-1:0];
+      end else if (value < TERM_LO) begin
+        clamp_term = TERM_LO[TW-1:0];
+      end else begin
+        clamp_term = value[TW-1:0];
+      end
+    end
+  endfunction
+
+  wire signed [       WW-1:0] wide_s17 = {ted_s17, {TIM_ERR_GAIN{1'b0}}};
+  wire signed [       WW-1:0] prop_sh_s17 = wide_s17 >>> shift_p_s17;
+  wire signed [       WW-1:0] inc_sh_s17 = wide_s17 >>> shift_i_s17;
+
+  reg                         valid_s18;
+  reg         [SIR_CAR_W-1:0] car_s18;
+  reg         [SIR_GEN_W-1:0] gen_s18;
+  reg         [TIM_SYM_W-1:0] sym_s18;
+  reg signed  [       TW-1:0] prop_s18;
+  reg signed  [       TW-1:0] inc_s18;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s18 <= 1'b0;
+    end else begin
+      valid_s18 <= valid_s17;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_s18  <= car_s17;
+    gen_s18  <= gen_s17;
+    sym_s18  <= sym_s17;
+    prop_s18 <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
+    inc_s18  <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
+  end
+
+  // ==========================================================================
+  // Stage s18: integrator and step correction
+  // ==========================================================================
+  // Both sums are formed from the old integrator so that one adder level
+  // closes the recursion. They differ only while the integrator saturates.
+  localparam integer AW = CW + 3;
+  localparam signed [31:0] CORR_HI_INT = TIM_CORR_MAX;
+  localparam signed [31:0] CORR_LO_INT = -TIM_CORR_MAX;
+  localparam signed [AW-1:0] CORR_HI = CORR_HI_INT[AW-1:0];
+  localparam signed [AW-1:0] CORR_LO = CORR_LO_INT[AW-1:0];
+
+  function automatic signed [CW-1:0] clamp;
+    input signed [AW-1:0] value;
+    begin
+      if (value > CORR_HI) begin
+        clamp = CORR_HI[CW-1:0];
+      end else if (value < CORR_LO) begin
+        clamp = CORR_LO[CW-1:0];
+      end else begin
+        clamp = value[CW-1:0];
+      end
+    end
+  endfunction
+
+  reg [NC*CW-1:0] integ_q;
+
+  wire live_s18 = valid_s18 && live(car_s18, gen_s18, rf_gen, rf_restart_valid, rf_restart_car);
+  wire signed [CW-1:0] integ_s18 = integ_q[car_s18*CW+:CW];
+  wire signed [AW-1:0] integ_sum_s18 = {{(AW - CW) {integ_s18[CW-1]}}, integ_s18} +
+                                       {{(AW - TW) {inc_s18[TW-1]}}, inc_s18};
+  wire signed [AW-1:0] step_sum_s18 = integ_sum_s18 + {{(AW - TW) {prop_s18[TW-1]}}, prop_s18};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_q <= {NC * CW{1'b0}};
+    end else begin
+      if (live_s18) begin
+        integ_q[car_s18*CW+:CW] <= clamp(integ_sum_s18);
+      end
+      if (rf_restart_valid) begin
+        integ_q[rf_restart_car*CW+:CW] <= {CW{1'b0}};
+      end
+    end
+  end
+
+  wire unused_bits = ^{pwr_sum_s15[0], cfg_s16[SIR_CFG_W-1:SIR_CFG_TIM_KI_LSB+4],
+                       cfg_s16[SIR_CFG_TIM_KP_LSB-1:0]};
+
+  assign upd_valid_s18 = live_s18;
+  assign upd_car_s18   = car_s18;
+  assign upd_sym_s18   = sym_s18;
+  assign upd_step_s18  = clamp(step_sum_s18);
+
+endmodule
