@@ -1,0 +1,288 @@
+==========================================
+Acquisition Controller (sir_acq_ctrl)
+==========================================
+
+1 Design
+========
+
+The acquisition controller sits between timing recovery and the back end. It
+collects each carrier's T/2 samples into symbol pairs (midpoint, on-time) in a
+symbol queue, issues the pairs into the equalizer under the rate and barrier
+rules, and runs one acquisition state machine per carrier. It also tells the
+filter engine which carriers have room for another burst and which should
+use the wide search filter, and it asks the mixer bank to clear a carrier's
+steering offset when that carrier falls back to search.
+
+The unit has the following parts:
+
+* ``sir_acq_queue``: pairing, queue writes, overflow, bursts in flight and
+  ``acq_room``.
+* ``sir_acq_issue``: round-robin issue, spacing, sequence numbers and the
+  barrier.
+* ``sir_acq_fsm``: the state machine of one carrier, instantiated 16 times.
+* ``sir_acq_ctrl``: the top, with the steering-clear and loss-of-lock
+  pulses.
+
+2 Ports
+=======
+
+The ports are listed in the following table. Widths come from
+``sir_defs.vh``.
+
+=====================  ===  ==============================================================
+Port                   Dir  Meaning
+=====================  ===  ==============================================================
+``rf_cfg``             in   ``ENABLE``, ``TRKHDR``, ``SETTLE``, ``LOL``, ``HOLD``, ``REACQ``
+``rf_gen``             in   current generation of every carrier
+``rf_restart_*``       in   restart pulse with its carrier
+``tim_*``              in   T/2 samples, midpoint then on-time, with their tags
+``tim_bend_*``         in   end of a filter-engine burst
+``fe_start_*``         in   start of a filter-engine burst
+``acq_room``           out  per carrier: the engine may start a burst
+``acq_wide``           out  per carrier: the engine uses the wide search filter
+``acq_state``          out  per carrier: ``SIR_ACQ_*`` state, 3 bits
+``iss_valid``          out  one issued symbol
+``iss_tag``            out  car, gen, sat, retune and seq; ontime and first are zero
+``iss_mid_*``          out  midpoint sample of the symbol
+``iss_on_*``           out  on-time sample of the symbol
+``fs_bar_*``           in   barrier set for a carrier at a sequence number
+``fs_rel_*``           in   barrier release
+``fs_evt_*``           in   frame synchronizer events of one carrier, ``SIR_FSE_*``
+``cr_lock``            in   per carrier: carrier-recovery lock
+``acq_clr_*``          out  steering offset of a carrier to be cleared, with generation
+``acq_ovf_*``          out  symbol-queue overflow of a carrier
+``acq_lol_*``          out  entry of a carrier into reacquire
+=====================  ===  ==============================================================
+
+Every input item, event, barrier, release, burst start and burst end whose
+generation differs from ``rf_gen`` of its carrier is ignored.
+
+3 Symbol Queue
+==============
+
+3.1 Organization
+----------------
+
+The queue holds 2,048 pairs in 16 regions of 128 pairs, one per carrier.
+Region k occupies addresses ``k * 128`` to ``k * 128 + 127``. The samples
+are kept in a ``sir_ram_1r1w`` of 2,048 words of 64 bits, which maps to one
+128-word register-file macro per region, and the two flag bits in a second
+``sir_ram_1r1w`` of 2,048 words of 2 bits. Both are written and read
+together. Each carrier has an 8-bit write pointer and an 8-bit read pointer,
+and its count is their difference.
+
+The entry layout, with the flags in bits 1 and 0, is given in the following
+table.
+
+=======  ================================================
+Bits     Field
+=======  ================================================
+65:50    midpoint I
+49:34    midpoint Q
+33:18    on-time I
+17:2     on-time Q
+1        sat, ORed over both samples
+0        retune, ORed over both samples
+=======  ================================================
+
+A midpoint waits in a per-carrier holding register. The following on-time
+sample completes the pair, which is written in the clock after it arrives on
+``tim``. An on-time sample with no midpoint waiting is dropped, which does not
+happen with ``sir_timing`` because its first output after a restart is a
+midpoint.
+
+3.2 Room
+--------
+
+Each carrier counts its bursts in flight: up at a live ``fe_start``, down at
+a live ``tim_bend``, unchanged when both arrive in one clock, zero after a
+restart. ``acq_room[k]`` is asserted while
+
+::
+
+  count[k] + 18 * flight[k] <= 128 - 18 = 110
+
+that is, while the free space minus ``SIR_BURST_SYMS`` (18) per burst in
+flight is at least 18. ``acq_room`` is registered. It reflects a burst start
+two clocks after ``fe_start`` and a burst end three clocks after
+``tim_bend``, and it is low while reset is asserted.
+
+3.3 Region Size
+---------------
+
+A region must hold the backlog of a header wait while the engine keeps
+serving the carrier. At 50 Msym/s a wait of about 70 symbols leaves a backlog
+of 70 symbols. With that backlog a carrier can still have two bursts in
+flight (70 + 36 = 106), and the engine can start a burst for it until the
+count exceeds 92 (one burst in flight) or 110 (none). The margin over the
+wait is therefore 22 to 40 symbols. Issue runs at 53.1 Msym/s for one
+carrier, so a 70-symbol backlog has drained to a few symbols by the next SOF
+of the shortest frame (1,092 symbols).
+
+3.4 Overflow
+------------
+
+Overflow cannot happen for an accepted plan, because the engine starts a
+burst only with room for its largest output. If a pair arrives anyway while
+the carrier's count is 128, the pair is dropped, ``acq_ovf_valid`` pulses
+with the carrier two clocks after the on-time sample, and the state machine
+restarts the search (section 5.2). The queued symbols are kept and issued.
+
+4 Issue
+=======
+
+4.1 Rule
+--------
+
+A carrier requests issue when it is enabled, its region holds a pair, it is
+not held at its barrier, and eight or more clocks have passed since its last
+issue. Requests are registered. One request is granted per clock at most,
+never in the clock after a grant, in round-robin order starting after the
+last granted carrier. The
+resulting rates are one symbol every two clocks overall (212.5 Msym/s) and
+one symbol per carrier every eight clocks (53.1 Msym/s).
+
+A grant reads the pair from the queue. ``iss_valid`` is asserted in the next
+clock with the pair and its tag. ``iss_tag.seq`` is the carrier's own 12-bit
+count of issued symbols, from 0 after a restart, wrapping at 4096. A symbol
+reaches ``iss`` four clocks after its on-time sample was on ``tim`` when the
+carrier is idle.
+
+4.2 Barrier
+-----------
+
+A live ``fs_bar`` for carrier k with sequence s holds issue of k before the
+symbol with ``seq = s``, from the second clock after ``fs_bar``. A live
+``fs_rel`` lifts the barrier. When both arrive for one carrier in one clock,
+the new barrier is kept. The frame synchronizer must name a symbol that has
+not been issued and is not issued in the ``fs_bar`` clock or the next. A
+barrier that breaks this rule does not hold until the sequence number wraps,
+and the checker flags it. A restart lifts the barrier. The header-wait
+timeout belongs to the frame synchronizer.
+
+5 State Machine
+===============
+
+5.1 States
+----------
+
+Each carrier's state is given on ``acq_state``. Timers count that carrier's
+issued symbols, so they do not depend on other carriers' traffic. A timer
+setting of 0 switches that timer off. A timer expires in the clock in which
+its count reaches the setting.
+
+The timers are listed in the following table.
+
+============  ===========  ===============================================  =========================
+Timer         Setting      Counts                                           Expiry
+============  ===========  ===============================================  =========================
+Dwell         ``SETTLE``   symbols in search since entry or last toggle     toggles wide and matched
+Loss of lock  ``LOL``      symbols in track since the last good header       to reacquire
+Hold          ``HOLD``     symbols in hold                                  to reacquire
+Reacquire     ``REACQ``    symbols in reacquire                             to search
+============  ===========  ===============================================  =========================
+
+The loss-of-lock timer is cleared on entry to track and on every good header
+in track, and it pauses in hold. The good-header count is cleared by a failed
+header and saturates at 15.
+
+5.2 Transitions
+---------------
+
+The transitions are listed in the following table, in priority order within
+each state. A symbol means an issued symbol of that carrier, and its sat flag
+is the one in ``iss_tag``. Events not listed for a state are ignored, and
+``SOF_MISS`` is ignored in every state.
+
+==========  ==============================================  ==========  ==============================
+From        Condition                                       To          Action
+==========  ==============================================  ==========  ==============================
+any         restart                                         search      all state cleared, no clear
+any         ``ENABLE`` = 0                                  search      held there, no issue
+any         queue overflow                                  search      dwell 0, steering clear
+search      ``HDR_OK``                                      frame lock  good count 1, wide search next
+search      ``SOF``                                         acquire
+search      dwell timer expires                             search      toggle wide and matched
+acquire     ``HDR_OK``                                      frame lock  good count 1, wide search next
+acquire     ``SETTLE_TO``                                   search      toggle wide and matched,
+                                                                        steering clear
+frame lock  ``LOCK_LOST``                                   reacquire   loss-of-lock pulse
+frame lock  symbol with sat                                 hold        return to frame lock
+frame lock  good count >= ``TRKHDR`` and ``cr_lock``        track       loss-of-lock timer 0
+track       ``LOCK_LOST``                                   reacquire   loss-of-lock pulse
+track       symbol with sat                                 hold        return to track
+track       ``HDR_OK``                                      track       loss-of-lock timer 0
+track       loss-of-lock timer expires                      reacquire   loss-of-lock pulse
+hold        symbol without sat                              return
+hold        hold timer expires                              reacquire   loss-of-lock pulse
+reacquire   ``HDR_OK``                                      frame lock  good count 1, wide search next
+reacquire   reacquire timer expires                         search      steering clear, wide
+==========  ==============================================  ==========  ==============================
+
+Frame lock counts ``HDR_OK`` up and clears the count on ``HDR_FAIL`` in the
+same clock in which it checks the condition for track. Hold keeps the
+flywheel of the frame synchronizer running and freezes the loops of the
+other units, which read ``acq_state``. It ignores ``LOCK_LOST``, so a
+clipping burst shorter than the hold time does not cause reacquisition.
+
+5.3 Search Filter
+-----------------
+
+``acq_wide[k]`` is asserted in search while the carrier's matched flag is
+clear. The flag toggles when the dwell timer expires and when a settle
+timeout returns the carrier from acquire. Search therefore alternates between
+the wide and the matched filter, one settle time each, until a header
+decodes. The flag is cleared by a restart, by every ``HDR_OK`` that leaves
+search, acquire or reacquire, and by the reacquire timeout, so every new
+search after a lock starts wide. Acquire uses the matched filter.
+
+5.4 Pulses
+----------
+
+Every entry to search, except by restart or disable, asks for a steering
+clear. Every entry to reacquire asks for a loss-of-lock pulse. Requests wait
+as pending bits and leave one per clock per bus, lowest carrier first.
+``acq_clr_gen`` is the carrier's generation when the pulse leaves. A restart
+drops the carrier's pending requests. With no other request pending, a pulse
+leaves three clocks after the event that caused the transition.
+
+6 Restart and Disable
+=====================
+
+A restart of carrier k sets, in the same clock, k's queue pointers, midpoint
+register, bursts in flight, sequence number, spacing counter, barrier, state
+machine and pending pulses to their reset values. No steering clear is sent,
+because the mixer bank clears the steering at the restart itself. From the
+restart clock on, no pair of k's previous generation is presented on
+``iss``.
+
+A carrier whose ``ENABLE`` setting is 0 stays in search, ignores events and
+issues nothing.
+
+7 Verification
+==============
+
+The unit testbench ``dv/unit/acq`` runs with ``make unit-acq``. It checks
+every issued pair against the pairs sent, with its sequence number and flags,
+the spacing rules on every issue, and the cases in the following table. The
+checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the barrier, reads
+of filled regions only, the count bound, bursts in flight and legal states.
+
+===============================================  ========================================
+Case                                             Checked
+===============================================  ========================================
+Order, data and sequence numbers                 40 pairs of one carrier
+Eight carriers backlogged                        one symbol every two clocks, round robin
+Two carriers backlogged                          eight clocks per carrier
+Barrier                                          stops before seq 5, release, stale release
+Room                                             queue count and bursts in flight, stale
+                                                 start and end, start and end in one clock,
+                                                 restart
+Overflow                                         129th pair dropped, pulse, search, clear,
+                                                 queued pairs intact
+State machine                                    every transition of section 5.2, timers,
+                                                 wide and matched alternation, pulses
+Disabled carrier                                 no issue, stays in search
+Restart in mid traffic                           backlog dropped, seq from 0, other carrier
+                                                 untouched
+===============================================  ========================================

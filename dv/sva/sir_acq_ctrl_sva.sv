@@ -1,0 +1,136 @@
+// ============================================================================
+// sir_acq_ctrl_sva.sv : symbol queue, issue and state machine checker
+// ============================================================================
+
+module sir_acq_ctrl_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         rf_restart_valid,
+    input wire [  3:0] rf_restart_car,
+    input wire         rd_en,
+    input wire [  3:0] grant_car,
+    input wire [ 11:0] grant_seq,
+    input wire [127:0] wr_ptr,
+    input wire [127:0] rd_ptr,
+    input wire [191:0] seq_q,
+    input wire [191:0] bar_seq_q,
+    input wire [ 15:0] bar_q,
+    input wire         bar_live,
+    input wire [  3:0] fs_bar_car,
+    input wire [ 11:0] fs_bar_seq,
+    input wire [ 63:0] flight_q,
+    input wire         bend_live,
+    input wire [  3:0] bend_car,
+    input wire         start_live,
+    input wire [  3:0] start_car,
+    input wire [ 47:0] acq_state,
+    input wire         acq_clr_valid,
+    input wire         acq_lol_valid,
+    input wire         acq_ovf_valid
+);
+
+  // one symbol every two clocks
+  a_issue_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |=> !rd_en);
+
+  // never read an empty region
+  a_issue_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_en |-> (wr_ptr[grant_car*8+:8] != rd_ptr[grant_car*8+:8]));
+
+  // issue stops at a barrier set two or more clocks ago
+  reg       bar_live_q;
+  reg [3:0] bar_car_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_live_q <= 1'b0;
+      bar_car_q  <= 4'd0;
+    end else begin
+      bar_live_q <= bar_live;
+      bar_car_q  <= fs_bar_car;
+    end
+  end
+
+  a_issue_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_en && !(bar_live_q && bar_car_q == grant_car) |->
+      !(bar_q[grant_car] && (grant_seq == bar_seq_q[grant_car*12+:12])));
+
+  // a barrier must name a symbol that is not issued before it takes effect
+  wire [11:0] bar_ahead = fs_bar_seq - seq_q[fs_bar_car*12+:12];
+  a_barrier_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bar_live |-> !bar_ahead[11] && !(rd_en && grant_car == fs_bar_car && grant_seq == fs_bar_seq));
+  a_barrier_ahead_next :
+  assert property (@(posedge clk) disable iff (!rst_n) bar_live ##1 rd_en |-> !(grant_car == $past(
+      fs_bar_car
+  ) && grant_seq == $past(
+      fs_bar_seq
+  )));
+
+  // bursts in flight never go below zero
+  a_flight_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bend_live && !(start_live && start_car == bend_car) |-> (flight_q[bend_car*4+:4] != 4'd0));
+
+  genvar g;
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_car
+      wire [7:0] count = wr_ptr[g*8+:8] - rd_ptr[g*8+:8];
+      reg  [3:0] since_q;
+
+      // at most one symbol of a carrier every 8 clocks
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          since_q <= 4'd15;
+        end else if (rd_en && grant_car == g) begin
+          since_q <= 4'd1;
+        end else if (since_q != 4'd15) begin
+          since_q <= since_q + 1'b1;
+        end
+      end
+
+      a_carrier_gap :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rd_en && grant_car == g |-> since_q >= 4'd8);
+      a_count_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) count <= 8'd128);
+      a_state_legal :
+      assert property (@(posedge clk) disable iff (!rst_n) acq_state[g*3+:3] <= 3'd5);
+    end
+  endgenerate
+
+  // pulses are never X after reset
+  a_pulses_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {acq_clr_valid, acq_lol_valid, acq_ovf_valid, rd_en}
+  ));
+
+endmodule
+
+bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
+    .rd_en           (u_issue.rd_en),
+    .grant_car       (u_issue.grant_car),
+    .grant_seq       (u_issue.grant_seq),
+    .wr_ptr          (u_issue.wr_ptr),
+    .rd_ptr          (u_issue.rd_ptr_q),
+    .seq_q           (u_issue.seq_q),
+    .bar_seq_q       (u_issue.bar_seq_q),
+    .bar_q           (u_issue.bar_q),
+    .bar_live        (u_issue.bar_live),
+    .fs_bar_car      (fs_bar_car),
+    .fs_bar_seq      (fs_bar_seq),
+    .flight_q        (u_queue.flight_q),
+    .bend_live       (u_queue.bend_live),
+    .bend_car        (u_queue.bend_car_w1),
+    .start_live      (u_queue.start_live),
+    .start_car       (fe_start_car),
+    .acq_state       (acq_state),
+    .acq_clr_valid   (acq_clr_valid),
+    .acq_lol_valid   (acq_lol_valid),
+    .acq_ovf_valid   (acq_ovf_valid)
+);

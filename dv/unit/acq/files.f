@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/sir_ram_1r1w.v
+-f rtl/acq/files.f
+dv/sva/sir_acq_ctrl_sva.sv
+dv/unit/acq/tb_acq.sv

@@ -1,0 +1,666 @@
+// ============================================================================
+// tb_acq.sv : acquisition controller unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module automatic tb_acq;
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer REGION = 128;
+  localparam integer WATCHDOG = 400_000;
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic [NC*SIR_CFG_W-1:0] rf_cfg = '0;
+  logic [NC*SIR_GEN_W-1:0] rf_gen = '0;
+  logic                    rf_restart_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] rf_restart_car = '0;
+  logic                    tim_valid = 1'b0;
+  logic [   SIR_TAG_W-1:0] tim_tag = '0;
+  logic [   SIR_SMP_W-1:0] tim_i = '0;
+  logic [   SIR_SMP_W-1:0] tim_q = '0;
+  logic                    tim_bend_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] tim_bend_car = '0;
+  logic [   SIR_GEN_W-1:0] tim_bend_gen = '0;
+  logic                    fe_start_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] fe_start_car = '0;
+  logic [   SIR_GEN_W-1:0] fe_start_gen = '0;
+  logic [          NC-1:0] acq_room;
+  logic [          NC-1:0] acq_wide;
+  logic [NC*SIR_ACQ_W-1:0] acq_state;
+  logic                    iss_valid;
+  logic [   SIR_TAG_W-1:0] iss_tag;
+  logic [   SIR_SMP_W-1:0] iss_mid_i;
+  logic [   SIR_SMP_W-1:0] iss_mid_q;
+  logic [   SIR_SMP_W-1:0] iss_on_i;
+  logic [   SIR_SMP_W-1:0] iss_on_q;
+  logic                    fs_bar_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] fs_bar_car = '0;
+  logic [   SIR_GEN_W-1:0] fs_bar_gen = '0;
+  logic [   SIR_SEQ_W-1:0] fs_bar_seq = '0;
+  logic                    fs_rel_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] fs_rel_car = '0;
+  logic [   SIR_GEN_W-1:0] fs_rel_gen = '0;
+  logic                    fs_evt_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] fs_evt_car = '0;
+  logic [   SIR_GEN_W-1:0] fs_evt_gen = '0;
+  logic [   SIR_FSE_W-1:0] fs_evt = '0;
+  logic [          NC-1:0] cr_lock = '0;
+  logic                    acq_clr_valid;
+  logic [   SIR_CAR_W-1:0] acq_clr_car;
+  logic [   SIR_GEN_W-1:0] acq_clr_gen;
+  logic                    acq_ovf_valid;
+  logic [   SIR_CAR_W-1:0] acq_ovf_car;
+  logic                    acq_lol_valid;
+  logic [   SIR_CAR_W-1:0] acq_lol_car;
+
+  sir_acq_ctrl u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_cfg          (rf_cfg),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .tim_valid       (tim_valid),
+      .tim_tag         (tim_tag),
+      .tim_i           (tim_i),
+      .tim_q           (tim_q),
+      .tim_bend_valid  (tim_bend_valid),
+      .tim_bend_car    (tim_bend_car),
+      .tim_bend_gen    (tim_bend_gen),
+      .fe_start_valid  (fe_start_valid),
+      .fe_start_car    (fe_start_car),
+      .fe_start_gen    (fe_start_gen),
+      .acq_room        (acq_room),
+      .acq_wide        (acq_wide),
+      .acq_state       (acq_state),
+      .iss_valid       (iss_valid),
+      .iss_tag         (iss_tag),
+      .iss_mid_i       (iss_mid_i),
+      .iss_mid_q       (iss_mid_q),
+      .iss_on_i        (iss_on_i),
+      .iss_on_q        (iss_on_q),
+      .fs_bar_valid    (fs_bar_valid),
+      .fs_bar_car      (fs_bar_car),
+      .fs_bar_gen      (fs_bar_gen),
+      .fs_bar_seq      (fs_bar_seq),
+      .fs_rel_valid    (fs_rel_valid),
+      .fs_rel_car      (fs_rel_car),
+      .fs_rel_gen      (fs_rel_gen),
+      .fs_evt_valid    (fs_evt_valid),
+      .fs_evt_car      (fs_evt_car),
+      .fs_evt_gen      (fs_evt_gen),
+      .fs_evt          (fs_evt),
+      .cr_lock         (cr_lock),
+      .acq_clr_valid   (acq_clr_valid),
+      .acq_clr_car     (acq_clr_car),
+      .acq_clr_gen     (acq_clr_gen),
+      .acq_ovf_valid   (acq_ovf_valid),
+      .acq_ovf_car     (acq_ovf_car),
+      .acq_lol_valid   (acq_lol_valid),
+      .acq_lol_car     (acq_lol_car)
+  );
+
+  always #1 clk = !clk;
+
+  int unsigned cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL @%0d: %s", cycle, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  typedef struct {
+    logic [15:0] mid_i;
+    logic [15:0] mid_q;
+    logic [15:0] on_i;
+    logic [15:0] on_q;
+    bit          sat;
+    bit          retune;
+  } pair_t;
+
+  pair_t expect_q[NC][$];
+  int issued[NC];
+  int next_seq[NC];
+  int last_issue[NC];
+  int last_any;
+  int bad_data;
+  int bad_gap;
+  int clr_seen[NC];
+  int lol_seen[NC];
+  int ovf_seen[NC];
+  int clr_bad_gen;
+
+  always @(posedge clk) begin
+    if (rst_n && iss_valid) begin
+      int c = int'(iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+      if (iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] != rf_gen[c*SIR_GEN_W+:SIR_GEN_W]) begin
+        bad_data++;
+        $display("stale issue car %0d", c);
+      end else if (expect_q[c].size() == 0) begin
+        bad_data++;
+        $display("unexpected issue car %0d", c);
+      end else begin
+        pair_t e = expect_q[c].pop_front();
+        if (e.mid_i != iss_mid_i || e.mid_q != iss_mid_q || e.on_i != iss_on_i ||
+            e.on_q != iss_on_q || e.sat != iss_tag[SIR_TAG_SAT] ||
+            e.retune != iss_tag[SIR_TAG_RETUNE] ||
+            iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W] != next_seq[c][SIR_SEQ_W-1:0]) begin
+          bad_data++;
+          if (bad_data < 10) begin
+            $display("issue mismatch car %0d seq %0d (expected %0d)", c,
+                     iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W], next_seq[c]);
+          end
+        end
+      end
+      next_seq[c]++;
+      issued[c]++;
+      if (cycle - last_any < 2 || cycle - last_issue[c] < 8) bad_gap++;
+      last_any = cycle;
+      last_issue[c] = cycle;
+    end
+    if (rst_n && acq_clr_valid) begin
+      clr_seen[acq_clr_car]++;
+      if (acq_clr_gen != rf_gen[acq_clr_car*SIR_GEN_W+:SIR_GEN_W]) clr_bad_gen++;
+    end
+    if (rst_n && acq_lol_valid) lol_seen[acq_lol_car]++;
+    if (rst_n && acq_ovf_valid) ovf_seen[acq_ovf_car]++;
+  end
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+  int pair_index[NC];
+
+  function automatic pair_t make_pair(int car, int index, bit sat);
+    pair_t p;
+    p.mid_i = 16'(car * 4096 + index);
+    p.mid_q = 16'(index * 3 + 17);
+    p.on_i = 16'(-index - car);
+    p.on_q = 16'(car * 7 + index * 5);
+    p.sat = sat;
+    p.retune = (index % 11) == 3;
+    return p;
+  endfunction
+
+  task automatic put_sample(input int car, input bit ontime, input logic [15:0] i,
+                            input logic [15:0] q, input bit sat, input bit retune);
+    @(negedge clk);
+    tim_valid = 1'b1;
+    tim_tag = '0;
+    tim_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W] = car[SIR_CAR_W-1:0];
+    tim_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+    tim_tag[SIR_TAG_ONTIME] = ontime;
+    tim_tag[SIR_TAG_SAT] = sat;
+    tim_tag[SIR_TAG_RETUNE] = retune;
+    tim_i = i;
+    tim_q = q;
+    @(negedge clk);
+    tim_valid = 1'b0;
+  endtask
+
+  // sends one pair; the sat flag rides on the on-time sample, retune on the midpoint
+  task automatic send_pair(input int car, input bit sat, input bit keep);
+    pair_t p = make_pair(car, pair_index[car], sat);
+    pair_index[car]++;
+    put_sample(car, 1'b0, p.mid_i, p.mid_q, 1'b0, p.retune);
+    put_sample(car, 1'b1, p.on_i, p.on_q, sat, 1'b0);
+    if (keep) expect_q[car].push_back(p);
+  endtask
+
+  task automatic wait_drained(input int car);
+    int guard = 0;
+    while (expect_q[car].size() != 0 && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // sends n pairs and waits until they are issued
+  task automatic feed(input int car, input int n, input bit sat);
+    for (int k = 0; k < n; k++) send_pair(car, sat, 1'b1);
+    wait_drained(car);
+  endtask
+
+  task automatic event_pulse(input int car, input int bit_index, input bit stale);
+    @(negedge clk);
+    fs_evt_valid = 1'b1;
+    fs_evt_car = car[SIR_CAR_W-1:0];
+    fs_evt_gen = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + (stale ? 2'd1 : 2'd0);
+    fs_evt = '0;
+    fs_evt[bit_index] = 1'b1;
+    @(negedge clk);
+    fs_evt_valid = 1'b0;
+    repeat (5) @(posedge clk);
+  endtask
+
+  task automatic barrier(input int car, input int seq);
+    @(negedge clk);
+    fs_bar_valid = 1'b1;
+    fs_bar_car   = car[SIR_CAR_W-1:0];
+    fs_bar_gen   = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+    fs_bar_seq   = seq[SIR_SEQ_W-1:0];
+    @(negedge clk);
+    fs_bar_valid = 1'b0;
+  endtask
+
+  task automatic release_barrier(input int car);
+    @(negedge clk);
+    fs_rel_valid = 1'b1;
+    fs_rel_car   = car[SIR_CAR_W-1:0];
+    fs_rel_gen   = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+    @(negedge clk);
+    fs_rel_valid = 1'b0;
+  endtask
+
+  task automatic burst_start(input int car, input bit stale);
+    @(negedge clk);
+    fe_start_valid = 1'b1;
+    fe_start_car   = car[SIR_CAR_W-1:0];
+    fe_start_gen   = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + (stale ? 2'd1 : 2'd0);
+    @(negedge clk);
+    fe_start_valid = 1'b0;
+  endtask
+
+  task automatic burst_end(input int car, input bit stale);
+    @(negedge clk);
+    tim_bend_valid = 1'b1;
+    tim_bend_car   = car[SIR_CAR_W-1:0];
+    tim_bend_gen   = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + (stale ? 2'd1 : 2'd0);
+    @(negedge clk);
+    tim_bend_valid = 1'b0;
+  endtask
+
+  task automatic restart(input int car);
+    @(negedge clk);
+    rf_restart_valid = 1'b1;
+    rf_restart_car   = car[SIR_CAR_W-1:0];
+    rf_gen[car*SIR_GEN_W+:SIR_GEN_W] += 1;
+    expect_q[car]   = {};
+    next_seq[car]   = 0;
+    pair_index[car] = 0;
+    @(negedge clk);
+    rf_restart_valid = 1'b0;
+  endtask
+
+  task automatic configure(input int car, input bit enable);
+    rf_cfg[car*SIR_CFG_W+:SIR_CFG_W] = '0;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_ENABLE] = enable;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_TRKHDR_LSB+:4] = 4'd2;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_SETTLE_LSB+:16] = 16'd20;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_LOL_LSB+:16] = 16'd50;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_HOLD_LSB+:16] = 16'd10;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_REACQ_LSB+:16] = 16'd30;
+  endtask
+
+  function automatic logic [2:0] state_of(int car);
+    return acq_state[car*SIR_ACQ_W+:SIR_ACQ_W];
+  endfunction
+
+  function automatic bit room_model(int car, int count, int flight);
+    return (count + SIR_BURST_SYMS * flight) <= REGION - SIR_BURST_SYMS;
+  endfunction
+
+  task automatic expect_state(input int car, input logic [2:0] st, input string what);
+    check(state_of(car) == st, $sformatf("%s: state %0d (expected %0d)", what, state_of(car), st));
+  endtask
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+  initial begin
+    for (int c = 0; c < NC; c++) configure(c, 1'b1);
+    repeat (3) @(posedge clk);
+    check(iss_valid === 1'b0 && acq_clr_valid === 1'b0, "outputs quiet in reset");
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    check(acq_room == {NC{1'b1}}, "room everywhere after reset");
+    check(acq_wide == {NC{1'b1}}, "wide filter everywhere after reset");
+    for (int c = 0; c < NC; c++) expect_state(c, SIR_ACQ_SEARCH, "reset");
+
+    // ------------------------------------------------------------------------
+    // Queue order, data and sequence numbers
+    // ------------------------------------------------------------------------
+    feed(1, 40, 1'b0);
+    check(issued[1] == 40 && bad_data == 0, "carrier 1: 40 symbols in order");
+
+    // ------------------------------------------------------------------------
+    // Issue spacing and round robin with eight carriers backlogged
+    // ------------------------------------------------------------------------
+    begin
+      int first_cycle;
+      int last_cycle;
+      int total = 0;
+      int lo = 1 << 30;
+      int hi = 0;
+      int base[NC];
+      for (int c = 8; c < 16; c++) base[c] = issued[c];
+      for (int c = 8; c < 16; c++) barrier(c, 0);
+      for (int k = 0; k < 30; k++) begin
+        for (int c = 8; c < 16; c++) send_pair(c, 1'b0, 1'b1);
+      end
+      for (int c = 8; c < 16; c++) release_barrier(c);
+      first_cycle = cycle;
+      for (int c = 8; c < 16; c++) wait_drained(c);
+      for (int c = 8; c < 16; c++) begin
+        total += issued[c] - base[c];
+      end
+      last_cycle = last_any;
+      check(total == 240 && bad_data == 0, "eight carriers: all symbols in order");
+      check(bad_gap == 0, "spacing: two clocks overall, eight per carrier");
+      check(last_cycle - first_cycle <= 2 * 240 + 20, $sformatf(
+            "eight carriers: one symbol every two clocks (%0d clocks)", last_cycle - first_cycle));
+    end
+
+    // two carriers alone are limited by the per-carrier spacing
+    begin
+      int first_cycle;
+      barrier(2, 0);
+      barrier(3, 0);
+      for (int k = 0; k < 20; k++) begin
+        send_pair(2, 1'b0, 1'b1);
+        send_pair(3, 1'b0, 1'b1);
+      end
+      release_barrier(2);
+      release_barrier(3);
+      first_cycle = cycle;
+      wait_drained(2);
+      wait_drained(3);
+      check(bad_gap == 0 && last_any - first_cycle >= 8 * 19, $sformatf(
+            "two carriers: eight clocks per carrier (%0d clocks)", last_any - first_cycle));
+    end
+
+    // ------------------------------------------------------------------------
+    // Barrier
+    // ------------------------------------------------------------------------
+    begin
+      int base = issued[7];
+      barrier(7, 5);
+      for (int k = 0; k < 20; k++) send_pair(7, 1'b0, 1'b1);
+      repeat (200) @(posedge clk);
+      check(issued[7] - base == 5, $sformatf("barrier: stops before seq 5 (%0d)", issued[7] - base
+            ));
+      barrier(7, 5);  // repeated set at the current point holds
+      repeat (50) @(posedge clk);
+      check(issued[7] - base == 5, "barrier: held at the same point");
+      release_barrier(7);
+      wait_drained(7);
+      check(issued[7] - base == 20 && bad_data == 0, "barrier: release issues the rest");
+      // stale release is ignored
+      barrier(7, 25);
+      for (int k = 0; k < 10; k++) send_pair(7, 1'b0, 1'b1);
+      @(negedge clk);
+      fs_rel_valid = 1'b1;
+      fs_rel_car   = 4'd7;
+      fs_rel_gen   = rf_gen[7*SIR_GEN_W+:SIR_GEN_W] + 2'd1;
+      @(negedge clk);
+      fs_rel_valid = 1'b0;
+      repeat (200) @(posedge clk);
+      check(issued[7] - base == 25, "barrier: stale release ignored");
+      release_barrier(7);
+      wait_drained(7);
+    end
+
+    // ------------------------------------------------------------------------
+    // Room accounting
+    // ------------------------------------------------------------------------
+    begin
+      barrier(4, 0);
+      for (int k = 0; k < 50; k++) send_pair(4, 1'b0, 1'b1);
+      repeat (4) @(posedge clk);
+      check(acq_room[4] == room_model(4, 50, 0), "room: 50 queued");
+      burst_start(4, 1'b0);
+      burst_start(4, 1'b0);
+      burst_start(4, 1'b0);
+      repeat (2) @(posedge clk);
+      check(acq_room[4] == room_model(4, 50, 3) && acq_room[4], "room: 50 queued, 3 bursts");
+      burst_start(4, 1'b0);
+      repeat (2) @(posedge clk);
+      check(acq_room[4] == room_model(4, 50, 4) && !acq_room[4], "room: 50 queued, 4 bursts");
+      burst_start(4, 1'b1);
+      burst_end(4, 1'b1);
+      repeat (2) @(posedge clk);
+      check(!acq_room[4], "room: stale start and end ignored");
+      burst_end(4, 1'b0);
+      repeat (3) @(posedge clk);
+      check(acq_room[4] == room_model(4, 50, 3) && acq_room[4], "room: burst end releases");
+      for (int k = 0; k < 10; k++) send_pair(4, 1'b0, 1'b1);
+      repeat (4) @(posedge clk);
+      check(acq_room[4] == room_model(4, 60, 3) && !acq_room[4], "room: 60 queued, 3 bursts");
+      // start and end in one clock cancel
+      @(negedge clk);
+      fe_start_valid = 1'b1;
+      fe_start_car   = 4'd4;
+      fe_start_gen   = rf_gen[4*SIR_GEN_W+:SIR_GEN_W];
+      tim_bend_valid = 1'b1;
+      tim_bend_car   = 4'd4;
+      tim_bend_gen   = rf_gen[4*SIR_GEN_W+:SIR_GEN_W];
+      @(negedge clk);
+      fe_start_valid = 1'b0;
+      tim_bend_valid = 1'b0;
+      repeat (3) @(posedge clk);
+      check(u_dut.u_queue.flight_q[4*4+:4] == 4'd3, "room: start and end in one clock");
+      release_barrier(4);
+      wait_drained(4);
+      check(acq_room[4] == room_model(4, 0, 3) && acq_room[4], "room: drained, 3 bursts");
+      restart(4);
+      repeat (2) @(posedge clk);
+      check(u_dut.u_queue.flight_q[4*4+:4] == 4'd0 && acq_room[4], "room: restart clears bursts");
+    end
+
+    // ------------------------------------------------------------------------
+    // Overflow
+    // ------------------------------------------------------------------------
+    begin
+      int clr_before = clr_seen[5];
+      barrier(5, 0);
+      for (int k = 0; k < REGION; k++) send_pair(5, 1'b0, 1'b1);
+      repeat (4) @(posedge clk);
+      check(ovf_seen[5] == 0 && !acq_room[5], "overflow: full region, no overflow yet");
+      send_pair(5, 1'b0, 1'b0);  // dropped
+      repeat (6) @(posedge clk);
+      check(ovf_seen[5] == 1, "overflow: pulse on the 129th pair");
+      check(clr_seen[5] == clr_before + 1, "overflow: search restarted with a steering clear");
+      expect_state(5, SIR_ACQ_SEARCH, "overflow");
+      release_barrier(5);
+      wait_drained(5);
+      check(bad_data == 0 && expect_q[5].size() == 0, "overflow: queued symbols intact");
+    end
+
+    // ------------------------------------------------------------------------
+    // State machine, carrier 0
+    // ------------------------------------------------------------------------
+    fsm_walk();
+
+    // ------------------------------------------------------------------------
+    // Disabled carrier
+    // ------------------------------------------------------------------------
+    begin
+      int base10 = issued[10];
+      configure(10, 1'b0);
+      restart(10);
+      for (int k = 0; k < 5; k++) send_pair(10, 1'b0, 1'b0);
+      event_pulse(10, SIR_FSE_HDR_OK, 1'b0);
+      repeat (100) @(posedge clk);
+      check(issued[10] == base10, "disabled: no issue");
+      expect_state(10, SIR_ACQ_SEARCH, "disabled: stays in search");
+      configure(10, 1'b1);
+      restart(10);
+    end
+
+    // ------------------------------------------------------------------------
+    // Restart in mid traffic
+    // ------------------------------------------------------------------------
+    begin
+      int other_base = issued[12];
+      int issued_before;
+      for (int k = 0; k < 40; k++) begin
+        send_pair(11, 1'b0, 1'b1);
+        if (k % 2 == 1) send_pair(12, 1'b0, 1'b1);
+        if (k == 25) begin
+          issued_before = issued[11];
+          restart(11);
+        end
+      end
+      check(expect_q[11].size() > 0 || issued[11] > issued_before,
+            "restart: carrier 11 had a backlog");
+      for (int k = 0; k < 20; k++) send_pair(11, 1'b0, 1'b1);
+      wait_drained(11);
+      wait_drained(12);
+      check(bad_data == 0, "restart: no stale or misordered symbol");
+      check(next_seq[11] == 34, $sformatf("restart: new sequence from zero (%0d)", next_seq[11]));
+      check(issued[12] - other_base == 20, "restart: other carrier untouched");
+    end
+
+    check(clr_bad_gen == 0, "steering clears carry the current generation");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "acquisition unit test failed");
+    $finish;
+  end
+
+  // every transition of the state table, in order
+  task automatic fsm_walk();
+    int c = 0;
+    int clr0;
+    int lol0;
+    restart(c);
+    cr_lock[c] = 1'b0;
+    repeat (2) @(posedge clk);
+    expect_state(c, SIR_ACQ_SEARCH, "walk start");
+    check(acq_wide[c], "search starts wide");
+
+    // alternation of wide and matched search
+    feed(c, 19, 1'b0);
+    check(acq_wide[c], "wide before the settle time");
+    feed(c, 1, 1'b0);
+    check(!acq_wide[c], "matched after the settle time");
+    feed(c, 20, 1'b0);
+    check(acq_wide[c], "wide again after another settle time");
+
+    // search to acquire and back
+    event_pulse(c, SIR_FSE_SOF, 1'b1);
+    expect_state(c, SIR_ACQ_SEARCH, "stale SOF ignored");
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "SOF in search");
+    check(!acq_wide[c], "acquire uses the matched filter");
+    clr0 = clr_seen[c];
+    event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "header fail in acquire");
+    event_pulse(c, SIR_FSE_SETTLE_TO, 1'b0);
+    expect_state(c, SIR_ACQ_SEARCH, "settle timeout in acquire");
+    check(clr_seen[c] == clr0 + 1, "settle timeout clears the steering");
+    check(!acq_wide[c], "search after an unconfirmed SOF alternates to matched");
+
+    // acquire to frame lock to track
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "header ok in acquire");
+    event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "a failed header restarts the count");
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "two good headers without PLL lock");
+    cr_lock[c] = 1'b1;
+    repeat (2) @(posedge clk);
+    expect_state(c, SIR_ACQ_TRACK, "good headers and PLL lock");
+
+    // loss-of-lock timer in track
+    feed(c, 30, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    lol0 = lol_seen[c];
+    feed(c, 49, 1'b0);
+    expect_state(c, SIR_ACQ_TRACK, "track below the loss-of-lock time");
+    feed(c, 1, 1'b0);
+    expect_state(c, SIR_ACQ_REACQ, "loss-of-lock timer");
+    check(lol_seen[c] == lol0 + 1, "loss of lock pulsed");
+
+    // reacquire to frame lock, then track
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "header ok in reacquire");
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_TRACK, "back to track");
+
+    // hold and return
+    feed(c, 1, 1'b1);
+    expect_state(c, SIR_ACQ_HOLD, "saturated symbol in track");
+    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
+    expect_state(c, SIR_ACQ_HOLD, "lock lost ignored in hold");
+    feed(c, 5, 1'b1);
+    expect_state(c, SIR_ACQ_HOLD, "hold during saturation");
+    feed(c, 1, 1'b0);
+    expect_state(c, SIR_ACQ_TRACK, "hold returns to track");
+
+    // hold timer
+    lol0 = lol_seen[c];
+    feed(c, 10, 1'b1);
+    expect_state(c, SIR_ACQ_HOLD, "hold below the hold time");
+    feed(c, 1, 1'b1);
+    expect_state(c, SIR_ACQ_REACQ, "hold timer");
+    check(lol_seen[c] == lol0 + 1, "hold timeout pulses loss of lock");
+
+    // reacquire timer
+    clr0 = clr_seen[c];
+    feed(c, 29, 1'b0);
+    expect_state(c, SIR_ACQ_REACQ, "reacquire below its time");
+    feed(c, 1, 1'b0);
+    expect_state(c, SIR_ACQ_SEARCH, "reacquire timer");
+    check(clr_seen[c] == clr0 + 1, "reacquire timeout clears the steering");
+    check(acq_wide[c], "search after reacquire starts wide");
+
+    // search straight to frame lock, lock lost
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "header ok in search");
+    feed(c, 1, 1'b1);
+    expect_state(c, SIR_ACQ_HOLD, "saturated symbol in frame lock");
+    feed(c, 1, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "hold returns to frame lock");
+    lol0 = lol_seen[c];
+    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
+    expect_state(c, SIR_ACQ_REACQ, "lock lost in frame lock");
+    check(lol_seen[c] == lol0 + 1, "lock lost pulses loss of lock");
+
+    // track, lock lost
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_TRACK, "track again");
+    event_pulse(c, SIR_FSE_SOF_MISS, 1'b0);
+    expect_state(c, SIR_ACQ_TRACK, "SOF miss alone keeps track");
+    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
+    expect_state(c, SIR_ACQ_REACQ, "lock lost in track");
+
+    // restart from any state goes to search without a clear
+    clr0 = clr_seen[c];
+    restart(c);
+    repeat (4) @(posedge clk);
+    expect_state(c, SIR_ACQ_SEARCH, "restart");
+    check(clr_seen[c] == clr0, "restart sends no steering clear");
+    cr_lock[c] = 1'b0;
+  endtask
+
+endmodule

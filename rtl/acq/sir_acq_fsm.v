@@ -1,0 +1,250 @@
+// ============================================================================
+// sir_acq_fsm.v : acquisition state machine of one carrier
+// ============================================================================
+
+module sir_acq_fsm (
+    clk,
+    rst_n,
+    clear,
+    enable,
+    evt_valid,
+    evt,
+    sym_valid,
+    sym_sat,
+    cr_lock,
+    ovf,
+    cfg_trkhdr,
+    cfg_settle,
+    cfg_lol,
+    cfg_hold,
+    cfg_reacq,
+    state,
+    wide,
+    clr_req,
+    lol_req
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer TMR_W = 16;
+  localparam integer GOOD_W = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire enable;
+  input wire evt_valid;
+  input wire [SIR_FSE_W-1:0] evt;
+  input wire sym_valid;
+  input wire sym_sat;
+  input wire cr_lock;
+  input wire ovf;
+  input wire [GOOD_W-1:0] cfg_trkhdr;
+  input wire [TMR_W-1:0] cfg_settle;
+  input wire [TMR_W-1:0] cfg_lol;
+  input wire [TMR_W-1:0] cfg_hold;
+  input wire [TMR_W-1:0] cfg_reacq;
+  output wire [SIR_ACQ_W-1:0] state;
+  output wire wide;
+  output wire clr_req;
+  output wire lol_req;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  reg [SIR_ACQ_W-1:0] state_q;
+  reg resume_track_q;
+  reg [TMR_W-1:0] timer_q;
+  reg [TMR_W-1:0] lol_q;
+  reg [GOOD_W-1:0] good_q;
+  reg matched_q;
+  reg clr_q;
+  reg lol_req_q;
+
+  // events
+  wire ev_sof = evt_valid && evt[SIR_FSE_SOF];
+  wire ev_hdr_ok = evt_valid && evt[SIR_FSE_HDR_OK];
+  wire ev_hdr_fail = evt_valid && evt[SIR_FSE_HDR_FAIL];
+  wire ev_lost = evt_valid && evt[SIR_FSE_LOCK_LOST];
+  wire ev_settle = evt_valid && evt[SIR_FSE_SETTLE_TO];
+
+  // symbol timers
+  wire [TMR_W-1:0] timer_inc = timer_q + 1'b1;
+  wire [TMR_W-1:0] lol_inc = lol_q + 1'b1;
+  wire settle_hit = sym_valid && (cfg_settle != {TMR_W{1'b0}}) && (timer_inc >= cfg_settle);
+  wire hold_hit = sym_valid && (cfg_hold != {TMR_W{1'b0}}) && (timer_inc >= cfg_hold);
+  wire reacq_hit = sym_valid && (cfg_reacq != {TMR_W{1'b0}}) && (timer_inc >= cfg_reacq);
+  wire lol_hit = sym_valid && (cfg_lol != {TMR_W{1'b0}}) && (lol_inc >= cfg_lol);
+
+  wire [GOOD_W-1:0] good_inc = (good_q == {GOOD_W{1'b1}}) ? good_q : good_q + 1'b1;
+  wire [GOOD_W-1:0] good_next = ev_hdr_fail ? {GOOD_W{1'b0}} : ev_hdr_ok ? good_inc : good_q;
+
+  // ==========================================================================
+  // Transitions
+  // ==========================================================================
+  reg [SIR_ACQ_W-1:0] state_d;
+  reg resume_track_d;
+  reg [TMR_W-1:0] timer_d;
+  reg [TMR_W-1:0] lol_d;
+  reg [GOOD_W-1:0] good_d;
+  reg matched_d;
+  reg clr_d;
+  reg lol_req_d;
+
+  always @(*) begin
+    state_d        = state_q;
+    resume_track_d = resume_track_q;
+    timer_d        = timer_q;
+    lol_d          = lol_q;
+    good_d         = good_q;
+    matched_d      = matched_q;
+    clr_d          = 1'b0;
+    lol_req_d      = 1'b0;
+
+    case (state_q)
+      SIR_ACQ_SEARCH: begin
+        if (ev_hdr_ok) begin
+          state_d   = SIR_ACQ_FRAMELOCK;
+          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+          matched_d = 1'b0;
+        end else if (ev_sof) begin
+          state_d = SIR_ACQ_ACQUIRE;
+          timer_d = {TMR_W{1'b0}};
+        end else if (settle_hit) begin
+          matched_d = !matched_q;
+          timer_d   = {TMR_W{1'b0}};
+        end else if (sym_valid) begin
+          timer_d = timer_inc;
+        end
+      end
+
+      SIR_ACQ_ACQUIRE: begin
+        if (ev_hdr_ok) begin
+          state_d   = SIR_ACQ_FRAMELOCK;
+          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+          matched_d = 1'b0;
+        end else if (ev_settle) begin
+          state_d   = SIR_ACQ_SEARCH;
+          timer_d   = {TMR_W{1'b0}};
+          matched_d = !matched_q;
+          clr_d     = 1'b1;
+        end
+      end
+
+      SIR_ACQ_FRAMELOCK: begin
+        if (ev_lost) begin
+          state_d   = SIR_ACQ_REACQ;
+          timer_d   = {TMR_W{1'b0}};
+          lol_req_d = 1'b1;
+        end else if (sym_valid && sym_sat) begin
+          state_d        = SIR_ACQ_HOLD;
+          resume_track_d = 1'b0;
+          timer_d        = {TMR_W{1'b0}};
+        end else if ((good_next >= cfg_trkhdr) && cr_lock) begin
+          state_d = SIR_ACQ_TRACK;
+          good_d  = good_next;
+          lol_d   = {TMR_W{1'b0}};
+        end else begin
+          good_d = good_next;
+        end
+      end
+
+      SIR_ACQ_TRACK: begin
+        if (ev_lost) begin
+          state_d   = SIR_ACQ_REACQ;
+          timer_d   = {TMR_W{1'b0}};
+          lol_req_d = 1'b1;
+        end else if (sym_valid && sym_sat) begin
+          state_d        = SIR_ACQ_HOLD;
+          resume_track_d = 1'b1;
+          timer_d        = {TMR_W{1'b0}};
+        end else if (ev_hdr_ok) begin
+          lol_d = {TMR_W{1'b0}};
+        end else if (lol_hit) begin
+          state_d   = SIR_ACQ_REACQ;
+          timer_d   = {TMR_W{1'b0}};
+          lol_req_d = 1'b1;
+        end else if (sym_valid) begin
+          lol_d = lol_inc;
+        end
+      end
+
+      SIR_ACQ_HOLD: begin
+        if (sym_valid && !sym_sat) begin
+          state_d = resume_track_q ? SIR_ACQ_TRACK : SIR_ACQ_FRAMELOCK;
+        end else if (hold_hit) begin
+          state_d   = SIR_ACQ_REACQ;
+          timer_d   = {TMR_W{1'b0}};
+          lol_req_d = 1'b1;
+        end else if (sym_valid) begin
+          timer_d = timer_inc;
+        end
+      end
+
+      SIR_ACQ_REACQ: begin
+        if (ev_hdr_ok) begin
+          state_d   = SIR_ACQ_FRAMELOCK;
+          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+          matched_d = 1'b0;
+        end else if (reacq_hit) begin
+          state_d   = SIR_ACQ_SEARCH;
+          timer_d   = {TMR_W{1'b0}};
+          matched_d = 1'b0;
+          clr_d     = 1'b1;
+        end else if (sym_valid) begin
+          timer_d = timer_inc;
+        end
+      end
+
+      default: begin
+        state_d = SIR_ACQ_SEARCH;
+        timer_d = {TMR_W{1'b0}};
+      end
+    endcase
+
+    // queue overflow restarts the search
+    if (ovf) begin
+      state_d   = SIR_ACQ_SEARCH;
+      timer_d   = {TMR_W{1'b0}};
+      lol_req_d = 1'b0;
+      clr_d     = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= SIR_ACQ_SEARCH;
+      resume_track_q <= 1'b0;
+      timer_q        <= {TMR_W{1'b0}};
+      lol_q          <= {TMR_W{1'b0}};
+      good_q         <= {GOOD_W{1'b0}};
+      matched_q      <= 1'b0;
+      clr_q          <= 1'b0;
+      lol_req_q      <= 1'b0;
+    end else if (clear || !enable) begin
+      state_q        <= SIR_ACQ_SEARCH;
+      resume_track_q <= 1'b0;
+      timer_q        <= {TMR_W{1'b0}};
+      lol_q          <= {TMR_W{1'b0}};
+      good_q         <= {GOOD_W{1'b0}};
+      matched_q      <= 1'b0;
+      clr_q          <= 1'b0;
+      lol_req_q      <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      resume_track_q <= resume_track_d;
+      timer_q        <= timer_d;
+      lol_q          <= lol_d;
+      good_q         <= good_d;
+      matched_q      <= matched_d;
+      clr_q          <= clr_d;
+      lol_req_q      <= lol_req_d;
+    end
+  end
+
+  assign state   = state_q;
+  assign wide    = (state_q == SIR_ACQ_SEARCH) && !matched_q;
+  assign clr_req = clr_q;
+  assign lol_req = lol_req_q;
+
+endmodule

@@ -1,0 +1,220 @@
+// ============================================================================
+// sir_acq_issue.v : symbol issue arbiter, spacing and barrier
+// ============================================================================
+
+module sir_acq_issue (
+    clk,
+    rst_n,
+    rf_cfg,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    wr_ptr,
+    rd_ptr,
+    rd_en,
+    rd_addr,
+    rd_data,
+    fs_bar_valid,
+    fs_bar_car,
+    fs_bar_gen,
+    fs_bar_seq,
+    fs_rel_valid,
+    fs_rel_car,
+    fs_rel_gen,
+    iss_valid,
+    iss_tag,
+    iss_mid_i,
+    iss_mid_q,
+    iss_on_i,
+    iss_on_q
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer SW = SIR_SMP_W;
+  localparam integer REGION_LOG2 = 7;
+  localparam integer PTR_W = REGION_LOG2 + 1;
+  localparam integer ADDR_W = SIR_CAR_W + REGION_LOG2;
+  localparam integer ENTRY_W = 4 * SW + 2;
+  localparam integer COOL_W = 3;
+  localparam [COOL_W-1:0] CAR_GAP = 3'd7;  // one symbol per carrier every 8 clocks
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NC*SIR_CFG_W-1:0] rf_cfg;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire [NC*PTR_W-1:0] wr_ptr;
+  output wire [NC*PTR_W-1:0] rd_ptr;
+  output wire rd_en;
+  output wire [ADDR_W-1:0] rd_addr;
+  input wire [ENTRY_W-1:0] rd_data;
+  input wire fs_bar_valid;
+  input wire [SIR_CAR_W-1:0] fs_bar_car;
+  input wire [SIR_GEN_W-1:0] fs_bar_gen;
+  input wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  input wire fs_rel_valid;
+  input wire [SIR_CAR_W-1:0] fs_rel_car;
+  input wire [SIR_GEN_W-1:0] fs_rel_gen;
+  output wire iss_valid;
+  output wire [SIR_TAG_W-1:0] iss_tag;
+  output wire [SW-1:0] iss_mid_i;
+  output wire [SW-1:0] iss_mid_q;
+  output wire [SW-1:0] iss_on_i;
+  output wire [SW-1:0] iss_on_q;
+
+  // ==========================================================================
+  // Per-carrier issue state
+  // ==========================================================================
+  reg  [    NC*PTR_W-1:0] rd_ptr_q;
+  reg  [NC*SIR_SEQ_W-1:0] seq_q;
+  reg  [NC*SIR_SEQ_W-1:0] bar_seq_q;
+  reg  [          NC-1:0] bar_q;
+  reg  [   NC*COOL_W-1:0] cool_q;
+  reg  [   SIR_CAR_W-1:0] rr_q;
+  reg                     gap_q;
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  wire [          NC-1:0] request;
+
+  genvar g;
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_req
+      wire enabled = rf_cfg[g*SIR_CFG_W+SIR_CFG_ENABLE];
+      wire filled = (wr_ptr[g*PTR_W+:PTR_W] != rd_ptr_q[g*PTR_W+:PTR_W]);
+      wire held = bar_q[g] && (seq_q[g*SIR_SEQ_W+:SIR_SEQ_W] == bar_seq_q[g*SIR_SEQ_W+:SIR_SEQ_W]);
+      wire cooled = (cool_q[g*COOL_W+:COOL_W] == {COOL_W{1'b0}});
+      wire clearing = rf_restart_valid && (rf_restart_car == g);
+      assign request[g] = enabled && filled && !held && cooled && !clearing;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Round-robin grant
+  // ==========================================================================
+  // Requests are registered to keep the arbiter off the context read path.
+  // A request seen in the clock after a grant is harmless because that
+  // clock never grants, and a restart masks its carrier in both clocks.
+  reg [NC-1:0] request_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= {NC{1'b0}};
+    end else begin
+      request_q <= request;
+    end
+  end
+
+  wire [NC-1:0] restart_mask = rf_restart_valid ? ({{(NC - 1) {1'b0}}, 1'b1} << rf_restart_car) :
+                                                  {NC{1'b0}};
+  wire [NC-1:0] eligible = request_q & ~restart_mask;
+
+  wire [2*NC-1:0] request_twice = {eligible, eligible};
+  wire [2*NC-1:0] rotated_full = request_twice >> rr_q;
+  wire [NC-1:0] rotated = rotated_full[NC-1:0];
+  wire unused_bits = ^rotated_full[2*NC-1:NC];
+
+  reg [SIR_CAR_W-1:0] offset;
+  integer b;
+  always @(*) begin
+    offset = {SIR_CAR_W{1'b0}};
+    for (b = NC - 1; b >= 0; b = b - 1) begin
+      if (rotated[b]) begin
+        offset = b[SIR_CAR_W-1:0];
+      end
+    end
+  end
+
+  wire grant = !gap_q && (eligible != {NC{1'b0}});
+  wire [SIR_CAR_W-1:0] grant_car = rr_q + offset;
+  wire [PTR_W-1:0] grant_ptr = rd_ptr_q[grant_car*PTR_W+:PTR_W];
+  wire [SIR_SEQ_W-1:0] grant_seq = seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W];
+
+  wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
+  wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);
+
+  // spacing counters run down to zero
+  wire [NC*COOL_W-1:0] cool_next;
+
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_cool
+      wire [COOL_W-1:0] now = cool_q[g*COOL_W+:COOL_W];
+      assign cool_next[g*COOL_W+:COOL_W] = (now == {COOL_W{1'b0}}) ? now : now - 1'b1;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr_q  <= {NC * PTR_W{1'b0}};
+      seq_q     <= {NC * SIR_SEQ_W{1'b0}};
+      bar_seq_q <= {NC * SIR_SEQ_W{1'b0}};
+      bar_q     <= {NC{1'b0}};
+      cool_q    <= {NC * COOL_W{1'b0}};
+      rr_q      <= {SIR_CAR_W{1'b0}};
+      gap_q     <= 1'b0;
+    end else begin
+      gap_q  <= grant;
+      cool_q <= cool_next;
+      if (grant) begin
+        rd_ptr_q[grant_car*PTR_W+:PTR_W]      <= grant_ptr + 1'b1;
+        seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W] <= grant_seq + 1'b1;
+        cool_q[grant_car*COOL_W+:COOL_W]      <= CAR_GAP;
+        rr_q                                  <= grant_car + 1'b1;
+      end
+      if (rel_live) begin
+        bar_q[fs_rel_car] <= 1'b0;
+      end
+      if (bar_live) begin
+        bar_q[fs_bar_car]                          <= 1'b1;
+        bar_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq;
+      end
+      if (rf_restart_valid) begin
+        rd_ptr_q[rf_restart_car*PTR_W+:PTR_W]      <= {PTR_W{1'b0}};
+        seq_q[rf_restart_car*SIR_SEQ_W+:SIR_SEQ_W] <= {SIR_SEQ_W{1'b0}};
+        bar_q[rf_restart_car]                      <= 1'b0;
+        cool_q[rf_restart_car*COOL_W+:COOL_W]      <= {COOL_W{1'b0}};
+      end
+    end
+  end
+
+  assign rd_en   = grant;
+  assign rd_addr = {grant_car, grant_ptr[REGION_LOG2-1:0]};
+  assign rd_ptr  = rd_ptr_q;
+
+  // ==========================================================================
+  // Stage i1: symbol out
+  // ==========================================================================
+  reg                 valid_i1;
+  reg [SIR_CAR_W-1:0] car_i1;
+  reg [SIR_GEN_W-1:0] gen_i1;
+  reg [SIR_SEQ_W-1:0] seq_i1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_i1 <= 1'b0;
+    end else begin
+      valid_i1 <= grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_i1 <= grant_car;
+    gen_i1 <= rf_gen[grant_car*SIR_GEN_W+:SIR_GEN_W];
+    seq_i1 <= grant_seq;
+  end
+
+  wire live_i1 = valid_i1 && (rf_gen[car_i1*SIR_GEN_W+:SIR_GEN_W] == gen_i1) &&
+                 !(rf_restart_valid && rf_restart_car == car_i1);
+
+  assign iss_valid = live_i1;
+  assign iss_tag   = {seq_i1, 1'b0, 1'b0, rd_data[0], rd_data[1], gen_i1, car_i1};
+  assign iss_mid_i = rd_data[4*SW+1-:SW];
+  assign iss_mid_q = rd_data[3*SW+1-:SW];
+  assign iss_on_i  = rd_data[2*SW+1-:SW];
+  assign iss_on_q  = rd_data[SW+1-:SW];
+
+endmodule
