@@ -1,0 +1,231 @@
+============================
+Equalizer (sir_equalizer)
+============================
+
+1 Design
+========
+
+The equalizer is an eight-tap complex FIR filter on the T/2 symbol pairs of
+the issue bus. It emits one Q3.12 symbol per input pair and adapts its taps
+per carrier, by CMA until carrier recovery reports decision-directed
+operation and by decision-directed LMS afterwards. Leakage is applied on every
+update, and updates stop while saturation is flagged.
+
+The unit is a seven-stage pipeline without stalls. The issue rules give it at
+most one pair every two clocks and one pair of a carrier every eight clocks.
+The filter and the tap update each use 16 real multipliers for four taps and
+handle taps 0 to 3 in the first clock after an input and taps 4 to 7 in the
+second.
+The context of a carrier is read in the clock of its input and written back
+within seven clocks. Every per-carrier recursion therefore closes before the
+next input of that carrier. The LMS error needs the phase that carrier
+recovery used on an earlier output, and the taps are adapted with a fixed
+delay of five symbols for that reason. The output of a carrier is therefore a function of its own inputs,
+its own feedback records and its own settings only.
+
+All arithmetic is integer. In this document ``>>`` is an arithmetic shift
+right (floor division by a power of two), ``sat16`` limits a value to -32768
+to 32767 and ``sat24`` to -2^23 to 2^23 - 1.
+
+2 Ports
+=======
+
+The ports are listed in the following table. Widths come from
+``sir_defs.vh``.
+
+======================  ======  ========================================================
+Port                    Dir     Meaning
+======================  ======  ========================================================
+``rf_cfg``              in      settings, ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK`` used
+``rf_gen``              in      current generation of every carrier
+``rf_restart_valid``    in      restart pulse, carrier in ``rf_restart_car``
+``acq_state``           in      not used
+``iss_valid``           in      one symbol pair
+``iss_tag``             in      tag of the pair, ``seq`` set
+``iss_mid_i/q``         in      midpoint sample, between symbols s-1 and s
+``iss_on_i/q``          in      on-time sample of symbol s
+``cr_fb_valid``         in      one feedback record
+``cr_fb_tag``           in      tag of the symbol the record belongs to
+``cr_fb_phase``         in      phase used by carrier recovery, U16 cycles
+``cr_fb_dd``            in      the symbol was processed decision-directed
+``cr_fb_mod``           in      modulation in which it was decided
+``eq_valid``            out     one output symbol
+``eq_tag``              out     tag of the input pair of symbol s, unchanged
+``eq_i``, ``eq_q``      out     output symbol, Q3.12
+======================  ======  ========================================================
+
+3 Filter
+========
+
+Each carrier has eight taps w0 to w7. A tap is a signed 24-bit complex value
+with 2^20 as unity. The filter for symbol s uses the eight samples of the
+input pairs s-1 to s+2 in time order:
+
+::
+
+  x0 = mid(s-1)  x1 = on(s-1)  x2 = mid(s)    x3 = on(s)
+  x4 = mid(s+1)  x5 = on(s+1)  x6 = mid(s+2)  x7 = on(s+2)
+
+  y(s) = sat16((sum over k of (w_k >> 6) * x_k + 2^13) >> 14)
+
+The centre tap is w3, on the on-time sample of symbol s. The output y(s) is
+computed when the pair with ``seq`` s + 2 (``SIR_EQ_LOOKAHEAD``) arrives and
+leaves 6 clocks after that pair is accepted, with the tag of pair s. The
+first two pairs after a restart produce no output. A restart sets w3 to one
+and every other tap to zero. The first output of a carrier then equals the
+on-time sample of its first pair.
+
+4 Adaptation
+============
+
+4.1 Schedule
+------------
+
+Every input pair n = s + 2 that produces an output also does the following
+two steps for its carrier:
+
+* The error of the earlier output y(s-4) is formed and stored. It uses the
+  feedback record of symbol s-4 (``SIR_FB_DELAY`` before s).
+* The taps are updated with the error stored at the previous pair, which is
+  the error of y(s-5), and with the samples that produced y(s-5), pairs s-6 to
+  s-3.
+
+The taps used for y(s) include the updates made at all earlier pairs of the
+carrier. The update loop thus has a delay of five symbols.
+
+4.2 Error
+---------
+
+The error uses LMS when the record of symbol s-4 is present and has
+``cr_fb_dd`` set. A record is present when it was received since the last
+restart of the carrier and its ``seq`` equals s-4. In every other case,
+including a missing record after a restart or a gap, the error uses CMA.
+
+CMA drives the modulus towards the unit symbol ``SIR_SYM_ONE``:
+
+::
+
+  p = (yi^2 + yq^2) >> 12
+  r = 4096 - p, or -32768 when p > 36864
+  e = sat16((y * r + 2^11) >> 12)
+
+LMS uses the decision in the record's modulation after removing the record's
+phase. The phase is rounded to 10 bits (``(phase + 32) >> 6``) and looked up
+in the Q1.14 sine table of carrier recovery, giving c and s:
+
+::
+
+  z   = sat16((y * (c - js) + 2^13) >> 14)
+  k   = decision of z as a multiple of pi/4
+  d   = (c + js) * exp(j*k*pi/4), Q1.14
+  e   = sat16((d >> 2) - y)
+
+The decision k follows the slicer of carrier recovery, with parity zero for
+pi/2-BPSK, because the phase that carrier recovery reports for a pi/2-BPSK
+symbol with odd index already contains the quarter turn. QPSK points lie at
+odd multiples of pi/4 and 8PSK points at every multiple of pi/4. For odd k
+the rotation multiplies ``c - s`` and ``c + s`` by 181/256 (floor).
+
+4.3 Update
+----------
+
+The update of tap k is
+
+::
+
+  g_k  = e * conj(x_k)
+  d_k  = clip((g_k + 2^(h-1)) >> h),  h = 4 + step
+  w_k  = sat24(w_k - (w_k >> leak) + d_k)
+
+where ``step`` is ``EQ_CMA`` for a CMA error and ``EQ_LMS`` for an LMS error,
+``clip`` limits d_k to the range of a tap, and the leak term is zero when
+``EQ_LEAK`` is 0. The step size is thus 2^-step in natural units. Leakage
+applies at every update, with or without an error.
+
+An input pair makes no update when it produces no output, or when the sat
+tag is set on any pair from s-6 to s+2. These are the pairs of the regressor,
+the pairs between it and the current input, and the current input. A carrier
+under saturation keeps its taps and its leakage stops.
+
+4.4 Feedback timing
+-------------------
+
+The record of output s-4 is read when the pair s+2 is accepted. Records must
+therefore arrive at least one clock before that pair. Because a carrier's
+pairs are at least 8 clocks apart and its output s-4 leaves 6 clocks after
+pair s-2, the path from ``eq_valid`` through the frame synchronizer and
+carrier recovery to ``cr_fb_valid`` must take at most 25 clocks. A later
+record is treated as absent, and which records are late would then depend on
+the traffic of other carriers.
+
+Records are kept in 8 slots per carrier, addressed by the low three bits of
+``seq``, with a valid bit per slot. A record whose generation differs from
+``rf_gen`` is dropped.
+
+5 Restart and Generations
+=========================
+
+A restart of carrier k clears, in the clock of ``rf_restart_valid``, the
+count of its inputs and the valid bits of its record slots. A clear wins over
+an update in the same clock. Items of k that are in the pipeline are dropped
+at every stage and write nothing back. The next pair of k reads the default
+context: unit centre tap, zero history, zero past outputs and no pending
+error. Pairs whose generation differs from ``rf_gen`` are dropped.
+
+6 Storage
+=========
+
+The context of a carrier is held in three RAM words, all read in the clock of
+the input. They are listed in the following table.
+
+===============  ==============  ====================================  ==========
+Store            Size            Contents                              Written
+===============  ==============  ====================================  ==========
+history          16 x 564 bits   pairs s-6 to s+1, tags of s and s+1,  stage 1
+                                 sat flags of the pairs
+taps             16 x 384 bits   eight complex 24-bit taps             stage 6
+error            16 x 161 bits   outputs s-4 to s-1, pending error,    stage 7
+                                 its mode
+records          128 x 31 bits   seq, phase, dd, modulation            on arrival
+===============  ==============  ====================================  ==========
+
+Flops hold the input count (2 bits) and the 8 record valid bits of each
+carrier.
+
+7 Verification
+==============
+
+The testbench ``dv/unit/equalizer`` (``make unit-equalizer``) drives seeded
+QPSK streams through a T/2 pulse with ISI-free on-time samples, a gain, a
+carrier phase and an optional echo at T/2. Pairs are issued at random times
+within the issue rules, and a responder returns feedback records 14 clocks
+after each output. The measured results are listed in the following table.
+Modulus error is the rms of ``|y| - 1``, symbol error the rms of
+``|y * exp(-j*phase) - a|`` against the sent symbol a.
+
+=====================  ==============================================  ===============================
+Test                   Condition                                       Result (bound)
+=====================  ==============================================  ===============================
+restart                40 pairs, steps 2^-15                           38 outputs, tags of pair s,
+                                                                       output within 1 LSB of on(s)
+CMA gain               gain 0.5, CMA 2^-6, 2500 symbols                modulus error 0.485 to 0.0043
+                                                                       (below 0.02)
+CMA two-ray            echo 0.4 at 1.1 rad, CMA 2^-7, 6000 symbols     modulus error 0.080 to 0.0022
+                                                                       (below 0.01)
+DD-LMS                 gain 0.8, echo 0.3 at 2.0 rad, phase 0.5 rad,   symbol error 0.318 without
+                       LMS 2^-6, CMA 2^-15, 3000 symbols               records, 0.0050 with records
+                                                                       (below 0.03), no wrong decision
+leakage                zero input, leak 2^-4, probe after 40 updates   exact integer value
+saturation             gain 0.5, sat on the first 1000 pairs           output equals on(s) exactly
+                                                                       during the burst, modulus
+                                                                       error 0.027 after it with leak
+                                                                       2^-12 (below 0.04)
+isolation              two carriers (CMA, DD-LMS), alone and           bit-identical outputs
+                       interleaved at random spacing
+restart in traffic     restart with a new generation after 600 clocks  no output of the old generation
+=====================  ==============================================  ===============================
+
+The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
+no item of a carrier is in the pipeline when its next pair is accepted, the
+input count bound, the output generation, the output order per carrier and
+that every feedback record arrives before the pair that reads it.

@@ -1,0 +1,168 @@
+// ============================================================================
+// sir_equalizer_sva.sv : equalizer input rules and invariants
+// ============================================================================
+
+module sir_equalizer_sva (
+    clk,
+    rst_n,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    iss_valid,
+    iss_tag,
+    in_accept,
+    count_q,
+    valid_s1,
+    car_s1,
+    valid_d,
+    car_stages,
+    eq_valid,
+    eq_tag,
+    fb_write,
+    fb_seq,
+    fb_car_w
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer CNT_W = 2;
+  localparam integer GAP_W = 4;
+  localparam integer CAR_SPACING = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire iss_valid;
+  input wire [SIR_TAG_W-1:0] iss_tag;
+  input wire in_accept;
+  input wire [NC*CNT_W-1:0] count_q;
+  input wire valid_s1;
+  input wire [SIR_CAR_W-1:0] car_s1;
+  input wire [7:2] valid_d;
+  input wire [6*SIR_CAR_W-1:0] car_stages;
+  input wire eq_valid;
+  input wire [SIR_TAG_W-1:0] eq_tag;
+  input wire fb_write;
+  input wire [SIR_SEQ_W-1:0] fb_seq;
+  input wire [SIR_CAR_W-1:0] fb_car_w;
+
+  wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_SEQ_W-1:0] out_seq = eq_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+
+  // --------------------------------------------------------------------------
+  // Issue rate, one pair every 2 clocks and one per carrier every 8
+  // --------------------------------------------------------------------------
+  a_iss_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |=> !iss_valid);
+
+  reg [GAP_W-1:0] gap_q[0:NC-1];
+  reg [SIR_SEQ_W-1:0] last_seq_q[0:NC-1];
+  reg [NC-1:0] seen_q;
+  reg [SIR_SEQ_W-1:0] in_seq_q[0:NC-1];
+  reg [NC-1:0] in_seen_q;
+
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NC; c = c + 1) begin
+        gap_q[c] <= {GAP_W{1'b1}};
+        last_seq_q[c] <= {SIR_SEQ_W{1'b0}};
+        in_seq_q[c] <= {SIR_SEQ_W{1'b0}};
+      end
+      seen_q <= {NC{1'b0}};
+      in_seen_q <= {NC{1'b0}};
+    end else begin
+      for (c = 0; c < NC; c = c + 1) begin
+        if (iss_valid && (in_car == c)) begin
+          gap_q[c] <= {GAP_W{1'b0}};
+        end else if (gap_q[c] != {GAP_W{1'b1}}) begin
+          gap_q[c] <= gap_q[c] + 1'b1;
+        end
+      end
+      if (eq_valid) begin
+        seen_q[out_car] <= 1'b1;
+        last_seq_q[out_car] <= out_seq;
+      end
+      if (in_accept) begin
+        in_seen_q[in_car] <= 1'b1;
+        in_seq_q[in_car]  <= iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+      end
+      if (rf_restart_valid) begin
+        seen_q[rf_restart_car] <= 1'b0;
+        in_seen_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  a_iss_car_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid |-> (gap_q[in_car] >= CAR_SPACING - 1));
+
+  // --------------------------------------------------------------------------
+  // Per-carrier recursion closes before the next input of that carrier
+  // --------------------------------------------------------------------------
+  function automatic bit car_in_flight(input [SIR_CAR_W-1:0] car);
+    car_in_flight = valid_s1 && (car_s1 == car);
+    for (int k = 2; k <= 7; k++) begin
+      if (valid_d[k] && (car_stages[(k-2)*SIR_CAR_W+:SIR_CAR_W] == car)) car_in_flight = 1'b1;
+    end
+  endfunction
+
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_accept |-> !car_in_flight(in_car));
+
+  // --------------------------------------------------------------------------
+  // Counters and outputs
+  // --------------------------------------------------------------------------
+  generate
+    genvar g;
+    for (g = 0; g < NC; g = g + 1) begin : g_car
+      a_count_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) count_q[g*CNT_W+:CNT_W] <= 2'd2);
+    end
+  endgenerate
+
+  a_out_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eq_valid && !(rf_restart_valid && (rf_restart_car == out_car))) |->
+      (eq_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] == rf_gen[out_car*SIR_GEN_W+:SIR_GEN_W]));
+
+  // a record must be stored before the input that reads it, six symbols later
+  wire [SIR_CAR_W-1:0] fb_car = fb_car_w;
+  wire [SIR_SEQ_W-1:0] fb_age = in_seq_q[fb_car] - fb_seq;
+  wire fb_late = in_seen_q[fb_car] && (fb_age >= 12'd6) && (fb_age < 12'd2048);
+
+  a_record_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_write |-> !fb_late);
+
+  a_out_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eq_valid && seen_q[out_car]) |-> (out_seq == last_seq_q[out_car] + 1'b1));
+
+endmodule
+
+bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rf_gen          (rf_gen),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
+    .iss_valid       (iss_valid),
+    .iss_tag         (iss_tag),
+    .in_accept       (in_accept),
+    .count_q         (count_q),
+    .valid_s1        (valid_s1),
+    .car_s1          (car_s1),
+    .valid_d         (valid_d),
+    .car_stages      ({car_d[7], car_d[6], car_d[5], car_d[4], car_d[3], car_d[2]}),
+    .eq_valid        (eq_valid),
+    .eq_tag          (eq_tag),
+    .fb_write        (fb_write),
+    .fb_seq          (fb_seq),
+    .fb_car_w        (cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W])
+);

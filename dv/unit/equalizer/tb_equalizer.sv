@@ -1,0 +1,582 @@
+// ============================================================================
+// tb_equalizer.sv : equalizer unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_equalizer;
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer WATCHDOG = 2000000;
+  localparam integer FB_LATENCY = 14;  // equalizer output to feedback record
+  localparam real ONE = 4096.0;
+  localparam real TWO_PI = 6.283185307179586;
+
+  // ==========================================================================
+  // Clock, reset, DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                    rst_n;
+  logic [NC*SIR_CFG_W-1:0] rf_cfg;
+  logic [NC*SIR_GEN_W-1:0] rf_gen;
+  logic                    rf_restart_valid;
+  logic [   SIR_CAR_W-1:0] rf_restart_car;
+  logic [NC*SIR_ACQ_W-1:0] acq_state;
+  logic                    iss_valid;
+  logic [   SIR_TAG_W-1:0] iss_tag;
+  logic [   SIR_SMP_W-1:0] iss_mid_i;
+  logic [   SIR_SMP_W-1:0] iss_mid_q;
+  logic [   SIR_SMP_W-1:0] iss_on_i;
+  logic [   SIR_SMP_W-1:0] iss_on_q;
+  logic                    cr_fb_valid;
+  logic [   SIR_TAG_W-1:0] cr_fb_tag;
+  logic [ SIR_PHASE_W-1:0] cr_fb_phase;
+  logic                    cr_fb_dd;
+  logic [             1:0] cr_fb_mod;
+  wire                     eq_valid;
+  wire  [   SIR_TAG_W-1:0] eq_tag;
+  wire  [   SIR_SMP_W-1:0] eq_i;
+  wire  [   SIR_SMP_W-1:0] eq_q;
+
+  sir_equalizer u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_cfg          (rf_cfg),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .acq_state       (acq_state),
+      .iss_valid       (iss_valid),
+      .iss_tag         (iss_tag),
+      .iss_mid_i       (iss_mid_i),
+      .iss_mid_q       (iss_mid_q),
+      .iss_on_i        (iss_on_i),
+      .iss_on_q        (iss_on_q),
+      .cr_fb_valid     (cr_fb_valid),
+      .cr_fb_tag       (cr_fb_tag),
+      .cr_fb_phase     (cr_fb_phase),
+      .cr_fb_dd        (cr_fb_dd),
+      .cr_fb_mod       (cr_fb_mod),
+      .eq_valid        (eq_valid),
+      .eq_tag          (eq_tag),
+      .eq_i            (eq_i),
+      .eq_q            (eq_q)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+      $display("PASS %s", what);
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Stimulus streams, one per carrier
+  // ==========================================================================
+  // QPSK symbols through a T/2 pulse (ISI-free at the on-time samples), a
+  // two-ray channel with a T/2 echo, a gain and a carrier phase.
+  int stim_mid_i[NC][$];
+  int stim_mid_q[NC][$];
+  int stim_on_i[NC][$];
+  int stim_on_q[NC][$];
+  bit stim_sat[NC][$];
+  real sym_re[NC][$];
+  real sym_im[NC][$];
+
+  int out_i[NC][$];
+  int out_q[NC][$];
+  int out_tag[NC][$];
+  int issued_tag[NC][$];
+
+  // feedback responder settings
+  bit resp_on[NC];
+  int resp_phase[NC];
+  int resp_mod[NC];
+  int resp_start[NC];
+
+  function automatic int unsigned xorshift(inout int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function automatic int to_fix(input real value);
+    real scaled = value * ONE;
+    int  rounded = (scaled >= 0.0) ? int'(scaled + 0.5) : -int'(-scaled + 0.5);
+    if (rounded > 32767) rounded = 32767;
+    if (rounded < -32768) rounded = -32768;
+    return rounded;
+  endfunction
+
+  task automatic make_stream(input int car, input int count, input int unsigned seed,
+                             input real gain, input real echo_mag, input real echo_arg,
+                             input real phase);
+    real a_re[$];
+    real a_im[$];
+    real x_re[$];
+    real x_im[$];
+    int unsigned state = seed;
+    real c_re = echo_mag * $cos(echo_arg);
+    real c_im = echo_mag * $sin(echo_arg);
+    real g_re = gain * $cos(phase);
+    real g_im = gain * $sin(phase);
+    stim_mid_i[car].delete();
+    stim_mid_q[car].delete();
+    stim_on_i[car].delete();
+    stim_on_q[car].delete();
+    stim_sat[car].delete();
+    sym_re[car].delete();
+    sym_im[car].delete();
+    for (int n = 0; n < count + 3; n++) begin
+      int unsigned bits = xorshift(state);
+      a_re.push_back(bits[0] ? -0.7071067811865476 : 0.7071067811865476);
+      a_im.push_back(bits[1] ? -0.7071067811865476 : 0.7071067811865476);
+    end
+    // T/2 samples x[2n] = a[n], x[2n+1] between a[n] and a[n+1]
+    for (int n = 0; n < count; n++) begin
+      real mid_re;
+      real mid_im;
+      real prev_re = (n > 0) ? a_re[n-1] : 0.0;
+      real prev_im = (n > 0) ? a_im[n-1] : 0.0;
+      mid_re = 0.62 * (a_re[n] + a_re[n+1]) - 0.08 * (prev_re + a_re[n+2]);
+      mid_im = 0.62 * (a_im[n] + a_im[n+1]) - 0.08 * (prev_im + a_im[n+2]);
+      x_re.push_back(a_re[n]);
+      x_im.push_back(a_im[n]);
+      x_re.push_back(mid_re);
+      x_im.push_back(mid_im);
+    end
+    // pair n is (r[2n-1], r[2n]) with r = g * (x + c * x delayed by T/2)
+    for (int n = 0; n < count; n++) begin
+      real r_re[2];
+      real r_im[2];
+      for (int h = 0; h < 2; h++) begin
+        int  m = 2 * n - 1 + h;
+        real s_re = (m >= 0) ? x_re[m] : 0.0;
+        real s_im = (m >= 0) ? x_im[m] : 0.0;
+        real d_re = (m >= 1) ? x_re[m-1] : 0.0;
+        real d_im = (m >= 1) ? x_im[m-1] : 0.0;
+        real t_re = s_re + c_re * d_re - c_im * d_im;
+        real t_im = s_im + c_re * d_im + c_im * d_re;
+        r_re[h] = g_re * t_re - g_im * t_im;
+        r_im[h] = g_re * t_im + g_im * t_re;
+      end
+      stim_mid_i[car].push_back(to_fix(r_re[0]));
+      stim_mid_q[car].push_back(to_fix(r_im[0]));
+      stim_on_i[car].push_back(to_fix(r_re[1]));
+      stim_on_q[car].push_back(to_fix(r_im[1]));
+      stim_sat[car].push_back(1'b0);
+      sym_re[car].push_back(a_re[n]);
+      sym_im[car].push_back(a_im[n]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Settings and restart
+  // ==========================================================================
+  task automatic set_steps(input int car, input int cma, input int lms, input int leak);
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4]  = cma[3:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_EQ_LMS_LSB+:4]  = lms[3:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4] = leak[3:0];
+  endtask
+
+  task automatic restart(input int car);
+    @(negedge clk);
+    rf_restart_valid = 1'b1;
+    rf_restart_car = car[SIR_CAR_W-1:0];
+    rf_gen[car*SIR_GEN_W+:SIR_GEN_W] = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
+    @(negedge clk);
+    rf_restart_valid = 1'b0;
+    out_i[car].delete();
+    out_q[car].delete();
+    out_tag[car].delete();
+    issued_tag[car].delete();
+  endtask
+
+  // ==========================================================================
+  // Issue, at most one pair every 2 clocks and one per carrier every 8
+  // ==========================================================================
+  task automatic run(input bit [NC-1:0] cars, input int unsigned sched_seed, input int gap_pct);
+    int next[NC];
+    longint last_issue[NC];
+    int unsigned state = sched_seed;
+    bit busy = 1'b1;
+    for (int c = 0; c < NC; c++) begin
+      next[c] = 0;
+      last_issue[c] = -100;
+    end
+    while (busy) begin
+      int pick = -1;
+      int start = xorshift(state) % NC;
+      @(negedge clk);
+      iss_valid = 1'b0;
+      busy = 1'b0;
+      for (int c = 0; c < NC; c++) begin
+        if (cars[c] && next[c] < stim_on_i[c].size()) busy = 1'b1;
+      end
+      if (xorshift(state) % 100 >= gap_pct) begin
+        for (int o = 0; o < NC; o++) begin
+          int c = (start + o) % NC;
+          if (pick < 0 && cars[c] && next[c] < stim_on_i[c].size() && cycle - last_issue[c] >= 8) begin
+            pick = c;
+          end
+        end
+      end
+      if (pick >= 0) begin
+        logic [SIR_TAG_W-1:0] tag;
+        tag = '0;
+        tag[SIR_TAG_CAR_LSB+:SIR_CAR_W] = pick[SIR_CAR_W-1:0];
+        tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] = rf_gen[pick*SIR_GEN_W+:SIR_GEN_W];
+        tag[SIR_TAG_SAT] = stim_sat[pick][next[pick]];
+        tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W] = next[pick][SIR_SEQ_W-1:0];
+        iss_valid = 1'b1;
+        iss_tag = tag;
+        iss_mid_i = stim_mid_i[pick][next[pick]][15:0];
+        iss_mid_q = stim_mid_q[pick][next[pick]][15:0];
+        iss_on_i = stim_on_i[pick][next[pick]][15:0];
+        iss_on_q = stim_on_q[pick][next[pick]][15:0];
+        issued_tag[pick].push_back(int'(tag));
+        last_issue[pick] = cycle;
+        next[pick]++;
+        @(negedge clk);
+        iss_valid = 1'b0;
+      end
+    end
+    repeat (40) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Output monitor and feedback responder
+  // ==========================================================================
+  typedef struct {
+    longint due;
+    logic [SIR_TAG_W-1:0] tag;
+    int phase;
+    int mode;
+  } record_t;
+
+  record_t pending[$];
+
+  always @(posedge clk) begin : monitor
+    int c;
+    int s;
+    if (eq_valid) begin
+      c = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+      s = eq_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+      out_i[c].push_back(int'($signed(eq_i)));
+      out_q[c].push_back(int'($signed(eq_q)));
+      out_tag[c].push_back(int'(eq_tag));
+      if (resp_on[c] && s >= resp_start[c]) begin
+        record_t r;
+        r.due   = cycle + FB_LATENCY;
+        r.tag   = eq_tag;
+        r.phase = resp_phase[c];
+        r.mode  = resp_mod[c];
+        pending.push_back(r);
+      end
+    end
+  end
+
+  always @(negedge clk) begin : responder
+    record_t r;
+    cr_fb_valid = 1'b0;
+    if (pending.size() > 0 && pending[0].due <= cycle) begin
+      r = pending.pop_front();
+      cr_fb_valid = 1'b1;
+      cr_fb_tag = r.tag;
+      cr_fb_phase = r.phase[15:0];
+      cr_fb_dd = 1'b1;
+      cr_fb_mod = r.mode[1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Measurements
+  // ==========================================================================
+  // rms of |y| - 1 over outputs [first, last)
+  function automatic real modulus_rms(input int car, input int first, input int last);
+    real acc = 0.0;
+    for (int n = first; n < last; n++) begin
+      real m = $sqrt(real'(out_i[car][n]) ** 2 + real'(out_q[car][n]) ** 2) / ONE;
+      acc += (m - 1.0) ** 2;
+    end
+    return $sqrt(acc / real'(last - first));
+  endfunction
+
+  // rms of y * exp(-j*phase) - a over outputs [first, last)
+  function automatic real symbol_rms(input int car, input int first, input int last,
+                                     input real phase);
+    real acc = 0.0;
+    for (int n = first; n < last; n++) begin
+      real y_re = real'(out_i[car][n]) / ONE;
+      real y_im = real'(out_q[car][n]) / ONE;
+      real z_re = y_re * $cos(phase) + y_im * $sin(phase);
+      real z_im = y_im * $cos(phase) - y_re * $sin(phase);
+      acc += (z_re - sym_re[car][n]) ** 2 + (z_im - sym_im[car][n]) ** 2;
+    end
+    return $sqrt(acc / real'(last - first));
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  int keep_i  [$];
+  int keep_q  [$];
+  int keep_tag[$];
+  int keep2_i [$];
+  int keep2_q [$];
+
+  task automatic run_tests();
+    rst_n = 1'b0;
+    rf_cfg = '0;
+    rf_gen = '0;
+    rf_restart_valid = 1'b0;
+    rf_restart_car = '0;
+    acq_state = '0;
+    iss_valid = 1'b0;
+    iss_tag = '0;
+    iss_mid_i = '0;
+    iss_mid_q = '0;
+    iss_on_i = '0;
+    iss_on_q = '0;
+    for (int c = 0; c < NC; c++) begin
+      resp_on[c] = 1'b0;
+      resp_phase[c] = 0;
+      resp_mod[c] = SIR_MOD_QPSK;
+      resp_start[c] = 0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // ------------------------------------------------------------------------
+    // 1. Unit gain after restart, latency, tags
+    // ------------------------------------------------------------------------
+    begin
+      bit ok_tags = 1'b1;
+      bit ok_pass = 1'b1;
+      set_steps(0, 15, 15, 0);
+      restart(0);
+      make_stream(0, 40, 32'h1234_5678, 1.0, 0.0, 0.0, 0.0);
+      run(16'h0001, 32'h0000_0101, 0);
+      check(out_i[0].size() == 38, "restart: first two inputs give no output");
+      for (int n = 0; n < out_i[0].size(); n++) begin
+        if (out_tag[0][n] != issued_tag[0][n]) ok_tags = 1'b0;
+        if (n < 20 && ((out_i[0][n] - stim_on_i[0][n]) > 1 || (stim_on_i[0][n] - out_i[0][n]) > 1 ||
+                       (out_q[0][n] - stim_on_q[0][n]) > 1 || (stim_on_q[0][n] - out_q[0][n]) > 1)) begin
+          ok_pass = 1'b0;
+        end
+      end
+      check(ok_tags, "restart: output s carries the tag of input s");
+      check(ok_pass, "restart: centre tap is one, output equals the on-time sample");
+    end
+
+    // ------------------------------------------------------------------------
+    // 2. CMA from a wrong gain
+    // ------------------------------------------------------------------------
+    begin
+      real rms_before;
+      real rms_after;
+      set_steps(1, 6, 15, 0);
+      restart(1);
+      make_stream(1, 2500, 32'h0bad_cafe, 0.5, 0.0, 0.0, 0.7);
+      run(16'h0002, 32'h0000_0202, 20);
+      rms_before = modulus_rms(1, 0, 20);
+      rms_after  = modulus_rms(1, 2000, 2498);
+      $display("  cma gain: modulus rms %.4f before, %.4f after", rms_before, rms_after);
+      check(rms_before > 0.4 && rms_after < 0.02, "cma: gain 0.5 normalized to unit modulus");
+    end
+
+    // ------------------------------------------------------------------------
+    // 3. CMA on a two-ray channel
+    // ------------------------------------------------------------------------
+    begin
+      real rms_before;
+      real rms_after;
+      set_steps(2, 7, 15, 0);
+      restart(2);
+      make_stream(2, 6000, 32'h5eed_0003, 1.0, 0.4, 1.1, 0.0);
+      run(16'h0004, 32'h0000_0303, 20);
+      rms_before = modulus_rms(2, 0, 200);
+      rms_after  = modulus_rms(2, 5000, 5998);
+      $display("  cma two-ray: modulus rms %.4f before, %.4f after", rms_before, rms_after);
+      check(rms_before > 0.05 && rms_after < 0.01, "cma: two-ray echo 0.4 at T/2 equalized");
+    end
+
+    // ------------------------------------------------------------------------
+    // 4. Decision-directed LMS with feedback records
+    // ------------------------------------------------------------------------
+    begin
+      real phase = 0.5;
+      real with_fb;
+      real without_fb;
+      int  errors = 0;
+      set_steps(4, 15, 6, 0);
+      restart(4);
+      make_stream(4, 3000, 32'h5eed_0004, 0.8, 0.3, 2.0, phase);
+      resp_on[4] = 1'b0;
+      run(16'h0010, 32'h0000_0404, 20);
+      without_fb = symbol_rms(4, 2500, 2998, phase);
+      restart(4);
+      resp_on[4] = 1'b1;
+      resp_phase[4] = int'(phase / TWO_PI * 65536.0);
+      resp_mod[4] = SIR_MOD_QPSK;
+      run(16'h0010, 32'h0000_0404, 20);
+      with_fb = symbol_rms(4, 2500, 2998, phase);
+      for (int n = 2500; n < 2998; n++) begin
+        real y_re;
+        real y_im;
+        real z_re;
+        real z_im;
+        y_re = real'(out_i[4][n]);
+        y_im = real'(out_q[4][n]);
+        z_re = y_re * $cos(phase) + y_im * $sin(phase);
+        z_im = y_im * $cos(phase) - y_re * $sin(phase);
+        if ((z_re < 0.0) != (sym_re[4][n] < 0.0) || (z_im < 0.0) != (sym_im[4][n] < 0.0)) errors++;
+      end
+      $display("  dd-lms: symbol rms %.4f without records, %.4f with records, %0d errors",
+               without_fb, with_fb, errors);
+      check(without_fb > 0.15, "dd-lms: no adaptation without records (CMA step 2^-15)");
+      check(with_fb < 0.03 && errors == 0,
+            "dd-lms: records of s-4 drive the error to the decision");
+      resp_on[4] = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // 5. Leakage on every update
+    // ------------------------------------------------------------------------
+    begin
+      int probe = 40;
+      longint w = 1 << 20;
+      int expect_i;
+      set_steps(5, 15, 15, 4);
+      restart(5);
+      make_stream(5, probe + 3, 32'h1, 0.0, 0.0, 0.0, 0.0);
+      stim_on_i[5][probe] = 8192;
+      run(16'h0020, 32'h0000_0505, 0);
+      // updates happen from the third visit on, so the probe sees probe leaks
+      for (int n = 0; n < probe; n++) w = w - (w >>> 4);
+      expect_i = int'(((w >>> 6) * 8192 + 8192) >>> 14);
+      $display("  leak: output %0d, expected %0d", out_i[5][probe], expect_i);
+      check(out_i[5][probe] == expect_i && out_q[5][probe] == 0,
+            "leak: w -= w >> 4 on every update");
+    end
+
+    // ------------------------------------------------------------------------
+    // 6. Saturation freezes the taps
+    // ------------------------------------------------------------------------
+    begin
+      bit  exact = 1'b1;
+      bit  sat_tag = 1'b1;
+      real rms_after;
+      set_steps(6, 6, 15, 12);
+      restart(6);
+      make_stream(6, 3000, 32'h5eed_0006, 0.5, 0.0, 0.0, 0.0);
+      for (int n = 0; n < 1000; n++) stim_sat[6][n] = 1'b1;
+      run(16'h0040, 32'h0000_0606, 20);
+      for (int n = 0; n < 990; n++) begin
+        if (out_i[6][n] != stim_on_i[6][n] || out_q[6][n] != stim_on_q[6][n]) exact = 1'b0;
+        if (!out_tag[6][n][SIR_TAG_SAT]) sat_tag = 1'b0;
+      end
+      rms_after = modulus_rms(6, 2500, 2998);
+      $display("  sat: modulus rms %.4f after the burst", rms_after);
+      check(exact, "sat: no update and no leak while sat is set");
+      check(sat_tag, "sat: sat tag passed to the output");
+      check(rms_after < 0.04, "sat: adaptation resumes after the burst (leak 2^-12)");
+    end
+
+    // ------------------------------------------------------------------------
+    // 7. Two interleaved carriers match each alone
+    // ------------------------------------------------------------------------
+    begin
+      bit same3 = 1'b1;
+      bit same9 = 1'b1;
+      set_steps(3, 7, 15, 6);
+      set_steps(9, 9, 6, 8);
+      make_stream(3, 1500, 32'h5eed_0007, 0.7, 0.4, 0.3, 0.2);
+      make_stream(9, 1500, 32'h5eed_0009, 1.3, 0.2, 2.5, -1.0);
+      resp_phase[9] = int'(-1.0 / TWO_PI * 65536.0) & 16'hffff;
+      resp_mod[9]   = SIR_MOD_QPSK;
+      resp_start[9] = 300;
+      restart(3);
+      run(16'h0008, 32'h0000_0707, 10);
+      keep_i = out_i[3];
+      keep_q = out_q[3];
+      keep_tag = out_tag[3];
+      resp_on[9] = 1'b1;
+      restart(9);
+      run(16'h0200, 32'h0000_0909, 40);
+      keep2_i = out_i[9];
+      keep2_q = out_q[9];
+      restart(3);
+      restart(9);
+      run(16'h0208, 32'h0000_0a0a, 30);
+      $display("  isolation: sizes %0d/%0d and %0d/%0d", out_i[3].size(), keep_i.size(),
+               out_i[9].size(), keep2_i.size());
+      same3 = (out_i[3] == keep_i) && (out_q[3] == keep_q);
+      for (int n = 0; n < keep_tag.size(); n++) begin
+        // the generation differs between the runs
+        if ((out_tag[3][n] & ~32'h30) != (keep_tag[n] & ~32'h30)) same3 = 1'b0;
+      end
+      same9 = (out_i[9] == keep2_i) && (out_q[9] == keep2_q) && (out_i[9].size() == 1498);
+      check(same3, "isolation: carrier 3 bit-identical alone and interleaved");
+      check(same9, "isolation: carrier 9 with DD records bit-identical alone and interleaved");
+      resp_on[9] = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // 8. Restart in mid-traffic and stale generations
+    // ------------------------------------------------------------------------
+    begin
+      int before_count;
+      make_stream(7, 200, 32'h5eed_0008, 1.0, 0.0, 0.0, 0.0);
+      set_steps(7, 15, 15, 0);
+      restart(7);
+      fork
+        run(16'h0080, 32'h0000_0b0b, 0);
+        begin
+          repeat (600) @(negedge clk);
+          rf_restart_valid = 1'b1;
+          rf_restart_car = 4'd7;
+          rf_gen[7*SIR_GEN_W+:SIR_GEN_W] = rf_gen[7*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
+          @(negedge clk);
+          rf_restart_valid = 1'b0;
+        end
+      join
+      before_count = out_i[7].size();
+      $display("  restart: %0d outputs of 200 before the generation changed", before_count);
+      check(before_count < 198 && before_count > 0,
+            "restart: stale generation dropped after restart");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "equalizer tests failed");
+    $finish;
+  endtask
+
+  initial run_tests();
+
+endmodule

@@ -1,0 +1,411 @@
+// ============================================================================
+// sir_equalizer.v : T/2 complex equalizer with CMA and DD-LMS
+// ============================================================================
+
+module sir_equalizer (
+    clk,
+    rst_n,
+    rf_cfg,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    acq_state,
+    iss_valid,
+    iss_tag,
+    iss_mid_i,
+    iss_mid_q,
+    iss_on_i,
+    iss_on_q,
+    cr_fb_valid,
+    cr_fb_tag,
+    cr_fb_phase,
+    cr_fb_dd,
+    cr_fb_mod,
+    eq_valid,
+    eq_tag,
+    eq_i,
+    eq_q
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sir_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer NTAP = 8;
+  localparam integer NPAIR = 8;  // pairs of symbols s-6 to s+1 kept per carrier
+  localparam integer NOUT = 4;  // past outputs s-4 to s-1
+  localparam integer TAP_W = 24;  // signed, unit 2^20
+  localparam integer COEF_W = 18;
+  localparam integer SMP2_W = 2 * SIR_SMP_W;
+  localparam integer PAIR_W = 4 * SIR_SMP_W;
+  localparam integer CNT_W = 2;
+
+  // history word: pairs, tags of symbols s and s+1, sat flags of the pairs
+  localparam integer HIST_TAG_LSB = NPAIR * PAIR_W;
+  localparam integer HIST_SAT_LSB = HIST_TAG_LSB + 2 * SIR_TAG_W;
+  localparam integer HIST_W = HIST_SAT_LSB + NPAIR;
+  // tap word
+  localparam integer TAPS_W = NTAP * 2 * TAP_W;
+  // error word: past outputs, pending error, its mode
+  localparam integer ERRW_ERR_LSB = NOUT * SMP2_W;
+  localparam integer ERRW_DD = ERRW_ERR_LSB + SMP2_W;
+  localparam integer ERRW_W = ERRW_DD + 1;
+  // feedback record: seq, phase, dd, modulation
+  localparam integer FB_SLOTS_LOG2 = 3;
+  localparam integer FB_SLOTS = 1 << FB_SLOTS_LOG2;
+  localparam integer FB_ADDR_W = SIR_CAR_W + FB_SLOTS_LOG2;
+  localparam integer FB_PHASE_LSB = SIR_SEQ_W;
+  localparam integer FB_DD = FB_PHASE_LSB + SIR_PHASE_W;
+  localparam integer FB_MOD_LSB = FB_DD + 1;
+  localparam integer FB_W = FB_MOD_LSB + 2;
+
+  localparam [CNT_W-1:0] CNT_STEADY = 2'd2;
+  localparam [TAP_W-1:0] TAP_ONE = 24'h10_0000;
+  localparam integer CENTRE = 3;
+  // the record of output s-4 is read with input s+2
+  localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
+  localparam [SIR_SEQ_W-1:0] FB_DELAY = FB_BACK[SIR_SEQ_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [NC*SIR_CFG_W-1:0] rf_cfg;
+  input wire [NC*SIR_ACQ_W-1:0] acq_state;
+  input wire [SIR_TAG_W-1:0] cr_fb_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire iss_valid;
+  input wire [SIR_TAG_W-1:0] iss_tag;
+  input wire [SIR_SMP_W-1:0] iss_mid_i;
+  input wire [SIR_SMP_W-1:0] iss_mid_q;
+  input wire [SIR_SMP_W-1:0] iss_on_i;
+  input wire [SIR_SMP_W-1:0] iss_on_q;
+  input wire cr_fb_valid;
+  input wire [SIR_PHASE_W-1:0] cr_fb_phase;
+  input wire cr_fb_dd;
+  input wire [1:0] cr_fb_mod;
+  output wire eq_valid;
+  output wire [SIR_TAG_W-1:0] eq_tag;
+  output wire [SIR_SMP_W-1:0] eq_i;
+  output wire [SIR_SMP_W-1:0] eq_q;
+
+  integer j;
+
+  function automatic kill;
+    input [SIR_CAR_W-1:0] car;
+    begin
+      kill = rf_restart_valid && (rf_restart_car == car);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Input acceptance
+  // ==========================================================================
+  wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_GEN_W-1:0] in_gen = iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
+  wire [SIR_SEQ_W-1:0] in_seq = iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+  wire [SIR_SEQ_W-1:0] in_seq_fb = in_seq - FB_DELAY;
+  wire in_gen_ok = (in_gen == rf_gen[in_car*SIR_GEN_W+:SIR_GEN_W]);
+  wire in_accept = iss_valid && in_gen_ok && !kill(in_car);
+  wire [FB_ADDR_W-1:0] in_fb_addr = {in_car, in_seq_fb[FB_SLOTS_LOG2-1:0]};
+
+  // inputs since restart, saturating at two
+  reg [NC*CNT_W-1:0] count_q;
+  reg [NC*FB_SLOTS-1:0] fb_present_q;
+
+  wire [CNT_W-1:0] in_count = count_q[in_car*CNT_W+:CNT_W];
+
+  wire fb_write = cr_fb_valid &&
+      (cr_fb_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] ==
+       rf_gen[cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]*SIR_GEN_W+:SIR_GEN_W]) &&
+      !kill(
+      cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]
+  );
+  wire [SIR_SEQ_W-1:0] fb_seq = cr_fb_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+  wire [FB_ADDR_W-1:0] fb_addr = {cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W], fb_seq[FB_SLOTS_LOG2-1:0]};
+
+  // --------------------------------------------------------------------------
+  // Per-carrier control state
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q      <= {(NC * CNT_W) {1'b0}};
+      fb_present_q <= {(NC * FB_SLOTS) {1'b0}};
+    end else begin
+      if (in_accept && (in_count != CNT_STEADY)) begin
+        count_q[in_car*CNT_W+:CNT_W] <= in_count + 1'b1;
+      end
+      if (fb_write) begin
+        fb_present_q[fb_addr] <= 1'b1;
+      end
+      // a restart wins over both updates
+      if (rf_restart_valid) begin
+        count_q[rf_restart_car*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        fb_present_q[rf_restart_car*FB_SLOTS+:FB_SLOTS] <= {FB_SLOTS{1'b0}};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Context and feedback stores
+  // ==========================================================================
+  wire [HIST_W-1:0] hist_rd;
+  wire [TAPS_W-1:0] taps_rd;
+  wire [ERRW_W-1:0] errw_rd;
+  wire [FB_W-1:0] fb_rd;
+
+  wire hist_we;
+  wire taps_we;
+  wire errw_we;
+  wire [HIST_W-1:0] hist_wr;
+  wire [TAPS_W-1:0] taps_wr;
+  wire [ERRW_W-1:0] errw_wr;
+
+  reg [SIR_CAR_W-1:0] car_s1;
+  reg [SIR_CAR_W-1:0] car_s6;
+  reg [SIR_CAR_W-1:0] car_s7;
+
+  sir_ram_1r1w #(
+      .DATA_W(HIST_W),
+      .ADDR_W(SIR_CAR_W)
+  ) u_hist_ram (
+      .clk    (clk),
+      .wr_en  (hist_we),
+      .wr_addr(car_s1),
+      .wr_data(hist_wr),
+      .rd_en  (in_accept),
+      .rd_addr(in_car),
+      .rd_data(hist_rd)
+  );
+
+  sir_ram_1r1w #(
+      .DATA_W(TAPS_W),
+      .ADDR_W(SIR_CAR_W)
+  ) u_taps_ram (
+      .clk    (clk),
+      .wr_en  (taps_we),
+      .wr_addr(car_s6),
+      .wr_data(taps_wr),
+      .rd_en  (in_accept),
+      .rd_addr(in_car),
+      .rd_data(taps_rd)
+  );
+
+  sir_ram_1r1w #(
+      .DATA_W(ERRW_W),
+      .ADDR_W(SIR_CAR_W)
+  ) u_errw_ram (
+      .clk    (clk),
+      .wr_en  (errw_we),
+      .wr_addr(car_s7),
+      .wr_data(errw_wr),
+      .rd_en  (in_accept),
+      .rd_addr(in_car),
+      .rd_data(errw_rd)
+  );
+
+  sir_ram_1r1w #(
+      .DATA_W(FB_W),
+      .ADDR_W(FB_ADDR_W)
+  ) u_fb_ram (
+      .clk    (clk),
+      .wr_en  (fb_write),
+      .wr_addr(fb_addr),
+      .wr_data({cr_fb_mod, cr_fb_dd, cr_fb_phase, fb_seq}),
+      .rd_en  (in_accept),
+      .rd_addr(in_fb_addr),
+      .rd_data(fb_rd)
+  );
+
+  // ==========================================================================
+  // Stage 1, context read
+  // ==========================================================================
+  reg                 valid_s1;
+  reg                 fresh_s1;
+  reg                 emit_s1;
+  reg                 fb_slot_s1;
+  reg [SIR_SEQ_W-1:0] seq_fb_s1;
+  reg [SIR_TAG_W-1:0] tag_s1;
+  reg [   PAIR_W-1:0] pair_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= in_accept;
+    end
+  end
+
+  // held until the next input, the shared multipliers use it for two clocks
+  always @(posedge clk) begin
+    if (in_accept) begin
+      car_s1     <= in_car;
+      fresh_s1   <= (in_count == {CNT_W{1'b0}});
+      emit_s1    <= (in_count == CNT_STEADY);
+      fb_slot_s1 <= fb_present_q[in_fb_addr];
+      seq_fb_s1  <= in_seq_fb;
+      tag_s1     <= iss_tag;
+      pair_s1    <= {iss_on_q, iss_on_i, iss_mid_q, iss_mid_i};
+    end
+  end
+
+  // defaults after a restart: unit centre tap, empty history
+  wire [TAPS_W-1:0] taps_default = {
+    {(TAPS_W - CENTRE * 2 * TAP_W - TAP_W) {1'b0}}, TAP_ONE, {(CENTRE * 2 * TAP_W) {1'b0}}
+  };
+  wire [HIST_W-1:0] hist_s1 = fresh_s1 ? {HIST_W{1'b0}} : hist_rd;
+  wire [TAPS_W-1:0] taps_s1 = fresh_s1 ? taps_default : taps_rd;
+  wire [ERRW_W-1:0] errw_s1 = fresh_s1 ? {ERRW_W{1'b0}} : errw_rd;
+
+  wire [NPAIR-1:0] sat_hist_s1 = hist_s1[HIST_SAT_LSB+:NPAIR];
+  wire in_sat_s1 = tag_s1[SIR_TAG_SAT];
+  wire kill_s1 = kill(car_s1);
+
+  // --------------------------------------------------------------------------
+  // History shift, written back at once
+  // --------------------------------------------------------------------------
+  assign hist_we = valid_s1 && !kill_s1;
+  assign hist_wr = {
+    in_sat_s1,
+    sat_hist_s1[NPAIR-1:1],
+    tag_s1,
+    hist_s1[HIST_TAG_LSB+SIR_TAG_W+:SIR_TAG_W],
+    pair_s1,
+    hist_s1[HIST_TAG_LSB-1:PAIR_W]
+  };
+
+  // window of pairs s-1 to s+2, regressor of pairs s-6 to s-3
+  wire [4*PAIR_W-1:0] window_s1 = {pair_s1, hist_s1[HIST_TAG_LSB-1:5*PAIR_W]};
+  wire [4*PAIR_W-1:0] regressor_s1 = hist_s1[4*PAIR_W-1:0];
+
+  wire [NTAP*2*COEF_W-1:0] coefs_s1;
+
+  genvar g;
+
+  generate
+    for (g = 0; g < NTAP; g = g + 1) begin : g_coef
+      assign coefs_s1[g*2*COEF_W+:2*COEF_W] = {
+        taps_s1[g*2*TAP_W+TAP_W+TAP_W-COEF_W+:COEF_W], taps_s1[g*2*TAP_W+TAP_W-COEF_W+:COEF_W]
+      };
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Feedback record of symbol s-4
+  // --------------------------------------------------------------------------
+  wire fb_hit_s1 = fb_slot_s1 && (fb_rd[SIR_SEQ_W-1:0] == seq_fb_s1);
+  wire fb_dd_s1 = fb_hit_s1 && fb_rd[FB_DD];
+
+  // --------------------------------------------------------------------------
+  // Step sizes
+  // --------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SIR_CFG_W-1:0] cfg_s1 = rf_cfg[car_s1*SIR_CFG_W+:SIR_CFG_W];
+  // verilator lint_on UNUSEDSIGNAL
+  wire pending_dd_s1 = errw_s1[ERRW_DD];
+  wire [3:0] step_s1 = pending_dd_s1 ? cfg_s1[SIR_CFG_EQ_LMS_LSB+:4] : cfg_s1[SIR_CFG_EQ_CMA_LSB+:4];
+  wire [3:0] leak_s1 = cfg_s1[SIR_CFG_EQ_LEAK_LSB+:4];
+  wire update_s1 = emit_s1 && (sat_hist_s1 == {NPAIR{1'b0}}) && !in_sat_s1;
+
+  // ==========================================================================
+  // Datapath
+  // ==========================================================================
+  wire [SIR_SMP_W-1:0] y_i_s6;
+  wire [SIR_SMP_W-1:0] y_q_s6;
+  wire [SMP2_W-1:0] err_s7;
+  wire err_dd_s7;
+
+  sir_eq_fir u_fir (
+      .clk     (clk),
+      .in_first(valid_s1),
+      .coefs   (coefs_s1),
+      .window  (window_s1),
+      .y_i     (y_i_s6),
+      .y_q     (y_q_s6)
+  );
+
+  sir_eq_tapupd u_tapupd (
+      .clk       (clk),
+      .in_first  (valid_s1),
+      .taps      (taps_s1),
+      .regressor (regressor_s1),
+      .err       (errw_s1[ERRW_ERR_LSB+:SMP2_W]),
+      .step_shift(step_s1),
+      .leak_shift(leak_s1),
+      .enable    (update_s1),
+      .taps_new  (taps_wr)
+  );
+
+  sir_eq_error u_error (
+      .clk   (clk),
+      .y_old (errw_s1[SMP2_W-1:0]),
+      .phase (fb_rd[FB_PHASE_LSB+:SIR_PHASE_W]),
+      .mode  (fb_rd[FB_MOD_LSB+:2]),
+      .dd    (fb_dd_s1),
+      .err   (err_s7),
+      .err_dd(err_dd_s7)
+  );
+
+  // ==========================================================================
+  // Pipeline control, stages 2 to 7
+  // ==========================================================================
+  reg [7:2] valid_d;
+  reg [SIR_CAR_W-1:0] car_d[2:7];
+  reg emit_d[2:7];
+  reg [SIR_TAG_W-1:0] tag_d[2:6];
+  reg [(NOUT-1)*SMP2_W-1:0] outs_d[2:7];
+  reg [SMP2_W-1:0] y_s7;
+
+  wire [6:2] live_d;
+
+  generate
+    for (g = 2; g <= 6; g = g + 1) begin : g_live
+      assign live_d[g] = valid_d[g] && !kill(car_d[g]);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d <= 6'd0;
+    end else begin
+      valid_d <= {live_d, valid_s1 && !kill_s1};
+    end
+  end
+
+  always @(posedge clk) begin
+    car_d[2]  <= car_s1;
+    emit_d[2] <= emit_s1;
+    tag_d[2]  <= hist_s1[HIST_TAG_LSB+:SIR_TAG_W];
+    outs_d[2] <= errw_s1[NOUT*SMP2_W-1:SMP2_W];
+    for (j = 3; j <= 7; j = j + 1) begin
+      car_d[j]  <= car_d[j-1];
+      emit_d[j] <= emit_d[j-1];
+      outs_d[j] <= outs_d[j-1];
+    end
+    for (j = 3; j <= 6; j = j + 1) begin
+      tag_d[j] <= tag_d[j-1];
+    end
+    y_s7 <= emit_d[6] ? {y_q_s6, y_i_s6} : {SMP2_W{1'b0}};
+  end
+
+  always @(*) begin
+    car_s6 = car_d[6];
+    car_s7 = car_d[7];
+  end
+
+  // ==========================================================================
+  // Write-back and output
+  // ==========================================================================
+  assign taps_we = valid_d[6] && !kill(car_d[6]);
+  assign errw_we = valid_d[7] && !kill(car_d[7]);
+  assign errw_wr = {err_dd_s7, err_s7, y_s7, outs_d[7]};
+
+  assign eq_valid = valid_d[6] && emit_d[6];
+  assign eq_tag = tag_d[6];
+  assign eq_i = y_i_s6;
+  assign eq_q = y_q_s6;
+
+endmodule
