@@ -1,0 +1,299 @@
+========================================
+Carrier Recovery (sir_carrier_rec)
+========================================
+
+1 Design
+========
+
+Carrier recovery derotates every symbol of the frame synchronizer output with
+a per-carrier second-order PLL. The phase detector is decision-directed on
+header and data symbols and is chosen by modulation. The loop is loaded from
+the frame synchronizer at the first data symbol of a frame, which resolves the
+phase ambiguity. At the end of every pilot block and of every SOF a
+data-aided estimate from the 32 known symbols is blended into the phase, and a
+difference close to a nonzero multiple of 2*pi/M is repaired and counted as a
+cycle slip. A lock detector, a slow offload of the frequency integrator into
+the NCO steering and the feedback records for the equalizer complete the
+unit.
+
+The unit is a seven-stage pipeline without stalls that accepts one symbol
+every two clocks and one symbol of a carrier every eight clocks. The context
+of a carrier is read in the clock of its input and written back in stage 7,
+before the next symbol of that carrier. The phase detector output of a symbol
+is applied to the loop at the next symbol of the carrier, which is a fixed
+loop delay of one symbol. Block corrections are applied at the second symbol
+after the block. The output of a carrier is therefore a function of its own
+symbols and settings only.
+
+All arithmetic is integer. ``>>`` is an arithmetic shift right (floor
+division by a power of two) and ``sat16`` limits a value to -32768 to 32767.
+
+2 Ports
+=======
+
+The ports are listed in the following table. Widths come from
+``sir_defs.vh``.
+
+==============================  ======  ==========================================================
+Port                            Dir     Meaning
+==============================  ======  ==========================================================
+``rf_cfg``                      in      settings, PLL gains, ``FOFF`` and ``SCALE`` used
+``rf_gen``                      in      current generation of every carrier
+``rf_restart_valid``            in      restart pulse, carrier in ``rf_restart_car``
+``rf_steer_en``                 in      offloads are made only while set
+``acq_state``                   in      tracking gains while the carrier is in TRACK
+``fs_*``                        in      symbol with tag, kind, index, modulation, last, discard,
+                                        load phase (U16) and load frequency (2^-20 cycles/symbol)
+``cr_valid`` to ``cr_discard``  out     derotated symbol, Q3.12, with the annotations of ``fs``
+``cr_slip``                     out     a slip was repaired in this frame or carried over to it
+``cr_lost``                     out     lock was lost earlier in this frame
+``cr_fb_*``                     out     feedback record, in the clock of ``cr_valid``
+``cr_freq``                     out     loop frequency per carrier, 2^-20 cycles/symbol
+``cr_lock``                     out     lock detector per carrier
+``cr_off_*``                    out     frequency offload in NCO units, with carrier and generation
+``cr_slip_valid``               out     one repaired slip, carrier in ``cr_slip_car``
+``cr_skip_valid``               out     one block estimate skipped for saturation
+==============================  ======  ==========================================================
+
+3 Loop
+======
+
+3.1 Formats
+-----------
+
+The loop phase theta is an unsigned 32-bit value with 2^32 as one cycle, and
+the loop frequency f a signed 32-bit value in 2^-32 cycles per symbol.
+``cr_freq`` is ``f >> 12``. The phase detector output e is a signed 16-bit
+value with 4096 as one radian for small errors at unit amplitude.
+
+3.2 Equations
+-------------
+
+For a symbol y of the carrier:
+
+::
+
+  theta_u = load ? load_phase << 16 : theta
+  f_u     = load ? load_freq << 12  : f
+  e_u     = (load or sat) ? 0 : e_prev
+  a       = ((theta_u + 2^21) >> 22) mod 1024
+  z       = sat16((y * (cos[a] - j sin[a]) + 2^13) >> 14)
+  theta   = theta_u + f_u + ((e_u << 20) >> KP) + corr     (mod 2^32)
+  f       = f_u + ((e_u << 14) >> KI) - offload
+
+``e_prev`` is the phase detector output of the carrier's previous symbol, zero
+when that symbol had none. ``cos`` and ``sin`` come from a 1024-point table in
+Q1.14 (``tools/gen_cr_sincos.py``). ``corr`` is a block correction (section
+5) and ``offload`` is described in section 7.
+
+The gains are 4-bit shifts. KP and KI are ``PLL_KPA`` and ``PLL_KIA`` in
+acquisition and ``PLL_KPT`` and ``PLL_KIT`` while ``acq_state`` of the
+carrier is TRACK. In radians per radian, the gains are kp = 2*pi * 2^-KP and
+ki = 2*pi * 2^-(KI+6). The values used in the tests, with the resulting loop,
+are listed in the following table.
+
+=============  ====  ====  ========  ======  ======  =========
+Gear           KP    KI    kp        ki      zeta    Bn*T
+=============  ====  ====  ========  ======  ======  =========
+acquisition    7     8     0.0491    3.8e-4  1.25    0.0142
+tracking       9     12    0.0123    2.4e-5  1.25    0.0036
+=============  ====  ====  ========  ======  ======  =========
+
+3.3 Phase detector
+------------------
+
+The derotated symbol is sliced to a point k, a multiple of pi/4, and the
+detector output is ``e = sat16(Im(z * exp(-j*k*pi/4)))``. For odd k the
+rotation multiplies ``zq - zi`` and ``zq + zi`` by 181/256 (floor). The
+slicer is listed in the following table, where r is ``fs_index[0]``, the
+parity of the symbol's position.
+
+===========  ==============================================================
+Modulation   Decision
+===========  ==============================================================
+pi/2-BPSK    r = 0: k = 1 if zi + zq >= 0, else 5. r = 1: k = 3 if
+             zq - zi >= 0, else 7.
+QPSK         k = 1, 3, 5, 7 by the quadrant of z
+8PSK         k = 0 or 4 when 256 * abs(zq) < 106 * abs(zi), k = 2 or 6
+             when 256 * abs(zi) < 106 * abs(zq), else the diagonal by
+             quadrant
+===========  ==============================================================
+
+The known symbols of SOF and pilot blocks map bit b at parity r to the point
+k = 1 + 2r + 4b, as in the demapper. The SOF bit of index n is
+``SIR_SOF_WORD[31-n]`` and the pilot bit ``SIR_PILOT_WORD[31-n]``.
+
+4 Symbol Classes
+================
+
+The action taken for a symbol depends on the state of the carrier and on the
+annotations, as listed in the following table. A carrier is active from the
+first load after its restart. It holds from a symbol marked ``fs_discard``
+until the next SOF symbol with index 0.
+
+==================================  ================================================
+Symbol                              Action
+==================================  ================================================
+carrier not active                  derotated by theta = 0, no loop update
+first data symbol, not discard      load theta and f, decision-directed in ``fs_mod``
+holding, or kind NONE               theta advances by f, no detector
+SOF or PILOT                        theta advances by f, no detector, block sum
+HDR                                 decision-directed, pi/2-BPSK
+DATA                                decision-directed in ``fs_mod``
+sat tag set                         theta advances by f, no detector, no offload
+                                    count, e_prev dropped
+==================================  ================================================
+
+SOF and pilot symbols are used only for the block estimate, so that the
+estimate sees the phase error of the decision-directed loop. Header symbols
+keep the loop running between the SOF and the next load.
+
+5 Block Estimate and Cycle Slips
+================================
+
+Over a block of 32 known symbols (index 0 to 31) the sum
+
+::
+
+  acc = sum of sqrt(2) * z * conj(p)
+
+is formed exactly in 24 bits, where p is the known point. At index 31 the
+nearest multiple k of 2*pi/M is found, M being the data modulation of the
+frame (2, 4 or 8). For an SOF it is the modulation of the previous frame.
+8PSK uses the slicer on ``sat16(acc >> 4)``, QPSK the nearest axis, pi/2-BPSK
+the sign of the real part. With ``rot = acc * exp(-j*k*pi/4)`` the estimate is
+near when
+
+::
+
+  Re(rot) >= 0  and  256 * abs(Im(rot)) <= T * Re(rot),  T = 51, 106, 256
+
+for M = 8, 4, 2, which is tan(pi/(2M)). A near estimate gives the correction
+``corr = k * 2^29 + Im(rot) * 1844 (mod 2^32)``, a rotation by k times pi/4
+plus half of the residual for a block of unit amplitude. A nonzero k is a
+cycle slip. An estimate that is not near gives no correction. A block with
+the sat tag on any of its symbols gives no correction and is counted on
+``cr_skip_valid``.
+
+The correction is added to theta at the second symbol after index 31. A slip
+is counted on ``cr_slip_valid`` 11 clocks after the last block symbol is
+accepted. ``cr_slip`` is set from the symbol that applies the repair until
+the next SOF symbol with index 0. A slip found at a pilot block is thus
+flagged on the rest of its frame. A slip found at an SOF is flagged from the
+second header symbol on, which is the next frame, because the last beat of
+the previous frame may already have left. Blocks are not used before the
+first load after a restart. Note that the load at the next first data symbol
+replaces theta in any case.
+
+6 Lock Detector
+===============
+
+The detector smooths the magnitude of the phase detector output of
+decision-directed symbols, normalized so that random decisions give 4096:
+
+::
+
+  u = min((abs(e_prev) * N) >> 5, 65535),  N = 50, 86, 164
+  L = L + ((u - L) >> 7)
+
+N is chosen by the modulation of the detector output (pi/2-BPSK, QPSK,
+8PSK). ``cr_lock`` is set when L falls below 3277 (0.8 of random) and
+cleared when L rises above 3686 (0.9). After a restart L is 4096 and
+``cr_lock`` is clear. ``cr_lock`` changes in the clock after the
+write-back of the symbol and follows ``cr_lost`` by one symbol.
+``cr_lost`` is set from the symbol at which lock is lost until the next SOF
+symbol with index 0.
+
+7 Frequency Offload
+===================
+
+A counter per carrier counts the symbols of an active, not holding carrier
+that have no sat tag. At every 1024th such symbol, while ``rf_steer_en`` is
+set, part of the loop frequency moves into the NCO steering:
+
+::
+
+  o            = f_u >> (12 + FOFF)                (2^-20 cycles/symbol)
+  f            = f - (o << 12)
+  cr_off_delta = (o * SCALE) >> 14                 (NCO units, mod 2^32)
+
+``SCALE`` is U10.14 NCO units per 2^-20 cycles per symbol. ``cr_off_valid``
+is asserted 5 clocks after the symbol is accepted, with its carrier and
+generation. The offload loop has a bandwidth of about 2^-FOFF / 4096 per
+symbol. To keep it below a hundredth of the PLL bandwidth, FOFF must be at
+least 3 with the tracking gains of section 3.2.
+
+8 Feedback Record
+=================
+
+Every accepted symbol gives one record with ``cr_valid``. Its fields are
+listed in the following table.
+
+=================  ==============================================================
+Field              Value
+=================  ==============================================================
+``cr_fb_tag``      ``cr_tag``
+``cr_fb_phase``    ``theta_u >> 16``, plus 16384 for a pi/2-BPSK symbol with odd
+                   index, so that the equalizer slices plain BPSK
+``cr_fb_dd``       carrier active, not holding, kind SOF, HDR, DATA or PILOT
+``cr_fb_mod``      ``fs_mod`` for data symbols, pi/2-BPSK otherwise
+=================  ==============================================================
+
+9 Timing, Restart and Generations
+=================================
+
+``cr_valid`` and the record follow ``fs_valid`` by 6 clocks. ``cr_freq`` and
+``cr_lock`` change 8 clocks after the symbol is accepted. A restart of
+carrier k clears, in the clock of ``rf_restart_valid``, the valid bit of its
+context, ``cr_freq``, ``cr_lock`` and its pending block correction. A clear
+wins over a write in the same clock. Items of k in the pipeline or in the
+block estimate are dropped and write nothing. Symbols whose generation
+differs from ``rf_gen`` are dropped.
+
+The context (167 bits per carrier) is held in a 16-word RAM. Flops hold the
+context valid bits, ``cr_freq``, ``cr_lock`` and the pending block
+corrections.
+
+10 Verification
+===============
+
+The testbench ``dv/unit/carrier`` (``make unit-carrier``) drives seeded
+frames with AWGN, a frequency offset and phase steps at random times within
+the input rules. Phase error is measured against the sent symbols. The
+measured results are listed in the following table.
+
+====================  ==============================================  ===============================
+Test                  Condition                                       Result (bound)
+====================  ==============================================  ===============================
+load                  20 symbols before the first data symbol         unchanged, phase error 0.002 rad
+                                                                      after the load (below 0.01)
+pull-in               1e-3 cycles/symbol, Es/N0 25 dB, acquisition    frequency error 7.1e-6, 5.5e-7,
+                      gains, loaded with zero frequency, 4000         1.5e-6 cycles/symbol (below
+                      symbols of pi/2-BPSK, QPSK, 8PSK                2e-5), phase rms 0.041, 0.040,
+                                                                      0.040 rad (below 0.05), no wrong
+                                                                      decision, lock set
+slip at pilots        8PSK, 30 dB, step of 2*pi/8 at symbol 900       1 slip, flag from the second
+                                                                      symbol after the block, phase
+                                                                      rms 0.787 before, 0.023 after
+slip at SOF           8PSK without pilots, step of -2*pi/8            1 slip, flag from header index 1
+lock                  QPSK 20 dB, then random phases                  lock falls after 273 symbols,
+                                                                      lost until the next SOF
+offload               FOFF 2, SCALE 1.5, 3000 symbols                 2 offloads at symbols 1023 and
+                                                                      2047, delta exact
+saturation            sat on 100 data symbols and one pilot           f unchanged, 1 skip, no slip
+discard               discarded frame between two frames              f unchanged, no record with dd
+isolation             two carriers alone and interleaved              bit-identical outputs and phases
+restart in traffic    restart after 2000 clocks                       equal to a restart when idle
+gears                 QPSK 10 dB, 2e-4 cycles/symbol, FRAMELOCK and   loop phase rms 0.037 and 0.021
+                      TRACK                                           rad (tracking below 0.6 times
+                                                                      acquisition)
+====================  ==============================================  ===============================
+
+The loop phase rms of the gear test agrees with the linear estimate
+sqrt(2 * Bn*T / (2 * Es/N0)) of 0.038 and 0.019 rad.
+
+The bound checker ``dv/sva/sir_carrier_rec_sva.sv`` checks the input rules,
+that no item of a carrier is in the pipeline when its next symbol is
+accepted, that a block correction is stored before the symbol that applies
+it, the output generation and order, and that offloads follow
+``rf_steer_en``.

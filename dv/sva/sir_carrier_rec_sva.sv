@@ -1,0 +1,171 @@
+// ============================================================================
+// sir_carrier_rec_sva.sv : carrier recovery input rules and invariants
+// ============================================================================
+
+module sir_carrier_rec_sva (
+    clk,
+    rst_n,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    rf_steer_en,
+    fs_valid,
+    fs_tag,
+    in_accept,
+    valid_s1,
+    car_s1,
+    apply_s1,
+    valid_d,
+    car_stages,
+    block_busy,
+    cr_valid,
+    cr_tag,
+    cr_fb_valid,
+    cr_off_valid,
+    cr_slip_valid,
+    cr_skip_valid
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer GAP_W = 4;
+  localparam integer CAR_SPACING = 8;
+  localparam integer OFF_LATENCY = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire rf_steer_en;
+  input wire fs_valid;
+  input wire [SIR_TAG_W-1:0] fs_tag;
+  input wire in_accept;
+  input wire valid_s1;
+  input wire [SIR_CAR_W-1:0] car_s1;
+  input wire apply_s1;
+  input wire [7:2] valid_d;
+  input wire [6*SIR_CAR_W-1:0] car_stages;
+  input wire [NC-1:0] block_busy;
+  input wire cr_valid;
+  input wire [SIR_TAG_W-1:0] cr_tag;
+  input wire cr_fb_valid;
+  input wire cr_off_valid;
+  input wire cr_slip_valid;
+  input wire cr_skip_valid;
+
+  wire [SIR_CAR_W-1:0] in_car = fs_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_CAR_W-1:0] out_car = cr_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_SEQ_W-1:0] out_seq = cr_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+
+  // --------------------------------------------------------------------------
+  // Input rate, one symbol every 2 clocks and one per carrier every 8
+  // --------------------------------------------------------------------------
+  a_fs_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_valid |=> !fs_valid);
+
+  reg [GAP_W-1:0] gap_q[0:NC-1];
+  reg [SIR_SEQ_W-1:0] last_seq_q[0:NC-1];
+  reg [NC-1:0] seen_q;
+
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NC; c = c + 1) begin
+        gap_q[c] <= {GAP_W{1'b1}};
+        last_seq_q[c] <= {SIR_SEQ_W{1'b0}};
+      end
+      seen_q <= {NC{1'b0}};
+    end else begin
+      for (c = 0; c < NC; c = c + 1) begin
+        if (fs_valid && (in_car == c)) begin
+          gap_q[c] <= {GAP_W{1'b0}};
+        end else if (gap_q[c] != {GAP_W{1'b1}}) begin
+          gap_q[c] <= gap_q[c] + 1'b1;
+        end
+      end
+      if (cr_valid) begin
+        seen_q[out_car] <= 1'b1;
+        last_seq_q[out_car] <= out_seq;
+      end
+      if (rf_restart_valid) begin
+        seen_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  a_fs_car_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_valid |-> (gap_q[in_car] >= CAR_SPACING - 1));
+
+  // --------------------------------------------------------------------------
+  // Per-carrier recursion closes before the next symbol of that carrier
+  // --------------------------------------------------------------------------
+  function automatic bit car_in_flight(input [SIR_CAR_W-1:0] car);
+    car_in_flight = valid_s1 && (car_s1 == car);
+    for (int k = 2; k <= 7; k++) begin
+      if (valid_d[k] && (car_stages[(k-2)*SIR_CAR_W+:SIR_CAR_W] == car)) car_in_flight = 1'b1;
+    end
+  endfunction
+
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_accept |-> !car_in_flight(in_car));
+
+  // the block estimate is stored before the symbol that applies it
+  a_block_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && apply_s1) |-> !block_busy[car_s1]);
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  a_fb_with_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_fb_valid == cr_valid);
+
+  a_out_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cr_valid && !(rf_restart_valid && (rf_restart_car == out_car))) |->
+      (cr_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] == rf_gen[out_car*SIR_GEN_W+:SIR_GEN_W]));
+
+  a_out_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cr_valid && seen_q[out_car]) |-> (out_seq == last_seq_q[out_car] + 1'b1));
+
+  a_slip_or_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cr_slip_valid && cr_skip_valid));
+
+  a_offload_steered :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_off_valid |-> $past(
+      rf_steer_en, OFF_LATENCY
+  ));
+
+endmodule
+
+bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rf_gen(rf_gen),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car(rf_restart_car),
+    .rf_steer_en(rf_steer_en),
+    .fs_valid(fs_valid),
+    .fs_tag(fs_tag),
+    .in_accept(in_accept),
+    .valid_s1(valid_s1),
+    .car_s1(car_s1),
+    .apply_s1(apply_s1),
+    .valid_d(valid_d),
+    .car_stages({car_d[7], car_d[6], car_d[5], car_d[4], car_s3, car_s2}),
+    .block_busy      (
+        ({{(SIR_NCAR - 1) {1'b0}}, u_block.valid_s2} << u_block.car_s2) |
+        ({{(SIR_NCAR - 1) {1'b0}}, u_block.valid_s3} << u_block.car_s3) |
+        ({{(SIR_NCAR - 1) {1'b0}}, u_block.valid_s4} << u_block.car_s4) |
+        ({{(SIR_NCAR - 1) {1'b0}}, u_block.out_valid} << u_block.out_car)),
+    .cr_valid(cr_valid),
+    .cr_tag(cr_tag),
+    .cr_fb_valid(cr_fb_valid),
+    .cr_off_valid(cr_off_valid),
+    .cr_slip_valid(cr_slip_valid),
+    .cr_skip_valid(cr_skip_valid)
+);

@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/sir_ram_1r1w.v
+-f rtl/carrier/files.f
+dv/sva/sir_carrier_rec_sva.sv
+dv/unit/carrier/tb_carrier.sv

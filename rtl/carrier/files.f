@@ -1,0 +1,7 @@
+rtl/carrier/sir_cr_sincos_rom.v
+rtl/carrier/sir_cr_sincos.v
+rtl/carrier/sir_cr_derotate.v
+rtl/carrier/sir_cr_slicer.v
+rtl/carrier/sir_cr_rotate.v
+rtl/carrier/sir_cr_block.v
+rtl/carrier/sir_carrier_rec.v
