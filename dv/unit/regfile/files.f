@@ -1,0 +1,4 @@
++incdir+rtl/common
+-f rtl/regfile/files.f
+dv/sva/sir_regfile_sva.sv
+dv/unit/regfile/tb_regfile.sv

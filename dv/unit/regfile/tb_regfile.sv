@@ -1,0 +1,789 @@
+// ============================================================================
+// tb_regfile.sv : register file testbench
+// ============================================================================
+
+module tb_regfile;
+
+  localparam int NC = 16;
+  localparam int CFG_W = 320;
+  localparam int GUARD = 1024;
+  localparam int WATCHDOG = 400_000;
+
+  // register map as published in the interface specification
+  localparam int A_ID = 'h000;
+  localparam int A_CTRL = 'h004;
+  localparam int A_STATUS = 'h008;
+  localparam int A_GEN = 'h00C;
+  localparam int A_INT_STATUS = 'h010;
+  localparam int A_INT_ENABLE = 'h014;
+  localparam int A_RESTART = 'h018;
+  localparam int C_CFG = 'h000;
+  localparam int C_ACT = 'h028;
+  localparam int C_CSTATUS = 'h050;
+  localparam int C_STICKY = 'h054;
+  localparam int C_CNT_CLR = 'h058;
+  localparam int C_CNT = 'h060;
+  localparam bit [31:0] CFG_MASK[10] = '{
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h03FF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h00FF_FFFF,
+      32'h00FF_FFFF,
+      32'h0000_0000
+  };
+  localparam int EV_REFUSED = 0;
+  localparam int EV_OVF = 1;
+  localparam int EV_TRUNC = 2;
+  localparam int EV_LOL = 3;
+  localparam int EV_HDR_FAIL = 4;
+  localparam int EV_SLIP = 5;
+  localparam int EV_SOF_MISS = 6;
+  localparam int N_FRAMES = 0;
+  localparam int N_HDR_FAIL = 1;
+  localparam int N_HDR_CORR = 2;
+  localparam int N_TRUNC = 3;
+  localparam int N_SLIP = 4;
+  localparam int N_SOF_MISS = 5;
+  localparam int N_OVF = 6;
+  localparam int N_SKIP = 7;
+
+  function automatic int car_addr(int car, int off);
+    return 'h800 + 'h80 * car + off;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b1;
+  logic                psel = 1'b0;
+  logic                penable = 1'b0;
+  logic                pwrite = 1'b0;
+  logic [        11:0] paddr = '0;
+  logic [        31:0] pwdata = '0;
+  logic [         3:0] pstrb = '0;
+  logic [         2:0] pprot = '0;
+  logic                pready;
+  logic [        31:0] prdata;
+  logic                pslverr;
+  logic [NC*CFG_W-1:0] rf_cfg;
+  logic [    NC*2-1:0] rf_gen;
+  logic                rf_restart_valid;
+  logic [         3:0] rf_restart_car;
+  logic                rf_steer_en;
+  logic [    NC*3-1:0] acq_state = '0;
+  logic [      NC-1:0] cr_lock = '0;
+  logic                fs_evt_valid = 1'b0;
+  logic [         3:0] fs_evt_car = '0;
+  logic [         5:0] fs_evt = '0;
+  logic                hd_out_valid = 1'b0;
+  logic [         3:0] hd_out_car = '0;
+  logic                hd_out_ok = 1'b0;
+  logic [         1:0] hd_out_ncorr = '0;
+  logic                ob_frame_valid = 1'b0;
+  logic [         3:0] ob_frame_car = '0;
+  logic                ob_trunc_valid = 1'b0;
+  logic [         3:0] ob_trunc_car = '0;
+  logic                cr_slip_valid = 1'b0;
+  logic [         3:0] cr_slip_car = '0;
+  logic                fe_ovf_valid = 1'b0;
+  logic [         3:0] fe_ovf_car = '0;
+  logic                acq_ovf_valid = 1'b0;
+  logic [         3:0] acq_ovf_car = '0;
+  logic                acq_lol_valid = 1'b0;
+  logic [         3:0] acq_lol_car = '0;
+  logic                fs_skip_valid = 1'b0;
+  logic [         3:0] fs_skip_car = '0;
+  logic                cr_skip_valid = 1'b0;
+  logic [         3:0] cr_skip_car = '0;
+  logic                dm_skip_valid = 1'b0;
+  logic [         3:0] dm_skip_car = '0;
+  logic                irq;
+
+  sir_regfile u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .rf_cfg          (rf_cfg),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .rf_steer_en     (rf_steer_en),
+      .acq_state       (acq_state),
+      .cr_lock         (cr_lock),
+      .fs_evt_valid    (fs_evt_valid),
+      .fs_evt_car      (fs_evt_car),
+      .fs_evt          (fs_evt),
+      .hd_out_valid    (hd_out_valid),
+      .hd_out_car      (hd_out_car),
+      .hd_out_ok       (hd_out_ok),
+      .hd_out_ncorr    (hd_out_ncorr),
+      .ob_frame_valid  (ob_frame_valid),
+      .ob_frame_car    (ob_frame_car),
+      .ob_trunc_valid  (ob_trunc_valid),
+      .ob_trunc_car    (ob_trunc_car),
+      .cr_slip_valid   (cr_slip_valid),
+      .cr_slip_car     (cr_slip_car),
+      .fe_ovf_valid    (fe_ovf_valid),
+      .fe_ovf_car      (fe_ovf_car),
+      .acq_ovf_valid   (acq_ovf_valid),
+      .acq_ovf_car     (acq_ovf_car),
+      .acq_lol_valid   (acq_lol_valid),
+      .acq_lol_car     (acq_lol_car),
+      .fs_skip_valid   (fs_skip_valid),
+      .fs_skip_car     (fs_skip_car),
+      .cr_skip_valid   (cr_skip_valid),
+      .cr_skip_car     (cr_skip_car),
+      .dm_skip_valid   (dm_skip_valid),
+      .dm_skip_car     (dm_skip_car),
+      .irq             (irq)
+  );
+
+  always #5 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Score
+  // --------------------------------------------------------------------------
+  int     passed = 0;
+  int     failed = 0;
+  longint cycle = 0;
+
+  function automatic void check(bit cond, string what);
+    if (cond) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) $display("FAIL @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // restart pulses
+  longint pulse_cycle   [NC];
+  int     pulse_count   [NC];
+  int     pulse_len = 0;
+
+  always @(posedge clk) begin
+    if (rf_restart_valid) begin
+      pulse_cycle[rf_restart_car] <= cycle;
+      pulse_count[rf_restart_car] <= pulse_count[rf_restart_car] + 1;
+      pulse_len <= pulse_len + 1;
+    end else begin
+      if (pulse_len > 1) check(1'b0, "restart pulse longer than one clock");
+      pulse_len <= 0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // APB master
+  // --------------------------------------------------------------------------
+  int event_at = -1;  // 0 setup clock, 1 first access clock
+  int last_waits;
+
+  task automatic pulse_events(int car);
+    fs_evt_valid   <= 1'b1;
+    fs_evt_car     <= car[3:0];
+    fs_evt         <= 6'b001100;
+    ob_frame_valid <= 1'b1;
+    ob_frame_car   <= car[3:0];
+    fe_ovf_valid   <= 1'b1;
+    fe_ovf_car     <= car[3:0];
+  endtask
+
+  task automatic clear_events();
+    fs_evt_valid   <= 1'b0;
+    ob_frame_valid <= 1'b0;
+    fe_ovf_valid   <= 1'b0;
+  endtask
+
+  task automatic apb(bit write, int addr, logic [31:0] wdata, logic [3:0] strb,
+                     output logic [31:0] rdata, output bit err, input int ev_car = 0);
+    @(negedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr[11:0];
+    pwdata  <= wdata;
+    pstrb   <= write ? strb : 4'd0;
+    pprot   <= $urandom_range(0, 7);
+    if (event_at == 0) pulse_events(ev_car);
+    @(negedge clk);
+    penable <= 1'b1;
+    if (event_at == 0) clear_events();
+    if (event_at == 1) pulse_events(ev_car);
+    last_waits = 0;
+    @(posedge clk);
+    while (!pready) begin
+      if (event_at == 1 && last_waits == 0) begin
+        @(negedge clk);
+        clear_events();
+        @(posedge clk);
+      end else begin
+        @(posedge clk);
+      end
+      last_waits++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    clear_events();
+  endtask
+
+  task automatic wr(int addr, logic [31:0] data, output bit err, input logic [3:0] strb = 4'hF,
+                    input int ev_car = 0);
+    logic [31:0] dummy;
+    apb(1'b1, addr, data, strb, dummy, err, ev_car);
+  endtask
+
+  task automatic rd(int addr, output logic [31:0] data, output bit err);
+    apb(1'b0, addr, 32'd0, 4'd0, data, err);
+  endtask
+
+  task automatic expect_rd(int addr, logic [31:0] want, string what);
+    logic [31:0] got;
+    bit err;
+    rd(addr, got, err);
+    check(last_waits == 2, $sformatf("%s: two wait states, saw %0d", what, last_waits));
+    check(!err && got == want, $sformatf(
+          "%s: read 0x%03x = 0x%08x err %0d, want 0x%08x", what, addr, got, err, want));
+  endtask
+
+  task automatic expect_wr(int addr, logic [31:0] data, bit want_err, string what,
+                           input logic [3:0] strb = 4'hF, input int ev_car = 0);
+    bit err;
+    wr(addr, data, err, strb, ev_car);
+    check(err == want_err, $sformatf("%s: write 0x%03x err %0d want %0d", what, addr, err, want_err
+          ));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Settings model
+  // --------------------------------------------------------------------------
+  logic [31:0] shadow[NC] [10];
+  logic [31:0] active[NC] [10];
+  int          gen   [NC];
+
+  function automatic logic [31:0] word0(bit en, int ratio, int credit);
+    return {credit[7:0], 8'd0, 5'd0, ratio[7:0], 2'd0, en};
+  endfunction
+
+  // ceil(2^16 / R), from the specification
+  function automatic int rate_entry(int ratio);
+    return (65536 + ratio - 1) / ratio;
+  endfunction
+
+  function automatic bit plan_ok(int car, logic [31:0] w0, output bit r_rate, output bit r_cred,
+                                 output bit r_range);
+    int rate = 0;
+    int cred = 0;
+    r_range = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      logic [31:0] w = (c == car) ? w0 : active[c][0];
+      if (w[0]) begin
+        int ratio = w[10:3];
+        int credit = w[31:24];
+        if (ratio < 2 || ratio > 128 || credit == 0) begin
+          if (c == car) r_range = 1'b1;
+        end else begin
+          rate += rate_entry(ratio);
+        end
+        cred += credit;
+      end
+    end
+    r_rate = rate > 123361 + 16;
+    r_cred = cred > 64;
+    return !(r_rate || r_cred || r_range);
+  endfunction
+
+  task automatic set_cfg(int car, int w, logic [31:0] value);
+    bit err;
+    wr(car_addr(car, C_CFG + 4 * w), value, err);
+    check(!err, "settings write");
+    shadow[car][w] = value & CFG_MASK[w];
+  endtask
+
+  // restart through the register, compare with the model
+  task automatic restart(int car, output bit err, output int waits);
+    bit r_rate, r_cred, r_range, ok;
+    int mark = pulse_count[car];
+    logic [31:0] dummy;
+    ok = plan_ok(car, shadow[car][0], r_rate, r_cred, r_range);
+    apb(1'b1, A_RESTART, 32'h100 | car, 4'h3, dummy, err);
+    waits = last_waits;
+    check(err == !ok, $sformatf("restart car %0d: pslverr %0d, model accepts %0d", car, err, ok));
+    repeat (2) @(posedge clk);
+    if (ok) begin
+      for (int w = 0; w < 10; w++) active[car][w] = shadow[car][w];
+      gen[car] = (gen[car] + 1) % 4;
+      check(pulse_count[car] == mark + 1, $sformatf("restart car %0d: one pulse", car));
+    end else begin
+      sticky[car][EV_REFUSED] = 1'b1;
+      int_status[EV_REFUSED]  = 1'b1;
+      check(pulse_count[car] == mark, $sformatf("refused restart car %0d: no pulse", car));
+    end
+    for (int w = 0; w < 10; w++) begin
+      check(rf_cfg[car*CFG_W+32*w+:32] == active[car][w], $sformatf(
+            "rf_cfg car %0d word %0d", car, w));
+    end
+    check(rf_gen[2*car+:2] == gen[car][1:0], $sformatf("rf_gen car %0d", car));
+  endtask
+
+  task automatic wait_guard(int car);
+    while (cycle < pulse_cycle[car] + GUARD + 2) @(posedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Counter and sticky model
+  // --------------------------------------------------------------------------
+  longint cnt[NC][8];
+  logic [6:0] sticky[NC];
+  logic [6:0] int_status;
+
+  task automatic random_events(int clocks);
+    repeat (clocks) begin
+      @(negedge clk);
+      fs_evt_valid   <= $urandom_range(0, 3) == 0;
+      fs_evt_car     <= $urandom_range(0, NC - 1);
+      fs_evt         <= $urandom_range(0, 63);
+      hd_out_valid   <= $urandom_range(0, 2) == 0;
+      hd_out_car     <= $urandom_range(0, NC - 1);
+      hd_out_ok      <= $urandom_range(0, 1);
+      hd_out_ncorr   <= $urandom_range(0, 3);
+      ob_frame_valid <= $urandom_range(0, 3) == 0;
+      ob_frame_car   <= $urandom_range(0, NC - 1);
+      ob_trunc_valid <= $urandom_range(0, 5) == 0;
+      ob_trunc_car   <= $urandom_range(0, NC - 1);
+      cr_slip_valid  <= $urandom_range(0, 5) == 0;
+      cr_slip_car    <= $urandom_range(0, NC - 1);
+      fe_ovf_valid   <= $urandom_range(0, 3) == 0;
+      fe_ovf_car     <= $urandom_range(0, 3);
+      acq_ovf_valid  <= $urandom_range(0, 3) == 0;
+      acq_ovf_car    <= $urandom_range(0, 3);
+      acq_lol_valid  <= $urandom_range(0, 7) == 0;
+      acq_lol_car    <= $urandom_range(0, NC - 1);
+      fs_skip_valid  <= $urandom_range(0, 2) == 0;
+      fs_skip_car    <= $urandom_range(0, 3);
+      cr_skip_valid  <= $urandom_range(0, 2) == 0;
+      cr_skip_car    <= $urandom_range(0, 3);
+      dm_skip_valid  <= $urandom_range(0, 2) == 0;
+      dm_skip_car    <= $urandom_range(0, 3);
+    end
+    @(negedge clk);
+    fs_evt_valid   <= 1'b0;
+    hd_out_valid   <= 1'b0;
+    ob_frame_valid <= 1'b0;
+    ob_trunc_valid <= 1'b0;
+    cr_slip_valid  <= 1'b0;
+    fe_ovf_valid   <= 1'b0;
+    acq_ovf_valid  <= 1'b0;
+    acq_lol_valid  <= 1'b0;
+    fs_skip_valid  <= 1'b0;
+    cr_skip_valid  <= 1'b0;
+    dm_skip_valid  <= 1'b0;
+  endtask
+
+  // model update from the port values of each clock
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fs_evt_valid && fs_evt[2]) begin
+        cnt[fs_evt_car][N_HDR_FAIL]++;
+        sticky[fs_evt_car][EV_HDR_FAIL] = 1'b1;
+        int_status[EV_HDR_FAIL] = 1'b1;
+      end
+      if (fs_evt_valid && fs_evt[3]) begin
+        cnt[fs_evt_car][N_SOF_MISS]++;
+        sticky[fs_evt_car][EV_SOF_MISS] = 1'b1;
+        int_status[EV_SOF_MISS] = 1'b1;
+      end
+      if (hd_out_valid && hd_out_ok) cnt[hd_out_car][N_HDR_CORR] += hd_out_ncorr;
+      if (ob_frame_valid) cnt[ob_frame_car][N_FRAMES]++;
+      if (ob_trunc_valid) begin
+        cnt[ob_trunc_car][N_TRUNC]++;
+        sticky[ob_trunc_car][EV_TRUNC] = 1'b1;
+        int_status[EV_TRUNC] = 1'b1;
+      end
+      if (cr_slip_valid) begin
+        cnt[cr_slip_car][N_SLIP]++;
+        sticky[cr_slip_car][EV_SLIP] = 1'b1;
+        int_status[EV_SLIP] = 1'b1;
+      end
+      if (fe_ovf_valid) begin
+        cnt[fe_ovf_car][N_OVF]++;
+        sticky[fe_ovf_car][EV_OVF] = 1'b1;
+        int_status[EV_OVF] = 1'b1;
+      end
+      if (acq_ovf_valid) begin
+        cnt[acq_ovf_car][N_OVF]++;
+        sticky[acq_ovf_car][EV_OVF] = 1'b1;
+        int_status[EV_OVF] = 1'b1;
+      end
+      if (acq_lol_valid) begin
+        sticky[acq_lol_car][EV_LOL] = 1'b1;
+        int_status[EV_LOL] = 1'b1;
+      end
+      if (fs_skip_valid) cnt[fs_skip_car][N_SKIP]++;
+      if (cr_skip_valid) cnt[cr_skip_car][N_SKIP]++;
+      if (dm_skip_valid) cnt[dm_skip_car][N_SKIP]++;
+    end
+  end
+
+  task automatic check_counters(string what);
+    for (int c = 0; c < NC; c++) begin
+      for (int i = 0; i < 8; i++) begin
+        expect_rd(car_addr(c, C_CNT + 4 * i),
+                  cnt[c][i] > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : cnt[c][i][31:0], $sformatf(
+                  "%s car %0d counter %0d", what, c, i));
+      end
+      expect_rd(car_addr(c, C_STICKY), {25'd0, sticky[c]}, $sformatf("%s car %0d sticky", what, c));
+    end
+    expect_rd(A_INT_STATUS, {25'd0, int_status}, $sformatf("%s interrupt status", what));
+  endtask
+
+  task automatic model_reset();
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < 10; w++) begin
+        shadow[c][w] = '0;
+        active[c][w] = '0;
+      end
+      gen[c] = 0;
+      for (int i = 0; i < 8; i++) cnt[c][i] = 0;
+      sticky[c] = '0;
+      pulse_cycle[c] = -GUARD;
+    end
+    int_status = '0;
+  endtask
+
+  task automatic check_reset_values(string what);
+    expect_rd(A_ID, 32'h5344_0100, {what, " ID"});
+    expect_rd(A_CTRL, 32'h1, {what, " CTRL"});
+    expect_rd(A_STATUS, 32'h0, {what, " STATUS"});
+    expect_rd(A_GEN, 32'h0, {what, " GEN"});
+    expect_rd(A_INT_STATUS, 32'h0, {what, " INT_STATUS"});
+    expect_rd(A_INT_ENABLE, 32'h0, {what, " INT_ENABLE"});
+    expect_rd(A_RESTART, 32'h0, {what, " RESTART"});
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < 10; w++) begin
+        expect_rd(car_addr(c, C_CFG + 4 * w), 32'h0, {what, " CFG"});
+        expect_rd(car_addr(c, C_ACT + 4 * w), 32'h0, {what, " ACT"});
+      end
+      expect_rd(car_addr(c, C_CSTATUS), 32'h0, {what, " CSTATUS"});
+      expect_rd(car_addr(c, C_STICKY), 32'h0, {what, " STICKY"});
+      for (int i = 0; i < 8; i++) expect_rd(car_addr(c, C_CNT + 4 * i), 32'h0, {what, " CNT"});
+    end
+    check(rf_cfg == '0 && rf_gen == '0 && rf_steer_en && !irq, {what, " outputs"});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    logic [31:0] data;
+    bit err;
+    int waits;
+    int seed;
+    int unmapped[6] = '{'h01C, 'h020, 'h07C, 'h080, 'h400, 'h7FC};
+    int bad_values[3] = '{1, 129, 0};
+    seed = 20260502;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    #1 rst_n = 1'b0;
+    model_reset();
+
+    // ---- reset: PREADY stays low while held, access in the first clock after
+    psel <= 1'b1;
+    penable <= 1'b0;
+    paddr <= A_ID;
+    repeat (2) @(negedge clk);
+    penable <= 1'b1;
+    repeat (5) begin
+      @(posedge clk);
+      check(!pready, "PREADY low in reset");
+    end
+    // the access phase stays up across the release and completes
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    check(prdata == 32'h5344_0100 && !pslverr, "access in the first clock after reset");
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    check_reset_values("reset");
+
+    // ---- every settings word, with byte strobes
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < 10; w++) begin
+        set_cfg(c, w, $urandom());
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < 10; w++) begin
+        logic [31:0] v;
+        logic [ 3:0] s;
+        logic [31:0] m;
+        v = $urandom();
+        s = $urandom_range(0, 15);
+        m = {{8{s[3]}}, {8{s[2]}}, {8{s[1]}}, {8{s[0]}}} & CFG_MASK[w];
+        expect_wr(car_addr(c, C_CFG + 4 * w), v, 1'b0, "strobed settings write", s);
+        shadow[c][w] = (shadow[c][w] & ~m) | (v & m);
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < 10; w++) begin
+        expect_rd(car_addr(c, C_CFG + 4 * w), shadow[c][w], $sformatf(
+                  "shadow car %0d word %0d", c, w));
+        expect_rd(car_addr(c, C_ACT + 4 * w), 32'h0, "active untouched by shadow writes");
+      end
+    end
+
+    // ---- read-only and unmapped addresses
+    expect_wr(A_ID, 32'hFFFF_FFFF, 1'b1, "ID is read-only");
+    expect_wr(A_STATUS, 32'hFFFF_FFFF, 1'b1, "STATUS is read-only");
+    expect_wr(A_GEN, 32'hFFFF_FFFF, 1'b1, "GEN is read-only");
+    expect_wr(car_addr(3, C_ACT), 32'hFFFF_FFFF, 1'b1, "ACT is read-only");
+    expect_wr(car_addr(3, C_CSTATUS), 32'hFFFF_FFFF, 1'b1, "CSTATUS is read-only");
+    expect_wr(car_addr(3, C_CNT + 8), 32'hFFFF_FFFF, 1'b1, "counter is read-only");
+    expect_rd(A_ID, 32'h5344_0100, "ID after write attempt");
+    expect_rd(car_addr(3, C_ACT), 32'h0, "ACT after write attempt");
+    foreach (unmapped[i]) begin
+      rd(unmapped[i], data, err);
+      check(err, $sformatf("unmapped read 0x%03x", unmapped[i]));
+      expect_wr(unmapped[i], 32'h1, 1'b1, "unmapped write");
+    end
+    rd(car_addr(7, 'h05C), data, err);
+    check(err, "unmapped carrier word");
+    expect_wr(car_addr(7, 'h05C), 32'h1, 1'b1, "unmapped carrier write");
+    // byte address bits are ignored
+    expect_rd(A_ID + 2, 32'h5344_0100, "PADDR[1:0] ignored");
+    expect_rd(car_addr(7, C_CNT_CLR), 32'h0, "CNT_CLR reads zero");
+
+    // ---- control and steering
+    expect_wr(A_CTRL, 32'h0, 1'b0, "CTRL write");
+    check(!rf_steer_en, "steering disabled");
+    expect_wr(A_CTRL, 32'h1, 1'b0, "CTRL write", 4'h2);
+    check(!rf_steer_en, "CTRL byte 0 not strobed");
+    expect_wr(A_CTRL, 32'h1, 1'b0, "CTRL write");
+    check(rf_steer_en, "steering enabled");
+
+    // ---- restart register: no GO without its strobe
+    expect_wr(A_RESTART, 32'h105, 1'b0, "RESTART without GO strobe", 4'h1);
+    expect_rd(A_RESTART, 32'h5, "RESTART carrier reads back");
+    check(pulse_count[5] == 0, "no restart without the GO strobe");
+
+    // ---- plan at exactly 400 MS/s: three at R = 2, thirteen at R = 34
+    for (int c = 0; c < NC; c++) begin
+      set_cfg(c, 0, word0(1, c < 3 ? 2 : 34, 4));
+      restart(c, err, waits);
+      check(!err, $sformatf("plan at 400 MS/s, carrier %0d", c));
+    end
+    expect_rd(A_GEN, 32'h5555_5555, "GEN after one restart each");
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < 10; w++) begin
+        expect_rd(car_addr(c, C_ACT + 4 * w), active[c][w], "active read back");
+      end
+    end
+
+    // just above: one carrier from R = 34 to R = 33 (400.19 MS/s)
+    expect_wr(A_INT_ENABLE, 32'h1, 1'b0, "enable plan interrupt");
+    wait_guard(9);
+    set_cfg(9, 0, word0(1, 33, 4));
+    restart(9, err, waits);
+    check(err, "plan above 400 MS/s refused");
+    expect_rd(A_STATUS, (32'd1 << 20) | (32'd9 << 16), "STATUS after rate refusal");
+    expect_rd(A_GEN, 32'h5555_5555, "generation unchanged by a refusal");
+    repeat (3) @(posedge clk);
+    check(irq, "interrupt on refusal");
+    expect_wr(A_INT_STATUS, 32'h1, 1'b0, "clear refusal interrupt");
+    int_status[EV_REFUSED] = 1'b0;
+    repeat (3) @(posedge clk);
+    check(!irq, "interrupt cleared");
+
+    // credits one page over the buffer
+    set_cfg(9, 0, word0(1, 34, 5));
+    restart(9, err, waits);
+    check(err, "credit sum 65 refused");
+    expect_rd(A_STATUS, (32'd1 << 21) | (32'd9 << 16), "STATUS after credit refusal");
+
+    // range: R = 1, R = 129, credit 0
+    foreach (bad_values[i]) begin
+      int v;
+      v = bad_values[i];
+      set_cfg(12, 0, (v == 0) ? word0(1, 34, 0) : word0(1, v, 4));
+      restart(12, err, waits);
+      check(err, $sformatf("out of range value %0d refused", v));
+    end
+    expect_rd(A_STATUS, (32'd1 << 22) | (32'd12 << 16), "STATUS after range refusal");
+
+    // a disabled carrier is never out of range
+    set_cfg(12, 0, word0(0, 0, 0));
+    wait_guard(12);
+    restart(12, err, waits);
+    check(!err, "disabled carrier accepted");
+    expect_rd(car_addr(12, C_ACT), 32'h0, "carrier 12 disabled");
+
+    // ---- guard: a second restart of one carrier waits, another does not
+    set_cfg(12, 0, word0(1, 34, 4));
+    restart(12, err, waits);
+    check(!err && waits >= GUARD - 40, $sformatf("restart held by the guard (%0d waits)", waits));
+    check(pulse_cycle[12] > 0, "guard pulse seen");
+    begin
+      longint first;
+      first = pulse_cycle[12];
+      restart(12, err, waits);
+      check(pulse_cycle[12] - first >= GUARD, $sformatf(
+            "pulses %0d clocks apart", pulse_cycle[12] - first));
+      check(waits <= GUARD + 20, "hold ends with the guard");
+      wait_guard(4);
+      restart(4, err, waits);
+      check(waits == 8, $sformatf("unheld restart takes eight wait states, saw %0d", waits));
+    end
+    // generation wraps
+    for (int n = 0; n < 3; n++) begin
+      wait_guard(4);
+      restart(4, err, waits);
+    end
+    expect_rd(car_addr(4, C_CSTATUS), {25'd0, 1'b1, 2'(gen[4]), 4'd0}, "CSTATUS gen and guard");
+
+    // ---- status inputs, once every guard has run out
+    repeat (GUARD + 10) @(posedge clk);
+    acq_state = $urandom();
+    cr_lock   = $urandom();
+    for (int c = 0; c < NC; c++) begin
+      expect_rd(car_addr(c, C_CSTATUS), {25'd0, 1'b0, 2'(gen[c]), cr_lock[c], acq_state[3*c+:3]},
+                $sformatf("CSTATUS car %0d", c));
+    end
+    expect_rd(A_STATUS, {9'd0, 3'b100, 4'd12, cr_lock}, "STATUS lock field");
+
+    // ---- counters, sticky bits and interrupt under random events
+    expect_wr(A_INT_ENABLE, 32'h7F, 1'b0, "enable all interrupts");
+    random_events(3000);
+    repeat (3) @(posedge clk);
+    check_counters("random events");
+    check(irq == |int_status, "irq level");
+
+    // clear vs increment: events in the setup clock are cleared, from the
+    // first access clock on they count after the clear
+    for (int c = 0; c < 3; c++) begin
+      event_at = 0;
+      expect_wr(car_addr(c, C_CNT_CLR), 32'hFF, 1'b0, "counter clear, event in setup clock", 4'hF,
+                c);
+      event_at = -1;
+      for (int i = 0; i < 8; i++) cnt[c][i] = 0;
+      check_counters("clear after setup-clock event");
+      event_at = 1;
+      expect_wr(car_addr(c, C_CNT_CLR), 32'hFF, 1'b0, "counter clear, event in access clock", 4'hF,
+                c);
+      event_at = -1;
+      for (int i = 0; i < 8; i++) cnt[c][i] = 0;
+      cnt[c][N_HDR_FAIL] = 1;
+      cnt[c][N_SOF_MISS] = 1;
+      cnt[c][N_FRAMES] = 1;
+      cnt[c][N_OVF] = 1;
+      check_counters("clear with access-clock event");
+    end
+
+    // partial clear by mask and strobe
+    expect_wr(car_addr(5, C_CNT_CLR), 32'h41, 1'b0, "clear two counters");
+    cnt[5][0] = 0;
+    cnt[5][6] = 0;
+    expect_wr(car_addr(6, C_CNT_CLR), 32'hFF, 1'b0, "clear without strobe", 4'hE);
+    check_counters("partial clear");
+
+    // W1C vs set: a new set wins
+    event_at = 1;
+    expect_wr(car_addr(8, C_STICKY), 32'h7F, 1'b0, "sticky clear with a set", 4'hF, 8);
+    event_at = -1;
+    sticky[8] = 7'd0;
+    sticky[8][EV_HDR_FAIL] = 1'b1;
+    sticky[8][EV_SOF_MISS] = 1'b1;
+    sticky[8][EV_OVF] = 1'b1;
+    check_counters("sticky set wins");
+    event_at = 1;
+    expect_wr(A_INT_STATUS, 32'h7F, 1'b0, "interrupt clear with a set", 4'hF, 8);
+    event_at = -1;
+    int_status = 7'd0;
+    int_status[EV_HDR_FAIL] = 1'b1;
+    int_status[EV_SOF_MISS] = 1'b1;
+    int_status[EV_OVF] = 1'b1;
+    expect_rd(A_INT_STATUS, {25'd0, int_status}, "interrupt set wins");
+    for (int c = 0; c < NC; c++) begin
+      expect_wr(car_addr(c, C_STICKY), 32'h7F, 1'b0, "sticky clear");
+      sticky[c] = '0;
+    end
+    expect_wr(A_INT_STATUS, 32'h7F, 1'b0, "interrupt clear");
+    int_status = '0;
+    repeat (3) @(posedge clk);
+    check(!irq, "irq low after clear");
+    check_counters("after clears");
+
+    // saturation: preload a counter near the top
+    u_dut.u_stats.g_car[2].g_cnt[7].count_q = 32'hFFFF_FFFE;
+    cnt[2][7] = 64'hFFFF_FFFE;
+    @(negedge clk);
+    fs_skip_valid <= 1'b1;
+    fs_skip_car   <= 4'd2;
+    cr_skip_valid <= 1'b1;
+    cr_skip_car   <= 4'd2;
+    dm_skip_valid <= 1'b1;
+    dm_skip_car   <= 4'd2;
+    @(negedge clk);
+    fs_skip_valid <= 1'b0;
+    cr_skip_valid <= 1'b0;
+    dm_skip_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    expect_rd(car_addr(2, C_CNT + 28), 32'hFFFF_FFFF, "counter saturates");
+
+    // ---- reset in mid-transfer, then an access in the first clock after
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= car_addr(1, C_CFG);
+    pwdata <= 32'hDEAD_BEEF;
+    pstrb <= 4'hF;
+    @(negedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!pready, "PREADY low in mid-transfer reset");
+    end
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    acq_state = '0;
+    cr_lock = '0;
+    rst_n = 1'b1;
+    model_reset();
+    check_reset_values("second reset");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_regfile failed");
+    $finish;
+  end
+
+endmodule

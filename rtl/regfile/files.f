@@ -1,0 +1,5 @@
++incdir+rtl/regfile
+rtl/regfile/sir_rf_rate_rom.v
+rtl/regfile/sir_rf_plan.v
+rtl/regfile/sir_rf_stats.v
+rtl/regfile/sir_regfile.v

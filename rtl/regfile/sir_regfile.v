@@ -1,0 +1,510 @@
+// ============================================================================
+// sir_regfile.v : APB4 register file and channel plan
+// ============================================================================
+
+module sir_regfile (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    pready,
+    prdata,
+    pslverr,
+    rf_cfg,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    rf_steer_en,
+    acq_state,
+    cr_lock,
+    fs_evt_valid,
+    fs_evt_car,
+    fs_evt,
+    hd_out_valid,
+    hd_out_car,
+    hd_out_ok,
+    hd_out_ncorr,
+    ob_frame_valid,
+    ob_frame_car,
+    ob_trunc_valid,
+    ob_trunc_car,
+    cr_slip_valid,
+    cr_slip_car,
+    fe_ovf_valid,
+    fe_ovf_car,
+    acq_ovf_valid,
+    acq_ovf_car,
+    acq_lol_valid,
+    acq_lol_car,
+    fs_skip_valid,
+    fs_skip_car,
+    cr_skip_valid,
+    cr_skip_car,
+    dm_skip_valid,
+    dm_skip_car,
+    irq
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sir_defs.vh"
+  `include "sir_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer NEVT = SIR_RF_EVT_W;
+  localparam integer NCNT = SIR_RF_CNT_NUM;
+  localparam integer GUARD_W = $clog2(SIR_RESTART_GUARD);
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [11:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire pready;
+  output wire [31:0] prdata;
+  output wire pslverr;
+
+  // settings and restart
+  output wire [NC*SIR_CFG_W-1:0] rf_cfg;
+  output wire [NC*SIR_GEN_W-1:0] rf_gen;
+  output wire rf_restart_valid;
+  output wire [SIR_CAR_W-1:0] rf_restart_car;
+  output wire rf_steer_en;
+
+  // status and events
+  input wire [NC*SIR_ACQ_W-1:0] acq_state;
+  input wire [NC-1:0] cr_lock;
+  input wire fs_evt_valid;
+  input wire [SIR_CAR_W-1:0] fs_evt_car;
+  input wire [SIR_FSE_W-1:0] fs_evt;
+  input wire hd_out_valid;
+  input wire [SIR_CAR_W-1:0] hd_out_car;
+  input wire hd_out_ok;
+  input wire [1:0] hd_out_ncorr;
+  input wire ob_frame_valid;
+  input wire [SIR_CAR_W-1:0] ob_frame_car;
+  input wire ob_trunc_valid;
+  input wire [SIR_CAR_W-1:0] ob_trunc_car;
+  input wire cr_slip_valid;
+  input wire [SIR_CAR_W-1:0] cr_slip_car;
+  input wire fe_ovf_valid;
+  input wire [SIR_CAR_W-1:0] fe_ovf_car;
+  input wire acq_ovf_valid;
+  input wire [SIR_CAR_W-1:0] acq_ovf_car;
+  input wire acq_lol_valid;
+  input wire [SIR_CAR_W-1:0] acq_lol_car;
+  input wire fs_skip_valid;
+  input wire [SIR_CAR_W-1:0] fs_skip_car;
+  input wire cr_skip_valid;
+  input wire [SIR_CAR_W-1:0] cr_skip_car;
+  input wire dm_skip_valid;
+  input wire [SIR_CAR_W-1:0] dm_skip_car;
+  output wire irq;
+
+  // ==========================================================================
+  // APB transfer state
+  // ==========================================================================
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DECODE = 3'd1;
+  localparam [2:0] ST_GUARD = 3'd2;
+  localparam [2:0] ST_CHECK = 3'd3;
+  localparam [2:0] ST_RESP = 3'd4;
+
+  reg  [          2:0] state_q;
+  reg  [         11:2] addr_q;
+  reg                  write_q;
+  reg  [         31:0] wdata_q;
+  reg  [          3:0] strb_q;
+  reg  [         31:0] prdata_q;
+  reg                  slverr_q;
+
+  wire                 unused_apb = ^{paddr[1:0], pprot};
+
+  // byte enables
+  wire [         31:0] byte_mask = {{8{strb_q[3]}}, {8{strb_q[2]}}, {8{strb_q[1]}}, {8{strb_q[0]}}};
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+  wire                 page_car = addr_q[11];
+  wire [SIR_CAR_W-1:0] dec_car = addr_q[10:7];
+  wire [          4:0] dec_word = addr_q[6:2];
+  wire [          9:0] dec_gword = addr_q[11:2];
+
+  localparam integer WI_ACT = SIR_RF_ACT / 4;
+  localparam integer WI_ACT_END = WI_ACT + SIR_CFG_WORDS;
+  localparam integer WI_CSTATUS = SIR_RF_CSTATUS / 4;
+  localparam integer WI_STICKY = SIR_RF_STICKY / 4;
+  localparam integer WI_CNT_CLR = SIR_RF_CNT_CLR / 4;
+  localparam integer WI_CNT = SIR_RF_CNT / 4;
+  localparam integer GI_ID = SIR_RF_ID / 4;
+  localparam integer GI_CTRL = SIR_RF_CTRL / 4;
+  localparam integer GI_STATUS = SIR_RF_STATUS / 4;
+  localparam integer GI_GEN = SIR_RF_GEN / 4;
+  localparam integer GI_INT_STATUS = SIR_RF_INT_STATUS / 4;
+  localparam integer GI_INT_ENABLE = SIR_RF_INT_ENABLE / 4;
+  localparam integer GI_RESTART = SIR_RF_RESTART / 4;
+
+  wire hit_id = !page_car && (dec_gword == GI_ID[9:0]);
+  wire hit_ctrl = !page_car && (dec_gword == GI_CTRL[9:0]);
+  wire hit_status = !page_car && (dec_gword == GI_STATUS[9:0]);
+  wire hit_gen = !page_car && (dec_gword == GI_GEN[9:0]);
+  wire hit_int_status = !page_car && (dec_gword == GI_INT_STATUS[9:0]);
+  wire hit_int_enable = !page_car && (dec_gword == GI_INT_ENABLE[9:0]);
+  wire hit_restart = !page_car && (dec_gword == GI_RESTART[9:0]);
+
+  wire hit_cfg = page_car && (dec_word < SIR_CFG_WORDS[4:0]);
+  wire hit_act = page_car && (dec_word >= WI_ACT[4:0]) && (dec_word < WI_ACT_END[4:0]);
+  wire hit_cstatus = page_car && (dec_word == WI_CSTATUS[4:0]);
+  wire hit_sticky = page_car && (dec_word == WI_STICKY[4:0]);
+  wire hit_cnt_clr = page_car && (dec_word == WI_CNT_CLR[4:0]);
+  wire hit_cnt = page_car && (dec_word >= WI_CNT[4:0]);
+
+  wire hit_ro = hit_id || hit_status || hit_gen || hit_act || hit_cstatus || hit_cnt;
+  wire hit_rw = hit_ctrl || hit_int_status || hit_int_enable || hit_restart || hit_cfg ||
+      hit_sticky || hit_cnt_clr;
+  wire dec_error = !(hit_ro || hit_rw) || (write_q && hit_ro);
+  wire dec_write = (state_q == ST_DECODE) && write_q && !dec_error;
+
+  wire [3:0] act_index = dec_word[3:0] - WI_ACT[3:0];
+  wire [2:0] cnt_index = dec_word[2:0];
+
+  // ==========================================================================
+  // Control registers
+  // ==========================================================================
+  reg steer_en_q;
+  reg [NEVT-1:0] int_enable_q;
+  reg [SIR_CAR_W-1:0] restart_car_q;
+  reg [SIR_CAR_W-1:0] refused_car_q;
+  reg refused_rate_q;
+  reg refused_credit_q;
+  reg refused_range_q;
+
+  wire [SIR_CAR_W-1:0] go_car = strb_q[0] ? wdata_q[SIR_RF_RESTART_CAR_LSB+:SIR_CAR_W] :
+      restart_car_q;
+  wire go = dec_write && hit_restart && strb_q[1] && wdata_q[SIR_RF_RESTART_GO];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steer_en_q    <= SIR_RF_CTRL_RESET[SIR_RF_CTRL_STEER_EN];
+      int_enable_q  <= {NEVT{1'b0}};
+      restart_car_q <= {SIR_CAR_W{1'b0}};
+    end else if (dec_write) begin
+      if (hit_ctrl && strb_q[0]) begin
+        steer_en_q <= wdata_q[SIR_RF_CTRL_STEER_EN];
+      end
+      if (hit_int_enable && strb_q[0]) begin
+        int_enable_q <= wdata_q[NEVT-1:0];
+      end
+      if (hit_restart && strb_q[0]) begin
+        restart_car_q <= wdata_q[SIR_RF_RESTART_CAR_LSB+:SIR_CAR_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Shadow settings
+  // ==========================================================================
+  localparam [SIR_CFG_W-1:0] CFG_MASK = {
+    SIR_RF_CFG_MASK9,
+    SIR_RF_CFG_MASK8,
+    SIR_RF_CFG_MASK7,
+    SIR_RF_CFG_MASK6,
+    SIR_RF_CFG_MASK5,
+    SIR_RF_CFG_MASK4,
+    SIR_RF_CFG_MASK3,
+    SIR_RF_CFG_MASK2,
+    SIR_RF_CFG_MASK1,
+    SIR_RF_CFG_MASK0
+  };
+
+  reg  [NC*SIR_CFG_W-1:0] shadow_q;
+  reg  [NC*SIR_CFG_W-1:0] active_q;
+  wire [            31:0] cfg_wmask = byte_mask & CFG_MASK[dec_word[3:0]*32+:32];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= {(NC * SIR_CFG_W) {1'b0}};
+    end else if (dec_write && hit_cfg) begin
+      shadow_q[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32] <=
+          (shadow_q[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32] & ~cfg_wmask) | (wdata_q & cfg_wmask);
+    end
+  end
+
+  // ==========================================================================
+  // Restart: guard, plan check, commit
+  // ==========================================================================
+  reg [SIR_CAR_W-1:0] chk_car_q;
+  reg [GUARD_W-1:0] guard_q[0:NC-1];
+  reg [NC*SIR_GEN_W-1:0] gen_q;
+  reg restart_valid_q;
+  reg [SIR_CAR_W-1:0] restart_out_car_q;
+
+  wire plan_start = (state_q == ST_GUARD) && (guard_q[chk_car_q] == {GUARD_W{1'b0}});
+  wire plan_done;
+  wire plan_ok;
+  wire plan_rate;
+  wire plan_credit;
+  wire plan_range;
+  wire commit = (state_q == ST_CHECK) && plan_done && plan_ok;
+  wire refuse = (state_q == ST_CHECK) && plan_done && !plan_ok;
+
+  reg [NC*32-1:0] act_word0;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      act_word0[c*32+:32] = active_q[c*SIR_CFG_W+:32];
+    end
+  end
+
+  sir_rf_plan u_plan (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (plan_start),
+      .start_car     (chk_car_q),
+      .start_word    (shadow_q[chk_car_q*SIR_CFG_W+:32]),
+      .act_word      (act_word0),
+      .commit        (commit),
+      .done          (plan_done),
+      .ok            (plan_ok),
+      .refused_rate  (plan_rate),
+      .refused_credit(plan_credit),
+      .refused_range (plan_range)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q          <= {(NC * SIR_CFG_W) {1'b0}};
+      gen_q             <= {(NC * SIR_GEN_W) {1'b0}};
+      restart_valid_q   <= 1'b0;
+      restart_out_car_q <= {SIR_CAR_W{1'b0}};
+      chk_car_q         <= {SIR_CAR_W{1'b0}};
+      refused_car_q     <= {SIR_CAR_W{1'b0}};
+      refused_rate_q    <= 1'b0;
+      refused_credit_q  <= 1'b0;
+      refused_range_q   <= 1'b0;
+    end else begin
+      restart_valid_q <= commit;
+      if (go) begin
+        chk_car_q <= go_car;
+      end
+      if (commit) begin
+        active_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W] <= shadow_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W];
+        gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] <= gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
+        restart_out_car_q <= chk_car_q;
+      end
+      if (refuse) begin
+        refused_car_q    <= chk_car_q;
+        refused_rate_q   <= plan_rate;
+        refused_credit_q <= plan_credit;
+        refused_range_q  <= plan_range;
+      end
+    end
+  end
+
+  // guard timers
+  integer g;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (g = 0; g < NC; g = g + 1) begin
+        guard_q[g] <= {GUARD_W{1'b0}};
+      end
+    end else begin
+      for (g = 0; g < NC; g = g + 1) begin
+        if (commit && (chk_car_q == g[SIR_CAR_W-1:0])) begin
+          guard_q[g] <= SIR_RESTART_GUARD[GUARD_W-1:0] - 1'b1;
+        end else if (guard_q[g] != {GUARD_W{1'b0}}) begin
+          guard_q[g] <= guard_q[g] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counters, sticky bits and interrupt
+  // ==========================================================================
+  wire [NC*NCNT*32-1:0] cnt_flat;
+  wire [NC*NEVT-1:0] sticky_flat;
+  wire [NEVT-1:0] int_status;
+  reg irq_q;
+
+  wire cnt_clr_valid = dec_write && hit_cnt_clr && strb_q[0];
+  wire sticky_clr_valid = dec_write && hit_sticky && strb_q[0];
+  wire [      NEVT-1:0] int_clr_mask = (dec_write && hit_int_status && strb_q[0]) ?
+      wdata_q[NEVT-1:0] : {NEVT{1'b0}};
+
+  sir_rf_stats u_stats (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fs_evt_valid    (fs_evt_valid),
+      .fs_evt_car      (fs_evt_car),
+      .fs_evt          (fs_evt),
+      .hd_out_valid    (hd_out_valid),
+      .hd_out_car      (hd_out_car),
+      .hd_out_ok       (hd_out_ok),
+      .hd_out_ncorr    (hd_out_ncorr),
+      .ob_frame_valid  (ob_frame_valid),
+      .ob_frame_car    (ob_frame_car),
+      .ob_trunc_valid  (ob_trunc_valid),
+      .ob_trunc_car    (ob_trunc_car),
+      .cr_slip_valid   (cr_slip_valid),
+      .cr_slip_car     (cr_slip_car),
+      .fe_ovf_valid    (fe_ovf_valid),
+      .fe_ovf_car      (fe_ovf_car),
+      .acq_ovf_valid   (acq_ovf_valid),
+      .acq_ovf_car     (acq_ovf_car),
+      .acq_lol_valid   (acq_lol_valid),
+      .acq_lol_car     (acq_lol_car),
+      .fs_skip_valid   (fs_skip_valid),
+      .fs_skip_car     (fs_skip_car),
+      .cr_skip_valid   (cr_skip_valid),
+      .cr_skip_car     (cr_skip_car),
+      .dm_skip_valid   (dm_skip_valid),
+      .dm_skip_car     (dm_skip_car),
+      .refused_valid   (refuse),
+      .refused_car     (chk_car_q),
+      .cnt_clr_valid   (cnt_clr_valid),
+      .cnt_clr_car     (dec_car),
+      .cnt_clr_mask    (wdata_q[NCNT-1:0]),
+      .sticky_clr_valid(sticky_clr_valid),
+      .sticky_clr_car  (dec_car),
+      .sticky_clr_mask (wdata_q[NEVT-1:0]),
+      .int_clr_mask    (int_clr_mask),
+      .cnt_flat        (cnt_flat),
+      .sticky_flat     (sticky_flat),
+      .int_status      (int_status)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(int_status & int_enable_q);
+    end
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  reg [31:0] read_value;
+
+  always @(*) begin
+    read_value = 32'd0;
+    if (hit_id) begin
+      read_value = SIR_RF_ID_VALUE;
+    end
+    if (hit_ctrl) begin
+      read_value[SIR_RF_CTRL_STEER_EN] = steer_en_q;
+    end
+    if (hit_status) begin
+      read_value[SIR_RF_STATUS_LOCK_LSB+:SIR_RF_STATUS_LOCK_W] = cr_lock;
+      read_value[SIR_RF_STATUS_REFUSED_CAR_LSB+:SIR_RF_STATUS_REFUSED_CAR_W] = refused_car_q;
+      read_value[SIR_RF_STATUS_REFUSED_RATE] = refused_rate_q;
+      read_value[SIR_RF_STATUS_REFUSED_CREDIT] = refused_credit_q;
+      read_value[SIR_RF_STATUS_REFUSED_RANGE] = refused_range_q;
+    end
+    if (hit_gen) begin
+      read_value = gen_q;
+    end
+    if (hit_int_status) begin
+      read_value[NEVT-1:0] = int_status;
+    end
+    if (hit_int_enable) begin
+      read_value[NEVT-1:0] = int_enable_q;
+    end
+    if (hit_restart) begin
+      read_value[SIR_RF_RESTART_CAR_LSB+:SIR_RF_RESTART_CAR_W] = restart_car_q;
+    end
+    if (hit_cfg) begin
+      read_value = shadow_q[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32];
+    end
+    if (hit_act) begin
+      read_value = active_q[dec_car*SIR_CFG_W+act_index*32+:32];
+    end
+    if (hit_cstatus) begin
+      read_value[SIR_RF_CSTATUS_ACQ_LSB+:SIR_RF_CSTATUS_ACQ_W] = acq_state[dec_car*SIR_ACQ_W+:SIR_ACQ_W];
+      read_value[SIR_RF_CSTATUS_LOCK] = cr_lock[dec_car];
+      read_value[SIR_RF_CSTATUS_GEN_LSB+:SIR_RF_CSTATUS_GEN_W] = gen_q[dec_car*SIR_GEN_W+:SIR_GEN_W];
+      read_value[SIR_RF_CSTATUS_GUARD] = guard_q[dec_car] != {GUARD_W{1'b0}};
+    end
+    if (hit_sticky) begin
+      read_value[NEVT-1:0] = sticky_flat[dec_car*NEVT+:NEVT];
+    end
+    if (hit_cnt) begin
+      read_value = cnt_flat[{dec_car, cnt_index}*32+:32];
+    end
+  end
+
+  // ==========================================================================
+  // Transfer sequencing
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= ST_IDLE;
+      addr_q   <= 10'd0;
+      write_q  <= 1'b0;
+      wdata_q  <= 32'd0;
+      strb_q   <= 4'd0;
+      prdata_q <= 32'd0;
+      slverr_q <= 1'b0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (psel && penable) begin
+            addr_q  <= paddr[11:2];
+            write_q <= pwrite;
+            wdata_q <= pwdata;
+            strb_q  <= pwrite ? pstrb : 4'd0;
+            state_q <= ST_DECODE;
+          end
+        end
+        ST_DECODE: begin
+          prdata_q <= write_q ? 32'd0 : read_value;
+          slverr_q <= dec_error;
+          state_q  <= go ? ST_GUARD : ST_RESP;
+        end
+        ST_GUARD: begin
+          if (plan_start) begin
+            state_q <= ST_CHECK;
+          end
+        end
+        ST_CHECK: begin
+          if (plan_done) begin
+            slverr_q <= !plan_ok;
+            state_q  <= ST_RESP;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign pready           = (state_q == ST_RESP);
+  assign prdata           = prdata_q;
+  assign pslverr          = (state_q == ST_RESP) && slverr_q;
+  assign rf_cfg           = active_q;
+  assign rf_gen           = gen_q;
+  assign rf_restart_valid = restart_valid_q;
+  assign rf_restart_car   = restart_out_car_q;
+  assign rf_steer_en      = steer_en_q;
+  assign irq              = irq_q;
+
+endmodule

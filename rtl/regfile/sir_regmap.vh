@@ -1,0 +1,169 @@
+// ============================================================================
+// sir_regmap.vh : register map, offsets and fields
+// ============================================================================
+// Included inside module bodies after sir_defs.vh. Byte offsets on a 12-bit
+// APB address. tools/gen_regs_h.py turns this file into sw/sir_demod_regs.h,
+// so every value here is a plain constant or a sum of constants.
+
+// ----------------------------------------------------------------------------
+// Pages
+// ----------------------------------------------------------------------------
+localparam integer SIR_RF_CAR_BASE   = 'h800;  // carrier page k at base + k * stride
+localparam integer SIR_RF_CAR_STRIDE = 'h080;
+
+// ----------------------------------------------------------------------------
+// Global page
+// ----------------------------------------------------------------------------
+localparam integer SIR_RF_ID         = 'h000;  // RO
+localparam integer SIR_RF_CTRL       = 'h004;  // RW
+localparam integer SIR_RF_STATUS     = 'h008;  // RO
+localparam integer SIR_RF_GEN        = 'h00C;  // RO
+localparam integer SIR_RF_INT_STATUS = 'h010;  // W1C
+localparam integer SIR_RF_INT_ENABLE = 'h014;  // RW
+localparam integer SIR_RF_RESTART    = 'h018;  // RW, GO reads 0
+
+localparam [31:0]  SIR_RF_ID_VALUE = 32'h5344_0100;
+
+// CTRL
+localparam integer SIR_RF_CTRL_STEER_EN = 0;
+localparam [31:0]  SIR_RF_CTRL_RESET    = 32'h0000_0001;
+
+// STATUS
+localparam integer SIR_RF_STATUS_LOCK_LSB        = 0;   // cr_lock of every carrier
+localparam integer SIR_RF_STATUS_LOCK_W          = 16;
+localparam integer SIR_RF_STATUS_REFUSED_CAR_LSB = 16;  // carrier of the last refusal
+localparam integer SIR_RF_STATUS_REFUSED_CAR_W   = 4;
+localparam integer SIR_RF_STATUS_REFUSED_RATE    = 20;  // last refusal: sample rate sum
+localparam integer SIR_RF_STATUS_REFUSED_CREDIT  = 21;  // last refusal: credit sum
+localparam integer SIR_RF_STATUS_REFUSED_RANGE   = 22;  // last refusal: value out of range
+
+// GEN, two bits per carrier
+localparam integer SIR_RF_GEN_W = 2;
+
+// RESTART
+localparam integer SIR_RF_RESTART_CAR_LSB = 0;
+localparam integer SIR_RF_RESTART_CAR_W   = 4;
+localparam integer SIR_RF_RESTART_GO      = 8;
+
+// Event bits, shared by INT_STATUS, INT_ENABLE and the carrier STICKY register
+localparam integer SIR_RF_EVT_REFUSED  = 0;
+localparam integer SIR_RF_EVT_OVF      = 1;
+localparam integer SIR_RF_EVT_TRUNC    = 2;
+localparam integer SIR_RF_EVT_LOL      = 3;
+localparam integer SIR_RF_EVT_HDR_FAIL = 4;
+localparam integer SIR_RF_EVT_SLIP     = 5;
+localparam integer SIR_RF_EVT_SOF_MISS = 6;
+localparam integer SIR_RF_EVT_W        = 7;
+
+// ----------------------------------------------------------------------------
+// Carrier page, offsets within the page
+// ----------------------------------------------------------------------------
+localparam integer SIR_RF_CFG      = 'h000;  // RW, ten shadow words
+localparam integer SIR_RF_ACT      = 'h028;  // RO, ten active words
+localparam integer SIR_RF_CSTATUS  = 'h050;  // RO
+localparam integer SIR_RF_STICKY   = 'h054;  // W1C
+localparam integer SIR_RF_CNT_CLR  = 'h058;  // WO, reads 0
+localparam integer SIR_RF_CNT      = 'h060;  // RO, eight counters
+
+// CSTATUS
+localparam integer SIR_RF_CSTATUS_ACQ_LSB = 0;
+localparam integer SIR_RF_CSTATUS_ACQ_W   = 3;
+localparam integer SIR_RF_CSTATUS_LOCK    = 3;
+localparam integer SIR_RF_CSTATUS_GEN_LSB = 4;
+localparam integer SIR_RF_CSTATUS_GEN_W   = 2;
+localparam integer SIR_RF_CSTATUS_GUARD   = 6;  // restart guard running
+
+// Counters, index i at SIR_RF_CNT + 4 * i, and bit i of CNT_CLR
+localparam integer SIR_RF_CNT_FRAMES   = 0;
+localparam integer SIR_RF_CNT_HDR_FAIL = 1;
+localparam integer SIR_RF_CNT_HDR_CORR = 2;
+localparam integer SIR_RF_CNT_TRUNC    = 3;
+localparam integer SIR_RF_CNT_SLIP     = 4;
+localparam integer SIR_RF_CNT_SOF_MISS = 5;
+localparam integer SIR_RF_CNT_OVF      = 6;
+localparam integer SIR_RF_CNT_SKIP     = 7;
+localparam integer SIR_RF_CNT_NUM      = 8;
+
+// ----------------------------------------------------------------------------
+// Settings words, fields within each word
+// ----------------------------------------------------------------------------
+// Bits outside these fields read as zero and ignore writes.
+localparam [31:0]  SIR_RF_CFG_MASK0 = 32'hFFFF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK1 = 32'hFFFF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK2 = 32'h03FF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK3 = 32'hFFFF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK4 = 32'hFFFF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK5 = 32'hFFFF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK6 = 32'hFFFF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK7 = 32'h00FF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK8 = 32'h00FF_FFFF;
+localparam [31:0]  SIR_RF_CFG_MASK9 = 32'h0000_0000;
+
+// word 0
+localparam integer SIR_RF_CFG_ENABLE      = SIR_CFG_ENABLE;
+localparam integer SIR_RF_CFG_ROLLOFF_LSB = SIR_CFG_ROLLOFF_LSB;
+localparam integer SIR_RF_CFG_ROLLOFF_W   = 2;
+localparam integer SIR_RF_CFG_RATIO_LSB   = SIR_CFG_RATIO_LSB;
+localparam integer SIR_RF_CFG_RATIO_W     = 8;
+localparam integer SIR_RF_CFG_SHIFT_LSB   = SIR_CFG_SHIFT_LSB;
+localparam integer SIR_RF_CFG_SHIFT_W     = 5;
+localparam integer SIR_RF_CFG_SPSFRAC_LSB = SIR_CFG_SPSFRAC_LSB;
+localparam integer SIR_RF_CFG_SPSFRAC_W   = 8;
+localparam integer SIR_RF_CFG_CREDIT_LSB  = SIR_CFG_CREDIT_LSB;
+localparam integer SIR_RF_CFG_CREDIT_W    = 8;
+// word 1
+localparam integer SIR_RF_CFG_FREQ_LSB    = SIR_CFG_FREQ_LSB - 32;
+localparam integer SIR_RF_CFG_FREQ_W      = 32;
+// word 2
+localparam integer SIR_RF_CFG_STEP_LSB    = SIR_CFG_STEP_LSB - 64;
+localparam integer SIR_RF_CFG_STEP_W      = 26;
+// word 3
+localparam integer SIR_RF_CFG_TIM_KP_LSB  = SIR_CFG_TIM_KP_LSB - 96;
+localparam integer SIR_RF_CFG_TIM_KI_LSB  = SIR_CFG_TIM_KI_LSB - 96;
+localparam integer SIR_RF_CFG_EQ_CMA_LSB  = SIR_CFG_EQ_CMA_LSB - 96;
+localparam integer SIR_RF_CFG_EQ_LMS_LSB  = SIR_CFG_EQ_LMS_LSB - 96;
+localparam integer SIR_RF_CFG_EQ_LEAK_LSB = SIR_CFG_EQ_LEAK_LSB - 96;
+localparam integer SIR_RF_CFG_PLL_KPA_LSB = SIR_CFG_PLL_KPA_LSB - 96;
+localparam integer SIR_RF_CFG_PLL_KIA_LSB = SIR_CFG_PLL_KIA_LSB - 96;
+localparam integer SIR_RF_CFG_PLL_KPT_LSB = SIR_CFG_PLL_KPT_LSB - 96;
+localparam integer SIR_RF_CFG_GAIN_W      = 4;
+// word 4
+localparam integer SIR_RF_CFG_PLL_KIT_LSB = SIR_CFG_PLL_KIT_LSB - 128;
+localparam integer SIR_RF_CFG_FOFF_LSB    = SIR_CFG_FOFF_LSB - 128;
+localparam integer SIR_RF_CFG_FOFF_W      = 4;
+localparam integer SIR_RF_CFG_DGAIN_LSB   = SIR_CFG_DGAIN_LSB - 128;
+localparam integer SIR_RF_CFG_DGAIN_W     = 8;
+localparam integer SIR_RF_CFG_THRESH_LSB  = SIR_CFG_THRESH_LSB - 128;
+localparam integer SIR_RF_CFG_THRESH_W    = 8;
+localparam integer SIR_RF_CFG_MISS_LSB    = SIR_CFG_MISS_LSB - 128;
+localparam integer SIR_RF_CFG_MISS_W      = 4;
+localparam integer SIR_RF_CFG_TRKHDR_LSB  = SIR_CFG_TRKHDR_LSB - 128;
+localparam integer SIR_RF_CFG_TRKHDR_W    = 4;
+// word 5
+localparam integer SIR_RF_CFG_HDRTO_LSB   = SIR_CFG_HDRTO_LSB - 160;
+localparam integer SIR_RF_CFG_HDRTO_W     = 16;
+localparam integer SIR_RF_CFG_SETTLE_LSB  = SIR_CFG_SETTLE_LSB - 160;
+localparam integer SIR_RF_CFG_SETTLE_W    = 16;
+// word 6
+localparam integer SIR_RF_CFG_LOL_LSB     = SIR_CFG_LOL_LSB - 192;
+localparam integer SIR_RF_CFG_LOL_W       = 16;
+localparam integer SIR_RF_CFG_HOLD_LSB    = SIR_CFG_HOLD_LSB - 192;
+localparam integer SIR_RF_CFG_HOLD_W      = 16;
+// word 7
+localparam integer SIR_RF_CFG_REACQ_LSB   = SIR_CFG_REACQ_LSB - 224;
+localparam integer SIR_RF_CFG_REACQ_W     = 16;
+localparam integer SIR_RF_CFG_SATTH_LSB   = SIR_CFG_SATTH_LSB - 224;
+localparam integer SIR_RF_CFG_SATTH_W     = 8;
+// word 8
+localparam integer SIR_RF_CFG_SCALE_LSB   = SIR_CFG_SCALE_LSB - 256;
+localparam integer SIR_RF_CFG_SCALE_W     = 24;
+
+// ----------------------------------------------------------------------------
+// Channel plan
+// ----------------------------------------------------------------------------
+// Rate table entry e(R) = ceil(2^16 / R). A plan at exactly 400 MS/s sums
+// to at most 2^16 * 800 / 425 plus 16 roundings, hence the extra 16.
+localparam integer SIR_RF_RATIO_MIN   = 2;
+localparam integer SIR_RF_RATIO_MAX   = 128;
+localparam integer SIR_RF_RATE_FRAC_W = 16;
+localparam integer SIR_RF_RATE_LIMIT  = 123361 + 16;
