@@ -1,0 +1,467 @@
+=============================================
+Sirsa-DEMOD Interface Specification
+=============================================
+
+1 Overview
+==========
+
+Sirsa-DEMOD demodulates up to 16 PSK carriers from one complex baseband feed.
+It takes one sample per clock at 425 MHz, delivers 6-bit LLRs of every carrier
+on one 64-bit AXI4-Stream master, and is configured over an APB4 slave. A level
+interrupt reports errors. The block has one clock domain (``clk``) and one
+active-low asynchronous reset (``rst_n``).
+
+Every carrier has its own settings, generation, counters and output credit.
+Settings are written to a shadow set and take effect at a restart of that
+carrier, which never disturbs the other carriers.
+
+2 Ports
+=======
+
+The ports of ``sir_demod`` are listed in the following table. All ports are
+synchronous to the rising edge of ``clk`` except ``rst_n``.
+
+==================  =====  ===  ==================================================
+Port                Bits   Dir  Description
+==================  =====  ===  ==================================================
+``clk``             1      in   clock, 425 MHz
+``rst_n``           1      in   asynchronous reset, active low
+``smp_valid``       1      in   sample valid
+``smp_i``           12     in   in-phase sample, two's complement
+``smp_q``           12     in   quadrature sample, two's complement
+``smp_sat``         1      in   ADC saturation flag of this sample
+``psel``            1      in   APB select
+``penable``         1      in   APB enable
+``pwrite``          1      in   APB write
+``paddr``           12     in   APB byte address
+``pwdata``          32     in   APB write data
+``pstrb``           4      in   APB byte strobes
+``pprot``           3      in   APB protection, ignored
+``pready``          1      out  APB ready
+``prdata``          32     out  APB read data
+``pslverr``         1      out  APB error
+``m_axis_tvalid``   1      out  stream valid
+``m_axis_tready``   1      in   stream ready
+``m_axis_tdata``    64     out  ten LLRs
+``m_axis_tdest``    4      out  carrier index
+``m_axis_tuser``    32     out  frame flags, header and LLR count
+``m_axis_tlast``    1      out  last beat of a frame
+``irq``             1      out  interrupt, level, active high
+==================  =====  ===  ==================================================
+
+3 Interfaces
+============
+
+3.1 Sample Bus
+--------------
+
+A sample is taken in every clock in which ``smp_valid`` is high. The bus has no
+backpressure and every valid sample is consumed. ``smp_i`` and ``smp_q`` are
+two's complement with full scale 2047. ``smp_sat`` marks a sample clipped by
+the ADC. It is ORed into the saturation flag of every carrier, which freezes
+the loops of that carrier while clipped samples exceed its ``SATTH`` share.
+
+3.2 APB4
+--------
+
+The slave follows the APB4 protocol with 32-bit data and a 12-bit byte
+address. ``paddr[1:0]`` is ignored, so every access is a word access.
+``pprot`` is ignored and has no effect on any access. Byte strobes are
+honoured on every writable register. A byte whose strobe is low is left
+unchanged, and a W1C or command bit in that byte has no effect.
+
+The slave latches the transfer in the first clock of the access phase. The
+access timing is listed in the following table, counted in clocks of the
+access phase.
+
+===================================  ===========  ===================================
+Access                               Wait states  Effect
+===================================  ===========  ===================================
+Read or write of any register        2            a write takes effect at the end of
+                                                  the second access clock
+Restart, accepted or refused         8            plus the guard hold in section 5.5
+===================================  ===========  ===================================
+
+``pslverr`` is raised with ``pready`` for an access to an unmapped address and
+for a write to a read-only register. Such a write has no effect, and a read of
+an unmapped address returns zero. A refused restart also ends with
+``pslverr``.
+
+3.3 AXI4-Stream
+---------------
+
+The master sends one beat per clock at most. ``m_axis_tvalid`` never depends
+on ``m_axis_tready``, and a beat holds ``tdata``, ``tuser``, ``tdest`` and
+``tlast`` unchanged while ``tvalid`` is high and ``tready`` is low. Carriers
+with stored beats are served round robin, one beat per grant. Beats of one
+``tdest`` leave in order, and beats of different ``tdest`` values interleave.
+A carrier's frames never mix, and every frame that starts on the stream ends
+with a beat that has ``tlast`` set.
+
+The beat carries ten LLRs of one carrier. LLR j of the beat is in
+``tdata[6j+5:6j]``, and bits 63:60 are zero. LLRs follow the order of the bits
+in the symbols (section 8.5), so an 8PSK symbol can straddle two beats. Every
+beat of a frame carries ten LLRs except its last, which carries 1 to 10. LLRs
+past the count are zero.
+
+The fields of ``m_axis_tuser`` are listed in the following table.
+
+==========  ======  ===================================================================
+Field       Bits    Meaning
+==========  ======  ===================================================================
+sof         0       first beat of a frame
+header      18:1    decoded header bits h17 to h0 (section 8.2), on every data beat
+ncorr       20:19   number of bit errors corrected in the header, on every data beat
+sat         21      a symbol of this frame up to the last LLR of this beat was saturated
+slip        22      a cycle slip was found in this frame up to this beat, or carried over
+lostlock    23      carrier recovery lost lock in this frame up to this beat
+trunc       24      terminator beat of a truncated frame
+nllr        28:25   valid LLRs in this beat, 0 to 10
+reserved    31:29   zero
+==========  ======  ===================================================================
+
+A terminator beat has ``trunc`` and ``tlast`` set, ``nllr`` zero and all other
+``tuser`` and ``tdata`` bits zero. The data path latency from the demapper
+output of the symbol that completes a beat to ``tvalid`` of that beat is at
+least four clocks.
+
+3.4 Interrupt
+-------------
+
+``irq`` is a level, high while any bit of ``INT_STATUS`` is set together with
+the same bit of ``INT_ENABLE``. It is registered, so it follows a change of
+either register by one clock. An event pulse inside the block raises ``irq``
+three clocks later when enabled.
+
+4 Reset
+=======
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block stays in reset for two clocks after ``rst_n``
+rises. The block has one clock domain, so a reset resets all of it. While
+reset is held or being released, ``pready`` and ``m_axis_tvalid`` are low and
+the sample bus is ignored. Every register returns to its reset value, every
+carrier is disabled with generation 0, and the output buffer is emptied.
+
+An APB access whose access phase is present in the first clock after the
+release is accepted in that clock. A transfer cut by a reset is lost without a
+response, and its write has no effect unless it took effect before the reset.
+
+5 Register Map
+==============
+
+5.1 Pages
+---------
+
+The address space holds a global page at 0x000 to 0x07F and one page of 0x80
+bytes per carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x080 to 0x7FF
+and the gaps listed below are unmapped. Access types are RO (read-only), RW,
+W1C (write one to clear) and WO (write-only, reads zero).
+
+The global registers are listed in the following table.
+
+=======  ==============  ======  ===========  ==============================================
+Offset   Name            Access  Reset        Description
+=======  ==============  ======  ===========  ==============================================
+0x000    ``ID``          RO      0x5344_0100  block identifier and version 1.0
+0x004    ``CTRL``        RW      0x0000_0001  global control
+0x008    ``STATUS``      RO      0x0000_0000  lock summary and last plan refusal
+0x00C    ``GEN``         RO      0x0000_0000  generation of carrier k in bits 2k+1:2k
+0x010    ``INT_STATUS``  W1C     0x0000_0000  interrupt status, one bit per source
+0x014    ``INT_ENABLE``  RW      0x0000_0000  interrupt enable, same bits
+0x018    ``RESTART``     RW      0x0000_0000  restart command
+=======  ==============  ======  ===========  ==============================================
+
+The registers of the page of carrier k are listed in the following table.
+Offsets are relative to the page.
+
+=============  ==============  ======  ===========  ========================================
+Offset         Name            Access  Reset        Description
+=============  ==============  ======  ===========  ========================================
+0x000 - 0x024  ``CFG0-9``      RW      0            shadow settings, word w at 4w
+0x028 - 0x04C  ``ACT0-9``      RO      0            active settings, word w at 0x28 + 4w
+0x050          ``CSTATUS``     RO      0            carrier state
+0x054          ``STICKY``      W1C     0            sticky event bits of this carrier
+0x058          ``CNT_CLR``     WO      0            counter clear, bit i clears counter i
+0x05C          reserved        none                 unmapped
+0x060 - 0x07C  ``CNT0-7``      RO      0            event counters, counter i at 0x60 + 4i
+=============  ==============  ======  ===========  ========================================
+
+5.2 Global Fields
+-----------------
+
+The fields of the global registers are listed in the following table. Bits
+not listed read as zero and ignore writes.
+
+================  =======  ===========================================================
+Register          Bits     Field
+================  =======  ===========================================================
+``CTRL``          0        ``STEER_EN``: NCO steering by frame sync and carrier recovery
+``STATUS``        15:0     ``LOCK``: carrier-recovery lock of carrier k in bit k
+``STATUS``        19:16    ``REFUSED_CAR``: carrier of the last refused restart
+``STATUS``        20       ``REFUSED_RATE``: last refusal exceeded the sample rate
+``STATUS``        21       ``REFUSED_CREDIT``: last refusal exceeded the buffer
+``STATUS``        22       ``REFUSED_RANGE``: last refusal had a value out of range
+``RESTART``       3:0      ``CAR``: carrier to restart, reads back the last value
+``RESTART``       8        ``GO``: write 1 to restart ``CAR``, reads 0
+================  =======  ===========================================================
+
+The event bits of ``INT_STATUS``, ``INT_ENABLE`` and the carrier ``STICKY``
+register are listed in the following table. ``INT_STATUS`` collects the
+events of all carriers and ``STICKY`` those of its own carrier.
+
+=====  ============  =============================================================
+Bit    Name          Set by
+=====  ============  =============================================================
+0      ``REFUSED``   a refused restart
+1      ``OVF``       an input-buffer or symbol-queue overflow
+2      ``TRUNC``     an output truncation
+3      ``LOL``       loss of lock reported by the acquisition controller
+4      ``HDR_FAIL``  a header that failed or timed out
+5      ``SLIP``      a cycle slip
+6      ``SOF_MISS``  an SOF expected by the flywheel and not seen
+=====  ============  =============================================================
+
+5.3 Carrier Fields
+------------------
+
+The fields of ``CSTATUS`` are listed in the following table.
+
+=====  ==========  ==========================================================================
+Bits   Field       Meaning
+=====  ==========  ==========================================================================
+2:0    ``ACQ``     acquisition state: 0 search, 1 acquire, 2 frame lock, 3 track, 4 hold,
+                   5 reacquire
+3      ``LOCK``    carrier-recovery lock
+5:4    ``GEN``     generation
+6      ``GUARD``   restart guard running, a restart of this carrier would be held
+=====  ==========  ==========================================================================
+
+The counters are listed in the following table. Every counter is 32 bits,
+saturates at 0xFFFF_FFFF and is cleared by writing 1 to its bit of
+``CNT_CLR``.
+
+=====  ==============  =====================================================================
+Index  Name            Counts
+=====  ==============  =====================================================================
+0      ``FRAMES``      frames whose last beat was accepted on the stream without truncation
+1      ``HDR_FAIL``    headers that failed or timed out
+2      ``HDR_CORR``    corrected header bits, summed over decoded headers
+3      ``TRUNC``       truncated frames (section 7.2)
+4      ``SLIP``        cycle slips
+5      ``SOF_MISS``    missed SOFs
+6      ``OVF``         input-buffer and symbol-queue overflows, both count in one clock
+7      ``SKIP``        skipped data-aided updates of frame sync, carrier recovery and
+                       demapper, up to three in one clock
+=====  ==============  =====================================================================
+
+5.4 Settings
+------------
+
+Word w of the settings holds bits 32w+31 to 32w of the carrier's settings
+vector. The fields are listed in the following table with their bits within
+the word. Bits not listed read as zero and ignore writes.
+
+=====  =======  ============  ==================================================================
+Word   Bits     Field         Meaning
+=====  =======  ============  ==================================================================
+0      0        ``ENABLE``    carrier enabled
+0      2:1      ``ROLLOFF``   RRC roll-off: 0.05, 0.10, 0.20, 0.35
+0      10:3     ``RATIO``     CIC decimation ratio R, 2 to 128
+0      15:11    ``SHIFT``     CIC output shift
+0      23:16    ``SPSFRAC``   (samples per symbol at the engine output - 2) x 256
+0      31:24    ``CREDIT``    output buffer credit in pages of 32 beats
+1      31:0     ``FREQ``      NCO frequency word, 2^32 is one cycle per sample
+2      25:0     ``STEP``      timing step, U2.24, two over samples per symbol
+3      31:0     gains         4-bit shifts: TIM_KP, TIM_KI, EQ_CMA, EQ_LMS, EQ_LEAK,
+                              PLL_KPA, PLL_KIA, PLL_KPT from bit 0 up
+4      7:0      gains         4-bit shifts: PLL_KIT, FOFF
+4      15:8     ``DGAIN``     demapper gain, U4.4
+4      23:16    ``THRESH``    SOF threshold, U4.4
+4      27:24    ``MISS``      flywheel miss limit
+4      31:28    ``TRKHDR``    good headers to enter track
+5      15:0     ``HDRTO``     header wait timeout, clocks
+5      31:16    ``SETTLE``    settle timeout after a retune, symbols
+6      15:0     ``LOL``       loss-of-lock timer, symbols
+6      31:16    ``HOLD``      hold timer, symbols
+7      15:0     ``REACQ``     reacquire timer, symbols
+7      23:16    ``SATTH``     clipped share that freezes the loops, U0.8
+8      23:0     ``SCALE``     NCO units per 2^-20 cycle per symbol, U10.14
+9      none                   reserved
+=====  =======  ============  ==================================================================
+
+5.5 Restart and Plan Check
+--------------------------
+
+A write to ``RESTART`` with ``GO`` set restarts carrier ``CAR``. The plan is
+checked with the carrier's shadow word 0 and the active word 0 of every other
+carrier. The restart is accepted when all three rules hold:
+
+* every enabled carrier has R from 2 to 128 and a credit of at least 1 (this
+  is checked for the restarted carrier, the others passed it before),
+* the sum of e(R) = ceil(65536 / R) over the enabled carriers is at most
+  123377,
+* the sum of the credits of the enabled carriers is at most 64.
+
+A disabled carrier adds nothing and is never out of range. An accepted restart
+copies the shadow set to the active set, increments the carrier's 2-bit
+generation (wrapping from 3 to 0) and pulses the restart to every unit for
+one clock. The active set, the generation and the pulse change at the same
+clock edge, the one that ends the last wait state. A refused restart leaves
+the active set and generation unchanged, ends with ``pslverr``, records the
+reason in ``STATUS`` and sets ``REFUSED`` in ``INT_STATUS`` and in the
+carrier's ``STICKY``.
+
+A carrier's filtered sample rate is 425 / (2R) MS/s, and the limit is 400 MS/s.
+The limit 123377 is floor(65536 x 800 / 425) plus 16, one rounding for each
+entry. Every plan at or below 400 MS/s is therefore accepted (for example
+three carriers at R = 2 and thirteen at R = 34 sum to exactly 400 MS/s). A plan
+above the limit can be accepted only when the rounding leaves room, and never
+above 400.049 MS/s, so the tolerance is +0.049 MS/s (123 ppm). Three carriers
+at R = 2, twelve at R = 34 and one at R = 33 (400.19 MS/s) are refused.
+
+The restart pulses of one carrier are at least 1024 clocks apart, so a 2-bit
+generation can never alias with an item still in flight. A restart of carrier
+k within 1024 clocks of k's previous restart is held with ``pready`` low until
+the guard has run out, then checked. ``CSTATUS.GUARD`` shows a running guard.
+Restarts of other carriers are not held.
+
+6 Concurrent Updates
+====================
+
+APB transfers are handled one at a time, so two register writes never meet.
+Events from the units are registered for one clock before they reach the
+counters and sticky bits. The outcomes where an APB write meets a hardware
+update are listed in the following table. The access clocks are those of
+section 3.2.
+
+=====================================  =================================================================
+Case                                   Outcome
+=====================================  =================================================================
+``CNT_CLR`` and a counted event        events pulsed up to the setup clock are cleared. An event pulsed
+                                       in or after the first access clock is counted after the clear, so
+                                       the counter reads the increment of that clock
+``STICKY`` W1C and a new event         the set wins: an event pulsed in or after the first access clock
+                                       leaves its bit set
+``INT_STATUS`` W1C and a new event     the set wins, as for ``STICKY``
+Read of a counter or event register    returns every event pulsed up to and including the setup clock
+Counter at 0xFFFF_FFFF and an event    the counter stays at 0xFFFF_FFFF
+Write to ``CFG`` during a restart      cannot occur, the restart holds the bus until it has finished
+Restart and a unit's context write     the clear wins, and an item of the old generation is dropped
+Restart and an output beat on the bus  the beat completes, then a terminator follows if its frame was
+                                       open (section 7.3)
+=====================================  =================================================================
+
+7 Output Buffer
+===============
+
+7.1 Storage and Credits
+-----------------------
+
+The output buffer holds 2048 beats in 64 pages of 32 beats, allocated from a
+free list. A carrier takes a new page when its last page is full and returns a
+page when the stream has taken every beat of it. A carrier holds at most
+``CREDIT`` pages, and an empty free list counts as an exhausted credit. A
+drained carrier can keep one partly written page. The buffer never holds the
+demapper.
+
+7.2 Truncation
+--------------
+
+A beat that cannot be stored because the carrier's credit is exhausted cuts
+its frame. If beats of the frame are stored, the frame is closed with a
+terminator beat after them, and the rest of the frame is dropped. If the beat
+was the frame's first, the frame is dropped whole. A carrier accepts no new
+frame until its pending terminator has been taken by the stream, and a frame
+whose first beat arrives in the meantime is dropped whole. A frame that is
+left open upstream (a new frame start without a last symbol) is closed with a
+terminator, and the new frame is dropped whole. Each terminator created by a
+cut, and each frame dropped whole, counts once in ``TRUNC`` and sets the
+``TRUNC`` event.
+
+7.3 Restart
+-----------
+
+A restart of carrier k empties k's queue and drops every later input of the
+old generation. A beat of k already on the stream completes. If k's frame was
+open on the stream, a terminator beat follows. It is not counted, because
+software caused it. k's pages return to the free list once the beat on the
+stream has been accepted. A new frame of k is accepted after the terminator
+has been taken. Pages waiting to return count against no credit, so while
+such a beat is stalled the free list can run dry before another carrier
+reaches its credit.
+
+8 Frame Format
+==============
+
+8.1 Structure
+-------------
+
+A frame consists of the parts listed in the following table. L is the length
+field of the header.
+
+===========  =================  ==========================================================
+Part         Symbols            Modulation
+===========  =================  ==========================================================
+SOF          32                 pi/2-BPSK, ``SIR_SOF_WORD`` = 0x65D02A49, bit 31 first
+Header       36                 pi/2-BPSK, BCH (36,18)
+Data         (L+1) x 1024       modulation of the header
+Pilot block  32                 pi/2-BPSK, all bits zero, after every 1024 data symbols
+                                except the last block, when the pilot flag is set
+===========  =================  ==========================================================
+
+The SOF's 31-element differential sequence (the XOR of consecutive bits) has
+an aperiodic autocorrelation peak of 31 and a largest sidelobe of 3, 20.3 dB
+below the peak. A frequency offset only rotates the differential correlation.
+
+8.2 Header
+----------
+
+The header bits h17 to h0 hold the fields listed in the following table.
+
+======  ===========  =========================================================
+Bits    Field        Meaning
+======  ===========  =========================================================
+17:16   modulation   0 pi/2-BPSK, 1 QPSK, 2 8PSK, 3 reserved (counted as failure)
+15:13   code tag     passed through
+12      pilot        pilot blocks present
+11:7    length       L, data length (L+1) x 1024 symbols
+6:0     stream id    passed through
+======  ===========  =========================================================
+
+The header is the binary BCH (63,45) code with t = 3, shortened to (36,18).
+GF(2^6) is built from x^6 + x + 1, and the generator is the LCM of the
+minimal polynomials of alpha, alpha^3 and alpha^5, g(x) = x^18 + x^17 + x^16 +
+x^15 + x^9 + x^7 + x^6 + x^3 + x^2 + x + 1 (octal 1701317). The code is
+systematic, c(x) = h(x) x^18 + (h(x) x^18 mod g(x)), so c35 to c18 are h17 to
+h0. Header symbol n (0 to 35) carries c(35-n). A header is accepted only as a
+codeword within distance 3.
+
+8.3 Mappings
+------------
+
+The mappings are listed in the following table. In pi/2-BPSK, n counts from 0
+at the start of each part (SOF, header, data, each pilot block).
+
+===========  =========================================================================
+Modulation   Symbol
+===========  =========================================================================
+pi/2-BPSK    (1 - 2b) x exp(j pi/4) x j^(n mod 2)
+QPSK         ((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2)
+8PSK         Gray mapping of DVB-S2, b0 b1 b2 to phase: 000 pi/4, 001 0, 010 pi, 011 5pi/4,
+             100 pi/2, 101 7pi/4, 110 3pi/4, 111 3pi/2
+===========  =========================================================================
+
+8.4 Data Bits
+-------------
+
+Data bits are taken in order, b0 of a symbol first. A symbol carries one bit
+in pi/2-BPSK, two in QPSK and three in 8PSK.
+
+8.5 LLRs
+--------
+
+An LLR is 6-bit two's complement from -31 to +31 and never zero. A positive
+LLR means bit 0, and its sign always equals the hard decision. The LLRs of a
+symbol leave in bit order, b0 first, and symbols leave in order, so LLR j of a
+frame sits in beat floor(j / 10) at position j mod 10.

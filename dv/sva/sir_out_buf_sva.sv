@@ -1,0 +1,119 @@
+// ============================================================================
+// sir_out_buf_sva.sv : output buffer AXI and page checker
+// ============================================================================
+
+module sir_out_buf_sva #(
+    parameter int NC = 16,
+    parameter int PAGES = 64,
+    parameter int PAGE_BEATS = 32
+) (
+    input wire          clk,
+    input wire          rst_n,
+    input wire          dm_valid,
+    input wire          m_axis_tvalid,
+    input wire          m_axis_tready,
+    input wire [  63:0] m_axis_tdata,
+    input wire [   3:0] m_axis_tdest,
+    input wire [  31:0] m_axis_tuser,
+    input wire          m_axis_tlast,
+    input wire          rf_restart_valid,
+    input wire [   3:0] rf_restart_car,
+    input wire [   6:0] free_cnt_q,
+    input wire [   6:0] npages_q        [NC],
+    input wire [  11:0] nbeats_q        [NC],
+    input wire [   6:0] ret_cnt_q       [NC],
+    input wire [NC-1:0] ret_pend_q,
+    input wire          trunc_now,
+    input wire          trunc_extra_q,
+    input wire          pack_b_pend,
+    input wire          pack_act
+);
+
+  // --------------------------------------------------------------------------
+  // AXI4-Stream rules
+  // --------------------------------------------------------------------------
+  a_tvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
+  a_payload_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tdest
+  ) && $stable(
+      m_axis_tlast
+  ));
+  a_terminator_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tuser[24] |-> m_axis_tlast && (m_axis_tuser[28:25] == 4'd0) &&
+      (m_axis_tdata == 64'd0));
+  a_nllr_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> (m_axis_tuser[28:25] <= 4'd10) && (m_axis_tdata[63:60] == 4'd0));
+  a_full_unless_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tlast |-> m_axis_tuser[28:25] == 4'd10);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
+  // --------------------------------------------------------------------------
+  // Input contract
+  // --------------------------------------------------------------------------
+  a_dm_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) dm_valid |=> !dm_valid);
+  a_straddle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pack_b_pend && pack_act));
+  a_trunc_one_per_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trunc_now && trunc_extra_q));
+
+  // --------------------------------------------------------------------------
+  // Pages are never lost or duplicated
+  // --------------------------------------------------------------------------
+  function automatic int held_pages();
+    int sum = 0;
+    for (int c = 0; c < NC; c++) begin
+      sum += npages_q[c];
+      if (ret_pend_q[c]) sum += ret_cnt_q[c];
+    end
+    return sum;
+  endfunction
+
+  function automatic bit beats_fit();
+    for (int c = 0; c < NC; c++) begin
+      if (nbeats_q[c] > npages_q[c] * PAGE_BEATS) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_page_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) free_cnt_q + held_pages() == PAGES);
+  a_free_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) free_cnt_q <= PAGES);
+  a_beats_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_fit());
+
+endmodule
+
+bind sir_out_buf sir_out_buf_sva u_sir_out_buf_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .dm_valid        (dm_valid),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tdest    (m_axis_tdest),
+    .m_axis_tuser    (m_axis_tuser),
+    .m_axis_tlast    (m_axis_tlast),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
+    .free_cnt_q      (free_cnt_q),
+    .npages_q        (npages_q),
+    .nbeats_q        (nbeats_q),
+    .ret_cnt_q       (ret_cnt_q),
+    .ret_pend_q      (ret_pend_q),
+    .trunc_now       (trunc_now),
+    .trunc_extra_q   (trunc_extra_q),
+    .pack_b_pend     (u_pack.b_pend_q),
+    .pack_act        (u_pack.act_s1)
+);

@@ -1,0 +1,2 @@
+rtl/outbuf/sir_ob_pack.v
+rtl/outbuf/sir_out_buf.v

@@ -1,0 +1,540 @@
+// ============================================================================
+// sir_out_buf.v : paged output buffer and AXI4-Stream master
+// ============================================================================
+
+module sir_out_buf (
+    clk,
+    rst_n,
+    rf_cfg,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    dm_valid,
+    dm_tag,
+    dm_llr,
+    dm_nllr,
+    dm_last,
+    dm_slip,
+    dm_lost,
+    hd_out_valid,
+    hd_out_car,
+    hd_out_gen,
+    hd_out_ok,
+    hd_out_bits,
+    hd_out_ncorr,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tdest,
+    m_axis_tuser,
+    m_axis_tlast,
+    ob_frame_valid,
+    ob_frame_car,
+    ob_trunc_valid,
+    ob_trunc_car
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sir_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer LLR_BITS = SIR_LLR_PER_BEAT * SIR_LLR_W;
+  localparam integer NLLR_W = 4;
+  localparam integer SIDE_LAST = SIR_TUSER_TRUNC;
+  localparam integer SIDE_W = SIDE_LAST + 1;
+  localparam integer PAGE_W = $clog2(SIR_OB_PAGES);
+  localparam integer OFF_W = $clog2(SIR_OB_PAGE);
+  localparam integer ADDR_W = PAGE_W + OFF_W;
+  localparam integer NPG_W = PAGE_W + 1;
+  localparam integer NBEAT_W = ADDR_W + 1;
+  localparam integer CRED_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NC*SIR_CFG_W-1:0] rf_cfg;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire dm_valid;
+  input wire [SIR_TAG_W-1:0] dm_tag;
+  input wire [3*SIR_LLR_W-1:0] dm_llr;
+  input wire [1:0] dm_nllr;
+  input wire dm_last;
+  input wire dm_slip;
+  input wire dm_lost;
+  input wire hd_out_valid;
+  input wire [SIR_CAR_W-1:0] hd_out_car;
+  input wire [SIR_GEN_W-1:0] hd_out_gen;
+  input wire hd_out_ok;
+  input wire [SIR_HDR_K-1:0] hd_out_bits;
+  input wire [1:0] hd_out_ncorr;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [SIR_AXIS_W-1:0] m_axis_tdata;
+  output wire [SIR_CAR_W-1:0] m_axis_tdest;
+  output wire [SIR_TUSER_W-1:0] m_axis_tuser;
+  output wire m_axis_tlast;
+  output wire ob_frame_valid;
+  output wire [SIR_CAR_W-1:0] ob_frame_car;
+  output wire ob_trunc_valid;
+  output wire [SIR_CAR_W-1:0] ob_trunc_car;
+
+  // ==========================================================================
+  // Beat assembly
+  // ==========================================================================
+  wire                 beat_valid;
+  wire [SIR_CAR_W-1:0] beat_car;
+  wire [ LLR_BITS-1:0] beat_data;
+  wire [   NLLR_W-1:0] beat_nllr;
+  wire [   SIDE_W-1:0] beat_side;
+
+  sir_ob_pack u_pack (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .dm_valid        (dm_valid),
+      .dm_tag          (dm_tag),
+      .dm_llr          (dm_llr),
+      .dm_nllr         (dm_nllr),
+      .dm_last         (dm_last),
+      .dm_slip         (dm_slip),
+      .dm_lost         (dm_lost),
+      .hd_out_valid    (hd_out_valid),
+      .hd_out_car      (hd_out_car),
+      .hd_out_gen      (hd_out_gen),
+      .hd_out_ok       (hd_out_ok),
+      .hd_out_bits     (hd_out_bits),
+      .hd_out_ncorr    (hd_out_ncorr),
+      .beat_valid      (beat_valid),
+      .beat_car        (beat_car),
+      .beat_data       (beat_data),
+      .beat_nllr       (beat_nllr),
+      .beat_side       (beat_side)
+  );
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  // page chains
+  reg [PAGE_W-1:0] next_q[0:SIR_OB_PAGES-1];
+  reg [PAGE_W-1:0] free_head_q;
+  reg [PAGE_W-1:0] free_tail_q;
+  reg [NPG_W-1:0] free_cnt_q;
+
+  // carrier queues
+  reg [PAGE_W-1:0] head_q[0:NC-1];
+  reg [PAGE_W-1:0] tail_q[0:NC-1];
+  reg [OFF_W-1:0] rd_off_q[0:NC-1];
+  reg [OFF_W-1:0] wr_off_q[0:NC-1];
+  reg [NPG_W-1:0] npages_q[0:NC-1];
+  reg [NBEAT_W-1:0] nbeats_q[0:NC-1];
+
+  // pages of restarted carriers waiting to return
+  reg [NC-1:0] ret_pend_q;
+  reg [NC-1:0] ret_wait_q;
+  reg [PAGE_W-1:0] ret_head_q[0:NC-1];
+  reg [PAGE_W-1:0] ret_tail_q[0:NC-1];
+  reg [NPG_W-1:0] ret_cnt_q[0:NC-1];
+
+  // frame state
+  reg [NC-1:0] wr_open_q;
+  reg [NC-1:0] wr_drop_q;
+  reg [NC-1:0] term_pend_q;
+  reg [NC-1:0] out_open_q;
+
+  // output register
+  reg tvalid_q;
+  reg [SIR_CAR_W-1:0] tdest_q;
+  reg term_q;
+  reg [SIR_CAR_W-1:0] rr_q;
+
+  wire [SIR_AXIS_W-1:0] ram_rdata;
+  wire [SIDE_W-1:0] side_rdata;
+  wire out_last = term_q || side_rdata[SIDE_LAST];
+  wire accept = tvalid_q && m_axis_tready;
+
+  // ==========================================================================
+  // Write side: frame policy and page allocation
+  // ==========================================================================
+  wire beat_kill = rf_restart_valid && (rf_restart_car == beat_car);
+  wire beat_in = beat_valid && !beat_kill;
+  wire beat_sof = beat_side[SIR_TUSER_SOF];
+  wire beat_last = beat_side[SIDE_LAST];
+  wire [CRED_W-1:0] beat_credit = rf_cfg[beat_car*SIR_CFG_W+SIR_CFG_CREDIT_LSB+:CRED_W];
+
+  wire term_busy = tvalid_q && term_q && (tdest_q == beat_car);
+  wire close_old = beat_sof && wr_open_q[beat_car];
+  wire blocked = term_pend_q[beat_car] || term_busy || close_old;
+  wire need_page = (wr_off_q[beat_car] == {OFF_W{1'b0}});
+  wire                 can_alloc = ({{(CRED_W - NPG_W) {1'b0}}, npages_q[beat_car]} < beat_credit) &&
+      (free_cnt_q != {NPG_W{1'b0}});
+  wire slot_ok = !need_page || can_alloc;
+  wire in_frame = beat_sof ? !blocked : (wr_open_q[beat_car] && !wr_drop_q[beat_car]);
+
+  wire wr_store = beat_in && in_frame && slot_ok;
+  wire wr_alloc = wr_store && need_page;
+  wire wr_fail = beat_in && in_frame && !slot_ok;
+  wire [PAGE_W-1:0] wr_page = need_page ? free_head_q : tail_q[beat_car];
+  wire [ADDR_W-1:0] wr_addr = {wr_page, wr_off_q[beat_car]};
+
+  // a frame dropped whole counts once, a frame cut after stored beats needs a terminator
+  wire drop_whole = beat_in && beat_sof && (blocked || !slot_ok);
+  wire cut = wr_fail && !beat_sof;
+  wire trunc_now = drop_whole || cut || (beat_in && close_old);
+  reg trunc_extra_q;
+  reg [SIR_CAR_W-1:0] trunc_extra_car_q;
+
+  // ==========================================================================
+  // Read side: round robin over carriers
+  // ==========================================================================
+  reg [NC-1:0] has_beat;
+  reg [NC-1:0] elig;
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < NC; e = e + 1) begin
+      has_beat[e] = (nbeats_q[e] != {NBEAT_W{1'b0}});
+      elig[e] = (has_beat[e] || term_pend_q[e]) &&
+          !(rf_restart_valid && (rf_restart_car == e[SIR_CAR_W-1:0]));
+    end
+  end
+
+  reg     [SIR_CAR_W-1:0] grant;
+  reg                     grant_any;
+  reg                     grant_hi;
+  integer                 a;
+
+  always @(*) begin
+    grant     = {SIR_CAR_W{1'b0}};
+    grant_any = 1'b0;
+    grant_hi  = 1'b0;
+    for (a = NC - 1; a >= 0; a = a - 1) begin
+      if (elig[a]) begin
+        grant_any = 1'b1;
+        if (a[SIR_CAR_W-1:0] >= rr_q) begin
+          grant    = a[SIR_CAR_W-1:0];
+          grant_hi = 1'b1;
+        end else if (!grant_hi) begin
+          grant = a[SIR_CAR_W-1:0];
+        end
+      end
+    end
+  end
+
+  wire                    can_issue = !tvalid_q || m_axis_tready;
+  wire                    issue = can_issue && grant_any;
+  wire                    rd_data = issue && has_beat[grant];
+  wire                    rd_term = issue && !has_beat[grant];
+  wire    [   PAGE_W-1:0] rd_page = head_q[grant];
+  wire    [   ADDR_W-1:0] rd_addr = {rd_page, rd_off_q[grant]};
+  wire                    rd_free = rd_data && (rd_off_q[grant] == {OFF_W{1'b1}});
+  wire    [   PAGE_W-1:0] rd_next = next_q[rd_page];
+
+  // ==========================================================================
+  // Page return: a finished page, or the chain of a restarted carrier
+  // ==========================================================================
+  reg     [SIR_CAR_W-1:0] ret_sel;
+  reg                     ret_sel_any;
+  integer                 r;
+
+  always @(*) begin
+    ret_sel     = {SIR_CAR_W{1'b0}};
+    ret_sel_any = 1'b0;
+    for (r = NC - 1; r >= 0; r = r - 1) begin
+      if (ret_pend_q[r] && !ret_wait_q[r] &&
+          !(rf_restart_valid && (rf_restart_car == r[SIR_CAR_W-1:0]))) begin
+        ret_sel     = r[SIR_CAR_W-1:0];
+        ret_sel_any = 1'b1;
+      end
+    end
+  end
+
+  wire                    ret_chain = ret_sel_any && !rd_free;
+  wire                    ret_any = rd_free || ret_chain;
+  wire    [   PAGE_W-1:0] ret_head = rd_free ? rd_page : ret_head_q[ret_sel];
+  wire    [   PAGE_W-1:0] ret_tail = rd_free ? rd_page : ret_tail_q[ret_sel];
+  wire    [    NPG_W-1:0] ret_cnt = rd_free ? {{(NPG_W - 1) {1'b0}}, 1'b1} : ret_cnt_q[ret_sel];
+
+  // free list after this clock
+  wire                    free_one = (free_cnt_q == {{(NPG_W - 1) {1'b0}}, 1'b1});
+  wire                    free_none = (free_cnt_q == {NPG_W{1'b0}});
+  wire                    ret_link = ret_any && !free_none && !(wr_alloc && free_one);
+
+  // ==========================================================================
+  // Restart of a carrier
+  // ==========================================================================
+  wire    [SIR_CAR_W-1:0] rs_car = rf_restart_car;
+  wire                    rs_bus = tvalid_q && (tdest_q == rs_car);
+  wire                    rs_open = rs_bus ? !out_last : out_open_q[rs_car];
+  wire                    rs_has = rf_restart_valid && (npages_q[rs_car] != {NPG_W{1'b0}});
+  wire                    rs_merge = rs_has && ret_pend_q[rs_car];
+
+  // ==========================================================================
+  // Page table and free list
+  // ==========================================================================
+  integer                 p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < SIR_OB_PAGES; p = p + 1) begin
+        next_q[p] <= p[PAGE_W-1:0] + 1'b1;
+      end
+      free_head_q <= {PAGE_W{1'b0}};
+      free_tail_q <= {PAGE_W{1'b1}};
+      free_cnt_q  <= SIR_OB_PAGES[NPG_W-1:0];
+    end else begin
+      // carrier chain link
+      if (wr_alloc && (npages_q[beat_car] != {NPG_W{1'b0}})) begin
+        next_q[tail_q[beat_car]] <= free_head_q;
+      end
+      // free list link
+      if (ret_link) begin
+        next_q[free_tail_q] <= ret_head;
+      end
+      // merge of two restarted chains
+      if (rs_merge) begin
+        next_q[ret_tail_q[rs_car]] <= head_q[rs_car];
+      end
+
+      if (wr_alloc) begin
+        free_head_q <= (free_one && ret_any) ? ret_head : next_q[free_head_q];
+      end else if (free_none && ret_any) begin
+        free_head_q <= ret_head;
+      end
+      if (ret_any) begin
+        free_tail_q <= ret_tail;
+      end
+      free_cnt_q <= free_cnt_q - {{(NPG_W - 1) {1'b0}}, wr_alloc} +
+          (ret_any ? ret_cnt : {NPG_W{1'b0}});
+    end
+  end
+
+  // ==========================================================================
+  // Carrier queues
+  // ==========================================================================
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < NC; q = q + 1) begin
+        head_q[q]     <= {PAGE_W{1'b0}};
+        tail_q[q]     <= {PAGE_W{1'b0}};
+        rd_off_q[q]   <= {OFF_W{1'b0}};
+        wr_off_q[q]   <= {OFF_W{1'b0}};
+        npages_q[q]   <= {NPG_W{1'b0}};
+        nbeats_q[q]   <= {NBEAT_W{1'b0}};
+        ret_head_q[q] <= {PAGE_W{1'b0}};
+        ret_tail_q[q] <= {PAGE_W{1'b0}};
+        ret_cnt_q[q]  <= {NPG_W{1'b0}};
+      end
+      ret_pend_q <= {NC{1'b0}};
+      ret_wait_q <= {NC{1'b0}};
+    end else begin
+      for (q = 0; q < NC; q = q + 1) begin
+        if (rf_restart_valid && (rs_car == q[SIR_CAR_W-1:0])) begin
+          // the old chain waits for the beat on the bus, then returns whole
+          if (rs_has) begin
+            ret_pend_q[q] <= 1'b1;
+            ret_tail_q[q] <= tail_q[q];
+            if (rs_merge) begin
+              ret_cnt_q[q] <= ret_cnt_q[q] + npages_q[q];
+            end else begin
+              ret_head_q[q] <= head_q[q];
+              ret_cnt_q[q]  <= npages_q[q];
+            end
+          end
+          ret_wait_q[q] <= ret_wait_q[q] || (rs_bus && !m_axis_tready);
+          head_q[q]     <= {PAGE_W{1'b0}};
+          tail_q[q]     <= {PAGE_W{1'b0}};
+          rd_off_q[q]   <= {OFF_W{1'b0}};
+          wr_off_q[q]   <= {OFF_W{1'b0}};
+          npages_q[q]   <= {NPG_W{1'b0}};
+          nbeats_q[q]   <= {NBEAT_W{1'b0}};
+        end else begin
+          if (ret_chain && (ret_sel == q[SIR_CAR_W-1:0])) begin
+            ret_pend_q[q] <= 1'b0;
+          end
+          if (accept && (tdest_q == q[SIR_CAR_W-1:0])) begin
+            ret_wait_q[q] <= 1'b0;
+          end
+
+          // head follows the reader, or takes the first page of an empty chain
+          if (wr_alloc && (beat_car == q[SIR_CAR_W-1:0]) &&
+              ((npages_q[q] == {NPG_W{1'b0}}) ||
+               (rd_free && (grant == q[SIR_CAR_W-1:0]) &&
+                (npages_q[q] == {{(NPG_W - 1) {1'b0}}, 1'b1})))) begin
+            head_q[q] <= free_head_q;
+          end else if (rd_free && (grant == q[SIR_CAR_W-1:0])) begin
+            head_q[q] <= rd_next;
+          end
+          if (rd_data && (grant == q[SIR_CAR_W-1:0])) begin
+            rd_off_q[q] <= rd_off_q[q] + 1'b1;
+          end
+
+          if (wr_store && (beat_car == q[SIR_CAR_W-1:0])) begin
+            wr_off_q[q] <= wr_off_q[q] + 1'b1;
+            if (need_page) begin
+              tail_q[q] <= free_head_q;
+            end
+          end
+
+          npages_q[q] <= npages_q[q] +
+              {{(NPG_W - 1) {1'b0}}, wr_alloc && (beat_car == q[SIR_CAR_W-1:0])} -
+              {{(NPG_W - 1) {1'b0}}, rd_free && (grant == q[SIR_CAR_W-1:0])};
+          nbeats_q[q] <= nbeats_q[q] +
+              {{(NBEAT_W - 1) {1'b0}}, wr_store && (beat_car == q[SIR_CAR_W-1:0])} -
+              {{(NBEAT_W - 1) {1'b0}}, rd_data && (grant == q[SIR_CAR_W-1:0])};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Frame state
+  // ==========================================================================
+  integer f;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_open_q         <= {NC{1'b0}};
+      wr_drop_q         <= {NC{1'b0}};
+      term_pend_q       <= {NC{1'b0}};
+      out_open_q        <= {NC{1'b0}};
+      trunc_extra_q     <= 1'b0;
+      trunc_extra_car_q <= {SIR_CAR_W{1'b0}};
+    end else begin
+      // write side
+      if (beat_in) begin
+        if (beat_sof) begin
+          wr_open_q[beat_car] <= wr_store && !beat_last;
+          wr_drop_q[beat_car] <= !wr_store && !beat_last;
+        end else if (wr_open_q[beat_car] && !wr_drop_q[beat_car]) begin
+          wr_open_q[beat_car] <= wr_store && !beat_last;
+          wr_drop_q[beat_car] <= !wr_store && !beat_last;
+        end else if (beat_last) begin
+          wr_drop_q[beat_car] <= 1'b0;
+        end
+      end
+
+      // terminators: set by a cut or a frame left open, cleared when issued
+      for (f = 0; f < NC; f = f + 1) begin
+        if (beat_in && (beat_car == f[SIR_CAR_W-1:0]) && (cut || close_old)) begin
+          term_pend_q[f] <= 1'b1;
+        end else if (rd_term && (grant == f[SIR_CAR_W-1:0])) begin
+          term_pend_q[f] <= 1'b0;
+        end
+      end
+      trunc_extra_q     <= beat_in && close_old;
+      trunc_extra_car_q <= beat_car;
+
+      // output side
+      if (accept) begin
+        out_open_q[tdest_q] <= !out_last;
+      end
+
+      // restart wins over both sides
+      if (rf_restart_valid) begin
+        wr_open_q[rs_car]   <= 1'b0;
+        wr_drop_q[rs_car]   <= 1'b0;
+        term_pend_q[rs_car] <= rs_open;
+        out_open_q[rs_car]  <= rs_open;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Beat storage
+  // ==========================================================================
+  sir_ram_1r1w #(
+      .DATA_W(SIR_AXIS_W),
+      .ADDR_W(ADDR_W)
+  ) u_data_ram (
+      .clk    (clk),
+      .wr_en  (wr_store),
+      .wr_addr(wr_addr),
+      .wr_data({beat_nllr, beat_data}),
+      .rd_en  (rd_data),
+      .rd_addr(rd_addr),
+      .rd_data(ram_rdata)
+  );
+
+  sir_ram_1r1w #(
+      .DATA_W(SIDE_W),
+      .ADDR_W(ADDR_W)
+  ) u_side_ram (
+      .clk    (clk),
+      .wr_en  (wr_store),
+      .wr_addr(wr_addr),
+      .wr_data(beat_side),
+      .rd_en  (rd_data),
+      .rd_addr(rd_addr),
+      .rd_data(side_rdata)
+  );
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tvalid_q <= 1'b0;
+      tdest_q  <= {SIR_CAR_W{1'b0}};
+      term_q   <= 1'b0;
+      rr_q     <= {SIR_CAR_W{1'b0}};
+    end else if (can_issue) begin
+      tvalid_q <= issue;
+      if (issue) begin
+        tdest_q <= grant;
+        term_q  <= rd_term;
+        rr_q    <= grant + 1'b1;
+      end
+    end
+  end
+
+  reg                 frame_valid_q;
+  reg [SIR_CAR_W-1:0] frame_car_q;
+  reg                 trunc_valid_q;
+  reg [SIR_CAR_W-1:0] trunc_car_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_valid_q <= 1'b0;
+      frame_car_q   <= {SIR_CAR_W{1'b0}};
+      trunc_valid_q <= 1'b0;
+      trunc_car_q   <= {SIR_CAR_W{1'b0}};
+    end else begin
+      frame_valid_q <= accept && !term_q && side_rdata[SIDE_LAST];
+      frame_car_q   <= tdest_q;
+      trunc_valid_q <= trunc_now || trunc_extra_q;
+      trunc_car_q   <= trunc_now ? beat_car : trunc_extra_car_q;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  wire [SIR_TUSER_W-1:0] tuser_data;
+  wire [SIR_TUSER_W-1:0] tuser_term;
+
+  assign tuser_data = {
+    {(SIR_TUSER_W - SIR_TUSER_NLLR_LSB - NLLR_W) {1'b0}},
+    ram_rdata[SIR_AXIS_W-1-:NLLR_W],
+    1'b0,
+    side_rdata[SIR_TUSER_TRUNC-1:0]
+  };
+  assign tuser_term = {{(SIR_TUSER_W - SIR_TUSER_TRUNC - 1) {1'b0}}, 1'b1, {SIR_TUSER_TRUNC{1'b0}}};
+
+  assign m_axis_tvalid = tvalid_q;
+  assign m_axis_tdest = tdest_q;
+  assign m_axis_tdata   = term_q ? {SIR_AXIS_W{1'b0}} :
+      {{(SIR_AXIS_W - LLR_BITS) {1'b0}}, ram_rdata[LLR_BITS-1:0]};
+  assign m_axis_tuser = term_q ? tuser_term : tuser_data;
+  assign m_axis_tlast = out_last;
+  assign ob_frame_valid = frame_valid_q;
+  assign ob_frame_car = frame_car_q;
+  assign ob_trunc_valid = trunc_valid_q;
+  assign ob_trunc_car = trunc_car_q;
+
+endmodule
