@@ -128,7 +128,41 @@ dm                     demapper, ob        one data symbol of a kept frame: up t
 counter events         units, rf           ``*_valid`` pulse with the carrier, one count each
 =====================  ==================  =================================================================
 
-5 Recursions and Determinism
+5 Timing Contracts
+==================
+
+The following table lists the clock-level rules that neighbouring units rely
+on. Each is checked by an assertion in the consumer's bound checker where it
+can be.
+
+=====================  ===================================================================
+Point                  Rule
+=====================  ===================================================================
+Restart                ``rf_restart_valid``, the new ``rf_gen`` and the new ``rf_cfg`` of
+                       the carrier change on the same clock edge.
+acq_room               Registered. It reflects a burst start two clocks after
+                       ``fe_start`` and a burst end three clocks after ``tim_bend``. The
+                       engine needs it by the fourth clock after ``fe_start``.
+tim_bend               Pulses when the last input of a burst reaches the timing output,
+                       13 clocks after the input was accepted (14 if it doubled).
+fe_ready               A register output of timing recovery. It is low for exactly one
+                       clock after a doubled input and low in reset.
+fs_bar                 Takes effect at issue from the second clock after the pulse. The
+                       barrier ``seq`` must not have been issued by then.
+hd_out                 Fixed latency of 8 clocks from ``hd_in``, one header per clock.
+fs_nv                  Applied by the demapper at the carrier's next symbol with the
+                       ``first`` tag bit, so it is sent before that symbol arrives.
+eq to cr_fb            At most 25 clocks from ``eq_valid`` of symbol s to ``cr_fb_valid``
+                       of s, so the record is present when the equalizer processes
+                       s + ``SIR_FB_DELAY``.
+cr_fb_phase            For a pi/2-BPSK symbol of odd index it includes the quarter turn
+                       of the pi/2 rotation.
+dm to ob               ``dm_valid`` is never high in two consecutive clocks, and the
+                       header result of a frame reaches the output buffer at least one
+                       clock before the frame's first data symbol.
+=====================  ===================================================================
+
+6 Recursions and Determinism
 ============================
 
 The issue rule gives every carrier at least 8 clocks between two symbols, so a
@@ -138,7 +172,7 @@ delay. The equalizer applies the carrier-recovery feedback of symbol
 disabled, every carrier's output is a bit-exact function of its own input
 samples and its own settings.
 
-6 Saturation
+7 Saturation
 ============
 
 The ADC flag and mixer overflow are ORed over each CIC window. The filter
