@@ -1,0 +1,289 @@
+=====================
+Frame Synchronizer
+=====================
+
+1 Design
+========
+
+The frame synchronizer (``sir_frame_sync``) sits between the equalizer and
+carrier recovery. Every equalizer output passes through it with a fixed
+latency of 10 clocks (``eq_valid`` to ``fs_valid``) and leaves on the ``fs``
+bus with its kind, index, modulation and frame flags. Alongside the symbol
+path the unit finds the start of each frame, estimates frequency and phase,
+slices the header for the header decoder, holds the symbol issue at a barrier
+until the header result is known, and predicts the next frame.
+
+The unit consists of six submodules, listed in the following table.
+
+================  =============================================================
+Module            Function
+================  =============================================================
+sir_fs_corr       differential SOF correlator, noise estimate, threshold, peak
+sir_fs_fly        frame cursor, flywheel, settle wait, annotation, barrier set
+sir_fs_est        shared job engine for frequency, phase, header and noise
+sir_fs_mac        complex multiply-accumulate and vector normalisation
+sir_fs_hdr        header wait timers, results, release and event arbitration
+sir_cordic        pipelined CORDIC (16 iterations, rotation and vectoring)
+================  =============================================================
+
+The inputs are rated for at most one symbol every two clocks and at most one
+symbol of a carrier every 8 clocks. Every per-carrier recursion of the symbol
+path closes within that spacing. The unit keeps the last 128 equalizer outputs
+of every carrier (I, Q and the ``sat`` tag bit) in a symbol store of
+2048 x 33 bits behind ``sir_ram_1r1w``. The store is deeper than one SOF and
+header (68 symbols) so that the header noise can still be measured after the
+first data symbols of the frame have arrived.
+
+2 Ports
+=======
+
+The ports are those of the instance in ``rtl/sir_demod.v``. Their widths come
+from ``sir_defs.vh``. The following table lists them by group.
+
+====================  =========  ==============================================
+Port group            Direction  Use
+====================  =========  ==============================================
+clk, rst_n            in         clock and asynchronous active-low reset
+rf_cfg                in         THRESH, MISS, HDRTO, SETTLE, SCALE per carrier
+rf_gen, rf_restart_*  in         generation check and per-carrier clear
+rf_steer_en           in         retunes are sent only while high
+acq_state             in         selects the header mode and search behaviour
+eq_*                  in         equalizer output symbols
+cr_freq               in         tracked frequency used in frame lock and track
+fs_*                  out        annotated symbols to carrier recovery
+hd_in_*               out        36 hard header bits to the header decoder
+hd_out_*              in         header result, in order, fixed latency
+fs_bar_*, fs_rel_*    out        barrier set and release to the symbol issue
+fs_evt_*              out        events to the acquisition controller
+fs_ret_*              out        frequency retune to the mixer bank
+fs_nv_*               out        header noise variance to the demapper
+fs_skip_*             out        one pulse per skipped data-aided update
+====================  =========  ==============================================
+
+3 Start-of-Frame Word
+=====================
+
+The SOF is ``SIR_SOF_WORD`` = 0x65D02A49, sent as 32 π/2-BPSK symbols with
+bit 31 first. Symbol n of a part with bit b is (1 - 2b) e^(jπ/4) j^n. The
+differential product of consecutive SOF symbols is j times
+(1 - 2b_n)(1 - 2b_(n-1)), so the correlator uses the 31-element sequence
+p_n = (1 - 2b_n)(1 - 2b_(n-1)), n = 1 to 31. Its aperiodic autocorrelation has
+a peak of 31 and sidelobes of at most 3 in magnitude at every nonzero shift.
+
+4 Correlator
+============
+
+For each symbol the correlator forms d_n = y_n conj(y_(n-1)) from the
+previous output of the same carrier. Each rail of d_n is rounded to a step of
+1/4 of the unit product (Q3.12 squared, 2^24) and saturated to ±7. The last
+30 quantized products of every carrier are kept in a 16 x 240-bit RAM, the
+previous symbol in a 16 x 32-bit RAM. The correlation C is the sum of the
+newest 31 products weighted by p, and the metric is M = ``|C|^2``.
+
+The noise estimate N of a carrier is built as follows, counting symbols from
+the last restart:
+
+==============  ===============================================================
+Symbols         Noise estimate
+==============  ===============================================================
+1 to 31         no metric (history not full)
+32 to 63        block average of the first 32 metrics
+64 onward       running average, N += (M - N) / 32, frozen while M is above
+                the threshold
+==============  ===============================================================
+
+A symbol is above the threshold when M > (THRESH / 16) x N, with THRESH the
+U4.4 field ``SIR_CFG_THRESH``. Thresholds are evaluated from the 128th symbol
+after a restart. A detection is the local peak: the symbol whose metric was
+above the threshold and is not exceeded by the metric of the next symbol of
+the carrier. That next symbol is the first header symbol, and it leaves
+already annotated as header symbol 0. With random QPSK data at the input the
+mean metric is 31 times the mean squared product, and an ideal SOF gives
+31^2 times it, so THRESH values between 10 and 16 are practical.
+
+5 Annotation
+============
+
+Each output symbol carries the fields listed in the following table.
+
+==============  ===============================================================
+Field           Value
+==============  ===============================================================
+fs_kind         SOF, HDR, DATA or PILOT while the frame position is known,
+                NONE otherwise
+fs_index        position in the SOF (0-31), header (0-35) or pilot block
+                (0-31), for data the low 6 bits of the data index counted
+                from 0 at the first data symbol
+fs_mod          the frame's modulation on data symbols, 0 on all others
+fs_tag[first]   first data symbol of a frame whose header decoded
+fs_last         last data symbol of such a frame
+fs_discard      data and pilots of a frame detected in the search state, and
+                every symbol from the first data symbol of a lost header up to
+                the next detection
+fs_load_phase   phase at the first data symbol, only with ``first``
+fs_load_freq    frequency, 2^-20 cycle per symbol, only with ``first``
+==============  ===============================================================
+
+SOF symbols are annotated only when the flywheel expects them. After a free
+detection the SOF has already left with kind NONE. The load phase θ is
+referred to the SOF constellation, so that SOF symbol n is close to
+(1 - 2b) e^(j(π/4 + nπ/2)) e^(jθ). The frame's modulation and the data and
+pilot structure are taken from the header result when the first data symbol
+arrives. A frame whose header has no result at that point is treated as lost.
+
+6 Frequency and Phase Estimation
+================================
+
+On a detection the carrier's EST job is queued. The engine removes the known
+SOF modulation from the 32 stored symbols and runs three passes over them, each
+derotating with the current estimate and correlating block means at a lag.
+
+=========  ========  ===============  =========================================
+Pass       Lag       Range            Result
+=========  ========  ===============  =========================================
+coarse     1         ±0.5 cycle       frequency from the lag-1 product
+fine 1     4         ±0.125 cycle     correction from 8 blocks of 4
+fine 2     16        ±0.031 cycle     correction from 2 blocks of 16, phase
+                                      at the SOF centre
+=========  ========  ===============  =========================================
+
+The coarse range covers ±10% of the symbol rate with a wide margin for the
+estimator's own error. At Es/N0 = 4 dB the expected rms error of the coarse
+stage is about 0.02 cycle per symbol, well inside the range of the next stage.
+
+When the header is complete the HDR job runs. In frame lock, track and hold
+the header is derotated with the SOF phase and with ``cr_freq`` of the
+carrier, latched at detection, and that frequency is also the load frequency.
+In search, acquire and reacquire the header is sliced with the SOF estimate,
+the decisions are used to remove the header modulation, and a fourth pass
+correlates two blocks of 32 symbols (symbols 4 to 35 and 36 to 67, lag 32,
+range ±0.016 cycle). The refined frequency and the phase at the frame centre
+then slice the header a second time. The measured accuracy at the first data
+symbol is listed in the following table (16 frames per offset at 4 dB).
+
+===========  ========================  ===================================
+Es/N0        Frequency error           Phase error at the first data symbol
+===========  ========================  ===================================
+ideal        below 1.2e-6 cycle/sym    below 6e-5 cycle
+4 dB         rms 4.1e-4 to 7.1e-4,     rms 0.015 to 0.027 cycle
+             max 1.7e-3 cycle/sym
+===========  ========================  ===================================
+
+These values hold at offsets of 0, ±5% and ±10% of the symbol rate. The
+Cramér-Rao bound for 68 symbols at 4 dB is 4.4e-4 cycle per symbol.
+
+The engine serves one job at a time in the order header noise, EST, HDR, with
+carriers taken round robin. An EST job takes about 280 clocks, a refined HDR
+job about 260, an HDR job in lock about 70 and a noise job about 70.
+
+7 Header, Barrier and Header Wait
+=================================
+
+The 36 header decisions go out on ``hd_in`` with bit i equal to c_i, so
+header symbol n sets bit 35 - n. The barrier is sent at detection with
+``fs_bar_seq`` = ``seq`` of the first data symbol + ``SIR_EQ_LOOKAHEAD``.
+
+The result on ``hd_out`` is accepted only for a carrier with a header in
+flight and only with the current generation. Any other result is dropped. A
+result with ``ok`` and a modulation other than 3 is a success and raises
+HDR_OK. A failed result, a header that could not be sliced (section 11), and
+HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. Every
+outcome releases the barrier. Releases and events are queued per carrier and
+sent round robin, one of each per clock, so each leaves within 17 clocks of
+its cause. Events of one carrier that are still queued merge into one
+multi-hot ``fs_evt``. The barrier leaves in the same clock as the ``fs``
+output of the symbol that completed the detection.
+
+8 Flywheel
+==========
+
+A decoded header gives the frame length 32 + 36 + (L + 1) x 1024 symbols,
+plus L x 32 with pilots. The flywheel then annotates the next 32 symbols as
+the SOF and tests the threshold at the last of them. A hit raises SOF and
+clears the miss count. A miss raises SOF_MISS and the frame is coasted: the
+barrier is set, the estimate is made and the header is decoded as for a hit.
+When the miss count would exceed MISS, the event is SOF_MISS and LOCK_LOST
+together, no frame is processed, and the carrier searches anywhere.
+
+After a lost header (failed, timed out or skipped) the flywheel stays locked
+and accepts a detection only where a frame of any legal length would end,
+which is 1092 + 1024 L or 1092 + 1056 L symbols after the lost frame's SOF
+(L from 0 to 31). A miss is counted once the longest frame (33,828 symbols)
+has passed with no detection. From then on a detection is accepted anywhere
+and a further miss is counted every 33,829 symbols. A carrier that was not yet
+locked searches anywhere after a lost header. Free detections are ignored
+while the flywheel knows the frame length.
+
+9 Search Retune and Settle
+==========================
+
+For a frame detected in the search state, the HDR job ends with a retune when
+``rf_steer_en`` is high. The delta is the estimated frequency f
+(2^-20 cycle per symbol, signed) times SCALE (U10.14), shifted right by 14, as
+a 32-bit two's complement value. A positive frequency gives a positive delta.
+The header of that frame is decoded and counts, and its data is discarded.
+
+After a retune, free detections and flywheel hits are ignored until the
+symbol with the ``retune`` tag bit has passed and 64 further symbols have
+arrived. If SETTLE symbols arrive after the retune before that point,
+SETTLE_TO is raised and the carrier searches anywhere.
+
+10 Header Noise
+===============
+
+After a successful decode the noise job derotates the 36 stored header
+symbols with the final estimate, removes the corrected codeword from
+``hd_out_code`` and sends the mean squared error on ``fs_nv`` in the format of
+the noise variance (65536 is the squared unit symbol). The job is dropped
+without a result when more than 140 symbols have arrived since the frame's
+SOF, because the store would no longer hold the header.
+
+11 Saturation
+=============
+
+Every data-aided update is skipped when any symbol it uses has the ``sat``
+tag bit, and each skip gives one ``fs_skip_valid`` pulse. A saturated SOF
+symbol skips the estimate, no header is sent, and the frame ends as a failed
+header. A saturated header symbol skips the refinement in search and acquire
+(the header is sliced with the SOF estimate) and the header noise.
+
+12 Restart and Generations
+==========================
+
+``rf_restart_valid`` clears every per-carrier state of the unit in one clock,
+including queued jobs, events and releases, and a job in progress for that
+carrier completes without results. Input symbols and ``hd_out`` results whose
+generation differs from ``rf_gen`` are dropped. After a restart the correlator
+needs 128 symbols before its first detection.
+
+13 Verification
+===============
+
+The unit testbench (``make unit-frame_sync``) generates π/2-BPSK SOF, header
+and pilot symbols and QPSK data from a seeded generator, applies frequency,
+phase and Gaussian noise, honours the barrier and answers ``hd_in`` with a
+stub decoder. The tests are listed in the following table.
+
+===========  ==================================================================
+Test         Checks
+===========  ==================================================================
+lock         five frames of lengths 0 to 2 with and without pilots, every
+             annotation, barrier, header bits, load values, header noise at
+             13.5 dB within 20%
+multi        16 interleaved carriers, three frames each, random spacing
+search       retune delta and sign, scale, discard, flywheel after the retune,
+             no retune with steering disabled, settle timeout
+miss         coasting over a miss, lock loss at MISS = 0, the longest-frame
+             rule after a lost header
+fail         failed header, header-wait timeout within HDRTO + 20 clocks,
+             reserved modulation, a result of a stale generation,
+             detection at a legal frame end
+sat          skips of the estimate, the refinement and the header noise
+restart      restart of one carrier under traffic, the other unaffected
+estimator    error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
+===========  ==================================================================
+
+The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva`` and
+``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
+invariants, barrier pairing, one header per barrier, the header wait states
+and the job engine's sequencing.

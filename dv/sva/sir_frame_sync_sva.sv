@@ -1,0 +1,138 @@
+// ============================================================================
+// sir_frame_sync_sva.sv : frame synchronizer bus and barrier checker
+// ============================================================================
+
+module sir_frame_sync_sva (
+    clk,
+    rst_n,
+    rf_restart_valid,
+    rf_restart_car,
+    eq_valid,
+    fs_valid,
+    fs_tag,
+    fs_kind,
+    fs_index,
+    fs_last,
+    hd_in_valid,
+    hd_in_car,
+    fs_bar_valid,
+    fs_bar_car,
+    fs_rel_valid,
+    fs_rel_car,
+    fs_evt_valid,
+    fs_evt
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer LATENCY = 10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire eq_valid;
+  input wire fs_valid;
+  input wire [SIR_TAG_W-1:0] fs_tag;
+  input wire [SIR_KIND_W-1:0] fs_kind;
+  input wire [SIR_INDEX_W-1:0] fs_index;
+  input wire fs_last;
+  input wire hd_in_valid;
+  input wire [SIR_CAR_W-1:0] hd_in_car;
+  input wire fs_bar_valid;
+  input wire [SIR_CAR_W-1:0] fs_bar_car;
+  input wire fs_rel_valid;
+  input wire [SIR_CAR_W-1:0] fs_rel_car;
+  input wire fs_evt_valid;
+  input wire [SIR_FSE_W-1:0] fs_evt;
+
+  // barrier and header tracking per carrier
+  logic [NC-1:0] bar_open;
+  logic [NC-1:0] hd_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_open <= '0;
+      hd_sent  <= '0;
+    end else begin
+      for (int k = 0; k < NC; k++) begin
+        if (rf_restart_valid && (rf_restart_car == k[SIR_CAR_W-1:0])) begin
+          bar_open[k] <= 1'b0;
+          hd_sent[k]  <= 1'b0;
+        end else begin
+          if (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0])) bar_open[k] <= 1'b1;
+          if (fs_rel_valid && (fs_rel_car == k[SIR_CAR_W-1:0])) begin
+            bar_open[k] <= 1'b0;
+            hd_sent[k]  <= 1'b0;
+          end
+          if (hd_in_valid && (hd_in_car == k[SIR_CAR_W-1:0])) hd_sent[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // input contract: one symbol every two clocks at most
+  a_input_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_valid |=> !eq_valid);
+
+  // fixed latency from eq to fs
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_valid |-> $past(eq_valid, LATENCY));
+
+  // annotation invariants
+  a_first_on_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_valid && fs_tag[SIR_TAG_FIRST] |-> fs_kind == SIR_KIND_DATA);
+  a_last_on_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_valid && fs_last |-> fs_kind == SIR_KIND_DATA);
+  a_sof_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_valid && (fs_kind == SIR_KIND_SOF) |-> fs_index < SIR_SOF_LEN);
+  a_hdr_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_valid && (fs_kind == SIR_KIND_HDR) |-> fs_index < SIR_HDR_LEN);
+  a_pilot_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_valid && (fs_kind == SIR_KIND_PILOT) |-> fs_index < SIR_PILOT_LEN);
+  a_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_valid |-> fs_kind <= SIR_KIND_PILOT);
+
+  // events carry at least one bit
+  a_event_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_evt_valid |-> fs_evt != '0);
+
+  // barrier pairing and one header per barrier
+  a_bar_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_bar_valid && !(rf_restart_valid && (rf_restart_car == fs_bar_car))
+                   |-> !bar_open[fs_bar_car]);
+  a_rel_after_bar :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_rel_valid |-> bar_open[fs_rel_car]);
+  a_hd_in_in_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hd_in_valid |-> bar_open[hd_in_car] && !hd_sent[hd_in_car]);
+
+endmodule
+
+bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
+    .eq_valid        (eq_valid),
+    .fs_valid        (fs_valid),
+    .fs_tag          (fs_tag),
+    .fs_kind         (fs_kind),
+    .fs_index        (fs_index),
+    .fs_last         (fs_last),
+    .hd_in_valid     (hd_in_valid),
+    .hd_in_car       (hd_in_car),
+    .fs_bar_valid    (fs_bar_valid),
+    .fs_bar_car      (fs_bar_car),
+    .fs_rel_valid    (fs_rel_valid),
+    .fs_rel_car      (fs_rel_car),
+    .fs_evt_valid    (fs_evt_valid),
+    .fs_evt          (fs_evt)
+);

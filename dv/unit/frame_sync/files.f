@@ -1,0 +1,8 @@
++incdir+rtl/common
++incdir+dv/unit/frame_sync
+rtl/common/sir_ram_1r1w.v
+-f rtl/frame_sync/files.f
+dv/sva/sir_frame_sync_sva.sv
+dv/sva/sir_fs_est_sva.sv
+dv/sva/sir_fs_hdr_sva.sv
+dv/unit/frame_sync/tb_frame_sync.sv

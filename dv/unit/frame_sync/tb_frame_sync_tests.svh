@@ -1,0 +1,450 @@
+// ============================================================================
+// tb_frame_sync_tests.svh : directed and seeded frame synchronizer tests
+// ============================================================================
+
+int rel_wait[$];
+
+always @(posedge clk) begin
+  if (rst_n && fs_rel_valid) rel_wait.push_back(int'(cycle - hd_in_cycle[fs_rel_car]));
+end
+
+function automatic bit exempt(input int k, input int frame);
+  foreach (fail_frame[k][i]) if (fail_frame[k][i] == frame) return 1;
+  foreach (drop_frame[k][i]) if (drop_frame[k][i] == frame) return 1;
+  return 0;
+endfunction
+
+task automatic expect_counts(input int k, input int sof, input int ok, input int fail,
+                             input int miss, input int lost, input string tag);
+  check(cnt_evt[k][SIR_FSE_SOF] == sof, $sformatf(
+        "%s car %0d SOF events %0d expected %0d", tag, k, cnt_evt[k][SIR_FSE_SOF], sof));
+  check(cnt_evt[k][SIR_FSE_HDR_OK] == ok, $sformatf(
+        "%s car %0d HDR_OK events %0d expected %0d", tag, k, cnt_evt[k][SIR_FSE_HDR_OK], ok));
+  check(cnt_evt[k][SIR_FSE_HDR_FAIL] == fail, $sformatf(
+        "%s car %0d HDR_FAIL events %0d expected %0d", tag, k, cnt_evt[k][SIR_FSE_HDR_FAIL], fail));
+  check(cnt_evt[k][SIR_FSE_SOF_MISS] == miss, $sformatf(
+        "%s car %0d SOF_MISS events %0d expected %0d", tag, k, cnt_evt[k][SIR_FSE_SOF_MISS], miss));
+  check(cnt_evt[k][SIR_FSE_LOCK_LOST] == lost, $sformatf(
+        "%s car %0d LOCK_LOST events %0d expected %0d", tag, k, cnt_evt[k][SIR_FSE_LOCK_LOST], lost
+        ));
+endtask
+
+// --------------------------------------------------------------------------
+// Frame lock, ideal symbols, flywheel over lengths and pilots
+// --------------------------------------------------------------------------
+task automatic test_lock();
+  fexp_t x;
+  do_reset(64'h1234_5678_9abc_def1);
+  set_acq(0, SIR_ACQ_FRAMELOCK);
+  ch_freq[0]  = 0.013;
+  ch_phase[0] = 0.3;
+  set_crf(0, 0.013);
+  freq_ref_cr = 1;
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 1, 1, fx(1, 1));
+  add_frame(0, 2, 0, fx(1, 1));
+  add_frame(0, 0, 1, fx(1, 1));
+  add_frame(0, 1, 0, fx(1, 1));
+  add_noise_syms(0, 20, 0);
+  run_until_idle(400000);
+  expect_counts(0, 5, 5, 0, 0, 0, "lock");
+  check(cnt_bar[0] == 5 && cnt_rel[0] == 5 && cnt_hd_in[0] == 5, "lock barrier count");
+  check(cnt_first[0] == 5, "lock first count");
+  check(cnt_nv[0] == 5 && last_nv[0] < 16, $sformatf(
+        "lock noise %0d count %0d", last_nv[0], cnt_nv[0]));
+  check(maxabs(meas_ferr) < 1.0e-6, $sformatf("lock load frequency error %g", maxabs(meas_ferr)));
+  check(maxabs(meas_perr) < 0.002, $sformatf("lock load phase error %g cycles", maxabs(meas_perr)));
+  $display("lock: phase error max %g cycles", maxabs(meas_perr));
+
+  // header noise against a known channel noise, Es/N0 = 13.5 dB
+  do_reset(64'h1234_5678_9abc_def2);
+  set_acq(0, SIR_ACQ_TRACK);
+  ch_freq[0]  = -0.021;
+  ch_phase[0] = 0.55;
+  ch_sigma[0] = 0.15;
+  set_crf(0, -0.021);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  for (int f = 0; f < 7; f++) add_frame(0, 0, f % 2, fx(1, 1));
+  add_noise_syms(0, 20, 0);
+  run_until_idle(600000);
+  expect_counts(0, 8, 8, 0, 0, 0, "noise");
+  begin
+    real mean_nv;
+    real expect_nv;
+    mean_nv = 0.0;
+    foreach (nv_vals[i]) mean_nv += nv_vals[i];
+    mean_nv   = mean_nv / ((nv_vals.size() > 0) ? nv_vals.size() : 1);
+    expect_nv = 2.0 * 0.15 * 0.15 * 65536.0;
+    check((nv_vals.size() == 8) && (mean_nv > 0.8 * expect_nv) && (mean_nv < 1.2 * expect_nv),
+          $sformatf(
+          "header noise mean %g expected %g over %0d frames", mean_nv, expect_nv, nv_vals.size()));
+    $display("noise: header noise mean %g, expected %g", mean_nv, expect_nv);
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// Estimator accuracy in acquire, refined over the header
+// --------------------------------------------------------------------------
+task automatic test_estimator();
+  real   offsets[5] = '{0.0, 0.05, -0.05, 0.1, -0.1};
+  real   sigma;
+  fexp_t x;
+  for (int o = 0; o < 5; o++) begin
+    // ideal
+    do_reset(64'h5151_0000_0000_0001 + o);
+    set_acq(0, SIR_ACQ_ACQUIRE);
+    ch_freq[0]  = offsets[o];
+    ch_phase[0] = urand();
+    add_noise_syms(0, 100, 1);
+    add_frame(0, 0, 0, fx(0, 1));
+    add_frame(0, 0, 1, fx(1, 1));
+    add_frame(0, 0, 0, fx(1, 1));
+    add_noise_syms(0, 10, 0);
+    run_until_idle(200000);
+    expect_counts(0, 3, 3, 0, 0, 0, $sformatf("est ideal %g", offsets[o]));
+    check(cnt_first[0] == 3, "est ideal first count");
+    check(maxabs(meas_ferr) < 2.0e-5, $sformatf(
+          "est ideal offset %g frequency error %g", offsets[o], maxabs(meas_ferr)));
+    check(maxabs(meas_perr) < 0.003, $sformatf(
+          "est ideal offset %g phase error %g", offsets[o], maxabs(meas_perr)));
+    $display("estimator ideal offset %6.3f: freq err max %g, phase err max %g", offsets[o], maxabs(
+             meas_ferr), maxabs(meas_perr));
+
+    // Es/N0 = 4 dB
+    do_reset(64'h7777_0000_0000_0001 + o);
+    set_acq(0, SIR_ACQ_ACQUIRE);
+    set_cfg(0, 8'hA0, 15, 4000, 4000, 16384);
+    sigma = $sqrt(1.0 / (2.0 * (10.0 ** 0.4)));
+    ch_sigma[0] = sigma;
+    ch_freq[0] = offsets[o];
+    ch_phase[0] = urand();
+    hd_in_bits_chk = 0;
+    add_noise_syms(0, 120, 0);
+    x = fx(0, 1);
+    x.chk = 0;
+    for (int f = 0; f < 16; f++) add_frame(0, 0, 0, x);
+    add_noise_syms(0, 10, 0);
+    run_until_idle(900000);
+    check(cnt_first[0] >= 12, $sformatf(
+          "est 4 dB offset %g: %0d of 16 frames loaded", offsets[o], cnt_first[0]));
+    check(maxabs(meas_ferr) < 4.0e-3, $sformatf(
+          "est 4 dB offset %g frequency error max %g", offsets[o], maxabs(meas_ferr)));
+    check(rms(meas_ferr) < 1.5e-3, $sformatf(
+          "est 4 dB offset %g frequency error rms %g", offsets[o], rms(meas_ferr)));
+    $display(
+        "estimator 4 dB offset %6.3f: %0d loads, freq err rms %g max %g, phase rms %g, %0d of %0d headers with more than 3 bit errors, %0d bit errors",
+        offsets[o], cnt_first[0], rms(meas_ferr), maxabs(meas_ferr), rms(meas_perr), hd_in_bad,
+        cnt_hd_in[0], hd_in_bit_errors);
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// Search: retune after the header, settle and the next frame
+// --------------------------------------------------------------------------
+task automatic test_search();
+  fexp_t x;
+  real   f0;
+  // retune and flywheel into the next frame
+  do_reset(64'h3333_1111_2222_0001);
+  set_acq(0, SIR_ACQ_SEARCH);
+  retune_on_ret_acq = 1;
+  f0 = 0.08;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.7;
+  add_noise_syms(0, 100, 1);
+  x = fx(0, 1);
+  x.search = 1;
+  add_frame(0, 0, 0, x);
+  add_frame(0, 1, 1, fx(1, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 3, 0, 0, 0, "search");
+  check(cnt_ret[0] == 1, $sformatf("search retune count %0d", cnt_ret[0]));
+  check(
+      (last_ret_delta[0] > longint'(f0 * 1048576.0) - 50) &&
+          (last_ret_delta[0] < longint'(f0 * 1048576.0) + 50),
+      $sformatf("search retune delta %0d expected %0d", last_ret_delta[0], longint'(f0 * 1048576.0)
+      ));
+  check(cnt_evt[0][SIR_FSE_SETTLE_TO] == 0, "search no settle timeout");
+  check(maxabs(meas_ferr) < 2.0e-5, $sformatf(
+        "search residual frequency error %g", maxabs(meas_ferr)));
+  $display("search: retune delta %0d for %0d", last_ret_delta[0], longint'(f0 * 1048576.0));
+
+  // the retune scale is honoured and negative offsets give negative deltas
+  do_reset(64'h3333_1111_2222_0002);
+  set_acq(0, SIR_ACQ_SEARCH);
+  set_cfg(0, 8'hF0, 3, 4000, 4000, 3 * 16384);
+  scale_real[0] = 3.0 * 16384.0;
+  retune_on_ret_acq = 1;
+  ch_freq[0] = -0.06;
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(300000);
+  check(cnt_ret[0] == 1, "search scaled retune count");
+  check(
+      (last_ret_delta[0] > longint'(-0.06 * 3.0 * 1048576.0) - 150) &&
+          (last_ret_delta[0] < longint'(-0.06 * 3.0 * 1048576.0) + 150),
+      $sformatf("search scaled delta %0d", last_ret_delta[0]));
+
+  // steering disabled: no retune
+  do_reset(64'h3333_1111_2222_0003);
+  set_acq(0, SIR_ACQ_SEARCH);
+  rf_steer_en = 1'b0;
+  ch_freq[0]  = 0.05;
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, x);
+  x.sof_known = 1;
+  add_frame(0, 0, 0, x);
+  x.sof_known = 0;
+  run_until_idle(300000);
+  check(cnt_ret[0] == 0, "no retune while steering is disabled");
+  expect_counts(0, 2, 2, 0, 0, 0, "search steer off");
+
+  // no retune marker: settle timeout, then search anywhere
+  do_reset(64'h3333_1111_2222_0004);
+  set_acq(0, SIR_ACQ_SEARCH);
+  set_cfg(0, 8'hF0, 3, 4000, 300, 16384);
+  retune_on_ret_acq = 1;
+  retune_mark_en[0] = 0;
+  ch_freq[0] = 0.03;
+  add_noise_syms(0, 100, 1);
+  x.chk = 0;
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(0, 1));
+  run_until_idle(300000);
+  check(cnt_evt[0][SIR_FSE_SETTLE_TO] == 1, $sformatf(
+        "settle timeout events %0d", cnt_evt[0][SIR_FSE_SETTLE_TO]));
+  expect_counts(0, 2, 2, 0, 0, 0, "settle timeout");
+endtask
+
+// --------------------------------------------------------------------------
+// Sixteen interleaved carriers
+// --------------------------------------------------------------------------
+task automatic test_multi();
+  do_reset(64'h4444_aaaa_5555_0001);
+  p_issue = 0.7;
+  for (int k = 0; k < NC; k++) begin
+    set_acq(k, SIR_ACQ_TRACK);
+    ch_freq[k]  = real'(k - 8) * 0.011;
+    ch_phase[k] = urand();
+    ch_sigma[k] = 0.05;
+    set_crf(k, ch_freq[k]);
+    add_noise_syms(k, 100 + int'(rnd() % 200), 1);
+    add_frame(k, int'(rnd() % 2), rnd() % 2, fx(0, 1));
+    add_frame(k, int'(rnd() % 2), rnd() % 2, fx(1, 1));
+    add_frame(k, int'(rnd() % 2), rnd() % 2, fx(1, 1));
+    add_noise_syms(k, 10, 0);
+  end
+  run_until_idle(2000000);
+  for (int k = 0; k < NC; k++) begin
+    expect_counts(k, 3, 3, 0, 0, 0, "multi");
+    check(cnt_bar[k] == 3 && cnt_rel[k] == 3 && cnt_first[k] == 3 && cnt_nv[k] == 3, $sformatf(
+          "multi car %0d barrier %0d release %0d first %0d nv %0d",
+          k,
+          cnt_bar[k],
+          cnt_rel[k],
+          cnt_first[k],
+          cnt_nv[k]
+          ));
+  end
+  check(maxabs(meas_ferr) < 1.0e-6, "multi load frequency");
+  check(maxabs(meas_perr) < 0.01, $sformatf("multi load phase %g", maxabs(meas_perr)));
+endtask
+
+// --------------------------------------------------------------------------
+// Missed SOF: coast, lock loss and the longest-frame rule
+// --------------------------------------------------------------------------
+task automatic test_miss();
+  fexp_t x;
+  // coast over one miss, header lost, next SOF at a legal end
+  do_reset(64'h5555_0000_1111_0001);
+  set_acq(0, SIR_ACQ_FRAMELOCK);
+  ch_freq[0] = 0.01;
+  set_crf(0, 0.01);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 1, 0, fx(1, 1));
+  x = fx(1, 0);
+  x.bad_sof = 1;
+  fail_frame[0].push_back(2);
+  add_frame(0, 2, 0, x);
+  add_frame(0, 1, 1, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(400000);
+  expect_counts(0, 4, 4, 1, 1, 0, "miss coast");
+  check(cnt_bar[0] == 5, "miss coast barrier count");
+
+  // miss limit zero: lock lost, then search anywhere
+  do_reset(64'h5555_0000_1111_0002);
+  set_acq(0, SIR_ACQ_FRAMELOCK);
+  set_cfg(0, 8'hF0, 0, 4000, 4000, 16384);
+  ch_freq[0] = -0.02;
+  set_crf(0, -0.02);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 1, fx(1, 1));
+  x = fx(1, 0);
+  x.bad_sof = 1;
+  x.chk = 0;
+  add_frame(0, 0, 0, x);
+  add_frame(0, 1, 0, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(400000);
+  expect_counts(0, 4, 4, 0, 1, 1, "lock lost");
+  check(cnt_bar[0] == 4, "lock lost barrier count");
+
+  // lost header, no SOF for longer than the longest frame
+  do_reset(64'h5555_0000_1111_0003);
+  set_acq(0, SIR_ACQ_FRAMELOCK);
+  ch_freq[0] = 0.004;
+  set_crf(0, 0.004);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  fail_frame[0].push_back(1);
+  add_frame(0, 0, 0, fx(1, 0));
+  add_noise_syms(0, 33900, 0);
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(2000000);
+  expect_counts(0, 4, 3, 1, 1, 0, "longest frame");
+endtask
+
+// --------------------------------------------------------------------------
+// Header failure and header-wait timeout
+// --------------------------------------------------------------------------
+task automatic test_fail_timeout();
+  int hdrto;
+  bit seen;
+  do_reset(64'h6666_0000_1111_0001);
+  hdrto = 500;
+  set_cfg(0, 8'hF0, 3, hdrto, 4000, 16384);
+  set_acq(0, SIR_ACQ_FRAMELOCK);
+  ch_freq[0] = 0.02;
+  set_crf(0, 0.02);
+  rel_wait.delete();
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  fail_frame[0].push_back(1);
+  add_frame(0, 1, 1, fx(1, 0));
+  add_frame(0, 1, 1, fx(0, 1));
+  drop_frame[0].push_back(3);
+  add_frame(0, 0, 0, fx(1, 0));
+  add_frame(0, 0, 1, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  rsvd_frame[0] = 6;
+  add_frame(0, 2, 0, fx(1, 0));
+  add_frame(0, 0, 0, fx(0, 1));
+  stale_frame[0] = 8;
+  add_frame(0, 0, 1, fx(1, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(900000);
+  expect_counts(0, 10, 7, 3, 0, 0, "fail and timeout");
+  check(cnt_rel[0] == 10, "fail and timeout release count");
+  seen = 0;
+  foreach (rel_wait[i]) begin
+    if (rel_wait[i] > 100) begin
+      seen = 1;
+      check((rel_wait[i] >= hdrto) && (rel_wait[i] <= hdrto + 20), $sformatf(
+            "timeout release after %0d clocks", rel_wait[i]));
+    end
+  end
+  check(seen, "timeout release seen");
+endtask
+
+// --------------------------------------------------------------------------
+// Saturated symbols skip the data-aided updates
+// --------------------------------------------------------------------------
+task automatic test_sat();
+  fexp_t x;
+  do_reset(64'h7777_0000_1111_0001);
+  set_acq(0, SIR_ACQ_FRAMELOCK);
+  ch_freq[0] = 0.015;
+  set_crf(0, 0.015);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  x = fx(1, 0);
+  x.sat_pos = 5;
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(0, 1));
+  x = fx(1, 1);
+  x.sat_pos = 40;
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(400000);
+  expect_counts(0, 5, 4, 1, 0, 0, "sat lock");
+  check(cnt_skip[0] == 2, $sformatf("sat lock skips %0d", cnt_skip[0]));
+  check(cnt_hd_in[0] == 4, "sat lock header count");
+  check(cnt_nv[0] == 3, $sformatf("sat lock noise count %0d", cnt_nv[0]));
+
+  // acquire: a saturated header symbol skips the refinement and the noise
+  do_reset(64'h7777_0000_1111_0002);
+  set_acq(0, SIR_ACQ_ACQUIRE);
+  ch_freq[0] = 0.002;
+  add_noise_syms(0, 100, 1);
+  x = fx(0, 1);
+  x.sat_pos = 50;
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(300000);
+  expect_counts(0, 2, 2, 0, 0, 0, "sat acquire");
+  check(cnt_skip[0] == 2, $sformatf("sat acquire skips %0d", cnt_skip[0]));
+  check(cnt_nv[0] == 1, "sat acquire noise count");
+endtask
+
+// --------------------------------------------------------------------------
+// Restart of one carrier under traffic
+// --------------------------------------------------------------------------
+task automatic test_restart();
+  fexp_t x;
+  do_reset(64'h8888_0000_1111_0001);
+  for (int k = 0; k < 2; k++) begin
+    set_acq(k, SIR_ACQ_FRAMELOCK);
+    ch_freq[k] = 0.01 * real'(k + 1);
+    set_crf(k, ch_freq[k]);
+    add_noise_syms(k, 100 + 17 * k, 1);
+    add_frame(k, 0, 0, fx(0, 1));
+    if (k == 1) begin
+      x = fx(1, 1);
+      x.chk = 0;
+      add_frame(k, 1, 0, x);
+    end else begin
+      add_frame(k, 1, 0, fx(1, 1));
+    end
+    add_frame(k, 0, 1, fx(k == 0, 1));
+    add_frame(k, 0, 0, fx(1, 1));
+  end
+  // restart carrier 1 in the data of its second frame
+  wait (frame_now[1] == 1);
+  repeat (3000) @(posedge clk);
+  issue_gap[1] = 1000000;
+  repeat (40) @(posedge clk);
+  @(negedge clk);
+  rf_restart_valid = 1'b1;
+  rf_restart_car = 4'd1;
+  rf_gen[1*SIR_GEN_W+:SIR_GEN_W] = rf_gen[1*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
+  @(negedge clk);
+  rf_restart_valid = 1'b0;
+  repeat (4) @(posedge clk);
+  issue_gap[1] = 8;
+  run_until_idle(600000);
+  expect_counts(0, 4, 4, 0, 0, 0, "restart other carrier");
+  check(cnt_evt[1][SIR_FSE_SOF] == 4 && cnt_evt[1][SIR_FSE_HDR_OK] == 4, $sformatf(
+        "restart carrier SOF %0d HDR_OK %0d", cnt_evt[1][SIR_FSE_SOF], cnt_evt[1][SIR_FSE_HDR_OK]));
+endtask
+
+task automatic run_tests();
+  string name;
+  if (!$value$plusargs("test=%s", name)) name = "all";
+  if (name == "all" || name == "lock") test_lock();
+  if (name == "all" || name == "multi") test_multi();
+  if (name == "all" || name == "search") test_search();
+  if (name == "all" || name == "miss") test_miss();
+  if (name == "all" || name == "fail") test_fail_timeout();
+  if (name == "all" || name == "sat") test_sat();
+  if (name == "all" || name == "restart") test_restart();
+  if (name == "all" || name == "estimator") test_estimator();
+endtask

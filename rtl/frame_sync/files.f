@@ -1,0 +1,7 @@
+rtl/frame_sync/sir_cordic.v
+rtl/frame_sync/sir_fs_corr.v
+rtl/frame_sync/sir_fs_mac.v
+rtl/frame_sync/sir_fs_est.v
+rtl/frame_sync/sir_fs_hdr.v
+rtl/frame_sync/sir_fs_fly.v
+rtl/frame_sync/sir_frame_sync.v

@@ -1,0 +1,418 @@
+// ============================================================================
+// sir_fs_corr.v : differential SOF correlator with adaptive threshold
+// ============================================================================
+
+module sir_fs_corr (
+    clk,
+    rst_n,
+    rf_cfg,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    in_valid,
+    in_car,
+    in_gen,
+    in_i,
+    in_q,
+    corr_valid,
+    corr_car,
+    corr_full,
+    corr_above,
+    corr_peak
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sir_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SIR_NCAR*SIR_CFG_W-1:0] rf_cfg;
+  input wire [SIR_NCAR*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire in_valid;
+  input wire [SIR_CAR_W-1:0] in_car;
+  input wire [SIR_GEN_W-1:0] in_gen;
+  input wire [SIR_SMP_W-1:0] in_i;
+  input wire [SIR_SMP_W-1:0] in_q;
+  output reg corr_valid;
+  output reg [SIR_CAR_W-1:0] corr_car;
+  output reg corr_full;
+  output reg corr_above;
+  output reg corr_peak;
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam integer NC = SIR_NCAR;
+  localparam integer LAGS = SIR_SOF_LEN - 1;
+  localparam integer DQ_W = 4;  // quantized differential product, per rail
+  localparam integer ENT_W = 2 * DQ_W;
+  localparam integer HIST_W = (LAGS - 1) * ENT_W;  // the newest entry is not stored
+  localparam integer GRP_W = 7;
+  localparam integer SUM_W = 9;
+  localparam integer MET_W = 17;
+  localparam integer NOISE_W = MET_W + 4;  // U17.4
+  localparam integer THR_W = 8;  // U4.4
+  localparam integer CNT_W = 7;
+  localparam [CNT_W-1:0] CNT_FULL = 7'd31;
+  localparam [CNT_W-1:0] CNT_AVG = 7'd63;  // end of the block average
+  localparam [CNT_W-1:0] CNT_ARMED = 7'd127;
+  localparam integer NOISE_SHIFT = 5;
+  localparam integer PROD_W = 2 * SIR_SMP_W;
+  localparam integer DQ_SHIFT = 22;  // unit product is 2^24, step 1/4
+  localparam signed [PROD_W:0] DQ_MAX = 7;
+
+  // Sign of each lag: entry k holds the product of SOF symbols 31-k and 30-k
+  localparam [LAGS-1:0] PATTERN = SIR_SOF_WORD[LAGS-1:0] ^ SIR_SOF_WORD[SIR_SOF_LEN-1:1];
+
+  function automatic [SIR_GEN_W-1:0] gen_of(input [SIR_CAR_W-1:0] car);
+    gen_of = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+  endfunction
+
+  function automatic [DQ_W-1:0] quantize(input [PROD_W:0] value);
+    reg signed [PROD_W:0] scaled;
+    begin
+      scaled = ($signed(value) + $signed({{(PROD_W - DQ_SHIFT) {1'b0}}, 1'b1,
+                                          {(DQ_SHIFT - 1) {1'b0}}})) >>> DQ_SHIFT;
+      if (scaled > DQ_MAX) begin
+        quantize = DQ_MAX[DQ_W-1:0];
+      end else if (scaled < -DQ_MAX) begin
+        quantize = -DQ_MAX[DQ_W-1:0];
+      end else begin
+        quantize = scaled[DQ_W-1:0];
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Per-carrier state
+  // --------------------------------------------------------------------------
+  reg  [      CNT_W-1:0] count_r      [0:NC-1];
+  reg  [    NOISE_W-1:0] noise_r      [0:NC-1];
+  reg  [      MET_W-1:0] prev_metric_r[0:NC-1];
+  reg  [         NC-1:0] prev_above_r;
+
+  // --------------------------------------------------------------------------
+  // c0: previous symbol store, read and written in one clock
+  // --------------------------------------------------------------------------
+  wire [2*SIR_SMP_W-1:0] prev_rd;
+
+  sir_ram_1r1w #(
+      .DATA_W(2 * SIR_SMP_W),
+      .ADDR_W(SIR_CAR_W)
+  ) u_prev_ram (
+      .clk    (clk),
+      .wr_en  (in_valid),
+      .wr_addr(in_car),
+      .wr_data({in_i, in_q}),
+      .rd_en  (in_valid),
+      .rd_addr(in_car),
+      .rd_data(prev_rd)
+  );
+
+  reg                 c1_valid;
+  reg [SIR_CAR_W-1:0] c1_car;
+  reg [SIR_GEN_W-1:0] c1_gen;
+  reg [SIR_SMP_W-1:0] c1_i;
+  reg [SIR_SMP_W-1:0] c1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_valid <= 1'b0;
+    end else begin
+      c1_valid <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c1_car <= in_car;
+    c1_gen <= in_gen;
+    c1_i   <= in_i;
+    c1_q   <= in_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // c1: differential product
+  // --------------------------------------------------------------------------
+  wire                 c1_fresh = (count_r[c1_car] == {CNT_W{1'b0}});
+  wire [SIR_SMP_W-1:0] c1_prev_i = c1_fresh ? {SIR_SMP_W{1'b0}} : prev_rd[2*SIR_SMP_W-1:SIR_SMP_W];
+  wire [SIR_SMP_W-1:0] c1_prev_q = c1_fresh ? {SIR_SMP_W{1'b0}} : prev_rd[SIR_SMP_W-1:0];
+
+  reg                  c2_valid;
+  reg  [SIR_CAR_W-1:0] c2_car;
+  reg  [SIR_GEN_W-1:0] c2_gen;
+  reg                  c2_fresh;
+  reg  [   PROD_W-1:0] c2_ii;
+  reg  [   PROD_W-1:0] c2_qq;
+  reg  [   PROD_W-1:0] c2_qi;
+  reg  [   PROD_W-1:0] c2_iq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c2_valid <= 1'b0;
+    end else begin
+      c2_valid <= c1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c2_car   <= c1_car;
+    c2_gen   <= c1_gen;
+    c2_fresh <= c1_fresh;
+    c2_ii    <= $signed(c1_i) * $signed(c1_prev_i);
+    c2_qq    <= $signed(c1_q) * $signed(c1_prev_q);
+    c2_qi    <= $signed(c1_q) * $signed(c1_prev_i);
+    c2_iq    <= $signed(c1_i) * $signed(c1_prev_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // c2: quantize, read history
+  // --------------------------------------------------------------------------
+  wire [     PROD_W:0] c2_re = {c2_ii[PROD_W-1], c2_ii} + {c2_qq[PROD_W-1], c2_qq};
+  wire [     PROD_W:0] c2_im = {c2_qi[PROD_W-1], c2_qi} - {c2_iq[PROD_W-1], c2_iq};
+
+  reg                  c3_valid;
+  reg  [SIR_CAR_W-1:0] c3_car;
+  reg  [SIR_GEN_W-1:0] c3_gen;
+  reg                  c3_fresh;
+  reg  [    ENT_W-1:0] c3_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c3_valid <= 1'b0;
+    end else begin
+      c3_valid <= c2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c3_car   <= c2_car;
+    c3_gen   <= c2_gen;
+    c3_fresh <= c2_fresh;
+    c3_entry <= {quantize(c2_im), quantize(c2_re)};
+  end
+
+  wire [HIST_W-1:0] hist_rd;
+  wire [HIST_W-1:0] c3_hist = c3_fresh ? {HIST_W{1'b0}} : hist_rd;
+  wire [HIST_W+ENT_W-1:0] c3_hist_new = {c3_hist, c3_entry};
+  wire c3_write = c3_valid && (c3_gen == gen_of(
+      c3_car
+  )) && !(rf_restart_valid && (rf_restart_car == c3_car));
+
+  sir_ram_1r1w #(
+      .DATA_W(HIST_W),
+      .ADDR_W(SIR_CAR_W)
+  ) u_hist_ram (
+      .clk    (clk),
+      .wr_en  (c3_write),
+      .wr_addr(c3_car),
+      .wr_data(c3_hist_new[HIST_W-1:0]),
+      .rd_en  (c2_valid),
+      .rd_addr(c2_car),
+      .rd_data(hist_rd)
+  );
+
+  // --------------------------------------------------------------------------
+  // c3: correlation, groups of eight lags
+  // --------------------------------------------------------------------------
+  reg [GRP_W-1:0] c3_grp_re[0:3];
+  reg [GRP_W-1:0] c3_grp_im[0:3];
+  integer g;
+  integer k;
+
+  always @(*) begin
+    for (g = 0; g < 4; g = g + 1) begin
+      c3_grp_re[g] = {GRP_W{1'b0}};
+      c3_grp_im[g] = {GRP_W{1'b0}};
+      for (k = 8 * g; k < 8 * g + 8; k = k + 1) begin
+        if (k < LAGS) begin
+          if (PATTERN[k]) begin
+            c3_grp_re[g] = c3_grp_re[g] - {{(GRP_W - DQ_W) {c3_hist_new[k*ENT_W+DQ_W-1]}},
+                                            c3_hist_new[k*ENT_W+:DQ_W]};
+            c3_grp_im[g] = c3_grp_im[g] - {{(GRP_W - DQ_W) {c3_hist_new[k*ENT_W+ENT_W-1]}},
+                                            c3_hist_new[k*ENT_W+DQ_W+:DQ_W]};
+          end else begin
+            c3_grp_re[g] = c3_grp_re[g] + {{(GRP_W - DQ_W) {c3_hist_new[k*ENT_W+DQ_W-1]}},
+                                            c3_hist_new[k*ENT_W+:DQ_W]};
+            c3_grp_im[g] = c3_grp_im[g] + {{(GRP_W - DQ_W) {c3_hist_new[k*ENT_W+ENT_W-1]}},
+                                            c3_hist_new[k*ENT_W+DQ_W+:DQ_W]};
+          end
+        end
+      end
+    end
+  end
+
+  reg                     c4_valid;
+  reg     [SIR_CAR_W-1:0] c4_car;
+  reg     [SIR_GEN_W-1:0] c4_gen;
+  reg     [    GRP_W-1:0] c4_grp_re[0:3];
+  reg     [    GRP_W-1:0] c4_grp_im[0:3];
+  integer                 gs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c4_valid <= 1'b0;
+    end else begin
+      c4_valid <= c3_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c4_car <= c3_car;
+    c4_gen <= c3_gen;
+    for (gs = 0; gs < 4; gs = gs + 1) begin
+      c4_grp_re[gs] <= c3_grp_re[gs];
+      c4_grp_im[gs] <= c3_grp_im[gs];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // c4: correlation sum
+  // --------------------------------------------------------------------------
+  function automatic [SUM_W-1:0] widen(input [GRP_W-1:0] value);
+    widen = {{(SUM_W - GRP_W) {value[GRP_W-1]}}, value};
+  endfunction
+
+  reg                 c5_valid;
+  reg [SIR_CAR_W-1:0] c5_car;
+  reg [SIR_GEN_W-1:0] c5_gen;
+  reg [    SUM_W-1:0] c5_re;
+  reg [    SUM_W-1:0] c5_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c5_valid <= 1'b0;
+    end else begin
+      c5_valid <= c4_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c5_car <= c4_car;
+    c5_gen <= c4_gen;
+    c5_re  <= widen(c4_grp_re[0]) + widen(c4_grp_re[1]) + widen(c4_grp_re[2]) + widen(c4_grp_re[3]);
+    c5_im  <= widen(c4_grp_im[0]) + widen(c4_grp_im[1]) + widen(c4_grp_im[2]) + widen(c4_grp_im[3]);
+  end
+
+  // --------------------------------------------------------------------------
+  // c5: squared magnitude
+  // --------------------------------------------------------------------------
+  wire [    MET_W-1:0] c5_re_sq = $signed(c5_re) * $signed(c5_re);
+  wire [    MET_W-1:0] c5_im_sq = $signed(c5_im) * $signed(c5_im);
+
+  reg                  c6_valid;
+  reg  [SIR_CAR_W-1:0] c6_car;
+  reg  [SIR_GEN_W-1:0] c6_gen;
+  reg  [    MET_W-1:0] c6_metric;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c6_valid <= 1'b0;
+    end else begin
+      c6_valid <= c5_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c6_car    <= c5_car;
+    c6_gen    <= c5_gen;
+    c6_metric <= c5_re_sq + c5_im_sq;
+  end
+
+  // --------------------------------------------------------------------------
+  // c6: threshold from the noise estimate
+  // --------------------------------------------------------------------------
+  wire [        THR_W-1:0] c6_thr = rf_cfg[c6_car*SIR_CFG_W+SIR_CFG_THRESH_LSB+:THR_W];
+
+  reg                      c7_valid;
+  reg  [    SIR_CAR_W-1:0] c7_car;
+  reg  [    SIR_GEN_W-1:0] c7_gen;
+  reg  [        MET_W-1:0] c7_metric;
+  reg  [NOISE_W+THR_W-1:0] c7_limit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c7_valid <= 1'b0;
+    end else begin
+      c7_valid <= c6_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c7_car    <= c6_car;
+    c7_gen    <= c6_gen;
+    c7_metric <= c6_metric;
+    c7_limit  <= c6_thr * noise_r[c6_car];
+  end
+
+  // --------------------------------------------------------------------------
+  // c7: decision and noise update
+  // --------------------------------------------------------------------------
+  wire [CNT_W-1:0] c7_count = count_r[c7_car];
+  wire c7_armed = (c7_count == CNT_ARMED);
+  wire c7_full = (c7_count >= CNT_FULL);
+  wire               c7_above = c7_armed && ({{(NOISE_W + THR_W - MET_W - 8) {1'b0}}, c7_metric, 8'd0} > c7_limit);
+  wire c7_peak = c7_armed && prev_above_r[c7_car] && (c7_metric <= prev_metric_r[c7_car]);
+  wire [NOISE_W-1:0] c7_noise = noise_r[c7_car];
+  wire [NOISE_W:0] c7_delta = {1'b0, c7_metric, 4'd0} - {1'b0, c7_noise};
+  wire [NOISE_W-1:0] c7_step = {
+    {(NOISE_SHIFT - 1) {c7_delta[NOISE_W]}}, c7_delta[NOISE_W:NOISE_SHIFT]
+  };
+  wire [NOISE_W-1:0] c7_share = {5'd0, c7_metric[MET_W-1:1]};  // metric / 32 in U17.4
+  wire c7_block = c7_full && (c7_count < CNT_AVG);
+  wire c7_write = c7_valid && (c7_gen == gen_of(c7_car));
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NC; c = c + 1) begin
+        count_r[c]       <= {CNT_W{1'b0}};
+        noise_r[c]       <= {NOISE_W{1'b0}};
+        prev_metric_r[c] <= {MET_W{1'b0}};
+      end
+      prev_above_r <= {NC{1'b0}};
+    end else begin
+      for (c = 0; c < NC; c = c + 1) begin
+        if (rf_restart_valid && (rf_restart_car == c[SIR_CAR_W-1:0])) begin
+          count_r[c]       <= {CNT_W{1'b0}};
+          noise_r[c]       <= {NOISE_W{1'b0}};
+          prev_metric_r[c] <= {MET_W{1'b0}};
+          prev_above_r[c]  <= 1'b0;
+        end else if (c7_write && (c7_car == c[SIR_CAR_W-1:0])) begin
+          if (!c7_armed) begin
+            count_r[c] <= c7_count + 1'b1;
+          end
+          // block average of the first 32 metrics, then a running average
+          if (c7_count == CNT_FULL) begin
+            noise_r[c] <= c7_share;
+          end else if (c7_block) begin
+            noise_r[c] <= c7_noise + c7_share;
+          end else if (c7_full && !c7_above) begin
+            noise_r[c] <= c7_noise + c7_step;
+          end
+          prev_metric_r[c] <= c7_metric;
+          prev_above_r[c]  <= c7_above;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid <= 1'b0;
+      corr_car   <= {SIR_CAR_W{1'b0}};
+      corr_full  <= 1'b0;
+      corr_above <= 1'b0;
+      corr_peak  <= 1'b0;
+    end else begin
+      corr_valid <= c7_valid;
+      corr_car   <= c7_car;
+      corr_full  <= c7_full;
+      corr_above <= c7_above;
+      corr_peak  <= c7_peak;
+    end
+  end
+
+endmodule
