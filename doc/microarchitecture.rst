@@ -157,6 +157,17 @@ eq to cr_fb            At most 25 clocks from ``eq_valid`` of symbol s to ``cr_f
                        s + ``SIR_FB_DELAY``.
 cr_fb_phase            For a pi/2-BPSK symbol of odd index it includes the quarter turn
                        of the pi/2 rotation.
+fs                     Fixed latency of 10 clocks from ``eq``. ``fs_mod`` is the frame's
+                       modulation on data symbols and 0 on every other kind. The
+                       ``first`` bit and the load values appear only in frames whose
+                       header decoded. ``fs_load_phase`` refers to the SOF
+                       constellation, SOF symbol n being (1-2b) exp(j(pi/4 + n pi/2))
+                       exp(j theta). ``fs_discard`` covers the data and pilots of frames
+                       detected in search, and everything from a lost header's first
+                       data symbol to the next SOF.
+fs_evt                 Multi-hot. SOF_MISS and LOCK_LOST can come together, and queued
+                       events of one carrier merge. Events and releases leave within 17
+                       clocks of their cause.
 dm to ob               ``dm_valid`` is never high in two consecutive clocks, and the
                        header result of a frame reaches the output buffer at least one
                        clock before the frame's first data symbol.
