@@ -63,7 +63,9 @@ CONTROL = re.compile(
     r"bar|evt|busy|pend|grant|sel|full|empty|lock|timer|miss|wrap|strobe")
 LOGIC = re.compile(r"(<=|=|\bif\b|\?)")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|"
-                  r"module|endmodule|integer|genvar|\.|\)|case|end|begin)")
+                  r"module|endmodule|integer|genvar|\.|\)|case|end|begin|for\b)")
+# a register loaded with a replicated zero is a reset or clear of a data word
+ZERO_FILL = re.compile(r"<=\s*\{[^{}]*\{1'b0\}\}\s*;")
 
 
 def candidates():
@@ -80,6 +82,8 @@ def candidates():
                 for number, text in enumerate(handle, 1):
                     code = text.split("//")[0].rstrip()
                     if SKIP.match(code) or not LOGIC.search(code):
+                        continue
+                    if ZERO_FILL.search(code):
                         continue
                     if not any(re.search(op, code) for op, _ in OPERATORS):
                         continue
