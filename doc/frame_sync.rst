@@ -64,11 +64,13 @@ fs_skip_*             out        one pulse per skipped data-aided update
 =====================
 
 The SOF is ``SIR_SOF_WORD`` = 0x65D02A49, sent as 32 π/2-BPSK symbols with
-bit 31 first. Symbol n of a part with bit b is (1 - 2b) e^(jπ/4) j^n. The
-differential product of consecutive SOF symbols is j times
-(1 - 2b_n)(1 - 2b_(n-1)), so the correlator uses the 31-element sequence
-p_n = (1 - 2b_n)(1 - 2b_(n-1)), n = 1 to 31. Its aperiodic autocorrelation has
-a peak of 31 and sidelobes of at most 3 in magnitude at every nonzero shift.
+bit 31 first. Symbol n of a part with bit b is (1 - 2b) e^(jπ/4) j^(n mod 2),
+as in the interface specification. The differential product of consecutive
+SOF symbols is (1 - 2b_n)(1 - 2b_(n-1)) times j for odd n and times -j for
+even n, so the correlator uses the 31-element sequence
+p_n = (-1)^(n+1) (1 - 2b_n)(1 - 2b_(n-1)), n = 1 to 31. The alternating sign
+changes no magnitude of its aperiodic autocorrelation, which has a peak of 31
+and sidelobes of at most 3 at every nonzero shift.
 
 4 Correlator
 ============
@@ -127,7 +129,7 @@ fs_load_freq    frequency, 2^-20 cycle per symbol, only with ``first``
 SOF symbols are annotated only when the flywheel expects them. After a free
 detection the SOF has already left with kind NONE. The load phase θ is
 referred to the SOF constellation, so that SOF symbol n is close to
-(1 - 2b) e^(j(π/4 + nπ/2)) e^(jθ). The frame's modulation and the data and
+(1 - 2b) e^(jπ/4) j^(n mod 2) e^(jθ). The frame's modulation and the data and
 pilot structure are taken from the header result when the first data symbol
 arrives. A frame whose header has no result at that point is treated as lost.
 

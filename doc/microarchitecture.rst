@@ -161,7 +161,7 @@ fs                     Fixed latency of 10 clocks from ``eq``. ``fs_mod`` is the
                        modulation on data symbols and 0 on every other kind. The
                        ``first`` bit and the load values appear only in frames whose
                        header decoded. ``fs_load_phase`` refers to the SOF
-                       constellation, SOF symbol n being (1-2b) exp(j(pi/4 + n pi/2))
+                       constellation, SOF symbol n being (1-2b) exp(j pi/4) j^(n mod 2)
                        exp(j theta). ``fs_discard`` covers the data and pilots of frames
                        detected in search, and everything from a lost header's first
                        data symbol to the next SOF.

@@ -64,8 +64,11 @@ module sir_fs_corr (
   localparam integer DQ_SHIFT = 22;  // unit product is 2^24, step 1/4
   localparam signed [PROD_W:0] DQ_MAX = 7;
 
-  // Sign of each lag: entry k holds the product of SOF symbols 31-k and 30-k
-  localparam [LAGS-1:0] PATTERN = SIR_SOF_WORD[LAGS-1:0] ^ SIR_SOF_WORD[SIR_SOF_LEN-1:1];
+  // Sign of each lag: entry k holds the product of SOF symbols 31-k and 30-k.
+  // The pi/2 turn alternates, so a product is j times the bit product for an
+  // odd later symbol and -j times it for an even one (odd k).
+  localparam [LAGS-1:0] EVEN_LATER = 31'h2AAA_AAAA;
+  localparam [LAGS-1:0] PATTERN = SIR_SOF_WORD[LAGS-1:0] ^ SIR_SOF_WORD[SIR_SOF_LEN-1:1] ^ EVEN_LATER;
 
   function automatic [SIR_GEN_W-1:0] gen_of(input [SIR_CAR_W-1:0] car);
     gen_of = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];

@@ -305,29 +305,18 @@ module sir_fs_est (
   wire p1_bit = p1_sof ? SIR_SOF_WORD[5'd31-p1_n[4:0]] : hbits_q[p1_h];
   wire p1_neg = (pass_q != PASS_SLICE) && p1_bit;
 
-  // multiply by (-j)^n and by the known symbol sign
+  // multiply by (-j)^(n mod 2) and by the known symbol sign
   reg [SIR_SMP_W:0] p1_x;
   reg [SIR_SMP_W:0] p1_y;
 
   always @(*) begin
-    case (p1_n[1:0])
-      2'd0: begin
-        p1_x = {p1_i[SIR_SMP_W-1], p1_i};
-        p1_y = {p1_q[SIR_SMP_W-1], p1_q};
-      end
-      2'd1: begin
-        p1_x = {p1_q[SIR_SMP_W-1], p1_q};
-        p1_y = -{p1_i[SIR_SMP_W-1], p1_i};
-      end
-      2'd2: begin
-        p1_x = -{p1_i[SIR_SMP_W-1], p1_i};
-        p1_y = -{p1_q[SIR_SMP_W-1], p1_q};
-      end
-      default: begin
-        p1_x = -{p1_q[SIR_SMP_W-1], p1_q};
-        p1_y = {p1_i[SIR_SMP_W-1], p1_i};
-      end
-    endcase
+    if (p1_n[0]) begin
+      p1_x = {p1_q[SIR_SMP_W-1], p1_q};
+      p1_y = -{p1_i[SIR_SMP_W-1], p1_i};
+    end else begin
+      p1_x = {p1_i[SIR_SMP_W-1], p1_i};
+      p1_y = {p1_q[SIR_SMP_W-1], p1_q};
+    end
     if (p1_neg) begin
       p1_x = -p1_x;
       p1_y = -p1_y;

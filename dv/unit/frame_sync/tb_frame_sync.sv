@@ -297,7 +297,7 @@ module tb_frame_sync;
   function automatic sym_t bpsk(input bit b, input int n);
     sym_t s;
     real  a;
-    a = PI / 4.0 + PI / 2.0 * real'(n % 4);
+    a = PI / 4.0 + PI / 2.0 * real'(n % 2);
     s = '{default: 0};
     s.re = (b ? -1.0 : 1.0) * $cos(a);
     s.im = (b ? -1.0 : 1.0) * $sin(a);
