@@ -61,6 +61,8 @@ $(addprefix unit-,$(UNITS)): unit-%: unit-build-%
 # Tests
 # ----------------------------------------------------------------------------
 -include dv/tb/top.mk
+-include formal/formal.mk
+-include dv/coverage/coverage.mk
 
 test: unit test-top
 

@@ -1,0 +1,192 @@
+=========================
+Sirsa-DEMOD Verification
+=========================
+
+1 Formal Proofs
+===============
+
+The ordering and ownership rules that simulation reaches least often are
+proved with SymbiYosys on small configurations. Each proof reads the unit's
+RTL through ``read_slang`` and checks it against a harness in ``formal/``
+that watches the unit's ports, keeps a reference state of its own and
+asserts the rules of the unit's specification. Where a unit's own state has
+to be named (FIFO levels, the page table), the harness reads it by
+hierarchical name. ``make formal`` runs every proof, prints
+``N passed, M failed`` and fails on any proof that fails, errors or runs
+past 180 s. An undecided proof counts as failed.
+
+Three methods are used. PDR (``abc pdr``) and k-induction (``smtbmc``)
+prove a property for traces of any length. Bounded model checking
+(``abc bmc3``) covers every trace up to the stated number of clocks from
+reset, including resets and restarts at any clock in that window. Values
+left undefined by an out-of-range select are made free in the proofs,
+which can only add behaviour.
+
+1.1 Proofs and Results
+----------------------
+
+The proofs and their results are listed in the following table. Depth is
+the number of clocks checked from reset, reset clock included.
+
+=================  ===============  ===============================  ======================  ======
+Proof              Unit             Properties                       Method                  Result
+=================  ===============  ===============================  ======================  ======
+``fifo_d2``        ``sir_fifo``     order, loss, duplication, count  PDR, unbounded          pass
+``fifo_d3``        ``sir_fifo``     as above, 8 entries              PDR, unbounded          pass
+``header``         header decoder   latency, one result per input,   k-induction, unbounded  pass
+                                    tag, order
+``acq_issue``      symbol issue     spacing, sequence, barrier,      BMC, depth 40           pass
+                                    generation
+``outbuf_stream``  output buffer    AXI4-Stream hold, terminator     PDR, unbounded          pass
+``outbuf_pages``   output buffer    page owned once, none lost       BMC, depth 10           pass
+``outbuf_frames``  output buffer    framing, order per TDEST         BMC, depth 11           pass
+``cic_order``      CIC bank         one pop per clock, no loss or    BMC, depth 15           pass
+                                    duplicate, current generation
+``cic_bounds``     CIC bank         wait bound, FIFO and order       BMC, depth 18           pass
+                                    queue levels
+=================  ===============  ===============================  ======================  ======
+
+A full run takes about 6 minutes on one core, and no proof takes more than
+about 90 s. The bounded proofs are set to the largest depth that stays well
+inside the limit of 180 s. PDR did not close the issue, page and CIC proofs
+within that limit, and the page and frame proofs of the output buffer
+become hard for the solver past 10 clocks because the beats pass through
+the linked page table.
+
+1.2 Reduced Configurations
+--------------------------
+
+Three proofs run on reduced configurations, because the full ones do not
+close in the time allowed. The reduced include files are derived from
+``sir_defs.vh`` by ``formal/formal.mk`` at every run, so they follow every
+change there. The reductions are listed in the following table.
+
+===============  ============================================================================
+Proof            Reduction
+===============  ============================================================================
+``acq_issue``    4 carriers, carrier field of 2 bits and the tag fields above it moved down
+                 by 2 bits. ``sir_acq_issue`` alone, with the queue pointers and read data
+                 free.
+``outbuf_*``     2 carriers, 4 pages of 2 beats. ``sir_ob_pack`` is replaced by a free beat
+                 source that numbers the beats of each carrier and sets the frame flags
+                 freely. Credits change only at a restart.
+``cic_*``        4 carriers, carrier field of 2 bits as above. Each ``sir_cic`` decimator is
+                 replaced by a free pair source that pushes at most one pair every 4 clocks
+                 (R = 2) into the unit's own ``sir_fifo``, so the plan load is at most 1.
+===============  ============================================================================
+
+The units keep their own logic unchanged. In every proof the generation and
+settings of a carrier change only in a clock with a restart of that
+carrier, as the register file drives them.
+
+1.3 Properties
+--------------
+
+The properties are listed in the following table. Each name is the label of
+the assertion in the harness.
+
+==============================  ===============================================================
+Property                        Statement
+==============================  ===============================================================
+``a_track_data``                a write chosen by the solver is read back after exactly the
+                                items that were ahead of it, with its data
+``a_count_ref``                 ``count`` equals writes minus reads since reset or flush, and
+                                ``empty`` and ``full`` follow it
+``a_one_result_per_input``      ``hd_out_valid`` is ``hd_in_valid`` of 8 clocks before
+``a_track_car``, ``_gen``       a header chosen by the solver returns after 8 clocks with its
+                                carrier and generation
+``a_issue_gap``                 no symbol on ``iss`` in the clock after another
+``a_carrier_gap``               at least 8 clocks between two symbols of one carrier, counted
+                                from its restart when there is one
+``a_seq_order``                 the symbols of a carrier carry ``seq`` 0, 1, 2 and so on from
+                                reset or restart
+``a_barrier``                   no symbol with the barrier's ``seq`` leaves while the barrier
+                                holds, from the third clock after ``fs_bar``
+``a_valid_held``                TVALID stays high until the beat is taken
+``a_payload_held``              TDATA, TUSER, TDEST and TLAST are unchanged while stalled
+``a_term_clean``                a terminator has TLAST set and zero TDATA
+``a_page_owned_once``           walking the free list, every carrier's chain and every chain
+                                waiting to return finds no page twice
+``a_page_none_lost``            the same walk finds every page
+``a_sof_after_last``            a frame start on a TDEST follows TLAST on that TDEST
+``a_frame_continues``           every other beat, terminators included, continues an open frame
+``a_tdest_order``               data beats of one TDEST leave in the order they were sent
+``a_frame_contiguous``          within a frame no beat is skipped or repeated
+``a_one_pop``                   at most one lane FIFO is popped per clock
+``a_no_loss_no_dup``            the pairs of a lane leave in push order, none skipped or
+                                repeated, except those removed by a restart of the lane
+``a_current_gen``               no pair of an old generation leaves
+``a_wait_bound``                a pair chosen by the solver is on the bus within 5 clocks of its
+                                push (NC + 1 in the reduced bank)
+``a_fifo_bound``                no lane FIFO holds more than 1 pair (ceil(NC / 4))
+``a_order_room``                the order queue holds at most NC entries
+==============================  ===============================================================
+
+2 Assertions in Simulation
+==========================
+
+Every proved property is also written as concurrent SVA in a bound checker,
+so that it runs in every simulation that compiles ``dv/sva/*.sv``. The
+checkers are listed in the following table.
+
+=================================  ====================  ==========================================
+Checker                            Bound to              Properties
+=================================  ====================  ==========================================
+``sir_fifo_formal_sva.sv``         ``sir_fifo``          count, empty, full, order against a queue
+``sir_header_dec_formal_sva.sv``   ``sir_header_dec``    one result per input, tag after 8 clocks
+``sir_acq_issue_formal_sva.sv``    ``sir_acq_issue``     issue gap, carrier gap, sequence,
+                                                         generation, barrier
+``sir_out_buf_formal_sva.sv``      ``sir_out_buf``       hold, framing, terminator, and order of
+                                                         every data beat against the beats stored
+``sir_cic_bank_formal_sva.sv``     ``sir_cic_bank``      one pop, every pair against the pairs
+                                                         pushed, current generation, wait bound
+=================================  ====================  ==========================================
+
+In simulation the output buffer and the CIC bank are checked on their real
+payload against a queue of the beats or pairs stored per carrier, in place
+of the numbers that the free sources of the proofs attach. The simulation
+copies run at the full configuration, so the CIC wait bound is 17 clocks
+from push to bus (16 carriers) and the page rules are left to the proof.
+The level bounds of the CIC bank at full size (a lane FIFO never above 4,
+the order queue never above 16) are asserted by ``sir_cic_bank_sva.sv``.
+
+3 Coverage
+==========
+
+``make coverage`` builds every unit testbench in ``dv/unit`` as the unit
+tests do, adding ``--coverage-line`` and ``--coverage-user``, runs it, and
+merges the results with ``verilator_coverage``. Line and branch coverage is
+reported for the files under ``rtl/`` only, per unit and in total, against a
+target of 90% of lines and of branches. The cover points of the checkers
+are reported as reached or not. A unit whose testbench fails, or a figure
+below the target, fails the target.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
+reason. The generated constant tables are excluded, because every line of a
+table is one entry. ``COV_TOP=1`` adds the top-level suite, whose harness
+must then write one coverage file per test.
+
+The figures of the last run of ``make coverage`` are listed in the
+following table, with exclusions applied. The top-level suite was not
+included. Without the exclusions the register file is at 69.4% of lines and
+timing recovery at 91.7%, because most entries of their tables are never
+read. The one cover point of the checkers was reached.
+
+============  =======  ========
+Unit          Lines    Branches
+============  =======  ========
+acq           100.0%   100.0%
+carrier       99.8%    99.1%
+cic           100.0%   100.0%
+common        100.0%   100.0%
+demapper      100.0%   100.0%
+equalizer     98.9%    100.0%
+filter        97.5%    95.3%
+frame_sync    99.3%    98.3%
+header        100.0%   100.0%
+mixer         100.0%   100.0%
+outbuf        100.0%   99.2%
+regfile       100.0%   100.0%
+timing        98.8%    99.0%
+total         99.5%    98.7%
+============  =======  ========

@@ -1,0 +1,189 @@
+// ============================================================================
+// sir_acq_issue_formal.sv : issue spacing, order and barrier proof harness
+// ============================================================================
+
+module sir_acq_issue_formal (
+    clk,
+    rst_n,
+    rf_cfg,
+    rf_gen,
+    rf_restart_valid,
+    rf_restart_car,
+    wr_ptr,
+    rd_data,
+    fs_bar_valid,
+    fs_bar_car,
+    fs_bar_gen,
+    fs_bar_seq,
+    fs_rel_valid,
+    fs_rel_car,
+    fs_rel_gen
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer PTR_W = 8;
+  localparam integer ENTRY_W = 4 * SIR_SMP_W + 2;
+  localparam integer ADDR_W = SIR_CAR_W + 7;
+  localparam integer CAR_GAP = 8;
+  localparam integer GAP_W = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NC*SIR_CFG_W-1:0] rf_cfg;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire [NC*PTR_W-1:0] wr_ptr;
+  input wire [ENTRY_W-1:0] rd_data;
+  input wire fs_bar_valid;
+  input wire [SIR_CAR_W-1:0] fs_bar_car;
+  input wire [SIR_GEN_W-1:0] fs_bar_gen;
+  input wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  input wire fs_rel_valid;
+  input wire [SIR_CAR_W-1:0] fs_rel_car;
+  input wire [SIR_GEN_W-1:0] fs_rel_gen;
+
+  wire [NC*PTR_W-1:0] rd_ptr;
+  wire rd_en;
+  wire [ADDR_W-1:0] rd_addr;
+  wire iss_valid;
+  wire [SIR_TAG_W-1:0] iss_tag;
+
+  sir_acq_issue u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_cfg          (rf_cfg),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .wr_ptr          (wr_ptr),
+      .rd_ptr          (rd_ptr),
+      .rd_en           (rd_en),
+      .rd_addr         (rd_addr),
+      .rd_data         (rd_data),
+      .fs_bar_valid    (fs_bar_valid),
+      .fs_bar_car      (fs_bar_car),
+      .fs_bar_gen      (fs_bar_gen),
+      .fs_bar_seq      (fs_bar_seq),
+      .fs_rel_valid    (fs_rel_valid),
+      .fs_rel_car      (fs_rel_car),
+      .fs_rel_gen      (fs_rel_gen),
+      .iss_valid       (iss_valid),
+      .iss_tag         (iss_tag),
+      .iss_mid_i       (),
+      .iss_mid_q       (),
+      .iss_on_i        (),
+      .iss_on_q        ()
+  );
+
+  wire [SIR_CAR_W-1:0] iss_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_GEN_W-1:0] iss_gen = iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
+  wire [SIR_SEQ_W-1:0] iss_seq = iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+  // Settings and generations change only with a restart of their carrier,
+  // as the register file drives them.
+  reg started_q = 1'b0;
+  reg [NC*SIR_CFG_W-1:0] cfg_q;
+  reg [NC*SIR_GEN_W-1:0] gen_q;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+    cfg_q     <= rf_cfg;
+    gen_q     <= rf_gen;
+  end
+
+  integer k;
+
+  always @(*) begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    for (k = 0; k < NC; k = k + 1) begin
+      if (started_q && !(rf_restart_valid && rf_restart_car == k)) begin
+        assume (rf_gen[k*SIR_GEN_W+:SIR_GEN_W] == gen_q[k*SIR_GEN_W+:SIR_GEN_W]);
+        assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_ENABLE] == cfg_q[k*SIR_CFG_W+SIR_CFG_ENABLE]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference state per carrier
+  // --------------------------------------------------------------------------
+  reg                 iss_last_q;
+  reg [    GAP_W-1:0] since_q   [0:NC-1];
+  reg [SIR_SEQ_W-1:0] next_seq_q[0:NC-1];
+
+  // barrier as set by the events of the clocks before, then the same state
+  // two clocks later, when it reaches the issue output
+  reg [       NC-1:0] bar_q;
+  reg [SIR_SEQ_W-1:0] bar_seq_q [0:NC-1];
+  reg [       NC-1:0] bar_d1_q;
+  reg [SIR_SEQ_W-1:0] bar_seq_d1_q [0:NC-1];
+  reg [       NC-1:0] bar_d2_q;
+  reg [SIR_SEQ_W-1:0] bar_seq_d2_q [0:NC-1];
+
+  wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
+  wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_last_q <= 1'b0;
+      bar_q      <= {NC{1'b0}};
+      bar_d1_q   <= {NC{1'b0}};
+      bar_d2_q   <= {NC{1'b0}};
+      for (k = 0; k < NC; k = k + 1) begin
+        since_q[k]      <= CAR_GAP[GAP_W-1:0];
+        next_seq_q[k]   <= {SIR_SEQ_W{1'b0}};
+        bar_seq_q[k]    <= {SIR_SEQ_W{1'b0}};
+        bar_seq_d1_q[k] <= {SIR_SEQ_W{1'b0}};
+        bar_seq_d2_q[k] <= {SIR_SEQ_W{1'b0}};
+      end
+    end else begin
+      iss_last_q <= iss_valid;
+      bar_d1_q   <= bar_q;
+      bar_d2_q   <= bar_d1_q;
+      for (k = 0; k < NC; k = k + 1) begin
+        bar_seq_d1_q[k] <= bar_seq_q[k];
+        bar_seq_d2_q[k] <= bar_seq_d1_q[k];
+
+        if (rf_restart_valid && rf_restart_car == k) begin
+          since_q[k]    <= CAR_GAP[GAP_W-1:0];
+          next_seq_q[k] <= {SIR_SEQ_W{1'b0}};
+          bar_q[k]      <= 1'b0;
+        end else begin
+          if (iss_valid && iss_car == k) begin
+            since_q[k]    <= 1;
+            next_seq_q[k] <= iss_seq + 1'b1;
+          end else if (since_q[k] != CAR_GAP[GAP_W-1:0]) begin
+            since_q[k] <= since_q[k] + 1'b1;
+          end
+          if (bar_live && fs_bar_car == k) begin
+            bar_q[k]     <= 1'b1;
+            bar_seq_q[k] <= fs_bar_seq;
+          end else if (rel_live && fs_rel_car == k) begin
+            bar_q[k] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && iss_valid) begin
+      a_issue_gap : assert (!iss_last_q);
+      a_carrier_gap : assert (since_q[iss_car] == CAR_GAP[GAP_W-1:0]);
+      a_seq_order : assert (iss_seq == next_seq_q[iss_car]);
+      a_gen_current : assert (iss_gen == rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W]);
+      a_barrier : assert (!(bar_d2_q[iss_car] && iss_seq == bar_seq_d2_q[iss_car]));
+    end
+  end
+
+endmodule
