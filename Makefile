@@ -12,7 +12,7 @@ RTL_F     := rtl/sir_demod.f
 SVA       := $(sort $(wildcard dv/sva/*.sv))
 UNITS     := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
-SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+SIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique +incdir+rtl/common
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 

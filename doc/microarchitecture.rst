@@ -44,6 +44,10 @@ Noise variance    16      unsigned, 65536 is the squared unit symbol
 LLR               6       signed, -31 to +31, never zero
 ================  ======  ===================================================
 
+Every unit uses the pi/2-BPSK mapping of the interface specification,
+(1-2b) exp(j pi/4) j^(n mod 2), with n counted from 0 at the start of each part
+of the frame. Bit 0 of the symbol index carried on the buses is that parity.
+
 3 Tags
 ======
 
