@@ -1,0 +1,354 @@
+=========================
+Sirsa-DEMOD Test Plan
+=========================
+
+1 Verification Environment
+==========================
+
+The block is verified at the top level by a C++ testbench around the
+Verilator model of ``sir_demod``. The bound SystemVerilog checkers in
+``dv/sva`` are compiled in and assertions are on. The model is built with
+``--x-assign unique --x-initial unique`` and runs with random initial state
+(``+verilator+rand+reset+2`` at a fixed seed). Every test and every random
+choice in it uses a fixed seed.
+
+The testbench contains the following parts:
+
+==================  ==============================================================
+Part                Function
+==================  ==============================================================
+Clock and reset     ``clk`` at one sample per cycle, ``rst_n`` asserted with a real
+                    falling edge and released between clock edges
+Sample driver       one sample of the channel generator on every clock, also while
+                    reset is held
+APB4 master         setup and access phases, waits on PREADY, records PSLVERR,
+                    drives junk address and data while idle. Every access must
+                    take 2 wait states and a restart at least 8
+AXI4-Stream sink    TREADY always high, random with a seeded probability, or low
+                    for long periods. Checks that a beat is held stable until taken,
+                    and that TVALID and PREADY stay low while reset is asserted and
+                    for the two clocks of its release
+Scoreboard          assembles frames per TDEST and compares them with the
+                    reference model. Every beat is checked for its header and
+                    correction count, flags that only accumulate within a frame,
+                    ten LLRs before the last beat, zero LLR slots past the count,
+                    zero bits 63:60 and reserved TUSER bits, and clean terminators
+Watchdog            every test has a cycle budget. Exceeding it fails the test
+Runner              runs the tests by name, each in its own process, two at a time,
+                    and prints ``N passed, M failed``
+==================  ==============================================================
+
+The expected values come from the reference model in ``dv/model``, which is
+written from the specification. No value is taken from the RTL.
+
+1.1 Channel Generator
+---------------------
+
+The generator builds frames (SOF, BCH-encoded header, data, pilot blocks) and
+maps them to pi/2-BPSK, Gray QPSK and Gray 8PSK. The symbols are shaped by an
+RRC filter at 4 samples per symbol and resampled to 425 MS/s by a 24-tap
+Kaiser-windowed sinc interpolator with 512 phases and linear interpolation
+between phases. Each carrier is then placed at its frequency, and the carriers
+are summed. The impairments are listed in the following table.
+
+=========================  ===========================================================
+Impairment                 Model
+=========================  ===========================================================
+AWGN                       complex, set by the Es/N0 of a reference carrier
+Frequency offset, drift    constant offset plus a linear ramp
+Phase noise                Wiener process, given as rad rms per symbol
+Symbol-clock error         ppm, with a linear drift in ppm per second
+Two-ray multipath          second ray with a complex gain at a delay in symbols
+Carrier absence            carrier off for an interval, returns with a random phase
+Clipping burst             added noise far above full scale for an interval
+Quantization               12 bits, clamped to plus or minus 2047, saturation flag set
+                           on every clamped sample
+=========================  ===========================================================
+
+The total input power is set to 500 LSB rms (about -12 dBFS), so that AWGN
+alone reaches full scale with a probability below 10^-8 per sample.
+
+1.2 Reference Model
+-------------------
+
+The model predicts, for every sent frame and carrier, whether its header is
+accepted, the 18 header bits, the correction count, the modulation and length,
+the number of data symbols and LLRs, the number of beats, the valid LLRs of
+the last beat, and the sent bits against which the LLR signs are compared.
+The header decoder model is bit-exact: syndromes, Berlekamp-Massey over all
+six syndromes with the locator kept to degree 6, Chien search over the 36 kept
+positions, and failure when the register length exceeds 3, when the locator
+degree differs from the register length, when the root count differs from
+the degree or when the corrected modulation field is the reserved value. The demapper model is bit-exact to its specification (metric
+differences, noise-variance recursion, reciprocal table and Newton step, LLR
+scaling). The loops are represented by an ideal floating-point receiver,
+which is held to the bounds of section 4.
+
+1.3 Carrier Settings
+--------------------
+
+The testbench computes every carrier's settings from its symbol rate Rs, its
+frequency f and the longest frame it will carry, with the rules in the
+following table (fs = 425 MHz).
+
+=============  ==================================================================
+Field          Rule
+=============  ==================================================================
+``RATIO``      R = floor(fs / (4 Rs)), limited to 2 to 128, the largest R that
+               keeps 2 or more samples per symbol after the half-band filter
+``SHIFT``      ceil(4 log2 R) - 4
+``SPSFRAC``    round((sps - 2) x 256) with sps = fs / (2 R Rs)
+``STEP``       round(2 / sps x 2^24)
+``FREQ``       round(f / fs x 2^32) modulo 2^32
+``SCALE``      round(4096 Rs / fs x 2^14)
+``CREDIT``     floor(64 / number of carriers)
+gains          TIM_KP 7, TIM_KI 14, EQ_CMA 7, EQ_LMS 7, EQ_LEAK 12, PLL_KPA 7,
+               PLL_KIA 8, PLL_KPT 9, PLL_KIT 12, FOFF 4, DGAIN 16 (unity)
+``THRESH``     192 (a metric 12 times the noise estimate)
+``MISS``       3
+``TRKHDR``     2
+``HDRTO``      256 clocks, far above the 8-clock decoder latency
+``SETTLE``     two of the longest frames plus 256 symbols, so that every dwell
+               in search sees an SOF
+``LOL``        three of the longest frames plus 256 symbols
+``HOLD``       1000 symbols
+``REACQ``      four of the longest frames
+``SATTH``      16 (6.25%)
+=============  ==================================================================
+
+2 Features and Tests
+====================
+
+The top-level tests are listed in the following table. A test name selects
+it on the runner's command line.
+
+======================================  ============================================================
+Test                                    Feature and check
+======================================  ============================================================
+``top_link_50m_<mod>_<pilots>``         one carrier at 50 Msym/s, pi/2-BPSK, QPSK and 8PSK, pilots on
+``top_link_10m_<mod>_<pilots>``         and off, offset 0.1% of the symbol rate. Every header,
+                                        correction count, frame boundary, TLAST, TDEST and TUSER
+                                        field matches the model, LLRs are never zero, hard-decision
+                                        errors are within the bound of section 4, and the ``FRAMES``
+                                        counter equals the frames closed on the stream
+``top_link_1m_all_mods_mixed_pilots``   the same at 1 Msym/s on three carriers at once, one per
+                                        modulation, with the pilot flag changing from frame to frame
+``top_header_back_to_back``             frames with no gap that change modulation, pilots and length
+                                        every frame, so every frame waits at the header barrier
+``top_header_three_and_four_errors``    headers sent with exactly three errors (corrected, count 3 in
+                                        TUSER), with four errors that the code must refuse, and with
+                                        the reserved modulation. Refused frames are discarded and
+                                        counted, the next frame is delivered, and ``HDR_CORR``
+                                        counts exactly the six corrected bits
+``top_header_wait_timeout``             header-wait timeout of 2 clocks, below the header path
+                                        latency. No frame leaves and every timeout is counted
+``top_reset_mid_traffic``               reset asserted while a frame is on the stream and an APB
+                                        access is in flight. TVALID and PREADY are low while reset
+                                        is held, an APB read and a sample are issued in the first
+                                        clock after release, and the block then delivers clean frames
+``top_random_initial_state``            two runs with different initial-state seeds give the same
+                                        beats in the same clocks
+``top_backpressure_random``             three carriers, TREADY high with probability 0.3. No frame is
+                                        truncated, beats of different TDEST interleave, frames match
+``top_backpressure_long_stalls``        three carriers, TREADY low for 120,000 of every 200,000
+                                        clocks. Truncated frames end with TLAST and the truncation
+                                        flag, truncation counters match, frames never mix
+``top_register_map``                    reset values, PSLVERR on unmapped and read-only addresses,
+                                        byte strobes and field masks, a plan of exactly 400 MS/s
+                                        accepted, refusals for rate (400.19 MS/s), credit and range
+                                        with STATUS, STICKY and the interrupt, generations, and the
+                                        1024-clock restart guard
+``top_impl_loss_qpsk``                  implementation-loss target, section 5
+``top_impl_loss_8psk``                  implementation-loss target, section 5
+``top_cycle_slip_8psk``                 cycle-slip target, section 6 (long run)
+======================================  ============================================================
+
+The channel generator and the models are checked on their own by
+``make test-model``. Its checks are listed in the following table.
+
+==============================  ===============================================================
+Check                           Pass condition
+==============================  ===============================================================
+BCH generator and decoder       g(x) and 480 received words (error weights 0 to 7) agree with
+                                vectors from galois and an exhaustive bounded-distance search
+Gray mapping and frame layout   adjacent 8PSK points differ in one bit, frame lengths
+Ideal receiver                  matched filter at the true instants through the demapper model,
+                                LLR signs match the sent bits within the bound of section 4
+                                at BER near 2e-3 for all three modulations
+Demapper model                  seed table, reciprocal error below 3e-4, metric differences
+                                equal max-log over the listed points, no zero or wrong-sign LLR
+Clean signal                    MER above 40 dB at roll-off 0.05 and 0.35
+Es/N0                           measured within 0.25 dB at 1, 10 and 50 Msym/s
+Frequency offset and drift      offset within 1 kHz, drift within 5%
+Phase noise                     increment rms within 10% of the setting
+Timing offset and clock error   offset within 0.02 symbol, clock error within 8 ppm, timing
+                                drift within 15%
+Two-ray multipath               echo gain within 0.03 of the setting
+Sum of carriers                 Es/N0 of a weak carrier next to one 20 dB stronger
+Clipping burst and quantizer    burst samples flagged, no flag outside, every sample in range
+Carrier absence                 no signal during the gap, same power after it
+==============================  ===============================================================
+
+3 Cover Points
+==============
+
+The following table lists the cover points and the test that reaches each.
+
+===========================================  ==========================================
+Cover point                                  Reached by
+===========================================  ==========================================
+each modulation with and without pilots      ``top_link_*``
+symbol rates 1, 10, 25 and 50 Msym/s         ``top_link_*``, ``top_backpressure_*``
+modulation change between adjacent frames    ``top_header_back_to_back``
+header corrected with 3 errors               ``top_header_three_and_four_errors``
+header refused with 4 errors                 ``top_header_three_and_four_errors``
+header refused for the reserved modulation   ``top_header_three_and_four_errors``
+header-wait timeout                          ``top_header_wait_timeout``
+last beat with 1 to 10 valid LLRs            ``top_link_*`` (4 for 8PSK, 10 otherwise)
+TREADY low with TVALID high                  ``top_backpressure_*``
+truncation with terminator beat              ``top_backpressure_long_stalls``
+beats of different TDEST interleaved         ``top_backpressure_*``
+reset with a frame open on the stream        ``top_reset_mid_traffic``
+APB access waiting on PREADY after reset     ``top_reset_mid_traffic``
+restart refused for rate, credit and range   ``top_register_map``
+restart held by the guard                    ``top_register_map``
+repaired cycle slip flagged in TUSER         ``top_cycle_slip_8psk``
+===========================================  ==========================================
+
+4 Error Bounds
+==============
+
+Header bits, correction counts, frame lengths, beat counts, TLAST, TDEST and
+the TUSER fields must match the model exactly. The loops are held to the
+bounds in the following table.
+
+==============================  ==============================================================
+Quantity                        Bound and measurement
+==============================  ==============================================================
+Hard-decision errors            at most m + 4 sqrt(m) + 3 over all checked bits of a carrier,
+                                where m is the bit count times the theoretical BER at
+                                Es/N0 minus the allowed loss (1.0 dB in link tests, 0.4 dB for
+                                the implementation-loss target)
+Phase ambiguity and slips       no frame of more than 1000 bits with over 25% wrong decisions
+Acquisition                     frames are delivered from the third frame at the latest, and
+                                after the first delivered frame every frame with a good header
+                                is delivered in order
+Header decoding                 bit-exact to the model for every delivered and refused frame
+LLR                             never zero, within -31 to +31, sign equal to the decision
+                                compared with the sent bit
+==============================  ==============================================================
+
+The implementation-loss tests also convert the measured BER to a loss, the
+Es/N0 used less the Es/N0 at which theory reaches that BER. They fail when
+the loss computed from the BER two standard deviations below the measured
+one (relative deviation one over the square root of the error count)
+exceeds 0.4 dB.
+
+The theoretical BER is the hard-decision rate on AWGN from
+``dv/tests/cases/top_ber_theory.txt``, generated by ``dv/scripts/ber_theory.py``.
+For 8PSK it integrates the phase density over every decision sector with the
+Hamming distance of the sector's label.
+
+5 Channel Conditions
+====================
+
+The conditions of each target are listed in the following table. The link
+tests use the default Es/N0 of 10 dB (pi/2-BPSK), 13 dB (QPSK) and 18 dB
+(8PSK), roll-off 0.35 and a carrier at 31.25 MHz.
+
+==========================  ==============================================================
+Target                      Conditions
+==========================  ==============================================================
+Implementation loss         50 Msym/s, Es/N0 at theoretical BER 1e-3 (9.80 dB QPSK,
+                            14.78 dB 8PSK), offset 1% of the symbol rate, symbol clock
+                            +100 ppm, 40 QPSK or 30 8PSK frames of 1024 data symbols. The
+                            DUT passes at up to 0.4 dB of loss
+Cycle slips                 8PSK at 12 dB, 50 Msym/s, pilots on, frames of 8192 data
+                            symbols, 10^6 data symbols, Wiener phase noise of section 6
+Header error rate           QPSK at 4 dB, measured in track over 2,000 headers (not built)
+Acquisition                 QPSK at 4 dB, offsets to plus or minus 10%, 200 seeds (not built)
+Adjacent carrier            neighbour 20 dB stronger at the band edge (generator only)
+Clipping burst              5 us full-scale burst over a pilot block, SOF and header
+                            (generator only)
+==========================  ==============================================================
+
+6 Phase Noise for the Cycle-Slip Target
+=======================================
+
+The phase noise is a Wiener process with a phase increment of 0.01 rad rms
+per symbol (0.57 degrees). At 1 Msym/s this is a diffusion of 100 rad^2/s,
+the phase noise of a free-running LNB and downconverter of about -76 dBc/Hz
+at 10 kHz falling at 20 dB per decade. Higher symbol rates see less phase
+noise per symbol from the same oscillator, so this level bounds every rate
+the block supports. The test runs at 50 Msym/s because 10^6 symbols at
+1 Msym/s would take 4 x 10^8 clocks.
+
+7 Running the Tests
+===================
+
+The targets are listed in the following table.
+
+=======================================  =====================================================
+Command                                  Action
+=======================================  =====================================================
+``make test-model``                      builds and runs the generator and model self-tests
+``make test-top``                        builds ``build/top`` and runs every test except the
+                                         long ones, two at a time
+``make test-top TOP_TESTS="a b"``        runs the named tests
+``make test-top TOP_TESTS=long``         runs the long tests
+=======================================  =====================================================
+
+Each test writes its log to ``build/top/logs/<test>.log``, which ends with
+the state and counters of every checked carrier. A failing test prints the
+tail of its log. With ``SIR_TRACE_BEATS`` set in the environment, every
+accepted beat is written to the log.
+
+8 Results
+=========
+
+The model self-tests (``make test-model``) pass. The measured values are
+listed in the following table.
+
+==============================  ==============================================
+Check                           Measured
+==============================  ==============================================
+BCH against galois              480 vectors, no mismatch
+Clean signal MER                49.5 dB (roll-off 0.05), 51.0 dB (0.35)
+Es/N0                           10.04 dB at 10 dB, 6.02 dB at 6 dB,
+                                13.96 dB at 14 dB
+Frequency offset and drift      99,915 Hz for 100,000 Hz, 2.000e9 Hz/s
+Phase noise                     0.0203 rad for 0.0200 rad per symbol
+Clock error and timing drift    99.6 ppm for 100 ppm, -0.0672 for -0.0680 symbol
+Two-ray multipath               0.296 at 0.734 rad for 0.300 at 0.700 rad
+Reciprocal of the demapper      worst relative error 2.8e-4
+Ideal receiver BER              12, 9 and 24 errors against bounds of 26, 41
+                                and 52 (pi/2-BPSK, QPSK, 8PSK)
+==============================  ==============================================
+
+The top-level results of the last run of ``make test-top`` (4.2 minutes on
+two cores with the model already built, about 2.5 minutes more for a full
+build) are listed in the following table. The cycle-slip test was not run.
+
+=======================================  =====================================
+Test                                     Result
+=======================================  =====================================
+``top_link_50m_*``, ``top_link_10m_*``   pass, except 8PSK at 50 Msym/s
+                                         without pilots (the first delivered
+                                         frame has a third of its decisions
+                                         wrong)
+``top_link_1m_all_mods_mixed_pilots``    fail, the pi/2-BPSK carrier
+                                         delivers no frame
+``top_header_back_to_back``              fail, the first delivered frame is
+                                         wrong and no later frame leaves
+``top_header_three_and_four_errors``     pass
+``top_header_wait_timeout``              pass
+``top_reset_mid_traffic``                pass
+``top_random_initial_state``             pass
+``top_backpressure_random``              pass
+``top_backpressure_long_stalls``         fail, first frame of the 8PSK
+                                         carrier loses lock
+``top_register_map``                     pass
+``top_impl_loss_qpsk``                   fail, header errors and slips at
+                                         the 1% offset
+``top_impl_loss_8psk``                   fail, loss 0.62 dB against 0.4 dB
+=======================================  =====================================

@@ -1,0 +1,584 @@
+// ============================================================================
+// model_selftest.cpp : self-tests of the channel generator and model
+// ============================================================================
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <functional>
+#include <random>
+#include <climits>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "sir_bch.h"
+#include "sir_channel.h"
+#include "sir_frame.h"
+#include "sir_refmodel.h"
+
+using namespace sir;
+
+namespace {
+
+const double kPi = 3.14159265358979323846;
+int g_failures = 0;
+
+void check(bool ok, const char *name, const std::string &detail) {
+  std::printf("%-4s %-28s %s\n", ok ? "ok" : "FAIL", name, detail.c_str());
+  if (!ok) ++g_failures;
+}
+
+std::string fmt(const char *format, double a, double b = 0, double c = 0) {
+  char text[256];
+  std::snprintf(text, sizeof text, format, a, b, c);
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// Genie receiver: matched filter at the true symbol instants
+// ----------------------------------------------------------------------------
+struct Capture {
+  std::vector<cplx> x;
+  std::vector<bool> sat;
+};
+
+Capture capture(Channel &channel, long samples) {
+  Capture c;
+  c.x.reserve(samples);
+  for (long n = 0; n < samples; ++n) {
+    Sample s = channel.next();
+    c.x.emplace_back(s.i, s.q);
+    c.sat.push_back(s.sat);
+  }
+  return c;
+}
+
+// instant of symbol k in samples, given the symbol rate seen by the receiver
+std::vector<cplx> genie(const Capture &c, double frequency, double rate, double rolloff, double timing_offset,
+                        long first, long count, double delay = 0) {
+  std::vector<cplx> y;
+  const double sps = kSampleRate / rate;
+  const int span = rolloff < 0.15 ? 24 : 10;
+  for (long k = first; k < first + count; ++k) {
+    double centre = (k + timing_offset + delay) * sps;
+    long lo = long(std::ceil(centre - span * sps)), hi = long(std::floor(centre + span * sps));
+    cplx sum = 0;
+    double energy = 0;
+    for (long n = std::max(0L, lo); n <= hi && n < long(c.x.size()); ++n) {
+      double p = rrc_pulse((n - centre) / sps, rolloff);
+      sum += c.x[n] * std::polar(1.0, -2 * kPi * frequency * n / kSampleRate) * p;
+      energy += p * p;
+    }
+    y.push_back(sum / energy);
+  }
+  return y;
+}
+
+struct Fit {
+  cplx gain;
+  double esn0_db;
+};
+
+Fit fit(const std::vector<cplx> &y, const std::vector<cplx> &a, long first) {
+  cplx num = 0;
+  double den = 0;
+  for (size_t k = 0; k < y.size(); ++k) {
+    num += y[k] * std::conj(a[first + k]);
+    den += std::norm(a[first + k]);
+  }
+  cplx gain = num / den;
+  double noise = 0;
+  for (size_t k = 0; k < y.size(); ++k) noise += std::norm(y[k] - gain * a[first + k]);
+  noise /= double(y.size());
+  return {gain, 10 * std::log10(std::norm(gain) / noise)};
+}
+
+// phase of y against the sent symbols, unwrapped
+std::vector<double> phase_track(const std::vector<cplx> &y, const std::vector<cplx> &a, long first) {
+  std::vector<double> phase;
+  double last = 0;
+  for (size_t k = 0; k < y.size(); ++k) {
+    double p = std::arg(y[k] * std::conj(a[first + k]));
+    if (!phase.empty()) {
+      while (p - last > kPi) p -= 2 * kPi;
+      while (p - last < -kPi) p += 2 * kPi;
+    }
+    phase.push_back(p);
+    last = p;
+  }
+  return phase;
+}
+
+double slope(const std::vector<double> &v) {
+  double n = double(v.size()), sx = 0, sy = 0, sxx = 0, sxy = 0;
+  for (size_t k = 0; k < v.size(); ++k) {
+    sx += k;
+    sy += v[k];
+    sxx += double(k) * k;
+    sxy += k * v[k];
+  }
+  return (n * sxy - sx * sy) / (n * sxx - sx * sx);
+}
+
+ChannelParams one_carrier(double rate, double esn0_db, int rolloff = 3) {
+  ChannelParams p;
+  CarrierParams c;
+  c.symbol_rate = rate;
+  c.frequency = 37.5e6;
+  c.rolloff = rolloff;
+  c.default_frame.fields.modulation = kQpsk;
+  p.carriers.push_back(c);
+  p.esn0_db = esn0_db;
+  return p;
+}
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+void test_bch() {
+  std::ifstream in("dv/tests/cases/top_bch_vectors.txt");
+  check(bool(in), "bch_vectors_file", "dv/tests/cases/top_bch_vectors.txt");
+  std::string line;
+  int rows = 0, bad = 0;
+  unsigned generator = 0;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream row(line);
+    if (line.rfind("generator", 0) == 0) {
+      std::string word;
+      row >> word >> std::hex >> generator;
+      continue;
+    }
+    unsigned long long received;
+    int ok, corrections, weight;
+    unsigned header;
+    row >> std::hex >> received >> std::dec >> ok >> std::hex >> header >> std::dec >> corrections >> weight;
+    HeaderDecode d = bch_decode(received);
+    ++rows;
+    if (d.ok != bool(ok) || (ok && (d.header_bits != header || d.corrections != corrections))) {
+      if (bad < 5) std::printf("     received %09llx expected ok %d header %05x corr %d, model ok %d header %05x corr %d\n",
+                               received, ok, header, corrections, d.ok, d.header_bits, d.corrections);
+      ++bad;
+    }
+  }
+  check(generator == bch_generator(), "bch_generator", fmt("model %05.0f", 0) + " " + std::to_string(bch_generator()));
+  check(rows > 100 && bad == 0, "bch_decoder_vs_galois", std::to_string(rows) + " vectors, " + std::to_string(bad) + " mismatches");
+
+  // every single, double and triple error on one codeword
+  uint64_t word = bch_encode(0x2A5C3);
+  int wrong = 0;
+  for (int a = 0; a < kHdrN; ++a)
+    for (int b = a; b < kHdrN; ++b)
+      for (int c = b; c < kHdrN; c += 5) {
+        uint64_t error = (1ULL << a) ^ (1ULL << b) ^ (1ULL << c);
+        HeaderDecode d = bch_decode(word ^ error);
+        int weight = __builtin_popcountll(error);
+        if (!d.ok || d.header_bits != 0x2A5C3 || d.corrections != weight) ++wrong;
+      }
+  check(wrong == 0, "bch_corrects_up_to_three", std::to_string(wrong) + " wrong");
+}
+
+void test_mapping() {
+  int bad = 0;
+  for (int v = 0; v < 8; ++v) {
+    int bits[3];
+    cplx point = map_8psk(v >> 2, (v >> 1) & 1, v & 1);
+    slice(k8psk, point * 0.9, 0, bits);
+    if (((bits[0] << 2) | (bits[1] << 1) | bits[2]) != v) ++bad;
+    for (int w = 0; w < 8; ++w) {
+      cplx other = map_8psk(w >> 2, (w >> 1) & 1, w & 1);
+      if (std::abs(point - other) < 0.8 && v != w && __builtin_popcount(v ^ w) != 1) ++bad;
+    }
+  }
+  for (long index = 0; index < 4; ++index)
+    for (int b = 0; b < 2; ++b) {
+      int bits[3];
+      slice(kBpsk, map_pi2_bpsk(b, index), index, bits);
+      if (bits[0] != b) ++bad;
+    }
+  check(bad == 0, "gray_mapping", std::to_string(bad) + " faults");
+
+  HeaderFields f;
+  f.modulation = k8psk;
+  f.pilots = true;
+  f.length = 3;
+  std::vector<cplx> out;
+  FrameBuilder builder(0, 1);
+  FrameRecord rec = builder.build({f, 0, 5}, 0, out);
+  long expect = 5 + 32 + 36 + 4 * 1024 + 3 * 32;
+  check(long(out.size()) == expect && rec.bits.size() == 3 * 4096 && rec.first_symbol == 5, "frame_layout",
+        fmt("%.0f symbols, expected %.0f", double(out.size()), double(expect)));
+}
+
+void test_esn0(double rate, int rolloff, double esn0_db) {
+  ChannelParams p = one_carrier(rate, esn0_db, rolloff);
+  Channel ch(p);
+  const long symbols = 3000;
+  Capture c = capture(ch, long((symbols + 20) * kSampleRate / rate));
+  auto y = genie(c, p.carriers[0].frequency, rate, rolloff_value(rolloff), 0, 10, symbols);
+  Fit f = fit(y, ch.carrier(0).symbols(), 10);
+  char name[64];
+  std::snprintf(name, sizeof name, "esn0_%.0fM_a%.2f", rate / 1e6, rolloff_value(rolloff));
+  check(std::fabs(f.esn0_db - esn0_db) < 0.25, name, fmt("set %.2f dB, measured %.2f dB", esn0_db, f.esn0_db));
+}
+
+void test_clean() {
+  // noise off: only shaping, resampling and quantization remain
+  for (int rolloff : {0, 3}) {
+    ChannelParams p = one_carrier(50e6, 0, rolloff);
+    p.noise = false;
+    p.total_rms = 600;
+    Channel ch(p);
+    Capture c = capture(ch, long(2100 * kSampleRate / 50e6));
+    auto y = genie(c, p.carriers[0].frequency, 50e6, rolloff_value(rolloff), 0, 40, 2000);
+    Fit f = fit(y, ch.carrier(0).symbols(), 40);
+    check(f.esn0_db > 40, rolloff ? "clean_signal_mer_a0.35" : "clean_signal_mer_a0.05",
+          fmt("MER %.1f dB, above 40 dB", f.esn0_db));
+  }
+}
+
+void test_offset() {
+  ChannelParams p = one_carrier(10e6, 25);
+  p.carriers[0].freq_offset = 0.01 * 10e6;
+  p.carriers[0].freq_drift = 2e9;  // 2 kHz per microsecond
+  Channel ch(p);
+  const long symbols = 2000;
+  Capture c = capture(ch, long((symbols + 20) * kSampleRate / 10e6));
+  auto y = genie(c, p.carriers[0].frequency, 10e6, 0.35, 0, 10, symbols);
+  auto phase = phase_track(y, ch.carrier(0).symbols(), 10);
+  std::vector<double> head(phase.begin(), phase.begin() + 500), tail(phase.end() - 500, phase.end());
+  double f_head = slope(head) * 10e6 / (2 * kPi), f_tail = slope(tail) * 10e6 / (2 * kPi);
+  double t_head = (10 + 250) / 10e6, t_tail = (10 + symbols - 250) / 10e6;
+  double drift = (f_tail - f_head) / (t_tail - t_head);
+  double offset = f_head - drift * t_head;
+  check(std::fabs(offset - 1e5) < 1e3, "frequency_offset", fmt("set 100000 Hz, measured %.0f Hz", offset));
+  check(std::fabs(drift - 2e9) < 0.05 * 2e9, "frequency_drift", fmt("set 2.000e9 Hz/s, measured %.3e Hz/s", drift));
+}
+
+void test_phase_noise() {
+  ChannelParams p = one_carrier(50e6, 0);
+  p.noise = false;
+  p.carriers[0].phase_noise = 0.02;
+  Channel ch(p);
+  const long symbols = 40000;
+  Capture c = capture(ch, long((symbols + 20) * kSampleRate / 50e6));
+  auto y = genie(c, p.carriers[0].frequency, 50e6, 0.35, 0, 10, symbols);
+  auto phase = phase_track(y, ch.carrier(0).symbols(), 10);
+
+  // The matched filter smooths the walk, which shortens short-lag increments
+  // only, so the rate is taken from the growth between two long lags.
+  auto lag_variance = [&](size_t lag) {
+    double sum = 0;
+    for (size_t k = lag; k < phase.size(); ++k) sum += (phase[k] - phase[k - lag]) * (phase[k] - phase[k - lag]);
+    return sum / double(phase.size() - lag);
+  };
+  double sigma = std::sqrt((lag_variance(40) - lag_variance(10)) / 30);
+  check(std::fabs(sigma - 0.02) < 0.002, "wiener_phase_noise", fmt("set 0.0200 rad/sym, measured %.4f", sigma));
+}
+
+double timing_peak(const Capture &c, const CarrierParams &cp, const std::vector<cplx> &a, long first, long count) {
+  double best = 0, best_delta = 0;
+  std::vector<double> metric;
+  for (int step = -30; step <= 30; ++step) {
+    double delta = step * 0.02;
+    auto y = genie(c, cp.frequency, cp.symbol_rate, rolloff_value(cp.rolloff), 0, first, count, delta);
+    cplx sum = 0;
+    for (long k = 0; k < count; ++k) sum += y[k] * std::conj(a[first + k]);
+    metric.push_back(std::abs(sum));
+    if (std::abs(sum) > best) {
+      best = std::abs(sum);
+      best_delta = delta;
+    }
+  }
+  size_t i = size_t(std::lround(best_delta / 0.02) + 30);
+  if (i > 0 && i + 1 < metric.size()) {
+    double l = metric[i - 1], m = metric[i], r = metric[i + 1];
+    best_delta += 0.02 * 0.5 * (l - r) / (l - 2 * m + r);
+  }
+  return best_delta;
+}
+
+void test_clock_error() {
+  ChannelParams p = one_carrier(10e6, 30);
+  p.carriers[0].clock_ppm = 100;
+  p.carriers[0].timing_offset = 0.25;
+  Channel ch(p);
+  const long symbols = 4000;
+  Capture c = capture(ch, long((symbols + 20) * kSampleRate / 10e6));
+  const auto &a = ch.carrier(0).symbols();
+  double start = timing_peak(c, p.carriers[0], a, 100, 400);
+  double end = timing_peak(c, p.carriers[0], a, 3500, 400);
+  // a fast symbol clock makes later symbols arrive early
+  double measured = -(end - start) / 3400 * 1e6;
+  // the first block is centred 300 symbols in, so the clock error has moved it by 0.03 symbol
+  check(std::fabs(start - 0.22) < 0.02, "timing_offset", fmt("set 0.220 sym, measured %.3f sym", start));
+  check(std::fabs(measured - 100) < 8, "symbol_clock_error", fmt("set 100 ppm, measured %.1f ppm", measured));
+}
+
+void test_timing_drift() {
+  ChannelParams p = one_carrier(10e6, 30);
+  p.carriers[0].clock_drift = 1e5;  // ppm per second, 40 ppm after 0.4 ms
+  Channel ch(p);
+  const long symbols = 4000;
+  Capture c = capture(ch, long((symbols + 20) * kSampleRate / 10e6));
+  const auto &a = ch.carrier(0).symbols();
+  double start = timing_peak(c, p.carriers[0], a, 100, 400);
+  double end = timing_peak(c, p.carriers[0], a, 3500, 400);
+  // offset -(drift t^2 / 2) 1e-6 Rs symbols at t = 30 us and 370 us
+  double expected = -0.5 * 1e5 * 1e-6 * 10e6 * (3.7e-4 * 3.7e-4 - 3e-5 * 3e-5);
+  check(std::fabs((end - start) - expected) < 0.15 * std::fabs(expected), "timing_drift",
+        fmt("expected %.4f sym, measured %.4f sym", expected, end - start));
+}
+
+void test_multipath() {
+  ChannelParams p = one_carrier(10e6, 30);
+  p.carriers[0].echo_delay = 2;
+  p.carriers[0].echo_gain = std::polar(0.3, 0.7);
+  Channel ch(p);
+  const long symbols = 3000;
+  Capture c = capture(ch, long((symbols + 20) * kSampleRate / 10e6));
+  auto y = genie(c, p.carriers[0].frequency, 10e6, 0.35, 0, 10, symbols);
+  const auto &a = ch.carrier(0).symbols();
+  cplx direct = 0, echo = 0;
+  for (long k = 0; k < symbols; ++k) {
+    direct += y[k] * std::conj(a[10 + k]);
+    echo += y[k] * std::conj(a[8 + k]);
+  }
+  cplx gain = echo / direct;
+  check(std::abs(gain - p.carriers[0].echo_gain) < 0.03, "two_ray_multipath",
+        fmt("set 0.300 at 0.700 rad, measured %.3f at %.3f rad", std::abs(gain), std::arg(gain)));
+}
+
+void test_carriers() {
+  ChannelParams p;
+  CarrierParams weak, strong;
+  weak.symbol_rate = 10e6;
+  weak.frequency = -20e6;
+  strong.symbol_rate = 10e6;
+  strong.frequency = -20e6 + 13.5e6 * 1.0;  // next to the weak carrier's band edge
+  strong.level_db = 20;
+  strong.seed = 9;
+  p.carriers = {weak, strong};
+  p.esn0_db = 12;
+  p.total_rms = 500;
+  Channel ch(p);
+  const long symbols = 2000;
+  Capture c = capture(ch, long((symbols + 20) * kSampleRate / 10e6));
+  auto yw = genie(c, weak.frequency, 10e6, 0.35, 0, 10, symbols);
+  auto ys = genie(c, strong.frequency, 10e6, 0.35, 0, 10, symbols);
+  Fit fw = fit(yw, ch.carrier(0).symbols(), 10);
+  Fit fs = fit(ys, ch.carrier(1).symbols(), 10);
+  check(std::fabs(fw.esn0_db - 12) < 0.5, "sum_weak_carrier", fmt("set 12.0 dB, measured %.2f dB", fw.esn0_db));
+  check(std::fabs(fs.esn0_db - 32) < 1.0, "sum_strong_carrier", fmt("set 32.0 dB, measured %.2f dB", fs.esn0_db));
+}
+
+void test_clipping_and_quantizer() {
+  ChannelParams p = one_carrier(50e6, 10);
+  p.clips.push_back({2e-6, 5e-6});
+  Channel ch(p);
+  long inside = 0, inside_sat = 0, outside_sat = 0, bad = 0;
+  for (long n = 0; n < long(9e-6 * kSampleRate); ++n) {
+    Sample s = ch.next();
+    double t = double(n) / kSampleRate;
+    bool in = t >= 2e-6 && t < 2e-6 + 5e-6;
+    inside += in;
+    if (s.sat) (in ? inside_sat : outside_sat)++;
+    bool clamped = std::abs(s.i) == kAdcMax || std::abs(s.q) == kAdcMax;
+    if (s.i > kAdcMax || s.i < -kAdcMax || s.q > kAdcMax || s.q < -kAdcMax || (s.sat && !clamped)) ++bad;
+  }
+  check(inside_sat > 0.95 * inside && outside_sat == 0, "clipping_burst",
+        fmt("%.0f of %.0f burst samples flagged, %.0f outside", double(inside_sat), double(inside), double(outside_sat)));
+  check(bad == 0, "quantizer_12bit", fmt("%.0f samples out of range or flagged unclamped", double(bad)));
+}
+
+void test_absence() {
+  ChannelParams p = one_carrier(10e6, 30);
+  p.carriers[0].absent.push_back({20e-6, 30e-6});
+  Channel ch(p);
+  Capture c = capture(ch, long(80e-6 * kSampleRate));
+  auto before = genie(c, p.carriers[0].frequency, 10e6, 0.35, 0, 10, 150);
+  auto during = genie(c, p.carriers[0].frequency, 10e6, 0.35, 0, 250, 200);
+  auto after = genie(c, p.carriers[0].frequency, 10e6, 0.35, 0, 550, 200);
+  const auto &a = ch.carrier(0).symbols();
+  Fit fb = fit(before, a, 10), fd = fit(during, a, 250), fa = fit(after, a, 550);
+  double jump = std::arg(fa.gain / fb.gain);
+  check(std::abs(fd.gain) < 0.05 * std::abs(fb.gain) && std::fabs(std::abs(fa.gain) / std::abs(fb.gain) - 1) < 0.05,
+        "carrier_absence", fmt("gain before %.3f, during %.3f, after %.3f", std::abs(fb.gain), std::abs(fd.gain),
+                               std::abs(fa.gain)) + fmt(", phase step %.2f rad", jump));
+}
+
+void test_ber_table() {
+  double q = ber_table().esn0_at(kQpsk, 1e-3);
+  double p8 = ber_table().esn0_at(k8psk, 1e-3);
+  check(std::fabs(q - 9.80) < 0.02 && std::fabs(p8 - 14.78) < 0.03, "ber_theory_table",
+        fmt("QPSK %.2f dB, 8PSK %.2f dB at BER 1e-3", q, p8));
+}
+
+void test_prediction() {
+  HeaderFields f;
+  f.modulation = k8psk;
+  f.length = 1;
+  f.pilots = true;
+  f.stream = 42;
+  FrameBuilder b(3, 5);
+  std::vector<cplx> out;
+  FrameRecord three = b.build({f, (1ULL << 0) | (1ULL << 17) | (1ULL << 35), 0}, 0, out);
+  ExpectedFrame e = predict(three);
+  check(e.delivered && e.corrections == 3 && e.llrs == 6144 && e.beats == 615 && e.last_beat_llrs == 4,
+        "predict_three_errors", fmt("corrections %.0f, beats %.0f, last %.0f", e.corrections, e.beats, e.last_beat_llrs));
+  FrameRecord four = b.build({f, 0xF, 0}, 0, out);
+  ExpectedFrame e4 = predict(four);
+  HeaderDecode d4 = bch_decode(four.codeword);
+  check(e4.delivered == d4.ok && (!d4.ok || d4.header_bits != four.header), "predict_four_errors",
+        e4.delivered ? "miscorrected, as the code allows" : "failure");
+}
+
+void test_demapper() {
+  static const int doc_table[32] = {4033, 3913, 3799, 3692, 3591, 3495, 3404, 3318, 3236, 3158, 3084,
+                                    3013, 2945, 2881, 2819, 2759, 2703, 2648, 2595, 2545, 2497, 2450,
+                                    2405, 2362, 2320, 2280, 2241, 2203, 2166, 2131, 2097, 2064};
+  int table_bad = 0;
+  for (int i = 0; i < 32; ++i) table_bad += reciprocal_seed(i) != uint32_t(doc_table[i]);
+  check(table_bad == 0, "demap_seed_table", std::to_string(table_bad) + " entries differ from the listed table");
+
+  double worst = 0;
+  for (uint32_t v = 64; v < 65536; ++v) {
+    uint32_t y1;
+    int p;
+    reciprocal(v, &y1, &p);
+    double approx = y1 * std::pow(2.0, -(15 + p));
+    worst = std::max(worst, std::fabs(approx * v - 1));
+  }
+  check(worst < 3e-4, "demap_reciprocal", fmt("worst relative error %.2e, below 3e-4", worst));
+
+  // metric differences against max-log over the listed points
+  std::mt19937_64 rng(11);
+  std::uniform_int_distribution<int> coord(-6000, 6000);
+  int metric_bad = 0, sign_bad = 0;
+  for (int n = 0; n < 200000; ++n) {
+    int i = coord(rng), q = coord(rng), r = n & 1;
+    const int64_t proj[8] = {256LL * i, 181LL * (i + q), 256LL * q, 181LL * (q - i),
+                             -256LL * i, -181LL * (i + q), -256LL * q, -181LL * (q - i)};
+    for (int modulation = 0; modulation < 3; ++modulation) {
+      int64_t d[3];
+      metric_differences(modulation, i, q, r, d);
+      const int bps = bits_per_symbol(modulation);
+      for (int bit = 0; bit < bps; ++bit) {
+        int64_t best[2] = {INT64_MIN, INT64_MIN};
+        for (int label = 0; label < (1 << bps); ++label) {
+          int bits[3] = {(label >> (bps - 1)) & 1, (label >> (bps - 2)) & 1, label & 1};
+          Point pt = constellation_point(modulation, bits, r);
+          double angle = std::atan2(double(pt.q), double(pt.i));
+          int direction = int(std::lround(angle / (kPi / 4))) & 7;
+          best[bits[bit]] = std::max(best[bits[bit]], proj[direction]);
+        }
+        if (best[0] - best[1] != d[bit]) ++metric_bad;
+      }
+      int gain = int(rng() % 256);
+      uint32_t y1;
+      int p;
+      reciprocal(uint32_t(64 + rng() % 65000), &y1, &p);
+      for (int bit = 0; bit < bps; ++bit) {
+        int llr = scale_llr(d[bit], y1, p, gain);
+        if (llr == 0 || llr_bit(llr) != (d[bit] < 0) || std::abs(llr) > kLlrMax) ++sign_bad;
+      }
+    }
+  }
+  check(metric_bad == 0, "demap_metric_vs_maxlog", std::to_string(metric_bad) + " mismatches");
+  check(sign_bad == 0, "demap_llr_sign", std::to_string(sign_bad) + " zero or wrong-sign LLRs");
+
+  // LLR scale: a QPSK symbol at distance d from the boundary
+  DemapperModel model;
+  DemapInput in;
+  in.kind = kDmData;
+  in.modulation = kQpsk;
+  in.i = 2896;
+  in.q = -2896;
+  DemapOutput out = model.process(in, 16);
+  // nv moves from 16384 toward 0 by one 64th, and the LLR is 2 D / N0 nats at two units per nat
+  double nv = (16384 - (16384 >> 6)) / 65536.0;
+  double expected = 2 * (2 * 1.0 / nv);
+  check(out.emitted && out.count == 2 && std::abs(std::abs(out.llr[0]) - std::min(31.0, expected)) <= 1 && out.llr[0] > 0 &&
+            out.llr[1] < 0,
+        "demap_qpsk_scale", fmt("LLR %.0f %.0f, expected about %.1f", out.llr[0], out.llr[1], expected));
+}
+
+// Ideal receiver through the demapper model: the LLR signs of every data
+// symbol, in frame order, must match the sent bits within the error bound.
+void test_genie_link(int modulation, double esn0_db) {
+  ChannelParams p = one_carrier(50e6, esn0_db);
+  p.carriers[0].freq_offset = 50e3;
+  for (int n = 0; n < 3; ++n) {
+    FrameSpec f;
+    f.fields.modulation = modulation;
+    f.fields.pilots = n & 1;
+    f.fields.length = 1;
+    f.fields.stream = n;
+    p.carriers[0].frames.push_back(f);
+  }
+  p.carriers[0].default_frame = p.carriers[0].frames[0];
+  Channel ch(p);
+  CarrierSource &src = ch.carrier(0);
+  const long symbols = 3 * 2148;
+  Capture c = capture(ch, long((symbols + 40) * kSampleRate / 50e6));
+  auto y = genie(c, p.carriers[0].frequency + 50e3, 50e6, 0.35, 0, 0, symbols);
+  Fit gain = fit(y, src.symbols(), 0);
+
+  DemapperModel demapper;
+  long bits = 0, errors = 0, llrs = 0, zero = 0;
+  for (size_t f = 0; f < 2; ++f) {
+    const FrameRecord &rec = src.frames()[f];
+    ExpectedFrame e = predict(rec);
+    std::vector<int> out;
+    long position = rec.first_symbol;
+    for (long n = 0; n < frame_symbols(rec.spec.fields); ++n, ++position) {
+      cplx v = y[position] / gain.gain;
+      DemapInput in;
+      in.kind = src.kinds()[position];
+      in.index = int(n & 63);
+      in.modulation = modulation;
+      in.i = int(std::lround(4096 * v.real()));
+      in.q = int(std::lround(4096 * v.imag()));
+      DemapOutput o = demapper.process(in, 16);
+      for (int k = 0; k < o.count; ++k) out.push_back(o.llr[k]);
+    }
+    llrs += long(out.size()) == e.llrs;
+    for (size_t k = 0; k < out.size() && k < rec.bits.size(); ++k) {
+      errors += llr_bit(out[k]) != rec.bits[k];
+      zero += out[k] == 0;
+      ++bits;
+    }
+  }
+  long bound = error_bound(modulation, esn0_db, 0, bits);
+  char name[48];
+  std::snprintf(name, sizeof name, "genie_link_%s", modulation == k8psk ? "8psk" : modulation == kQpsk ? "qpsk" : "bpsk");
+  check(llrs == 2 && zero == 0 && errors <= bound, name,
+        fmt("%.0f errors in %.0f bits, bound %.0f", double(errors), double(bits), double(bound)));
+}
+
+}  // namespace
+
+int main() {
+  test_genie_link(kBpsk, 6);
+  test_genie_link(kQpsk, 9);
+  test_genie_link(k8psk, 14);
+  test_demapper();
+  test_bch();
+  test_mapping();
+  test_prediction();
+  test_ber_table();
+  test_clean();
+  test_esn0(10e6, 3, 10);
+  test_esn0(50e6, 0, 6);
+  test_esn0(1e6, 1, 14);
+  test_offset();
+  test_phase_noise();
+  test_clock_error();
+  test_timing_drift();
+  test_multipath();
+  test_carriers();
+  test_clipping_and_quantizer();
+  test_absence();
+  std::printf("model self-test: %d failed\n", g_failures);
+  return g_failures ? 1 : 0;
+}

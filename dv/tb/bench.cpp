@@ -1,0 +1,275 @@
+// ============================================================================
+// bench.cpp : top-level harness, drivers, sink and watchdog
+// ============================================================================
+#include "bench.h"
+
+#include <chrono>
+#include <cstdio>
+
+#include "Vsir_demod.h"
+#include "sir_demod_regs.h"
+#include "verilated.h"
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// APB4 master
+// ----------------------------------------------------------------------------
+void ApbMaster::abort() {
+  phase_ = kIdle;
+  waits_ = 0;
+}
+
+void ApbMaster::sample(Vsir_demod *dut, bool in_reset) {
+  if (in_reset || phase_ != kAccess) return;
+  if (!dut->pready) {
+    ++waits_;
+    return;
+  }
+  ApbResult result;
+  result.data = dut->prdata;
+  result.slverr = dut->pslverr;
+  result.waits = waits_;
+  ++transfers_;
+  phase_ = kIdle;
+  if (current_.done) current_.done(result);
+}
+
+void ApbMaster::drive(Vsir_demod *dut) {
+  if (phase_ == kSetup) {
+    dut->penable = 1;
+    phase_ = kAccess;
+    return;
+  }
+  if (phase_ == kAccess) return;
+  if (queue_.empty()) {
+    // idle bus carries junk so that a slave never relies on it
+    dut->psel = 0;
+    dut->penable = 0;
+    dut->paddr = (dut->paddr * 1103515245u + 12345u) & 0xFFF;
+    dut->pwdata = dut->pwdata * 2654435761u + 1;
+    return;
+  }
+  current_ = queue_.front();
+  queue_.pop_front();
+  waits_ = 0;
+  dut->psel = 1;
+  dut->penable = 0;
+  dut->pwrite = current_.write;
+  dut->paddr = current_.addr & 0xFFF;
+  dut->pwdata = current_.write ? current_.data : 0;
+  dut->pstrb = current_.write ? current_.strb : 0;
+  dut->pprot = transfers_ & 7;  // the slave ignores PPROT
+  phase_ = kSetup;
+}
+
+// ----------------------------------------------------------------------------
+// Stream sink
+// ----------------------------------------------------------------------------
+void AxisSink::set_pattern(const ReadyPattern &pattern) {
+  pattern_ = pattern;
+  rng_.seed(pattern.seed);
+}
+
+bool AxisSink::next_ready(uint64_t cycle) {
+  switch (pattern_.kind) {
+    case ReadyPattern::kAlways:
+      return true;
+    case ReadyPattern::kRandom:
+      return std::uniform_real_distribution<double>(0, 1)(rng_) < pattern_.probability;
+    case ReadyPattern::kStalls:
+      return pattern_.stall_period == 0 || (cycle % pattern_.stall_period) >= pattern_.stall_length;
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Bench
+// ----------------------------------------------------------------------------
+Bench::Bench(const std::string &name, uint64_t rand_seed, uint64_t budget)
+    : name_(name), budget_(budget), started_(std::chrono::steady_clock::now()) {
+  ctx_.reset(new VerilatedContext);
+  ctx_->randReset(2);
+  ctx_->randSeed(int(rand_seed));
+  ctx_->fatalOnError(false);
+  ctx_->assertOn(true);
+  dut_ = new Vsir_demod{ctx_.get(), "top"};
+  // rst_n starts high so that the first reset() gives a real falling edge
+  dut_->clk = 0;
+  dut_->rst_n = 1;
+  dut_->smp_valid = 0;
+  dut_->psel = 0;
+  dut_->penable = 0;
+  dut_->m_axis_tready = 1;
+  in_reset_ = false;
+  dut_->eval();
+}
+
+Bench::~Bench() {
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started_).count();
+  std::printf("  %s: %llu clocks in %.1f s (%.0f clocks/s)\n", name_.c_str(), (unsigned long long)cycle_, seconds,
+              seconds > 0 ? double(cycle_) / seconds : 0.0);
+  dut_->final();
+  delete dut_;
+}
+
+bool Bench::irq() const { return dut_->irq; }
+
+void Bench::error(const std::string &message) {
+  if (errors_ < 20) std::printf("  error @%llu: %s\n", (unsigned long long)cycle_, message.c_str());
+  if (errors_ == 0) first_error_ = message;
+  ++errors_;
+}
+
+void Bench::expect_no_errors() {
+  if (errors_) throw TestFailure(std::to_string(errors_) + " errors, first: " + first_error_);
+}
+
+void Bench::drive_inputs() {
+  // sample bus
+  if (channel_ && samples_on_) {
+    sir::Sample s = channel_->next();
+    dut_->smp_valid = 1;
+    dut_->smp_i = uint16_t(s.i) & 0xFFF;
+    dut_->smp_q = uint16_t(s.q) & 0xFFF;
+    dut_->smp_sat = s.sat;
+  } else {
+    dut_->smp_valid = 0;
+    dut_->smp_i = 0;
+    dut_->smp_q = 0;
+    dut_->smp_sat = 0;
+  }
+  apb_.drive(dut_);
+  ready_ = sink_.next_ready(cycle_);
+  dut_->m_axis_tready = ready_;
+}
+
+void Bench::check_stream() {
+  const bool valid = dut_->m_axis_tvalid;
+  // the synchronizer holds the block in reset for two clocks after rst_n rises
+  const bool releasing = cycle_ < released_at_ + kResetSyncClocks;
+  if (in_reset_ || releasing) {
+    const char *when = in_reset_ ? "while reset is asserted" : "while reset is being released";
+    if (valid) error(std::string("TVALID high ") + when);
+    if (dut_->pready) error(std::string("PREADY high ") + when);
+    held_ = false;
+    return;
+  }
+  Beat beat;
+  beat.cycle = cycle_;
+  beat.data = dut_->m_axis_tdata;
+  beat.dest = dut_->m_axis_tdest;
+  beat.user = dut_->m_axis_tuser;
+  beat.last = dut_->m_axis_tlast;
+  if (held_) {
+    if (!valid)
+      error("TVALID dropped before TREADY");
+    else if (beat.data != held_beat_.data || beat.dest != held_beat_.dest || beat.user != held_beat_.user ||
+             beat.last != held_beat_.last)
+      error("stream beat changed while waiting for TREADY");
+  }
+  if (valid && ready_) {
+    held_ = false;
+    if (sink_.on_beat) sink_.on_beat(beat);
+  } else if (valid) {
+    held_ = true;
+    held_beat_ = beat;
+  } else {
+    held_ = false;
+  }
+}
+
+void Bench::tick() {
+  // handshakes seen at the rising edge
+  dut_->eval();
+  apb_.sample(dut_, in_reset_);
+  check_stream();
+
+  dut_->clk = 1;
+  dut_->eval();
+  ctx_->timeInc(1);
+  ++cycle_;
+  if (ctx_->gotError()) throw TestFailure("assertion failed at cycle " + std::to_string(cycle_));
+
+  dut_->clk = 0;
+  drive_inputs();
+  dut_->eval();
+  ctx_->timeInc(1);
+
+  if (cycle_ > budget_) throw TestFailure("watchdog: cycle budget of " + std::to_string(budget_) + " exceeded");
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t n = 0; n < cycles; ++n) tick();
+}
+
+void Bench::run_until(const std::function<bool()> &done, uint64_t limit, const char *what) {
+  uint64_t end = cycle_ + limit;
+  while (!done()) {
+    if (cycle_ >= end) throw TestFailure(std::string("timeout waiting for ") + what);
+    tick();
+  }
+}
+
+void Bench::set_reset(bool asserted) {
+  if (in_reset_ && !asserted) released_at_ = cycle_;
+  in_reset_ = asserted;
+  dut_->rst_n = asserted ? 0 : 1;
+  if (asserted) apb_.abort();
+  if (asserted) {
+    dut_->psel = 0;
+    dut_->penable = 0;
+  }
+  dut_->eval();
+}
+
+void Bench::reset(int cycles) {
+  set_reset(true);
+  run(uint64_t(cycles));
+  set_reset(false);
+}
+
+ApbResult Bench::access(bool write, uint32_t addr, uint32_t data, int strb) {
+  bool done = false;
+  ApbResult result;
+  ApbMaster::Request request;
+  request.write = write;
+  request.addr = addr;
+  request.data = data;
+  request.strb = strb;
+  request.done = [&](const ApbResult &r) {
+    result = r;
+    done = true;
+  };
+  apb_.push(request);
+  run_until([&] { return done; }, 10000, "an APB transfer");
+  check_waits(addr, write, result);
+  return result;
+}
+
+void Bench::check_waits(uint32_t addr, bool write, const ApbResult &r) {
+  const bool restart = write && (addr & 0xFFC) == SIR_RF_RESTART;
+  if ((!restart && r.waits != kApbWaits) || (restart && r.waits < kRestartWaits)) {
+    char text[96];
+    std::snprintf(text, sizeof text, "APB %s of 0x%03x took %llu wait states", write ? "write" : "read", addr,
+                  (unsigned long long)r.waits);
+    error(text);
+  }
+}
+
+uint32_t Bench::read(uint32_t addr) {
+  ApbResult r = access(false, addr, 0);
+  if (r.slverr) error("PSLVERR on read of 0x" + std::to_string(addr));
+  return r.data;
+}
+
+void Bench::write(uint32_t addr, uint32_t data, int strb) {
+  ApbResult r = access(true, addr, data, strb);
+  if (r.slverr) {
+    char text[96];
+    std::snprintf(text, sizeof text, "PSLVERR on write of 0x%08x to 0x%03x", data, addr);
+    error(text);
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,128 @@
+// ============================================================================
+// main.cpp : top-level test runner
+// ============================================================================
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "tests.h"
+#include "verilated.h"
+
+namespace {
+
+int run_one(const tb::TestCase &test) {
+  try {
+    test.body();
+  } catch (const tb::TestFailure &failure) {
+    std::printf("FAIL %s: %s\n", test.name.c_str(), failure.what());
+    return 1;
+  } catch (const std::exception &e) {
+    std::printf("FAIL %s: exception %s\n", test.name.c_str(), e.what());
+    return 1;
+  }
+  std::printf("PASS %s\n", test.name.c_str());
+  return 0;
+}
+
+void usage() {
+  std::printf("usage: sim [--list] [--jobs N] [--logs DIR] [test ...]\n");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<std::string> names;
+  std::string logs = ".";
+  int jobs = 1;
+  bool list = false;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg == "--list") list = true;
+    else if (arg == "--jobs" && i + 1 < argc) jobs = std::max(1, std::atoi(argv[++i]));
+    else if (arg == "--logs" && i + 1 < argc) logs = argv[++i];
+    else if (arg == "--help") {
+      usage();
+      return 0;
+    } else if (arg.rfind("+", 0) == 0) continue;
+    else names.push_back(arg);
+  }
+
+  std::map<std::string, const tb::TestCase *> by_name;
+  for (const tb::TestCase &t : tb::registry()) by_name[t.name] = &t;
+  if (list) {
+    for (const tb::TestCase &t : tb::registry()) std::printf("%s%s\n", t.name.c_str(), t.long_run ? " (long)" : "");
+    return 0;
+  }
+  std::vector<const tb::TestCase *> selected;
+  int unknown = 0;
+  if (names.empty() || (names.size() == 1 && (names[0] == "all" || names[0] == "long")))
+    for (const tb::TestCase &t : tb::registry()) {
+      if (t.long_run == (!names.empty() && names[0] == "long")) selected.push_back(&t);
+    }
+  else
+    for (const std::string &n : names) {
+      if (by_name.count(n)) selected.push_back(by_name[n]);
+      else {
+        std::printf("FAIL %s: no such test\n", n.c_str());
+        ++unknown;
+      }
+    }
+
+  // one child per test, up to jobs at a time, each with its own log
+  int passed = 0, failed = unknown;
+  std::map<pid_t, std::pair<const tb::TestCase *, std::chrono::steady_clock::time_point>> running;
+  size_t next = 0;
+  while (next < selected.size() || !running.empty()) {
+    while (next < selected.size() && int(running.size()) < jobs) {
+      const tb::TestCase *test = selected[next++];
+      std::fflush(stdout);
+      pid_t pid = fork();
+      if (pid == 0) {
+        std::string path = logs + "/" + test->name + ".log";
+        if (!std::freopen(path.c_str(), "w", stdout)) _exit(3);
+        setvbuf(stdout, nullptr, _IOLBF, 0);
+        int rc = run_one(*test);
+        std::fflush(stdout);
+        _exit(rc);
+      }
+      running[pid] = {test, std::chrono::steady_clock::now()};
+    }
+    int status = 0;
+    pid_t pid = wait(&status);
+    if (pid < 0) break;
+    auto it = running.find(pid);
+    if (it == running.end()) continue;
+    const tb::TestCase *test = it->second.first;
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - it->second.second).count();
+    running.erase(it);
+    bool ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
+    std::string path = logs + "/" + test->name + ".log";
+    std::ifstream log(path);
+    std::string line, verdict;
+    std::vector<std::string> lines;
+    while (std::getline(log, line)) lines.push_back(line);
+    if (ok) {
+      ++passed;
+      std::printf("PASS %-40s %6.1f s\n", test->name.c_str(), seconds);
+    } else {
+      ++failed;
+      std::printf("FAIL %-40s %6.1f s  (log %s)\n", test->name.c_str(), seconds, path.c_str());
+      if (WIFSIGNALED(status)) std::printf("     killed by signal %d\n", WTERMSIG(status));
+      size_t from = lines.size() > 12 ? lines.size() - 12 : 0;
+      for (size_t k = from; k < lines.size(); ++k) std::printf("     %s\n", lines[k].c_str());
+    }
+    std::fflush(stdout);
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

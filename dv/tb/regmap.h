@@ -1,0 +1,27 @@
+// ============================================================================
+// regmap.h : register addresses used by the top-level tests
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+
+#include "bench.h"
+#include "settings.h"
+
+namespace tb {
+
+enum class Counter { kFrames, kHeaderFail, kHeaderCorr, kTrunc, kSlip, kSofMiss, kOverflow, kSkip };
+
+uint32_t carrier_word_addr(int carrier, int word);
+uint32_t counter_addr(int carrier, Counter counter);
+uint32_t id_addr();
+uint32_t id_value();
+
+// writes the shadow set and restarts the carrier, returns false on PSLVERR
+bool configure_carrier(Bench &bench, int carrier, const CarrierSettings &settings);
+void set_steering(Bench &bench, bool enable);
+uint32_t read_counter(Bench &bench, int carrier, Counter counter);
+// prints the carrier's state and counters into the test log
+void print_carrier_status(Bench &bench, int carrier);
+
+}  // namespace tb

@@ -1,0 +1,588 @@
+// ============================================================================
+// tests_multi.cpp : multi-carrier isolation, restart and stall tests
+// ============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "regmap.h"
+#include "scoreboard.h"
+#include "settings.h"
+#include "sir_channel.h"
+#include "sir_demod_regs.h"
+#include "sir_refmodel.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+using sir::CarrierParams;
+using sir::ChannelParams;
+using sir::FrameRecord;
+using sir::FrameSpec;
+
+constexpr uint64_t kRandSeed = 2;
+constexpr uint64_t kDrainClocks = 20000;
+constexpr uint64_t kRestartGuard = 1024;  // SIR_RESTART_GUARD
+constexpr int kShortFrame = sir::kSofLen + sir::kHdrLen + sir::kBlockLen;
+constexpr uint32_t kStickyOvf = SIR_RF_EVT_OVF_MASK;
+constexpr uint32_t kStickyTrunc = SIR_RF_EVT_TRUNC_MASK;
+
+std::string format(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0, long e = 0) {
+  char text[256];
+  std::snprintf(text, sizeof text, pattern, a, b, c, d, e);
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// Channel plans
+// ----------------------------------------------------------------------------
+struct Lane {
+  double rate;
+  double frequency;
+  int modulation;
+  int rolloff;
+};
+
+// Three fast carriers, one at 12.5 Msym/s and twelve at 4.4 Msym/s (R = 24)
+// give 398.4 MS/s of filtered rate against the 400 MS/s limit.
+std::vector<Lane> mixed_plan() {
+  std::vector<Lane> lanes = {
+      {50e6, -172e6, sir::kQpsk, 3},
+      {50e6, -100e6, sir::k8psk, 2},
+      {25e6, -45e6, sir::kBpsk, 1},
+      {12.5e6, -15e6, sir::k8psk, 3},
+  };
+  for (int j = 0; j < 12; ++j) lanes.push_back({4.4e6, 10e6 + 15e6 * j, j % 3, j % 4});
+  return lanes;
+}
+
+// Fourteen carriers at R = 8 and two at R = 16, also 398.4 MS/s
+std::vector<Lane> even_plan() {
+  std::vector<Lane> lanes;
+  for (int j = 0; j < 16; ++j) lanes.push_back({j < 14 ? 12.5e6 : 6.5e6, -190e6 + 25e6 * j, j % 3, j % 4});
+  return lanes;
+}
+
+uint64_t frame_clocks(double rate, double frames) { return uint64_t(frames * kShortFrame * sir::kSampleRate / rate); }
+
+CarrierParams carrier_for(const Lane &lane, uint64_t clocks, uint64_t seed) {
+  CarrierParams c;
+  c.symbol_rate = lane.rate;
+  c.frequency = lane.frequency;
+  c.rolloff = lane.rolloff;
+  c.freq_offset = 0.001 * lane.rate;
+  c.phase = 0.2 + 0.37 * double(seed % 13);
+  c.seed = seed;
+  const int frames = int(double(clocks) * lane.rate / sir::kSampleRate / kShortFrame) + 2;
+  for (int n = 0; n < frames; ++n) {
+    FrameSpec f;
+    f.fields.modulation = lane.modulation;
+    f.fields.code = n & 7;
+    f.fields.stream = n & 127;
+    c.frames.push_back(f);
+  }
+  c.default_frame = c.frames.back();
+  c.default_frame.fields.stream = 127;
+  return c;
+}
+
+// Every carrier at the same power, the first one sets the noise
+ChannelParams channel_for(const std::vector<Lane> &lanes, uint64_t clocks, uint64_t seed, double esn0_db) {
+  ChannelParams params;
+  for (size_t k = 0; k < lanes.size(); ++k) params.carriers.push_back(carrier_for(lanes[k], clocks, seed * 100 + k));
+  params.reference = 0;
+  params.esn0_db = esn0_db;
+  params.seed = seed;
+  return params;
+}
+
+double carrier_esn0(const ChannelParams &params, int k) {
+  const CarrierParams &ref = params.carriers[params.reference];
+  return params.esn0_db + 10 * std::log10(ref.symbol_rate / params.carriers[k].symbol_rate) +
+         params.carriers[k].level_db - ref.level_db;
+}
+
+std::vector<CarrierSettings> settings_for(const ChannelParams &params) {
+  std::vector<CarrierSettings> all;
+  for (const CarrierParams &c : params.carriers) {
+    CarrierPlan plan;
+    plan.symbol_rate = c.symbol_rate;
+    plan.frequency = c.frequency;
+    plan.rolloff = c.rolloff;
+    plan.carriers = int(params.carriers.size());
+    plan.frame_symbols = sir::frame_symbols(c.default_frame.fields);
+    all.push_back(compute_settings(plan));
+  }
+  return all;
+}
+
+// The plan rules of the register file, so that a refusal is the design's fault
+void check_plan(const std::vector<CarrierSettings> &settings) {
+  long weight = 0, credits = 0;
+  double rate = 0;
+  for (const CarrierSettings &s : settings)
+    if (s.enable) {
+      weight += (65536 + s.ratio - 1) / s.ratio;
+      credits += s.credit;
+      rate += sir::kSampleRate / (2.0 * s.ratio);
+    }
+  if (weight > long(SIR_RF_RATE_LIMIT) || credits > 64)
+    throw TestFailure(format("test plan outside the limits: weight %ld, credits %ld", weight, credits));
+  std::printf("  plan: %.2f MS/s filtered, rate weight %ld of %ld, %ld credits\n", rate / 1e6, weight,
+              long(SIR_RF_RATE_LIMIT), credits);
+}
+
+void bring_up(Bench &bench, const std::vector<CarrierSettings> &settings, bool steering) {
+  bench.reset(8);
+  bench.run(16);
+  set_steering(bench, steering);
+  for (size_t k = 0; k < settings.size(); ++k)
+    if (!configure_carrier(bench, int(k), settings[k])) bench.error(format("restart of carrier %ld refused", long(k)));
+}
+
+// Frames whose last symbol was sent at least margin symbols before the carrier's current time
+std::vector<FrameRecord> finished(sir::CarrierSource &source, double margin_symbols, double after_symbol = -1) {
+  std::vector<FrameRecord> done;
+  for (const FrameRecord &r : source.frames())
+    if (double(r.first_symbol) > after_symbol &&
+        double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin_symbols < source.symbol_time())
+      done.push_back(r);
+  return done;
+}
+
+double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
+
+int closed_frames(const Scoreboard &board, int k) {
+  int count = 0;
+  for (const OutFrame &f : board.frames(k)) count += f.closed && !f.truncated;
+  return count;
+}
+
+void carry_errors(Bench &bench, std::vector<std::string> &failures, const char *run) {
+  if (bench.errors()) failures.push_back(std::string(run) + ": " + std::to_string(bench.errors()) +
+                                         " errors, first: " + bench.first_error());
+}
+
+void fail_on(const std::vector<std::string> &failures) {
+  if (failures.empty()) return;
+  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
+  throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
+}
+
+// ----------------------------------------------------------------------------
+// Beat streams per TDEST
+// ----------------------------------------------------------------------------
+struct Streams {
+  std::vector<Beat> beats[kCarriers];
+};
+
+void attach(Bench &bench, Scoreboard &board, Streams &streams, std::function<void(const Beat &)> extra = nullptr) {
+  bench.sink().on_beat = [&board, &streams, extra](const Beat &beat) {
+    streams.beats[beat.dest & 15].push_back(beat);
+    board.on_beat(beat);
+    if (extra) extra(beat);
+  };
+}
+
+// Empty when the first stream is a prefix of the second (or equal when exact)
+std::string compare_beats(const std::vector<Beat> &first, const std::vector<Beat> &second, bool exact,
+                          const char *first_name, const char *second_name) {
+  const size_t n = std::min(first.size(), second.size());
+  long frame = -1, in_frame = 0;
+  for (size_t i = 0; i < n; ++i) {
+    const Beat &a = first[i], &b = second[i];
+    if (sir::unpack_tuser(a.user).sof) {
+      ++frame;
+      in_frame = 0;
+    }
+    if (a.data != b.data || a.user != b.user || a.last != b.last) {
+      char text[320];
+      std::snprintf(text, sizeof text,
+                    "beat %zu (frame %ld, beat %ld) differs, %s/%s: data %016llx/%016llx tuser %08x/%08x tlast %d/%d "
+                    "at clocks %llu/%llu",
+                    i, frame, in_frame, first_name, second_name, (unsigned long long)a.data, (unsigned long long)b.data, a.user, b.user,
+                    int(a.last), int(b.last), (unsigned long long)a.cycle, (unsigned long long)b.cycle);
+      return text;
+    }
+    ++in_frame;
+  }
+  if (second.size() < first.size() || (exact && second.size() != first.size())) {
+    const Beat &next = second.size() < first.size() ? first[n] : second[n];
+    return std::string(second_name) + " run delivered " + std::to_string(second.size()) + " beats, " + first_name +
+           " run " + std::to_string(first.size()) + ", first unmatched beat at clock " + std::to_string(next.cycle) +
+           " of the " + (second.size() < first.size() ? first_name : second_name) + " run";
+  }
+  return "";
+}
+
+void expect_no_overflow(Bench &bench, int carrier) {
+  uint32_t overflows = read_counter(bench, carrier, Counter::kOverflow);
+  uint32_t sticky = bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_STICKY));
+  if (overflows || (sticky & kStickyOvf))
+    bench.error(format("carrier %ld: OVF counter %ld, sticky 0x%02lx under an accepted plan", carrier, overflows, sticky));
+}
+
+// ----------------------------------------------------------------------------
+// Per-carrier isolation
+// ----------------------------------------------------------------------------
+// Steering is off, so each subject's beats must not depend on the other 15
+// carriers. The feed is the same in every run and only the ENABLE bits of the
+// others change. The APB traffic is the same too, so every restart falls on
+// the same sample. Each alone run is shorter than the shared run, so its beats
+// must be a prefix of the shared run's beats.
+Register isolation("top_multi_isolation", [] {
+  const auto lanes = mixed_plan();
+  const int subjects[3] = {0, 2, 3};
+  uint64_t alone_clocks[3];
+  uint64_t longest = 0;
+  for (int s = 0; s < 3; ++s) {
+    alone_clocks[s] = frame_clocks(lanes[subjects[s]].rate, 4.5) + 8000;
+    longest = std::max(longest, alone_clocks[s]);
+  }
+  const uint64_t shared_clocks = longest + kDrainClocks;
+  const ChannelParams params = channel_for(lanes, shared_clocks, 701, 18);
+  const std::vector<CarrierSettings> all = settings_for(params);
+  check_plan(all);
+  std::vector<std::string> failures;
+
+  Streams shared;
+  {
+    sir::Channel channel(params);
+    Bench bench("top_multi_isolation shared", kRandSeed, shared_clocks + 30000);
+    Scoreboard board(bench);
+    attach(bench, board, shared);
+    bench.set_channel(&channel);
+    bring_up(bench, all, false);
+    bench.run(shared_clocks - bench.cycle());
+    for (int k = 0; k < kCarriers; ++k) expect_no_overflow(bench, k);
+    for (int s = 0; s < 3; ++s) print_carrier_status(bench, subjects[s]);
+    carry_errors(bench, failures, "shared run");
+  }
+
+  for (int s = 0; s < 3; ++s) {
+    const int k = subjects[s];
+    std::vector<CarrierSettings> alone = all;
+    for (int j = 0; j < kCarriers; ++j) alone[j].enable = j == k;
+    Streams own;
+    const std::string run = "alone run of carrier " + std::to_string(k);
+    sir::Channel channel(params);
+    Bench bench("top_multi_isolation " + run, kRandSeed, alone_clocks[s] + 30000);
+    Scoreboard board(bench);
+    attach(bench, board, own);
+    bench.set_channel(&channel);
+    bring_up(bench, alone, false);
+    bench.run(alone_clocks[s] - bench.cycle());
+    print_carrier_status(bench, k);
+    carry_errors(bench, failures, run.c_str());
+
+    for (int j = 0; j < kCarriers; ++j)
+      if (j != k && !own.beats[j].empty()) failures.push_back(run + ": beats on disabled carrier " + std::to_string(j));
+    if (closed_frames(board, k) == 0) failures.push_back(run + ": no complete frame delivered");
+    if (own.beats[k].empty()) {
+      failures.push_back(run + ": no beat delivered, so nothing was compared");
+      continue;
+    }
+    std::string diff = compare_beats(own.beats[k], shared.beats[k], false, "alone", "shared");
+    std::printf("  carrier %d: %zu beats alone, %zu shared%s\n", k, own.beats[k].size(), shared.beats[k].size(),
+                diff.empty() ? ", alone run is a prefix of the shared run" : "");
+    if (!diff.empty()) failures.push_back("carrier " + std::to_string(k) + " alone against shared: " + diff);
+  }
+  fail_on(failures);
+});
+
+// ----------------------------------------------------------------------------
+// Head-of-line blocking
+// ----------------------------------------------------------------------------
+// Carrier 0 is given the largest timing step, so it produces symbols faster
+// than issue takes them (56 against 53 Msym/s) and its symbol queue stays
+// full. Its header wait is at the maximum as well. The 15 others run at
+// 398.4 MS/s in total and must lose nothing.
+Register head_of_line("top_multi_hol_full_queue", [] {
+  const auto lanes = mixed_plan();
+  const uint64_t clocks = frame_clocks(12.5e6, 4.5) + 8000;
+  const ChannelParams params = channel_for(lanes, clocks, 711, 18);
+  std::vector<CarrierSettings> all = settings_for(params);
+  check_plan(all);
+  all[0].timing_step = (1u << 26) - 1;
+  all[0].header_timeout = 65535;
+
+  sir::Channel channel(params);
+  Bench bench("top_multi_hol_full_queue", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, all, true);
+  bench.run(clocks - bench.cycle());
+
+  const uint32_t victim = read_counter(bench, 0, Counter::kOverflow);
+  std::printf("  carrier 0 overflows: %u\n", victim);
+  if (victim == 0) bench.error("carrier 0 never overflowed, so its queue was never full and the case was not reached");
+  for (int k = 1; k < kCarriers; ++k) expect_no_overflow(bench, k);
+
+  // the fast carriers must deliver every frame after the first
+  const int needed[4] = {0, 8, 4, 1};
+  for (int k = 1; k < kCarriers; ++k) {
+    const double rate = params.carriers[k].symbol_rate;
+    auto sent = finished(channel.carrier(k), latency_symbols(rate));
+    CheckOptions o;
+    o.esn0_db = carrier_esn0(params, k);
+    o.min_frames = k < 4 ? needed[k] : 0;
+    CarrierResult r = board.check_carrier(k, sent, o);
+    if (k < 4) {
+      print_carrier_status(bench, k);
+      std::printf("  carrier %d: %d frames checked, %ld bit errors in %ld bits\n", k, r.frames_checked, r.bit_errors,
+                  r.bits);
+    }
+  }
+  print_carrier_status(bench, 0);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// Restart under traffic
+// ----------------------------------------------------------------------------
+// Carrier 0 is restarted three times at seeded random clocks, twice back to
+// back and once while one of its frames is on the stream. The other carriers
+// are compared beat for beat with a run without restarts, steering off. Both
+// runs stop the feed after the same number of samples and drain.
+struct RestartTrace {
+  std::vector<uint64_t> edges;  // clock edge of every accepted restart pulse
+  bool open = false;            // carrier 0 has a frame open on the stream
+  bool check_next = false;
+  bool open_at_restart = false;
+  std::vector<std::string> problems;
+  std::unique_ptr<Scoreboard> after;  // beats of carrier 0 after the last restart
+  bool feeding = false;
+};
+
+Register restart_traffic("top_multi_restart_under_traffic", [] {
+  const auto lanes = mixed_plan();
+  const uint64_t planned = 190000;
+  const ChannelParams params = channel_for(lanes, planned, 721, 18);
+  const std::vector<CarrierSettings> all = settings_for(params);
+  check_plan(all);
+  std::vector<std::string> failures;
+  std::mt19937_64 rng(7211);
+
+  Streams restarted;
+  uint64_t samples = 0;
+  {
+    sir::Channel channel(params);
+    Bench bench("top_multi_restart_under_traffic restarted", kRandSeed, planned + 60000);
+    Scoreboard board(bench);
+    RestartTrace trace;
+    trace.after.reset(new Scoreboard(bench));
+    attach(bench, board, restarted, [&trace](const Beat &beat) {
+      if ((beat.dest & 15) != 0) return;
+      const sir::Tuser user = sir::unpack_tuser(beat.user);
+      if (!trace.edges.empty() && trace.check_next && beat.cycle > trace.edges.back()) {
+        trace.check_next = false;
+        if (trace.open_at_restart && !(user.trunc && beat.last))
+          trace.problems.push_back(format("first beat after the restart at clock %ld is not a terminator although a "
+                                          "frame was open (tuser 0x%08lx)",
+                                          long(trace.edges.back()), long(beat.user)));
+        if (!trace.open_at_restart && !user.sof)
+          trace.problems.push_back(format("first beat after the restart at clock %ld does not start a frame "
+                                          "(tuser 0x%08lx)",
+                                          long(trace.edges.back()), long(beat.user)));
+      }
+      if (trace.edges.size() == 4 && beat.cycle > trace.edges.back() && user.sof) trace.feeding = true;
+      if (trace.feeding) trace.after->on_beat(beat);
+      if (user.sof) trace.open = true;
+      if (beat.last) trace.open = false;
+    });
+    bench.set_channel(&channel);
+    bring_up(bench, all, false);
+
+    auto restart = [&](const char *why) {
+      const uint64_t requested = bench.cycle();
+      ApbResult r = bench.access(true, SIR_RF_RESTART, SIR_RF_RESTART_GO_MASK | 0u);
+      const uint64_t edge = bench.cycle() - 1;
+      if (r.slverr) trace.problems.push_back(std::string("restart refused: ") + why);
+      // the open state is taken again at the edge, beats up to it belong to the old generation
+      trace.open_at_restart = trace.open;
+      trace.check_next = true;
+      if (!trace.edges.empty() && edge - trace.edges.back() < kRestartGuard)
+        trace.problems.push_back(format("restart pulses %ld clocks apart, guard is %ld", long(edge - trace.edges.back()),
+                                        long(kRestartGuard)));
+      trace.edges.push_back(edge);
+      std::printf("  restart (%s) requested at %llu, pulse at %llu, frame open %d\n", why, (unsigned long long)requested,
+                  (unsigned long long)edge, int(trace.open_at_restart));
+    };
+    trace.edges.push_back(0);  // the configuration restart, long before
+
+    // two restarts back to back at a random clock
+    bench.run(40000 + rng() % 8000 - bench.cycle());
+    restart("random clock");
+    restart("back to back");
+
+    // a third restart while a frame of carrier 0 is on the stream
+    const uint64_t limit = bench.cycle() + frame_clocks(50e6, 5);
+    while (!trace.open && bench.cycle() < limit) bench.run(1);
+    if (!trace.open) trace.problems.push_back("carrier 0 delivered nothing after the first two restarts");
+    bench.run(rng() % 400);
+    restart("frame on the stream");
+    const uint64_t last_edge = trace.edges.back();
+
+    // the third frame after the restart must be delivered, and the one after it
+    bench.run(frame_clocks(50e6, 7) + 8000);
+    samples = bench.cycle();
+    bench.set_sample_enable(false);
+    bench.run(kDrainClocks);
+
+    // carrier 0 after its last restart
+    const uint32_t state = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_CSTATUS));
+    const uint32_t generation = (state & SIR_RF_CSTATUS_GEN_MASK) >> SIR_RF_CSTATUS_GEN_LSB;
+    if (generation != 0) bench.error(format("carrier 0 generation %ld after four restarts, expected 0", generation));
+    const uint32_t truncations = read_counter(bench, 0, Counter::kTrunc);
+    if (truncations) bench.error(format("TRUNC counter of carrier 0 is %ld, restart terminators are not counted", truncations));
+    const double rate = params.carriers[0].symbol_rate;
+    const double restart_symbol = double(last_edge) * rate / sir::kSampleRate;
+    auto sent = finished(channel.carrier(0), latency_symbols(rate), restart_symbol);
+    CheckOptions o;
+    o.esn0_db = carrier_esn0(params, 0);
+    o.min_frames = 2;
+    CarrierResult r = trace.after->check_carrier(0, sent, o);
+    std::printf("  carrier 0 after the last restart: %d frames checked, %ld bit errors in %ld bits\n",
+                r.frames_checked, r.bit_errors, r.bits);
+    for (const std::string &p : trace.problems) bench.error(p);
+    for (int k = 0; k < kCarriers; ++k) expect_no_overflow(bench, k);
+    print_carrier_status(bench, 0);
+    carry_errors(bench, failures, "restarted run");
+  }
+
+  Streams reference;
+  {
+    sir::Channel channel(params);
+    Bench bench("top_multi_restart_under_traffic reference", kRandSeed, samples + 40000);
+    Scoreboard board(bench);
+    attach(bench, board, reference);
+    bench.set_channel(&channel);
+    bring_up(bench, all, false);
+    bench.run(samples - bench.cycle());
+    bench.set_sample_enable(false);
+    bench.run(kDrainClocks);
+    for (int k = 0; k < kCarriers; ++k) expect_no_overflow(bench, k);
+    carry_errors(bench, failures, "reference run");
+  }
+
+  int compared = 0;
+  for (int k = 1; k < kCarriers; ++k) {
+    std::string diff = compare_beats(reference.beats[k], restarted.beats[k], true, "reference", "restarted");
+    if (!diff.empty()) failures.push_back("carrier " + std::to_string(k) + " with restarts of carrier 0: " + diff);
+    else if (!reference.beats[k].empty())
+      std::printf("  carrier %d: %zu beats identical in both runs\n", k, reference.beats[k].size());
+    compared += !reference.beats[k].empty();
+  }
+  std::printf("  %d other carriers delivered beats and were compared\n", compared);
+  if (compared == 0) failures.push_back("no other carrier delivered a beat, so nothing was compared");
+  fail_on(failures);
+});
+
+// ----------------------------------------------------------------------------
+// Output stall with every credit in use
+// ----------------------------------------------------------------------------
+// Sixteen carriers at four pages each hold the whole buffer. Long stalls cut
+// frames, and the short releases between them free only a page or two per
+// carrier, often while a terminator is still pending.
+struct Phase {
+  uint64_t stall;
+  uint64_t release;
+};
+
+Register stall_credits("top_multi_output_stall", [] {
+  const auto lanes = even_plan();
+  const uint64_t settle = frame_clocks(12.5e6, 3.5);
+  const Phase phases[] = {{30000, 200}, {20000, 600}, {20000, 40}, {20000, 1500}, {25000, 300}, {15000, 33}};
+  uint64_t clocks = settle + 60000 + kDrainClocks;
+  for (const Phase &p : phases) clocks += p.stall + p.release;
+  const ChannelParams params = channel_for(lanes, clocks, 731, 18);
+  const std::vector<CarrierSettings> all = settings_for(params);
+  check_plan(all);
+
+  sir::Channel channel(params);
+  Bench bench("top_multi_output_stall", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, all, true);
+  bench.run(settle - bench.cycle());
+
+  ReadyPattern low;
+  low.kind = ReadyPattern::kRandom;
+  low.probability = 0;
+  for (const Phase &p : phases) {
+    bench.sink().set_pattern(low);
+    bench.run(p.stall);
+    bench.sink().set_pattern(ReadyPattern());
+    bench.run(p.release);
+  }
+  bench.run(60000);
+  bench.set_sample_enable(false);
+  bench.run(kDrainClocks);
+
+  long seen_total = 0, dropped_total = 0;
+  for (int k = 0; k < kCarriers; ++k) {
+    const double rate = params.carriers[k].symbol_rate;
+    auto sent = finished(channel.carrier(k), latency_symbols(rate));
+    CheckOptions o;
+    o.esn0_db = carrier_esn0(params, k);
+    o.allow_truncation = true;
+    o.min_frames = 1;
+    board.check_carrier(k, sent, o);
+
+    // a frame may be open only while its last symbols are still on the way
+    const auto &frames = board.frames(k);
+    for (size_t n = 0; n < frames.size(); ++n) {
+      if (frames[n].closed) continue;
+      if (n + 1 < frames.size()) bench.error(format("carrier %ld: frame %ld left open before the next", k, long(n)));
+      for (const FrameRecord &r : sent)
+        if (r.header == frames[n].first.header)
+          bench.error(format("carrier %ld: frame with stream id %ld finished upstream but is open on the stream", k,
+                             long(r.header & 127)));
+    }
+
+    // terminators seen, frames missing after the first delivered one
+    long seen = 0, closed = 0;
+    for (const OutFrame &f : frames) {
+      seen += f.truncated;
+      closed += f.closed && !f.truncated;
+    }
+    long missing = 0;
+    if (!frames.empty()) {
+      size_t first = sent.size();
+      for (size_t n = 0; n < sent.size(); ++n)
+        if (sent[n].header == frames.front().first.header) first = n;
+      for (size_t n = first; n < sent.size(); ++n) {
+        bool found = false;
+        for (const OutFrame &f : frames) found |= f.first.header == sent[n].header;
+        missing += !found;
+      }
+    }
+    const uint32_t counted = read_counter(bench, k, Counter::kTrunc);
+    const uint32_t delivered = read_counter(bench, k, Counter::kFrames);
+    const uint32_t sticky = bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_STICKY));
+    if (long(counted) < seen || long(counted) > seen + missing)
+      bench.error(format("carrier %ld: TRUNC counter %ld, %ld terminators seen, %ld frames missing", k, counted, seen,
+                         missing));
+    if (counted && !(sticky & kStickyTrunc)) bench.error(format("carrier %ld: truncations without the sticky bit", k));
+    if (long(delivered) != closed)
+      bench.error(format("carrier %ld: FRAMES counter %ld, stream closed %ld whole frames", k, delivered, closed));
+    std::printf("  carrier %2d: %3zu frames, %ld truncated on the stream, TRUNC %u, %ld missing\n", k, frames.size(),
+                seen, counted, missing);
+    seen_total += seen;
+    dropped_total += long(counted) - seen;
+  }
+  std::printf("  %ld terminators, %ld frames dropped whole\n", seen_total, dropped_total);
+  if (seen_total == 0) bench.error("the stalls truncated no frame, so the case was not reached");
+  for (int k = 0; k < kCarriers; ++k) expect_no_overflow(bench, k);
+  bench.expect_no_errors();
+});
+
+}  // namespace
+}  // namespace tb

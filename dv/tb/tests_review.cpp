@@ -1,0 +1,368 @@
+// ============================================================================
+// tests_review.cpp : directed tests of the second design review
+// ============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "regmap.h"
+#include "scoreboard.h"
+#include "settings.h"
+#include "sir_channel.h"
+#include "sir_demod_regs.h"
+#include "sir_refmodel.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+using sir::CarrierParams;
+using sir::ChannelParams;
+using sir::FrameRecord;
+using sir::FrameSpec;
+
+constexpr uint64_t kRandSeed = 2;
+constexpr uint64_t kPollClocks = 500;
+
+enum State { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4, kReacquire = 5 };
+
+const char *state_name(uint32_t state) {
+  static const char *names[8] = {"search", "acquire", "frame lock", "track", "hold", "reacquire", "6", "7"};
+  return names[state & 7];
+}
+
+std::string format(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0) {
+  char text[256];
+  std::snprintf(text, sizeof text, pattern, a, b, c, d);
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// One carrier
+// ----------------------------------------------------------------------------
+struct Link {
+  double rate = 50e6;
+  double frequency = 31.25e6;
+  int modulation = sir::kQpsk;
+  int rolloff = 3;
+  double offset = 0.001;  // share of the symbol rate
+  int frames = 8;
+  uint64_t seed = 1;
+};
+
+CarrierParams carrier_for(const Link &link) {
+  CarrierParams c;
+  c.symbol_rate = link.rate;
+  c.frequency = link.frequency;
+  c.rolloff = link.rolloff;
+  c.freq_offset = link.offset * link.rate;
+  c.phase = 0.4 + 0.23 * double(link.seed % 11);
+  c.seed = link.seed;
+  for (int n = 0; n < link.frames; ++n) {
+    FrameSpec f;
+    f.fields.modulation = link.modulation;
+    f.fields.code = n & 7;
+    f.fields.stream = n & 127;
+    c.frames.push_back(f);
+  }
+  c.default_frame = c.frames.back();
+  c.default_frame.fields.stream = 127;
+  return c;
+}
+
+CarrierSettings settings_for(const CarrierParams &c) {
+  CarrierPlan plan;
+  plan.symbol_rate = c.symbol_rate;
+  plan.frequency = c.frequency;
+  plan.rolloff = c.rolloff;
+  plan.carriers = 1;
+  plan.frame_symbols = sir::frame_symbols(c.default_frame.fields);
+  for (const FrameSpec &f : c.frames) plan.frame_symbols = std::max(plan.frame_symbols, sir::frame_symbols(f.fields));
+  return compute_settings(plan);
+}
+
+// first SOF symbol of frame n
+long frame_start(const CarrierParams &c, int n) {
+  long symbol = 0;
+  for (int k = 0; k <= n; ++k) {
+    const FrameSpec &f = k < int(c.frames.size()) ? c.frames[k] : c.default_frame;
+    symbol += f.gap_before;
+    if (k < n) symbol += sir::frame_symbols(f.fields);
+  }
+  return symbol;
+}
+
+double symbol_seconds(const CarrierParams &c, double symbol) { return symbol / c.symbol_rate; }
+uint64_t symbol_clock(const CarrierParams &c, double symbol) {
+  return uint64_t(symbol_seconds(c, symbol) * sir::kSampleRate);
+}
+
+void bring_up(Bench &bench, const CarrierSettings &settings) {
+  bench.reset(8);
+  bench.run(16);
+  set_steering(bench, true);
+  if (!configure_carrier(bench, 0, settings)) bench.error("carrier plan refused");
+}
+
+// Frames sent between two symbol positions whose last symbol is margin symbols old
+std::vector<FrameRecord> frames_between(sir::CarrierSource &source, double from_symbol, double to_symbol,
+                                        double margin) {
+  std::vector<FrameRecord> out;
+  for (const FrameRecord &r : source.frames()) {
+    const double end = double(r.first_symbol + sir::frame_symbols(r.spec.fields));
+    if (double(r.first_symbol) >= from_symbol && end <= to_symbol && end + margin < source.symbol_time())
+      out.push_back(r);
+  }
+  return out;
+}
+
+// the burst and gap positions are computed ahead, so they are checked against the frames sent
+void expect_frame_at(sir::CarrierSource &source, int frame, long symbol) {
+  for (const FrameRecord &r : source.frames())
+    if (r.index == frame && r.first_symbol != symbol)
+      throw TestFailure(format("test setup: frame %ld sent at symbol %ld, planned at %ld", frame, r.first_symbol, symbol));
+}
+
+double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
+
+// Runs while reading the carrier state every kPollClocks
+void run_polled(Bench &bench, uint64_t clocks, const std::function<void(uint32_t)> &seen) {
+  const uint64_t end = bench.cycle() + clocks;
+  while (bench.cycle() < end) {
+    bench.run(std::min(kPollClocks, end - bench.cycle()));
+    seen(bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK);
+  }
+}
+
+void report(Bench &bench, const char *name, const CarrierResult &r) {
+  print_carrier_status(bench, 0);
+  std::printf("  %s: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", name, r.frames_checked, r.bit_errors,
+              r.bits, r.bound);
+}
+
+// ----------------------------------------------------------------------------
+// S2: clipping burst over the SOF and header of a longer frame
+// ----------------------------------------------------------------------------
+// Frame 5 is twice as long as frame 4, and a 5 us burst covers its SOF, its
+// header and 180 data symbols, so the flywheel cannot know where frame 6
+// starts. The carrier must stay locked and deliver frame 6 onwards.
+Register s2("top_review_s2_clip_over_sof", [] {
+  Link link;
+  link.frames = 10;
+  link.seed = 821;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  CarrierParams &c = params.carriers[0];
+  c.frames[5].fields.length = 1;
+  const int hit = 5;
+  const long hit_symbol = frame_start(c, hit);
+  params.esn0_db = 13;
+  params.seed = 822;
+  params.clips.push_back({symbol_seconds(c, hit_symbol - 2), 5e-6});
+  sir::Channel channel(params);
+
+  const uint64_t burst = symbol_clock(c, double(hit_symbol));
+  const uint64_t clocks = symbol_clock(c, double(frame_start(c, link.frames))) + 12000;
+  Bench bench("top_review_s2_clip_over_sof", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, settings_for(c));
+
+  // lock before the burst, kept through it
+  uint32_t before = kSearch;
+  run_polled(bench, burst - bench.cycle(), [&](uint32_t state) { before = state; });
+  if (before != kTrack) bench.error(std::string("carrier in ") + state_name(before) + " at the burst, track not reached");
+  std::vector<uint32_t> lost;
+  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
+    if (state == kSearch || state == kAcquire || state == kReacquire) lost.push_back(state);
+  });
+  if (!lost.empty())
+    bench.error(format("carrier left lock after the burst, first seen in state %ld (%ld polls)", lost.front(),
+                       long(lost.size())));
+  const uint32_t sticky = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_STICKY));
+  if (sticky & SIR_RF_EVT_LOL_MASK) bench.error(format("LOL sticky bit set (STICKY 0x%02lx)", sticky));
+
+  // the hit frame may be lost, every other frame is checked
+  std::vector<FrameRecord> sent;
+  bool hit_delivered = false;
+  for (const FrameRecord &r : frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate))) {
+    for (const OutFrame &f : board.frames(0)) hit_delivered |= r.index == hit && f.first.header == r.header;
+    if (r.index != hit || hit_delivered) sent.push_back(r);
+  }
+  CheckOptions o;
+  o.esn0_db = params.esn0_db;
+  o.min_frames = 5;
+  o.clean_flags = false;
+  CarrierResult r = board.check_carrier(0, sent, o);
+  for (const OutFrame &f : board.frames(0))
+    for (const FrameRecord &s : sent)
+      if (f.first.header == s.header && s.index != hit && s.index != hit - 1 && (f.sat || f.lock_lost))
+        bench.error(format("frame %ld away from the burst carries sat %ld lost-lock %ld", s.index, f.sat, f.lock_lost));
+  expect_frame_at(channel.carrier(0), hit, hit_symbol);
+  std::printf("  burst at clock %llu, frame %d %s\n", (unsigned long long)burst, hit,
+              hit_delivered ? "delivered" : "lost");
+  report(bench, "top_review_s2_clip_over_sof", r);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// S3: carrier gone for a long time in search
+// ----------------------------------------------------------------------------
+// The carrier at a 3% offset vanishes after frame 3 and stays away through
+// loss of lock, reacquire and four dwells of search on noise, then returns
+// mid-frame with a new phase. It must be delivered again from the third
+// frame after its return.
+Register s3("top_review_s3_vanish_in_search", [] {
+  Link link;
+  link.offset = 0.03;
+  link.frames = 40;
+  link.seed = 831;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  CarrierParams &c = params.carriers[0];
+  CarrierSettings s = settings_for(c);
+  s.lock_loss_timer = 1500;
+  s.reacquire_timer = 1200;
+  const long gone_symbol = frame_start(c, 4);
+  const double away = double(s.lock_loss_timer + s.reacquire_timer + 4 * s.settle_timeout);
+  const double back_symbol = double(gone_symbol) + away;
+  c.absent.push_back({symbol_seconds(c, double(gone_symbol)), symbol_seconds(c, away)});
+  params.esn0_db = 13;
+  params.seed = 832;
+  sir::Channel channel(params);
+
+  const int after_frames = 6;
+  const uint64_t back = symbol_clock(c, back_symbol);
+  const uint64_t clocks = back + symbol_clock(c, double(after_frames * sir::frame_symbols(c.frames[0].fields))) + 12000;
+  Bench bench("top_review_s3_vanish_in_search", kRandSeed, clocks + 40000);
+  Scoreboard before_board(bench);
+  Scoreboard after_board(bench);
+  bool late_frame = false;
+  bench.sink().on_beat = [&](const Beat &beat) {
+    if (sir::unpack_tuser(beat.user).sof) late_frame = beat.cycle > back;
+    if (late_frame) after_board.on_beat(beat);
+    else before_board.on_beat(beat);
+  };
+  bench.set_channel(&channel);
+  bring_up(bench, s);
+
+  long searching = 0;
+  uint32_t at_gone = kSearch;
+  run_polled(bench, symbol_clock(c, double(gone_symbol)) - bench.cycle(), [&](uint32_t state) { at_gone = state; });
+  run_polled(bench, back - bench.cycle(), [&](uint32_t state) { searching += state == kSearch || state == kAcquire; });
+  if (at_gone != kTrack) bench.error(std::string("carrier in ") + state_name(at_gone) + " when it vanished, not track");
+  const long polls = long(symbol_clock(c, away) / kPollClocks);
+  std::printf("  away %.0f symbols, in search at %ld of %ld polls\n", away, searching, polls);
+  if (searching * 4 < polls) bench.error(format("carrier in search at only %ld of %ld polls while away", searching, polls));
+  run_polled(bench, clocks - bench.cycle(), [](uint32_t) {});
+
+  expect_frame_at(channel.carrier(0), 4, gone_symbol);
+  const double margin = latency_symbols(link.rate);
+  CheckOptions o;
+  o.esn0_db = params.esn0_db;
+  o.min_frames = 2;
+  auto early = frames_between(channel.carrier(0), 0, double(gone_symbol), margin);
+  CarrierResult r = before_board.check_carrier(0, early, o);
+  report(bench, "before", r);
+  auto late = frames_between(channel.carrier(0), back_symbol, 1e12, margin);
+  o.min_frames = std::max(1, int(late.size()) - 2);
+  r = after_board.check_carrier(0, late, o);
+  std::printf("  %zu frames sent after the return\n", late.size());
+  report(bench, "after the return", r);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// S4: isolated clipped samples on a slow carrier
+// ----------------------------------------------------------------------------
+// One clipped sample every 650 to 750 samples puts at most four flagged pairs
+// in the 80-pair span at R = 16, below SATTH = 16 (six pairs). No symbol may
+// be flagged, so the carrier must acquire and deliver clean frames.
+Register s4("top_review_s4_isolated_clips", [] {
+  Link link;
+  link.rate = 6.5e6;
+  link.frames = 6;
+  link.seed = 841;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  CarrierParams &c = params.carriers[0];
+  params.esn0_db = 13;
+  params.seed = 842;
+  const uint64_t clocks = symbol_clock(c, 4.6 * sir::frame_symbols(c.frames[0].fields)) + 12000;
+  std::mt19937_64 rng(843);
+  for (uint64_t n = 700; n < clocks; n += 650 + rng() % 101)
+    params.clips.push_back({(double(n) - 0.5) / sir::kSampleRate, 1.0 / sir::kSampleRate});
+  sir::Channel channel(params);
+
+  CarrierSettings s = settings_for(c);
+  if (s.ratio != 16 || s.sat_threshold != 16) throw TestFailure("settings differ from the R = 16, SATTH = 16 case");
+  Bench bench("top_review_s4_isolated_clips", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, s);
+  long holds = 0;
+  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) { holds += state == kHold; });
+  std::printf("  %zu isolated clipped samples\n", params.clips.size());
+  if (holds) bench.error(format("carrier seen in hold at %ld polls", holds));
+
+  auto sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
+  CheckOptions o;
+  o.esn0_db = params.esn0_db;
+  o.min_frames = std::max(1, int(sent.size()) - 2);
+  CarrierResult r = board.check_carrier(0, sent, o);
+  const uint32_t skips = read_counter(bench, 0, Counter::kSkip);
+  if (skips) bench.error(format("SKIP counter %ld, data-aided updates were gated", skips));
+  report(bench, "top_review_s4_isolated_clips", r);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// S5: weak carrier next to a neighbour 20 dB stronger
+// ----------------------------------------------------------------------------
+// The neighbour's band starts where the weak carrier's band ends, so the
+// wide search filter admits part of it. Only the weak carrier is configured.
+Register s5("top_review_s5_strong_neighbour", [] {
+  Link weak;
+  weak.frequency = -40e6;
+  weak.offset = 0.01;
+  weak.frames = 10;
+  weak.seed = 851;
+  Link strong = weak;
+  strong.frequency = weak.frequency + (1 + sir::rolloff_value(weak.rolloff)) * weak.rate;
+  strong.offset = 0;
+  strong.modulation = sir::k8psk;
+  strong.seed = 852;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(weak));
+  params.carriers.push_back(carrier_for(strong));
+  params.carriers[1].level_db = 20;
+  params.reference = 0;
+  params.esn0_db = 13;
+  params.seed = 853;
+  sir::Channel channel(params);
+
+  const CarrierParams &c = params.carriers[0];
+  const uint64_t clocks = symbol_clock(c, double(frame_start(c, 9))) + 12000;
+  Bench bench("top_review_s5_strong_neighbour", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, settings_for(c));
+  bench.run(clocks - bench.cycle());
+
+  auto sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
+  CheckOptions o;
+  o.esn0_db = params.esn0_db;
+  o.min_frames = std::max(1, int(sent.size()) - 5);
+  CarrierResult r = board.check_carrier(0, sent, o);
+  std::printf("  neighbour at %+.2f MHz, %zu frames sent\n", strong.frequency / 1e6, sent.size());
+  report(bench, "top_review_s5_strong_neighbour", r);
+  bench.expect_no_errors();
+});
+
+}  // namespace
+}  // namespace tb
