@@ -64,7 +64,7 @@ $(addprefix unit-,$(UNITS)): unit-%: unit-build-%
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 
-test: unit test-top
+test: unit test-model test-top
 
 # ----------------------------------------------------------------------------
 # Synthesis of the full design, timed at the slow corner

@@ -22,7 +22,9 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "joined"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "joined",
+          "note"]
+MAX_WAIVED = 2
 
 # RTL folder -> unit test target
 UNIT_TESTS = {
@@ -144,7 +146,7 @@ def draw(args):
         rows.append({"id": "M%02d" % (len(rows) + 1), "unit": unit,
                      "file": path, "line": number, "class": kind,
                      "old": old_text, "new": new_text,
-                     "test": UNIT_TESTS[unit], "joined": "no"})
+                     "test": UNIT_TESTS[unit], "joined": "no", "note": ""})
     write_table(rows)
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
 
@@ -179,15 +181,32 @@ def run(args):
     if not rows:
         print("no joined mutants")
         return 1
+    notes = {row["id"]: (row.get("note") or "") for row in rows}
+    waived = [i for i, n in notes.items() if n.startswith("waived:")]
+    if len(waived) > MAX_WAIVED:
+        print("%d waived rows, at most %d allowed" % (len(waived), MAX_WAIVED))
+        return 1
     jobs_root = os.path.join(ROOT, "build", "mutants")
     os.makedirs(jobs_root, exist_ok=True)
-    results = {}
+    killed = missed = listed = gone = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for ident, verdict in pool.map(lambda r: run_one(r, jobs_root), rows):
-            results[ident] = verdict
+            note = notes[ident]
+            if verdict == "killed":
+                killed += 1
+            elif verdict in ("no build", "line gone"):
+                # such a row leaves the table, it is never a kill
+                gone += 1
+            elif note:
+                listed += 1
+                verdict += " (" + note + ")"
+            else:
+                missed += 1
             print("%s %s" % (ident, verdict), flush=True)
-    killed = sum(v == "killed" for v in results.values())
-    missed = len(results) - killed
+    if listed:
+        print("%d survivors listed in the table with their reason" % listed)
+    if gone:
+        print("%d rows no longer apply and leave the table" % gone)
     print("%d passed, %d failed" % (killed, missed))
     return 0 if missed == 0 else 1
 

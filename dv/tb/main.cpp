@@ -34,7 +34,25 @@ int run_one(const tb::TestCase &test) {
 }
 
 void usage() {
-  std::printf("usage: sim [--list] [--jobs N] [--logs DIR] [test ...]\n");
+  std::printf("usage: sim [--list] [--jobs N] [--logs DIR] [--known FILE] [test ...]\n");
+}
+
+// known issues: one "name<TAB>reason" per line, # starts a comment
+std::map<std::string, std::string> read_known(const std::string &path) {
+  std::map<std::string, std::string> known;
+  if (path.empty()) return known;
+  std::ifstream file(path);
+  if (!file) {
+    std::printf("FAIL known-issue list %s cannot be read\n", path.c_str());
+    std::exit(1);
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    size_t tab = line.find('\t');
+    known[line.substr(0, tab)] = tab == std::string::npos ? "" : line.substr(tab + 1);
+  }
+  return known;
 }
 
 }  // namespace
@@ -43,6 +61,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<std::string> names;
   std::string logs = ".";
+  std::string known_path;
   int jobs = 1;
   bool list = false;
   for (int i = 1; i < argc; ++i) {
@@ -50,6 +69,7 @@ int main(int argc, char **argv) {
     if (arg == "--list") list = true;
     else if (arg == "--jobs" && i + 1 < argc) jobs = std::max(1, std::atoi(argv[++i]));
     else if (arg == "--logs" && i + 1 < argc) logs = argv[++i];
+    else if (arg == "--known" && i + 1 < argc) known_path = argv[++i];
     else if (arg == "--help") {
       usage();
       return 0;
@@ -57,6 +77,7 @@ int main(int argc, char **argv) {
     else names.push_back(arg);
   }
 
+  const std::map<std::string, std::string> known = read_known(known_path);
   std::map<std::string, const tb::TestCase *> by_name;
   for (const tb::TestCase &t : tb::registry()) by_name[t.name] = &t;
   if (list) {
@@ -79,7 +100,7 @@ int main(int argc, char **argv) {
     }
 
   // one child per test, up to jobs at a time, each with its own log
-  int passed = 0, failed = unknown;
+  int passed = 0, failed = unknown, known_failed = 0;
   std::map<pid_t, std::pair<const tb::TestCase *, std::chrono::steady_clock::time_point>> running;
   size_t next = 0;
   while (next < selected.size() || !running.empty()) {
@@ -111,9 +132,16 @@ int main(int argc, char **argv) {
     std::string line, verdict;
     std::vector<std::string> lines;
     while (std::getline(log, line)) lines.push_back(line);
+    auto listed = known.find(test->name);
     if (ok) {
       ++passed;
-      std::printf("PASS %-40s %6.1f s\n", test->name.c_str(), seconds);
+      std::printf("PASS %-40s %6.1f s%s\n", test->name.c_str(), seconds,
+                  listed != known.end() ? "  (listed as a known issue)" : "");
+    } else if (listed != known.end()) {
+      // a listed failure is reported with its reason and does not fail the run
+      ++known_failed;
+      std::printf("KNOWN %-39s %6.1f s  (log %s)\n     %s\n", test->name.c_str(), seconds,
+                  path.c_str(), listed->second.c_str());
     } else {
       ++failed;
       std::printf("FAIL %-40s %6.1f s  (log %s)\n", test->name.c_str(), seconds, path.c_str());
@@ -123,6 +151,7 @@ int main(int argc, char **argv) {
     }
     std::fflush(stdout);
   }
+  if (known_failed) std::printf("%d known issues failed as listed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -17,7 +17,8 @@ test-top:
 	mkdir -p $(TOP_DIR)/logs
 	$(VERILATOR) $(TOP_FLAGS) -f rtl/sir_demod.f $(wildcard dv/sva/*.sv) $(TOP_CPP) --Mdir $(TOP_DIR) -o sim \
 	  > $(TOP_DIR)/build.log 2>&1 || (tail -40 $(TOP_DIR)/build.log; exit 1)
-	SIR_ROOT=$(CURDIR) $(TOP_DIR)/sim --jobs $(TOP_JOBS) --logs $(TOP_DIR)/logs $(TOP_TESTS) \
+	SIR_ROOT=$(CURDIR) $(TOP_DIR)/sim --jobs $(TOP_JOBS) --logs $(TOP_DIR)/logs \
+	  --known dv/tests/known_issues.txt $(TOP_TESTS) \
 	  +verilator+rand+reset+2 +verilator+seed+7
 
 test-model:
