@@ -11,7 +11,8 @@ that meet on the same state, full queues, errors and resets in mid-operation)
 and recomputed its budgets. Each fault they could show is listed below with
 its fix and the test or run that covers it. A second reading of the plan
 added the cases of section 3. "Not yet covered" means that no test of the
-project exercises the case yet.
+project exercises the case yet. A test marked as a known issue runs in the
+suite and fails, as listed in the README.
 
 2 First Review
 ==============
@@ -36,21 +37,21 @@ The findings of the first review are listed in the following table.
        switch happens at the equalizer output of the first data symbol,
        marked in its tag. A header-wait timeout releases with the frame
        discarded.
-     - @R1@
+     - ``top_header_back_to_back``, ``top_header_wait_timeout``, ``unit-acq`` (barrier)
    * - R2
      - One full symbol queue stalls timing recovery, which stalls the shared
        engine, and every input buffer overflows.
      - Serious
      - A burst of a carrier starts only when its symbol queue has room for
        the most symbols the burst can produce (``acq_room``).
-     - @R2@
+     - ``unit-acq`` (room accounting), ``unit-filter`` (room gating), ``top_multi_hol_full_queue``
    * - R3
      - A weight-4 error with S1 = S3 = 0 raises the register length to 4,
        and a locator cut to four coefficients passes as one correction.
      - Serious
      - The x^4 coefficient is kept. Failure when L > 3, when the degree
        differs from L or from the number of roots in the 36 kept positions.
-     - @R3@
+     - ``unit-header`` (all 325 patterns from galois), ``top_header_three_and_four_errors``, proof ``header``
    * - R4
      - SOF-only derotation leaves 0.44 rad rms at the last header symbol at
        Es/N0 = 4 dB, so the header error rate exceeds 1%.
@@ -58,7 +59,7 @@ The findings of the first review are listed in the following table.
      - In frame lock and track the header is derotated with the tracked
        frequency and the SOF phase. In search and acquire the SOF estimate
        is refined decision-directed over the header.
-     - @R4@
+     - ``unit-frame_sync`` (estimator at 4 dB). The header error rate at 4 dB over 2,000 headers in track is not yet covered.
    * - R5
      - Small retunes were not marked, the marker could be lost by
        decimation, two writers shared one NCO add port, and a retune at
@@ -67,20 +68,20 @@ The findings of the first review are listed in the following table.
      - Every frame-sync retune is marked and ORed through decimation. The
        NCO has two add inputs. The retune is sent after the detected
        frame's header has passed. A settle timeout returns to search.
-     - @R5@
+     - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune). Acquisition at 0, 0.2%, 5% and 10% with two carriers retuning in one clock is not yet covered at the top level.
    * - R6
      - Behind the matched filter at a 10% offset the Gardner detector and
        the SOF correlator lose the band edge, so the first SOF is missed.
      - Serious
      - A wider search filter replaces the RRC in the search state.
-     - @R6@
+     - ``unit-filter`` (search filter sets), ``unit-acq`` (wide select). The 200-trial acquisition run is not yet covered.
    * - R7
      - Nearest-bin RRC selection from 8 bins costs about 0.33 dB for 8PSK at
        roll-off 0.05.
      - Serious
      - RRC taps are interpolated at restart between grid tables, so the
        mismatch costs at most 0.05 dB.
-     - @R7@
+     - ``unit-filter`` (sps midway between grid points), ``tools/gen_filter_tables.py --report`` (0.012 dB). Loss at the top level at such sps is not yet covered.
    * - R8
      - Credits summing past the buffer let a stall empty the free list with
        no carrier over its credit, so frames stay open or mix. A restart
@@ -89,7 +90,7 @@ The findings of the first review are listed in the following table.
      - Credit sums past the buffer are refused. An empty free list counts as
        an exhausted credit. The terminator is a pending flag that needs no
        slot. A restart returns its pages.
-     - @R8@
+     - ``unit-outbuf``, ``unit-regfile`` (credit sums), proofs ``outbuf_pages`` and ``outbuf_frames``, ``top_multi_output_stall``
    * - R9
      - A write-back of the old generation after a restart revives old state,
        and a 2-bit generation can wrap while old items are live.
@@ -98,44 +99,44 @@ The findings of the first review are listed in the following table.
        write-back, and stale ones are dropped. A clear wins in the same
        clock. Restarts of one carrier are held for ``SIR_RESTART_GUARD``
        clocks.
-     - @R9@
+     - restart cases of every unit testbench, ``top_multi_restart_under_traffic``
    * - R10
      - A clipping burst over a pilot block or an SOF rotates the PLL, counts
        false slips or loads a biased frequency.
      - Serious
      - Every data-aided update is gated on the saturation flags of the
        symbols it uses, and each skip is counted.
-     - @R10@
+     - ``unit-carrier``, ``unit-frame_sync`` and ``unit-demapper`` (skips counted), ``top_review_s2_clip_over_sof``. Bursts over a pilot block at the top level are not yet covered.
    * - R11
      - A failed header in track left the barrier and the flywheel undefined.
      - Minor
      - The barrier is released with the frame discarded, carrier recovery
        holds until the next SOF, and the flywheel accepts the next SOF at any
        legal frame end.
-     - @R11@
+     - ``unit-frame_sync`` (failed header, next SOF at a legal frame end)
    * - R12
      - Three carriers at R = 2 and thirteen at R = 34 sum to exactly
        400 MS/s but round-up table entries push the sum past the limit.
      - Minor
      - The limit constant allows for the rounding of 16 entries.
-     - @R12@
+     - ``unit-regfile`` (3 x R = 2 and 13 x R = 34 accepted, 400.19 MS/s refused), ``top_register_map``
    * - R13
      - A full-scale input at 45 degrees needs a 13th bit in the mixer.
      - Minor
      - The product saturates and ORs into the saturation flag.
-     - @R13@
+     - ``unit-mixer`` (45 degree full-scale product clamped and flagged)
    * - R14
      - Header symbols pass the demapper before they are decoded, so their
        noise cannot be measured there.
      - Minor
      - The frame synchronizer measures the header noise from its store.
-     - @R14@
+     - ``unit-frame_sync`` (header noise), ``unit-demapper`` (header variance)
    * - R15
      - A slip found at the next SOF of a frame without pilots comes after
        the frame's TLAST.
      - Minor
      - It is flagged on the next frame and counted.
-     - @R15@
+     - ``unit-carrier`` (slip at an SOF flagged on the next frame)
 
 3 Second Review
 ===============
@@ -159,7 +160,7 @@ The cases of the second reading are listed in the following table.
      - A carrier accepts no new frame until its pending terminator has been
        sent. A frame that starts meanwhile is dropped whole and counted as
        truncated.
-     - @S1@
+     - ``unit-outbuf`` (page freed while a terminator is pending), proof ``outbuf_frames``, ``top_multi_output_stall``
    * - S2
      - A clipping burst over the SOF and header of a frame of unknown length
        leaves the flywheel coasting on the previous length, so every
@@ -167,25 +168,25 @@ The cases of the second reading are listed in the following table.
      - Serious
      - After a lost header the carrier stays locked and accepts an SOF at any
        legal frame end. A miss counts only after the longest frame.
-     - @S2@
+     - ``unit-frame_sync`` (longest-frame rule), ``top_review_s2_clip_over_sof``
    * - S3
      - False SOF detections in search add random retunes that accumulate in
        the steering offset and push the NCO outside the search range.
      - Serious
      - Every entry to search sets the steering offset to zero and marks it
        as a retune.
-     - @S3@
+     - ``unit-acq`` (clear on entry to search), ``unit-mixer`` (clear precedence), ``top_review_s3_vanish_in_search``
    * - S4
      - Isolated clipped samples flag every symbol of a slow carrier, because
        the flag is held for the long filter span, so its loops never run.
      - Serious
      - The engine counts flagged samples over its span and sets the flag only
        above a per-carrier share.
-     - @S4@
+     - ``unit-filter`` (saturation share), ``top_review_s4_isolated_clips``
    * - S5
      - With a neighbour 20 dB stronger at the band edge, the wide search
        filter admits enough of it that no SOF threshold works.
      - Serious
      - When a wide search times out, the matched filter is used for the same
        time, and the two alternate until a header decodes.
-     - @S5@
+     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``
