@@ -4,4 +4,6 @@ rtl/common/sir_fifo.v
 dv/sva/sir_fifo_sva.sv
 dv/sva/sir_cic_sva.sv
 dv/sva/sir_cic_bank_sva.sv
+dv/sva/sir_fifo_formal_sva.sv
+dv/sva/sir_cic_bank_formal_sva.sv
 dv/unit/cic/tb_cic.sv
