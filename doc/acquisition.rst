@@ -273,7 +273,7 @@ Case                                             Checked
 ===============================================  ========================================
 Order, data and sequence numbers                 40 pairs of one carrier
 Eight carriers backlogged                        one symbol every two clocks, round robin
-Two carriers backlogged                          eight clocks per carrier
+Two carriers backlogged                          exactly eight clocks per carrier
 Barrier                                          stops before seq 5, release, stale release
 Room                                             queue count and bursts in flight, stale
                                                  start and end, start and end in one clock,

@@ -38,7 +38,9 @@ module sir_acq_issue (
   localparam integer ADDR_W = SIR_CAR_W + REGION_LOG2;
   localparam integer ENTRY_W = 4 * SW + 2;
   localparam integer COOL_W = 3;
-  localparam [COOL_W-1:0] CAR_GAP = 3'd7;  // one symbol per carrier every 8 clocks
+  // The registered request adds one clock to the count, so a load of 6 gives
+  // exactly one symbol per carrier every 8 clocks.
+  localparam [COOL_W-1:0] CAR_GAP = 3'd6;
 
   input wire clk;
   input wire rst_n;

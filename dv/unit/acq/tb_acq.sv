@@ -391,7 +391,8 @@ module automatic tb_acq;
       first_cycle = cycle;
       wait_drained(2);
       wait_drained(3);
-      check(bad_gap == 0 && last_any - first_cycle >= 8 * 19, $sformatf(
+      check(bad_gap == 0 && last_any - first_cycle >= 8 * 19 && last_any - first_cycle <= 8 * 19 + 8,
+            $sformatf(
             "two carriers: eight clocks per carrier (%0d clocks)", last_any - first_cycle));
     end
 
