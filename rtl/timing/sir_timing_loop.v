@@ -33,6 +33,8 @@ module sir_timing_loop (
   localparam integer TIM_NORM_BASE = 12;
   localparam integer TIM_ERR_GAIN = 10;
   localparam [3:0] TIM_GAIN_OFF = 4'd15;
+  localparam integer TIM_WARM_W = 7;
+  localparam [TIM_WARM_W-1:0] TIM_WARM = 7'd64;  // on-time samples before the loop runs
 
   input wire clk;
   input wire rst_n;
@@ -78,7 +80,7 @@ module sir_timing_loop (
   reg [NC*SW-1:0] prev_i_q;
   reg [NC*SW-1:0] prev_q_q;
   reg [NC-1:0] prev_sat_q;
-  reg [NC-1:0] prev_ok_q;
+  reg [NC*TIM_WARM_W-1:0] warm_q;
   reg [NC*SW-1:0] mid_i_q;
   reg [NC*SW-1:0] mid_q_q;
   reg [NC-1:0] mid_sat_q;
@@ -92,15 +94,17 @@ module sir_timing_loop (
   wire signed [SW-1:0] y_q_s13 = out_q_s13;
   wire signed [SW:0] diff_i_s13 = y_i_s13 - prev_i_s13;
   wire signed [SW:0] diff_q_s13 = y_q_s13 - prev_q_s13;
+  wire [TIM_WARM_W-1:0] warm_s13 = warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
+  wire               warmed_s13 = (warm_s13 == TIM_WARM);
   wire               frozen_s13 = out_sat_s13 || prev_sat_q[out_car_s13] ||
-                                  mid_sat_q[out_car_s13] || !prev_ok_q[out_car_s13];
+                                  mid_sat_q[out_car_s13] || !warmed_s13;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_i_q   <= {NC * SW{1'b0}};
       prev_q_q   <= {NC * SW{1'b0}};
       prev_sat_q <= {NC{1'b0}};
-      prev_ok_q  <= {NC{1'b0}};
+      warm_q     <= {NC * TIM_WARM_W{1'b0}};
       mid_i_q    <= {NC * SW{1'b0}};
       mid_q_q    <= {NC * SW{1'b0}};
       mid_sat_q  <= {NC{1'b0}};
@@ -109,7 +113,9 @@ module sir_timing_loop (
         prev_i_q[out_car_s13*SW+:SW] <= out_i_s13;
         prev_q_q[out_car_s13*SW+:SW] <= out_q_s13;
         prev_sat_q[out_car_s13]      <= out_sat_s13;
-        prev_ok_q[out_car_s13]       <= 1'b1;
+        if (!warmed_s13) begin
+          warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W] <= warm_s13 + 1'b1;
+        end
       end
       if (live_s13 && !out_ontime_s13) begin
         mid_i_q[out_car_s13*SW+:SW] <= out_i_s13;
@@ -120,7 +126,7 @@ module sir_timing_loop (
         prev_i_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
         prev_q_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
         prev_sat_q[rf_restart_car]      <= 1'b0;
-        prev_ok_q[rf_restart_car]       <= 1'b0;
+        warm_q[rf_restart_car*TIM_WARM_W+:TIM_WARM_W] <= {TIM_WARM_W{1'b0}};
         mid_i_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
         mid_q_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
         mid_sat_q[rf_restart_car]       <= 1'b0;
@@ -243,23 +249,14 @@ module sir_timing_loop (
   wire [PW-1:0] avg_next_s16 = (avg_s16 == {PW{1'b0}}) ? pwr_s16 :
                                avg_s16 - (avg_s16 >> TIM_PWR_SHIFT) + (pwr_s16 >> TIM_PWR_SHIFT);
 
-  // leading one of the average power
-  reg [4:0] lead_s16;
-  integer b;
-  always @(*) begin
-    lead_s16 = 5'd0;
-    for (b = 0; b < PW; b = b + 1) begin
-      if (avg_s16[b]) begin
-        lead_s16 = b[4:0];
-      end
-    end
-  end
+  // gain shifts ahead of the normalization
+  localparam integer WW = 2 * SW + 2 + TIM_ERR_GAIN;
 
-  // normalization and gain shifts
+  wire signed [WW-1:0] wide_s16 = {ted_s16, {TIM_ERR_GAIN{1'b0}}};
+
   wire [SIR_CFG_W-1:0] cfg_s16 = rf_cfg[car_s16*SIR_CFG_W+:SIR_CFG_W];
   wire [3:0] kp_s16 = cfg_s16[SIR_CFG_TIM_KP_LSB+:4];
   wire [3:0] ki_s16 = cfg_s16[SIR_CFG_TIM_KI_LSB+:4];
-  wire [4:0] norm_sh_s16 = (lead_s16 > TIM_NORM_BASE[4:0]) ? (lead_s16 - TIM_NORM_BASE[4:0]) : 5'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,9 +275,9 @@ module sir_timing_loop (
   reg        [SIR_CAR_W-1:0] car_s17;
   reg        [SIR_GEN_W-1:0] gen_s17;
   reg        [TIM_SYM_W-1:0] sym_s17;
-  reg signed [     2*SW+1:0] ted_s17;
-  reg        [          5:0] shift_p_s17;
-  reg        [          5:0] shift_i_s17;
+  reg signed [       WW-1:0] prop_kp_s17;
+  reg signed [       WW-1:0] inc_ki_s17;
+  reg        [       PW-1:0] avg_s17;
   reg                        off_p_s17;
   reg                        off_i_s17;
 
@@ -296,9 +293,9 @@ module sir_timing_loop (
     car_s17     <= car_s16;
     gen_s17     <= gen_s16;
     sym_s17     <= sym_s16;
-    ted_s17     <= ted_s16;
-    shift_p_s17 <= {1'b0, norm_sh_s16} + {2'b00, kp_s16};
-    shift_i_s17 <= {1'b0, norm_sh_s16} + {2'b00, ki_s16};
+    prop_kp_s17 <= wide_s16 >>> kp_s16;
+    inc_ki_s17  <= wide_s16 >>> ki_s16;
+    avg_s17     <= clip_s16 ? avg_s16 : avg_next_s16;
     off_p_s17   <= frozen_s16 || (kp_s16 == TIM_GAIN_OFF);
     off_i_s17   <= frozen_s16 || (ki_s16 == TIM_GAIN_OFF);
   end
@@ -306,7 +303,6 @@ module sir_timing_loop (
   // ==========================================================================
   // Stage s17: proportional and integral terms
   // ==========================================================================
-  localparam integer WW = 2 * SW + 2 + TIM_ERR_GAIN;
   localparam integer TW = CW + 1;
   localparam signed [31:0] TERM_MAX_INT = 2 * TIM_CORR_MAX;
   localparam signed [31:0] TERM_MIN_INT = -2 * TIM_CORR_MAX;
@@ -326,9 +322,23 @@ module sir_timing_loop (
     end
   endfunction
 
-  wire signed [       WW-1:0] wide_s17 = {ted_s17, {TIM_ERR_GAIN{1'b0}}};
-  wire signed [       WW-1:0] prop_sh_s17 = wide_s17 >>> shift_p_s17;
-  wire signed [       WW-1:0] inc_sh_s17 = wide_s17 >>> shift_i_s17;
+  // The average used is the one that includes this symbol. Normalizing by
+  // the previous average alone lets a strong symbol after weak ones kick the
+  // integrator, and the loop then fails to pull in at the top level.
+  reg [4:0] lead_s17;
+  integer b;
+  always @(*) begin
+    lead_s17 = 5'd0;
+    for (b = 0; b < PW; b = b + 1) begin
+      if (avg_s17[b]) begin
+        lead_s17 = b[4:0];
+      end
+    end
+  end
+
+  wire [4:0] norm_sh_s17 = (lead_s17 > TIM_NORM_BASE[4:0]) ? (lead_s17 - TIM_NORM_BASE[4:0]) : 5'd0;
+  wire signed [       WW-1:0] prop_sh_s17 = prop_kp_s17 >>> norm_sh_s17;
+  wire signed [       WW-1:0] inc_sh_s17 = inc_ki_s17 >>> norm_sh_s17;
 
   reg                         valid_s18;
   reg         [SIR_CAR_W-1:0] car_s18;

@@ -107,7 +107,7 @@ module automatic tb_timing;
     int prev_i;
     int prev_q;
     bit prev_sat;
-    bit prev_ok;
+    int warm;
     int mid_i;
     int mid_q;
     bit mid_sat;
@@ -136,7 +136,7 @@ module automatic tb_timing;
     blank.prev_i = 0;
     blank.prev_q = 0;
     blank.prev_sat = 0;
-    blank.prev_ok = 0;
+    blank.warm = 0;
     blank.mid_i = 0;
     blank.mid_q = 0;
     blank.mid_sat = 0;
@@ -201,24 +201,29 @@ module automatic tb_timing;
     end else begin
       longint ted = longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
       longint pwr = (longint'(o.i) * o.i + longint'(o.q) * o.q) >> 1;
-      bit frozen = o.sat || s.prev_sat || s.mid_sat || !s.prev_ok;
-      int lead = lead_one(s.avg);
-      int shift = (lead > 12) ? lead - 12 : 0;
+      bit frozen = o.sat || s.prev_sat || s.mid_sat || s.warm < 64;
       longint wide = ted * 1024;
-      longint prop = (frozen || ref_cfg_kp[car] == 15) ? 0 : clamp(
+      int lead;
+      int shift;
+      longint prop;
+      longint inc;
+      // the normalization uses the average that includes this symbol
+      if (!o.sat) s.avg = (s.avg == 0) ? pwr : s.avg - (s.avg >> 3) + (pwr >> 3);
+      lead  = lead_one(s.avg);
+      shift = (lead > 12) ? lead - 12 : 0;
+      prop  = (frozen || ref_cfg_kp[car] == 15) ? 0 : clamp(
           wide >>> (shift + ref_cfg_kp[car]), -1048576, 1048576
       );
-      longint inc = (frozen || ref_cfg_ki[car] == 15) ? 0 : clamp(
+      inc   = (frozen || ref_cfg_ki[car] == 15) ? 0 : clamp(
           wide >>> (shift + ref_cfg_ki[car]), -1048576, 1048576
       );
-      if (!o.sat) s.avg = (s.avg == 0) ? pwr : s.avg - (s.avg >> 3) + (pwr >> 3);
       s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
       s.integ = clamp(s.integ + inc, -524288, 524288);
       integ_log[car].push_back(s.integ);
       s.prev_i   = o.i;
       s.prev_q   = o.q;
       s.prev_sat = o.sat;
-      s.prev_ok  = 1;
+      if (s.warm < 64) s.warm++;
     end
     ref_state[car] = s;
   endfunction
