@@ -219,16 +219,31 @@ while the flywheel knows the frame length.
 9 Search Retune and Settle
 ==========================
 
-For a frame detected in the search state, the HDR job ends with a retune when
-``rf_steer_en`` is high. The delta is the estimated frequency f
-(2^-20 cycle per symbol, signed) times SCALE (U10.14), shifted right by 14, as
-a 32-bit two's complement value. A positive frequency gives a positive delta.
-The header of that frame is decoded and counts, and its data is discarded.
+For a frame detected in the search state, the HDR job ends by computing a
+retune delta. The delta is the estimated frequency f (2^-20 cycle per symbol,
+signed) times SCALE (U10.14), shifted right by 14, as a 32-bit two's
+complement value. A positive frequency gives a positive delta. The delta is
+held per carrier until the header result of that frame returns, and it is
+sent on ``fs_ret`` only when the result is a success as defined in section 7
+(``hd_out_ok`` with a legal modulation, for the carrier and generation of the
+detection). ``fs_ret_valid`` is asserted two clocks after that ``hd_out``
+result if ``rf_steer_en`` is high in the clock after the result. The header
+goes to the decoder only once it has been sliced, so the retune always leaves
+after the last header symbol of the frame has left on ``fs``.
+
+A failed header, a result with the reserved modulation, a header that could
+not be sliced and a header-wait timeout send no retune, because a false
+detection would otherwise move the NCO by a random estimate. A result that
+arrives after the timeout is dropped as in section 7. A held delta is
+discarded by a new detection or a restart of the carrier, so at most one
+retune is sent per header. Whatever the outcome, the header of the frame
+raises its event as in section 7, and the data of the frame is discarded.
 
 After a retune, free detections and flywheel hits are ignored until the
 symbol with the ``retune`` tag bit has passed and 64 further symbols have
 arrived. If SETTLE symbols arrive after the retune before that point,
-SETTLE_TO is raised and the carrier searches anywhere.
+SETTLE_TO is raised and the carrier searches anywhere. Without a retune there
+is no settle wait.
 
 10 Header Noise
 ===============
@@ -253,8 +268,8 @@ header. A saturated header symbol skips the refinement in search and acquire
 ==========================
 
 ``rf_restart_valid`` clears every per-carrier state of the unit in one clock,
-including queued jobs, events and releases, and a job in progress for that
-carrier completes without results. Input symbols and ``hd_out`` results whose
+including queued jobs, events, releases and a held retune, and a job in
+progress for that carrier completes without results. Input symbols and ``hd_out`` results whose
 generation differs from ``rf_gen`` are dropped. After a restart the correlator
 needs 128 symbols before its first detection.
 
@@ -275,6 +290,11 @@ lock         five frames of lengths 0 to 2 with and without pilots, every
 multi        16 interleaved carriers, three frames each, random spacing
 search       retune delta and sign, scale, discard, flywheel after the retune,
              no retune with steering disabled, settle timeout
+retune       no retune after a failed header (behind a stale ok result) or
+             a timed-out header (with a late ok result), exactly one retune
+             two clocks after a decoded header with the scaled delta, and a
+             restart between slicing and the result, next to a carrier
+             that retunes
 miss         coasting over a miss, lock loss at MISS = 0, the longest-frame
              rule after a lost header
 fail         failed header, header-wait timeout within HDRTO + 20 clocks,
@@ -287,5 +307,7 @@ estimator    error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
 
 The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva`` and
 ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
-invariants, barrier pairing, one header per barrier, the header wait states
-and the job engine's sequencing.
+invariants, barrier pairing, one header per barrier, the header wait states,
+the job engine's sequencing and the retune rule (a decoded header of the same
+carrier and generation, at most one retune per header, steering enabled, and
+no held retune after a restart).

@@ -7,6 +7,7 @@ module sir_frame_sync_sva (
     rst_n,
     rf_restart_valid,
     rf_restart_car,
+    rf_steer_en,
     eq_valid,
     fs_valid,
     fs_tag,
@@ -15,12 +16,19 @@ module sir_frame_sync_sva (
     fs_last,
     hd_in_valid,
     hd_in_car,
+    hd_out_valid,
+    hd_out_car,
+    hd_out_gen,
+    hd_out_ok,
     fs_bar_valid,
     fs_bar_car,
     fs_rel_valid,
     fs_rel_car,
     fs_evt_valid,
-    fs_evt
+    fs_evt,
+    fs_ret_valid,
+    fs_ret_car,
+    fs_ret_gen
 );
 
   `include "sir_defs.vh"
@@ -32,6 +40,7 @@ module sir_frame_sync_sva (
   input wire rst_n;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire rf_steer_en;
   input wire eq_valid;
   input wire fs_valid;
   input wire [SIR_TAG_W-1:0] fs_tag;
@@ -40,27 +49,39 @@ module sir_frame_sync_sva (
   input wire fs_last;
   input wire hd_in_valid;
   input wire [SIR_CAR_W-1:0] hd_in_car;
+  input wire hd_out_valid;
+  input wire [SIR_CAR_W-1:0] hd_out_car;
+  input wire [SIR_GEN_W-1:0] hd_out_gen;
+  input wire hd_out_ok;
   input wire fs_bar_valid;
   input wire [SIR_CAR_W-1:0] fs_bar_car;
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire fs_evt_valid;
   input wire [SIR_FSE_W-1:0] fs_evt;
+  input wire fs_ret_valid;
+  input wire [SIR_CAR_W-1:0] fs_ret_car;
+  input wire [SIR_GEN_W-1:0] fs_ret_gen;
 
   // barrier and header tracking per carrier
   logic [NC-1:0] bar_open;
   logic [NC-1:0] hd_sent;
+  logic [NC-1:0] ret_armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_open <= '0;
-      hd_sent  <= '0;
+      bar_open  <= '0;
+      hd_sent   <= '0;
+      ret_armed <= '0;
     end else begin
       for (int k = 0; k < NC; k++) begin
         if (rf_restart_valid && (rf_restart_car == k[SIR_CAR_W-1:0])) begin
-          bar_open[k] <= 1'b0;
-          hd_sent[k]  <= 1'b0;
+          bar_open[k]  <= 1'b0;
+          hd_sent[k]   <= 1'b0;
+          ret_armed[k] <= 1'b0;
         end else begin
+          if (fs_ret_valid && (fs_ret_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b0;
+          if (hd_in_valid && (hd_in_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b1;
           if (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0])) bar_open[k] <= 1'b1;
           if (fs_rel_valid && (fs_rel_car == k[SIR_CAR_W-1:0])) begin
             bar_open[k] <= 1'b0;
@@ -114,6 +135,16 @@ module sir_frame_sync_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    hd_in_valid |-> bar_open[hd_in_car] && !hd_sent[hd_in_car]);
 
+  // a retune needs a decoded header of its carrier and generation, at most one per header
+  a_ret_after_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_ret_valid |-> $past(hd_out_valid && hd_out_ok, 2) &&
+                   ($past(hd_out_car, 2) == fs_ret_car) && ($past(hd_out_gen, 2) == fs_ret_gen));
+  a_ret_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_ret_valid |-> ret_armed[fs_ret_car]);
+  a_ret_steer :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_ret_valid |-> $past(rf_steer_en));
+
 endmodule
 
 bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
@@ -121,6 +152,7 @@ bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
     .rst_n           (rst_n),
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
+    .rf_steer_en     (rf_steer_en),
     .eq_valid        (eq_valid),
     .fs_valid        (fs_valid),
     .fs_tag          (fs_tag),
@@ -129,10 +161,17 @@ bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
     .fs_last         (fs_last),
     .hd_in_valid     (hd_in_valid),
     .hd_in_car       (hd_in_car),
+    .hd_out_valid    (hd_out_valid),
+    .hd_out_car      (hd_out_car),
+    .hd_out_gen      (hd_out_gen),
+    .hd_out_ok       (hd_out_ok),
     .fs_bar_valid    (fs_bar_valid),
     .fs_bar_car      (fs_bar_car),
     .fs_rel_valid    (fs_rel_valid),
     .fs_rel_car      (fs_rel_car),
     .fs_evt_valid    (fs_evt_valid),
-    .fs_evt          (fs_evt)
+    .fs_evt          (fs_evt),
+    .fs_ret_valid    (fs_ret_valid),
+    .fs_ret_car      (fs_ret_car),
+    .fs_ret_gen      (fs_ret_gen)
 );

@@ -570,12 +570,17 @@ module sir_fs_est (
   reg [SIR_FREQ_W+11:0] ret_lo_q;
   reg [SIR_FREQ_W+11:0] ret_hi_q;
   wire [SIR_FREQ_W+SCALE_W-1:0] ret_prod = {ret_hi_q, 12'd0} + {{12{ret_lo_q[SIR_FREQ_W+11]}}, ret_lo_q};
+  reg [SIR_NCO_W-1:0] ret_next_q;
   reg [42:0] nv_prod_q;
 
   always @(posedge clk) begin
-    ret_lo_q  <= $signed(job_freq_q) * $signed({1'b0, job_scale[11:0]});
-    ret_hi_q  <= $signed(job_freq_q) * $signed({1'b0, job_scale[23:12]});
-    nv_prod_q <= acc_re[40:14] * NV_SCALE;
+    ret_lo_q   <= $signed(job_freq_q) * $signed({1'b0, job_scale[11:0]});
+    ret_hi_q   <= $signed(job_freq_q) * $signed({1'b0, job_scale[23:12]});
+    ret_next_q <= {
+      {(SIR_NCO_W - SIR_FREQ_W - SCALE_W + 14) {ret_prod[SIR_FREQ_W+SCALE_W-1]}},
+      ret_prod[SIR_FREQ_W+SCALE_W-1:14]
+    };
+    nv_prod_q  <= acc_re[40:14] * NV_SCALE;
   end
 
   // ==========================================================================
@@ -617,10 +622,6 @@ module sir_fs_est (
       hd_in_bits   <= {SIR_HDR_LEN{1'b0}};
       hfail_valid  <= 1'b0;
       hfail_car    <= {SIR_CAR_W{1'b0}};
-      ret_valid    <= 1'b0;
-      ret_car      <= {SIR_CAR_W{1'b0}};
-      ret_gen      <= {SIR_GEN_W{1'b0}};
-      ret_delta    <= {SIR_NCO_W{1'b0}};
       nv_valid     <= 1'b0;
       nv_car       <= {SIR_CAR_W{1'b0}};
       nv_gen       <= {SIR_GEN_W{1'b0}};
@@ -630,7 +631,6 @@ module sir_fs_est (
     end else begin
       hd_in_valid <= 1'b0;
       hfail_valid <= 1'b0;
-      ret_valid   <= 1'b0;
       nv_valid    <= 1'b0;
       skip_valid  <= 1'b0;
       if (rf_restart_valid && (rf_restart_car == job_car_q) && (state_q != S_IDLE)) begin
@@ -788,7 +788,7 @@ module sir_fs_est (
           endcase
         end
 
-        // header result, load values and retune
+        // header to the decoder, load values
         S_FIN: begin
           hd_in_valid <= job_live;
           hd_in_car   <= job_car_q;
@@ -801,16 +801,7 @@ module sir_fs_est (
 
         S_FIN3: state_q <= S_FIN4;
 
-        S_FIN4: begin
-          ret_valid <= job_live && job_search_q && rf_steer_en;
-          ret_car <= job_car_q;
-          ret_gen <= job_gen_q;
-          ret_delta <= {
-            {(SIR_NCO_W - SIR_FREQ_W - SCALE_W + 14) {ret_prod[SIR_FREQ_W+SCALE_W-1]}},
-            ret_prod[SIR_FREQ_W+SCALE_W-1:14]
-          };
-          state_q <= S_DONE;
-        end
+        S_FIN4: state_q <= S_DONE;
 
         S_NVFIN: state_q <= S_NVFIN2;
 
@@ -902,6 +893,59 @@ module sir_fs_est (
           end
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Pending search retunes
+  // ==========================================================================
+  // A search retune is parked here once its header has gone to the decoder,
+  // and it is sent on the decoded-header pulse (nv_req), so a false detection
+  // whose header fails or times out never moves the NCO.
+  reg [NC-1:0] ret_pend_r;
+  reg [SIR_NCO_W-1:0] ret_hold_r[0:NC-1];
+
+  wire ret_park = (state_q == S_FIN2) && job_live && job_search_q;
+  wire ret_send = nv_req_valid && ret_pend_r[nv_req_car] && rf_steer_en &&
+       !(rf_restart_valid && (rf_restart_car == nv_req_car));
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (r = 0; r < NC; r = r + 1) begin
+        ret_pend_r[r] <= 1'b0;
+      end
+    end else begin
+      for (r = 0; r < NC; r = r + 1) begin
+        if ((rf_restart_valid && (rf_restart_car == r[SIR_CAR_W-1:0])) ||
+            (det_valid && (det_car == r[SIR_CAR_W-1:0]))) begin
+          ret_pend_r[r] <= 1'b0;
+        end else if (ret_park && (job_car_q == r[SIR_CAR_W-1:0])) begin
+          ret_pend_r[r] <= 1'b1;
+        end else if (nv_req_valid && (nv_req_car == r[SIR_CAR_W-1:0])) begin
+          ret_pend_r[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ret_park) begin
+      ret_hold_r[job_car_q] <= ret_next_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid <= 1'b0;
+      ret_car   <= {SIR_CAR_W{1'b0}};
+      ret_gen   <= {SIR_GEN_W{1'b0}};
+      ret_delta <= {SIR_NCO_W{1'b0}};
+    end else begin
+      ret_valid <= ret_send;
+      ret_car   <= nv_req_car;
+      ret_gen   <= gen_of(nv_req_car);
+      ret_delta <= ret_hold_r[nv_req_car];
     end
   end
 

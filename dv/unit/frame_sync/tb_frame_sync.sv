@@ -238,9 +238,24 @@ module tb_frame_sync;
   int drop_frame[NC][$];
   int rsvd_frame[NC];
   int stale_frame[NC];
+  int late_frame[NC];
+  int late_delay;
   bit hd_in_bits_chk;
   int hd_in_bit_errors;
   int hd_in_bad;
+
+  // retune log
+  typedef struct {
+    longint               cycle;
+    int                   car;
+    int                   frame;
+    logic [SIR_GEN_W-1:0] gen;
+    longint               delta;
+  } ret_t;
+
+  ret_t ret_log[$];
+  longint hd_ok_cycle[NC];
+  longint hdr_end_cycle[NC];
 
   // first-data measurements
   real meas_ferr[$];
@@ -282,7 +297,12 @@ module tb_frame_sync;
       drop_frame[k].delete();
       rsvd_frame[k]  = -1;
       stale_frame[k] = -1;
+      late_frame[k] = -1;
+      hd_ok_cycle[k] = -1;
+      hdr_end_cycle[k] = -1;
     end
+    ret_log.delete();
+    late_delay = 0;
     meas_ferr.delete();
     meas_perr.delete();
     nv_vals.delete();
@@ -584,13 +604,14 @@ module tb_frame_sync;
       h.car  = hd_in_car;
       h.gen  = hd_in_gen;
       h.code = code_now[k];
-      // a result of an older generation must be ignored
+      if (late_frame[k] == frame_now[k]) h.due = h.due + late_delay;
+      // a result of an older generation, with the opposite outcome, must be ignored
       if (stale_frame[k] == frame_now[k]) begin
         h.gen = hd_in_gen + 1'b1;
-        h.ok  = 0;
+        h.ok  = !h.ok;
         hdq.push_back(h);
         h.gen = hd_in_gen;
-        h.ok  = 1;
+        h.ok  = !h.ok;
         h.due = h.due + 1;
       end
       if (!drop) hdq.push_back(h);
@@ -769,14 +790,14 @@ module tb_frame_sync;
     repeat (400) @(posedge clk);
   endtask
 
-  function automatic real rms(ref real v[$]);
+  function automatic real rms(const ref real v[$]);
     real acc;
     acc = 0.0;
     foreach (v[i]) acc += v[i] * v[i];
     return (v.size() > 0) ? $sqrt(acc / v.size()) : 0.0;
   endfunction
 
-  function automatic real maxabs(ref real v[$]);
+  function automatic real maxabs(const ref real v[$]);
     real m;
     m = 0.0;
     foreach (v[i]) if ((v[i] > m) || (-v[i] > m)) m = (v[i] > 0) ? v[i] : -v[i];

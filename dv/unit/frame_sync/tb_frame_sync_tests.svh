@@ -8,6 +8,52 @@ always @(posedge clk) begin
   if (rst_n && fs_rel_valid) rel_wait.push_back(int'(cycle - hd_in_cycle[fs_rel_car]));
 end
 
+// A retune leaves two clocks after the decoded result of its carrier, and
+// after the last header symbol of the frame has left on fs.
+always @(posedge clk) begin
+  ret_t r;
+  int   k;
+  if (rst_n) begin
+    if (fs_valid && (fs_kind == SIR_KIND_HDR) && (fs_index == 6'(SIR_HDR_LEN - 1))) begin
+      hdr_end_cycle[fs_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]] = cycle;
+    end
+    if (hd_out_valid && hd_out_ok && (hd_out_gen == rf_gen[hd_out_car*SIR_GEN_W+:SIR_GEN_W])) begin
+      hd_ok_cycle[hd_out_car] = cycle;
+    end
+    if (fs_ret_valid) begin
+      k       = fs_ret_car;
+      r.cycle = cycle;
+      r.car   = k;
+      r.frame = frame_now[k];
+      r.gen   = fs_ret_gen;
+      r.delta = longint'($signed(fs_ret_delta));
+      ret_log.push_back(r);
+      check(rf_steer_en, $sformatf("car %0d retune while steering is disabled", k));
+      check(fs_ret_gen == rf_gen[k*SIR_GEN_W+:SIR_GEN_W], $sformatf("car %0d retune gen", k));
+      check((hd_ok_cycle[k] >= 0) && (cycle - hd_ok_cycle[k] == 2), $sformatf(
+            "car %0d retune %0d clocks after the decoded header", k, cycle - hd_ok_cycle[k]));
+      check((hdr_end_cycle[k] >= 0) && (hdr_end_cycle[k] < cycle), $sformatf(
+            "car %0d retune before the last header symbol left", k));
+    end
+  end
+end
+
+function automatic int ret_count(input int k, input int frame);
+  int n;
+  n = 0;
+  foreach (ret_log[i]) if ((ret_log[i].car == k) && (ret_log[i].frame == frame)) n++;
+  return n;
+endfunction
+
+// the ideal-channel estimate is within 1.2e-6 cycle per symbol, plus rounding of the delta
+function automatic bit delta_near(input longint delta, input real freq, input real scale);
+  real expect_delta;
+  real margin;
+  expect_delta = freq * 1048576.0 * scale / 16384.0;
+  margin = 1.2e-6 * 1048576.0 * scale / 16384.0 + 2.0;
+  return (real'(delta) > expect_delta - margin) && (real'(delta) < expect_delta + margin);
+endfunction
+
 function automatic bit exempt(input int k, input int frame);
   foreach (fail_frame[k][i]) if (fail_frame[k][i] == frame) return 1;
   foreach (drop_frame[k][i]) if (drop_frame[k][i] == frame) return 1;
@@ -219,6 +265,137 @@ task automatic test_search();
   check(cnt_evt[0][SIR_FSE_SETTLE_TO] == 1, $sformatf(
         "settle timeout events %0d", cnt_evt[0][SIR_FSE_SETTLE_TO]));
   expect_counts(0, 2, 2, 0, 0, 0, "settle timeout");
+endtask
+
+// --------------------------------------------------------------------------
+// Search retune waits for the decoded header
+// --------------------------------------------------------------------------
+task automatic test_retune();
+  fexp_t x;
+  fexp_t lost;
+  real   f0;
+  real   f1;
+  real   scale;
+
+  x = fx(0, 1);
+  x.search = 1;
+  lost = fx(0, 0);
+
+  // failed header, with a stale ok result ahead of it: no retune
+  do_reset(64'h9999_2222_0000_0001);
+  set_acq(0, SIR_ACQ_SEARCH);
+  retune_on_ret_acq = 1;
+  f0 = 0.045;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.2;
+  add_noise_syms(0, 100, 1);
+  fail_frame[0].push_back(0);
+  stale_frame[0] = 0;
+  add_frame(0, 0, 0, lost);
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(300000);
+  expect_counts(0, 3, 2, 1, 0, 0, "retune fail");
+  check(ret_count(0, 0) == 0, "retune after a failed header");
+  check(ret_count(0, 1) == 1 && ret_log.size() == 1, $sformatf(
+        "retune fail: %0d retunes, %0d for the next frame", ret_log.size(), ret_count(0, 1)));
+  if (ret_log.size() > 0) begin
+    check(delta_near(ret_log[0].delta, f0, 16384.0), $sformatf(
+          "retune fail: next frame delta %0d for %g", ret_log[0].delta, f0));
+  end
+  check(cnt_evt[0][SIR_FSE_SETTLE_TO] == 0, "retune fail settle timeout");
+
+  // timed-out header whose ok result comes late: no retune
+  do_reset(64'h9999_2222_0000_0002);
+  set_cfg(0, 8'hF0, 3, 500, 4000, 16384);
+  set_acq(0, SIR_ACQ_SEARCH);
+  retune_on_ret_acq = 1;
+  f0 = -0.032;
+  ch_freq[0] = f0;
+  add_noise_syms(0, 100, 1);
+  late_frame[0] = 0;
+  late_delay = 540;
+  add_frame(0, 1, 0, lost);
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(300000);
+  expect_counts(0, 3, 2, 1, 0, 0, "retune timeout");
+  check(ret_count(0, 0) == 0, "retune after a timed-out header");
+  check(ret_count(0, 1) == 1 && ret_log.size() == 1, $sformatf(
+        "retune timeout: %0d retunes, %0d for the next frame", ret_log.size(), ret_count(0, 1)));
+  if (ret_log.size() > 0) begin
+    check(delta_near(ret_log[0].delta, f0, 16384.0), $sformatf(
+          "retune timeout: next frame delta %0d for %g", ret_log[0].delta, f0));
+  end
+
+  // decoded header: exactly one retune with the scaled estimate
+  do_reset(64'h9999_2222_0000_0003);
+  scale = 12288.0;
+  set_cfg(0, 8'hF0, 3, 4000, 4000, int'(scale));
+  scale_real[0] = scale;
+  set_acq(0, SIR_ACQ_SEARCH);
+  retune_on_ret_acq = 1;
+  f0 = -0.095;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.6;
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, x);
+  add_frame(0, 1, 1, fx(1, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  run_until_idle(300000);
+  expect_counts(0, 3, 3, 0, 0, 0, "retune ok");
+  check(ret_count(0, 0) == 1 && ret_log.size() == 1, $sformatf(
+        "retune ok: %0d retunes, %0d for the decoded frame", ret_log.size(), ret_count(0, 0)));
+  if (ret_log.size() > 0) begin
+    check(delta_near(ret_log[0].delta, f0, scale), $sformatf(
+          "retune ok: delta %0d for %g at scale %g", ret_log[0].delta, f0, scale));
+    $display("retune: delta %0d for %g at scale %g", ret_log[0].delta, f0, scale);
+  end
+  check(cnt_first[0] == 2, "retune ok first count");
+  check(maxabs(meas_ferr) < 2.0e-5, $sformatf(
+        "retune ok residual frequency error %g", maxabs(meas_ferr)));
+
+  // restart between slicing and the result, next to a carrier that retunes
+  do_reset(64'h9999_2222_0000_0004);
+  retune_on_ret_acq = 1;
+  f0 = 0.071;
+  f1 = -0.052;
+  for (int k = 0; k < 2; k++) begin
+    set_acq(k, SIR_ACQ_SEARCH);
+    ch_freq[k] = (k == 0) ? f0 : f1;
+    add_noise_syms(k, 100 + 37 * k, 1);
+  end
+  lost.chk = 0;
+  add_frame(0, 0, 0, lost);
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_frame(1, 0, 0, x);
+  add_frame(1, 0, 0, fx(1, 1));
+  wait (cnt_hd_in[0] == 1);
+  repeat (5) @(posedge clk);
+  @(negedge clk);
+  check(hd_ok_cycle[0] < 0, "restart test: result arrived before the restart");
+  rf_restart_valid = 1'b1;
+  rf_restart_car = 4'd0;
+  rf_gen[0+:SIR_GEN_W] = rf_gen[0+:SIR_GEN_W] + 1'b1;
+  bar_on[0] = 0;
+  @(negedge clk);
+  rf_restart_valid = 1'b0;
+  run_until_idle(600000);
+  check(ret_count(0, 0) == 0, "retune after a restart before the result");
+  check(ret_count(0, 1) == 1, $sformatf("restart: car 0 next frame retunes %0d", ret_count(0, 1)));
+  check(ret_count(1, 0) == 1, $sformatf("restart: car 1 retunes %0d", ret_count(1, 0)));
+  check(ret_log.size() == 2, $sformatf("restart: %0d retunes", ret_log.size()));
+  foreach (ret_log[i]) begin
+    check(delta_near(ret_log[i].delta, (ret_log[i].car == 0) ? f0 : f1, 16384.0), $sformatf(
+          "restart: car %0d delta %0d", ret_log[i].car, ret_log[i].delta));
+  end
+  check(cnt_evt[0][SIR_FSE_HDR_OK] == 2 && cnt_evt[0][SIR_FSE_HDR_FAIL] == 0, $sformatf(
+        "restart: car 0 HDR_OK %0d HDR_FAIL %0d",
+        cnt_evt[0][SIR_FSE_HDR_OK],
+        cnt_evt[0][SIR_FSE_HDR_FAIL]
+        ));
+  expect_counts(1, 2, 2, 0, 0, 0, "restart other carrier");
 endtask
 
 // --------------------------------------------------------------------------
@@ -442,6 +619,7 @@ task automatic run_tests();
   if (name == "all" || name == "lock") test_lock();
   if (name == "all" || name == "multi") test_multi();
   if (name == "all" || name == "search") test_search();
+  if (name == "all" || name == "retune") test_retune();
   if (name == "all" || name == "miss") test_miss();
   if (name == "all" || name == "fail") test_fail_timeout();
   if (name == "all" || name == "sat") test_sat();
