@@ -67,7 +67,7 @@ The findings of the first review are listed in the following table.
      - Serious
      - Every frame-sync retune is marked and ORed through decimation. The
        NCO has two add inputs. The retune is sent after the detected
-       frame's header has passed. A settle timeout returns to search.
+       frame's header has passed and decoded. A settle timeout returns to search.
      - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune). Acquisition at 0, 0.2%, 5% and 10% with two carriers retuning in one clock is not yet covered at the top level.
    * - R6
      - Behind the matched filter at a 10% offset the Gardner detector and
