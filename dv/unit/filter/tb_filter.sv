@@ -202,6 +202,10 @@ module tb_filter;
   int     fill_max;
   int     starts_seen;
   int     bursts_done;
+  bit     tput_on = 0;
+  bit     tput_busy;
+  int     tput_clk;
+  int     tput_out;
 
   function automatic int cur_gen(int k);
     return int'(rf_gen[k*SIR_GEN_W+:SIR_GEN_W]);
@@ -407,10 +411,20 @@ module tb_filter;
               "fe_start car %0d while acq_room low", k));
       end
 
+      tput_busy = u_dut.u_sched.run_q || u_dut.u_sched.prep_valid_q;
       for (int k = 0; k < NC; k++) begin
         int f;
+        logic [7:0] unres;
         f = int'(u_dut.u_inbuf.wr_ptr_q[k] - u_dut.u_inbuf.rd_ptr_q[k]);
         if (f > fill_max && !ovf_mode[k]) fill_max = f;
+        unres = u_dut.u_inbuf.wr_ptr_q[k] - u_dut.u_inbuf.res_ptr_q[k];
+        if (acq_room[k] && int'(unres) >= BURST) tput_busy = 1;
+      end
+
+      // engine busy: a burst running, prepared or ready to be decided
+      if (tput_on) begin
+        if (tput_busy) tput_clk++;
+        if (fe_valid && fe_ready) tput_out++;
       end
 
       if (fe_ovf_valid) begin
@@ -588,6 +602,19 @@ module tb_filter;
           "%s: %0d expected overflows missing", name, expect_ovf.size()));
     expect_ovf.delete();
     $display("%s: done at clock %0d, %0d bursts so far", name, cyc, bursts_done);
+  endtask
+
+  task automatic throughput(string name, int clocks);
+    tput_clk = 0;
+    tput_out = 0;
+    tput_on  = 1;
+    tick(clocks);
+    tput_on = 0;
+    $display("%s: %0d outputs in %0d busy clocks", name, tput_out, tput_clk);
+    check(tput_clk >= clocks / 2, $sformatf(
+          "%s: engine busy for %0d of %0d clocks", name, tput_clk, clocks));
+    check(tput_out * 100 >= tput_clk * 99, $sformatf(
+          "%s: %0d outputs in %0d busy clocks, below 0.99 per clock", name, tput_out, tput_clk));
   endtask
 
   task automatic source(int k, int per, int ph, int a, int clip, int ret);
@@ -799,7 +826,7 @@ module tb_filter;
     drain("random");
 
     // ------------------------------------------------------------------------
-    // 6: reset in mid-traffic, a pair in the first clock after it
+    // 7: reset in mid-traffic, a pair in the first clock after it
     // ------------------------------------------------------------------------
     for (int k = 0; k < 8; k++) restart(k, rolls[k], ratios[k], fracs[k], satths[k]);
     for (int k = 0; k < 8; k++) source(k, 12 + 5 * k, k, 10000, 300, 150);
@@ -821,6 +848,20 @@ module tb_filter;
     for (int k = 0; k < 8; k++) source(k, 12 + 5 * k, k, 10000, 300, 150);
     tick(4000);
     drain("reset in traffic");
+
+    // ------------------------------------------------------------------------
+    // 8: back-to-back bursts of one carrier, one pair per clock in
+    // ------------------------------------------------------------------------
+    restart(6, 2, 2, 40, 16);
+    set_wide(6, 0);
+    set_room(6, 0);
+    ready_pct = 0;
+    source(6, 1, 0, 11000, 400, 0);
+    tick(96);
+    set_room(6, 1);
+    tick(100);
+    throughput("throughput, one carrier", 3000);
+    drain("throughput, one carrier");
 
     for (int r = 0; r < 4; r++) begin
       for (int f = 0; f < 2; f++) begin
