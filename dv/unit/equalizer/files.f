@@ -7,4 +7,5 @@ rtl/carrier/sir_cr_slicer.v
 rtl/carrier/sir_cr_rotate.v
 -f rtl/equalizer/files.f
 dv/sva/sir_equalizer_sva.sv
+dv/unit/equalizer/sir_eq_context_sva.sv
 dv/unit/equalizer/tb_equalizer.sv

@@ -808,6 +808,7 @@ module tb_frame_sync;
   // Tests
   // ==========================================================================
   `include "tb_frame_sync_tests.svh"
+  `include "tb_frame_sync_corner.svh"
 
   initial begin
     n_pass = 0;
