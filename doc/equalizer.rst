@@ -228,4 +228,6 @@ restart in traffic     restart with a new generation after 600 clocks  no output
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
 input count bound, the output generation, the output order per carrier and
-that every feedback record arrives before the pair that reads it.
+that every feedback record arrives before the pair that reads it. The unit testbench also binds
+``sir_eq_context_sva``, which requires the history, tap and error stores to be
+written only for a live item.

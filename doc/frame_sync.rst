@@ -303,6 +303,10 @@ fail         failed header, header-wait timeout within HDRTO + 20 clocks,
 sat          skips of the estimate, the refinement and the header noise
 restart      restart of one carrier under traffic, the other unaffected
 estimator    error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
+order        releases and HDR_FAIL events of all 16 carriers due in one
+             clock leave in round-robin order, each within 17 clocks
+range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
+mac          the estimator's normalization keeps the sign of negative sums
 ===========  ==================================================================
 
 The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva`` and
@@ -310,4 +314,6 @@ The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva`` and
 invariants, barrier pairing, one header per barrier, the header wait states,
 the job engine's sequencing and the retune rule (a decoded header of the same
 carrier and generation, at most one retune per header, steering enabled, and
-no held retune after a restart).
+no held retune after a restart). The unit testbench also binds
+``sir_fs_mac_norm_sva``, which checks that each normalization step keeps the
+sign of its value.
