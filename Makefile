@@ -19,7 +19,9 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 RTL_FILES := $(abspath $(filter %.v,$(shell cat rtl/common/files.f \
                $(filter-out rtl/common/files.f,$(wildcard rtl/*/files.f)))) rtl/sir_demod.v)
 ORFS_WORK := $(abspath $(BUILD))/orfs
-ORFS_OBJ  := $(ORFS_WORK)/objects/asap7/sir_demod/base
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+STA_LIBS  := $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+             $(foreach m,32x46 64x64 128x64,$(ASAP7_LIB)/fakeregfile_$(m).lib)
 ORFS_RES  := $(ORFS_WORK)/results/asap7/sir_demod/base
 
 export TMPDIR := /tmp
@@ -72,8 +74,8 @@ test: unit test-model test-top
 synth:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(ORFS_WORK) SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" synth
-	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_synth.v \
-	  SIR_STA_LIBS="$(wildcard $(ORFS_OBJ)/lib/*.lib)" \
+	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_2_yosys.v \
+	  SIR_STA_LIBS="$(STA_LIBS)" \
 	  sta -exit syn/sta.tcl | tee $(BUILD)/synth_timing.rpt
 
 # ----------------------------------------------------------------------------
