@@ -10,7 +10,7 @@ read_sdc $::env(SIR_ROOT)/syn/sir_demod.sdc
 
 # The synchronized reset net is unbuffered before placement, so its recovery
 # paths are left to the layout flow.
-set_false_path -from [get_pins -hierarchical u_reset_sync/*]
+set_false_path -from [get_cells -hierarchical *u_reset_sync*]
 
 report_checks -path_delay max -group_path_count 5 -format end
 report_wns

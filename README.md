@@ -107,7 +107,7 @@ in each row.
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
 | `make coverage` | unit testbenches: 99.5% of RTL lines, 98.7% of branches | 90% |
 | `make mutants` | 30 planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 28 killed by the unit testbenches, 2 waived with their reasons | all killed, at most 2 waived |
-| `make synth` | full design synthesized by the OpenROAD flow: 1,175,713 cells, 187,905 um^2 with the register-file macros. This is three to four times the estimate, mostly constant tables and per-carrier contexts in flops. The slow-corner timing report had not been read when this was written | 425 MHz, no negative slack |
+| `make synth` | full design synthesized by the OpenROAD flow: 1,175,713 cells, 187,905 um^2 with the register-file macros. This is three to four times the estimate, mostly constant tables and per-carrier contexts in flops. A first slow-corner report (`syn/sta.tcl`) was dominated by reset recovery paths, because the synchronized reset is unbuffered before placement and the false path did not match the flattened names. Among the data paths it listed, the output-buffer write address into the RAM macros misses by 560 ps. No complete data-path report was produced | 425 MHz, no negative slack |
 
 The following targets of the requirements have no test yet: header decoding by
 the second frame in 95% of 200 acquisition trials at 4 dB with offsets up to
