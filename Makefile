@@ -9,7 +9,6 @@ SLANG     ?= slang
 BUILD     ?= build
 TOP       := sir_demod
 RTL_F     := rtl/sir_demod.f
-SVA       := $(sort $(wildcard dv/sva/*.sv))
 UNITS     := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
 SIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
@@ -27,7 +26,8 @@ ORFS_RES  := $(ORFS_WORK)/results/asap7/sir_demod/base
 export TMPDIR := /tmp
 
 .PHONY: all lint elab test unit synth mutants clean \
-        $(addprefix unit-,$(UNITS)) $(addprefix unit-build-,$(UNITS))
+        $(addprefix unit-,$(UNITS)) $(addprefix unit-build-,$(UNITS)) \
+        $(addprefix unit-run-,$(UNITS))
 
 all: lint elab test
 
@@ -56,8 +56,14 @@ $(addprefix unit-build-,$(UNITS)): unit-build-%:
 	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 
+# unit-run-<name> runs an existing build, so a planted fault is built once
+UNIT_RUN = cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS)
+
 $(addprefix unit-,$(UNITS)): unit-%: unit-build-%
-	cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS)
+	$(UNIT_RUN)
+
+$(addprefix unit-run-,$(UNITS)): unit-run-%:
+	$(UNIT_RUN)
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -170,7 +170,7 @@ def run_one(row, jobs_root):
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return row["id"], "no build"
-    test = subprocess.run(["make", "-s", row["test"]], cwd=work,
+    test = subprocess.run(["make", "-s", "unit-run-" + unit], cwd=work,
                           capture_output=True, text=True)
     shutil.rmtree(work, ignore_errors=True)
     return row["id"], "killed" if test.returncode != 0 else "survived"
