@@ -41,9 +41,10 @@ lint:
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
+# opt_clean can overflow an 8 MB stack on this design, so yosys gets the hard limit
 elab:
 	mkdir -p $(BUILD)
-	$(YOSYS) -q -l $(BUILD)/elab.log syn/elab.ys
+	ulimit -s $$(ulimit -H -s) && $(YOSYS) -q -l $(BUILD)/elab.log syn/elab.ys
 
 # ----------------------------------------------------------------------------
 # Unit tests
