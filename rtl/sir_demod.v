@@ -208,6 +208,12 @@ module sir_demod (
   wire                    ob_trunc_valid;
   wire [   SIR_CAR_W-1:0] ob_trunc_car;
 
+  // loop status readout
+  wire [     SIR_CAR_W-1:0] rf_stat_car;
+  wire [     SIR_NCO_W-1:0] mix_stat_offset;
+  wire [SIR_TIM_CORR_W-1:0] tim_stat_corr;
+  wire [      SIR_NV_W-1:0] dm_stat_nv;
+
   // ==========================================================================
   // Register file and channel plan
   // ==========================================================================
@@ -256,6 +262,10 @@ module sir_demod (
       .cr_skip_car     (cr_skip_car),
       .dm_skip_valid   (dm_skip_valid),
       .dm_skip_car     (dm_skip_car),
+      .rf_stat_car     (rf_stat_car),
+      .mix_stat_offset (mix_stat_offset),
+      .tim_stat_corr   (tim_stat_corr),
+      .dm_stat_nv      (dm_stat_nv),
       .irq             (irq)
   );
 
@@ -290,7 +300,9 @@ module sir_demod (
       .mix_q           (mix_q),
       .mix_sat         (mix_sat),
       .mix_retune      (mix_retune),
-      .mix_gen         (mix_gen)
+      .mix_gen         (mix_gen),
+      .rf_stat_car     (rf_stat_car),
+      .mix_stat_offset (mix_stat_offset)
   );
 
   sir_cic_bank u_cic_bank (
@@ -358,7 +370,9 @@ module sir_demod (
       .tim_q           (tim_q),
       .tim_bend_valid  (tim_bend_valid),
       .tim_bend_car    (tim_bend_car),
-      .tim_bend_gen    (tim_bend_gen)
+      .tim_bend_gen    (tim_bend_gen),
+      .rf_stat_car     (rf_stat_car),
+      .tim_stat_corr   (tim_stat_corr)
   );
 
   // ==========================================================================
@@ -592,7 +606,9 @@ module sir_demod (
       .dm_slip         (dm_slip),
       .dm_lost         (dm_lost),
       .dm_skip_valid   (dm_skip_valid),
-      .dm_skip_car     (dm_skip_car)
+      .dm_skip_car     (dm_skip_car),
+      .rf_stat_car     (rf_stat_car),
+      .dm_stat_nv      (dm_stat_nv)
   );
 
   // ==========================================================================

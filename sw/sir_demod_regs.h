@@ -8,9 +8,13 @@
 
 /* byte address of a register in the page of carrier k */
 #define SIR_RF_CAR_ADDR(k, off) (SIR_RF_CAR_BASE + (k) * SIR_RF_CAR_STRIDE + (off))
+/* byte address of a loop status register of carrier k */
+#define SIR_RF_LOOP_ADDR(k, off) (SIR_RF_LOOP_BASE + (k) * SIR_RF_LOOP_STRIDE + (off))
 
 #define SIR_RF_CAR_BASE                    0x00000800u
 #define SIR_RF_CAR_STRIDE                  128u
+#define SIR_RF_LOOP_BASE                   0x00000100u
+#define SIR_RF_LOOP_STRIDE                 16u
 #define SIR_RF_ID                          0x000u  /* RO */
 #define SIR_RF_CTRL                        0x004u  /* RW */
 #define SIR_RF_STATUS                      0x008u  /* RO */
@@ -55,6 +59,13 @@
 #define SIR_RF_EVT_SOF_MISS                6u
 #define SIR_RF_EVT_SOF_MISS_MASK           0x00000040u
 #define SIR_RF_EVT_W                       7u
+#define SIR_RF_FREQ_OFFSET                 0x000u  /* RO, snapshot */
+#define SIR_RF_RATE_CORR                   0x004u  /* RO */
+#define SIR_RF_NOISE_VAR                   0x008u  /* RO */
+#define SIR_RF_FREQ_OFFSET_W               32u
+#define SIR_RF_RATE_CORR_W                 21u
+#define SIR_RF_NOISE_VAR_W                 16u
+#define SIR_RF_NOISE_VAR_RESET             0x00004000u
 #define SIR_RF_CFG                         0x000u  /* RW, ten shadow words */
 #define SIR_RF_ACT                         0x028u  /* RO, ten active words */
 #define SIR_RF_CSTATUS                     0x050u  /* RO */

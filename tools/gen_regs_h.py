@@ -72,6 +72,8 @@ def main():
         "",
         "/* byte address of a register in the page of carrier k */",
         "#define SIR_RF_CAR_ADDR(k, off) (SIR_RF_CAR_BASE + (k) * SIR_RF_CAR_STRIDE + (off))",
+        "/* byte address of a loop status register of carrier k */",
+        "#define SIR_RF_LOOP_ADDR(k, off) (SIR_RF_LOOP_BASE + (k) * SIR_RF_LOOP_STRIDE + (off))",
         "",
     ]
     names = {name for name, _, _, _ in items}

@@ -29,6 +29,7 @@ localparam integer SIR_LLR_W     = 6;
 localparam integer SIR_LLR_MAX   = 31;
 localparam integer SIR_NV_W      = 16;  // noise variance, unsigned, SIR_SYM_ONE^2 >> 8 = 65536
 localparam integer SIR_TIM_STEP_W = 26; // timing NCO step, U2.24
+localparam integer SIR_TIM_CORR_W = 21; // timing loop integrator, signed, 2^-24 like the step
 
 // Nominal symbol amplitude at the equalizer output (Q3.12)
 localparam integer SIR_SYM_ONE = 4096;
@@ -106,6 +107,13 @@ localparam integer SIR_FE_BURST     = 32;  // engine outputs per burst
 localparam integer SIR_BURST_SYMS   = 18;  // most symbols one burst can produce
 localparam integer SIR_EQ_LOOKAHEAD = 2;   // equalizer look-ahead in symbols
 localparam integer SIR_FB_DELAY     = 4;   // carrier-recovery feedback delay in symbols
+
+// ----------------------------------------------------------------------------
+// Loop status readout
+// ----------------------------------------------------------------------------
+// Mixer bank, timing and demapper return the state of the requested carrier
+// this many clocks after the carrier index, all sampled at the same edge.
+localparam integer SIR_STAT_LAT = 2;
 
 // ----------------------------------------------------------------------------
 // Output

@@ -32,7 +32,9 @@ module sir_demapper (
     dm_slip,
     dm_lost,
     dm_skip_valid,
-    dm_skip_car
+    dm_skip_car,
+    rf_stat_car,
+    dm_stat_nv
 );
 
   `include "sir_defs.vh"
@@ -90,6 +92,8 @@ module sir_demapper (
   output reg dm_lost;
   output reg dm_skip_valid;
   output reg [SIR_CAR_W-1:0] dm_skip_car;
+  input wire [SIR_CAR_W-1:0] rf_stat_car;
+  output reg [SIR_NV_W-1:0] dm_stat_nv;
 
   // ==========================================================================
   // Generation of a carrier
@@ -604,6 +608,16 @@ module sir_demapper (
     dm_last <= late_s18[LA_LAST];
     dm_slip <= late_s18[LA_SLIP];
     dm_lost <= late_s18[LA_LOST];
+  end
+
+  // ==========================================================================
+  // Noise variance readout
+  // ==========================================================================
+  reg [SIR_CAR_W-1:0] stat_car_q;
+
+  always @(posedge clk) begin
+    stat_car_q <= rf_stat_car;
+    dm_stat_nv <= nv_q[stat_car_q];
   end
 
 endmodule

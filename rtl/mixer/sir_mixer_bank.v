@@ -30,7 +30,9 @@ module sir_mixer_bank (
     mix_q,
     mix_sat,
     mix_retune,
-    mix_gen
+    mix_gen,
+    rf_stat_car,
+    mix_stat_offset
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -71,6 +73,8 @@ module sir_mixer_bank (
   output wire [NC-1:0] mix_sat;
   output wire [NC-1:0] mix_retune;
   output wire [GEN_ALL_W-1:0] mix_gen;
+  input wire [SIR_CAR_W-1:0] rf_stat_car;
+  output wire [SIR_NCO_W-1:0] mix_stat_offset;
 
   // ==========================================================================
   // Input register
@@ -177,6 +181,7 @@ module sir_mixer_bank (
   // ==========================================================================
   wire [NC-1:0] retune_s3;
   wire [NC-1:0] prod_sat_s6;
+  wire [NC*SIR_NCO_W-1:0] offset_all;
   reg  [NC-1:0] retune_s4;
   reg  [NC-1:0] retune_s5;
   reg  [NC-1:0] retune_s6;
@@ -200,7 +205,8 @@ module sir_mixer_bank (
           .valid_s0     (valid_s0),
           .nco_retune_s3(retune_s3[lane]),
           .nco_cos_s3   (cos_s3),
-          .nco_sin_s3   (sin_s3)
+          .nco_sin_s3   (sin_s3),
+          .nco_offset   (offset_all[lane*SIR_NCO_W+:SIR_NCO_W])
       );
 
       sir_cmul u_cmul (
@@ -229,5 +235,18 @@ module sir_mixer_bank (
   assign mix_sat    = {NC{valid_pipe[5]}} & ({NC{sat_pipe[5]}} | prod_sat_s6);
   assign mix_retune = {NC{valid_pipe[5]}} & retune_s6;
   assign mix_gen    = gen_pipe[6];
+
+  // ==========================================================================
+  // Steering offset readout
+  // ==========================================================================
+  reg [SIR_CAR_W-1:0] stat_car_q;
+  reg [SIR_NCO_W-1:0] stat_offset_q;
+
+  always @(posedge clk) begin
+    stat_car_q    <= rf_stat_car;
+    stat_offset_q <= offset_all[stat_car_q*SIR_NCO_W+:SIR_NCO_W];
+  end
+
+  assign mix_stat_offset = stat_offset_q;
 
 endmodule

@@ -15,7 +15,8 @@ module sir_nco (
     valid_s0,
     nco_retune_s3,
     nco_cos_s3,
-    nco_sin_s3
+    nco_sin_s3,
+    nco_offset
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -41,6 +42,7 @@ module sir_nco (
   output reg nco_retune_s3;
   output reg signed [COS_W-1:0] nco_cos_s3;
   output reg signed [COS_W-1:0] nco_sin_s3;
+  output wire [SIR_NCO_W-1:0] nco_offset;
 
   // ==========================================================================
   // Steering offset
@@ -152,5 +154,7 @@ module sir_nco (
     nco_cos_s3    <= cos_neg_s2 ? -cos_pos_s2 : cos_pos_s2;
     nco_retune_s3 <= retune_s2;
   end
+
+  assign nco_offset = offset_q;
 
 endmodule

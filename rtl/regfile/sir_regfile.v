@@ -47,6 +47,10 @@ module sir_regfile (
     cr_skip_car,
     dm_skip_valid,
     dm_skip_car,
+    rf_stat_car,
+    mix_stat_offset,
+    tim_stat_corr,
+    dm_stat_nv,
     irq
 );
 
@@ -110,6 +114,12 @@ module sir_regfile (
   input wire [SIR_CAR_W-1:0] cr_skip_car;
   input wire dm_skip_valid;
   input wire [SIR_CAR_W-1:0] dm_skip_car;
+
+  // loop status readout
+  output wire [SIR_CAR_W-1:0] rf_stat_car;
+  input wire [SIR_NCO_W-1:0] mix_stat_offset;
+  input wire [SIR_TIM_CORR_W-1:0] tim_stat_corr;
+  input wire [SIR_NV_W-1:0] dm_stat_nv;
   output wire irq;
 
   // ==========================================================================
@@ -120,6 +130,7 @@ module sir_regfile (
   localparam [2:0] ST_GUARD = 3'd2;
   localparam [2:0] ST_CHECK = 3'd3;
   localparam [2:0] ST_RESP = 3'd4;
+  localparam [2:0] ST_SNAP = 3'd5;
 
   reg  [          2:0] state_q;
   reg  [         11:2] addr_q;
@@ -155,6 +166,11 @@ module sir_regfile (
   localparam integer GI_INT_STATUS = SIR_RF_INT_STATUS / 4;
   localparam integer GI_INT_ENABLE = SIR_RF_INT_ENABLE / 4;
   localparam integer GI_RESTART = SIR_RF_RESTART / 4;
+  localparam integer GI_LOOP = SIR_RF_LOOP_BASE / 4;
+  localparam integer GI_LOOP_END = GI_LOOP + NC * SIR_RF_LOOP_STRIDE / 4;
+  localparam integer LI_FREQ_OFFSET = SIR_RF_FREQ_OFFSET / 4;
+  localparam integer LI_RATE_CORR = SIR_RF_RATE_CORR / 4;
+  localparam integer LI_NOISE_VAR = SIR_RF_NOISE_VAR / 4;
 
   wire hit_id = !page_car && (dec_gword == GI_ID[9:0]);
   wire hit_ctrl = !page_car && (dec_gword == GI_CTRL[9:0]);
@@ -164,6 +180,14 @@ module sir_regfile (
   wire hit_int_enable = !page_car && (dec_gword == GI_INT_ENABLE[9:0]);
   wire hit_restart = !page_car && (dec_gword == GI_RESTART[9:0]);
 
+  // loop status block, four words per carrier
+  wire [SIR_CAR_W-1:0] loop_car = addr_q[7:4];
+  wire [1:0] loop_word = addr_q[3:2];
+  wire hit_loop = !page_car && (dec_gword >= GI_LOOP[9:0]) && (dec_gword < GI_LOOP_END[9:0]);
+  wire hit_freq_offset = hit_loop && (loop_word == LI_FREQ_OFFSET[1:0]);
+  wire hit_rate_corr = hit_loop && (loop_word == LI_RATE_CORR[1:0]);
+  wire hit_noise_var = hit_loop && (loop_word == LI_NOISE_VAR[1:0]);
+
   wire hit_cfg = page_car && (dec_word < SIR_CFG_WORDS[4:0]);
   wire hit_act = page_car && (dec_word >= WI_ACT[4:0]) && (dec_word < WI_ACT_END[4:0]);
   wire hit_cstatus = page_car && (dec_word == WI_CSTATUS[4:0]);
@@ -171,11 +195,13 @@ module sir_regfile (
   wire hit_cnt_clr = page_car && (dec_word == WI_CNT_CLR[4:0]);
   wire hit_cnt = page_car && (dec_word >= WI_CNT[4:0]);
 
-  wire hit_ro = hit_id || hit_status || hit_gen || hit_act || hit_cstatus || hit_cnt;
+  wire hit_ro = hit_id || hit_status || hit_gen || hit_act || hit_cstatus || hit_cnt ||
+      hit_freq_offset || hit_rate_corr || hit_noise_var;
   wire hit_rw = hit_ctrl || hit_int_status || hit_int_enable || hit_restart || hit_cfg ||
       hit_sticky || hit_cnt_clr;
   wire dec_error = !(hit_ro || hit_rw) || (write_q && hit_ro);
   wire dec_write = (state_q == ST_DECODE) && write_q && !dec_error;
+  wire snap_start = (state_q == ST_DECODE) && !write_q && hit_freq_offset;
 
   wire [3:0] act_index = dec_word[3:0] - WI_ACT[3:0];
   wire [2:0] cnt_index = dec_word[2:0];
@@ -397,6 +423,51 @@ module sir_regfile (
   end
 
   // ==========================================================================
+  // Loop status snapshot
+  // ==========================================================================
+  // The units sample the requested carrier SIR_STAT_LAT clocks after the
+  // index changes, all at one edge, and the snapshot is taken one clock later.
+  // The frequency offset goes straight to the read data, so only the other
+  // two values are held.
+  localparam integer SNAP_WAIT_W = $clog2(SIR_STAT_LAT + 1);
+  localparam [SNAP_WAIT_W-1:0] SNAP_TAKE = SIR_STAT_LAT[SNAP_WAIT_W-1:0];
+
+  reg [SIR_CAR_W-1:0] stat_car_q;
+  reg [SNAP_WAIT_W-1:0] snap_wait_q;
+  reg [SIR_TIM_CORR_W-1:0] snap_corr_q[0:NC-1];
+  reg [SIR_NV_W-1:0] snap_nv_q[0:NC-1];
+
+  wire snap_take = (state_q == ST_SNAP) && (snap_wait_q == SNAP_TAKE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_car_q  <= {SIR_CAR_W{1'b0}};
+      snap_wait_q <= {SNAP_WAIT_W{1'b0}};
+    end else begin
+      if (snap_start) begin
+        stat_car_q  <= loop_car;
+        snap_wait_q <= {SNAP_WAIT_W{1'b0}};
+      end else if (state_q == ST_SNAP) begin
+        snap_wait_q <= snap_wait_q + 1'b1;
+      end
+    end
+  end
+
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < NC; s = s + 1) begin
+        snap_corr_q[s] <= {SIR_TIM_CORR_W{1'b0}};
+        snap_nv_q[s]   <= SIR_RF_NOISE_VAR_RESET[SIR_NV_W-1:0];
+      end
+    end else if (snap_take) begin
+      snap_corr_q[stat_car_q] <= tim_stat_corr;
+      snap_nv_q[stat_car_q]   <= dm_stat_nv;
+    end
+  end
+
+  // ==========================================================================
   // Read data
   // ==========================================================================
   reg [31:0] read_value;
@@ -446,6 +517,14 @@ module sir_regfile (
     if (hit_cnt) begin
       read_value = cnt_flat[{dec_car, cnt_index}*32+:32];
     end
+    if (hit_rate_corr) begin
+      read_value = {
+        {(32 - SIR_TIM_CORR_W) {snap_corr_q[loop_car][SIR_TIM_CORR_W-1]}}, snap_corr_q[loop_car]
+      };
+    end
+    if (hit_noise_var) begin
+      read_value[SIR_NV_W-1:0] = snap_nv_q[loop_car];
+    end
   end
 
   // ==========================================================================
@@ -474,7 +553,13 @@ module sir_regfile (
         ST_DECODE: begin
           prdata_q <= write_q ? 32'd0 : read_value;
           slverr_q <= dec_error;
-          state_q  <= go ? ST_GUARD : ST_RESP;
+          state_q  <= go ? ST_GUARD : snap_start ? ST_SNAP : ST_RESP;
+        end
+        ST_SNAP: begin
+          if (snap_take) begin
+            prdata_q <= mix_stat_offset;
+            state_q  <= ST_RESP;
+          end
         end
         ST_GUARD: begin
           if (plan_start) begin
@@ -505,6 +590,7 @@ module sir_regfile (
   assign rf_restart_valid = restart_valid_q;
   assign rf_restart_car   = restart_out_car_q;
   assign rf_steer_en      = steer_en_q;
+  assign rf_stat_car      = stat_car_q;
   assign irq              = irq_q;
 
 endmodule

@@ -8,8 +8,10 @@
 // ----------------------------------------------------------------------------
 // Pages
 // ----------------------------------------------------------------------------
-localparam integer SIR_RF_CAR_BASE   = 'h800;  // carrier page k at base + k * stride
-localparam integer SIR_RF_CAR_STRIDE = 'h080;
+localparam integer SIR_RF_CAR_BASE    = 'h800;  // carrier page k at base + k * stride
+localparam integer SIR_RF_CAR_STRIDE  = 'h080;
+localparam integer SIR_RF_LOOP_BASE   = 'h100;  // loop status of carrier k at base + k * stride
+localparam integer SIR_RF_LOOP_STRIDE = 'h010;
 
 // ----------------------------------------------------------------------------
 // Global page
@@ -54,6 +56,19 @@ localparam integer SIR_RF_EVT_HDR_FAIL = 4;
 localparam integer SIR_RF_EVT_SLIP     = 5;
 localparam integer SIR_RF_EVT_SOF_MISS = 6;
 localparam integer SIR_RF_EVT_W        = 7;
+
+// ----------------------------------------------------------------------------
+// Loop status block, offsets within the block of one carrier
+// ----------------------------------------------------------------------------
+// A read of FREQ_OFFSET takes the snapshot of all three values.
+localparam integer SIR_RF_FREQ_OFFSET = 'h000;  // RO, snapshot
+localparam integer SIR_RF_RATE_CORR   = 'h004;  // RO
+localparam integer SIR_RF_NOISE_VAR   = 'h008;  // RO
+
+localparam integer SIR_RF_FREQ_OFFSET_W     = SIR_NCO_W;
+localparam integer SIR_RF_RATE_CORR_W       = SIR_TIM_CORR_W;
+localparam integer SIR_RF_NOISE_VAR_W       = SIR_NV_W;
+localparam [31:0]  SIR_RF_NOISE_VAR_RESET   = 32'h0000_4000;
 
 // ----------------------------------------------------------------------------
 // Carrier page, offsets within the page

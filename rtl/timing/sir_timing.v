@@ -21,7 +21,9 @@ module sir_timing (
     tim_q,
     tim_bend_valid,
     tim_bend_car,
-    tim_bend_gen
+    tim_bend_gen,
+    rf_stat_car,
+    tim_stat_corr
 );
 
   `include "sir_defs.vh"
@@ -63,6 +65,8 @@ module sir_timing (
   output wire tim_bend_valid;
   output wire [SIR_CAR_W-1:0] tim_bend_car;
   output wire [SIR_GEN_W-1:0] tim_bend_gen;
+  input wire [SIR_CAR_W-1:0] rf_stat_car;
+  output wire [TIM_CORR_W-1:0] tim_stat_corr;
 
   function automatic [TW-1:0] clamp_step;
     input signed [TW+1:0] value;
@@ -427,7 +431,9 @@ module sir_timing (
       .upd_valid_s18   (upd_valid_s18),
       .upd_car_s18     (upd_car_s18),
       .upd_sym_s18     (upd_sym_s18),
-      .upd_step_s18    (upd_step_s18)
+      .upd_step_s18    (upd_step_s18),
+      .stat_car        (rf_stat_car),
+      .stat_corr       (tim_stat_corr)
   );
 
 endmodule

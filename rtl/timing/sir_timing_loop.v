@@ -20,7 +20,9 @@ module sir_timing_loop (
     upd_valid_s18,
     upd_car_s18,
     upd_sym_s18,
-    upd_step_s18
+    upd_step_s18,
+    stat_car,
+    stat_corr
 );
 
   `include "sir_defs.vh"
@@ -54,6 +56,8 @@ module sir_timing_loop (
   output wire [SIR_CAR_W-1:0] upd_car_s18;
   output wire [TIM_SYM_W-1:0] upd_sym_s18;
   output wire [TIM_CORR_W-1:0] upd_step_s18;
+  input wire [SIR_CAR_W-1:0] stat_car;
+  output wire [TIM_CORR_W-1:0] stat_corr;
 
   localparam integer NC = SIR_NCAR;
   localparam integer SW = SIR_SMP_W;
@@ -415,5 +419,18 @@ module sir_timing_loop (
   assign upd_car_s18   = car_s18;
   assign upd_sym_s18   = sym_s18;
   assign upd_step_s18  = clamp(step_sum_s18);
+
+  // ==========================================================================
+  // Integrator readout
+  // ==========================================================================
+  reg [SIR_CAR_W-1:0] stat_car_q;
+  reg [CW-1:0] stat_corr_q;
+
+  always @(posedge clk) begin
+    stat_car_q  <= stat_car;
+    stat_corr_q <= integ_q[stat_car_q*CW+:CW];
+  end
+
+  assign stat_corr = stat_corr_q;
 
 endmodule
