@@ -23,6 +23,11 @@ module tb_regfile;
   localparam int C_STICKY = 'h054;
   localparam int C_CNT_CLR = 'h058;
   localparam int C_CNT = 'h060;
+  localparam int L_FREQ_OFFSET = 'h000;
+  localparam int L_RATE_CORR = 'h004;
+  localparam int L_NOISE_VAR = 'h008;
+  localparam int NOISE_VAR_RESET = 'h4000;
+  localparam int SNAP_WAITS = 5;
   localparam bit [31:0] CFG_MASK[10] = '{
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
@@ -53,6 +58,10 @@ module tb_regfile;
 
   function automatic int car_addr(int car, int off);
     return 'h800 + 'h80 * car + off;
+  endfunction
+
+  function automatic int loop_addr(int car, int off);
+    return 'h100 + 'h10 * car + off;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -102,6 +111,10 @@ module tb_regfile;
   logic [         3:0] cr_skip_car = '0;
   logic                dm_skip_valid = 1'b0;
   logic [         3:0] dm_skip_car = '0;
+  logic [         3:0] rf_stat_car;
+  logic [        31:0] mix_stat_offset;
+  logic [        20:0] tim_stat_corr;
+  logic [        15:0] dm_stat_nv;
   logic                irq;
 
   sir_regfile u_dut (
@@ -149,6 +162,10 @@ module tb_regfile;
       .cr_skip_car     (cr_skip_car),
       .dm_skip_valid   (dm_skip_valid),
       .dm_skip_car     (dm_skip_car),
+      .rf_stat_car     (rf_stat_car),
+      .mix_stat_offset (mix_stat_offset),
+      .tim_stat_corr   (tim_stat_corr),
+      .dm_stat_nv      (dm_stat_nv),
       .irq             (irq)
   );
 
@@ -196,10 +213,34 @@ module tb_regfile;
   end
 
   // --------------------------------------------------------------------------
+  // Loop state of mixer bank, timing and demapper
+  // --------------------------------------------------------------------------
+  // Every value changes in every clock and carries its carrier and the cycle
+  // of its last update, so a snapshot shows when each value was sampled.
+  // Carriers 8 to 15 have a negative rate correction.
+  logic [31:0] loop_offset[NC];
+  logic [20:0] loop_corr  [NC];
+  logic [15:0] loop_nv    [NC];
+  logic [ 3:0] stat_car_q;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      loop_offset[c] <= {c[3:0], cycle[27:0]};
+      loop_corr[c]   <= {c[3:0], cycle[16:0]};
+      loop_nv[c]     <= {c[3:0], cycle[11:0]};
+    end
+    stat_car_q      <= rf_stat_car;
+    mix_stat_offset <= loop_offset[stat_car_q];
+    tim_stat_corr   <= loop_corr[stat_car_q];
+    dm_stat_nv      <= loop_nv[stat_car_q];
+  end
+
+  // --------------------------------------------------------------------------
   // APB master
   // --------------------------------------------------------------------------
   int event_at = -1;  // 0 setup clock, 1 first access clock
   int last_waits;
+  longint access_cycle;  // cycle counter in the first access clock
 
   task automatic pulse_events(int car);
     fs_evt_valid   <= 1'b1;
@@ -230,6 +271,7 @@ module tb_regfile;
     if (event_at == 0) pulse_events(ev_car);
     @(negedge clk);
     penable <= 1'b1;
+    access_cycle = cycle;
     if (event_at == 0) clear_events();
     if (event_at == 1) pulse_events(ev_car);
     last_waits = 0;
@@ -492,8 +534,50 @@ module tb_regfile;
       expect_rd(car_addr(c, C_CSTATUS), 32'h0, {what, " CSTATUS"});
       expect_rd(car_addr(c, C_STICKY), 32'h0, {what, " STICKY"});
       for (int i = 0; i < 8; i++) expect_rd(car_addr(c, C_CNT + 4 * i), 32'h0, {what, " CNT"});
+      expect_rd(loop_addr(c, L_RATE_CORR), 32'h0, {what, " RATE_CORR"});
+      expect_rd(loop_addr(c, L_NOISE_VAR), NOISE_VAR_RESET, {what, " NOISE_VAR"});
     end
     check(rf_cfg == '0 && rf_gen == '0 && rf_steer_en && !irq, {what, " outputs"});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Loop status snapshot
+  // --------------------------------------------------------------------------
+  // The snapshot holds the values at the end of the third access clock, the
+  // update made in that clock included.
+  logic [20:0] snap_corr[NC];
+  logic [15:0] snap_nv  [NC];
+
+  task automatic snap_model_reset();
+    for (int c = 0; c < NC; c++) begin
+      snap_corr[c] = '0;
+      snap_nv[c]   = 16'(NOISE_VAR_RESET);
+    end
+  endtask
+
+  task automatic take_snapshot(int car, string what);
+    logic [31:0] got;
+    bit err;
+    longint sampled;
+    rd(loop_addr(car, L_FREQ_OFFSET), got, err);
+    sampled = access_cycle + 2;
+    check(last_waits == SNAP_WAITS, $sformatf(
+          "%s: FREQ_OFFSET of car %0d takes %0d wait states, saw %0d", what, car, SNAP_WAITS,
+          last_waits));
+    check(!err && got == {car[3:0], sampled[27:0]}, $sformatf(
+          "%s: FREQ_OFFSET car %0d = 0x%08x err %0d, want 0x%08x", what, car, got, err, {
+          car[3:0], sampled[27:0]}));
+    snap_corr[car] = {car[3:0], sampled[16:0]};
+    snap_nv[car]   = {car[3:0], sampled[11:0]};
+  endtask
+
+  task automatic check_snapshots(string what);
+    for (int c = 0; c < NC; c++) begin
+      expect_rd(loop_addr(c, L_RATE_CORR), {{11{snap_corr[c][20]}}, snap_corr[c]}, $sformatf(
+                "%s: RATE_CORR car %0d", what, c));
+      expect_rd(loop_addr(c, L_NOISE_VAR), {16'd0, snap_nv[c]}, $sformatf(
+                "%s: NOISE_VAR car %0d", what, c));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -511,6 +595,7 @@ module tb_regfile;
     void'($urandom(seed));
     #1 rst_n = 1'b0;
     model_reset();
+    snap_model_reset();
 
     // ---- reset: PREADY stays low while held, access in the first clock after
     psel <= 1'b1;
@@ -579,6 +664,34 @@ module tb_regfile;
     // byte address bits are ignored
     expect_rd(A_ID + 2, 32'h5344_0100, "PADDR[1:0] ignored");
     expect_rd(car_addr(7, C_CNT_CLR), 32'h0, "CNT_CLR reads zero");
+
+    // ---- loop status: one coherent snapshot per carrier, later reads hold it
+    for (int n = 0; n < 2 * NC; n++) begin
+      int c;
+      c = $urandom_range(0, NC - 1);
+      take_snapshot(c, "random order");
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      check_snapshots("after a snapshot");
+    end
+    for (int c = 0; c < NC; c++) take_snapshot(c, "every carrier");
+    repeat (100) @(posedge clk);
+    check_snapshots("100 clocks later");
+    // back to back: the second read of one carrier replaces its snapshot
+    take_snapshot(6, "first of two");
+    take_snapshot(6, "second of two");
+    check_snapshots("back to back");
+    // read-only block and its unmapped words
+    expect_wr(loop_addr(2, L_FREQ_OFFSET), 32'hFFFF_FFFF, 1'b1, "FREQ_OFFSET is read-only");
+    expect_wr(loop_addr(2, L_RATE_CORR), 32'hFFFF_FFFF, 1'b1, "RATE_CORR is read-only");
+    expect_wr(loop_addr(2, L_NOISE_VAR), 32'hFFFF_FFFF, 1'b1, "NOISE_VAR is read-only");
+    check_snapshots("after writes to the loop block");
+    begin
+      int loop_unmapped[5] = '{'h0FC, 'h10C, 'h17C, 'h1FC, 'h200};
+      foreach (loop_unmapped[i]) begin
+        rd(loop_unmapped[i], data, err);
+        check(err && data == 32'h0, $sformatf("unmapped read 0x%03x", loop_unmapped[i]));
+      end
+    end
 
     // ---- control and steering
     expect_wr(A_CTRL, 32'h0, 1'b0, "CTRL write");
@@ -779,6 +892,7 @@ module tb_regfile;
     cr_lock = '0;
     rst_n = 1'b1;
     model_reset();
+    snap_model_reset();
     check_reset_values("second reset");
 
     $display("%0d passed, %0d failed", passed, failed);
