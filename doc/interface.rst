@@ -77,8 +77,10 @@ access phase.
 ===================================  ===========  ===================================
 Access                               Wait states  Effect
 ===================================  ===========  ===================================
-Read or write of any register        2            a write takes effect at the end of
+Read or write of any other register  2            a write takes effect at the end of
                                                   the second access clock
+Read of ``FREQ_OFFSET``              5            takes the loop status snapshot
+                                                  (section 5.6)
 Restart, accepted or refused         8            plus the guard hold in section 5.5
 ===================================  ===========  ===================================
 
@@ -153,10 +155,11 @@ response, and its write has no effect unless it took effect before the reset.
 5.1 Pages
 ---------
 
-The address space holds a global page at 0x000 to 0x07F and one page of 0x80
-bytes per carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x080 to 0x7FF
-and the gaps listed below are unmapped. Access types are RO (read-only), RW,
-W1C (write one to clear) and WO (write-only, reads zero).
+The address space holds a global page at 0x000 to 0x07F, a loop status block
+of 0x10 bytes per carrier at 0x100 + 0x10 x k, and one page of 0x80 bytes per
+carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x080 to 0x0FF, 0x200 to
+0x7FF and the gaps listed below are unmapped. Access types are RO (read-only),
+RW, W1C (write one to clear) and WO (write-only, reads zero).
 
 The global registers are listed in the following table.
 
@@ -186,6 +189,18 @@ Offset         Name            Access  Reset        Description
 0x05C          reserved        none                 unmapped
 0x060 - 0x07C  ``CNT0-7``      RO      0            event counters, counter i at 0x60 + 4i
 =============  ==============  ======  ===========  ========================================
+
+The loop status registers of carrier k are listed in the following table.
+Offsets are relative to 0x100 + 0x10 x k.
+
+======  =================  ======  ===========  ==============================================
+Offset  Name               Access  Reset        Description
+======  =================  ======  ===========  ==============================================
+0x0     ``FREQ_OFFSET``    RO      0x0000_0000  NCO steering offset, a read takes the snapshot
+0x4     ``RATE_CORR``      RO      0x0000_0000  timing loop integrator from the snapshot
+0x8     ``NOISE_VAR``      RO      0x0000_4000  noise variance from the snapshot
+0xC     reserved           none                 unmapped
+======  =================  ======  ===========  ==============================================
 
 5.2 Global Fields
 -----------------
@@ -326,6 +341,43 @@ k within 1024 clocks of k's previous restart is held with ``pready`` low until
 the guard has run out, then checked. ``CSTATUS.GUARD`` shows a running guard.
 Restarts of other carriers are not held.
 
+5.6 Loop Status
+---------------
+
+Each carrier reports the state of its three tracking loops. The fields are
+listed in the following table.
+
+=================  =====  ==================================================================
+Register           Bits   Field
+=================  =====  ==================================================================
+``FREQ_OFFSET``    31:0   steering offset of the carrier's NCO, two's complement, in the
+                          units of ``FREQ`` (2^32 is one cycle per sample, so one LSB is
+                          425 MHz / 2^32 = 0.099 Hz). The NCO runs at ``FREQ`` plus this
+                          value, which is the frequency offset measured by frame sync and
+                          carrier recovery
+``RATE_CORR``      31:0   integrator of the timing loop, two's complement, sign-extended
+                          from 21 bits, in the units of ``STEP`` (2^-24). It lies between
+                          -2^19 and 2^19. The symbol rate relative to the plan is
+                          1 + ``RATE_CORR`` / ``STEP``
+``NOISE_VAR``      15:0   noise variance per symbol of the demapper, unsigned, where 65536
+                          is the energy of a unit symbol, so Es/N0 = 65536 / ``NOISE_VAR``.
+                          Bits 31:16 read as zero
+=================  =====  ==================================================================
+
+The three values of one carrier are read as one snapshot. A read of
+``FREQ_OFFSET`` of carrier k samples all three values of carrier k at one
+clock edge (section 6) and returns the sampled offset. Reads of ``RATE_CORR``
+and ``NOISE_VAR`` of carrier k return the values of that snapshot until the
+next read of k's ``FREQ_OFFSET``, so software reads ``FREQ_OFFSET`` first.
+Each carrier has its own snapshot. Until the first snapshot after reset,
+``RATE_CORR`` and ``NOISE_VAR`` read their reset values. A restart does not
+change a snapshot, so the values read after a restart of k come from a new
+read of k's ``FREQ_OFFSET``.
+
+A restart of the carrier clears the steering offset and the integrator and
+sets the noise variance to 0x4000 (Es/N0 of 6 dB). The steering offset changes
+only while ``STEER_EN`` is set.
+
 6 Concurrent Updates
 ====================
 
@@ -345,6 +397,9 @@ Case                                   Outcome
                                        leaves its bit set
 ``INT_STATUS`` W1C and a new event     the set wins, as for ``STICKY``
 Read of a counter or event register    returns every event pulsed up to and including the setup clock
+Read of ``FREQ_OFFSET`` and a loop     all three values are sampled at the edge that ends the third access
+update                                 clock. An update that takes effect at that edge or earlier is in the
+                                       snapshot, and a later one is left to the next snapshot
 Counter at 0xFFFF_FFFF and an event    the counter stays at 0xFFFF_FFFF
 Write to ``CFG`` during a restart      cannot occur, the restart holds the bus until it has finished
 Restart and a unit's context write     the clear wins, and an item of the old generation is dropped
