@@ -41,6 +41,14 @@ void set_steering(Bench &bench, bool enable) { bench.write(SIR_RF_CTRL, enable ?
 
 uint32_t read_counter(Bench &bench, int carrier, Counter counter) { return bench.read(counter_addr(carrier, counter)); }
 
+LoopStatus read_loop_status(Bench &bench, int carrier) {
+  LoopStatus status;
+  status.freq_offset = bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_FREQ_OFFSET));
+  status.rate_corr = bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_RATE_CORR));
+  status.noise_var = bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_NOISE_VAR));
+  return status;
+}
+
 void print_carrier_status(Bench &bench, int carrier) {
   static const char *states[8] = {"search", "acquire", "frame lock", "track", "hold", "reacquire", "6", "7"};
   uint32_t status = bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_CSTATUS));

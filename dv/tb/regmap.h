@@ -21,6 +21,14 @@ uint32_t id_value();
 bool configure_carrier(Bench &bench, int carrier, const CarrierSettings &settings);
 void set_steering(Bench &bench, bool enable);
 uint32_t read_counter(Bench &bench, int carrier, Counter counter);
+
+// one snapshot of a carrier's loop status, FREQ_OFFSET read first
+struct LoopStatus {
+  uint32_t freq_offset = 0;
+  uint32_t rate_corr = 0;
+  uint32_t noise_var = 0;
+};
+LoopStatus read_loop_status(Bench &bench, int carrier);
 // prints the carrier's state and counters into the test log
 void print_carrier_status(Bench &bench, int carrier);
 

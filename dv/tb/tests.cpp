@@ -642,7 +642,7 @@ ApbResult restart(Bench &bench, int carrier) {
 }
 
 Register register_map("top_register_map", [] {
-  Bench bench("top_register_map", kRandSeed, 200000);
+  Bench bench("top_register_map", kRandSeed, 300000);
   bench.reset(8);
   bench.run(4);
 
@@ -653,6 +653,13 @@ Register register_map("top_register_map", [] {
   expect_value(bench, "GEN", bench.read(SIR_RF_GEN), 0);
   expect_value(bench, "INT_STATUS", bench.read(SIR_RF_INT_STATUS), 0);
   if (bench.irq()) bench.error("irq high after reset");
+  for (int k = 0; k < kCarriers; ++k) {
+    LoopStatus loop = read_loop_status(bench, k);
+    const std::string name = " of carrier " + std::to_string(k) + " after reset";
+    expect_value(bench, ("FREQ_OFFSET" + name).c_str(), loop.freq_offset, 0);
+    expect_value(bench, ("RATE_CORR" + name).c_str(), loop.rate_corr, 0);
+    expect_value(bench, ("NOISE_VAR" + name).c_str(), loop.noise_var, SIR_RF_NOISE_VAR_RESET);
+  }
 
   // unmapped addresses and read-only registers
   ApbResult r = bench.access(false, 0x080, 0);
@@ -661,6 +668,12 @@ Register register_map("top_register_map", [] {
   if (!r.slverr) bench.error("read of the reserved carrier offset 0x05C without PSLVERR");
   r = bench.access(true, SIR_RF_ID, 0x12345678);
   if (!r.slverr) bench.error("write to ID without PSLVERR");
+  r = bench.access(false, SIR_RF_LOOP_ADDR(4u, 0x00Cu), 0);
+  if (!r.slverr) bench.error("read of the reserved loop status offset 0x00C without PSLVERR");
+  r = bench.access(true, SIR_RF_LOOP_ADDR(4u, SIR_RF_NOISE_VAR), 0);
+  if (!r.slverr) bench.error("write to NOISE_VAR without PSLVERR");
+  expect_value(bench, "NOISE_VAR after a write", bench.read(SIR_RF_LOOP_ADDR(4u, SIR_RF_NOISE_VAR)),
+               SIR_RF_NOISE_VAR_RESET);
   expect_value(bench, "ID after a write", bench.read(SIR_RF_ID), SIR_RF_ID_VALUE);
 
   // byte strobes and field masks
@@ -721,6 +734,32 @@ Register register_map("top_register_map", [] {
   const uint64_t gap = bench.cycle() - first;
   if (held.slverr || gap < 1024) bench.error("second restart completed after " + std::to_string(gap) + " clocks, guard is 1024");
   expect_value(bench, "GEN of carrier 15 after two restarts", (bench.read(SIR_RF_GEN) >> 30) & 3, 3);
+
+  // Loop status of a running carrier leaves its reset values once the frame
+  // synchronizer has retuned, the timing loop has run and symbols have been
+  // demapped. The carriers left idle keep theirs.
+  Link link;
+  link.offset = 0.01;
+  link.clock_ppm = 100;
+  link.frames = 3;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  params.esn0_db = link.esn0_db;
+  params.seed = 911;
+  sir::Channel channel(params);
+  start(bench, channel, params);
+  bench.run(frame_clocks(params.carriers[0], link.frames));
+  LoopStatus loop = read_loop_status(bench, 0);
+  std::printf("  carrier 0: FREQ_OFFSET 0x%08x, RATE_CORR 0x%08x, NOISE_VAR 0x%08x\n", loop.freq_offset,
+              loop.rate_corr, loop.noise_var);
+  if (loop.freq_offset == 0) bench.error("FREQ_OFFSET of the running carrier is still zero");
+  if (loop.rate_corr == 0) bench.error("RATE_CORR of the running carrier is still zero");
+  if (loop.noise_var == SIR_RF_NOISE_VAR_RESET) bench.error("NOISE_VAR of the running carrier is still at reset");
+  for (int k = 1; k < kCarriers; ++k) {
+    LoopStatus idle = read_loop_status(bench, k);
+    if (idle.freq_offset != 0 || idle.rate_corr != 0 || idle.noise_var != SIR_RF_NOISE_VAR_RESET)
+      bench.error("loop status of idle carrier " + std::to_string(k) + " left its reset values");
+  }
   bench.expect_no_errors();
 });
 
