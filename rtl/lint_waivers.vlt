@@ -1,3 +1,12 @@
 `verilator_config
 // the synchronizer's last stage is the asynchronous reset of the block by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sir_reset_sync.v"
+// the shared localparam files are included whole, and every module uses a subset.
+// -match keeps these in force after an inline lint_on around an earlier include.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/sir_defs.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/sir_gf64.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*rtl/regfile/sir_regmap.vh" -match "*"
+// FIFO levels and the full flag of the CIC pair FIFOs are read only by the bound checkers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cic/sir_cic_bank.v" -match "*'pair_empty'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cic/sir_cic_bank.v" -match "*'pair_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cic/sir_cic.v" -match "*'pair_full'*"

@@ -66,6 +66,9 @@ module sir_demod (
   wire [NC*SIR_GEN_W-1:0] mix_gen;
 
   // CIC bank
+  wire [               NC-1:0] rf_cic_enable;
+  wire [NC*SIR_CFG_RATIO_W-1:0] rf_cic_ratio;
+  wire [NC*SIR_CFG_SHIFT_W-1:0] rf_cic_shift;
   wire                    cic_valid;
   wire [   SIR_TAG_W-1:0] cic_tag;
   wire [4*SIR_CIC_W-1:0]  cic_data;
@@ -305,10 +308,26 @@ module sir_demod (
       .mix_stat_offset (mix_stat_offset)
   );
 
+  // settings fields of the CIC bank
+  genvar car;
+  generate
+    for (car = 0; car < NC; car = car + 1) begin : g_cic_cfg
+      localparam integer CFG = car * SIR_CFG_W;
+
+      assign rf_cic_enable[car] = rf_cfg[CFG+SIR_CFG_ENABLE];
+      assign rf_cic_ratio[car*SIR_CFG_RATIO_W+:SIR_CFG_RATIO_W] =
+          rf_cfg[CFG+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
+      assign rf_cic_shift[car*SIR_CFG_SHIFT_W+:SIR_CFG_SHIFT_W] =
+          rf_cfg[CFG+SIR_CFG_SHIFT_LSB+:SIR_CFG_SHIFT_W];
+    end
+  endgenerate
+
   sir_cic_bank u_cic_bank (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .rf_cfg          (rf_cfg),
+      .rf_enable       (rf_cic_enable),
+      .rf_ratio        (rf_cic_ratio),
+      .rf_shift        (rf_cic_shift),
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),

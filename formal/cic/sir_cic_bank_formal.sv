@@ -5,7 +5,9 @@
 module sir_cic_bank_formal (
     clk,
     rst_n,
-    rf_cfg,
+    rf_enable,
+    rf_ratio,
+    rf_shift,
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
@@ -25,7 +27,9 @@ module sir_cic_bank_formal (
 
   input wire clk;
   input wire rst_n;
-  input wire [NC*SIR_CFG_W-1:0] rf_cfg;
+  input wire [NC-1:0] rf_enable;
+  input wire [NC*SIR_CFG_RATIO_W-1:0] rf_ratio;
+  input wire [NC*SIR_CFG_SHIFT_W-1:0] rf_shift;
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
@@ -38,7 +42,9 @@ module sir_cic_bank_formal (
   sir_cic_bank u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rf_cfg          (rf_cfg),
+      .rf_enable       (rf_enable),
+      .rf_ratio        (rf_ratio),
+      .rf_shift        (rf_shift),
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),

@@ -23,12 +23,10 @@ module sir_cic (
     pair_count
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
-  localparam integer RATIO_W = 8;
-  localparam integer SHIFT_W = 5;
+  localparam integer RATIO_W = SIR_CFG_RATIO_W;
+  localparam integer SHIFT_W = SIR_CFG_SHIFT_W;
   localparam integer ACC_W = SIR_CIC_ACC_W;
   localparam integer STAGES = 4;
   localparam integer FIFO_DEPTH_LOG2 = 3;
@@ -343,10 +341,7 @@ module sir_cic (
   // ==========================================================================
   // Pair FIFO
   // ==========================================================================
-  // Only the bound checker reads the full flag.
-  // verilator lint_off UNUSEDSIGNAL
   wire pair_full;
-  // verilator lint_on UNUSEDSIGNAL
 
   sir_fifo #(
       .DATA_W    (PAIR_W),

@@ -5,7 +5,9 @@
 module sir_cic_bank (
     clk,
     rst_n,
-    rf_cfg,
+    rf_enable,
+    rf_ratio,
+    rf_shift,
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
@@ -20,13 +22,11 @@ module sir_cic_bank (
     cic_data
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
-  localparam integer RATIO_W = 8;
-  localparam integer SHIFT_W = 5;
+  localparam integer RATIO_W = SIR_CFG_RATIO_W;
+  localparam integer SHIFT_W = SIR_CFG_SHIFT_W;
   localparam integer FIFO_DEPTH_LOG2 = 3;
   localparam integer PAIR_DATA_W = 4 * SIR_CIC_W;
   localparam integer PAIR_W = PAIR_DATA_W + 2 + SIR_GEN_W;
@@ -38,9 +38,9 @@ module sir_cic_bank (
 
   input wire clk;
   input wire rst_n;
-  // verilator lint_off UNUSEDSIGNAL
-  input wire [NC*SIR_CFG_W-1:0] rf_cfg;
-  // verilator lint_on UNUSEDSIGNAL
+  input wire [NC-1:0] rf_enable;
+  input wire [NC*RATIO_W-1:0] rf_ratio;
+  input wire [NC*SHIFT_W-1:0] rf_shift;
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
@@ -73,24 +73,19 @@ module sir_cic_bank (
   wire [NC-1:0] pair_push;
   wire [NC-1:0] pair_pop;
   wire [PAIR_W-1:0] pair_head[0:NC-1];
-  // Only the bound checker reads the FIFO levels.
-  // verilator lint_off UNUSEDSIGNAL
   wire [NC-1:0] pair_empty;
   wire [FIFO_DEPTH_LOG2:0] pair_count[0:NC-1];
-  // verilator lint_on UNUSEDSIGNAL
 
   genvar lane;
   generate
     for (lane = 0; lane < NC; lane = lane + 1) begin : g_lane
-      localparam integer CFG = lane * SIR_CFG_W;
-
       sir_cic u_cic (
           .clk       (clk),
           .rst_n     (rst_n),
           .clear     (restart_hit[lane]),
-          .enable    (rf_cfg[CFG+SIR_CFG_ENABLE]),
-          .ratio     (rf_cfg[CFG+SIR_CFG_RATIO_LSB+:RATIO_W]),
-          .shift     (rf_cfg[CFG+SIR_CFG_SHIFT_LSB+:SHIFT_W]),
+          .enable    (rf_enable[lane]),
+          .ratio     (rf_ratio[lane*RATIO_W+:RATIO_W]),
+          .shift     (rf_shift[lane*SHIFT_W+:SHIFT_W]),
           .gen       (rf_gen[lane*SIR_GEN_W+:SIR_GEN_W]),
           .in_valid  (mix_valid),
           .in_i      (mix_i[lane*SIR_MIX_W+:SIR_MIX_W]),

@@ -11,9 +11,7 @@ module sir_cic_integ (
     y
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer ACC_W = SIR_CIC_ACC_W;
   localparam integer LOW_W = ACC_W / 2;

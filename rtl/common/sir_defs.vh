@@ -1,9 +1,7 @@
 // ============================================================================
 // sir_defs.vh : shared widths, tags, states and field layouts
 // ============================================================================
-// Included inside module bodies, so everything here is a localparam. Each
-// module uses a subset, so unused-parameter lint is off for this file alone.
-/* verilator lint_off UNUSEDPARAM */
+// Included inside module bodies, so everything here is a localparam.
 
 // ----------------------------------------------------------------------------
 // Carriers and generations
@@ -145,7 +143,9 @@ localparam integer SIR_CFG_W     = 32 * SIR_CFG_WORDS;
 localparam integer SIR_CFG_ENABLE      = 0;
 localparam integer SIR_CFG_ROLLOFF_LSB = 1;    // 2 bits: 0.05, 0.10, 0.20, 0.35
 localparam integer SIR_CFG_RATIO_LSB   = 3;    // 8 bits: CIC ratio R, 2 to 128
+localparam integer SIR_CFG_RATIO_W     = 8;
 localparam integer SIR_CFG_SHIFT_LSB   = 11;   // 5 bits: CIC output shift
+localparam integer SIR_CFG_SHIFT_W     = 5;
 localparam integer SIR_CFG_SPSFRAC_LSB = 16;   // 8 bits: (sps - 2) * 256 at the engine output
 localparam integer SIR_CFG_CREDIT_LSB  = 24;   // 8 bits: output pages
 // word 1, NCO_FREQ
@@ -180,5 +180,3 @@ localparam integer SIR_CFG_SATTH_LSB   = 240;  // 8 bits: clipped share that fre
 // word 8, STEER
 localparam integer SIR_CFG_SCALE_LSB   = 256;  // 24 bits: NCO units per 2^-20 cycle/symbol, U10.14
 // word 9, reserved
-
-/* verilator lint_on UNUSEDPARAM */

@@ -2,9 +2,7 @@
 // sir_gf64.vh : GF(2^6) arithmetic over x^6 + x + 1
 // ============================================================================
 // Included inside module bodies. Elements are 6-bit vectors in the polynomial
-// basis, bit k the coefficient of alpha^k. Not every module uses every
-// constant, so unused-parameter lint is off for this file alone.
-/* verilator lint_off UNUSEDPARAM */
+// basis, bit k the coefficient of alpha^k.
 
 localparam integer GF64_W         = 6;
 localparam integer GF64_N         = 63;
@@ -59,5 +57,3 @@ function automatic [GF64_W-1:0] gf64_alpha_pow;
     gf64_alpha_pow = acc;
   end
 endfunction
-
-/* verilator lint_on UNUSEDPARAM */

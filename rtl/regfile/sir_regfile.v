@@ -54,10 +54,8 @@ module sir_regfile (
     irq
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_regmap.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NC = SIR_NCAR;
   localparam integer NEVT = SIR_RF_EVT_W;

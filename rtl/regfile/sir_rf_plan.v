@@ -17,10 +17,8 @@ module sir_rf_plan (
     refused_range
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_regmap.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

@@ -20,25 +20,30 @@ module tb_cic;
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic                    rst_n;
-  logic [NC*SIR_CFG_W-1:0] rf_cfg;
-  logic [NC*SIR_GEN_W-1:0] rf_gen;
-  logic                    rf_restart_valid;
-  logic [   SIR_CAR_W-1:0] rf_restart_car;
-  logic                    mix_valid;
-  logic [NC*SIR_MIX_W-1:0] mix_i;
-  logic [NC*SIR_MIX_W-1:0] mix_q;
-  logic [          NC-1:0] mix_sat;
-  logic [          NC-1:0] mix_retune;
-  logic [NC*SIR_GEN_W-1:0] mix_gen;
-  wire                     cic_valid;
-  wire  [   SIR_TAG_W-1:0] cic_tag;
-  wire  [ 4*SIR_CIC_W-1:0] cic_data;
+  logic                          rst_n;
+  logic [      NC*SIR_CFG_W-1:0] rf_cfg;
+  logic [                NC-1:0] rf_enable;
+  logic [NC*SIR_CFG_RATIO_W-1:0] rf_ratio;
+  logic [NC*SIR_CFG_SHIFT_W-1:0] rf_shift;
+  logic [      NC*SIR_GEN_W-1:0] rf_gen;
+  logic                          rf_restart_valid;
+  logic [         SIR_CAR_W-1:0] rf_restart_car;
+  logic                          mix_valid;
+  logic [      NC*SIR_MIX_W-1:0] mix_i;
+  logic [      NC*SIR_MIX_W-1:0] mix_q;
+  logic [                NC-1:0] mix_sat;
+  logic [                NC-1:0] mix_retune;
+  logic [      NC*SIR_GEN_W-1:0] mix_gen;
+  wire                           cic_valid;
+  wire  [         SIR_TAG_W-1:0] cic_tag;
+  wire  [       4*SIR_CIC_W-1:0] cic_data;
 
   sir_cic_bank u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rf_cfg          (rf_cfg),
+      .rf_enable       (rf_enable),
+      .rf_ratio        (rf_ratio),
+      .rf_shift        (rf_shift),
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
@@ -52,6 +57,15 @@ module tb_cic;
       .cic_tag         (cic_tag),
       .cic_data        (cic_data)
   );
+
+  // settings fields of every carrier
+  always_comb begin
+    for (int k = 0; k < NC; k++) begin
+      rf_enable[k] = rf_cfg[k*SIR_CFG_W+SIR_CFG_ENABLE];
+      rf_ratio[k*SIR_CFG_RATIO_W+:SIR_CFG_RATIO_W] = rf_cfg[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
+      rf_shift[k*SIR_CFG_SHIFT_W+:SIR_CFG_SHIFT_W] = rf_cfg[k*SIR_CFG_W+SIR_CFG_SHIFT_LSB+:SIR_CFG_SHIFT_W];
+    end
+  end
 
   // ==========================================================================
   // Bookkeeping
