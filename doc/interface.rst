@@ -371,8 +371,7 @@ and ``NOISE_VAR`` of carrier k return the values of that snapshot until the
 next read of k's ``FREQ_OFFSET``, so software reads ``FREQ_OFFSET`` first.
 Each carrier has its own snapshot. Until the first snapshot after reset,
 ``RATE_CORR`` and ``NOISE_VAR`` read their reset values. A restart does not
-change a snapshot, so the values read after a restart of k come from a new
-read of k's ``FREQ_OFFSET``.
+change a snapshot, and a new snapshot shows the cleared values.
 
 A restart of the carrier clears the steering offset and the integrator and
 sets the noise variance to 0x4000 (Es/N0 of 6 dB). The steering offset changes
@@ -397,9 +396,10 @@ Case                                   Outcome
                                        leaves its bit set
 ``INT_STATUS`` W1C and a new event     the set wins, as for ``STICKY``
 Read of a counter or event register    returns every event pulsed up to and including the setup clock
-Read of ``FREQ_OFFSET`` and a loop     all three values are sampled at the edge that ends the third access
-update                                 clock. An update that takes effect at that edge or earlier is in the
-                                       snapshot, and a later one is left to the next snapshot
+Snapshot and a loop update             all three values are sampled at the edge that ends the third access
+                                       clock of the ``FREQ_OFFSET`` read. An update that takes effect at that
+                                       edge or earlier is in the snapshot, and a later one is left to the
+                                       next snapshot
 Counter at 0xFFFF_FFFF and an event    the counter stays at 0xFFFF_FFFF
 Write to ``CFG`` during a restart      cannot occur, the restart holds the bus until it has finished
 Restart and a unit's context write     the clear wins, and an item of the old generation is dropped
