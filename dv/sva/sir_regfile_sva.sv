@@ -20,7 +20,9 @@ module sir_regfile_sva #(
     input wire [         3:0] rf_restart_car,
     input wire                irq,
     input wire [    NEVT-1:0] int_status,
-    input wire [    NEVT-1:0] int_enable_q
+    input wire [    NEVT-1:0] int_enable_q,
+    input wire [         3:0] rf_stat_car,
+    input wire                snap_start
 );
 
   // --------------------------------------------------------------------------
@@ -60,6 +62,15 @@ module sir_regfile_sva #(
   ));
 
   // --------------------------------------------------------------------------
+  // Loop status snapshot
+  // --------------------------------------------------------------------------
+  a_stat_car_at_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(rf_stat_car) |-> $past(snap_start));
+  a_snapshot_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_start |-> ##1 !pready ##1 !pready ##1 !pready ##1 pready);
+
+  // --------------------------------------------------------------------------
   // Restart guard, never two pulses of one carrier within the guard
   // --------------------------------------------------------------------------
   genvar c;
@@ -92,5 +103,7 @@ bind sir_regfile sir_regfile_sva u_sir_regfile_sva (
     .rf_restart_car  (rf_restart_car),
     .irq             (irq),
     .int_status      (int_status),
-    .int_enable_q    (int_enable_q)
+    .int_enable_q    (int_enable_q),
+    .rf_stat_car     (rf_stat_car),
+    .snap_start      (snap_start)
 );
