@@ -557,16 +557,15 @@ module tb_regfile;
 
   task automatic take_snapshot(int car, string what);
     logic [31:0] got;
+    logic [31:0] want;
     bit err;
     longint sampled;
     rd(loop_addr(car, L_FREQ_OFFSET), got, err);
     sampled = access_cycle + 2;
-    check(last_waits == SNAP_WAITS, $sformatf(
-          "%s: FREQ_OFFSET of car %0d takes %0d wait states, saw %0d", what, car, SNAP_WAITS,
-          last_waits));
-    check(!err && got == {car[3:0], sampled[27:0]}, $sformatf(
-          "%s: FREQ_OFFSET car %0d = 0x%08x err %0d, want 0x%08x", what, car, got, err, {
-          car[3:0], sampled[27:0]}));
+    want = {car[3:0], sampled[27:0]};
+    check(last_waits == SNAP_WAITS, $sformatf("%s: FREQ_OFFSET wait states %0d", what, last_waits));
+    check(!err && got == want, $sformatf(
+          "%s: FREQ_OFFSET car %0d = 0x%08x, want 0x%08x", what, car, got, want));
     snap_corr[car] = {car[3:0], sampled[16:0]};
     snap_nv[car]   = {car[3:0], sampled[11:0]};
   endtask
