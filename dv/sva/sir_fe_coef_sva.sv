@@ -7,7 +7,8 @@ module sir_fe_coef_sva (
     input wire        rst_n,
     input wire        swap,
     input wire        commit,
-    input wire        ready,
+    input wire        pending,
+    input wire        sh_land_q,
     input wire [ 1:0] sh_state_q,
     input wire        want_valid,
     input wire [ 3:0] want_car,
@@ -19,8 +20,12 @@ module sir_fe_coef_sva (
   default disable iff (!rst_n); a_swap_locked :
   assert property (swap |-> sh_state_q == 2'd3);
 
-  a_commit_ready :
-  assert property (commit |-> ready);
+  // at most one commit waits for its set, and a set has landed when taken
+  a_commit_single :
+  assert property (commit |-> !pending);
+
+  a_swap_landed :
+  assert property (swap |-> !sh_land_q);
 
   // a set is only wanted once the carrier's taps are formed
   a_want_formed :
@@ -33,7 +38,8 @@ bind sir_fe_coef sir_fe_coef_sva u_sir_fe_coef_sva (
     .rst_n     (rst_n),
     .swap      (swap),
     .commit    (commit),
-    .ready     (ready),
+    .pending   (sh_pend_q),
+    .sh_land_q (sh_land_q),
     .sh_state_q(sh_state_q),
     .want_valid(want_valid),
     .want_car  (want_car),

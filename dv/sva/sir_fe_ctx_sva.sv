@@ -8,7 +8,8 @@ module sir_fe_ctx_sva (
     input wire       swap,
     input wire       locked,
     input wire       commit,
-    input wire       ready,
+    input wire       pending,
+    input wire       ret_valid_q,
     input wire [2:0] state_q
 );
 
@@ -20,8 +21,13 @@ module sir_fe_ctx_sva (
   a_swap_locked :
   assert property (swap |-> locked);
 
-  a_commit_ready :
-  assert property (commit |-> ready);
+  // at most one commit waits for its line
+  a_commit_single :
+  assert property (commit |-> !pending);
+
+  // the line of a committed burst has landed before its first sample
+  a_swap_landed :
+  assert property (swap |-> !ret_valid_q);
 
   // a committed shadow is taken within a bounded time
   int lock_clocks;
@@ -39,11 +45,12 @@ module sir_fe_ctx_sva (
 endmodule
 
 bind sir_fe_ctx sir_fe_ctx_sva u_sir_fe_ctx_sva (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .swap   (swap),
-    .locked (locked),
-    .commit (commit),
-    .ready  (ready),
-    .state_q(state_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .swap       (swap),
+    .locked     (locked),
+    .commit     (commit),
+    .pending    (pend_q),
+    .ret_valid_q(ret_valid_q),
+    .state_q    (state_q)
 );

@@ -11,6 +11,8 @@ module sir_fe_sched_sva #(
     input wire                 start,
     input wire                 issue,
     input wire                 prep_valid_q,
+    input wire                 prep_restart,
+    input wire                 run_dead,
     input wire                 run_q,
     input wire [          4:0] run_cnt_q,
     input wire [16*CAND_W-1:0] cand1_q,
@@ -70,7 +72,16 @@ module sir_fe_sched_sva #(
   a_issue_run :
   assert property (issue |-> run_q);
 
-  // back-to-back bursts: the next one starts in the clock of the last issue
+  // A burst prepared two clocks before the last issue of a full burst starts
+  // in the clock of that issue, whatever contexts and sets it needs.
+  a_no_bubble :
+  assert property (issue && run_cnt_q == 5'd31 && !run_dead && prep_valid_q && !prep_restart &&
+                   $past(
+      prep_valid_q
+  ) && $past(
+      prep_valid_q, 2
+  ) |-> start);
+
   c_no_bubble :
   cover property (issue && run_cnt_q == 5'd31 && start);
 
@@ -85,6 +96,8 @@ bind sir_fe_sched sir_fe_sched_sva #(
     .start       (start),
     .issue       (issue),
     .prep_valid_q(prep_valid_q),
+    .prep_restart(prep_restart),
+    .run_dead    (run_dead),
     .run_q       (run_q),
     .run_cnt_q   (run_cnt_q),
     .cand1_q     (cand1_q),

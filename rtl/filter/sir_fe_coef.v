@@ -17,7 +17,9 @@ module sir_fe_coef (
     commit,
     ready,
     swap,
-    shadow
+    shadow,
+    locked,
+    pending
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -67,6 +69,8 @@ module sir_fe_coef (
   output wire ready;
   input wire swap;
   output wire [SET_W-1:0] shadow;
+  output wire locked;
+  output wire pending;
 
   // ==========================================================================
   // Former control
@@ -235,49 +239,82 @@ module sir_fe_coef (
   reg [SIR_GEN_W-1:0] sh_gen_q;
   reg sh_wide_q;
   reg [SET_W-1:0] sh_q;
+  reg sh_pend_q;
+  reg [SIR_CAR_W-1:0] sh_pend_car_q;
+  reg [SIR_GEN_W-1:0] sh_pend_gen_q;
+  reg sh_pend_wide_q;
   wire [SET_W-1:0] rd_data;
 
   wire sh_match = want_valid && (want_car == sh_car_q) && (want_gen == sh_gen_q) &&
       (want_wide == sh_wide_q);
   wire sh_restart = rf_restart_valid && (rf_restart_car == sh_car_q);
 
-  assign ready = (sh_state_q == SH_FULL) && sh_match;
+  // a commit that finds no loaded set is kept as pending and loaded next
+  wire commit_now = commit && (sh_state_q == SH_FULL) && sh_match;
+  wire commit_keep = commit && !commit_now;
+  wire load_pend = sh_pend_q || commit_keep;
+  wire [SIR_CAR_W-1:0] load_car = sh_pend_q ? sh_pend_car_q : want_car;
+  wire [SIR_GEN_W-1:0] load_gen = sh_pend_q ? sh_pend_gen_q : want_gen;
+  wire load_wide = sh_pend_q ? sh_pend_wide_q : want_wide;
+  wire load_match = (sh_car_q == load_car) && (sh_gen_q == load_gen) && (sh_wide_q == load_wide);
+
+  assign ready   = (sh_state_q == SH_FULL) && sh_match && !sh_pend_q;
+  assign locked  = (sh_state_q == SH_LOCK);
+  assign pending = sh_pend_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sh_state_q <= SH_FREE;
-      sh_car_q   <= {SIR_CAR_W{1'b0}};
-      sh_gen_q   <= {SIR_GEN_W{1'b0}};
-      sh_wide_q  <= 1'b0;
-    end else if (swap) begin
-      sh_state_q <= SH_FREE;
+      sh_state_q     <= SH_FREE;
+      sh_car_q       <= {SIR_CAR_W{1'b0}};
+      sh_gen_q       <= {SIR_GEN_W{1'b0}};
+      sh_wide_q      <= 1'b0;
+      sh_pend_q      <= 1'b0;
+      sh_pend_car_q  <= {SIR_CAR_W{1'b0}};
+      sh_pend_gen_q  <= {SIR_GEN_W{1'b0}};
+      sh_pend_wide_q <= 1'b0;
     end else begin
-      case (sh_state_q)
-        SH_FREE: begin
-          if (want_valid && !(rf_restart_valid && (rf_restart_car == want_car))) begin
-            sh_state_q <= SH_LOAD;
-            sh_car_q   <= want_car;
-            sh_gen_q   <= want_gen;
-            sh_wide_q  <= want_wide;
+      if (commit_keep) begin
+        sh_pend_q      <= 1'b1;
+        sh_pend_car_q  <= want_car;
+        sh_pend_gen_q  <= want_gen;
+        sh_pend_wide_q <= want_wide;
+      end
+      if (swap) begin
+        sh_state_q <= SH_FREE;
+      end else begin
+        case (sh_state_q)
+          SH_FREE: begin
+            if (sh_pend_q || (want_valid && !(rf_restart_valid && (rf_restart_car == want_car)))) begin
+              sh_state_q <= SH_LOAD;
+              sh_car_q   <= load_car;
+              sh_gen_q   <= load_gen;
+              sh_wide_q  <= load_wide;
+            end
           end
-        end
-        SH_LOAD: begin
-          sh_state_q <= (sh_match && !sh_restart) ? SH_FULL : SH_FREE;
-        end
-        SH_FULL: begin
-          if (commit) begin
-            sh_state_q <= SH_LOCK;
-          end else if (!sh_match || sh_restart) begin
-            sh_state_q <= SH_FREE;
+          // a pending load ignores restarts, its samples are dropped anyway
+          SH_LOAD: begin
+            if (load_pend) begin
+              sh_state_q <= load_match ? SH_LOCK : SH_FREE;
+              sh_pend_q  <= !load_match;
+            end else begin
+              sh_state_q <= (sh_match && !sh_restart) ? SH_FULL : SH_FREE;
+            end
           end
-        end
-        default: begin
-        end
-      endcase
+          SH_FULL: begin
+            if (commit_now) begin
+              sh_state_q <= SH_LOCK;
+            end else if (load_pend || !sh_match || sh_restart) begin
+              sh_state_q <= SH_FREE;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
-  // read data lands in the first clock of SH_FULL
+  // read data lands in the clock after SH_LOAD
   reg sh_land_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,7 +325,7 @@ module sir_fe_coef (
   end
 
   always @(posedge clk) begin
-    if (sh_land_q && (sh_state_q == SH_FULL)) begin
+    if (sh_land_q && !swap) begin
       sh_q <= rd_data;
     end
   end

@@ -22,7 +22,8 @@ module sir_fe_ctx #(
     old_gen,
     old_ctx,
     shadow_ctx,
-    locked
+    locked,
+    pending
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -60,6 +61,7 @@ module sir_fe_ctx #(
   input wire [CTX_W-1:0] old_ctx;
   output wire [CTX_W-1:0] shadow_ctx;
   output wire locked;
+  output wire pending;
 
   reg [2:0] state_q;
   reg [CNT_W-1:0] cnt_q;
@@ -70,6 +72,9 @@ module sir_fe_ctx #(
   reg [CNT_W-1:0] ret_word_q;
   reg [SIR_NCAR-1:0] ctx_ok_q;
   reg [SH_W-1:0] shadow_q;
+  reg pend_q;
+  reg [SIR_CAR_W-1:0] pend_car_q;
+  reg [SIR_GEN_W-1:0] pend_gen_q;
 
   wire [WORD_W-1:0] rd_data;
 
@@ -82,9 +87,20 @@ module sir_fe_ctx #(
   wire key_current = (rf_gen[key_car_q*SIR_GEN_W+:SIR_GEN_W] == key_gen_q) && !key_restart;
   wire store_ok = (state_q == ST_STORE) && key_current;
   wire word_last = (cnt_q == LAST_WORD);
+  wire loading = (state_q == ST_LOAD) || (state_q == ST_FULL);
 
-  assign ready  = (state_q == ST_FULL) && want_match && !ret_valid_q;
-  assign locked = (state_q == ST_LOCK);
+  // A commit is taken in any state. Unless the wanted line is already loaded,
+  // it is kept as pending and loaded next, ahead of any other want.
+  wire commit_now = commit && (state_q == ST_FULL) && want_match;
+  wire commit_keep = commit && !commit_now;
+  wire load_pend = pend_q || commit_keep;
+  wire [SIR_CAR_W-1:0] load_car = pend_q ? pend_car_q : want_car;
+  wire [SIR_GEN_W-1:0] load_gen = pend_q ? pend_gen_q : want_gen;
+  wire load_match = (key_car_q == load_car) && (key_gen_q == load_gen);
+
+  assign ready   = loading && want_match && !pend_q;
+  assign locked  = (state_q == ST_LOCK);
+  assign pending = pend_q;
 
   // ==========================================================================
   // Shadow state
@@ -98,9 +114,17 @@ module sir_fe_ctx #(
       zero_q      <= 1'b0;
       ret_valid_q <= 1'b0;
       ret_word_q  <= {CNT_W{1'b0}};
+      pend_q      <= 1'b0;
+      pend_car_q  <= {SIR_CAR_W{1'b0}};
+      pend_gen_q  <= {SIR_GEN_W{1'b0}};
     end else begin
       ret_valid_q <= (state_q == ST_LOAD);
       ret_word_q  <= cnt_q;
+      if (commit_keep) begin
+        pend_q     <= 1'b1;
+        pend_car_q <= want_car;
+        pend_gen_q <= want_gen;
+      end
       if (swap) begin
         state_q   <= old_valid ? ST_STORE : ST_FREE;
         cnt_q     <= {CNT_W{1'b0}};
@@ -109,27 +133,29 @@ module sir_fe_ctx #(
       end else begin
         case (state_q)
           ST_FREE: begin
-            if (want_valid && !want_restart) begin
+            if (pend_q || (want_valid && !want_restart)) begin
               state_q   <= ST_LOAD;
               cnt_q     <= {CNT_W{1'b0}};
-              key_car_q <= want_car;
-              key_gen_q <= want_gen;
-              zero_q    <= !ctx_ok_q[want_car];
+              key_car_q <= load_car;
+              key_gen_q <= load_gen;
+              zero_q    <= !ctx_ok_q[load_car];
             end
           end
+          // a pending load ignores restarts, its samples are dropped anyway
           ST_LOAD: begin
-            if (!want_match || key_restart) begin
+            if (load_pend ? !load_match : (!want_match || key_restart)) begin
               state_q <= ST_FREE;
             end else if (word_last) begin
-              state_q <= ST_FULL;
+              state_q <= load_pend ? ST_LOCK : ST_FULL;
+              pend_q  <= 1'b0;
             end else begin
               cnt_q <= cnt_q + 1'b1;
             end
           end
           ST_FULL: begin
-            if (commit) begin
+            if (commit_now) begin
               state_q <= ST_LOCK;
-            end else if (!want_match || key_restart) begin
+            end else if (load_pend || !want_match || key_restart) begin
               state_q <= ST_FREE;
             end
           end
@@ -170,7 +196,7 @@ module sir_fe_ctx #(
   always @(posedge clk) begin
     if (swap) begin
       shadow_q <= {{(SH_W - CTX_W) {1'b0}}, old_ctx};
-    end else if (ret_valid_q && (state_q == ST_LOAD || state_q == ST_FULL)) begin
+    end else if (ret_valid_q && (state_q != ST_STORE)) begin
       for (w = 0; w < WORDS; w = w + 1) begin
         if (ret_word_q == w[CNT_W-1:0]) begin
           shadow_q[w*WORD_W+:WORD_W] <= zero_q ? {WORD_W{1'b0}} : rd_data;

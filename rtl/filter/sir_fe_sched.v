@@ -15,7 +15,9 @@ module sir_fe_sched (
     avail,
     coef_ok,
     ctx_ready,
+    ctx_locked,
     coef_ready,
+    coef_locked,
     res_valid,
     res_car,
     rd_valid,
@@ -44,10 +46,14 @@ module sir_fe_sched (
   localparam integer LAST_OUT_I = SIR_FE_BURST - 1;
   localparam [CNT_W-1:0] LAST_OUT = LAST_OUT_I[CNT_W-1:0];
   localparam [SIR_FE_PTR_W-1:0] BURST = SIR_FE_BURST[SIR_FE_PTR_W-1:0];
-  localparam integer HOLD_W = 3;
-  // clocks between decisions, so the reservation and acq_room have settled
-  localparam [HOLD_W-1:0] HOLD = 3'd7;
   localparam integer GROUP = 4;
+  localparam integer SPACE_W = 4;
+  // Pipeline steps between the first samples of two bursts before a shadow
+  // that is still committed may be committed again. The RRC shadow needs 11
+  // clocks to store one line and load the next.
+  localparam [SPACE_W-1:0] SPACE = 4'd12;
+  localparam integer START_SPAN = 4;
+  localparam integer DECIDE_SPAN = 3;
   localparam integer CAND_W = 1 + SIR_CAR_W + SIR_FE_PTR_W;
 
   input wire clk;
@@ -62,7 +68,9 @@ module sir_fe_sched (
   input wire [SIR_NCAR*SIR_FE_PTR_W-1:0] avail;
   input wire [SIR_NCAR-1:0] coef_ok;
   input wire ctx_ready;
+  input wire ctx_locked;
   input wire coef_ready;
+  input wire coef_locked;
   output wire res_valid;
   output wire [SIR_CAR_W-1:0] res_car;
   output wire rd_valid;
@@ -97,16 +105,33 @@ module sir_fe_sched (
     end
   endfunction
 
+  reg                           prep_valid_q;
+  reg     [      SIR_CAR_W-1:0] prep_car_q;
+  reg     [     START_SPAN-1:0] start_hist_valid_q;
+  reg     [      SIR_CAR_W-1:0] start_hist_car_q    [ 0:START_SPAN-1];
+  reg     [    DECIDE_SPAN-1:0] decide_hist_valid_q;
+  reg     [      SIR_CAR_W-1:0] decide_hist_car_q   [0:DECIDE_SPAN-1];
+
   reg     [SIR_NCAR*CAND_W-1:0] cand1_q;
   reg     [   GROUP*CAND_W-1:0] cand2_q;
   reg     [         CAND_W-1:0] cand3_q;
 
+  // A carrier is left out while its burst is prepared and for START_SPAN
+  // clocks after the start, until its reservation and acq_room show the burst.
+  reg     [       SIR_NCAR-1:0] recent;
   reg     [SIR_NCAR*CAND_W-1:0] cand0;
   integer                       k;
+  integer                       h;
   always @(*) begin
     for (k = 0; k < SIR_NCAR; k = k + 1) begin
+      recent[k] = prep_valid_q && (prep_car_q == k[SIR_CAR_W-1:0]);
+      for (h = 0; h < START_SPAN; h = h + 1) begin
+        if (start_hist_valid_q[h] && (start_hist_car_q[h] == k[SIR_CAR_W-1:0])) begin
+          recent[k] = 1'b1;
+        end
+      end
       cand0[k*CAND_W+:CAND_W] = {
-        (avail[k*SIR_FE_PTR_W+:SIR_FE_PTR_W] >= BURST) && acq_room[k] && coef_ok[k],
+        (avail[k*SIR_FE_PTR_W+:SIR_FE_PTR_W] >= BURST) && acq_room[k] && coef_ok[k] && !recent[k],
         k[SIR_CAR_W-1:0],
         avail[k*SIR_FE_PTR_W+:SIR_FE_PTR_W]
       };
@@ -142,7 +167,7 @@ module sir_fe_sched (
   wire                 cand_valid = cand3_q[CAND_W-1];
   wire [SIR_CAR_W-1:0] cand_car = cand3_q[SIR_FE_PTR_W+:SIR_CAR_W];
 
-  // restarts seen while the candidate was in flight
+  // restarts and decisions seen while the candidate was in flight
   reg  [          3:0] rst_hist_valid_q;
   reg  [SIR_CAR_W-1:0] rst_hist_car_q                              [0:3];
   reg                  cand_stale;
@@ -169,20 +194,23 @@ module sir_fe_sched (
         cand_stale = 1'b1;
       end
     end
+    for (k = 0; k < DECIDE_SPAN; k = k + 1) begin
+      if (decide_hist_valid_q[k] && (decide_hist_car_q[k] == cand_car)) begin
+        cand_stale = 1'b1;
+      end
+    end
   end
 
   // ==========================================================================
   // Next burst
   // ==========================================================================
-  reg                  prep_valid_q;
-  reg  [SIR_CAR_W-1:0] prep_car_q;
   reg  [SIR_GEN_W-1:0] prep_gen_q;
   reg                  prep_wide_q;
   reg  [          1:0] prep_cls_q;
   reg  [          7:0] prep_satth_q;
   reg                  prep_ctx_q;
   reg                  prep_coef_q;
-  reg  [   HOLD_W-1:0] hold_q;
+  reg  [  SPACE_W-1:0] space_q;
 
   reg                  last_valid_q;
   reg  [SIR_CAR_W-1:0] last_car_q;
@@ -218,7 +246,7 @@ module sir_fe_sched (
     end
   end
 
-  wire decide = !prep_valid_q && (hold_q == {HOLD_W{1'b0}}) && cand_valid && !cand_stale;
+  wire decide = !prep_valid_q && cand_valid && !cand_stale;
   wire cand_ctx = !last_valid_q || (cand_car != last_car_q) || (cand_gen != last_gen_q);
   wire cand_coef = cand_ctx || (cand_wide != last_wide_q);
 
@@ -232,7 +260,11 @@ module sir_fe_sched (
   wire issue = run_q && adv && (!run_dead || !run_issued_q);
   wire run_end = (issue && ((run_cnt_q == LAST_OUT) || run_dead)) ||
       (run_q && run_dead && run_issued_q);
-  wire units_ready = (!prep_ctx_q || ctx_ready) && (!prep_coef_q || coef_ready);
+  // A shadow may be committed while it still loads or stores, or while it
+  // waits for the previous burst, when the two bursts are SPACE steps apart.
+  wire spaced = (space_q >= SPACE);
+  wire units_ready = (!prep_ctx_q || (ctx_ready && (!ctx_locked || spaced))) &&
+      (!prep_coef_q || (coef_ready && (!coef_locked || spaced)));
   wire start = prep_valid_q && !prep_restart && units_ready && (!run_q || run_end);
 
   always @(posedge clk or negedge rst_n) begin
@@ -245,7 +277,7 @@ module sir_fe_sched (
       prep_satth_q <= 8'd0;
       prep_ctx_q   <= 1'b0;
       prep_coef_q  <= 1'b0;
-      hold_q       <= {HOLD_W{1'b0}};
+      space_q      <= {SPACE_W{1'b0}};
       last_valid_q <= 1'b0;
       last_car_q   <= {SIR_CAR_W{1'b0}};
       last_gen_q   <= {SIR_GEN_W{1'b0}};
@@ -260,8 +292,8 @@ module sir_fe_sched (
       run_issued_q <= 1'b0;
       run_dead_q   <= 1'b0;
     end else begin
-      if (hold_q != {HOLD_W{1'b0}}) begin
-        hold_q <= hold_q - 1'b1;
+      if (adv && !spaced) begin
+        space_q <= space_q + 1'b1;
       end
 
       if (decide) begin
@@ -273,13 +305,12 @@ module sir_fe_sched (
         prep_satth_q <= cand_satth;
         prep_ctx_q   <= cand_ctx;
         prep_coef_q  <= cand_coef;
-        hold_q       <= HOLD;
       end else if (start || prep_restart) begin
         prep_valid_q <= 1'b0;
       end
 
       if (start) begin
-        hold_q       <= HOLD;
+        space_q      <= {SPACE_W{1'b0}};
         last_valid_q <= 1'b1;
         last_car_q   <= prep_car_q;
         last_gen_q   <= prep_gen_q;
@@ -303,6 +334,31 @@ module sir_fe_sched (
         if (run_kill) begin
           run_dead_q <= 1'b1;
         end
+      end
+    end
+  end
+
+  // recent starts and decisions
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_hist_valid_q  <= {START_SPAN{1'b0}};
+      decide_hist_valid_q <= {DECIDE_SPAN{1'b0}};
+      for (h = 0; h < START_SPAN; h = h + 1) begin
+        start_hist_car_q[h] <= {SIR_CAR_W{1'b0}};
+      end
+      for (h = 0; h < DECIDE_SPAN; h = h + 1) begin
+        decide_hist_car_q[h] <= {SIR_CAR_W{1'b0}};
+      end
+    end else begin
+      start_hist_valid_q  <= {start_hist_valid_q[START_SPAN-2:0], start};
+      start_hist_car_q[0] <= prep_car_q;
+      for (h = 1; h < START_SPAN; h = h + 1) begin
+        start_hist_car_q[h] <= start_hist_car_q[h-1];
+      end
+      decide_hist_valid_q  <= {decide_hist_valid_q[DECIDE_SPAN-2:0], decide};
+      decide_hist_car_q[0] <= cand_car;
+      for (h = 1; h < DECIDE_SPAN; h = h + 1) begin
+        decide_hist_car_q[h] <= decide_hist_car_q[h-1];
       end
     end
   end

@@ -120,6 +120,9 @@ module sir_filter_engine (
   wire                             coef_swap;
   wire [            RRC_SET_W-1:0] coef_shadow;
   wire [                      2:0] ctx_locked;
+  wire [                      2:0] ctx_pending;
+  wire                             coef_locked;
+  wire                             coef_pending;
 
   // ==========================================================================
   // Input buffer and scheduler
@@ -155,8 +158,10 @@ module sir_filter_engine (
       .acq_wide        (acq_wide),
       .avail           (avail),
       .coef_ok         (coef_ok),
-      .ctx_ready       (&ctx_ready),
-      .coef_ready      (coef_ready),
+      .ctx_ready       (ctx_ready[0] && !ctx_pending[1] && !ctx_pending[2]),
+      .ctx_locked      (ctx_locked[1] || ctx_locked[2]),
+      .coef_ready      (!coef_pending),
+      .coef_locked     (coef_locked),
       .res_valid       (res_valid),
       .res_car         (res_car),
       .rd_valid        (rd_valid),
@@ -259,7 +264,8 @@ module sir_filter_engine (
       .old_gen         (hb_old_gen),
       .old_ctx         (hb_old),
       .shadow_ctx      (hb_shadow),
-      .locked          (ctx_locked[0])
+      .locked          (ctx_locked[0]),
+      .pending         (ctx_pending[0])
   );
 
   sir_fe_ctx #(
@@ -282,7 +288,8 @@ module sir_filter_engine (
       .old_gen         (comp_old_gen),
       .old_ctx         (comp_old),
       .shadow_ctx      (comp_shadow),
-      .locked          (ctx_locked[1])
+      .locked          (ctx_locked[1]),
+      .pending         (ctx_pending[1])
   );
 
   sir_fe_ctx #(
@@ -305,7 +312,8 @@ module sir_filter_engine (
       .old_gen         (rrc_old_gen),
       .old_ctx         (rrc_old),
       .shadow_ctx      (rrc_shadow),
-      .locked          (ctx_locked[2])
+      .locked          (ctx_locked[2]),
+      .pending         (ctx_pending[2])
   );
 
   sir_fe_coef u_coef (
@@ -323,7 +331,9 @@ module sir_filter_engine (
       .commit          (commit_coef),
       .ready           (coef_ready),
       .swap            (coef_swap),
-      .shadow          (coef_shadow)
+      .shadow          (coef_shadow),
+      .locked          (coef_locked),
+      .pending         (coef_pending)
   );
 
   // ==========================================================================
@@ -367,6 +377,7 @@ module sir_filter_engine (
   assign fe_q     = out_data_q[SIR_FE_CPX_W-1:SIR_SMP_W];
   assign fe_last  = out_last_q;
 
-  wire unused_info = ^{rrc_info[SIR_FE_INFO_WIDE], rrc_info[SIR_FE_INFO_CLS_LSB+:2], ctx_locked};
+  wire unused_info = ^{rrc_info[SIR_FE_INFO_WIDE], rrc_info[SIR_FE_INFO_CLS_LSB+:2], ctx_locked[0],
+                      ctx_pending[0], ctx_ready[2:1], coef_ready};
 
 endmodule

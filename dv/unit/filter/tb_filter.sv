@@ -206,6 +206,10 @@ module tb_filter;
   bit     tput_busy;
   int     tput_clk;
   int     tput_out;
+  int     tput_held;
+  bit     gap_on = 0;
+  int     gap_clk;
+  int     gap_idle;
 
   function automatic int cur_gen(int k);
     return int'(rf_gen[k*SIR_GEN_W+:SIR_GEN_W]);
@@ -424,7 +428,14 @@ module tb_filter;
       // engine busy: a burst running, prepared or ready to be decided
       if (tput_on) begin
         if (tput_busy) tput_clk++;
+        if (tput_busy && fe_valid && !fe_ready) tput_held++;
         if (fe_valid && fe_ready) tput_out++;
+      end
+
+      // clocks without a pair issued while every carrier has a backlog
+      if (gap_on) begin
+        gap_clk++;
+        if (!u_dut.u_sched.issue) gap_idle++;
       end
 
       if (fe_ovf_valid) begin
@@ -604,17 +615,57 @@ module tb_filter;
     $display("%s: done at clock %0d, %0d bursts so far", name, cyc, bursts_done);
   endtask
 
-  task automatic throughput(string name, int clocks);
-    tput_clk = 0;
-    tput_out = 0;
-    tput_on  = 1;
+  task automatic measure(string name, int clocks);
+    tput_clk  = 0;
+    tput_held = 0;
+    tput_out  = 0;
+    tput_on   = 1;
     tick(clocks);
     tput_on = 0;
-    $display("%s: %0d outputs in %0d busy clocks", name, tput_out, tput_clk);
+    $display(
+        "%s: %0d outputs in %0d busy clocks, %0d of them held by fe_ready, %.4f per unheld clock",
+        name, tput_out, tput_clk, tput_held, real'(tput_out) / real'(tput_clk - tput_held));
     check(tput_clk >= clocks / 2, $sformatf(
           "%s: engine busy for %0d of %0d clocks", name, tput_clk, clocks));
-    check(tput_out * 100 >= tput_clk * 99, $sformatf(
+  endtask
+
+  task automatic throughput(string name, int clocks);
+    measure(name, clocks);
+    check(tput_out * 100 >= (tput_clk - tput_held) * 99, $sformatf(
           "%s: %0d outputs in %0d busy clocks, below 0.99 per clock", name, tput_out, tput_clk));
+  endtask
+
+  // every clock of the window issues a pair, except the clock of each restart
+  // that cuts a running burst
+  task automatic no_bubble(string name, int clocks, int cuts = 0);
+    gap_clk  = 0;
+    gap_idle = 0;
+    gap_on   = 1;
+    tick(clocks);
+    gap_on = 0;
+    $display("%s: %0d clocks, %0d without an issued pair", name, gap_clk, gap_idle);
+    check(gap_idle == cuts, $sformatf(
+          "%s: %0d clocks without an issued pair, %0d expected", name, gap_idle, cuts));
+  endtask
+
+  // hold every listed carrier until it has a backlog of the given bursts
+  // One nonblocking write of the whole vector, because writes of single bits
+  // with a loop index in one time step are not all kept by the simulator.
+  task automatic build_backlog(int first, int count, int bursts = 3);
+    logic [NC-1:0] mask;
+    mask = '0;
+    for (int k = first; k < first + count; k++) begin
+      mask[k] = 1'b1;
+      room_low_since[k] = cyc + 1;
+    end
+    acq_room <= acq_room & ~mask;
+    for (int k = first; k < first + count; k++) begin
+      while (acc_q[k].size() < bursts * BURST + 8) tick(1);
+    end
+    for (int k = first; k < first + count; k++) room_low_since[k] = -1;
+    acq_room <= acq_room | mask;
+    // wait for the first issue after the release
+    while (!u_dut.u_sched.issue) tick(1);
   endtask
 
   task automatic source(int k, int per, int ph, int a, int clip, int ret);
@@ -706,7 +757,8 @@ module tb_filter;
       source(k, (k < 3) ? 4 : 68, 0, 11000, 400, 0);
     end
     ready_pct = 2;
-    tick(12000);
+    tick(2000);
+    measure("plan limit", 10000);
     // restarts of the prepared carrier before its burst starts
     for (int n = 0; n < 3; n++) begin
       restart(n * 5 + 4, rolls[n*5+4], 34, fracs[n*5+4], satths[n*5+4], 0, 1);
@@ -741,6 +793,8 @@ module tb_filter;
     set_room(1, 0);
     ovf_mode[1] = 1;
     source(0, 5, 0, 8000, 0, 0);
+    // the overflows come within the restart window of carrier 1, where the
+    // bound checker allows them
     source(1, 5, 1, 8000, 0, 7);
     source(2, 9, 2, 8000, 0, 0);
     source(3, 11, 3, 8000, 0, 0);
@@ -862,6 +916,74 @@ module tb_filter;
     tick(100);
     throughput("throughput, one carrier", 3000);
     drain("throughput, one carrier");
+
+    // ------------------------------------------------------------------------
+    // 9: back-to-back bursts of eight carriers, half of them on the search
+    //    filter, every switch without a bubble
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 8; k++) begin
+      restart(k, rolls[k], 34, fracs[k], satths[k]);
+      set_wide(k, k[0]);
+    end
+    ready_pct = 0;
+    for (int k = 0; k < 8; k++) source(k, 10, k, 12000, 0, 0);
+    build_backlog(0, 8, 2);
+    no_bubble("carrier switches", 600);
+    drain("carrier switches");
+
+    // ------------------------------------------------------------------------
+    // 10: one carrier whose filter choice changes at every burst, then two
+    //     carriers with the choice changing under them
+    // ------------------------------------------------------------------------
+    restart(4, 0, 2, 72, 16);
+    set_wide(4, 0);
+    source(4, 1, 0, 12000, 0, 0);
+    build_backlog(4, 1, 2);
+    fork
+      no_bubble("search filter switches, one carrier", 200);
+      for (int n = 0; n < 6; n++) begin
+        while (!(fe_start_valid && fe_start_car == 4)) tick(1);
+        set_wide(4, !acq_wide[4]);
+        tick(1);
+      end
+    join
+    drain("search filter switches, one carrier");
+    restart(4, 0, 2, 72, 16);
+    restart(5, 3, 2, 200, 16);
+    set_wide(4, 1);
+    set_wide(5, 0);
+    source(4, 3, 0, 12000, 0, 0);
+    source(5, 3, 1, 12000, 0, 0);
+    build_backlog(4, 2);
+    fork
+      no_bubble("search filter switches, two carriers", 300);
+      for (int n = 0; n < 8; n++) begin
+        tick(37);
+        set_wide(4 + n % 2, !acq_wide[4+n%2]);
+      end
+    join
+    drain("search filter switches, two carriers");
+
+    // ------------------------------------------------------------------------
+    // 11: bursts right after restarts: a restarted carrier joins the queue,
+    //     and a running burst is cut in mid-burst by a restart
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 8; k++) restart(k, rolls[k], 34, fracs[k], satths[k]);
+    for (int k = 0; k < 8; k++) source(k, 16, k, 12000, 0, 0);
+    build_backlog(0, 8, 2);
+    fork
+      no_bubble("bursts after restarts", 700, 1);
+      begin
+        restart(9, 1, 2, 40, 16);
+        source(9, 4, 0, 12000, 0, 0);
+        tick(150);
+        while (!(fe_start_valid && fe_start_car == 3)) tick(1);
+        tick(20);
+        restart(3, rolls[3], 34, fracs[3], satths[3]);
+        source(3, 16, 3, 12000, 0, 0);
+      end
+    join
+    drain("bursts after restarts");
 
     for (int r = 0; r < 4; r++) begin
       for (int f = 0; f < 2; f++) begin
