@@ -86,9 +86,25 @@ bool AxisSink::next_ready(uint64_t cycle) {
 // ----------------------------------------------------------------------------
 // Bench
 // ----------------------------------------------------------------------------
+namespace {
+std::vector<std::string> plusargs = {"sim"};
+}  // namespace
+
+// +verilator+ options are left out, so the seed and reset values stay those
+// set below
+void set_plusargs(int argc, char **argv) {
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+", 0) == 0 && arg.rfind("+verilator+", 0) != 0) plusargs.push_back(arg);
+  }
+}
+
 Bench::Bench(const std::string &name, uint64_t rand_seed, uint64_t budget)
     : name_(name), budget_(budget), started_(std::chrono::steady_clock::now()) {
   ctx_.reset(new VerilatedContext);
+  std::vector<const char *> args;
+  for (const std::string &arg : plusargs) args.push_back(arg.c_str());
+  ctx_->commandArgs(int(args.size()), args.data());
   ctx_->randReset(2);
   ctx_->randSeed(int(rand_seed));
   ctx_->fatalOnError(false);

@@ -24,6 +24,9 @@ constexpr uint64_t kResetSyncClocks = 2;
 constexpr uint64_t kApbWaits = 2;
 constexpr uint64_t kRestartWaits = 8;
 
+// Plusargs of the command line, given to every model's own context
+void set_plusargs(int argc, char **argv);
+
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
 };

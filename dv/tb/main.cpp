@@ -59,6 +59,7 @@ std::map<std::string, std::string> read_known(const std::string &path) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
+  tb::set_plusargs(argc, argv);
   std::vector<std::string> names;
   std::string logs = ".";
   std::string known_path;
