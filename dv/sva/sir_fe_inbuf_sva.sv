@@ -1,17 +1,27 @@
 // ============================================================================
-// sir_fe_inbuf_sva.sv : input buffer pointer checker
+// sir_fe_inbuf_sva.sv : input buffer pointer and overflow checker
 // ============================================================================
 
 module sir_fe_inbuf_sva (
     input wire       clk,
     input wire       rst_n,
+    input wire       rf_restart_valid,
+    input wire [3:0] rf_restart_car,
     input wire       accept,
+    input wire       drop,
+    input wire [3:0] in_car,
     input wire       rd_go,
     input wire [3:0] rd_car,
     input wire [7:0] rd_fill,
     input wire [7:0] in_fill,
-    input wire [7:0] rd_avail
+    input wire [7:0] rd_avail,
+    input wire [7:0] wr_ptr          [0:15],
+    input wire [7:0] rd_ptr          [0:15]
 );
+
+  `include "sir_defs.vh"
+
+  localparam integer REGION = 128;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -31,15 +41,77 @@ module sir_fe_inbuf_sva (
   a_reserve_bound :
   assert property (rd_avail <= rd_fill);
 
+  // ==========================================================================
+  // Overflow
+  // ==========================================================================
+  // Clocks since the last restart of each carrier, held at the guard. A
+  // carrier never restarted counts as outside its restart window.
+  int since_restart[SIR_NCAR];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < SIR_NCAR; k++) since_restart[k] <= SIR_RESTART_GUARD;
+    end else begin
+      for (int k = 0; k < SIR_NCAR; k++) begin
+        if (rf_restart_valid && rf_restart_car == k[3:0]) since_restart[k] <= 0;
+        else if (since_restart[k] < SIR_RESTART_GUARD) since_restart[k] <= since_restart[k] + 1;
+      end
+    end
+  end
+
+  // a dropped pair is an error outside the restart window of its carrier
+  a_no_overflow :
+  assert property (drop |-> since_restart[in_car] < SIR_RESTART_GUARD)
+  else
+    $error(
+        "input buffer of carrier %0d overflowed %0d clocks after its restart",
+        in_car,
+        since_restart[in_car]
+    );
+
+  // ==========================================================================
+  // Probe
+  // ==========================================================================
+  bit probe_on;
+  int deepest  [SIR_NCAR];
+
+  initial begin
+    probe_on = $test$plusargs("sir_probe");
+    for (int k = 0; k < SIR_NCAR; k++) deepest[k] = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_on && rst_n) begin
+      for (int k = 0; k < SIR_NCAR; k++) begin
+        if (int'(8'(wr_ptr[k] - rd_ptr[k])) > deepest[k])
+          deepest[k] <= int'(8'(wr_ptr[k] - rd_ptr[k]));
+      end
+    end
+  end
+
+  final begin
+    if (probe_on) begin
+      for (int k = 0; k < SIR_NCAR; k++) begin
+        $display("SIR_PROBE inbuf carrier=%0d deepest=%0d size=%0d", k, deepest[k], REGION);
+      end
+    end
+  end
+
 endmodule
 
 bind sir_fe_inbuf sir_fe_inbuf_sva u_sir_fe_inbuf_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .accept  (accept),
-    .rd_go   (rd_go),
-    .rd_car  (rd_car),
-    .rd_fill (wr_ptr_q[rd_car] - rd_ptr_q[rd_car]),
-    .in_fill (in_fill),
-    .rd_avail(wr_ptr_q[rd_car] - res_ptr_q[rd_car])
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
+    .accept          (accept),
+    .drop            (drop),
+    .in_car          (in_car),
+    .rd_go           (rd_go),
+    .rd_car          (rd_car),
+    .rd_fill         (wr_ptr_q[rd_car] - rd_ptr_q[rd_car]),
+    .in_fill         (in_fill),
+    .rd_avail        (wr_ptr_q[rd_car] - res_ptr_q[rd_car]),
+    .wr_ptr          (wr_ptr_q),
+    .rd_ptr          (rd_ptr_q)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_filter_engine_sva.sv : filter engine output and handshake checker
+// sir_filter_engine_sva.sv : filter engine handshake checker and probe
 // ============================================================================
 
 module sir_filter_engine_sva (
@@ -18,7 +18,12 @@ module sir_filter_engine_sva (
     input wire            fe_start_valid,
     input wire [     3:0] fe_start_car,
     input wire [     1:0] fe_start_gen,
-    input wire            fe_ovf_valid
+    input wire            fe_ovf_valid,
+    input wire            run,
+    input wire            prep,
+    input wire [16*8-1:0] avail,
+    input wire [    15:0] acq_room,
+    input wire [    15:0] coef_ok
 );
 
   `include "sir_defs.vh"
@@ -69,6 +74,44 @@ module sir_filter_engine_sva (
   a_ovf_needs_input :
   assert property (fe_ovf_valid |-> $past(cic_valid, 2));
 
+  // ==========================================================================
+  // Probe
+  // ==========================================================================
+  // A busy clock has a burst running or prepared, or a carrier that could be
+  // decided, and no output held by fe_ready.
+  bit     probe_on;
+  longint busy_clocks;
+  longint outputs;
+  logic   eligible;
+
+  initial begin
+    probe_on    = $test$plusargs("sir_probe");
+    busy_clocks = 0;
+    outputs     = 0;
+  end
+
+  always_comb begin
+    eligible = 1'b0;
+    for (int k = 0; k < SIR_NCAR; k++) begin
+      if (avail[k*8+:8] >= 8'(SIR_FE_BURST) && acq_room[k] && coef_ok[k]) eligible = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_on && rst_n) begin
+      if ((run || prep || eligible) && !(fe_valid && !fe_ready)) busy_clocks <= busy_clocks + 1;
+      if (fe_valid && fe_ready) outputs <= outputs + 1;
+    end
+  end
+
+  final begin
+    if (probe_on) begin
+      $display("SIR_PROBE engine busy_clocks=%0d outputs=%0d outputs_per_busy_clock=%0.4f",
+               busy_clocks, outputs,
+               (busy_clocks == 0) ? 0.0 : real'(outputs) / real'(busy_clocks));
+    end
+  end
+
 endmodule
 
 bind sir_filter_engine sir_filter_engine_sva u_sir_filter_engine_sva (
@@ -87,5 +130,10 @@ bind sir_filter_engine sir_filter_engine_sva u_sir_filter_engine_sva (
     .fe_start_valid  (fe_start_valid),
     .fe_start_car    (fe_start_car),
     .fe_start_gen    (fe_start_gen),
-    .fe_ovf_valid    (fe_ovf_valid)
+    .fe_ovf_valid    (fe_ovf_valid),
+    .run             (u_sched.run_q),
+    .prep            (u_sched.prep_valid_q),
+    .avail           (avail),
+    .acq_room        (acq_room),
+    .coef_ok         (coef_ok)
 );
