@@ -22,11 +22,9 @@ module sir_fe_coef (
     pending
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
   `include "sir_fe_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer U = SIR_FE_RRC_UNIQUE;
   localparam integer CW = SIR_FE_COEF_W;

@@ -20,11 +20,9 @@ module sir_fe_comp (
     out_data
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
   `include "sir_fe_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer N = SIR_FE_COMP_TAPS;
   localparam integer U = SIR_FE_COMP_UNIQUE;

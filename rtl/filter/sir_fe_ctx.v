@@ -26,9 +26,7 @@ module sir_fe_ctx #(
     pending
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer WORDS = 1 << WORD_LOG2;
   localparam integer WORD_W = (CTX_W + WORDS - 1) / WORDS;

@@ -22,10 +22,8 @@ module sir_fe_fold #(
     pre_data
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer KEEP = N - 1;
   localparam integer U = (N + 1) / 2;

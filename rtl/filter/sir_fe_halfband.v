@@ -21,11 +21,9 @@ module sir_fe_halfband (
     out_data
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
   `include "sir_fe_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer N = SIR_FE_HB_TAPS;
   localparam integer KEEP = N - 2;

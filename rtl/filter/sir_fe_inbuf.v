@@ -21,10 +21,8 @@ module sir_fe_inbuf (
     ovf_car
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ADDR_W = SIR_CAR_W + SIR_FE_REGION_LOG2;
   localparam [SIR_FE_PTR_W-1:0] BURST = SIR_FE_BURST[SIR_FE_PTR_W-1:0];
@@ -144,8 +142,8 @@ module sir_fe_inbuf (
   // ==========================================================================
   // Buffer RAM
   // ==========================================================================
-  wire [SIR_FE_PTR_W-1:0] wr_slot = wr_ptr_q[in_car];
-  wire [SIR_FE_PTR_W-1:0] rd_slot = rd_ptr_q[rd_car];
+  wire [SIR_FE_REGION_LOG2-1:0] wr_slot = wr_ptr_q[in_car][SIR_FE_REGION_LOG2-1:0];
+  wire [SIR_FE_REGION_LOG2-1:0] rd_slot = rd_ptr_q[rd_car][SIR_FE_REGION_LOG2-1:0];
 
   sir_ram_1r1w #(
       .DATA_W(SIR_FE_BUF_W),
@@ -153,14 +151,13 @@ module sir_fe_inbuf (
   ) u_ram (
       .clk    (clk),
       .wr_en  (accept),
-      .wr_addr({in_car, wr_slot[SIR_FE_REGION_LOG2-1:0]}),
+      .wr_addr({in_car, wr_slot}),
       .wr_data({in_retune, in_tag_q[SIR_TAG_SAT], in_data_q}),
       .rd_en  (rd_go),
-      .rd_addr({rd_car, rd_slot[SIR_FE_REGION_LOG2-1:0]}),
+      .rd_addr({rd_car, rd_slot}),
       .rd_data(rd_data)
   );
 
-  wire unused_tag = ^{in_tag_q[SIR_TAG_W-1:SIR_TAG_RETUNE+1], wr_slot[SIR_FE_PTR_W-1],
-                      rd_slot[SIR_FE_PTR_W-1]};
+  wire unused_tag = ^in_tag_q[SIR_TAG_W-1:SIR_TAG_RETUNE+1];
 
 endmodule

@@ -22,11 +22,9 @@ module sir_fe_rrc (
     out_data
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
   `include "sir_fe_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer N = SIR_FE_RRC_TAPS;
   localparam integer U = SIR_FE_RRC_UNIQUE;

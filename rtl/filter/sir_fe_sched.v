@@ -37,10 +37,8 @@ module sir_fe_sched (
     fe_start_gen
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CNT_W = 5;
   localparam integer LAST_OUT_I = SIR_FE_BURST - 1;

@@ -27,11 +27,9 @@ module sir_filter_engine (
     fe_ovf_car
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
   `include "sir_fe_defs.vh"
   `include "sir_fe_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer HB_CTX_W = (SIR_FE_HB_TAPS - 2) * SIR_FE_CPX_W + SIR_FE_SAT_SPAN +
       SIR_FE_SAT_CNT_W;
