@@ -73,6 +73,15 @@ saturation flag and the retune marker), addressed by carrier and a 7-bit
 slot. Each carrier has a write pointer, a read pointer and a reservation
 pointer, all cleared by its restart. A region of 128 pairs is four bursts.
 
+An overflow cannot happen for an accepted plan, and the bound checker treats
+one as an error. The only exception is the restart window of the carrier,
+the 1024 clocks from its restart pulse (the restart guard of the interface
+specification, section 5.5). In that window the carrier's coefficient sets
+may still wait behind those of other restarted carriers, and its symbol queue
+and ``acq_room`` start over, so an overflow there is counted but not flagged.
+The ``fe_ovf`` pulse and the overflow counter of the register file are kept
+in every case, for software.
+
 3 Scheduling
 ============
 
@@ -82,29 +91,49 @@ its coefficient sets have been formed since its last restart. Among eligible
 carriers the one with the largest unreserved fill is chosen, and a tie goes
 to the lower carrier index. The selector is pipelined over three clocks, so
 a decision uses ``acq_room`` of three clocks earlier and buffer fills of four
-clocks earlier. A
-carrier restarted in the last four clocks is not taken.
+clocks earlier.
 
 A decision reserves 32 pairs of the carrier and prepares the next burst. At
-most one burst is prepared at a time, and two decisions, or a decision and a
-burst start, are at least 7 clocks apart. The prepared burst starts when the
-running burst issues its last pair and every context and coefficient shadow
-it needs is loaded, so consecutive bursts follow without a gap. At the start
-``fe_start_valid`` pulses for one clock with the carrier and generation, in
-the clock of the first issue. ``acq_room`` must reflect that burst no later
-than the fourth clock after the pulse. The search filter choice
-(``acq_wide``) is sampled at the decision, so a change takes effect at a burst
-boundary.
+most one burst is prepared at a time, and the next decision can be taken in
+the clock after the prepared burst has started. The selector leaves out a
+carrier whose data it cannot yet trust: the prepared carrier, a carrier
+started in the last four clocks, a carrier decided in the last three clocks
+and a carrier restarted in the last four clocks. Other carriers are not held
+back. At the start ``fe_start_valid`` pulses for one clock with the carrier
+and generation, in the clock of the first issue. ``acq_room`` must reflect
+that burst no later than the fourth clock after the pulse. The search filter
+choice (``acq_wide``) is sampled at the decision, so a change takes effect
+at a burst boundary.
+
+The prepared burst starts in the clock of the running burst's last issue
+when the following hold:
+
+* the half-band shadow is loading or holds the burst's context,
+* no context or coefficient shadow still waits to load a line committed to
+  an earlier burst,
+* every shadow that is still committed to the running burst will have passed
+  its line on before the new burst needs it. This is true once the running
+  burst has issued 12 pairs, because the RRC shadow, the slowest, needs 11
+  clocks to store one line and load the next.
+
+The context and coefficients of the new burst therefore need not be loaded
+when it starts. Its shadows finish loading while its first sample travels to
+them (section 4). A burst of the same carrier, generation and filter choice
+needs no shadow at all. A burst prepared at least two clocks before the last
+issue of a full running burst starts without a gap, whether it changes the
+carrier, the generation after a restart or the filter set, and the bound
+checker asserts this.
 
 A burst issues one pair per clock while the output stage advances. A restart
 of the running carrier ends its burst at once. Its samples still in the
 filters are dropped at the output stage, so ``fe_last`` is not emitted for
-it, and the prepared burst then starts as usual. When the restart comes
-before the first issue of the burst, one sample that reads no pair is still
-issued, because the shadows committed at the start are released only when a
-sample of the burst reaches them. That sample is dropped at the output like
-the others. A restart of the prepared carrier cancels the preparation and its
-reservation.
+it. The prepared burst then starts in the clock of the restart pulse, which
+issues no pair, or later if the cut burst had issued fewer than 12 pairs.
+When the restart comes before the first issue of the burst, one sample that
+reads no pair is still issued, because the shadows committed at the start
+are released only when a sample of the burst reaches them. That sample is
+dropped at the output like the others. A restart of the prepared carrier
+cancels the preparation and its reservation.
 
 4 Contexts
 ==========
@@ -116,6 +145,17 @@ exchanged with a shadow register in that clock. The shadow then holds the
 previous owner's line, which is written to the filter's context RAM, and
 afterwards the next prepared carrier's line is read into it. A burst of the
 same carrier and generation as the previous one needs no exchange.
+
+A shadow loads the line of the prepared burst as soon as it is free. The
+start of a burst commits every shadow that the burst needs. A shadow that
+holds the line at that moment is locked for the burst. Any other shadow
+keeps the commitment as pending: it finishes its store or waits for the
+previous burst's exchange, then loads the committed line ahead of any newer
+request and locks it. A pending load ignores restarts, because the samples
+of a restarted carrier are dropped anyway. The coefficient shadow of
+section 6 follows the same rules. The bound checkers assert that at most one
+commitment is pending per shadow and that an exchange never meets a line
+that is still landing from the RAM.
 
 The context stores are listed in the following table.
 
@@ -134,7 +174,7 @@ a current store and cleared by a restart (the clear wins). A load of a
 carrier whose bit is clear returns the zero context, so a restart takes
 effect in one clock without a RAM walk. With the burst schedule above the RRC
 line is exchanged 15 clocks after the first issue, stored in 4 clocks and
-reloaded in 5, well inside the 32 clocks of a burst.
+reloaded in 6, well inside the 32 clocks of a burst.
 
 5 Filters
 =========
@@ -310,10 +350,35 @@ first output (``fe_valid``)          25
 
 At the plan limit of 400 MS/s (0.94 pairs per clock) the engine is busy 94%
 of the clocks. Each burst spends 32 clocks, a carrier switch costs none, and
-each ``fe_ready`` hold costs one clock. With holds on fewer than 5% of the
-clocks the 128-pair regions never fill for an accepted plan. At the plan
-limit with all carriers in phase and 2% holds the testbench sees at most 79
-pairs in one region.
+each ``fe_ready`` hold costs one clock. A carrier that becomes eligible
+while no burst is prepared reaches its first issue up to 7 clocks later (4
+in the selector, 2 to prepare and start, 1 to issue), and these clocks count
+as busy clocks without output. With holds on fewer than 5% of the clocks the
+128-pair regions never fill for an accepted plan.
+
+The capacity measured by ``make unit-filter`` is listed in the following
+table. Busy clocks are counted as in section 12, and clocks held by
+``fe_ready`` are not counted.
+
+======================  =========================================  ==========
+Case                    Measured                                   Capacity
+======================  =========================================  ==========
+plan limit              9,448 outputs in 9,566 unheld busy clocks  0.9877
+                        over 10,000 clocks at 0.941 pairs per
+                        clock with 2% fe_ready holds, largest
+                        region fill 79 pairs
+carrier switches        600 clocks with a backlog on 8 carriers,   1.0000
+                        every other one on the search filter, a
+                        pair issued in every clock
+search filter switches  200 clocks of one carrier whose filter     1.0000
+                        choice changes at every burst, a pair
+                        issued in every clock
+======================  =========================================  ==========
+
+At the plan limit the 118 busy clocks without output fall between a carrier
+becoming eligible and its first issue, when no burst had been prepared
+before the running one ended. No burst that was prepared in time waits for a
+context or a coefficient set.
 
 10 Resources
 ============
@@ -345,7 +410,9 @@ share and the retune rule, fed with the pairs that the acceptance rule of
 section 2 admits. Outputs are checked bit-exactly in order per carrier, and
 each burst must use one filter set, equal to ``acq_wide`` where that has been
 stable. The bound checkers assert the output handshake, the fullest-carrier
-rule, the shadow protocol and the buffer pointers.
+rule, the shadow protocol, the start without a gap of a burst prepared in
+time (section 3), the buffer pointers and the absence of overflow outside
+the restart window (section 2).
 
 The test phases are listed in the following table.
 
@@ -356,21 +423,53 @@ single carrier      one carrier, search filter switched on and off
 interleaved         16 carriers, every roll-off, ratio class and search set,
                     sps on and midway between grid points, acq_room drops
 plan limit          3 carriers at R = 2 and 13 at R = 34 (0.941 pairs per
-                    clock), all in phase, 2% fe_ready holds, restarts of a
+                    clock), all in phase, 2% fe_ready holds, throughput
+                    measured over 10,000 clocks, then restarts of a
                     prepared carrier (3), in the clock of a burst's first
                     issue (4) and in mid-burst (6), with the generation
                     changing with the pulse or one clock after it
-overflow            one carrier held by acq_room, 148 pairs sent, exactly 20
-                    overflows reported, then drained and resumed
+overflow            one carrier held by acq_room inside its restart window,
+                    148 pairs sent, exactly 20 overflows reported, then
+                    drained and resumed
 isolation           one carrier alone, then the same input with 15 others at
                     the plan limit, outputs compared bit for bit
 random              random settings and rates, 40 random events (restart,
                     filter choice, acq_room drop), holds of 1 to 3 clocks
 reset in traffic    reset asserted under traffic from 8 carriers, a pair in
                     the first clock after it, then restarts and traffic
+one carrier         back-to-back bursts of one carrier, one pair per clock
+carrier switches    8 carriers with a backlog of two bursts each, every
+                    other one on the search filter, 600 clocks in which
+                    every clock must issue a pair
+search filter       one carrier whose filter choice changes at every burst
+switches            (200 clocks), then two carriers with changes every 37
+                    clocks (300 clocks), every clock must issue a pair
+bursts after        8 carriers with a backlog, a restarted carrier joining
+restarts            them and a restart that cuts a running burst after 20
+                    pairs, 700 clocks with exactly one clock without an
+                    issued pair (the restart pulse)
 ==================  ==========================================================
 
 Every phase ends by draining and checking that each carrier has produced one
 output for every pair of its complete bursts. The run on the fixed seed
-takes about 135,000 clocks and makes about 520,000 checks with no failure. The
+takes about 147,000 clocks and makes about 558,000 checks with no failure. The
 same testbench passes with the seeds 1 to 5, 11 and 99.
+
+12 Probe
+========
+
+The engine's bound checkers count, when the simulation is given the plusarg
+``+sir_probe``, the busy clocks and the outputs of the engine and the
+deepest fill of every input-buffer region since reset. At the end of the
+simulation they print one line for the engine and one line per carrier:
+
+::
+
+  SIR_PROBE engine busy_clocks=<n> outputs=<n> outputs_per_busy_clock=<x.xxxx>
+  SIR_PROBE inbuf carrier=<k> deepest=<n> size=128
+
+A busy clock is a clock in which a burst runs or is prepared or a carrier is
+eligible (section 3), and in which the output is not held by ``fe_ready``.
+An output is a transfer on the fe bus. The top-level testbench passes its
+plusargs to every model it builds, so the probe works in the unit and the
+top-level testbenches alike.

@@ -207,6 +207,7 @@ module tb_filter;
   int     tput_clk;
   int     tput_out;
   int     tput_held;
+  int     tput_fill;
   bit     gap_on = 0;
   int     gap_clk;
   int     gap_idle;
@@ -421,6 +422,7 @@ module tb_filter;
         logic [7:0] unres;
         f = int'(u_dut.u_inbuf.wr_ptr_q[k] - u_dut.u_inbuf.rd_ptr_q[k]);
         if (f > fill_max && !ovf_mode[k]) fill_max = f;
+        if (tput_on && f > tput_fill) tput_fill = f;
         unres = u_dut.u_inbuf.wr_ptr_q[k] - u_dut.u_inbuf.res_ptr_q[k];
         if (acq_room[k] && int'(unres) >= BURST) tput_busy = 1;
       end
@@ -619,12 +621,14 @@ module tb_filter;
     tput_clk  = 0;
     tput_held = 0;
     tput_out  = 0;
+    tput_fill = 0;
     tput_on   = 1;
     tick(clocks);
     tput_on = 0;
     $display(
         "%s: %0d outputs in %0d busy clocks, %0d of them held by fe_ready, %.4f per unheld clock",
         name, tput_out, tput_clk, tput_held, real'(tput_out) / real'(tput_clk - tput_held));
+    $display("%s: largest region fill %0d pairs", name, tput_fill);
     check(tput_clk >= clocks / 2, $sformatf(
           "%s: engine busy for %0d of %0d clocks", name, tput_clk, clocks));
   endtask
