@@ -87,8 +87,10 @@ synth:
 # ----------------------------------------------------------------------------
 # Planted faults
 # ----------------------------------------------------------------------------
+MUTANT_JOBS ?= 4
+
 mutants:
-	python3 dv/mutants/mutants.py run --jobs 4
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

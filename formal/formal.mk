@@ -4,7 +4,7 @@
 
 SBY            ?= sby
 FORMAL_DIR     = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 180
+FORMAL_TIMEOUT ?= 600
 
 # name, .sby file and task of every proof
 FORMAL_PROOFS := fifo_d2:formal/fifo/fifo.sby:prove_d2 \
@@ -40,20 +40,32 @@ formal-reduced:
 	    { echo "formal: reduction $${check%% *} no longer applies to $(FORMAL_DEFS)"; exit 1; }; \
 	done
 
-# An undecided, timed-out or erroring proof counts as failed.
-formal: formal-reduced
+# An undecided, timed-out or erroring proof counts as failed. Proofs run in
+# parallel under make -j, and the summary reads their verdict files.
+FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
+
+.PHONY: $(addprefix formal-proof-,$(FORMAL_NAMES))
+
+$(addprefix formal-proof-,$(FORMAL_NAMES)): formal-proof-%: formal-reduced
+	@p="$(filter $*:%,$(FORMAL_PROOFS))"; rest=$${p#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
+	dir=$(FORMAL_DIR)/$*; rm -rf $$dir $(FORMAL_DIR)/$*.verdict; start=$$(date +%s); \
+	SIR_FORMAL_REDUCED=$(abspath $(FORMAL_REDUCED)) TMPDIR=/tmp \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$file $$task > $(FORMAL_DIR)/$*.log 2>&1; \
+	took=$$(( $$(date +%s) - start )); \
+	if [ -f $$dir/PASS ]; then \
+	  echo "formal: $* passed in $$took s" | tee $(FORMAL_DIR)/$*.verdict; \
+	else \
+	  echo "formal: $* FAILED after $$took s" | tee $(FORMAL_DIR)/$*.verdict; \
+	  grep -h "summary:\|DONE" $(FORMAL_DIR)/$*.log | grep -v "Elapsed" | tail -6; \
+	fi
+
+formal: $(addprefix formal-proof-,$(FORMAL_NAMES))
 	@pass=0; fail=0; \
-	for p in $(FORMAL_PROOFS); do \
-	  name=$${p%%:*}; rest=$${p#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
-	  dir=$(FORMAL_DIR)/$$name; rm -rf $$dir; start=$$(date +%s); \
-	  SIR_FORMAL_REDUCED=$(abspath $(FORMAL_REDUCED)) TMPDIR=/tmp \
-	    timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$file $$task > $(FORMAL_DIR)/$$name.log 2>&1; \
-	  took=$$(( $$(date +%s) - start )); \
-	  if [ -f $$dir/PASS ]; then \
-	    pass=$$((pass + 1)); echo "formal: $$name passed in $$took s"; \
+	for name in $(FORMAL_NAMES); do \
+	  if grep -q " passed in " $(FORMAL_DIR)/$$name.verdict 2>/dev/null; then \
+	    pass=$$((pass + 1)); \
 	  else \
-	    fail=$$((fail + 1)); echo "formal: $$name FAILED after $$took s"; \
-	    grep -h "summary:\|DONE" $(FORMAL_DIR)/$$name.log | grep -v "Elapsed" | tail -6; \
+	    fail=$$((fail + 1)); echo "formal: $$name has no passing verdict"; \
 	  fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]

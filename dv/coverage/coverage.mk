@@ -13,7 +13,8 @@ COV_FLAGS   = $(subst -j 0,-j $(COV_JOBS),$(SIM_FLAGS)) --coverage-line --covera
 COV_TOP       ?=
 COV_TOP_TESTS ?= all
 
-.PHONY: coverage coverage-units coverage-top coverage-report
+.PHONY: coverage coverage-units coverage-top coverage-report \
+        $(addprefix coverage-unit-,$(COV_UNITS))
 
 coverage: coverage-report
 
@@ -21,24 +22,23 @@ coverage: coverage-report
 # Unit testbenches
 # ----------------------------------------------------------------------------
 # A failing build or test is recorded and the remaining units still run, so
-# that the report is complete. The report then fails the target.
-coverage-units:
-	rm -rf $(COV_DIR)/unit
-	mkdir -p $(COV_DIR)/unit
-	@for u in $(COV_UNITS); do \
-	  d=$(abspath $(COV_DIR))/unit/$$u; mkdir -p $$d; \
-	  echo "coverage: building $$u"; \
-	  if ! $(VERILATOR) $(COV_FLAGS) -f dv/unit/$$u/files.f --top-module tb_$$u \
-	       --Mdir $$d -o sim > $$d/build.log 2>&1; then \
-	    echo "build" > $$d/failed; tail -20 $$d/build.log; continue; \
-	  fi; \
-	  echo "coverage: running $$u"; \
-	  if ! (cd dv/unit/$$u && $$d/sim $(RUN_FLAGS) \
-	       +verilator+coverage+file+$$d/coverage.dat > $$d/run.log 2>&1); then \
-	    echo "test" > $$d/failed; tail -20 $$d/run.log; \
-	  fi; \
-	  tail -1 $$d/run.log | sed "s/^/coverage: $$u: /"; \
-	done
+# that the report is complete. The report then fails the target. Units build
+# and run in parallel under make -j.
+coverage-units: $(addprefix coverage-unit-,$(COV_UNITS))
+
+$(addprefix coverage-unit-,$(COV_UNITS)): coverage-unit-%:
+	@d=$(abspath $(COV_DIR))/unit/$*; rm -rf $$d; mkdir -p $$d; \
+	echo "coverage: building $*"; \
+	if ! $(VERILATOR) $(COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	     --Mdir $$d -o sim > $$d/build.log 2>&1; then \
+	  echo "build" > $$d/failed; tail -20 $$d/build.log; exit 0; \
+	fi; \
+	echo "coverage: running $*"; \
+	if ! (cd dv/unit/$* && $$d/sim $(RUN_FLAGS) \
+	     +verilator+coverage+file+$$d/coverage.dat > $$d/run.log 2>&1); then \
+	  echo "test" > $$d/failed; tail -20 $$d/run.log; \
+	fi; \
+	tail -1 $$d/run.log | sed "s/^/coverage: $*: /"
 
 # ----------------------------------------------------------------------------
 # Top-level suite
