@@ -23,6 +23,12 @@ module sir_out_buf_sva #(
     input wire [  11:0] nbeats_q        [NC],
     input wire [   6:0] ret_cnt_q       [NC],
     input wire [NC-1:0] ret_pend_q,
+    input wire          page_flight,
+    input wire          wr_store,
+    input wire          beat_last,
+    input wire [   3:0] beat_nllr,
+    input wire [  63:0] desc_used,
+    input wire [   6:0] desc_cnt        [NC],
     input wire          trunc_now,
     input wire          trunc_extra_q,
     input wire          pack_b_pend,
@@ -71,7 +77,7 @@ module sir_out_buf_sva #(
   // Pages are never lost or duplicated
   // --------------------------------------------------------------------------
   function automatic int held_pages();
-    int sum = 0;
+    int sum = page_flight ? 1 : 0;
     for (int c = 0; c < NC; c++) begin
       sum += npages_q[c];
       if (ret_pend_q[c]) sum += ret_cnt_q[c];
@@ -93,6 +99,21 @@ module sir_out_buf_sva #(
   a_beats_fit :
   assert property (@(posedge clk) disable iff (!rst_n) beats_fit());
 
+  // --------------------------------------------------------------------------
+  // Descriptors: one per stored frame, and only the last beat is short
+  // --------------------------------------------------------------------------
+  function automatic int desc_held();
+    int sum = 0;
+    for (int c = 0; c < NC; c++) sum += desc_cnt[c];
+    return sum;
+  endfunction
+
+  a_desc_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(desc_used) == desc_held());
+  a_stored_full_unless_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_store && !beat_last |-> beat_nllr == 4'd10);
+
 endmodule
 
 bind sir_out_buf sir_out_buf_sva u_sir_out_buf_sva (
@@ -112,6 +133,12 @@ bind sir_out_buf sir_out_buf_sva u_sir_out_buf_sva (
     .nbeats_q        (nbeats_q),
     .ret_cnt_q       (ret_cnt_q),
     .ret_pend_q      (ret_pend_q),
+    .page_flight     (rd_valid_s1 && rd_free_s1),
+    .wr_store        (wr_store),
+    .beat_last       (beat_last),
+    .beat_nllr       (beat_nllr),
+    .desc_used       (u_desc.used_q),
+    .desc_cnt        (u_desc.cnt_q),
     .trunc_now       (trunc_now),
     .trunc_extra_q   (trunc_extra_q),
     .pack_b_pend     (u_pack.b_pend_q),

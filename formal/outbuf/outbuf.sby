@@ -23,9 +23,9 @@ pages: abc bmc3
 frames: abc bmc3
 
 [script]
-stream: read_slang -I . --top sir_out_buf_formal sir_ram_1r1w.v sir_ob_pack_stub.sv sir_out_buf.v sir_out_buf_formal.sv
-pages: read_slang -I . -D FORMAL_PAGES --top sir_out_buf_formal sir_ram_1r1w.v sir_ob_pack_stub.sv sir_out_buf.v sir_out_buf_formal.sv
-frames: read_slang -I . -D FORMAL_FRAMES --top sir_out_buf_formal sir_ram_1r1w.v sir_ob_pack_stub.sv sir_out_buf.v sir_out_buf_formal.sv
+stream: read_slang -I . --top sir_out_buf_formal sir_ram_1r1w.v sir_ob_pack_stub.sv sir_ob_desc.v sir_out_buf.v sir_out_buf_formal.sv
+pages: read_slang -I . -D FORMAL_PAGES --top sir_out_buf_formal sir_ram_1r1w.v sir_ob_pack_stub.sv sir_ob_desc.v sir_out_buf.v sir_out_buf_formal.sv
+frames: read_slang -I . -D FORMAL_FRAMES --top sir_out_buf_formal sir_ram_1r1w.v sir_ob_pack_stub.sv sir_ob_desc.v sir_out_buf.v sir_out_buf_formal.sv
 prep -top sir_out_buf_formal
 flatten
 techmap t:$shiftx
@@ -35,6 +35,7 @@ opt -fast
 [files]
 sir_defs.vh $SIR_FORMAL_REDUCED/ob4/sir_defs.vh
 rtl/common/sir_ram_1r1w.v
+rtl/outbuf/sir_ob_desc.v
 rtl/outbuf/sir_out_buf.v
 formal/outbuf/sir_ob_pack_stub.sv
 formal/outbuf/sir_out_buf_formal.sv

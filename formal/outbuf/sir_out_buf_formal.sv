@@ -140,10 +140,11 @@ module sir_out_buf_formal (
   // Page owners
   // --------------------------------------------------------------------------
   // Every chain is walked through the page table: the free list, each
-  // carrier's pages and each chain waiting to return after a restart.
+  // carrier's pages, each chain waiting to return after a restart, and the
+  // page whose last beat is in the read stage.
   localparam integer PAGES = SIR_OB_PAGES;
   localparam integer PAGE_W = $clog2(PAGES);
-  localparam integer OWNERS = 1 + 2 * NC;
+  localparam integer OWNERS = 2 + 2 * NC;
 
   reg [PAGES-1:0] owned[0:OWNERS-1];
   reg [PAGES-1:0] pages_union;
@@ -163,6 +164,9 @@ module sir_out_buf_formal (
       end else if (o <= NC) begin
         walk_page = u_dut.head_q[o-1];
         walk_len  = u_dut.npages_q[o-1];
+      end else if (o == OWNERS - 1) begin
+        walk_page = u_dut.rd_page_s1;
+        walk_len  = {{PAGE_W{1'b0}}, u_dut.rd_valid_s1 && u_dut.rd_free_s1};
       end else begin
         walk_page = u_dut.ret_head_q[o-1-NC];
         walk_len  = u_dut.ret_pend_q[o-1-NC] ? u_dut.ret_cnt_q[o-1-NC] : {(PAGE_W + 1) {1'b0}};

@@ -28,9 +28,7 @@ module sir_ob_pack (
     beat_side
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NC = SIR_NCAR;
   localparam integer LLR_BITS = SIR_LLR_PER_BEAT * SIR_LLR_W;

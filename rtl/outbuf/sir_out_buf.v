@@ -34,9 +34,7 @@ module sir_out_buf (
     ob_trunc_car
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NC = SIR_NCAR;
   localparam integer LLR_BITS = SIR_LLR_PER_BEAT * SIR_LLR_W;
@@ -49,6 +47,14 @@ module sir_out_buf (
   localparam integer NPG_W = PAGE_W + 1;
   localparam integer NBEAT_W = ADDR_W + 1;
   localparam integer CRED_W = 8;
+  localparam integer HDR_W = SIR_HDR_K + 2;
+  localparam [NLLR_W-1:0] FULL_NLLR = SIR_LLR_PER_BEAT[NLLR_W-1:0];
+
+  // beat word: LLRs, then the last and quality flags
+  localparam integer WORD_LAST = LLR_BITS;
+  localparam integer WORD_SAT = LLR_BITS + 1;
+  localparam integer WORD_SLIP = LLR_BITS + 2;
+  localparam integer WORD_LOST = LLR_BITS + 3;
 
   input wire clk;
   input wire rst_n;
@@ -144,17 +150,33 @@ module sir_out_buf (
   reg [NC-1:0] wr_drop_q;
   reg [NC-1:0] term_pend_q;
   reg [NC-1:0] out_open_q;
+  reg [NC-1:0] term_old_q;
+  reg [NC-1:0] rd_sof_q;
+
+  // read stage, registered in front of the RAM
+  reg rd_valid_s1;
+  reg [SIR_CAR_W-1:0] rd_car_s1;
+  reg [ADDR_W-1:0] rd_addr_s1;
+  reg rd_term_s1;
+  reg rd_old_s1;
+  reg rd_free_s1;
+  reg [PAGE_W-1:0] rd_page_s1;
 
   // output register
   reg tvalid_q;
   reg [SIR_CAR_W-1:0] tdest_q;
   reg term_q;
+  reg old_q;
+  reg sof_q;
+  reg [HDR_W-1:0] hdr_q;
+  reg [NLLR_W-1:0] nllr_q;
   reg [SIR_CAR_W-1:0] rr_q;
 
   wire [SIR_AXIS_W-1:0] ram_rdata;
-  wire [SIDE_W-1:0] side_rdata;
-  wire out_last = term_q || side_rdata[SIDE_LAST];
+  wire ram_last = ram_rdata[WORD_LAST];
+  wire out_last = term_q || ram_last;
   wire accept = tvalid_q && m_axis_tready;
+  wire out_adv = !tvalid_q || m_axis_tready;
 
   // ==========================================================================
   // Write side: frame policy and page allocation
@@ -165,13 +187,15 @@ module sir_out_buf (
   wire beat_last = beat_side[SIDE_LAST];
   wire [CRED_W-1:0] beat_credit = rf_cfg[beat_car*SIR_CFG_W+SIR_CFG_CREDIT_LSB+:CRED_W];
 
-  wire term_busy = tvalid_q && term_q && (tdest_q == beat_car);
+  wire term_busy = (rd_valid_s1 && rd_term_s1 && (rd_car_s1 == beat_car)) ||
+      (tvalid_q && term_q && (tdest_q == beat_car));
   wire close_old = beat_sof && wr_open_q[beat_car];
   wire blocked = term_pend_q[beat_car] || term_busy || close_old;
   wire need_page = (wr_off_q[beat_car] == {OFF_W{1'b0}});
   wire                 can_alloc = ({{(CRED_W - NPG_W) {1'b0}}, npages_q[beat_car]} < beat_credit) &&
       (free_cnt_q != {NPG_W{1'b0}});
-  wire slot_ok = !need_page || can_alloc;
+  wire desc_any;
+  wire slot_ok = (!need_page || can_alloc) && (!beat_sof || desc_any);
   wire in_frame = beat_sof ? !blocked : (wr_open_q[beat_car] && !wr_drop_q[beat_car]);
 
   wire wr_store = beat_in && in_frame && slot_ok;
@@ -224,21 +248,28 @@ module sir_out_buf (
     end
   end
 
-  wire                    can_issue = !tvalid_q || m_axis_tready;
-  wire                    issue = can_issue && grant_any;
-  wire                    rd_data = issue && has_beat[grant];
-  wire                    rd_term = issue && !has_beat[grant];
-  wire    [   PAGE_W-1:0] rd_page = head_q[grant];
-  wire    [   ADDR_W-1:0] rd_addr = {rd_page, rd_off_q[grant]};
-  wire                    rd_free = rd_data && (rd_off_q[grant] == {OFF_W{1'b1}});
-  wire    [   PAGE_W-1:0] rd_next = next_q[rd_page];
+  // A beat of a restarted carrier still in the read stage is dropped there.
+  wire rd_kill_s1 = rd_valid_s1 && rf_restart_valid && (rd_car_s1 == rf_restart_car);
+  wire rd_move_s1 = rd_valid_s1 && out_adv && !rd_kill_s1;
+  wire can_issue = !rd_valid_s1 || out_adv;
+  wire issue = can_issue && grant_any;
+  wire rd_data = issue && has_beat[grant];
+  wire rd_term = issue && !has_beat[grant];
+  wire [PAGE_W-1:0] rd_page = head_q[grant];
+  wire [ADDR_W-1:0] rd_addr = {rd_page, rd_off_q[grant]};
+  wire rd_free = rd_data && (rd_off_q[grant] == {OFF_W{1'b1}});
+  wire [PAGE_W-1:0] rd_next = next_q[rd_page];
+
+  // A page read to its end returns when its last beat leaves the read stage,
+  // so it cannot be written again before that read.
+  wire page_back = rd_valid_s1 && rd_free_s1 && (out_adv || rd_kill_s1);
 
   // ==========================================================================
   // Page return: a finished page, or the chain of a restarted carrier
   // ==========================================================================
-  reg     [SIR_CAR_W-1:0] ret_sel;
-  reg                     ret_sel_any;
-  integer                 r;
+  reg [SIR_CAR_W-1:0] ret_sel;
+  reg ret_sel_any;
+  integer r;
 
   always @(*) begin
     ret_sel     = {SIR_CAR_W{1'b0}};
@@ -252,11 +283,11 @@ module sir_out_buf (
     end
   end
 
-  wire                    ret_chain = ret_sel_any && !rd_free;
-  wire                    ret_any = rd_free || ret_chain;
-  wire    [   PAGE_W-1:0] ret_head = rd_free ? rd_page : ret_head_q[ret_sel];
-  wire    [   PAGE_W-1:0] ret_tail = rd_free ? rd_page : ret_tail_q[ret_sel];
-  wire    [    NPG_W-1:0] ret_cnt = rd_free ? {{(NPG_W - 1) {1'b0}}, 1'b1} : ret_cnt_q[ret_sel];
+  wire                    ret_chain = ret_sel_any && !page_back;
+  wire                    ret_any = page_back || ret_chain;
+  wire    [   PAGE_W-1:0] ret_head = page_back ? rd_page_s1 : ret_head_q[ret_sel];
+  wire    [   PAGE_W-1:0] ret_tail = page_back ? rd_page_s1 : ret_tail_q[ret_sel];
+  wire    [    NPG_W-1:0] ret_cnt = page_back ? {{(NPG_W - 1) {1'b0}}, 1'b1} : ret_cnt_q[ret_sel];
 
   // free list after this clock
   wire                    free_one = (free_cnt_q == {{(NPG_W - 1) {1'b0}}, 1'b1});
@@ -402,7 +433,9 @@ module sir_out_buf (
       wr_open_q         <= {NC{1'b0}};
       wr_drop_q         <= {NC{1'b0}};
       term_pend_q       <= {NC{1'b0}};
+      term_old_q        <= {NC{1'b0}};
       out_open_q        <= {NC{1'b0}};
+      rd_sof_q          <= {NC{1'b1}};
       trunc_extra_q     <= 1'b0;
       trunc_extra_car_q <= {SIR_CAR_W{1'b0}};
     end else begin
@@ -425,14 +458,18 @@ module sir_out_buf (
           term_pend_q[f] <= 1'b1;
         end else if (rd_term && (grant == f[SIR_CAR_W-1:0])) begin
           term_pend_q[f] <= 1'b0;
+          term_old_q[f]  <= 1'b0;
         end
       end
       trunc_extra_q     <= beat_in && close_old;
       trunc_extra_car_q <= beat_car;
 
-      // output side
+      // output side, the next beat after a frame end starts a frame
       if (accept) begin
         out_open_q[tdest_q] <= !out_last;
+        if (!old_q) begin
+          rd_sof_q[tdest_q] <= out_last;
+        end
       end
 
       // restart wins over both sides
@@ -440,56 +477,149 @@ module sir_out_buf (
         wr_open_q[rs_car]   <= 1'b0;
         wr_drop_q[rs_car]   <= 1'b0;
         term_pend_q[rs_car] <= rs_open;
+        term_old_q[rs_car]  <= rs_open;
         out_open_q[rs_car]  <= rs_open;
+        rd_sof_q[rs_car]    <= 1'b1;
       end
     end
   end
 
   // ==========================================================================
-  // Beat storage
+  // Frame descriptors
   // ==========================================================================
+  // The header and correction count are kept once per frame, with the valid
+  // LLR count of the frame's last beat. A stored beat that is not the last
+  // always carries ten LLRs.
+  wire desc_alloc = wr_store && beat_sof;
+  wire desc_end = wr_store && beat_last;
+  wire desc_release = accept && out_last && !old_q && !(rf_restart_valid && (rs_car == tdest_q));
+  wire [HDR_W-1:0] desc_hdr;
+  wire [NLLR_W-1:0] desc_nllr;
+
+  sir_ob_desc u_desc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (desc_alloc),
+      .alloc_car    (beat_car),
+      .alloc_hdr    (beat_side[SIR_TUSER_HDR_LSB+:HDR_W]),
+      .end_valid    (desc_end),
+      .end_car      (beat_car),
+      .end_nllr     (beat_nllr),
+      .free_any     (desc_any),
+      .release_valid(desc_release),
+      .release_car  (tdest_q),
+      .restart_valid(rf_restart_valid),
+      .restart_car  (rs_car),
+      .look_car     (rd_car_s1),
+      .look_hdr     (desc_hdr),
+      .look_nllr    (desc_nllr)
+  );
+
+  // ==========================================================================
+  // Beat storage, address and data registered in front of the RAM
+  // ==========================================================================
+  reg                  wr_en_s1;
+  reg [    ADDR_W-1:0] wr_addr_s1;
+  reg [SIR_AXIS_W-1:0] wr_word_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_s1 <= 1'b0;
+    end else begin
+      wr_en_s1 <= wr_store;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_store) begin
+      wr_addr_s1 <= wr_addr;
+      wr_word_s1 <= {
+        beat_side[SIR_TUSER_LOCKLOST],
+        beat_side[SIR_TUSER_SLIP],
+        beat_side[SIR_TUSER_SAT],
+        beat_last,
+        beat_data
+      };
+    end
+  end
+
   sir_ram_1r1w #(
       .DATA_W(SIR_AXIS_W),
       .ADDR_W(ADDR_W)
   ) u_data_ram (
       .clk    (clk),
-      .wr_en  (wr_store),
-      .wr_addr(wr_addr),
-      .wr_data({beat_nllr, beat_data}),
-      .rd_en  (rd_data),
-      .rd_addr(rd_addr),
+      .wr_en  (wr_en_s1),
+      .wr_addr(wr_addr_s1),
+      .wr_data(wr_word_s1),
+      .rd_en  (rd_move_s1 && !rd_term_s1),
+      .rd_addr(rd_addr_s1),
       .rd_data(ram_rdata)
   );
 
-  sir_ram_1r1w #(
-      .DATA_W(SIDE_W),
-      .ADDR_W(ADDR_W)
-  ) u_side_ram (
-      .clk    (clk),
-      .wr_en  (wr_store),
-      .wr_addr(wr_addr),
-      .wr_data(beat_side),
-      .rd_en  (rd_data),
-      .rd_addr(rd_addr),
-      .rd_data(side_rdata)
-  );
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_s1 <= 1'b0;
+      rd_car_s1   <= {SIR_CAR_W{1'b0}};
+      rd_addr_s1  <= {ADDR_W{1'b0}};
+      rd_term_s1  <= 1'b0;
+      rd_old_s1   <= 1'b0;
+      rd_free_s1  <= 1'b0;
+      rd_page_s1  <= {PAGE_W{1'b0}};
+    end else if (can_issue) begin
+      rd_valid_s1 <= issue;
+      if (issue) begin
+        rd_car_s1  <= grant;
+        rd_addr_s1 <= rd_addr;
+        rd_term_s1 <= rd_term;
+        rd_old_s1  <= rd_term && term_old_q[grant];
+        rd_free_s1 <= rd_free;
+        rd_page_s1 <= rd_page;
+      end
+    end else if (rd_kill_s1) begin
+      rd_valid_s1 <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Output register
   // ==========================================================================
+  // The beat ahead of the read stage on the bus may be the end of the frame
+  // of the same carrier, so the frame start is taken from it.
+  wire ahead_same = tvalid_q && !old_q && (tdest_q == rd_car_s1);
+  wire next_sof = ahead_same ? out_last : rd_sof_q[rd_car_s1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tvalid_q <= 1'b0;
       tdest_q  <= {SIR_CAR_W{1'b0}};
       term_q   <= 1'b0;
+      old_q    <= 1'b0;
       rr_q     <= {SIR_CAR_W{1'b0}};
-    end else if (can_issue) begin
-      tvalid_q <= issue;
-      if (issue) begin
-        tdest_q <= grant;
-        term_q  <= rd_term;
-        rr_q    <= grant + 1'b1;
+    end else begin
+      if (out_adv) begin
+        tvalid_q <= rd_move_s1;
+        if (rd_move_s1) begin
+          tdest_q <= rd_car_s1;
+          term_q  <= rd_term_s1;
+          old_q   <= rd_old_s1;
+        end
+      end else if (rf_restart_valid && (rs_car == tdest_q)) begin
+        old_q <= 1'b1;
       end
+      if (issue) begin
+        rr_q <= grant + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_move_s1) begin
+      sof_q  <= next_sof && !rd_term_s1;
+      hdr_q  <= desc_hdr;
+      nllr_q <= desc_nllr;
     end
   end
 
@@ -505,7 +635,7 @@ module sir_out_buf (
       trunc_valid_q <= 1'b0;
       trunc_car_q   <= {SIR_CAR_W{1'b0}};
     end else begin
-      frame_valid_q <= accept && !term_q && side_rdata[SIDE_LAST];
+      frame_valid_q <= accept && !term_q && ram_last;
       frame_car_q   <= tdest_q;
       trunc_valid_q <= trunc_now || trunc_extra_q;
       trunc_car_q   <= trunc_now ? beat_car : trunc_extra_car_q;
@@ -520,9 +650,13 @@ module sir_out_buf (
 
   assign tuser_data = {
     {(SIR_TUSER_W - SIR_TUSER_NLLR_LSB - NLLR_W) {1'b0}},
-    ram_rdata[SIR_AXIS_W-1-:NLLR_W],
+    ram_last ? nllr_q : FULL_NLLR,
     1'b0,
-    side_rdata[SIR_TUSER_TRUNC-1:0]
+    ram_rdata[WORD_LOST],
+    ram_rdata[WORD_SLIP],
+    ram_rdata[WORD_SAT],
+    hdr_q,
+    sof_q
   };
   assign tuser_term = {{(SIR_TUSER_W - SIR_TUSER_TRUNC - 1) {1'b0}}, 1'b1, {SIR_TUSER_TRUNC{1'b0}}};
 

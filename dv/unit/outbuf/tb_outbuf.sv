@@ -300,6 +300,18 @@ module tb_outbuf;
   int cov_free_while_term = 0;
   int cov_merge = 0;
   int cov_stale = 0;
+  int cov_desc_ahead = 0;
+  int cov_desc_empty = 0;
+
+  // a beat leaves while a later frame of its carrier already holds a descriptor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axis_tvalid && m_axis_tready && !m_axis_tuser[24] &&
+          u_dut.u_desc.cnt_q[m_axis_tdest] >= 2)
+        cov_desc_ahead++;
+      if (u_dut.beat_in && u_dut.beat_sof && !u_dut.desc_any) cov_desc_empty++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -515,6 +527,16 @@ module tb_outbuf;
     run(6000);
   endtask
 
+  // stop one carrier at the end of its current frame
+  task automatic stop_car(int car);
+    int guard = 0;
+    while (gen_cur[car] != null && (gen_pos[car] != 0 || abandoned[car]) && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    car_on[car] = 1'b0;
+  endtask
+
   task automatic all_on();
     for (int c = 0; c < NC; c++) begin
       car_on[c] = 1'b1;
@@ -579,6 +601,8 @@ module tb_outbuf;
       end
       check(u_dut.free_cnt_q + held == PAGES, $sformatf("%s: free list whole after drain", phase));
     end
+    // every frame has left, so every descriptor is free again
+    check(u_dut.u_desc.used_q == '0, $sformatf("%s: descriptors free after drain", phase));
     check(!m_axis_tvalid, $sformatf("%s: output idle after drain", phase));
     $display("%s: %0d checks passed so far, %0d truncations", phase, passed, total_trunc);
   endtask
@@ -743,6 +767,19 @@ module tb_outbuf;
       ready_pct  = 30;
       run(12000);
     end
+    // frames of the longest kind, so the free list runs dry before the descriptors
+    force_long = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      all_on();
+      ready_mode = 2;
+      feed_pct   = 100;
+      run(30000);
+      feed_pct   = 60;
+      ready_mode = 1;
+      ready_pct  = 30;
+      run(12000);
+    end
+    force_long = 1'b0;
     drain();
     account("free list empty", 1'b0);
 
@@ -757,7 +794,109 @@ module tb_outbuf;
     drain();
     account("uneven credits", 1'b0);
 
-    // 8: reset in mid-traffic, then a clean run from the reset state
+    // 8: frame descriptors, one carrier at a time
+    for (int c = 0; c < NC; c++) set_credit(c, 4);
+    longest = 40;
+    force_long = 1'b1;
+    feed_pct = 60;
+    abandon_on = 1'b0;
+
+    // 8a: the header of a frame comes from its descriptor while later frames
+    // of the same carrier are stored
+    begin
+      int k = 3;
+      int mark;
+      int guard;
+      set_credit(k, 8);
+      ready_mode = 2;
+      car_on[k] = 1'b1;
+      guard = 0;
+      while (u_dut.u_desc.cnt_q[k] < 3 && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(u_dut.u_desc.cnt_q[k] >= 3, "three frames of one carrier stored behind a stall");
+      stop_car(k);
+      run(200);
+      mark = cov_desc_ahead;
+      ready_mode = 0;
+      run(200);
+      check(cov_desc_ahead > mark, "beats leave while later frames are stored");
+      check(u_dut.u_desc.cnt_q[k] == 0, "descriptors of the carrier released");
+    end
+    drain();
+    account("descriptor ahead", 1'b0);
+
+    // 8b: a frame cut by its credit keeps its descriptor until the terminator
+    // has been taken
+    begin
+      int k = 11;
+      int mark;
+      int guard;
+      set_credit(k, 1);
+      ready_mode = 2;
+      mark = cnt_trunc[k];
+      car_on[k] = 1'b1;
+      guard = 0;
+      while (!u_dut.term_pend_q[k] && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(u_dut.term_pend_q[k], "frame cut by the credit");
+      check(u_dut.u_desc.cnt_q[k] >= 1, "cut frame holds a descriptor");
+      stop_car(k);
+      ready_mode = 0;
+      @(negedge clk);
+      guard = 0;
+      while (!(m_axis_tvalid && m_axis_tuser[24] && m_axis_tdest == k) && guard < 2000) begin
+        @(negedge clk);
+        guard++;
+      end
+      check(u_dut.u_desc.cnt_q[k] == 1, "cut frame keeps its descriptor up to the terminator");
+      @(negedge clk);
+      check(u_dut.u_desc.cnt_q[k] == 0, "terminator releases the descriptor");
+      check(cnt_trunc[k] > mark, "cut frame counted");
+      set_credit(k, 4);
+    end
+    drain();
+    account("descriptor truncation", 1'b0);
+
+    // 8c: a restart during a stall returns the pages once the beat on the bus
+    // has been accepted, and the descriptors at once
+    begin
+      int k = 6;
+      int pages;
+      int free_before;
+      int guard;
+      set_credit(k, 4);
+      ready_mode = 2;
+      car_on[k] = 1'b1;
+      guard = 0;
+      while (u_dut.npages_q[k] < 3 && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      stop_car(k);
+      run(100);
+      check(m_axis_tvalid && m_axis_tdest == k, "beat of the carrier held on the bus");
+      pages  = u_dut.npages_q[k];
+      free_before = u_dut.free_cnt_q;
+      check(pages >= 3, $sformatf("carrier holds three pages (%0d, waited %0d)", pages, guard));
+      restart(k);
+      @(negedge clk);
+      check(u_dut.u_desc.cnt_q[k] == 0, "restart frees the descriptors");
+      run(100);
+      check(u_dut.free_cnt_q == free_before, "pages wait for the beat on the bus");
+      ready_mode = 0;
+      run(20);
+      check(u_dut.free_cnt_q == free_before + pages, "pages returned after the bus beat");
+    end
+    drain();
+    account("restart in a stall", 1'b0);
+    longest = 120;
+    force_long = 1'b0;
+
+    // 9: reset in mid-traffic, then a clean run from the reset state
     all_on();
     ready_mode = 1;
     ready_pct  = 30;
@@ -803,9 +942,12 @@ module tb_outbuf;
         "cover: free list empty %0d clocks, open frame closed %0d, page freed behind terminator %0d",
         cov_free_empty, cov_close_old, cov_free_while_term);
     $display("cover: chains merged %0d, stale symbols %0d", cov_merge, cov_stale);
+    $display("cover: beats ahead of a stored frame %0d, frames without a descriptor %0d",
+             cov_desc_ahead, cov_desc_empty);
     check(cov_term_restart > 0 && cov_term_cut > 0 && cov_bus_old > 0, "cover terminators");
     check(cov_free_empty > 0 && cov_close_old > 0 && cov_free_while_term > 0, "cover pages");
     check(cov_merge > 0 && cov_stale > 0, "cover restarts");
+    check(cov_desc_ahead > 0 && cov_desc_empty > 0, "cover descriptors");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_outbuf failed");
     $finish;
