@@ -365,6 +365,18 @@ page when the stream has taken every beat of it. A carrier holds at most
 drained carrier can keep one partly written page. The buffer never holds the
 demapper.
 
+A stored beat keeps its ten LLRs and its ``tlast``, ``sat``, ``slip`` and
+``lostlock`` bits. The header, the correction count and the LLR count of the
+last beat are kept once per frame in one of 64 frame descriptors, shared by
+all carriers. A frame takes a descriptor with its first beat and returns it
+when its last beat or its terminator has been taken by the stream, or at a
+restart of its carrier. A frame whose first beat finds no free descriptor is
+dropped whole, as for an exhausted credit. A frame of the format of section 8
+has at least 103 beats, so at most 19 such frames fit wholly in the buffer.
+With a partly read and a partly written frame per carrier and two beats in
+the read pipeline, at most 53 descriptors are held, and this case does not
+occur for frames of that format.
+
 7.2 Truncation
 --------------
 

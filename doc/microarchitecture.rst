@@ -195,3 +195,76 @@ engine counts flagged CIC samples over the span of its filters and sets the
 ``sat`` tag bit while their share exceeds the carrier's ``SATTH`` setting, so
 an isolated clipped sample does not freeze a slow carrier. A symbol with
 ``sat`` set freezes that carrier's loops and skips its data-aided updates.
+
+8 Output Buffer
+===============
+
+The output buffer (``sir_out_buf``) packs the demapper's LLRs into beats in
+``sir_ob_pack``, stores them in pages of one 2048 x 64 RAM and serves the
+carriers round robin on the stream. Page chains, queue pointers and credits
+are flops. The per-frame fields sit in a pool of 64 descriptors
+(``sir_ob_desc``), one per page in count, chained per carrier in frame order.
+
+8.1 Storage
+-----------
+
+The beat word and the descriptor are listed in the following tables.
+
+==========  =====  ===================================================
+Word bits   Width  Contents
+==========  =====  ===================================================
+59:0        60     ten LLRs, as in ``tdata``
+60          1      last beat of the frame
+61          1      ``sat`` up to this beat
+62          1      ``slip`` up to this beat
+63          1      ``lostlock`` up to this beat
+==========  =====  ===================================================
+
+The descriptor holds the fields that are constant over a frame.
+
+===========  =====  =============================================
+Field        Width  Written
+===========  =====  =============================================
+header       18     with the frame's first beat
+ncorr        2      with the frame's first beat
+last nllr    4      with the frame's last beat
+next         6      when the carrier's next frame takes a descriptor
+===========  =====  =============================================
+
+Every beat but the last of a frame carries ten LLRs (an assertion checks it
+at the write), so ``nllr`` is 10 on those beats and the descriptor's count on
+the last. The frame-start flag is not stored. The read side keeps a
+per-carrier flag that is set by a frame's last beat, its terminator, a
+restart or a reset, and the next beat of that carrier starts a frame.
+Descriptors are taken from the lowest free entry of a 64-bit free map. A
+restart frees every descriptor whose owner is the restarted carrier in the
+same clock, and the beat then on the stream keeps its registered fields.
+
+8.2 Pipeline
+------------
+
+The write of a beat is registered once (``wr_*_s1``), so the RAM's address,
+enable and data come straight from flops. The read side is two stages. The
+round-robin grant and the carrier's page and offset are registered in the
+read stage (``rd_*_s1``), which drives the RAM. The RAM's registered output
+is the stream beat, and the descriptor fields and frame-start flag are
+registered beside it. The read stage advances when the stream register is
+empty or taken, so the stream still moves one beat per clock. A stored beat
+becomes visible to the read side while it sits in the write register, and
+the RAM takes it at the end of that clock. The read stage reads it one clock
+later at the earliest, so the read needs no bypass.
+
+Two hazards of the extra read stage are handled as follows:
+
+- A page whose last beat has been issued returns to the free list when that
+  beat leaves the read stage, so the page cannot be written again before the
+  RAM has read it. Until then it is held by neither a carrier nor the free
+  list, and the page checks count it separately.
+- When the beat on the stream ends a frame and the next beat of the same
+  carrier leaves the read stage in the same clock, the frame-start flag and
+  the descriptor are taken from the beat on the stream (the descriptor
+  chain's next entry) rather than from the per-carrier state.
+
+A beat of a restarted carrier in the read stage is dropped there, and its
+page returns. A terminator issued for a restart is marked, so its
+acceptance releases no descriptor of the new generation.
