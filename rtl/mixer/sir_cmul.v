@@ -53,10 +53,8 @@ module sir_cmul (
   // ==========================================================================
   // y = x * (cos - j sin), the downconversion by the NCO phase
   // Only the bits above the rounding point are kept.
-  // verilator lint_off UNUSEDSIGNAL
   wire signed [  SUM_W-1:0] sum_i_s4 = i_cos_s4 + q_sin_s4 + HALF;
   wire signed [  SUM_W-1:0] sum_q_s4 = q_cos_s4 - i_sin_s4 + HALF;
-  // verilator lint_on UNUSEDSIGNAL
   reg signed  [ROUND_W-1:0] round_i_s5;
   reg signed  [ROUND_W-1:0] round_q_s5;
 

@@ -33,9 +33,7 @@ module sir_mixer_bank (
     mix_gen
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
   localparam integer COS_W = 16;
@@ -47,9 +45,7 @@ module sir_mixer_bank (
   input wire [SIR_ADC_W-1:0] smp_i;
   input wire [SIR_ADC_W-1:0] smp_q;
   input wire smp_sat;
-  // verilator lint_off UNUSEDSIGNAL
   input wire [NC*SIR_CFG_W-1:0] rf_cfg;
-  // verilator lint_on UNUSEDSIGNAL
   input wire [GEN_ALL_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;

@@ -18,15 +18,29 @@ module sir_nco (
     nco_sin_s3
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
-  localparam integer TABLE_ADDR_W = 10;
+  localparam integer TABLE_ADDR_W = 6;
   localparam integer TABLE_MAG_W = 15;
+  localparam integer FINE_W = 8;
   localparam integer COS_W = TABLE_MAG_W + 1;
   localparam integer PHASE_MSB = SIR_NCO_W - 1;
   localparam integer INDEX_LSB = SIR_NCO_W - 2 - TABLE_ADDR_W;
+  localparam integer FINE_LSB = INDEX_LSB - FINE_W;
+
+  // residual phase in radians: (fine offset) x round(pi * 2^10), floored by 2^6
+  localparam integer PI_W = 12;
+  localparam integer RESID_FULL_W = FINE_W + PI_W;
+  localparam integer RESID_DROP = 6;
+  localparam integer RESID_W = RESID_FULL_W - RESID_DROP;
+
+  // correction: residual x table value, rounded half up at 2^19
+  localparam integer CORR_DROP = 19;
+  localparam integer PROD_W = RESID_W + COS_W;
+  localparam integer CORR_W = PROD_W - CORR_DROP;
+  localparam integer SUM_W = COS_W + 1;
+  localparam signed [PROD_W-1:0] CORR_HALF = 1 <<< (CORR_DROP - 1);
+  localparam signed [SUM_W-1:0] MAG_MAX = (1 <<< TABLE_MAG_W) - 1;
 
   input wire clk;
   input wire rst_n;
@@ -86,8 +100,6 @@ module sir_nco (
   // Phase accumulator
   // ==========================================================================
   reg [SIR_NCO_W-1:0] phase_q;
-  reg [PHASE_MSB:INDEX_LSB] phase_s1;
-  reg retune_s1;
 
   wire [SIR_NCO_W-1:0] step_sum = phase_q ^ freq ^ offset_q;
   wire [SIR_NCO_W-2:0] step_carry = (phase_q[SIR_NCO_W-2:0] & freq[SIR_NCO_W-2:0]) |
@@ -105,51 +117,104 @@ module sir_nco (
     end
   end
 
-  always @(posedge clk) begin
-    phase_s1  <= phase_q[PHASE_MSB:INDEX_LSB];
-    retune_s1 <= valid_s0 & pending_q;
-  end
-
   // ==========================================================================
-  // Quarter-wave lookup
+  // Coarse point and residual
   // ==========================================================================
-  wire [             1:0] quadrant_s1 = phase_s1[PHASE_MSB-:2];
-  wire [TABLE_ADDR_W-1:0] index_s1 = phase_s1[INDEX_LSB+:TABLE_ADDR_W];
-  wire [TABLE_ADDR_W-1:0] sin_addr_s1 = quadrant_s1[0] ? ~index_s1 : index_s1;
-  wire [TABLE_ADDR_W-1:0] cos_addr_s1 = quadrant_s1[0] ? index_s1 : ~index_s1;
-  wire [ TABLE_MAG_W-1:0] sin_mag_s2;
-  wire [ TABLE_MAG_W-1:0] cos_mag_s2;
-  reg                     sin_neg_s2;
-  reg                     cos_neg_s2;
-  reg                     retune_s2;
+  // The index selects the centre of a step, so the fine bits with their top
+  // bit inverted are the signed offset from that centre.
+  wire [1:0] quadrant = phase_q[PHASE_MSB-:2];
+  wire [TABLE_ADDR_W-1:0] index = phase_q[INDEX_LSB+:TABLE_ADDR_W];
+  wire signed [FINE_W-1:0] fine = {~phase_q[FINE_LSB+FINE_W-1], phase_q[FINE_LSB+:FINE_W-1]};
+  wire [TABLE_MAG_W-1:0] sin_coarse;
+  wire [TABLE_MAG_W-1:0] cos_coarse;
 
   sir_nco_table u_sin_table (
-      .clk (clk),
-      .addr(sin_addr_s1),
-      .data(sin_mag_s2)
+      .addr(index),
+      .data(sin_coarse)
   );
 
   sir_nco_table u_cos_table (
-      .clk (clk),
-      .addr(cos_addr_s1),
-      .data(cos_mag_s2)
+      .addr(~index),
+      .data(cos_coarse)
   );
 
+  // fine x 3217 (pi x 2^10) as shifts and adds: 2^11 + 2^10 + 2^7 + 2^4 + 1
+  wire signed [RESID_FULL_W-1:0] fine_ext = {{PI_W{fine[FINE_W-1]}}, fine};
+  wire signed [RESID_FULL_W-1:0] resid_full = (fine_ext <<< 11) + (fine_ext <<< 10) +
+      (fine_ext <<< 7) + (fine_ext <<< 4) + fine_ext;
+  wire signed [RESID_W-1:0] resid = resid_full[RESID_FULL_W-1:RESID_DROP];
+
+  // ==========================================================================
+  // Quadrant fold
+  // ==========================================================================
+  // In odd quadrants sine and cosine swap roles. The correction sign and the
+  // output sign are applied to the residual and after the clamp.
+  reg [TABLE_MAG_W-1:0] sin_base_s1;
+  reg [TABLE_MAG_W-1:0] sin_slope_s1;
+  reg signed [RESID_W-1:0] sin_resid_s1;
+  reg sin_neg_s1;
+  reg [TABLE_MAG_W-1:0] cos_base_s1;
+  reg [TABLE_MAG_W-1:0] cos_slope_s1;
+  reg signed [RESID_W-1:0] cos_resid_s1;
+  reg cos_neg_s1;
+  reg retune_s1;
+
   always @(posedge clk) begin
-    sin_neg_s2 <= quadrant_s1[1];
-    cos_neg_s2 <= quadrant_s1[1] ^ quadrant_s1[0];
-    retune_s2  <= retune_s1;
+    sin_base_s1  <= quadrant[0] ? cos_coarse : sin_coarse;
+    sin_slope_s1 <= quadrant[0] ? sin_coarse : cos_coarse;
+    sin_resid_s1  <= quadrant[0] ? -resid : resid;
+    sin_neg_s1   <= quadrant[1];
+    cos_base_s1  <= quadrant[0] ? sin_coarse : cos_coarse;
+    cos_slope_s1 <= quadrant[0] ? cos_coarse : sin_coarse;
+    cos_resid_s1  <= quadrant[0] ? resid : -resid;
+    cos_neg_s1   <= quadrant[1] ^ quadrant[0];
+    retune_s1    <= valid_s0 & pending_q;
   end
 
   // ==========================================================================
-  // Sign
+  // First-order correction products
   // ==========================================================================
-  wire signed [COS_W-1:0] sin_pos_s2 = $signed({1'b0, sin_mag_s2});
-  wire signed [COS_W-1:0] cos_pos_s2 = $signed({1'b0, cos_mag_s2});
+  reg signed [PROD_W-1:0] sin_prod_s2;
+  reg signed [PROD_W-1:0] cos_prod_s2;
+  reg [TABLE_MAG_W-1:0] sin_base_s2;
+  reg [TABLE_MAG_W-1:0] cos_base_s2;
+  reg sin_neg_s2;
+  reg cos_neg_s2;
+  reg retune_s2;
 
   always @(posedge clk) begin
-    nco_sin_s3    <= sin_neg_s2 ? -sin_pos_s2 : sin_pos_s2;
-    nco_cos_s3    <= cos_neg_s2 ? -cos_pos_s2 : cos_pos_s2;
+    sin_prod_s2 <= sin_resid_s1 * $signed({1'b0, sin_slope_s1}) + CORR_HALF;
+    cos_prod_s2 <= cos_resid_s1 * $signed({1'b0, cos_slope_s1}) + CORR_HALF;
+    sin_base_s2 <= sin_base_s1;
+    cos_base_s2 <= cos_base_s1;
+    sin_neg_s2  <= sin_neg_s1;
+    cos_neg_s2  <= cos_neg_s1;
+    retune_s2   <= retune_s1;
+  end
+
+  // ==========================================================================
+  // Sum, clamp and sign
+  // ==========================================================================
+  wire signed [CORR_W-1:0] sin_corr_s2 = sin_prod_s2[PROD_W-1:CORR_DROP];
+  wire signed [CORR_W-1:0] cos_corr_s2 = cos_prod_s2[PROD_W-1:CORR_DROP];
+  wire signed [SUM_W-1:0] sin_sum_s2 = $signed(
+      {2'b00, sin_base_s2}
+  ) + $signed(
+      {{(SUM_W - CORR_W) {sin_corr_s2[CORR_W-1]}}, sin_corr_s2}
+  );
+  wire signed [SUM_W-1:0] cos_sum_s2 = $signed(
+      {2'b00, cos_base_s2}
+  ) + $signed(
+      {{(SUM_W - CORR_W) {cos_corr_s2[CORR_W-1]}}, cos_corr_s2}
+  );
+  wire signed [COS_W-1:0] sin_mag_s2 = (sin_sum_s2 < 0) ? {COS_W{1'b0}} :
+      (sin_sum_s2 > MAG_MAX) ? MAG_MAX[COS_W-1:0] : sin_sum_s2[COS_W-1:0];
+  wire signed [COS_W-1:0] cos_mag_s2 = (cos_sum_s2 < 0) ? {COS_W{1'b0}} :
+      (cos_sum_s2 > MAG_MAX) ? MAG_MAX[COS_W-1:0] : cos_sum_s2[COS_W-1:0];
+
+  always @(posedge clk) begin
+    nco_sin_s3    <= sin_neg_s2 ? -sin_mag_s2 : sin_mag_s2;
+    nco_cos_s3    <= cos_neg_s2 ? -cos_mag_s2 : cos_mag_s2;
     nco_retune_s3 <= retune_s2;
   end
 

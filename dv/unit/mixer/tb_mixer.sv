@@ -135,8 +135,10 @@ module tb_mixer;
   // ==========================================================================
   // Reference model
   // ==========================================================================
-  // Sample n of carrier k is mixed with exp(-j 2 pi phase_n / 2^32). The
-  // phase uses its top 12 bits, sampled at the centre of each step.
+  // Sample n of carrier k is mixed with exp(-j 2 pi phase_n / 2^32). The NCO
+  // value is a 64-entry quarter-wave point at the centre of the step given by
+  // phase bits 29:24, corrected to first order with bits 23:16, as the front
+  // end document specifies.
   typedef struct packed {
     longint                       cycle;
     logic [NC-1:0][SIR_MIX_W-1:0] y_i;
@@ -151,20 +153,48 @@ module tb_mixer;
   bit             ref_pending[NC];
   expect_t        expect_q   [ $];
 
-  function automatic real step_angle(bit [31:0] phase);
-    return TWO_PI * (real'(phase[31:20]) + 0.5) / 4096.0;
-  endfunction
-
   function automatic int round_real(real value);
     return int'($floor(value + 0.5));
   endfunction
 
-  function automatic int ref_cos(bit [31:0] phase);
-    return round_real(32767.0 * $cos(step_angle(phase)));
+  function automatic longint quarter_point(int index);
+    return longint'(round_real(32767.0 * $sin(TWO_PI / 4.0 * (real'(index) + 0.5) / 64.0)));
   endfunction
 
-  function automatic int ref_sin(bit [31:0] phase);
-    return round_real(32767.0 * $sin(step_angle(phase)));
+  // magnitude base + round(residual x slope / 2^19), clamped to 0..32767
+  function automatic longint corrected(longint base, longint slope, longint resid);
+    longint value = base + ((resid * slope + 262144) >>> 19);
+    return (value < 0) ? 0 : (value > 32767) ? 32767 : value;
+  endfunction
+
+  // returns {cos, sin}
+  function automatic void nco_value(bit [31:0] phase, output longint c, output longint s);
+    int q = phase[31:30];
+    int index = phase[29:24];
+    longint fine = longint'(phase[23:16]) - 128;
+    longint resid = (fine * 3217) >>> 6;
+    longint sin_a = quarter_point(index);
+    longint cos_a = quarter_point(63 - index);
+    longint sin_x = corrected(sin_a, cos_a, resid);
+    longint cos_x = corrected(cos_a, sin_a, -resid);
+    case (q)
+      0: begin
+        s = sin_x;
+        c = cos_x;
+      end
+      1: begin
+        s = cos_x;
+        c = -sin_x;
+      end
+      2: begin
+        s = -sin_x;
+        c = -cos_x;
+      end
+      default: begin
+        s = -cos_x;
+        c = sin_x;
+      end
+    endcase
   endfunction
 
   function automatic bit [31:0] freq_of(int k);
@@ -201,11 +231,15 @@ module tb_mixer;
       longint  x_q = longint'($signed(smp_q));
       e.cycle = cycle;
       for (int k = 0; k < NC; k++) begin
-        longint c = ref_cos(ref_phase[k]);
-        longint s = ref_sin(ref_phase[k]);
-        longint a = (x_i * c + x_q * s + 16384) >>> 15;
-        longint b = (x_q * c - x_i * s + 16384) >>> 15;
-        bit over = (a > 2047) || (a < -2048) || (b > 2047) || (b < -2048);
+        longint c;
+        longint s;
+        longint a;
+        longint b;
+        bit over;
+        nco_value(ref_phase[k], c, s);
+        a = (x_i * c + x_q * s + 16384) >>> 15;
+        b = (x_q * c - x_i * s + 16384) >>> 15;
+        over = (a > 2047) || (a < -2048) || (b > 2047) || (b < -2048);
         e.y_i[k]    = 12'((a > 2047) ? 2047 : (a < -2048) ? -2048 : a);
         e.y_q[k]    = 12'((b > 2047) ? 2047 : (b < -2048) ? -2048 : b);
         e.sat[k]    = smp_sat | over;
