@@ -55,35 +55,49 @@ mix_gen               32        generation of the sample, per lane
 1.2 NCO Table
 -------------
 
-The top 12 bits of the phase select one of 4096 points. Bits 31:30 give the
-quadrant q and bits 29:20 the index i. A quarter-wave table of 1024 entries
-holds T[i] = round(32767 sin(2 pi (i + 0.5) / 4096)), 15 bits unsigned. Because
-the points sit half a step off the axes, the other quadrants follow by
-mirroring the index (i' = 1023 - i) and negating, with no special case. Sine
-and cosine are two reads of the same table, as in the following table.
+The NCO uses the top 16 bits of the phase. Bits 31:30 give the quadrant q,
+bits 29:24 the index i and bits 23:16 the fine offset f. A quarter-wave table
+of 64 entries holds T[i] = round(32767 sin(pi/2 (i + 0.5) / 64)), 15 bits
+unsigned, so each entry is the value at the centre of its step. The cosine
+of the same point is T[63 - i]. With S = T[i] and C = T[63 - i], the
+residual angle from the step centre is, in units of 2^-19 rad,
 
-=========  ===========  ===========
-Quadrant   sine         cosine
-=========  ===========  ===========
-0          +T[i]        +T[i']
-1          +T[i']       -T[i]
-2          -T[i]        -T[i']
-3          -T[i']       +T[i]
-=========  ===========  ===========
+.. math::
+
+   r = \left\lfloor (f - 128) \cdot 3217 / 2^{6} \right\rfloor
+
+where 3217 is round(pi 2^10). The first-quadrant values are corrected to
+first order, sin(a + d) = sin a + d cos a and cos(a + d) = cos a - d sin a:
+
+.. math::
+
+   s = \mathrm{clamp}\left(S + \left\lfloor (r C + 2^{18}) / 2^{19} \right\rfloor\right), \quad
+   c = \mathrm{clamp}\left(C + \left\lfloor (-r S + 2^{18}) / 2^{19} \right\rfloor\right)
+
+with the clamp to 0..32767. The quadrants follow as in the following table.
+
+=========  ======  ======
+Quadrant   sine    cosine
+=========  ======  ======
+0          +s      +c
+1          +c      -s
+2          -s      -c
+3          -c      +s
+=========  ======  ======
 
 The table is written by ``tools/gen_nco_table.py`` into
-``rtl/mixer/sir_nco_table.v``. The resulting sine and cosine values are
-exactly round(32767 sin(2 pi (p + 0.5) / 4096)) and the same for cosine, with
-p the top 12 phase bits.
+``rtl/mixer/sir_nco_table.v``, and each NCO reads it at i and at 63 - i.
+The NCO has three stages after the phase register: the two table reads, the
+residual and the quadrant fold, then the two 15 x 16 correction products,
+then the sum, clamp and sign.
 
-Phase truncation to 12 bits limits the worst spur to 68.3 dB below the
-carrier, reached when bit 19 is the lowest set bit of the frequency word.
-Amplitude quantization alone leaves spurs more than 100 dB down (112 dB on a
-word without truncation). The spur test of
-``tb_mixer`` (``make unit-mixer``) captures 65536 consecutive NCO outputs of
-all 16 lanes with coherent frequency words, including two worst-case words,
-and finds the largest non-carrier bin by FFT. The measured worst spur is
-68.32 dB below the carrier against a requirement of 66 dB.
+Phase truncation to 16 bits puts its spurs about 96 dB below the carrier, so
+the residual error of the correction and the amplitude quantization set the
+spur level. The spur
+test of ``tb_mixer`` (``make unit-mixer``) captures 65536 consecutive NCO
+outputs of all 16 lanes with coherent frequency words and finds the largest
+non-carrier bin by FFT. The measured worst spur is 94.21 dB below the carrier
+against a requirement of 66 dB.
 
 1.3 Mixer Arithmetic
 --------------------
@@ -285,7 +299,7 @@ The tests and their results are listed in the following table.
 =======================================  ============================================
 Test                                     Result
 =======================================  ============================================
-NCO spur, 16 lanes, FFT of 65536 points  worst spur 68.32 dB below the carrier
+NCO spur, 16 lanes, FFT of 65536 points  worst spur 94.21 dB below the carrier
 mixer bit-exact, 60,000 random clocks    all lanes equal the reference, with both
 with steering, clears, restarts          ports in one clock, stale generations,
                                          steering disabled and full-scale inputs
