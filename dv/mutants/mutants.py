@@ -10,6 +10,8 @@ draw: picks lines once with shuf across the units, half in control logic, and
 run:  applies each fault of a joined unit to a copy of the tree and runs the
       unit's test there. A failing test (or its cycle watchdog) kills the
       mutant. A build error is no kill.
+relocate: moves each row to where its old text now stands, after edits or a
+      split of a file within the same unit. The fault itself never changes.
 """
 import argparse
 import concurrent.futures
@@ -211,6 +213,38 @@ def run(args):
     return 0 if missed == 0 else 1
 
 
+def relocate(_args):
+    rows = read_table()
+    moved = lost = 0
+    for row in rows:
+        number = int(row["line"])
+        folder = os.path.dirname(row["file"])
+        files = [row["file"]] + sorted(
+            os.path.join(folder, name)
+            for name in os.listdir(os.path.join(ROOT, folder))
+            if name.endswith(".v") and os.path.join(folder, name) != row["file"])
+        found = None
+        for path in files:
+            full = os.path.join(ROOT, path)
+            if not os.path.exists(full):
+                continue
+            with open(full) as handle:
+                hits = [n for n, text in enumerate(handle, 1) if row["old"] in text]
+            if hits:
+                # the nearest hit keeps twin lines apart
+                found = (path, min(hits, key=lambda n: abs(n - number)))
+                break
+        if found is None:
+            lost += 1
+            print("%s old text not found" % row["id"])
+        elif found != (row["file"], number):
+            moved += 1
+            row["file"], row["line"] = found[0], found[1]
+    write_table(rows)
+    print("%d rows moved, %d not found" % (moved, lost))
+    return 1 if lost else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -219,8 +253,10 @@ def main():
     p_draw.add_argument("--seed", default="sirsa")
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=4)
+    sub.add_parser("relocate")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    commands = {"draw": draw, "run": run, "relocate": relocate}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
