@@ -62,12 +62,7 @@ module sir_fe_inbuf_sva (
   // a dropped pair is an error outside the restart window of its carrier
   a_no_overflow :
   assert property (drop |-> since_restart[in_car] < SIR_RESTART_GUARD)
-  else
-    $error(
-        "input buffer of carrier %0d overflowed %0d clocks after its restart",
-        in_car,
-        since_restart[in_car]
-    );
+  else $error("input buffer of carrier %0d overflowed outside its restart window", in_car);
 
   // ==========================================================================
   // Probe
