@@ -445,14 +445,14 @@ search filter       one carrier whose filter choice changes at every burst
 switches            (200 clocks), then two carriers with changes every 37
                     clocks (300 clocks), every clock must issue a pair
 bursts after        8 carriers with a backlog, a restarted carrier joining
-restarts            them and a restart that cuts a running burst after 20
-                    pairs, 700 clocks with exactly one clock without an
-                    issued pair (the restart pulse)
+restarts            them and two restarts that cut running bursts after
+                    about 20 and 13 pairs, 900 clocks with exactly two
+                    clocks without an issued pair (the restart pulses)
 ==================  ==========================================================
 
 Every phase ends by draining and checking that each carrier has produced one
 output for every pair of its complete bursts. The run on the fixed seed
-takes about 147,000 clocks and makes about 558,000 checks with no failure. The
+takes about 147,000 clocks and makes about 560,000 checks with no failure. The
 same testbench passes with the seeds 1 to 5, 11 and 99.
 
 12 Probe

@@ -973,10 +973,10 @@ module tb_filter;
     //     and a running burst is cut in mid-burst by a restart
     // ------------------------------------------------------------------------
     for (int k = 0; k < 8; k++) restart(k, rolls[k], 34, fracs[k], satths[k]);
-    for (int k = 0; k < 8; k++) source(k, 16, k, 12000, 0, 0);
+    for (int k = 0; k < 8; k++) source(k, 12, k, 12000, 0, 0);
     build_backlog(0, 8, 2);
     fork
-      no_bubble("bursts after restarts", 700, 1);
+      no_bubble("bursts after restarts", 900, 2);
       begin
         restart(9, 1, 2, 40, 16);
         source(9, 4, 0, 12000, 0, 0);
@@ -984,7 +984,12 @@ module tb_filter;
         while (!(fe_start_valid && fe_start_car == 3)) tick(1);
         tick(20);
         restart(3, rolls[3], 34, fracs[3], satths[3]);
-        source(3, 16, 3, 12000, 0, 0);
+        source(3, 12, 3, 12000, 0, 0);
+        // cut after 13 pairs, while the RRC shadow still waits for the burst
+        while (!(fe_start_valid && fe_start_car == 5)) tick(1);
+        tick(11);
+        restart(5, rolls[5], 34, fracs[5], satths[5]);
+        source(5, 12, 5, 12000, 0, 0);
       end
     join
     drain("bursts after restarts");
