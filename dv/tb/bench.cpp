@@ -86,11 +86,23 @@ bool AxisSink::next_ready(uint64_t cycle) {
 // ----------------------------------------------------------------------------
 // Bench
 // ----------------------------------------------------------------------------
+namespace {
+std::vector<std::string> &plusargs() {
+  static std::vector<std::string> args;
+  return args;
+}
+}  // namespace
+
+void Bench::set_plusargs(const std::vector<std::string> &args) { plusargs() = args; }
+
 Bench::Bench(const std::string &name, uint64_t rand_seed, uint64_t budget)
     : name_(name), budget_(budget), started_(std::chrono::steady_clock::now()) {
   ctx_.reset(new VerilatedContext);
   ctx_->randReset(2);
   ctx_->randSeed(int(rand_seed));
+  std::vector<const char *> argv = {"sim"};
+  for (const std::string &arg : plusargs()) argv.push_back(arg.c_str());
+  ctx_->commandArgs(int(argv.size()), argv.data());
   ctx_->fatalOnError(false);
   ctx_->assertOn(true);
   dut_ = new Vsir_demod{ctx_.get(), "top"};

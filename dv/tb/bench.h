@@ -103,6 +103,9 @@ class AxisSink {
 // ----------------------------------------------------------------------------
 class Bench {
  public:
+  // plusargs of the command line, given to every model's own context
+  static void set_plusargs(const std::vector<std::string> &args);
+
   Bench(const std::string &name, uint64_t rand_seed, uint64_t budget);
   ~Bench();
 

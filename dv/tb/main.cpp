@@ -60,6 +60,7 @@ std::map<std::string, std::string> read_known(const std::string &path) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<std::string> names;
+  std::vector<std::string> plusargs;
   std::string logs = ".";
   std::string known_path;
   int jobs = 1;
@@ -73,10 +74,12 @@ int main(int argc, char **argv) {
     else if (arg == "--help") {
       usage();
       return 0;
-    } else if (arg.rfind("+", 0) == 0) continue;
+    } else if (arg.rfind("+verilator+", 0) == 0) continue;
+    else if (arg.rfind("+", 0) == 0) plusargs.push_back(arg);
     else names.push_back(arg);
   }
 
+  tb::Bench::set_plusargs(plusargs);
   const std::map<std::string, std::string> known = read_known(known_path);
   std::map<std::string, const tb::TestCase *> by_name;
   for (const tb::TestCase &t : tb::registry()) by_name[t.name] = &t;
