@@ -5,6 +5,7 @@
 module sir_acq_ctrl_sva (
     input wire         clk,
     input wire         rst_n,
+    input wire [5119:0] rf_cfg,
     input wire         rf_restart_valid,
     input wire [  3:0] rf_restart_car,
     input wire         rd_en,
@@ -26,8 +27,16 @@ module sir_acq_ctrl_sva (
     input wire [ 47:0] acq_state,
     input wire         acq_clr_valid,
     input wire         acq_lol_valid,
-    input wire         acq_ovf_valid
+    input wire         acq_ovf_valid,
+    input wire [  3:0] acq_ovf_car
 );
+
+  localparam integer REGION = 128;
+  localparam integer HOLD_MAX = 48;
+  localparam integer RESTART_WINDOW = 1024;
+  localparam integer CFG_W = 320;
+  localparam integer CFG_RATIO_LSB = 3;
+  localparam integer CFG_STEP_LSB = 64;
 
   // one symbol every two clocks
   a_issue_gap :
@@ -51,9 +60,26 @@ module sir_acq_ctrl_sva (
     end
   end
 
+  // unless HOLD_MAX pairs were written during the wait by the request clock
+  reg [127:0] hold_base_q;
+  reg [ 15:0] expired_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_base_q <= '0;
+      expired_q   <= 16'd0;
+    end else begin
+      for (int k = 0; k < 16; k++) begin
+        if (!(bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12])) begin
+          hold_base_q[k*8+:8] <= wr_ptr[k*8+:8];
+        end
+        expired_q[k] <= 8'(wr_ptr[k*8+:8] - hold_base_q[k*8+:8]) >= 8'(HOLD_MAX);
+      end
+    end
+  end
+
   a_issue_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_en && !(bar_live_q && bar_car_q == grant_car) |->
+    rd_en && !(bar_live_q && bar_car_q == grant_car) && !expired_q[grant_car] |->
       !(bar_q[grant_car] && (grant_seq == bar_seq_q[grant_car*12+:12])));
 
   // a barrier must name a symbol that is not issued before it takes effect
@@ -94,7 +120,44 @@ module sir_acq_ctrl_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
         rd_en && grant_car == g |-> since_q >= 4'd8);
       a_count_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) count <= 8'd128);
+      assert property (@(posedge clk) disable iff (!rst_n) count <= 8'(REGION));
+
+      // A carrier is in the plan while enabled with 2 or more samples per
+      // symbol and at most 50 Msym/s, 425 MHz x STEP / (4 R) <= 50 MHz.
+      wire [25:0] step = rf_cfg[g*CFG_W+CFG_STEP_LSB+:26];
+      wire [7:0] ratio = rf_cfg[g*CFG_W+CFG_RATIO_LSB+:8];
+      wire in_plan = rf_cfg[g*CFG_W] && (step <= 26'(1 << 24)) &&
+                     (40'(step) * 40'd17 <= 40'(ratio) << 27);
+
+      // restart window, SIR_RESTART_GUARD clocks from the restart pulse
+      reg [10:0] window_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q <= 11'd0;
+        end else if (rf_restart_valid && rf_restart_car == g) begin
+          window_q <= 11'(RESTART_WINDOW);
+        end else if (window_q != 11'd0) begin
+          window_q <= window_q - 1'b1;
+        end
+      end
+
+      // no symbol-queue overflow at an accepted plan
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        acq_ovf_valid && acq_ovf_car == g && window_q == 11'd0 |-> !in_plan);
+
+      // deepest fill, in symbol pairs, kept across resets
+      int deepest = 0;
+      always @(posedge clk) begin
+        if (rst_n && int'(count) > deepest) deepest <= int'(count);
+      end
+
+      final begin
+        if ($test$plusargs("sir_probe")) begin
+          $display("SIR_PROBE squeue carrier=%0d deepest=%0d size=%0d", g, deepest, REGION);
+        end
+      end
+
       a_state_legal :
       assert property (@(posedge clk) disable iff (!rst_n) acq_state[g*3+:3] <= 3'd5);
     end
@@ -111,6 +174,7 @@ endmodule
 bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .rf_cfg          (rf_cfg),
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
     .rd_en           (u_issue.rd_en),
@@ -132,5 +196,6 @@ bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .acq_state       (acq_state),
     .acq_clr_valid   (acq_clr_valid),
     .acq_lol_valid   (acq_lol_valid),
-    .acq_ovf_valid   (acq_ovf_valid)
+    .acq_ovf_valid   (acq_ovf_valid),
+    .acq_ovf_car     (acq_ovf_car)
 );

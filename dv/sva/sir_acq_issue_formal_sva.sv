@@ -8,6 +8,7 @@ module sir_acq_issue_formal_sva (
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
+    wr_ptr,
     fs_bar_valid,
     fs_bar_car,
     fs_bar_gen,
@@ -24,12 +25,14 @@ module sir_acq_issue_formal_sva (
   localparam integer NC = SIR_NCAR;
   localparam integer CAR_GAP = 8;
   localparam integer GAP_W = 4;
+  localparam integer PTR_W = 8;
 
   input wire clk;
   input wire rst_n;
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire [NC*PTR_W-1:0] wr_ptr;
   input wire fs_bar_valid;
   input wire [SIR_CAR_W-1:0] fs_bar_car;
   input wire [SIR_GEN_W-1:0] fs_bar_gen;
@@ -60,9 +63,34 @@ module sir_acq_issue_formal_sva (
   logic [SIR_SEQ_W-1:0] bar_seq_d1_q[NC];
   logic [SIR_SEQ_W-1:0] bar_seq_d2_q[NC];
 
+  // HOLD_MAX pairs written during the wait by the request clock, two clocks
+  // before the issue. A carrier is held from the issue of the symbol before
+  // its barrier symbol.
+  logic [       NC-1:0] expired;
+  logic [       NC-1:0] held;
+  logic [       NC-1:0] expired_d1_q;
+  logic [       NC-1:0] expired_d2_q;
+  logic [    PTR_W-1:0] hold_base_q [NC];
+
+  always_comb begin
+    for (int k = 0; k < NC; k++) begin
+      held[k] = bar_q[k] && ((next_seq_q[k] == bar_seq_q[k]) ||
+                             (iss_valid && iss_car == k && SIR_SEQ_W'(iss_seq + 1) == bar_seq_q[k]));
+      expired[k] = PTR_W'(wr_ptr[k*PTR_W+:PTR_W] - hold_base_q[k]) >= PTR_W'(SIR_SQ_HOLD_MAX);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int k = 0; k < NC; k++) begin
+      if (!rst_n || !held[k]) hold_base_q[k] <= wr_ptr[k*PTR_W+:PTR_W];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iss_last_q <= 1'b0;
+      expired_d1_q <= '0;
+      expired_d2_q <= '0;
       bar_q      <= '0;
       bar_d1_q   <= '0;
       bar_d2_q   <= '0;
@@ -75,6 +103,8 @@ module sir_acq_issue_formal_sva (
       end
     end else begin
       iss_last_q <= iss_valid;
+      expired_d1_q <= expired;
+      expired_d2_q <= expired_d1_q;
       bar_d1_q   <= bar_q;
       bar_d2_q   <= bar_d1_q;
       for (int k = 0; k < NC; k++) begin
@@ -118,7 +148,7 @@ module sir_acq_issue_formal_sva (
       iss_valid |-> iss_gen == rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W]);
   a_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iss_valid |-> !(bar_d2_q[iss_car] && iss_seq == bar_seq_d2_q[iss_car]));
+      iss_valid && !expired_d2_q[iss_car] |-> !(bar_d2_q[iss_car] && iss_seq == bar_seq_d2_q[iss_car]));
 
 endmodule
 
@@ -128,6 +158,7 @@ bind sir_acq_issue sir_acq_issue_formal_sva u_sir_acq_issue_formal_sva (
     .rf_gen          (rf_gen),
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
+    .wr_ptr          (wr_ptr),
     .fs_bar_valid    (fs_bar_valid),
     .fs_bar_car      (fs_bar_car),
     .fs_bar_gen      (fs_bar_gen),

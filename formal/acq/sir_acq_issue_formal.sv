@@ -91,10 +91,19 @@ module sir_acq_issue_formal (
   reg [NC*SIR_CFG_W-1:0] cfg_q;
   reg [NC*SIR_GEN_W-1:0] gen_q;
 
+  // The queue writes at most one pair of a carrier per clock, never more than
+  // a region ahead of issue, and clears the pointer at a restart.
+  reg [NC*PTR_W-1:0] wr_prev_q;
+  reg                restart_prev_q;
+  reg [SIR_CAR_W-1:0] restart_car_prev_q;
+
   always @(posedge clk) begin
-    started_q <= 1'b1;
-    cfg_q     <= rf_cfg;
-    gen_q     <= rf_gen;
+    started_q          <= 1'b1;
+    cfg_q              <= rf_cfg;
+    gen_q              <= rf_gen;
+    wr_prev_q          <= wr_ptr;
+    restart_prev_q     <= rf_restart_valid;
+    restart_car_prev_q <= rf_restart_car;
   end
 
   integer k;
@@ -107,6 +116,13 @@ module sir_acq_issue_formal (
       if (started_q && !(rf_restart_valid && rf_restart_car == k)) begin
         assume (rf_gen[k*SIR_GEN_W+:SIR_GEN_W] == gen_q[k*SIR_GEN_W+:SIR_GEN_W]);
         assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_ENABLE] == cfg_q[k*SIR_CFG_W+SIR_CFG_ENABLE]);
+      end
+      if (!rst_n || (restart_prev_q && restart_car_prev_q == k)) begin
+        assume (wr_ptr[k*PTR_W+:PTR_W] == {PTR_W{1'b0}});
+      end else if (started_q) begin
+        assume (wr_ptr[k*PTR_W+:PTR_W] == wr_prev_q[k*PTR_W+:PTR_W] ||
+                wr_ptr[k*PTR_W+:PTR_W] == wr_prev_q[k*PTR_W+:PTR_W] + 1'b1);
+        assume (PTR_W'(wr_ptr[k*PTR_W+:PTR_W] - rd_ptr[k*PTR_W+:PTR_W]) <= PTR_W'(128));
       end
     end
   end
@@ -127,12 +143,38 @@ module sir_acq_issue_formal (
   reg [       NC-1:0] bar_d2_q;
   reg [SIR_SEQ_W-1:0] bar_seq_d2_q [0:NC-1];
 
+  // HOLD_MAX pairs written during the wait by the request clock, two clocks
+  // before the issue. A carrier is held from the issue of the symbol before
+  // its barrier symbol.
+  reg [       NC-1:0] expired_d1_q;
+  reg [       NC-1:0] expired_d2_q;
+  reg [ NC*PTR_W-1:0] hold_base_q;
+  wire [      NC-1:0] expired;
+  wire [      NC-1:0] held;
+
+  genvar g;
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_expired
+      wire [PTR_W-1:0] waited = wr_ptr[g*PTR_W+:PTR_W] - hold_base_q[g*PTR_W+:PTR_W];
+      assign held[g] = bar_q[g] && ((next_seq_q[g] == bar_seq_q[g]) ||
+                                    (iss_valid && iss_car == g && iss_seq + 1'b1 == bar_seq_q[g]));
+      assign expired[g] = (waited >= SIR_SQ_HOLD_MAX[PTR_W-1:0]);
+      always @(posedge clk) begin
+        if (!rst_n || !held[g]) begin
+          hold_base_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
+        end
+      end
+    end
+  endgenerate
+
   wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
   wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iss_last_q <= 1'b0;
+      expired_d1_q <= {NC{1'b0}};
+      expired_d2_q <= {NC{1'b0}};
       bar_q      <= {NC{1'b0}};
       bar_d1_q   <= {NC{1'b0}};
       bar_d2_q   <= {NC{1'b0}};
@@ -145,6 +187,8 @@ module sir_acq_issue_formal (
       end
     end else begin
       iss_last_q <= iss_valid;
+      expired_d1_q <= expired;
+      expired_d2_q <= expired_d1_q;
       bar_d1_q   <= bar_q;
       bar_d2_q   <= bar_d1_q;
       for (k = 0; k < NC; k = k + 1) begin
@@ -182,7 +226,7 @@ module sir_acq_issue_formal (
       a_carrier_gap : assert (since_q[iss_car] == CAR_GAP[GAP_W-1:0]);
       a_seq_order : assert (iss_seq == next_seq_q[iss_car]);
       a_gen_current : assert (iss_gen == rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W]);
-      a_barrier : assert (!(bar_d2_q[iss_car] && iss_seq == bar_seq_d2_q[iss_car]));
+      a_barrier : assert (expired_d2_q[iss_car] || !(bar_d2_q[iss_car] && iss_seq == bar_seq_d2_q[iss_car]));
     end
   end
 

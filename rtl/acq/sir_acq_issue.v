@@ -41,6 +41,8 @@ module sir_acq_issue (
   // The registered request adds one clock to the count, so a load of 6 gives
   // exactly one symbol per carrier every 8 clocks.
   localparam [COOL_W-1:0] CAR_GAP = 3'd6;
+  localparam [PTR_W-1:0] HOLD_MAX = SIR_SQ_HOLD_MAX[PTR_W-1:0];
+  localparam integer LEVEL_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -76,22 +78,70 @@ module sir_acq_issue (
   reg  [          NC-1:0] bar_q;
   reg  [   NC*COOL_W-1:0] cool_q;
   reg  [   SIR_CAR_W-1:0] rr_q;
-  reg                     gap_q;
+  reg                     slot_q;
 
   // ==========================================================================
   // Requests
   // ==========================================================================
   wire [          NC-1:0] request;
+  wire [  NC*LEVEL_W-1:0] level;
+
+  // A header wait ends once HOLD_MAX pairs have been written during it, so
+  // its backlog can drain before the next SOF and never withholds room. The
+  // write pointer is sampled in every clock the carrier is not held.
+  reg [NC*PTR_W-1:0] hold_base_q;
+  wire [NC-1:0] held;
 
   genvar g;
+  genvar l;
   generate
     for (g = 0; g < NC; g = g + 1) begin : g_req
       wire enabled = rf_cfg[g*SIR_CFG_W+SIR_CFG_ENABLE];
-      wire filled = (wr_ptr[g*PTR_W+:PTR_W] != rd_ptr_q[g*PTR_W+:PTR_W]);
-      wire held = bar_q[g] && (seq_q[g*SIR_SEQ_W+:SIR_SEQ_W] == bar_seq_q[g*SIR_SEQ_W+:SIR_SEQ_W]);
+      wire [PTR_W-1:0] count = wr_ptr[g*PTR_W+:PTR_W] - rd_ptr_q[g*PTR_W+:PTR_W];
+      wire [PTR_W-1:0] waited = wr_ptr[g*PTR_W+:PTR_W] - hold_base_q[g*PTR_W+:PTR_W];
+      wire filled = (count != {PTR_W{1'b0}});
+      wire expired = (waited >= HOLD_MAX);
+      assign held[g] = bar_q[g] &&
+                       (seq_q[g*SIR_SEQ_W+:SIR_SEQ_W] == bar_seq_q[g*SIR_SEQ_W+:SIR_SEQ_W]);
       wire cooled = (cool_q[g*COOL_W+:COOL_W] == {COOL_W{1'b0}});
       wire clearing = rf_restart_valid && (rf_restart_car == g);
-      assign request[g] = enabled && filled && !held && cooled && !clearing;
+      assign request[g] = enabled && filled && (!held[g] || expired) && cooled && !clearing;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_base_q[g*PTR_W+:PTR_W] <= {PTR_W{1'b0}};
+        end else if (!held[g]) begin
+          hold_base_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
+        end
+      end
+      assign level[g*LEVEL_W+:LEVEL_W] = count[PTR_W-1] ? {LEVEL_W{1'b1}} :
+                                                         count[PTR_W-2-:LEVEL_W];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Fullest requesters
+  // ==========================================================================
+  // Only requesters in the highest fill level of 16 symbols take part in the
+  // round robin, so a fast carrier behind a header wait is not starved by
+  // slow carriers that were released at the same time.
+  wire [NC-1:0] level_bit  [0:LEVEL_W-1];
+  wire [NC-1:0] candidates [0:LEVEL_W];
+
+  assign candidates[0] = request;
+
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_level_bits
+      for (l = 0; l < LEVEL_W; l = l + 1) begin : g_bit
+        assign level_bit[l][g] = level[g*LEVEL_W+l];
+      end
+    end
+  endgenerate
+
+  generate
+    for (l = 0; l < LEVEL_W; l = l + 1) begin : g_filter
+      wire [NC-1:0] higher = candidates[l] & level_bit[LEVEL_W-1-l];
+      assign candidates[l+1] = (higher != {NC{1'b0}}) ? higher : candidates[l];
     end
   endgenerate
 
@@ -107,7 +157,7 @@ module sir_acq_issue (
     if (!rst_n) begin
       request_q <= {NC{1'b0}};
     end else begin
-      request_q <= request;
+      request_q <= candidates[LEVEL_W];
     end
   end
 
@@ -115,10 +165,14 @@ module sir_acq_issue (
                                                   {NC{1'b0}};
   wire [NC-1:0] eligible = request_q & ~restart_mask;
 
-  wire [2*NC-1:0] request_twice = {eligible, eligible};
-  wire [2*NC-1:0] rotated_full = request_twice >> rr_q;
-  wire [NC-1:0] rotated = rotated_full[NC-1:0];
-  wire unused_bits = ^rotated_full[2*NC-1:NC];
+  wire [NC-1:0] rotated;
+
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_rotate
+      wire [SIR_CAR_W-1:0] index = rr_q + g[SIR_CAR_W-1:0];
+      assign rotated[g] = eligible[index];
+    end
+  endgenerate
 
   reg [SIR_CAR_W-1:0] offset;
   integer b;
@@ -131,7 +185,9 @@ module sir_acq_issue (
     end
   end
 
-  wire grant = !gap_q && (eligible != {NC{1'b0}});
+  // Grants fall on even clocks only, so a carrier issuing every 8 clocks
+  // keeps its slot and is never pushed back by a grant in the clock before.
+  wire grant = !slot_q && (eligible != {NC{1'b0}});
   wire [SIR_CAR_W-1:0] grant_car = rr_q + offset;
   wire [PTR_W-1:0] grant_ptr = rd_ptr_q[grant_car*PTR_W+:PTR_W];
   wire [SIR_SEQ_W-1:0] grant_seq = seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W];
@@ -157,15 +213,18 @@ module sir_acq_issue (
       bar_q     <= {NC{1'b0}};
       cool_q    <= {NC * COOL_W{1'b0}};
       rr_q      <= {SIR_CAR_W{1'b0}};
-      gap_q     <= 1'b0;
+      slot_q    <= 1'b0;
     end else begin
-      gap_q  <= grant;
+      slot_q <= !slot_q;
       cool_q <= cool_next;
       if (grant) begin
         rd_ptr_q[grant_car*PTR_W+:PTR_W]      <= grant_ptr + 1'b1;
         seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W] <= grant_seq + 1'b1;
         cool_q[grant_car*COOL_W+:COOL_W]      <= CAR_GAP;
         rr_q                                  <= grant_car + 1'b1;
+        if (grant_seq == bar_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W]) begin
+          bar_q[grant_car] <= 1'b0;
+        end
       end
       if (rel_live) begin
         bar_q[fs_rel_car] <= 1'b0;
