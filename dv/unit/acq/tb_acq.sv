@@ -11,6 +11,10 @@ module automatic tb_acq;
   localparam integer NC = SIR_NCAR;
   localparam integer REGION = 128;
   localparam integer WATCHDOG = 400_000;
+  localparam integer FRAME_SYMS = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
+  localparam integer BAR_FROM_SOF = SIR_SOF_LEN + SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
+  // deepest queue that leaves room for a burst with two in flight
+  localparam integer ROOM_DEPTH = REGION - 3 * SIR_BURST_SYMS;
 
   // --------------------------------------------------------------------------
   // DUT
@@ -183,6 +187,18 @@ module automatic tb_acq;
       last_any = cycle;
       last_issue[c] = cycle;
     end
+    if (rst_n && iss_valid) begin
+      int c = int'(iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+      int since_bar = int'(12'(iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W] - bar_seq[c]));
+      if (wait_on[c] && since_bar == 0) depth_at_bar[c] = expect_q[c].size() + 1;
+      if (wait_on[c] && since_bar < 2048 && drained_seq[c] < 0 && expect_q[c].size() <= 1) begin
+        drained_seq[c] = since_bar;
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (rst_n && wait_on[c] && expect_q[c].size() > depth_max[c]) depth_max[c] = expect_q[c].size();
+      if (rst_n && wait_on[c] && !acq_room[c]) room_lost[c]++;
+    end
     if (rst_n && acq_clr_valid) begin
       clr_seen[acq_clr_car]++;
       if (acq_clr_gen != rf_gen[acq_clr_car*SIR_GEN_W+:SIR_GEN_W]) clr_bad_gen++;
@@ -190,6 +206,14 @@ module automatic tb_acq;
     if (rst_n && acq_lol_valid) lol_seen[acq_lol_car]++;
     if (rst_n && acq_ovf_valid) ovf_seen[acq_ovf_car]++;
   end
+
+  // header-wait cases, per carrier
+  bit wait_on[NC];
+  logic [SIR_SEQ_W-1:0] bar_seq[NC];
+  int depth_at_bar[NC];
+  int depth_max[NC];
+  int drained_seq[NC];
+  int room_lost[NC];
 
   // ==========================================================================
   // Drivers
@@ -230,6 +254,66 @@ module automatic tb_acq;
     put_sample(car, 1'b0, p.mid_i, p.mid_q, 1'b0, p.retune);
     put_sample(car, 1'b1, p.on_i, p.on_q, sat, 1'b0);
     if (keep) expect_q[car].push_back(p);
+  endtask
+
+  // paced traffic: carrier c sends a pair every pace_x2[c] / 2 clocks, one
+  // sample per clock on tim, midpoint then on-time
+  int pace_x2[NC];
+  longint due_x2[NC];
+
+  task automatic traffic(input int clocks);
+    int owed = -1;
+    pair_t p;
+    for (int c = 0; c < NC; c++) due_x2[c] = 0;
+    for (int t = 0; t < clocks || owed >= 0; t++) begin
+      @(negedge clk);
+      tim_valid = 1'b0;
+      if (owed >= 0) begin
+        drive_sample(owed, 1'b1, p.on_i, p.on_q, 1'b0);
+        expect_q[owed].push_back(p);
+        owed = -1;
+      end else if (t < clocks) begin
+        int pick = -1;
+        for (int c = 0; c < NC; c++) begin
+          if (pace_x2[c] != 0 && due_x2[c] <= 2 * t && (pick < 0 || due_x2[c] < due_x2[pick])) pick = c;
+        end
+        if (pick >= 0) begin
+          p = make_pair(pick, pair_index[pick], 1'b0);
+          pair_index[pick]++;
+          drive_sample(pick, 1'b0, p.mid_i, p.mid_q, p.retune);
+          due_x2[pick] += pace_x2[pick];
+          owed = pick;
+        end
+      end
+    end
+    @(negedge clk);
+    tim_valid = 1'b0;
+  endtask
+
+  task automatic drive_sample(input int car, input bit ontime, input logic [15:0] i,
+                              input logic [15:0] q, input bit retune);
+    tim_valid = 1'b1;
+    tim_tag = '0;
+    tim_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W] = car[SIR_CAR_W-1:0];
+    tim_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+    tim_tag[SIR_TAG_ONTIME] = ontime;
+    tim_tag[SIR_TAG_RETUNE] = retune;
+    tim_i = i;
+    tim_q = q;
+  endtask
+
+  // barrier at the first data symbol plus look-ahead of a frame whose SOF
+  // starts two symbols after the last one sent, less the symbols of the
+  // frame already sent
+  task automatic header_wait(input int car, input int frame_started);
+    int ahead = expect_q[car].size() + 2 + BAR_FROM_SOF - frame_started;
+    bar_seq[car] = 12'(next_seq[car] + ahead);
+    depth_at_bar[car] = -1;
+    depth_max[car] = 0;
+    drained_seq[car] = -1;
+    room_lost[car] = 0;
+    wait_on[car] = 1'b1;
+    barrier(car, int'(bar_seq[car]));
   endtask
 
   task automatic wait_drained(input int car);
@@ -430,29 +514,31 @@ module automatic tb_acq;
     // ------------------------------------------------------------------------
     // Room accounting
     // ------------------------------------------------------------------------
+    // The queue stays below the header-wait bound, so the limit of 110 is met
+    // with four bursts in flight.
     begin
       barrier(4, 0);
-      for (int k = 0; k < 50; k++) send_pair(4, 1'b0, 1'b1);
+      for (int k = 0; k < 38; k++) send_pair(4, 1'b0, 1'b1);
       repeat (4) @(posedge clk);
-      check(acq_room[4] == room_model(4, 50, 0), "room: 50 queued");
+      check(acq_room[4] == room_model(4, 38, 0) && acq_room[4], "room: 38 queued");
       burst_start(4, 1'b0);
       burst_start(4, 1'b0);
       burst_start(4, 1'b0);
       repeat (2) @(posedge clk);
-      check(acq_room[4] == room_model(4, 50, 3) && acq_room[4], "room: 50 queued, 3 bursts");
+      check(acq_room[4] == room_model(4, 38, 3) && acq_room[4], "room: 38 queued, 3 bursts");
       burst_start(4, 1'b0);
       repeat (2) @(posedge clk);
-      check(acq_room[4] == room_model(4, 50, 4) && !acq_room[4], "room: 50 queued, 4 bursts");
+      check(acq_room[4] == room_model(4, 38, 4) && acq_room[4], "room: 38 queued, 4 bursts, at the limit");
+      send_pair(4, 1'b0, 1'b1);
+      repeat (4) @(posedge clk);
+      check(acq_room[4] == room_model(4, 39, 4) && !acq_room[4], "room: 39 queued, 4 bursts");
       burst_start(4, 1'b1);
       burst_end(4, 1'b1);
       repeat (2) @(posedge clk);
       check(!acq_room[4], "room: stale start and end ignored");
       burst_end(4, 1'b0);
       repeat (3) @(posedge clk);
-      check(acq_room[4] == room_model(4, 50, 3) && acq_room[4], "room: burst end releases");
-      for (int k = 0; k < 10; k++) send_pair(4, 1'b0, 1'b1);
-      repeat (4) @(posedge clk);
-      check(acq_room[4] == room_model(4, 60, 3) && !acq_room[4], "room: 60 queued, 3 bursts");
+      check(acq_room[4] == room_model(4, 39, 3) && acq_room[4], "room: burst end releases");
       // start and end in one clock cancel
       @(negedge clk);
       fe_start_valid = 1'b1;
@@ -477,20 +563,88 @@ module automatic tb_acq;
     // ------------------------------------------------------------------------
     // Overflow
     // ------------------------------------------------------------------------
+    // Overflow needs a carrier above the plan's symbol rate, so carrier 5 gets
+    // the largest timing step. A barrier cannot hold more than HOLD_MAX pairs,
+    // so the region is filled while the carrier is disabled. It is enabled
+    // again after the on-time sample of the 129th pair, so no issue can make
+    // room for that pair.
     begin
       int clr_before = clr_seen[5];
-      barrier(5, 0);
+      pair_t extra;
+      rf_cfg[5*SIR_CFG_W+SIR_CFG_STEP_LSB+:SIR_TIM_STEP_W] = '1;
+      rf_cfg[5*SIR_CFG_W+SIR_CFG_ENABLE] = 1'b0;
       for (int k = 0; k < REGION; k++) send_pair(5, 1'b0, 1'b1);
       repeat (4) @(posedge clk);
       check(ovf_seen[5] == 0 && !acq_room[5], "overflow: full region, no overflow yet");
-      send_pair(5, 1'b0, 1'b0);  // dropped
+      extra = make_pair(5, pair_index[5], 1'b0);
+      pair_index[5]++;
+      put_sample(5, 1'b0, extra.mid_i, extra.mid_q, 1'b0, extra.retune);
+      put_sample(5, 1'b1, extra.on_i, extra.on_q, 1'b0, 1'b0);
+      rf_cfg[5*SIR_CFG_W+SIR_CFG_ENABLE] = 1'b1;
       repeat (6) @(posedge clk);
       check(ovf_seen[5] == 1, "overflow: pulse on the 129th pair");
       check(clr_seen[5] == clr_before + 1, "overflow: search restarted with a steering clear");
       expect_state(5, SIR_ACQ_SEARCH, "overflow");
-      release_barrier(5);
       wait_drained(5);
       check(bad_data == 0 && expect_q[5].size() == 0, "overflow: queued symbols intact");
+      configure(5, 1'b1);
+    end
+
+    // ------------------------------------------------------------------------
+    // Header wait of a 50 Msym/s carrier that is never released
+    // ------------------------------------------------------------------------
+    // The carrier sends a pair every 8.5 clocks and keeps two bursts in flight.
+    // The wait must end at HOLD_MAX queued pairs, the engine must never lose
+    // room, and the backlog must be gone before the next SOF, 1022 symbols
+    // after the barrier symbol.
+    begin
+      burst_start(6, 1'b0);
+      burst_start(6, 1'b0);
+      pace_x2 = '{default: 0};
+      pace_x2[6] = 17;
+      fork
+        traffic(1300 * 17 / 2);
+        begin
+          repeat (200 * 17 / 2) @(posedge clk);
+          header_wait(6, 0);
+        end
+      join
+      wait_drained(6);
+      wait_on[6] = 1'b0;
+      $display("  long header wait: %0d queued at the end of the wait, deepest %0d, backlog gone %0d symbols after the barrier",
+               depth_at_bar[6], depth_max[6], drained_seq[6]);
+      check(depth_at_bar[6] >= SIR_SQ_HOLD_MAX && depth_at_bar[6] <= SIR_SQ_HOLD_MAX + 1, $sformatf(
+            "long header wait: ends at %0d queued (%0d)", SIR_SQ_HOLD_MAX, depth_at_bar[6]));
+      check(drained_seq[6] >= 0 && drained_seq[6] < FRAME_SYMS - BAR_FROM_SOF, $sformatf(
+            "long header wait: backlog gone %0d symbols after the barrier", drained_seq[6]));
+      check(room_lost[6] == 0 && depth_max[6] <= ROOM_DEPTH, $sformatf(
+            "long header wait: room kept with two bursts (deepest %0d)", depth_max[6]));
+      check(ovf_seen[6] == 0 && bad_data == 0 && bad_gap == 0, "long header wait: no loss");
+      release_barrier(6);
+      burst_end(6, 1'b0);
+      burst_end(6, 1'b0);
+    end
+
+    // a release before the bound drains as well
+    begin
+      pace_x2 = '{default: 0};
+      pace_x2[6] = 17;
+      fork
+        traffic(1200 * 17 / 2);
+        begin
+          repeat (100 * 17 / 2) @(posedge clk);
+          header_wait(6, 0);
+          repeat ((SIR_SOF_LEN + SIR_HDR_LEN + 30) * 17 / 2) @(posedge clk);
+          release_barrier(6);
+        end
+      join
+      wait_drained(6);
+      wait_on[6] = 1'b0;
+      check(depth_at_bar[6] < SIR_SQ_HOLD_MAX, $sformatf(
+            "released header wait: ends before the bound (%0d)", depth_at_bar[6]));
+      check(drained_seq[6] >= 0 && drained_seq[6] < FRAME_SYMS - BAR_FROM_SOF, $sformatf(
+            "released header wait: backlog gone %0d symbols after the barrier", drained_seq[6]));
+      check(ovf_seen[6] == 0 && bad_data == 0 && bad_gap == 0, "released header wait: no loss");
     end
 
     // ------------------------------------------------------------------------
@@ -536,6 +690,36 @@ module automatic tb_acq;
       check(bad_data == 0, "restart: no stale or misordered symbol");
       check(next_seq[11] == 34, $sformatf("restart: new sequence from zero (%0d)", next_seq[11]));
       check(issued[12] - other_base == 20, "restart: other carrier untouched");
+    end
+
+    // ------------------------------------------------------------------------
+    // Every carrier waiting on a header at once
+    // ------------------------------------------------------------------------
+    // Three carriers at 50 Msym/s and thirteen at 3.1 Msym/s (R = 34, 2
+    // samples per symbol) fill the 400 MS/s plan. All are held at once and the
+    // frame synchronizer releases none of them, so every wait ends at the
+    // bound and all backlogs compete for issue.
+    begin
+      for (int c = 0; c < NC; c++) pace_x2[c] = (c < 3) ? 17 : 272;
+      fork
+        traffic(2000 * 17 / 2);
+        begin
+          repeat (200 * 17 / 2) @(posedge clk);
+          for (int c = 0; c < NC; c++) header_wait(c, BAR_FROM_SOF);
+        end
+      join
+      for (int c = 0; c < NC; c++) wait_drained(c);
+      for (int c = 0; c < NC; c++) begin
+        wait_on[c] = 1'b0;
+        $display("  all waiting: carrier %0d deepest %0d, backlog gone %0d symbols after the barrier", c,
+                 depth_max[c], drained_seq[c]);
+        check(depth_max[c] <= ROOM_DEPTH && room_lost[c] == 0, $sformatf(
+              "all waiting: carrier %0d deepest %0d, room kept", c, depth_max[c]));
+        check(depth_at_bar[c] >= 0 && drained_seq[c] >= 0, $sformatf(
+              "all waiting: carrier %0d backlog gone %0d symbols after the barrier", c, drained_seq[c]));
+        release_barrier(c);
+      end
+      check(ovf_seen.sum() == 1 && bad_data == 0 && bad_gap == 0, "all waiting: no loss");
     end
 
     check(clr_bad_gen == 0, "steering clears carry the current generation");
