@@ -107,26 +107,105 @@ flight is at least 18. ``acq_room`` is registered. It reflects a burst start
 two clocks after ``fe_start`` and a burst end three clocks after
 ``tim_bend``, and it is low while reset is asserted.
 
-3.3 Region Size
----------------
+3.3 Header Wait and Region Size
+-------------------------------
 
-A region must hold the backlog of a header wait while the engine keeps
-serving the carrier. At 50 Msym/s a wait of about 70 symbols leaves a backlog
-of 70 symbols. With that backlog a carrier can still have two bursts in
-flight (70 + 36 = 106), and the engine can start a burst for it until the
-count exceeds 92 (one burst in flight) or 110 (none). The margin over the
-wait is therefore 22 to 40 symbols. Issue runs at 53.1 Msym/s for one
-carrier, so a 70-symbol backlog has drained to a few symbols by the next SOF
-of the shortest frame (1,092 symbols).
+A carrier held at its barrier keeps filling its region while the engine
+serves it. The wait ends when the frame synchronizer releases it or when
+``SIR_SQ_HOLD_MAX`` (48) pairs have been written during the wait, whichever
+comes first (section 4.2). The backlog of one wait is therefore gone before
+the carrier's next SOF, and it never withholds room from the engine.
+
+The sizing holds for every plan the register file accepts in which every
+enabled carrier is within the plan. A carrier is within the plan when its
+``STEP`` is at most 2^24 (two or more samples per symbol) and
+17 x ``STEP`` <= ``RATIO`` x 2^27, which is 425 MHz x ``STEP`` / (4 R) <= 50
+Msym/s. A carrier outside this rule can fill its region and overflow
+(section 3.4) without harm to the others.
+
+The worst case for one carrier is a 50 Msym/s carrier (R = 2, 2.125 samples
+per symbol, one symbol every 8.5 clocks) whose header is never released.
+Issue drains it at 53.1 against 50 Msym/s, a net 3.1 Msym/s or one symbol per
+136 clocks. The shortest frame (1092 symbols, L = 0, no pilots) puts the next
+SOF 1022 symbols after the barrier symbol. The figures are listed in the
+following table, computed from these rates.
+
+=================================  ========================  ============
+Quantity                           Value                     Limit
+=================================  ========================  ============
+Longest header wait                48 x 8.5 = 408 clocks     none
+Backlog at the end of the wait     48 pairs, 49 with the     128 pairs
+                                   pair in flight
+Drain time                         48 x 136 = 6528 clocks
+                                   (768 symbols)
+Wait and drain                     6936 clocks, 816 symbols  1022 symbols
+                                   after the barrier symbol
+Margin before the next SOF         206 symbols (1751 clocks)
+Queue with two bursts in flight    49 + 2 x 18 = 85          110
+Input-buffer fill added by the     0 pairs, room is never    128 pairs
+wait                               withheld
+=================================  ========================  ============
+
+``make unit-acq`` runs this case with two bursts in flight throughout. The
+wait ends with 48 pairs queued, room is never withheld, and the backlog is
+gone when the symbol 777 places after the barrier symbol is issued.
+
+The room limit of 110 is still met at 56 queued pairs with three bursts in
+flight (one running, one prepared, one being decided), 7 pairs above the
+end of the wait. Symbols of a burst in flight that have already landed are
+counted twice by the rule, so bursty arrival does not reduce this margin. The
+input buffer then fills only as the engine's own schedule allows (filter
+engine specification, section 9). The bound counts pairs written during the
+wait rather than the whole queue, so a backlog left by a timing transient
+does not cut a header short. Such a backlog adds to the wait's own, and the
+room rule still keeps the region from overflowing.
+
+When every carrier waits on a header at once, the waits end at the bound
+carrier by carrier, and the backlogs compete for issue at 212.5 Msym/s. Issue
+serves the fullest carriers first (section 4.1), so a fast carrier is not held
+back by slow carriers released in the same clocks. The plan that leaves the
+least spare issue rate has three carriers at 50 Msym/s and thirteen at
+3.1 Msym/s (R = 34, two samples per symbol), 400 MS/s and 190.6 Msym/s in
+total. ``make unit-acq`` runs this plan with every carrier held at once and
+never released. The results are listed in the following table.
+
+==============================  ===================  =====================
+Carriers                        Deepest queue        Backlog gone, symbols
+                                                     after the barrier
+==============================  ===================  =====================
+0 to 2, 50 Msym/s               65 pairs             1797
+3 to 15, 3.1 Msym/s             48 pairs             100 to 108
+==============================  ===================  =====================
+
+No region comes near overflow and room is never withheld. The fast carriers
+drain their own wait by 777 symbols after the barrier, but the slow carriers
+reach their bound about 6500 clocks later, all in the same clocks, and their
+624 pairs then share the 21.9 Msym/s of spare issue rate. The fast backlogs
+are therefore gone only 1797 symbols after the barrier, past the next SOF of
+a shortest frame. A header wait that starts on such a backlog can add at
+most 48 pairs to it, 113 in all, and the room rule keeps the region from
+overflowing.
+
+The region stays at 128 pairs, ``SIR_BURST_SYMS`` at 18 and the issue
+interval at 8 clocks. The header wait is bounded in pairs written, not in
+clocks, so a slow carrier can wait far longer for a busy frame synchronizer
+than a fast one (48 pairs are 6528 clocks at 3.1 Msym/s).
 
 3.4 Overflow
 ------------
 
-Overflow cannot happen for an accepted plan, because the engine starts a
-burst only with room for its largest output. If a pair arrives anyway while
-the carrier's count is 128, the pair is dropped, ``acq_ovf_valid`` pulses
-with the carrier two clocks after the on-time sample, and the state machine
-restarts the search (section 5.2). The queued symbols are kept and issued.
+Overflow cannot happen for a carrier within the plan, because the engine
+starts a burst only with room for its largest output and the header wait
+ends before room runs short. If a pair arrives anyway while the carrier's
+count is 128, the pair is dropped, ``acq_ovf_valid`` pulses with the carrier
+two clocks after the on-time sample, and the state machine restarts the
+search (section 5.2). The queued symbols are kept and issued. The pulse is
+counted in the carrier's overflow counter for software.
+
+The restart window of a carrier is the ``SIR_RESTART_GUARD`` (1024) clocks
+from its restart pulse, in which items of the previous generation may still
+be in flight. Outside that window an overflow of a carrier within the plan
+is an error, and the checker ``sir_acq_ctrl_sva`` asserts that none occurs.
 
 4 Issue
 =======
@@ -136,11 +215,15 @@ restarts the search (section 5.2). The queued symbols are kept and issued.
 
 A carrier requests issue when it is enabled, its region holds a pair, it is
 not held at its barrier, and eight or more clocks have passed since its last
-issue. Requests are registered. One request is granted per clock at most,
-never in the clock after a grant, in round-robin order starting after the
-last granted carrier. The
-resulting rates are one symbol every two clocks overall (212.5 Msym/s) and
-one symbol per carrier every eight clocks (53.1 Msym/s).
+issue. Each carrier's fill gives it a level, the count divided by 16 (7 for a
+full region). Only the requesters of the highest level are kept, and these
+requests are registered. Grants are made in even clocks only, counted from
+reset, one at most, in round-robin order among the kept requests starting
+after the last granted carrier. The resulting rates are one symbol every two
+clocks overall (212.5 Msym/s) and one symbol per carrier every eight clocks
+(53.1 Msym/s). A carrier issuing every eight clocks keeps its slot, so a
+grant of another carrier never delays it by one clock, and a backlogged
+carrier is served ahead of carriers with less queued.
 
 A grant reads the pair from the queue. ``iss_valid`` is asserted in the next
 clock with the pair and its tag. ``iss_tag.seq`` is the carrier's own 12-bit
@@ -159,6 +242,14 @@ not been issued and is not issued in the ``fs_bar`` clock or the next. A
 barrier that breaks this rule does not hold until the sequence number wraps,
 and the checker flags it. A restart lifts the barrier. The header-wait
 timeout belongs to the frame synchronizer.
+
+A held carrier requests again once ``SIR_SQ_HOLD_MAX`` (48) pairs have been
+written during the wait, and the grant of the barrier symbol clears the
+barrier. The wait counts from
+the first clock in which the carrier's next symbol is the barrier symbol. The frame
+synchronizer then sees the first data symbol before the header result and
+treats the frame as lost (frame synchronizer specification, section 5). Its
+release of that barrier comes later and has no effect.
 
 5 State Machine
 ===============
@@ -265,8 +356,19 @@ issues nothing.
 The unit testbench ``dv/unit/acq`` runs with ``make unit-acq``. It checks
 every issued pair against the pairs sent, with its sequence number and flags,
 the spacing rules on every issue, and the cases in the following table. The
-checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the barrier, reads
-of filled regions only, the count bound, bursts in flight and legal states.
+checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the barrier and its
+bound, reads of filled regions only, the count bound, no overflow of a
+carrier within the plan outside its restart window, bursts in flight and
+legal states.
+
+With the plusarg ``+sir_probe`` the checker keeps the deepest fill of every
+region over the whole simulation, resets included, and prints one line per
+carrier at the end::
+
+  SIR_PROBE squeue carrier=<k> deepest=<n> size=128
+
+Both numbers count queue entries, each entry being one symbol (its midpoint
+and on-time samples).
 
 ===============================================  ========================================
 Case                                             Checked
@@ -275,11 +377,20 @@ Order, data and sequence numbers                 40 pairs of one carrier
 Eight carriers backlogged                        one symbol every two clocks, round robin
 Two carriers backlogged                          exactly eight clocks per carrier
 Barrier                                          stops before seq 5, release, stale release
-Room                                             queue count and bursts in flight, stale
-                                                 start and end, start and end in one clock,
-                                                 restart
-Overflow                                         129th pair dropped, pulse, search, clear,
-                                                 queued pairs intact
+Room                                             queue count and bursts in flight at the
+                                                 limit of 110 and one above, stale start and
+                                                 end, start and end in one clock, restart
+Overflow                                         carrier outside the plan, 129th pair
+                                                 dropped, pulse, search, clear, queued pairs
+                                                 intact
+Long header wait                                 50 Msym/s, two bursts in flight, never
+                                                 released: wait ends at 48 written, room
+                                                 kept, backlog gone before the next SOF
+Released header wait                             released before the bound, backlog gone
+                                                 before the next SOF
+Every carrier waiting at once                    plan of section 3.3, none released: no
+                                                 overflow, room kept, depth at most 74,
+                                                 every backlog gone
 State machine                                    every transition of section 5.2, timers,
                                                  wide and matched alternation, pulses
 Disabled carrier                                 no issue, stays in search
