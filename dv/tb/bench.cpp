@@ -87,22 +87,26 @@ bool AxisSink::next_ready(uint64_t cycle) {
 // Bench
 // ----------------------------------------------------------------------------
 namespace {
-std::vector<std::string> &plusargs() {
-  static std::vector<std::string> args;
-  return args;
-}
+std::vector<std::string> plusargs = {"sim"};
 }  // namespace
 
-void Bench::set_plusargs(const std::vector<std::string> &args) { plusargs() = args; }
+// +verilator+ options are left out, so the seed and reset values stay those
+// set below
+void set_plusargs(int argc, char **argv) {
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+", 0) == 0 && arg.rfind("+verilator+", 0) != 0) plusargs.push_back(arg);
+  }
+}
 
 Bench::Bench(const std::string &name, uint64_t rand_seed, uint64_t budget)
     : name_(name), budget_(budget), started_(std::chrono::steady_clock::now()) {
   ctx_.reset(new VerilatedContext);
+  std::vector<const char *> args;
+  for (const std::string &arg : plusargs) args.push_back(arg.c_str());
+  ctx_->commandArgs(int(args.size()), args.data());
   ctx_->randReset(2);
   ctx_->randSeed(int(rand_seed));
-  std::vector<const char *> argv = {"sim"};
-  for (const std::string &arg : plusargs()) argv.push_back(arg.c_str());
-  ctx_->commandArgs(int(argv.size()), argv.data());
   ctx_->fatalOnError(false);
   ctx_->assertOn(true);
   dut_ = new Vsir_demod{ctx_.get(), "top"};
