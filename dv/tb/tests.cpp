@@ -727,27 +727,145 @@ Register register_map("top_register_map", [] {
 // ----------------------------------------------------------------------------
 // Cycle slips under phase noise
 // ----------------------------------------------------------------------------
-// 8PSK at Es/N0 = 12 dB for a million symbols under the test plan's Wiener
-// phase noise. Every frame must decode with no run of wrong decisions that a
-// slip leaves behind, and the slip counter must match the flagged frames.
-Register slip_8psk("top_cycle_slip_8psk", [] {
+// A slip shows in the delivered LLRs as a run of data symbols whose decided
+// 8PSK sector is off the sent one by the same nonzero step. Windows of 32
+// symbols, aligned to the pilot blocks, are marked with their majority
+// rotation, which noise alone cannot produce at 12 dB.
+constexpr int kSlipWindow = 32;
+constexpr int kSector[8] = {1, 0, 4, 5, 2, 7, 3, 6};  // Gray label b0 b1 b2 to multiple of pi/4
+
+struct SlipRun {
+  int frame = 0;
+  long first = 0;  // data symbols
+  long last = 0;
+  int rotation = 0;
+  bool repaired = false;
+  std::string reason;
+};
+
+struct SlipSummary {
+  long symbols = 0;
+  long frames = 0;
+  long flagged = 0;
+  std::vector<SlipRun> runs;
+  long uncorrected() const {
+    long n = 0;
+    for (const SlipRun &r : runs) n += !r.repaired;
+    return n;
+  }
+};
+
+bool beat_flags_slip(const OutFrame &f, long llr) {
+  const size_t beat = size_t(llr / sir::kLlrPerBeat);
+  return beat < f.beats.size() && sir::unpack_tuser(f.beats[beat].user).slip;
+}
+
+// Rotation of every window of one delivered frame against the sent bits
+std::vector<int> window_rotations(const OutFrame &out, const FrameRecord &sent) {
+  const long symbols = long(std::min(out.llrs.size(), sent.bits.size()) / 3);
+  std::vector<int> windows;
+  for (long w = 0; w * kSlipWindow < symbols; ++w) {
+    int count[8] = {};
+    const long end = std::min(symbols, (w + 1) * kSlipWindow);
+    for (long s = w * kSlipWindow; s < end; ++s) {
+      int decided = 0, truth = 0;
+      for (int b = 0; b < 3; ++b) {
+        decided = 2 * decided + sir::llr_bit(out.llrs[size_t(3 * s + b)]);
+        truth = 2 * truth + sent.bits[size_t(3 * s + b)];
+      }
+      ++count[(kSector[decided] - kSector[truth] + 8) & 7];
+    }
+    int rotation = 0;
+    for (int k = 1; k < 8; ++k)
+      if (2 * count[k] > end - w * kSlipWindow) rotation = k;
+    windows.push_back(rotation);
+  }
+  return windows;
+}
+
+// A run is repaired when it ends at the end of a data block, the next block
+// (or the next frame) starts unrotated, and the slip flag is set from the
+// repair on: in the same frame after a pilot block, in the next frame after
+// the last block.
+SlipSummary find_slips(const std::vector<OutFrame> &delivered, const std::vector<FrameRecord> &sent) {
+  SlipSummary summary;
+  std::vector<std::pair<const OutFrame *, const FrameRecord *>> pairs;
+  for (const OutFrame &f : delivered) {
+    if (!f.closed || f.truncated) continue;
+    for (const FrameRecord &r : sent)
+      if (r.header == f.first.header && sir::predict(r).delivered) pairs.push_back({&f, &r});
+  }
+  const int per_block = sir::kBlockLen / kSlipWindow;
+  std::vector<std::vector<int>> rotations;
+  for (const auto &p : pairs) rotations.push_back(window_rotations(*p.first, *p.second));
+
+  for (size_t n = 0; n < pairs.size(); ++n) {
+    const OutFrame &out = *pairs[n].first;
+    const std::vector<int> &w = rotations[n];
+    summary.frames += 1;
+    summary.flagged += out.slip;
+    summary.symbols += long(w.size()) * kSlipWindow;
+    for (size_t a = 0; a < w.size();) {
+      if (w[a] == 0) {
+        ++a;
+        continue;
+      }
+      size_t b = a;
+      while (b + 1 < w.size() && w[b + 1] == w[a]) ++b;
+      SlipRun run;
+      run.frame = pairs[n].second->index;
+      run.first = long(a) * kSlipWindow;
+      run.last = long(b + 1) * kSlipWindow - 1;
+      run.rotation = w[a];
+      const bool block_end = (b + 1) % per_block == 0 || b + 1 == w.size();
+      const bool frame_end = b + 1 == w.size();
+      const bool same_block = a / per_block == b / per_block;
+      const bool next_frame = n + 1 < pairs.size() && pairs[n + 1].second->index == run.frame + 1;
+      if (!same_block) {
+        run.reason = "rotation kept across a pilot block";
+      } else if (!block_end) {
+        run.reason = "rotation ended inside a data block";
+      } else if (frame_end) {
+        if (next_frame && !rotations[n + 1].empty() && rotations[n + 1][0] == run.rotation)
+          run.reason = "rotation kept across the next SOF";
+        else if (next_frame && !pairs[n + 1].first->slip)
+          run.reason = "next frame not flagged";
+        else
+          run.repaired = true;
+      } else if (!beat_flags_slip(out, 3 * (run.last + 3))) {
+        run.reason = "not flagged after the pilot block";
+      } else {
+        run.repaired = true;
+      }
+      summary.runs.push_back(run);
+      a = b + 1;
+    }
+  }
+  return summary;
+}
+
+// 8PSK at Es/N0 = 12 dB under the test plan's Wiener phase noise. Every frame
+// must decode, every rotated run must be repaired at the next known block,
+// and the slip counter must cover the repaired runs.
+void run_slips(const std::string &name, uint64_t seed, long symbols) {
+  const int data_symbols = 8 * sir::kBlockLen;
   Link link;
   link.modulation = sir::k8psk;
   link.pilots = true;
   link.length = 7;
   link.esn0_db = 12;
-  link.seed = 601;
-  link.frames = 1000000 / (8 * 1024 + 7 * 32 + 68) + 2;
+  link.seed = seed;
+  link.frames = int((symbols + data_symbols - 1) / data_symbols) + 3;
   link.min_frames = link.frames - 3;
   ChannelParams params;
   params.carriers.push_back(carrier_for(link));
   params.carriers[0].phase_noise = kSlipPhaseNoise;
   params.esn0_db = link.esn0_db;
-  params.seed = 602;
+  params.seed = seed + 1;
   sir::Channel channel(params);
   channel.carrier(0).keep_symbols(false);
   const uint64_t clocks = frame_clocks(params.carriers[0], link.frames) + drain_clocks(link.rate);
-  Bench bench("top_cycle_slip_8psk", kRandSeed, clocks + clocks / 8 + 20000);
+  Bench bench(name, kRandSeed, clocks + clocks / 8 + 20000);
   Scoreboard board(bench);
   start(bench, channel, params);
   bench.run(clocks);
@@ -755,13 +873,38 @@ Register slip_8psk("top_cycle_slip_8psk", [] {
   o.clean_flags = false;  // repaired slips are flagged
   o.required = finished_frames(channel.carrier(0), link.rate);
   CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
-  report(bench, "top_cycle_slip_8psk", 0, r);
-  long flagged = 0;
-  for (const OutFrame &f : board.frames(0)) flagged += f.slip;
-  std::printf("  %ld frames flagged with a repaired slip, slip counter %u\n", flagged,
-              read_counter(bench, 0, Counter::kSlip));
+  report(bench, name.c_str(), 0, r);
+
+  SlipSummary slips = find_slips(board.frames(0), channel.carrier(0).frames());
+  const uint32_t counted = read_counter(bench, 0, Counter::kSlip);
+  long repaired = 0;
+  for (const SlipRun &run : slips.runs) {
+    repaired += run.repaired;
+    std::printf("  slip in frame %d, data symbols %ld to %ld, rotation %d x pi/4: %s\n", run.frame, run.first, run.last,
+                run.rotation, run.repaired ? "repaired" : run.reason.c_str());
+  }
+  std::printf("  %ld data symbols in %ld frames, %ld rotated runs, %ld repaired, %ld uncorrected\n", slips.symbols,
+              slips.frames, long(slips.runs.size()), repaired, slips.uncorrected());
+  std::printf("  %ld frames flagged with a slip, slip counter %u\n", slips.flagged, counted);
+  for (const SlipRun &run : slips.runs)
+    if (!run.repaired) {
+      char text[200];
+      std::snprintf(text, sizeof text, "uncorrected slip in frame %d at data symbol %ld (rotation %d x pi/4, %s)",
+                    run.frame, run.first, run.rotation, run.reason.c_str());
+      bench.error(text);
+    }
+  if (slips.symbols < symbols)
+    bench.error("only " + std::to_string(slips.symbols) + " data symbols checked, the run needs " + std::to_string(symbols));
+  if (long(counted) < repaired)
+    bench.error("slip counter " + std::to_string(counted) + " below the " + std::to_string(repaired) + " repaired runs");
   bench.expect_no_errors();
-}, true);
+}
+
+// The target counts 10^6 checked data symbols. Three frames more than that
+// are sent to cover acquisition and the frames still in flight at the end.
+constexpr long kSlipSymbols = 1000000;
+
+Register slip_8psk("top_cycle_slip_8psk", [] { run_slips("top_cycle_slip_8psk", 601, kSlipSymbols); }, true);
 
 }  // namespace
 }  // namespace tb

@@ -11,7 +11,7 @@ TOP_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -j
              -Wno-fatal -Wno-lint -Wno-style --top-module sir_demod +incdir+rtl/common \
              -CFLAGS "-std=c++17 $(TOP_INC)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 
-.PHONY: test-top test-model
+.PHONY: test-top test-model cycle-slips
 
 test-top:
 	mkdir -p $(TOP_DIR)/logs
@@ -25,3 +25,7 @@ test-model:
 	mkdir -p $(BUILD)/model
 	$(CXX) -std=c++17 -O2 -Wall -Idv/model -o $(BUILD)/model/selftest $(wildcard dv/model/*.cpp)
 	$(BUILD)/model/selftest
+
+# 10^6 symbols of 8PSK, about ten minutes, outside CI
+cycle-slips:
+	$(MAKE) test-top TOP_TESTS=top_cycle_slip_8psk
