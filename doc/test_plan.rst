@@ -161,6 +161,27 @@ Test                                    Feature and check
 ``top_impl_loss_qpsk``                  implementation-loss target, section 5
 ``top_impl_loss_8psk``                  implementation-loss target, section 5
 ``top_cycle_slip_8psk``                 cycle-slip target, section 6 (long run)
+``top_impair_multipath_*``              two-ray channel, second ray 0.5 or 1.5 symbols late and 6 or
+                                        10 dB down, equalizer in CMA until decision-directed and in
+                                        DD-LMS with leakage after, loss bound of section 5.1
+``top_impair_leo_drift``                frequency and symbol-clock drift of a low-orbit pass, loss
+                                        bound of section 5.1
+``top_impair_clip_in_track``            5 us full-scale burst over a pilot block in track. The
+                                        carrier never leaves frame lock, track or hold, no ``LOL``
+                                        event, no slip counted, skips counted, the frame under the
+                                        burst is whole and carries ``sat``, the other frames are clean
+``top_impair_vanish_mid_frame``         carrier gone in mid-frame for 1200 symbols, back with a new
+                                        phase. The open frame ends at its decoded length with TLAST
+                                        and ``lostlock``, frames are delivered again from the second
+                                        frame that starts after the return at the latest
+``top_impair_strobe_wrap``              45 Msym/s, a strobe dropped every 6.5 engine samples, +100
+                                        ppm. Every frame has the model's LLR count, loss bound of
+                                        section 5.1
+``top_impair_weak_band_edge``           roll-off 0.05, neighbour 20 dB stronger with its band edge on
+                                        the weak carrier's, loss bound of section 5.1
+``top_loop_status``                     the per-carrier status registers of frequency offset, timing
+                                        correction and noise variance against the loop models and
+                                        the channel, bounds of section 4.1
 ======================================  ============================================================
 
 The channel generator and the models are checked on their own by
@@ -213,6 +234,13 @@ APB access waiting on PREADY after reset     ``top_reset_mid_traffic``
 restart refused for rate, credit and range   ``top_register_map``
 restart held by the guard                    ``top_register_map``
 repaired cycle slip flagged in TUSER         ``top_cycle_slip_8psk``
+hold entered and left in track               ``top_impair_clip_in_track``
+pilot-block estimate skipped for saturation  ``top_impair_clip_in_track``
+saturation flagged in TUSER                  ``top_impair_clip_in_track``
+lost lock flagged in TUSER                   ``top_impair_vanish_mid_frame``
+strobe dropped every few symbols             ``top_impair_strobe_wrap``
+equalizer on a two-ray channel               ``top_impair_multipath_*``
+roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
 ===========================================  ==========================================
 
 4 Error Bounds
@@ -249,6 +277,60 @@ The theoretical BER is the hard-decision rate on AWGN from
 For 8PSK it integrates the phase density over every decision sector with the
 Hamming distance of the sector's label.
 
+4.1 Loop Models
+---------------
+
+The reference model holds floating-point models of the loops, written from
+the unit specifications: the SOF frequency estimator (coarse, fine 1 and
+fine 2, and the refinement over the header), the timing loop (cubic
+interpolator, Gardner detector, PI filter with the power normalization and
+the 10-symbol correction delay), the carrier loop (second-order
+decision-directed PLL, block estimate with slip repair, lock detector) and
+the SNR estimator (data-aided and decision-directed variance recursion with
+the header value). ``make test-model`` holds them to the bounds in the
+following table against the values set in the channel. The Cramer-Rao bound
+(CRB) of the frequency over N symbols is 3 / (2 pi^2 Es/N0 N (N^2 - 1)) in
+cycles^2 per symbol^2.
+
+==============================  ==============================================================
+Quantity                        Bound and measurement
+==============================  ==============================================================
+SOF frequency estimate          QPSK at 4 dB, offsets 0, +-5% and +-10% of the symbol rate,
+                                400 SOFs each: rms error at most 1.5 times the CRB for 32
+                                symbols, no error above 0.031 cycle per symbol (the range of
+                                fine 2)
+Refined frequency estimate      same SOFs with the header: rms error at most 1.5 times the CRB
+                                for 68 symbols (6.6e-4 cycle per symbol)
+SOF phase estimate              rms error at the SOF centre at most 1.5 times
+                                1 / sqrt(2 x 32 Es/N0)
+Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samples per
+                                symbol, QPSK at 20 dB, 20,000 symbols: mean integrator over
+                                the second half within 10% of the step error, eye error below
+                                -25 dB
+Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
+                                phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
+                                frequency within 2e-6 cycle per symbol of the offset
+Carrier loop slips              8PSK at 12 dB under the phase noise of section 6, pilots on,
+                                10^6 data symbols: no uncorrected slip (section 6)
+SNR estimator                   QPSK at 10, 13 and 18 dB and 8PSK at 14 and 18 dB: mean
+                                variance over the second half of 20,000 symbols within 0.5 dB
+                                of the channel
+==============================  ==============================================================
+
+The status registers of frequency offset, timing correction and noise
+variance are checked by ``top_loop_status`` in track, QPSK at 10 Msym/s and
+13 dB with an offset of 1% of the symbol rate and +100 ppm, against the
+bounds in the following table.
+
+==============================  ==============================================================
+Register                        Bound
+==============================  ==============================================================
+Frequency offset                within 1e-4 of the symbol rate of the channel's offset
+Timing correction               within 10% of the channel's symbol-clock error
+Noise variance                  within 0.5 dB of the loop model on the same frames and
+                                within 1 dB of the channel
+==============================  ==============================================================
+
 5 Channel Conditions
 ====================
 
@@ -271,6 +353,44 @@ Adjacent carrier            neighbour 20 dB stronger at the band edge (generator
 Clipping burst              5 us full-scale burst over a pilot block, SOF and header
                             (generator only)
 ==========================  ==============================================================
+
+5.1 Impairment Tests
+--------------------
+
+The impairment tests use one QPSK carrier at 50 Msym/s, roll-off 0.35 and
+offset 0.1% of the symbol rate unless the following table says otherwise.
+A test passes with hard-decision errors within the bound of section 4 at the
+link allowance of 1.0 dB, taken at the Es/N0 in the column "Bound at", and
+with every frame from the third on delivered as in section 4.
+
+================================  ===================================================  ========
+Test                              Conditions                                           Bound at
+================================  ===================================================  ========
+``top_impair_multipath_*``        echo phase 0.7 rad, main ray at 7.76, 8.53, 12.29    9.80 dB
+                                  and 10.60 dB (0.5 symbols 6 dB down, 0.5 and 10,
+                                  1.5 and 6, 1.5 and 10)
+``top_impair_leo_drift``          10 Msym/s, 8192-symbol frames with pilots, offset    9.80 dB
+                                  1%, +100 ppm, drift 7.1 kHz/s and 0.35 ppm/s,
+                                  9.80 dB
+``top_impair_strobe_wrap``        8PSK at 45 Msym/s with pilots (R = 2, 2.361          14.78 dB
+                                  samples per symbol), +100 ppm, 14.78 dB
+``top_impair_weak_band_edge``     roll-off 0.05, offset 1%, 9.80 dB, 8PSK neighbour    9.80 dB
+                                  20 dB stronger at 1.05 symbol rates above
+``top_impair_clip_in_track``      pilots, 2048-symbol frames, 13 dB, burst from 40     13 dB
+                                  symbols ahead of the pilot block of frame 5
+``top_impair_vanish_mid_frame``   2048-symbol frames, 13 dB, gone from data symbol     13 dB
+                                  300 of frame 4 for 1200 symbols
+================================  ===================================================  ========
+
+The multipath bound is taken at the output SINR of the best 8-tap T/2
+equalizer. For each echo the main ray is sent at the Es/N0 at which that
+equalizer reaches 9.80 dB, the QPSK Es/N0 of BER 1e-3, as computed by
+``dv/scripts/eq_mmse_loss.py``. The block therefore has the link allowance
+against the equalizer of its own length, not against an ideal receiver.
+
+The drift is that of a 20.2 GHz downlink from a 550 km orbit at zenith,
+where the Doppler rate peaks at 7.1 kHz/s and the symbol clock drifts by
+0.35 ppm/s.
 
 6 Phase Noise for the Cycle-Slip Target
 =======================================
