@@ -1,0 +1,503 @@
+// ============================================================================
+// tests_impair.cpp : channel impairments and corner cases in track
+// ============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "regmap.h"
+#include "scoreboard.h"
+#include "settings.h"
+#include "sir_channel.h"
+#include "sir_demod_regs.h"
+#include "sir_refmodel.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+using sir::CarrierParams;
+using sir::ChannelParams;
+using sir::FrameRecord;
+using sir::FrameSpec;
+
+constexpr uint64_t kRandSeed = 2;
+constexpr uint64_t kPollClocks = 500;
+constexpr double kLinkLoss = 1.0;   // dB, section 4 of the test plan
+constexpr double kQpskAt1e3 = 9.80;  // Es/N0 of BER 1e-3
+constexpr double k8pskAt1e3 = 14.78;
+constexpr int kLeadIn = 256;
+
+enum State { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4, kReacquire = 5 };
+
+std::string format(const char *pattern, double a = 0, double b = 0, double c = 0, double d = 0) {
+  char text[256];
+  std::snprintf(text, sizeof text, pattern, a, b, c, d);
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// One carrier
+// ----------------------------------------------------------------------------
+struct Link {
+  double rate = 50e6;
+  double frequency = 31.25e6;
+  int modulation = sir::kQpsk;
+  bool pilots = false;
+  int length = 0;
+  int rolloff = 3;
+  double offset = 0.001;  // share of the symbol rate
+  double clock_ppm = 0;
+  int frames = 10;
+  uint64_t seed = 1;
+};
+
+CarrierParams carrier_for(const Link &link) {
+  CarrierParams c;
+  c.symbol_rate = link.rate;
+  c.frequency = link.frequency;
+  c.rolloff = link.rolloff;
+  c.freq_offset = link.offset * link.rate;
+  c.clock_ppm = link.clock_ppm;
+  c.phase = 0.2 + 0.31 * double(link.seed % 13);
+  c.seed = link.seed;
+  for (int n = 0; n < link.frames; ++n) {
+    FrameSpec f;
+    f.fields.modulation = link.modulation;
+    f.fields.pilots = link.pilots;
+    f.fields.length = link.length;
+    f.fields.code = n & 7;
+    f.fields.stream = n & 127;
+    c.frames.push_back(f);
+  }
+  c.default_frame = c.frames.back();
+  c.number_streams = true;
+  c.frames.front().gap_before = kLeadIn;
+  return c;
+}
+
+CarrierSettings settings_for(const CarrierParams &c) {
+  CarrierPlan plan;
+  plan.symbol_rate = c.symbol_rate;
+  plan.frequency = c.frequency;
+  plan.rolloff = c.rolloff;
+  plan.carriers = 1;
+  plan.frame_symbols = sir::frame_symbols(c.default_frame.fields);
+  for (const FrameSpec &f : c.frames) plan.frame_symbols = std::max(plan.frame_symbols, sir::frame_symbols(f.fields));
+  return compute_settings(plan);
+}
+
+// first SOF symbol of frame n
+long frame_start(const CarrierParams &c, int n) {
+  long symbol = 0;
+  for (int k = 0; k <= n; ++k) {
+    const FrameSpec &f = k < int(c.frames.size()) ? c.frames[k] : c.default_frame;
+    symbol += f.gap_before;
+    if (k < n) symbol += sir::frame_symbols(f.fields);
+  }
+  return symbol;
+}
+
+// first data symbol of frame n
+long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
+
+double symbol_seconds(const CarrierParams &c, double symbol) { return symbol / c.symbol_rate; }
+uint64_t symbol_clock(const CarrierParams &c, double symbol) {
+  return uint64_t(symbol_seconds(c, symbol) * sir::kSampleRate);
+}
+
+double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
+
+void bring_up(Bench &bench, const CarrierSettings &settings) {
+  bench.reset(8);
+  bench.run(16);
+  set_steering(bench, true);
+  if (!configure_carrier(bench, 0, settings)) bench.error("carrier plan refused");
+}
+
+struct SentFrames {
+  std::vector<FrameRecord> frames;
+  size_t finished = 0;  // leading frames that must have left the block
+};
+
+// frames whose first symbol lies in [from_symbol, to_symbol)
+SentFrames frames_in(sir::CarrierSource &source, double rate, double from_symbol, double to_symbol) {
+  SentFrames out;
+  const double margin = latency_symbols(rate);
+  for (const FrameRecord &r : source.frames()) {
+    if (double(r.first_symbol) < from_symbol || double(r.first_symbol) >= to_symbol) continue;
+    out.frames.push_back(r);
+    const double end = double(r.first_symbol + sir::frame_symbols(r.spec.fields));
+    if (end + margin < source.symbol_time()) out.finished = out.frames.size();
+  }
+  return out;
+}
+
+// Checks one part of the stream on a scoreboard of its own, which is fed
+// the delivered frames whose header belongs to that part.
+CarrierResult check_part(Bench &bench, const Scoreboard &all, const SentFrames &part, CheckOptions o) {
+  auto saved = bench.sink().on_beat;
+  Scoreboard board(bench);
+  bench.sink().on_beat = saved;
+  for (const OutFrame &f : all.frames(0))
+    for (const FrameRecord &r : part.frames)
+      if (r.header == f.first.header) {
+        for (const Beat &beat : f.beats) board.on_beat(beat);
+        break;
+      }
+  o.required = part.finished;
+  return board.check_carrier(0, part.frames, o);
+}
+
+void expect_frame_at(sir::CarrierSource &source, int frame, long symbol) {
+  for (const FrameRecord &r : source.frames())
+    if (r.index == frame && r.first_symbol != symbol)
+      throw TestFailure(format("test setup: frame %.0f sent at symbol %.0f, planned at %.0f", frame,
+                               double(r.first_symbol), double(symbol)));
+}
+
+const OutFrame *delivered(const Scoreboard &board, const FrameRecord &sent) {
+  for (const OutFrame &f : board.frames(0))
+    if (f.first.header == sent.header) return &f;
+  return nullptr;
+}
+
+void run_polled(Bench &bench, uint64_t clocks, const std::function<void(uint32_t)> &seen) {
+  const uint64_t end = bench.cycle() + clocks;
+  while (bench.cycle() < end) {
+    bench.run(std::min(kPollClocks, end - bench.cycle()));
+    seen(bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK);
+  }
+}
+
+void report(Bench &bench, const std::string &name, const CarrierResult &r) {
+  print_carrier_status(bench, 0);
+  std::printf("  %s: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", name.c_str(), r.frames_checked,
+              r.bit_errors, r.bits, r.bound);
+}
+
+CheckOptions link_options(double esn0_db, int min_frames) {
+  CheckOptions o;
+  o.esn0_db = esn0_db;
+  o.loss_db = kLinkLoss;
+  o.min_frames = min_frames;
+  return o;
+}
+
+// Runs one configured carrier over its frames and checks every finished one.
+// Frames before the third are acquisition, as in section 4 of the test plan.
+void run_and_check(const std::string &name, ChannelParams &params, double bound_esn0_db) {
+  sir::Channel channel(params);
+  const CarrierParams &c = params.carriers[0];
+  const int frames = int(c.frames.size());
+  const uint64_t clocks = symbol_clock(c, double(frame_start(c, frames))) + 40000;
+  Bench bench(name, kRandSeed, clocks + clocks / 4 + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, settings_for(c));
+  bench.run(clocks - bench.cycle());
+
+  const SentFrames sent = frames_in(channel.carrier(0), c.symbol_rate, 0, 1e12);
+  CheckOptions o = link_options(bound_esn0_db, std::max(1, int(sent.finished) - 2));
+  o.required = sent.finished;
+  CarrierResult r = board.check_carrier(0, sent.frames, o);
+  std::printf("  %zu frames finished, Es/N0 %.2f dB on the air, bound at %.2f dB less %.1f dB\n", sent.finished,
+              params.esn0_db, bound_esn0_db, kLinkLoss);
+  report(bench, name, r);
+  bench.expect_no_errors();
+}
+
+// ----------------------------------------------------------------------------
+// Two-ray multipath
+// ----------------------------------------------------------------------------
+// The Es/N0 of the main ray is set so that the best 8-tap T/2 equalizer
+// reaches an output SINR of 9.80 dB (QPSK at BER 1e-3), from
+// dv/scripts/eq_mmse_loss.py. The block is held to the link allowance
+// against that SINR.
+struct Echo {
+  const char *name;
+  double delay;     // symbols
+  double level_db;  // below the main ray
+  double esn0_db;   // main ray
+};
+
+constexpr double kEchoPhase = 0.7;
+const Echo kEchoes[] = {{"top_impair_multipath_0p5_6db", 0.5, 6, 7.76},
+                        {"top_impair_multipath_0p5_10db", 0.5, 10, 8.53},
+                        {"top_impair_multipath_1p5_6db", 1.5, 6, 12.29},
+                        {"top_impair_multipath_1p5_10db", 1.5, 10, 10.60}};
+
+void run_multipath(const Echo &echo, uint64_t seed) {
+  Link link;
+  link.frames = 12;
+  link.seed = seed;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  params.carriers[0].echo_delay = echo.delay;
+  params.carriers[0].echo_gain = std::polar(std::pow(10.0, -echo.level_db / 20), kEchoPhase);
+  params.esn0_db = echo.esn0_db;
+  params.seed = seed + 1;
+  run_and_check(echo.name, params, kQpskAt1e3);
+}
+
+struct MultipathRegistrar {
+  MultipathRegistrar() {
+    uint64_t seed = 901;
+    for (const Echo &echo : kEchoes) {
+      Register(echo.name, [&echo, seed] { run_multipath(echo, seed); });
+      seed += 2;
+    }
+  }
+} multipath_registrar;
+
+// ----------------------------------------------------------------------------
+// Low-orbit pass
+// ----------------------------------------------------------------------------
+// A 20.2 GHz downlink from 550 km sees at most 7.1 kHz/s of Doppler rate and
+// 0.35 ppm/s of symbol-clock drift, at zenith. Both ramps run from the
+// static offsets of the implementation-loss target.
+constexpr double kLeoFreqDrift = 7100;   // Hz per second
+constexpr double kLeoClockDrift = 0.35;  // ppm per second
+
+Register leo_drift("top_impair_leo_drift", [] {
+  Link link;
+  link.rate = 10e6;
+  link.pilots = true;
+  link.length = 7;
+  link.offset = 0.01;
+  link.clock_ppm = 100;
+  link.frames = 6;
+  link.seed = 911;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  params.carriers[0].freq_drift = kLeoFreqDrift;
+  params.carriers[0].clock_drift = kLeoClockDrift;
+  params.esn0_db = kQpskAt1e3;
+  params.seed = 912;
+  run_and_check("top_impair_leo_drift", params, kQpskAt1e3);
+});
+
+// ----------------------------------------------------------------------------
+// Symbol-rate ratio that wraps the interpolator every few symbols
+// ----------------------------------------------------------------------------
+// At 45 Msym/s the engine delivers 2.36 samples per symbol, so the timing
+// NCO drops a strobe every 6.5 inputs (2.75 symbols). The 100 ppm clock error
+// keeps the interval from repeating.
+Register strobe_wrap("top_impair_strobe_wrap", [] {
+  Link link;
+  link.rate = 45e6;
+  link.modulation = sir::k8psk;
+  link.pilots = true;
+  link.length = 1;
+  link.clock_ppm = 100;
+  link.frames = 10;
+  link.seed = 921;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  params.esn0_db = k8pskAt1e3;
+  params.seed = 922;
+  const CarrierSettings s = settings_for(params.carriers[0]);
+  const double skip_every = 1 / (1 - double(s.timing_step) / (1 << 24));
+  std::printf("  R %d, %.4f samples per symbol, a strobe dropped every %.2f inputs\n", s.ratio, s.sps, skip_every);
+  if (s.ratio != 2 || skip_every > 8) throw TestFailure("test setup: the rate does not wrap every few symbols");
+  run_and_check("top_impair_strobe_wrap", params, k8pskAt1e3);
+});
+
+// ----------------------------------------------------------------------------
+// Weak carrier at the band edge of a strong one
+// ----------------------------------------------------------------------------
+// Both carriers have roll-off 0.05, and the neighbour's band starts where
+// the weak carrier's band ends. Only the weak carrier is configured.
+Register weak_band_edge("top_impair_weak_band_edge", [] {
+  Link weak;
+  weak.frequency = -40e6;
+  weak.rolloff = 0;
+  weak.offset = 0.01;
+  weak.frames = 12;
+  weak.seed = 931;
+  Link strong = weak;
+  strong.frequency = weak.frequency + (1 + sir::rolloff_value(weak.rolloff)) * weak.rate;
+  strong.offset = 0;
+  strong.modulation = sir::k8psk;
+  strong.seed = 932;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(weak));
+  params.carriers.push_back(carrier_for(strong));
+  params.carriers[1].level_db = 20;
+  params.reference = 0;
+  params.esn0_db = kQpskAt1e3;
+  params.seed = 933;
+  std::printf("  neighbour at %+.3f MHz, 20 dB stronger\n", strong.frequency / 1e6);
+  run_and_check("top_impair_weak_band_edge", params, kQpskAt1e3);
+});
+
+// ----------------------------------------------------------------------------
+// Clipping burst over a pilot block in track
+// ----------------------------------------------------------------------------
+// A 5 us burst starts 40 symbols ahead of the pilot block of frame 5 and
+// covers it. The carrier must go to hold and back to track, never to a
+// search state, with no loss of lock and no slip. The frame under the burst
+// is delivered whole with the saturation flag, and every other frame is
+// clean.
+Register clip_in_track("top_impair_clip_in_track", [] {
+  Link link;
+  link.pilots = true;
+  link.length = 1;
+  link.frames = 9;
+  link.seed = 941;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  CarrierParams &c = params.carriers[0];
+  const int hit = 5;
+  const long burst_symbol = data_start(c, hit) + sir::kBlockLen - 40;
+  const double burst_seconds = 5e-6;
+  params.esn0_db = 13;
+  params.seed = 942;
+  params.clips.push_back({symbol_seconds(c, double(burst_symbol)), burst_seconds});
+  sir::Channel channel(params);
+
+  const uint64_t burst = symbol_clock(c, double(burst_symbol));
+  const uint64_t clocks = symbol_clock(c, double(frame_start(c, link.frames))) + 40000;
+  Bench bench("top_impair_clip_in_track", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, settings_for(c));
+
+  uint32_t before = kSearch;
+  run_polled(bench, burst - bench.cycle(), [&](uint32_t state) { before = state; });
+  if (before != kTrack) bench.error(format("carrier in state %.0f at the burst, track not reached", before));
+  const uint32_t slips_before = read_counter(bench, 0, Counter::kSlip);
+  const uint32_t skips_before = read_counter(bench, 0, Counter::kSkip);
+  long holds = 0, searches = 0;
+  uint32_t first_lost = 0;
+  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
+    holds += state == kHold;
+    if (state == kSearch || state == kAcquire || state == kReacquire) {
+      if (!searches) first_lost = state;
+      ++searches;
+    }
+  });
+  if (searches) bench.error(format("carrier left lock after the burst, first seen in state %.0f", first_lost));
+  const uint32_t sticky = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_STICKY));
+  if (sticky & SIR_RF_EVT_LOL_MASK) bench.error(format("LOL sticky bit set (STICKY 0x%02.0f)", sticky));
+  const uint32_t slips = read_counter(bench, 0, Counter::kSlip) - slips_before;
+  const uint32_t skips = read_counter(bench, 0, Counter::kSkip) - skips_before;
+  if (slips) bench.error(format("%.0f slips counted across the burst", slips));
+  if (!skips) bench.error("no data-aided update skipped under the burst");
+  std::printf("  burst at clock %llu over %.0f symbols, %ld polls in hold, %u skips\n", (unsigned long long)burst,
+              burst_seconds * link.rate, holds, skips);
+
+  // the frame under the burst is whole and flagged, the others are clean
+  const SentFrames sent = frames_in(channel.carrier(0), link.rate, 0, 1e12);
+  SentFrames clean;
+  bool hit_seen = false;
+  for (size_t n = 0; n < sent.frames.size(); ++n) {
+    const FrameRecord &r = sent.frames[n];
+    if (r.index != hit) {
+      clean.frames.push_back(r);
+      if (n < sent.finished) clean.finished = clean.frames.size();
+      continue;
+    }
+    hit_seen = n < sent.finished;
+    const OutFrame *f = delivered(board, r);
+    const sir::ExpectedFrame e = sir::predict(r);
+    if (!f) {
+      bench.error("frame under the burst not delivered");
+    } else {
+      if (!f->closed || f->truncated || long(f->beats.size()) != e.beats)
+        bench.error(format("frame under the burst has %.0f beats, model %.0f", double(f->beats.size()), e.beats));
+      if (!f->sat) bench.error("frame under the burst without the saturation flag");
+      if (f->lock_lost) bench.error("frame under the burst flagged with lost lock");
+      const long burst_llr = (burst_symbol - data_start(c, hit)) * 2;
+      const size_t clean_beats = size_t(std::max(0L, burst_llr / sir::kLlrPerBeat - 20));
+      for (size_t b = 0; b < clean_beats && b < f->beats.size(); ++b)
+        if (sir::unpack_tuser(f->beats[b].user).sat) {
+          bench.error(format("saturation flag on beat %.0f, the burst starts at beat %.0f", double(b),
+                             double(burst_llr / sir::kLlrPerBeat)));
+          break;
+        }
+    }
+  }
+  if (!hit_seen) bench.error("test setup: the frame under the burst has not finished");
+  expect_frame_at(channel.carrier(0), hit, frame_start(c, hit));
+  CheckOptions o = link_options(params.esn0_db, int(clean.finished) - 2);
+  CarrierResult r = check_part(bench, board, clean, o);
+  report(bench, "top_impair_clip_in_track", r);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// Carrier gone in mid-frame
+// ----------------------------------------------------------------------------
+// The carrier vanishes at data symbol 300 of frame 4 and returns with a new
+// phase 1200 symbols later, still within that frame. Frame 4 must end at its
+// decoded length with TLAST and the lost-lock flag, and the frames that start
+// after the return must be delivered, from the second one at the latest.
+Register vanish_mid_frame("top_impair_vanish_mid_frame", [] {
+  Link link;
+  link.length = 1;
+  link.frames = 10;
+  link.seed = 951;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  CarrierParams &c = params.carriers[0];
+  const int hit = 4;
+  const long gone_symbol = data_start(c, hit) + 300;
+  const double away = 1200;
+  const double back_symbol = double(gone_symbol) + away;
+  c.absent.push_back({symbol_seconds(c, double(gone_symbol)), symbol_seconds(c, away)});
+  params.esn0_db = 13;
+  params.seed = 952;
+  sir::Channel channel(params);
+
+  const uint64_t clocks = symbol_clock(c, double(frame_start(c, link.frames))) + 40000;
+  Bench bench("top_impair_vanish_mid_frame", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, settings_for(c));
+  uint32_t at_gone = kSearch;
+  run_polled(bench, symbol_clock(c, double(gone_symbol)) - bench.cycle(), [&](uint32_t state) { at_gone = state; });
+  if (at_gone != kTrack) bench.error(format("carrier in state %.0f when it vanished, not track", at_gone));
+  std::vector<uint32_t> states;
+  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
+    if (states.empty() || states.back() != state) states.push_back(state);
+  });
+  std::printf("  states after the carrier vanished:");
+  for (uint32_t s : states) std::printf(" %u", s);
+  std::printf("\n");
+
+  const SentFrames early = frames_in(channel.carrier(0), link.rate, 0, double(frame_start(c, hit)));
+  const SentFrames late = frames_in(channel.carrier(0), link.rate, back_symbol, 1e12);
+  const SentFrames open = frames_in(channel.carrier(0), link.rate, double(frame_start(c, hit)), back_symbol);
+  if (open.frames.size() != 1 || open.finished != 1) throw TestFailure("test setup: the open frame has not finished");
+  const FrameRecord &gone = open.frames[0];
+  const OutFrame *f = delivered(board, gone);
+  const sir::ExpectedFrame e = sir::predict(gone);
+  if (!f) {
+    bench.error("the frame open when the carrier vanished never started on the stream");
+  } else {
+    if (!f->closed || f->truncated || long(f->beats.size()) != e.beats)
+      bench.error(format("the open frame ended after %.0f beats (truncated %.0f), model %.0f", double(f->beats.size()),
+                         f->truncated, e.beats));
+    if (!f->lock_lost) bench.error("the open frame does not carry the lost-lock flag");
+    std::printf("  open frame: %zu beats, sat %d slip %d lost-lock %d\n", f->beats.size(), f->sat, f->slip,
+                f->lock_lost);
+  }
+  expect_frame_at(channel.carrier(0), hit, frame_start(c, hit));
+
+  CheckOptions o = link_options(params.esn0_db, int(early.finished) - 2);
+  CarrierResult r = check_part(bench, board, early, o);
+  report(bench, "before", r);
+  if (late.finished < 3) bench.error("test setup: fewer than three frames finished after the return");
+  o.min_frames = int(late.finished) - 1;
+  r = check_part(bench, board, late, o);
+  report(bench, "after the return", r);
+  bench.expect_no_errors();
+});
+
+}  // namespace
+}  // namespace tb
