@@ -1,0 +1,130 @@
+// ============================================================================
+// sir_loops.h : floating-point models of the receiver loops
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "sir_frame.h"
+
+namespace sir {
+
+// ----------------------------------------------------------------------------
+// SOF frequency and phase estimator
+// ----------------------------------------------------------------------------
+struct FreqEstimate {
+  double coarse = 0;   // cycles per symbol
+  double fine1 = 0;
+  double fine2 = 0;    // SOF result
+  double phase = 0;    // rad at the SOF centre, against the SOF constellation
+  double refined = 0;  // after the header pass
+  double refined_phase = 0;  // rad at the first data symbol
+  uint64_t header_bits = 0;  // 36 decisions, bit 35 - n for header symbol n
+};
+
+// Known point of SOF or pilot symbol n, unit amplitude
+cplx known_point(int kind, int index);
+
+// sof holds the 32 SOF symbols at the symbol instants
+FreqEstimate estimate_sof(const std::vector<cplx> &sof);
+
+// frame holds the 32 SOF and 36 header symbols, the estimate its SOF result
+void refine_with_header(const std::vector<cplx> &frame, FreqEstimate *estimate);
+
+// Cramer-Rao bound of a frequency estimate over n symbols, cycles per symbol
+double frequency_crb(double esn0_db, int n);
+
+// ----------------------------------------------------------------------------
+// Timing loop: NCO, cubic interpolator, Gardner detector, PI filter
+// ----------------------------------------------------------------------------
+struct TimingOutput {
+  cplx value;
+  bool ontime = false;
+};
+
+class TimingLoopModel {
+ public:
+  // step is 2 / sps, the gains are the shifts TIM_KP and TIM_KI
+  TimingLoopModel(double step, int kp, int ki);
+  // one engine sample in the RTL scale (16-bit rails)
+  void push(cplx x, bool sat, std::vector<TimingOutput> *out);
+  double integrator() const { return integrator_; }  // 2^-24 of the step
+  double step() const { return step_; }
+
+ private:
+  void strobe(double mu, bool sat, std::vector<TimingOutput> *out);
+  void detect(const cplx &y, bool sat);
+
+  double nominal_;
+  double step_;
+  int kp_, ki_;
+  double residue_ = 0;
+  cplx history_[4];
+  bool ontime_next_ = false;
+  cplx previous_on_, midpoint_;
+  bool previous_sat_ = true, midpoint_sat_ = true;
+  long ontime_count_ = 0;
+  double power_ = 0;
+  double integrator_ = 0;
+  std::deque<double> ring_;  // corrections of the last 10 symbols
+};
+
+// ----------------------------------------------------------------------------
+// Carrier loop: second-order DD PLL with block estimates
+// ----------------------------------------------------------------------------
+class CarrierLoopModel {
+ public:
+  CarrierLoopModel(int kp, int ki) : kp_(kp), ki_(ki) {}
+  void set_gains(int kp, int ki) {
+    kp_ = kp;
+    ki_ = ki;
+  }
+  // Derotates one symbol of kind SymbolKind with its index in the part.
+  // A first data symbol loads the loop with phase (cycles) and frequency.
+  cplx process(cplx y, int kind, int index, int modulation, bool load = false, double load_phase = 0,
+               double load_freq = 0, bool sat = false);
+  double frequency() const { return f_; }  // cycles per symbol
+  double phase() const { return theta_; }  // cycles
+  long slips() const { return slips_; }
+  bool locked() const { return locked_; }
+
+ private:
+  int kp_, ki_;
+  double theta_ = 0, f_ = 0;
+  double e_prev_ = 0;
+  cplx block_ = 0;
+  bool block_sat_ = false;
+  int block_modulation_ = kBpsk;
+  int frame_modulation_ = kBpsk;
+  double pending_ = 0;
+  int pending_wait_ = -1;
+  long slips_ = 0;
+  double level_ = 4096;
+  bool locked_ = false;
+  bool active_ = false;
+};
+
+// decision of a derotated symbol as a multiple of pi/4
+int decide_octant(cplx z, int modulation, int parity);
+
+// ----------------------------------------------------------------------------
+// SNR estimator: noise variance relative to the unit symbol
+// ----------------------------------------------------------------------------
+class SnrModel {
+ public:
+  void header_variance(double value) {
+    header_ = value;
+    pending_ = true;
+  }
+  void process(cplx z, int kind, int index, int modulation, bool first, bool sat);
+  double variance() const { return nv_; }
+
+ private:
+  double nv_ = 0.25;
+  double header_ = 0;
+  bool pending_ = false;
+};
+
+}  // namespace sir
