@@ -304,9 +304,10 @@ Refined frequency estimate      same SOFs with the header: rms error at most 1.5
 SOF phase estimate              rms error at the SOF centre at most 1.5 times
                                 1 / sqrt(2 x 32 Es/N0)
 Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samples per
-                                symbol, QPSK at 20 dB, 20,000 symbols: mean integrator over
-                                the second half within 10% of the step error, eye error below
-                                -25 dB
+                                symbol, QPSK, 20,000 symbols: mean integrator over the second
+                                half within 10% of the step error at 20 dB, eye error (section
+                                8 of the timing specification) below -25 dB without noise,
+                                two outputs per symbol
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset

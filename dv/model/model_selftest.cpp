@@ -14,6 +14,7 @@
 #include "sir_bch.h"
 #include "sir_channel.h"
 #include "sir_frame.h"
+#include "sir_loops.h"
 #include "sir_refmodel.h"
 
 using namespace sir;
@@ -22,10 +23,27 @@ namespace {
 
 const double kPi = 3.14159265358979323846;
 int g_failures = 0;
+int g_known = 0;
+
+// A check listed in the known-issue list is reported with its reason and is
+// not counted as a failure, as in the top-level runner.
+std::string known_reason(const std::string &name) {
+  std::ifstream file("dv/tests/known_issues.txt");
+  std::string line;
+  while (std::getline(file, line))
+    if (line.rfind(name + "\t", 0) == 0) return line.substr(name.size() + 1);
+  return "";
+}
 
 void check(bool ok, const char *name, const std::string &detail) {
-  std::printf("%-4s %-28s %s\n", ok ? "ok" : "FAIL", name, detail.c_str());
-  if (!ok) ++g_failures;
+  const std::string reason = ok ? "" : known_reason(name);
+  std::printf("%-5s %-28s %s\n", ok ? "ok" : reason.empty() ? "FAIL" : "KNOWN", name, detail.c_str());
+  if (!reason.empty()) {
+    std::printf("      %s\n", reason.c_str());
+    ++g_known;
+  } else if (!ok) {
+    ++g_failures;
+  }
 }
 
 std::string fmt(const char *format, double a, double b = 0, double c = 0) {
@@ -556,6 +574,232 @@ void test_genie_link(int modulation, double esn0_db) {
         fmt("%.0f errors in %.0f bits, bound %.0f", double(errors), double(bits), double(bound)));
 }
 
+
+// ----------------------------------------------------------------------------
+// Loop models against the channel
+// ----------------------------------------------------------------------------
+double wrap_angle(double x) { return x - 2 * kPi * std::floor(x / (2 * kPi) + 0.5); }
+
+cplx awgn(std::mt19937_64 &rng, double esn0_db) {
+  std::normal_distribution<double> gauss(0.0, std::sqrt(0.5 * std::pow(10.0, -esn0_db / 10)));
+  return cplx(gauss(rng), gauss(rng));
+}
+
+void test_sof_estimator() {
+  const double esn0_db = 4;
+  const double offsets[5] = {0, 0.05, -0.05, 0.1, -0.1};
+  std::mt19937_64 rng(71);
+  std::uniform_real_distribution<double> uniform(0, 2 * kPi);
+  double worst_rms = 0, worst_max = 0, worst_refined = 0, worst_phase = 0;
+  for (double f : offsets) {
+    double sq = 0, sq_refined = 0, sq_phase = 0;
+    const int trials = 400;
+    for (int t = 0; t < trials; ++t) {
+      const double phase = uniform(rng);
+      std::vector<cplx> rx;
+      for (int n = 0; n < kSofLen + kHdrLen; ++n) {
+        const cplx sent = n < kSofLen ? known_point(kKindSof, n) : map_pi2_bpsk(int(rng() & 1), n - kSofLen);
+        rx.push_back(sent * std::polar(1.0, phase + 2 * kPi * f * n) + awgn(rng, esn0_db));
+      }
+      FreqEstimate e = estimate_sof(std::vector<cplx>(rx.begin(), rx.begin() + kSofLen));
+      refine_with_header(rx, &e);
+      sq += (e.fine2 - f) * (e.fine2 - f);
+      worst_max = std::max(worst_max, std::fabs(e.fine2 - f));
+      sq_refined += (e.refined - f) * (e.refined - f);
+      const double dp = wrap_angle(e.phase - (phase + 2 * kPi * f * 15.5));
+      sq_phase += dp * dp;
+    }
+    worst_rms = std::max(worst_rms, std::sqrt(sq / trials));
+    worst_refined = std::max(worst_refined, std::sqrt(sq_refined / trials));
+    worst_phase = std::max(worst_phase, std::sqrt(sq_phase / trials));
+  }
+  const double crb32 = frequency_crb(esn0_db, 32), crb68 = frequency_crb(esn0_db, 68);
+  const double phase_bound = 1.5 / std::sqrt(2 * 32 * std::pow(10.0, esn0_db / 10));
+  check(worst_rms <= 1.5 * crb32 && worst_max <= 0.031, "loop_sof_frequency",
+        fmt("rms %.2e (bound %.2e), max %.2e cycle/sym", worst_rms, 1.5 * crb32, worst_max));
+  check(worst_refined <= 1.5 * crb68, "loop_refined_frequency", fmt("rms %.2e (bound %.2e) cycle/sym", worst_refined, 1.5 * crb68));
+  check(worst_phase <= phase_bound, "loop_sof_phase", fmt("rms %.3f rad (bound %.3f)", worst_phase, phase_bound));
+}
+
+double raised_cosine(double t, double beta) {
+  const double den = 1 - 4 * beta * beta * t * t;
+  const double sinc = std::fabs(t) < 1e-12 ? 1 : std::sin(kPi * t) / (kPi * t);
+  if (std::fabs(den) < 1e-9) return kPi / 4 * std::sin(kPi / (2 * beta)) / (kPi / (2 * beta));
+  return sinc * std::cos(kPi * beta * t) / den;
+}
+
+// The integrator is measured at 20 dB. The eye error is measured without
+// noise, because the noise alone would put it at -20 dB.
+void test_timing_loop(double sps, bool noise) {
+  const double ppm = 100, amplitude = 4096, esn0_db = 20;
+  const long symbols = 20000;
+  std::mt19937_64 rng(81);
+  std::vector<cplx> sent(size_t(symbols + 40));
+  for (cplx &a : sent) a = map_qpsk(int(rng() & 1), int(rng() & 1));
+  const double step = 2 / sps;
+  TimingLoopModel loop(step, 7, 14);
+  std::vector<TimingOutput> out;
+  const long samples = long((symbols - 20) * sps);
+  std::vector<double> integrator;
+  for (long m = 0; m < samples; ++m) {
+    const double t = double(m) / sps * (1 + ppm * 1e-6) + 0.3;
+    cplx x = 0;
+    for (long k = long(t) - 12; k <= long(t) + 12; ++k)
+      if (k >= 0) x += sent[size_t(k)] * raised_cosine(t - double(k), 0.35);
+    x = amplitude * (noise ? x + awgn(rng, esn0_db) : x);
+    loop.push(x, false, &out);
+    if (m > samples / 2) integrator.push_back(loop.integrator());
+  }
+  double mean = 0;
+  for (double v : integrator) mean += v;
+  mean /= double(integrator.size());
+  const double ideal = step * ppm * 1e-6 * 16777216;
+
+  // eye error of the on-time samples in the second half
+  double error = 0;
+  long count = 0;
+  for (size_t n = out.size() / 2; n < out.size(); ++n) {
+    if (!out[n].ontime) continue;
+    const cplx y = out[n].value / amplitude;
+    const cplx d(y.real() >= 0 ? M_SQRT1_2 : -M_SQRT1_2, y.imag() >= 0 ? M_SQRT1_2 : -M_SQRT1_2);
+    error += std::norm(y - d);
+    ++count;
+  }
+  const double eye_db = 10 * std::log10(error / double(count));
+  char name[40];
+  std::snprintf(name, sizeof name, "loop_timing_sps%.3f_%s", sps, noise ? "20db" : "clean");
+  const bool count_ok = std::labs(long(out.size()) - 2 * (symbols - 20)) < 100;
+  if (noise)
+    check(std::fabs(mean - ideal) <= 0.1 * ideal && count_ok, name, fmt("integrator %.0f (ideal %.0f)", mean, ideal));
+  else
+    check(eye_db < -25 && count_ok, name, fmt("eye error %.1f dB, integrator %.0f (ideal %.0f)", eye_db, mean, ideal));
+}
+
+void test_carrier_loop() {
+  const double esn0_db = 10, offset = 2e-4, bn_t = 0.0036;
+  std::mt19937_64 rng(91);
+  CarrierLoopModel loop(9, 12);
+  const long symbols = 20000;
+  double sq = 0, freq = 0;
+  long count = 0;
+  for (long n = 0; n < symbols; ++n) {
+    const cplx sent = map_qpsk(int(rng() & 1), int(rng() & 1));
+    const double truth = offset * double(n) + 0.1;
+    const cplx y = sent * std::polar(1.0, 2 * kPi * truth) + awgn(rng, esn0_db);
+    loop.process(y, kKindData, int(n & 63), kQpsk, n == 0, 0.1, 0);
+    if (n >= symbols / 2) {
+      const double error = wrap_angle(2 * kPi * (loop.phase() - truth - offset));
+      sq += error * error;
+      freq += loop.frequency();
+      ++count;
+    }
+  }
+  const double rms = std::sqrt(sq / double(count)), expected = std::sqrt(bn_t / std::pow(10.0, esn0_db / 10));
+  freq /= double(count);
+  check(std::fabs(rms - expected) <= 0.25 * expected && std::fabs(freq - offset) <= 2e-6, "loop_carrier_tracking",
+        fmt("phase rms %.4f rad (linear %.4f), frequency error %.1e cycle/sym", rms, expected, freq - offset));
+}
+
+// 10^6 data symbols of 8PSK at 12 dB under the cycle-slip phase noise,
+// loaded at every frame from the SOF estimate as in track
+void test_carrier_slips() {
+  const double esn0_db = 12, sigma = 0.01;
+  std::mt19937_64 rng(101);
+  std::normal_distribution<double> walk(0.0, sigma);
+  CarrierLoopModel loop(9, 12);
+  FrameBuilder builder(0, 102);
+  FrameSpec spec;
+  spec.fields.modulation = k8psk;
+  spec.fields.pilots = true;
+  spec.fields.length = 7;
+  double phase = 0.5;
+  long data = 0, windows = 0, rotated = 0, runs = 0, across = 0, inside = 0;
+  for (int frame = 0; data < 1000000; ++frame) {
+    std::vector<cplx> symbols;
+    std::vector<uint8_t> kinds;
+    const FrameRecord rec = builder.build(spec, 0, symbols, &kinds);
+    std::vector<cplx> rx;
+    for (const cplx &s : symbols) {
+      phase += walk(rng);
+      rx.push_back(s * std::polar(1.0, phase) + awgn(rng, esn0_db));
+    }
+    const FreqEstimate e = estimate_sof(std::vector<cplx>(rx.begin(), rx.begin() + kSofLen));
+    const double f = frame == 0 ? 0 : loop.frequency();
+    const double load = (e.phase / (2 * kPi)) + f * (kSofLen + kHdrLen - 15.5);
+    int index = 0, last_kind = -1;
+    long d = 0;
+    std::vector<int> rotation;
+    int count[8] = {};
+    for (size_t n = 0; n < rx.size(); ++n) {
+      const int kind = kinds[n];
+      index = kind == last_kind ? index + 1 : 0;
+      if (kind == kKindData && last_kind == kKindData && index == 0) index = 0;
+      last_kind = kind;
+      const bool first = kind == kKindData && d == 0;
+      const cplx z = loop.process(rx[n], kind, kind == kKindData ? int(d & 63) : index, k8psk, first, load, f);
+      if (kind != kKindData) continue;
+      int bits[3];
+      slice(k8psk, z, 0, bits);
+      const int step = int(std::lround(std::arg(map_8psk(bits[0], bits[1], bits[2]) *
+                                                std::conj(map_8psk(rec.bits[3 * d], rec.bits[3 * d + 1], rec.bits[3 * d + 2]))) /
+                                       (kPi / 4))) & 7;
+      ++count[step];
+      if (++d % 32 == 0) {
+        int r = 0;
+        for (int k = 1; k < 8; ++k)
+          if (count[k] > 16) r = k;
+        rotation.push_back(r);
+        for (int &c : count) c = 0;
+      }
+    }
+    data += d;
+    windows += long(rotation.size());
+    // runs of equal rotation, classified as in section 6 of the test plan
+    for (size_t a = 0; a < rotation.size();) {
+      if (rotation[a] == 0) {
+        ++a;
+        continue;
+      }
+      size_t b = a;
+      while (b + 1 < rotation.size() && rotation[b + 1] == rotation[a]) ++b;
+      ++runs;
+      if (a / 32 != b / 32) ++across;
+      else if ((b + 1) % 32 != 0) ++inside;
+      a = b + 1;
+    }
+    for (int r : rotation) rotated += r != 0;
+  }
+  const long uncorrected = across + inside;
+  check(uncorrected == 0, "loop_carrier_slips",
+        fmt("%.0f data symbols, %.0f rotated runs, %.0f ended inside a block", double(data), double(runs), double(inside)) +
+            fmt(", %.0f kept across a block, %.0f block repairs", double(across), double(loop.slips())));
+}
+
+void test_snr(int modulation, double esn0_db) {
+  std::mt19937_64 rng(111);
+  SnrModel snr;
+  const long symbols = 20000;
+  double mean = 0;
+  long count = 0;
+  long data = 0;
+  for (long n = 0; n < symbols; ++n) {
+    const bool pilot = (n % 1056) >= 1024;
+    const int index = pilot ? int(n % 1056 - 1024) : int(data & 63);
+    const int bits[3] = {int(rng() & 1), int(rng() & 1), int(rng() & 1)};
+    const cplx sent = pilot ? known_point(kKindPilot, index)
+                            : modulation == k8psk ? map_8psk(bits[0], bits[1], bits[2]) : map_qpsk(bits[0], bits[1]);
+    snr.process(sent + awgn(rng, esn0_db), pilot ? kKindPilot : kKindData, index, modulation, false, false);
+    data += !pilot;
+    if (n >= symbols / 2) {
+      mean += snr.variance();
+      ++count;
+    }
+  }
+  const double measured = -10 * std::log10(mean / double(count));
+  char name[40];
+  std::snprintf(name, sizeof name, "loop_snr_%s_%.0fdb", modulation == k8psk ? "8psk" : "qpsk", esn0_db);
+  check(std::fabs(measured - esn0_db) <= 0.5, name, fmt("set %.1f dB, estimated %.2f dB", esn0_db, measured));
+}
 }  // namespace
 
 int main() {
@@ -579,6 +823,19 @@ int main() {
   test_carriers();
   test_clipping_and_quantizer();
   test_absence();
+  test_sof_estimator();
+  test_timing_loop(2.125, true);
+  test_timing_loop(2.5, true);
+  test_timing_loop(2.125, false);
+  test_timing_loop(2.5, false);
+  test_carrier_loop();
+  test_carrier_slips();
+  test_snr(kQpsk, 10);
+  test_snr(kQpsk, 13);
+  test_snr(kQpsk, 18);
+  test_snr(k8psk, 14);
+  test_snr(k8psk, 18);
+  if (g_known) std::printf("%d known issues failed as listed\n", g_known);
   std::printf("model self-test: %d failed\n", g_failures);
   return g_failures ? 1 : 0;
 }
