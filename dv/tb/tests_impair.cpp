@@ -493,9 +493,18 @@ Register vanish_mid_frame("top_impair_vanish_mid_frame", [] {
   CarrierResult r = check_part(bench, board, early, o);
   report(bench, "before", r);
   if (late.finished < 3) bench.error("test setup: fewer than three frames finished after the return");
+  // The SOF after the return sees the new phase, so its block estimate can
+  // repair a slip, which is flagged on that frame. No other flag is allowed.
   o.min_frames = int(late.finished) - 1;
+  o.clean_flags = false;
   r = check_part(bench, board, late, o);
   report(bench, "after the return", r);
+  for (const FrameRecord &sent : late.frames) {
+    const OutFrame *out = delivered(board, sent);
+    if (out && (out->sat || out->lock_lost || (out->slip && &sent != &late.frames.front())))
+      bench.error(format("frame %.0f after the return carries sat %.0f slip %.0f lost-lock %.0f", sent.index, out->sat,
+                         out->slip, out->lock_lost));
+  }
   bench.expect_no_errors();
 });
 
