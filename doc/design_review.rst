@@ -106,7 +106,7 @@ The findings of the first review are listed in the following table.
      - Serious
      - Every data-aided update is gated on the saturation flags of the
        symbols it uses, and each skip is counted.
-     - ``unit-carrier``, ``unit-frame_sync`` and ``unit-demapper`` (skips counted), ``top_review_s2_clip_over_sof``. Bursts over a pilot block at the top level are not yet covered.
+     - ``unit-carrier``, ``unit-frame_sync`` and ``unit-demapper`` (skips counted), ``top_review_s2_clip_over_sof``, ``top_impair_clip_in_track`` (burst over a pilot block in track)
    * - R11
      - A failed header in track left the barrier and the flywheel undefined.
      - Minor
@@ -189,4 +189,32 @@ The cases of the second reading are listed in the following table.
      - Serious
      - When a wide search times out, the matched filter is used for the same
        time, and the two alternate until a header decodes.
-     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``
+     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05)
+
+4 Loop Budgets
+==============
+
+The floating-point loop models of the reference model recompute the loop
+budgets of the plan. Their finding is listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - 8PSK at Es/N0 = 12 dB under the phase noise of the cycle-slip target.
+       With the tracking gains (``PLL_KPT`` 9, ``PLL_KIT`` 12, Bn*T 0.0036)
+       the linear estimate of the tracking error is about 0.08 rad rms, and
+       the carrier-loop model alone shows 34 rotated runs in 10^6 data
+       symbols. 16 of them end inside a data block, where no block estimate
+       sees them, and 2 are kept across a pilot block.
+     - Serious
+     - None yet. Doubling the bandwidth (``PLL_KPT`` 8, ``PLL_KIT`` 11)
+       removes every slip in the model.
+     - ``make test-model`` (``loop_carrier_slips``), ``make cycle-slips``
+
