@@ -318,10 +318,12 @@ SNR estimator                   QPSK at 10, 13 and 18 dB and 8PSK at 14 and 18 d
                                 of the channel
 ==============================  ==============================================================
 
-The status registers of frequency offset, timing correction and noise
-variance are checked by ``top_loop_status`` in track, QPSK at 10 Msym/s and
-13 dB with an offset of 1% of the symbol rate and +100 ppm, against the
-bounds in the following table.
+The loop status registers (``FREQ_OFFSET``, ``RATE_CORR`` and ``NOISE_VAR``)
+are checked by ``top_loop_status``. One QPSK carrier at 50 Msym/s and 13 dB,
+with an offset of 1% of the symbol rate and +100 ppm, sends 16 frames of 8192
+data symbols with pilots, which is eight time constants of the frequency
+offload. The mean of 32 snapshots taken over the last frame in track is held
+to the bounds in the following table.
 
 ==============================  ==============================================================
 Register                        Bound
@@ -417,6 +419,7 @@ Command                                  Action
                                          long ones, two at a time
 ``make test-top TOP_TESTS="a b"``        runs the named tests
 ``make test-top TOP_TESTS=long``         runs the long tests
+``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 15 minutes)
 =======================================  =====================================================
 
 Each test writes its log to ``build/top/logs/<test>.log``, which ends with

@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <functional>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -14,6 +15,7 @@
 #include "settings.h"
 #include "sir_channel.h"
 #include "sir_demod_regs.h"
+#include "sir_loops.h"
 #include "sir_refmodel.h"
 #include "tests.h"
 
@@ -505,6 +507,110 @@ Register vanish_mid_frame("top_impair_vanish_mid_frame", [] {
       bench.error(format("frame %.0f after the return carries sat %.0f slip %.0f lost-lock %.0f", sent.index, out->sat,
                          out->slip, out->lock_lost));
   }
+  bench.expect_no_errors();
+});
+
+
+// ----------------------------------------------------------------------------
+// Loop status registers
+// ----------------------------------------------------------------------------
+// In track, after the offload has had eight of its time constants, the
+// steering offset, the timing integrator and the noise variance are read as
+// snapshots over the last frame and compared with the channel and with the
+// SNR model run on the sent symbols at the same Es/N0.
+struct LoopStatus {
+  double offset_hz = 0;
+  double rate = 0;  // relative symbol-rate error
+  double noise = 0;  // relative to the unit symbol
+};
+
+LoopStatus read_loop_status(Bench &bench, const CarrierSettings &s) {
+  LoopStatus status;
+  const int32_t offset = int32_t(bench.read(SIR_RF_LOOP_ADDR(0u, SIR_RF_FREQ_OFFSET)));
+  const int32_t rate = int32_t(bench.read(SIR_RF_LOOP_ADDR(0u, SIR_RF_RATE_CORR)));
+  const uint32_t noise = bench.read(SIR_RF_LOOP_ADDR(0u, SIR_RF_NOISE_VAR));
+  status.offset_hz = double(offset) * sir::kSampleRate / 4294967296.0;
+  status.rate = double(rate) / double(s.timing_step);
+  status.noise = double(noise & 0xFFFF) / 65536;
+  return status;
+}
+
+Register loop_status("top_loop_status", [] {
+  Link link;
+  link.pilots = true;
+  link.length = 7;
+  link.offset = 0.01;
+  link.clock_ppm = 100;
+  link.frames = 16;
+  link.seed = 961;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(link));
+  params.esn0_db = 13;
+  params.seed = 962;
+  sir::Channel channel(params);
+  const CarrierParams &c = params.carriers[0];
+  const CarrierSettings s = settings_for(c);
+  const uint64_t last = symbol_clock(c, double(frame_start(c, link.frames - 1)));
+  const uint64_t clocks = symbol_clock(c, double(frame_start(c, link.frames)));
+  Bench bench("top_loop_status", kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, s);
+  bench.run(last - bench.cycle());
+  const uint32_t state = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK;
+  if (state != kTrack) bench.error(format("carrier in state %.0f at the last frame, track not reached", state));
+
+  // snapshots over the last frame
+  LoopStatus mean;
+  const int reads = 32;
+  for (int n = 0; n < reads; ++n) {
+    bench.run((clocks - last) / reads);
+    const LoopStatus one = read_loop_status(bench, s);
+    mean.offset_hz += one.offset_hz / reads;
+    mean.rate += one.rate / reads;
+    mean.noise += one.noise / reads;
+  }
+
+  // SNR model on the sent symbols at the channel's Es/N0
+  sir::SnrModel snr;
+  std::mt19937_64 rng(963);
+  std::normal_distribution<double> gauss(0.0, std::sqrt(0.5 * std::pow(10.0, -params.esn0_db / 10)));
+  const auto &symbols = channel.carrier(0).symbols();
+  const auto &kinds = channel.carrier(0).kinds();
+  double model = 0;
+  long counted = 0, data = 0;
+  int index = 0, previous = -1;
+  const size_t from = size_t(frame_start(c, link.frames - 1));
+  for (size_t n = size_t(frame_start(c, 2)); n < symbols.size() && n < size_t(frame_start(c, link.frames)); ++n) {
+    const int kind = kinds[n];
+    index = kind == previous && kind != sir::kKindData ? index + 1 : 0;
+    data = kind == sir::kKindData ? data + 1 : 0;
+    previous = kind;
+    snr.process(symbols[n] + sir::cplx(gauss(rng), gauss(rng)), kind, kind == sir::kKindData ? int(data & 63) : index,
+                link.modulation, false, false);
+    if (n >= from) {
+      model += snr.variance();
+      ++counted;
+    }
+  }
+  model /= double(std::max(1L, counted));
+
+  const double true_offset = c.freq_offset;
+  const double true_rate = c.clock_ppm * 1e-6;
+  const double true_noise = std::pow(10.0, -params.esn0_db / 10);
+  const double noise_db = 10 * std::log10(mean.noise), model_db = 10 * std::log10(model),
+               true_db = 10 * std::log10(true_noise);
+  std::printf("  FREQ_OFFSET %.0f Hz (channel %.0f Hz), RATE_CORR %.2f ppm (channel %.2f ppm)\n", mean.offset_hz,
+              true_offset, mean.rate * 1e6, true_rate * 1e6);
+  std::printf("  NOISE_VAR %.2f dB (model %.2f dB, channel %.2f dB)\n", noise_db, model_db, true_db);
+  if (std::fabs(mean.offset_hz - true_offset) > 1e-4 * c.symbol_rate)
+    bench.error(format("FREQ_OFFSET %.0f Hz, channel %.0f Hz, bound %.0f Hz", mean.offset_hz, true_offset,
+                       1e-4 * c.symbol_rate));
+  if (std::fabs(mean.rate - true_rate) > 0.1 * std::fabs(true_rate))
+    bench.error(format("RATE_CORR gives %.2f ppm, channel %.2f ppm", mean.rate * 1e6, true_rate * 1e6));
+  if (std::fabs(noise_db - model_db) > 0.5 || std::fabs(noise_db - true_db) > 1.0)
+    bench.error(format("NOISE_VAR %.2f dB, model %.2f dB, channel %.2f dB", noise_db, model_db, true_db));
+  print_carrier_status(bench, 0);
   bench.expect_no_errors();
 });
 
