@@ -23,7 +23,8 @@ Sample driver       one sample of the channel generator on every clock, also whi
                     reset is held
 APB4 master         setup and access phases, waits on PREADY, records PSLVERR,
                     drives junk address and data while idle. Every access must
-                    take 2 wait states and a restart at least 8
+                    take 2 wait states, a read of ``FREQ_OFFSET`` 5 and a
+                    restart at least 8
 AXI4-Stream sink    TREADY always high, random with a seeded probability, or low
                     for long periods. Checks that a beat is held stable until taken,
                     and that TVALID and PREADY stay low while reset is asserted and
