@@ -166,7 +166,7 @@ Test                                    Feature and check
                                         10 dB down, equalizer in CMA until decision-directed and in
                                         DD-LMS with leakage after, loss bound of section 5.1
 ``top_impair_leo_drift``                frequency and symbol-clock drift of a low-orbit pass, loss
-                                        bound of section 5.1
+                                        bound of section 5.1 (long run)
 ``top_impair_clip_in_track``            5 us full-scale burst over a pilot block in track. The
                                         carrier never leaves frame lock, track or hold, no ``LOL``
                                         event, no slip counted, skips counted, the frame under the

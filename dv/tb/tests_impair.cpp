@@ -261,7 +261,8 @@ struct MultipathRegistrar {
 // ----------------------------------------------------------------------------
 // A 20.2 GHz downlink from 550 km sees at most 7.1 kHz/s of Doppler rate and
 // 0.35 ppm/s of symbol-clock drift, at zenith. Both ramps run from the
-// static offsets of the implementation-loss target.
+// static offsets of the implementation-loss target. The run takes about four
+// minutes, so it is left to the long tests.
 constexpr double kLeoFreqDrift = 7100;   // Hz per second
 constexpr double kLeoClockDrift = 0.35;  // ppm per second
 
@@ -281,7 +282,7 @@ Register leo_drift("top_impair_leo_drift", [] {
   params.esn0_db = kQpskAt1e3;
   params.seed = 912;
   run_and_check("top_impair_leo_drift", params, kQpskAt1e3);
-});
+}, true);
 
 // ----------------------------------------------------------------------------
 // Symbol-rate ratio that wraps the interpolator every few symbols
