@@ -452,7 +452,8 @@ Ideal receiver BER              12, 9 and 24 errors against bounds of 26, 41
 
 The top-level results of the last run of ``make test-top`` (4.2 minutes on
 two cores with the model already built, about 2.5 minutes more for a full
-build) are listed in the following table. The cycle-slip test was not run.
+build) are listed in the following table. The loop models, the impairment
+tests and the cycle-slip test are reported in section 8.1.
 
 =======================================  =====================================
 Test                                     Result
@@ -477,3 +478,64 @@ Test                                     Result
                                          the 1% offset
 ``top_impl_loss_8psk``                   fail, loss 0.62 dB against 0.4 dB
 =======================================  =====================================
+
+8.1 Loop Models, Impairments and Cycle Slips
+--------------------------------------------
+
+The loop models were measured by ``make test-model``, with the results in
+the following table.
+
+==============================  ==============================================
+Check                           Measured (bound)
+==============================  ==============================================
+SOF frequency                   rms 1.61e-3 (2.04e-3), max 5.71e-3 (0.031)
+                                cycle per symbol, worst of the five offsets
+Refined frequency               rms 6.13e-4 (6.58e-4) cycle per symbol
+SOF phase                       rms 0.082 rad (0.118)
+Timing loop integrator          1575 (ideal 1579) at sps 2.125, 1345 (1342)
+                                at sps 2.5
+Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
+                                (-25 dB)
+Carrier loop tracking           phase rms 0.0177 rad (0.0190 +- 25%),
+                                frequency error -8.6e-8 cycle per symbol
+Carrier loop slips              fails: 34 rotated runs in 1,007,616 symbols,
+                                16 ending inside a data block and 2 kept
+                                across a pilot block (known issue)
+SNR estimator                   9.97, 12.96 and 17.96 dB for QPSK at 10, 13
+                                and 18 dB, 14.01 and 17.96 dB for 8PSK at 14
+                                and 18 dB (0.5 dB)
+==============================  ==============================================
+
+The impairment tests, ``top_loop_status`` and the cycle-slip test were run
+with ``make test-top TOP_TESTS="<name>"`` and ``make cycle-slips``. The
+results are listed in the following table.
+
+==================================  ===========================================
+Test                                Result
+==================================  ===========================================
+``top_impair_multipath_0p5_6db``    pass, 62 bit errors in 30,720 (bound 132)
+``top_impair_multipath_0p5_10db``   pass, 53 in 30,720 (bound 132)
+``top_impair_multipath_1p5_6db``    pass, 21 in 28,672 (bound 125)
+``top_impair_multipath_1p5_10db``   pass, 37 in 28,672 (bound 125)
+``top_impair_leo_drift``            pass, 115 in 81,920 (bound 307)
+``top_impair_strobe_wrap``          pass, 109 in 61,440 (bound 223), a strobe
+                                    dropped every 6.54 inputs
+``top_impair_clip_in_track``        pass, hold and back to track, 0 slips,
+                                    285 skips, frame under the burst whole
+                                    with ``sat``
+``top_impair_vanish_mid_frame``     fail, the open frame ends at its length
+                                    with ``lostlock`` and later frames are
+                                    delivered, but the first of them reports
+                                    1 header correction (model 0)
+``top_impair_weak_band_edge``       fail, every header fails and the input
+                                    buffer overflows (``OVF`` 539)
+``top_loop_status``                 pass, ``FREQ_OFFSET`` 499,627 Hz for
+                                    500,000 Hz, ``RATE_CORR`` 98.41 ppm for
+                                    100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
+                                    dB (model 13.05 dB, channel 13.00 dB)
+``top_cycle_slip_8psk``             fail, 1,015,808 data symbols in 124
+                                    frames, 52,057 bit errors in 3,047,424
+                                    (bound 56,646), 2 uncorrected slips and
+                                    none repaired, ``SLIP`` 0
+==================================  ===========================================
+
