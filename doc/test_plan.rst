@@ -530,8 +530,7 @@ Test                                Result
 ``top_impair_weak_band_edge``       fail, the engine input buffer of the
                                     weak carrier overflows 1024 clocks after
                                     its restart (before the engine checker
-                                    every header failed, ``OVF`` 539). The
-                                    same carrier alone passes
+                                    every header failed, ``OVF`` 539)
 ``top_loop_status``                 pass, ``FREQ_OFFSET`` 499,627 Hz for
                                     500,000 Hz, ``RATE_CORR`` 98.41 ppm for
                                     100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
