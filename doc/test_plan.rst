@@ -536,7 +536,7 @@ Test                                Result
                                     100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
                                     dB (model 13.05 dB, channel 13.00 dB)
 ``top_cycle_slip_8psk``             fail, 1,015,808 data symbols in 124
-                                    frames, 52,057 bit errors in 3,047,424
+                                    frames, 52,058 bit errors in 3,047,424
                                     (bound 56,646), 2 uncorrected slips and
                                     none repaired, ``SLIP`` 0
 ==================================  ===========================================
