@@ -23,7 +23,8 @@ Sample driver       one sample of the channel generator on every clock, also whi
                     reset is held
 APB4 master         setup and access phases, waits on PREADY, records PSLVERR,
                     drives junk address and data while idle. Every access must
-                    take 2 wait states and a restart at least 8
+                    take 2 wait states, a read of ``FREQ_OFFSET`` 5 and a
+                    restart at least 8
 AXI4-Stream sink    TREADY always high, random with a seeded probability, or low
                     for long periods. Checks that a beat is held stable until taken,
                     and that TVALID and PREADY stay low while reset is asserted and
@@ -161,6 +162,27 @@ Test                                    Feature and check
 ``top_impl_loss_qpsk``                  implementation-loss target, section 5
 ``top_impl_loss_8psk``                  implementation-loss target, section 5
 ``top_cycle_slip_8psk``                 cycle-slip target, section 6 (long run)
+``top_impair_multipath_*``              two-ray channel, second ray 0.5 or 1.5 symbols late and 6 or
+                                        10 dB down, equalizer in CMA until decision-directed and in
+                                        DD-LMS with leakage after, loss bound of section 5.1
+``top_impair_leo_drift``                frequency and symbol-clock drift of a low-orbit pass, loss
+                                        bound of section 5.1 (long run)
+``top_impair_clip_in_track``            5 us full-scale burst over a pilot block in track. The
+                                        carrier never leaves frame lock, track or hold, no ``LOL``
+                                        event, no slip counted, skips counted, the frame under the
+                                        burst is whole and carries ``sat``, the other frames are clean
+``top_impair_vanish_mid_frame``         carrier gone in mid-frame for 1200 symbols, back with a new
+                                        phase. The open frame ends at its decoded length with TLAST
+                                        and ``lostlock``, frames are delivered again from the second
+                                        frame that starts after the return at the latest
+``top_impair_strobe_wrap``              45 Msym/s, a strobe dropped every 6.5 engine samples, +100
+                                        ppm. Every frame has the model's LLR count, loss bound of
+                                        section 5.1
+``top_impair_weak_band_edge``           roll-off 0.05, neighbour 20 dB stronger with its band edge on
+                                        the weak carrier's, loss bound of section 5.1
+``top_loop_status``                     the per-carrier status registers of frequency offset, timing
+                                        correction and noise variance against the loop models and
+                                        the channel, bounds of section 4.1
 ======================================  ============================================================
 
 The channel generator and the models are checked on their own by
@@ -213,6 +235,13 @@ APB access waiting on PREADY after reset     ``top_reset_mid_traffic``
 restart refused for rate, credit and range   ``top_register_map``
 restart held by the guard                    ``top_register_map``
 repaired cycle slip flagged in TUSER         ``top_cycle_slip_8psk``
+hold entered and left in track               ``top_impair_clip_in_track``
+pilot-block estimate skipped for saturation  ``top_impair_clip_in_track``
+saturation flagged in TUSER                  ``top_impair_clip_in_track``
+lost lock flagged in TUSER                   ``top_impair_vanish_mid_frame``
+strobe dropped every few symbols             ``top_impair_strobe_wrap``
+equalizer on a two-ray channel               ``top_impair_multipath_*``
+roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
 ===========================================  ==========================================
 
 4 Error Bounds
@@ -249,6 +278,63 @@ The theoretical BER is the hard-decision rate on AWGN from
 For 8PSK it integrates the phase density over every decision sector with the
 Hamming distance of the sector's label.
 
+4.1 Loop Models
+---------------
+
+The reference model holds floating-point models of the loops, written from
+the unit specifications: the SOF frequency estimator (coarse, fine 1 and
+fine 2, and the refinement over the header), the timing loop (cubic
+interpolator, Gardner detector, PI filter with the power normalization and
+the 10-symbol correction delay), the carrier loop (second-order
+decision-directed PLL, block estimate with slip repair, lock detector) and
+the SNR estimator (data-aided and decision-directed variance recursion with
+the header value). ``make test-model`` holds them to the bounds in the
+following table against the values set in the channel. The Cramer-Rao bound
+(CRB) of the frequency over N symbols is 3 / (2 pi^2 Es/N0 N (N^2 - 1)) in
+cycles^2 per symbol^2.
+
+==============================  ==============================================================
+Quantity                        Bound and measurement
+==============================  ==============================================================
+SOF frequency estimate          QPSK at 4 dB, offsets 0, +-5% and +-10% of the symbol rate,
+                                400 SOFs each: rms error at most 1.5 times the CRB for 32
+                                symbols, no error above 0.031 cycle per symbol (the range of
+                                fine 2)
+Refined frequency estimate      same SOFs with the header: rms error at most 1.5 times the CRB
+                                for 68 symbols (6.6e-4 cycle per symbol)
+SOF phase estimate              rms error at the SOF centre at most 1.5 times
+                                1 / sqrt(2 x 32 Es/N0)
+Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samples per
+                                symbol, QPSK, 20,000 symbols: mean integrator over the second
+                                half within 10% of the step error at 20 dB, eye error (section
+                                8 of the timing specification) below -25 dB without noise,
+                                two outputs per symbol
+Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
+                                phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
+                                frequency within 2e-6 cycle per symbol of the offset
+Carrier loop slips              8PSK at 12 dB under the phase noise of section 6, pilots on,
+                                10^6 data symbols: no uncorrected slip (section 6)
+SNR estimator                   QPSK at 10, 13 and 18 dB and 8PSK at 14 and 18 dB: mean
+                                variance over the second half of 20,000 symbols within 0.5 dB
+                                of the channel
+==============================  ==============================================================
+
+The loop status registers (``FREQ_OFFSET``, ``RATE_CORR`` and ``NOISE_VAR``)
+are checked by ``top_loop_status``. One QPSK carrier at 50 Msym/s and 13 dB,
+with an offset of 1% of the symbol rate and +100 ppm, sends 16 frames of 8192
+data symbols with pilots, which is eight time constants of the frequency
+offload. The mean of 32 snapshots taken over the last frame in track is held
+to the bounds in the following table.
+
+==============================  ==============================================================
+Register                        Bound
+==============================  ==============================================================
+Frequency offset                within 1e-4 of the symbol rate of the channel's offset
+Timing correction               within 10% of the channel's symbol-clock error
+Noise variance                  within 0.5 dB of the loop model on the same frames and
+                                within 1 dB of the channel
+==============================  ==============================================================
+
 5 Channel Conditions
 ====================
 
@@ -271,6 +357,44 @@ Adjacent carrier            neighbour 20 dB stronger at the band edge (generator
 Clipping burst              5 us full-scale burst over a pilot block, SOF and header
                             (generator only)
 ==========================  ==============================================================
+
+5.1 Impairment Tests
+--------------------
+
+The impairment tests use one QPSK carrier at 50 Msym/s, roll-off 0.35 and
+offset 0.1% of the symbol rate unless the following table says otherwise.
+A test passes with hard-decision errors within the bound of section 4 at the
+link allowance of 1.0 dB, taken at the Es/N0 in the column "Bound at", and
+with every frame from the third on delivered as in section 4.
+
+================================  ===================================================  ========
+Test                              Conditions                                           Bound at
+================================  ===================================================  ========
+``top_impair_multipath_*``        echo phase 0.7 rad, main ray at 7.76, 8.53, 12.29    9.80 dB
+                                  and 10.60 dB (0.5 symbols 6 dB down, 0.5 and 10,
+                                  1.5 and 6, 1.5 and 10)
+``top_impair_leo_drift``          10 Msym/s, 8192-symbol frames with pilots, offset    9.80 dB
+                                  1%, +100 ppm, drift 7.1 kHz/s and 0.35 ppm/s,
+                                  9.80 dB
+``top_impair_strobe_wrap``        8PSK at 45 Msym/s with pilots (R = 2, 2.361          14.78 dB
+                                  samples per symbol), +100 ppm, 14.78 dB
+``top_impair_weak_band_edge``     roll-off 0.05, offset 1%, 9.80 dB, 8PSK neighbour    9.80 dB
+                                  20 dB stronger at 1.05 symbol rates above
+``top_impair_clip_in_track``      pilots, 2048-symbol frames, 13 dB, burst from 40     13 dB
+                                  symbols ahead of the pilot block of frame 5
+``top_impair_vanish_mid_frame``   2048-symbol frames, 13 dB, gone from data symbol     13 dB
+                                  300 of frame 4 for 1200 symbols
+================================  ===================================================  ========
+
+The multipath bound is taken at the output SINR of the best 8-tap T/2
+equalizer. For each echo the main ray is sent at the Es/N0 at which that
+equalizer reaches 9.80 dB, the QPSK Es/N0 of BER 1e-3, as computed by
+``dv/scripts/eq_mmse_loss.py``. The block therefore has the link allowance
+against the equalizer of its own length, not against an ideal receiver.
+
+The drift is that of a 20.2 GHz downlink from a 550 km orbit at zenith,
+where the Doppler rate peaks at 7.1 kHz/s and the symbol clock drifts by
+0.35 ppm/s.
 
 6 Phase Noise for the Cycle-Slip Target
 =======================================
@@ -296,6 +420,7 @@ Command                                  Action
                                          long ones, two at a time
 ``make test-top TOP_TESTS="a b"``        runs the named tests
 ``make test-top TOP_TESTS=long``         runs the long tests
+``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 15 minutes)
 =======================================  =====================================================
 
 Each test writes its log to ``build/top/logs/<test>.log``, which ends with
@@ -327,7 +452,8 @@ Ideal receiver BER              12, 9 and 24 errors against bounds of 26, 41
 
 The top-level results of the last run of ``make test-top`` (4.2 minutes on
 two cores with the model already built, about 2.5 minutes more for a full
-build) are listed in the following table. The cycle-slip test was not run.
+build) are listed in the following table. The loop models, the impairment
+tests and the cycle-slip test are reported in section 8.1.
 
 =======================================  =====================================
 Test                                     Result
@@ -352,3 +478,66 @@ Test                                     Result
                                          the 1% offset
 ``top_impl_loss_8psk``                   fail, loss 0.62 dB against 0.4 dB
 =======================================  =====================================
+
+8.1 Loop Models, Impairments and Cycle Slips
+--------------------------------------------
+
+The loop models were measured by ``make test-model``, with the results in
+the following table.
+
+==============================  ==============================================
+Check                           Measured (bound)
+==============================  ==============================================
+SOF frequency                   rms 1.61e-3 (2.04e-3), max 5.71e-3 (0.031)
+                                cycle per symbol, worst of the five offsets
+Refined frequency               rms 6.13e-4 (6.58e-4) cycle per symbol
+SOF phase                       rms 0.082 rad (0.118)
+Timing loop integrator          1575 (ideal 1579) at sps 2.125, 1345 (1342)
+                                at sps 2.5
+Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
+                                (-25 dB)
+Carrier loop tracking           phase rms 0.0177 rad (0.0190 +- 25%),
+                                frequency error -8.6e-8 cycle per symbol
+Carrier loop slips              fails: 34 rotated runs in 1,007,616 symbols,
+                                16 ending inside a data block and 2 kept
+                                across a pilot block (known issue)
+SNR estimator                   9.97, 12.96 and 17.96 dB for QPSK at 10, 13
+                                and 18 dB, 14.01 and 17.96 dB for 8PSK at 14
+                                and 18 dB (0.5 dB)
+==============================  ==============================================
+
+The impairment tests, ``top_loop_status`` and the cycle-slip test were run
+with ``make test-top TOP_TESTS="<name>"`` and ``make cycle-slips``. The
+results are listed in the following table.
+
+==================================  ===========================================
+Test                                Result
+==================================  ===========================================
+``top_impair_multipath_0p5_6db``    pass, 62 bit errors in 30,720 (bound 132)
+``top_impair_multipath_0p5_10db``   pass, 53 in 30,720 (bound 132)
+``top_impair_multipath_1p5_6db``    pass, 21 in 28,672 (bound 125)
+``top_impair_multipath_1p5_10db``   pass, 37 in 28,672 (bound 125)
+``top_impair_leo_drift``            pass, 115 in 81,920 (bound 307)
+``top_impair_strobe_wrap``          pass, 109 in 61,440 (bound 223), a strobe
+                                    dropped every 6.54 inputs
+``top_impair_clip_in_track``        pass, hold and back to track, 0 slips,
+                                    285 skips, frame under the burst whole
+                                    with ``sat``
+``top_impair_vanish_mid_frame``     fail, the open frame ends at its length
+                                    with ``lostlock`` and later frames are
+                                    delivered, but the first of them reports
+                                    1 header correction (model 0)
+``top_impair_weak_band_edge``       fail, the engine input buffer of the
+                                    weak carrier overflows 1024 clocks after
+                                    its restart (before the engine checker
+                                    every header failed, ``OVF`` 539)
+``top_loop_status``                 pass, ``FREQ_OFFSET`` 499,627 Hz for
+                                    500,000 Hz, ``RATE_CORR`` 98.41 ppm for
+                                    100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
+                                    dB (model 13.05 dB, channel 13.00 dB)
+``top_cycle_slip_8psk``             fail, 1,015,808 data symbols in 124
+                                    frames, 52,058 bit errors in 3,047,424
+                                    (bound 56,646), 2 uncorrected slips and
+                                    none repaired, ``SLIP`` 0
+==================================  ===========================================
+

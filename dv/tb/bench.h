@@ -23,7 +23,7 @@ namespace tb {
 constexpr uint64_t kResetSyncClocks = 2;
 constexpr uint64_t kApbWaits = 2;
 constexpr uint64_t kRestartWaits = 8;
-constexpr uint64_t kSnapshotWaits = 5;
+constexpr uint64_t kSnapshotWaits = 5;  // read of FREQ_OFFSET
 
 // Plusargs of the command line, given to every model's own context
 void set_plusargs(int argc, char **argv);
