@@ -156,6 +156,12 @@ stage is about 0.02 cycle per symbol, well inside the range of the next stage.
 When the header is complete the HDR job runs. In frame lock, track and hold
 the header is derotated with the SOF phase and with ``cr_freq`` of the
 carrier, latched at detection, and that frequency is also the load frequency.
+In frame lock this holds only once carrier recovery has been loaded, which
+happens at the first data symbol of a delivered frame (``first`` without
+``fs_discard``). Until then the header is refined as in search, because the
+first frame after a search detection is discarded and ``cr_freq`` has never
+been set. The loaded flag is cleared by a restart, by a detection while the
+flywheel is off and by the loss of the frame position.
 In search, acquire and reacquire the header is sliced with the SOF estimate,
 the decisions are used to remove the header modulation, and a fourth pass
 correlates two blocks of 32 symbols (symbols 4 to 35 and 36 to 67, lag 32,
@@ -303,11 +309,35 @@ fail         failed header, header-wait timeout within HDRTO + 20 clocks,
 sat          skips of the estimate, the refinement and the header noise
 restart      restart of one carrier under traffic, the other unaffected
 estimator    error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
+stages       coarse and fine SOF estimates at 4 dB against a float model of
+             the passes and against the true offset, section 13.1
 order        releases and HDR_FAIL events of all 16 carriers due in one
              clock leave in round-robin order, each within 17 clocks
 range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
 mac          the estimator's normalization keeps the sign of negative sums
 ===========  ==================================================================
+
+13.1 Estimate Bounds
+--------------------
+
+The ``stages`` test sends 24 frames at Es/N0 = 4 dB for each offset of 0,
+±0.2%, ±5% and ±10% of the symbol rate. After the coarse pass and after the
+last SOF pass the engine's estimate is compared with a floating-point model
+of the same passes, computed by the testbench from the symbols it sent, and
+the model's estimate is compared with the true offset. The bounds are listed
+in the following table (cycles per symbol).
+
+===========  ====================  =====================================
+Estimate     Deviation from model  Error against the offset
+===========  ====================  =====================================
+coarse       3e-5                  rms 0.03, max 0.1
+fine         1e-5                  rms 2.4e-3, max 8e-3
+===========  ====================  =====================================
+
+The error bounds are 1.5 times the expected rms and 5 times it for the
+maximum. The coarse stage expects about 0.02 cycle per symbol (section 6),
+and the last pass, the phase difference of two means of 16 symbols divided
+by 16, expects 1.6e-3 cycle per symbol at 4 dB.
 
 The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva`` and
 ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation

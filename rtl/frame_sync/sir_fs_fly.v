@@ -159,6 +159,7 @@ module sir_fs_fly (
   reg  [      4:0] flen_r                                      [0:NC-1];
   reg  [   NC-1:0] fpil_r;
   reg  [   NC-1:0] fsearch_r;
+  reg  [   NC-1:0] crload_r;
   reg  [      3:0] miss_r                                      [0:NC-1];
   reg  [   NC-1:0] anyfree_r;
   reg  [   NC-1:0] started_r;
@@ -186,6 +187,7 @@ module sir_fs_fly (
   reg  [      1:0] sn_fmod;
   reg              sn_fpil;
   reg              sn_fsearch;
+  reg              sn_crload;
   reg              sn_anyfree;
   reg              sn_started;
   reg  [      9:0] sn_r1024;
@@ -212,6 +214,7 @@ module sir_fs_fly (
       sn_fmod    <= 2'd0;
       sn_fpil    <= 1'b0;
       sn_fsearch <= 1'b0;
+      sn_crload  <= 1'b0;
       sn_anyfree <= 1'b0;
       sn_started <= 1'b0;
       sn_r1024   <= 10'd0;
@@ -234,6 +237,7 @@ module sir_fs_fly (
       sn_fmod    <= fmod_r[pre_car];
       sn_fpil    <= fpil_r[pre_car];
       sn_fsearch <= fsearch_r[pre_car];
+      sn_crload  <= crload_r[pre_car];
       sn_anyfree <= anyfree_r[pre_car];
       sn_started <= started_r[pre_car];
       sn_r1024   <= r1024_r[pre_car];
@@ -282,6 +286,7 @@ module sir_fs_fly (
   reg [4:0] n_flen;
   reg n_fpil;
   reg n_fsearch;
+  reg n_crload;
   reg [3:0] n_miss;
   reg n_anyfree;
   reg n_started;
@@ -321,6 +326,7 @@ module sir_fs_fly (
     n_flen    = flen;
     n_fpil    = sn_fpil;
     n_fsearch = sn_fsearch;
+    n_crload  = sn_crload;
     n_miss    = miss;
     n_anyfree = sn_anyfree;
     n_started = sn_started;
@@ -511,6 +517,9 @@ module sir_fs_fly (
       n_miss             = 4'd0;
       n_fsearch          = (acq == SIR_ACQ_SEARCH);
       n_started          = 1'b0;
+      if (fw == FW_OFF) begin
+        n_crload = 1'b0;
+      end
     end
 
     // settle timeout returns the carrier to search
@@ -528,6 +537,12 @@ module sir_fs_fly (
 
     if (!n_act) begin
       n_started = 1'b0;
+      n_crload  = 1'b0;
+    end
+
+    // carrier recovery is loaded at a delivered first data symbol
+    if (o_first && !o_discard) begin
+      n_crload = 1'b1;
     end
   end
 
@@ -558,6 +573,7 @@ module sir_fs_fly (
       act_r     <= {NC{1'b0}};
       fpil_r    <= {NC{1'b0}};
       fsearch_r <= {NC{1'b0}};
+      crload_r  <= {NC{1'b0}};
       anyfree_r <= {NC{1'b0}};
       started_r <= {NC{1'b0}};
     end else begin
@@ -570,6 +586,7 @@ module sir_fs_fly (
           settle_r[k]  <= ST_IDLE;
           anyfree_r[k] <= 1'b0;
           started_r[k] <= 1'b0;
+          crload_r[k]  <= 1'b0;
         end else begin
           if (live && (c == k[SIR_CAR_W-1:0])) begin
             fw_r[k]      <= n_fw;
@@ -582,6 +599,7 @@ module sir_fs_fly (
             flen_r[k]    <= n_flen;
             fpil_r[k]    <= n_fpil;
             fsearch_r[k] <= n_fsearch;
+            crload_r[k]  <= n_crload;
             miss_r[k]    <= n_miss;
             anyfree_r[k] <= n_anyfree;
             started_r[k] <= n_started;
@@ -645,7 +663,7 @@ module sir_fs_fly (
       det_valid      <= live && o_det;
       det_car        <= c;
       det_base       <= o_base;
-      det_refine     <= !acq_locked;
+      det_refine     <= !acq_locked || ((acq == SIR_ACQ_FRAMELOCK) && !n_crload);
       det_search     <= (acq == SIR_ACQ_SEARCH);
       det_cr_freq    <= cr_freq[c*SIR_FREQ_W+:SIR_FREQ_W];
       hend_valid     <= live && o_hend;

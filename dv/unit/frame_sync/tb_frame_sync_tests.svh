@@ -625,6 +625,7 @@ task automatic run_tests();
   if (name == "all" || name == "sat") test_sat();
   if (name == "all" || name == "restart") test_restart();
   if (name == "all" || name == "estimator") test_estimator();
+  if (name == "all" || name == "stages") test_est_stages();
   if (name == "all" || name == "order") test_release_order();
   if (name == "all" || name == "range") test_est_range();
   if (name == "all" || name == "mac") test_mac_norm();
