@@ -90,9 +90,16 @@ Symbols         Noise estimate
 ==============  ===============================================================
 1 to 31         no metric (history not full)
 32 to 63        block average of the first 32 metrics
-64 onward       running average, N += (M - N) / 32, frozen while M is above
-                the threshold
+64 onward       running average, N += (M - N) / 32 while M is below the
+                threshold, and N += N / 128 + 2^-4 while it is above
 ==============  ===============================================================
+
+The estimate creeps up while the metric is above the threshold. An SOF holds
+the metric above for a few symbols and raises N by a few percent, but an
+estimate formed while the input was still silent (for example a carrier that
+appears after its restart) would otherwise keep every later symbol above the
+threshold, so that the correlator detected continuously and never learned the
+noise level.
 
 A symbol is above the threshold when M > (THRESH / 16) x N, with THRESH the
 U4.4 field ``SIR_CFG_THRESH``. Thresholds are evaluated from the 128th symbol

@@ -60,6 +60,7 @@ module sir_fs_corr (
   localparam [CNT_W-1:0] CNT_AVG = 7'd63;  // end of the block average
   localparam [CNT_W-1:0] CNT_ARMED = 7'd127;
   localparam integer NOISE_SHIFT = 5;
+  localparam integer CREEP_SHIFT = 7;
   localparam integer PROD_W = 2 * SIR_SMP_W;
   localparam integer DQ_SHIFT = 22;  // unit product is 2^24, step 1/4
   localparam signed [PROD_W:0] DQ_MAX = 7;
@@ -365,6 +366,12 @@ module sir_fs_corr (
   };
   wire [NOISE_W-1:0] c7_share = {5'd0, c7_metric[MET_W-1:1]};  // metric / 32 in U17.4
   wire c7_block = c7_full && (c7_count < CNT_AVG);
+
+  // While above the threshold the estimate creeps up by 1/128 plus one LSB per
+  // symbol. An SOF moves it by a few percent, and an estimate taken while the
+  // input was still silent can no longer hold every later symbol above.
+  wire [NOISE_W:0] c7_creep = {1'b0, c7_noise} +
+       {{(CREEP_SHIFT + 1) {1'b0}}, c7_noise[NOISE_W-1:CREEP_SHIFT]} + {{NOISE_W{1'b0}}, 1'b1};
   wire c7_write = c7_valid && (c7_gen == gen_of(c7_car));
   integer c;
 
@@ -394,6 +401,8 @@ module sir_fs_corr (
             noise_r[c] <= c7_noise + c7_share;
           end else if (c7_full && !c7_above) begin
             noise_r[c] <= c7_noise + c7_step;
+          end else if (c7_full) begin
+            noise_r[c] <= c7_creep[NOISE_W] ? {NOISE_W{1'b1}} : c7_creep[NOISE_W-1:0];
           end
           prev_metric_r[c] <= c7_metric;
           prev_above_r[c]  <= c7_above;
