@@ -61,9 +61,7 @@ module sir_frame_sync (
     fs_skip_car
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
 

@@ -21,9 +21,7 @@ module sir_fs_corr (
     corr_peak
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   input wire clk;
   input wire rst_n;

@@ -45,9 +45,7 @@ module sir_fs_est (
     load_freq
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 16;

@@ -54,9 +54,7 @@ module sir_fs_fly (
     fs_bar_seq
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 16;

@@ -40,9 +40,7 @@ module sir_fs_hdr (
     fs_evt
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
   localparam integer TO_W = 16;
