@@ -28,6 +28,27 @@ symbols and settings only.
 All arithmetic is integer. ``>>`` is an arithmetic shift right (floor
 division by a power of two) and ``sat16`` limits a value to -32768 to 32767.
 
+The unit is split into the modules listed in the following table. The top
+module holds the context store, the symbol classes and the annotation
+pipeline, and connects the others by name.
+
+======================  ==========================================================
+Module                  Contents
+======================  ==========================================================
+``sir_carrier_rec``     input acceptance, context RAM, symbol classes, pipeline,
+                        derotation, output and feedback record, write-back
+``sir_cr_loop``         loop state, proportional and integral terms, phase
+                        detector (sections 3.2 and 3.3)
+``sir_cr_blend``        block sums, pending corrections and slip flags, block
+                        estimate ``sir_cr_block`` (section 5)
+``sir_cr_lock``         gear select and lock detector (sections 3.2 and 6)
+``sir_cr_offload``      offload count, share of the loop frequency and NCO scaling
+                        (section 7)
+``sir_cr_derotate``     sine table and complex derotation, shared with the equalizer
+``sir_cr_slicer``       decision by modulation, shared with the equalizer
+``sir_cr_rotate``       rotation by a multiple of pi/4, shared with the equalizer
+======================  ==========================================================
+
 2 Ports
 =======
 

@@ -50,26 +50,17 @@ module sir_carrier_rec (
     cr_skip_car
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
   localparam integer THETA_W = 32;  // unsigned, 2^32 is one cycle
   localparam integer FRQ_W = 32;  // signed, 2^-32 cycles per symbol
-  localparam integer FRQ_SHIFT = FRQ_W - SIR_FREQ_W;
   localparam integer ERR_W = 16;  // signed, 4096 is one radian
   localparam integer ACC_W = 24;
   localparam integer MET_W = 16;
-  localparam integer OFF_CNT_W = 10;  // offload every 1024 symbols
+  localparam integer OFF_CNT_W = 10;
   localparam integer SCALE_W = 24;
-  localparam integer SCALE_FRAC = 14;
-  localparam integer OFF_PROD_W = SIR_FREQ_W + SCALE_W + 1;
-  localparam integer CS_W = 16;
-  localparam integer Z_W = SIR_SMP_W + CS_W + 1;
-  localparam integer KP_BASE = 20;  // kp = 2^-KP cycles per radian
-  localparam integer KI_BASE = 14;  // ki = 2^-(KI+6) cycles per radian
-  localparam integer GAIN_W = ERR_W + KP_BASE + 1;
+  localparam integer TABLE_W = 10;
 
   // context word
   localparam integer CX_THETA = 0;
@@ -91,26 +82,16 @@ module sir_carrier_rec (
   localparam integer CX_OFF = CX_SLIP + 1;
   localparam integer CX_W = CX_OFF + OFF_CNT_W;
 
-  // lock detector, metric is 4096 when the decisions are random
+  // lock detector starts at the metric of random decisions
   localparam [MET_W-1:0] METRIC_INIT = 16'd4096;
-  localparam [MET_W-1:0] LOCK_ON = 16'd3277;
-  localparam [MET_W-1:0] LOCK_OFF = 16'd3686;
-  localparam integer METRIC_SHIFT = 7;
-  localparam [7:0] NORM_BPSK = 8'd50;
-  localparam [7:0] NORM_QPSK = 8'd86;
-  localparam [7:0] NORM_8PSK = 8'd164;
 
   localparam integer BLOCK_LEN = SIR_SOF_LEN;
   localparam [SIR_INDEX_W-1:0] BLOCK_LAST = BLOCK_LEN[SIR_INDEX_W-1:0] - 1'b1;
-  localparam [1:0] DUE_APPLY = 2'd1;
-  localparam [1:0] DUE_START = 2'd2;
   localparam [SIR_PHASE_W-1:0] QUARTER = 16'h4000;
 
   input wire clk;
   input wire rst_n;
-  // verilator lint_off UNUSEDSIGNAL
   input wire [NC*SIR_CFG_W-1:0] rf_cfg;
-  // verilator lint_on UNUSEDSIGNAL
   input wire [SIR_INDEX_W-1:0] fs_index;
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
@@ -145,10 +126,10 @@ module sir_carrier_rec (
   output reg [1:0] cr_fb_mod;
   output wire [NC*SIR_FREQ_W-1:0] cr_freq;
   output wire [NC-1:0] cr_lock;
-  output reg cr_off_valid;
-  output reg [SIR_CAR_W-1:0] cr_off_car;
-  output reg [SIR_GEN_W-1:0] cr_off_gen;
-  output reg [SIR_NCO_W-1:0] cr_off_delta;
+  output wire cr_off_valid;
+  output wire [SIR_CAR_W-1:0] cr_off_car;
+  output wire [SIR_GEN_W-1:0] cr_off_gen;
+  output wire [SIR_NCO_W-1:0] cr_off_delta;
   output wire cr_slip_valid;
   output wire [SIR_CAR_W-1:0] cr_slip_car;
   output wire cr_skip_valid;
@@ -175,14 +156,6 @@ module sir_carrier_rec (
   reg [NC-1:0] ctx_valid_q;
   reg [NC*SIR_FREQ_W-1:0] freq_q;
   reg [NC-1:0] lock_q;
-  reg [NC*THETA_W-1:0] corr_delta_q;
-  reg [NC-1:0] corr_slip_q;
-
-  wire block_valid;
-  wire [SIR_CAR_W-1:0] block_car;
-  wire [THETA_W-1:0] block_delta;
-  wire block_slip;
-  wire block_skip;
 
   wire ctx_we;
   wire [SIR_CAR_W-1:0] ctx_wr_car;
@@ -192,28 +165,20 @@ module sir_carrier_rec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_valid_q  <= {NC{1'b0}};
-      freq_q       <= {(NC * SIR_FREQ_W) {1'b0}};
-      lock_q       <= {NC{1'b0}};
-      corr_delta_q <= {(NC * THETA_W) {1'b0}};
-      corr_slip_q  <= {NC{1'b0}};
+      ctx_valid_q <= {NC{1'b0}};
+      freq_q      <= {(NC * SIR_FREQ_W) {1'b0}};
+      lock_q      <= {NC{1'b0}};
     end else begin
       if (ctx_we) begin
         ctx_valid_q[ctx_wr_car] <= 1'b1;
         freq_q[ctx_wr_car*SIR_FREQ_W+:SIR_FREQ_W] <= freq_wr;
         lock_q[ctx_wr_car] <= lock_wr;
       end
-      if (block_valid) begin
-        corr_delta_q[block_car*THETA_W+:THETA_W] <= block_delta;
-        corr_slip_q[block_car] <= block_slip;
-      end
       // a restart wins over every write
       if (rf_restart_valid) begin
         ctx_valid_q[rf_restart_car] <= 1'b0;
         freq_q[rf_restart_car*SIR_FREQ_W+:SIR_FREQ_W] <= {SIR_FREQ_W{1'b0}};
         lock_q[rf_restart_car] <= 1'b0;
-        corr_delta_q[rf_restart_car*THETA_W+:THETA_W] <= {THETA_W{1'b0}};
-        corr_slip_q[rf_restart_car] <= 1'b0;
       end
     end
   end
@@ -284,25 +249,16 @@ module sir_carrier_rec (
   };
   wire [CX_W-1:0] ctx = fresh_s1 ? ctx_default : ctx_rd;
 
-  wire [THETA_W-1:0] cx_theta = ctx[CX_THETA+:THETA_W];
-  wire [FRQ_W-1:0] cx_freq = ctx[CX_FREQ+:FRQ_W];
-  wire signed [ERR_W-1:0] cx_err = ctx[CX_ERR+:ERR_W];
-  wire cx_err_dd = ctx[CX_ERR_DD];
-  wire [1:0] cx_err_mod = ctx[CX_ERR_MOD+:2];
-  wire [1:0] cx_mod = ctx[CX_MOD+:2];
-  wire [1:0] cx_due = ctx[CX_DUE+:2];
-  wire [MET_W-1:0] cx_metric = ctx[CX_METRIC+:MET_W];
-  wire [OFF_CNT_W-1:0] cx_off = ctx[CX_OFF+:OFF_CNT_W];
-
   wire kind_sof = (kind_s1 == SIR_KIND_SOF);
   wire kind_pilot = (kind_s1 == SIR_KIND_PILOT);
   wire kind_hdr = (kind_s1 == SIR_KIND_HDR);
   wire kind_data = (kind_s1 == SIR_KIND_DATA);
-  wire sof_start = kind_sof && (index_s1 == {SIR_INDEX_W{1'b0}});
+  wire block_start_s1 = (index_s1 == {SIR_INDEX_W{1'b0}});
+  wire sof_start_s1 = kind_sof && block_start_s1;
   wire sat_s1 = tag_s1[SIR_TAG_SAT];
   wire load_s1 = tag_s1[SIR_TAG_FIRST] && !discard_s1;
   wire active_s1 = ctx[CX_ACTIVE] || load_s1;
-  wire hold_s1 = (ctx[CX_HOLD] && !sof_start && !load_s1) || discard_s1;
+  wire hold_s1 = (ctx[CX_HOLD] && !sof_start_s1 && !load_s1) || discard_s1;
   wire run_s1 = active_s1 && !hold_s1;
   wire known_s1 = run_s1 && (kind_sof || kind_pilot);
   wire decide_s1 = run_s1 && (kind_hdr || kind_data);
@@ -319,179 +275,185 @@ module sir_carrier_rec (
   wire [2:0] known_point_s1 = {known_bit, sym_parity_s1, 1'b1};
 
   // --------------------------------------------------------------------------
-  // Loop state used for this symbol
+  // Settings of this carrier
   // --------------------------------------------------------------------------
-  wire [THETA_W-1:0] theta_use = load_s1 ? {load_phase_s1, {(THETA_W - SIR_PHASE_W) {1'b0}}} : cx_theta;
-  wire [FRQ_W-1:0] freq_use = load_s1 ? {load_freq_s1, {FRQ_SHIFT{1'b0}}} : cx_freq;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [THETA_W-1:0] theta_round = theta_use + (32'd1 << (THETA_W - 11));
-  // verilator lint_on UNUSEDSIGNAL
-  wire signed [ERR_W-1:0] err_apply = (load_s1 || sat_s1) ? {ERR_W{1'b0}} : cx_err;
-
-  // verilator lint_off UNUSEDSIGNAL
-  wire [SIR_CFG_W-1:0] cfg_s1 = rf_cfg[car_s1*SIR_CFG_W+:SIR_CFG_W];
-  // verilator lint_on UNUSEDSIGNAL
+  wire [3:0] kpa_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_PLL_KPA_LSB+:4];
+  wire [3:0] kia_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_PLL_KIA_LSB+:4];
+  wire [3:0] kpt_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_PLL_KPT_LSB+:4];
+  wire [3:0] kit_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_PLL_KIT_LSB+:4];
+  wire [3:0] foff_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_FOFF_LSB+:4];
+  wire [SCALE_W-1:0] scale_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_SCALE_LSB+:SCALE_W];
   wire track_s1 = (acq_state[car_s1*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_TRACK);
-  wire [3:0] kp_s1 = track_s1 ? cfg_s1[SIR_CFG_PLL_KPT_LSB+:4] : cfg_s1[SIR_CFG_PLL_KPA_LSB+:4];
-  wire [3:0] ki_s1 = track_s1 ? cfg_s1[SIR_CFG_PLL_KIT_LSB+:4] : cfg_s1[SIR_CFG_PLL_KIA_LSB+:4];
-  wire [3:0] foff_s1 = cfg_s1[SIR_CFG_FOFF_LSB+:4];
-  wire [SCALE_W-1:0] scale_s1 = cfg_s1[SIR_CFG_SCALE_LSB+:SCALE_W];
-
-  wire signed [GAIN_W-1:0] err_wide = {{(GAIN_W - ERR_W) {err_apply[ERR_W-1]}}, err_apply};
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [GAIN_W-1:0] dtheta_wide = (err_wide <<< KP_BASE) >>> kp_s1;
-  wire signed [GAIN_W-1:0] dfreq_wide = (err_wide <<< KI_BASE) >>> ki_s1;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // block correction two symbols after the block end
-  wire apply_s1 = (cx_due == DUE_APPLY);
-  wire [THETA_W-1:0] corr_s1 = apply_s1 ? corr_delta_q[car_s1*THETA_W+:THETA_W] : {THETA_W{1'b0}};
-  wire slip_set_s1 = apply_s1 && corr_slip_q[car_s1];
-  wire [1:0] due_next_s1 = block_end_s1 ? DUE_START : ((cx_due != 2'd0) ? cx_due - 2'd1 : 2'd0);
-
-  // offload once every 1024 running symbols
-  wire off_tick_s1 = run_s1 && !sat_s1;
-  wire offload_s1 = off_tick_s1 && rf_steer_en && (cx_off == {OFF_CNT_W{1'b1}});
-
-  // lock metric input from the previous decision
-  wire [ERR_W-1:0] err_mag = cx_err[ERR_W-1] ? -cx_err : cx_err;
-  reg [7:0] norm_s1;
-
-  always @(*) begin
-    case (cx_err_mod)
-      SIR_MOD_8PSK: norm_s1 = NORM_8PSK;
-      SIR_MOD_QPSK: norm_s1 = NORM_QPSK;
-      default:      norm_s1 = NORM_BPSK;
-    endcase
-  end
-
-  wire metric_upd_s1 = cx_err_dd && !sat_s1;
 
   // ==========================================================================
-  // Stage 2
-  // ==========================================================================
-  reg [SIR_CAR_W-1:0] car_s2;
-  reg [THETA_W-1:0] theta_use_s2;
-  reg [FRQ_W-1:0] freq_use_s2;
-  reg [THETA_W-1:0] dtheta_s2;
-  reg [FRQ_W-1:0] dfreq_s2;
-  reg [THETA_W-1:0] corr_s2;
-  reg [3:0] foff_s2;
-  reg offload_s2;
-  // verilator lint_off UNUSEDSIGNAL
-  reg [ERR_W+7:0] metric_in_s2;
-  // verilator lint_on UNUSEDSIGNAL
-  reg [MET_W-1:0] metric_s2;
-  reg metric_upd_s2;
-  reg lock_s2;
-
-  always @(posedge clk) begin
-    car_s2        <= car_s1;
-    theta_use_s2  <= theta_use;
-    freq_use_s2   <= freq_use;
-    dtheta_s2     <= dtheta_wide[THETA_W-1:0];
-    dfreq_s2      <= dfreq_wide[FRQ_W-1:0];
-    corr_s2       <= corr_s1;
-    foff_s2       <= foff_s1;
-    offload_s2    <= offload_s1;
-    metric_in_s2  <= err_mag * norm_s1;
-    metric_s2     <= cx_metric;
-    metric_upd_s2 <= metric_upd_s1;
-    lock_s2       <= ctx[CX_LOCK];
-  end
-
-  wire signed [FRQ_W-1:0] freq_use_signed = freq_use_s2;
-  wire [4:0] off_shift = {1'b0, foff_s2} + FRQ_SHIFT[4:0];
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [FRQ_W-1:0] off_wide = freq_use_signed >>> off_shift;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [ERR_W+2:0] metric_u_wide = metric_in_s2[ERR_W+7:5];
-  wire [MET_W:0] metric_u = (metric_u_wide > 19'd65535) ? 17'd65535 : {1'b0, metric_u_wide[MET_W-1:0]};
-  wire signed [MET_W+1:0] metric_diff = $signed({1'b0, metric_u}) - $signed({2'b00, metric_s2});
-  wire signed [MET_W+1:0] metric_step = metric_diff >>> METRIC_SHIFT;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [MET_W+1:0] metric_sum = {2'b00, metric_s2} + metric_step;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // ==========================================================================
-  // Stage 3
+  // Loop, lock detector, blocks and offload
   // ==========================================================================
   reg valid_s3;
+  reg [SIR_CAR_W-1:0] car_s2;
   reg [SIR_CAR_W-1:0] car_s3;
-  reg [THETA_W-1:0] theta_a_s3;
-  reg [THETA_W-1:0] theta_b_s3;
-  reg [FRQ_W-1:0] freq_a_s3;
-  reg [SIR_FREQ_W-1:0] off_s3;
-  reg offload_s3;
-  reg [MET_W-1:0] metric_next_s3;
-  reg lock_s3;
 
   always @(posedge clk) begin
-    car_s3         <= car_s2;
-    theta_a_s3     <= theta_use_s2 + freq_use_s2;
-    theta_b_s3     <= dtheta_s2 + corr_s2;
-    freq_a_s3      <= freq_use_s2 + dfreq_s2;
-    off_s3         <= offload_s2 ? off_wide[SIR_FREQ_W-1:0] : {SIR_FREQ_W{1'b0}};
-    offload_s3     <= offload_s2;
-    metric_next_s3 <= metric_upd_s2 ? metric_sum[MET_W-1:0] : metric_s2;
-    lock_s3        <= lock_s2;
+    car_s2 <= car_s1;
+    car_s3 <= car_s2;
   end
 
-  wire lock_next_s3 = (metric_next_s3 < LOCK_ON) ? 1'b1 : (metric_next_s3 > LOCK_OFF) ? 1'b0 : lock_s3;
-  wire [THETA_W-1:0] theta_next_s3 = theta_a_s3 + theta_b_s3;
-  wire [FRQ_W-1:0] freq_next_s3 = freq_a_s3 - {off_s3, {FRQ_SHIFT{1'b0}}};
+  wire [3:0] kp_s1;
+  wire [3:0] ki_s1;
+  wire [THETA_W-1:0] corr_s1;
+  wire [TABLE_W-1:0] derotate_phase_s1;
+  wire [SIR_PHASE_W-1:0] phase_use_s1;
+  wire [SIR_FREQ_W-1:0] freq_coarse_s2;
+  wire [SIR_FREQ_W-1:0] off_s3;
+  wire [THETA_W-1:0] theta_next_s3;
+  wire [FRQ_W-1:0] freq_next_s3;
+  wire [MET_W-1:0] metric_next_s3;
+  wire lock_next_s3;
+  wire lost_next_s3;
+  wire [ACC_W-1:0] acc_i_next_s1;
+  wire [ACC_W-1:0] acc_q_next_s1;
+  wire bsat_next_s1;
+  wire [1:0] due_next_s1;
+  wire slip_next_s1;
+  wire [OFF_CNT_W-1:0] off_next_s1;
+  wire [SIR_SMP_W-1:0] z_i_s5;
+  wire [SIR_SMP_W-1:0] z_q_s5;
+  reg [2:0] point_s6;
+  reg [SIR_SMP_W-1:0] z_i_s6;
+  reg [SIR_SMP_W-1:0] z_q_s6;
+  wire [ERR_W-1:0] err_s7;
+  wire [ACC_W-1:0] acc_i_s7;
+  wire [ACC_W-1:0] acc_q_s7;
 
-  // --------------------------------------------------------------------------
-  // Offload to the NCO steering
-  // --------------------------------------------------------------------------
-  reg off_valid_s4;
-  reg [SIR_CAR_W-1:0] off_car_s4;
-  reg [SIR_GEN_W-1:0] off_gen_s4;
-  reg signed [OFF_PROD_W-1:0] off_prod_s4;
-  reg [SIR_GEN_W-1:0] gen_d[2:3];
-  reg [SCALE_W-1:0] scale_d[2:3];
+  // annotation fields, defined with the pipeline below
+  wire ann3_lost;
+  wire ann3_sof_start;
+  wire [2:0] ann5_point;
+  wire ann6_pd;
+  wire ann6_known;
+  wire [ACC_W-1:0] ann6_acc_i;
+  wire [ACC_W-1:0] ann6_acc_q;
+  wire block_valid_s7;
+  wire [SIR_CAR_W-1:0] car_s7;
+  wire [1:0] ann7_mod_next;
+  wire ann7_bsat;
 
-  always @(posedge clk) begin
-    gen_d[2] <= tag_s1[SIR_TAG_GEN_LSB+:SIR_GEN_W];
-    gen_d[3] <= gen_d[2];
-    scale_d[2] <= scale_s1;
-    scale_d[3] <= scale_d[2];
-    off_car_s4 <= car_s3;
-    off_gen_s4 <= gen_d[3];
-    off_prod_s4 <= $signed(off_s3) * $signed({1'b0, scale_d[3]});
-  end
+  sir_cr_loop u_loop (
+      .clk              (clk),
+      .load_s1          (load_s1),
+      .load_phase_s1    (load_phase_s1),
+      .load_freq_s1     (load_freq_s1),
+      .theta_s1         (ctx[CX_THETA+:THETA_W]),
+      .freq_s1          (ctx[CX_FREQ+:FRQ_W]),
+      .err_s1           (ctx[CX_ERR+:ERR_W]),
+      .sat_s1           (sat_s1),
+      .kp_s1            (kp_s1),
+      .ki_s1            (ki_s1),
+      .corr_s1          (corr_s1),
+      .derotate_phase_s1(derotate_phase_s1),
+      .phase_use_s1     (phase_use_s1),
+      .freq_coarse_s2   (freq_coarse_s2),
+      .off_s3           (off_s3),
+      .theta_next_s3    (theta_next_s3),
+      .freq_next_s3     (freq_next_s3),
+      .z_i_s6           (z_i_s6),
+      .z_q_s6           (z_q_s6),
+      .point_s6         (point_s6),
+      .pd_s6            (ann6_pd),
+      .err_s7           (err_s7)
+  );
 
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [OFF_PROD_W-1:0] off_delta_wide = off_prod_s4 >>> SCALE_FRAC;
-  // verilator lint_on UNUSEDSIGNAL
+  sir_cr_lock u_lock (
+      .clk           (clk),
+      .track_s1      (track_s1),
+      .kpa_s1        (kpa_s1),
+      .kia_s1        (kia_s1),
+      .kpt_s1        (kpt_s1),
+      .kit_s1        (kit_s1),
+      .kp_s1         (kp_s1),
+      .ki_s1         (ki_s1),
+      .err_s1        (ctx[CX_ERR+:ERR_W]),
+      .err_dd_s1     (ctx[CX_ERR_DD]),
+      .err_mod_s1    (ctx[CX_ERR_MOD+:2]),
+      .sat_s1        (sat_s1),
+      .metric_s1     (ctx[CX_METRIC+:MET_W]),
+      .lock_s1       (ctx[CX_LOCK]),
+      .lost_s3       (ann3_lost),
+      .sof_start_s3  (ann3_sof_start),
+      .metric_next_s3(metric_next_s3),
+      .lock_next_s3  (lock_next_s3),
+      .lost_next_s3  (lost_next_s3)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      off_valid_s4 <= 1'b0;
-      cr_off_valid <= 1'b0;
-    end else begin
-      off_valid_s4 <= valid_s3 && offload_s3 && !kill(car_s3);
-      cr_off_valid <= off_valid_s4 && !kill(off_car_s4);
-    end
-  end
+  sir_cr_blend u_blend (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .car_s1          (car_s1),
+      .known_s1        (known_s1),
+      .block_start_s1  (block_start_s1),
+      .sof_start_s1    (sof_start_s1),
+      .block_end_s1    (block_end_s1),
+      .sat_s1          (sat_s1),
+      .acc_i_s1        (ctx[CX_ACC_I+:ACC_W]),
+      .acc_q_s1        (ctx[CX_ACC_Q+:ACC_W]),
+      .bsat_s1         (ctx[CX_BSAT]),
+      .due_s1          (ctx[CX_DUE+:2]),
+      .slip_s1         (ctx[CX_SLIP]),
+      .acc_i_next_s1   (acc_i_next_s1),
+      .acc_q_next_s1   (acc_q_next_s1),
+      .bsat_next_s1    (bsat_next_s1),
+      .due_next_s1     (due_next_s1),
+      .slip_next_s1    (slip_next_s1),
+      .corr_s1         (corr_s1),
+      .z_i_s5          (z_i_s5),
+      .z_q_s5          (z_q_s5),
+      .point_s5        (ann5_point),
+      .known_s6        (ann6_known),
+      .acc_i_s6        (ann6_acc_i),
+      .acc_q_s6        (ann6_acc_q),
+      .acc_i_s7        (acc_i_s7),
+      .acc_q_s7        (acc_q_s7),
+      .block_valid_s7  (block_valid_s7),
+      .car_s7          (car_s7),
+      .mod_s7          (ann7_mod_next),
+      .bsat_s7         (ann7_bsat),
+      .cr_slip_valid   (cr_slip_valid),
+      .cr_slip_car     (cr_slip_car),
+      .cr_skip_valid   (cr_skip_valid),
+      .cr_skip_car     (cr_skip_car)
+  );
 
-  always @(posedge clk) begin
-    cr_off_car   <= off_car_s4;
-    cr_off_gen   <= off_gen_s4;
-    cr_off_delta <= off_delta_wide[SIR_NCO_W-1:0];
-  end
+  sir_cr_offload u_offload (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .rf_steer_en     (rf_steer_en),
+      .run_s1          (run_s1),
+      .sat_s1          (sat_s1),
+      .gen_s1          (tag_s1[SIR_TAG_GEN_LSB+:SIR_GEN_W]),
+      .count_s1        (ctx[CX_OFF+:OFF_CNT_W]),
+      .foff_s1         (foff_s1),
+      .scale_s1        (scale_s1),
+      .count_next_s1   (off_next_s1),
+      .freq_coarse_s2  (freq_coarse_s2),
+      .valid_s3        (valid_s3),
+      .car_s3          (car_s3),
+      .off_s3          (off_s3),
+      .cr_off_valid    (cr_off_valid),
+      .cr_off_car      (cr_off_car),
+      .cr_off_gen      (cr_off_gen),
+      .cr_off_delta    (cr_off_delta)
+  );
 
   // ==========================================================================
   // Derotation, z = y * exp(-j*theta)
   // ==========================================================================
-  wire [SIR_SMP_W-1:0] z_i_s5;
-  wire [SIR_SMP_W-1:0] z_q_s5;
-
   // the table outputs are used only by the equalizer
-  // verilator lint_off PINCONNECTEMPTY
   sir_cr_derotate u_derotate (
       .clk  (clk),
-      .phase(theta_round[THETA_W-1-:10]),
+      .phase(derotate_phase_s1),
       .in_i (y_i_s1),
       .in_q (y_q_s1),
       .cos_q(),
@@ -499,7 +461,6 @@ module sir_carrier_rec (
       .out_i(z_i_s5),
       .out_q(z_q_s5)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // ==========================================================================
   // Pipeline of the symbol annotations, stages 2 to 7
@@ -532,26 +493,20 @@ module sir_carrier_rec (
   localparam integer A_SOF_START = A_BLOCK_END + 1;
   localparam integer A_W = A_SOF_START + 1;
 
-  wire block_restart_s1 = (index_s1 == {SIR_INDEX_W{1'b0}});
-  wire [SIR_PHASE_W-1:0] fb_phase_s1 = theta_use[THETA_W-1-:SIR_PHASE_W] +
+  wire [SIR_PHASE_W-1:0] fb_phase_s1 = phase_use_s1 +
       (((sym_mod_s1 == SIR_MOD_BPSK) && sym_parity_s1) ? QUARTER : {SIR_PHASE_W{1'b0}});
-  wire [ACC_W-1:0] acc_i_base = block_restart_s1 ? {ACC_W{1'b0}} : ctx[CX_ACC_I+:ACC_W];
-  wire [ACC_W-1:0] acc_q_base = block_restart_s1 ? {ACC_W{1'b0}} : ctx[CX_ACC_Q+:ACC_W];
-  wire bsat_next_s1 = known_s1 ? ((ctx[CX_BSAT] && !block_restart_s1) || sat_s1) : ctx[CX_BSAT];
-  wire slip_next_s1 = (ctx[CX_SLIP] && !sof_start) || slip_set_s1;
-  wire [OFF_CNT_W-1:0] off_next_s1 = off_tick_s1 ? cx_off + 1'b1 : cx_off;
 
   wire [A_W-1:0] ann_s1 = {
-    sof_start,
+    sof_start_s1,
     block_end_s1,
     off_next_s1,
     slip_next_s1,
     ctx[CX_LOST],
     due_next_s1,
     bsat_next_s1,
-    known_s1 ? acc_q_base : ctx[CX_ACC_Q+:ACC_W],
-    known_s1 ? acc_i_base : ctx[CX_ACC_I+:ACC_W],
-    load_s1 ? mod_s1 : cx_mod,
+    acc_q_next_s1,
+    acc_i_next_s1,
+    load_s1 ? mod_s1 : ctx[CX_MOD+:2],
     hold_s1,
     active_s1,
     fb_phase_s1,
@@ -608,7 +563,7 @@ module sir_carrier_rec (
     freq_d[4]   <= freq_next_s3;
     metric_d[4] <= metric_next_s3;
     lock_d[4]   <= lock_next_s3;
-    lost_d[4]   <= (ann_d[3][A_LOST] && !ann_d[3][A_SOF_START]) || (lock_s3 && !lock_next_s3);
+    lost_d[4]   <= lost_next_s3;
     for (j = 5; j <= 7; j = j + 1) begin
       car_d[j]    <= car_d[j-1];
       theta_d[j]  <= theta_d[j-1];
@@ -623,12 +578,16 @@ module sir_carrier_rec (
     valid_s3 = valid_d[3];
   end
 
+  assign ann3_lost = ann_d[3][A_LOST];
+  assign ann3_sof_start = ann_d[3][A_SOF_START];
 
   // ==========================================================================
   // Stage 5, decision and output
   // ==========================================================================
   wire [A_W-1:0] ann_s5 = ann_d[5];
   wire [2:0] point_dd_s5;
+
+  assign ann5_point = ann_s5[A_POINT+:3];
 
   sir_cr_slicer u_slicer (
       .z_i   (z_i_s5),
@@ -638,53 +597,10 @@ module sir_carrier_rec (
       .point (point_dd_s5)
   );
 
-  wire signed [SIR_SMP_W:0] z_sum = $signed(
-      {z_i_s5[SIR_SMP_W-1], z_i_s5}
-  ) + $signed(
-      {z_q_s5[SIR_SMP_W-1], z_q_s5}
-  );
-  wire signed [SIR_SMP_W:0] z_diff = $signed(
-      {z_q_s5[SIR_SMP_W-1], z_q_s5}
-  ) - $signed(
-      {z_i_s5[SIR_SMP_W-1], z_i_s5}
-  );
-  reg signed [SIR_SMP_W:0] known_i_s5;
-  reg signed [SIR_SMP_W:0] known_q_s5;
-
-  // sqrt(2) * z * conj(p) for the known point p
-  always @(*) begin
-    case (ann_s5[A_POINT+:3])
-      3'd1: begin
-        known_i_s5 = z_sum;
-        known_q_s5 = z_diff;
-      end
-      3'd3: begin
-        known_i_s5 = z_diff;
-        known_q_s5 = -z_sum;
-      end
-      3'd5: begin
-        known_i_s5 = -z_sum;
-        known_q_s5 = -z_diff;
-      end
-      default: begin
-        known_i_s5 = -z_diff;
-        known_q_s5 = z_sum;
-      end
-    endcase
-  end
-
-  reg [2:0] point_s6;
-  reg [SIR_SMP_W-1:0] z_i_s6;
-  reg [SIR_SMP_W-1:0] z_q_s6;
-  reg signed [SIR_SMP_W:0] known_i_s6;
-  reg signed [SIR_SMP_W:0] known_q_s6;
-
   always @(posedge clk) begin
-    point_s6   <= point_dd_s5;
-    z_i_s6     <= z_i_s5;
-    z_q_s6     <= z_q_s5;
-    known_i_s6 <= known_i_s5;
-    known_q_s6 <= known_q_s5;
+    point_s6 <= point_dd_s5;
+    z_i_s6   <= z_i_s5;
+    z_q_s6   <= z_q_s5;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -718,36 +634,11 @@ module sir_carrier_rec (
   // Stage 6, phase detector and block sum
   // ==========================================================================
   wire [A_W-1:0] ann_s6 = ann_d[6];
-  // verilator lint_off UNUSEDSIGNAL
-  wire [SIR_SMP_W+1:0] rot_i_s6;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [SIR_SMP_W+1:0] rot_q_s6;
 
-  sir_cr_rotate #(
-      .DATA_W(SIR_SMP_W)
-  ) u_rotate (
-      .in_i (z_i_s6),
-      .in_q (z_q_s6),
-      .point(point_s6),
-      .out_i(rot_i_s6),
-      .out_q(rot_q_s6)
-  );
-
-  wire [ERR_W-1:0] pd_err_s6 = sat16({{(Z_W - SIR_SMP_W - 2) {rot_q_s6[SIR_SMP_W+1]}}, rot_q_s6});
-
-  reg  [ERR_W-1:0] err_s7;
-  reg  [ACC_W-1:0] acc_i_s7;
-  reg  [ACC_W-1:0] acc_q_s7;
-
-  always @(posedge clk) begin
-    err_s7 <= ann_s6[A_PD] ? pd_err_s6 : {ERR_W{1'b0}};
-    acc_i_s7 <= ann_s6[A_ACC_I+:ACC_W] +
-        (ann_s6[A_KNOWN] ? {{(ACC_W - SIR_SMP_W - 1) {known_i_s6[SIR_SMP_W]}}, known_i_s6} :
-                           {ACC_W{1'b0}});
-    acc_q_s7 <= ann_s6[A_ACC_Q+:ACC_W] +
-        (ann_s6[A_KNOWN] ? {{(ACC_W - SIR_SMP_W - 1) {known_q_s6[SIR_SMP_W]}}, known_q_s6} :
-                           {ACC_W{1'b0}});
-  end
+  assign ann6_pd    = ann_s6[A_PD];
+  assign ann6_known = ann_s6[A_KNOWN];
+  assign ann6_acc_i = ann_s6[A_ACC_I+:ACC_W];
+  assign ann6_acc_q = ann_s6[A_ACC_Q+:ACC_W];
 
   // ==========================================================================
   // Stage 7, write-back
@@ -778,46 +669,9 @@ module sir_carrier_rec (
     theta_d[7]
   };
 
-  // --------------------------------------------------------------------------
-  // Block estimate, applied two symbols later
-  // --------------------------------------------------------------------------
-  sir_cr_block u_block (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rf_restart_valid(rf_restart_valid),
-      .rf_restart_car  (rf_restart_car),
-      .in_valid        (ctx_we && ann_s7[A_BLOCK_END]),
-      .in_car          (car_d[7]),
-      .in_acc_i        (acc_i_s7),
-      .in_acc_q        (acc_q_s7),
-      .in_mod          (ann_s7[A_MOD_NEXT+:2]),
-      .in_sat          (ann_s7[A_BSAT]),
-      .out_valid       (block_valid),
-      .out_car         (block_car),
-      .out_delta       (block_delta),
-      .out_slip        (block_slip),
-      .out_skip        (block_skip)
-  );
-
-  assign cr_slip_valid = block_valid && block_slip;
-  assign cr_slip_car   = block_car;
-  assign cr_skip_valid = block_valid && block_skip;
-  assign cr_skip_car   = block_car;
-
-  // --------------------------------------------------------------------------
-  // Saturation to 16 bits
-  // --------------------------------------------------------------------------
-  function automatic [SIR_SMP_W-1:0] sat16;
-    input signed [Z_W-1:0] value;
-    begin
-      if (value > 32767) begin
-        sat16 = 16'h7fff;
-      end else if (value < -32768) begin
-        sat16 = 16'h8000;
-      end else begin
-        sat16 = value[SIR_SMP_W-1:0];
-      end
-    end
-  endfunction
+  assign block_valid_s7 = ctx_we && ann_s7[A_BLOCK_END];
+  assign car_s7 = car_d[7];
+  assign ann7_mod_next = ann_s7[A_MOD_NEXT+:2];
+  assign ann7_bsat = ann_s7[A_BSAT];
 
 endmodule

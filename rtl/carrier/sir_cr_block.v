@@ -20,9 +20,7 @@ module sir_cr_block (
     out_skip
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer ACC_W = 24;
   localparam integer ROT_W = ACC_W + 2;
@@ -32,7 +30,6 @@ module sir_cr_block (
   localparam integer TAN_W = 9;
   localparam integer BLEND_W = 12;
   localparam integer CMP_W = ROT_W + TAN_W;
-  localparam integer BLEND_PROD_W = ROT_W + BLEND_W;
   localparam integer SLIP_LSB = THETA_W - 3;  // one eighth of a cycle
   // tan(pi/(2M)) * 256 for M = 2, 4, 8
   localparam [TAN_W-1:0] TAN_BPSK = 9'd256;
@@ -171,9 +168,10 @@ module sir_cr_block (
   wire [CMP_W-1:0] res_scaled = {{(TAN_W - 8) {1'b0}}, res_mag, 8'd0};
   wire signed [CMP_W-1:0] bound = rot_i_s3 * $signed({1'b0, tan_s3});
   wire near = !rot_i_s3[ROT_W-1] && ($signed(res_scaled) <= bound);
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [BLEND_PROD_W-1:0] blend = rot_q_s3 * $signed({1'b0, BLEND_GAIN});
-  // verilator lint_on UNUSEDSIGNAL
+  // the blend wraps modulo one cycle, so only the phase width is formed
+  wire signed [THETA_W-1:0] blend_q = {{(THETA_W - ROT_W) {rot_q_s3[ROT_W-1]}}, rot_q_s3};
+  wire signed [THETA_W-1:0] blend_gain = {{(THETA_W - BLEND_W) {1'b0}}, BLEND_GAIN};
+  wire [THETA_W-1:0] blend = blend_q * blend_gain;
 
   reg valid_s4;
   reg [SIR_CAR_W-1:0] car_s4;
@@ -193,7 +191,7 @@ module sir_cr_block (
   always @(posedge clk) begin
     car_s4   <= car_s3;
     point_s4 <= point_s3;
-    blend_s4 <= blend[THETA_W-1:0];
+    blend_s4 <= blend;
     near_s4  <= near;
     sat_s4   <= sat_s3;
   end

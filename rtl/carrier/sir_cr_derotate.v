@@ -54,7 +54,6 @@ module sir_cr_derotate (
   // --------------------------------------------------------------------------
   // Sum, round and saturate
   // --------------------------------------------------------------------------
-  // verilator lint_off UNUSEDSIGNAL
   wire signed [Z_W-1:0] z_i = ($signed(
       {p_ic[PROD_W-1], p_ic}
   ) + $signed(
@@ -65,7 +64,6 @@ module sir_cr_derotate (
   ) - $signed(
       {p_is[PROD_W-1], p_is}
   ) + (1 <<< (CS_FRAC - 1))) >>> CS_FRAC;
-  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     out_i <= sat16(z_i);

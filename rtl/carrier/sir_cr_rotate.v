@@ -22,10 +22,8 @@ module sir_cr_rotate #(
   wire signed [WIDE_W-1:0] sum = a_i + a_q;
   wire signed [WIDE_W-1:0] diff = a_q - a_i;
   // the low product bits are the dropped fraction
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PROD_W-1:0] sum_prod = sum * $signed({1'b0, INV_SQRT2});
   wire signed [PROD_W-1:0] diff_prod = diff * $signed({1'b0, INV_SQRT2});
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [WIDE_W-1:0] sum_s = sum_prod[PROD_W-1:8];
   wire signed [WIDE_W-1:0] diff_s = diff_prod[PROD_W-1:8];
 

@@ -10,9 +10,7 @@ module sir_cr_slicer (
     output reg  [ 2:0] point
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "sir_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // tan(pi/8) is 106/256
   localparam integer TAN_W = 8;

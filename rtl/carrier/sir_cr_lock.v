@@ -1,0 +1,121 @@
+// ============================================================================
+// sir_cr_lock.v : carrier lock detector and loop gear select
+// ============================================================================
+
+module sir_cr_lock (
+    clk,
+    track_s1,
+    kpa_s1,
+    kia_s1,
+    kpt_s1,
+    kit_s1,
+    kp_s1,
+    ki_s1,
+    err_s1,
+    err_dd_s1,
+    err_mod_s1,
+    sat_s1,
+    metric_s1,
+    lock_s1,
+    lost_s3,
+    sof_start_s3,
+    metric_next_s3,
+    lock_next_s3,
+    lost_next_s3
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer ERR_W = 16;
+  localparam integer MET_W = 16;
+  localparam integer NORM_W = 8;
+  localparam integer MET_IN_W = ERR_W + NORM_W;
+  localparam integer NORM_SHIFT = 5;
+  localparam integer METRIC_SHIFT = 7;
+
+  // metric is 4096 when the decisions are random
+  localparam [MET_W-1:0] LOCK_ON = 16'd3277;
+  localparam [MET_W-1:0] LOCK_OFF = 16'd3686;
+  localparam [MET_W-1:0] METRIC_MAX = 16'hffff;
+  localparam [NORM_W-1:0] NORM_BPSK = 8'd50;
+  localparam [NORM_W-1:0] NORM_QPSK = 8'd86;
+  localparam [NORM_W-1:0] NORM_8PSK = 8'd164;
+
+  input wire clk;
+  input wire track_s1;
+  input wire [3:0] kpa_s1;
+  input wire [3:0] kia_s1;
+  input wire [3:0] kpt_s1;
+  input wire [3:0] kit_s1;
+  output wire [3:0] kp_s1;
+  output wire [3:0] ki_s1;
+  input wire [ERR_W-1:0] err_s1;
+  input wire err_dd_s1;
+  input wire [1:0] err_mod_s1;
+  input wire sat_s1;
+  input wire [MET_W-1:0] metric_s1;
+  input wire lock_s1;
+  input wire lost_s3;
+  input wire sof_start_s3;
+  output reg [MET_W-1:0] metric_next_s3;
+  output wire lock_next_s3;
+  output wire lost_next_s3;
+
+  // --------------------------------------------------------------------------
+  // Gears
+  // --------------------------------------------------------------------------
+  assign kp_s1 = track_s1 ? kpt_s1 : kpa_s1;
+  assign ki_s1 = track_s1 ? kit_s1 : kia_s1;
+
+  // --------------------------------------------------------------------------
+  // Detector input from the previous decision
+  // --------------------------------------------------------------------------
+  wire [ERR_W-1:0] err_mag = err_s1[ERR_W-1] ? -err_s1 : err_s1;
+  reg [NORM_W-1:0] norm_s1;
+
+  always @(*) begin
+    case (err_mod_s1)
+      SIR_MOD_8PSK: norm_s1 = NORM_8PSK;
+      SIR_MOD_QPSK: norm_s1 = NORM_QPSK;
+      default:      norm_s1 = NORM_BPSK;
+    endcase
+  end
+
+  reg [MET_IN_W-1:0] metric_in_s2;
+  reg [MET_W-1:0] metric_s2;
+  reg metric_upd_s2;
+  reg lock_s2;
+
+  always @(posedge clk) begin
+    metric_in_s2  <= err_mag * norm_s1;
+    metric_s2     <= metric_s1;
+    metric_upd_s2 <= err_dd_s1 && !sat_s1;
+    lock_s2       <= lock_s1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Smoothing, L = L + ((u - L) >> 7)
+  // --------------------------------------------------------------------------
+  wire [MET_IN_W-NORM_SHIFT-1:0] metric_u_wide = metric_in_s2[MET_IN_W-1:NORM_SHIFT];
+  wire metric_u_big = (metric_u_wide[MET_IN_W-NORM_SHIFT-1:MET_W] != 0);
+  wire [MET_W-1:0] metric_u = metric_u_big ? METRIC_MAX : metric_u_wide[MET_W-1:0];
+  wire signed [MET_W+1:0] metric_diff = $signed({2'b00, metric_u}) - $signed({2'b00, metric_s2});
+  wire signed [MET_W-METRIC_SHIFT+1:0] metric_step = metric_diff[MET_W+1:METRIC_SHIFT];
+
+  // the smoothed value stays within 0 to 65535, so 16 bits carry the sum
+  wire [MET_W-1:0] metric_sum = metric_s2 + {{(METRIC_SHIFT - 2) {metric_step[MET_W-METRIC_SHIFT+1]}}, metric_step};
+
+  reg lock_s3;
+
+  always @(posedge clk) begin
+    metric_next_s3 <= metric_upd_s2 ? metric_sum : metric_s2;
+    lock_s3        <= lock_s2;
+  end
+
+  // --------------------------------------------------------------------------
+  // Hysteresis and lost flag
+  // --------------------------------------------------------------------------
+  assign lock_next_s3 = (metric_next_s3 < LOCK_ON) ? 1'b1 : (metric_next_s3 > LOCK_OFF) ? 1'b0 : lock_s3;
+  assign lost_next_s3 = (lost_s3 && !sof_start_s3) || (lock_s3 && !lock_next_s3);
+
+endmodule
