@@ -16,3 +16,23 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_lock.v" -match "*'metric_
 // fraction bits dropped by the 181/256 scaling of odd rotations
 lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_rotate.v" -match "*'sum_prod'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_rotate.v" -match "*'diff_prod'*"
+
+// ----------------------------------------------------------------------------
+// Equalizer and demapper
+// ----------------------------------------------------------------------------
+// the acquisition state reaches every back-end unit, the equalizer does not use it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'acq_state'*"
+// the record store needs the carrier, generation and sequence of the tag, not its flags
+lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'cr_fb_tag'*"
+// fraction bits dropped by rounding the filter sum and the record phase
+lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_eq_fir.v" -match "*'re_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_eq_fir.v" -match "*'im_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_eq_error.v" -match "*'phase'*"
+// the shifted noise-variance step repeats its sign in the top bit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/sir_demapper.v" -match "*'nv_step'*"
+// fraction bits dropped by the LLR scale product and the Newton step
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/sir_demapper.v" -match "*'scale_s17'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/sir_demapper_recip.v" -match "*'twice_c'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/sir_demapper_recip.v" -match "*'newton_s5'*"
+// the metric magnitude is below 2^25 and loses its nine fraction bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/sir_demapper_metric.v" -match "*'a'*"

@@ -400,9 +400,7 @@ module sir_demapper (
   wire [SIR_NV_W-1:0] nv_src = use_hdr ? hnv_q[car_s10] : x_s10;
   wire signed [NV_DIF_W-1:0] nv_dif = {1'b0, nv_src} - {1'b0, nv_cur};
   // bit 16 of the step only repeats its sign
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [NV_DIF_W-1:0] nv_step = use_hdr ? (nv_dif >>> HDR_SHIFT) : (nv_dif >>> SYM_SHIFT);
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SIR_NV_W-1:0] nv_new = nv_cur + nv_step[SIR_NV_W-1:0];
   wire [SIR_NV_W-1:0] nv_after = (use_hdr || use_sym) ? nv_new : nv_cur;
 
@@ -511,9 +509,7 @@ module sir_demapper (
   // ==========================================================================
   wire [GAIN_W-1:0] gain_s16 = rf_cfg[car_s16*SIR_CFG_W+SIR_CFG_DGAIN_LSB+:GAIN_W];
 
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [SCALE_W-1:0] scale_s17;  // low byte dropped
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [EXPO_W-1:0] expo_s17;
 
   always @(posedge clk) begin

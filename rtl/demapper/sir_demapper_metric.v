@@ -205,9 +205,7 @@ module sir_demapper_metric (
   // |d| is below 2^25, and bits 8 to 0 are dropped
   function automatic [MAG_W-1:0] magnitude;
     input signed [PROJ_W-1:0] d;
-    // verilator lint_off UNUSEDSIGNAL
     reg [PROJ_W-1:0] a;
-    // verilator lint_on UNUSEDSIGNAL
     begin
       a         = d[PROJ_W-1] ? -d : d;
       magnitude = a[MAG_SH+:MAG_W];

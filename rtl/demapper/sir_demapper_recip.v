@@ -86,9 +86,7 @@ module sir_demapper_recip (
   // ==========================================================================
   // m * y0 stays within 2% of 2^27, so 2^28 minus it is taken modulo 2^28
   // and t always fits 16 bits.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PROD_W-1:0] twice_c = {PROD_W{1'b0}} - prod_s3;  // low 12 bits dropped
-  /* verilator lint_on UNUSEDSIGNAL */
   reg  [STEP_W-1:0] corr_s4;
   reg  [EXPO_W-1:0] expo_s4;
   reg  [SEED_W-1:0] seed_s4;
@@ -102,9 +100,7 @@ module sir_demapper_recip (
   // ==========================================================================
   // Stage 5: y0 * t
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [PROD_W-1:0] newton_s5;  // low 12 bits dropped
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [EXPO_W-1:0] expo_s5;
 
   always @(posedge clk) begin

@@ -21,7 +21,6 @@ module sir_eq_error (
   localparam signed [RAD_W-1:0] MODULUS = 17'sd4096;
   localparam signed [RAD_W-1:0] RAD_MIN = -17'sd32768;
   localparam signed [SQ_W:0] RAD_LIMIT = 33'sd36864;  // 4096 + 32768
-  localparam [15:0] PHASE_HALF_LSB = 16'd32;
 
   // --------------------------------------------------------------------------
   // Delay line of the old output and the mode
@@ -67,10 +66,8 @@ module sir_eq_error (
 
   // power is at 2^12 per unit after the shift
   wire signed [SQ_W:0] power_unit = power_s3 >>> SYM_FRAC;
-  // radial_wide is used only below the clip limit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SQ_W:0] radial_wide = {{(SQ_W + 1 - RAD_W) {MODULUS[RAD_W-1]}}, MODULUS} - power_unit;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // the difference is used only below the clip limit, where it fits RAD_W bits
+  wire signed [RAD_W-1:0] radial_low = MODULUS - power_unit[RAD_W-1:0];
   wire signed [CMA_W-1:0] cma_i_round = (cma_i_s5 + (1 <<< (SYM_FRAC - 1))) >>> SYM_FRAC;
   wire signed [CMA_W-1:0] cma_q_round = (cma_q_s5 + (1 <<< (SYM_FRAC - 1))) >>> SYM_FRAC;
 
@@ -78,7 +75,7 @@ module sir_eq_error (
     sq_i_s2   <= y_i * y_i;
     sq_q_s2   <= y_q * y_q;
     power_s3  <= $signed({sq_i_s2[SQ_W-1], sq_i_s2}) + $signed({sq_q_s2[SQ_W-1], sq_q_s2});
-    radial_s4 <= (power_unit > RAD_LIMIT) ? RAD_MIN : radial_wide[RAD_W-1:0];
+    radial_s4 <= (power_unit > RAD_LIMIT) ? RAD_MIN : radial_low;
     cma_i_s5  <= y_i_d[4] * radial_s4;
     cma_q_s5  <= y_q_d[4] * radial_s4;
     cma_i_s6  <= sat16(cma_i_round);
@@ -91,9 +88,7 @@ module sir_eq_error (
   // Decision directed, e = d * exp(j*phi) - y
   // ==========================================================================
   // ten phase bits address the table
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] phase_round = phase + PHASE_HALF_LSB;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9:0] phase_round = phase[15:6] + {9'd0, phase[5]};
   wire [CS_W-1:0] cos_s3;
   wire [CS_W-1:0] sin_s3;
   wire [SMP_W-1:0] z_i_s5;
@@ -102,7 +97,7 @@ module sir_eq_error (
   // derotate, z = y * exp(-j*phi)
   sir_cr_derotate u_derotate (
       .clk  (clk),
-      .phase(phase_round[15:6]),
+      .phase(phase_round),
       .in_i (y_old[SMP_W-1:0]),
       .in_q (y_old[2*SMP_W-1:SMP_W]),
       .cos_q(cos_s3),

@@ -89,10 +89,8 @@ module sir_eq_fir (
   // Final sum, round and saturate
   // --------------------------------------------------------------------------
   // rounding drops the fraction bits
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] re_sum = first_re + pair_re[0] + pair_re[1] + ROUND_HALF;
   wire signed [SUM_W-1:0] im_sum = first_im + pair_im[0] + pair_im[1] + ROUND_HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [SUM_W-COEF_FRAC-1:0] re_round = re_sum[SUM_W-1:COEF_FRAC];
   wire signed [SUM_W-COEF_FRAC-1:0] im_round = im_sum[SUM_W-1:COEF_FRAC];
 

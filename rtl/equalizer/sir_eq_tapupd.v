@@ -118,12 +118,10 @@ module sir_eq_tapupd (
       // step shift and clip, the clipped values fit in UPD_W bits
       wire signed [GRAD_W-1:0] step_i = grad_i_s3 >>> shift_s3;
       wire signed [GRAD_W-1:0] step_q = grad_q_s3 >>> shift_s3;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [GRAD_W-1:0] clip_i = (step_i > STEP_MAX) ? STEP_MAX :
-          (step_i < STEP_MIN) ? STEP_MIN : step_i;
-      wire signed [GRAD_W-1:0] clip_q = (step_q > STEP_MAX) ? STEP_MAX :
-          (step_q < STEP_MIN) ? STEP_MIN : step_q;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [UPD_W-1:0] clip_i = (step_i > STEP_MAX) ? STEP_MAX[UPD_W-1:0] :
+          (step_i < STEP_MIN) ? STEP_MIN[UPD_W-1:0] : step_i[UPD_W-1:0];
+      wire signed [UPD_W-1:0] clip_q = (step_q > STEP_MAX) ? STEP_MAX[UPD_W-1:0] :
+          (step_q < STEP_MIN) ? STEP_MIN[UPD_W-1:0] : step_q[UPD_W-1:0];
 
       reg signed [UPD_W-1:0] step_i_s4;
       reg signed [UPD_W-1:0] step_q_s4;
@@ -133,8 +131,8 @@ module sir_eq_tapupd (
       reg signed [TAP_W-1:0] w_q_s4;
 
       always @(posedge clk) begin
-        step_i_s4 <= clip_i[UPD_W-1:0];
-        step_q_s4 <= clip_q[UPD_W-1:0];
+        step_i_s4 <= clip_i;
+        step_q_s4 <= clip_q;
         leak_i_s4 <= leak_i_s3;
         leak_q_s4 <= leak_q_s3;
         w_i_s4    <= w_i_s3;

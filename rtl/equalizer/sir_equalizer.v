@@ -27,9 +27,7 @@ module sir_equalizer (
     eq_q
 );
 
-  // verilator lint_off UNUSEDPARAM
   `include "sir_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer NC = SIR_NCAR;
   localparam integer NTAP = 8;
@@ -69,11 +67,9 @@ module sir_equalizer (
 
   input wire clk;
   input wire rst_n;
-  // verilator lint_off UNUSEDSIGNAL
   input wire [NC*SIR_CFG_W-1:0] rf_cfg;
   input wire [NC*SIR_ACQ_W-1:0] acq_state;
   input wire [SIR_TAG_W-1:0] cr_fb_tag;
-  // verilator lint_on UNUSEDSIGNAL
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
@@ -302,12 +298,11 @@ module sir_equalizer (
   // --------------------------------------------------------------------------
   // Step sizes
   // --------------------------------------------------------------------------
-  // verilator lint_off UNUSEDSIGNAL
-  wire [SIR_CFG_W-1:0] cfg_s1 = rf_cfg[car_s1*SIR_CFG_W+:SIR_CFG_W];
-  // verilator lint_on UNUSEDSIGNAL
   wire pending_dd_s1 = errw_s1[ERRW_DD];
-  wire [3:0] step_s1 = pending_dd_s1 ? cfg_s1[SIR_CFG_EQ_LMS_LSB+:4] : cfg_s1[SIR_CFG_EQ_CMA_LSB+:4];
-  wire [3:0] leak_s1 = cfg_s1[SIR_CFG_EQ_LEAK_LSB+:4];
+  wire [3:0] lms_step_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_LMS_LSB+:4];
+  wire [3:0] cma_step_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4];
+  wire [3:0] step_s1 = pending_dd_s1 ? lms_step_s1 : cma_step_s1;
+  wire [3:0] leak_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4];
   wire update_s1 = emit_s1 && (sat_hist_s1 == {NPAIR{1'b0}}) && !in_sat_s1;
 
   // ==========================================================================
