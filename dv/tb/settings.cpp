@@ -60,7 +60,7 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   s.tim_kp = 7;
   s.tim_ki = 14;
   s.eq_cma = 7;
-  s.eq_lms = 7;
+  s.eq_lms = 9;
   s.eq_leak = 12;
   s.pll_kpa = 7;
   s.pll_kia = 8;
