@@ -142,6 +142,10 @@ where ``step`` is ``EQ_CMA`` for a CMA error and ``EQ_LMS`` for an LMS error,
 ``EQ_LEAK`` is 0. The step size is thus 2^-step in natural units. Leakage
 applies at every update, with or without an error.
 
+The LMS step sets the excess error of decision-directed operation, which
+dominates the 8PSK implementation loss at large steps. The tests therefore
+use ``EQ_LMS`` 9 (Carrier Recovery, section 11).
+
 An input pair makes no update when it produces no output, or when the sat
 tag is set on any pair from s-6 to s+2. These are the pairs of the regressor,
 the pairs between it and the current input, and the current input. A carrier

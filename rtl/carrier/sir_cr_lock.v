@@ -70,8 +70,8 @@ module sir_cr_lock (
   // --------------------------------------------------------------------------
   // Detector input from the previous decision
   // --------------------------------------------------------------------------
-  wire [ERR_W-1:0] err_mag = err_s1[ERR_W-1] ? -err_s1 : err_s1;
-  reg [NORM_W-1:0] norm_s1;
+  wire [ ERR_W-1:0] err_mag = err_s1[ERR_W-1] ? -err_s1 : err_s1;
+  reg  [NORM_W-1:0] norm_s1;
 
   always @(*) begin
     case (err_mod_s1)
