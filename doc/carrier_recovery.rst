@@ -333,18 +333,19 @@ of the test plan are listed in the following table.
 =====================================================  ==========  ==========  =========
 Target                                                 BER         Loss        Required
 =====================================================  ==========  ==========  =========
-``make test-top TOP_TESTS=top_impl_loss_8psk``         1.40e-3     0.31 dB     0.4 dB
-``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.25e-3     0.19 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_8psk``         1.43e-3     0.33 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.27e-3     0.21 dB     0.4 dB
 =====================================================  ==========  ==========  =========
 
-With an LMS step of 2^-7 (``EQ_LMS`` 7) the 8PSK loss was 0.61 dB. The
-decision-directed LMS of the equalizer was the main source. Its eight T/2
-taps see an input power near one per tap and update with a delay of five
-symbols, so a step of 2^-7 leaves an excess error that is a sizeable part of
-the noise at the 8PSK operating point, and it is the same in phase and in
-amplitude. The test plan therefore sets ``EQ_LMS`` to 9. ``EQ_LEAK`` stays at
-12, because with ``EQ_LEAK`` 14 the 8PSK link at 50 Msym/s with pilots
-(``top_link_50m_8psk_pilots``) delivered no frame.
+The decision-directed LMS of the equalizer was the main source of 8PSK loss
+with the previous step of 2^-7 (``EQ_LMS`` 7), which missed the target (first
+row of the next table). Its eight T/2 taps see an input power near one per
+tap and update with a delay of five symbols, so a step of 2^-7 leaves an
+excess error that is a sizeable part of the noise at the 8PSK operating
+point, equally in phase and in amplitude. The test plan therefore sets
+``EQ_LMS`` to 9. ``EQ_LEAK`` stays at 12, because with ``EQ_LEAK`` 14 the
+8PSK link at 50 Msym/s with pilots (``top_link_50m_8psk_pilots``) delivered
+no frame.
 
 The share of each source is found by running the 8PSK test channel, with the
 same seeds, once with the default settings and once with one source changed.
@@ -357,9 +358,9 @@ of ``all``) are listed in the following table.
 Source                      Change from the default                   Loss change
 ==========================  ========================================  ============
 equalizer LMS step          step 2^-7 (``EQ_LMS`` 7)                  +0.30 dB
-equalizer misadjustment     step doubled (``EQ_LMS`` 8)               -0.01 dB
-equalizer leakage           leakage halved (``EQ_LEAK`` 13)           -0.05 dB
-carrier loop phase jitter   tracking bandwidth doubled (``PLL_KPT``   +0.06 dB
+equalizer misadjustment     step doubled (``EQ_LMS`` 8)               -0.05 dB
+equalizer leakage           leakage halved (``EQ_LEAK`` 13)           -0.08 dB
+carrier loop phase jitter   tracking bandwidth doubled (``PLL_KPT``   +0.01 dB
                             8, ``PLL_KIT`` 10)
 timing jitter               loop bandwidth doubled (``TIM_KP`` 6,     -0.02 dB
                             ``TIM_KI`` 12)
@@ -367,10 +368,10 @@ demapper scaling            gain halved (``DGAIN`` 8)                 0.00 dB
 ==========================  ========================================  ============
 
 Each run counts 130 to 200 bit errors, so a change of a few hundredths of a dB
-is within the spread of a single seed. At the defaults the carrier loop thus
-costs about 0.06 dB and the tap leakage at least 0.05 dB, while the
-equalizer step and the timing loop cost less than that. The demapper scaling
-cannot change a hard decision, because every LLR keeps the sign of the
-max-log decision, and the run with half the gain gives the same bit errors.
-The rest of the 0.31 dB, about 0.2 dB, does not follow any loop setting and
-was not split further by this test.
+is within the spread of a single seed. At the defaults the tap leakage thus
+costs about 0.08 dB, while the carrier loop, the timing loop and the
+misadjustment of the LMS step each cost less than that spread. The demapper
+scaling cannot change a hard decision, because every LLR keeps the sign of
+the max-log decision, and the run with half the gain gives the same bit
+errors. The rest of the 0.33 dB, about 0.25 dB, does not follow any loop
+setting and was not split further by this test.
