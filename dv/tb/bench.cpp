@@ -3,8 +3,13 @@
 // ============================================================================
 #include "bench.h"
 
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
+#include <map>
 
 #include "Vsir_demod.h"
 #include "sir_demod_regs.h"
@@ -93,6 +98,12 @@ Bench::Bench(const std::string &name, uint64_t rand_seed, uint64_t budget)
   ctx_->randSeed(int(rand_seed));
   ctx_->fatalOnError(false);
   ctx_->assertOn(true);
+  const std::vector<std::string> &plusargs = runner_settings().plusargs;
+  if (!plusargs.empty()) {
+    std::vector<const char *> argv = {"sim"};
+    for (const std::string &arg : plusargs) argv.push_back(arg.c_str());
+    ctx_->commandArgs(int(argv.size()), argv.data());
+  }
   dut_ = new Vsir_demod{ctx_.get(), "top"};
   // rst_n starts high so that the first reset() gives a real falling edge
   dut_->clk = 0;
@@ -270,6 +281,80 @@ void Bench::write(uint32_t addr, uint32_t data, int strb) {
     std::snprintf(text, sizeof text, "PSLVERR on write of 0x%08x to 0x%03x", data, addr);
     error(text);
   }
+}
+
+// ----------------------------------------------------------------------------
+// Runner settings and child runs
+// ----------------------------------------------------------------------------
+RunnerSettings &runner_settings() {
+  static RunnerSettings settings;
+  return settings;
+}
+
+namespace {
+std::string read_all(FILE *file) {
+  std::string text;
+  if (!file) return text;
+  std::fflush(file);
+  std::rewind(file);
+  char buffer[65536];
+  size_t n;
+  while ((n = std::fread(buffer, 1, sizeof buffer, file)) > 0) text.append(buffer, n);
+  std::fclose(file);
+  return text;
+}
+}  // namespace
+
+std::vector<ChildResult> run_children(const std::vector<std::function<std::string()>> &jobs) {
+  std::vector<ChildResult> results(jobs.size());
+  std::vector<FILE *> logs(jobs.size(), nullptr), outputs(jobs.size(), nullptr);
+  std::map<pid_t, size_t> running;
+  const size_t width = size_t(std::max(1, runner_settings().jobs));
+  size_t next = 0;
+  while (next < jobs.size() || !running.empty()) {
+    while (next < jobs.size() && running.size() < width) {
+      const size_t index = next++;
+      logs[index] = std::tmpfile();
+      outputs[index] = std::tmpfile();
+      if (!logs[index] || !outputs[index]) throw TestFailure("no temporary file for a child run");
+      std::fflush(stdout);
+      pid_t pid = fork();
+      if (pid < 0) throw TestFailure("fork of a child run failed");
+      if (pid == 0) {
+        // the child prints into its own file, so that logs do not interleave
+        dup2(fileno(logs[index]), 1);
+        setvbuf(stdout, nullptr, _IOLBF, 0);
+        std::string text;
+        int rc = 0;
+        try {
+          text = jobs[index]();
+        } catch (const std::exception &e) {
+          text = std::string("FAIL ") + e.what();
+          rc = 1;
+        }
+        std::fwrite(text.data(), 1, text.size(), outputs[index]);
+        std::fflush(outputs[index]);
+        std::fflush(stdout);
+        _exit(rc);
+      }
+      running[pid] = index;
+    }
+    int status = 0;
+    pid_t pid = wait(&status);
+    if (pid < 0) break;
+    auto it = running.find(pid);
+    if (it == running.end()) continue;
+    const size_t index = it->second;
+    running.erase(it);
+    results[index].ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
+    results[index].log = read_all(logs[index]);
+    results[index].result = read_all(outputs[index]);
+    if (!WIFEXITED(status)) results[index].result = "FAIL child killed by signal " + std::to_string(WTERMSIG(status));
+  }
+  for (size_t index = 0; index < jobs.size(); ++index)
+    if (results[index].log.empty() && results[index].result.empty() && !results[index].ok)
+      results[index].result = "FAIL child run never finished";
+  return results;
 }
 
 }  // namespace tb

@@ -159,4 +159,24 @@ class Bench {
   Beat held_beat_;
 };
 
+// ----------------------------------------------------------------------------
+// Runner settings and child runs
+// ----------------------------------------------------------------------------
+struct RunnerSettings {
+  int jobs = 1;
+  std::vector<std::string> plusargs;  // for the model, +verilator+ ones left out
+};
+
+RunnerSettings &runner_settings();
+
+struct ChildResult {
+  bool ok = false;
+  std::string log;     // what the child printed
+  std::string result;  // what the job returned
+};
+
+// Runs every job in a child process, up to runner_settings().jobs at a time.
+// A job that throws returns "FAIL " and the reason.
+std::vector<ChildResult> run_children(const std::vector<std::function<std::string()>> &jobs);
+
 }  // namespace tb

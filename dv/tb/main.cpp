@@ -73,10 +73,15 @@ int main(int argc, char **argv) {
     else if (arg == "--help") {
       usage();
       return 0;
-    } else if (arg.rfind("+", 0) == 0) continue;
+    } else if (arg.rfind("+", 0) == 0) {
+      // the bench gives these to every model it builds
+      if (arg.rfind("+verilator+", 0) != 0) tb::runner_settings().plusargs.push_back(arg);
+      continue;
+    }
     else names.push_back(arg);
   }
 
+  tb::runner_settings().jobs = jobs;
   const std::map<std::string, std::string> known = read_known(known_path);
   std::map<std::string, const tb::TestCase *> by_name;
   for (const tb::TestCase &t : tb::registry()) by_name[t.name] = &t;
