@@ -2,7 +2,10 @@
 // tests_multi.cpp : multi-carrier isolation, restart and stall tests
 // ============================================================================
 #include <algorithm>
+#include <climits>
 #include <cmath>
+#include <cstdint>
+#include <cstdlib>
 #include <cstdio>
 #include <functional>
 #include <memory>
@@ -581,6 +584,372 @@ Register stall_credits("top_multi_output_stall", [] {
   std::printf("  %ld terminators, %ld frames dropped whole\n", seen_total, dropped_total);
   if (seen_total == 0) bench.error("the stalls truncated no frame, so the case was not reached");
   for (int k = 0; k < kCarriers; ++k) expect_no_overflow(bench, k);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// Full plan with every header wait at once
+// ----------------------------------------------------------------------------
+// Sixteen carriers from 1 to 50 Msym/s whose rate weights sum to exactly the
+// register file's limit. Frames are placed so that one header of every carrier
+// ends on the sample bus in the same clock, the header of the second frame of
+// the 1 Msym/s carrier. Steering is off, so each carrier's stream must equal
+// its stream in a run where it is the only enabled carrier.
+struct PlanLane {
+  double rate;
+  int modulation;
+  int rolloff;
+  bool pilots;
+};
+
+constexpr int kFullLeadIn = 256;           // filler symbols ahead of the first SOF
+constexpr int kHeaderEnd = sir::kSofLen + sir::kHdrLen;
+constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
+constexpr double kFullReady = 0.5;         // TREADY high probability
+
+std::vector<PlanLane> full_plan() {
+  const double rates[kCarriers] = {50e6,    50e6,    1e6,     30.357e6, 14.167e6, 11.184e6, 6.439e6, 5.183e6,
+                                   4.009e6, 3.864e6, 3.172e6, 1.728e6,  1.598e6,  1.371e6,  1.354e6, 1.068e6};
+  const int modulations[kCarriers] = {sir::kQpsk, sir::k8psk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
+                                      sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
+                                      sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk};
+  std::vector<PlanLane> lanes;
+  for (int k = 0; k < kCarriers; ++k) lanes.push_back({rates[k], modulations[k], k < 2 ? k : k % 4, (k & 1) != 0});
+  return lanes;
+}
+
+// Carriers side by side from -200 MHz with equal guards
+std::vector<double> place(const std::vector<PlanLane> &lanes) {
+  double occupied = 0;
+  for (const PlanLane &l : lanes) occupied += l.rate * (1 + sir::rolloff_value(l.rolloff));
+  const double guard = (400e6 - occupied) / double(lanes.size());
+  std::vector<double> centres;
+  double edge = -200e6 + guard / 2;
+  for (const PlanLane &l : lanes) {
+    const double width = l.rate * (1 + sir::rolloff_value(l.rolloff));
+    centres.push_back(edge + width / 2);
+    edge += width + guard;
+  }
+  return centres;
+}
+
+struct Aligned {
+  ChannelParams params;
+  std::vector<int> frame;      // per carrier, the frame whose header ends at the common clock
+  uint64_t header_clock = 0;   // that clock
+};
+
+Aligned aligned_channel(const std::vector<PlanLane> &lanes, double run_seconds, uint64_t seed) {
+  Aligned a;
+  double slowest = lanes[0].rate;
+  for (const PlanLane &l : lanes) slowest = std::min(slowest, l.rate);
+  const double header_end = (kFullLeadIn + kPlainFrame + kHeaderEnd) / slowest;
+  a.header_clock = uint64_t(std::llround(header_end * sir::kSampleRate));
+  const std::vector<double> centres = place(lanes);
+  for (size_t k = 0; k < lanes.size(); ++k) {
+    const PlanLane &l = lanes[k];
+    CarrierParams c;
+    c.symbol_rate = l.rate;
+    c.frequency = centres[k];
+    c.rolloff = l.rolloff;
+    c.freq_offset = 0.001 * l.rate;
+    c.phase = 0.2 + 0.37 * double(k);
+    c.seed = seed * 100 + k;
+    const double target = header_end * l.rate;
+    const int before = int((target - kHeaderEnd - kFullLeadIn) / kPlainFrame);
+    const int after = std::max(1, int((run_seconds - header_end) * l.rate / kPlainFrame) + 2);
+    for (int n = 0; n <= before + after; ++n) {
+      FrameSpec f;
+      f.fields.modulation = l.modulation;
+      f.fields.pilots = l.pilots;
+      f.fields.code = n & 7;
+      f.fields.stream = n & 127;
+      c.frames.push_back(f);
+    }
+    c.frames.front().gap_before = int(std::lround(target - kHeaderEnd - double(before) * kPlainFrame));
+    c.default_frame = c.frames.back();
+    c.number_streams = true;
+    a.params.carriers.push_back(c);
+    a.frame.push_back(before);
+  }
+  a.params.reference = 0;
+  a.params.esn0_db = 18;
+  a.params.seed = seed;
+  return a;
+}
+
+ReadyPattern full_plan_ready() {
+  ReadyPattern p;
+  p.kind = ReadyPattern::kRandom;
+  p.probability = kFullReady;
+  p.seed = 741;
+  return p;
+}
+
+// Child results: a line with the error count and first error, then one line per beat
+std::string pack_run(const Bench &bench, const std::vector<std::string> &problems, const Streams &streams,
+                     const std::vector<int> &carriers) {
+  std::string text = std::to_string(bench.errors() + int(problems.size())) + "\t" +
+                     (bench.errors() ? bench.first_error() : problems.empty() ? "" : problems.front()) + "\n";
+  char line[96];
+  for (int k : carriers)
+    for (const Beat &b : streams.beats[k]) {
+      std::snprintf(line, sizeof line, "%d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle,
+                    (unsigned long long)b.data, b.user, int(b.last));
+      text += line;
+    }
+  return text;
+}
+
+std::string unpack_run(const ChildResult &child, Streams &streams) {
+  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
+  size_t tab = child.result.find('\t'), end = child.result.find('\n');
+  if (tab == std::string::npos || end == std::string::npos) return "child run returned no result";
+  std::string failure;
+  if (std::atoi(child.result.substr(0, tab).c_str()) != 0)
+    failure = child.result.substr(0, tab) + " errors, first: " + child.result.substr(tab + 1, end - tab - 1);
+  size_t at = end + 1;
+  while (at < child.result.size()) {
+    size_t next = child.result.find('\n', at);
+    if (next == std::string::npos) next = child.result.size();
+    Beat b;
+    unsigned long long cycle = 0, data = 0;
+    unsigned user = 0;
+    int last = 0;
+    if (std::sscanf(child.result.c_str() + at, "%d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
+      return "unparsed beat line from a child run";
+    b.cycle = cycle;
+    b.data = data;
+    b.user = user;
+    b.last = last != 0;
+    streams.beats[b.dest & 15].push_back(b);
+    at = next + 1;
+  }
+  if (!child.ok && failure.empty()) failure = "child run failed";
+  return failure;
+}
+
+void expect_clean_counters(Bench &bench, int carrier) {
+  expect_no_overflow(bench, carrier);
+  const uint32_t skips = read_counter(bench, carrier, Counter::kSkip);
+  const uint32_t truncations = read_counter(bench, carrier, Counter::kTrunc);
+  if (skips || truncations)
+    bench.error(format("carrier %ld: SKIP counter %ld, TRUNC counter %ld, both must stay zero", carrier, skips,
+                       truncations));
+}
+
+std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings> &all, uint64_t clocks) {
+  sir::Channel channel(a.params);
+  Streams streams;
+  std::vector<std::string> problems;
+  {
+    Bench bench("top_multi_full_plan shared", kRandSeed, clocks + 40000);
+    Scoreboard board(bench);
+    attach(bench, board, streams);
+    bench.set_channel(&channel);
+    bench.sink().set_pattern(full_plan_ready());
+    bring_up(bench, all, false);
+    bench.run(clocks - bench.cycle());
+
+    // every carrier against the model
+    for (int k = 0; k < kCarriers; ++k) {
+      const double rate = a.params.carriers[k].symbol_rate;
+      auto sent = finished(channel.carrier(k), latency_symbols(rate));
+      CheckOptions o;
+      o.esn0_db = carrier_esn0(a.params, k);
+      o.min_frames = 1;
+      CarrierResult r = board.check_carrier(k, sent, o);
+      print_carrier_status(bench, k);
+      std::printf("  carrier %2d: %.3f Msym/s, %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", k,
+                  rate / 1e6, r.frames_checked, r.bit_errors, r.bits, r.bound);
+      expect_clean_counters(bench, k);
+    }
+
+    // cover: each window runs from the clock in which the aligned header's last
+    // sample is on the bus to the clock of its frame's first beat
+    uint64_t latest_start = 0, earliest_end = UINT64_MAX;
+    int seen = 0;
+    for (int k = 0; k < kCarriers; ++k) {
+      const CarrierParams &c = a.params.carriers[k];
+      for (const FrameRecord &r : channel.carrier(k).frames()) {
+        if (r.index != a.frame[k]) continue;
+        const uint64_t start = uint64_t(double(r.first_symbol + kHeaderEnd) / c.symbol_rate * sir::kSampleRate);
+        uint64_t end = UINT64_MAX;
+        for (const OutFrame &f : board.frames(k))
+          if (f.first.header == r.header && f.first_cycle > start) {
+            end = f.first_cycle;
+            break;
+          }
+        std::printf("  carrier %2d: header of frame %d ends at clock %llu, first beat %s%llu\n", k, a.frame[k],
+                    (unsigned long long)start, end == UINT64_MAX ? "never, " : "at ",
+                    (unsigned long long)(end == UINT64_MAX ? 0 : end));
+        latest_start = std::max(latest_start, start);
+        earliest_end = std::min(earliest_end, end);
+        ++seen;
+      }
+    }
+    if (seen != kCarriers) problems.push_back("test setup: an aligned frame was never sent");
+    if (latest_start < earliest_end && earliest_end != UINT64_MAX)
+      std::printf("  cover: all 16 headers in flight from clock %llu to %llu\n", (unsigned long long)latest_start,
+                  (unsigned long long)earliest_end);
+    else
+      problems.push_back("cover point not reached: the 16 header windows do not overlap");
+    for (const std::string &p : problems) std::printf("  error: %s\n", p.c_str());
+    std::vector<int> carriers;
+    for (int k = 0; k < kCarriers; ++k) carriers.push_back(k);
+    return pack_run(bench, problems, streams, carriers);
+  }
+}
+
+std::string full_plan_alone(const Aligned &a, const std::vector<CarrierSettings> &all, int k, uint64_t clocks) {
+  std::vector<CarrierSettings> alone = all;
+  for (int j = 0; j < kCarriers; ++j) alone[j].enable = j == k;
+  sir::Channel channel(a.params);
+  Streams own;
+  std::vector<std::string> problems;
+  Bench bench("top_multi_full_plan alone run of carrier " + std::to_string(k), kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  attach(bench, board, own);
+  bench.set_channel(&channel);
+  bench.sink().set_pattern(full_plan_ready());
+  bring_up(bench, alone, false);
+  bench.run(clocks - bench.cycle());
+  print_carrier_status(bench, k);
+  for (int j = 0; j < kCarriers; ++j)
+    if (j != k && !own.beats[j].empty()) problems.push_back("beats on disabled carrier " + std::to_string(j));
+
+  // the comparison must reach past the aligned header
+  uint32_t header = 0;
+  for (const FrameRecord &r : channel.carrier(k).frames())
+    if (r.index == a.frame[k]) header = r.header;
+  bool reached = false;
+  for (const Beat &b : own.beats[k]) reached |= sir::unpack_tuser(b.user).sof && sir::unpack_tuser(b.user).header == header;
+  if (!reached) problems.push_back(format("alone run of carrier %ld ended before its frame %ld started on the stream", k,
+                                          a.frame[k]));
+  return pack_run(bench, problems, own, {k});
+}
+
+Register full_plan_test("top_multi_full_plan", [] {
+  const auto lanes = full_plan();
+  double slowest = lanes[0].rate;
+  for (const PlanLane &l : lanes) slowest = std::min(slowest, l.rate);
+
+  // the slowest carrier's aligned frame must have left whole
+  const double header_end = (kFullLeadIn + kPlainFrame + kHeaderEnd) / slowest;
+  const double run_seconds = header_end + (sir::kBlockLen + 60) / slowest + 30000 / sir::kSampleRate;
+  const uint64_t shared_clocks = uint64_t(run_seconds * sir::kSampleRate);
+  const Aligned a = aligned_channel(lanes, run_seconds, 741);
+  std::vector<CarrierSettings> all = settings_for(a.params);
+  check_plan(all);
+  double symbols = 0;
+  for (const PlanLane &l : lanes) symbols += l.rate;
+  std::printf("  plan: %.3f Msym/s in sum, headers aligned at clock %llu\n", symbols / 1e6,
+              (unsigned long long)a.header_clock);
+
+  std::vector<uint64_t> alone_clocks;
+  std::vector<std::function<std::string()>> jobs;
+  jobs.push_back([&a, &all, shared_clocks] { return full_plan_shared(a, all, shared_clocks); });
+  uint64_t total = shared_clocks;
+  for (int k = 0; k < kCarriers; ++k) {
+    const uint64_t clocks = a.header_clock + 20000 + uint64_t(100 * sir::kSampleRate / lanes[k].rate);
+    alone_clocks.push_back(clocks);
+    total += clocks;
+    jobs.push_back([&a, &all, k, clocks] { return full_plan_alone(a, all, k, clocks); });
+  }
+  std::printf("  %llu clocks in all: shared run %llu, 16 alone runs, %d at a time\n", (unsigned long long)total,
+              (unsigned long long)shared_clocks, runner_settings().jobs);
+  std::fflush(stdout);
+  const std::vector<ChildResult> children = run_children(jobs);
+
+  std::vector<std::string> failures;
+  Streams shared;
+  std::printf("  -- shared run\n%s", children[0].log.c_str());
+  std::string failure = unpack_run(children[0], shared);
+  if (!failure.empty()) failures.push_back("shared run: " + failure);
+  for (int k = 0; k < kCarriers; ++k) {
+    Streams own;
+    std::printf("  -- alone run of carrier %d\n%s", k, children[k + 1].log.c_str());
+    failure = unpack_run(children[k + 1], own);
+    if (!failure.empty()) failures.push_back("alone run of carrier " + std::to_string(k) + ": " + failure);
+    if (own.beats[k].empty()) {
+      failures.push_back("alone run of carrier " + std::to_string(k) + ": no beat delivered, so nothing was compared");
+      continue;
+    }
+    std::string diff = compare_beats(own.beats[k], shared.beats[k], false, "alone", "shared");
+    std::printf("  carrier %2d: %zu beats alone, %zu shared%s\n", k, own.beats[k].size(), shared.beats[k].size(),
+                diff.empty() ? ", alone run is a prefix of the shared run" : "");
+    if (!diff.empty()) failures.push_back("carrier " + std::to_string(k) + " alone against shared: " + diff);
+  }
+  fail_on(failures);
+});
+
+// ----------------------------------------------------------------------------
+// Full plan and one step more
+// ----------------------------------------------------------------------------
+// The carrier whose ratio step adds the least weight asks for R - 1 at its
+// restart. The sum then passes the limit, so the restart must be refused.
+Register full_plan_refused("top_multi_plan_refused", [] {
+  const auto lanes = full_plan();
+  const Aligned a = aligned_channel(lanes, 1e-4, 742);
+  std::vector<CarrierSettings> all = settings_for(a.params);
+  check_plan(all);
+
+  int step_carrier = 0;
+  long weight = 0, least = LONG_MAX;
+  for (int k = 0; k < kCarriers; ++k) {
+    const long w = (65536 + all[k].ratio - 1) / all[k].ratio;
+    const long up = (65536 + all[k].ratio - 2) / (all[k].ratio - 1) - w;
+    weight += w;
+    if (up < least) {
+      least = up;
+      step_carrier = k;
+    }
+  }
+  if (weight + least <= long(SIR_RF_RATE_LIMIT))
+    throw TestFailure(format("test setup: weight %ld plus the least step %ld stays within the limit", weight, least));
+  std::printf("  plan weight %ld of %ld, carrier %d from R = %d to %d adds %ld\n", weight, long(SIR_RF_RATE_LIMIT),
+              step_carrier, all[step_carrier].ratio, all[step_carrier].ratio - 1, least);
+
+  Bench bench("top_multi_plan_refused", kRandSeed, 200000);
+  bring_up(bench, all, false);
+  bench.write(SIR_RF_INT_ENABLE, SIR_RF_EVT_REFUSED_MASK);
+  bench.run(kRestartGuard + 64);
+  const uint32_t generations = bench.read(SIR_RF_GEN);
+  std::vector<uint32_t> active;
+  for (int k = 0; k < kCarriers; ++k)
+    for (int w = 0; w < kCfgWords; ++w) active.push_back(bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT + 4u * w)));
+  if (bench.irq()) bench.error("irq high before the refused restart");
+
+  CarrierSettings stepped = all[step_carrier];
+  stepped.ratio -= 1;
+  const auto words = stepped.words();
+  bench.write(carrier_word_addr(step_carrier, 0), words[0]);
+  ApbResult r = bench.access(true, SIR_RF_RESTART, uint32_t(step_carrier) | SIR_RF_RESTART_GO_MASK);
+  if (!r.slverr) bench.error("restart one rate step past the full plan ended without PSLVERR");
+  bench.run(4);
+
+  const uint32_t status = bench.read(SIR_RF_STATUS);
+  const uint32_t refused_car = (status & SIR_RF_STATUS_REFUSED_CAR_MASK) >> SIR_RF_STATUS_REFUSED_CAR_LSB;
+  if (!(status & SIR_RF_STATUS_REFUSED_RATE_MASK) || refused_car != uint32_t(step_carrier))
+    bench.error(format("STATUS 0x%08lx does not record a rate refusal of carrier %ld", long(status), step_carrier));
+  if (status & (SIR_RF_STATUS_REFUSED_CREDIT_MASK | SIR_RF_STATUS_REFUSED_RANGE_MASK))
+    bench.error(format("STATUS 0x%08lx gives a credit or range reason for a rate refusal", long(status)));
+  if (!(bench.read(SIR_RF_INT_STATUS) & SIR_RF_EVT_REFUSED_MASK)) bench.error("INT_STATUS.REFUSED clear after the refusal");
+  if (!(bench.read(SIR_RF_CAR_ADDR(uint32_t(step_carrier), SIR_RF_STICKY)) & SIR_RF_EVT_REFUSED_MASK))
+    bench.error("STICKY.REFUSED of the refused carrier is clear");
+  if (!bench.irq()) bench.error("irq low after the refusal with REFUSED enabled");
+  if (bench.read(SIR_RF_GEN) != generations) bench.error("GEN changed by the refused restart");
+  size_t n = 0;
+  for (int k = 0; k < kCarriers; ++k)
+    for (int w = 0; w < kCfgWords; ++w, ++n) {
+      const uint32_t now = bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT + 4u * w));
+      if (now != active[n])
+        bench.error(format("ACT%ld of carrier %ld changed from 0x%08lx to 0x%08lx by the refused restart", w, k,
+                           long(active[n]), long(now)));
+    }
+  bench.write(SIR_RF_INT_STATUS, SIR_RF_EVT_REFUSED_MASK);
+  bench.run(4);
+  if (bench.irq()) bench.error("irq still high after INT_STATUS.REFUSED was cleared");
   bench.expect_no_errors();
 });
 
