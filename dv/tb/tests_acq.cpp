@@ -1,0 +1,756 @@
+// ============================================================================
+// tests_acq.cpp : acquisition, retune and noise-only search tests
+// ============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "regmap.h"
+#include "scoreboard.h"
+#include "settings.h"
+#include "sir_channel.h"
+#include "sir_demod_regs.h"
+#include "sir_refmodel.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+using sir::CarrierParams;
+using sir::ChannelParams;
+using sir::FrameRecord;
+using sir::FrameSpec;
+
+constexpr uint64_t kRandSeed = 2;
+constexpr int kLeadIn = 256;  // filler symbols ahead of the first SOF
+constexpr int kHeaderEnd = sir::kSofLen + sir::kHdrLen;
+constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
+constexpr uint64_t kPollClocks = 500;
+constexpr double kAcqEsn0 = 4;
+
+enum State { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4, kReacquire = 5 };
+
+std::string format(const char *pattern, double a = 0, double b = 0, double c = 0, double d = 0) {
+  char text[256];
+  std::snprintf(text, sizeof text, pattern, a, b, c, d);
+  return text;
+}
+
+uint64_t symbol_clock(double rate, double symbol) { return uint64_t(symbol / rate * sir::kSampleRate); }
+
+// ----------------------------------------------------------------------------
+// Carrier and bring-up
+// ----------------------------------------------------------------------------
+struct Source {
+  double rate = 50e6;
+  double frequency = 31.25e6;
+  double offset = 0.001;  // share of the symbol rate
+  int modulation = sir::kQpsk;
+  int rolloff = 3;
+  int frames = 6;
+  int gap = kLeadIn;
+  int first_stream = 0;
+  double phase = 0.3;
+  double timing = 0;
+  double clock_ppm = 0;
+  uint64_t seed = 1;
+};
+
+CarrierParams carrier_for(const Source &s) {
+  CarrierParams c;
+  c.symbol_rate = s.rate;
+  c.frequency = s.frequency;
+  c.rolloff = s.rolloff;
+  c.freq_offset = s.offset * s.rate;
+  c.phase = s.phase;
+  c.timing_offset = s.timing;
+  c.clock_ppm = s.clock_ppm;
+  c.seed = s.seed;
+  for (int n = 0; n < s.frames; ++n) {
+    FrameSpec f;
+    f.fields.modulation = s.modulation;
+    f.fields.code = (n >> 7) & 7;
+    f.fields.stream = (s.first_stream + n) & 127;
+    c.frames.push_back(f);
+  }
+  c.frames.front().gap_before = s.gap;
+  c.default_frame = c.frames.back();
+  c.default_frame.fields.stream = 127;
+  return c;
+}
+
+// The slot is tuned to the placement, so the offset under test is left to acquisition
+CarrierSettings slot_for(const Source &s, int carriers) {
+  CarrierPlan plan;
+  plan.symbol_rate = s.rate;
+  plan.frequency = s.frequency;
+  plan.rolloff = s.rolloff;
+  plan.carriers = carriers;
+  plan.frame_symbols = kPlainFrame;
+  return compute_settings(plan);
+}
+
+void bring_up(Bench &bench, const std::vector<CarrierSettings> &slots, bool steering) {
+  bench.reset(8);
+  bench.run(16);
+  set_steering(bench, steering);
+  for (size_t k = 0; k < slots.size(); ++k)
+    if (!configure_carrier(bench, int(k), slots[k])) bench.error("restart of carrier " + std::to_string(k) + " refused");
+}
+
+uint32_t state_of(Bench &bench, int carrier) {
+  return bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK;
+}
+
+std::vector<FrameRecord> finished(sir::CarrierSource &source, double margin_symbols) {
+  std::vector<FrameRecord> done;
+  for (const FrameRecord &r : source.frames())
+    if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin_symbols < source.symbol_time())
+      done.push_back(r);
+  return done;
+}
+
+double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
+
+CarrierResult check(Bench &bench, Scoreboard &board, int carrier, sir::CarrierSource &source, double rate,
+                    double esn0_db, int min_frames) {
+  CheckOptions o;
+  o.esn0_db = esn0_db;
+  o.min_frames = min_frames;
+  CarrierResult r = board.check_carrier(carrier, finished(source, latency_symbols(rate)), o);
+  print_carrier_status(bench, carrier);
+  std::printf("  carrier %d: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", carrier, r.frames_checked,
+              r.bit_errors, r.bits, r.bound);
+  return r;
+}
+
+std::string case_path(const char *name) {
+  const char *root = std::getenv("SIR_ROOT");
+  return std::string(root ? root : ".") + "/dv/tests/cases/" + name;
+}
+
+// ----------------------------------------------------------------------------
+// Noise alone in search
+// ----------------------------------------------------------------------------
+// The slot's carrier is 300 dB below the noise, so the feed is noise at the
+// usual input level. No frame may reach the stream.
+void run_noise_search(const std::string &name, double symbol_periods) {
+  Source s;
+  s.frames = 1;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(s));
+  params.carriers[0].level_db = -300;
+  params.esn0_db = 10;
+  params.seed = 901;
+  sir::Channel channel(params);
+  const uint64_t clocks = symbol_clock(s.rate, symbol_periods);
+  Bench bench(name, kRandSeed, clocks + 20000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, {slot_for(s, 1)}, true);
+
+  const uint64_t start = bench.cycle();
+  long locks = 0;
+  uint32_t previous = kSearch;
+  while (bench.cycle() < start + clocks) {
+    bench.run(std::min<uint64_t>(2000, start + clocks - bench.cycle()));
+    const uint32_t state = state_of(bench, 0);
+    if ((state == kFrameLock || state == kTrack) && previous != kFrameLock && previous != kTrack) ++locks;
+    previous = state;
+  }
+  const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
+  const uint32_t corrected = read_counter(bench, 0, Counter::kHeaderCorr);
+  const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
+  const uint32_t frames = read_counter(bench, 0, Counter::kFrames);
+  const uint32_t overflows = read_counter(bench, 0, Counter::kOverflow);
+  print_carrier_status(bench, 0);
+  std::printf("  result: %.0f symbol periods of noise, %llu clocks\n", symbol_periods, (unsigned long long)clocks);
+  std::printf("  result: HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FRAMES %u, decoded false headers (entries to frame "
+              "lock) %ld\n",
+              failed, corrected, missed, frames, locks);
+  std::printf("  result: SOF detections between %ld and %ld (failed plus decoded headers, less coasted frames)\n",
+              std::max(0L, long(failed) + locks - long(missed)), long(failed) + locks);
+  if (board.beats()) bench.error("a frame reached the stream from noise alone: " + std::to_string(board.beats()) + " beats");
+  if (frames) bench.error("FRAMES counted " + std::to_string(frames) + " frames from noise alone");
+  if (overflows) bench.error("OVF counted " + std::to_string(overflows));
+  bench.expect_no_errors();
+}
+
+Register noise_search("top_noise_only_search", [] { run_noise_search("top_noise_only_search", 1e5); });
+Register noise_search_long("top_noise_only_search_long",
+                           [] { run_noise_search("top_noise_only_search_long", 1e6); }, true);
+
+// ----------------------------------------------------------------------------
+// Two carriers that retune together
+// ----------------------------------------------------------------------------
+// Same rate and the same frame timing, so their headers and retunes fall as
+// close together as the frame synchronizer issues them. Each must acquire at
+// its own offset, +7% and -9% of the symbol rate.
+Register retune_pair("top_retune_two_carriers_same_clock", [] {
+  Source a, b;
+  a.rate = b.rate = 25e6;
+  a.frequency = -60e6;
+  b.frequency = 70e6;
+  a.offset = 0.07;
+  b.offset = -0.09;
+  a.seed = 1101;
+  b.seed = 1102;
+  b.first_stream = 64;
+  b.phase = 2.1;
+  ChannelParams params;
+  params.carriers = {carrier_for(a), carrier_for(b)};
+  params.esn0_db = 13;
+  params.seed = 1103;
+  sir::Channel channel(params);
+  const uint64_t clocks = symbol_clock(a.rate, kLeadIn + a.frames * kPlainFrame) + 40000;
+  Bench bench("top_retune_two_carriers_same_clock", kRandSeed, clocks + 20000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, {slot_for(a, 2), slot_for(b, 2)}, true);
+  bench.run(clocks - bench.cycle());
+  for (int k = 0; k < 2; ++k) check(bench, board, k, channel.carrier(k), 25e6, 13, 3);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// Entry to search clears the steering offset
+// ----------------------------------------------------------------------------
+// Signal A at +9% is acquired, then vanishes. The slot loses lock, runs out
+// its reacquire timer and returns to search, which must clear the steering.
+// Signal B then appears on the same slot at -9%. With the old steering left
+// in place B would sit 18% away, outside the acquisition range.
+Register retune_clear("top_retune_clears_steering", [] {
+  Source a, b;
+  a.offset = 0.09;
+  a.frames = 5;
+  a.seed = 1201;
+  b.offset = -0.09;
+  b.seed = 1202;
+  b.first_stream = 64;
+  b.phase = 1.7;
+  const CarrierSettings slot = slot_for(a, 1);
+  const double a_end = kLeadIn + a.frames * kPlainFrame;
+  // loss of lock and reacquire timers, then a frame of margin
+  const double b_start = a_end + slot.lock_loss_timer + slot.reacquire_timer + 2 * kPlainFrame;
+  b.gap = int(b_start);
+  b.frames = 5;
+
+  ChannelParams params;
+  params.carriers = {carrier_for(a), carrier_for(b)};
+  params.carriers[0].absent.push_back({a_end / a.rate, 1.0});
+  params.carriers[1].absent.push_back({0, (b_start - kLeadIn) / b.rate});
+  params.esn0_db = 13;
+  params.seed = 1203;
+  sir::Channel channel(params);
+
+  const uint64_t switch_clock = symbol_clock(a.rate, b_start - kLeadIn);
+  const uint64_t clocks = symbol_clock(b.rate, b_start + b.frames * kPlainFrame) + 40000;
+  Bench bench("top_retune_clears_steering", kRandSeed, clocks + 20000);
+  Scoreboard first(bench), second(bench);
+  bench.sink().on_beat = [&](const Beat &beat) {
+    if (beat.cycle < switch_clock) first.on_beat(beat);
+    else second.on_beat(beat);
+  };
+  bench.set_channel(&channel);
+  bring_up(bench, {slot}, true);
+
+  bool searched = false;
+  uint32_t before_b = kSearch;
+  while (bench.cycle() < clocks) {
+    bench.run(std::min<uint64_t>(2000, clocks - bench.cycle()));
+    const uint32_t state = state_of(bench, 0);
+    if (bench.cycle() > symbol_clock(a.rate, a_end) && bench.cycle() < switch_clock) {
+      searched |= state == kSearch;
+      before_b = state;
+    }
+  }
+  if (!searched) bench.error("the slot never returned to search between the two signals");
+  std::printf("  state just before signal B: %u\n", before_b);
+
+  CheckOptions o;
+  o.esn0_db = 13;
+  o.min_frames = 3;
+  std::vector<FrameRecord> sent_a;
+  for (const FrameRecord &r : finished(channel.carrier(0), latency_symbols(a.rate)))
+    if (double(r.first_symbol + kPlainFrame) <= a_end) sent_a.push_back(r);
+  CarrierResult ra = first.check_carrier(0, sent_a, o);
+  std::vector<FrameRecord> sent_b;
+  for (const FrameRecord &r : finished(channel.carrier(1), latency_symbols(b.rate)))
+    if (double(r.first_symbol) >= b.gap) sent_b.push_back(r);
+  CarrierResult rb = second.check_carrier(0, sent_b, o);
+  print_carrier_status(bench, 0);
+  std::printf("  signal A: %d frames checked, signal B: %d frames checked\n", ra.frames_checked, rb.frames_checked);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// Settle timeout
+// ----------------------------------------------------------------------------
+// SETTLE is set below the 64 symbols that follow the retune marker, so every
+// retune of the search state times out and must send the carrier back to
+// search.
+Register retune_settle("top_retune_settle_timeout", [] {
+  Source s;
+  s.offset = 0.05;
+  s.frames = 6;
+  s.seed = 1301;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(s));
+  params.esn0_db = 13;
+  params.seed = 1302;
+  sir::Channel channel(params);
+  CarrierSettings slot = slot_for(s, 1);
+  slot.settle_timeout = 32;
+  const uint64_t clocks = symbol_clock(s.rate, kLeadIn + s.frames * kPlainFrame) + 20000;
+  Bench bench("top_retune_settle_timeout", kRandSeed, clocks + 20000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, {slot}, true);
+
+  int left = 0, returned = 0;
+  uint32_t previous = kSearch;
+  std::string trace;
+  while (bench.cycle() < clocks) {
+    bench.run(std::min<uint64_t>(kPollClocks / 2, clocks - bench.cycle()));
+    const uint32_t state = state_of(bench, 0);
+    if (state != previous) {
+      trace += format(" %.0f@%.0f", state, double(bench.cycle()));
+      left += previous == kSearch;
+      returned += state == kSearch;
+    }
+    previous = state;
+  }
+  print_carrier_status(bench, 0);
+  std::printf("  states (state@clock):%s\n", trace.c_str());
+  std::printf("  left search %d times, returned %d times, %llu beats\n", left, returned,
+              (unsigned long long)board.beats());
+  if (left == 0) bench.error("the carrier never left search, so no retune was made");
+  if (returned == 0) bench.error("the settle timeout did not return the carrier to search");
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
+// Retune of one carrier, the others bit-exact
+// ----------------------------------------------------------------------------
+// Carrier 0 is moved by software from signal X to signal Y (a new FREQ and a
+// restart) while three others run. Steering is off, so each of the three must
+// deliver the same beats as when it is the only enabled carrier.
+struct RetuneRun {
+  std::vector<Beat> beats[kCarriers];
+  std::string problems;
+};
+
+std::string pack_beats(const Bench &bench, const std::string &problem, const RetuneRun &run, int first, int last) {
+  std::string text = std::to_string(bench.errors() + !problem.empty()) + "\t" +
+                     (bench.errors() ? bench.first_error() : problem) + "\n";
+  char line[96];
+  for (int k = first; k <= last; ++k)
+    for (const Beat &b : run.beats[k]) {
+      std::snprintf(line, sizeof line, "%d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle,
+                    (unsigned long long)b.data, b.user, int(b.last));
+      text += line;
+    }
+  return text;
+}
+
+std::string unpack_beats(const ChildResult &child, RetuneRun &run) {
+  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
+  std::istringstream in(child.result);
+  std::string head;
+  std::getline(in, head);
+  const size_t tab = head.find('\t');
+  if (tab == std::string::npos) return "child run returned no result";
+  std::string failure = std::atoi(head.c_str()) ? head.substr(0, tab) + " errors, first: " + head.substr(tab + 1) : "";
+  std::string line;
+  while (std::getline(in, line)) {
+    Beat b;
+    unsigned long long cycle = 0, data = 0;
+    unsigned user = 0;
+    int last = 0;
+    if (std::sscanf(line.c_str(), "%d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
+      return "unparsed beat line from a child run";
+    b.cycle = cycle;
+    b.data = data;
+    b.user = user;
+    b.last = last != 0;
+    run.beats[b.dest & 15].push_back(b);
+  }
+  if (!child.ok && failure.empty()) failure = "child run failed";
+  return failure;
+}
+
+Register retune_others("top_retune_others_bit_exact", [] {
+  std::vector<Source> sources(5);
+  const double rates[5] = {25e6, 12.5e6, 6.25e6, 4.4e6, 25e6};
+  const double places[5] = {-150e6, -60e6, 10e6, 60e6, 140e6};
+  for (int k = 0; k < 5; ++k) {
+    sources[k].rate = rates[k];
+    sources[k].frequency = places[k];
+    sources[k].modulation = k % 3;
+    sources[k].rolloff = (k + 1) % 4;
+    sources[k].frames = 12;
+    sources[k].seed = 1400 + uint64_t(k);
+    sources[k].phase = 0.5 + 0.6 * k;
+    sources[k].first_stream = 16 * k;
+  }
+  ChannelParams params;
+  for (const Source &s : sources) params.carriers.push_back(carrier_for(s));
+  params.esn0_db = 16;
+  params.seed = 1405;
+  std::vector<CarrierSettings> slots;
+  for (int k = 0; k < 4; ++k) slots.push_back(slot_for(sources[k], 4));
+  const CarrierSettings moved = slot_for(sources[4], 4);
+
+  const uint64_t retune_clock = symbol_clock(25e6, kLeadIn + 4 * kPlainFrame) + 3000;
+  const uint64_t clocks = retune_clock + symbol_clock(25e6, 5 * kPlainFrame) + 40000;
+
+  auto run = [&](int alone) {
+    std::vector<CarrierSettings> enabled = slots;
+    if (alone >= 0)
+      for (int k = 0; k < 4; ++k) enabled[k].enable = k == alone;
+    CarrierSettings target = moved;
+    target.enable = enabled[0].enable;
+    sir::Channel channel(params);
+    RetuneRun out;
+    Bench bench(alone < 0 ? "top_retune_others_bit_exact shared" :
+                            "top_retune_others_bit_exact alone run of carrier " + std::to_string(alone),
+                kRandSeed, clocks + 40000);
+    Scoreboard board(bench), after(bench);
+    bool feeding = false;
+    bench.sink().on_beat = [&](const Beat &beat) {
+      if (beat.cycle < clocks) out.beats[beat.dest & 15].push_back(beat);
+      board.on_beat(beat);
+      // carrier 0 is checked from its first frame start after the restart
+      if ((beat.dest & 15) != 0 || beat.cycle <= retune_clock) return;
+      feeding |= sir::unpack_tuser(beat.user).sof;
+      if (feeding) after.on_beat(beat);
+    };
+    bench.set_channel(&channel);
+    bring_up(bench, enabled, false);
+    bench.run(retune_clock - bench.cycle());
+    if (!configure_carrier(bench, 0, target)) bench.error("retune restart of carrier 0 refused");
+    bench.run(clocks - bench.cycle());
+    std::string problem;
+    if (alone < 0) {
+      // carrier 0 must acquire Y after its restart
+      std::vector<FrameRecord> sent_y;
+      const double restart_symbol = double(retune_clock) * sources[4].rate / sir::kSampleRate;
+      for (const FrameRecord &r : finished(channel.carrier(4), latency_symbols(sources[4].rate)))
+        if (double(r.first_symbol) > restart_symbol) sent_y.push_back(r);
+      CheckOptions o;
+      o.esn0_db = 16;
+      o.min_frames = 2;
+      CarrierResult r = after.check_carrier(0, sent_y, o);
+      std::printf("  carrier 0 on signal Y: %d frames checked\n", r.frames_checked);
+    }
+    for (int k = 0; k < 4; ++k) {
+      if (alone >= 0 && k != alone) continue;
+      print_carrier_status(bench, k);
+      if (read_counter(bench, k, Counter::kOverflow)) problem = "overflow of carrier " + std::to_string(k);
+    }
+    return pack_beats(bench, problem, out, 0, 3);
+  };
+
+  std::vector<std::function<std::string()>> jobs = {[&] { return run(-1); }};
+  for (int k = 1; k < 4; ++k) jobs.push_back([&, k] { return run(k); });
+  std::printf("  %llu clocks per run, four runs, %d at a time\n", (unsigned long long)clocks, runner_settings().jobs);
+  std::fflush(stdout);
+  const std::vector<ChildResult> children = run_children(jobs);
+
+  std::vector<std::string> failures;
+  RetuneRun shared;
+  std::printf("  -- shared run\n%s", children[0].log.c_str());
+  std::string failure = unpack_beats(children[0], shared);
+  if (!failure.empty()) failures.push_back("shared run: " + failure);
+  for (int k = 1; k < 4; ++k) {
+    RetuneRun own;
+    std::printf("  -- alone run of carrier %d\n%s", k, children[k].log.c_str());
+    failure = unpack_beats(children[k], own);
+    if (!failure.empty()) failures.push_back("alone run of carrier " + std::to_string(k) + ": " + failure);
+    const std::vector<Beat> &mine = own.beats[k], &theirs = shared.beats[k];
+    bool after_retune = false;
+    for (const Beat &b : mine) after_retune |= b.cycle > retune_clock;
+    if (!after_retune) failures.push_back(format("carrier %.0f delivered nothing after the retune alone", k));
+    size_t same = 0;
+    while (same < mine.size() && same < theirs.size() && mine[same].data == theirs[same].data &&
+           mine[same].user == theirs[same].user && mine[same].last == theirs[same].last)
+      ++same;
+    std::printf("  carrier %d: %zu beats alone, %zu shared, %zu equal\n", k, mine.size(), theirs.size(), same);
+    if (same != mine.size() || mine.size() != theirs.size())
+      failures.push_back(format("carrier %.0f differs from its alone run at beat %.0f (alone %.0f, shared %.0f beats)", k,
+                                double(same), double(mine.size()), double(theirs.size())));
+  }
+  if (!failures.empty()) {
+    for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
+    throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
+  }
+});
+
+// ----------------------------------------------------------------------------
+// Acquisition trials
+// ----------------------------------------------------------------------------
+// QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A trial passes
+// when the carrier is in frame lock or track before the third frame's SOF
+// reaches the sample bus, so a header of the first or second frame decoded,
+// and the first frame on the stream carries the header that was sent.
+struct Trial {
+  int index = 0;
+  uint64_t seed = 0;
+  double rate = 0;
+  double offset = 0;
+  double phase = 0;
+  double timing = 0;
+  int rolloff = 0;
+};
+
+std::vector<Trial> read_trials() {
+  const std::string path = case_path("acq_trials.txt");
+  std::ifstream file(path);
+  if (!file) throw TestFailure("trial list " + path + " cannot be read");
+  std::vector<Trial> trials;
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    Trial t;
+    unsigned long long seed = 0;
+    if (std::sscanf(line.c_str(), "%d %llu %lf %lf %lf %lf %d", &t.index, &seed, &t.rate, &t.offset, &t.phase,
+                    &t.timing, &t.rolloff) != 7)
+      throw TestFailure("unparsed line in " + path + ": " + line);
+    t.seed = seed;
+    t.rate *= 1e6;
+    trials.push_back(t);
+  }
+  return trials;
+}
+
+// Returns "pass" or "fail" and the reason
+std::string run_trial(const Trial &t) {
+  Source s;
+  s.rate = t.rate;
+  s.offset = t.offset;
+  s.phase = t.phase;
+  s.timing = t.timing;
+  s.rolloff = t.rolloff;
+  s.frames = 3;
+  s.seed = t.seed;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(s));
+  params.esn0_db = kAcqEsn0;
+  params.seed = t.seed ^ 0x5A5A;
+  sir::Channel channel(params);
+
+  const uint64_t third_sof = symbol_clock(s.rate, kLeadIn + 2 * kPlainFrame);
+  const uint64_t deadline = symbol_clock(s.rate, kLeadIn + 3 * kPlainFrame + 200) + 40000;
+  Bench bench("trial " + std::to_string(t.index), kRandSeed, deadline + 20000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, {slot_for(s, 1)}, true);
+
+  uint64_t locked = 0;
+  while (bench.cycle() < deadline) {
+    bench.run(kPollClocks);
+    const uint32_t state = state_of(bench, 0);
+    if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+    bool closed = false;
+    for (const OutFrame &f : board.frames(0)) closed |= f.closed;
+    if (closed && locked) break;
+  }
+
+  uint32_t first_header = 0;
+  bool delivered = false;
+  for (const OutFrame &f : board.frames(0))
+    if (f.closed) {
+      first_header = f.first.header;
+      delivered = true;
+      break;
+    }
+  int sent_index = -1;
+  for (const FrameRecord &r : channel.carrier(0).frames())
+    if (delivered && r.header == first_header) sent_index = r.index;
+  const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
+  std::string verdict;
+  if (!locked || locked > third_sof)
+    verdict = "fail no frame lock before the third SOF";
+  else if (!delivered)
+    verdict = "fail no frame delivered";
+  else if (sent_index < 1 || sent_index > 2)
+    verdict = "fail first delivered header " + std::to_string(first_header) + " is not that of frame 1 or 2";
+  else
+    verdict = "pass";
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "%s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off code %d, lock at clock %llu of %llu, first "
+                "frame %d, HDR_FAIL %u)",
+                verdict.c_str(), t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset, t.rolloff,
+                (unsigned long long)locked, (unsigned long long)third_sof, sent_index, failed);
+  return text;
+}
+
+void run_trials(const std::string &name, size_t count, size_t needed) {
+  std::vector<Trial> trials = read_trials();
+  if (trials.size() < count) throw TestFailure("the trial list holds fewer than " + std::to_string(count) + " trials");
+  trials.resize(count);
+  std::vector<std::function<std::string()>> jobs;
+  for (const Trial &t : trials) jobs.push_back([t] { return run_trial(t); });
+  std::printf("  %zu trials, %d at a time\n", count, runner_settings().jobs);
+  std::fflush(stdout);
+  const std::vector<ChildResult> children = run_children(jobs);
+  size_t passed = 0;
+  std::string failing;
+  for (size_t n = 0; n < children.size(); ++n) {
+    std::printf("  %s\n", children[n].result.c_str());
+    if (children[n].result.rfind("pass", 0) == 0) {
+      ++passed;
+    } else {
+      failing += " " + std::to_string(trials[n].seed);
+      std::printf("%s", children[n].log.c_str());
+    }
+  }
+  std::printf("  result: %s: %zu of %zu trials decoded a header by the second frame (pass at %zu)\n", name.c_str(),
+              passed, count, needed);
+  std::printf("  result: failing seeds:%s\n", failing.empty() ? " none" : failing.c_str());
+  if (passed < needed)
+    throw TestFailure(std::to_string(passed) + " of " + std::to_string(count) + " trials passed, " +
+                      std::to_string(needed) + " needed");
+}
+
+// the extremes of offset and rate: +10% and -10% at 50 Msym/s, -10% at 1 Msym/s
+Register trials_subset("top_acq_trials_subset", [] { run_trials("top_acq_trials_subset", 3, 3); });
+Register trials_full("top_acq_trials", [] { run_trials("top_acq_trials", 200, 190); }, true);
+
+// ----------------------------------------------------------------------------
+// Header error rate in track
+// ----------------------------------------------------------------------------
+// QPSK at Es/N0 = 4 dB, 1% offset and +100 ppm at 50 Msym/s. Headers are
+// counted from the first frame whose SOF starts after the carrier was seen in
+// track. A header fails when its frame does not leave with that header.
+struct HerRun {
+  int index = 0;
+  uint64_t seed = 0;
+  int frames = 0;
+};
+
+double binomial_cdf(long k, long n, double p) {
+  if (p <= 0) return 1;
+  if (p >= 1) return k >= n ? 1 : 0;
+  double sum = 0;
+  for (long i = 0; i <= k; ++i)
+    sum += std::exp(std::lgamma(n + 1.0) - std::lgamma(i + 1.0) - std::lgamma(n - i + 1.0) + i * std::log(p) +
+                    (n - i) * std::log1p(-p));
+  return std::min(1.0, sum);
+}
+
+// one-sided 95% Clopper-Pearson upper bound
+double upper_bound(long failures, long headers) {
+  double low = double(failures) / double(headers), high = 1;
+  for (int n = 0; n < 60; ++n) {
+    const double mid = (low + high) / 2;
+    if (binomial_cdf(failures, headers, mid) > 0.05) low = mid;
+    else high = mid;
+  }
+  return high;
+}
+
+std::string run_her(const HerRun &h) {
+  Source s;
+  s.offset = 0.01;
+  s.clock_ppm = 100;
+  s.frames = h.frames;
+  s.seed = h.seed;
+  s.phase = 0.1 * double(h.index);
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(s));
+  params.esn0_db = kAcqEsn0;
+  params.seed = h.seed * 7 + 1;
+  sir::Channel channel(params);
+  channel.carrier(0).keep_symbols(false);
+  const uint64_t clocks = symbol_clock(s.rate, kLeadIn + h.frames * kPlainFrame) + 40000;
+  Bench bench("header error rate run " + std::to_string(h.index), kRandSeed, clocks + 20000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, {slot_for(s, 1)}, true);
+
+  uint64_t in_track = 0;
+  while (bench.cycle() < clocks) {
+    bench.run(std::min<uint64_t>(4 * kPollClocks, clocks - bench.cycle()));
+    if (!in_track && state_of(bench, 0) == kTrack) in_track = bench.cycle();
+  }
+  print_carrier_status(bench, 0);
+  if (!in_track) return "0 0 never in track";
+
+  // every sent frame is matched in order, the ones sent after track entry are counted
+  const std::vector<FrameRecord> sent = finished(channel.carrier(0), latency_symbols(s.rate));
+  std::vector<bool> delivered(sent.size(), false);
+  long wrong = 0;
+  size_t next = 0;
+  for (const OutFrame &f : board.frames(0)) {
+    if (!f.closed) continue;
+    size_t match = next;
+    while (match < sent.size() && sent[match].header != f.first.header) ++match;
+    if (match == sent.size()) {
+      wrong += f.first_cycle > in_track;
+      continue;
+    }
+    delivered[match] = true;
+    next = match + 1;
+  }
+  long measured = 0, failures = wrong;
+  for (size_t n = 0; n < sent.size(); ++n)
+    if (symbol_clock(s.rate, double(sent[n].first_symbol)) > in_track) {
+      ++measured;
+      failures += !delivered[n];
+    }
+  char text[160];
+  std::snprintf(text, sizeof text, "%ld %ld track at clock %llu, %ld wrong headers, HDR_FAIL %u", measured, failures,
+                (unsigned long long)in_track, wrong, read_counter(bench, 0, Counter::kHeaderFail));
+  return text;
+}
+
+Register header_error_rate("top_header_error_rate", [] {
+  const std::string path = case_path("header_error_rate.txt");
+  std::ifstream file(path);
+  if (!file) throw TestFailure("run list " + path + " cannot be read");
+  std::vector<HerRun> runs;
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    HerRun h;
+    unsigned long long seed = 0;
+    if (std::sscanf(line.c_str(), "%d %llu %d", &h.index, &seed, &h.frames) != 3)
+      throw TestFailure("unparsed line in " + path + ": " + line);
+    h.seed = seed;
+    runs.push_back(h);
+  }
+  std::vector<std::function<std::string()>> jobs;
+  for (const HerRun &h : runs) jobs.push_back([h] { return run_her(h); });
+  std::printf("  %zu runs, %d at a time\n", runs.size(), runner_settings().jobs);
+  std::fflush(stdout);
+  const std::vector<ChildResult> children = run_children(jobs);
+  long headers = 0, failures = 0;
+  std::vector<std::string> problems;
+  for (size_t n = 0; n < children.size(); ++n) {
+    std::printf("%s  run %zu: %s\n", children[n].log.c_str(), n, children[n].result.c_str());
+    long h = 0, f = 0;
+    if (!children[n].ok || std::sscanf(children[n].result.c_str(), "%ld %ld", &h, &f) != 2 || h == 0)
+      problems.push_back("run " + std::to_string(n) + ": " + children[n].result);
+    headers += h;
+    failures += f;
+  }
+  const double rate = headers ? double(failures) / double(headers) : 1;
+  std::printf("  result: %ld header failures in %ld headers, rate %.4f%%, 95%% upper bound %.4f%%\n", failures, headers,
+              100 * rate, headers ? 100 * upper_bound(failures, headers) : 100.0);
+  if (!problems.empty()) throw TestFailure(problems.front());
+  if (headers < 3000) throw TestFailure("only " + std::to_string(headers) + " headers measured, 3000 needed");
+  if (rate > 0.01) throw TestFailure("header error rate " + std::to_string(100 * rate) + "% above 1%");
+}, true);
+
+}  // namespace
+}  // namespace tb
