@@ -25,3 +25,36 @@ test-model:
 	mkdir -p $(BUILD)/model
 	$(CXX) -std=c++17 -O2 -Wall -Idv/model -o $(BUILD)/model/selftest $(wildcard dv/model/*.cpp)
 	$(BUILD)/model/selftest
+
+# ----------------------------------------------------------------------------
+# Probes and long runs outside CI
+# ----------------------------------------------------------------------------
+TOP_LOG    = $(TOP_DIR)/logs/$(1).log
+TOP_RESULT = grep '^  result:' $(call TOP_LOG,$(1))
+
+.PHONY: probe-full-plan noise-search-long acq-trials header-error-rate
+
+# The bound checkers print the probe lines at the end of the shared run, which
+# the test logs between its "-- shared run" and first "-- alone run" markers.
+probe-full-plan:
+	$(MAKE) --no-print-directory test-top TOP_TESTS="top_multi_full_plan +sir_probe"
+	awk '/^  -- shared run$$/ {on = 1; next} /^  -- alone run/ {on = 0} on && /SIR_PROBE/' \
+	  $(call TOP_LOG,top_multi_full_plan) | sed 's/^.*SIR_PROBE/SIR_PROBE/' > $(TOP_DIR)/probe-full-plan.txt
+	cat $(TOP_DIR)/probe-full-plan.txt
+	grep -Eq '^SIR_PROBE engine busy_clocks=[0-9]+ outputs=[0-9]+ outputs_per_busy_clock=[0-9.]+' \
+	  $(TOP_DIR)/probe-full-plan.txt || { echo "FAIL probe-full-plan: no engine line"; exit 1; }
+	for unit in inbuf squeue; do for k in $$(seq 0 15); do \
+	  grep -Eq "^SIR_PROBE $$unit carrier=$$k deepest=[0-9]+ size=[0-9]+" $(TOP_DIR)/probe-full-plan.txt \
+	    || { echo "FAIL probe-full-plan: no $$unit line for carrier $$k"; exit 1; }; done; done
+
+noise-search-long:
+	$(MAKE) --no-print-directory test-top TOP_TESTS=top_noise_only_search_long; \
+	  rc=$$?; $(call TOP_RESULT,top_noise_only_search_long); exit $$rc
+
+acq-trials:
+	$(MAKE) --no-print-directory test-top TOP_TESTS=top_acq_trials TOP_JOBS=3; \
+	  rc=$$?; $(call TOP_RESULT,top_acq_trials); exit $$rc
+
+header-error-rate:
+	$(MAKE) --no-print-directory test-top TOP_TESTS=top_header_error_rate TOP_JOBS=3; \
+	  rc=$$?; $(call TOP_RESULT,top_header_error_rate); exit $$rc
