@@ -81,7 +81,6 @@ int main(int argc, char **argv) {
     else names.push_back(arg);
   }
 
-  tb::runner_settings().jobs = jobs;
   const std::map<std::string, std::string> known = read_known(known_path);
   std::map<std::string, const tb::TestCase *> by_name;
   for (const tb::TestCase &t : tb::registry()) by_name[t.name] = &t;
@@ -103,6 +102,9 @@ int main(int argc, char **argv) {
         ++unknown;
       }
     }
+
+  // a test may split its runs over the jobs only when it runs alone
+  tb::runner_settings().jobs = selected.size() == 1 ? jobs : 1;
 
   // one child per test, up to jobs at a time, each with its own log
   int passed = 0, failed = unknown, known_failed = 0;
