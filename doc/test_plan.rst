@@ -163,6 +163,111 @@ Test                                    Feature and check
 ``top_cycle_slip_8psk``                 cycle-slip target, section 6 (long run)
 ======================================  ============================================================
 
+2.1 Sixteen Carriers, Retunes and Acquisition
+---------------------------------------------
+
+The full-plan test uses the plan in the following table. The rate weights
+e(R) sum to 123377, exactly the limit of the plan check, which is 400.03 MS/s
+of filtered rate. The symbol rates sum to 186.5 Msym/s. Carriers are placed
+side by side from -200 MHz with equal guards and at the same power, and
+carrier 0 has Es/N0 = 18 dB. Frames carry 1,024 data symbols, so the pilot
+flag is sent in the header but no pilot block follows.
+
+=======  ===========  ====  ==========  ========  ======
+Carrier  Rate Msym/s  R     Modulation  Roll-off  Pilots
+=======  ===========  ====  ==========  ========  ======
+0        50           2     QPSK        0.05      off
+1        50           2     8PSK        0.10      on
+2        1            106   pi/2-BPSK   0.20      off
+3        30.357       3     8PSK        0.35      on
+4        14.167       7     QPSK        0.05      off
+5        11.184       9     pi/2-BPSK   0.10      on
+6        6.439        16    8PSK        0.20      off
+7        5.183        20    QPSK        0.35      on
+8        4.009        26    pi/2-BPSK   0.05      off
+9        3.864        27    8PSK        0.10      on
+10       3.172        33    QPSK        0.20      off
+11       1.728        61    pi/2-BPSK   0.35      on
+12       1.598        66    8PSK        0.05      off
+13       1.371        77    QPSK        0.10      on
+14       1.354        78    pi/2-BPSK   0.20      off
+15       1.068        99    8PSK        0.35      on
+=======  ===========  ====  ==========  ========  ======
+
+The first frame of every carrier is preceded by filler chosen so that one
+header of every carrier ends on the sample bus in the same clock, the header
+of the second frame of the 1 Msym/s carrier. Steering is off. The clock
+counts of the runs are printed at the start of the test log. The shared run
+and the 16 alone runs are child processes of the test, as many at a time as
+the runner's ``--jobs``. Each alone run lasts until its carrier's aligned
+frame has started on the stream.
+
+The tests are listed in the following table. Tests marked long run only by
+name or from their make target.
+
+=========================================  ==============================================================
+Test                                       Feature and check
+=========================================  ==============================================================
+``top_multi_full_plan``                    the plan above with TREADY high with probability 0.5. Every
+                                           carrier's frames match the model, every carrier's alone run
+                                           is a bit-exact prefix of its shared stream and reaches its
+                                           aligned frame, and ``OVF``, ``SKIP`` and ``TRUNC`` read zero
+                                           on every carrier
+``top_multi_plan_refused``                 the plan above is accepted, then the carrier whose ratio step
+                                           adds the least weight is restarted with R - 1 (106 to 105,
+                                           +6). The restart ends with PSLVERR, ``STATUS`` holds
+                                           ``REFUSED_RATE`` and the carrier, ``INT_STATUS``, ``STICKY``
+                                           and ``irq`` show ``REFUSED``, and ``GEN`` and every ``ACT``
+                                           word are unchanged
+``top_noise_only_search``                  a carrier slot fed with noise alone (500 LSB rms) in search
+                                           at the default threshold for 10^5 symbol periods at
+                                           50 Msym/s. No beat leaves and ``FRAMES`` stays zero. The
+                                           log gives ``HDR_FAIL``, ``HDR_CORR``, ``SOF_MISS`` and the
+                                           entries to frame lock (decoded false headers)
+``top_noise_only_search_long`` (long)      the same for 10^6 symbol periods
+``top_retune_two_carriers_same_clock``     two carriers at 25 Msym/s with the same frame timing and
+                                           offsets of +7% and -9%, steering on. Both deliver frames that
+                                           match the model from the third frame at the latest
+``top_retune_clears_steering``             a signal at +9% is acquired on a slot and vanishes, the slot
+                                           must pass through search, and a second signal at -9% on the
+                                           same slot must then be acquired and match the model
+``top_retune_settle_timeout``              ``SETTLE`` = 32 symbols, below the 64-symbol settle wait, at
+                                           +5%. The carrier must leave search and be seen in search
+                                           again afterwards
+``top_retune_others_bit_exact``            carrier 0 is moved by a new ``FREQ`` and a restart to another
+                                           signal while three carriers run, steering off. Carrier 0
+                                           delivers the new signal's frames, and each of the three
+                                           others gives the same beats as its alone run
+``top_acq_trials_subset``                  trials 0 to 2 of the acquisition list (+10% and -10% at
+                                           50 Msym/s, -10% at 1 Msym/s), all must pass
+``top_acq_trials`` (long)                  the 200 trials of ``dv/tests/cases/acq_trials.txt``. At least
+                                           190 must pass
+``top_header_error_rate`` (long)           the three runs of ``dv/tests/cases/header_error_rate.txt``,
+                                           at least 3,000 headers in track, failure rate at most 1%
+=========================================  ==============================================================
+
+A header window of the full-plan cover point starts in the clock in which
+the last sample of the header is on the sample bus and ends in the clock of
+the first beat of its frame on the stream. The header wait of the frame
+synchronizer lies inside this window, which is all that the ports show of
+it. The cover point is reached when the 16 windows of the aligned frames
+share a clock, and the test fails when they do not.
+
+An acquisition trial is one carrier of QPSK at Es/N0 = 4 dB with the rate,
+offset, initial phase, timing offset and roll-off of its line in the list.
+Trials 0 to 3 hold the extremes (+10% and -10% at 50 Msym/s and at
+1 Msym/s), the others are drawn uniformly, and even trials use roll-off 0.05
+and odd ones 0.35. A trial passes when ``CSTATUS.ACQ`` reads frame lock or
+track before the SOF of the third frame is on the sample bus, so that a
+header of the first or second frame has decoded, and the first frame on the
+stream carries the header of the second or third frame.
+
+A header of the error-rate runs counts when its frame's SOF is on the sample
+bus after the carrier was first read in track. It fails when no frame with
+that header leaves on the stream, and a frame whose header was sent by no
+frame counts as a failure too. The 95% upper bound is the one-sided
+Clopper-Pearson bound.
+
 The channel generator and the models are checked on their own by
 ``make test-model``. Its checks are listed in the following table.
 
@@ -213,6 +318,14 @@ APB access waiting on PREADY after reset     ``top_reset_mid_traffic``
 restart refused for rate, credit and range   ``top_register_map``
 restart held by the guard                    ``top_register_map``
 repaired cycle slip flagged in TUSER         ``top_cycle_slip_8psk``
+16 carriers with a header in flight at once  ``top_multi_full_plan`` (section 2.1)
+plan at exactly the rate limit accepted      ``top_multi_full_plan``, ``top_multi_plan_refused``
+one ratio step past the limit refused        ``top_multi_plan_refused``
+false SOF detections on noise alone          ``top_noise_only_search``
+two carriers retuning together               ``top_retune_two_carriers_same_clock``
+return to search after a retune              ``top_retune_settle_timeout``,
+                                             ``top_retune_clears_steering``
+acquisition at +10% and -10%                 ``top_acq_trials_subset``, ``top_acq_trials``
 ===========================================  ==========================================
 
 4 Error Bounds
@@ -265,8 +378,10 @@ Implementation loss         50 Msym/s, Es/N0 at theoretical BER 1e-3 (9.80 dB QP
                             DUT passes at up to 0.4 dB of loss
 Cycle slips                 8PSK at 12 dB, 50 Msym/s, pilots on, frames of 8192 data
                             symbols, 10^6 data symbols, Wiener phase noise of section 6
-Header error rate           QPSK at 4 dB, measured in track over 2,000 headers (not built)
-Acquisition                 QPSK at 4 dB, offsets to plus or minus 10%, 200 seeds (not built)
+Header error rate           QPSK at 4 dB, 50 Msym/s, offset 1% of the symbol rate, symbol clock
+                            +100 ppm, measured in track over at least 3,000 headers
+Acquisition                 QPSK at 4 dB, offsets to plus or minus 10%, rates 1 to 50 Msym/s,
+                            200 seeded trials (section 2.1)
 Adjacent carrier            neighbour 20 dB stronger at the band edge (generator only)
 Clipping burst              5 us full-scale burst over a pilot block, SOF and header
                             (generator only)
@@ -296,6 +411,16 @@ Command                                  Action
                                          long ones, two at a time
 ``make test-top TOP_TESTS="a b"``        runs the named tests
 ``make test-top TOP_TESTS=long``         runs the long tests
+``make probe-full-plan``                 runs ``top_multi_full_plan`` with ``+sir_probe`` and
+                                         prints the bound checkers' ``SIR_PROBE`` lines of the
+                                         shared run. It fails when the engine line or the
+                                         input-buffer or symbol-queue line of any carrier is
+                                         missing
+``make noise-search-long``               runs ``top_noise_only_search_long``
+``make acq-trials``                      runs ``top_acq_trials`` three trials at a time and
+                                         prints the pass count and the failing seeds
+``make header-error-rate``               runs ``top_header_error_rate`` three runs at a time
+                                         and prints the failure count and its upper bound
 =======================================  =====================================================
 
 Each test writes its log to ``build/top/logs/<test>.log``, which ends with
