@@ -44,7 +44,7 @@ The findings of the first review are listed in the following table.
      - Serious
      - A burst of a carrier starts only when its symbol queue has room for
        the most symbols the burst can produce (``acq_room``).
-     - ``unit-acq`` (room accounting), ``unit-filter`` (room gating), ``top_multi_hol_full_queue``
+     - ``unit-acq`` (room accounting), ``unit-filter`` (room gating), ``top_multi_hol_full_queue``, ``top_multi_full_plan`` (16 carriers at the rate limit with every header wait at once)
    * - R3
      - A weight-4 error with S1 = S3 = 0 raises the register length to 4,
        and a locator cut to four coefficients passes as one correction.
@@ -59,7 +59,7 @@ The findings of the first review are listed in the following table.
      - In frame lock and track the header is derotated with the tracked
        frequency and the SOF phase. In search and acquire the SOF estimate
        is refined decision-directed over the header.
-     - ``unit-frame_sync`` (estimator at 4 dB). The header error rate at 4 dB over 2,000 headers in track is not yet covered.
+     - ``unit-frame_sync`` (estimator at 4 dB), ``make header-error-rate`` (4 dB in track, at least 3,000 headers)
    * - R5
      - Small retunes were not marked, the marker could be lost by
        decimation, two writers shared one NCO add port, and a retune at
@@ -68,13 +68,13 @@ The findings of the first review are listed in the following table.
      - Every frame-sync retune is marked and ORed through decimation. The
        NCO has two add inputs. The retune is sent after the detected
        frame's header has passed and decoded. A settle timeout returns to search.
-     - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune). Acquisition at 0, 0.2%, 5% and 10% with two carriers retuning in one clock is not yet covered at the top level.
+     - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune), ``top_retune_two_carriers_same_clock``, ``top_retune_settle_timeout``, ``top_retune_clears_steering``, ``top_acq_trials_subset`` and ``make acq-trials`` (offsets to +10% and -10%). Directed acquisition at 0 and +-0.2% is not yet covered.
    * - R6
      - Behind the matched filter at a 10% offset the Gardner detector and
        the SOF correlator lose the band edge, so the first SOF is missed.
      - Serious
      - A wider search filter replaces the RRC in the search state.
-     - ``unit-filter`` (search filter sets), ``unit-acq`` (wide select). The 200-trial acquisition run is not yet covered.
+     - ``unit-filter`` (search filter sets), ``unit-acq`` (wide select), ``make acq-trials`` (200 trials, roll-off 0.05 and 0.35 alternating)
    * - R7
      - Nearest-bin RRC selection from 8 bins costs about 0.33 dB for 8PSK at
        roll-off 0.05.
@@ -99,7 +99,7 @@ The findings of the first review are listed in the following table.
        write-back, and stale ones are dropped. A clear wins in the same
        clock. Restarts of one carrier are held for ``SIR_RESTART_GUARD``
        clocks.
-     - restart cases of every unit testbench, ``top_multi_restart_under_traffic``
+     - restart cases of every unit testbench, ``top_multi_restart_under_traffic``, ``top_retune_others_bit_exact``
    * - R10
      - A clipping burst over a pilot block or an SOF rotates the PLL, counts
        false slips or loads a biased frequency.
@@ -119,7 +119,7 @@ The findings of the first review are listed in the following table.
        400 MS/s but round-up table entries push the sum past the limit.
      - Minor
      - The limit constant allows for the rounding of 16 entries.
-     - ``unit-regfile`` (3 x R = 2 and 13 x R = 34 accepted, 400.19 MS/s refused), ``top_register_map``
+     - ``unit-regfile`` (3 x R = 2 and 13 x R = 34 accepted, 400.19 MS/s refused), ``top_register_map``, ``top_multi_plan_refused`` (16-carrier plan at exactly the limit accepted, one ratio step more refused)
    * - R13
      - A full-scale input at 45 degrees needs a 13th bit in the mixer.
      - Minor
