@@ -125,7 +125,8 @@ CarrierResult check(Bench &bench, Scoreboard &board, int carrier, sir::CarrierSo
   CheckOptions o;
   o.esn0_db = esn0_db;
   o.min_frames = min_frames;
-  CarrierResult r = board.check_carrier(carrier, finished(source, latency_symbols(rate)), o);
+  o.required = finished(source, latency_symbols(rate)).size();
+  CarrierResult r = board.check_carrier(carrier, source.frames(), o);
   print_carrier_status(bench, carrier);
   std::printf("  carrier %d: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", carrier, r.frames_checked,
               r.bit_errors, r.bits, r.bound);
@@ -263,17 +264,21 @@ Register retune_clear("top_retune_clears_steering", [] {
   bring_up(bench, {slot}, true);
 
   bool searched = false;
-  uint32_t before_b = kSearch;
+  uint32_t before_b = kSearch, previous = kSearch;
+  std::string trace;
   while (bench.cycle() < clocks) {
     bench.run(std::min<uint64_t>(2000, clocks - bench.cycle()));
     const uint32_t state = state_of(bench, 0);
+    if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
+    previous = state;
     if (bench.cycle() > symbol_clock(a.rate, a_end) && bench.cycle() < switch_clock) {
       searched |= state == kSearch;
       before_b = state;
     }
   }
   if (!searched) bench.error("the slot never returned to search between the two signals");
-  std::printf("  state just before signal B: %u\n", before_b);
+  std::printf("  state just before signal B: %u, signal A lost at clock %llu, signal B from clock %llu\n", before_b,
+              (unsigned long long)symbol_clock(a.rate, a_end), (unsigned long long)switch_clock);
 
   CheckOptions o;
   o.esn0_db = 13;
@@ -283,9 +288,13 @@ Register retune_clear("top_retune_clears_steering", [] {
     if (double(r.first_symbol + kPlainFrame) <= a_end) sent_a.push_back(r);
   CarrierResult ra = first.check_carrier(0, sent_a, o);
   std::vector<FrameRecord> sent_b;
-  for (const FrameRecord &r : finished(channel.carrier(1), latency_symbols(b.rate)))
+  for (const FrameRecord &r : channel.carrier(1).frames())
     if (double(r.first_symbol) >= b.gap) sent_b.push_back(r);
+  o.required = 0;
+  for (const FrameRecord &r : finished(channel.carrier(1), latency_symbols(b.rate)))
+    o.required += double(r.first_symbol) >= b.gap;
   CarrierResult rb = second.check_carrier(0, sent_b, o);
+  std::printf("  states (state@clock):%s\n", trace.c_str());
   print_carrier_status(bench, 0);
   std::printf("  signal A: %d frames checked, signal B: %d frames checked\n", ra.frames_checked, rb.frames_checked);
   bench.expect_no_errors();
@@ -443,9 +452,12 @@ Register retune_others("top_retune_others_bit_exact", [] {
       // carrier 0 must acquire Y after its restart
       std::vector<FrameRecord> sent_y;
       const double restart_symbol = double(retune_clock) * sources[4].rate / sir::kSampleRate;
-      for (const FrameRecord &r : finished(channel.carrier(4), latency_symbols(sources[4].rate)))
+      for (const FrameRecord &r : channel.carrier(4).frames())
         if (double(r.first_symbol) > restart_symbol) sent_y.push_back(r);
       CheckOptions o;
+      o.required = 0;
+      for (const FrameRecord &r : finished(channel.carrier(4), latency_symbols(sources[4].rate)))
+        o.required += double(r.first_symbol) > restart_symbol;
       o.esn0_db = 16;
       o.min_frames = 2;
       CarrierResult r = after.check_carrier(0, sent_y, o);

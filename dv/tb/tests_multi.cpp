@@ -754,11 +754,11 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
     // every carrier against the model
     for (int k = 0; k < kCarriers; ++k) {
       const double rate = a.params.carriers[k].symbol_rate;
-      auto sent = finished(channel.carrier(k), latency_symbols(rate));
       CheckOptions o;
       o.esn0_db = carrier_esn0(a.params, k);
       o.min_frames = 1;
-      CarrierResult r = board.check_carrier(k, sent, o);
+      o.required = finished(channel.carrier(k), latency_symbols(rate)).size();
+      CarrierResult r = board.check_carrier(k, channel.carrier(k).frames(), o);
       print_carrier_status(bench, k);
       std::printf("  carrier %2d: %.3f Msym/s, %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", k,
                   rate / 1e6, r.frames_checked, r.bit_errors, r.bits, r.bound);
