@@ -768,7 +768,7 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
     // cover: each window runs from the clock in which the aligned header's last
     // sample is on the bus to the clock of its frame's first beat
     uint64_t latest_start = 0, earliest_end = UINT64_MAX;
-    int seen = 0;
+    int seen = 0, undelivered = 0;
     for (int k = 0; k < kCarriers; ++k) {
       const CarrierParams &c = a.params.carriers[k];
       for (const FrameRecord &r : channel.carrier(k).frames()) {
@@ -785,15 +785,18 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
                     (unsigned long long)(end == UINT64_MAX ? 0 : end));
         latest_start = std::max(latest_start, start);
         earliest_end = std::min(earliest_end, end);
+        undelivered += end == UINT64_MAX;
         ++seen;
       }
     }
     if (seen != kCarriers) problems.push_back("test setup: an aligned frame was never sent");
-    if (latest_start < earliest_end && earliest_end != UINT64_MAX)
+    if (undelivered == 0 && latest_start < earliest_end)
       std::printf("  cover: all 16 headers in flight from clock %llu to %llu\n", (unsigned long long)latest_start,
                   (unsigned long long)earliest_end);
     else
-      problems.push_back("cover point not reached: the 16 header windows do not overlap");
+      problems.push_back(format("cover point not reached: %ld aligned frames never started on the stream, windows "
+                                "from clock %ld to %ld",
+                                undelivered, long(latest_start), long(earliest_end == UINT64_MAX ? 0 : earliest_end)));
     for (const std::string &p : problems) std::printf("  error: %s\n", p.c_str());
     std::vector<int> carriers;
     for (int k = 0; k < kCarriers; ++k) carriers.push_back(k);
