@@ -260,7 +260,10 @@ ApbResult Bench::access(bool write, uint32_t addr, uint32_t data, int strb) {
 
 void Bench::check_waits(uint32_t addr, bool write, const ApbResult &r) {
   const bool restart = write && (addr & 0xFFC) == SIR_RF_RESTART;
-  if ((!restart && r.waits != kApbWaits) || (restart && r.waits < kRestartWaits)) {
+  const uint32_t loop = (addr & 0xFFC) - SIR_RF_LOOP_BASE;
+  const bool snapshot = !write && loop < 16 * SIR_RF_LOOP_STRIDE && loop % SIR_RF_LOOP_STRIDE == SIR_RF_FREQ_OFFSET;
+  const uint64_t waits = snapshot ? kSnapshotWaits : kApbWaits;
+  if ((!restart && r.waits != waits) || (restart && r.waits < kRestartWaits)) {
     char text[96];
     std::snprintf(text, sizeof text, "APB %s of 0x%03x took %llu wait states", write ? "write" : "read", addr,
                   (unsigned long long)r.waits);

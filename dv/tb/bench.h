@@ -23,6 +23,7 @@ namespace tb {
 constexpr uint64_t kResetSyncClocks = 2;
 constexpr uint64_t kApbWaits = 2;
 constexpr uint64_t kRestartWaits = 8;
+constexpr uint64_t kSnapshotWaits = 5;  // read of FREQ_OFFSET
 
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
