@@ -110,6 +110,22 @@ uint32_t state_of(Bench &bench, int carrier) {
   return bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK;
 }
 
+// Steering offset read through the loop status snapshot, as a share of the symbol rate
+double steering_share(Bench &bench, int carrier, double rate) {
+  const int32_t value = int32_t(bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_FREQ_OFFSET)));
+  return double(value) * sir::kSampleRate / 4294967296.0 / rate;
+}
+
+void expect_steering(Bench &bench, int carrier, double rate, double expected, const char *when) {
+  constexpr double kTolerance = 0.005;
+  const double seen = steering_share(bench, carrier, rate);
+  std::printf("  carrier %d %s: FREQ_OFFSET is %+.4f of the symbol rate, expected %+.4f\n", carrier, when, seen,
+              expected);
+  if (std::fabs(seen - expected) > kTolerance)
+    bench.error(format("carrier %.0f: FREQ_OFFSET %+.4f of the symbol rate, expected %+.4f", carrier, seen, expected) +
+                " " + when);
+}
+
 std::vector<FrameRecord> finished(sir::CarrierSource &source, double margin_symbols) {
   std::vector<FrameRecord> done;
   for (const FrameRecord &r : source.frames())
@@ -218,6 +234,8 @@ Register retune_pair("top_retune_two_carriers_same_clock", [] {
   bring_up(bench, {slot_for(a, 2), slot_for(b, 2)}, true);
   bench.run(clocks - bench.cycle());
   for (int k = 0; k < 2; ++k) check(bench, board, k, channel.carrier(k), 25e6, 13, 3);
+  expect_steering(bench, 0, a.rate, a.offset, "after acquisition");
+  expect_steering(bench, 1, b.rate, b.offset, "after acquisition");
   bench.expect_no_errors();
 });
 
@@ -263,7 +281,7 @@ Register retune_clear("top_retune_clears_steering", [] {
   bench.set_channel(&channel);
   bring_up(bench, {slot}, true);
 
-  bool searched = false;
+  bool searched = false, read_a = false;
   uint32_t before_b = kSearch, previous = kSearch;
   std::string trace;
   while (bench.cycle() < clocks) {
@@ -271,11 +289,18 @@ Register retune_clear("top_retune_clears_steering", [] {
     const uint32_t state = state_of(bench, 0);
     if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
     previous = state;
+    if (state == kTrack && !read_a && bench.cycle() < symbol_clock(a.rate, a_end)) {
+      expect_steering(bench, 0, a.rate, a.offset, "in track on signal A");
+      read_a = true;
+    }
     if (bench.cycle() > symbol_clock(a.rate, a_end) && bench.cycle() < switch_clock) {
+      if (state == kSearch && !searched) expect_steering(bench, 0, a.rate, 0, "at its first reading in search");
       searched |= state == kSearch;
       before_b = state;
     }
   }
+  if (!read_a) bench.error("the slot was never read in track on signal A");
+  expect_steering(bench, 0, b.rate, b.offset, "at the end on signal B");
   if (!searched) bench.error("the slot never returned to search between the two signals");
   std::printf("  state just before signal B: %u, signal A lost at clock %llu, signal B from clock %llu\n", before_b,
               (unsigned long long)symbol_clock(a.rate, a_end), (unsigned long long)switch_clock);
