@@ -537,7 +537,9 @@ Register retune_others("top_retune_others_bit_exact", [] {
 // QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A trial passes
 // when the carrier is in frame lock or track before the third frame's SOF
 // reaches the sample bus, so a header of the first or second frame decoded,
-// and the first frame on the stream carries the header that was sent.
+// and the first frame on the stream carries the header of one of the first
+// three frames. The first frame itself leaves when its SOF is found in
+// acquire after a false SOF, because only frames found in search are dropped.
 struct Trial {
   int index = 0;
   uint64_t seed = 0;
@@ -618,8 +620,8 @@ std::string run_trial(const Trial &t) {
     verdict = "fail no frame lock before the third SOF";
   else if (!delivered)
     verdict = "fail no frame delivered";
-  else if (sent_index < 1 || sent_index > 2)
-    verdict = "fail first delivered header " + std::to_string(first_header) + " is not that of frame 1 or 2";
+  else if (sent_index < 0 || sent_index > 2)
+    verdict = "fail first delivered header " + std::to_string(first_header) + " is not that of frames 0 to 2";
   else
     verdict = "pass";
   char text[256];
