@@ -493,15 +493,19 @@ from their make targets. The results are listed in the following table.
 Test or target                              Result
 ==========================================  ===================================================
 ``top_multi_plan_refused``                  pass
-``top_retune_two_carriers_same_clock``      pass, 7 frames of each carrier checked
+``top_retune_two_carriers_same_clock``      pass, 7 frames of each carrier checked,
+                                            ``FREQ_OFFSET`` +0.0700 and -0.0898 of the
+                                            symbol rate
 ``top_retune_others_bit_exact``             pass, 918, 490 and 77 beats equal to the alone
                                             runs
 ``top_noise_only_search``                   pass, 23 SOF detections in 10^5 symbol periods,
                                             all 23 headers failed, no decoded false header
 ``top_retune_settle_timeout``               fail, the carrier stays in frame lock and track
                                             after the timed-out retune
-``top_retune_clears_steering``              fail, a false SOF on noise leaves the slot in
-                                            acquire, and the second signal is not acquired
+``top_retune_clears_steering``              fail. ``FREQ_OFFSET`` reads +0.0899 in track
+                                            and 0 on entry to search, but a false SOF on
+                                            noise leaves the slot in acquire, and the
+                                            second signal is not acquired
 ``top_acq_trials_subset``                   fail, 1 of 3 trials
 ``top_multi_full_plan``                     fail, input-buffer overflow of both 50 Msym/s
                                             carriers, five carriers deliver no frame, and
@@ -509,6 +513,8 @@ Test or target                              Result
 ``make acq-trials``                         127 of 200 trials, against 190. Roll-off 0.05
                                             gives 54 of 100 and 0.35 gives 73 of 100, and
                                             rates below 5 Msym/s give 2 of 18
+``make header-error-rate``                  19 failures in 3,261 headers in track, 0.58%,
+                                            95% upper bound 0.85%, against 1%
 ``make probe-full-plan``                    fail, no ``SIR_PROBE`` line in the log
 ``make noise-search-long``                  not run
 ==========================================  ===================================================
@@ -516,3 +522,8 @@ Test or target                              Result
 One of the failed acquisition trials (trial 13) delivered the first frame
 itself with its correct header, which the trial criterion then refused. The
 criterion accepts it now, and ``make acq-trials`` has not been run again.
+
+``make header-error-rate`` and the reruns of ``top_retune_two_carriers_same_clock``,
+``top_retune_clears_steering`` and ``top_retune_settle_timeout`` used the design
+with the loop status registers. The other results above come from the design
+before those registers were added.
