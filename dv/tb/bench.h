@@ -25,9 +25,6 @@ constexpr uint64_t kApbWaits = 2;
 constexpr uint64_t kRestartWaits = 8;
 constexpr uint64_t kSnapshotWaits = 5;  // read of FREQ_OFFSET
 
-// Plusargs of the command line, given to every model's own context
-void set_plusargs(int argc, char **argv);
-
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
 };
@@ -162,5 +159,25 @@ class Bench {
   bool held_ = false;
   Beat held_beat_;
 };
+
+// ----------------------------------------------------------------------------
+// Runner settings and child runs
+// ----------------------------------------------------------------------------
+struct RunnerSettings {
+  int jobs = 1;
+  std::vector<std::string> plusargs;  // for the model, +verilator+ ones left out
+};
+
+RunnerSettings &runner_settings();
+
+struct ChildResult {
+  bool ok = false;
+  std::string log;     // what the child printed
+  std::string result;  // what the job returned
+};
+
+// Runs every job in a child process, up to runner_settings().jobs at a time.
+// A job that throws returns "FAIL " and the reason.
+std::vector<ChildResult> run_children(const std::vector<std::function<std::string()>> &jobs);
 
 }  // namespace tb

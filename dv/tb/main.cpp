@@ -59,7 +59,6 @@ std::map<std::string, std::string> read_known(const std::string &path) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  tb::set_plusargs(argc, argv);
   std::vector<std::string> names;
   std::string logs = ".";
   std::string known_path;
@@ -74,7 +73,11 @@ int main(int argc, char **argv) {
     else if (arg == "--help") {
       usage();
       return 0;
-    } else if (arg.rfind("+", 0) == 0) continue;
+    } else if (arg.rfind("+", 0) == 0) {
+      // the bench gives these to every model it builds
+      if (arg.rfind("+verilator+", 0) != 0) tb::runner_settings().plusargs.push_back(arg);
+      continue;
+    }
     else names.push_back(arg);
   }
 
@@ -99,6 +102,9 @@ int main(int argc, char **argv) {
         ++unknown;
       }
     }
+
+  // a test may split its runs over the jobs only when it runs alone
+  tb::runner_settings().jobs = selected.size() == 1 ? jobs : 1;
 
   // one child per test, up to jobs at a time, each with its own log
   int passed = 0, failed = unknown, known_failed = 0;
