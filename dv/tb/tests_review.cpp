@@ -109,14 +109,21 @@ void bring_up(Bench &bench, const CarrierSettings &settings) {
   if (!configure_carrier(bench, 0, settings)) bench.error("carrier plan refused");
 }
 
-// Frames sent between two symbol positions whose last symbol is margin symbols old
-std::vector<FrameRecord> frames_between(sir::CarrierSource &source, double from_symbol, double to_symbol,
-                                        double margin) {
-  std::vector<FrameRecord> out;
+struct SentFrames {
+  std::vector<FrameRecord> frames;
+  size_t finished = 0;  // leading frames that must have left the block
+};
+
+// Frames sent between two symbol positions. A frame whose last symbol is less
+// than margin symbols old may still be in flight, so it is listed for a full
+// check if delivered but is not required.
+SentFrames frames_between(sir::CarrierSource &source, double from_symbol, double to_symbol, double margin) {
+  SentFrames out;
   for (const FrameRecord &r : source.frames()) {
     const double end = double(r.first_symbol + sir::frame_symbols(r.spec.fields));
-    if (double(r.first_symbol) >= from_symbol && end <= to_symbol && end + margin < source.symbol_time())
-      out.push_back(r);
+    if (double(r.first_symbol) < from_symbol || end > to_symbol) continue;
+    out.frames.push_back(r);
+    if (end + margin < source.symbol_time()) out.finished = out.frames.size();
   }
   return out;
 }
@@ -188,16 +195,21 @@ Register s2("top_review_s2_clip_over_sof", [] {
   if (sticky & SIR_RF_EVT_LOL_MASK) bench.error(format("LOL sticky bit set (STICKY 0x%02lx)", sticky));
 
   // the hit frame may be lost, every other frame is checked
+  const SentFrames all = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
   std::vector<FrameRecord> sent;
+  size_t finished = 0;
   bool hit_delivered = false;
-  for (const FrameRecord &r : frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate))) {
+  for (size_t n = 0; n < all.frames.size(); ++n) {
+    const FrameRecord &r = all.frames[n];
     for (const OutFrame &f : board.frames(0)) hit_delivered |= r.index == hit && f.first.header == r.header;
     if (r.index != hit || hit_delivered) sent.push_back(r);
+    if (n < all.finished) finished = sent.size();
   }
   CheckOptions o;
   o.esn0_db = params.esn0_db;
   o.min_frames = 5;
   o.clean_flags = false;
+  o.required = finished;
   CarrierResult r = board.check_carrier(0, sent, o);
   for (const OutFrame &f : board.frames(0))
     for (const FrameRecord &s : sent)
@@ -266,13 +278,15 @@ Register s3("top_review_s3_vanish_in_search", [] {
   CheckOptions o;
   o.esn0_db = params.esn0_db;
   o.min_frames = 2;
-  auto early = frames_between(channel.carrier(0), 0, double(gone_symbol), margin);
-  CarrierResult r = before_board.check_carrier(0, early, o);
+  const SentFrames early = frames_between(channel.carrier(0), 0, double(gone_symbol), margin);
+  o.required = early.finished;
+  CarrierResult r = before_board.check_carrier(0, early.frames, o);
   report(bench, "before", r);
-  auto late = frames_between(channel.carrier(0), back_symbol, 1e12, margin);
-  o.min_frames = std::max(1, int(late.size()) - 2);
-  r = after_board.check_carrier(0, late, o);
-  std::printf("  %zu frames sent after the return\n", late.size());
+  const SentFrames late = frames_between(channel.carrier(0), back_symbol, 1e12, margin);
+  o.min_frames = std::max(1, int(late.finished) - 2);
+  o.required = late.finished;
+  r = after_board.check_carrier(0, late.frames, o);
+  std::printf("  %zu frames finished after the return\n", late.finished);
   report(bench, "after the return", r);
   bench.expect_no_errors();
 });
@@ -310,11 +324,12 @@ Register s4("top_review_s4_isolated_clips", [] {
   std::printf("  %zu isolated clipped samples\n", params.clips.size());
   if (holds) bench.error(format("carrier seen in hold at %ld polls", holds));
 
-  auto sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
+  const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;
-  o.min_frames = std::max(1, int(sent.size()) - 2);
-  CarrierResult r = board.check_carrier(0, sent, o);
+  o.min_frames = std::max(1, int(sent.finished) - 2);
+  o.required = sent.finished;
+  CarrierResult r = board.check_carrier(0, sent.frames, o);
   const uint32_t skips = read_counter(bench, 0, Counter::kSkip);
   if (skips) bench.error(format("SKIP counter %ld, data-aided updates were gated", skips));
   report(bench, "top_review_s4_isolated_clips", r);
@@ -354,12 +369,13 @@ Register s5("top_review_s5_strong_neighbour", [] {
   bring_up(bench, settings_for(c));
   bench.run(clocks - bench.cycle());
 
-  auto sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
+  const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;
-  o.min_frames = std::max(1, int(sent.size()) - 5);
-  CarrierResult r = board.check_carrier(0, sent, o);
-  std::printf("  neighbour at %+.2f MHz, %zu frames sent\n", strong.frequency / 1e6, sent.size());
+  o.min_frames = std::max(1, int(sent.finished) - 5);
+  o.required = sent.finished;
+  CarrierResult r = board.check_carrier(0, sent.frames, o);
+  std::printf("  neighbour at %+.2f MHz, %zu frames finished\n", strong.frequency / 1e6, sent.finished);
   report(bench, "top_review_s5_strong_neighbour", r);
   bench.expect_no_errors();
 });
