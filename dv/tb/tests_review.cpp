@@ -152,6 +152,39 @@ void report(Bench &bench, const char *name, const CarrierResult &r) {
               r.bits, r.bound);
 }
 
+// Hard-decision errors of every delivered frame, matched in order
+void print_frames(const Scoreboard &board, const std::vector<FrameRecord> &sent) {
+  size_t next = 0;
+  for (const OutFrame &out : board.frames(0)) {
+    if (!out.closed) continue;
+    size_t match = next;
+    while (match < sent.size() && sent[match].header != out.first.header) ++match;
+    if (match == sent.size()) {
+      std::printf("  delivered header 0x%05x at clock %llu, no sent frame\n", out.first.header,
+                  (unsigned long long)out.first_cycle);
+      continue;
+    }
+    next = match + 1;
+    const FrameRecord &r = sent[match];
+    const sir::ExpectedFrame e = sir::predict(r);
+    const int per_symbol = sir::bits_per_symbol(e.fields.modulation);
+    long errors = 0, first = -1, last = -1, compared = 0;
+    if (e.bits) {
+      compared = std::min<long>(long(out.llrs.size()), long(e.bits->size()));
+      for (long n = 0; n < compared; ++n) {
+        if (sir::llr_bit(out.llrs[n]) == (*e.bits)[n]) continue;
+        ++errors;
+        if (first < 0) first = n / per_symbol;
+        last = n / per_symbol;
+      }
+    }
+    std::printf("  frame %d from symbol %ld, header 0x%05x, clock %llu: %ld bit errors in %ld", r.index,
+                long(r.first_symbol), r.header, (unsigned long long)out.first_cycle, errors, compared);
+    if (errors) std::printf(", data symbols %ld to %ld", first, last);
+    std::printf("%s%s%s\n", out.sat ? ", sat" : "", out.slip ? ", slip" : "", out.lock_lost ? ", lostlock" : "");
+  }
+}
+
 // ----------------------------------------------------------------------------
 // S2: clipping burst over the SOF and header of a longer frame
 // ----------------------------------------------------------------------------
@@ -218,6 +251,7 @@ Register s2("top_review_s2_clip_over_sof", [] {
   expect_frame_at(channel.carrier(0), hit, hit_symbol);
   std::printf("  burst at clock %llu, frame %d %s\n", (unsigned long long)burst, hit,
               hit_delivered ? "delivered" : "lost");
+  print_frames(board, sent);
   report(bench, "top_review_s2_clip_over_sof", r);
   bench.expect_no_errors();
 });
@@ -271,7 +305,11 @@ Register s3("top_review_s3_vanish_in_search", [] {
   const long polls = long(symbol_clock(c, away) / kPollClocks);
   std::printf("  away %.0f symbols, in search at %ld of %ld polls\n", away, searching, polls);
   if (searching * 4 < polls) bench.error(format("carrier in search at only %ld of %ld polls while away", searching, polls));
-  run_polled(bench, clocks - bench.cycle(), [](uint32_t) {});
+  uint32_t last_state = 8;
+  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
+    if (state != last_state) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
+    last_state = state;
+  });
 
   expect_frame_at(channel.carrier(0), 4, gone_symbol);
   const double margin = latency_symbols(link.rate);
@@ -286,7 +324,9 @@ Register s3("top_review_s3_vanish_in_search", [] {
   o.min_frames = std::max(1, int(late.finished) - 2);
   o.required = late.finished;
   r = after_board.check_carrier(0, late.frames, o);
-  std::printf("  %zu frames finished after the return\n", late.finished);
+  std::printf("  %zu frames finished after the return, first at symbol %ld\n", late.finished,
+              late.frames.empty() ? -1L : long(late.frames.front().first_symbol));
+  print_frames(after_board, late.frames);
   report(bench, "after the return", r);
   bench.expect_no_errors();
 });
@@ -376,6 +416,7 @@ Register s5("top_review_s5_strong_neighbour", [] {
   o.required = sent.finished;
   CarrierResult r = board.check_carrier(0, sent.frames, o);
   std::printf("  neighbour at %+.2f MHz, %zu frames finished\n", strong.frequency / 1e6, sent.finished);
+  print_frames(board, sent.frames);
   report(bench, "top_review_s5_strong_neighbour", r);
   bench.expect_no_errors();
 });
