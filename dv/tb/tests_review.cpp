@@ -152,6 +152,23 @@ void report(Bench &bench, const char *name, const CarrierResult &r) {
               r.bits, r.bound);
 }
 
+// Frames still in flight are checked if delivered but do not count towards the minimum
+void expect_finished_delivered(Bench &bench, const Scoreboard &board, const std::vector<FrameRecord> &sent,
+                               size_t finished, int minimum) {
+  size_t next = 0;
+  long count = 0;
+  for (const OutFrame &out : board.frames(0)) {
+    if (!out.closed) continue;
+    size_t match = next;
+    while (match < sent.size() && sent[match].header != out.first.header) ++match;
+    if (match == sent.size()) continue;
+    next = match + 1;
+    count += match < finished;
+  }
+  if (count < minimum)
+    bench.error(format("%ld of the %ld finished frames delivered, at least %ld expected", count, long(finished), minimum));
+}
+
 // Hard-decision errors of every delivered frame, matched in order
 void print_frames(const Scoreboard &board, const std::vector<FrameRecord> &sent) {
   size_t next = 0;
@@ -244,6 +261,7 @@ Register s2("top_review_s2_clip_over_sof", [] {
   o.clean_flags = false;
   o.required = finished;
   CarrierResult r = board.check_carrier(0, sent, o);
+  expect_finished_delivered(bench, board, sent, finished, o.min_frames);
   for (const OutFrame &f : board.frames(0))
     for (const FrameRecord &s : sent)
       if (f.first.header == s.header && s.index != hit && s.index != hit - 1 && (f.sat || f.lock_lost))
@@ -297,18 +315,30 @@ Register s3("top_review_s3_vanish_in_search", [] {
   bench.set_channel(&channel);
   bring_up(bench, s);
 
+  auto print_loop = [&](const char *when) {
+    const LoopStatus loop = read_loop_status(bench, 0);
+    std::printf("  %s, clock %llu: steering %+.0f Hz, rate %+.1f ppm, NOISE_VAR %u\n", when,
+                (unsigned long long)bench.cycle(), double(int32_t(loop.freq_offset)) * sir::kSampleRate / 4294967296.0,
+                1e6 * double(int32_t(loop.rate_corr)) / double(s.timing_step), loop.noise_var & 0xFFFF);
+  };
+
   long searching = 0;
   uint32_t at_gone = kSearch;
   run_polled(bench, symbol_clock(c, double(gone_symbol)) - bench.cycle(), [&](uint32_t state) { at_gone = state; });
+  print_loop("gone");
   run_polled(bench, back - bench.cycle(), [&](uint32_t state) { searching += state == kSearch || state == kAcquire; });
+  print_loop("back");
+  print_carrier_status(bench, 0);
   if (at_gone != kTrack) bench.error(std::string("carrier in ") + state_name(at_gone) + " when it vanished, not track");
   const long polls = long(symbol_clock(c, away) / kPollClocks);
   std::printf("  away %.0f symbols, in search at %ld of %ld polls\n", away, searching, polls);
   if (searching * 4 < polls) bench.error(format("carrier in search at only %ld of %ld polls while away", searching, polls));
   uint32_t last_state = 8;
+  long polls_after = 0;
   run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
     if (state != last_state) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
     last_state = state;
+    if (++polls_after % 20 == 0) print_loop("after the return");
   });
 
   expect_frame_at(channel.carrier(0), 4, gone_symbol);
@@ -319,11 +349,13 @@ Register s3("top_review_s3_vanish_in_search", [] {
   const SentFrames early = frames_between(channel.carrier(0), 0, double(gone_symbol), margin);
   o.required = early.finished;
   CarrierResult r = before_board.check_carrier(0, early.frames, o);
+  expect_finished_delivered(bench, before_board, early.frames, early.finished, o.min_frames);
   report(bench, "before", r);
   const SentFrames late = frames_between(channel.carrier(0), back_symbol, 1e12, margin);
   o.min_frames = std::max(1, int(late.finished) - 2);
   o.required = late.finished;
   r = after_board.check_carrier(0, late.frames, o);
+  expect_finished_delivered(bench, after_board, late.frames, late.finished, o.min_frames);
   std::printf("  %zu frames finished after the return, first at symbol %ld\n", late.finished,
               late.frames.empty() ? -1L : long(late.frames.front().first_symbol));
   print_frames(after_board, late.frames);
@@ -370,6 +402,7 @@ Register s4("top_review_s4_isolated_clips", [] {
   o.min_frames = std::max(1, int(sent.finished) - 2);
   o.required = sent.finished;
   CarrierResult r = board.check_carrier(0, sent.frames, o);
+  expect_finished_delivered(bench, board, sent.frames, sent.finished, o.min_frames);
   const uint32_t skips = read_counter(bench, 0, Counter::kSkip);
   if (skips) bench.error(format("SKIP counter %ld, data-aided updates were gated", skips));
   report(bench, "top_review_s4_isolated_clips", r);
@@ -415,6 +448,7 @@ Register s5("top_review_s5_strong_neighbour", [] {
   o.min_frames = std::max(1, int(sent.finished) - 5);
   o.required = sent.finished;
   CarrierResult r = board.check_carrier(0, sent.frames, o);
+  expect_finished_delivered(bench, board, sent.frames, sent.finished, o.min_frames);
   std::printf("  neighbour at %+.2f MHz, %zu frames finished\n", strong.frequency / 1e6, sent.finished);
   print_frames(board, sent.frames);
   report(bench, "top_review_s5_strong_neighbour", r);
