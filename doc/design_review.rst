@@ -175,7 +175,7 @@ The cases of the second reading are listed in the following table.
      - Serious
      - Every entry to search sets the steering offset to zero and marks it
        as a retune.
-     - ``unit-acq`` (clear on entry to search), ``unit-mixer`` (clear precedence), ``top_review_s3_vanish_in_search``
+     - ``unit-acq`` (clear on entry to search), ``unit-mixer`` (clear precedence), ``top_review_s3_vanish_in_search`` (known issue)
    * - S4
      - Isolated clipped samples flag every symbol of a slow carrier, because
        the flag is held for the long filter span, so its loops never run.
@@ -189,7 +189,7 @@ The cases of the second reading are listed in the following table.
      - Serious
      - When a wide search times out, the matched filter is used for the same
        time, and the two alternate until a header decodes.
-     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05)
+     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour`` (known issue), ``top_impair_weak_band_edge`` (roll-off 0.05)
 
 4 Loop Budgets
 ==============

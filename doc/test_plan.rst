@@ -541,3 +541,32 @@ Test                                Result
                                     none repaired, ``SLIP`` 0
 ==================================  ===========================================
 
+
+8.2 Review Tests
+----------------
+
+The tests of the second reading of the design review were run with
+``make test-top TOP_TESTS="<name>"``. In these tests a frame whose last
+symbol was sent less than 15,000 clocks plus 200 symbols before the end of
+the run may still be in flight. It is checked in full if it is delivered,
+but it does not count towards the frames that must be delivered. The results
+are listed in the following table.
+
+==================================  ===========================================
+Test                                Result
+==================================  ===========================================
+``top_review_s2_clip_over_sof``     pass, no reacquisition and no ``LOL``,
+                                    frame 5 under the burst lost (1 failed
+                                    header, 1 SOF miss, 53 skips), frames 6
+                                    to 10 delivered, 1 bit error in 16,384
+                                    (bound 7)
+``top_review_s3_vanish_in_search``  fail, after its return the carrier stays
+                                    in search and delivers none of the 4
+                                    finished frames (at least 2 required)
+``top_review_s4_isolated_clips``    pass, 487 clipped samples, no hold, 0
+                                    skips, 0 bit errors in 4,096 (bound 5)
+``top_review_s5_strong_neighbour``  fail, 4 failed headers, first frame
+                                    delivered at frame 7 (1 of 8 finished
+                                    frames against at least 3), 12 bit errors
+                                    in 6,144 (bound 6), 11 of them in frame 7
+==================================  ===========================================
