@@ -109,14 +109,21 @@ void bring_up(Bench &bench, const CarrierSettings &settings) {
   if (!configure_carrier(bench, 0, settings)) bench.error("carrier plan refused");
 }
 
-// Frames sent between two symbol positions whose last symbol is margin symbols old
-std::vector<FrameRecord> frames_between(sir::CarrierSource &source, double from_symbol, double to_symbol,
-                                        double margin) {
-  std::vector<FrameRecord> out;
+struct SentFrames {
+  std::vector<FrameRecord> frames;
+  size_t finished = 0;  // leading frames that must have left the block
+};
+
+// Frames sent between two symbol positions. A frame whose last symbol is less
+// than margin symbols old may still be in flight, so it is listed for a full
+// check if delivered but is not required.
+SentFrames frames_between(sir::CarrierSource &source, double from_symbol, double to_symbol, double margin) {
+  SentFrames out;
   for (const FrameRecord &r : source.frames()) {
     const double end = double(r.first_symbol + sir::frame_symbols(r.spec.fields));
-    if (double(r.first_symbol) >= from_symbol && end <= to_symbol && end + margin < source.symbol_time())
-      out.push_back(r);
+    if (double(r.first_symbol) < from_symbol || end > to_symbol) continue;
+    out.frames.push_back(r);
+    if (end + margin < source.symbol_time()) out.finished = out.frames.size();
   }
   return out;
 }
@@ -143,6 +150,56 @@ void report(Bench &bench, const char *name, const CarrierResult &r) {
   print_carrier_status(bench, 0);
   std::printf("  %s: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", name, r.frames_checked, r.bit_errors,
               r.bits, r.bound);
+}
+
+// Frames still in flight are checked if delivered but do not count towards the minimum
+void expect_finished_delivered(Bench &bench, const Scoreboard &board, const std::vector<FrameRecord> &sent,
+                               size_t finished, int minimum) {
+  size_t next = 0;
+  long count = 0;
+  for (const OutFrame &out : board.frames(0)) {
+    if (!out.closed) continue;
+    size_t match = next;
+    while (match < sent.size() && sent[match].header != out.first.header) ++match;
+    if (match == sent.size()) continue;
+    next = match + 1;
+    count += match < finished;
+  }
+  if (count < minimum)
+    bench.error(format("%ld of the %ld finished frames delivered, at least %ld expected", count, long(finished), minimum));
+}
+
+// Hard-decision errors of every delivered frame, matched in order
+void print_frames(const Scoreboard &board, const std::vector<FrameRecord> &sent) {
+  size_t next = 0;
+  for (const OutFrame &out : board.frames(0)) {
+    if (!out.closed) continue;
+    size_t match = next;
+    while (match < sent.size() && sent[match].header != out.first.header) ++match;
+    if (match == sent.size()) {
+      std::printf("  delivered header 0x%05x at clock %llu, no sent frame\n", out.first.header,
+                  (unsigned long long)out.first_cycle);
+      continue;
+    }
+    next = match + 1;
+    const FrameRecord &r = sent[match];
+    const sir::ExpectedFrame e = sir::predict(r);
+    const int per_symbol = sir::bits_per_symbol(e.fields.modulation);
+    long errors = 0, first = -1, last = -1, compared = 0;
+    if (e.bits) {
+      compared = std::min<long>(long(out.llrs.size()), long(e.bits->size()));
+      for (long n = 0; n < compared; ++n) {
+        if (sir::llr_bit(out.llrs[n]) == (*e.bits)[n]) continue;
+        ++errors;
+        if (first < 0) first = n / per_symbol;
+        last = n / per_symbol;
+      }
+    }
+    std::printf("  frame %d from symbol %ld, header 0x%05x, clock %llu: %ld bit errors in %ld", r.index,
+                long(r.first_symbol), r.header, (unsigned long long)out.first_cycle, errors, compared);
+    if (errors) std::printf(", data symbols %ld to %ld", first, last);
+    std::printf("%s%s%s\n", out.sat ? ", sat" : "", out.slip ? ", slip" : "", out.lock_lost ? ", lostlock" : "");
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -188,17 +245,23 @@ Register s2("top_review_s2_clip_over_sof", [] {
   if (sticky & SIR_RF_EVT_LOL_MASK) bench.error(format("LOL sticky bit set (STICKY 0x%02lx)", sticky));
 
   // the hit frame may be lost, every other frame is checked
+  const SentFrames all = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
   std::vector<FrameRecord> sent;
+  size_t finished = 0;
   bool hit_delivered = false;
-  for (const FrameRecord &r : frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate))) {
+  for (size_t n = 0; n < all.frames.size(); ++n) {
+    const FrameRecord &r = all.frames[n];
     for (const OutFrame &f : board.frames(0)) hit_delivered |= r.index == hit && f.first.header == r.header;
     if (r.index != hit || hit_delivered) sent.push_back(r);
+    if (n < all.finished) finished = sent.size();
   }
   CheckOptions o;
   o.esn0_db = params.esn0_db;
   o.min_frames = 5;
   o.clean_flags = false;
+  o.required = finished;
   CarrierResult r = board.check_carrier(0, sent, o);
+  expect_finished_delivered(bench, board, sent, finished, o.min_frames);
   for (const OutFrame &f : board.frames(0))
     for (const FrameRecord &s : sent)
       if (f.first.header == s.header && s.index != hit && s.index != hit - 1 && (f.sat || f.lock_lost))
@@ -206,6 +269,7 @@ Register s2("top_review_s2_clip_over_sof", [] {
   expect_frame_at(channel.carrier(0), hit, hit_symbol);
   std::printf("  burst at clock %llu, frame %d %s\n", (unsigned long long)burst, hit,
               hit_delivered ? "delivered" : "lost");
+  print_frames(board, sent);
   report(bench, "top_review_s2_clip_over_sof", r);
   bench.expect_no_errors();
 });
@@ -251,28 +315,50 @@ Register s3("top_review_s3_vanish_in_search", [] {
   bench.set_channel(&channel);
   bring_up(bench, s);
 
+  auto print_loop = [&](const char *when) {
+    const LoopStatus loop = read_loop_status(bench, 0);
+    std::printf("  %s, clock %llu: steering %+.0f Hz, rate %+.1f ppm, NOISE_VAR %u\n", when,
+                (unsigned long long)bench.cycle(), double(int32_t(loop.freq_offset)) * sir::kSampleRate / 4294967296.0,
+                1e6 * double(int32_t(loop.rate_corr)) / double(s.timing_step), loop.noise_var & 0xFFFF);
+  };
+
   long searching = 0;
   uint32_t at_gone = kSearch;
   run_polled(bench, symbol_clock(c, double(gone_symbol)) - bench.cycle(), [&](uint32_t state) { at_gone = state; });
+  print_loop("gone");
   run_polled(bench, back - bench.cycle(), [&](uint32_t state) { searching += state == kSearch || state == kAcquire; });
+  print_loop("back");
+  print_carrier_status(bench, 0);
   if (at_gone != kTrack) bench.error(std::string("carrier in ") + state_name(at_gone) + " when it vanished, not track");
   const long polls = long(symbol_clock(c, away) / kPollClocks);
   std::printf("  away %.0f symbols, in search at %ld of %ld polls\n", away, searching, polls);
   if (searching * 4 < polls) bench.error(format("carrier in search at only %ld of %ld polls while away", searching, polls));
-  run_polled(bench, clocks - bench.cycle(), [](uint32_t) {});
+  uint32_t last_state = 8;
+  long polls_after = 0;
+  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
+    if (state != last_state) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
+    last_state = state;
+    if (++polls_after % 20 == 0) print_loop("after the return");
+  });
 
   expect_frame_at(channel.carrier(0), 4, gone_symbol);
   const double margin = latency_symbols(link.rate);
   CheckOptions o;
   o.esn0_db = params.esn0_db;
   o.min_frames = 2;
-  auto early = frames_between(channel.carrier(0), 0, double(gone_symbol), margin);
-  CarrierResult r = before_board.check_carrier(0, early, o);
+  const SentFrames early = frames_between(channel.carrier(0), 0, double(gone_symbol), margin);
+  o.required = early.finished;
+  CarrierResult r = before_board.check_carrier(0, early.frames, o);
+  expect_finished_delivered(bench, before_board, early.frames, early.finished, o.min_frames);
   report(bench, "before", r);
-  auto late = frames_between(channel.carrier(0), back_symbol, 1e12, margin);
-  o.min_frames = std::max(1, int(late.size()) - 2);
-  r = after_board.check_carrier(0, late, o);
-  std::printf("  %zu frames sent after the return\n", late.size());
+  const SentFrames late = frames_between(channel.carrier(0), back_symbol, 1e12, margin);
+  o.min_frames = std::max(1, int(late.finished) - 2);
+  o.required = late.finished;
+  r = after_board.check_carrier(0, late.frames, o);
+  expect_finished_delivered(bench, after_board, late.frames, late.finished, o.min_frames);
+  std::printf("  %zu frames finished after the return, first at symbol %ld\n", late.finished,
+              late.frames.empty() ? -1L : long(late.frames.front().first_symbol));
+  print_frames(after_board, late.frames);
   report(bench, "after the return", r);
   bench.expect_no_errors();
 });
@@ -310,11 +396,13 @@ Register s4("top_review_s4_isolated_clips", [] {
   std::printf("  %zu isolated clipped samples\n", params.clips.size());
   if (holds) bench.error(format("carrier seen in hold at %ld polls", holds));
 
-  auto sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
+  const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;
-  o.min_frames = std::max(1, int(sent.size()) - 2);
-  CarrierResult r = board.check_carrier(0, sent, o);
+  o.min_frames = std::max(1, int(sent.finished) - 2);
+  o.required = sent.finished;
+  CarrierResult r = board.check_carrier(0, sent.frames, o);
+  expect_finished_delivered(bench, board, sent.frames, sent.finished, o.min_frames);
   const uint32_t skips = read_counter(bench, 0, Counter::kSkip);
   if (skips) bench.error(format("SKIP counter %ld, data-aided updates were gated", skips));
   report(bench, "top_review_s4_isolated_clips", r);
@@ -354,12 +442,15 @@ Register s5("top_review_s5_strong_neighbour", [] {
   bring_up(bench, settings_for(c));
   bench.run(clocks - bench.cycle());
 
-  auto sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
+  const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;
-  o.min_frames = std::max(1, int(sent.size()) - 5);
-  CarrierResult r = board.check_carrier(0, sent, o);
-  std::printf("  neighbour at %+.2f MHz, %zu frames sent\n", strong.frequency / 1e6, sent.size());
+  o.min_frames = std::max(1, int(sent.finished) - 5);
+  o.required = sent.finished;
+  CarrierResult r = board.check_carrier(0, sent.frames, o);
+  expect_finished_delivered(bench, board, sent.frames, sent.finished, o.min_frames);
+  std::printf("  neighbour at %+.2f MHz, %zu frames finished\n", strong.frequency / 1e6, sent.finished);
+  print_frames(board, sent.frames);
   report(bench, "top_review_s5_strong_neighbour", r);
   bench.expect_no_errors();
 });
