@@ -3,5 +3,8 @@ rtl/frame_sync/sir_fs_corr.v
 rtl/frame_sync/sir_fs_mac.v
 rtl/frame_sync/sir_fs_est.v
 rtl/frame_sync/sir_fs_hdr.v
+rtl/frame_sync/sir_fs_cursor.v
+rtl/frame_sync/sir_fs_lock.v
+rtl/frame_sync/sir_fs_annotate.v
 rtl/frame_sync/sir_fs_fly.v
 rtl/frame_sync/sir_frame_sync.v

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_fs_fly.v : frame cursor, flywheel, settle and annotation
+// sir_fs_fly.v : flywheel context store and symbol step
 // ============================================================================
 
 module sir_fs_fly (
@@ -84,65 +84,40 @@ module sir_fs_fly (
   input wire [SIR_CAR_W-1:0] ret_car;
   input wire [NC*SIR_PHASE_W-1:0] load_phase;
   input wire [NC*SIR_FREQ_W-1:0] load_freq;
-  output reg ann_valid;
-  output reg [SIR_KIND_W-1:0] ann_kind;
-  output reg [SIR_INDEX_W-1:0] ann_index;
-  output reg [1:0] ann_mod;
-  output reg ann_first;
-  output reg ann_last;
-  output reg ann_discard;
-  output reg [SIR_PHASE_W-1:0] ann_load_phase;
-  output reg [SIR_FREQ_W-1:0] ann_load_freq;
-  output reg det_valid;
-  output reg [SIR_CAR_W-1:0] det_car;
-  output reg [CNT_W-1:0] det_base;
-  output reg det_refine;
-  output reg det_search;
-  output reg [SIR_FREQ_W-1:0] det_cr_freq;
-  output reg hend_valid;
-  output reg [SIR_CAR_W-1:0] hend_car;
-  output reg evt_req_valid;
-  output reg [SIR_CAR_W-1:0] evt_req_car;
-  output reg [SIR_FSE_W-1:0] evt_req;
-  output reg fs_bar_valid;
-  output reg [SIR_CAR_W-1:0] fs_bar_car;
-  output reg [SIR_GEN_W-1:0] fs_bar_gen;
-  output reg [SIR_SEQ_W-1:0] fs_bar_seq;
+  output wire ann_valid;
+  output wire [SIR_KIND_W-1:0] ann_kind;
+  output wire [SIR_INDEX_W-1:0] ann_index;
+  output wire [1:0] ann_mod;
+  output wire ann_first;
+  output wire ann_last;
+  output wire ann_discard;
+  output wire [SIR_PHASE_W-1:0] ann_load_phase;
+  output wire [SIR_FREQ_W-1:0] ann_load_freq;
+  output wire det_valid;
+  output wire [SIR_CAR_W-1:0] det_car;
+  output wire [CNT_W-1:0] det_base;
+  output wire det_refine;
+  output wire det_search;
+  output wire [SIR_FREQ_W-1:0] det_cr_freq;
+  output wire hend_valid;
+  output wire [SIR_CAR_W-1:0] hend_car;
+  output wire evt_req_valid;
+  output wire [SIR_CAR_W-1:0] evt_req_car;
+  output wire [SIR_FSE_W-1:0] evt_req;
+  output wire fs_bar_valid;
+  output wire [SIR_CAR_W-1:0] fs_bar_car;
+  output wire [SIR_GEN_W-1:0] fs_bar_gen;
+  output wire [SIR_SEQ_W-1:0] fs_bar_seq;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
-  // flywheel modes
   localparam [1:0] FW_OFF = 2'd0;
-  localparam [1:0] FW_KNOWN = 2'd1;
-  localparam [1:0] FW_ANY = 2'd2;
 
-  // cursor parts
   localparam [2:0] P_SOF = 3'd0;
-  localparam [2:0] P_HDR = 3'd1;
-  localparam [2:0] P_FIRST = 3'd2;
-  localparam [2:0] P_DATA = 3'd3;
-  localparam [2:0] P_PILOT = 3'd4;
-  localparam [2:0] P_LOST = 3'd5;
 
-  // settle states
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_MARK = 2'd1;
-  localparam [1:0] ST_RUN = 2'd2;
-
-  localparam [1:0] HST_WAIT = 2'd1;
-  localparam [1:0] HST_OK = 2'd2;
-
-  localparam integer SETTLE_SYMS = 64;
-  localparam integer MIN_FRAME = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
-  localparam integer LEGAL_FIRST = MIN_FRAME + SIR_SOF_LEN;  // position of the confirming symbol
-  localparam integer MAX_FRAME = MIN_FRAME + 31 * (SIR_BLOCK_LEN + SIR_PILOT_LEN);
-  localparam integer ANY_MISS = MAX_FRAME + SIR_SOF_LEN + 1;
-  localparam integer BAR_HDR0 = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
-  localparam integer BAR_SOF31 = SIR_HDR_LEN + 1 + SIR_EQ_LOOKAHEAD;
-  localparam [CNT_W-1:0] ANY_MISS_POS = ANY_MISS[CNT_W-1:0];
-  localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
-  localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
 
   // ==========================================================================
   // Per-carrier context
@@ -256,293 +231,185 @@ module sir_fs_fly (
   wire live = sym_valid && (sym_gen == rf_gen[c*SIR_GEN_W+:SIR_GEN_W]) && !sn_kill &&
        !(rf_restart_valid && (rf_restart_car == c));
   wire [SIR_ACQ_W-1:0] acq = acq_state[c*SIR_ACQ_W+:SIR_ACQ_W];
-  wire acq_locked = (acq == SIR_ACQ_FRAMELOCK) || (acq == SIR_ACQ_TRACK) || (acq == SIR_ACQ_HOLD);
   wire [3:0] miss_limit = rf_cfg[c*SIR_CFG_W+SIR_CFG_MISS_LSB+:4];
   wire [15:0] settle_limit = rf_cfg[c*SIR_CFG_W+SIR_CFG_SETTLE_LSB+:16];
   wire [1:0] hst = hdr_state[c*2+:2];
 
-  // current context
-  wire [1:0] fw = sn_fw;
-  wire act = sn_act;
-  wire [2:0] part = sn_part;
-  wire [9:0] idx = sn_idx;
-  wire [4:0] blk = sn_blk;
-  wire [CNT_W-1:0] pos = sn_pos;
-  wire [3:0] miss = sn_miss;
-  wire [4:0] flen = sn_flen;
-  wire legal = sn_started && (((sn_r1024 == 10'd0) && !sn_q1024[5]) ||
-                                ((sn_r1056 == 11'd0) && !sn_q1056[5]));
-
   // next context
-  reg [1:0] n_fw;
-  reg n_act;
-  reg [2:0] n_part;
-  reg [9:0] n_idx;
-  reg [4:0] n_blk;
-  reg [CNT_W-1:0] n_pos;
-  reg [1:0] n_fmod;
-  reg [4:0] n_flen;
-  reg n_fpil;
-  reg n_fsearch;
-  reg n_crload;
-  reg [3:0] n_miss;
-  reg n_anyfree;
-  reg n_started;
-  reg [9:0] n_r1024;
-  reg [5:0] n_q1024;
-  reg [10:0] n_r1056;
-  reg [5:0] n_q1056;
-  reg [1:0] n_settle;
-  reg [15:0] n_scount;
-  reg [6:0] n_srun;
+  wire [1:0] n_fw;
+  wire n_act;
+  wire [2:0] n_part;
+  wire [9:0] n_idx;
+  wire [4:0] n_blk;
+  wire [CNT_W-1:0] n_pos;
+  wire [1:0] n_fmod;
+  wire [4:0] n_flen;
+  wire n_fpil;
+  wire n_fsearch;
+  wire n_crload;
+  wire [3:0] n_miss;
+  wire n_anyfree;
+  wire n_started;
+  wire [9:0] n_r1024;
+  wire [5:0] n_q1024;
+  wire [10:0] n_r1056;
+  wire [5:0] n_q1056;
+  wire [1:0] n_settle;
+  wire [15:0] n_scount;
+  wire [6:0] n_srun;
 
   // step outputs
-  reg [SIR_KIND_W-1:0] o_kind;
-  reg [SIR_INDEX_W-1:0] o_index;
-  reg [1:0] o_mod;
-  reg o_first;
-  reg o_last;
-  reg o_discard;
-  reg o_det;
-  reg [CNT_W-1:0] o_base;
-  reg [SIR_SEQ_W-1:0] o_bar_seq;
-  reg o_hend;
-  reg [SIR_FSE_W-1:0] o_evt;
-  reg settled;
-  reg settle_to;
-  reg free_ok;
-  reg [4:0] miss_next;
+  wire [SIR_KIND_W-1:0] o_kind;
+  wire [SIR_INDEX_W-1:0] o_index;
+  wire [1:0] o_mod;
+  wire o_first;
+  wire o_last;
+  wire o_discard;
+  wire o_det;
+  wire [CNT_W-1:0] o_base;
+  wire [SIR_SEQ_W-1:0] o_bar_seq;
+  wire o_hend;
+  wire [SIR_FSE_W-1:0] o_evt;
+  wire settled;
+  wire settle_to;
 
-  always @(*) begin
-    n_fw      = fw;
-    n_act     = act;
-    n_part    = part;
-    n_idx     = idx;
-    n_blk     = blk;
-    n_pos     = pos + 1'b1;
-    n_fmod    = sn_fmod;
-    n_flen    = flen;
-    n_fpil    = sn_fpil;
-    n_fsearch = sn_fsearch;
-    n_crload  = sn_crload;
-    n_miss    = miss;
-    n_anyfree = sn_anyfree;
-    n_started = sn_started;
-    n_r1024   = sn_r1024;
-    n_q1024   = sn_q1024;
-    n_r1056   = sn_r1056;
-    n_q1056   = sn_q1056;
-    n_settle  = sn_settle;
-    n_scount  = sn_scount;
-    n_srun    = sn_srun;
-    o_kind    = SIR_KIND_NONE;
-    o_index   = {SIR_INDEX_W{1'b0}};
-    o_mod     = SIR_MOD_BPSK;
-    o_first   = 1'b0;
-    o_last    = 1'b0;
-    o_discard = 1'b0;
-    o_det     = 1'b0;
-    o_base    = sym_count - 16'd32;
-    o_bar_seq = sym_seq + BAR_FROM_HDR0;
-    o_hend    = 1'b0;
-    o_evt     = {SIR_FSE_W{1'b0}};
-    settle_to = 1'b0;
-    miss_next = {1'b0, miss} + 5'd1;
+  // cursor results ahead of the lock decisions
+  wire [1:0] cur_fw;
+  wire cur_act;
+  wire [2:0] cur_part;
+  wire [9:0] cur_idx;
+  wire [CNT_W-1:0] cur_pos;
+  wire cur_fsearch;
+  wire cur_crload;
+  wire [3:0] cur_miss;
+  wire cur_started;
+  wire [1:0] cur_settle;
+  wire [SIR_KIND_W-1:0] cur_o_kind;
+  wire [SIR_INDEX_W-1:0] cur_o_index;
+  wire cur_o_discard;
+  wire cur_o_det;
+  wire cur_o_hend;
+  wire [SIR_FSE_W-1:0] cur_o_evt;
 
-    // settle after a retune
-    settled   = (sn_settle == ST_IDLE);
-    if (!settled) begin
-      n_scount = sn_scount + 16'd1;
-      if ((sn_settle == ST_MARK) && sym_retune) begin
-        n_settle = ST_RUN;
-        n_srun   = 7'd0;
-      end else if (sn_settle == ST_RUN) begin
-        n_srun = sn_srun + 7'd1;
-        if (n_srun == SETTLE_SYMS[6:0]) begin
-          n_settle = ST_IDLE;
-        end
-      end
-      if ((n_settle != ST_IDLE) && (n_scount >= settle_limit)) begin
-        settle_to = 1'b1;
-      end
-    end
+  sir_fs_cursor u_cursor (
+      .sym_car     (sym_car),
+      .sym_seq     (sym_seq),
+      .sym_retune  (sym_retune),
+      .sym_count   (sym_count),
+      .corr_above  (corr_above),
+      .acq         (acq),
+      .miss_limit  (miss_limit),
+      .settle_limit(settle_limit),
+      .hst         (hst),
+      .hdr_mod     (hdr_mod),
+      .hdr_length  (hdr_length),
+      .hdr_pilot   (hdr_pilot),
+      .sn_fw       (sn_fw),
+      .sn_act      (sn_act),
+      .sn_part     (sn_part),
+      .sn_idx      (sn_idx),
+      .sn_blk      (sn_blk),
+      .sn_pos      (sn_pos),
+      .sn_miss     (sn_miss),
+      .sn_flen     (sn_flen),
+      .sn_fmod     (sn_fmod),
+      .sn_fpil     (sn_fpil),
+      .sn_fsearch  (sn_fsearch),
+      .sn_crload   (sn_crload),
+      .sn_anyfree  (sn_anyfree),
+      .sn_started  (sn_started),
+      .sn_r1024    (sn_r1024),
+      .sn_q1024    (sn_q1024),
+      .sn_r1056    (sn_r1056),
+      .sn_q1056    (sn_q1056),
+      .sn_settle   (sn_settle),
+      .sn_scount   (sn_scount),
+      .sn_srun     (sn_srun),
+      .n_fw        (cur_fw),
+      .n_act       (cur_act),
+      .n_part      (cur_part),
+      .n_idx       (cur_idx),
+      .n_blk       (n_blk),
+      .n_pos       (cur_pos),
+      .n_fmod      (n_fmod),
+      .n_flen      (n_flen),
+      .n_fpil      (n_fpil),
+      .n_fsearch   (cur_fsearch),
+      .n_crload    (cur_crload),
+      .n_miss      (cur_miss),
+      .n_anyfree   (n_anyfree),
+      .n_started   (cur_started),
+      .n_r1024     (n_r1024),
+      .n_q1024     (n_q1024),
+      .n_r1056     (n_r1056),
+      .n_q1056     (n_q1056),
+      .n_settle    (cur_settle),
+      .n_scount    (n_scount),
+      .n_srun      (n_srun),
+      .o_kind      (cur_o_kind),
+      .o_index     (cur_o_index),
+      .o_mod       (o_mod),
+      .o_first     (o_first),
+      .o_last      (o_last),
+      .o_discard   (cur_o_discard),
+      .o_det       (cur_o_det),
+      .o_base      (o_base),
+      .o_bar_seq   (o_bar_seq),
+      .o_hend      (cur_o_hend),
+      .o_evt       (cur_o_evt),
+      .settled     (settled),
+      .settle_to   (settle_to)
+  );
 
-    // legal frame ends after a lost header
-    if (sn_started) begin
-      if (sn_r1024 == 10'd1023) begin
-        n_r1024 = 10'd0;
-        n_q1024 = sn_q1024 + 6'd1;
-      end else begin
-        n_r1024 = sn_r1024 + 10'd1;
-      end
-      if (sn_r1056 == 11'd1055) begin
-        n_r1056 = 11'd0;
-        n_q1056 = sn_q1056 + 6'd1;
-      end else begin
-        n_r1056 = sn_r1056 + 11'd1;
-      end
-    end else if (pos + 1'b1 == LEGAL_FIRST[CNT_W-1:0]) begin
-      n_started = 1'b1;
-      n_r1024   = 10'd0;
-      n_q1024   = 6'd0;
-      n_r1056   = 11'd0;
-      n_q1056   = 6'd0;
-    end
-
-    // cursor
-    if (act) begin
-      case (part)
-        P_SOF: begin
-          o_kind  = SIR_KIND_SOF;
-          o_index = idx[SIR_INDEX_W-1:0];
-          n_idx   = idx + 10'd1;
-          if (idx == 10'd31) begin
-            n_part    = P_HDR;
-            n_idx     = 10'd0;
-            n_fsearch = (acq == SIR_ACQ_SEARCH);
-            if (corr_above && settled) begin
-              o_evt[SIR_FSE_SOF] = 1'b1;
-              n_miss             = 4'd0;
-              o_det              = 1'b1;
-            end else if (miss_next > {1'b0, miss_limit}) begin
-              o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
-              o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
-              n_fw                     = FW_OFF;
-              n_act                    = 1'b0;
-            end else begin
-              o_evt[SIR_FSE_SOF_MISS] = 1'b1;
-              n_miss                  = miss_next[3:0];
-              o_det                   = 1'b1;
-            end
-            o_base    = sym_count - 16'd31;
-            o_bar_seq = sym_seq + BAR_FROM_SOF31;
-          end
-        end
-        P_HDR: begin
-          o_kind  = SIR_KIND_HDR;
-          o_index = idx[SIR_INDEX_W-1:0];
-          n_idx   = idx + 10'd1;
-          if (idx == 10'd35) begin
-            o_hend = 1'b1;
-            n_part = P_FIRST;
-            n_idx  = 10'd0;
-          end
-        end
-        default: begin
-          // header outcome is taken at the first data symbol
-          if (part == P_FIRST) begin
-            if (hst == HST_OK) begin
-              n_part = P_DATA;
-              n_fw   = FW_KNOWN;
-              n_fmod = hdr_mod[c*2+:2];
-              n_flen = hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W];
-              n_fpil = hdr_pilot[c];
-              n_blk  = 5'd0;
-            end else begin
-              n_part    = P_LOST;
-              n_fw      = (fw == FW_OFF) ? FW_OFF : FW_ANY;
-              n_anyfree = 1'b0;
-            end
-          end
-          if (n_part == P_DATA) begin
-            o_kind    = SIR_KIND_DATA;
-            o_index   = idx[SIR_INDEX_W-1:0];
-            o_mod     = n_fmod;
-            o_discard = n_fsearch;
-            o_first   = (part == P_FIRST);
-            o_last    = (n_blk == n_flen) && (idx == 10'd1023);
-            n_idx     = idx + 10'd1;
-            if (idx == 10'd1023) begin
-              n_idx = 10'd0;
-              if (n_blk == n_flen) begin
-                n_part    = P_SOF;
-                n_pos     = {CNT_W{1'b0}};
-                n_started = 1'b0;
-              end else if (n_fpil) begin
-                n_part = P_PILOT;
-              end else begin
-                n_blk = n_blk + 5'd1;
-              end
-            end
-          end else if (part == P_PILOT) begin
-            o_kind    = SIR_KIND_PILOT;
-            o_index   = idx[SIR_INDEX_W-1:0];
-            o_discard = n_fsearch;
-            n_idx     = idx + 10'd1;
-            if (idx == 10'd31) begin
-              n_part = P_DATA;
-              n_idx  = 10'd0;
-              n_blk  = blk + 5'd1;
-            end
-          end else begin
-            o_discard = 1'b1;
-          end
-        end
-      endcase
-    end
-
-    // coasting after a lost header: count a miss once the longest frame has passed
-    if ((fw == FW_ANY) && act && (part == P_LOST) && (pos == ANY_MISS_POS)) begin
-      if (miss_next > {1'b0, miss_limit}) begin
-        o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
-        o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
-        n_fw                     = FW_OFF;
-        n_act                    = 1'b0;
-      end else begin
-        o_evt[SIR_FSE_SOF_MISS] = 1'b1;
-        n_miss                  = miss_next[3:0];
-        n_anyfree               = 1'b1;
-        n_pos                   = 16'd33;
-        n_started               = 1'b0;
-      end
-    end
-
-    // free detection, confirmed one symbol after the correlation peak
-    free_ok = corr_peak && settled && (hst != HST_WAIT) &&
-        (((fw == FW_OFF) && (!act || (part == P_LOST))) ||
-         ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal)));
-    if (free_ok && (n_act == act)) begin
-      o_kind             = SIR_KIND_HDR;
-      o_index            = {SIR_INDEX_W{1'b0}};
-      o_discard          = 1'b0;
-      o_det              = 1'b1;
-      o_evt              = {SIR_FSE_W{1'b0}};
-      o_evt[SIR_FSE_SOF] = 1'b1;
-      n_act              = 1'b1;
-      n_part             = P_HDR;
-      n_idx              = 10'd1;
-      n_pos              = 16'd33;
-      n_miss             = 4'd0;
-      n_fsearch          = (acq == SIR_ACQ_SEARCH);
-      n_started          = 1'b0;
-      if (fw == FW_OFF) begin
-        n_crload = 1'b0;
-      end
-    end
-
-    // settle timeout returns the carrier to search
-    if (settle_to) begin
-      o_evt                    = {SIR_FSE_W{1'b0}};
-      o_evt[SIR_FSE_SETTLE_TO] = 1'b1;
-      o_det                    = 1'b0;
-      o_hend                   = 1'b0;
-      o_kind                   = SIR_KIND_NONE;
-      o_discard                = 1'b1;
-      n_fw                     = FW_OFF;
-      n_act                    = 1'b0;
-      n_settle                 = ST_IDLE;
-    end
-
-    if (!n_act) begin
-      n_started = 1'b0;
-      n_crload  = 1'b0;
-    end
-
-    // carrier recovery is loaded at a delivered first data symbol
-    if (o_first && !o_discard) begin
-      n_crload = 1'b1;
-    end
-  end
+  sir_fs_lock u_lock (
+      .corr_peak    (corr_peak),
+      .settled      (settled),
+      .settle_to    (settle_to),
+      .hst          (hst),
+      .acq          (acq),
+      .sn_fw        (sn_fw),
+      .sn_act       (sn_act),
+      .sn_part      (sn_part),
+      .sn_anyfree   (sn_anyfree),
+      .sn_started   (sn_started),
+      .sn_r1024     (sn_r1024),
+      .sn_q1024     (sn_q1024),
+      .sn_r1056     (sn_r1056),
+      .sn_q1056     (sn_q1056),
+      .o_first      (o_first),
+      .cur_fw       (cur_fw),
+      .cur_act      (cur_act),
+      .cur_part     (cur_part),
+      .cur_idx      (cur_idx),
+      .cur_pos      (cur_pos),
+      .cur_miss     (cur_miss),
+      .cur_fsearch  (cur_fsearch),
+      .cur_started  (cur_started),
+      .cur_crload   (cur_crload),
+      .cur_settle   (cur_settle),
+      .cur_o_kind   (cur_o_kind),
+      .cur_o_index  (cur_o_index),
+      .cur_o_discard(cur_o_discard),
+      .cur_o_det    (cur_o_det),
+      .cur_o_hend   (cur_o_hend),
+      .cur_o_evt    (cur_o_evt),
+      .n_fw         (n_fw),
+      .n_act        (n_act),
+      .n_part       (n_part),
+      .n_idx        (n_idx),
+      .n_pos        (n_pos),
+      .n_miss       (n_miss),
+      .n_fsearch    (n_fsearch),
+      .n_started    (n_started),
+      .n_crload     (n_crload),
+      .n_settle     (n_settle),
+      .o_kind       (o_kind),
+      .o_index      (o_index),
+      .o_discard    (o_discard),
+      .o_det        (o_det),
+      .o_hend       (o_hend),
+      .o_evt        (o_evt)
+  );
 
   // ==========================================================================
   // Context update
@@ -622,58 +489,52 @@ module sir_fs_fly (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ann_valid      <= 1'b0;
-      ann_kind       <= SIR_KIND_NONE;
-      ann_index      <= {SIR_INDEX_W{1'b0}};
-      ann_mod        <= 2'd0;
-      ann_first      <= 1'b0;
-      ann_last       <= 1'b0;
-      ann_discard    <= 1'b0;
-      ann_load_phase <= {SIR_PHASE_W{1'b0}};
-      ann_load_freq  <= {SIR_FREQ_W{1'b0}};
-      det_valid      <= 1'b0;
-      det_car        <= {SIR_CAR_W{1'b0}};
-      det_base       <= {CNT_W{1'b0}};
-      det_refine     <= 1'b0;
-      det_search     <= 1'b0;
-      det_cr_freq    <= {SIR_FREQ_W{1'b0}};
-      hend_valid     <= 1'b0;
-      hend_car       <= {SIR_CAR_W{1'b0}};
-      evt_req_valid  <= 1'b0;
-      evt_req_car    <= {SIR_CAR_W{1'b0}};
-      evt_req        <= {SIR_FSE_W{1'b0}};
-      fs_bar_valid   <= 1'b0;
-      fs_bar_car     <= {SIR_CAR_W{1'b0}};
-      fs_bar_gen     <= {SIR_GEN_W{1'b0}};
-      fs_bar_seq     <= {SIR_SEQ_W{1'b0}};
-    end else begin
-      ann_valid      <= live;
-      ann_kind       <= o_kind;
-      ann_index      <= o_index;
-      ann_mod        <= o_mod;
-      ann_first      <= o_first;
-      ann_last       <= o_last;
-      ann_discard    <= o_discard;
-      ann_load_phase <= o_first ? load_phase[c*SIR_PHASE_W+:SIR_PHASE_W] : {SIR_PHASE_W{1'b0}};
-      ann_load_freq  <= o_first ? load_freq[c*SIR_FREQ_W+:SIR_FREQ_W] : {SIR_FREQ_W{1'b0}};
-      det_valid      <= live && o_det;
-      det_car        <= c;
-      det_base       <= o_base;
-      det_refine     <= !acq_locked || ((acq == SIR_ACQ_FRAMELOCK) && !n_crload);
-      det_search     <= (acq == SIR_ACQ_SEARCH);
-      det_cr_freq    <= cr_freq[c*SIR_FREQ_W+:SIR_FREQ_W];
-      hend_valid     <= live && o_hend;
-      hend_car       <= c;
-      evt_req_valid  <= live && (o_evt != {SIR_FSE_W{1'b0}});
-      evt_req_car    <= c;
-      evt_req        <= o_evt;
-      fs_bar_valid   <= live && o_det;
-      fs_bar_car     <= c;
-      fs_bar_gen     <= sym_gen;
-      fs_bar_seq     <= o_bar_seq;
-    end
-  end
+  sir_fs_annotate u_annotate (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .live          (live),
+      .sym_car       (sym_car),
+      .sym_gen       (sym_gen),
+      .acq           (acq),
+      .cr_freq       (cr_freq),
+      .load_phase    (load_phase),
+      .load_freq     (load_freq),
+      .o_kind        (o_kind),
+      .o_index       (o_index),
+      .o_mod         (o_mod),
+      .o_first       (o_first),
+      .o_last        (o_last),
+      .o_discard     (o_discard),
+      .o_det         (o_det),
+      .o_base        (o_base),
+      .o_bar_seq     (o_bar_seq),
+      .o_hend        (o_hend),
+      .o_evt         (o_evt),
+      .n_crload      (n_crload),
+      .ann_valid     (ann_valid),
+      .ann_kind      (ann_kind),
+      .ann_index     (ann_index),
+      .ann_mod       (ann_mod),
+      .ann_first     (ann_first),
+      .ann_last      (ann_last),
+      .ann_discard   (ann_discard),
+      .ann_load_phase(ann_load_phase),
+      .ann_load_freq (ann_load_freq),
+      .det_valid     (det_valid),
+      .det_car       (det_car),
+      .det_base      (det_base),
+      .det_refine    (det_refine),
+      .det_search    (det_search),
+      .det_cr_freq   (det_cr_freq),
+      .hend_valid    (hend_valid),
+      .hend_car      (hend_car),
+      .evt_req_valid (evt_req_valid),
+      .evt_req_car   (evt_req_car),
+      .evt_req       (evt_req),
+      .fs_bar_valid  (fs_bar_valid),
+      .fs_bar_car    (fs_bar_car),
+      .fs_bar_gen    (fs_bar_gen),
+      .fs_bar_seq    (fs_bar_seq)
+  );
 
 endmodule

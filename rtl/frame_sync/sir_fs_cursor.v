@@ -1,0 +1,384 @@
+// ============================================================================
+// sir_fs_cursor.v : flywheel cursor, settle wait and miss counting
+// ============================================================================
+
+module sir_fs_cursor (
+    sym_car,
+    sym_seq,
+    sym_retune,
+    sym_count,
+    corr_above,
+    acq,
+    miss_limit,
+    settle_limit,
+    hst,
+    hdr_mod,
+    hdr_length,
+    hdr_pilot,
+    sn_fw,
+    sn_act,
+    sn_part,
+    sn_idx,
+    sn_blk,
+    sn_pos,
+    sn_miss,
+    sn_flen,
+    sn_fmod,
+    sn_fpil,
+    sn_fsearch,
+    sn_crload,
+    sn_anyfree,
+    sn_started,
+    sn_r1024,
+    sn_q1024,
+    sn_r1056,
+    sn_q1056,
+    sn_settle,
+    sn_scount,
+    sn_srun,
+    n_fw,
+    n_act,
+    n_part,
+    n_idx,
+    n_blk,
+    n_pos,
+    n_fmod,
+    n_flen,
+    n_fpil,
+    n_fsearch,
+    n_crload,
+    n_miss,
+    n_anyfree,
+    n_started,
+    n_r1024,
+    n_q1024,
+    n_r1056,
+    n_q1056,
+    n_settle,
+    n_scount,
+    n_srun,
+    o_kind,
+    o_index,
+    o_mod,
+    o_first,
+    o_last,
+    o_discard,
+    o_det,
+    o_base,
+    o_bar_seq,
+    o_hend,
+    o_evt,
+    settled,
+    settle_to
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer CNT_W = 16;
+
+  input wire [SIR_CAR_W-1:0] sym_car;
+  input wire [SIR_SEQ_W-1:0] sym_seq;
+  input wire sym_retune;
+  input wire [CNT_W-1:0] sym_count;
+  input wire corr_above;
+  input wire [SIR_ACQ_W-1:0] acq;
+  input wire [3:0] miss_limit;
+  input wire [15:0] settle_limit;
+  input wire [1:0] hst;
+  input wire [NC*2-1:0] hdr_mod;
+  input wire [NC*SIR_LEN_FIELD_W-1:0] hdr_length;
+  input wire [NC-1:0] hdr_pilot;
+  input wire [1:0] sn_fw;
+  input wire sn_act;
+  input wire [2:0] sn_part;
+  input wire [9:0] sn_idx;
+  input wire [4:0] sn_blk;
+  input wire [CNT_W-1:0] sn_pos;
+  input wire [3:0] sn_miss;
+  input wire [4:0] sn_flen;
+  input wire [1:0] sn_fmod;
+  input wire sn_fpil;
+  input wire sn_fsearch;
+  input wire sn_crload;
+  input wire sn_anyfree;
+  input wire sn_started;
+  input wire [9:0] sn_r1024;
+  input wire [5:0] sn_q1024;
+  input wire [10:0] sn_r1056;
+  input wire [5:0] sn_q1056;
+  input wire [1:0] sn_settle;
+  input wire [15:0] sn_scount;
+  input wire [6:0] sn_srun;
+  output reg [1:0] n_fw;
+  output reg n_act;
+  output reg [2:0] n_part;
+  output reg [9:0] n_idx;
+  output reg [4:0] n_blk;
+  output reg [CNT_W-1:0] n_pos;
+  output reg [1:0] n_fmod;
+  output reg [4:0] n_flen;
+  output reg n_fpil;
+  output reg n_fsearch;
+  output reg n_crload;
+  output reg [3:0] n_miss;
+  output reg n_anyfree;
+  output reg n_started;
+  output reg [9:0] n_r1024;
+  output reg [5:0] n_q1024;
+  output reg [10:0] n_r1056;
+  output reg [5:0] n_q1056;
+  output reg [1:0] n_settle;
+  output reg [15:0] n_scount;
+  output reg [6:0] n_srun;
+  output reg [SIR_KIND_W-1:0] o_kind;
+  output reg [SIR_INDEX_W-1:0] o_index;
+  output reg [1:0] o_mod;
+  output reg o_first;
+  output reg o_last;
+  output reg o_discard;
+  output reg o_det;
+  output reg [CNT_W-1:0] o_base;
+  output reg [SIR_SEQ_W-1:0] o_bar_seq;
+  output reg o_hend;
+  output reg [SIR_FSE_W-1:0] o_evt;
+  output reg settled;
+  output reg settle_to;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  // flywheel modes
+  localparam [1:0] FW_OFF = 2'd0;
+  localparam [1:0] FW_KNOWN = 2'd1;
+  localparam [1:0] FW_ANY = 2'd2;
+
+  // cursor parts
+  localparam [2:0] P_SOF = 3'd0;
+  localparam [2:0] P_HDR = 3'd1;
+  localparam [2:0] P_FIRST = 3'd2;
+  localparam [2:0] P_DATA = 3'd3;
+  localparam [2:0] P_PILOT = 3'd4;
+  localparam [2:0] P_LOST = 3'd5;
+
+  // settle states
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_MARK = 2'd1;
+  localparam [1:0] ST_RUN = 2'd2;
+
+  localparam [1:0] HST_OK = 2'd2;
+
+
+  localparam integer SETTLE_SYMS = 64;
+  localparam integer MIN_FRAME = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
+  localparam integer LEGAL_FIRST = MIN_FRAME + SIR_SOF_LEN;  // position of the confirming symbol
+  localparam integer MAX_FRAME = MIN_FRAME + 31 * (SIR_BLOCK_LEN + SIR_PILOT_LEN);
+  localparam integer ANY_MISS = MAX_FRAME + SIR_SOF_LEN + 1;
+  localparam integer BAR_HDR0 = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
+  localparam integer BAR_SOF31 = SIR_HDR_LEN + 1 + SIR_EQ_LOOKAHEAD;
+  localparam [CNT_W-1:0] ANY_MISS_POS = ANY_MISS[CNT_W-1:0];
+  localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
+  localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
+
+  // ==========================================================================
+  // Symbol step
+  // ==========================================================================
+  wire [SIR_CAR_W-1:0] c = sym_car;
+
+  // current context
+  wire [1:0] fw = sn_fw;
+  wire act = sn_act;
+  wire [2:0] part = sn_part;
+  wire [9:0] idx = sn_idx;
+  wire [4:0] blk = sn_blk;
+  wire [CNT_W-1:0] pos = sn_pos;
+  wire [3:0] miss = sn_miss;
+  wire [4:0] flen = sn_flen;
+  reg [4:0] miss_next;
+
+  always @(*) begin
+    n_fw      = fw;
+    n_act     = act;
+    n_part    = part;
+    n_idx     = idx;
+    n_blk     = blk;
+    n_pos     = pos + 1'b1;
+    n_fmod    = sn_fmod;
+    n_flen    = flen;
+    n_fpil    = sn_fpil;
+    n_fsearch = sn_fsearch;
+    n_crload  = sn_crload;
+    n_miss    = miss;
+    n_anyfree = sn_anyfree;
+    n_started = sn_started;
+    n_r1024   = sn_r1024;
+    n_q1024   = sn_q1024;
+    n_r1056   = sn_r1056;
+    n_q1056   = sn_q1056;
+    n_settle  = sn_settle;
+    n_scount  = sn_scount;
+    n_srun    = sn_srun;
+    o_kind    = SIR_KIND_NONE;
+    o_index   = {SIR_INDEX_W{1'b0}};
+    o_mod     = SIR_MOD_BPSK;
+    o_first   = 1'b0;
+    o_last    = 1'b0;
+    o_discard = 1'b0;
+    o_det     = 1'b0;
+    o_base    = sym_count - 16'd32;
+    o_bar_seq = sym_seq + BAR_FROM_HDR0;
+    o_hend    = 1'b0;
+    o_evt     = {SIR_FSE_W{1'b0}};
+    settle_to = 1'b0;
+    miss_next = {1'b0, miss} + 5'd1;
+
+    // settle after a retune
+    settled   = (sn_settle == ST_IDLE);
+    if (!settled) begin
+      n_scount = sn_scount + 16'd1;
+      if ((sn_settle == ST_MARK) && sym_retune) begin
+        n_settle = ST_RUN;
+        n_srun   = 7'd0;
+      end else if (sn_settle == ST_RUN) begin
+        n_srun = sn_srun + 7'd1;
+        if (n_srun == SETTLE_SYMS[6:0]) begin
+          n_settle = ST_IDLE;
+        end
+      end
+      if ((n_settle != ST_IDLE) && (n_scount >= settle_limit)) begin
+        settle_to = 1'b1;
+      end
+    end
+
+    // legal frame ends after a lost header
+    if (sn_started) begin
+      if (sn_r1024 == 10'd1023) begin
+        n_r1024 = 10'd0;
+        n_q1024 = sn_q1024 + 6'd1;
+      end else begin
+        n_r1024 = sn_r1024 + 10'd1;
+      end
+      if (sn_r1056 == 11'd1055) begin
+        n_r1056 = 11'd0;
+        n_q1056 = sn_q1056 + 6'd1;
+      end else begin
+        n_r1056 = sn_r1056 + 11'd1;
+      end
+    end else if (pos + 1'b1 == LEGAL_FIRST[CNT_W-1:0]) begin
+      n_started = 1'b1;
+      n_r1024   = 10'd0;
+      n_q1024   = 6'd0;
+      n_r1056   = 11'd0;
+      n_q1056   = 6'd0;
+    end
+
+    // cursor
+    if (act) begin
+      case (part)
+        P_SOF: begin
+          o_kind  = SIR_KIND_SOF;
+          o_index = idx[SIR_INDEX_W-1:0];
+          n_idx   = idx + 10'd1;
+          if (idx == 10'd31) begin
+            n_part    = P_HDR;
+            n_idx     = 10'd0;
+            n_fsearch = (acq == SIR_ACQ_SEARCH);
+            if (corr_above && settled) begin
+              o_evt[SIR_FSE_SOF] = 1'b1;
+              n_miss             = 4'd0;
+              o_det              = 1'b1;
+            end else if (miss_next > {1'b0, miss_limit}) begin
+              o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
+              o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
+              n_fw                     = FW_OFF;
+              n_act                    = 1'b0;
+            end else begin
+              o_evt[SIR_FSE_SOF_MISS] = 1'b1;
+              n_miss                  = miss_next[3:0];
+              o_det                   = 1'b1;
+            end
+            o_base    = sym_count - 16'd31;
+            o_bar_seq = sym_seq + BAR_FROM_SOF31;
+          end
+        end
+        P_HDR: begin
+          o_kind  = SIR_KIND_HDR;
+          o_index = idx[SIR_INDEX_W-1:0];
+          n_idx   = idx + 10'd1;
+          if (idx == 10'd35) begin
+            o_hend = 1'b1;
+            n_part = P_FIRST;
+            n_idx  = 10'd0;
+          end
+        end
+        default: begin
+          // header outcome is taken at the first data symbol
+          if (part == P_FIRST) begin
+            if (hst == HST_OK) begin
+              n_part = P_DATA;
+              n_fw   = FW_KNOWN;
+              n_fmod = hdr_mod[c*2+:2];
+              n_flen = hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W];
+              n_fpil = hdr_pilot[c];
+              n_blk  = 5'd0;
+            end else begin
+              n_part    = P_LOST;
+              n_fw      = (fw == FW_OFF) ? FW_OFF : FW_ANY;
+              n_anyfree = 1'b0;
+            end
+          end
+          if (n_part == P_DATA) begin
+            o_kind    = SIR_KIND_DATA;
+            o_index   = idx[SIR_INDEX_W-1:0];
+            o_mod     = n_fmod;
+            o_discard = n_fsearch;
+            o_first   = (part == P_FIRST);
+            o_last    = (n_blk == n_flen) && (idx == 10'd1023);
+            n_idx     = idx + 10'd1;
+            if (idx == 10'd1023) begin
+              n_idx = 10'd0;
+              if (n_blk == n_flen) begin
+                n_part    = P_SOF;
+                n_pos     = {CNT_W{1'b0}};
+                n_started = 1'b0;
+              end else if (n_fpil) begin
+                n_part = P_PILOT;
+              end else begin
+                n_blk = n_blk + 5'd1;
+              end
+            end
+          end else if (part == P_PILOT) begin
+            o_kind    = SIR_KIND_PILOT;
+            o_index   = idx[SIR_INDEX_W-1:0];
+            o_discard = n_fsearch;
+            n_idx     = idx + 10'd1;
+            if (idx == 10'd31) begin
+              n_part = P_DATA;
+              n_idx  = 10'd0;
+              n_blk  = blk + 5'd1;
+            end
+          end else begin
+            o_discard = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    // coasting after a lost header: count a miss once the longest frame has passed
+    if ((fw == FW_ANY) && act && (part == P_LOST) && (pos == ANY_MISS_POS)) begin
+      if (miss_next > {1'b0, miss_limit}) begin
+        o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
+        o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
+        n_fw                     = FW_OFF;
+        n_act                    = 1'b0;
+      end else begin
+        o_evt[SIR_FSE_SOF_MISS] = 1'b1;
+        n_miss                  = miss_next[3:0];
+        n_anyfree               = 1'b1;
+        n_pos                   = 16'd33;
+        n_started               = 1'b0;
+      end
+    end
+  end
+
+endmodule

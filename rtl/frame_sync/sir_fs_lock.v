@@ -1,0 +1,198 @@
+// ============================================================================
+// sir_fs_lock.v : flywheel detection and lock decisions
+// ============================================================================
+
+module sir_fs_lock (
+    corr_peak,
+    settled,
+    settle_to,
+    hst,
+    acq,
+    sn_fw,
+    sn_act,
+    sn_part,
+    sn_anyfree,
+    sn_started,
+    sn_r1024,
+    sn_q1024,
+    sn_r1056,
+    sn_q1056,
+    o_first,
+    cur_fw,
+    cur_act,
+    cur_part,
+    cur_idx,
+    cur_pos,
+    cur_miss,
+    cur_fsearch,
+    cur_started,
+    cur_crload,
+    cur_settle,
+    cur_o_kind,
+    cur_o_index,
+    cur_o_discard,
+    cur_o_det,
+    cur_o_hend,
+    cur_o_evt,
+    n_fw,
+    n_act,
+    n_part,
+    n_idx,
+    n_pos,
+    n_miss,
+    n_fsearch,
+    n_started,
+    n_crload,
+    n_settle,
+    o_kind,
+    o_index,
+    o_discard,
+    o_det,
+    o_hend,
+    o_evt
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer CNT_W = 16;
+
+  input wire corr_peak;
+  input wire settled;
+  input wire settle_to;
+  input wire [1:0] hst;
+  input wire [SIR_ACQ_W-1:0] acq;
+  input wire [1:0] sn_fw;
+  input wire sn_act;
+  input wire [2:0] sn_part;
+  input wire sn_anyfree;
+  input wire sn_started;
+  input wire [9:0] sn_r1024;
+  input wire [5:0] sn_q1024;
+  input wire [10:0] sn_r1056;
+  input wire [5:0] sn_q1056;
+  input wire o_first;
+  input wire [1:0] cur_fw;
+  input wire cur_act;
+  input wire [2:0] cur_part;
+  input wire [9:0] cur_idx;
+  input wire [CNT_W-1:0] cur_pos;
+  input wire [3:0] cur_miss;
+  input wire cur_fsearch;
+  input wire cur_started;
+  input wire cur_crload;
+  input wire [1:0] cur_settle;
+  input wire [SIR_KIND_W-1:0] cur_o_kind;
+  input wire [SIR_INDEX_W-1:0] cur_o_index;
+  input wire cur_o_discard;
+  input wire cur_o_det;
+  input wire cur_o_hend;
+  input wire [SIR_FSE_W-1:0] cur_o_evt;
+  output reg [1:0] n_fw;
+  output reg n_act;
+  output reg [2:0] n_part;
+  output reg [9:0] n_idx;
+  output reg [CNT_W-1:0] n_pos;
+  output reg [3:0] n_miss;
+  output reg n_fsearch;
+  output reg n_started;
+  output reg n_crload;
+  output reg [1:0] n_settle;
+  output reg [SIR_KIND_W-1:0] o_kind;
+  output reg [SIR_INDEX_W-1:0] o_index;
+  output reg o_discard;
+  output reg o_det;
+  output reg o_hend;
+  output reg [SIR_FSE_W-1:0] o_evt;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam [1:0] FW_OFF = 2'd0;
+  localparam [1:0] FW_ANY = 2'd2;
+
+  localparam [2:0] P_HDR = 3'd1;
+  localparam [2:0] P_LOST = 3'd5;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+
+  localparam [1:0] HST_WAIT = 2'd1;
+
+  // ==========================================================================
+  // Detection and lock
+  // ==========================================================================
+  wire [1:0] fw = sn_fw;
+  wire act = sn_act;
+  wire [2:0] part = sn_part;
+  wire legal = sn_started && (((sn_r1024 == 10'd0) && !sn_q1024[5]) ||
+                                ((sn_r1056 == 11'd0) && !sn_q1056[5]));
+  reg free_ok;
+
+  wire unused_bits = &{1'b0, sn_q1024[4:0], sn_q1056[4:0]};
+
+  always @(*) begin
+    n_fw = cur_fw;
+    n_act = cur_act;
+    n_part = cur_part;
+    n_idx = cur_idx;
+    n_pos = cur_pos;
+    n_miss = cur_miss;
+    n_fsearch = cur_fsearch;
+    n_started = cur_started;
+    n_crload = cur_crload;
+    n_settle = cur_settle;
+    o_kind = cur_o_kind;
+    o_index = cur_o_index;
+    o_discard = cur_o_discard;
+    o_det = cur_o_det;
+    o_hend = cur_o_hend;
+    o_evt = cur_o_evt;
+
+    // free detection, confirmed one symbol after the correlation peak
+    free_ok = corr_peak && settled && (hst != HST_WAIT) &&
+        (((fw == FW_OFF) && (!act || (part == P_LOST))) ||
+         ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal)));
+    if (free_ok && (n_act == act)) begin
+      o_kind             = SIR_KIND_HDR;
+      o_index            = {SIR_INDEX_W{1'b0}};
+      o_discard          = 1'b0;
+      o_det              = 1'b1;
+      o_evt              = {SIR_FSE_W{1'b0}};
+      o_evt[SIR_FSE_SOF] = 1'b1;
+      n_act              = 1'b1;
+      n_part             = P_HDR;
+      n_idx              = 10'd1;
+      n_pos              = 16'd33;
+      n_miss             = 4'd0;
+      n_fsearch          = (acq == SIR_ACQ_SEARCH);
+      n_started          = 1'b0;
+      if (fw == FW_OFF) begin
+        n_crload = 1'b0;
+      end
+    end
+
+    // settle timeout returns the carrier to search
+    if (settle_to) begin
+      o_evt                    = {SIR_FSE_W{1'b0}};
+      o_evt[SIR_FSE_SETTLE_TO] = 1'b1;
+      o_det                    = 1'b0;
+      o_hend                   = 1'b0;
+      o_kind                   = SIR_KIND_NONE;
+      o_discard                = 1'b1;
+      n_fw                     = FW_OFF;
+      n_act                    = 1'b0;
+      n_settle                 = ST_IDLE;
+    end
+
+    if (!n_act) begin
+      n_started = 1'b0;
+      n_crload  = 1'b0;
+    end
+
+    // carrier recovery is loaded at a delivered first data symbol
+    if (o_first && !o_discard) begin
+      n_crload = 1'b1;
+    end
+  end
+
+
+endmodule
