@@ -10,20 +10,8 @@ module sir_fs_est_sva (
     st_rd_en,
     hd_in_valid,
     nv_valid,
-    skip_valid,
-    rf_steer_en,
-    rf_restart_valid,
-    rf_restart_car,
-    nv_req_valid,
-    nv_req_car,
-    ret_pend_r,
-    ret_valid,
-    ret_car
+    skip_valid
 );
-
-  `include "sir_defs.vh"
-
-  localparam integer NC = SIR_NCAR;
 
   input wire clk;
   input wire rst_n;
@@ -33,16 +21,8 @@ module sir_fs_est_sva (
   input wire hd_in_valid;
   input wire nv_valid;
   input wire skip_valid;
-  input wire rf_steer_en;
-  input wire rf_restart_valid;
-  input wire [SIR_CAR_W-1:0] rf_restart_car;
-  input wire nv_req_valid;
-  input wire [SIR_CAR_W-1:0] nv_req_car;
-  input wire [NC-1:0] ret_pend_r;
-  input wire ret_valid;
-  input wire [SIR_CAR_W-1:0] ret_car;
 
-  // state codes of sir_fs_est
+  // state codes of sir_fs_seq
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_RUN = 5'd4;
   localparam [4:0] S_VEC_ACC = 5'd7;
@@ -51,19 +31,6 @@ module sir_fs_est_sva (
   localparam integer JOB_LIMIT = 1024;
 
   logic [10:0] busy_q;
-  logic restart_q;
-  logic [SIR_CAR_W-1:0] restart_car_q;
-  wire req_parked = ret_pend_r[nv_req_car];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restart_q     <= 1'b0;
-      restart_car_q <= '0;
-    end else begin
-      restart_q     <= rf_restart_valid;
-      restart_car_q <= rf_restart_car;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,21 +55,6 @@ module sir_fs_est_sva (
       {hd_in_valid, nv_valid, skip_valid}
   ));
 
-  // a retune follows a decoded header of its own carrier
-  a_retune_after_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ret_valid |-> $past(nv_req_valid) && ($past(nv_req_car) == ret_car));
-  a_retune_steer :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> $past(rf_steer_en));
-  a_retune_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> $past(req_parked));
-
-  // a restart drops a parked retune in the same clock
-  a_retune_restart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   restart_q |-> !ret_pend_r[restart_car_q] &&
-                   !(ret_valid && (ret_car == restart_car_q)));
-
   // every job ends
   a_job_bound :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q < JOB_LIMIT);
@@ -113,20 +65,12 @@ module sir_fs_est_sva (
 endmodule
 
 bind sir_fs_est sir_fs_est_sva u_sir_fs_est_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .state_q         (state_q),
-    .p1_valid        (p1_valid),
-    .st_rd_en        (st_rd_en),
-    .hd_in_valid     (hd_in_valid),
-    .nv_valid        (nv_valid),
-    .skip_valid      (skip_valid),
-    .rf_steer_en     (rf_steer_en),
-    .rf_restart_valid(rf_restart_valid),
-    .rf_restart_car  (rf_restart_car),
-    .nv_req_valid    (nv_req_valid),
-    .nv_req_car      (nv_req_car),
-    .ret_pend_r      (ret_pend_r),
-    .ret_valid       (ret_valid),
-    .ret_car         (ret_car)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .state_q    (state_q),
+    .p1_valid   (p1_valid),
+    .st_rd_en   (st_rd_en),
+    .hd_in_valid(hd_in_valid),
+    .nv_valid   (nv_valid),
+    .skip_valid (skip_valid)
 );

@@ -1,6 +1,11 @@
 rtl/frame_sync/sir_cordic.v
 rtl/frame_sync/sir_fs_corr.v
 rtl/frame_sync/sir_fs_mac.v
+rtl/frame_sync/sir_fs_jobs.v
+rtl/frame_sync/sir_fs_seq.v
+rtl/frame_sync/sir_fs_derot.v
+rtl/frame_sync/sir_fs_lag.v
+rtl/frame_sync/sir_fs_retune.v
 rtl/frame_sync/sir_fs_est.v
 rtl/frame_sync/sir_fs_hdr.v
 rtl/frame_sync/sir_fs_cursor.v

@@ -78,7 +78,7 @@ always @(posedge clk) begin
   if (rst_n && est_probe_on && (u_dut.u_est.state_q == EST_S_NEXT) &&
       (u_dut.u_est.job_q == EST_JOB_EST) && (u_dut.u_est.step_q != 2'd1)) begin
     car   = u_dut.u_est.job_car_q;
-    base  = int'(u_dut.u_est.base_r[car]);
+    base  = int'(u_dut.u_est.u_jobs.base_r[car]);
     rtl   = real'($signed(u_dut.u_est.job_freq_q)) / 1048576.0;
     truth = rx_freq[car][base];
     model = float_pass(car, base, 0.0, 1);
