@@ -13,14 +13,25 @@ path the unit finds the start of each frame, estimates frequency and phase,
 slices the header for the header decoder, holds the symbol issue at a barrier
 until the header result is known, and predicts the next frame.
 
-The unit consists of six submodules, listed in the following table.
+The unit is built from the submodules listed in the following table. The
+flywheel (``sir_fs_fly``) and the job engine (``sir_fs_est``) are each split
+into the steps of one symbol or one job, and the rows under them name these
+steps.
 
 ================  =============================================================
 Module            Function
 ================  =============================================================
 sir_fs_corr       differential SOF correlator, noise estimate, threshold, peak
-sir_fs_fly        frame cursor, flywheel, settle wait, annotation, barrier set
+sir_fs_fly        per-carrier flywheel context, its snapshot and update
+sir_fs_cursor     frame cursor, settle wait, legal frame ends, miss counting
+sir_fs_lock       free detection, settle timeout and loss of lock
+sir_fs_annotate   symbol annotation, job requests, events and barrier set
 sir_fs_est        shared job engine for frequency, phase, header and noise
+sir_fs_jobs       job requests, round-robin selection, per-carrier results
+sir_fs_seq        job sequencer, pass program, ramp and reference update
+sir_fs_derot      symbol store read, ramp derotation, shared CORDIC input
+sir_fs_lag        block means, lag products, slicer, frequency step
+sir_fs_retune     retune and noise scaling, parked search retunes
 sir_fs_mac        complex multiply-accumulate and vector normalisation
 sir_fs_hdr        header wait timers, results, release and event arbitration
 sir_cordic        pipelined CORDIC (16 iterations, rotation and vectoring)
@@ -346,11 +357,12 @@ maximum. The coarse stage expects about 0.02 cycle per symbol (section 6),
 and the last pass, the phase difference of two means of 16 symbols divided
 by 16, expects 1.6e-3 cycle per symbol at 4 dB.
 
-The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva`` and
-``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
+The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva``, ``sir_fs_retune_sva``
+and ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
 invariants, barrier pairing, one header per barrier, the header wait states,
 the job engine's sequencing and the retune rule (a decoded header of the same
 carrier and generation, at most one retune per header, steering enabled, and
-no held retune after a restart). The unit testbench also binds
+no held retune after a restart). The retune rule is bound to ``sir_fs_retune``,
+which holds the parked retunes. The unit testbench also binds
 ``sir_fs_mac_norm_sva``, which checks that each normalization step keeps the
 sign of its value.
