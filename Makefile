@@ -78,12 +78,19 @@ test: unit test-model test-top
 # ----------------------------------------------------------------------------
 # Synthesis of the full design, timed at the slow corner
 # ----------------------------------------------------------------------------
+SIR_UNITS := regfile mixer_bank cic_bank filter_engine timing acq_ctrl equalizer \
+             frame_sync header_dec carrier_rec demapper out_buf
+
 synth:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(ORFS_WORK) SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" synth
-	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_2_yosys.v \
+	  WORK_HOME=$(ORFS_WORK) SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
+	  SIR_UNITS="$(SIR_UNITS)" synth
+	set -o pipefail; python3 tools/synth_area.py $(ORFS_WORK)/reports/asap7/sir_demod/base/synth_stat.txt \
+	  | tee $(BUILD)/synth_area.rpt
+	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_2_yosys.v SIR_UNITS="$(SIR_UNITS)" \
 	  SIR_STA_LIBS="$(STA_LIBS)" \
-	  sta -exit syn/sta.tcl | tee $(BUILD)/synth_timing.rpt
+	  sta -exit syn/sta.tcl > $(BUILD)/synth_timing.rpt
+	grep -E "^(sta:|wns|tns)" $(BUILD)/synth_timing.rpt
 
 # ----------------------------------------------------------------------------
 # Planted faults

@@ -1,7 +1,7 @@
 # ============================================================================
 # config.mk : OpenROAD flow settings for sir_demod on ASAP7
 # ============================================================================
-# SIR_ROOT and SIR_RTL_FILES are passed in by the project Makefile.
+# SIR_ROOT, SIR_RTL_FILES and SIR_UNITS are passed in by the project Makefile.
 
 export PLATFORM             = asap7
 export DESIGN_NAME          = sir_demod
@@ -15,9 +15,17 @@ export SDC_FILE             = $(SIR_ROOT)/syn/sir_demod.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE      :=
-# Constant tables (the NCO quarter waves, 15 kbit each, and the RRC grid,
-# 70 kbit) synthesize to logic. RAMs past 4 kbit are macros behind the RAM
-# wrapper, so the limit only has to admit the tables.
+
+# Every unit keeps its own level of hierarchy, so that the area report and the
+# timing paths come per unit. Everything below a unit is flattened into it.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+# The slang front end names each module after its instance path.
+export SYNTH_KEEP_MODULES = $(foreach u,$(SIR_UNITS),sir_$(u)$$sir_demod.u_$(u))
+
+# Constant tables (the RRC grid, 70 kbit, is the largest) synthesize to logic.
+# RAMs past 4 kbit are macros behind the RAM wrapper, so the limit only has to
+# admit the tables.
 export SYNTH_MEMORY_MAX_BITS = 131072
 
 # ----------------------------------------------------------------------------
