@@ -31,10 +31,9 @@ module sir_cr_block (
   localparam integer BLEND_W = 12;
   localparam integer CMP_W = ROT_W + TAN_W;
   localparam integer SLIP_LSB = THETA_W - 3;  // one eighth of a cycle
-  // tan(pi/(2M)) * 256 for M = 2, 4, 8
-  localparam [TAN_W-1:0] TAN_BPSK = 9'd256;
-  localparam [TAN_W-1:0] TAN_QPSK = 9'd106;
-  localparam [TAN_W-1:0] TAN_8PSK = 9'd51;
+  // tan(pi/M) * 256 for M = 4, 8, the half width of the decision sector
+  localparam [TAN_W-1:0] TAN_QPSK = 9'd256;
+  localparam [TAN_W-1:0] TAN_8PSK = 9'd106;
   // half of the residual, in 2^-32 cycles per unit of the 32-symbol sum
   localparam [BLEND_W-1:0] BLEND_GAIN = 12'd1844;
 
@@ -97,6 +96,7 @@ module sir_cr_block (
   reg [    ACC_W-1:0] acc_q_s2;
   reg [          2:0] point_s2;
   reg [    TAN_W-1:0] tan_s2;
+  reg                 half_plane_s2;
   reg                 sat_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -108,15 +108,15 @@ module sir_cr_block (
   end
 
   always @(posedge clk) begin
-    car_s2   <= in_car;
+    car_s2 <= in_car;
     acc_i_s2 <= in_acc_i;
     acc_q_s2 <= in_acc_q;
     point_s2 <= point;
-    sat_s2   <= in_sat;
+    sat_s2 <= in_sat;
+    half_plane_s2 <= (in_mod != SIR_MOD_8PSK) && (in_mod != SIR_MOD_QPSK);
     case (in_mod)
       SIR_MOD_8PSK: tan_s2 <= TAN_8PSK;
-      SIR_MOD_QPSK: tan_s2 <= TAN_QPSK;
-      default:      tan_s2 <= TAN_BPSK;
+      default:      tan_s2 <= TAN_QPSK;
     endcase
   end
 
@@ -142,6 +142,7 @@ module sir_cr_block (
   reg signed [    ROT_W-1:0] rot_q_s3;
   reg        [          2:0] point_s3;
   reg        [    TAN_W-1:0] tan_s3;
+  reg                        half_plane_s3;
   reg                        sat_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -153,12 +154,13 @@ module sir_cr_block (
   end
 
   always @(posedge clk) begin
-    car_s3   <= car_s2;
+    car_s3 <= car_s2;
     rot_i_s3 <= rot_i;
     rot_q_s3 <= rot_q;
     point_s3 <= point_s2;
-    tan_s3   <= tan_s2;
-    sat_s3   <= sat_s2;
+    tan_s3 <= tan_s2;
+    half_plane_s3 <= half_plane_s2;
+    sat_s3 <= sat_s2;
   end
 
   // ==========================================================================
@@ -167,7 +169,9 @@ module sir_cr_block (
   wire [ROT_W-1:0] res_mag = rot_q_s3[ROT_W-1] ? -rot_q_s3 : rot_q_s3;
   wire [CMP_W-1:0] res_scaled = {{(TAN_W - 8) {1'b0}}, res_mag, 8'd0};
   wire signed [CMP_W-1:0] bound = rot_i_s3 * $signed({1'b0, tan_s3});
-  wire near = !rot_i_s3[ROT_W-1] && ($signed(res_scaled) <= bound);
+  // A residual up to the sector edge still counts, because a slip that the
+  // loop or the equalizer has partly pulled back must be repaired, not skipped.
+  wire near = !rot_i_s3[ROT_W-1] && (half_plane_s3 || ($signed(res_scaled) <= bound));
   // the blend wraps modulo one cycle, so only the phase width is formed
   wire signed [THETA_W-1:0] blend_q = {{(THETA_W - ROT_W) {rot_q_s3[ROT_W-1]}}, rot_q_s3};
   wire signed [THETA_W-1:0] blend_gain = {{(THETA_W - BLEND_W) {1'b0}}, BLEND_GAIN};
