@@ -165,6 +165,7 @@ module tb_carrier;
   real ch_phase[NC];
   real ch_freq[NC];
   real ch_sigma[NC];
+  real ch_walk[NC];
   bit ch_random[NC];
   int unsigned ch_rng[NC];
   int data_pos[NC];
@@ -227,6 +228,7 @@ module tb_carrier;
     it.rot = rot;
     stim[car].push_back(it);
     ch_phase[car] += TWO_PI * ch_freq[car];
+    if (ch_walk[car] > 0.0) ch_phase[car] += ch_walk[car] * gauss(car);
   endtask
 
   task automatic add_none(input int car, input int count);
@@ -295,6 +297,7 @@ module tb_carrier;
     ch_freq[car] = freq;
     ch_phase[car] = phase;
     ch_random[car] = 1'b0;
+    ch_walk[car] = 0.0;
     ch_sigma[car] = $sqrt(0.5 / (10.0 ** (esn0_db / 10.0)));
     data_pos[car] = 0;
   endtask
@@ -461,6 +464,19 @@ module tb_carrier;
       if (e > half || e < -half) count++;
     end
     return count;
+  endfunction
+
+  // majority rotation, in steps of pi/4, of the symbols first to last - 1
+  function automatic int rotation(input int car, input int first, input int last);
+    int count[8];
+    int result = 0;
+    for (int k = 0; k < 8; k++) count[k] = 0;
+    for (int n = first; n < last; n++) begin
+      int k = int'($floor(phase_error(car, n) / (PI / 4.0) + 0.5));
+      count[(k+8)%8]++;
+    end
+    for (int k = 1; k < 8; k++) if (2 * count[k] > last - first) result = k;
+    return result;
   endfunction
 
   // ==========================================================================
@@ -797,6 +813,86 @@ module tb_carrier;
       acq_state = '0;
       $display("  gear: loop phase rms %.4f acquisition, %.4f tracking at 10 dB", rms_acq, rms_trk);
       check(rms_trk < 0.6 * rms_acq, "gear: tracking gains in TRACK give less loop phase noise");
+    end
+
+    // ------------------------------------------------------------------------
+    // 12. Slips under Wiener phase noise before a pilot block and an SOF
+    // ------------------------------------------------------------------------
+    begin
+      int pilot_at;
+      int sof_at;
+      int rot_pilot;
+      int rot_pilot_after;
+      int rot_sof;
+      int rot_next;
+      int flag_pilot = -1;
+      int flag_sof = -1;
+      restart(14);
+      acq_state[14*SIR_ACQ_W+:SIR_ACQ_W] = SIR_ACQ_TRACK;
+      new_stream(14, 32'h0000_eeee, 0.0, 0.4, 12.0);
+      ch_walk[14] = 0.01;
+      add_data(14, 700, SIR_MOD_8PSK, 1'b1, 0.4, 0.0, 1'b0);
+      ch_phase[14] -= TWO_PI / 8.0;
+      add_data(14, 324, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b0);
+      pilot_at = stim[14].size();
+      add_pilots(14, SIR_MOD_8PSK);
+      add_data(14, 700, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b0);
+      ch_phase[14] += TWO_PI / 8.0;
+      add_data(14, 324, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b1);
+      sof_at = stim[14].size();
+      add_sof(14);
+      add_header(14, SIR_MOD_8PSK);
+      add_data(14, 200, SIR_MOD_8PSK, 1'b1, ch_phase[14], 0.0, 1'b1);
+      run(16'h4000, 32'h1414, 20);
+      acq_state = '0;
+      rot_pilot = rotation(14, pilot_at - 32, pilot_at);
+      rot_pilot_after = rotation(14, pilot_at + 32, pilot_at + 64);
+      rot_sof = rotation(14, sof_at - 32, sof_at);
+      rot_next = rotation(14, sof_at + 68, sof_at + 100);
+      for (int n = pilot_at; n < sof_at; n++) if (o_slip[14][n] && flag_pilot < 0) flag_pilot = n;
+      for (int n = sof_at; n < stim[14].size(); n++) if (o_slip[14][n] && flag_sof < 0) flag_sof = n;
+      $display("  wiener: rotation %0d before the pilots, %0d after, %0d before the SOF, %0d after",
+               rot_pilot, rot_pilot_after, rot_sof, rot_next);
+      $display("  wiener: %0d slips counted, flags from %0d and %0d", slip_count[14],
+               flag_pilot - pilot_at, flag_sof - sof_at);
+      check(rot_pilot == 7 && rot_sof == 1, "wiener: forced slips rotate the data by one step");
+      check(slip_count[14] == 2, "wiener: both slips counted");
+      check(rot_pilot_after == 0 && flag_pilot == pilot_at + 33,
+            "wiener: slip repaired and flagged after the pilot block");
+      check(rot_next == 0 && flag_sof == sof_at + 33, "wiener: slip at the SOF flagged on the next frame");
+    end
+
+    // ------------------------------------------------------------------------
+    // 13. Slip partly pulled back during the SOF, residual past pi/16
+    // ------------------------------------------------------------------------
+    begin
+      int sof_at;
+      int rot_sof;
+      int flag_sof = -1;
+      restart(15);
+      acq_state[15*SIR_ACQ_W+:SIR_ACQ_W] = SIR_ACQ_TRACK;
+      new_stream(15, 32'h0000_ffff, 0.0, -1.1, 12.0);
+      ch_walk[15] = 0.01;
+      add_data(15, 700, SIR_MOD_8PSK, 1'b1, -1.1, 0.0, 1'b0);
+      ch_phase[15] -= TWO_PI / 8.0;
+      add_data(15, 324, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b1);
+      sof_at = stim[15].size();
+      // the channel turns back by 0.5 rad over the SOF, so that the block
+      // residual averages 0.25 rad
+      ch_freq[15] = 0.5 / 32.0 / TWO_PI;
+      add_sof(15);
+      ch_freq[15] = 0.0;
+      add_header(15, SIR_MOD_8PSK);
+      add_data(15, 200, SIR_MOD_8PSK, 1'b1, ch_phase[15], 0.0, 1'b1);
+      run(16'h8000, 32'h1515, 20);
+      acq_state = '0;
+      rot_sof = rotation(15, sof_at - 32, sof_at);
+      for (int n = sof_at; n < stim[15].size(); n++) if (o_slip[15][n] && flag_sof < 0) flag_sof = n;
+      $display("  pulled back: rotation %0d before the SOF, %0d slips counted, flag from %0d", rot_sof,
+               slip_count[15], flag_sof - sof_at);
+      check(rot_sof == 7, "pulled back: forced slip rotates the data by one step");
+      check(slip_count[15] == 1 && flag_sof == sof_at + 33,
+            "pulled back: slip with a residual of 0.25 rad counted and flagged on the next frame");
     end
 
     $display("%0d passed, %0d failed", passed, failed);
