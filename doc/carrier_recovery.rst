@@ -187,9 +187,14 @@ near when
 
 ::
 
-  Re(rot) >= 0  and  256 * abs(Im(rot)) <= T * Re(rot),  T = 51, 106, 256
+  Re(rot) >= 0  and  256 * abs(Im(rot)) <= T * Re(rot),  T = 106, 256
 
-for M = 8, 4, 2, which is tan(pi/(2M)). A near estimate gives the correction
+for M = 8, 4, which is tan(pi/M), and when ``Re(rot) >= 0`` for M = 2. The
+window is thus the whole decision sector of k. A slip can be partly pulled
+back while its block is summed, for instance by the equalizer, which adapts
+on the known symbols with its own pi/2-BPSK decisions. With a window of half
+the sector (tan(pi/(2M))) such a block gave no correction, so the slip was
+neither repaired nor counted. A near estimate gives the correction
 ``corr = k * 2^29 + Im(rot) * 1844 (mod 2^32)``, a rotation by k times pi/4
 plus half of the residual for a block of unit amplitude. A nonzero k is a
 cycle slip. An estimate that is not near gives no correction. A block with
@@ -297,6 +302,11 @@ slip at pilots        8PSK, 30 dB, step of 2*pi/8 at symbol 900       1 slip, fl
                                                                       symbol after the block, phase
                                                                       rms 0.787 before, 0.023 after
 slip at SOF           8PSK without pilots, step of -2*pi/8            1 slip, flag from header index 1
+slips under phase     8PSK 12 dB, tracking gains, Wiener phase noise  2 slips, data unrotated after each
+noise                 of 0.01 rad per symbol, steps of -2*pi/8 before block, flags from the second
+                      a pilot block and +2*pi/8 before an SOF         symbol after each block
+slip pulled back      as above, step of -2*pi/8 before an SOF that    1 slip, flag from header index 1
+                      turns back by 0.5 rad over the SOF              (0 with the half-sector window)
 lock                  QPSK 20 dB, then random phases                  lock falls after 273 symbols,
                                                                       lost until the next SOF
 offload               FOFF 2, SCALE 1.5, 3000 symbols                 2 offloads at symbols 1023 and
