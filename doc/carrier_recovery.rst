@@ -117,7 +117,7 @@ are listed in the following table.
 Gear           KP    KI    kp        ki      zeta    Bn*T
 =============  ====  ====  ========  ======  ======  =========
 acquisition    7     8     0.0491    3.8e-4  1.25    0.0142
-tracking       9     12    0.0123    2.4e-5  1.25    0.0036
+tracking       8     11    0.0245    4.8e-5  1.77    0.0066
 =============  ====  ====  ========  ======  ======  =========
 
 3.3 Phase detector
@@ -201,6 +201,27 @@ cycle slip. An estimate that is not near gives no correction. A block with
 the sat tag on any of its symbols gives no correction and is counted on
 ``cr_skip_valid``.
 
+The tracking gains of section 3.2 are set by the cycle-slip target. Under the
+Wiener phase noise of the test plan (0.01 rad per symbol) a tracking loop of
+Bn*T 0.0036 (``PLL_KPT`` 9, ``PLL_KIT`` 12) slips so often that some slips
+turn back inside a data block, where no block estimate can see them. The
+results of ``make cycle-slips`` (8PSK at Es/N0 = 12 dB, pilots on) with the
+sector-wide window are listed in the following table.
+
+=====================  ==========================  =======================  ============
+Tracking gains         Data symbols                Rotated runs             Uncorrected
+=====================  ==========================  =======================  ============
+KP 9, KI 12            1,015,808 in 124 frames     4 (1 repaired, 2 ended   3
+                                                   inside a block, 1 not
+                                                   seen at a pilot block)
+KP 8, KI 11            1,015,808 in 124 frames     0 (slip counter 0)       0
+=====================  ==========================  =======================  ============
+
+The requirement is no uncorrected slip in 10^6 symbols. With KP 8 and KI 11
+the run had 46,069 bit errors in 3,047,424 bits (bound 56,646) against 50,243
+with KP 9 and KI 12. Note that this run had no slip, so the repair itself is
+covered by the unit tests of section 10.
+
 The correction is added to theta at the second symbol after index 31. A slip
 is counted on ``cr_slip_valid`` 11 clocks after the last block symbol is
 accepted. ``cr_slip`` is set from the symbol that applies the repair until
@@ -247,7 +268,7 @@ set, part of the loop frequency moves into the NCO steering:
 is asserted 5 clocks after the symbol is accepted, with its carrier and
 generation. The offload loop has a bandwidth of about 2^-FOFF / 4096 per
 symbol. To keep it below a hundredth of the PLL bandwidth, FOFF must be at
-least 3 with the tracking gains of section 3.2.
+least 2 with the tracking gains of section 3.2.
 
 8 Feedback Record
 =================
@@ -343,8 +364,8 @@ of the test plan are listed in the following table.
 =====================================================  ==========  ==========  =========
 Target                                                 BER         Loss        Required
 =====================================================  ==========  ==========  =========
-``make test-top TOP_TESTS=top_impl_loss_8psk``         1.43e-3     0.33 dB     0.4 dB
-``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.27e-3     0.21 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_8psk``         1.42e-3     0.33 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.25e-3     0.19 dB     0.4 dB
 =====================================================  ==========  ==========  =========
 
 The decision-directed LMS of the equalizer was the main source of 8PSK loss
@@ -376,6 +397,11 @@ timing jitter               loop bandwidth doubled (``TIM_KP`` 6,     -0.02 dB
                             ``TIM_KI`` 12)
 demapper scaling            gain halved (``DGAIN`` 8)                 0.00 dB
 ==========================  ========================================  ============
+
+The sources were measured with the former tracking gains (``PLL_KPT`` 9,
+``PLL_KIT`` 12). With those gains and the present RTL the two totals above
+were 0.32 dB and 0.20 dB, so the wider tracking loop of section 3.2 changes
+them by 0.01 dB.
 
 Each run counts 130 to 200 bit errors, so a change of a few hundredths of a dB
 is within the spread of a single seed. At the defaults the tap leakage thus

@@ -104,7 +104,7 @@ Field          Rule
 ``SCALE``      round(4096 Rs / fs x 2^14)
 ``CREDIT``     floor(64 / number of carriers)
 gains          TIM_KP 7, TIM_KI 14, EQ_CMA 7, EQ_LMS 9, EQ_LEAK 12, PLL_KPA 7,
-               PLL_KIA 8, PLL_KPT 9, PLL_KIT 12, FOFF 4, DGAIN 16 (unity)
+               PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4, DGAIN 16 (unity)
 ``THRESH``     192 (a metric 12 times the noise estimate)
 ``MISS``       3
 ``TRKHDR``     2

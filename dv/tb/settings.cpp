@@ -64,8 +64,8 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   s.eq_leak = 12;
   s.pll_kpa = 7;
   s.pll_kia = 8;
-  s.pll_kpt = 9;
-  s.pll_kit = 12;
+  s.pll_kpt = 8;
+  s.pll_kit = 11;
   s.offload = 4;
   s.demap_gain = 16;
   s.sof_threshold = 12 * 16;
