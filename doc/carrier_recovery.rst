@@ -117,7 +117,7 @@ are listed in the following table.
 Gear           KP    KI    kp        ki      zeta    Bn*T
 =============  ====  ====  ========  ======  ======  =========
 acquisition    7     8     0.0491    3.8e-4  1.25    0.0142
-tracking       9     12    0.0123    2.4e-5  1.25    0.0036
+tracking       8     11    0.0245    4.8e-5  1.77    0.0066
 =============  ====  ====  ========  ======  ======  =========
 
 3.3 Phase detector
@@ -187,14 +187,40 @@ near when
 
 ::
 
-  Re(rot) >= 0  and  256 * abs(Im(rot)) <= T * Re(rot),  T = 51, 106, 256
+  Re(rot) >= 0  and  256 * abs(Im(rot)) <= T * Re(rot),  T = 106, 256
 
-for M = 8, 4, 2, which is tan(pi/(2M)). A near estimate gives the correction
+for M = 8, 4, which is tan(pi/M), and when ``Re(rot) >= 0`` for M = 2. The
+window is thus the whole decision sector of k. A slip can be partly pulled
+back while its block is summed, for instance by the equalizer, which adapts
+on the known symbols with its own pi/2-BPSK decisions. With a window of half
+the sector (tan(pi/(2M))) such a block gave no correction, so the slip was
+neither repaired nor counted. A near estimate gives the correction
 ``corr = k * 2^29 + Im(rot) * 1844 (mod 2^32)``, a rotation by k times pi/4
 plus half of the residual for a block of unit amplitude. A nonzero k is a
 cycle slip. An estimate that is not near gives no correction. A block with
 the sat tag on any of its symbols gives no correction and is counted on
 ``cr_skip_valid``.
+
+The tracking gains of section 3.2 are set by the cycle-slip target. Under the
+Wiener phase noise of the test plan (0.01 rad per symbol) a tracking loop of
+Bn*T 0.0036 (``PLL_KPT`` 9, ``PLL_KIT`` 12) slips so often that some slips
+turn back inside a data block, where no block estimate can see them. The
+results of ``make cycle-slips`` (8PSK at Es/N0 = 12 dB, pilots on) with the
+sector-wide window are listed in the following table.
+
+=====================  ==========================  =======================  ============
+Tracking gains         Data symbols                Rotated runs             Uncorrected
+=====================  ==========================  =======================  ============
+KP 9, KI 12            1,015,808 in 124 frames     4 (1 repaired, 2 ended   3
+                                                   inside a block, 1 not
+                                                   seen at a pilot block)
+KP 8, KI 11            1,015,808 in 124 frames     0 (slip counter 0)       0
+=====================  ==========================  =======================  ============
+
+The requirement is no uncorrected slip in 10^6 symbols. With KP 8 and KI 11
+the run had 46,069 bit errors in 3,047,424 bits (bound 56,646) against 50,243
+with KP 9 and KI 12. Note that this run had no slip, so the repair itself is
+covered by the unit tests of section 10.
 
 The correction is added to theta at the second symbol after index 31. A slip
 is counted on ``cr_slip_valid`` 11 clocks after the last block symbol is
@@ -242,7 +268,7 @@ set, part of the loop frequency moves into the NCO steering:
 is asserted 5 clocks after the symbol is accepted, with its carrier and
 generation. The offload loop has a bandwidth of about 2^-FOFF / 4096 per
 symbol. To keep it below a hundredth of the PLL bandwidth, FOFF must be at
-least 3 with the tracking gains of section 3.2.
+least 2 with the tracking gains of section 3.2.
 
 8 Feedback Record
 =================
@@ -297,6 +323,11 @@ slip at pilots        8PSK, 30 dB, step of 2*pi/8 at symbol 900       1 slip, fl
                                                                       symbol after the block, phase
                                                                       rms 0.787 before, 0.023 after
 slip at SOF           8PSK without pilots, step of -2*pi/8            1 slip, flag from header index 1
+slips under phase     8PSK 12 dB, tracking gains, Wiener phase noise  2 slips, data unrotated after each
+noise                 of 0.01 rad per symbol, steps of -2*pi/8 before block, flags from the second
+                      a pilot block and +2*pi/8 before an SOF         symbol after each block
+slip pulled back      as above, step of -2*pi/8 before an SOF that    1 slip, flag from header index 1
+                      turns back by 0.5 rad over the SOF              (0 with the half-sector window)
 lock                  QPSK 20 dB, then random phases                  lock falls after 273 symbols,
                                                                       lost until the next SOF
 offload               FOFF 2, SCALE 1.5, 3000 symbols                 2 offloads at symbols 1023 and
@@ -333,8 +364,8 @@ of the test plan are listed in the following table.
 =====================================================  ==========  ==========  =========
 Target                                                 BER         Loss        Required
 =====================================================  ==========  ==========  =========
-``make test-top TOP_TESTS=top_impl_loss_8psk``         1.43e-3     0.33 dB     0.4 dB
-``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.27e-3     0.21 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_8psk``         1.42e-3     0.33 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.25e-3     0.19 dB     0.4 dB
 =====================================================  ==========  ==========  =========
 
 The decision-directed LMS of the equalizer was the main source of 8PSK loss
@@ -366,6 +397,11 @@ timing jitter               loop bandwidth doubled (``TIM_KP`` 6,     -0.02 dB
                             ``TIM_KI`` 12)
 demapper scaling            gain halved (``DGAIN`` 8)                 0.00 dB
 ==========================  ========================================  ============
+
+The sources were measured with the former tracking gains (``PLL_KPT`` 9,
+``PLL_KIT`` 12). With those gains and the present RTL the two totals above
+were 0.32 dB and 0.20 dB, so the wider tracking loop of section 3.2 changes
+them by 0.01 dB.
 
 Each run counts 130 to 200 bit errors, so a change of a few hundredths of a dB
 is within the spread of a single seed. At the defaults the tap leakage thus
