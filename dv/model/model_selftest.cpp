@@ -701,12 +701,13 @@ void test_carrier_loop() {
 }
 
 // 10^6 data symbols of 8PSK at 12 dB under the cycle-slip phase noise,
-// loaded at every frame from the SOF estimate as in track
+// loaded at every frame from the SOF estimate as in track, at the tracking
+// gains of the test plan
 void test_carrier_slips() {
   const double esn0_db = 12, sigma = 0.01;
   std::mt19937_64 rng(101);
   std::normal_distribution<double> walk(0.0, sigma);
-  CarrierLoopModel loop(9, 12);
+  CarrierLoopModel loop(8, 11);
   FrameBuilder builder(0, 102);
   FrameSpec spec;
   spec.fields.modulation = k8psk;
