@@ -140,7 +140,7 @@ Drain time                         48 x 136 = 6528 clocks
                                    (768 symbols)
 Wait and drain                     6936 clocks, 816 symbols  1022 symbols
                                    after the barrier symbol
-Margin before the next SOF         206 symbols (1751 clocks)
+Margin before the next SOF         206 symbols, 1751 clocks
 Queue with two bursts in flight    49 + 2 x 18 = 85          110
 Input-buffer fill added by the     0 pairs, room is never    128 pairs
 wait                               withheld

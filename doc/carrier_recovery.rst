@@ -324,8 +324,8 @@ slip at pilots        8PSK, 30 dB, step of 2*pi/8 at symbol 900       1 slip, fl
                                                                       rms 0.787 before, 0.023 after
 slip at SOF           8PSK without pilots, step of -2*pi/8            1 slip, flag from header index 1
 slips under phase     8PSK 12 dB, tracking gains, Wiener phase noise  2 slips, data unrotated after each
-noise                 of 0.01 rad per symbol, steps of -2*pi/8 before block, flags from the second
-                      a pilot block and +2*pi/8 before an SOF         symbol after each block
+noise                 of 0.01 rad per symbol, steps of -2*pi/8        block, flags from the second
+                      before a pilot block and +2*pi/8 before an SOF  symbol after each block
 slip pulled back      as above, step of -2*pi/8 before an SOF that    1 slip, flag from header index 1
                       turns back by 0.5 rad over the SOF              (0 with the half-sector window)
 lock                  QPSK 20 dB, then random phases                  lock falls after 273 symbols,

@@ -580,33 +580,37 @@ Ideal receiver BER              12, 9 and 24 errors against bounds of 26, 41
                                 and 52 (pi/2-BPSK, QPSK, 8PSK)
 ==============================  ==============================================
 
-The top-level results of the last run of ``make test-top`` (4.2 minutes on
-two cores with the model already built, about 2.5 minutes more for a full
-build) are listed in the following table. The loop models, the impairment
-tests and the cycle-slip test are reported in section 8.1.
+The top-level results of the last full run of ``make test`` (30 minutes on
+eight loaded cores, build included) are listed in the following table. The
+listed failures are those of ``dv/tests/known_issues.txt``. The loop models,
+the impairment tests and the cycle-slip test are reported in section 8.1.
 
 =======================================  =====================================
 Test                                     Result
 =======================================  =====================================
-``top_link_50m_*``, ``top_link_10m_*``   pass, except 8PSK at 50 Msym/s
-                                         without pilots (the first delivered
-                                         frame has a third of its decisions
-                                         wrong)
-``top_link_1m_all_mods_mixed_pilots``    fail, the pi/2-BPSK carrier
-                                         delivers no frame
-``top_header_back_to_back``              fail, the first delivered frame is
-                                         wrong and no later frame leaves
-``top_header_three_and_four_errors``     pass
-``top_header_wait_timeout``              pass
+``top_link_*``                           pass, all 13
+``top_header_*``                         pass, all 3
 ``top_reset_mid_traffic``                pass
 ``top_random_initial_state``             pass
-``top_backpressure_random``              pass
-``top_backpressure_long_stalls``         fail, first frame of the 8PSK
-                                         carrier loses lock
+``top_backpressure_*``                   pass, both
 ``top_register_map``                     pass
-``top_impl_loss_qpsk``                   fail, header errors and slips at
-                                         the 1% offset
-``top_impl_loss_8psk``                   fail, loss 0.62 dB against 0.4 dB
+``top_loop_status``                      pass
+``top_impl_loss_qpsk``, ``_8psk``        pass
+``top_impair_multipath_*``               pass, all 4
+``top_impair_clip_in_track``             pass
+``top_impair_strobe_wrap``               pass
+``top_impair_vanish_mid_frame``          fail, listed
+``top_impair_weak_band_edge``            fail, listed
+``top_review_s2_*``, ``s4_*``            pass
+``top_review_s3_*``, ``s5_*``            fail, listed
+``top_multi_plan_refused``               pass
+``top_multi_*`` (other five)             fail, listed
+``top_retune_two_carriers_same_clock``   pass
+``top_retune_others_bit_exact``          pass
+``top_retune_settle_timeout``            fail, listed
+``top_retune_clears_steering``           fail, listed
+``top_noise_only_search``                pass
+``top_acq_trials_subset``                fail, listed
 =======================================  =====================================
 
 8.1 Loop Models, Impairments and Cycle Slips
@@ -615,7 +619,8 @@ Test                                     Result
 The loop models were measured by ``make test-model``, with the results in
 the following table.
 
-==============================  =======================================Check                           Measured (bound)
+==============================  ==============================================
+Check                           Measured (bound)
 ==============================  ==============================================
 SOF frequency                   rms 1.61e-3 (2.04e-3), max 5.71e-3 (0.031)
                                 cycle per symbol, worst of the five offsets
@@ -627,9 +632,9 @@ Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
                                 (-25 dB)
 Carrier loop tracking           phase rms 0.0177 rad (0.0190 +- 25%),
                                 frequency error -8.6e-8 cycle per symbol
-Carrier loop slips              fails: 34 rotated runs in 1,007,616 symbols,
-                                16 ending inside a data block and 2 kept
-                                across a pilot block (known issue)
+Carrier loop slips              no rotated run in 1,007,616 symbols at the
+                                tracking gains of section 1.3. The former
+                                gains (PLL_KPT 9, PLL_KIT 12) gave 34
 SNR estimator                   9.97, 12.96 and 17.96 dB for QPSK at 10, 13
                                 and 18 dB, 14.01 and 17.96 dB for 8PSK at 14
                                 and 18 dB (0.5 dB)
