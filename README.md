@@ -132,7 +132,7 @@ the frame synchronizer's files were split, and were not run again.
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
 | `make coverage` | not rerun after this round of changes; before it, 99.5% of RTL lines and 98.7% of branches of the unit testbenches | 90% |
-| `make mutants` | 30 planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`). The rows of each changed unit were applied and killed by its unit testbench; the whole table was not rerun after this round of changes (before it, 28 killed and 2 waived with reasons) | all killed, at most 2 waived |
+| `make mutants` | 30 planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`). The rows of the acquisition, carrier, equalizer, CIC, header, register-file, mixer and output-buffer units were applied one by one and killed by their unit testbenches (M17 stays waived); the frame-sync rows and the whole table were not rerun after this round of changes (before it, 28 killed and 2 waived with reasons) | all killed, at most 2 waived |
 | `make synth` | not completed on the current design; the last complete run (1,175,713 cells) predates the 64-entry NCO table and the output-buffer descriptors, and gave no complete timing report | 425 MHz, no negative slack, missed |
 
 ## Known issues
