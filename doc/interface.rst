@@ -315,7 +315,7 @@ carrier. The restart is accepted when all three rules hold:
 * every enabled carrier has R from 2 to 128 and a credit of at least 1 (this
   is checked for the restarted carrier, the others passed it before),
 * the sum of e(R) = ceil(65536 / R) over the enabled carriers is at most
-  123377,
+  123361,
 * the sum of the credits of the enabled carriers is at most 64.
 
 A disabled carrier adds nothing and is never out of range. An accepted restart
@@ -328,12 +328,13 @@ reason in ``STATUS`` and sets ``REFUSED`` in ``INT_STATUS`` and in the
 carrier's ``STICKY``.
 
 A carrier's filtered sample rate is 425 / (2R) MS/s, and the limit is 400 MS/s.
-The limit 123377 is floor(65536 x 800 / 425) plus 16, one rounding for each
-entry. Every plan at or below 400 MS/s is therefore accepted (for example
-three carriers at R = 2 and thirteen at R = 34 sum to exactly 400 MS/s). A plan
-above the limit can be accepted only when the rounding leaves room, and never
-above 400.049 MS/s, so the tolerance is +0.049 MS/s (123 ppm). Three carriers
-at R = 2, twelve at R = 34 and one at R = 33 (400.19 MS/s) are refused.
+The limit 123361 is floor(65536 x 800 / 425). Because every entry is rounded
+up, the sum of the entries is never below the exact sum, so every plan past
+400 MS/s is refused. The rounding can also refuse a plan that lies up to
+16 entries' rounding, 0.052 MS/s (130 ppm), below the limit. For example,
+three carriers at R = 2 and thirteen at R = 34 sum to exactly 400 MS/s and
+weigh 123368, so they are refused, while three at R = 2, twelve at R = 34
+and one at R = 35 (399.82 MS/s) weigh 123313 and are accepted.
 
 The restart pulses of one carrier are at least 1024 clocks apart, so a 2-bit
 generation can never alias with an item still in flight. A restart of carrier

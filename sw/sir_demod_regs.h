@@ -210,6 +210,6 @@
 #define SIR_RF_RATIO_MIN                   2u
 #define SIR_RF_RATIO_MAX                   128u
 #define SIR_RF_RATE_FRAC_W                 16u
-#define SIR_RF_RATE_LIMIT                  0x0001E1F1u
+#define SIR_RF_RATE_LIMIT                  0x0001E1E1u
 
 #endif /* SIR_DEMOD_REGS_H */

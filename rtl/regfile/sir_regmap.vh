@@ -176,9 +176,9 @@ localparam integer SIR_RF_CFG_SCALE_W     = 24;
 // ----------------------------------------------------------------------------
 // Channel plan
 // ----------------------------------------------------------------------------
-// Rate table entry e(R) = ceil(2^16 / R). A plan at exactly 400 MS/s sums
-// to at most 2^16 * 800 / 425 plus 16 roundings, hence the extra 16.
+// Rate table entry e(R) = ceil(2^16 / R). The entries round up, so a plan
+// whose sum is within the limit is never past 400 MS/s.
 localparam integer SIR_RF_RATIO_MIN   = 2;
 localparam integer SIR_RF_RATIO_MAX   = 128;
 localparam integer SIR_RF_RATE_FRAC_W = 16;
-localparam integer SIR_RF_RATE_LIMIT  = 123361 + 16;
+localparam integer SIR_RF_RATE_LIMIT  = 123361;

@@ -355,7 +355,7 @@ module tb_regfile;
         cred += credit;
       end
     end
-    r_rate = rate > 123361 + 16;
+    r_rate = rate > 123361;
     r_cred = cred > 64;
     return !(r_rate || r_cred || r_range);
   endfunction
@@ -705,11 +705,11 @@ module tb_regfile;
     expect_rd(A_RESTART, 32'h5, "RESTART carrier reads back");
     check(pulse_count[5] == 0, "no restart without the GO strobe");
 
-    // ---- plan at exactly 400 MS/s: three at R = 2, thirteen at R = 34
+    // ---- plan just below 400 MS/s: three at R = 2, twelve at 34, one at 35
     for (int c = 0; c < NC; c++) begin
-      set_cfg(c, 0, word0(1, c < 3 ? 2 : 34, 4));
+      set_cfg(c, 0, word0(1, c < 3 ? 2 : (c == NC - 1 ? 35 : 34), 4));
       restart(c, err, waits);
-      check(!err, $sformatf("plan at 400 MS/s, carrier %0d", c));
+      check(!err, $sformatf("plan at 399.82 MS/s, carrier %0d", c));
     end
     expect_rd(A_GEN, 32'h5555_5555, "GEN after one restart each");
     for (int c = 0; c < NC; c++) begin
@@ -718,7 +718,7 @@ module tb_regfile;
       end
     end
 
-    // just above: one carrier from R = 34 to R = 33 (400.19 MS/s)
+    // just above: one carrier from R = 34 to R = 33 (400.01 MS/s)
     expect_wr(A_INT_ENABLE, 32'h1, 1'b0, "enable plan interrupt");
     wait_guard(9);
     set_cfg(9, 0, word0(1, 33, 4));
