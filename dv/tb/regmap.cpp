@@ -41,6 +41,15 @@ void set_steering(Bench &bench, bool enable) { bench.write(SIR_RF_CTRL, enable ?
 
 uint32_t read_counter(Bench &bench, int carrier, Counter counter) { return bench.read(counter_addr(carrier, counter)); }
 
+uint32_t state_of(Bench &bench, int carrier) {
+  return bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK;
+}
+
+const char *state_name(uint32_t state) {
+  static const char *names[8] = {"search", "acquire", "frame lock", "track", "hold", "reacquire", "6", "7"};
+  return names[state & 7];
+}
+
 LoopStatus read_loop_status(Bench &bench, int carrier) {
   LoopStatus status;
   status.freq_offset = bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_FREQ_OFFSET));
@@ -50,13 +59,12 @@ LoopStatus read_loop_status(Bench &bench, int carrier) {
 }
 
 void print_carrier_status(Bench &bench, int carrier) {
-  static const char *states[8] = {"search", "acquire", "frame lock", "track", "hold", "reacquire", "6", "7"};
   uint32_t status = bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_CSTATUS));
   uint32_t counts[SIR_RF_CNT_NUM];
   for (uint32_t i = 0; i < SIR_RF_CNT_NUM; ++i) counts[i] = bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_CNT + 4 * i));
   std::printf("  carrier %d: state %s, lock %u, counters frames %u hdr_fail %u hdr_corr %u trunc %u slip %u"
               " sof_miss %u ovf %u skip %u\n",
-              carrier, states[status & SIR_RF_CSTATUS_ACQ_MASK], (status >> SIR_RF_CSTATUS_LOCK) & 1, counts[0],
+              carrier, state_name(status & SIR_RF_CSTATUS_ACQ_MASK), (status >> SIR_RF_CSTATUS_LOCK) & 1, counts[0],
               counts[1], counts[2], counts[3], counts[4], counts[5], counts[6], counts[7]);
 }
 

@@ -10,6 +10,8 @@
 
 namespace tb {
 
+enum AcqState { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4, kReacquire = 5 };
+
 enum class Counter { kFrames, kHeaderFail, kHeaderCorr, kTrunc, kSlip, kSofMiss, kOverflow, kSkip };
 
 uint32_t carrier_word_addr(int carrier, int word);
@@ -21,6 +23,8 @@ uint32_t id_value();
 bool configure_carrier(Bench &bench, int carrier, const CarrierSettings &settings);
 void set_steering(Bench &bench, bool enable);
 uint32_t read_counter(Bench &bench, int carrier, Counter counter);
+uint32_t state_of(Bench &bench, int carrier);
+const char *state_name(uint32_t state);
 
 // one snapshot of a carrier's loop status, FREQ_OFFSET read first
 struct LoopStatus {

@@ -9,6 +9,7 @@
 #include <memory>
 
 #include "bench.h"
+#include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
 #include "settings.h"
@@ -30,10 +31,7 @@ using sir::CarrierParams;
 using sir::FrameRecord;
 using sir::FrameSpec;
 
-constexpr uint64_t kRandSeed = 2;
-constexpr double kLinkLoss = 1.0;  // dB allowed in the link tests
 constexpr double kSlipPhaseNoise = 0.01;  // rad rms per symbol, set by the test plan
-constexpr int kLeadIn = 256;              // filler symbols ahead of the first frame
 
 // ----------------------------------------------------------------------------
 // Scenario helpers
@@ -83,17 +81,6 @@ CarrierParams carrier_for(const Link &link) {
   return c;
 }
 
-CarrierPlan plan_for(const CarrierParams &c, int carriers) {
-  CarrierPlan p;
-  p.symbol_rate = c.symbol_rate;
-  p.frequency = c.frequency;
-  p.rolloff = c.rolloff;
-  p.carriers = carriers;
-  p.frame_symbols = sir::frame_symbols(c.default_frame.fields);
-  for (const FrameSpec &f : c.frames) p.frame_symbols = std::max(p.frame_symbols, sir::frame_symbols(f.fields));
-  return p;
-}
-
 // clocks to send the first n frames of a carrier
 uint64_t frame_clocks(const CarrierParams &c, int n) {
   double symbols = 0;
@@ -119,21 +106,7 @@ size_t finished_frames(sir::CarrierSource &source, double rate) {
 
 void start(Bench &bench, sir::Channel &channel, const ChannelParams &params) {
   bench.set_channel(&channel);
-  bench.reset(8);
-  bench.run(16);
-  set_steering(bench, true);
-  for (size_t k = 0; k < params.carriers.size(); ++k) {
-    CarrierSettings s = compute_settings(plan_for(params.carriers[k], int(params.carriers.size())));
-    if (!configure_carrier(bench, int(k), s)) bench.error("carrier plan refused for carrier " + std::to_string(k));
-  }
-}
-
-CheckOptions options(double esn0_db, int min_frames) {
-  CheckOptions o;
-  o.esn0_db = esn0_db;
-  o.loss_db = kLinkLoss;
-  o.min_frames = min_frames;
-  return o;
+  bring_up(bench, settings_for(params), true);
 }
 
 void report(Bench &bench, const char *name, int carrier, const CarrierResult &r) {
@@ -180,7 +153,7 @@ void run_link(const std::string &name, const Link &link) {
   start(bench, channel, params);
   bench.run(clocks);
 
-  CheckOptions o = options(link.esn0_db, link.min_frames);
+  CheckOptions o = link_options(link.esn0_db, link.min_frames);
   o.required = finished_frames(channel.carrier(0), link.rate);
   CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
   report(bench, name.c_str(), 0, r);
@@ -215,7 +188,7 @@ Register link_1m("top_link_1m_all_mods_mixed_pilots", [] {
   start(bench, channel, params);
   bench.run(clocks);
   for (int m = 0; m < 3; ++m) {
-    CheckOptions o = options(default_esn0(m), 2);
+    CheckOptions o = link_options(default_esn0(m), 2);
     o.required = finished_frames(channel.carrier(m), 1e6);
     CarrierResult r = board.check_carrier(m, channel.carrier(m).frames(), o);
     report(bench, "top_link_1m_all_mods_mixed_pilots", m, r);
@@ -281,7 +254,7 @@ Register back_to_back("top_header_back_to_back", [] {
   Scoreboard board(bench);
   start(bench, channel, params);
   bench.run(clocks);
-  CheckOptions o = options(link.esn0_db, link.min_frames);
+  CheckOptions o = link_options(link.esn0_db, link.min_frames);
   o.required = finished_frames(channel.carrier(0), link.rate);
   CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
   report(bench, "top_header_back_to_back", 0, r);
@@ -319,7 +292,7 @@ Register header_errors("top_header_three_and_four_errors", [] {
   Scoreboard board(bench);
   start(bench, channel, params);
   bench.run(clocks);
-  CheckOptions o = options(link.esn0_db, 5);
+  CheckOptions o = link_options(link.esn0_db, 5);
   o.required = finished_frames(channel.carrier(0), link.rate);
   CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
   report(bench, "top_header_three_and_four_errors", 0, r);
@@ -360,7 +333,7 @@ Register header_timeout("top_header_wait_timeout", [] {
   uint32_t failures = read_counter(bench, 0, Counter::kHeaderFail);
   if (failures < uint32_t(link.frames - 2))
     bench.error("header failure counter is " + std::to_string(failures) + ", timeouts not counted");
-  uint32_t state = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK;
+  uint32_t state = state_of(bench, 0);
   if (state != 0 && state != 1) bench.error("carrier reached state " + std::to_string(state) + " with no decoded header");
   print_carrier_status(bench, 0);
   bench.expect_no_errors();
@@ -420,7 +393,7 @@ Register reset_mid_traffic("top_reset_mid_traffic", [] {
   // the block starts from scratch: configure again and expect clean frames
   board = std::make_unique<Scoreboard>(bench);
   const double resumed = channel.carrier(0).symbol_time();
-  CarrierSettings s = compute_settings(plan_for(params.carriers[0], 1));
+  CarrierSettings s = settings_for(params.carriers[0]);
   if (!configure_carrier(bench, 0, s)) bench.error("carrier plan refused after reset");
   bench.run(frame_clocks(params.carriers[0], 6) + drain_clocks(link.rate));
 
@@ -433,7 +406,7 @@ Register reset_mid_traffic("top_reset_mid_traffic", [] {
     after.push_back(r);
     if (n < finished) ++required;
   }
-  CheckOptions o = options(params.esn0_db, 3);
+  CheckOptions o = link_options(params.esn0_db, 3);
   o.required = required;
   CarrierResult r = board->check_carrier(0, after, o);
   report(bench, "top_reset_mid_traffic", 0, r);
@@ -461,7 +434,7 @@ Register random_init("top_random_initial_state", [] {
     bench.set_channel(&channel);
     bench.reset(8);
     bench.run(16);
-    if (!configure_carrier(bench, 0, compute_settings(plan_for(params.carriers[0], 1))))
+    if (!configure_carrier(bench, 0, settings_for(params.carriers[0])))
       bench.error("carrier plan refused");
     bench.run(clocks);
     bench.expect_no_errors();
@@ -530,7 +503,7 @@ void run_backpressure(const std::string &name, const ReadyPattern &pattern, bool
   long truncated = 0;
   for (int k = 0; k < 3; ++k) {
     const double es = params.esn0_db + 10 * std::log10(params.carriers[1].symbol_rate / params.carriers[k].symbol_rate);
-    CheckOptions o = options(es, expect_truncation ? 1 : 2);
+    CheckOptions o = link_options(es, expect_truncation ? 1 : 2);
     o.allow_truncation = expect_truncation;
     o.required = finished_frames(channel.carrier(k), params.carriers[k].symbol_rate);
     CarrierResult r = board.check_carrier(k, channel.carrier(k).frames(), o);
@@ -596,7 +569,7 @@ void run_loss(const std::string &name, int modulation, int frames) {
   Scoreboard board(bench);
   start(bench, channel, params);
   bench.run(clocks);
-  CheckOptions o = options(link.esn0_db, link.min_frames);
+  CheckOptions o = link_options(link.esn0_db, link.min_frames);
   o.loss_db = 0.4;
   o.required = finished_frames(channel.carrier(0), link.rate);
   CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
@@ -908,7 +881,7 @@ void run_slips(const std::string &name, uint64_t seed, long symbols) {
   Scoreboard board(bench);
   start(bench, channel, params);
   bench.run(clocks);
-  CheckOptions o = options(link.esn0_db, link.min_frames);
+  CheckOptions o = link_options(link.esn0_db, link.min_frames);
   o.clean_flags = false;  // repaired slips are flagged
   o.required = finished_frames(channel.carrier(0), link.rate);
   CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
 #include "settings.h"
@@ -29,22 +30,9 @@ using sir::ChannelParams;
 using sir::FrameRecord;
 using sir::FrameSpec;
 
-constexpr uint64_t kRandSeed = 2;
-constexpr int kLeadIn = 256;  // filler symbols ahead of the first SOF
 constexpr int kHeaderEnd = sir::kSofLen + sir::kHdrLen;
 constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
-constexpr uint64_t kPollClocks = 500;
 constexpr double kAcqEsn0 = 4;
-
-enum State { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4, kReacquire = 5 };
-
-std::string format(const char *pattern, double a = 0, double b = 0, double c = 0, double d = 0) {
-  char text[256];
-  std::snprintf(text, sizeof text, pattern, a, b, c, d);
-  return text;
-}
-
-uint64_t symbol_clock(double rate, double symbol) { return uint64_t(symbol / rate * sir::kSampleRate); }
 
 // ----------------------------------------------------------------------------
 // Carrier and bring-up
@@ -98,18 +86,6 @@ CarrierSettings slot_for(const Source &s, int carriers) {
   return compute_settings(plan);
 }
 
-void bring_up(Bench &bench, const std::vector<CarrierSettings> &slots, bool steering) {
-  bench.reset(8);
-  bench.run(16);
-  set_steering(bench, steering);
-  for (size_t k = 0; k < slots.size(); ++k)
-    if (!configure_carrier(bench, int(k), slots[k])) bench.error("restart of carrier " + std::to_string(k) + " refused");
-}
-
-uint32_t state_of(Bench &bench, int carrier) {
-  return bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK;
-}
-
 // Steering offset read through the loop status snapshot, as a share of the symbol rate
 double steering_share(Bench &bench, int carrier, double rate) {
   const int32_t value = int32_t(bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_FREQ_OFFSET)));
@@ -125,16 +101,6 @@ void expect_steering(Bench &bench, int carrier, double rate, double expected, co
     bench.error(format("carrier %.0f: FREQ_OFFSET %+.4f of the symbol rate, expected %+.4f", carrier, seen, expected) +
                 " " + when);
 }
-
-std::vector<FrameRecord> finished(sir::CarrierSource &source, double margin_symbols) {
-  std::vector<FrameRecord> done;
-  for (const FrameRecord &r : source.frames())
-    if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin_symbols < source.symbol_time())
-      done.push_back(r);
-  return done;
-}
-
-double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
 
 CarrierResult check(Bench &bench, Scoreboard &board, int carrier, sir::CarrierSource &source, double rate,
                     double esn0_db, int min_frames) {
@@ -382,45 +348,6 @@ struct RetuneRun {
   std::string problems;
 };
 
-std::string pack_beats(const Bench &bench, const std::string &problem, const RetuneRun &run, int first, int last) {
-  std::string text = std::to_string(bench.errors() + !problem.empty()) + "\t" +
-                     (bench.errors() ? bench.first_error() : problem) + "\n";
-  char line[96];
-  for (int k = first; k <= last; ++k)
-    for (const Beat &b : run.beats[k]) {
-      std::snprintf(line, sizeof line, "%d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle,
-                    (unsigned long long)b.data, b.user, int(b.last));
-      text += line;
-    }
-  return text;
-}
-
-std::string unpack_beats(const ChildResult &child, RetuneRun &run) {
-  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
-  std::istringstream in(child.result);
-  std::string head;
-  std::getline(in, head);
-  const size_t tab = head.find('\t');
-  if (tab == std::string::npos) return "child run returned no result";
-  std::string failure = std::atoi(head.c_str()) ? head.substr(0, tab) + " errors, first: " + head.substr(tab + 1) : "";
-  std::string line;
-  while (std::getline(in, line)) {
-    Beat b;
-    unsigned long long cycle = 0, data = 0;
-    unsigned user = 0;
-    int last = 0;
-    if (std::sscanf(line.c_str(), "%d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
-      return "unparsed beat line from a child run";
-    b.cycle = cycle;
-    b.data = data;
-    b.user = user;
-    b.last = last != 0;
-    run.beats[b.dest & 15].push_back(b);
-  }
-  if (!child.ok && failure.empty()) failure = "child run failed";
-  return failure;
-}
-
 Register retune_others("top_retune_others_bit_exact", [] {
   std::vector<Source> sources(5);
   const double rates[5] = {25e6, 12.5e6, 6.25e6, 4.4e6, 25e6};
@@ -493,7 +420,8 @@ Register retune_others("top_retune_others_bit_exact", [] {
       print_carrier_status(bench, k);
       if (read_counter(bench, k, Counter::kOverflow)) problem = "overflow of carrier " + std::to_string(k);
     }
-    return pack_beats(bench, problem, out, 0, 3);
+    return pack_beats(bench, problem.empty() ? std::vector<std::string>() : std::vector<std::string>{problem}, out.beats,
+                      {0, 1, 2, 3});
   };
 
   std::vector<std::function<std::string()>> jobs = {[&] { return run(-1); }};
@@ -505,12 +433,12 @@ Register retune_others("top_retune_others_bit_exact", [] {
   std::vector<std::string> failures;
   RetuneRun shared;
   std::printf("  -- shared run\n%s", children[0].log.c_str());
-  std::string failure = unpack_beats(children[0], shared);
+  std::string failure = unpack_beats(children[0], shared.beats);
   if (!failure.empty()) failures.push_back("shared run: " + failure);
   for (int k = 1; k < 4; ++k) {
     RetuneRun own;
     std::printf("  -- alone run of carrier %d\n%s", k, children[k].log.c_str());
-    failure = unpack_beats(children[k], own);
+    failure = unpack_beats(children[k], own.beats);
     if (!failure.empty()) failures.push_back("alone run of carrier " + std::to_string(k) + ": " + failure);
     const std::vector<Beat> &mine = own.beats[k], &theirs = shared.beats[k];
     bool after_retune = false;

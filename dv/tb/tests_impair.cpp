@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
 #include "settings.h"
@@ -27,20 +28,8 @@ using sir::ChannelParams;
 using sir::FrameRecord;
 using sir::FrameSpec;
 
-constexpr uint64_t kRandSeed = 2;
-constexpr uint64_t kPollClocks = 500;
-constexpr double kLinkLoss = 1.0;   // dB, section 4 of the test plan
 constexpr double kQpskAt1e3 = 9.80;  // Es/N0 of BER 1e-3
 constexpr double k8pskAt1e3 = 14.78;
-constexpr int kLeadIn = 256;
-
-enum State { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4, kReacquire = 5 };
-
-std::string format(const char *pattern, double a = 0, double b = 0, double c = 0, double d = 0) {
-  char text[256];
-  std::snprintf(text, sizeof text, pattern, a, b, c, d);
-  return text;
-}
 
 // ----------------------------------------------------------------------------
 // One carrier
@@ -82,49 +71,8 @@ CarrierParams carrier_for(const Link &link) {
   return c;
 }
 
-CarrierSettings settings_for(const CarrierParams &c) {
-  CarrierPlan plan;
-  plan.symbol_rate = c.symbol_rate;
-  plan.frequency = c.frequency;
-  plan.rolloff = c.rolloff;
-  plan.carriers = 1;
-  plan.frame_symbols = sir::frame_symbols(c.default_frame.fields);
-  for (const FrameSpec &f : c.frames) plan.frame_symbols = std::max(plan.frame_symbols, sir::frame_symbols(f.fields));
-  return compute_settings(plan);
-}
-
-// first SOF symbol of frame n
-long frame_start(const CarrierParams &c, int n) {
-  long symbol = 0;
-  for (int k = 0; k <= n; ++k) {
-    const FrameSpec &f = k < int(c.frames.size()) ? c.frames[k] : c.default_frame;
-    symbol += f.gap_before;
-    if (k < n) symbol += sir::frame_symbols(f.fields);
-  }
-  return symbol;
-}
-
 // first data symbol of frame n
 long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
-
-double symbol_seconds(const CarrierParams &c, double symbol) { return symbol / c.symbol_rate; }
-uint64_t symbol_clock(const CarrierParams &c, double symbol) {
-  return uint64_t(symbol_seconds(c, symbol) * sir::kSampleRate);
-}
-
-double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
-
-void bring_up(Bench &bench, const CarrierSettings &settings) {
-  bench.reset(8);
-  bench.run(16);
-  set_steering(bench, true);
-  if (!configure_carrier(bench, 0, settings)) bench.error("carrier plan refused");
-}
-
-struct SentFrames {
-  std::vector<FrameRecord> frames;
-  size_t finished = 0;  // leading frames that must have left the block
-};
 
 // frames whose first symbol lies in [from_symbol, to_symbol)
 SentFrames frames_in(sir::CarrierSource &source, double rate, double from_symbol, double to_symbol) {
@@ -155,39 +103,10 @@ CarrierResult check_part(Bench &bench, const Scoreboard &all, const SentFrames &
   return board.check_carrier(0, part.frames, o);
 }
 
-void expect_frame_at(sir::CarrierSource &source, int frame, long symbol) {
-  for (const FrameRecord &r : source.frames())
-    if (r.index == frame && r.first_symbol != symbol)
-      throw TestFailure(format("test setup: frame %.0f sent at symbol %.0f, planned at %.0f", frame,
-                               double(r.first_symbol), double(symbol)));
-}
-
 const OutFrame *delivered(const Scoreboard &board, const FrameRecord &sent) {
   for (const OutFrame &f : board.frames(0))
     if (f.first.header == sent.header) return &f;
   return nullptr;
-}
-
-void run_polled(Bench &bench, uint64_t clocks, const std::function<void(uint32_t)> &seen) {
-  const uint64_t end = bench.cycle() + clocks;
-  while (bench.cycle() < end) {
-    bench.run(std::min(kPollClocks, end - bench.cycle()));
-    seen(bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK);
-  }
-}
-
-void report(Bench &bench, const std::string &name, const CarrierResult &r) {
-  print_carrier_status(bench, 0);
-  std::printf("  %s: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", name.c_str(), r.frames_checked,
-              r.bit_errors, r.bits, r.bound);
-}
-
-CheckOptions link_options(double esn0_db, int min_frames) {
-  CheckOptions o;
-  o.esn0_db = esn0_db;
-  o.loss_db = kLinkLoss;
-  o.min_frames = min_frames;
-  return o;
 }
 
 // Runs one configured carrier over its frames and checks every finished one.
@@ -261,8 +180,7 @@ struct MultipathRegistrar {
 // ----------------------------------------------------------------------------
 // A 20.2 GHz downlink from 550 km sees at most 7.1 kHz/s of Doppler rate and
 // 0.35 ppm/s of symbol-clock drift, at zenith. Both ramps run from the
-// static offsets of the implementation-loss target. The run takes about four
-// minutes, so it is left to the long tests.
+// static offsets of the implementation-loss target.
 constexpr double kLeoFreqDrift = 7100;   // Hz per second
 constexpr double kLeoClockDrift = 0.35;  // ppm per second
 
@@ -282,7 +200,7 @@ Register leo_drift("top_impair_leo_drift", [] {
   params.esn0_db = kQpskAt1e3;
   params.seed = 912;
   run_and_check("top_impair_leo_drift", params, kQpskAt1e3);
-}, true);
+});
 
 // ----------------------------------------------------------------------------
 // Symbol-rate ratio that wraps the interpolator every few symbols

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
 #include "settings.h"
@@ -19,8 +20,6 @@
 namespace tb {
 namespace {
 
-constexpr uint64_t kRandSeed = 2;
-constexpr int kLeadIn = 256;
 constexpr int kFrames = 30;
 constexpr double kRate = 50e6;
 

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
 #include "settings.h"
@@ -30,7 +31,6 @@ using sir::ChannelParams;
 using sir::FrameRecord;
 using sir::FrameSpec;
 
-constexpr uint64_t kRandSeed = 2;
 constexpr uint64_t kDrainClocks = 20000;
 constexpr uint64_t kRestartGuard = 1024;  // SIR_RESTART_GUARD
 constexpr int kShortFrame = sir::kSofLen + sir::kHdrLen + sir::kBlockLen;
@@ -112,20 +112,6 @@ double carrier_esn0(const ChannelParams &params, int k) {
          params.carriers[k].level_db - ref.level_db;
 }
 
-std::vector<CarrierSettings> settings_for(const ChannelParams &params) {
-  std::vector<CarrierSettings> all;
-  for (const CarrierParams &c : params.carriers) {
-    CarrierPlan plan;
-    plan.symbol_rate = c.symbol_rate;
-    plan.frequency = c.frequency;
-    plan.rolloff = c.rolloff;
-    plan.carriers = int(params.carriers.size());
-    plan.frame_symbols = sir::frame_symbols(c.default_frame.fields);
-    all.push_back(compute_settings(plan));
-  }
-  return all;
-}
-
 // The plan rules of the register file, so that a refusal is the design's fault
 void check_plan(const std::vector<CarrierSettings> &settings) {
   long weight = 0, credits = 0;
@@ -141,26 +127,6 @@ void check_plan(const std::vector<CarrierSettings> &settings) {
   std::printf("  plan: %.2f MS/s filtered, rate weight %ld of %ld, %ld credits\n", rate / 1e6, weight,
               long(SIR_RF_RATE_LIMIT), credits);
 }
-
-void bring_up(Bench &bench, const std::vector<CarrierSettings> &settings, bool steering) {
-  bench.reset(8);
-  bench.run(16);
-  set_steering(bench, steering);
-  for (size_t k = 0; k < settings.size(); ++k)
-    if (!configure_carrier(bench, int(k), settings[k])) bench.error(format("restart of carrier %ld refused", long(k)));
-}
-
-// Frames whose last symbol was sent at least margin symbols before the carrier's current time
-std::vector<FrameRecord> finished(sir::CarrierSource &source, double margin_symbols, double after_symbol = -1) {
-  std::vector<FrameRecord> done;
-  for (const FrameRecord &r : source.frames())
-    if (double(r.first_symbol) > after_symbol &&
-        double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin_symbols < source.symbol_time())
-      done.push_back(r);
-  return done;
-}
-
-double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
 
 int closed_frames(const Scoreboard &board, int k) {
   int count = 0;
@@ -686,49 +652,6 @@ ReadyPattern full_plan_ready() {
   return p;
 }
 
-// Child results: a line with the error count and first error, then one line per beat
-std::string pack_run(const Bench &bench, const std::vector<std::string> &problems, const Streams &streams,
-                     const std::vector<int> &carriers) {
-  std::string text = std::to_string(bench.errors() + int(problems.size())) + "\t" +
-                     (bench.errors() ? bench.first_error() : problems.empty() ? "" : problems.front()) + "\n";
-  char line[96];
-  for (int k : carriers)
-    for (const Beat &b : streams.beats[k]) {
-      std::snprintf(line, sizeof line, "%d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle,
-                    (unsigned long long)b.data, b.user, int(b.last));
-      text += line;
-    }
-  return text;
-}
-
-std::string unpack_run(const ChildResult &child, Streams &streams) {
-  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
-  size_t tab = child.result.find('\t'), end = child.result.find('\n');
-  if (tab == std::string::npos || end == std::string::npos) return "child run returned no result";
-  std::string failure;
-  if (std::atoi(child.result.substr(0, tab).c_str()) != 0)
-    failure = child.result.substr(0, tab) + " errors, first: " + child.result.substr(tab + 1, end - tab - 1);
-  size_t at = end + 1;
-  while (at < child.result.size()) {
-    size_t next = child.result.find('\n', at);
-    if (next == std::string::npos) next = child.result.size();
-    Beat b;
-    unsigned long long cycle = 0, data = 0;
-    unsigned user = 0;
-    int last = 0;
-    if (std::sscanf(child.result.c_str() + at, "%d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
-      return "unparsed beat line from a child run";
-    b.cycle = cycle;
-    b.data = data;
-    b.user = user;
-    b.last = last != 0;
-    streams.beats[b.dest & 15].push_back(b);
-    at = next + 1;
-  }
-  if (!child.ok && failure.empty()) failure = "child run failed";
-  return failure;
-}
-
 void expect_clean_counters(Bench &bench, int carrier) {
   expect_no_overflow(bench, carrier);
   const uint32_t skips = read_counter(bench, carrier, Counter::kSkip);
@@ -800,7 +723,7 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
     for (const std::string &p : problems) std::printf("  error: %s\n", p.c_str());
     std::vector<int> carriers;
     for (int k = 0; k < kCarriers; ++k) carriers.push_back(k);
-    return pack_run(bench, problems, streams, carriers);
+    return pack_beats(bench, problems, streams.beats, carriers);
   }
 }
 
@@ -829,7 +752,7 @@ std::string full_plan_alone(const Aligned &a, const std::vector<CarrierSettings>
   for (const Beat &b : own.beats[k]) reached |= sir::unpack_tuser(b.user).sof && sir::unpack_tuser(b.user).header == header;
   if (!reached) problems.push_back(format("alone run of carrier %ld ended before its frame %ld started on the stream", k,
                                           a.frame[k]));
-  return pack_run(bench, problems, own, {k});
+  return pack_beats(bench, problems, own.beats, {k});
 }
 
 Register full_plan_test("top_multi_full_plan", [] {
@@ -867,12 +790,12 @@ Register full_plan_test("top_multi_full_plan", [] {
   std::vector<std::string> failures;
   Streams shared;
   std::printf("  -- shared run\n%s", children[0].log.c_str());
-  std::string failure = unpack_run(children[0], shared);
+  std::string failure = unpack_beats(children[0], shared.beats);
   if (!failure.empty()) failures.push_back("shared run: " + failure);
   for (int k = 0; k < kCarriers; ++k) {
     Streams own;
     std::printf("  -- alone run of carrier %d\n%s", k, children[k + 1].log.c_str());
-    failure = unpack_run(children[k + 1], own);
+    failure = unpack_beats(children[k + 1], own.beats);
     if (!failure.empty()) failures.push_back("alone run of carrier " + std::to_string(k) + ": " + failure);
     if (own.beats[k].empty()) {
       failures.push_back("alone run of carrier " + std::to_string(k) + ": no beat delivered, so nothing was compared");

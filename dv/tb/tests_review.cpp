@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
 #include "settings.h"
@@ -25,16 +26,6 @@ using sir::CarrierParams;
 using sir::ChannelParams;
 using sir::FrameRecord;
 using sir::FrameSpec;
-
-constexpr uint64_t kRandSeed = 2;
-constexpr uint64_t kPollClocks = 500;
-
-enum State { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4, kReacquire = 5 };
-
-const char *state_name(uint32_t state) {
-  static const char *names[8] = {"search", "acquire", "frame lock", "track", "hold", "reacquire", "6", "7"};
-  return names[state & 7];
-}
 
 std::string format(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0) {
   char text[256];
@@ -75,45 +66,6 @@ CarrierParams carrier_for(const Link &link) {
   return c;
 }
 
-CarrierSettings settings_for(const CarrierParams &c) {
-  CarrierPlan plan;
-  plan.symbol_rate = c.symbol_rate;
-  plan.frequency = c.frequency;
-  plan.rolloff = c.rolloff;
-  plan.carriers = 1;
-  plan.frame_symbols = sir::frame_symbols(c.default_frame.fields);
-  for (const FrameSpec &f : c.frames) plan.frame_symbols = std::max(plan.frame_symbols, sir::frame_symbols(f.fields));
-  return compute_settings(plan);
-}
-
-// first SOF symbol of frame n
-long frame_start(const CarrierParams &c, int n) {
-  long symbol = 0;
-  for (int k = 0; k <= n; ++k) {
-    const FrameSpec &f = k < int(c.frames.size()) ? c.frames[k] : c.default_frame;
-    symbol += f.gap_before;
-    if (k < n) symbol += sir::frame_symbols(f.fields);
-  }
-  return symbol;
-}
-
-double symbol_seconds(const CarrierParams &c, double symbol) { return symbol / c.symbol_rate; }
-uint64_t symbol_clock(const CarrierParams &c, double symbol) {
-  return uint64_t(symbol_seconds(c, symbol) * sir::kSampleRate);
-}
-
-void bring_up(Bench &bench, const CarrierSettings &settings) {
-  bench.reset(8);
-  bench.run(16);
-  set_steering(bench, true);
-  if (!configure_carrier(bench, 0, settings)) bench.error("carrier plan refused");
-}
-
-struct SentFrames {
-  std::vector<FrameRecord> frames;
-  size_t finished = 0;  // leading frames that must have left the block
-};
-
 // Frames sent between two symbol positions. A frame whose last symbol is less
 // than margin symbols old may still be in flight, so it is listed for a full
 // check if delivered but is not required.
@@ -126,30 +78,6 @@ SentFrames frames_between(sir::CarrierSource &source, double from_symbol, double
     if (end + margin < source.symbol_time()) out.finished = out.frames.size();
   }
   return out;
-}
-
-// the burst and gap positions are computed ahead, so they are checked against the frames sent
-void expect_frame_at(sir::CarrierSource &source, int frame, long symbol) {
-  for (const FrameRecord &r : source.frames())
-    if (r.index == frame && r.first_symbol != symbol)
-      throw TestFailure(format("test setup: frame %ld sent at symbol %ld, planned at %ld", frame, r.first_symbol, symbol));
-}
-
-double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
-
-// Runs while reading the carrier state every kPollClocks
-void run_polled(Bench &bench, uint64_t clocks, const std::function<void(uint32_t)> &seen) {
-  const uint64_t end = bench.cycle() + clocks;
-  while (bench.cycle() < end) {
-    bench.run(std::min(kPollClocks, end - bench.cycle()));
-    seen(bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_CSTATUS)) & SIR_RF_CSTATUS_ACQ_MASK);
-  }
-}
-
-void report(Bench &bench, const char *name, const CarrierResult &r) {
-  print_carrier_status(bench, 0);
-  std::printf("  %s: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", name, r.frames_checked, r.bit_errors,
-              r.bits, r.bound);
 }
 
 // Frames still in flight are checked if delivered but do not count towards the minimum
