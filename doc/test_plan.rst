@@ -430,6 +430,10 @@ Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samp
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset
+Carrier loop slip window        an SOF block 0.3, 0.6 and 1.2 rad past one decision sector in
+                                8PSK, QPSK and pi/2-BPSK, beyond half the sector and inside
+                                the whole: one slip counted, phase corrected by the sector
+                                plus half the sine of the residual within 0.05 rad
 Carrier loop slips              8PSK at 12 dB under the phase noise of section 6, pilots on,
                                 10^6 data symbols: no uncorrected slip (section 6)
 SNR estimator                   QPSK at 10, 13 and 18 dB and 8PSK at 14 and 18 dB: mean
@@ -630,8 +634,11 @@ Timing loop integrator          1575 (ideal 1579) at sps 2.125, 1345 (1342)
                                 at sps 2.5
 Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
                                 (-25 dB)
-Carrier loop tracking           phase rms 0.0177 rad (0.0190 +- 25%),
-                                frequency error -8.6e-8 cycle per symbol
+Carrier loop tracking           phase rms 0.0257 rad (0.0257 +- 25%),
+                                frequency error -1.1e-7 cycle per symbol
+Carrier loop slip window        1 repair in each of 8PSK, QPSK and
+                                pi/2-BPSK, phase within 0.02 rad of the
+                                expected correction
 Carrier loop slips              no rotated run in 1,007,616 symbols at the
                                 tracking gains of section 1.3. The former
                                 gains (PLL_KPT 9, PLL_KIT 12) gave 34
@@ -719,7 +726,6 @@ criterion accepts it now, and ``make acq-trials`` has not been run again.
 ``top_retune_clears_steering`` and ``top_retune_settle_timeout`` used the design
 with the loop status registers. The other results above come from the design
 before those registers were added.
-=======
 
 8.3 Review Tests
 ----------------

@@ -675,10 +675,19 @@ void test_timing_loop(double sps, bool noise) {
     check(eye_db < -25 && count_ok, name, fmt("eye error %.1f dB, integrator %.0f (ideal %.0f)", eye_db, mean, ideal));
 }
 
+// noise bandwidth of the carrier loop at shifts kp and ki, section 3.2 of the
+// carrier recovery specification
+double carrier_bn_t(int kp, int ki) {
+  const double gain_p = 2 * kPi * std::ldexp(1.0, -kp), gain_i = 2 * kPi * std::ldexp(1.0, -(ki + 6));
+  const double wn = std::sqrt(gain_i), zeta = gain_p / (2 * wn);
+  return wn / 2 * (zeta + 1 / (4 * zeta));
+}
+
+// tracking gains of the test plan, PLL_KPT 8 and PLL_KIT 11
 void test_carrier_loop() {
-  const double esn0_db = 10, offset = 2e-4, bn_t = 0.0036;
+  const double esn0_db = 10, offset = 2e-4, bn_t = carrier_bn_t(8, 11);
   std::mt19937_64 rng(91);
-  CarrierLoopModel loop(9, 12);
+  CarrierLoopModel loop(8, 11);
   const long symbols = 20000;
   double sq = 0, freq = 0;
   long count = 0;
@@ -698,6 +707,32 @@ void test_carrier_loop() {
   freq /= double(count);
   check(std::fabs(rms - expected) <= 0.25 * expected && std::fabs(freq - offset) <= 2e-6, "loop_carrier_tracking",
         fmt("phase rms %.4f rad (linear %.4f), frequency error %.1e cycle/sym", rms, expected, freq - offset));
+}
+
+// A block whose residual lies between half and the whole decision sector
+// must be repaired: 0.3 rad past one octant in 8PSK, 0.6 rad past a quarter
+// turn in QPSK, 1.2 rad past a half turn in pi/2-BPSK.
+void test_carrier_slip_window() {
+  const int modulations[3] = {k8psk, kQpsk, kBpsk};
+  const double sectors[3] = {kPi / 4, kPi / 2, kPi}, residuals[3] = {0.3, 0.6, 1.2};
+  bool ok = true;
+  std::string detail;
+  for (int n = 0; n < 3; ++n) {
+    CarrierLoopModel loop(8, 11);
+    const cplx point = modulations[n] == k8psk ? map_8psk(0, 0, 1) : map_qpsk(0, 0);
+    loop.process(point, kKindData, 0, modulations[n], true, 0, 0);
+    for (int index = 0; index < kSofLen; ++index)
+      loop.process(known_point(kKindSof, index) * std::polar(1.0, sectors[n] + residuals[n]), kKindSof, index,
+                   modulations[n]);
+    loop.process(point, kKindHdr, 0, modulations[n]);
+    loop.process(point, kKindHdr, 1, modulations[n]);
+    // one sector plus half the residual of a unit block
+    const double expected = wrap_angle(sectors[n] + std::sin(residuals[n]) / 2);
+    const double applied = wrap_angle(2 * kPi * loop.phase());
+    ok &= loop.slips() == 1 && std::fabs(wrap_angle(applied - expected)) < 0.05;
+    detail += fmt("%.0f slip, phase %+.3f rad (expected %+.3f); ", double(loop.slips()), applied, expected);
+  }
+  check(ok, "loop_carrier_slip_window", detail);
 }
 
 // 10^6 data symbols of 8PSK at 12 dB under the cycle-slip phase noise,
@@ -830,6 +865,7 @@ int main() {
   test_timing_loop(2.125, false);
   test_timing_loop(2.5, false);
   test_carrier_loop();
+  test_carrier_slip_window();
   test_carrier_slips();
   test_snr(kQpsk, 10);
   test_snr(kQpsk, 13);

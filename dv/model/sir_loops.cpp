@@ -210,7 +210,9 @@ cplx CarrierLoopModel::process(cplx y, int kind, int index, int modulation, bool
       const double step = kTwoPi / m;
       const int k = int(std::lround(std::arg(block_) / step));
       const cplx rot = block_ * std::polar(1.0, -k * step);
-      if (rot.real() >= 0 && std::fabs(rot.imag()) <= std::tan(kPi / (2 * m)) * rot.real()) {
+      // the whole decision sector of k is near, tan(pi/M) for M = 8 and 4
+      const bool near = rot.real() >= 0 && (m == 2 || std::fabs(rot.imag()) <= std::tan(kPi / m) * rot.real());
+      if (near) {
         const int octants = ((k * 8 / m) % 8 + 8) % 8;
         pending_ = wrap_cycles(k / double(m)) + rot.imag() / kSofLen / (2 * kTwoPi);
         pending_wait_ = 1;

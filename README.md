@@ -164,9 +164,7 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   0.05 the 63-tap RRC costs 0.49 dB at 2.5 samples per symbol and 1.12 dB at 3
   next to such a neighbour (`tools/gen_filter_tables.py --report`).
 - The cycle-slip run saw no slip, so slip repair at the top level is shown
-  only by the carrier unit test. The floating-point carrier-loop model still
-  uses a slip window of half the decision sector, where the design now uses
-  the whole sector.
+  only by the carrier unit test.
 - The SOF estimator's search estimate is noisy on the low-amplitude equalizer
   output in search, and a frame found in search is not yet confirmed by a
   second SOF before it is delivered.
