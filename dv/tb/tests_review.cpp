@@ -442,14 +442,22 @@ Register s5("top_review_s5_strong_neighbour", [] {
   bring_up(bench, settings_for(c));
   bench.run(clocks - bench.cycle());
 
+  // Search starts with the wide filter, which admits the neighbour, for one
+  // dwell of SETTLE symbols. The first SOF of the matched dwell after it is
+  // found in search and its frame is discarded, so delivery is required from
+  // the next frame on.
+  int first_required = 0;
+  while (frame_start(c, first_required) < settings_for(c).settle_timeout) ++first_required;
+  ++first_required;
   const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;
-  o.min_frames = std::max(1, int(sent.finished) - 5);
+  o.min_frames = std::max(1, int(sent.finished) - first_required);
   o.required = sent.finished;
   CarrierResult r = board.check_carrier(0, sent.frames, o);
   expect_finished_delivered(bench, board, sent.frames, sent.finished, o.min_frames);
-  std::printf("  neighbour at %+.2f MHz, %zu frames finished\n", strong.frequency / 1e6, sent.finished);
+  std::printf("  neighbour at %+.2f MHz, %zu frames finished, delivery required from frame %d\n",
+              strong.frequency / 1e6, sent.finished, first_required);
   print_frames(board, sent.frames);
   report(bench, "top_review_s5_strong_neighbour", r);
   bench.expect_no_errors();
