@@ -87,10 +87,28 @@ synth:
 	  SIR_UNITS="$(SIR_UNITS)" synth
 	set -o pipefail; python3 tools/synth_area.py $(ORFS_WORK)/reports/asap7/sir_demod/base/synth_stat.txt \
 	  | tee $(BUILD)/synth_area.rpt
-	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_2_yosys.v SIR_UNITS="$(SIR_UNITS)" \
+	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_2_yosys.v SIR_TOP=$(TOP) SIR_UNITS="$(SIR_UNITS)" \
 	  SIR_STA_LIBS="$(STA_LIBS)" \
 	  sta -exit syn/sta.tcl > $(BUILD)/synth_timing.rpt
 	grep -E "^(sta:|wns|tns)" $(BUILD)/synth_timing.rpt
+
+# One unit as the top, flattened, with the same config and SDC. The full run
+# keeps the units as modules, and its per-module ABC runs take hours.
+.PHONY: synth-units $(addprefix synth-unit-,$(SIR_UNITS))
+synth-units: $(addprefix synth-unit-,$(SIR_UNITS))
+
+$(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
+	mkdir -p $(BUILD)/synth-$*
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/synth-$*/orfs SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
+	  SIR_UNITS= DESIGN_NAME=sir_$* DESIGN_NICKNAME=sir_$* SYNTH_HIERARCHICAL=0 synth \
+	  > $(BUILD)/synth-$*/flow.log 2>&1 || (tail -20 $(BUILD)/synth-$*/flow.log; exit 1)
+	set -o pipefail; python3 tools/synth_area.py \
+	  $(BUILD)/synth-$*/orfs/reports/asap7/sir_$*/base/synth_stat.txt | tee $(BUILD)/synth-$*/area.rpt
+	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(BUILD)/synth-$*/orfs/results/asap7/sir_$*/base/1_2_yosys.v \
+	  SIR_TOP=sir_$* SIR_UNITS= SIR_STA_LIBS="$(STA_LIBS)" \
+	  sta -exit syn/sta.tcl > $(BUILD)/synth-$*/timing.rpt
+	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-$*/timing.rpt
 
 # ----------------------------------------------------------------------------
 # Planted faults

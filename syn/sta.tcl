@@ -5,7 +5,7 @@ foreach lib $::env(SIR_STA_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SIR_NETLIST)
-link_design sir_demod
+link_design $::env(SIR_TOP)
 read_sdc $::env(SIR_ROOT)/syn/sir_demod.sdc
 
 # ----------------------------------------------------------------------------
@@ -35,14 +35,16 @@ puts "sta: [llength $data_ends] data endpoints timed, [llength $async_ends] rese
 # ----------------------------------------------------------------------------
 # Whole design
 # ----------------------------------------------------------------------------
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
-report_checks -path_delay max -format full_clock_expanded -fields {fanout cap slew}
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format summary
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format full_clock_expanded \
+  -fields {fanout cap slew}
 report_wns
 report_tns
 
 # ----------------------------------------------------------------------------
 # Per unit
 # ----------------------------------------------------------------------------
+# A unit synthesized as the top has no units below it.
 foreach unit $::env(SIR_UNITS) {
   set ends {}
   foreach pin $data_ends {
@@ -55,5 +57,5 @@ foreach unit $::env(SIR_UNITS) {
     exit 1
   }
   puts "sta: unit $unit, [llength $ends] endpoints"
-  report_checks -path_delay max -to $ends -group_path_count 10 -endpoint_path_count 1 -format end
+  report_checks -path_delay max -to $ends -group_path_count 10 -endpoint_path_count 1 -format summary
 }

@@ -22,19 +22,27 @@ def read_stat(path):
                 name = header.group(1)
                 if name == "design hierarchy":
                     break
-                modules[name] = {"cells": 0, "flops": 0, "macros": 0, "area": None}
+                modules[name] = {"cells": 0, "listed": 0, "flops": 0, "macros": 0, "area": None,
+                                 "children": []}
                 continue
             if name is None:
                 continue
-            row = re.match(r"^\s*(\d+)\s+([\d.]+|-)\s+(\S+)\s*$", text)
+            # yosys prints the area column as 123.4, 1.5E+03 or a dash
+            row = re.match(r"^\s*(\d+)\s+([\d.]+(?:[Ee][+-]?\d+)?|-)\s+(\S+)\s*$", text)
             if row:
                 count, kind = int(row.group(1)), row.group(3)
                 if kind == "cells":
                     modules[name]["cells"] = count
-                elif SEQUENTIAL.match(kind):
-                    modules[name]["flops"] += count
-                elif MACRO.match(kind):
-                    modules[name]["macros"] += count
+                elif kind.endswith("_ASAP7_75t_R") or MACRO.match(kind):
+                    modules[name]["listed"] += count
+                    if SEQUENTIAL.match(kind):
+                        modules[name]["flops"] += count
+                    elif MACRO.match(kind):
+                        modules[name]["macros"] += count
+                elif kind not in ("wires", "wire", "bits", "ports") and "wire" not in kind:
+                    # an instance of a kept module, checked below
+                    modules[name]["listed"] += count
+                    modules[name]["children"].append(kind.lstrip("\\"))
             area = re.match(r"^\s*Chip area for module '\\?(.+)': ([\d.]+)", text)
             if area:
                 modules[name]["area"] = float(area.group(2))
@@ -47,6 +55,12 @@ def main():
     modules = read_stat(sys.argv[1])
     if not modules or any(m["area"] is None for m in modules.values()):
         sys.exit("synth_area: no complete module statistics in %s" % sys.argv[1])
+    for name, m in modules.items():
+        unknown = [c for c in m["children"] if c not in modules]
+        if unknown:
+            sys.exit("synth_area: %s holds cells of unknown kind %s" % (name, ", ".join(unknown)))
+        if m["listed"] != m["cells"]:
+            sys.exit("synth_area: %s lists %d cells of %d" % (name, m["listed"], m["cells"]))
     total = {"cells": 0, "flops": 0, "macros": 0, "area": 0.0}
     print("%-18s %10s %9s %7s %12s" % ("unit", "cells", "flops", "macros", "area um^2"))
     for name in sorted(modules, key=lambda n: -modules[n]["area"]):
