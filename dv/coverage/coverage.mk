@@ -6,7 +6,7 @@ COV_DIR     = $(BUILD)/coverage
 COV_JOBS    ?= 2
 COV_TARGET  ?= 90
 COV_UNITS   ?= $(UNITS)
-COV_FLAGS   = $(subst -j 0,-j $(COV_JOBS),$(SIM_FLAGS)) --coverage-line --coverage-user
+COV_FLAGS   = $(subst -j 2,-j $(COV_JOBS),$(SIM_FLAGS)) --coverage-line --coverage-user
 
 # Set COV_TOP=1 to add the top-level suite once it passes. The harness must
 # then write one coverage file per test into $(COV_DIR)/top/dat.
@@ -46,7 +46,7 @@ $(addprefix coverage-unit-,$(COV_UNITS)): coverage-unit-%:
 coverage-top:
 	rm -rf $(COV_DIR)/top
 	mkdir -p $(COV_DIR)/top/logs $(COV_DIR)/top/dat
-	$(VERILATOR) $(subst -j 2,-j $(COV_JOBS),$(TOP_FLAGS)) --coverage-line --coverage-user \
+	$(VERILATOR) $(subst -j $(TOP_JOBS),-j $(COV_JOBS),$(TOP_FLAGS)) --coverage-line --coverage-user \
 	  -f rtl/sir_demod.f $(wildcard dv/sva/*.sv) $(TOP_CPP) --Mdir $(COV_DIR)/top -o sim \
 	  > $(COV_DIR)/top/build.log 2>&1 || (tail -40 $(COV_DIR)/top/build.log; exit 1)
 	SIR_ROOT=$(CURDIR) SIR_COV_DIR=$(abspath $(COV_DIR))/top/dat $(COV_DIR)/top/sim \

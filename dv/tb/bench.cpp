@@ -3,13 +3,16 @@
 // ============================================================================
 #include "bench.h"
 
+#include <sys/mman.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
 #include <algorithm>
+#include <atomic>
 #include <chrono>
 #include <cstdio>
 #include <map>
+#include <new>
 
 #include "Vsir_demod.h"
 #include "sir_demod_regs.h"
@@ -294,6 +297,58 @@ RunnerSettings &runner_settings() {
   return settings;
 }
 
+// The slots live in memory shared across fork, and each test's borrowed
+// slots and wait are counted apart, so that the runner can take back what a
+// test held when it ends, however it ends.
+constexpr int kMaxTests = 1024;
+
+struct JobSlots {
+  std::atomic<int> free;
+  std::atomic<int> waiting;
+  std::atomic<int> borrowed[kMaxTests];
+  std::atomic<int> wanting[kMaxTests];
+};
+
+JobSlots *create_job_slots(int jobs, int tests) {
+  if (tests > kMaxTests) return nullptr;
+  void *memory = mmap(nullptr, sizeof(JobSlots), PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
+  if (memory == MAP_FAILED) return nullptr;
+  JobSlots *slots = new (memory) JobSlots;
+  slots->free = jobs;
+  slots->waiting = 0;
+  for (int k = 0; k < kMaxTests; ++k) {
+    slots->borrowed[k] = 0;
+    slots->wanting[k] = 0;
+  }
+  return slots;
+}
+
+bool take_slot(JobSlots *slots, int owner) {
+  int free = slots->free.load();
+  while (free > 0)
+    if (slots->free.compare_exchange_weak(free, free - 1)) {
+      if (owner >= 0) ++slots->borrowed[owner];
+      return true;
+    }
+  return false;
+}
+
+void give_slot(JobSlots *slots, int owner) {
+  if (owner >= 0) --slots->borrowed[owner];
+  ++slots->free;
+}
+
+void want_slot(JobSlots *slots, int owner, bool waiting) {
+  if (slots->wanting[owner].exchange(waiting) != int(waiting)) slots->waiting += waiting ? 1 : -1;
+}
+
+bool slot_wanted(JobSlots *slots) { return slots->waiting.load() > 0; }
+
+void reclaim_slots(JobSlots *slots, int owner) {
+  want_slot(slots, owner, false);
+  slots->free += 1 + slots->borrowed[owner].exchange(0);
+}
+
 namespace {
 std::string read_all(FILE *file) {
   std::string text;
@@ -312,10 +367,20 @@ std::vector<ChildResult> run_children(const std::vector<std::function<std::strin
   std::vector<ChildResult> results(jobs.size());
   std::vector<FILE *> logs(jobs.size(), nullptr), outputs(jobs.size(), nullptr);
   std::map<pid_t, size_t> running;
-  const size_t width = size_t(std::max(1, runner_settings().jobs));
-  size_t next = 0;
+  const RunnerSettings &settings = runner_settings();
+  const size_t width = size_t(std::max(1, settings.jobs));
+  size_t next = 0, borrowed = 0;
   while (next < jobs.size() || !running.empty()) {
+    // the test's own slot runs one child, every further one borrows a slot
+    bool short_of_slots = false;
     while (next < jobs.size() && running.size() < width) {
+      if (running.size() > borrowed) {
+        if (settings.slots && !take_slot(settings.slots, settings.owner)) {
+          short_of_slots = true;
+          break;
+        }
+        ++borrowed;
+      }
       const size_t index = next++;
       logs[index] = std::tmpfile();
       outputs[index] = std::tmpfile();
@@ -342,13 +407,23 @@ std::vector<ChildResult> run_children(const std::vector<std::function<std::strin
       }
       running[pid] = index;
     }
+    if (settings.slots) want_slot(settings.slots, settings.owner, short_of_slots);
     int status = 0;
-    pid_t pid = wait(&status);
+    pid_t pid = short_of_slots ? waitpid(-1, &status, WNOHANG) : wait(&status);
+    if (pid == 0) {
+      usleep(20000);
+      continue;
+    }
     if (pid < 0) break;
     auto it = running.find(pid);
     if (it == running.end()) continue;
     const size_t index = it->second;
     running.erase(it);
+    // a slot is kept while jobs wait for it
+    if (next == jobs.size() && borrowed > 0) {
+      if (settings.slots) give_slot(settings.slots, settings.owner);
+      --borrowed;
+    }
     results[index].ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
     results[index].log = read_all(logs[index]);
     results[index].result = read_all(outputs[index]);

@@ -163,9 +163,23 @@ class Bench {
 // ----------------------------------------------------------------------------
 // Runner settings and child runs
 // ----------------------------------------------------------------------------
+// Job slots are shared by the runner and every test process it forks. A
+// test holds one slot while it runs and borrows more for its child runs,
+// which go ahead of tests not yet started.
+struct JobSlots;
+JobSlots *create_job_slots(int jobs, int tests);
+bool take_slot(JobSlots *slots, int owner);  // false when none is free
+void give_slot(JobSlots *slots, int owner);
+void want_slot(JobSlots *slots, int owner, bool waiting);
+bool slot_wanted(JobSlots *slots);
+// returns the slots that a finished test still held, itself and its children
+void reclaim_slots(JobSlots *slots, int owner);
+
 struct RunnerSettings {
-  int jobs = 1;
+  int jobs = 1;                       // child runs at a time, at most
   std::vector<std::string> plusargs;  // for the model, +verilator+ ones left out
+  JobSlots *slots = nullptr;          // none when the test runs outside the runner
+  int owner = 0;                      // index of the running test
 };
 
 RunnerSettings &runner_settings();
@@ -176,7 +190,8 @@ struct ChildResult {
   std::string result;  // what the job returned
 };
 
-// Runs every job in a child process, up to runner_settings().jobs at a time.
+// Runs every job in a child process, up to runner_settings().jobs at a time
+// and no more than the job slots allow.
 // A job that throws returns "FAIL " and the reason.
 std::vector<ChildResult> run_children(const std::vector<std::function<std::string()>> &jobs);
 

@@ -4,6 +4,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -34,7 +35,7 @@ int run_one(const tb::TestCase &test) {
 }
 
 void usage() {
-  std::printf("usage: sim [--list] [--jobs N] [--logs DIR] [--known FILE] [test ...]\n");
+  std::printf("usage: sim [--list] [--jobs N] [--logs DIR] [--known FILE] [--durations FILE] [test ...]\n");
 }
 
 // known issues: one "name<TAB>reason" per line, # starts a comment
@@ -55,13 +56,51 @@ std::map<std::string, std::string> read_known(const std::string &path) {
   return known;
 }
 
+// durations: one "name<TAB>seconds" per line, # starts a comment
+std::map<std::string, double> read_durations(const std::string &path) {
+  std::map<std::string, double> durations;
+  if (path.empty()) return durations;
+  std::ifstream file(path);
+  if (!file) {
+    std::printf("FAIL duration list %s cannot be read\n", path.c_str());
+    std::exit(1);
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    size_t tab = line.find('\t');
+    char *end = nullptr;
+    const double seconds = tab == std::string::npos ? 0 : std::strtod(line.c_str() + tab + 1, &end);
+    if (tab == std::string::npos || end == line.c_str() + tab + 1) {
+      std::printf("FAIL duration list %s: unparsed line \"%s\"\n", path.c_str(), line.c_str());
+      std::exit(1);
+    }
+    durations[line.substr(0, tab)] = seconds;
+  }
+  return durations;
+}
+
+// The list is written back with this run's times, so that it can replace
+// the one that was read.
+void write_durations(const std::string &path, const std::map<std::string, double> &durations) {
+  std::ofstream file(path);
+  file << "# Seconds of wall-clock time per top-level test, written by the test runner\n"
+          "# (dv/tb/main.cpp) into build/top/logs/durations.txt. The runner starts the\n"
+          "# longest tests first, and those not listed ahead of all others.\n";
+  char line[160];
+  for (const auto &entry : durations) {
+    std::snprintf(line, sizeof line, "%s\t%.0f\n", entry.first.c_str(), entry.second);
+    file << line;
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<std::string> names;
   std::string logs = ".";
-  std::string known_path;
+  std::string known_path, durations_path;
   int jobs = 1;
   bool list = false;
   for (int i = 1; i < argc; ++i) {
@@ -70,6 +109,7 @@ int main(int argc, char **argv) {
     else if (arg == "--jobs" && i + 1 < argc) jobs = std::max(1, std::atoi(argv[++i]));
     else if (arg == "--logs" && i + 1 < argc) logs = argv[++i];
     else if (arg == "--known" && i + 1 < argc) known_path = argv[++i];
+    else if (arg == "--durations" && i + 1 < argc) durations_path = argv[++i];
     else if (arg == "--help") {
       usage();
       return 0;
@@ -103,19 +143,41 @@ int main(int argc, char **argv) {
       }
     }
 
-  // a test may split its runs over the jobs only when it runs alone
-  tb::runner_settings().jobs = selected.size() == 1 ? jobs : 1;
+  // longest first, those without a time ahead of all
+  std::map<std::string, double> durations = read_durations(durations_path);
+  auto expected = [&durations](const tb::TestCase *t) {
+    auto it = durations.find(t->name);
+    return it == durations.end() ? 1e30 : it->second;
+  };
+  std::stable_sort(selected.begin(), selected.end(),
+                   [&expected](const tb::TestCase *a, const tb::TestCase *b) { return expected(a) > expected(b); });
 
-  // one child per test, up to jobs at a time, each with its own log
+  tb::JobSlots *slots = tb::create_job_slots(jobs, int(selected.size()));
+  if (!slots) {
+    std::printf("FAIL no shared memory for the job slots\n");
+    return 1;
+  }
+  tb::runner_settings().jobs = jobs;
+  tb::runner_settings().slots = slots;
+
+  // one child per test, each with its own log, while slots are free and no
+  // running test waits for one
   int passed = 0, failed = unknown, known_failed = 0;
-  std::map<pid_t, std::pair<const tb::TestCase *, std::chrono::steady_clock::time_point>> running;
+  struct Running {
+    const tb::TestCase *test;
+    int owner;
+    std::chrono::steady_clock::time_point start;
+  };
+  std::map<pid_t, Running> running;
   size_t next = 0;
   while (next < selected.size() || !running.empty()) {
-    while (next < selected.size() && int(running.size()) < jobs) {
+    while (next < selected.size() && !tb::slot_wanted(slots) && tb::take_slot(slots, -1)) {
+      const int owner = int(next);
       const tb::TestCase *test = selected[next++];
       std::fflush(stdout);
       pid_t pid = fork();
       if (pid == 0) {
+        tb::runner_settings().owner = owner;
         std::string path = logs + "/" + test->name + ".log";
         if (!std::freopen(path.c_str(), "w", stdout)) _exit(3);
         setvbuf(stdout, nullptr, _IOLBF, 0);
@@ -123,16 +185,22 @@ int main(int argc, char **argv) {
         std::fflush(stdout);
         _exit(rc);
       }
-      running[pid] = {test, std::chrono::steady_clock::now()};
+      running[pid] = {test, owner, std::chrono::steady_clock::now()};
     }
     int status = 0;
-    pid_t pid = wait(&status);
+    pid_t pid = waitpid(-1, &status, WNOHANG);
+    if (pid == 0) {
+      usleep(50000);
+      continue;
+    }
     if (pid < 0) break;
     auto it = running.find(pid);
     if (it == running.end()) continue;
-    const tb::TestCase *test = it->second.first;
-    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - it->second.second).count();
+    const tb::TestCase *test = it->second.test;
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - it->second.start).count();
+    tb::reclaim_slots(slots, it->second.owner);
     running.erase(it);
+    durations[test->name] = seconds;
     bool ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
     std::string path = logs + "/" + test->name + ".log";
     std::ifstream log(path);
@@ -158,6 +226,7 @@ int main(int argc, char **argv) {
     }
     std::fflush(stdout);
   }
+  write_durations(logs + "/durations.txt", durations);
   if (known_failed) std::printf("%d known issues failed as listed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -7,7 +7,7 @@ TOP_CPP   := $(abspath $(wildcard dv/tb/*.cpp) $(filter-out %model_selftest.cpp,
 TOP_INC   := -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath sw)
 TOP_JOBS  ?= 2
 TOP_TESTS ?= all
-TOP_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -j 2 \
+TOP_FLAGS  = --cc --exe --build --assert --x-assign unique --x-initial unique -j $(TOP_JOBS) \
              -Wno-fatal -Wno-lint -Wno-style --top-module sir_demod +incdir+rtl/common \
              -CFLAGS "-std=c++17 $(TOP_INC)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 
@@ -18,7 +18,7 @@ test-top:
 	$(VERILATOR) $(TOP_FLAGS) -f rtl/sir_demod.f $(wildcard dv/sva/*.sv) $(TOP_CPP) --Mdir $(TOP_DIR) -o sim \
 	  > $(TOP_DIR)/build.log 2>&1 || (tail -40 $(TOP_DIR)/build.log; exit 1)
 	SIR_ROOT=$(CURDIR) $(TOP_DIR)/sim --jobs $(TOP_JOBS) --logs $(TOP_DIR)/logs \
-	  --known dv/tests/known_issues.txt $(TOP_TESTS) \
+	  --known dv/tests/known_issues.txt --durations dv/tests/durations.txt $(TOP_TESTS) \
 	  +verilator+rand+reset+2 +verilator+seed+7
 
 test-model:
