@@ -13,7 +13,7 @@ asserts the rules of the unit's specification. Where a unit's own state has
 to be named (FIFO levels, the page table), the harness reads it by
 hierarchical name. ``make formal`` runs every proof, prints
 ``N passed, M failed`` and fails on any proof that fails, errors or runs
-past 180 s. An undecided proof counts as failed.
+past ``FORMAL_TIMEOUT`` (600 s). An undecided proof counts as failed.
 
 Three methods are used. PDR (``abc pdr``) and k-induction (``smtbmc``)
 prove a property for traces of any length. Bounded model checking
@@ -48,10 +48,11 @@ Proof              Unit             Properties                       Method     
 
 A full run takes about 6 minutes on one core, and no proof takes more than
 about 90 s. The bounded proofs are set to the largest depth that stays well
-inside the limit of 180 s. PDR did not close the issue, page and CIC proofs
-within that limit, and the page and frame proofs of the output buffer
-become hard for the solver past 10 clocks because the beats pass through
-the linked page table.
+inside 180 s on one core. The limit of 600 s leaves room for proofs that
+run side by side. PDR did not close the issue, page and CIC proofs within
+180 s, and the page and frame proofs of the output buffer become hard for
+the solver past 10 clocks because the beats pass through the linked page
+table.
 
 1.2 Reduced Configurations
 --------------------------
@@ -155,7 +156,10 @@ the order queue never above 16) are asserted by ``sir_cic_bank_sva.sv``.
 
 ``make coverage`` builds every unit testbench in ``dv/unit`` as the unit
 tests do, adding ``--coverage-line`` and ``--coverage-user``, runs it, and
-merges the results with ``verilator_coverage``. Line and branch coverage is
+merges the results with ``verilator_coverage``. The instrumented testbench
+runs the same checks as the plain one, so in CI this one run gives both the
+unit test results and the coverage figures, and the plain unit builds of
+``make test`` are not repeated there. Line and branch coverage is
 reported for the files under ``rtl/`` only, per unit and in total, against a
 target of 90% of lines and of branches. The cover points of the checkers
 are reported as reached or not. A unit whose testbench fails, or a figure
@@ -164,7 +168,10 @@ below the target, fails the target.
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
 reason. The generated constant tables are excluded, because every line of a
 table is one entry. ``COV_TOP=1`` adds the top-level suite, whose harness
-must then write one coverage file per test.
+must then write one coverage file per test. The cover points of the test
+plan (section 3 of the test plan) are not in this report. Each is reached by
+the top-level test named there, which runs in ``make test-top``, and a
+point whose test is listed as a known issue is not claimed.
 
 The figures of the last run of ``make coverage`` are listed in the
 following table, with exclusions applied. The top-level suite was not
@@ -190,3 +197,33 @@ regfile       100.0%   100.0%
 timing        98.8%    99.0%
 total         99.5%    98.7%
 ============  =======  ========
+
+4 Continuous Integration
+========================
+
+``.ci/run`` installs the Debian and Python packages and then runs the
+stages listed in the following table, with N the number of cores. It prints
+one line with the wall time of each stage, also for a stage that fails.
+
+=============  ===================================================  ==========================================
+Stage          Command                                              Runs
+=============  ===================================================  ==========================================
+``lint-elab``  ``make lint elab``                                   lint and elaboration of the whole design
+``test``       ``make -jN coverage test-model test-top``            unit testbenches built with coverage and
+               ``TOP_JOBS=N``                                       the coverage report, model self-tests,
+                                                                    top-level suite
+``formal``     ``make -jN formal``                                  the nine proofs, alone, because their
+                                                                    time-outs are wall-clock limits
+``mutants``    ``make mutants MUTANT_JOBS=N``                       the planted-fault table, N rows at a time
+=============  ===================================================  ==========================================
+
+The top-level runner shares ``TOP_JOBS`` job slots between its tests and
+their child runs. A test holds one slot. A test that splits its work into
+child runs (``top_multi_full_plan`` runs its shared run and 16 alone runs
+so) borrows a free slot for each further run, and a test waiting for a slot
+goes ahead of the tests not yet started. Tests start longest first, by the
+seconds listed in ``dv/tests/durations.txt``, and a test missing from that
+list starts ahead of all. Every run writes the list again with the times
+it measured to ``build/top/logs/durations.txt``, which can replace the
+committed one.
+

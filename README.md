@@ -44,9 +44,12 @@ reference flow.
 ## Build and test
 
 The test command is `make lint elab test`. `.ci/run` installs the Debian and
-Python packages it needs, runs that command, and then runs `make formal`,
-`make mutants` and `make coverage`. Verilator 5.052, Yosys with `read_slang`,
-slang, SymbiYosys and Python 3 with galois, NumPy and SciPy are required.
+Python packages it needs and runs `make lint elab`, then `make coverage
+test-model test-top` on every core, then `make formal` and `make mutants`,
+and prints the wall time of each stage. In CI the unit testbenches run once,
+built with coverage, which gives both the unit results and the coverage
+report. Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys and
+Python 3 with galois, NumPy and SciPy are required.
 
 | Target | What it runs |
 |---|---|
@@ -54,7 +57,7 @@ slang, SymbiYosys and Python 3 with galois, NumPy and SciPy are required.
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | every unit testbench, the model self-tests, then the top-level suite |
 | `make unit-<name>` | one unit testbench (`mixer`, `cic`, `filter`, ...) |
-| `make test-top` | the top-level suite (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
+| `make test-top` | the top-level suite, longest tests first and `TOP_JOBS` (2) at a time (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
 | `make mutants` | the planted-fault table against the unit testbenches |
 | `make formal` | the SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage of the unit testbenches |
