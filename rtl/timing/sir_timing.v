@@ -402,9 +402,12 @@ module sir_timing (
   wire live_s13 = valid_s13 && out_s13 && (rf_gen[car_s13*SIR_GEN_W+:SIR_GEN_W] == gen_s13) &&
                   !(rf_restart_valid && rf_restart_car == car_s13);
 
+  wire [SW-1:0] gain_i_s13;
+  wire [SW-1:0] gain_q_s13;
+
   assign tim_valid = live_s13;
-  assign tim_i = y_i_s13;
-  assign tim_q = y_q_s13;
+  assign tim_i = gain_i_s13;
+  assign tim_q = gain_q_s13;
   assign tim_tag = {{SIR_SEQ_W{1'b0}}, 1'b0, ontime_s13, retune_s13, sat_s13, gen_s13, car_s13};
   assign tim_bend_valid = valid_s13 && last_s13;
   assign tim_bend_car = car_s13;
@@ -413,6 +416,12 @@ module sir_timing (
   // ==========================================================================
   // Gardner loop, stages s13 to s18
   // ==========================================================================
+  wire                 lvl_valid_s16;
+  wire [SIR_CAR_W-1:0] lvl_car_s16;
+  wire [TIM_SYM_W-1:0] lvl_sym_s16;
+  wire                 lvl_clip_s16;
+  wire [         31:0] lvl_pwr_s16;
+
   sir_timing_loop u_loop (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -432,8 +441,36 @@ module sir_timing (
       .upd_car_s18     (upd_car_s18),
       .upd_sym_s18     (upd_sym_s18),
       .upd_step_s18    (upd_step_s18),
+      .lvl_valid_s16   (lvl_valid_s16),
+      .lvl_car_s16     (lvl_car_s16),
+      .lvl_sym_s16     (lvl_sym_s16),
+      .lvl_clip_s16    (lvl_clip_s16),
+      .lvl_pwr_s16     (lvl_pwr_s16),
       .stat_car        (rf_stat_car),
       .stat_corr       (tim_stat_corr)
+  );
+
+  // ==========================================================================
+  // Output level steps
+  // ==========================================================================
+  sir_timing_gain u_gain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .lvl_valid_s16   (lvl_valid_s16),
+      .lvl_car_s16     (lvl_car_s16),
+      .lvl_sym_s16     (lvl_sym_s16),
+      .lvl_clip_s16    (lvl_clip_s16),
+      .lvl_pwr_s16     (lvl_pwr_s16),
+      .out_valid_s13   (live_s13),
+      .out_car_s13     (car_s13),
+      .out_ontime_s13  (ontime_s13),
+      .out_sym_s13     (sym_s13),
+      .out_i_s13       (y_i_s13),
+      .out_q_s13       (y_q_s13),
+      .gain_i_s13      (gain_i_s13),
+      .gain_q_s13      (gain_q_s13)
   );
 
 endmodule

@@ -21,6 +21,11 @@ module sir_timing_loop (
     upd_car_s18,
     upd_sym_s18,
     upd_step_s18,
+    lvl_valid_s16,
+    lvl_car_s16,
+    lvl_sym_s16,
+    lvl_clip_s16,
+    lvl_pwr_s16,
     stat_car,
     stat_corr
 );
@@ -56,6 +61,11 @@ module sir_timing_loop (
   output wire [SIR_CAR_W-1:0] upd_car_s18;
   output wire [TIM_SYM_W-1:0] upd_sym_s18;
   output wire [TIM_CORR_W-1:0] upd_step_s18;
+  output wire lvl_valid_s16;
+  output wire [SIR_CAR_W-1:0] lvl_car_s16;
+  output wire [TIM_SYM_W-1:0] lvl_sym_s16;
+  output wire lvl_clip_s16;
+  output wire [TIM_PWR_W-1:0] lvl_pwr_s16;
   input wire [SIR_CAR_W-1:0] stat_car;
   output wire [TIM_CORR_W-1:0] stat_corr;
 
@@ -274,6 +284,12 @@ module sir_timing_loop (
       end
     end
   end
+
+  assign lvl_valid_s16 = live_s16;
+  assign lvl_car_s16   = car_s16;
+  assign lvl_sym_s16   = sym_s16;
+  assign lvl_clip_s16  = clip_s16;
+  assign lvl_pwr_s16   = pwr_s16;
 
   reg                        valid_s17;
   reg        [SIR_CAR_W-1:0] car_s17;

@@ -113,6 +113,9 @@ module automatic tb_timing;
     bit mid_sat;
     longint avg;
     longint integ;
+    longint level;
+    int gain;
+    int gain_step;
   } ref_t;
 
   ref_t ref_state[NC];
@@ -142,6 +145,9 @@ module automatic tb_timing;
     blank.mid_sat = 0;
     blank.avg = 0;
     blank.integ = 0;
+    blank.level = 64'h80_0000;
+    blank.gain = 0;
+    blank.gain_step = 0;
     ref_state[car] = blank;
   endfunction
 
@@ -228,6 +234,29 @@ module automatic tb_timing;
     ref_state[car] = s;
   endfunction
 
+  // output level steps: a decision at the on-time sample of symbol 0 of the
+  // ring, applied at the next one
+  function automatic out_t ref_gain(int car, out_t o);
+    ref_t s = ref_state[car];
+    out_t raw = o;
+    if (o.ontime && o.sym == 0) begin
+      s.gain += s.gain_step;
+      s.gain_step = 0;
+    end
+    o.i = int'(clamp(longint'(o.i) <<< s.gain, -32768, 32767));
+    o.q = int'(clamp(longint'(o.q) <<< s.gain, -32768, 32767));
+    if (raw.ontime) begin
+      longint pwr = (longint'(raw.i) * raw.i + longint'(raw.q) * raw.q) >> 1;
+      if (!raw.sat) s.level = s.level - (s.level >> 7) + (pwr >> 7);
+      if (raw.sym == 0) begin
+        int lead = lead_one(s.level) + 2 * s.gain;
+        s.gain_step = (lead <= 20 && s.gain < 3) ? 1 : (lead >= 25 && s.gain > 0) ? -1 : 0;
+      end
+    end
+    ref_state[car] = s;
+    return o;
+  endfunction
+
   // outputs of one input, in order, loop applied
   function automatic void ref_input(int car, int xi, int xq, bit sat, bit retune,
                                     ref out_t outs[$]);
@@ -270,7 +299,11 @@ module automatic tb_timing;
       s.sym = (s.sym + 1) % LOOP_DELAY;
     end
     ref_state[car] = s;
-    foreach (outs[n]) ref_loop(car, outs[n]);
+    foreach (outs[n]) begin
+      out_t raw = outs[n];
+      ref_loop(car, raw);
+      outs[n] = ref_gain(car, outs[n]);
+    end
   endfunction
 
   // ==========================================================================
@@ -790,6 +823,12 @@ module automatic tb_timing;
     pull_in(16384.0, 6, 12, 1);
     pull_in(4096.0, 15, 15, 0);
 
+    // ------------------------------------------------------------------------
+    // Output level steps for a weak carrier
+    // ------------------------------------------------------------------------
+    level_steps(300.0, 3);
+    level_steps(1200.0, 1);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "timing unit test failed");
     $finish;
@@ -826,6 +865,33 @@ module automatic tb_timing;
     check(expect_q[2].size() == 0 && expect_q[12].size() == 0, "restart: all outputs seen");
     check(stale_seen == 0, "restart: no stale output");
     check(got_count[2] > 450, $sformatf("restart: new generation output (%0d)", got_count[2]));
+  endtask
+
+  // weak carrier: outputs bit-exact with the level steps, and the on-time rms
+  // of the last 2000 symbols inside the window of 2048 to 8192
+  task automatic level_steps(input real amp, input int steps);
+    real sum = 0.0;
+    real rms;
+    int  total;
+    restart_all();
+    set_cfg(5, step_of(2.125), 7, 14);
+    make_psk(5, 20000, 2.125, 0.3, amp, 43, xa_i, xa_q);
+    stim = {};
+    for (int n = 0; n < 20000; n += 32) push_burst(5, xa_i, xa_q, n, 32, 0);
+    restart_marks = {};
+    ontime_log_i = {};
+    ontime_log_q = {};
+    log_car = 5;
+    run_case($sformatf("level steps amp %0.0f", amp), 0);
+    log_car = -1;
+    total = ontime_log_i.size();
+    for (int n = total - 2000; n < total; n++) begin
+      sum += $itor(ontime_log_i[n]) * ontime_log_i[n] + $itor(ontime_log_q[n]) * ontime_log_q[n];
+    end
+    rms = $sqrt(sum / 2000.0);
+    $display("level steps amp %0.0f: gain %0d, on-time rms %0.0f", amp, ref_state[5].gain, rms);
+    check(ref_state[5].gain == steps, $sformatf("level steps amp %0.0f: %0d steps", amp, steps));
+    check(rms >= 2048.0 && rms < 8192.0, $sformatf("level steps amp %0.0f: rms in the window", amp));
   endtask
 
   // long run with a clock error, eye measured in windows of 500 symbols

@@ -1,0 +1,187 @@
+// ============================================================================
+// sir_timing_gain.v : per-carrier output level steps
+// ============================================================================
+
+module sir_timing_gain (
+    clk,
+    rst_n,
+    rf_restart_valid,
+    rf_restart_car,
+    lvl_valid_s16,
+    lvl_car_s16,
+    lvl_sym_s16,
+    lvl_clip_s16,
+    lvl_pwr_s16,
+    out_valid_s13,
+    out_car_s13,
+    out_ontime_s13,
+    out_sym_s13,
+    out_i_s13,
+    out_q_s13,
+    gain_i_s13,
+    gain_q_s13
+);
+
+  `include "sir_defs.vh"
+
+  localparam integer NC = SIR_NCAR;
+  localparam integer SW = SIR_SMP_W;
+  localparam integer PW = 32;
+  localparam integer TIM_SYM_W = 4;
+  localparam integer LEAD_W = 5;
+  localparam integer SHIFT_W = 2;
+  localparam integer LEVEL_SHIFT = 7;
+
+  // The level of an on-time sample is (i^2 + q^2) / 2. The average starts at
+  // the level of a 4096 rms output, so a carrier near that level keeps the
+  // unit gain from its first sample on.
+  localparam [PW-1:0] LEVEL_INIT = 32'h0080_0000;
+  localparam [LEAD_W:0] RAISE_MAX = 6'd20;
+  localparam [LEAD_W:0] LOWER_MIN = 6'd25;
+  localparam [SHIFT_W-1:0] SHIFT_MAX = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rf_restart_valid;
+  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire lvl_valid_s16;
+  input wire [SIR_CAR_W-1:0] lvl_car_s16;
+  input wire [TIM_SYM_W-1:0] lvl_sym_s16;
+  input wire lvl_clip_s16;
+  input wire [PW-1:0] lvl_pwr_s16;
+  input wire out_valid_s13;
+  input wire [SIR_CAR_W-1:0] out_car_s13;
+  input wire out_ontime_s13;
+  input wire [TIM_SYM_W-1:0] out_sym_s13;
+  input wire [SW-1:0] out_i_s13;
+  input wire [SW-1:0] out_q_s13;
+  output wire [SW-1:0] gain_i_s13;
+  output wire [SW-1:0] gain_q_s13;
+
+  // ==========================================================================
+  // Level average, stage s16
+  // ==========================================================================
+  reg [NC*PW-1:0] level_q;
+
+  wire [PW-1:0] level_s16 = level_q[lvl_car_s16*PW+:PW];
+  wire [   PW-1:0] level_next_s16 = lvl_clip_s16 ? level_s16 :
+                                    level_s16 - (level_s16 >> LEVEL_SHIFT) +
+                                    (lvl_pwr_s16 >> LEVEL_SHIFT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q <= {NC{LEVEL_INIT}};
+    end else begin
+      if (lvl_valid_s16) begin
+        level_q[lvl_car_s16*PW+:PW] <= level_next_s16;
+      end
+      if (rf_restart_valid) begin
+        level_q[rf_restart_car*PW+:PW] <= LEVEL_INIT;
+      end
+    end
+  end
+
+  reg                 decide_s17;
+  reg [SIR_CAR_W-1:0] car_s17;
+  reg [       PW-1:0] level_s17;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_s17 <= 1'b0;
+    end else begin
+      decide_s17 <= lvl_valid_s16 && (lvl_sym_s16 == {TIM_SYM_W{1'b0}}) &&
+                    !(rf_restart_valid && rf_restart_car == lvl_car_s16);
+    end
+  end
+
+  always @(posedge clk) begin
+    car_s17   <= lvl_car_s16;
+    level_s17 <= level_next_s16;
+  end
+
+  // ==========================================================================
+  // Step decision, stage s17
+  // ==========================================================================
+  // A decision is taken at the on-time sample of every tenth symbol and
+  // applied at the next one, which comes at least 19 clocks later. The
+  // window between raise and lower is 12 dB wide, so one 6 dB step never
+  // leaves it and the gain cannot oscillate.
+  reg [LEAD_W-1:0] lead_s17;
+  integer b;
+  always @(*) begin
+    lead_s17 = {LEAD_W{1'b0}};
+    for (b = 0; b < PW; b = b + 1) begin
+      if (level_s17[b]) begin
+        lead_s17 = b[LEAD_W-1:0];
+      end
+    end
+  end
+
+  reg [NC*SHIFT_W-1:0] shift_q;
+  reg [NC-1:0] raise_q;
+  reg [NC-1:0] lower_q;
+
+  wire [SHIFT_W-1:0] shift_s17 = shift_q[car_s17*SHIFT_W+:SHIFT_W];
+  wire [LEAD_W:0] out_lead_s17 = {1'b0, lead_s17} + {{(LEAD_W - SHIFT_W) {1'b0}}, shift_s17, 1'b0};
+  wire raise_s17 = (out_lead_s17 <= RAISE_MAX) && (shift_s17 != SHIFT_MAX);
+  wire lower_s17 = (out_lead_s17 >= LOWER_MIN) && (shift_s17 != {SHIFT_W{1'b0}});
+
+  // ==========================================================================
+  // Step update, stage s13
+  // ==========================================================================
+  wire [SHIFT_W-1:0] shift_s13 = shift_q[out_car_s13*SHIFT_W+:SHIFT_W];
+  wire apply_s13 = out_valid_s13 && out_ontime_s13 && (out_sym_s13 == {TIM_SYM_W{1'b0}});
+  wire [   SHIFT_W-1:0] shift_new_s13 = raise_q[out_car_s13] ? shift_s13 + 1'b1 :
+                                        lower_q[out_car_s13] ? shift_s13 - 1'b1 : shift_s13;
+  wire [SHIFT_W-1:0] out_shift_s13 = apply_s13 ? shift_new_s13 : shift_s13;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= {NC * SHIFT_W{1'b0}};
+      raise_q <= {NC{1'b0}};
+      lower_q <= {NC{1'b0}};
+    end else begin
+      if (apply_s13) begin
+        shift_q[out_car_s13*SHIFT_W+:SHIFT_W] <= shift_new_s13;
+        raise_q[out_car_s13]                  <= 1'b0;
+        lower_q[out_car_s13]                  <= 1'b0;
+      end
+      if (decide_s17) begin
+        raise_q[car_s17] <= raise_s17;
+        lower_q[car_s17] <= lower_s17;
+      end
+      if (rf_restart_valid) begin
+        shift_q[rf_restart_car*SHIFT_W+:SHIFT_W] <= {SHIFT_W{1'b0}};
+        raise_q[rf_restart_car]                  <= 1'b0;
+        lower_q[rf_restart_car]                  <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scaled output, stage s13
+  // ==========================================================================
+  localparam integer WIDE_W = SW + 3;
+  localparam signed [WIDE_W-1:0] OUT_MAX = (1 <<< (SW - 1)) - 1;
+  localparam signed [WIDE_W-1:0] OUT_MIN = -(1 <<< (SW - 1));
+
+  function automatic [SW-1:0] scale;
+    input [SW-1:0] value;
+    input [SHIFT_W-1:0] shift;
+    reg signed [WIDE_W-1:0] wide;
+    begin
+      wide = $signed({{3{value[SW-1]}}, value}) <<< shift;
+      if (wide > OUT_MAX) begin
+        scale = OUT_MAX[SW-1:0];
+      end else if (wide < OUT_MIN) begin
+        scale = OUT_MIN[SW-1:0];
+      end else begin
+        scale = wide[SW-1:0];
+      end
+    end
+  endfunction
+
+  assign gain_i_s13 = scale(out_i_s13, out_shift_s13);
+  assign gain_q_s13 = scale(out_q_s13, out_shift_s13);
+
+endmodule
