@@ -425,7 +425,7 @@ SOF phase estimate              rms error at the SOF centre at most 1.5 times
 Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samples per
                                 symbol, QPSK, 20,000 symbols: mean integrator over the second
                                 half within 10% of the step error at 20 dB, eye error (section
-                                8 of the timing specification) below -25 dB without noise,
+                                9 of the timing specification) below -25 dB without noise,
                                 two outputs per symbol
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
@@ -603,8 +603,8 @@ Test                                     Result
 ``top_impair_multipath_*``               pass, all 4
 ``top_impair_clip_in_track``             pass
 ``top_impair_strobe_wrap``               pass
-``top_impair_vanish_mid_frame``          fail, listed
-``top_impair_weak_band_edge``            fail, listed
+``top_impair_vanish_mid_frame``          pass
+``top_impair_weak_band_edge``            pass
 ``top_review_s2_*``, ``s4_*``            pass
 ``top_review_s3_*``, ``s5_*``            fail, listed
 ``top_multi_plan_refused``               pass
@@ -654,24 +654,22 @@ results are listed in the following table.
 ==================================  ===========================================
 Test                                Result
 ==================================  ===========================================
-``top_impair_multipath_0p5_6db``    pass, 62 bit errors in 30,720 (bound 132)
-``top_impair_multipath_0p5_10db``   pass, 53 in 30,720 (bound 132)
-``top_impair_multipath_1p5_6db``    pass, 21 in 28,672 (bound 125)
-``top_impair_multipath_1p5_10db``   pass, 37 in 28,672 (bound 125)
+``top_impair_multipath_0p5_6db``    pass, 51 bit errors in 30,720 (bound 132)
+``top_impair_multipath_0p5_10db``   pass, 44 in 30,720 (bound 132)
+``top_impair_multipath_1p5_6db``    pass, 19 in 28,672 (bound 125)
+``top_impair_multipath_1p5_10db``   pass, 32 in 28,672 (bound 125)
 ``top_impair_leo_drift``            pass, 115 in 81,920 (bound 307)
-``top_impair_strobe_wrap``          pass, 109 in 61,440 (bound 223), a strobe
+``top_impair_strobe_wrap``          pass, 75 in 61,440 (bound 223), a strobe
                                     dropped every 6.54 inputs
 ``top_impair_clip_in_track``        pass, hold and back to track, 0 slips,
                                     285 skips, frame under the burst whole
                                     with ``sat``
-``top_impair_vanish_mid_frame``     fail, the open frame ends at its length
-                                    with ``lostlock`` and later frames are
-                                    delivered, but the first of them reports
-                                    1 header correction (model 0)
-``top_impair_weak_band_edge``       fail, the engine input buffer of the
-                                    weak carrier overflows 1024 clocks after
-                                    its restart (before the engine checker
-                                    every header failed, ``OVF`` 539)
+``top_impair_vanish_mid_frame``     pass, the open frame ends at its length
+                                    with ``lostlock``, 0 bit errors in 28,672
+                                    after the return (bound 8)
+``top_impair_weak_band_edge``       pass, 103 in 26,624 (bound 117), 13 of
+                                    14 finished frames delivered, 1 failed
+                                    header, no overflow
 ``top_loop_status``                 pass, ``FREQ_OFFSET`` 499,627 Hz for
                                     500,000 Hz, ``RATE_CORR`` 98.41 ppm for
                                     100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
