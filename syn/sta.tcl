@@ -33,6 +33,15 @@ set_false_path -to $async_ends
 puts "sta: [llength $data_ends] data endpoints timed, [llength $async_ends] reset endpoints left to layout"
 
 # ----------------------------------------------------------------------------
+# Path groups
+# ----------------------------------------------------------------------------
+# Paths from and to ports are reported apart from register paths, because at
+# a unit's boundary they rest on the port delays of the SDC.
+group_path -name in_to_reg -from [all_inputs]
+group_path -name reg_to_out -to [all_outputs]
+group_path -name in_to_out -from [all_inputs] -to [all_outputs]
+
+# ----------------------------------------------------------------------------
 # Whole design
 # ----------------------------------------------------------------------------
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format summary

@@ -101,12 +101,24 @@ module sir_nco (
   // ==========================================================================
   // Phase accumulator
   // ==========================================================================
+  // The frequency word is registered here because it comes across the chip
+  // from the register file. It changes only with a restart, which also clears
+  // the phase, so the extra clock never reaches the output.
+  reg [SIR_NCO_W-1:0] freq_q;
   reg [SIR_NCO_W-1:0] phase_q;
 
-  wire [SIR_NCO_W-1:0] step_sum = phase_q ^ freq ^ offset_q;
-  wire [SIR_NCO_W-2:0] step_carry = (phase_q[SIR_NCO_W-2:0] & freq[SIR_NCO_W-2:0]) |
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_q <= {SIR_NCO_W{1'b0}};
+    end else begin
+      freq_q <= freq;
+    end
+  end
+
+  wire [SIR_NCO_W-1:0] step_sum = phase_q ^ freq_q ^ offset_q;
+  wire [SIR_NCO_W-2:0] step_carry = (phase_q[SIR_NCO_W-2:0] & freq_q[SIR_NCO_W-2:0]) |
       (phase_q[SIR_NCO_W-2:0] & offset_q[SIR_NCO_W-2:0]) |
-      (freq[SIR_NCO_W-2:0] & offset_q[SIR_NCO_W-2:0]);
+      (freq_q[SIR_NCO_W-2:0] & offset_q[SIR_NCO_W-2:0]);
   wire [SIR_NCO_W-1:0] phase_next = step_sum + {step_carry, 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
