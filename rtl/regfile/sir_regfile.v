@@ -257,6 +257,10 @@ module sir_regfile (
   reg  [NC*SIR_CFG_W-1:0] active_q;
   wire [            31:0] cfg_wmask = byte_mask & CFG_MASK[dec_word[3:0]*32+:32];
 
+  // Reserved bits are read through the constant mask, so synthesis keeps no
+  // flop for them in either copy.
+  wire [NC*SIR_CFG_W-1:0] shadow = shadow_q & {NC{CFG_MASK}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= {(NC * SIR_CFG_W) {1'b0}};
@@ -298,7 +302,7 @@ module sir_regfile (
       .rst_n         (rst_n),
       .start         (plan_start),
       .start_car     (chk_car_q),
-      .start_word    (shadow_q[chk_car_q*SIR_CFG_W+:32]),
+      .start_word    (shadow[chk_car_q*SIR_CFG_W+:32]),
       .act_word      (act_word0),
       .commit        (commit),
       .done          (plan_done),
@@ -325,7 +329,7 @@ module sir_regfile (
         chk_car_q <= go_car;
       end
       if (commit) begin
-        active_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W] <= shadow_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W];
+        active_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W] <= shadow[chk_car_q*SIR_CFG_W+:SIR_CFG_W];
         gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] <= gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
         restart_out_car_q <= chk_car_q;
       end
@@ -498,7 +502,7 @@ module sir_regfile (
       read_value[SIR_RF_RESTART_CAR_LSB+:SIR_RF_RESTART_CAR_W] = restart_car_q;
     end
     if (hit_cfg) begin
-      read_value = shadow_q[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32];
+      read_value = shadow[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32];
     end
     if (hit_act) begin
       read_value = active_q[dec_car*SIR_CFG_W+act_index*32+:32];
