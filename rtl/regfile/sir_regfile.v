@@ -253,22 +253,58 @@ module sir_regfile (
     SIR_RF_CFG_MASK0
   };
 
-  reg  [NC*SIR_CFG_W-1:0] shadow_q;
   reg  [NC*SIR_CFG_W-1:0] active_q;
   wire [            31:0] cfg_wmask = byte_mask & CFG_MASK[dec_word[3:0]*32+:32];
 
-  // Reserved bits are read through the constant mask, so synthesis keeps no
-  // flop for them in either copy.
-  wire [NC*SIR_CFG_W-1:0] shadow = shadow_q & {NC{CFG_MASK}};
+  // One RAM row per carrier. The row of the addressed carrier is read when a
+  // transfer is taken and the row of the restarted carrier when a restart is
+  // requested. No other read is made until the transfer ends, so the row
+  // stays on the RAM output for the decode, the plan check and the commit.
+  wire                    shadow_rd_en = ((state_q == ST_IDLE) && psel && penable) || go;
+  wire [   SIR_CAR_W-1:0] shadow_rd_car = go ? go_car : paddr[10:7];
+  reg  [   SIR_CAR_W-1:0] shadow_car_q;
+  wire [   SIR_CFG_W-1:0] shadow_rd_row;
+
+  // A row never written since reset reads as zero, because RAMs have no reset.
+  reg  [          NC-1:0] shadow_valid_q;
+  wire [   SIR_CFG_W-1:0] shadow_row = shadow_valid_q[shadow_car_q] ?
+      (shadow_rd_row & CFG_MASK) : {SIR_CFG_W{1'b0}};
+
+  wire                    shadow_wr_en = dec_write && hit_cfg;
+  reg  [   SIR_CFG_W-1:0] shadow_wr_row;
+
+  always @(*) begin
+    shadow_wr_row = shadow_row;
+    shadow_wr_row[dec_word[3:0]*32+:32] = (shadow_row[dec_word[3:0]*32+:32] & ~cfg_wmask) |
+        (wdata_q & cfg_wmask);
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_q <= {(NC * SIR_CFG_W) {1'b0}};
-    end else if (dec_write && hit_cfg) begin
-      shadow_q[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32] <=
-          (shadow_q[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32] & ~cfg_wmask) | (wdata_q & cfg_wmask);
+      shadow_car_q   <= {SIR_CAR_W{1'b0}};
+      shadow_valid_q <= {NC{1'b0}};
+    end else begin
+      if (shadow_rd_en) begin
+        shadow_car_q <= shadow_rd_car;
+      end
+      if (shadow_wr_en) begin
+        shadow_valid_q[dec_car] <= 1'b1;
+      end
     end
   end
+
+  sir_ram_1r1w #(
+      .DATA_W(SIR_CFG_W),
+      .ADDR_W(SIR_CAR_W)
+  ) u_shadow_ram (
+      .clk    (clk),
+      .wr_en  (shadow_wr_en),
+      .wr_addr(dec_car),
+      .wr_data(shadow_wr_row),
+      .rd_en  (shadow_rd_en),
+      .rd_addr(shadow_rd_car),
+      .rd_data(shadow_rd_row)
+  );
 
   // ==========================================================================
   // Restart: guard, plan check, commit
@@ -302,7 +338,7 @@ module sir_regfile (
       .rst_n         (rst_n),
       .start         (plan_start),
       .start_car     (chk_car_q),
-      .start_word    (shadow[chk_car_q*SIR_CFG_W+:32]),
+      .start_word    (shadow_row[31:0]),
       .act_word      (act_word0),
       .commit        (commit),
       .done          (plan_done),
@@ -329,7 +365,7 @@ module sir_regfile (
         chk_car_q <= go_car;
       end
       if (commit) begin
-        active_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W] <= shadow[chk_car_q*SIR_CFG_W+:SIR_CFG_W];
+        active_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W] <= shadow_row;
         gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] <= gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
         restart_out_car_q <= chk_car_q;
       end
@@ -502,7 +538,7 @@ module sir_regfile (
       read_value[SIR_RF_RESTART_CAR_LSB+:SIR_RF_RESTART_CAR_W] = restart_car_q;
     end
     if (hit_cfg) begin
-      read_value = shadow[dec_car*SIR_CFG_W+dec_word[3:0]*32+:32];
+      read_value = shadow_row[dec_word[3:0]*32+:32];
     end
     if (hit_act) begin
       read_value = active_q[dec_car*SIR_CFG_W+act_index*32+:32];
