@@ -49,6 +49,14 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -forma
   -fields {fanout cap slew}
 report_wns
 report_tns
+foreach group {clk in_to_reg reg_to_out in_to_out} {
+  set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts "sta: group $group has no path"
+  } else {
+    puts [format "sta: group %-10s worst slack %8.1f ps" $group [get_property [lindex $paths 0] slack]]
+  }
+}
 
 # ----------------------------------------------------------------------------
 # Per unit
