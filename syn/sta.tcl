@@ -37,8 +37,8 @@ puts "sta: [llength $data_ends] data endpoints timed, [llength $async_ends] rese
 # ----------------------------------------------------------------------------
 # Paths from and to ports are reported apart from register paths, because at
 # a unit's boundary they rest on the port delays of the SDC.
-group_path -name in_to_reg -from [all_inputs]
-group_path -name reg_to_out -to [all_outputs]
+group_path -name in_to_reg -from [all_inputs] -to [all_registers -data_pins]
+group_path -name reg_to_out -from [all_registers -clock_pins] -to [all_outputs]
 group_path -name in_to_out -from [all_inputs] -to [all_outputs]
 
 # ----------------------------------------------------------------------------
@@ -49,13 +49,12 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -forma
   -fields {fanout cap slew}
 report_wns
 report_tns
-foreach group {clk in_to_reg reg_to_out in_to_out} {
-  set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
-  if {[llength $paths] == 0} {
-    puts "sta: group $group has no path"
-  } else {
-    puts [format "sta: group %-10s worst slack %8.1f ps" $group [get_property [lindex $paths 0] slack]]
-  }
+# worst path of each group, named by where it starts and ends
+foreach path [find_timing_paths -path_delay max -group_path_count 1] {
+  set from_port [expr {[string first / [get_full_name [get_property $path startpoint]]] < 0}]
+  set to_port [expr {[string first / [get_full_name [get_property $path endpoint]]] < 0}]
+  set group [lindex {reg_to_reg reg_to_out in_to_reg in_to_out} [expr {2 * $from_port + $to_port}]]
+  puts [format "sta: group %-10s worst slack %8.1f ps" $group [get_property $path slack]]
 }
 
 # ----------------------------------------------------------------------------
