@@ -594,10 +594,14 @@ std::string run_trial(const Trial &t) {
   bring_up(bench, {slot_for(s, 1)}, true);
 
   uint64_t locked = 0;
+  uint32_t previous = kSearch;
+  std::string trace;
   while (bench.cycle() < deadline) {
     bench.run(kPollClocks);
     const uint32_t state = state_of(bench, 0);
     if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+    if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
+    previous = state;
     bool closed = false;
     for (const OutFrame &f : board.frames(0)) closed |= f.closed;
     if (closed && locked) break;
@@ -615,6 +619,9 @@ std::string run_trial(const Trial &t) {
   for (const FrameRecord &r : channel.carrier(0).frames())
     if (delivered && r.header == first_header) sent_index = r.index;
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
+  const uint32_t corrected = read_counter(bench, 0, Counter::kHeaderCorr);
+  const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
+  const double steering = steering_share(bench, 0, s.rate);
   std::string verdict;
   if (!locked || locked > third_sof)
     verdict = "fail no frame lock before the third SOF";
@@ -624,19 +631,36 @@ std::string run_trial(const Trial &t) {
     verdict = "fail first delivered header " + std::to_string(first_header) + " is not that of frames 0 to 2";
   else
     verdict = "pass";
-  char text[256];
+  // SOF and header clocks of the three frames, for reading the state trace
+  char text[512];
   std::snprintf(text, sizeof text,
                 "%s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off code %d, lock at clock %llu of %llu, first "
-                "frame %d, HDR_FAIL %u)",
+                "frame %d, HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FREQ_OFFSET %+.4f, SOFs at clocks %llu %llu, states",
                 verdict.c_str(), t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset, t.rolloff,
-                (unsigned long long)locked, (unsigned long long)third_sof, sent_index, failed);
-  return text;
+                (unsigned long long)locked, (unsigned long long)third_sof, sent_index, failed, corrected, missed,
+                steering, (unsigned long long)symbol_clock(s.rate, kLeadIn),
+                (unsigned long long)symbol_clock(s.rate, kLeadIn + kPlainFrame));
+  return text + trace + ")";
 }
 
+// SIR_ACQ_TRIALS (trial indices, separated by commas) reruns a selection,
+// every one of which must pass
 void run_trials(const std::string &name, size_t count, size_t needed) {
   std::vector<Trial> trials = read_trials();
   if (trials.size() < count) throw TestFailure("the trial list holds fewer than " + std::to_string(count) + " trials");
   trials.resize(count);
+  if (const char *chosen = std::getenv("SIR_ACQ_TRIALS")) {
+    std::vector<Trial> selection;
+    std::stringstream list(chosen);
+    std::string item;
+    while (std::getline(list, item, ',')) {
+      const size_t index = size_t(std::atoi(item.c_str()));
+      if (item.empty() || index >= trials.size()) throw TestFailure("SIR_ACQ_TRIALS names no trial: " + item);
+      selection.push_back(trials[index]);
+    }
+    trials = selection;
+    count = needed = trials.size();
+  }
   std::vector<std::function<std::string()>> jobs;
   for (const Trial &t : trials) jobs.push_back([t] { return run_trial(t); });
   std::printf("  %zu trials, %d at a time\n", count, runner_settings().jobs);
