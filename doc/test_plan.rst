@@ -709,8 +709,8 @@ Test or target                              Result
 ``top_multi_full_plan``                     fail, input-buffer overflow of both 50 Msym/s
                                             carriers, five carriers deliver no frame, and
                                             carriers 3 and 5 differ from their alone runs
-``make acq-trials``                         127 of 200 trials, against 190. Roll-off 0.05
-                                            gives 54 of 100 and 0.35 gives 73 of 100, and
+``make acq-trials``                         128 of 200 trials, against 190. Roll-off 0.05
+                                            gives 54 of 100 and 0.35 gives 74 of 100, and
                                             rates below 5 Msym/s give 2 of 18
 ``make header-error-rate``                  19 failures in 3,261 headers in track, 0.58%,
                                             95% upper bound 0.85%, against 1%
@@ -718,9 +718,27 @@ Test or target                              Result
 ``make noise-search-long``                  not run
 ==========================================  ===================================================
 
-One of the failed acquisition trials (trial 13) delivered the first frame
-itself with its correct header, which the trial criterion then refused. The
-criterion accepts it now, and ``make acq-trials`` has not been run again.
+The failed acquisition trials fall into the classes in the following table,
+read from ``CSTATUS.ACQ``, ``HDR_FAIL`` and the first frame on the stream. A
+trial that passes locks on the header of frame k and delivers frame k + 1
+first.
+
+==========================================  =======  ================================
+Class                                       Trials   Examples (trial)
+==========================================  =======  ================================
+no SOF of frames 0 and 1 detected, lock on  18       7, 15, 0
+frame 2 or 3, the frame after it lost
+lock on frame 0 or 1 in time, no frame      24       19, 192, 12
+delivered
+never in frame lock                         14       2, 8, 196
+lock on frame 3 to 5, no frame delivered    9        22, 158
+lock on the third frame after header        7        164, 36
+failures on frames 0 and 1
+==========================================  =======  ================================
+
+The first dwell with the wide search filter ends at the SOF of frame 2
+(``SETTLE`` is two frames plus 256 symbols), so in the first class no SOF
+was detected during the wide dwell.
 
 ``make header-error-rate`` and the reruns of ``top_retune_two_carriers_same_clock``,
 ``top_retune_clears_steering`` and ``top_retune_settle_timeout`` used the design

@@ -110,9 +110,9 @@ issues.
 ## Results
 
 The figures below were measured in this repository with the make target named
-in each row. The acquisition-trial and header-error-rate figures were measured
-before the tracking gains changed to `PLL_KPT` 8 and `PLL_KIT` 11 and before
-the frame synchronizer's files were split, and were not run again.
+in each row. The header-error-rate figure was measured before the tracking
+gains changed to `PLL_KPT` 8 and `PLL_KIT` 11 and before the frame
+synchronizer's files were split, and was not run again.
 
 | Check | Result | Target |
 |---|---|---|
@@ -123,7 +123,7 @@ the frame synchronizer's files were split, and were not run again.
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.19 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.33 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 19 failures in 3,261 headers, 0.58%, 95% upper bound 0.85% | at most 1% |
-| `make acq-trials` | header by the second frame in 127 of 200 trials | at least 190, missed |
+| `make acq-trials` | header by the second frame in 128 of 200 trials (54 of 100 at roll-off 0.05, 74 of 100 at 0.35, 2 of 18 below 5 Msym/s) | at least 190, missed |
 | `make cycle-slips` | no slip in 1,015,808 data symbols (tracking gains `PLL_KPT` 8, `PLL_KIT` 11) | no uncorrected slip |
 | `make test-model` | loop models within the test plan's bounds (SOF frequency rms 1.61e-3 cycle per symbol, SNR within 0.04 dB) | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
@@ -151,7 +151,11 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   bit-error bounds.
   `top_multi_hol_full_queue` runs a carrier outside the plan on purpose, and
   the engine's input-buffer checker does not yet exempt such a carrier.
-- Acquisition reaches 127 of 200 trials. A false SOF on noise can move a
+- Acquisition reaches 128 of 200 trials. In 18 failed trials the wide
+  search filter detects no SOF of the first two frames at 4 dB, so the
+  carrier locks only in the matched dwell that follows. In 24 the carrier
+  locks on the first frame and then delivers no frame, and 14 never lock.
+  A false SOF on noise can move a
   carrier to acquire, which has no exit on a failed header
   (`top_retune_clears_steering`, `top_acq_trials_subset`), and the settle
   timeout of a retune that follows a decoded header is ignored in frame lock
