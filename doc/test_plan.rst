@@ -560,7 +560,9 @@ Command                                  Action
 Each test writes its log to ``build/top/logs/<test>.log``, which ends with
 the state and counters of every checked carrier. A failing test prints the
 tail of its log. With ``SIR_TRACE_BEATS`` set in the environment, every
-accepted beat is written to the log.
+accepted beat is written to the log. With ``SIR_ACQ_TRIALS`` set to trial
+indices separated by commas, ``top_acq_trials`` runs only those trials, and
+each of them must pass.
 
 8 Results
 =========
