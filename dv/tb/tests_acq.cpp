@@ -543,9 +543,10 @@ std::string run_trial(const Trial &t) {
       delivered = true;
       break;
     }
+  // frames from 3 on carry the default header, so the first match is frame 3
   int sent_index = -1;
   for (const FrameRecord &r : channel.carrier(0).frames())
-    if (delivered && r.header == first_header) sent_index = r.index;
+    if (delivered && sent_index < 0 && r.header == first_header) sent_index = r.index;
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
   const uint32_t corrected = read_counter(bench, 0, Counter::kHeaderCorr);
   const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
