@@ -729,14 +729,22 @@ first.
 Class                                       Trials   Examples (trial)
 ==========================================  =======  ================================
 no SOF of frames 0 and 1 detected, lock on  18       7, 15, 0
-frame 2 or 3, the frame after it lost
-lock on frame 0 or 1 in time, no frame      24       19, 192, 12
-delivered
-never in frame lock                         14       2, 8, 196
-lock on frame 3 to 5, no frame delivered    9        22, 158
-lock on the third frame after header        7        164, 36
-failures on frames 0 and 1
+frame 2 or 3, the next frame delivered
+lock on frame 0 or 1 in time, then an SOF   24       19, 192, 12
+miss, a failed header and no frame
+never in frame lock, no detection or held   14       8, 46, 4
+in acquire after a failed header
+no SOF detected in the first two dwells,    9        22, 158
+lock on frame 3 to 5
+failed headers before frame 2, lock on      7        164, 36
+frame 2 or 3 (164: a false SOF, then
+frame 2 found in acquire)
 ==========================================  =======  ================================
+
+The examples were rerun with ``SIR_ACQ_TRIALS``, whose trial line adds
+``SOF_MISS``, ``HDR_CORR``, ``FREQ_OFFSET`` and the state trace. In every
+rerun that locked, ``FREQ_OFFSET`` read the channel's offset within 0.001 of
+the symbol rate, except trial 164, which locked in acquire without a retune.
 
 The first dwell with the wide search filter ends at the SOF of frame 2
 (``SETTLE`` is two frames plus 256 symbols), so in the first class no SOF
