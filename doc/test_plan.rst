@@ -283,11 +283,14 @@ An acquisition trial is one carrier of QPSK at Es/N0 = 4 dB with the rate,
 offset, initial phase, timing offset and roll-off of its line in the list.
 Trials 0 to 3 hold the extremes (+10% and -10% at 50 Msym/s and at
 1 Msym/s), the others are drawn uniformly, and even trials use roll-off 0.05
-and odd ones 0.35. A trial passes when ``CSTATUS.ACQ`` reads frame lock or
-track before the SOF of the third frame is on the sample bus, so that a
-header of the first or second frame has decoded, and the first frame on the
-stream carries the header of one of the first three frames. The first frame
-itself is delivered when its SOF is found in acquire, after a false SOF.
+and odd ones 0.35. A trial passes when the first frame on the stream
+carries the header of one of the first three frames and ``CSTATUS.ACQ`` has
+been read in frame lock or track. A header decoded in search is confirmed by
+the next SOF where its length puts it, and that next frame is the first one
+delivered (acquisition specification, section 5.2). The second or third
+frame on the stream first therefore shows that the header of the first or
+second frame decoded. The first frame can be delivered first only after a
+false detection whose header decoded, and its own header then decoded too.
 
 A header of the error-rate runs counts when its frame's SOF is on the sample
 bus after the carrier was first read in track. It fails when no frame with

@@ -462,12 +462,12 @@ Register retune_others("top_retune_others_bit_exact", [] {
 // ----------------------------------------------------------------------------
 // Acquisition trials
 // ----------------------------------------------------------------------------
-// QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A trial passes
-// when the carrier is in frame lock or track before the third frame's SOF
-// reaches the sample bus, so a header of the first or second frame decoded,
-// and the first frame on the stream carries the header of one of the first
-// three frames. The first frame itself leaves when its SOF is found in
-// acquire after a false SOF, because only frames found in search are dropped.
+// QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A header decoded
+// in search is confirmed by the next SOF, and that frame is the first one
+// delivered. A trial passes when the first frame on the stream carries the
+// header of one of the first three frames, which shows that a header of the
+// first or second frame decoded, and the carrier was read in frame lock or
+// track.
 struct Trial {
   int index = 0;
   uint64_t seed = 0;
@@ -552,23 +552,23 @@ std::string run_trial(const Trial &t) {
   const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
   const double steering = steering_share(bench, 0, s.rate);
   std::string verdict;
-  if (!locked || locked > third_sof)
-    verdict = "fail no frame lock before the third SOF";
-  else if (!delivered)
+  if (!delivered)
     verdict = "fail no frame delivered";
   else if (sent_index < 0 || sent_index > 2)
     verdict = "fail first delivered header " + std::to_string(first_header) + " is not that of frames 0 to 2";
+  else if (!locked)
+    verdict = "fail never read in frame lock or track";
   else
     verdict = "pass";
-  // SOF and header clocks of the three frames, for reading the state trace
+  // SOF clocks of the three frames, for reading the state trace
   char text[512];
   std::snprintf(text, sizeof text,
-                "%s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off code %d, lock at clock %llu of %llu, first "
-                "frame %d, HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FREQ_OFFSET %+.4f, SOFs at clocks %llu %llu, states",
+                "%s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off code %d, lock at clock %llu, SOFs at "
+                "clocks %llu %llu %llu, first frame %d, HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FREQ_OFFSET %+.4f, states",
                 verdict.c_str(), t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset, t.rolloff,
-                (unsigned long long)locked, (unsigned long long)third_sof, sent_index, failed, corrected, missed,
-                steering, (unsigned long long)symbol_clock(s.rate, kLeadIn),
-                (unsigned long long)symbol_clock(s.rate, kLeadIn + kPlainFrame));
+                (unsigned long long)locked, (unsigned long long)symbol_clock(s.rate, kLeadIn),
+                (unsigned long long)symbol_clock(s.rate, kLeadIn + kPlainFrame), (unsigned long long)third_sof,
+                sent_index, failed, corrected, missed, steering);
   return text + trace + ")";
 }
 

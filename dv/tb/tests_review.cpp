@@ -370,13 +370,9 @@ Register s5("top_review_s5_strong_neighbour", [] {
   bring_up(bench, settings_for(c));
   bench.run(clocks - bench.cycle());
 
-  // Search starts with the wide filter, which admits the neighbour, for one
-  // dwell of SETTLE symbols. The first SOF of the matched dwell after it is
-  // found in search and its frame is discarded, so delivery is required from
-  // the next frame on.
-  int first_required = 0;
-  while (frame_start(c, first_required) < settings_for(c).settle_timeout) ++first_required;
-  ++first_required;
+  // Search starts on the matched filter, which rejects the neighbour, so the
+  // acquisition bound holds: every frame from the third on is delivered.
+  const int first_required = 2;
   const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;
