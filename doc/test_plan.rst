@@ -720,7 +720,10 @@ Test or target                              Result
 ``make header-error-rate``                  19 failures in 3,261 headers in track, 0.58%,
                                             95% upper bound 0.85%, against 1%
 ``make probe-full-plan``                    fail, no ``SIR_PROBE`` line in the log
-``make noise-search-long``                  not run
+``make noise-search-long``                  fail, 21 to 42 SOF detections in 10^6 symbol
+                                            periods, 41 failed headers, 21 SOF misses,
+                                            1 decoded false header, and one frame of
+                                            1,844 beats on the stream (``FRAMES`` 1)
 ==========================================  ===================================================
 
 The failed acquisition trials fall into the classes in the following table,

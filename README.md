@@ -124,6 +124,7 @@ synchronizer's files were split, and was not run again.
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.33 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 19 failures in 3,261 headers, 0.58%, 95% upper bound 0.85% | at most 1% |
 | `make acq-trials` | header by the second frame in 128 of 200 trials (54 of 100 at roll-off 0.05, 74 of 100 at 0.35, 2 of 18 below 5 Msym/s) | at least 190, missed |
+| `make noise-search-long` | 10^6 symbol periods of noise at 50 Msym/s: 21 to 42 SOF detections, 41 failed headers, 21 SOF misses, 2 corrected header bits, 1 decoded false header, and one frame of 1,844 beats reached the stream (`FRAMES` 1) | no frame on the stream, missed |
 | `make cycle-slips` | no slip in 1,015,808 data symbols (tracking gains `PLL_KPT` 8, `PLL_KIT` 11) | no uncorrected slip |
 | `make test-model` | loop models within the test plan's bounds (SOF frequency rms 1.61e-3 cycle per symbol, SNR within 0.04 dB) | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
@@ -155,6 +156,8 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   search filter detects no SOF of the first two frames at 4 dB, so the
   carrier locks only in the matched dwell that follows. In 24 the carrier
   locks on the first frame and then delivers no frame, and 14 never lock.
+  In 10^6 symbol periods of noise alone one false header decoded and
+  one frame reached the stream (`top_noise_only_search_long`).
   A false SOF on noise can move a
   carrier to acquire, which has no exit on a failed header
   (`top_retune_clears_steering`, `top_acq_trials_subset`), and the settle
