@@ -247,11 +247,20 @@ Register retune_clear("top_retune_clears_steering", [] {
   bench.set_channel(&channel);
   bring_up(bench, {slot}, true);
 
-  bool searched = false, read_a = false;
+  // timing integrator in ppm of the planned symbol rate
+  auto print_rate = [&](const char *when) {
+    const LoopStatus loop = read_loop_status(bench, 0);
+    std::printf("  %s, clock %llu: RATE_CORR %+.1f ppm\n", when, (unsigned long long)bench.cycle(),
+                1e6 * double(int32_t(loop.rate_corr)) / double(slot.timing_step));
+  };
+
+  bool searched = false, read_a = false, b_started = false;
   uint32_t before_b = kSearch, previous = kSearch;
   std::string trace;
   while (bench.cycle() < clocks) {
     bench.run(std::min<uint64_t>(2000, clocks - bench.cycle()));
+    if (!b_started && bench.cycle() >= switch_clock) print_rate("signal B starts");
+    b_started = bench.cycle() >= switch_clock;
     const uint32_t state = state_of(bench, 0);
     if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
     previous = state;
@@ -265,6 +274,7 @@ Register retune_clear("top_retune_clears_steering", [] {
       before_b = state;
     }
   }
+  print_rate("end of the run");
   if (!read_a) bench.error("the slot was never read in track on signal A");
   expect_steering(bench, 0, b.rate, b.offset, "at the end on signal B");
   if (!searched) bench.error("the slot never returned to search between the two signals");
