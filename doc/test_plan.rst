@@ -670,9 +670,9 @@ Test                                Result
                                     285 skips, frame under the burst whole
                                     with ``sat``
 ``top_impair_vanish_mid_frame``     fail, the open frame ends at its length
-                                    with ``lostlock`` and later frames are
-                                    delivered, but the first of them reports
-                                    1 header correction (model 0)
+                                    with TLAST but without ``lostlock``, the
+                                    carrier stays in track, and the 7 frames
+                                    after the return have no bit error
 ``top_impair_weak_band_edge``       fail, the engine input buffer of the
                                     weak carrier overflows 1024 clocks after
                                     its restart (before the engine checker
@@ -707,9 +707,8 @@ Test or target                              Result
 ``top_retune_settle_timeout``               fail, the carrier stays in frame lock and track
                                             after the timed-out retune
 ``top_retune_clears_steering``              fail. ``FREQ_OFFSET`` reads +0.0899 in track
-                                            and 0 on entry to search, but a false SOF on
-                                            noise leaves the slot in acquire, and the
-                                            second signal is not acquired
+                                            and 0 on entry to search, but the second
+                                            signal is never detected in search
 ``top_acq_trials_subset``                   fail, 1 of 3 trials
 ``top_multi_full_plan``                     fail, input-buffer overflow of both 50 Msym/s
                                             carriers, five carriers deliver no frame, and
@@ -756,10 +755,12 @@ The first dwell with the wide search filter ends at the SOF of frame 2
 (``SETTLE`` is two frames plus 256 symbols), so in the first class no SOF
 was detected during the wide dwell.
 
-``make header-error-rate`` and the reruns of ``top_retune_two_carriers_same_clock``,
-``top_retune_clears_steering`` and ``top_retune_settle_timeout`` used the design
-with the loop status registers. The other results above come from the design
-before those registers were added.
+``make acq-trials``, ``make noise-search-long`` and the reruns of
+``top_retune_clears_steering``, ``top_retune_settle_timeout`` and
+``top_acq_trials_subset`` used the current design. ``make header-error-rate``
+and the rerun of ``top_retune_two_carriers_same_clock`` used an earlier
+design with the loop status registers. The other
+results above come from the design before those registers were added.
 
 8.3 Review Tests
 ----------------
@@ -786,6 +787,6 @@ Test                                Result
                                     skips, 0 bit errors in 4,096 (bound 5)
 ``top_review_s5_strong_neighbour``  fail, 4 failed headers, first frame
                                     delivered at frame 7 (1 of 8 finished
-                                    frames against at least 3), 12 bit errors
-                                    in 6,144 (bound 6), 11 of them in frame 7
+                                    frames against 6), 31 bit errors in
+                                    6,144 (bound 6), 20 of them in frame 7
 ==================================  ===========================================
