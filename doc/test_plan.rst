@@ -244,8 +244,9 @@ Test                                       Feature and check
 ``top_noise_only_search``                  a carrier slot fed with noise alone (500 LSB rms) in search
                                            at the default threshold for 10^5 symbol periods at
                                            50 Msym/s. No beat leaves and ``FRAMES`` stays zero. The
-                                           log gives ``HDR_FAIL``, ``HDR_CORR``, ``SOF_MISS`` and the
-                                           entries to frame lock (decoded false headers)
+                                           log gives ``HDR_FAIL``, ``HDR_CORR``, ``SOF_MISS``, the
+                                           decoded false headers (retunes from a cleared
+                                           ``FREQ_OFFSET``) and the entries to frame lock
 ``top_noise_only_search_long`` (long)      the same for 10^6 symbol periods
 ``top_retune_two_carriers_same_clock``     two carriers at 25 Msym/s with the same frame timing and
                                            offsets of +7% and -9%, steering on. Both deliver frames that

@@ -140,14 +140,22 @@ void run_noise_search(const std::string &name, double symbol_periods) {
   bench.set_channel(&channel);
   bring_up(bench, {slot_for(s, 1)}, true);
 
+  // A decoded header retunes the slot from a cleared steering offset, which
+  // then stays until its confirming SOF is missed, at least a frame later,
+  // so a poll every 2000 clocks sees every such retune. Offloads in lock
+  // change a nonzero offset and are not counted.
   const uint64_t start = bench.cycle();
-  long locks = 0;
+  long locks = 0, retunes = 0;
   uint32_t previous = kSearch;
+  double steering = 0;
   while (bench.cycle() < start + clocks) {
     bench.run(std::min<uint64_t>(2000, start + clocks - bench.cycle()));
     const uint32_t state = state_of(bench, 0);
     if ((state == kFrameLock || state == kTrack) && previous != kFrameLock && previous != kTrack) ++locks;
     previous = state;
+    const double now = steering_share(bench, 0, s.rate);
+    retunes += now != 0 && steering == 0;
+    steering = now;
   }
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
   const uint32_t corrected = read_counter(bench, 0, Counter::kHeaderCorr);
@@ -156,11 +164,11 @@ void run_noise_search(const std::string &name, double symbol_periods) {
   const uint32_t overflows = read_counter(bench, 0, Counter::kOverflow);
   print_carrier_status(bench, 0);
   std::printf("  result: %.0f symbol periods of noise, %llu clocks\n", symbol_periods, (unsigned long long)clocks);
-  std::printf("  result: HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FRAMES %u, decoded false headers (entries to frame "
-              "lock) %ld\n",
-              failed, corrected, missed, frames, locks);
+  std::printf("  result: HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FRAMES %u, decoded false headers (retunes) %ld, "
+              "entries to frame lock %ld\n",
+              failed, corrected, missed, frames, retunes, locks);
   std::printf("  result: SOF detections between %ld and %ld (failed plus decoded headers, less coasted frames)\n",
-              std::max(0L, long(failed) + locks - long(missed)), long(failed) + locks);
+              std::max(0L, long(failed) + retunes - long(missed)), long(failed) + retunes);
   if (board.beats()) bench.error("a frame reached the stream from noise alone: " + std::to_string(board.beats()) + " beats");
   if (frames) bench.error("FRAMES counted " + std::to_string(frames) + " frames from noise alone");
   if (overflows) bench.error("OVF counted " + std::to_string(overflows));
@@ -294,7 +302,19 @@ Register retune_clear("top_retune_clears_steering", [] {
   o.required = 0;
   for (const FrameRecord &r : finished(channel.carrier(1), latency_symbols(b.rate)))
     o.required += double(r.first_symbol) >= b.gap;
+  // The first SOF of B is compared with the phase of A, which the loop still
+  // holds, so its block estimate can count a slip (carrier recovery
+  // specification, section 5). The slip flag is allowed on B's first frame.
+  o.clean_flags = false;
   CarrierResult rb = second.check_carrier(0, sent_b, o);
+  bool first_b = true;
+  for (const OutFrame &f : second.frames(0)) {
+    if (!f.closed) continue;
+    if (f.sat || f.lock_lost || (f.slip && !first_b))
+      bench.error(format("signal B frame with header 0x%05x carries sat %.0f slip %.0f lost-lock %.0f", f.first.header,
+                         f.sat, f.slip, f.lock_lost));
+    first_b = false;
+  }
   std::printf("  states (state@clock):%s\n", trace.c_str());
   print_carrier_status(bench, 0);
   std::printf("  signal A: %d frames checked, signal B: %d frames checked\n", ra.frames_checked, rb.frames_checked);
