@@ -244,8 +244,9 @@ Test                                       Feature and check
 ``top_noise_only_search``                  a carrier slot fed with noise alone (500 LSB rms) in search
                                            at the default threshold for 10^5 symbol periods at
                                            50 Msym/s. No beat leaves and ``FRAMES`` stays zero. The
-                                           log gives ``HDR_FAIL``, ``HDR_CORR``, ``SOF_MISS`` and the
-                                           entries to frame lock (decoded false headers)
+                                           log gives ``HDR_FAIL``, ``HDR_CORR``, ``SOF_MISS``, the
+                                           decoded false headers (retunes from a cleared
+                                           ``FREQ_OFFSET``) and the entries to frame lock
 ``top_noise_only_search_long`` (long)      the same for 10^6 symbol periods
 ``top_retune_two_carriers_same_clock``     two carriers at 25 Msym/s with the same frame timing and
                                            offsets of +7% and -9%, steering on. Both deliver frames that
@@ -283,11 +284,14 @@ An acquisition trial is one carrier of QPSK at Es/N0 = 4 dB with the rate,
 offset, initial phase, timing offset and roll-off of its line in the list.
 Trials 0 to 3 hold the extremes (+10% and -10% at 50 Msym/s and at
 1 Msym/s), the others are drawn uniformly, and even trials use roll-off 0.05
-and odd ones 0.35. A trial passes when ``CSTATUS.ACQ`` reads frame lock or
-track before the SOF of the third frame is on the sample bus, so that a
-header of the first or second frame has decoded, and the first frame on the
-stream carries the header of one of the first three frames. The first frame
-itself is delivered when its SOF is found in acquire, after a false SOF.
+and odd ones 0.35. A trial passes when the first frame on the stream
+carries the header of one of the first three frames and ``CSTATUS.ACQ`` has
+been read in frame lock or track. A header decoded in search is confirmed by
+the next SOF where its length puts it, and that next frame is the first one
+delivered (acquisition specification, section 5.2). The second or third
+frame on the stream first therefore shows that the header of the first or
+second frame decoded. The first frame can be delivered first only after a
+false detection whose header decoded, and its own header then decoded too.
 
 A header of the error-rate runs counts when its frame's SOF is on the sample
 bus after the carrier was first read in track. It fails when no frame with
@@ -560,7 +564,9 @@ Command                                  Action
 Each test writes its log to ``build/top/logs/<test>.log``, which ends with
 the state and counters of every checked carrier. A failing test prints the
 tail of its log. With ``SIR_TRACE_BEATS`` set in the environment, every
-accepted beat is written to the log.
+accepted beat is written to the log. With ``SIR_ACQ_TRIALS`` set to trial
+indices separated by commas, ``top_acq_trials`` runs only those trials, and
+each of them must pass.
 
 8 Results
 =========
@@ -700,30 +706,60 @@ Test or target                              Result
 ``top_retune_settle_timeout``               fail, the carrier stays in frame lock and track
                                             after the timed-out retune
 ``top_retune_clears_steering``              fail. ``FREQ_OFFSET`` reads +0.0899 in track
-                                            and 0 on entry to search, but a false SOF on
-                                            noise leaves the slot in acquire, and the
-                                            second signal is not acquired
+                                            and 0 on entry to search, but the second
+                                            signal is never detected in search
 ``top_acq_trials_subset``                   fail, 1 of 3 trials
 ``top_multi_full_plan``                     fail, input-buffer overflow of both 50 Msym/s
                                             carriers, five carriers deliver no frame, and
                                             carriers 3 and 5 differ from their alone runs
-``make acq-trials``                         127 of 200 trials, against 190. Roll-off 0.05
-                                            gives 54 of 100 and 0.35 gives 73 of 100, and
+``make acq-trials``                         128 of 200 trials, against 190. Roll-off 0.05
+                                            gives 54 of 100 and 0.35 gives 74 of 100, and
                                             rates below 5 Msym/s give 2 of 18
 ``make header-error-rate``                  19 failures in 3,261 headers in track, 0.58%,
                                             95% upper bound 0.85%, against 1%
 ``make probe-full-plan``                    fail, no ``SIR_PROBE`` line in the log
-``make noise-search-long``                  not run
+``make noise-search-long``                  fail, 21 to 42 SOF detections in 10^6 symbol
+                                            periods, 41 failed headers, 21 SOF misses,
+                                            1 decoded false header, and one frame of
+                                            1,844 beats on the stream (``FRAMES`` 1)
 ==========================================  ===================================================
 
-One of the failed acquisition trials (trial 13) delivered the first frame
-itself with its correct header, which the trial criterion then refused. The
-criterion accepts it now, and ``make acq-trials`` has not been run again.
+The failed acquisition trials fall into the classes in the following table,
+read from ``CSTATUS.ACQ``, ``HDR_FAIL`` and the first frame on the stream. A
+trial that passes locks on the header of frame k and delivers frame k + 1
+first.
 
-``make header-error-rate`` and the reruns of ``top_retune_two_carriers_same_clock``,
-``top_retune_clears_steering`` and ``top_retune_settle_timeout`` used the design
-with the loop status registers. The other results above come from the design
-before those registers were added.
+==========================================  =======  ================================
+Class                                       Trials   Examples (trial)
+==========================================  =======  ================================
+no SOF of frames 0 and 1 detected, lock on  18       7, 15, 0
+frame 2 or 3, the next frame delivered
+lock on frame 0 or 1 in time, then an SOF   24       19, 192, 12
+miss, a failed header and no frame
+never in frame lock, no detection or held   14       8, 46, 4
+in acquire after a failed header
+no SOF detected in the first two dwells,    9        22, 158
+lock on frame 3 to 5
+failed headers before frame 2, lock on      7        164, 36
+frame 2 or 3 (164: a false SOF, then
+frame 2 found in acquire)
+==========================================  =======  ================================
+
+The examples were rerun with ``SIR_ACQ_TRIALS``, whose trial line adds
+``SOF_MISS``, ``HDR_CORR``, ``FREQ_OFFSET`` and the state trace. In every
+rerun that locked, ``FREQ_OFFSET`` read the channel's offset within 0.001 of
+the symbol rate, except trial 164, which locked in acquire without a retune.
+
+The first dwell with the wide search filter ends at the SOF of frame 2
+(``SETTLE`` is two frames plus 256 symbols), so in the first class no SOF
+was detected during the wide dwell.
+
+``make acq-trials``, ``make noise-search-long`` and the reruns of
+``top_retune_clears_steering``, ``top_retune_settle_timeout`` and
+``top_acq_trials_subset`` used the current design. ``make header-error-rate``
+and the rerun of ``top_retune_two_carriers_same_clock`` used an earlier
+design with the loop status registers. The other
+results above come from the design before those registers were added.
 
 8.3 Review Tests
 ----------------
@@ -750,6 +786,6 @@ Test                                Result
                                     skips, 0 bit errors in 4,096 (bound 5)
 ``top_review_s5_strong_neighbour``  fail, 4 failed headers, first frame
                                     delivered at frame 7 (1 of 8 finished
-                                    frames against at least 3), 12 bit errors
-                                    in 6,144 (bound 6), 11 of them in frame 7
+                                    frames against 6), 31 bit errors in
+                                    6,144 (bound 6), 20 of them in frame 7
 ==================================  ===========================================

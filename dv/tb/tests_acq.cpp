@@ -140,14 +140,22 @@ void run_noise_search(const std::string &name, double symbol_periods) {
   bench.set_channel(&channel);
   bring_up(bench, {slot_for(s, 1)}, true);
 
+  // A decoded header retunes the slot from a cleared steering offset, which
+  // then stays until its confirming SOF is missed, at least a frame later,
+  // so a poll every 2000 clocks sees every such retune. Offloads in lock
+  // change a nonzero offset and are not counted.
   const uint64_t start = bench.cycle();
-  long locks = 0;
+  long locks = 0, retunes = 0;
   uint32_t previous = kSearch;
+  double steering = 0;
   while (bench.cycle() < start + clocks) {
     bench.run(std::min<uint64_t>(2000, start + clocks - bench.cycle()));
     const uint32_t state = state_of(bench, 0);
     if ((state == kFrameLock || state == kTrack) && previous != kFrameLock && previous != kTrack) ++locks;
     previous = state;
+    const double now = steering_share(bench, 0, s.rate);
+    retunes += now != 0 && steering == 0;
+    steering = now;
   }
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
   const uint32_t corrected = read_counter(bench, 0, Counter::kHeaderCorr);
@@ -156,11 +164,11 @@ void run_noise_search(const std::string &name, double symbol_periods) {
   const uint32_t overflows = read_counter(bench, 0, Counter::kOverflow);
   print_carrier_status(bench, 0);
   std::printf("  result: %.0f symbol periods of noise, %llu clocks\n", symbol_periods, (unsigned long long)clocks);
-  std::printf("  result: HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FRAMES %u, decoded false headers (entries to frame "
-              "lock) %ld\n",
-              failed, corrected, missed, frames, locks);
+  std::printf("  result: HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FRAMES %u, decoded false headers (retunes) %ld, "
+              "entries to frame lock %ld\n",
+              failed, corrected, missed, frames, retunes, locks);
   std::printf("  result: SOF detections between %ld and %ld (failed plus decoded headers, less coasted frames)\n",
-              std::max(0L, long(failed) + locks - long(missed)), long(failed) + locks);
+              std::max(0L, long(failed) + retunes - long(missed)), long(failed) + retunes);
   if (board.beats()) bench.error("a frame reached the stream from noise alone: " + std::to_string(board.beats()) + " beats");
   if (frames) bench.error("FRAMES counted " + std::to_string(frames) + " frames from noise alone");
   if (overflows) bench.error("OVF counted " + std::to_string(overflows));
@@ -247,11 +255,20 @@ Register retune_clear("top_retune_clears_steering", [] {
   bench.set_channel(&channel);
   bring_up(bench, {slot}, true);
 
-  bool searched = false, read_a = false;
+  // timing integrator in ppm of the planned symbol rate
+  auto print_rate = [&](const char *when) {
+    const LoopStatus loop = read_loop_status(bench, 0);
+    std::printf("  %s, clock %llu: RATE_CORR %+.1f ppm\n", when, (unsigned long long)bench.cycle(),
+                1e6 * double(int32_t(loop.rate_corr)) / double(slot.timing_step));
+  };
+
+  bool searched = false, read_a = false, b_started = false;
   uint32_t before_b = kSearch, previous = kSearch;
   std::string trace;
   while (bench.cycle() < clocks) {
     bench.run(std::min<uint64_t>(2000, clocks - bench.cycle()));
+    if (!b_started && bench.cycle() >= switch_clock) print_rate("signal B starts");
+    b_started = bench.cycle() >= switch_clock;
     const uint32_t state = state_of(bench, 0);
     if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
     previous = state;
@@ -265,6 +282,7 @@ Register retune_clear("top_retune_clears_steering", [] {
       before_b = state;
     }
   }
+  print_rate("end of the run");
   if (!read_a) bench.error("the slot was never read in track on signal A");
   expect_steering(bench, 0, b.rate, b.offset, "at the end on signal B");
   if (!searched) bench.error("the slot never returned to search between the two signals");
@@ -284,7 +302,19 @@ Register retune_clear("top_retune_clears_steering", [] {
   o.required = 0;
   for (const FrameRecord &r : finished(channel.carrier(1), latency_symbols(b.rate)))
     o.required += double(r.first_symbol) >= b.gap;
+  // The first SOF of B is compared with the phase of A, which the loop still
+  // holds, so its block estimate can count a slip (carrier recovery
+  // specification, section 5). The slip flag is allowed on B's first frame.
+  o.clean_flags = false;
   CarrierResult rb = second.check_carrier(0, sent_b, o);
+  bool first_b = true;
+  for (const OutFrame &f : second.frames(0)) {
+    if (!f.closed) continue;
+    if (f.sat || f.lock_lost || (f.slip && !first_b))
+      bench.error(format("signal B frame with header 0x%05x carries sat %.0f slip %.0f lost-lock %.0f", f.first.header,
+                         f.sat, f.slip, f.lock_lost));
+    first_b = false;
+  }
   std::printf("  states (state@clock):%s\n", trace.c_str());
   print_carrier_status(bench, 0);
   std::printf("  signal A: %d frames checked, signal B: %d frames checked\n", ra.frames_checked, rb.frames_checked);
@@ -462,12 +492,12 @@ Register retune_others("top_retune_others_bit_exact", [] {
 // ----------------------------------------------------------------------------
 // Acquisition trials
 // ----------------------------------------------------------------------------
-// QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A trial passes
-// when the carrier is in frame lock or track before the third frame's SOF
-// reaches the sample bus, so a header of the first or second frame decoded,
-// and the first frame on the stream carries the header of one of the first
-// three frames. The first frame itself leaves when its SOF is found in
-// acquire after a false SOF, because only frames found in search are dropped.
+// QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A header decoded
+// in search is confirmed by the next SOF, and that frame is the first one
+// delivered. A trial passes when the first frame on the stream carries the
+// header of one of the first three frames, which shows that a header of the
+// first or second frame decoded, and the carrier was read in frame lock or
+// track.
 struct Trial {
   int index = 0;
   uint64_t seed = 0;
@@ -522,10 +552,14 @@ std::string run_trial(const Trial &t) {
   bring_up(bench, {slot_for(s, 1)}, true);
 
   uint64_t locked = 0;
+  uint32_t previous = kSearch;
+  std::string trace;
   while (bench.cycle() < deadline) {
     bench.run(kPollClocks);
     const uint32_t state = state_of(bench, 0);
     if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+    if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
+    previous = state;
     bool closed = false;
     for (const OutFrame &f : board.frames(0)) closed |= f.closed;
     if (closed && locked) break;
@@ -539,32 +573,53 @@ std::string run_trial(const Trial &t) {
       delivered = true;
       break;
     }
+  // frames from 3 on carry the default header, so the first match is frame 3
   int sent_index = -1;
   for (const FrameRecord &r : channel.carrier(0).frames())
-    if (delivered && r.header == first_header) sent_index = r.index;
+    if (delivered && sent_index < 0 && r.header == first_header) sent_index = r.index;
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
+  const uint32_t corrected = read_counter(bench, 0, Counter::kHeaderCorr);
+  const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
+  const double steering = steering_share(bench, 0, s.rate);
   std::string verdict;
-  if (!locked || locked > third_sof)
-    verdict = "fail no frame lock before the third SOF";
-  else if (!delivered)
+  if (!delivered)
     verdict = "fail no frame delivered";
   else if (sent_index < 0 || sent_index > 2)
     verdict = "fail first delivered header " + std::to_string(first_header) + " is not that of frames 0 to 2";
+  else if (!locked)
+    verdict = "fail never read in frame lock or track";
   else
     verdict = "pass";
-  char text[256];
+  // SOF clocks of the three frames, for reading the state trace
+  char text[512];
   std::snprintf(text, sizeof text,
-                "%s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off code %d, lock at clock %llu of %llu, first "
-                "frame %d, HDR_FAIL %u)",
+                "%s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off code %d, lock at clock %llu, SOFs at "
+                "clocks %llu %llu %llu, first frame %d, HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FREQ_OFFSET %+.4f, states",
                 verdict.c_str(), t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset, t.rolloff,
-                (unsigned long long)locked, (unsigned long long)third_sof, sent_index, failed);
-  return text;
+                (unsigned long long)locked, (unsigned long long)symbol_clock(s.rate, kLeadIn),
+                (unsigned long long)symbol_clock(s.rate, kLeadIn + kPlainFrame), (unsigned long long)third_sof,
+                sent_index, failed, corrected, missed, steering);
+  return text + trace + ")";
 }
 
+// SIR_ACQ_TRIALS (trial indices, separated by commas) reruns a selection,
+// every one of which must pass
 void run_trials(const std::string &name, size_t count, size_t needed) {
   std::vector<Trial> trials = read_trials();
   if (trials.size() < count) throw TestFailure("the trial list holds fewer than " + std::to_string(count) + " trials");
   trials.resize(count);
+  if (const char *chosen = std::getenv("SIR_ACQ_TRIALS")) {
+    std::vector<Trial> selection;
+    std::stringstream list(chosen);
+    std::string item;
+    while (std::getline(list, item, ',')) {
+      const size_t index = size_t(std::atoi(item.c_str()));
+      if (item.empty() || index >= trials.size()) throw TestFailure("SIR_ACQ_TRIALS names no trial: " + item);
+      selection.push_back(trials[index]);
+    }
+    trials = selection;
+    count = needed = trials.size();
+  }
   std::vector<std::function<std::string()>> jobs;
   for (const Trial &t : trials) jobs.push_back([t] { return run_trial(t); });
   std::printf("  %zu trials, %d at a time\n", count, runner_settings().jobs);
