@@ -116,12 +116,10 @@ serves it. The wait ends when the frame synchronizer releases it or when
 comes first (section 4.2). The backlog of one wait is therefore gone before
 the carrier's next SOF, and it never withholds room from the engine.
 
-The sizing holds for every plan the register file accepts in which every
-enabled carrier is within the plan. A carrier is within the plan when its
-``STEP`` is at most 2^24 (two or more samples per symbol) and
-17 x ``STEP`` <= ``RATIO`` x 2^27, which is 425 MHz x ``STEP`` / (4 R) <= 50
-Msym/s. A carrier outside this rule can fill its region and overflow
-(section 3.4) without harm to the others.
+The sizing holds for every plan the register file accepts, for each carrier
+within the plan as defined in the interface specification, section 5.5
+(``STEP`` at most 2^24 and at most 50 Msym/s). A carrier outside the plan can
+fill its region and overflow (section 3.4) without harm to the others.
 
 The worst case for one carrier is a 50 Msym/s carrier (R = 2, 2.125 samples
 per symbol, one symbol every 8.5 clocks) whose header is never released.

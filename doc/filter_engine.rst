@@ -73,14 +73,20 @@ saturation flag and the retune marker), addressed by carrier and a 7-bit
 slot. Each carrier has a write pointer, a read pointer and a reservation
 pointer, all cleared by its restart. A region of 128 pairs is four bursts.
 
-An overflow cannot happen for an accepted plan, and the bound checker treats
-one as an error. The only exception is the restart window of the carrier,
-the 1024 clocks from its restart pulse (the restart guard of the interface
-specification, section 5.5). In that window the carrier's coefficient sets
-may still wait behind those of other restarted carriers, and its symbol queue
-and ``acq_room`` start over, so an overflow there is counted but not flagged.
-The ``fe_ovf`` pulse and the overflow counter of the register file are kept
-in every case, for software.
+An overflow cannot happen for a carrier within the plan (interface
+specification, section 5.5), and the bound checker ``sir_filter_engine_sva``
+treats one as an error. There are two exceptions. A carrier outside the plan
+can make symbols faster than issue takes them, or more per burst than the
+room rule reserves. Its symbol queue then fills, ``acq_room`` withholds its
+bursts and its region fills. The other exception
+is the restart window of the carrier, the 1024 clocks from its restart pulse
+(the restart guard of the interface specification). In that window the
+carrier's coefficient sets may still wait behind those of other restarted
+carriers, and its symbol queue and ``acq_room`` start over. In both cases an
+overflow is counted but not flagged. The checker sees the ``fe_ovf`` pulse,
+one clock after the dropped pair, so its window is one clock longer. The
+``fe_ovf`` pulse and the overflow counter of the register file are kept in
+every case, for software.
 
 3 Scheduling
 ============
@@ -411,8 +417,8 @@ section 2 admits. Outputs are checked bit-exactly in order per carrier, and
 each burst must use one filter set, equal to ``acq_wide`` where that has been
 stable. The bound checkers assert the output handshake, the fullest-carrier
 rule, the shadow protocol, the start without a gap of a burst prepared in
-time (section 3), the buffer pointers and the absence of overflow outside
-the restart window (section 2).
+time (section 3), the buffer pointers and the absence of overflow of a carrier within the
+plan outside its restart window (section 2).
 
 The test phases are listed in the following table.
 

@@ -335,6 +335,23 @@ above the limit can be accepted only when the rounding leaves room, and never
 above 400.049 MS/s, so the tolerance is +0.049 MS/s (123 ppm). Three carriers
 at R = 2, twelve at R = 34 and one at R = 33 (400.19 MS/s) are refused.
 
+The plan check does not examine ``STEP``, and a restart is never refused for
+it. A carrier is within the plan while it is enabled and its ``STEP`` meets
+both rules below, where R is its ``RATIO``:
+
+* ``STEP`` <= 2^24, which is two or more samples per symbol at the engine
+  output,
+* 17 x ``STEP`` <= R x 2^27, which is 425 MHz x ``STEP`` / (4R) <= 50 Msym/s.
+
+A carrier whose ``STEP`` breaks either rule is accepted and runs outside the
+plan. Its symbols can arrive faster than the block takes them, so its engine
+input buffer and its symbol queue can overflow. Each overflow drops the
+carrier's own newest input, counts in its ``OVF`` counter and sets its ``OVF``
+event, and its frames can be lost. The other carriers are not affected: none
+of them overflows, and each delivers the frames that it would deliver with
+that carrier disabled. A carrier within the plan never overflows, except in
+the 1024 clocks after its own restart.
+
 The restart pulses of one carrier are at least 1024 clocks apart, so a 2-bit
 generation can never alias with an item still in flight. A restart of carrier
 k within 1024 clocks of k's previous restart is held with ``pready`` low until

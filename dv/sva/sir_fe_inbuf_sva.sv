@@ -1,15 +1,11 @@
 // ============================================================================
-// sir_fe_inbuf_sva.sv : input buffer pointer and overflow checker
+// sir_fe_inbuf_sva.sv : input buffer pointer checker
 // ============================================================================
 
 module sir_fe_inbuf_sva (
     input wire       clk,
     input wire       rst_n,
-    input wire       rf_restart_valid,
-    input wire [3:0] rf_restart_car,
     input wire       accept,
-    input wire       drop,
-    input wire [3:0] in_car,
     input wire       rd_go,
     input wire [3:0] rd_car,
     input wire [7:0] rd_fill,
@@ -40,29 +36,6 @@ module sir_fe_inbuf_sva (
   // reserved pairs never exceed stored pairs
   a_reserve_bound :
   assert property (rd_avail <= rd_fill);
-
-  // ==========================================================================
-  // Overflow
-  // ==========================================================================
-  // Clocks since the last restart of each carrier, held at the guard. A
-  // carrier never restarted counts as outside its restart window.
-  int since_restart[SIR_NCAR];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < SIR_NCAR; k++) since_restart[k] <= SIR_RESTART_GUARD;
-    end else begin
-      for (int k = 0; k < SIR_NCAR; k++) begin
-        if (rf_restart_valid && rf_restart_car == k[3:0]) since_restart[k] <= 0;
-        else if (since_restart[k] < SIR_RESTART_GUARD) since_restart[k] <= since_restart[k] + 1;
-      end
-    end
-  end
-
-  // a dropped pair is an error outside the restart window of its carrier
-  a_no_overflow :
-  assert property (drop |-> since_restart[in_car] < SIR_RESTART_GUARD)
-  else $error("input buffer of carrier %0d overflowed outside its restart window", in_car);
 
   // ==========================================================================
   // Probe
@@ -97,11 +70,7 @@ endmodule
 bind sir_fe_inbuf sir_fe_inbuf_sva u_sir_fe_inbuf_sva (
     .clk             (clk),
     .rst_n           (rst_n),
-    .rf_restart_valid(rf_restart_valid),
-    .rf_restart_car  (rf_restart_car),
     .accept          (accept),
-    .drop            (drop),
-    .in_car          (in_car),
     .rd_go           (rd_go),
     .rd_car          (rd_car),
     .rd_fill         (wr_ptr_q[rd_car] - rd_ptr_q[rd_car]),

@@ -5,6 +5,7 @@
 module sir_filter_engine_sva (
     input wire            clk,
     input wire            rst_n,
+    input wire [  5119:0] rf_cfg,
     input wire [16*2-1:0] rf_gen,
     input wire            rf_restart_valid,
     input wire [     3:0] rf_restart_car,
@@ -19,6 +20,7 @@ module sir_filter_engine_sva (
     input wire [     3:0] fe_start_car,
     input wire [     1:0] fe_start_gen,
     input wire            fe_ovf_valid,
+    input wire [     3:0] fe_ovf_car,
     input wire            run,
     input wire            prep,
     input wire [16*8-1:0] avail,
@@ -75,6 +77,42 @@ module sir_filter_engine_sva (
   assert property (fe_ovf_valid |-> $past(cic_valid, 2));
 
   // ==========================================================================
+  // Overflow
+  // ==========================================================================
+  // A carrier is within the plan while enabled with STEP <= 2^24 and
+  // 17 x STEP <= RATIO x 2^27, at most 50 Msym/s. A carrier outside the plan
+  // may overflow, and so may any carrier in its restart window.
+  logic [SIR_NCAR-1:0] in_plan;
+
+  always_comb begin
+    for (int k = 0; k < SIR_NCAR; k++) begin
+      in_plan[k] = rf_cfg[k*SIR_CFG_W+SIR_CFG_ENABLE] &&
+                   (rf_cfg[k*SIR_CFG_W+SIR_CFG_STEP_LSB+:SIR_TIM_STEP_W] <= 26'(1 << 24)) &&
+                   (40'(rf_cfg[k*SIR_CFG_W+SIR_CFG_STEP_LSB+:SIR_TIM_STEP_W]) * 40'd17 <=
+                    40'(rf_cfg[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W]) << 27);
+    end
+  end
+
+  // The pulse follows the dropped pair by one clock, so the window runs one
+  // clock past the SIR_RESTART_GUARD clocks of the buffer.
+  int window[SIR_NCAR];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < SIR_NCAR; k++) window[k] <= 0;
+    end else begin
+      for (int k = 0; k < SIR_NCAR; k++) begin
+        if (rf_restart_valid && rf_restart_car == k[3:0]) window[k] <= SIR_RESTART_GUARD + 1;
+        else if (window[k] != 0) window[k] <= window[k] - 1;
+      end
+    end
+  end
+
+  a_no_overflow :
+  assert property (fe_ovf_valid && window[fe_ovf_car] == 0 |-> !in_plan[fe_ovf_car])
+  else $error("input buffer of carrier %0d overflowed within the plan and outside its restart window", fe_ovf_car);
+
+  // ==========================================================================
   // Probe
   // ==========================================================================
   // A busy clock has a burst running or prepared, or a carrier that could be
@@ -117,6 +155,7 @@ endmodule
 bind sir_filter_engine sir_filter_engine_sva u_sir_filter_engine_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .rf_cfg          (rf_cfg),
     .rf_gen          (rf_gen),
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
@@ -131,6 +170,7 @@ bind sir_filter_engine sir_filter_engine_sva u_sir_filter_engine_sva (
     .fe_start_car    (fe_start_car),
     .fe_start_gen    (fe_start_gen),
     .fe_ovf_valid    (fe_ovf_valid),
+    .fe_ovf_car      (fe_ovf_car),
     .run             (u_sched.run_q),
     .prep            (u_sched.prep_valid_q),
     .avail           (avail),
