@@ -188,9 +188,10 @@ Test                                    Feature and check
 2.1 Sixteen Carriers, Retunes and Acquisition
 ---------------------------------------------
 
-The full-plan test uses the plan in the following table. The rate weights
-e(R) sum to 123377, exactly the limit of the plan check, which is 400.03 MS/s
-of filtered rate. The symbol rates sum to 186.5 Msym/s. Carriers are placed
+The full-plan test uses the plan in the following table. The filtered rates
+sum to 399.9997 MS/s, less than 1 ppm below 400 MS/s, and the rate weights
+e(R) to 123368 against the limit of 123377. The symbol rates sum to
+186.5 Msym/s. Carriers are placed
 side by side from -200 MHz with equal guards and at the same power, and
 carrier 0 has Es/N0 = 18 dB. Frames carry 1,024 data symbols, so the pilot
 flag is sent in the header but no pilot block follows.
@@ -211,9 +212,9 @@ Carrier  Rate Msym/s  R     Modulation  Roll-off  Pilots
 10       3.172        33    QPSK        0.20      off
 11       1.728        61    pi/2-BPSK   0.35      on
 12       1.598        66    8PSK        0.05      off
-13       1.371        77    QPSK        0.10      on
+13       1.410        75    QPSK        0.10      on
 14       1.354        78    pi/2-BPSK   0.20      off
-15       1.068        99    8PSK        0.35      on
+15       1.020        104   8PSK        0.35      on
 =======  ===========  ====  ==========  ========  ======
 
 The first frame of every carrier is preceded by filler chosen so that one
@@ -231,16 +232,41 @@ name or from their make target.
 Test                                       Feature and check
 =========================================  ==============================================================
 ``top_multi_full_plan``                    the plan above with TREADY high with probability 0.5. Every
-                                           carrier's frames match the model, every carrier's alone run
-                                           is a bit-exact prefix of its shared stream and reaches its
-                                           aligned frame, and ``OVF``, ``SKIP`` and ``TRUNC`` read zero
-                                           on every carrier
-``top_multi_plan_refused``                 the plan above is accepted, then the carrier whose ratio step
-                                           adds the least weight is restarted with R - 1 (106 to 105,
-                                           +6). The restart ends with PSLVERR, ``STATUS`` holds
-                                           ``REFUSED_RATE`` and the carrier, ``INT_STATUS``, ``STICKY``
-                                           and ``irq`` show ``REFUSED``, and ``GEN`` and every ``ACT``
-                                           word are unchanged
+                                           carrier's frames match the model in the shared run and in its
+                                           alone run, the first delivered frame of every carrier is one
+                                           of its first three, every alone run is a bit-exact prefix of
+                                           its carrier's shared stream and reaches its aligned frame,
+                                           and ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
+``top_multi_plan_refused``                 the plan above is accepted. Of the ratio steps R - 1 that take
+                                           the weight past the limit, the one that adds the least (carrier
+                                           14 from 78 to 77, +11) is asked for at a restart. The restart
+                                           ends with PSLVERR, ``STATUS`` holds ``REFUSED_RATE`` and the
+                                           carrier, ``INT_STATUS``, ``STICKY`` and ``irq`` show
+                                           ``REFUSED``, and ``GEN`` and every ``ACT`` word are unchanged
+``top_multi_isolation``                    16 carriers at 398.4 MS/s (50, 50, 25 and 12.5 Msym/s and
+                                           twelve at 4.4 Msym/s), steering off. Carriers 0, 2 and 3 each
+                                           run alone on the same feed with the others disabled, and each
+                                           alone stream is a bit-exact prefix of its shared stream. The
+                                           shared frames match the model and no carrier overflows
+``top_multi_hol_full_queue``               the plan of ``top_multi_isolation`` with carrier 0 outside the
+                                           plan (largest ``STEP``, 56 Msym/s at R = 2). Carrier 0
+                                           overflows and counts it, no other carrier overflows, and
+                                           carriers 1 to 3 deliver every frame after their first (at
+                                           least 8, 4 and 1) matching the model
+``top_multi_restart_under_traffic``        the same plan, carrier 0 restarted at a seeded random clock,
+                                           again at once (held by the guard) and while its frame is on
+                                           the stream. Pulses are 1024 clocks apart or more, an open
+                                           frame ends with a terminator and otherwise a new frame
+                                           follows, ``GEN`` wraps to 0, ``TRUNC`` reads 0, two frames
+                                           after the last restart match the model, and every other
+                                           carrier's stream equals that of a run without restarts
+``top_multi_output_stall``                 16 carriers at 398.4 MS/s with four pages each, six TREADY
+                                           stalls of 15,000 to 30,000 clocks with releases of 33 to
+                                           1,500 clocks. Frames match the model with truncation
+                                           allowed, no frame is left open before the next, ``TRUNC``
+                                           lies between the terminators seen and those plus the
+                                           missing frames, ``FRAMES`` equals the frames closed whole,
+                                           a truncation is seen and no carrier overflows
 ``top_noise_only_search``                  a carrier slot fed with noise alone (500 LSB rms) in search
                                            at the default threshold for 10^5 symbol periods at
                                            50 Msym/s. No beat leaves and ``FRAMES`` stays zero. The
@@ -353,7 +379,7 @@ strobe dropped every few symbols             ``top_impair_strobe_wrap``
 equalizer on a two-ray channel               ``top_impair_multipath_*``
 roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
 16 carriers with a header in flight at once  ``top_multi_full_plan`` (section 2.1)
-plan at exactly the rate limit accepted      ``top_multi_full_plan``, ``top_multi_plan_refused``
+plan at 400 MS/s accepted                    ``top_register_map``, ``top_multi_full_plan``
 one ratio step past the limit refused        ``top_multi_plan_refused``
 false SOF detections on noise alone          ``top_noise_only_search``
 two carriers retuning together               ``top_retune_two_carriers_same_clock``

@@ -36,6 +36,7 @@ constexpr uint64_t kRestartGuard = 1024;  // SIR_RESTART_GUARD
 constexpr int kShortFrame = sir::kSofLen + sir::kHdrLen + sir::kBlockLen;
 constexpr uint32_t kStickyOvf = SIR_RF_EVT_OVF_MASK;
 constexpr uint32_t kStickyTrunc = SIR_RF_EVT_TRUNC_MASK;
+constexpr double kPlanRate = 400e6;  // filtered samples per second of every enabled carrier
 
 std::string format(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0, long e = 0) {
   char text[256];
@@ -136,9 +137,11 @@ void check_plan(const std::vector<CarrierSettings> &settings) {
       credits += s.credit;
       rate += sir::kSampleRate / (2.0 * s.ratio);
     }
-  if (weight > long(SIR_RF_RATE_LIMIT) || credits > 64)
-    throw TestFailure(format("test plan outside the limits: weight %ld, credits %ld", weight, credits));
-  std::printf("  plan: %.2f MS/s filtered, rate weight %ld of %ld, %ld credits\n", rate / 1e6, weight,
+  // every test plan keeps its filtered rate at or below 400 MS/s, not only its weight
+  if (weight > long(SIR_RF_RATE_LIMIT) || credits > 64 || rate > kPlanRate)
+    throw TestFailure(format("test plan outside the limits: weight %ld, credits %ld, %ld kS/s filtered", weight,
+                             credits, long(rate / 1e3)));
+  std::printf("  plan: %.4f MS/s filtered, rate weight %ld of %ld, %ld credits\n", rate / 1e6, weight,
               long(SIR_RF_RATE_LIMIT), credits);
 }
 
@@ -158,6 +161,15 @@ std::vector<FrameRecord> finished(sir::CarrierSource &source, double margin_symb
         double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin_symbols < source.symbol_time())
       done.push_back(r);
   return done;
+}
+
+// Every frame sent after a symbol. A frame still in flight may be delivered
+// and is then checked, but only the finished ones are required.
+std::vector<FrameRecord> sent_after(sir::CarrierSource &source, double after_symbol = -1) {
+  std::vector<FrameRecord> sent;
+  for (const FrameRecord &r : source.frames())
+    if (double(r.first_symbol) > after_symbol) sent.push_back(r);
+  return sent;
 }
 
 double latency_symbols(double rate) { return 15000 * rate / sir::kSampleRate + 200; }
@@ -265,7 +277,20 @@ Register isolation("top_multi_isolation", [] {
     bring_up(bench, all, false);
     bench.run(shared_clocks - bench.cycle());
     for (int k = 0; k < kCarriers; ++k) expect_no_overflow(bench, k);
-    for (int s = 0; s < 3; ++s) print_carrier_status(bench, subjects[s]);
+
+    // the shared frames against the model, the slow carriers as far as they got
+    for (int k = 0; k < kCarriers; ++k) {
+      CheckOptions o;
+      o.esn0_db = carrier_esn0(params, k);
+      o.min_frames = std::count(subjects, subjects + 3, k) ? 1 : 0;
+      o.required = finished(channel.carrier(k), latency_symbols(params.carriers[k].symbol_rate)).size();
+      CarrierResult r = board.check_carrier(k, channel.carrier(k).frames(), o);
+      if (o.min_frames) {
+        print_carrier_status(bench, k);
+        std::printf("  carrier %d: %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", k, r.frames_checked,
+                    r.bit_errors, r.bits, r.bound);
+      }
+    }
     carry_errors(bench, failures, "shared run");
   }
 
@@ -332,11 +357,11 @@ Register head_of_line("top_multi_hol_full_queue", [] {
   const int needed[4] = {0, 8, 4, 1};
   for (int k = 1; k < kCarriers; ++k) {
     const double rate = params.carriers[k].symbol_rate;
-    auto sent = finished(channel.carrier(k), latency_symbols(rate));
     CheckOptions o;
     o.esn0_db = carrier_esn0(params, k);
     o.min_frames = k < 4 ? needed[k] : 0;
-    CarrierResult r = board.check_carrier(k, sent, o);
+    o.required = finished(channel.carrier(k), latency_symbols(rate)).size();
+    CarrierResult r = board.check_carrier(k, sent_after(channel.carrier(k)), o);
     if (k < 4) {
       print_carrier_status(bench, k);
       std::printf("  carrier %d: %d frames checked, %ld bit errors in %ld bits\n", k, r.frames_checked, r.bit_errors,
@@ -447,11 +472,11 @@ Register restart_traffic("top_multi_restart_under_traffic", [] {
     if (truncations) bench.error(format("TRUNC counter of carrier 0 is %ld, restart terminators are not counted", truncations));
     const double rate = params.carriers[0].symbol_rate;
     const double restart_symbol = double(last_edge) * rate / sir::kSampleRate;
-    auto sent = finished(channel.carrier(0), latency_symbols(rate), restart_symbol);
     CheckOptions o;
     o.esn0_db = carrier_esn0(params, 0);
     o.min_frames = 2;
-    CarrierResult r = trace.after->check_carrier(0, sent, o);
+    o.required = finished(channel.carrier(0), latency_symbols(rate), restart_symbol).size();
+    CarrierResult r = trace.after->check_carrier(0, sent_after(channel.carrier(0), restart_symbol), o);
     std::printf("  carrier 0 after the last restart: %d frames checked, %ld bit errors in %ld bits\n",
                 r.frames_checked, r.bit_errors, r.bits);
     for (const std::string &p : trace.problems) bench.error(p);
@@ -537,7 +562,8 @@ Register stall_credits("top_multi_output_stall", [] {
     o.esn0_db = carrier_esn0(params, k);
     o.allow_truncation = true;
     o.min_frames = 1;
-    board.check_carrier(k, sent, o);
+    o.required = sent.size();
+    board.check_carrier(k, sent_after(channel.carrier(k)), o);
 
     // a frame may be open only while its last symbols are still on the way
     const auto &frames = board.frames(k);
@@ -590,8 +616,8 @@ Register stall_credits("top_multi_output_stall", [] {
 // ----------------------------------------------------------------------------
 // Full plan with every header wait at once
 // ----------------------------------------------------------------------------
-// Sixteen carriers from 1 to 50 Msym/s whose rate weights sum to exactly the
-// register file's limit. Frames are placed so that one header of every carrier
+// Sixteen carriers from 1 to 50 Msym/s at 399.9997 MS/s of filtered rate,
+// less than 1 ppm below 400 MS/s. Frames are placed so that one header of every carrier
 // ends on the sample bus in the same clock, the header of the second frame of
 // the 1 Msym/s carrier. Steering is off, so each carrier's stream must equal
 // its stream in a run where it is the only enabled carrier.
@@ -609,7 +635,7 @@ constexpr double kFullReady = 0.5;         // TREADY high probability
 
 std::vector<PlanLane> full_plan() {
   const double rates[kCarriers] = {50e6,    50e6,    1e6,     30.357e6, 14.167e6, 11.184e6, 6.439e6, 5.183e6,
-                                   4.009e6, 3.864e6, 3.172e6, 1.728e6,  1.598e6,  1.371e6,  1.354e6, 1.068e6};
+                                   4.009e6, 3.864e6, 3.172e6, 1.728e6,  1.598e6,  1.410e6,  1.354e6, 1.020e6};
   const int modulations[kCarriers] = {sir::kQpsk, sir::k8psk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
                                       sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
                                       sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk};
@@ -729,6 +755,15 @@ std::string unpack_run(const ChildResult &child, Streams &streams) {
   return failure;
 }
 
+// Index of the sent frame that the carrier delivered first, -1 for none
+int first_delivered(const Scoreboard &board, int k, sir::CarrierSource &source) {
+  for (const OutFrame &f : board.frames(k))
+    if (f.closed && !f.truncated)
+      for (const FrameRecord &r : source.frames())
+        if (r.header == f.first.header) return r.index;
+  return -1;
+}
+
 void expect_clean_counters(Bench &bench, int carrier) {
   expect_no_overflow(bench, carrier);
   const uint32_t skips = read_counter(bench, carrier, Counter::kSkip);
@@ -763,6 +798,8 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
       std::printf("  carrier %2d: %.3f Msym/s, %d frames checked, %ld bit errors in %ld bits (bound %ld)\n", k,
                   rate / 1e6, r.frames_checked, r.bit_errors, r.bits, r.bound);
       expect_clean_counters(bench, k);
+      const int first = first_delivered(board, k, channel.carrier(k));
+      if (first > 2) bench.error(format("carrier %ld: first frame delivered is frame %ld, frame 2 at the latest", k, first));
     }
 
     // cover: each window runs from the clock in which the aligned header's last
@@ -820,6 +857,17 @@ std::string full_plan_alone(const Aligned &a, const std::vector<CarrierSettings>
   print_carrier_status(bench, k);
   for (int j = 0; j < kCarriers; ++j)
     if (j != k && !own.beats[j].empty()) problems.push_back("beats on disabled carrier " + std::to_string(j));
+
+  // The alone run against the model as well, so that a fault of the carrier's
+  // own loops is told apart from one of sharing. A slow carrier's run can end
+  // before its first frame closes.
+  CheckOptions o;
+  o.esn0_db = carrier_esn0(a.params, k);
+  o.min_frames = 0;
+  o.required = finished(channel.carrier(k), latency_symbols(a.params.carriers[k].symbol_rate)).size();
+  CarrierResult r = board.check_carrier(k, channel.carrier(k).frames(), o);
+  std::printf("  carrier %2d alone: %d frames checked, %ld bit errors in %ld bits (bound %ld), first frame %d\n", k,
+              r.frames_checked, r.bit_errors, r.bits, r.bound, first_delivered(board, k, channel.carrier(k)));
 
   // the comparison must reach past the aligned header
   uint32_t header = 0;
@@ -889,27 +937,29 @@ Register full_plan_test("top_multi_full_plan", [] {
 // ----------------------------------------------------------------------------
 // Full plan and one step more
 // ----------------------------------------------------------------------------
-// The carrier whose ratio step adds the least weight asks for R - 1 at its
-// restart. The sum then passes the limit, so the restart must be refused.
+// The full plan is accepted at 399.9997 MS/s. Of the ratio steps R - 1 that
+// take the weight past the limit, the one that adds the least is asked for at
+// its carrier's restart, which must be refused.
 Register full_plan_refused("top_multi_plan_refused", [] {
   const auto lanes = full_plan();
   const Aligned a = aligned_channel(lanes, 1e-4, 742);
   std::vector<CarrierSettings> all = settings_for(a.params);
   check_plan(all);
 
-  int step_carrier = 0;
+  int step_carrier = -1;
   long weight = 0, least = LONG_MAX;
+  std::vector<long> ups;
   for (int k = 0; k < kCarriers; ++k) {
     const long w = (65536 + all[k].ratio - 1) / all[k].ratio;
-    const long up = (65536 + all[k].ratio - 2) / (all[k].ratio - 1) - w;
+    ups.push_back(all[k].ratio > 2 ? (65536 + all[k].ratio - 2) / (all[k].ratio - 1) - w : 0);
     weight += w;
-    if (up < least) {
-      least = up;
+  }
+  for (int k = 0; k < kCarriers; ++k)
+    if (weight + ups[k] > long(SIR_RF_RATE_LIMIT) && ups[k] < least) {
+      least = ups[k];
       step_carrier = k;
     }
-  }
-  if (weight + least <= long(SIR_RF_RATE_LIMIT))
-    throw TestFailure(format("test setup: weight %ld plus the least step %ld stays within the limit", weight, least));
+  if (step_carrier < 0) throw TestFailure(format("test setup: no ratio step takes weight %ld past the limit", weight));
   std::printf("  plan weight %ld of %ld, carrier %d from R = %d to %d adds %ld\n", weight, long(SIR_RF_RATE_LIMIT),
               step_carrier, all[step_carrier].ratio, all[step_carrier].ratio - 1, least);
 
