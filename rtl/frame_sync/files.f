@@ -1,6 +1,8 @@
 rtl/frame_sync/sir_cordic.v
 rtl/frame_sync/sir_fs_corr.v
 rtl/frame_sync/sir_fs_mac.v
+rtl/frame_sync/sir_fs_norm.v
+rtl/frame_sync/sir_fs_slot.v
 rtl/frame_sync/sir_fs_jobs.v
 rtl/frame_sync/sir_fs_seq.v
 rtl/frame_sync/sir_fs_derot.v

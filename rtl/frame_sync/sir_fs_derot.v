@@ -5,21 +5,23 @@
 module sir_fs_derot (
     clk,
     rst_n,
-    state_q,
-    job_car_q,
-    job_base_q,
-    n_q,
-    ramp_cur,
-    pass_q,
-    hbits_q,
-    norm_acc_re,
-    norm_acc_im,
-    norm_sum_re,
-    norm_sum_im,
+    iss_valid_q,
+    iss_slot_q,
+    slot_base,
+    slot_n,
+    slot_ramp,
+    slot_pass,
+    slot_hbits,
+    vec_valid,
+    vec_slot,
+    vec_sel,
+    vec_x,
+    vec_y,
     st_rd_en,
     st_rd_addr,
     st_rd_data,
     p1_valid,
+    p1_slot,
     p1_sat,
     cd_out_valid,
     cd_out_x,
@@ -30,6 +32,8 @@ module sir_fs_derot (
 
   `include "sir_defs.vh"
 
+  localparam integer NC = SIR_NCAR;
+  localparam integer CW = SIR_CAR_W;
   localparam integer SLOT_W = 7;
   localparam integer ST_W = 2 * SIR_SMP_W + 1;
   localparam integer ST_ADDR_W = SIR_CAR_W + SLOT_W;
@@ -40,33 +44,30 @@ module sir_fs_derot (
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer CD_W = 24;  // CORDIC data
   localparam integer ANG_W = 18;  // CORDIC angle, 2^-18 cycle
-  localparam integer CTAG_W = 8;
+  localparam integer CTAG_W = 12;  // vector, slot, symbol or vector select
 
   // passes
   localparam [1:0] PASS_SLICE = 2'd1;
 
-  // sequencer states
-  localparam [4:0] S_RUN = 5'd4;
-  localparam [4:0] S_VEC_ACC = 5'd7;
-  localparam [4:0] S_VEC_SUM = 5'd8;
-
   input wire clk;
   input wire rst_n;
-  input wire [4:0] state_q;
-  input wire [SIR_CAR_W-1:0] job_car_q;
-  input wire [SLOT_W-1:0] job_base_q;
-  input wire [6:0] n_q;
-  input wire [PH_W-1:0] ramp_cur;
-  input wire [1:0] pass_q;
-  input wire [SIR_HDR_LEN-1:0] hbits_q;
-  input wire [CD_W-1:0] norm_acc_re;
-  input wire [CD_W-1:0] norm_acc_im;
-  input wire [CD_W-1:0] norm_sum_re;
-  input wire [CD_W-1:0] norm_sum_im;
+  input wire iss_valid_q;
+  input wire [CW-1:0] iss_slot_q;
+  input wire [NC*SLOT_W-1:0] slot_base;
+  input wire [NC*7-1:0] slot_n;
+  input wire [NC*PH_W-1:0] slot_ramp;
+  input wire [NC*2-1:0] slot_pass;
+  input wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
+  input wire vec_valid;
+  input wire [CW-1:0] vec_slot;
+  input wire vec_sel;
+  input wire [CD_W-1:0] vec_x;
+  input wire [CD_W-1:0] vec_y;
   output wire st_rd_en;
   output wire [ST_ADDR_W-1:0] st_rd_addr;
   input wire [ST_W-1:0] st_rd_data;
   output reg p1_valid;
+  output reg [CW-1:0] p1_slot;
   output wire p1_sat;
   output wire cd_out_valid;
   output wire [CD_W-1:0] cd_out_x;
@@ -77,9 +78,12 @@ module sir_fs_derot (
   // ==========================================================================
   // Store read and symbol preparation
   // ==========================================================================
-  wire in_run = (state_q == S_RUN);
-  assign st_rd_en   = in_run;
-  assign st_rd_addr = {job_car_q, job_base_q + n_q};
+  wire [      6:0] iss_n = slot_n[iss_slot_q*7+:7];
+  wire [ PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
+  wire [SLOT_W-1:0] iss_base = slot_base[iss_slot_q*SLOT_W+:SLOT_W];
+
+  assign st_rd_en   = iss_valid_q;
+  assign st_rd_addr = {iss_slot_q, iss_base + iss_n};
 
   reg [      6:0] p1_n;
   reg [ANG_W-1:0] p1_angle;
@@ -88,7 +92,7 @@ module sir_fs_derot (
     if (!rst_n) begin
       p1_valid <= 1'b0;
     end else begin
-      p1_valid <= in_run;
+      p1_valid <= iss_valid_q;
     end
   end
 
@@ -96,17 +100,21 @@ module sir_fs_derot (
   wire [PH_W-1:0] ramp_neg = ~ramp_cur + 1'b1;
 
   always @(posedge clk) begin
-    p1_n     <= n_q;
+    p1_n     <= iss_n;
+    p1_slot  <= iss_slot_q;
     p1_angle <= ramp_neg[PH_W-1:PH_W-ANG_W] + {{(ANG_W - 1) {1'b0}}, ramp_neg[PH_W-ANG_W-1]};
   end
 
   wire [SIR_SMP_W-1:0] p1_i = st_rd_data[2*SIR_SMP_W-1:SIR_SMP_W];
   wire [SIR_SMP_W-1:0] p1_q = st_rd_data[SIR_SMP_W-1:0];
   assign p1_sat = st_rd_data[ST_W-1];
+  wire [1:0] p1_pass = slot_pass[p1_slot*2+:2];
   wire [5:0] p1_h = p1_n[5:0] - 6'd32;
   wire p1_sof = (p1_n < 7'd32);
-  wire p1_bit = p1_sof ? SIR_SOF_WORD[5'd31-p1_n[4:0]] : hbits_q[p1_h];
-  wire p1_neg = (pass_q != PASS_SLICE) && p1_bit;
+  wire [SIR_HDR_LEN-1:0] p1_hbits = slot_hbits[p1_slot*SIR_HDR_LEN+:SIR_HDR_LEN];
+  wire p1_hbit = p1_hbits[p1_h];
+  wire p1_bit = p1_sof ? SIR_SOF_WORD[5'd31-p1_n[4:0]] : p1_hbit;
+  wire p1_neg = (p1_pass != PASS_SLICE) && p1_bit;
 
   // multiply by (-j)^(n mod 2) and by the known symbol sign
   reg [SIR_SMP_W:0] p1_x;
@@ -136,28 +144,22 @@ module sir_fs_derot (
   reg [ ANG_W-1:0] cd_in_angle;
   reg [CTAG_W-1:0] cd_in_tag;
 
-  // tag: {vector, n} or {vector, sum select}
+  // tag: {vector, slot, n} or {vector, slot, sum select}
   always @(*) begin
     cd_in_valid  = 1'b0;
     cd_in_vector = 1'b0;
     cd_in_x      = {{(CD_W - SIR_SMP_W - 5) {p1_x[SIR_SMP_W]}}, p1_x, 4'd0};
     cd_in_y      = {{(CD_W - SIR_SMP_W - 5) {p1_y[SIR_SMP_W]}}, p1_y, 4'd0};
     cd_in_angle  = p1_angle;
-    cd_in_tag    = {1'b0, p1_n};
+    cd_in_tag    = {1'b0, p1_slot, p1_n};
     if (p1_valid) begin
       cd_in_valid = 1'b1;
-    end else if (state_q == S_VEC_ACC) begin
+    end else if (vec_valid) begin
       cd_in_valid  = 1'b1;
       cd_in_vector = 1'b1;
-      cd_in_x      = norm_acc_re;
-      cd_in_y      = norm_acc_im;
-      cd_in_tag    = {1'b1, 7'd0};
-    end else if (state_q == S_VEC_SUM) begin
-      cd_in_valid  = 1'b1;
-      cd_in_vector = 1'b1;
-      cd_in_x      = norm_sum_re;
-      cd_in_y      = norm_sum_im;
-      cd_in_tag    = {1'b1, 7'd1};
+      cd_in_x      = vec_x;
+      cd_in_y      = vec_y;
+      cd_in_tag    = {1'b1, vec_slot, 6'd0, vec_sel};
     end
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_fs_est.v : shared frequency, phase, header and noise engine
+// sir_fs_est.v : pipelined frequency, phase, header and noise engine
 // ============================================================================
 
 module sir_fs_est (
@@ -97,78 +97,116 @@ module sir_fs_est (
   // ==========================================================================
   // Constants
   // ==========================================================================
+  localparam integer CW = SIR_CAR_W;
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer REF_W = 8;  // twice the reference symbol index
   localparam integer CD_W = 24;  // CORDIC data
   localparam integer ANG_W = 18;  // CORDIC angle, 2^-18 cycle
+  localparam integer R_W = 18;  // rotated symbol
   localparam integer ACC_W = 44;
-  localparam integer CTAG_W = 8;
+  localparam integer SUM_W = 24;
+  localparam integer CTAG_W = 12;
+  localparam integer FIN_W = 5;
 
   // ==========================================================================
   // Engine nets
   // ==========================================================================
-  // job selection and the job carrier's stored results
-  wire start_job;
-  wire [1:0] pick_job;
-  wire [SIR_CAR_W-1:0] pick_car;
-  wire [CNT_W-1:0] car_base;
-  wire car_est_ok;
-  wire car_refine;
-  wire car_search;
-  wire [SIR_FREQ_W-1:0] car_cr_freq;
-  wire [SIR_HDR_LEN-1:0] car_code;
-  wire [SIR_FREQ_W-1:0] car_freq;
-  wire [PH_W-1:0] car_phase;
-  wire [REF_W-1:0] car_ref;
+  // grants
+  wire iss_valid_q;
+  wire [CW-1:0] iss_slot_q;
+  wire ramp_gnt_q;
+  wire [CW-1:0] ramp_slot_q;
+  wire tail_gnt_q;
+  wire [CW-1:0] tail_slot_q;
+  wire fin_gnt_q;
+  wire [CW-1:0] fin_slot_q;
 
-  // job registers
-  wire [4:0] state_q;
-  wire [1:0] job_q;
-  wire [1:0] step_q;
-  wire [SIR_CAR_W-1:0] job_car_q;
-  wire job_live;
-  wire [SIR_CAR_W-1:0] rr_q;
-  wire [SLOT_W-1:0] job_base_q;
-  wire job_search_q;
-  wire [SIR_FREQ_W-1:0] job_freq_q;
-  wire [PH_W-1:0] job_phase_q;
-  wire [REF_W-1:0] job_ref_q;
-  wire [1:0] pass_q;
-  wire [6:0] n_first_q;
-  wire [2:0] bshift_q;
-  wire [6:0] n_q;
-  wire [PH_W-1:0] ramp_cur;
-  wire [SIR_PHASE_W-1:0] theta_68;
+  // slot registers
+  wire [NC-1:0] slot_clear;
+  wire [NC-1:0] slot_busy;
+  wire [NC-1:0] slot_live;
+  wire [NC*FIN_W-1:0] slot_kind;
+  wire [NC*SIR_GEN_W-1:0] slot_gen;
+  wire [NC*2-1:0] slot_job;
+  wire [NC*2-1:0] slot_step;
+  wire [NC*2-1:0] slot_pass;
+  wire [NC*7-1:0] slot_n;
+  wire [NC*7-1:0] slot_first;
+  wire [NC*7-1:0] slot_last;
+  wire [NC*3-1:0] slot_bshift;
+  wire [NC*SLOT_W-1:0] slot_base;
+  wire [NC-1:0] slot_search;
+  wire [NC*SIR_FREQ_W-1:0] slot_freq;
+  wire [NC*PH_W-1:0] slot_phase;
+  wire [NC*REF_W-1:0] slot_ref;
+  wire [NC*PH_W-1:0] slot_ramp;
+  wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
 
-  // derotated symbols
+  // symbol path
   wire p1_valid;
+  wire [CW-1:0] p1_slot;
   wire p1_sat;
   wire cd_out_valid;
   wire [CD_W-1:0] cd_out_x;
   wire [CD_W-1:0] cd_out_y;
   wire [ANG_W-1:0] cd_out_angle;
   wire [CTAG_W-1:0] cd_out_tag;
+  wire slice_we;
+  wire [CW-1:0] slice_slot;
+  wire [5:0] slice_index;
+  wire slice_bit;
+  wire mul_valid;
+  wire [CW-1:0] mul_slot;
+  wire [R_W-1:0] mul_a_re;
+  wire [R_W-1:0] mul_a_im;
+  wire [R_W-1:0] mul_b_re;
+  wire [R_W-1:0] mul_b_im;
 
-  // pass results
-  wire cd_vec;
-  wire [SIR_HDR_LEN-1:0] hbits_q;
-  wire sat_q;
-  wire [ACC_W-1:0] acc_re;
-  wire [CD_W-1:0] norm_acc_re;
-  wire [CD_W-1:0] norm_acc_im;
-  wire [CD_W-1:0] norm_sum_re;
-  wire [CD_W-1:0] norm_sum_im;
-  wire norm_done;
-  wire [ANG_W-1:0] ang_sum_q;
-  wire [SIR_FREQ_W-1:0] freq_step;
+  // pass ends
+  wire ramp_ack;
+  wire [CW-1:0] ramp_ack_slot;
+  wire [PH_W-1:0] ramp_value;
+  wire [ACC_W-1:0] tail_re;
+  wire [ACC_W-1:0] tail_im;
+  wire [SUM_W-1:0] sum_re;
+  wire [SUM_W-1:0] sum_im;
+  wire tail_busy;
+  wire vec_valid;
+  wire [CW-1:0] vec_slot;
+  wire vec_sel;
+  wire [CD_W-1:0] vec_x;
+  wire [CD_W-1:0] vec_y;
+  wire vec_done;
+  wire [CW-1:0] vec_done_slot;
+  wire [ANG_W-1:0] ang_acc_q;
+  wire [ANG_W-1:0] ang_sum;
+  wire upd_valid;
+  wire [CW-1:0] upd_slot;
+  wire [SIR_FREQ_W-1:0] upd_freq;
+  wire [PH_W-1:0] upd_phase;
+  wire [REF_W-1:0] upd_ref;
+
+  // commit
+  wire [ACC_W-1:0] fin_re;
   wire [42:0] nv_prod_q;
+  wire cm_valid;
+  wire [CW-1:0] cm_car;
+  wire [SIR_FREQ_W-1:0] cm_freq;
+  wire [ACC_W-1:0] cm_acc_re;
+  wire park_valid;
+  wire [CW-1:0] park_car;
+  wire ld_valid;
+  wire [CW-1:0] ld_car;
+  wire [SIR_PHASE_W-1:0] ld_phase;
+  wire [SIR_FREQ_W-1:0] ld_freq;
 
   // ==========================================================================
-  // Job selection and per-carrier results
+  // Job slots and grants
   // ==========================================================================
   sir_fs_jobs u_jobs (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .det_valid       (det_valid),
@@ -182,34 +220,146 @@ module sir_fs_est (
       .nv_req_valid    (nv_req_valid),
       .nv_req_car      (nv_req_car),
       .nv_req_code     (nv_req_code),
-      .state_q         (state_q),
-      .job_q           (job_q),
-      .step_q          (step_q),
-      .job_car_q       (job_car_q),
-      .job_live        (job_live),
-      .job_freq_q      (job_freq_q),
-      .job_phase_q     (job_phase_q),
-      .job_ref_q       (job_ref_q),
-      .theta_68        (theta_68),
-      .rr_q            (rr_q),
-      .start_job       (start_job),
-      .pick_job        (pick_job),
-      .pick_car        (pick_car),
-      .car_base        (car_base),
-      .car_est_ok      (car_est_ok),
-      .car_refine      (car_refine),
-      .car_search      (car_search),
-      .car_cr_freq     (car_cr_freq),
-      .car_code        (car_code),
-      .car_freq        (car_freq),
-      .car_phase       (car_phase),
-      .car_ref         (car_ref),
+      .sym_count       (sym_count),
+      .tail_busy       (tail_busy),
+      .ramp_ack        (ramp_ack),
+      .ramp_ack_slot   (ramp_ack_slot),
+      .ramp_value      (ramp_value),
+      .upd_valid       (upd_valid),
+      .upd_slot        (upd_slot),
+      .upd_freq        (upd_freq),
+      .upd_phase       (upd_phase),
+      .upd_ref         (upd_ref),
+      .p1_sat_valid    (p1_valid && p1_sat),
+      .p1_slot         (p1_slot),
+      .slice_we        (slice_we),
+      .slice_slot      (slice_slot),
+      .slice_index     (slice_index),
+      .slice_bit       (slice_bit),
+      .ld_valid        (ld_valid),
+      .ld_car          (ld_car),
+      .ld_phase        (ld_phase),
+      .ld_freq         (ld_freq),
+      .iss_valid_q     (iss_valid_q),
+      .iss_slot_q      (iss_slot_q),
+      .ramp_gnt_q      (ramp_gnt_q),
+      .ramp_slot_q     (ramp_slot_q),
+      .tail_gnt_q      (tail_gnt_q),
+      .tail_slot_q     (tail_slot_q),
+      .fin_gnt_q       (fin_gnt_q),
+      .fin_slot_q      (fin_slot_q),
+      .slot_clear      (slot_clear),
+      .slot_busy       (slot_busy),
+      .slot_live       (slot_live),
+      .slot_kind       (slot_kind),
+      .slot_gen        (slot_gen),
+      .slot_job        (slot_job),
+      .slot_step       (slot_step),
+      .slot_pass       (slot_pass),
+      .slot_n          (slot_n),
+      .slot_first      (slot_first),
+      .slot_last       (slot_last),
+      .slot_bshift     (slot_bshift),
+      .slot_base       (slot_base),
+      .slot_search     (slot_search),
+      .slot_freq       (slot_freq),
+      .slot_phase      (slot_phase),
+      .slot_ref        (slot_ref),
+      .slot_ramp       (slot_ramp),
+      .slot_hbits      (slot_hbits),
       .load_phase      (load_phase),
       .load_freq       (load_freq)
   );
 
   // ==========================================================================
-  // Sequencer
+  // Store read and derotation
+  // ==========================================================================
+  sir_fs_derot u_derot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .iss_valid_q (iss_valid_q),
+      .iss_slot_q  (iss_slot_q),
+      .slot_base   (slot_base),
+      .slot_n      (slot_n),
+      .slot_ramp   (slot_ramp),
+      .slot_pass   (slot_pass),
+      .slot_hbits  (slot_hbits),
+      .vec_valid   (vec_valid),
+      .vec_slot    (vec_slot),
+      .vec_sel     (vec_sel),
+      .vec_x       (vec_x),
+      .vec_y       (vec_y),
+      .st_rd_en    (st_rd_en),
+      .st_rd_addr  (st_rd_addr),
+      .st_rd_data  (st_rd_data),
+      .p1_valid    (p1_valid),
+      .p1_slot     (p1_slot),
+      .p1_sat      (p1_sat),
+      .cd_out_valid(cd_out_valid),
+      .cd_out_x    (cd_out_x),
+      .cd_out_y    (cd_out_y),
+      .cd_out_angle(cd_out_angle),
+      .cd_out_tag  (cd_out_tag)
+  );
+
+  // ==========================================================================
+  // Block means, lag products and slicer
+  // ==========================================================================
+  sir_fs_lag u_lag (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_clear   (slot_clear),
+      .slot_pass    (slot_pass),
+      .slot_first   (slot_first),
+      .slot_bshift  (slot_bshift),
+      .cd_out_valid (cd_out_valid),
+      .cd_out_x     (cd_out_x),
+      .cd_out_y     (cd_out_y),
+      .cd_out_angle (cd_out_angle),
+      .cd_out_tag   (cd_out_tag),
+      .slice_we     (slice_we),
+      .slice_slot   (slice_slot),
+      .slice_index  (slice_index),
+      .slice_bit    (slice_bit),
+      .mul_valid    (mul_valid),
+      .mul_slot     (mul_slot),
+      .mul_a_re     (mul_a_re),
+      .mul_a_im     (mul_a_im),
+      .mul_b_re     (mul_b_re),
+      .mul_b_im     (mul_b_im),
+      .sum_slot     (tail_slot_q),
+      .sum_re       (sum_re),
+      .sum_im       (sum_im),
+      .vec_done     (vec_done),
+      .vec_done_slot(vec_done_slot),
+      .ang_acc_q    (ang_acc_q),
+      .ang_sum      (ang_sum)
+  );
+
+  sir_fs_mac #(
+      .NC   (NC),
+      .CW   (CW),
+      .R_W  (R_W),
+      .ACC_W(ACC_W)
+  ) u_mac (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (slot_clear),
+      .mul_valid(mul_valid),
+      .mul_slot (mul_slot),
+      .a_re     (mul_a_re),
+      .a_im     (mul_a_im),
+      .b_re     (mul_b_re),
+      .b_im     (mul_b_im),
+      .tail_slot(tail_slot_q),
+      .tail_re  (tail_re),
+      .tail_im  (tail_im),
+      .fin_slot (fin_slot_q),
+      .fin_re   (fin_re)
+  );
+
+  // ==========================================================================
+  // Pass ends, estimate update and commit
   // ==========================================================================
   sir_fs_seq u_seq (
       .clk             (clk),
@@ -217,43 +367,57 @@ module sir_fs_est (
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
-      .sym_count       (sym_count),
-      .start_job       (start_job),
-      .pick_job        (pick_job),
-      .pick_car        (pick_car),
-      .car_base        (car_base),
-      .car_est_ok      (car_est_ok),
-      .car_refine      (car_refine),
-      .car_search      (car_search),
-      .car_cr_freq     (car_cr_freq),
-      .car_freq        (car_freq),
-      .car_phase       (car_phase),
-      .car_ref         (car_ref),
-      .sat_q           (sat_q),
-      .norm_done       (norm_done),
-      .cd_vec          (cd_vec),
-      .cd_out_tag      (cd_out_tag),
-      .freq_step       (freq_step),
-      .ang_sum_q       (ang_sum_q),
-      .hbits_q         (hbits_q),
+      .slot_live       (slot_live),
+      .slot_kind       (slot_kind),
+      .slot_gen        (slot_gen),
+      .slot_first      (slot_first),
+      .slot_last       (slot_last),
+      .slot_bshift     (slot_bshift),
+      .slot_search     (slot_search),
+      .slot_freq       (slot_freq),
+      .slot_phase      (slot_phase),
+      .slot_ref        (slot_ref),
+      .slot_hbits      (slot_hbits),
+      .ramp_gnt_q      (ramp_gnt_q),
+      .ramp_slot_q     (ramp_slot_q),
+      .ramp_ack        (ramp_ack),
+      .ramp_ack_slot   (ramp_ack_slot),
+      .ramp_value      (ramp_value),
+      .tail_gnt_q      (tail_gnt_q),
+      .tail_slot_q     (tail_slot_q),
+      .tail_re         (tail_re),
+      .tail_im         (tail_im),
+      .sum_re          (sum_re),
+      .sum_im          (sum_im),
+      .tail_busy       (tail_busy),
+      .vec_valid       (vec_valid),
+      .vec_slot        (vec_slot),
+      .vec_sel         (vec_sel),
+      .vec_x           (vec_x),
+      .vec_y           (vec_y),
+      .vec_done        (vec_done),
+      .vec_done_slot   (vec_done_slot),
+      .ang_acc_q       (ang_acc_q),
+      .ang_sum         (ang_sum),
+      .upd_valid       (upd_valid),
+      .upd_slot        (upd_slot),
+      .upd_freq        (upd_freq),
+      .upd_phase       (upd_phase),
+      .upd_ref         (upd_ref),
+      .fin_gnt_q       (fin_gnt_q),
+      .fin_slot_q      (fin_slot_q),
+      .fin_re          (fin_re),
       .nv_prod_q       (nv_prod_q),
-      .state_q         (state_q),
-      .job_q           (job_q),
-      .step_q          (step_q),
-      .job_car_q       (job_car_q),
-      .job_live        (job_live),
-      .rr_q            (rr_q),
-      .job_base_q      (job_base_q),
-      .job_search_q    (job_search_q),
-      .job_freq_q      (job_freq_q),
-      .job_phase_q     (job_phase_q),
-      .job_ref_q       (job_ref_q),
-      .pass_q          (pass_q),
-      .n_first_q       (n_first_q),
-      .bshift_q        (bshift_q),
-      .n_q             (n_q),
-      .ramp_cur        (ramp_cur),
-      .theta_68        (theta_68),
+      .cm_valid        (cm_valid),
+      .cm_car          (cm_car),
+      .cm_freq         (cm_freq),
+      .cm_acc_re       (cm_acc_re),
+      .park_valid      (park_valid),
+      .park_car        (park_car),
+      .ld_valid        (ld_valid),
+      .ld_car          (ld_car),
+      .ld_phase        (ld_phase),
+      .ld_freq         (ld_freq),
       .hd_in_valid     (hd_in_valid),
       .hd_in_car       (hd_in_car),
       .hd_in_gen       (hd_in_gen),
@@ -266,67 +430,6 @@ module sir_fs_est (
       .nv_value        (nv_value),
       .skip_valid      (skip_valid),
       .skip_car        (skip_car)
-  );
-
-  // ==========================================================================
-  // Store read and derotation
-  // ==========================================================================
-  sir_fs_derot u_derot (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .state_q     (state_q),
-      .job_car_q   (job_car_q),
-      .job_base_q  (job_base_q),
-      .n_q         (n_q),
-      .ramp_cur    (ramp_cur),
-      .pass_q      (pass_q),
-      .hbits_q     (hbits_q),
-      .norm_acc_re (norm_acc_re),
-      .norm_acc_im (norm_acc_im),
-      .norm_sum_re (norm_sum_re),
-      .norm_sum_im (norm_sum_im),
-      .st_rd_en    (st_rd_en),
-      .st_rd_addr  (st_rd_addr),
-      .st_rd_data  (st_rd_data),
-      .p1_valid    (p1_valid),
-      .p1_sat      (p1_sat),
-      .cd_out_valid(cd_out_valid),
-      .cd_out_x    (cd_out_x),
-      .cd_out_y    (cd_out_y),
-      .cd_out_angle(cd_out_angle),
-      .cd_out_tag  (cd_out_tag)
-  );
-
-  // ==========================================================================
-  // Lag products and slicer
-  // ==========================================================================
-  sir_fs_lag u_lag (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .state_q     (state_q),
-      .job_q       (job_q),
-      .pass_q      (pass_q),
-      .n_first_q   (n_first_q),
-      .bshift_q    (bshift_q),
-      .car_code    (car_code),
-      .p1_valid    (p1_valid),
-      .p1_sat      (p1_sat),
-      .cd_out_valid(cd_out_valid),
-      .cd_out_x    (cd_out_x),
-      .cd_out_y    (cd_out_y),
-      .cd_out_angle(cd_out_angle),
-      .cd_out_tag  (cd_out_tag),
-      .cd_vec      (cd_vec),
-      .hbits_q     (hbits_q),
-      .sat_q       (sat_q),
-      .acc_re      (acc_re),
-      .norm_acc_re (norm_acc_re),
-      .norm_acc_im (norm_acc_im),
-      .norm_sum_re (norm_sum_re),
-      .norm_sum_im (norm_sum_im),
-      .norm_done   (norm_done),
-      .ang_sum_q   (ang_sum_q),
-      .freq_step   (freq_step)
   );
 
   // ==========================================================================
@@ -344,17 +447,18 @@ module sir_fs_est (
       .det_car         (det_car),
       .nv_req_valid    (nv_req_valid),
       .nv_req_car      (nv_req_car),
-      .state_q         (state_q),
-      .job_car_q       (job_car_q),
-      .job_live        (job_live),
-      .job_search_q    (job_search_q),
-      .job_freq_q      (job_freq_q),
-      .acc_re          (acc_re),
+      .cm_car          (cm_car),
+      .cm_freq         (cm_freq),
+      .cm_acc_re       (cm_acc_re),
+      .park_valid      (park_valid),
+      .park_car        (park_car),
       .nv_prod_q       (nv_prod_q),
       .ret_valid       (ret_valid),
       .ret_car         (ret_car),
       .ret_gen         (ret_gen),
       .ret_delta       (ret_delta)
   );
+
+  wire unused_bits = &{1'b0, cm_valid, slot_busy, slot_job, slot_step};
 
 endmodule

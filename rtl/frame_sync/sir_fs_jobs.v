@@ -1,10 +1,11 @@
 // ============================================================================
-// sir_fs_jobs.v : estimator job requests and per-carrier results
+// sir_fs_jobs.v : estimator job slots, rate classes and grants
 // ============================================================================
 
 module sir_fs_jobs (
     clk,
     rst_n,
+    rf_gen,
     rf_restart_valid,
     rf_restart_car,
     det_valid,
@@ -18,28 +19,53 @@ module sir_fs_jobs (
     nv_req_valid,
     nv_req_car,
     nv_req_code,
-    state_q,
-    job_q,
-    step_q,
-    job_car_q,
-    job_live,
-    job_freq_q,
-    job_phase_q,
-    job_ref_q,
-    theta_68,
-    rr_q,
-    start_job,
-    pick_job,
-    pick_car,
-    car_base,
-    car_est_ok,
-    car_refine,
-    car_search,
-    car_cr_freq,
-    car_code,
-    car_freq,
-    car_phase,
-    car_ref,
+    sym_count,
+    tail_busy,
+    ramp_ack,
+    ramp_ack_slot,
+    ramp_value,
+    upd_valid,
+    upd_slot,
+    upd_freq,
+    upd_phase,
+    upd_ref,
+    p1_sat_valid,
+    p1_slot,
+    slice_we,
+    slice_slot,
+    slice_index,
+    slice_bit,
+    ld_valid,
+    ld_car,
+    ld_phase,
+    ld_freq,
+    iss_valid_q,
+    iss_slot_q,
+    ramp_gnt_q,
+    ramp_slot_q,
+    tail_gnt_q,
+    tail_slot_q,
+    fin_gnt_q,
+    fin_slot_q,
+    slot_clear,
+    slot_busy,
+    slot_live,
+    slot_kind,
+    slot_gen,
+    slot_job,
+    slot_step,
+    slot_pass,
+    slot_n,
+    slot_first,
+    slot_last,
+    slot_bshift,
+    slot_base,
+    slot_search,
+    slot_freq,
+    slot_phase,
+    slot_ref,
+    slot_ramp,
+    slot_hbits,
     load_phase,
     load_freq
 );
@@ -47,199 +73,292 @@ module sir_fs_jobs (
   `include "sir_defs.vh"
 
   localparam integer NC = SIR_NCAR;
+  localparam integer CW = SIR_CAR_W;
   localparam integer CNT_W = 16;
+  localparam integer SLOT_W = 7;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer REF_W = 8;  // twice the reference symbol index
-
-  // jobs
-  localparam [1:0] JOB_EST = 2'd0;
-  localparam [1:0] JOB_HDR = 2'd1;
+  localparam integer FIN_W = 5;
+  localparam integer RK_W = 4;  // rate class, half an octave per step
+  localparam integer KEY_W = RK_W + 1;  // rate class, then every job ahead of noise
+  localparam integer NKEY = 1 << KEY_W;
+  localparam integer WIN_W = 12;  // rate window, 4096 clocks
+  localparam integer RATE_W = 10;
   localparam [1:0] JOB_NV = 2'd2;
-
-  // sequencer states
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_FIN4 = 5'd16;
-  localparam [4:0] S_DONE = 5'd19;
 
   input wire clk;
   input wire rst_n;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
-  input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire [CW-1:0] rf_restart_car;
   input wire det_valid;
-  input wire [SIR_CAR_W-1:0] det_car;
+  input wire [CW-1:0] det_car;
   input wire [CNT_W-1:0] det_base;
   input wire det_refine;
   input wire det_search;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire hend_valid;
-  input wire [SIR_CAR_W-1:0] hend_car;
+  input wire [CW-1:0] hend_car;
   input wire nv_req_valid;
-  input wire [SIR_CAR_W-1:0] nv_req_car;
+  input wire [CW-1:0] nv_req_car;
   input wire [SIR_HDR_LEN-1:0] nv_req_code;
-  input wire [4:0] state_q;
-  input wire [1:0] job_q;
-  input wire [1:0] step_q;
-  input wire [SIR_CAR_W-1:0] job_car_q;
-  input wire job_live;
-  input wire [SIR_FREQ_W-1:0] job_freq_q;
-  input wire [PH_W-1:0] job_phase_q;
-  input wire [REF_W-1:0] job_ref_q;
-  input wire [SIR_PHASE_W-1:0] theta_68;
-  input wire [SIR_CAR_W-1:0] rr_q;
-  output wire start_job;
-  output wire [1:0] pick_job;
-  output wire [SIR_CAR_W-1:0] pick_car;
-  output wire [CNT_W-1:0] car_base;
-  output wire car_est_ok;
-  output wire car_refine;
-  output wire car_search;
-  output wire [SIR_FREQ_W-1:0] car_cr_freq;
-  output wire [SIR_HDR_LEN-1:0] car_code;
-  output wire [SIR_FREQ_W-1:0] car_freq;
-  output wire [PH_W-1:0] car_phase;
-  output wire [REF_W-1:0] car_ref;
+  input wire [NC*CNT_W-1:0] sym_count;
+  input wire tail_busy;
+  input wire ramp_ack;
+  input wire [CW-1:0] ramp_ack_slot;
+  input wire [PH_W-1:0] ramp_value;
+  input wire upd_valid;
+  input wire [CW-1:0] upd_slot;
+  input wire [SIR_FREQ_W-1:0] upd_freq;
+  input wire [PH_W-1:0] upd_phase;
+  input wire [REF_W-1:0] upd_ref;
+  input wire p1_sat_valid;
+  input wire [CW-1:0] p1_slot;
+  input wire slice_we;
+  input wire [CW-1:0] slice_slot;
+  input wire [5:0] slice_index;
+  input wire slice_bit;
+  input wire ld_valid;
+  input wire [CW-1:0] ld_car;
+  input wire [SIR_PHASE_W-1:0] ld_phase;
+  input wire [SIR_FREQ_W-1:0] ld_freq;
+  output reg iss_valid_q;
+  output reg [CW-1:0] iss_slot_q;
+  output reg ramp_gnt_q;
+  output reg [CW-1:0] ramp_slot_q;
+  output reg tail_gnt_q;
+  output reg [CW-1:0] tail_slot_q;
+  output reg fin_gnt_q;
+  output reg [CW-1:0] fin_slot_q;
+  output wire [NC-1:0] slot_clear;
+  output wire [NC-1:0] slot_busy;
+  output wire [NC-1:0] slot_live;
+  output wire [NC*FIN_W-1:0] slot_kind;
+  output wire [NC*SIR_GEN_W-1:0] slot_gen;
+  output wire [NC*2-1:0] slot_job;
+  output wire [NC*2-1:0] slot_step;
+  output wire [NC*2-1:0] slot_pass;
+  output wire [NC*7-1:0] slot_n;
+  output wire [NC*7-1:0] slot_first;
+  output wire [NC*7-1:0] slot_last;
+  output wire [NC*3-1:0] slot_bshift;
+  output wire [NC*SLOT_W-1:0] slot_base;
+  output wire [NC-1:0] slot_search;
+  output wire [NC*SIR_FREQ_W-1:0] slot_freq;
+  output wire [NC*PH_W-1:0] slot_phase;
+  output wire [NC*REF_W-1:0] slot_ref;
+  output wire [NC*PH_W-1:0] slot_ramp;
+  output wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
   output wire [NC*SIR_PHASE_W-1:0] load_phase;
   output wire [NC*SIR_FREQ_W-1:0] load_freq;
 
-  // lowest set bit at or after the pointer, wrapping
-  function automatic [SIR_CAR_W:0] pick(input [NC-1:0] req, input [SIR_CAR_W-1:0] ptr);
+  // ==========================================================================
+  // Rate classes
+  // ==========================================================================
+  // Symbols per 4096 clocks, counted from the symbol counters, give each
+  // carrier a class of half an octave. Every grant goes to the fastest
+  // requesting carrier, because its header-wait bound is the shortest.
+  reg [WIN_W-1:0] win_q;
+  reg [CNT_W-1:0] snap_r[0:NC-1];
+  reg [RK_W-1:0] key_r[0:NC-1];
+
+  // two classes per octave, from 4 symbols per window up
+  function automatic [RK_W-1:0] rate_key(input [CNT_W-1:0] delta);
     integer i;
-    reg [SIR_CAR_W-1:0] idx;
+    reg [RATE_W-1:0] rate;
+    reg [RK_W-1:0] key;
     begin
-      pick = {1'b0, {SIR_CAR_W{1'b0}}};
-      for (i = NC - 1; i >= 0; i = i - 1) begin
-        idx = ptr + i[SIR_CAR_W-1:0];
-        if (req[idx]) begin
-          pick = {1'b1, idx};
+      rate = (delta[CNT_W-1:RATE_W] != 0) ? {RATE_W{1'b1}} : delta[RATE_W-1:0];
+      key  = {RK_W{1'b0}};
+      for (i = 2; i < RATE_W; i = i + 1) begin
+        if (rate[i]) begin
+          key = {i[RK_W-2:0] - 3'd2, rate[i-1]};
         end
       end
+      rate_key = key;
     end
   endfunction
 
-  // ==========================================================================
-  // Per-carrier requests and results
-  // ==========================================================================
-  reg [NC-1:0] est_pend_r;
-  reg [NC-1:0] hdr_pend_r;
-  reg [NC-1:0] nv_pend_r;
-  reg [NC-1:0] est_ok_r;
-  reg [NC-1:0] refine_r;
-  reg [NC-1:0] search_r;
-  reg [CNT_W-1:0] base_r[0:NC-1];
-  reg [SIR_FREQ_W-1:0] cr_freq_r[0:NC-1];
-  reg [SIR_HDR_LEN-1:0] code_r[0:NC-1];
-  reg [SIR_FREQ_W-1:0] freq_r[0:NC-1];
-  reg [PH_W-1:0] phase_r[0:NC-1];
-  reg [REF_W-1:0] ref_r[0:NC-1];
-  reg [SIR_PHASE_W-1:0] load_phase_r[0:NC-1];
-  reg [SIR_FREQ_W-1:0] load_freq_r[0:NC-1];
-
-  // ==========================================================================
-  // Job selection
-  // ==========================================================================
-  wire [SIR_CAR_W:0] pick_nv = pick(nv_pend_r, rr_q);
-  wire [SIR_CAR_W:0] pick_est = pick(est_pend_r, rr_q);
-  wire [SIR_CAR_W:0] pick_hdr = pick(hdr_pend_r & ~est_pend_r, rr_q);
-  wire pick_any = pick_nv[SIR_CAR_W] || pick_est[SIR_CAR_W] || pick_hdr[SIR_CAR_W];
-  assign pick_job = pick_nv[SIR_CAR_W] ? JOB_NV : (pick_est[SIR_CAR_W] ? JOB_EST : JOB_HDR);
-  assign pick_car = pick_nv[SIR_CAR_W] ? pick_nv[SIR_CAR_W-1:0] :
-       (pick_est[SIR_CAR_W] ? pick_est[SIR_CAR_W-1:0] : pick_hdr[SIR_CAR_W-1:0]);
-  assign start_job = (state_q == S_IDLE) && pick_any;
-
-  // ==========================================================================
-  // Job carrier lookup
-  // ==========================================================================
-  assign car_base = base_r[job_car_q];
-  assign car_est_ok = est_ok_r[job_car_q];
-  assign car_refine = refine_r[job_car_q];
-  assign car_search = search_r[job_car_q];
-  assign car_cr_freq = cr_freq_r[job_car_q];
-  assign car_code = code_r[job_car_q];
-  assign car_freq = freq_r[job_car_q];
-  assign car_phase = phase_r[job_car_q];
-  assign car_ref = ref_r[job_car_q];
-
-  // ==========================================================================
-  // Per-carrier registers
-  // ==========================================================================
-  wire job_end = (state_q == S_DONE);
-  wire est_end = job_end && (job_q == JOB_EST) && job_live;
-  wire hdr_end = (state_q == S_FIN4) && job_live;
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      est_pend_r <= {NC{1'b0}};
-      hdr_pend_r <= {NC{1'b0}};
-      nv_pend_r  <= {NC{1'b0}};
-      est_ok_r   <= {NC{1'b0}};
-      refine_r   <= {NC{1'b0}};
-      search_r   <= {NC{1'b0}};
+      win_q <= {WIN_W{1'b0}};
       for (c = 0; c < NC; c = c + 1) begin
-        base_r[c]       <= {CNT_W{1'b0}};
-        cr_freq_r[c]    <= {SIR_FREQ_W{1'b0}};
-        code_r[c]       <= {SIR_HDR_LEN{1'b0}};
-        freq_r[c]       <= {SIR_FREQ_W{1'b0}};
-        phase_r[c]      <= {PH_W{1'b0}};
-        ref_r[c]        <= {REF_W{1'b0}};
-        load_phase_r[c] <= {SIR_PHASE_W{1'b0}};
-        load_freq_r[c]  <= {SIR_FREQ_W{1'b0}};
+        snap_r[c] <= {CNT_W{1'b0}};
+        key_r[c]  <= {RK_W{1'b0}};
       end
     end else begin
-      for (c = 0; c < NC; c = c + 1) begin
-        if (rf_restart_valid && (rf_restart_car == c[SIR_CAR_W-1:0])) begin
-          est_pend_r[c] <= 1'b0;
-          hdr_pend_r[c] <= 1'b0;
-          nv_pend_r[c]  <= 1'b0;
-          est_ok_r[c]   <= 1'b0;
-        end else begin
-          // job start consumes the request
-          if (start_job && (pick_car == c[SIR_CAR_W-1:0])) begin
-            case (pick_job)
-              JOB_EST: est_pend_r[c] <= 1'b0;
-              JOB_HDR: hdr_pend_r[c] <= 1'b0;
-              default: nv_pend_r[c] <= 1'b0;
-            endcase
-          end
-          if (det_valid && (det_car == c[SIR_CAR_W-1:0])) begin
-            est_pend_r[c] <= 1'b1;
-            est_ok_r[c]   <= 1'b0;
-            refine_r[c]   <= det_refine;
-            search_r[c]   <= det_search;
-            base_r[c]     <= det_base;
-            cr_freq_r[c]  <= det_cr_freq;
-          end
-          if (hend_valid && (hend_car == c[SIR_CAR_W-1:0])) begin
-            hdr_pend_r[c] <= 1'b1;
-          end
-          if (nv_req_valid && (nv_req_car == c[SIR_CAR_W-1:0])) begin
-            nv_pend_r[c] <= 1'b1;
-            code_r[c]    <= nv_req_code;
-          end
-          if (est_end && (job_car_q == c[SIR_CAR_W-1:0]) &&
-              !(det_valid && (det_car == c[SIR_CAR_W-1:0]))) begin
-            est_ok_r[c] <= (step_q == 2'd2);
-            freq_r[c]   <= job_freq_q;
-            phase_r[c]  <= job_phase_q;
-            ref_r[c]    <= job_ref_q;
-          end
-          if (hdr_end && (job_car_q == c[SIR_CAR_W-1:0])) begin
-            freq_r[c]       <= job_freq_q;
-            phase_r[c]      <= job_phase_q;
-            ref_r[c]        <= job_ref_q;
-            load_phase_r[c] <= theta_68;
-            load_freq_r[c]  <= job_freq_q;
-          end
+      win_q <= win_q + 1'b1;
+      if (win_q == {WIN_W{1'b1}}) begin
+        for (c = 0; c < NC; c = c + 1) begin
+          snap_r[c] <= sym_count[c*CNT_W+:CNT_W];
+          key_r[c]  <= rate_key(sym_count[c*CNT_W+:CNT_W] - snap_r[c]);
         end
       end
     end
   end
 
+  // highest class first, then the lowest carrier
+  function automatic [CW:0] pick(input [NC-1:0] req, input [NC*KEY_W-1:0] keys);
+    integer i;
+    integer j;
+    reg [NKEY-1:0] hit;
+    reg [KEY_W-1:0] top;
+    reg [CW:0] sel;
+    begin
+      hit = {NKEY{1'b0}};
+      for (i = 0; i < NC; i = i + 1) begin
+        for (j = 0; j < NKEY; j = j + 1) begin
+          if (req[i] && (keys[i*KEY_W+:KEY_W] == j[KEY_W-1:0])) begin
+            hit[j] = 1'b1;
+          end
+        end
+      end
+      top = {KEY_W{1'b0}};
+      for (j = 0; j < NKEY; j = j + 1) begin
+        if (hit[j]) begin
+          top = j[KEY_W-1:0];
+        end
+      end
+      sel = {1'b0, {CW{1'b0}}};
+      for (i = NC - 1; i >= 0; i = i - 1) begin
+        if (req[i] && (keys[i*KEY_W+:KEY_W] == top)) begin
+          sel = {1'b1, i[CW-1:0]};
+        end
+      end
+      pick = sel;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Grants
+  // ==========================================================================
+  wire [NC-1:0] iss_req;
+  wire [NC-1:0] ramp_req;
+  wire [NC-1:0] tail_req;
+  wire [NC-1:0] fin_req;
+  wire [NC*KEY_W-1:0] keys;
+
+  // a registered grant masks its slot until the slot has left the request
+  wire [NC-1:0] ramp_mask = ramp_gnt_q ? ({{(NC - 1) {1'b0}}, 1'b1} << ramp_slot_q) : {NC{1'b0}};
+  wire [NC-1:0] fin_mask = fin_gnt_q ? ({{(NC - 1) {1'b0}}, 1'b1} << fin_slot_q) : {NC{1'b0}};
+
+  wire [CW:0] iss_pick = pick(iss_req, keys);
+  wire [CW:0] ramp_pick = pick(ramp_req & ~ramp_mask, keys);
+  wire [CW:0] tail_pick = pick(tail_req, keys);
+  wire [CW:0] fin_pick = pick(fin_req & ~fin_mask, keys);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid_q <= 1'b0;
+      iss_slot_q  <= {CW{1'b0}};
+      ramp_gnt_q  <= 1'b0;
+      ramp_slot_q <= {CW{1'b0}};
+      tail_gnt_q  <= 1'b0;
+      tail_slot_q <= {CW{1'b0}};
+      fin_gnt_q   <= 1'b0;
+      fin_slot_q  <= {CW{1'b0}};
+    end else begin
+      // the two vectoring inputs of a tail take the CORDIC from the issue
+      iss_valid_q <= iss_pick[CW] && !tail_busy;
+      iss_slot_q  <= iss_pick[CW-1:0];
+      ramp_gnt_q  <= ramp_pick[CW];
+      ramp_slot_q <= ramp_pick[CW-1:0];
+      tail_gnt_q  <= tail_pick[CW] && !tail_gnt_q;
+      tail_slot_q <= tail_pick[CW-1:0];
+      fin_gnt_q   <= fin_pick[CW];
+      fin_slot_q  <= fin_pick[CW-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Job slots
+  // ==========================================================================
   genvar k;
+  generate
+    for (k = 0; k < NC; k = k + 1) begin : g_slot
+      wire [CW-1:0] me = k;
+
+      sir_fs_slot u_slot (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .gen        (rf_gen[k*SIR_GEN_W+:SIR_GEN_W]),
+          .restart    (rf_restart_valid && (rf_restart_car == me)),
+          .det        (det_valid && (det_car == me)),
+          .det_base   (det_base),
+          .det_refine (det_refine),
+          .det_search (det_search),
+          .det_cr_freq(det_cr_freq),
+          .hend       (hend_valid && (hend_car == me)),
+          .nvreq      (nv_req_valid && (nv_req_car == me)),
+          .nvreq_code (nv_req_code),
+          .count      (sym_count[k*CNT_W+:CNT_W]),
+          .iss_now    (iss_valid_q && (iss_slot_q == me)),
+          .ramp_gnt   (ramp_gnt_q && (ramp_slot_q == me)),
+          .ramp_ack   (ramp_ack && (ramp_ack_slot == me)),
+          .ramp_value (ramp_value),
+          .tail_gnt   (tail_gnt_q && (tail_slot_q == me)),
+          .upd_ack    (upd_valid && (upd_slot == me)),
+          .upd_freq   (upd_freq),
+          .upd_phase  (upd_phase),
+          .upd_ref    (upd_ref),
+          .p1_sat     (p1_sat_valid && (p1_slot == me)),
+          .slice_we   (slice_we && (slice_slot == me)),
+          .slice_index(slice_index),
+          .slice_bit  (slice_bit),
+          .fin_gnt    (fin_gnt_q && (fin_slot_q == me)),
+          .iss_req    (iss_req[k]),
+          .ramp_req   (ramp_req[k]),
+          .tail_req   (tail_req[k]),
+          .fin_req    (fin_req[k]),
+          .fin_kind   (slot_kind[k*FIN_W+:FIN_W]),
+          .clear      (slot_clear[k]),
+          .busy       (slot_busy[k]),
+          .live       (slot_live[k]),
+          .gen_q      (slot_gen[k*SIR_GEN_W+:SIR_GEN_W]),
+          .job_q      (slot_job[k*2+:2]),
+          .step_q     (slot_step[k*2+:2]),
+          .pass_q     (slot_pass[k*2+:2]),
+          .n_q        (slot_n[k*7+:7]),
+          .n_first_q  (slot_first[k*7+:7]),
+          .n_last_q   (slot_last[k*7+:7]),
+          .bshift_q   (slot_bshift[k*3+:3]),
+          .base_q     (slot_base[k*SLOT_W+:SLOT_W]),
+          .search_q   (slot_search[k]),
+          .freq_q     (slot_freq[k*SIR_FREQ_W+:SIR_FREQ_W]),
+          .phase_q    (slot_phase[k*PH_W+:PH_W]),
+          .ref_q      (slot_ref[k*REF_W+:REF_W]),
+          .ramp_q     (slot_ramp[k*PH_W+:PH_W]),
+          .hbits_q    (slot_hbits[k*SIR_HDR_LEN+:SIR_HDR_LEN])
+      );
+
+      assign keys[k*KEY_W+:KEY_W] = {key_r[k], slot_job[k*2+:2] != JOB_NV};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Load values
+  // ==========================================================================
+  reg [SIR_PHASE_W-1:0] load_phase_r[0:NC-1];
+  reg [SIR_FREQ_W-1:0] load_freq_r[0:NC-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NC; c = c + 1) begin
+        load_phase_r[c] <= {SIR_PHASE_W{1'b0}};
+        load_freq_r[c]  <= {SIR_FREQ_W{1'b0}};
+      end
+    end else if (ld_valid) begin
+      load_phase_r[ld_car] <= ld_phase;
+      load_freq_r[ld_car]  <= ld_freq;
+    end
+  end
+
   generate
     for (k = 0; k < NC; k = k + 1) begin : g_load
       assign load_phase[k*SIR_PHASE_W+:SIR_PHASE_W] = load_phase_r[k];

@@ -1,47 +1,42 @@
 // ============================================================================
-// sir_fs_mac.v : complex multiply-accumulate and vector normalisation
+// sir_fs_mac.v : complex multiply and per-slot accumulators
 // ============================================================================
 
 module sir_fs_mac #(
+    parameter integer NC    = 16,
+    parameter integer CW    = 4,
     parameter integer R_W   = 18,
-    parameter integer SUM_W = 24,
-    parameter integer ACC_W = 44,
-    parameter integer FIT_W = 22,
-    parameter integer OUT_W = 24
+    parameter integer ACC_W = 44
 ) (
     input  wire             clk,
     input  wire             rst_n,
-    input  wire             clear,
+    input  wire [   NC-1:0] clear,
     input  wire             mul_valid,
+    input  wire [   CW-1:0] mul_slot,
     input  wire [  R_W-1:0] a_re,
     input  wire [  R_W-1:0] a_im,
     input  wire [  R_W-1:0] b_re,
     input  wire [  R_W-1:0] b_im,
-    input  wire [SUM_W-1:0] sum_re,
-    input  wire [SUM_W-1:0] sum_im,
-    input  wire             norm_load,
-    input  wire             norm_step,
-    output wire [ACC_W-1:0] acc_re,
-    output wire [OUT_W-1:0] norm_acc_re,
-    output wire [OUT_W-1:0] norm_acc_im,
-    output wire [OUT_W-1:0] norm_sum_re,
-    output wire [OUT_W-1:0] norm_sum_im,
-    output wire             norm_done
+    input  wire [   CW-1:0] tail_slot,
+    output wire [ACC_W-1:0] tail_re,
+    output wire [ACC_W-1:0] tail_im,
+    input  wire [   CW-1:0] fin_slot,
+    output wire [ACC_W-1:0] fin_re
 );
 
   // --------------------------------------------------------------------------
   // a times conj(b), one product per clock
   // --------------------------------------------------------------------------
   reg             m1_valid;
+  reg [   CW-1:0] m1_slot;
   reg [2*R_W-1:0] m1_rr;
   reg [2*R_W-1:0] m1_ii;
   reg [2*R_W-1:0] m1_ir;
   reg [2*R_W-1:0] m1_ri;
   reg             m2_valid;
+  reg [   CW-1:0] m2_slot;
   reg [  2*R_W:0] m2_re;
   reg [  2*R_W:0] m2_im;
-  reg [ACC_W-1:0] acc_re_q;
-  reg [ACC_W-1:0] acc_im_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,62 +49,37 @@ module sir_fs_mac #(
   end
 
   always @(posedge clk) begin
-    m1_rr <= $signed(a_re) * $signed(b_re);
-    m1_ii <= $signed(a_im) * $signed(b_im);
-    m1_ir <= $signed(a_im) * $signed(b_re);
-    m1_ri <= $signed(a_re) * $signed(b_im);
-    m2_re <= {m1_rr[2*R_W-1], m1_rr} + {m1_ii[2*R_W-1], m1_ii};
-    m2_im <= {m1_ir[2*R_W-1], m1_ir} - {m1_ri[2*R_W-1], m1_ri};
-    if (clear) begin
-      acc_re_q <= {ACC_W{1'b0}};
-      acc_im_q <= {ACC_W{1'b0}};
-    end else if (m2_valid) begin
-      acc_re_q <= acc_re_q + {{(ACC_W - 2 * R_W - 1) {m2_re[2*R_W]}}, m2_re};
-      acc_im_q <= acc_im_q + {{(ACC_W - 2 * R_W - 1) {m2_im[2*R_W]}}, m2_im};
-    end
+    m1_slot <= mul_slot;
+    m1_rr   <= $signed(a_re) * $signed(b_re);
+    m1_ii   <= $signed(a_im) * $signed(b_im);
+    m1_ir   <= $signed(a_im) * $signed(b_re);
+    m1_ri   <= $signed(a_re) * $signed(b_im);
+    m2_slot <= m1_slot;
+    m2_re   <= {m1_rr[2*R_W-1], m1_rr} + {m1_ii[2*R_W-1], m1_ii};
+    m2_im   <= {m1_ir[2*R_W-1], m1_ir} - {m1_ri[2*R_W-1], m1_ri};
   end
 
   // --------------------------------------------------------------------------
-  // Normalisation, one bit per clock
+  // Accumulators
   // --------------------------------------------------------------------------
-  reg [ACC_W-1:0] norm_re_q;
-  reg [ACC_W-1:0] norm_im_q;
-  reg [ACC_W-1:0] norm2_re_q;
-  reg [ACC_W-1:0] norm2_im_q;
-
-  function automatic fits(input [ACC_W-FIT_W:0] top);
-    fits = (top == {(ACC_W - FIT_W + 1) {1'b0}}) || (top == {(ACC_W - FIT_W + 1) {1'b1}});
-  endfunction
-
-  wire fit_acc = fits(norm_re_q[ACC_W-1:FIT_W-1]) && fits(norm_im_q[ACC_W-1:FIT_W-1]);
-  wire fit_sum = fits(norm2_re_q[ACC_W-1:FIT_W-1]) && fits(norm2_im_q[ACC_W-1:FIT_W-1]);
+  reg [ACC_W-1:0] acc_re_r[0:NC-1];
+  reg [ACC_W-1:0] acc_im_r[0:NC-1];
+  integer c;
 
   always @(posedge clk) begin
-    if (norm_load) begin
-      norm_re_q  <= acc_re_q;
-      norm_im_q  <= acc_im_q;
-      norm2_re_q <= {{(ACC_W - SUM_W) {sum_re[SUM_W-1]}}, sum_re};
-      norm2_im_q <= {{(ACC_W - SUM_W) {sum_im[SUM_W-1]}}, sum_im};
-    end else if (norm_step) begin
-      if (!fit_acc) begin
-        norm_re_q <= $signed(norm_re_q) >>> 1;
-        norm_im_q <= $signed(norm_im_q) >>> 1;
-      end
-      if (!fit_sum) begin
-        norm2_re_q <= $signed(norm2_re_q) >>> 1;
-        norm2_im_q <= $signed(norm2_im_q) >>> 1;
+    for (c = 0; c < NC; c = c + 1) begin
+      if (clear[c]) begin
+        acc_re_r[c] <= {ACC_W{1'b0}};
+        acc_im_r[c] <= {ACC_W{1'b0}};
+      end else if (m2_valid && (m2_slot == c[CW-1:0])) begin
+        acc_re_r[c] <= acc_re_r[c] + {{(ACC_W - 2 * R_W - 1) {m2_re[2*R_W]}}, m2_re};
+        acc_im_r[c] <= acc_im_r[c] + {{(ACC_W - 2 * R_W - 1) {m2_im[2*R_W]}}, m2_im};
       end
     end
   end
 
-  assign acc_re      = acc_re_q;
-  assign norm_acc_re = norm_re_q[OUT_W-1:0];
-  assign norm_acc_im = norm_im_q[OUT_W-1:0];
-  assign norm_sum_re = norm2_re_q[OUT_W-1:0];
-  assign norm_sum_im = norm2_im_q[OUT_W-1:0];
-  assign norm_done   = fit_acc && fit_sum;
-
-  wire unused_bits = &{1'b0, norm_re_q[ACC_W-1:OUT_W], norm_im_q[ACC_W-1:OUT_W],
-                       norm2_re_q[ACC_W-1:OUT_W], norm2_im_q[ACC_W-1:OUT_W]};
+  assign tail_re = acc_re_r[tail_slot];
+  assign tail_im = acc_im_r[tail_slot];
+  assign fin_re  = acc_re_r[fin_slot];
 
 endmodule

@@ -14,12 +14,11 @@ module sir_fs_retune (
     det_car,
     nv_req_valid,
     nv_req_car,
-    state_q,
-    job_car_q,
-    job_live,
-    job_search_q,
-    job_freq_q,
-    acc_re,
+    cm_car,
+    cm_freq,
+    cm_acc_re,
+    park_valid,
+    park_car,
     nv_prod_q,
     ret_valid,
     ret_car,
@@ -37,9 +36,6 @@ module sir_fs_retune (
   localparam integer ACC_W = 44;
   localparam [15:0] NV_SCALE = 16'd42963;  // 2^30 / (36 * 256 * gain^2)
 
-  // sequencer states
-  localparam [4:0] S_FIN2 = 5'd14;
-
   input wire clk;
   input wire rst_n;
   input wire [NC*SIR_CFG_W-1:0] rf_cfg;
@@ -51,12 +47,11 @@ module sir_fs_retune (
   input wire [SIR_CAR_W-1:0] det_car;
   input wire nv_req_valid;
   input wire [SIR_CAR_W-1:0] nv_req_car;
-  input wire [4:0] state_q;
-  input wire [SIR_CAR_W-1:0] job_car_q;
-  input wire job_live;
-  input wire job_search_q;
-  input wire [SIR_FREQ_W-1:0] job_freq_q;
-  input wire [ACC_W-1:0] acc_re;
+  input wire [SIR_CAR_W-1:0] cm_car;
+  input wire [SIR_FREQ_W-1:0] cm_freq;
+  input wire [ACC_W-1:0] cm_acc_re;
+  input wire park_valid;
+  input wire [SIR_CAR_W-1:0] park_car;
   output reg [42:0] nv_prod_q;
   output reg ret_valid;
   output reg [SIR_CAR_W-1:0] ret_car;
@@ -71,20 +66,20 @@ module sir_fs_retune (
   // Retune and noise scaling
   // ==========================================================================
   localparam integer SCALE_W = 24;
-  wire [SCALE_W-1:0] job_scale = rf_cfg[job_car_q*SIR_CFG_W+SIR_CFG_SCALE_LSB+:SCALE_W];
+  wire [SCALE_W-1:0] job_scale = rf_cfg[cm_car*SIR_CFG_W+SIR_CFG_SCALE_LSB+:SCALE_W];
   reg [SIR_FREQ_W+11:0] ret_lo_q;
   reg [SIR_FREQ_W+11:0] ret_hi_q;
   wire [SIR_FREQ_W+SCALE_W-1:0] ret_prod = {ret_hi_q, 12'd0} + {{12{ret_lo_q[SIR_FREQ_W+11]}}, ret_lo_q};
   reg [SIR_NCO_W-1:0] ret_next_q;
 
   always @(posedge clk) begin
-    ret_lo_q <= $signed(job_freq_q) * $signed({1'b0, job_scale[11:0]});
-    ret_hi_q <= $signed(job_freq_q) * $signed({1'b0, job_scale[23:12]});
+    ret_lo_q <= $signed(cm_freq) * $signed({1'b0, job_scale[11:0]});
+    ret_hi_q <= $signed(cm_freq) * $signed({1'b0, job_scale[23:12]});
     ret_next_q <= {
       {(SIR_NCO_W - SIR_FREQ_W - SCALE_W + 14) {ret_prod[SIR_FREQ_W+SCALE_W-1]}},
       ret_prod[SIR_FREQ_W+SCALE_W-1:14]
     };
-    nv_prod_q <= acc_re[40:14] * NV_SCALE;
+    nv_prod_q <= cm_acc_re[40:14] * NV_SCALE;
   end
 
   // ==========================================================================
@@ -96,7 +91,6 @@ module sir_fs_retune (
   reg [NC-1:0] ret_pend_r;
   reg [SIR_NCO_W-1:0] ret_hold_r[0:NC-1];
 
-  wire ret_park = (state_q == S_FIN2) && job_live && job_search_q;
   wire ret_send = nv_req_valid && ret_pend_r[nv_req_car] && rf_steer_en &&
        !(rf_restart_valid && (rf_restart_car == nv_req_car));
   integer r;
@@ -111,7 +105,7 @@ module sir_fs_retune (
         if ((rf_restart_valid && (rf_restart_car == r[SIR_CAR_W-1:0])) ||
             (det_valid && (det_car == r[SIR_CAR_W-1:0]))) begin
           ret_pend_r[r] <= 1'b0;
-        end else if (ret_park && (job_car_q == r[SIR_CAR_W-1:0])) begin
+        end else if (park_valid && (park_car == r[SIR_CAR_W-1:0])) begin
           ret_pend_r[r] <= 1'b1;
         end else if (nv_req_valid && (nv_req_car == r[SIR_CAR_W-1:0])) begin
           ret_pend_r[r] <= 1'b0;
@@ -121,8 +115,8 @@ module sir_fs_retune (
   end
 
   always @(posedge clk) begin
-    if (ret_park) begin
-      ret_hold_r[job_car_q] <= ret_next_q;
+    if (park_valid) begin
+      ret_hold_r[park_car] <= ret_next_q;
     end
   end
 
@@ -140,6 +134,6 @@ module sir_fs_retune (
     end
   end
 
-  wire unused_bits = &{1'b0, acc_re[ACC_W-1:41], acc_re[13:0]};
+  wire unused_bits = &{1'b0, cm_acc_re[ACC_W-1:41], cm_acc_re[13:0]};
 
 endmodule

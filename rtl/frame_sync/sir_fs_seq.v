@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_fs_seq.v : estimator job sequencer and pass program
+// sir_fs_seq.v : estimator pass ends, estimate update and commit
 // ============================================================================
 
 module sir_fs_seq (
@@ -8,43 +8,57 @@ module sir_fs_seq (
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
-    sym_count,
-    start_job,
-    pick_job,
-    pick_car,
-    car_base,
-    car_est_ok,
-    car_refine,
-    car_search,
-    car_cr_freq,
-    car_freq,
-    car_phase,
-    car_ref,
-    sat_q,
-    norm_done,
-    cd_vec,
-    cd_out_tag,
-    freq_step,
-    ang_sum_q,
-    hbits_q,
+    slot_live,
+    slot_kind,
+    slot_gen,
+    slot_first,
+    slot_last,
+    slot_bshift,
+    slot_search,
+    slot_freq,
+    slot_phase,
+    slot_ref,
+    slot_hbits,
+    ramp_gnt_q,
+    ramp_slot_q,
+    ramp_ack,
+    ramp_ack_slot,
+    ramp_value,
+    tail_gnt_q,
+    tail_slot_q,
+    tail_re,
+    tail_im,
+    sum_re,
+    sum_im,
+    tail_busy,
+    vec_valid,
+    vec_slot,
+    vec_sel,
+    vec_x,
+    vec_y,
+    vec_done,
+    vec_done_slot,
+    ang_acc_q,
+    ang_sum,
+    upd_valid,
+    upd_slot,
+    upd_freq,
+    upd_phase,
+    upd_ref,
+    fin_gnt_q,
+    fin_slot_q,
+    fin_re,
     nv_prod_q,
-    state_q,
-    job_q,
-    step_q,
-    job_car_q,
-    job_live,
-    rr_q,
-    job_base_q,
-    job_search_q,
-    job_freq_q,
-    job_phase_q,
-    job_ref_q,
-    pass_q,
-    n_first_q,
-    bshift_q,
-    n_q,
-    ramp_cur,
-    theta_68,
+    cm_valid,
+    cm_car,
+    cm_freq,
+    cm_acc_re,
+    park_valid,
+    park_car,
+    ld_valid,
+    ld_car,
+    ld_phase,
+    ld_freq,
     hd_in_valid,
     hd_in_car,
     hd_in_gen,
@@ -62,110 +76,96 @@ module sir_fs_seq (
   `include "sir_defs.vh"
 
   localparam integer NC = SIR_NCAR;
-  localparam integer CNT_W = 16;
-  localparam integer SLOT_W = 7;
+  localparam integer CW = SIR_CAR_W;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer REF_W = 8;  // twice the reference symbol index
+  localparam integer CD_W = 24;  // CORDIC data
   localparam integer ANG_W = 18;  // CORDIC angle, 2^-18 cycle
-  localparam integer CTAG_W = 8;
-  localparam integer DRAIN = 26;
-  localparam integer NV_GUARD = 140;  // symbols after the SOF that keep the header intact
+  localparam integer ACC_W = 44;
+  localparam integer SUM_W = 24;
+  localparam integer FIT_W = 22;  // vector input magnitude below 2^21
+  localparam integer FIN_W = 5;
+  localparam [REF_W-1:0] LOAD_REF = 8'd136;  // twice the first data symbol index
   localparam [SIR_PHASE_W-1:0] QUARTER_PI = 16'd8192;
 
-  // jobs
-  localparam [1:0] JOB_EST = 2'd0;
-  localparam [1:0] JOB_HDR = 2'd1;
-  localparam [1:0] JOB_NV = 2'd2;
-
-  // passes
-  localparam [1:0] PASS_FREQ = 2'd0;
-  localparam [1:0] PASS_SLICE = 2'd1;
-  localparam [1:0] PASS_NV = 2'd2;
-
-  // sequencer states
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_START = 5'd1;
-  localparam [4:0] S_SETUP = 5'd2;
-  localparam [4:0] S_RAMP = 5'd3;
-  localparam [4:0] S_RUN = 5'd4;
-  localparam [4:0] S_DRAIN = 5'd5;
-  localparam [4:0] S_NORM = 5'd6;
-  localparam [4:0] S_VEC_ACC = 5'd7;
-  localparam [4:0] S_VEC_SUM = 5'd8;
-  localparam [4:0] S_VWAIT = 5'd9;
-  localparam [4:0] S_UPD = 5'd10;
-  localparam [4:0] S_UPD2 = 5'd11;
-  localparam [4:0] S_NEXT = 5'd12;
-  localparam [4:0] S_FIN = 5'd13;
-  localparam [4:0] S_FIN2 = 5'd14;
-  localparam [4:0] S_FIN3 = 5'd15;
-  localparam [4:0] S_FIN4 = 5'd16;
-  localparam [4:0] S_NVFIN = 5'd17;
-  localparam [4:0] S_NVFIN2 = 5'd18;
-  localparam [4:0] S_DONE = 5'd19;
+  // commit kinds
+  localparam integer FIN_HDR = 0;
+  localparam integer FIN_NV = 1;
+  localparam integer FIN_HFAIL = 2;
+  localparam integer FIN_SKIP = 3;
 
   input wire clk;
   input wire rst_n;
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
-  input wire [SIR_CAR_W-1:0] rf_restart_car;
-  input wire [NC*CNT_W-1:0] sym_count;
-  input wire start_job;
-  input wire [1:0] pick_job;
-  input wire [SIR_CAR_W-1:0] pick_car;
-  input wire [CNT_W-1:0] car_base;
-  input wire car_est_ok;
-  input wire car_refine;
-  input wire car_search;
-  input wire [SIR_FREQ_W-1:0] car_cr_freq;
-  input wire [SIR_FREQ_W-1:0] car_freq;
-  input wire [PH_W-1:0] car_phase;
-  input wire [REF_W-1:0] car_ref;
-  input wire sat_q;
-  input wire norm_done;
-  input wire cd_vec;
-  input wire [CTAG_W-1:0] cd_out_tag;
-  input wire [SIR_FREQ_W-1:0] freq_step;
-  input wire [ANG_W-1:0] ang_sum_q;
-  input wire [SIR_HDR_LEN-1:0] hbits_q;
+  input wire [CW-1:0] rf_restart_car;
+  input wire [NC-1:0] slot_live;
+  input wire [NC*FIN_W-1:0] slot_kind;
+  input wire [NC*SIR_GEN_W-1:0] slot_gen;
+  input wire [NC*7-1:0] slot_first;
+  input wire [NC*7-1:0] slot_last;
+  input wire [NC*3-1:0] slot_bshift;
+  input wire [NC-1:0] slot_search;
+  input wire [NC*SIR_FREQ_W-1:0] slot_freq;
+  input wire [NC*PH_W-1:0] slot_phase;
+  input wire [NC*REF_W-1:0] slot_ref;
+  input wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
+  input wire ramp_gnt_q;
+  input wire [CW-1:0] ramp_slot_q;
+  output reg ramp_ack;
+  output reg [CW-1:0] ramp_ack_slot;
+  output wire [PH_W-1:0] ramp_value;
+  input wire tail_gnt_q;
+  input wire [CW-1:0] tail_slot_q;
+  input wire [ACC_W-1:0] tail_re;
+  input wire [ACC_W-1:0] tail_im;
+  input wire [SUM_W-1:0] sum_re;
+  input wire [SUM_W-1:0] sum_im;
+  output wire tail_busy;
+  output wire vec_valid;
+  output wire [CW-1:0] vec_slot;
+  output wire vec_sel;
+  output wire [CD_W-1:0] vec_x;
+  output wire [CD_W-1:0] vec_y;
+  input wire vec_done;
+  input wire [CW-1:0] vec_done_slot;
+  input wire [ANG_W-1:0] ang_acc_q;
+  input wire [ANG_W-1:0] ang_sum;
+  output reg upd_valid;
+  output reg [CW-1:0] upd_slot;
+  output wire [SIR_FREQ_W-1:0] upd_freq;
+  output wire [PH_W-1:0] upd_phase;
+  output reg [REF_W-1:0] upd_ref;
+  input wire fin_gnt_q;
+  input wire [CW-1:0] fin_slot_q;
+  input wire [ACC_W-1:0] fin_re;
   input wire [42:0] nv_prod_q;
-  output reg [4:0] state_q;
-  output reg [1:0] job_q;
-  output reg [1:0] step_q;
-  output reg [SIR_CAR_W-1:0] job_car_q;
-  output wire job_live;
-  output reg [SIR_CAR_W-1:0] rr_q;
-  output reg [SLOT_W-1:0] job_base_q;
-  output reg job_search_q;
-  output reg [SIR_FREQ_W-1:0] job_freq_q;
-  output reg [PH_W-1:0] job_phase_q;
-  output reg [REF_W-1:0] job_ref_q;
-  output reg [1:0] pass_q;
-  output reg [6:0] n_first_q;
-  output reg [2:0] bshift_q;
-  output reg [6:0] n_q;
-  output wire [PH_W-1:0] ramp_cur;
-  output wire [SIR_PHASE_W-1:0] theta_68;
+  output reg cm_valid;
+  output reg [CW-1:0] cm_car;
+  output reg [SIR_FREQ_W-1:0] cm_freq;
+  output reg [ACC_W-1:0] cm_acc_re;
+  output wire park_valid;
+  output wire [CW-1:0] park_car;
+  output wire ld_valid;
+  output wire [CW-1:0] ld_car;
+  output wire [SIR_PHASE_W-1:0] ld_phase;
+  output wire [SIR_FREQ_W-1:0] ld_freq;
   output reg hd_in_valid;
-  output reg [SIR_CAR_W-1:0] hd_in_car;
+  output reg [CW-1:0] hd_in_car;
   output reg [SIR_GEN_W-1:0] hd_in_gen;
   output reg [SIR_HDR_LEN-1:0] hd_in_bits;
   output reg hfail_valid;
-  output reg [SIR_CAR_W-1:0] hfail_car;
+  output reg [CW-1:0] hfail_car;
   output reg nv_valid;
-  output reg [SIR_CAR_W-1:0] nv_car;
+  output reg [CW-1:0] nv_car;
   output reg [SIR_GEN_W-1:0] nv_gen;
   output reg [SIR_NV_W-1:0] nv_value;
   output reg skip_valid;
-  output reg [SIR_CAR_W-1:0] skip_car;
-
-  function automatic [SIR_GEN_W-1:0] gen_of(input [SIR_CAR_W-1:0] car);
-    gen_of = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
-  endfunction
+  output reg [CW-1:0] skip_car;
 
   function automatic [SIR_HDR_LEN-1:0] code_reversed(input [SIR_HDR_LEN-1:0] code);
     integer i;
@@ -176,317 +176,276 @@ module sir_fs_seq (
     end
   endfunction
 
-  // ==========================================================================
-  // Job registers
-  // ==========================================================================
-  reg [SIR_GEN_W-1:0] job_gen_q;
-  reg job_kill_q;
-  reg job_refine_q;
-  reg [6:0] n_last_q;
-  reg [PH_W-1:0] ramp_q;
-  reg [5:0] wait_q;
-  reg [PH_W-1:0] mul_ramp_q;
-  reg got_acc_q;
-  reg got_sum_q;
-
-  assign job_live = !job_kill_q && (job_gen_q == gen_of(
-      job_car_q
-  )) && !(rf_restart_valid && (rf_restart_car == job_car_q));
-
-  // pass program
-  reg [1:0] prog_pass;
-  reg [6:0] prog_first;
-  reg [6:0] prog_last;
-  reg [2:0] prog_bshift;
-
-  always @(*) begin
-    prog_pass   = PASS_FREQ;
-    prog_first  = 7'd0;
-    prog_last   = 7'd31;
-    prog_bshift = 3'd0;
-    case (job_q)
-      JOB_EST: begin
-        prog_bshift = (step_q == 2'd0) ? 3'd0 : ((step_q == 2'd1) ? 3'd2 : 3'd4);
-      end
-      JOB_HDR: begin
-        if (step_q == 2'd1) begin
-          prog_first  = 7'd4;
-          prog_last   = 7'd67;
-          prog_bshift = 3'd5;
-        end else begin
-          prog_pass  = PASS_SLICE;
-          prog_first = 7'd32;
-          prog_last  = 7'd67;
-        end
-      end
-      default: begin
-        prog_pass  = PASS_NV;
-        prog_first = 7'd32;
-        prog_last  = 7'd67;
-      end
-    endcase
-  end
-
-  // ramp phase of the symbol being read
-  assign ramp_cur = (n_q == n_first_q) ? (job_phase_q + mul_ramp_q) : ramp_q;
+  function automatic gen_match(input [CW-1:0] car, input [SIR_GEN_W-1:0] gen);
+    gen_match = (rf_gen[car*SIR_GEN_W+:SIR_GEN_W] == gen) &&
+        !(rf_restart_valid && (rf_restart_car == car));
+  endfunction
 
   // ==========================================================================
-  // Ramp and reference update
+  // Ramp start of a pass
   // ==========================================================================
-  wire [REF_W-1:0] pass_ref = {1'b0, n_first_q} + {1'b0, n_last_q};
-  wire [REF_W-1:0] ramp_start_ofs = {n_first_q, 1'b0} - job_ref_q;
-  wire [REF_W-1:0] load_ofs = 8'd136 - job_ref_q;
-  reg  [REF_W-1:0] mul_ofs;
-
-  always @(*) begin
-    case (state_q)
-      S_RAMP:  mul_ofs = ramp_start_ofs;
-      S_UPD:   mul_ofs = pass_ref - job_ref_q;
-      default: mul_ofs = load_ofs;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    mul_ramp_q <= $signed(job_freq_q) * $signed(mul_ofs);
-  end
-
-  // ==========================================================================
-  // Sequencer
-  // ==========================================================================
-  wire [CNT_W-1:0] job_count = sym_count[job_car_q*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] job_dist = job_count - car_base;
-  wire nv_late = (job_dist > NV_GUARD[CNT_W-1:0]);
-  wire [PH_W-1:0] phase_68 = job_phase_q + mul_ramp_q;
-  assign theta_68 = phase_68[PH_W-1:PH_W-SIR_PHASE_W] - QUARTER_PI;
+  wire [SIR_FREQ_W-1:0] ramp_freq = slot_freq[ramp_slot_q*SIR_FREQ_W+:SIR_FREQ_W];
+  wire [REF_W-1:0] ramp_ofs = {slot_first[ramp_slot_q*7+:7], 1'b0} -
+       slot_ref[ramp_slot_q*REF_W+:REF_W];
+  reg [PH_W-1:0] ramp_prod_q;
+  reg [PH_W-1:0] ramp_phase_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= S_IDLE;
-      job_q        <= JOB_EST;
-      step_q       <= 2'd0;
-      job_car_q    <= {SIR_CAR_W{1'b0}};
-      job_gen_q    <= {SIR_GEN_W{1'b0}};
-      job_kill_q   <= 1'b0;
-      rr_q         <= {SIR_CAR_W{1'b0}};
-      job_base_q   <= {SLOT_W{1'b0}};
-      job_refine_q <= 1'b0;
-      job_search_q <= 1'b0;
-      job_freq_q   <= {SIR_FREQ_W{1'b0}};
-      job_phase_q  <= {PH_W{1'b0}};
-      job_ref_q    <= {REF_W{1'b0}};
-      pass_q       <= PASS_FREQ;
-      n_first_q    <= 7'd0;
-      n_last_q     <= 7'd0;
-      bshift_q     <= 3'd0;
-      n_q          <= 7'd0;
-      ramp_q       <= {PH_W{1'b0}};
-      wait_q       <= 6'd0;
-      got_acc_q    <= 1'b0;
-      got_sum_q    <= 1'b0;
-      hd_in_valid  <= 1'b0;
-      hd_in_car    <= {SIR_CAR_W{1'b0}};
-      hd_in_gen    <= {SIR_GEN_W{1'b0}};
-      hd_in_bits   <= {SIR_HDR_LEN{1'b0}};
-      hfail_valid  <= 1'b0;
-      hfail_car    <= {SIR_CAR_W{1'b0}};
-      nv_valid     <= 1'b0;
-      nv_car       <= {SIR_CAR_W{1'b0}};
-      nv_gen       <= {SIR_GEN_W{1'b0}};
-      nv_value     <= {SIR_NV_W{1'b0}};
-      skip_valid   <= 1'b0;
-      skip_car     <= {SIR_CAR_W{1'b0}};
+      ramp_ack      <= 1'b0;
+      ramp_ack_slot <= {CW{1'b0}};
     end else begin
-      hd_in_valid <= 1'b0;
-      hfail_valid <= 1'b0;
-      nv_valid    <= 1'b0;
-      skip_valid  <= 1'b0;
-      if (rf_restart_valid && (rf_restart_car == job_car_q) && (state_q != S_IDLE)) begin
-        job_kill_q <= 1'b1;
-      end
-      if (cd_vec && !cd_out_tag[0]) begin
-        got_acc_q <= 1'b1;
-      end
-      if (cd_vec && cd_out_tag[0]) begin
-        got_sum_q <= 1'b1;
-      end
-
-      case (state_q)
-        S_IDLE: begin
-          if (start_job) begin
-            state_q    <= S_START;
-            job_q      <= pick_job;
-            step_q     <= 2'd0;
-            job_car_q  <= pick_car;
-            job_gen_q  <= gen_of(pick_car);
-            job_kill_q <= 1'b0;
-            rr_q       <= pick_car + 1'b1;
-          end
-        end
-
-        S_START: begin
-          job_base_q   <= car_base[SLOT_W-1:0];
-          job_refine_q <= car_refine;
-          job_search_q <= car_search;
-          if (job_q == JOB_EST) begin
-            job_freq_q  <= {SIR_FREQ_W{1'b0}};
-            job_phase_q <= {PH_W{1'b0}};
-            job_ref_q   <= {REF_W{1'b0}};
-          end else begin
-            job_freq_q  <= car_freq;
-            job_phase_q <= car_phase;
-            job_ref_q   <= car_ref;
-          end
-          if ((job_q == JOB_HDR) && !car_refine) begin
-            job_freq_q <= car_cr_freq;
-          end
-          if ((job_q == JOB_HDR) && !car_est_ok) begin
-            hfail_valid <= job_live;
-            hfail_car   <= job_car_q;
-            state_q     <= S_DONE;
-          end else if ((job_q == JOB_NV) && nv_late) begin
-            state_q <= S_DONE;
-          end else begin
-            state_q <= S_SETUP;
-          end
-        end
-
-        S_SETUP: begin
-          pass_q    <= prog_pass;
-          n_first_q <= prog_first;
-          n_last_q  <= prog_last;
-          bshift_q  <= prog_bshift;
-          n_q       <= prog_first;
-          got_acc_q <= 1'b0;
-          got_sum_q <= 1'b0;
-          state_q   <= S_RAMP;
-        end
-
-        S_RAMP: begin
-          state_q <= S_RUN;
-        end
-
-        S_RUN: begin
-          ramp_q <= ramp_cur + {job_freq_q, 1'b0};
-          if (n_q == n_last_q) begin
-            wait_q  <= DRAIN[5:0];
-            state_q <= S_DRAIN;
-          end else begin
-            n_q <= n_q + 7'd1;
-          end
-        end
-
-        S_DRAIN: begin
-          if (wait_q != 6'd0) begin
-            wait_q <= wait_q - 6'd1;
-          end else if (pass_q == PASS_FREQ) begin
-            state_q <= S_NORM;
-          end else begin
-            state_q <= S_NEXT;
-          end
-        end
-
-        S_NORM: begin
-          if (norm_done) begin
-            state_q <= S_VEC_ACC;
-          end
-        end
-
-        S_VEC_ACC: state_q <= S_VEC_SUM;
-
-        S_VEC_SUM: state_q <= S_VWAIT;
-
-        S_VWAIT: begin
-          if (got_acc_q && got_sum_q) begin
-            state_q <= S_UPD;
-          end
-        end
-
-        S_UPD: begin
-          state_q <= S_UPD2;
-        end
-
-        S_UPD2: begin
-          job_freq_q  <= job_freq_q + freq_step;
-          job_phase_q <= job_phase_q + mul_ramp_q + {ang_sum_q, 3'd0};
-          job_ref_q   <= pass_ref;
-          state_q     <= S_NEXT;
-        end
-
-        S_NEXT: begin
-          case (job_q)
-            JOB_EST: begin
-              if ((step_q == 2'd0) && sat_q) begin
-                skip_valid <= job_live;
-                skip_car   <= job_car_q;
-                state_q    <= S_DONE;
-              end else if (step_q == 2'd2) begin
-                state_q <= S_DONE;
-              end else begin
-                step_q  <= step_q + 2'd1;
-                state_q <= S_SETUP;
-              end
-            end
-            JOB_HDR: begin
-              if (job_refine_q && (step_q == 2'd0)) begin
-                if (sat_q) begin
-                  skip_valid <= job_live;
-                  skip_car   <= job_car_q;
-                  state_q    <= S_FIN;
-                end else begin
-                  step_q  <= 2'd1;
-                  state_q <= S_SETUP;
-                end
-              end else if (job_refine_q && (step_q == 2'd1)) begin
-                step_q  <= 2'd2;
-                state_q <= S_SETUP;
-              end else begin
-                state_q <= S_FIN;
-              end
-            end
-            default: begin
-              if (sat_q) begin
-                skip_valid <= job_live;
-                skip_car   <= job_car_q;
-                state_q    <= S_DONE;
-              end else begin
-                state_q <= S_NVFIN;
-              end
-            end
-          endcase
-        end
-
-        // header to the decoder, load values
-        S_FIN: begin
-          hd_in_valid <= job_live;
-          hd_in_car   <= job_car_q;
-          hd_in_gen   <= job_gen_q;
-          hd_in_bits  <= code_reversed(hbits_q);
-          state_q     <= S_FIN2;
-        end
-
-        S_FIN2: state_q <= S_FIN3;
-
-        S_FIN3: state_q <= S_FIN4;
-
-        S_FIN4: state_q <= S_DONE;
-
-        S_NVFIN: state_q <= S_NVFIN2;
-
-        S_NVFIN2: begin
-          nv_valid <= job_live;
-          nv_car   <= job_car_q;
-          nv_gen   <= job_gen_q;
-          nv_value <= (nv_prod_q[42:32] != 11'd0) ? {SIR_NV_W{1'b1}} : nv_prod_q[31:16];
-          state_q  <= S_DONE;
-        end
-
-        default: begin
-          state_q <= S_IDLE;
-        end
-      endcase
+      ramp_ack      <= ramp_gnt_q;
+      ramp_ack_slot <= ramp_slot_q;
     end
   end
 
-  wire unused_bits = &{1'b0, cd_out_tag[CTAG_W-1:1], nv_prod_q[15:0], phase_68[PH_W-SIR_PHASE_W-1:0]};
+  always @(posedge clk) begin
+    ramp_prod_q  <= $signed(ramp_freq) * $signed(ramp_ofs);
+    ramp_phase_q <= slot_phase[ramp_slot_q*PH_W+:PH_W];
+  end
+
+  assign ramp_value = ramp_phase_q + ramp_prod_q;
+
+  // ==========================================================================
+  // Pass end: normalisation and vectoring
+  // ==========================================================================
+  reg t1_valid;
+  reg t2_valid;
+  reg t3_valid;
+  reg t4_valid;
+  reg [CW-1:0] t1_slot;
+  reg [CW-1:0] t2_slot;
+  reg [CW-1:0] t3_slot;
+  reg [ACC_W-1:0] t1_acc_re;
+  reg [ACC_W-1:0] t1_acc_im;
+  reg [SUM_W-1:0] t1_sum_re;
+  reg [SUM_W-1:0] t1_sum_im;
+  wire [CD_W-1:0] t3_acc_re;
+  wire [CD_W-1:0] t3_acc_im;
+  wire [CD_W-1:0] t3_sum_re;
+  wire [CD_W-1:0] t3_sum_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid <= 1'b0;
+      t2_valid <= 1'b0;
+      t3_valid <= 1'b0;
+      t4_valid <= 1'b0;
+    end else begin
+      t1_valid <= tail_gnt_q;
+      t2_valid <= t1_valid;
+      t3_valid <= t2_valid;
+      t4_valid <= t3_valid;
+    end
+  end
+
+  // the vectors are held from one tail to the next for the sum's second clock
+  always @(posedge clk) begin
+    if (tail_gnt_q) begin
+      t1_slot   <= tail_slot_q;
+      t1_acc_re <= tail_re;
+      t1_acc_im <= tail_im;
+      t1_sum_re <= sum_re;
+      t1_sum_im <= sum_im;
+    end
+    t2_slot <= t1_slot;
+    t3_slot <= t2_slot;
+  end
+
+  sir_fs_norm #(
+      .ACC_W(ACC_W),
+      .SUM_W(SUM_W),
+      .FIT_W(FIT_W),
+      .OUT_W(CD_W)
+  ) u_norm (
+      .clk        (clk),
+      .acc_re     (t1_acc_re),
+      .acc_im     (t1_acc_im),
+      .sum_re     (t1_sum_re),
+      .sum_im     (t1_sum_im),
+      .norm_acc_re(t3_acc_re),
+      .norm_acc_im(t3_acc_im),
+      .norm_sum_re(t3_sum_re),
+      .norm_sum_im(t3_sum_im)
+  );
+
+  // the issue is held off while the two vectoring inputs are on their way
+  assign tail_busy = t1_valid || t2_valid;
+  assign vec_valid = t3_valid || t4_valid;
+  assign vec_slot  = t3_slot;
+  assign vec_sel   = t4_valid;
+  assign vec_x     = t4_valid ? t3_sum_re : t3_acc_re;
+  assign vec_y     = t4_valid ? t3_sum_im : t3_acc_im;
+
+  // ==========================================================================
+  // Estimate update
+  // ==========================================================================
+  wire [6:0] upd_first = slot_first[vec_done_slot*7+:7];
+  wire [6:0] upd_last = slot_last[vec_done_slot*7+:7];
+  wire [2:0] upd_bshift = slot_bshift[vec_done_slot*3+:3];
+  wire [SIR_FREQ_W-1:0] upd_freq_in = slot_freq[vec_done_slot*SIR_FREQ_W+:SIR_FREQ_W];
+  wire [REF_W-1:0] pass_ref = {1'b0, upd_first} + {1'b0, upd_last};
+  wire [REF_W-1:0] upd_ofs = pass_ref - slot_ref[vec_done_slot*REF_W+:REF_W];
+
+  // frequency step from the lag of the block pairs, in 2^-20 cycle per symbol
+  wire [SIR_FREQ_W+1:0] ang_acc_wide = {{4{ang_acc_q[ANG_W-1]}}, ang_acc_q};
+  reg [SIR_FREQ_W-1:0] freq_step;
+
+  always @(*) begin
+    case (upd_bshift)
+      3'd0:    freq_step = {ang_acc_wide[SIR_FREQ_W-3:0], 2'b00};
+      3'd2:    freq_step = ang_acc_wide[SIR_FREQ_W-1:0];
+      3'd4:    freq_step = ang_acc_wide[SIR_FREQ_W+1:2];
+      default: freq_step = {ang_acc_wide[SIR_FREQ_W+1], ang_acc_wide[SIR_FREQ_W+1:3]};
+    endcase
+  end
+
+  reg [SIR_FREQ_W-1:0] u_freq_q;
+  reg [SIR_FREQ_W-1:0] u_step_q;
+  reg [PH_W-1:0] u_phase_q;
+  reg [PH_W-1:0] u_mul_q;
+  reg [ANG_W-1:0] u_ang_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+      upd_slot  <= {CW{1'b0}};
+    end else begin
+      upd_valid <= vec_done;
+      upd_slot  <= vec_done_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    u_freq_q  <= upd_freq_in;
+    u_step_q  <= freq_step;
+    u_phase_q <= slot_phase[vec_done_slot*PH_W+:PH_W];
+    u_mul_q   <= $signed(upd_freq_in) * $signed(upd_ofs);
+    u_ang_q   <= ang_sum;
+    upd_ref   <= pass_ref;
+  end
+
+  assign upd_freq  = u_freq_q + u_step_q;
+  assign upd_phase = u_phase_q + u_mul_q + {u_ang_q, 3'd0};
+
+  // ==========================================================================
+  // Commit
+  // ==========================================================================
+  reg [FIN_W-1:0] c1_kind;
+  reg [SIR_GEN_W-1:0] c1_gen;
+  reg c1_live;
+  reg c1_search;
+  reg [PH_W-1:0] c1_phase;
+  reg [REF_W-1:0] c1_ref;
+  reg [SIR_HDR_LEN-1:0] c1_hbits;
+  reg c2_valid;
+  reg c3_valid;
+  reg [FIN_W-1:0] c2_kind;
+  reg [FIN_W-1:0] c3_kind;
+  reg [CW-1:0] c2_car;
+  reg [CW-1:0] c3_car;
+  reg [SIR_GEN_W-1:0] c2_gen;
+  reg [SIR_GEN_W-1:0] c3_gen;
+  reg c2_live;
+  reg c3_live;
+  reg c2_search;
+  reg c3_search;
+  reg [SIR_FREQ_W-1:0] c2_freq;
+  reg [SIR_FREQ_W-1:0] c3_freq;
+  reg [PH_W-1:0] c2_phase;
+  reg [PH_W-1:0] c2_mul;
+  reg [SIR_PHASE_W-1:0] c3_theta;
+
+  wire c1_ok = cm_valid && c1_live && gen_match(cm_car, c1_gen);
+  wire c2_ok = c2_valid && c2_live && gen_match(c2_car, c2_gen);
+  wire c3_ok = c3_valid && c3_live && gen_match(c3_car, c3_gen);
+  wire [REF_W-1:0] load_ofs = LOAD_REF - c1_ref;
+  wire [PH_W-1:0] phase_68 = c2_phase + c2_mul;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_valid <= 1'b0;
+      c2_valid <= 1'b0;
+      c3_valid <= 1'b0;
+    end else begin
+      cm_valid <= fin_gnt_q;
+      c2_valid <= cm_valid;
+      c3_valid <= c2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cm_car    <= fin_slot_q;
+    cm_freq   <= slot_freq[fin_slot_q*SIR_FREQ_W+:SIR_FREQ_W];
+    cm_acc_re <= fin_re;
+    c1_kind   <= slot_kind[fin_slot_q*FIN_W+:FIN_W];
+    c1_gen    <= slot_gen[fin_slot_q*SIR_GEN_W+:SIR_GEN_W];
+    c1_live   <= slot_live[fin_slot_q];
+    c1_search <= slot_search[fin_slot_q];
+    c1_phase  <= slot_phase[fin_slot_q*PH_W+:PH_W];
+    c1_ref    <= slot_ref[fin_slot_q*REF_W+:REF_W];
+    c1_hbits  <= slot_hbits[fin_slot_q*SIR_HDR_LEN+:SIR_HDR_LEN];
+    c2_kind   <= c1_kind;
+    c2_car    <= cm_car;
+    c2_gen    <= c1_gen;
+    c2_live   <= c1_live;
+    c2_search <= c1_search;
+    c2_freq   <= cm_freq;
+    c2_phase  <= c1_phase;
+    c2_mul    <= $signed(cm_freq) * $signed(load_ofs);
+    c3_kind   <= c2_kind;
+    c3_car    <= c2_car;
+    c3_gen    <= c2_gen;
+    c3_live   <= c2_live;
+    c3_search <= c2_search;
+    c3_freq   <= c2_freq;
+    c3_theta  <= phase_68[PH_W-1:PH_W-SIR_PHASE_W] - QUARTER_PI;
+  end
+
+  // header, failure and skip pulses one clock after the grant, noise two later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_in_valid <= 1'b0;
+      hd_in_car   <= {CW{1'b0}};
+      hd_in_gen   <= {SIR_GEN_W{1'b0}};
+      hd_in_bits  <= {SIR_HDR_LEN{1'b0}};
+      hfail_valid <= 1'b0;
+      hfail_car   <= {CW{1'b0}};
+      skip_valid  <= 1'b0;
+      skip_car    <= {CW{1'b0}};
+      nv_valid    <= 1'b0;
+      nv_car      <= {CW{1'b0}};
+      nv_gen      <= {SIR_GEN_W{1'b0}};
+      nv_value    <= {SIR_NV_W{1'b0}};
+    end else begin
+      hd_in_valid <= c1_ok && c1_kind[FIN_HDR];
+      hd_in_car   <= cm_car;
+      hd_in_gen   <= c1_gen;
+      hd_in_bits  <= code_reversed(c1_hbits);
+      hfail_valid <= c1_ok && c1_kind[FIN_HFAIL];
+      hfail_car   <= cm_car;
+      skip_valid  <= c1_ok && c1_kind[FIN_SKIP];
+      skip_car    <= cm_car;
+      nv_valid    <= c2_ok && c2_kind[FIN_NV];
+      nv_car      <= c2_car;
+      nv_gen      <= c2_gen;
+      nv_value    <= (nv_prod_q[42:32] != 11'd0) ? {SIR_NV_W{1'b1}} : nv_prod_q[31:16];
+    end
+  end
+
+  assign park_valid = c3_ok && c3_kind[FIN_HDR] && c3_search;
+  assign park_car   = c3_car;
+  assign ld_valid   = c3_ok && c3_kind[FIN_HDR];
+  assign ld_car     = c3_car;
+  assign ld_phase   = c3_theta;
+  assign ld_freq    = c3_freq;
+
+  wire unused_bits = &{
+    1'b0,
+    nv_prod_q[15:0],
+    phase_68[PH_W-SIR_PHASE_W-1:0],
+    c3_kind[FIN_W-1:1]
+  };
 
 endmodule

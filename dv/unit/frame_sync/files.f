@@ -4,6 +4,7 @@ rtl/common/sir_ram_1r1w.v
 -f rtl/frame_sync/files.f
 dv/sva/sir_frame_sync_sva.sv
 dv/sva/sir_fs_est_sva.sv
+dv/sva/sir_fs_slot_sva.sv
 dv/sva/sir_fs_hdr_sva.sv
 dv/sva/sir_fs_retune_sva.sv
 dv/unit/frame_sync/sir_fs_mac_norm_sva.sv

@@ -810,6 +810,7 @@ module tb_frame_sync;
   `include "tb_frame_sync_tests.svh"
   `include "tb_frame_sync_corner.svh"
   `include "tb_frame_sync_est.svh"
+  `include "tb_frame_sync_deadline.svh"
 
   initial begin
     n_pass = 0;

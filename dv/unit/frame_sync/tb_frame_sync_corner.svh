@@ -183,40 +183,51 @@ logic [  MAC_R_W-1:0] mac_b_re;
 logic [  MAC_R_W-1:0] mac_b_im;
 logic [MAC_SUM_W-1:0] mac_sum_re;
 logic [MAC_SUM_W-1:0] mac_sum_im;
-logic                 mac_norm_load;
-logic                 mac_norm_step;
 wire  [MAC_ACC_W-1:0] mac_acc_re;
+wire  [MAC_ACC_W-1:0] mac_acc_im;
+wire  [MAC_ACC_W-1:0] mac_fin_re;
 wire  [MAC_OUT_W-1:0] mac_norm_acc_re;
 wire  [MAC_OUT_W-1:0] mac_norm_acc_im;
 wire  [MAC_OUT_W-1:0] mac_norm_sum_re;
 wire  [MAC_OUT_W-1:0] mac_norm_sum_im;
-wire                  mac_norm_done;
 
 sir_fs_mac #(
+    .NC   (1),
+    .CW   (1),
     .R_W  (MAC_R_W),
-    .SUM_W(MAC_SUM_W),
+    .ACC_W(MAC_ACC_W)
+) u_mac_probe (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (mac_clear),
+    .mul_valid(mac_mul_valid),
+    .mul_slot (1'b0),
+    .a_re     (mac_a_re),
+    .a_im     (mac_a_im),
+    .b_re     (mac_b_re),
+    .b_im     (mac_b_im),
+    .tail_slot(1'b0),
+    .tail_re  (mac_acc_re),
+    .tail_im  (mac_acc_im),
+    .fin_slot (1'b0),
+    .fin_re   (mac_fin_re)
+);
+
+sir_fs_norm #(
     .ACC_W(MAC_ACC_W),
+    .SUM_W(MAC_SUM_W),
     .FIT_W(MAC_FIT_W),
     .OUT_W(MAC_OUT_W)
-) u_mac_probe (
+) u_norm_probe (
     .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (mac_clear),
-    .mul_valid  (mac_mul_valid),
-    .a_re       (mac_a_re),
-    .a_im       (mac_a_im),
-    .b_re       (mac_b_re),
-    .b_im       (mac_b_im),
+    .acc_re     (mac_acc_re),
+    .acc_im     (mac_acc_im),
     .sum_re     (mac_sum_re),
     .sum_im     (mac_sum_im),
-    .norm_load  (mac_norm_load),
-    .norm_step  (mac_norm_step),
-    .acc_re     (mac_acc_re),
     .norm_acc_re(mac_norm_acc_re),
     .norm_acc_im(mac_norm_acc_im),
     .norm_sum_re(mac_norm_sum_re),
-    .norm_sum_im(mac_norm_sum_im),
-    .norm_done  (mac_norm_done)
+    .norm_sum_im(mac_norm_sum_im)
 );
 
 initial begin
@@ -228,8 +239,6 @@ initial begin
   mac_b_im = '0;
   mac_sum_re = '0;
   mac_sum_im = '0;
-  mac_norm_load = 1'b0;
-  mac_norm_step = 1'b0;
 end
 
 // scaled vector: same quadrant and angle, below 2^21, not scaled further than needed
@@ -258,7 +267,6 @@ task automatic mac_case(input int a_re, input int a_im, input int b_re, input in
                         input int count, input int sum_re, input int sum_im);
   real acc_re;
   real acc_im;
-  int  clocks;
   acc_re = real'(count) * (real'(a_re) * real'(b_re) + real'(a_im) * real'(b_im));
   acc_im = real'(count) * (real'(a_im) * real'(b_re) - real'(a_re) * real'(b_im));
   @(negedge clk);
@@ -275,17 +283,7 @@ task automatic mac_case(input int a_re, input int a_im, input int b_re, input in
   repeat (4) @(negedge clk);
   mac_sum_re = MAC_SUM_W'(sum_re);
   mac_sum_im = MAC_SUM_W'(sum_im);
-  mac_norm_load = 1'b1;
-  @(negedge clk);
-  mac_norm_load = 1'b0;
-  mac_norm_step = 1'b1;
-  clocks = 0;
-  while (!mac_norm_done && (clocks < 64)) begin
-    @(negedge clk);
-    clocks++;
-  end
-  mac_norm_step = 1'b0;
-  check(mac_norm_done, "mac normalisation ends");
+  repeat (2) @(negedge clk);
   check_norm(acc_re, acc_im, mac_norm_acc_re, mac_norm_acc_im, "accumulation");
   check_norm(real'(sum_re), real'(sum_im), mac_norm_sum_re, mac_norm_sum_im, "sum");
 endtask

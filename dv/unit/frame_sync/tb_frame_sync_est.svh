@@ -59,7 +59,6 @@ endfunction
 // ----------------------------------------------------------------------------
 // Estimates of the engine, taken when each pass has been applied
 // ----------------------------------------------------------------------------
-localparam logic [4:0] EST_S_NEXT = 5'd12;
 localparam logic [1:0] EST_JOB_EST = 2'd0;
 
 real est_coarse_err[$];
@@ -68,21 +67,28 @@ real est_coarse_dev[$];
 real est_fine_dev[$];
 int  est_jobs;
 bit  est_probe_on;
+int  est_base[NC];
 
+// the engine's estimate update of an EST job, after the coarse and last pass
 always @(posedge clk) begin
   int  car;
   int  base;
+  int  step;
   real rtl;
   real model;
   real truth;
-  if (rst_n && est_probe_on && (u_dut.u_est.state_q == EST_S_NEXT) &&
-      (u_dut.u_est.job_q == EST_JOB_EST) && (u_dut.u_est.step_q != 2'd1)) begin
-    car   = u_dut.u_est.job_car_q;
-    base  = int'(u_dut.u_est.u_jobs.base_r[car]);
-    rtl   = real'($signed(u_dut.u_est.job_freq_q)) / 1048576.0;
+  if (rst_n && u_dut.u_est.det_valid) begin
+    est_base[u_dut.u_est.det_car] = int'(u_dut.u_est.det_base);
+  end
+  car  = int'(u_dut.u_est.upd_slot);
+  step = int'(u_dut.u_est.slot_step[car*2+:2]);
+  if (rst_n && est_probe_on && u_dut.u_est.upd_valid &&
+      (u_dut.u_est.slot_job[car*2+:2] == EST_JOB_EST) && (step != 1)) begin
+    base  = est_base[car];
+    rtl   = real'($signed(u_dut.u_est.upd_freq)) / 1048576.0;
     truth = rx_freq[car][base];
     model = float_pass(car, base, 0.0, 1);
-    if (u_dut.u_est.step_q == 2'd0) begin
+    if (step == 0) begin
       est_coarse_err.push_back(wrap_cycle(model - truth));
       est_coarse_dev.push_back(wrap_cycle(rtl - model));
     end else begin

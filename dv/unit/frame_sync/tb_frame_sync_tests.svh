@@ -629,4 +629,5 @@ task automatic run_tests();
   if (name == "all" || name == "order") test_release_order();
   if (name == "all" || name == "range") test_est_range();
   if (name == "all" || name == "mac") test_mac_norm();
+  if (name == "all" || name == "deadline") test_deadline();
 endtask

@@ -1,0 +1,118 @@
+// ============================================================================
+// sir_fs_slot_sva.sv : estimator job slot checker
+// ============================================================================
+
+module sir_fs_slot_sva (
+    clk,
+    rst_n,
+    restart,
+    hend,
+    nvreq,
+    start_job,
+    est_pend_q,
+    hdr_pend_q,
+    nv_pend_q,
+    state_q,
+    iss_now,
+    ramp_gnt,
+    tail_gnt,
+    upd_ack,
+    fin_gnt
+);
+
+  input wire clk;
+  input wire rst_n;
+  input wire restart;
+  input wire hend;
+  input wire nvreq;
+  input wire start_job;
+  input wire est_pend_q;
+  input wire hdr_pend_q;
+  input wire nv_pend_q;
+  input wire [3:0] state_q;
+  input wire iss_now;
+  input wire ramp_gnt;
+  input wire tail_gnt;
+  input wire upd_ack;
+  input wire fin_gnt;
+
+  // slot states of sir_fs_slot
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_RAMP = 4'd3;
+  localparam [3:0] S_RAMPW = 4'd4;
+  localparam [3:0] S_RUN = 4'd5;
+  localparam [3:0] S_TAIL = 4'd7;
+  localparam [3:0] S_VWAIT = 4'd8;
+  localparam [3:0] S_FIN = 4'd10;
+
+  // A refined header job of the slowest carrier waits behind the jobs of all
+  // faster carriers, about 4,300 symbol operations in the worst plan.
+  localparam integer WAIT_LIMIT = 8192;
+  localparam integer JOB_LIMIT = 8192;
+
+  logic [13:0] wait_q;
+  logic [13:0] busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+      busy_q <= '0;
+    end else begin
+      wait_q <= ((est_pend_q || hdr_pend_q || nv_pend_q) && !start_job) ? wait_q + 1'b1 : '0;
+      busy_q <= (state_q == S_IDLE) ? '0 : busy_q + 1'b1;
+    end
+  end
+
+  // a request never finds the same request still queued
+  a_hdr_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (hend && !restart) |-> !hdr_pend_q);
+
+  a_nv_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (nvreq && !restart) |-> !nv_pend_q);
+
+  // every request starts and every job ends within its bound
+  a_request_served :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q < WAIT_LIMIT);
+
+  a_job_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q < JOB_LIMIT);
+
+  // grants and results reach the slot only in the state that waits for them
+  a_issue_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_now |-> state_q == S_RUN);
+
+  a_ramp_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) ramp_gnt |-> state_q == S_RAMP);
+
+  a_ramp_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(state_q == S_RUN) |-> $past(state_q == S_RAMPW));
+
+  a_tail_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_gnt |-> state_q == S_TAIL);
+
+  a_update_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_ack |-> state_q == S_VWAIT);
+
+  // each job is committed exactly once
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_gnt |-> state_q == S_FIN ##1 state_q == S_IDLE);
+
+endmodule
+
+bind sir_fs_slot sir_fs_slot_sva u_sir_fs_slot_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .restart   (restart),
+    .hend      (hend),
+    .nvreq     (nvreq),
+    .start_job (start_job),
+    .est_pend_q(est_pend_q),
+    .hdr_pend_q(hdr_pend_q),
+    .nv_pend_q (nv_pend_q),
+    .state_q   (state_q),
+    .iss_now   (iss_now),
+    .ramp_gnt  (ramp_gnt),
+    .tail_gnt  (tail_gnt),
+    .upd_ack   (upd_ack),
+    .fin_gnt   (fin_gnt)
+);

@@ -1,0 +1,95 @@
+// ============================================================================
+// tb_frame_sync_deadline.svh : header waits of aligned frames on every carrier
+// ============================================================================
+
+// A wait starts in the clock in which the driver would issue the first data
+// symbol but the barrier holds it, and ends with the release.
+longint dl_wait_t0[NC];
+longint dl_wait_max[NC];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int k = 0; k < NC; k++) begin
+      if ((dl_wait_t0[k] < 0) && bar_on[k] && blocked(k) && (txq[k].size() > 0) &&
+          (last_issue[k] >= issue_gap[k])) begin
+        dl_wait_t0[k] = cycle;
+      end
+      if (fs_rel_valid && (fs_rel_car == k) && (dl_wait_t0[k] >= 0)) begin
+        if (cycle - dl_wait_t0[k] > dl_wait_max[k]) dl_wait_max[k] = cycle - dl_wait_t0[k];
+        dl_wait_t0[k] = -1;
+      end
+    end
+  end
+end
+
+// Every carrier of the plan completes its SOF in the same clock, give or take
+// one symbol period, with two frames each. gaps[k] is the symbol period in
+// clocks, 0 for an unused carrier.
+task automatic deadline_plan(input string name, input int gaps[NC], input logic [2:0] st);
+  int    lead;
+  int    syms;
+  int    frames;
+  real   worst;
+  fexp_t x;
+  do_reset(64'h6464_0000_0000_0001 + gaps[0] + 7 * gaps[NC-1] + st);
+  lead = 0;
+  for (int k = 0; k < NC; k++) if (gaps[k] * 160 > lead) lead = gaps[k] * 160;
+  for (int k = 0; k < NC; k++) begin
+    dl_wait_t0[k]  = -1;
+    dl_wait_max[k] = 0;
+    if (gaps[k] == 0) continue;
+    issue_gap[k] = gaps[k];
+    set_acq(k, st);
+    set_cfg(k, 8'hA0, 3, 20000, 4000, 16384);
+    ch_freq[k]  = real'(k - 8) * 0.005;
+    ch_phase[k] = urand();
+    ch_sigma[k] = 0.1;
+    set_crf(k, ch_freq[k]);
+    syms = lead / gaps[k];
+    add_noise_syms(k, syms, 0);
+    frames = (gaps[k] <= 60) ? 2 : 1;
+    x = fx(0, 1);
+    x.chk = 0;
+    add_frame(k, 0, 0, x);
+    if (frames == 2) begin
+      x = fx(1, 1);
+      x.chk = 0;
+      add_frame(k, 0, 0, x);
+    end
+    add_noise_syms(k, 10, 0);
+  end
+  run_until_idle(4000000);
+  worst = 0.0;
+  for (int k = 0; k < NC; k++) begin
+    real pairs;
+    if (gaps[k] == 0) continue;
+    pairs = real'(dl_wait_max[k]) / real'(gaps[k]);
+    if (pairs > worst) worst = pairs;
+    check(cnt_rel[k] == cnt_bar[k] && cnt_bar[k] >= 1, $sformatf(
+          "deadline %s car %0d barrier %0d release %0d", name, k, cnt_bar[k], cnt_rel[k]));
+    check(pairs < real'(SIR_SQ_HOLD_MAX), $sformatf(
+          "deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
+          dl_wait_max[k], pairs));
+    $display("deadline %s car %2d period %3d clocks: longest header wait %5d clocks, %4.1f periods",
+             name, k, gaps[k], dl_wait_max[k], pairs);
+  end
+  $display("deadline %s: longest header wait %0.1f of %0d symbol periods", name, worst,
+           SIR_SQ_HOLD_MAX);
+endtask
+
+task automatic test_deadline();
+  int gaps[NC];
+  // two carriers at 53 Msym/s, fourteen at 1.6 Msym/s
+  for (int k = 0; k < NC; k++) gaps[k] = (k < 2) ? 8 : 270;
+  deadline_plan("2x53+14x1.6 acquire", gaps, SIR_ACQ_ACQUIRE);
+  // sixteen carriers at 8 Msym/s
+  for (int k = 0; k < NC; k++) gaps[k] = 53;
+  deadline_plan("16x8 acquire", gaps, SIR_ACQ_ACQUIRE);
+  deadline_plan("16x8 track", gaps, SIR_ACQ_TRACK);
+  // four carriers at 32 Msym/s
+  for (int k = 0; k < NC; k++) gaps[k] = (k < 4) ? 13 : 0;
+  deadline_plan("4x32 acquire", gaps, SIR_ACQ_ACQUIRE);
+  // one carrier at 53 Msym/s, fifteen at 5 Msym/s
+  for (int k = 0; k < NC; k++) gaps[k] = (k < 1) ? 8 : 85;
+  deadline_plan("1x53+15x5 acquire", gaps, SIR_ACQ_ACQUIRE);
+endtask
