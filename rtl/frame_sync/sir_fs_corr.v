@@ -18,6 +18,7 @@ module sir_fs_corr (
     corr_car,
     corr_full,
     corr_above,
+    corr_near,
     corr_peak
 );
 
@@ -38,6 +39,7 @@ module sir_fs_corr (
   output reg [SIR_CAR_W-1:0] corr_car;
   output reg corr_full;
   output reg corr_above;
+  output reg corr_near;
   output reg corr_peak;
 
   // --------------------------------------------------------------------------
@@ -63,6 +65,20 @@ module sir_fs_corr (
   localparam integer DQ_SHIFT = 22;  // unit product is 2^24, step 1/4
   localparam signed [PROD_W:0] DQ_MAX = 7;
 
+  // product gain, a left shift of 0 to 12 ahead of the quantizer
+  localparam integer GAIN_W = 4;
+  localparam [GAIN_W-1:0] GAIN_MAX = 4'd12;
+  localparam integer LEVEL_W = 9;  // U4.5, mean of |re| + |im| in steps
+  localparam integer LEVEL_SHIFT = 4;
+  localparam [LEVEL_W-1:0] LEVEL_LOW = 9'd56;  // 1.75 steps
+  localparam [LEVEL_W-1:0] LEVEL_HIGH = 9'd176;  // 5.5 steps
+  localparam integer HOLD_W = 4;
+
+  // pending rescale of the history and the noise estimate
+  localparam [1:0] RS_NONE = 2'd0;
+  localparam [1:0] RS_UP = 2'd1;
+  localparam [1:0] RS_DOWN = 2'd2;
+
   // Sign of each lag: entry k holds the product of SOF symbols 31-k and 30-k.
   // The pi/2 turn alternates, so a product is j times the bit product for an
   // odd later symbol and -j times it for an even one (odd k).
@@ -73,14 +89,16 @@ module sir_fs_corr (
     gen_of = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
   endfunction
 
-  function automatic [DQ_W-1:0] quantize(input [PROD_W:0] value);
-    reg signed [PROD_W:0] scaled;
+  function automatic [DQ_W-1:0] quantize(input [PROD_W:0] value, input [GAIN_W-1:0] gain);
+    reg signed [PROD_W+1:0] rounded;
+    reg signed [PROD_W+1:0] scaled;
     begin
-      scaled = ($signed(value) + $signed({{(PROD_W - DQ_SHIFT) {1'b0}}, 1'b1,
-                                          {(DQ_SHIFT - 1) {1'b0}}})) >>> DQ_SHIFT;
-      if (scaled > DQ_MAX) begin
+      rounded = $signed({value[PROD_W], value}) +
+          $signed({{(PROD_W + 2 - DQ_SHIFT) {1'b0}}, 1'b1, {(DQ_SHIFT - 1) {1'b0}}} >> gain);
+      scaled = rounded >>> (DQ_SHIFT[5:0] - {2'b00, gain});
+      if (scaled > $signed({1'b0, DQ_MAX})) begin
         quantize = DQ_MAX[DQ_W-1:0];
-      end else if (scaled < -DQ_MAX) begin
+      end else if (scaled < -$signed({1'b0, DQ_MAX})) begin
         quantize = -DQ_MAX[DQ_W-1:0];
       end else begin
         quantize = scaled[DQ_W-1:0];
@@ -95,6 +113,10 @@ module sir_fs_corr (
   reg  [    NOISE_W-1:0] noise_r      [0:NC-1];
   reg  [      MET_W-1:0] prev_metric_r[0:NC-1];
   reg  [         NC-1:0] prev_above_r;
+  reg  [     GAIN_W-1:0] gain_r       [0:NC-1];
+  reg  [    LEVEL_W-1:0] level_r      [0:NC-1];
+  reg  [     HOLD_W-1:0] hold_r       [0:NC-1];
+  reg  [            1:0] rescale_r    [0:NC-1];
 
   // --------------------------------------------------------------------------
   // c0: previous symbol store, read and written in one clock
@@ -175,6 +197,8 @@ module sir_fs_corr (
   wire [     PROD_W:0] c2_re = {c2_ii[PROD_W-1], c2_ii} + {c2_qq[PROD_W-1], c2_qq};
   wire [     PROD_W:0] c2_im = {c2_qi[PROD_W-1], c2_qi} - {c2_iq[PROD_W-1], c2_iq};
 
+  wire [ GAIN_W-1:0] c2_gain = gain_r[c2_car];
+
   reg                  c3_valid;
   reg  [SIR_CAR_W-1:0] c3_car;
   reg  [SIR_GEN_W-1:0] c3_gen;
@@ -193,11 +217,39 @@ module sir_fs_corr (
     c3_car   <= c2_car;
     c3_gen   <= c2_gen;
     c3_fresh <= c2_fresh;
-    c3_entry <= {quantize(c2_im), quantize(c2_re)};
+    c3_entry <= {quantize(c2_im, c2_gain), quantize(c2_re, c2_gain)};
   end
 
   wire [HIST_W-1:0] hist_rd;
-  wire [HIST_W-1:0] c3_hist = c3_fresh ? {HIST_W{1'b0}} : hist_rd;
+  // A gain change doubles or halves the stored products at the next symbol
+  // of the carrier, and the noise estimate with them, so the metric never
+  // mixes two gains.
+  function automatic [DQ_W-1:0] rescale(input [DQ_W-1:0] value, input [1:0] step);
+    reg [DQ_W-1:0] mag;
+    reg [DQ_W-1:0] res;
+    begin
+      mag = value[DQ_W-1] ? -value : value;
+      if (step == RS_UP) begin
+        res = (mag > 4'd3) ? DQ_MAX[DQ_W-1:0] : {mag[DQ_W-2:0], 1'b0};
+      end else if (step == RS_DOWN) begin
+        res = (mag + 1'b1) >> 1;
+      end else begin
+        res = mag;
+      end
+      rescale = value[DQ_W-1] ? -res : res;
+    end
+  endfunction
+
+  wire [1:0] c3_rescale = rescale_r[c3_car];
+  reg [HIST_W-1:0] c3_hist;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < 2 * (LAGS - 1); h = h + 1) begin
+      c3_hist[h*DQ_W+:DQ_W] = c3_fresh ? {DQ_W{1'b0}} : rescale(hist_rd[h*DQ_W+:DQ_W], c3_rescale);
+    end
+  end
+
   wire [HIST_W+ENT_W-1:0] c3_hist_new = {c3_hist, c3_entry};
   wire c3_write = c3_valid && (c3_gen == gen_of(
       c3_car
@@ -215,6 +267,73 @@ module sir_fs_corr (
       .rd_addr(c2_car),
       .rd_data(hist_rd)
   );
+
+  // --------------------------------------------------------------------------
+  // c3: product gain
+  // --------------------------------------------------------------------------
+  // The equalizer output of a carrier in search can be far below unit
+  // amplitude, and its products would round to zero. The gain keeps the mean
+  // quantized |re| + |im| between 1.75 and 5.5 steps, with at most one change
+  // per 16 symbols.
+  function automatic [DQ_W-1:0] magnitude(input [DQ_W-1:0] value);
+    magnitude = value[DQ_W-1] ? -value : value;
+  endfunction
+
+  wire [DQ_W:0] c3_mag = {1'b0, magnitude(c3_entry[DQ_W-1:0])} +
+       {1'b0, magnitude(c3_entry[ENT_W-1:DQ_W])};
+  wire [LEVEL_W-1:0] c3_level = level_r[c3_car];
+  wire [GAIN_W-1:0] c3_gain = gain_r[c3_car];
+  wire signed [LEVEL_W+1:0] c3_level_delta = $signed({1'b0, c3_mag, 5'd0}) -
+       $signed({2'b00, c3_level});
+  wire signed [LEVEL_W+1:0] c3_level_step = c3_level_delta >>> LEVEL_SHIFT;
+  wire [LEVEL_W+1:0] c3_level_sum = {2'b00, c3_level} + c3_level_step;
+  wire [LEVEL_W-1:0] c3_level_new = c3_level_sum[LEVEL_W-1:0];
+  wire unused_level = &{1'b0, c3_level_sum[LEVEL_W+1:LEVEL_W]};
+  wire c3_gain_up = (hold_r[c3_car] == {HOLD_W{1'b0}}) && (c3_level_new < LEVEL_LOW) &&
+       (c3_gain != GAIN_MAX);
+  wire c3_gain_down = (hold_r[c3_car] == {HOLD_W{1'b0}}) && (c3_level_new > LEVEL_HIGH) &&
+       (c3_gain != {GAIN_W{1'b0}});
+  integer a;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (a = 0; a < NC; a = a + 1) begin
+        gain_r[a]    <= {GAIN_W{1'b0}};
+        level_r[a]   <= {LEVEL_W{1'b0}};
+        hold_r[a]    <= {HOLD_W{1'b0}};
+        rescale_r[a] <= RS_NONE;
+      end
+    end else begin
+      for (a = 0; a < NC; a = a + 1) begin
+        if (rf_restart_valid && (rf_restart_car == a[SIR_CAR_W-1:0])) begin
+          gain_r[a]    <= {GAIN_W{1'b0}};
+          level_r[a]   <= {LEVEL_W{1'b0}};
+          hold_r[a]    <= {HOLD_W{1'b0}};
+          rescale_r[a] <= RS_NONE;
+        end else if (c3_write && (c3_car == a[SIR_CAR_W-1:0])) begin
+          rescale_r[a] <= RS_NONE;
+          if (c3_fresh) begin
+            // first symbol after a restart, no product yet
+          end else if (c3_gain_up) begin
+            gain_r[a]    <= c3_gain + 1'b1;
+            level_r[a]   <= c3_level_new[LEVEL_W-1] ? {LEVEL_W{1'b1}} : {c3_level_new[LEVEL_W-2:0], 1'b0};
+            hold_r[a]    <= {HOLD_W{1'b1}};
+            rescale_r[a] <= RS_UP;
+          end else if (c3_gain_down) begin
+            gain_r[a]    <= c3_gain - 1'b1;
+            level_r[a]   <= {1'b0, c3_level_new[LEVEL_W-1:1]};
+            hold_r[a]    <= {HOLD_W{1'b1}};
+            rescale_r[a] <= RS_DOWN;
+          end else begin
+            level_r[a] <= c3_level_new;
+            if (hold_r[a] != {HOLD_W{1'b0}}) begin
+              hold_r[a] <= hold_r[a] - 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // c3: correlation, groups of eight lags
@@ -247,6 +366,8 @@ module sir_fs_corr (
   end
 
   reg                     c4_valid;
+  reg                     c4_up;
+  reg                     c4_down;
   reg     [SIR_CAR_W-1:0] c4_car;
   reg     [SIR_GEN_W-1:0] c4_gen;
   reg     [    GRP_W-1:0] c4_grp_re[0:3];
@@ -264,6 +385,8 @@ module sir_fs_corr (
   always @(posedge clk) begin
     c4_car <= c3_car;
     c4_gen <= c3_gen;
+    c4_up  <= c3_rescale[0];
+    c4_down <= c3_rescale[1];
     for (gs = 0; gs < 4; gs = gs + 1) begin
       c4_grp_re[gs] <= c3_grp_re[gs];
       c4_grp_im[gs] <= c3_grp_im[gs];
@@ -278,6 +401,8 @@ module sir_fs_corr (
   endfunction
 
   reg                 c5_valid;
+  reg                 c5_up;
+  reg                 c5_down;
   reg [SIR_CAR_W-1:0] c5_car;
   reg [SIR_GEN_W-1:0] c5_gen;
   reg [    SUM_W-1:0] c5_re;
@@ -294,6 +419,8 @@ module sir_fs_corr (
   always @(posedge clk) begin
     c5_car <= c4_car;
     c5_gen <= c4_gen;
+    c5_up  <= c4_up;
+    c5_down <= c4_down;
     c5_re  <= widen(c4_grp_re[0]) + widen(c4_grp_re[1]) + widen(c4_grp_re[2]) + widen(c4_grp_re[3]);
     c5_im  <= widen(c4_grp_im[0]) + widen(c4_grp_im[1]) + widen(c4_grp_im[2]) + widen(c4_grp_im[3]);
   end
@@ -305,6 +432,8 @@ module sir_fs_corr (
   wire [    MET_W-1:0] c5_im_sq = $signed(c5_im) * $signed(c5_im);
 
   reg                  c6_valid;
+  reg                  c6_down;
+  reg                  c6_up;
   reg  [SIR_CAR_W-1:0] c6_car;
   reg  [SIR_GEN_W-1:0] c6_gen;
   reg  [    MET_W-1:0] c6_metric;
@@ -320,6 +449,8 @@ module sir_fs_corr (
   always @(posedge clk) begin
     c6_car    <= c5_car;
     c6_gen    <= c5_gen;
+    c6_up     <= c5_up;
+    c6_down   <= c5_down;
     c6_metric <= c5_re_sq + c5_im_sq;
   end
 
@@ -327,8 +458,22 @@ module sir_fs_corr (
   // c6: threshold from the noise estimate
   // --------------------------------------------------------------------------
   wire [        THR_W-1:0] c6_thr = rf_cfg[c6_car*SIR_CFG_W+SIR_CFG_THRESH_LSB+:THR_W];
+  wire [      NOISE_W-1:0] c6_noise_rd = noise_r[c6_car];
+  wire [      NOISE_W+1:0] c6_noise_x4 = {c6_noise_rd, 2'b00};
+  reg  [      NOISE_W-1:0] c6_noise;
+
+  always @(*) begin
+    if (c6_up) begin
+      c6_noise = (c6_noise_x4[NOISE_W+1:NOISE_W] != 2'b00) ? {NOISE_W{1'b1}} : c6_noise_x4[NOISE_W-1:0];
+    end else if (c6_down) begin
+      c6_noise = {2'b00, c6_noise_rd[NOISE_W-1:2]};
+    end else begin
+      c6_noise = c6_noise_rd;
+    end
+  end
 
   reg                      c7_valid;
+  reg  [      NOISE_W-1:0] c7_noise;
   reg  [    SIR_CAR_W-1:0] c7_car;
   reg  [    SIR_GEN_W-1:0] c7_gen;
   reg  [        MET_W-1:0] c7_metric;
@@ -345,8 +490,9 @@ module sir_fs_corr (
   always @(posedge clk) begin
     c7_car    <= c6_car;
     c7_gen    <= c6_gen;
+    c7_noise  <= c6_noise;
     c7_metric <= c6_metric;
-    c7_limit  <= c6_thr * noise_r[c6_car];
+    c7_limit  <= c6_thr * c6_noise;
   end
 
   // --------------------------------------------------------------------------
@@ -356,8 +502,9 @@ module sir_fs_corr (
   wire c7_armed = (c7_count == CNT_ARMED);
   wire c7_full = (c7_count >= CNT_FULL);
   wire               c7_above = c7_armed && ({{(NOISE_W + THR_W - MET_W - 8) {1'b0}}, c7_metric, 8'd0} > c7_limit);
+  // half the threshold, for an SOF at a known position
+  wire               c7_near = c7_armed && ({{(NOISE_W + THR_W - MET_W - 9) {1'b0}}, c7_metric, 9'd0} > c7_limit);
   wire c7_peak = c7_armed && prev_above_r[c7_car] && (c7_metric <= prev_metric_r[c7_car]);
-  wire [NOISE_W-1:0] c7_noise = noise_r[c7_car];
   wire [NOISE_W:0] c7_delta = {1'b0, c7_metric, 4'd0} - {1'b0, c7_noise};
   wire [NOISE_W-1:0] c7_step = {
     {(NOISE_SHIFT - 1) {c7_delta[NOISE_W]}}, c7_delta[NOISE_W:NOISE_SHIFT]
@@ -415,12 +562,14 @@ module sir_fs_corr (
       corr_car   <= {SIR_CAR_W{1'b0}};
       corr_full  <= 1'b0;
       corr_above <= 1'b0;
+      corr_near  <= 1'b0;
       corr_peak  <= 1'b0;
     end else begin
       corr_valid <= c7_valid;
       corr_car   <= c7_car;
       corr_full  <= c7_full;
       corr_above <= c7_above;
+      corr_near  <= c7_near;
       corr_peak  <= c7_peak;
     end
   end
