@@ -291,12 +291,19 @@ From        Condition                                       To          Action
 any         restart                                         search      all state cleared, no clear
 any         ``ENABLE`` = 0                                  search      held there, no issue
 any         queue overflow                                  search      dwell 0, steering clear
-search      ``HDR_OK``                                      frame lock  good count 1, wide search next
-search      ``SOF``                                         acquire
+search      ``HDR_OK``                                      acquire     confirm set, good count 1,
+                                                                        matched search next
+search      ``SOF``                                         acquire     confirm clear
 search      dwell timer expires                             search      toggle wide and matched
-acquire     ``HDR_OK``                                      frame lock  good count 1, wide search next
-acquire     ``SETTLE_TO``                                   search      toggle wide and matched,
-                                                                        steering clear
+acquire     ``SETTLE_TO``                                   search      dwell 0, toggle wide and
+                                                                        matched, steering clear
+acquire     confirm set and ``LOCK_LOST``                   search      dwell 0, steering clear
+acquire     confirm set and ``SOF``                         frame lock  good count kept
+acquire     confirm clear and ``HDR_OK``                    acquire     confirm set, good count 1,
+                                                                        matched search next
+acquire     confirm clear and ``HDR_FAIL``                  search      dwell timer kept
+frame lock  ``SETTLE_TO``                                   search      dwell 0, steering clear,
+                                                                        matched
 frame lock  ``LOCK_LOST``                                   reacquire   loss-of-lock pulse
 frame lock  symbol with sat                                 hold        return to frame lock
 frame lock  good count >= ``TRKHDR`` and ``cr_lock``        track       loss-of-lock timer 0
@@ -306,12 +313,25 @@ track       ``HDR_OK``                                      track       loss-of-
 track       loss-of-lock timer expires                      reacquire   loss-of-lock pulse
 hold        symbol without sat                              return
 hold        hold timer expires                              reacquire   loss-of-lock pulse
-reacquire   ``HDR_OK``                                      frame lock  good count 1, wide search next
-reacquire   reacquire timer expires                         search      steering clear, wide
+reacquire   ``HDR_OK``                                      frame lock  good count 1, matched search next
+reacquire   reacquire timer expires                         search      steering clear, matched
 ==========  ==============================================  ==========  ==============================
 
+Acquire holds a carrier from its detection in search to the decision on it.
+The dwell timer does not count in acquire. While confirm is clear the header
+of the detection is pending, and a failed header returns the carrier to
+search with no steering clear, because no retune was made. A decoded header
+sets confirm, and the frame synchronizer retunes the carrier (frame
+synchronizer specification, section 9). The carrier enters frame lock only
+when the flywheel finds the next SOF where the decoded length puts it, and
+that frame is the first one delivered. The flywheel reports a missed
+confirming SOF as ``LOCK_LOST``, without coasting, and the carrier then
+searches again from the matched filter with its steering cleared.
+
 Frame lock counts ``HDR_OK`` up and clears the count on ``HDR_FAIL`` in the
-same clock in which it checks the condition for track. Hold keeps the
+same clock in which it checks the condition for track. A settle timeout in
+frame lock can follow only a retune that reached the mixer bank after the
+confirmation, and it returns the carrier to search like one in acquire. Hold keeps the
 flywheel of the frame synchronizer running and freezes the loops of the
 other units, which read ``acq_state``. It ignores ``LOCK_LOST``, so a
 clipping burst shorter than the hold time does not cause reacquisition.
@@ -319,19 +339,24 @@ clipping burst shorter than the hold time does not cause reacquisition.
 5.3 Search Filter
 -----------------
 
-``acq_wide[k]`` is asserted in search while the carrier's matched flag is
-clear. The flag toggles when the dwell timer expires and when a settle
-timeout returns the carrier from acquire. Search therefore alternates between
-the wide and the matched filter, one settle time each, until a header
-decodes. The flag is cleared by a restart, by every ``HDR_OK`` that leaves
-search, acquire or reacquire, and by the reacquire timeout, so every new
-search after a lock starts wide. Acquire uses the matched filter.
+``acq_wide[k]`` is asserted in search, and in acquire while confirm is
+clear, when the carrier's wide flag is set. The flag toggles when the dwell
+timer expires and when a settle timeout returns the carrier from acquire.
+Search therefore alternates between the matched and the wide filter, one
+settle time each, until a header decodes. It starts on the matched filter,
+which detects the SOF at Es/N0 = 4 dB better than the wide filter even at an
+offset of 10% of the symbol rate and roll-off 0.05. The header of a detection
+is filtered as its SOF was, and the matched filter takes over with the
+retune. The flag is cleared by a restart, by every ``HDR_OK`` in search,
+acquire or reacquire, by a missed confirmation, by a settle timeout in frame
+lock and by the reacquire timeout, so every new search after a lock starts
+matched.
 
 5.4 Pulses
 ----------
 
-Every entry to search, except by restart or disable, asks for a steering
-clear. Every entry to reacquire asks for a loss-of-lock pulse. Requests wait
+Every entry to search asks for a steering clear, except by restart, by
+disable and by a failed header in acquire. Every entry to reacquire asks for a loss-of-lock pulse. Requests wait
 as pending bits and leave one per clock per bus, lowest carrier first.
 ``acq_clr_gen`` is the carrier's generation when the pulse leaves. A restart
 drops the carrier's pending requests. With no other request pending, a pulse

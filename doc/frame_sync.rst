@@ -87,11 +87,29 @@ and sidelobes of at most 3 at every nonzero shift.
 ============
 
 For each symbol the correlator forms d_n = y_n conj(y_(n-1)) from the
-previous output of the same carrier. Each rail of d_n is rounded to a step of
-1/4 of the unit product (Q3.12 squared, 2^24) and saturated to ±7. The last
+previous output of the same carrier. Each rail of d_n is multiplied by the
+carrier's product gain 2^g, rounded to a step of 1/4 of the unit product
+(Q3.12 squared, 2^24) and saturated to ±7. The last
 30 quantized products of every carrier are kept in a 16 x 240-bit RAM, the
 previous symbol in a 16 x 32-bit RAM. The correlation C is the sum of the
 newest 31 products weighted by p, and the metric is M = ``|C|^2``.
+
+The gain g runs from 0 to 12 and keeps the quantized products in use when
+the equalizer output is far below unit amplitude, as it is in search for a
+slow carrier (at 1 Msym/s and 4 dB the products lie near 0.1 step, and
+without gain nearly all of them round to zero). The mean of
+``|re| + |im|`` of the quantized products is averaged with a weight of 1/16
+per symbol. When it falls below 1.75 steps g is raised by one, and when it
+rises above 5.5 steps g is lowered by one, the mean being doubled or halved
+with it. After a change g is held for 15 symbols. A unit-amplitude QPSK
+carrier at 4 dB keeps g at 0. A restart sets g, the mean and the hold to
+zero.
+
+A change of g takes effect from the next product of the carrier. With that
+product the 30 stored products are doubled (saturated to ±7) or halved
+(rounded half away from zero), and the noise estimate is multiplied or
+divided by 4, so that no metric mixes two gains and a change of g moves
+neither the metric against the estimate nor the false-detection rate.
 
 The noise estimate N of a carrier is built as follows, counting symbols from
 the last restart:
@@ -229,7 +247,11 @@ the SOF and tests the threshold at the last of them. A hit raises SOF and
 clears the miss count. A miss raises SOF_MISS and the frame is coasted: the
 barrier is set, the estimate is made and the header is decoded as for a hit.
 When the miss count would exceed MISS, the event is SOF_MISS and LOCK_LOST
-together, no frame is processed, and the carrier searches anywhere.
+together, no frame is processed, and the carrier searches anywhere. The first
+SOF expected after a header decoded in search confirms that detection, and it
+is tested while ``acq_state`` reads acquire. A miss there is never coasted.
+It gives SOF_MISS and LOCK_LOST together whatever MISS is set to, so a false
+detection whose header happened to decode delivers no frame.
 
 After a lost header (failed, timed out or skipped) the flywheel stays locked
 and accepts a detection only where a frame of any legal length would end,

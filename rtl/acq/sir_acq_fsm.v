@@ -57,7 +57,8 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] timer_q;
   reg [TMR_W-1:0] lol_q;
   reg [GOOD_W-1:0] good_q;
-  reg matched_q;
+  reg wide_sel_q;
+  reg confirm_q;
   reg clr_q;
   reg lol_req_q;
 
@@ -87,7 +88,8 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] timer_d;
   reg [TMR_W-1:0] lol_d;
   reg [GOOD_W-1:0] good_d;
-  reg matched_d;
+  reg wide_sel_d;
+  reg confirm_d;
   reg clr_d;
   reg lol_req_d;
 
@@ -97,42 +99,61 @@ module sir_acq_fsm (
     timer_d        = timer_q;
     lol_d          = lol_q;
     good_d         = good_q;
-    matched_d      = matched_q;
+    wide_sel_d      = wide_sel_q;
+    confirm_d      = confirm_q;
     clr_d          = 1'b0;
     lol_req_d      = 1'b0;
 
     case (state_q)
       SIR_ACQ_SEARCH: begin
         if (ev_hdr_ok) begin
-          state_d   = SIR_ACQ_FRAMELOCK;
+          state_d   = SIR_ACQ_ACQUIRE;
+          confirm_d = 1'b1;
           good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
-          matched_d = 1'b0;
+          wide_sel_d = 1'b0;
         end else if (ev_sof) begin
-          state_d = SIR_ACQ_ACQUIRE;
-          timer_d = {TMR_W{1'b0}};
+          state_d   = SIR_ACQ_ACQUIRE;
+          confirm_d = 1'b0;
         end else if (settle_hit) begin
-          matched_d = !matched_q;
+          wide_sel_d = !wide_sel_q;
           timer_d   = {TMR_W{1'b0}};
         end else if (sym_valid) begin
           timer_d = timer_inc;
         end
       end
 
+      // a decoded header waits for its confirming SOF, which the flywheel
+      // reports as SOF or as LOCK_LOST
       SIR_ACQ_ACQUIRE: begin
-        if (ev_hdr_ok) begin
-          state_d   = SIR_ACQ_FRAMELOCK;
-          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
-          matched_d = 1'b0;
-        end else if (ev_settle) begin
+        if (ev_settle) begin
           state_d   = SIR_ACQ_SEARCH;
           timer_d   = {TMR_W{1'b0}};
-          matched_d = !matched_q;
+          wide_sel_d = !wide_sel_q;
           clr_d     = 1'b1;
+        end else if (confirm_q && ev_lost) begin
+          state_d = SIR_ACQ_SEARCH;
+          timer_d = {TMR_W{1'b0}};
+          clr_d   = 1'b1;
+        end else if (confirm_q && ev_sof) begin
+          state_d   = SIR_ACQ_FRAMELOCK;
+          confirm_d = 1'b0;
+          good_d    = good_next;
+        end else if (!confirm_q && ev_hdr_ok) begin
+          confirm_d = 1'b1;
+          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+          wide_sel_d = 1'b0;
+        end else if (!confirm_q && ev_hdr_fail) begin
+          state_d = SIR_ACQ_SEARCH;
         end
       end
 
       SIR_ACQ_FRAMELOCK: begin
-        if (ev_lost) begin
+        if (ev_settle) begin
+          state_d   = SIR_ACQ_SEARCH;
+          timer_d   = {TMR_W{1'b0}};
+          wide_sel_d = 1'b0;
+          clr_d     = 1'b1;
+        end else if (ev_lost) begin
           state_d   = SIR_ACQ_REACQ;
           timer_d   = {TMR_W{1'b0}};
           lol_req_d = 1'b1;
@@ -185,11 +206,11 @@ module sir_acq_fsm (
         if (ev_hdr_ok) begin
           state_d   = SIR_ACQ_FRAMELOCK;
           good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
-          matched_d = 1'b0;
+          wide_sel_d = 1'b0;
         end else if (reacq_hit) begin
           state_d   = SIR_ACQ_SEARCH;
           timer_d   = {TMR_W{1'b0}};
-          matched_d = 1'b0;
+          wide_sel_d = 1'b0;
           clr_d     = 1'b1;
         end else if (sym_valid) begin
           timer_d = timer_inc;
@@ -205,6 +226,7 @@ module sir_acq_fsm (
     // queue overflow restarts the search
     if (ovf) begin
       state_d   = SIR_ACQ_SEARCH;
+      confirm_d = 1'b0;
       timer_d   = {TMR_W{1'b0}};
       lol_req_d = 1'b0;
       clr_d     = 1'b1;
@@ -218,7 +240,8 @@ module sir_acq_fsm (
       timer_q        <= {TMR_W{1'b0}};
       lol_q          <= {TMR_W{1'b0}};
       good_q         <= {GOOD_W{1'b0}};
-      matched_q      <= 1'b0;
+      wide_sel_q      <= 1'b0;
+      confirm_q      <= 1'b0;
       clr_q          <= 1'b0;
       lol_req_q      <= 1'b0;
     end else if (clear || !enable) begin
@@ -227,7 +250,8 @@ module sir_acq_fsm (
       timer_q        <= {TMR_W{1'b0}};
       lol_q          <= {TMR_W{1'b0}};
       good_q         <= {GOOD_W{1'b0}};
-      matched_q      <= 1'b0;
+      wide_sel_q      <= 1'b0;
+      confirm_q      <= 1'b0;
       clr_q          <= 1'b0;
       lol_req_q      <= 1'b0;
     end else begin
@@ -236,14 +260,18 @@ module sir_acq_fsm (
       timer_q        <= timer_d;
       lol_q          <= lol_d;
       good_q         <= good_d;
-      matched_q      <= matched_d;
+      wide_sel_q      <= wide_sel_d;
+      confirm_q      <= confirm_d && (state_d == SIR_ACQ_ACQUIRE);
       clr_q          <= clr_d;
       lol_req_q      <= lol_req_d;
     end
   end
 
   assign state   = state_q;
-  assign wide    = (state_q == SIR_ACQ_SEARCH) && !matched_q;
+  // Search starts on the matched filter, which detects better than the wide
+  // one even at 10% offset. Acquire keeps the search filter until the retune.
+  assign wide = ((state_q == SIR_ACQ_SEARCH) || ((state_q == SIR_ACQ_ACQUIRE) && !confirm_q)) &&
+      wide_sel_q;
   assign clr_req = clr_q;
   assign lol_req = lol_req_q;
 

@@ -210,6 +210,7 @@ module sir_frame_sync (
   wire [SIR_CAR_W-1:0] corr_car;
   wire                 corr_full;
   wire                 corr_above;
+  wire                 corr_near;
   wire                 corr_peak;
 
   sir_fs_corr u_corr (
@@ -228,6 +229,7 @@ module sir_frame_sync (
       .corr_car        (corr_car),
       .corr_full       (corr_full),
       .corr_above      (corr_above),
+      .corr_near       (corr_near),
       .corr_peak       (corr_peak)
   );
 
@@ -418,6 +420,7 @@ module sir_frame_sync (
       .sym_retune      (fly_tag[SIR_TAG_RETUNE]),
       .sym_count       (dl_count[FLY]),
       .corr_above      (corr_above),
+      .corr_near       (corr_near),
       .corr_peak       (corr_peak),
       .hdr_state       (hdr_state),
       .hdr_mod         (hdr_mod),

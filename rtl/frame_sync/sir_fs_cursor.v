@@ -8,6 +8,7 @@ module sir_fs_cursor (
     sym_retune,
     sym_count,
     corr_above,
+    corr_near,
     acq,
     miss_limit,
     settle_limit,
@@ -82,6 +83,7 @@ module sir_fs_cursor (
   input wire sym_retune;
   input wire [CNT_W-1:0] sym_count;
   input wire corr_above;
+  input wire corr_near;
   input wire [SIR_ACQ_W-1:0] acq;
   input wire [3:0] miss_limit;
   input wire [15:0] settle_limit;
@@ -194,6 +196,7 @@ module sir_fs_cursor (
   wire [CNT_W-1:0] pos = sn_pos;
   wire [3:0] miss = sn_miss;
   wire [4:0] flen = sn_flen;
+  wire confirming = (acq == SIR_ACQ_ACQUIRE);
   reg [4:0] miss_next;
 
   always @(*) begin
@@ -283,11 +286,13 @@ module sir_fs_cursor (
             n_part    = P_HDR;
             n_idx     = 10'd0;
             n_fsearch = (acq == SIR_ACQ_SEARCH);
-            if (corr_above && settled) begin
+            // The SOF that confirms a header found in search is tested at half
+            // the threshold, because its position is known, and is never coasted.
+            if ((confirming ? corr_near : corr_above) && settled) begin
               o_evt[SIR_FSE_SOF] = 1'b1;
               n_miss             = 4'd0;
               o_det              = 1'b1;
-            end else if (miss_next > {1'b0, miss_limit}) begin
+            end else if (confirming || (miss_next > {1'b0, miss_limit})) begin
               o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
               o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
               n_fw                     = FW_OFF;

@@ -19,6 +19,7 @@ module sir_fs_fly (
     sym_retune,
     sym_count,
     corr_above,
+    corr_near,
     corr_peak,
     hdr_state,
     hdr_mod,
@@ -75,6 +76,7 @@ module sir_fs_fly (
   input wire sym_retune;
   input wire [CNT_W-1:0] sym_count;
   input wire corr_above;
+  input wire corr_near;
   input wire corr_peak;
   input wire [NC*2-1:0] hdr_state;
   input wire [NC*2-1:0] hdr_mod;
@@ -297,6 +299,7 @@ module sir_fs_fly (
       .sym_retune  (sym_retune),
       .sym_count   (sym_count),
       .corr_above  (corr_above),
+      .corr_near   (corr_near),
       .acq         (acq),
       .miss_limit  (miss_limit),
       .settle_limit(settle_limit),

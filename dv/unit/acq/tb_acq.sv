@@ -424,7 +424,7 @@ module automatic tb_acq;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
     check(acq_room == {NC{1'b1}}, "room everywhere after reset");
-    check(acq_wide == {NC{1'b1}}, "wide filter everywhere after reset");
+    check(acq_wide == {NC{1'b0}}, "matched filter everywhere after reset");
     for (int c = 0; c < NC; c++) expect_state(c, SIR_ACQ_SEARCH, "reset");
 
     // ------------------------------------------------------------------------
@@ -738,34 +738,53 @@ module automatic tb_acq;
     cr_lock[c] = 1'b0;
     repeat (2) @(posedge clk);
     expect_state(c, SIR_ACQ_SEARCH, "walk start");
-    check(acq_wide[c], "search starts wide");
+    check(!acq_wide[c], "search starts matched");
 
-    // alternation of wide and matched search
+    // alternation of matched and wide search
     feed(c, 19, 1'b0);
-    check(acq_wide[c], "wide before the settle time");
+    check(!acq_wide[c], "matched before the settle time");
     feed(c, 1, 1'b0);
-    check(!acq_wide[c], "matched after the settle time");
+    check(acq_wide[c], "wide after the settle time");
     feed(c, 20, 1'b0);
-    check(acq_wide[c], "wide again after another settle time");
+    check(!acq_wide[c], "matched again after another settle time");
+    feed(c, 20, 1'b0);
+    check(acq_wide[c], "wide again after a third settle time");
 
     // search to acquire and back
     event_pulse(c, SIR_FSE_SOF, 1'b1);
     expect_state(c, SIR_ACQ_SEARCH, "stale SOF ignored");
     event_pulse(c, SIR_FSE_SOF, 1'b0);
     expect_state(c, SIR_ACQ_ACQUIRE, "SOF in search");
-    check(!acq_wide[c], "acquire uses the matched filter");
+    check(acq_wide[c], "acquire keeps the search filter before its header");
     clr0 = clr_seen[c];
     event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
-    expect_state(c, SIR_ACQ_ACQUIRE, "header fail in acquire");
+    expect_state(c, SIR_ACQ_SEARCH, "header fail in acquire");
+    check(clr_seen[c] == clr0, "a failed header sends no steering clear");
+    check(acq_wide[c], "search keeps its filter after a failed header");
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "SOF in search again");
     event_pulse(c, SIR_FSE_SETTLE_TO, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "settle timeout in acquire");
     check(clr_seen[c] == clr0 + 1, "settle timeout clears the steering");
-    check(!acq_wide[c], "search after an unconfirmed SOF alternates to matched");
+    check(!acq_wide[c], "search after a settle timeout alternates to matched");
+
+    // confirmation of a decoded header
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "decoded header waits for its confirmation");
+    check(!acq_wide[c], "acquire uses the matched filter after the retune");
+    clr0 = clr_seen[c];
+    event_pulse(c, SIR_FSE_SOF_MISS, 1'b0);
+    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
+    expect_state(c, SIR_ACQ_SEARCH, "missed confirmation");
+    check(clr_seen[c] == clr0 + 1, "missed confirmation clears the steering");
+    check(!acq_wide[c], "search after a missed confirmation starts matched");
 
     // acquire to frame lock to track
     event_pulse(c, SIR_FSE_SOF, 1'b0);
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
-    expect_state(c, SIR_ACQ_FRAMELOCK, "header ok in acquire");
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "confirming SOF in acquire");
     event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_FRAMELOCK, "a failed header restarts the count");
@@ -816,11 +835,13 @@ module automatic tb_acq;
     feed(c, 1, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "reacquire timer");
     check(clr_seen[c] == clr0 + 1, "reacquire timeout clears the steering");
-    check(acq_wide[c], "search after reacquire starts wide");
+    check(!acq_wide[c], "search after reacquire starts matched");
 
-    // search straight to frame lock, lock lost
+    // search straight to acquire with a decoded header, lock lost
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
-    expect_state(c, SIR_ACQ_FRAMELOCK, "header ok in search");
+    expect_state(c, SIR_ACQ_ACQUIRE, "header ok in search");
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "confirmed after header ok in search");
     feed(c, 1, 1'b1);
     expect_state(c, SIR_ACQ_HOLD, "saturated symbol in frame lock");
     feed(c, 1, 1'b0);
@@ -838,6 +859,19 @@ module automatic tb_acq;
     expect_state(c, SIR_ACQ_TRACK, "SOF miss alone keeps track");
     event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
     expect_state(c, SIR_ACQ_REACQ, "lock lost in track");
+
+    // settle timeout in frame lock
+    clr0 = clr_seen[c];
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "header ok in reacquire before the settle test");
+    event_pulse(c, SIR_FSE_SETTLE_TO, 1'b0);
+    expect_state(c, SIR_ACQ_SEARCH, "settle timeout in frame lock");
+    check(clr_seen[c] == clr0 + 1, "settle timeout in frame lock clears the steering");
+    check(!acq_wide[c], "search after a settle timeout in frame lock starts matched");
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
+    expect_state(c, SIR_ACQ_REACQ, "lock lost before the restart test");
 
     // restart from any state goes to search without a clear
     clr0 = clr_seen[c];
