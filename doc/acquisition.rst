@@ -330,13 +330,42 @@ searches again from the matched filter with its steering cleared.
 
 Frame lock counts ``HDR_OK`` up and clears the count on ``HDR_FAIL`` in the
 same clock in which it checks the condition for track. A settle timeout in
-frame lock can follow only a retune that reached the mixer bank after the
-confirmation, and it returns the carrier to search like one in acquire. Hold keeps the
-flywheel of the frame synchronizer running and freezes the loops of the
-other units, which read ``acq_state``. It ignores ``LOCK_LOST``, so a
+frame lock returns the carrier to search like one in acquire. It is not
+expected, because the flywheel accepts the confirming SOF only after the
+retune has settled. Hold keeps the flywheel of the frame synchronizer running
+and freezes the loops of the other units, which read ``acq_state``. It ignores ``LOCK_LOST``, so a
 clipping burst shorter than the hold time does not cause reacquisition.
 
-5.3 Search Filter
+5.3 False Frames
+----------------
+
+A slot that holds noise alone delivers a frame only when four events occur
+in a row: a detection in search, a decoded header for it, a metric above half
+the threshold at the one symbol where that header puts the confirming SOF,
+and a decoded header of the confirming frame. A random 36-bit word lies
+within distance 3 of one of the 2^18 codewords with probability
+2^18 x 7807 / 2^36 = 0.0298 (7807 words lie within distance 3 of each
+codeword), and three of the four modulation values are legal, so a header
+decodes on noise with probability p_h = 0.0223. With r detections and a
+share p_c of symbols above half the threshold per symbol period, the rate of
+false frames is
+
+::
+
+  F = r x p_h x p_c x p_h  per symbol period
+
+``top_noise_only_search`` (10^5 symbol periods at 50 Msym/s, ``THRESH`` =
+12) gave 10 detections, so r = 1.0e-4. The share p_c was read from the
+correlator by a probe in the same run and is 6.3e-3 (614 of 97,774 armed
+symbols), against e^-6 = 2.5e-3 for an exponential metric. This gives
+F = 3.1e-10 per symbol period, which is about 57 false frames per hour of
+noise at 50 Msym/s and 1.1 per hour at 1 Msym/s. Without the confirmation,
+a decoded false header led to frame lock and up to ``MISS`` + 1 coasted
+frames, each delivered when its header decoded, so F was about
+r x p_h x 4 p_h, some 600 times higher. The measured r comes from one run
+of 10 detections, so these figures hold to about a factor of two.
+
+5.4 Search Filter
 -----------------
 
 ``acq_wide[k]`` is asserted in search, and in acquire while confirm is
@@ -352,7 +381,7 @@ acquire or reacquire, by a missed confirmation, by a settle timeout in frame
 lock and by the reacquire timeout, so every new search after a lock starts
 matched.
 
-5.4 Pulses
+5.5 Pulses
 ----------
 
 Every entry to search asks for a steering clear, except by restart, by

@@ -259,7 +259,9 @@ which is 1092 + 1024 L or 1092 + 1056 L symbols after the lost frame's SOF
 (L from 0 to 31). A miss is counted once the longest frame (33,828 symbols)
 has passed with no detection. From then on a detection is accepted anywhere
 and a further miss is counted every 33,829 symbols. A carrier that was not yet
-locked searches anywhere after a lost header. Free detections are ignored
+locked searches anywhere after a lost header, and so does every carrier while
+``acq_state`` reads search. A detection in search starts afresh, with the
+flywheel off and carrier recovery not loaded. Free detections are ignored
 while the flywheel knows the frame length.
 
 9 Search Retune and Settle
@@ -284,6 +286,9 @@ arrives after the timeout is dropped as in section 7. A held delta is
 discarded by a new detection or a restart of the carrier, so at most one
 retune is sent per header. Whatever the outcome, the header of the frame
 raises its event as in section 7, and the data of the frame is discarded.
+After a decoded header the acquisition controller keeps the carrier in
+acquire until the flywheel confirms the next SOF (section 8), and the
+confirming frame is the first one delivered.
 
 After a retune, free detections and flywheel hits are ignored until the
 symbol with the ``retune`` tag bit has passed and 64 further symbols have

@@ -123,6 +123,7 @@ module sir_fs_lock (
   wire [1:0] fw = sn_fw;
   wire act = sn_act;
   wire [2:0] part = sn_part;
+  wire search = (acq == SIR_ACQ_SEARCH);
   wire legal = sn_started && (((sn_r1024 == 10'd0) && !sn_q1024[5]) ||
                                 ((sn_r1056 == 11'd0) && !sn_q1056[5]));
   reg free_ok;
@@ -147,10 +148,12 @@ module sir_fs_lock (
     o_hend = cur_o_hend;
     o_evt = cur_o_evt;
 
-    // free detection, confirmed one symbol after the correlation peak
+    // Free detection, confirmed one symbol after the correlation peak. A
+    // carrier in search is searched anywhere, also when the flywheel still
+    // waits for a legal frame end after a lost header.
     free_ok = corr_peak && settled && (hst != HST_WAIT) &&
         (((fw == FW_OFF) && (!act || (part == P_LOST))) ||
-         ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal)));
+         ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal || search)));
     if (free_ok && (n_act == act)) begin
       o_kind             = SIR_KIND_HDR;
       o_index            = {SIR_INDEX_W{1'b0}};
@@ -163,9 +166,10 @@ module sir_fs_lock (
       n_idx              = 10'd1;
       n_pos              = 16'd33;
       n_miss             = 4'd0;
-      n_fsearch          = (acq == SIR_ACQ_SEARCH);
+      n_fsearch          = search;
       n_started          = 1'b0;
-      if (fw == FW_OFF) begin
+      if ((fw == FW_OFF) || search) begin
+        n_fw     = FW_OFF;
         n_crload = 1'b0;
       end
     end
