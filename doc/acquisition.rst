@@ -289,12 +289,19 @@ From        Condition                                       To          Action
 any         restart                                         search      all state cleared, no clear
 any         ``ENABLE`` = 0                                  search      held there, no issue
 any         queue overflow                                  search      dwell 0, steering clear
-search      ``HDR_OK``                                      frame lock  good count 1, wide search next
-search      ``SOF``                                         acquire
+search      ``HDR_OK``                                      acquire     confirm set, good count 1,
+                                                                        matched search next
+search      ``SOF``                                         acquire     confirm clear
 search      dwell timer expires                             search      toggle wide and matched
-acquire     ``HDR_OK``                                      frame lock  good count 1, wide search next
-acquire     ``SETTLE_TO``                                   search      toggle wide and matched,
-                                                                        steering clear
+acquire     ``SETTLE_TO``                                   search      dwell 0, toggle wide and
+                                                                        matched, steering clear
+acquire     confirm set and ``LOCK_LOST``                   search      dwell 0, steering clear
+acquire     confirm set and ``SOF``                         frame lock  good count kept
+acquire     confirm clear and ``HDR_OK``                    acquire     confirm set, good count 1,
+                                                                        matched search next
+acquire     confirm clear and ``HDR_FAIL``                  search      dwell timer kept
+frame lock  ``SETTLE_TO``                                   search      dwell 0, steering clear,
+                                                                        matched
 frame lock  ``LOCK_LOST``                                   reacquire   loss-of-lock pulse
 frame lock  symbol with sat                                 hold        return to frame lock
 frame lock  good count >= ``TRKHDR`` and ``cr_lock``        track       loss-of-lock timer 0
@@ -304,32 +311,79 @@ track       ``HDR_OK``                                      track       loss-of-
 track       loss-of-lock timer expires                      reacquire   loss-of-lock pulse
 hold        symbol without sat                              return
 hold        hold timer expires                              reacquire   loss-of-lock pulse
-reacquire   ``HDR_OK``                                      frame lock  good count 1, wide search next
-reacquire   reacquire timer expires                         search      steering clear, wide
+reacquire   ``HDR_OK``                                      frame lock  good count 1, matched search next
+reacquire   reacquire timer expires                         search      steering clear, matched
 ==========  ==============================================  ==========  ==============================
 
+Acquire holds a carrier from its detection in search to the decision on it.
+The dwell timer does not count in acquire. While confirm is clear the header
+of the detection is pending, and a failed header returns the carrier to
+search with no steering clear, because no retune was made. A decoded header
+sets confirm, and the frame synchronizer retunes the carrier (frame
+synchronizer specification, section 9). The carrier enters frame lock only
+when the flywheel finds the next SOF where the decoded length puts it, and
+that frame is the first one delivered. The flywheel reports a missed
+confirming SOF as ``LOCK_LOST``, without coasting, and the carrier then
+searches again from the matched filter with its steering cleared.
+
 Frame lock counts ``HDR_OK`` up and clears the count on ``HDR_FAIL`` in the
-same clock in which it checks the condition for track. Hold keeps the
-flywheel of the frame synchronizer running and freezes the loops of the
-other units, which read ``acq_state``. It ignores ``LOCK_LOST``, so a
+same clock in which it checks the condition for track. A settle timeout in
+frame lock returns the carrier to search like one in acquire. It is not
+expected, because the flywheel accepts the confirming SOF only after the
+retune has settled. Hold keeps the flywheel of the frame synchronizer running
+and freezes the loops of the other units, which read ``acq_state``. It ignores ``LOCK_LOST``, so a
 clipping burst shorter than the hold time does not cause reacquisition.
 
-5.3 Search Filter
+5.3 False Frames
+----------------
+
+A slot that holds noise alone delivers a frame only when four events occur
+in a row: a detection in search, a decoded header for it, a metric above half
+the threshold at the one symbol where that header puts the confirming SOF,
+and a decoded header of the confirming frame. A random 36-bit word lies
+within distance 3 of one of the 2^18 codewords with probability
+2^18 x 7807 / 2^36 = 0.0298 (7807 words lie within distance 3 of each
+codeword), and three of the four modulation values are legal, so a header
+decodes on noise with probability p_h = 0.0223. With r detections and a
+share p_c of symbols above half the threshold per symbol period, the rate of
+false frames is
+
+::
+
+  F = r x p_h x p_c x p_h  per symbol period
+
+``top_noise_only_search`` (10^5 symbol periods at 50 Msym/s, ``THRESH`` =
+12) gave 10 detections, so r = 1.0e-4. The share p_c was read from the
+correlator by a probe in the same run and is 6.3e-3 (614 of 97,774 armed
+symbols), against e^-6 = 2.5e-3 for an exponential metric. This gives
+F = 3.1e-10 per symbol period, which is about 57 false frames per hour of
+noise at 50 Msym/s and 1.1 per hour at 1 Msym/s. Without the confirmation,
+a decoded false header led to frame lock and up to ``MISS`` + 1 coasted
+frames, each delivered when its header decoded, so F was about
+r x p_h x 4 p_h, some 600 times higher. The measured r comes from one run
+of 10 detections, so these figures hold to about a factor of two.
+
+5.4 Search Filter
 -----------------
 
-``acq_wide[k]`` is asserted in search while the carrier's matched flag is
-clear. The flag toggles when the dwell timer expires and when a settle
-timeout returns the carrier from acquire. Search therefore alternates between
-the wide and the matched filter, one settle time each, until a header
-decodes. The flag is cleared by a restart, by every ``HDR_OK`` that leaves
-search, acquire or reacquire, and by the reacquire timeout, so every new
-search after a lock starts wide. Acquire uses the matched filter.
+``acq_wide[k]`` is asserted in search, and in acquire while confirm is
+clear, when the carrier's wide flag is set. The flag toggles when the dwell
+timer expires and when a settle timeout returns the carrier from acquire.
+Search therefore alternates between the matched and the wide filter, one
+settle time each, until a header decodes. It starts on the matched filter,
+which detects the SOF at Es/N0 = 4 dB better than the wide filter even at an
+offset of 10% of the symbol rate and roll-off 0.05. The header of a detection
+is filtered as its SOF was, and the matched filter takes over with the
+retune. The flag is cleared by a restart, by every ``HDR_OK`` in search,
+acquire or reacquire, by a missed confirmation, by a settle timeout in frame
+lock and by the reacquire timeout, so every new search after a lock starts
+matched.
 
-5.4 Pulses
+5.5 Pulses
 ----------
 
-Every entry to search, except by restart or disable, asks for a steering
-clear. Every entry to reacquire asks for a loss-of-lock pulse. Requests wait
+Every entry to search asks for a steering clear, except by restart, by
+disable and by a failed header in acquire. Every entry to reacquire asks for a loss-of-lock pulse. Requests wait
 as pending bits and leave one per clock per bus, lowest carrier first.
 ``acq_clr_gen`` is the carrier's generation when the pulse leaves. A restart
 drops the carrier's pending requests. With no other request pending, a pulse
