@@ -678,6 +678,15 @@ ReadyPattern full_plan_ready() {
   return p;
 }
 
+// Index of the sent frame that the carrier delivered first, -1 for none
+int first_delivered(const Scoreboard &board, int k, sir::CarrierSource &source) {
+  for (const OutFrame &f : board.frames(k))
+    if (f.closed && !f.truncated)
+      for (const FrameRecord &r : source.frames())
+        if (r.header == f.first.header) return r.index;
+  return -1;
+}
+
 void expect_clean_counters(Bench &bench, int carrier) {
   expect_no_overflow(bench, carrier);
   const uint32_t skips = read_counter(bench, carrier, Counter::kSkip);
