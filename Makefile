@@ -51,9 +51,14 @@ elab:
 # ----------------------------------------------------------------------------
 unit: $(addprefix unit-,$(UNITS))
 
+# UNIT_OPT sets the C++ optimization, which the planted faults lower
+# because their testbenches are built once and run for seconds
+UNIT_OPT ?=
+
 $(addprefix unit-build-,$(UNITS)): unit-build-%:
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
 	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 

@@ -227,3 +227,9 @@ list starts ahead of all. Every run writes the list again with the times
 it measured to ``build/top/logs/durations.txt``, which can replace the
 committed one.
 
+Each planted fault is built into its own copy of the unit testbench
+without C++ optimization (``UNIT_OPT=-O0``), because the build of a unit
+testbench takes minutes and its run less than one. On the CIC bank this
+took the build and run of one copy from 399 s to 235 s, measured with
+``make unit-build-cic unit-run-cic`` on a loaded machine.
+

@@ -168,7 +168,9 @@ def run_one(row, jobs_root):
     with open(path, "w") as handle:
         handle.writelines(lines)
     unit = row["test"][len("unit-"):]
-    build = subprocess.run(["make", "-s", "unit-build-" + unit],
+    # unoptimized, because the build of a unit testbench takes far longer
+    # than its run
+    build = subprocess.run(["make", "-s", "unit-build-" + unit, "UNIT_OPT=-O0"],
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return row["id"], "no build"
