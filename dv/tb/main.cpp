@@ -38,44 +38,34 @@ void usage() {
   std::printf("usage: sim [--list] [--jobs N] [--logs DIR] [--known FILE] [--durations FILE] [test ...]\n");
 }
 
-// known issues: one "name<TAB>reason" per line, # starts a comment
-std::map<std::string, std::string> read_known(const std::string &path) {
-  std::map<std::string, std::string> known;
-  if (path.empty()) return known;
+// "name<TAB>value" per line, # starts a comment
+std::map<std::string, std::string> read_list(const std::string &path, const char *what) {
+  std::map<std::string, std::string> entries;
+  if (path.empty()) return entries;
   std::ifstream file(path);
   if (!file) {
-    std::printf("FAIL known-issue list %s cannot be read\n", path.c_str());
+    std::printf("FAIL %s list %s cannot be read\n", what, path.c_str());
     std::exit(1);
   }
   std::string line;
   while (std::getline(file, line)) {
     if (line.empty() || line[0] == '#') continue;
     size_t tab = line.find('\t');
-    known[line.substr(0, tab)] = tab == std::string::npos ? "" : line.substr(tab + 1);
+    entries[line.substr(0, tab)] = tab == std::string::npos ? "" : line.substr(tab + 1);
   }
-  return known;
+  return entries;
 }
 
-// durations: one "name<TAB>seconds" per line, # starts a comment
+// durations in seconds, an entry without a number fails the run
 std::map<std::string, double> read_durations(const std::string &path) {
   std::map<std::string, double> durations;
-  if (path.empty()) return durations;
-  std::ifstream file(path);
-  if (!file) {
-    std::printf("FAIL duration list %s cannot be read\n", path.c_str());
-    std::exit(1);
-  }
-  std::string line;
-  while (std::getline(file, line)) {
-    if (line.empty() || line[0] == '#') continue;
-    size_t tab = line.find('\t');
+  for (const auto &entry : read_list(path, "duration")) {
     char *end = nullptr;
-    const double seconds = tab == std::string::npos ? 0 : std::strtod(line.c_str() + tab + 1, &end);
-    if (tab == std::string::npos || end == line.c_str() + tab + 1) {
-      std::printf("FAIL duration list %s: unparsed line \"%s\"\n", path.c_str(), line.c_str());
+    durations[entry.first] = std::strtod(entry.second.c_str(), &end);
+    if (end == entry.second.c_str()) {
+      std::printf("FAIL duration list %s: no seconds for %s\n", path.c_str(), entry.first.c_str());
       std::exit(1);
     }
-    durations[line.substr(0, tab)] = seconds;
   }
   return durations;
 }
@@ -121,7 +111,7 @@ int main(int argc, char **argv) {
     else names.push_back(arg);
   }
 
-  const std::map<std::string, std::string> known = read_known(known_path);
+  const std::map<std::string, std::string> known = read_list(known_path, "known-issue");
   std::map<std::string, const tb::TestCase *> by_name;
   for (const tb::TestCase &t : tb::registry()) by_name[t.name] = &t;
   if (list) {
