@@ -212,10 +212,14 @@ Stage          Command                                              Runs
 ``test``       ``make -jN coverage test-model test-top``            unit testbenches built with coverage and
                ``TOP_JOBS=N``                                       the coverage report, model self-tests,
                                                                     top-level suite
-``formal``     ``make -jN formal``                                  the nine proofs, alone, because their
-                                                                    time-outs are wall-clock limits
-``mutants``    ``make mutants MUTANT_JOBS=N``                       the planted-fault table, N rows at a time
+``formal``     ``make -jN formal``                                  the nine proofs
+``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N``            the planted-fault table, N rows at a time
 =============  ===================================================  ==========================================
+
+The last two stages run side by side. The time-outs of the proofs are
+wall-clock limits, so the planted faults run at the lowest priority and
+take only the cores that the proofs leave idle, which are most of them
+once the short proofs have finished.
 
 The top-level runner shares ``TOP_JOBS`` job slots between its tests and
 their child runs. A test holds one slot. A test that splits its work into

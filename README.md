@@ -45,11 +45,12 @@ reference flow.
 
 The test command is `make lint elab test`. `.ci/run` installs the Debian and
 Python packages it needs and runs `make lint elab`, then `make coverage
-test-model test-top` on every core, then `make formal` and `make mutants`,
-and prints the wall time of each stage. In CI the unit testbenches run once,
-built with coverage, which gives both the unit results and the coverage
-report. Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys and
-Python 3 with galois, NumPy and SciPy are required.
+test-model test-top` on every core, then `make formal` with `make mutants`
+beside it at the lowest priority, and prints the wall time of each stage.
+In CI the unit testbenches run once, built with coverage, which gives both
+the unit results and the coverage report. Verilator 5.052, Yosys with
+`read_slang`, slang, SymbiYosys and Python 3 with galois, NumPy and SciPy
+are required.
 
 | Target | What it runs |
 |---|---|
