@@ -123,7 +123,7 @@ the frame synchronizer's files were split, and were not run again.
 | `make lint` | Verilator `-Wall` and slang clean, 30 waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks | all pass |
-| `make test-top` | 36 of 48 top-level tests pass, 12 listed below as known issues | all pass |
+| `make test-top` | 37 of 49 top-level tests pass, 12 listed below as known issues | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.19 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.33 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 19 failures in 3,261 headers, 0.58%, 95% upper bound 0.85% | at most 1% |
@@ -134,7 +134,7 @@ the frame synchronizer's files were split, and were not run again.
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
 | `make probe-full-plan` | 16 carriers at 400.03 MS/s: 0.974 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 118 of 128 pairs, no overflow | no overflow |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
+| `make formal` | 8 of 9 proofs pass: 4 unbounded, 4 bounded at depths 10 to 18 (`doc/verification.rst`). `acq_issue` (bounded, depth 40) reached depth 35 and was stopped at the 600 s limit, one proof at a time on a loaded machine | all pass |
 | `make coverage` | not rerun after this round of changes; before it, 99.5% of RTL lines and 98.7% of branches of the unit testbenches | 90% |
 | `make mutants` | 30 planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`). The rows of the acquisition, carrier, equalizer, CIC, header, register-file, mixer and output-buffer units were applied one by one and killed by their unit testbenches (M17 stays waived); the frame-sync rows and the whole table were not rerun after this round of changes (before it, 28 killed and 2 waived with reasons) | all killed, at most 2 waived |
 | `make synth` | not completed on the current design; the last complete run (1,175,713 cells) predates the 64-entry NCO table and the output-buffer descriptors, and gave no complete timing report | 425 MHz, no negative slack, missed |
