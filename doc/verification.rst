@@ -212,10 +212,14 @@ Stage          Command                                              Runs
 ``test``       ``make -jN coverage test-model test-top``            unit testbenches built with coverage and
                ``TOP_JOBS=N``                                       the coverage report, model self-tests,
                                                                     top-level suite
-``formal``     ``make -jN formal``                                  the nine proofs, alone, because their
-                                                                    time-outs are wall-clock limits
-``mutants``    ``make mutants MUTANT_JOBS=N``                       the planted-fault table, N rows at a time
+``formal``     ``make -jN formal``                                  the nine proofs
+``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N``            the planted-fault table, N rows at a time
 =============  ===================================================  ==========================================
+
+The last two stages run side by side. The time-outs of the proofs are
+wall-clock limits, so the planted faults run at the lowest priority and
+take only the cores that the proofs leave idle, which are most of them
+once the short proofs have finished.
 
 The top-level runner shares ``TOP_JOBS`` job slots between its tests and
 their child runs. A test holds one slot. A test that splits its work into
@@ -226,4 +230,10 @@ seconds listed in ``dv/tests/durations.txt``, and a test missing from that
 list starts ahead of all. Every run writes the list again with the times
 it measured to ``build/top/logs/durations.txt``, which can replace the
 committed one.
+
+Each planted fault is built into its own copy of the unit testbench
+without C++ optimization (``UNIT_OPT=-O0``), because the build of a unit
+testbench takes minutes and its run less than one. On the CIC bank this
+took the build and run of one copy from 399 s to 235 s, measured with
+``make unit-build-cic unit-run-cic`` on a loaded machine.
 

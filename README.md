@@ -45,11 +45,12 @@ reference flow.
 
 The test command is `make lint elab test`. `.ci/run` installs the Debian and
 Python packages it needs and runs `make lint elab`, then `make coverage
-test-model test-top` on every core, then `make formal` and `make mutants`,
-and prints the wall time of each stage. In CI the unit testbenches run once,
-built with coverage, which gives both the unit results and the coverage
-report. Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys and
-Python 3 with galois, NumPy and SciPy are required.
+test-model test-top` on every core, then `make formal` with `make mutants`
+beside it at the lowest priority, and prints the wall time of each stage.
+In CI the unit testbenches run once, built with coverage, which gives both
+the unit results and the coverage report. Verilator 5.052, Yosys with
+`read_slang`, slang, SymbiYosys and Python 3 with galois, NumPy and SciPy
+are required.
 
 | Target | What it runs |
 |---|---|
@@ -135,7 +136,7 @@ synchronizer's files were split, and was not run again.
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
 | `make probe-full-plan` | 16 carriers at 400.03 MS/s: 0.974 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 118 of 128 pairs, no overflow | no overflow |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
+| `make formal` | 8 of 9 proofs pass: 4 unbounded, 4 bounded at depths 10 to 18 (`doc/verification.rst`). `acq_issue` (bounded, depth 40) reached depth 35 and was stopped at the 600 s limit, one proof at a time on a loaded machine | all pass |
 | `make coverage` | not rerun after this round of changes; before it, 99.5% of RTL lines and 98.7% of branches of the unit testbenches | 90% |
 | `make mutants` | 30 planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`). The rows of the acquisition, carrier, equalizer, CIC, header, register-file, mixer and output-buffer units were applied one by one and killed by their unit testbenches (M17 stays waived); the frame-sync rows and the whole table were not rerun after this round of changes (before it, 28 killed and 2 waived with reasons) | all killed, at most 2 waived |
 | `make synth` | not completed on the current design; the last complete run (1,175,713 cells) predates the 64-entry NCO table and the output-buffer descriptors, and gave no complete timing report | 425 MHz, no negative slack, missed |
