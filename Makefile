@@ -55,15 +55,22 @@ unit: $(addprefix unit-,$(UNITS))
 # because their testbenches are built once and run for seconds
 UNIT_OPT ?=
 
+# UNIT_COV instruments the unit testbenches for line and branch coverage, so
+# that the unit runs of make test also feed make coverage. The planted faults
+# build without it.
+UNIT_COV ?= 1
+
 $(addprefix unit-build-,$(UNITS)): unit-build-%:
 	mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR) $(SIM_FLAGS) $(if $(UNIT_COV),--coverage-line --coverage-user) \
+	  -f dv/unit/$*/files.f --top-module tb_$* \
 	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
 	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 
 # unit-run-<name> runs an existing build, so a planted fault is built once
-UNIT_RUN = cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS)
+UNIT_RUN = cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS) \
+  $(if $(UNIT_COV),+verilator+coverage+file+$(abspath $(BUILD))/unit-$*/coverage.dat)
 
 $(addprefix unit-,$(UNITS)): unit-%: unit-build-%
 	$(UNIT_RUN)

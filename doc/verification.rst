@@ -154,12 +154,13 @@ the order queue never above 16) are asserted by ``sir_cic_bank_sva.sv``.
 3 Coverage
 ==========
 
-``make coverage`` builds every unit testbench in ``dv/unit`` as the unit
-tests do, adding ``--coverage-line`` and ``--coverage-user``, runs it, and
-merges the results with ``verilator_coverage``. The instrumented testbench
-runs the same checks as the plain one, so in CI this one run gives both the
-unit test results and the coverage figures, and the plain unit builds of
-``make test`` are not repeated there. Line and branch coverage is
+The unit testbenches of ``make test`` are built with ``--coverage-line`` and
+``--coverage-user`` (``UNIT_COV``, on by default), and each run writes its
+coverage file. ``make coverage`` runs the unit tests if they have not run in
+the same invocation and merges their files with ``verilator_coverage``, so
+in CI one build and run of each unit testbench gives both the unit test
+results and the coverage figures. The planted faults build without the
+instrumentation. Line and branch coverage is
 reported for the files under ``rtl/`` only, per unit and in total, against a
 target of 90% of lines and of branches. The cover points of the checkers
 are reported as reached or not. A unit whose testbench fails, or a figure
@@ -209,11 +210,11 @@ one line with the wall time of each stage, also for a stage that fails.
 Stage          Command                                              Runs
 =============  ===================================================  ==========================================
 ``lint-elab``  ``make lint elab``                                   lint and elaboration of the whole design
-``test``       ``make -jN coverage test-model test-top``            unit testbenches built with coverage and
-               ``TOP_JOBS=N``                                       the coverage report, model self-tests,
-                                                                    top-level suite
-``formal``     ``make -jN formal``                                  the nine proofs
-``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N``            the planted-fault table, N rows at a time
+``test``       ``make -jN test coverage TOP_JOBS=N``                unit testbenches (built with coverage),
+                                                                    model self-tests, top-level suite, and
+                                                                    the coverage report of the unit runs
+``formal``     ``make -jN formal``                                  the nine proofs, alone on the machine
+``mutants``    ``make mutants MUTANT_JOBS=N``                       the planted-fault table, N rows at a time
 =============  ===================================================  ==========================================
 
 The last two stages run side by side. The time-outs of the proofs are

@@ -170,11 +170,11 @@ def run_one(row, jobs_root):
     unit = row["test"][len("unit-"):]
     # unoptimized, because the build of a unit testbench takes far longer
     # than its run
-    build = subprocess.run(["make", "-s", "unit-build-" + unit, "UNIT_OPT=-O0"],
+    build = subprocess.run(["make", "-s", "unit-build-" + unit, "UNIT_OPT=-O0", "UNIT_COV="],
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return row["id"], "no build"
-    test = subprocess.run(["make", "-s", "unit-run-" + unit], cwd=work,
+    test = subprocess.run(["make", "-s", "unit-run-" + unit, "UNIT_COV="], cwd=work,
                           capture_output=True, text=True)
     shutil.rmtree(work, ignore_errors=True)
     return row["id"], "killed" if test.returncode != 0 else "survived"

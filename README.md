@@ -44,11 +44,11 @@ reference flow.
 ## Build and test
 
 The test command is `make lint elab test`. `.ci/run` installs the Debian and
-Python packages it needs and runs `make lint elab`, then `make coverage
-test-model test-top` on every core, then `make formal` with `make mutants`
-beside it at the lowest priority, and prints the wall time of each stage.
-In CI the unit testbenches run once, built with coverage, which gives both
-the unit results and the coverage report. Verilator 5.052, Yosys with
+Python packages it needs, runs `make lint elab`, then `make test coverage` on
+every core, then `make formal` with `make mutants` beside it at the lowest
+priority, and prints the wall time of each stage. The unit testbenches of
+`make test` are built with coverage, so their one run gives both the unit
+results and the coverage report. Verilator 5.052, Yosys with
 `read_slang`, slang, SymbiYosys and Python 3 with galois, NumPy and SciPy
 are required.
 
