@@ -659,13 +659,13 @@ Register register_map("top_register_map", [] {
   expect_value(bench, "CFG9", bench.read(cfg0 + 36), SIR_RF_CFG_MASK9);
   expect_value(bench, "CNT_CLR", bench.read(SIR_RF_CAR_ADDR(3u, SIR_RF_CNT_CLR)), 0);
 
-  // a plan of exactly 400 MS/s with the whole buffer is accepted
+  // the plan closest below 400 MS/s (399.82) with the whole buffer is accepted
   for (int k = 0; k < 16; ++k) {
-    bench.write(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CFG), plan_word0(k < 3 ? 2 : 34, 4));
-    if (restart(bench, k).slverr) bench.error("restart of carrier " + std::to_string(k) + " refused in a 400 MS/s plan");
+    bench.write(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CFG), plan_word0(k < 3 ? 2 : k == 15 ? 35 : 34, 4));
+    if (restart(bench, k).slverr) bench.error("restart of carrier " + std::to_string(k) + " refused in a 399.82 MS/s plan");
   }
   expect_value(bench, "GEN after one restart each", bench.read(SIR_RF_GEN), 0x55555555);
-  expect_value(bench, "ACT0 of carrier 15", bench.read(SIR_RF_CAR_ADDR(15u, SIR_RF_ACT)), plan_word0(34, 4));
+  expect_value(bench, "ACT0 of carrier 15", bench.read(SIR_RF_CAR_ADDR(15u, SIR_RF_ACT)), plan_word0(35, 4));
 
   // refusals: rate, credit and range
   bench.write(SIR_RF_INT_ENABLE, SIR_RF_EVT_REFUSED_MASK);
@@ -674,9 +674,9 @@ Register register_map("top_register_map", [] {
     uint32_t reason;
     const char *name;
   } refusals[] = {{plan_word0(33, 4), SIR_RF_STATUS_REFUSED_RATE_MASK, "rate 400.19 MS/s"},
-                  {plan_word0(34, 5), SIR_RF_STATUS_REFUSED_CREDIT_MASK, "credits 65"},
+                  {plan_word0(35, 5), SIR_RF_STATUS_REFUSED_CREDIT_MASK, "credits 65"},
                   {plan_word0(1, 4), SIR_RF_STATUS_REFUSED_RANGE_MASK, "ratio 1"},
-                  {plan_word0(34, 0), SIR_RF_STATUS_REFUSED_RANGE_MASK, "credit 0"}};
+                  {plan_word0(35, 0), SIR_RF_STATUS_REFUSED_RANGE_MASK, "credit 0"}};
   for (const Refusal &refusal : refusals) {
     bench.run(1100);  // past the restart guard of carrier 15
     bench.write(SIR_RF_CAR_ADDR(15u, SIR_RF_CFG), refusal.word);
@@ -692,12 +692,12 @@ Register register_map("top_register_map", [] {
   }
   expect_value(bench, "GEN after refusals", bench.read(SIR_RF_GEN), 0x55555555);
   expect_value(bench, "ACT0 of carrier 15 after refusals", bench.read(SIR_RF_CAR_ADDR(15u, SIR_RF_ACT)),
-               plan_word0(34, 4));
+               plan_word0(35, 4));
   if (!(bench.read(SIR_RF_CAR_ADDR(15u, SIR_RF_STICKY)) & SIR_RF_EVT_REFUSED_MASK))
     bench.error("STICKY of carrier 15 does not hold the refusal");
 
   // a second restart within 1024 clocks is held until the guard runs out
-  bench.write(SIR_RF_CAR_ADDR(15u, SIR_RF_CFG), plan_word0(34, 4));
+  bench.write(SIR_RF_CAR_ADDR(15u, SIR_RF_CFG), plan_word0(35, 4));
   bench.run(1100);
   const uint64_t first = bench.cycle();
   if (restart(bench, 15).slverr) bench.error("restart of carrier 15 refused");
