@@ -118,8 +118,11 @@ The findings of the first review are listed in the following table.
      - Three carriers at R = 2 and thirteen at R = 34 sum to exactly
        400 MS/s but round-up table entries push the sum past the limit.
      - Minor
-     - The limit constant allows for the rounding of 16 entries.
-     - ``unit-regfile`` (3 x R = 2 and 13 x R = 34 accepted, 400.19 MS/s refused), ``top_register_map``, ``top_multi_plan_refused`` (16-carrier plan at exactly the limit accepted, one ratio step more refused)
+     - The requirement is to refuse every plan past 400 MS/s, so the limit
+       stays floor(65536 x 800 / 425) and the entries round up. A plan
+       within 0.052 MS/s below 400 MS/s, such as this one, is refused too,
+       and the interface specification says so.
+     - ``unit-regfile`` (3 x R = 2, 12 x R = 34 and 1 x R = 35, 399.82 MS/s, accepted, 400.01 MS/s refused), ``top_register_map``, ``top_multi_plan_refused`` (16-carrier plan closest below the limit accepted, one ratio step more refused)
    * - R13
      - A full-scale input at 45 degrees needs a 13th bit in the mixer.
      - Minor

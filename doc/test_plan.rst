@@ -155,7 +155,7 @@ Test                                    Feature and check
                                         clocks. Truncated frames end with TLAST and the truncation
                                         flag, truncation counters match, frames never mix
 ``top_register_map``                    reset values, PSLVERR on unmapped and read-only addresses,
-                                        byte strobes and field masks, a plan of exactly 400 MS/s
+                                        byte strobes and field masks, a plan of 399.82 MS/s
                                         accepted, refusals for rate (400.19 MS/s), credit and range
                                         with STATUS, STICKY and the interrupt, generations, and the
                                         1024-clock restart guard
