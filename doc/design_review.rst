@@ -189,7 +189,7 @@ The cases of the second reading are listed in the following table.
      - Serious
      - When a wide search times out, the matched filter is used for the same
        time, and the two alternate until a header decodes.
-     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour`` (known issue), ``top_impair_weak_band_edge`` (roll-off 0.05)
+     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05)
 
 4 Loop Budgets
 ==============

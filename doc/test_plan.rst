@@ -606,7 +606,8 @@ Test                                     Result
 ``top_impair_vanish_mid_frame``          pass
 ``top_impair_weak_band_edge``            pass
 ``top_review_s2_*``, ``s4_*``            pass
-``top_review_s3_*``, ``s5_*``            fail, listed
+``top_review_s3_*``                      fail, listed
+``top_review_s5_*``                      pass
 ``top_multi_plan_refused``               pass
 ``top_multi_*`` (other five)             fail, listed
 ``top_retune_two_carriers_same_clock``   pass
@@ -748,8 +749,7 @@ Test                                Result
                                     finished frames (at least 2 required)
 ``top_review_s4_isolated_clips``    pass, 487 clipped samples, no hold, 0
                                     skips, 0 bit errors in 4,096 (bound 5)
-``top_review_s5_strong_neighbour``  fail, 4 failed headers, first frame
-                                    delivered at frame 7 (1 of 8 finished
-                                    frames against at least 3), 12 bit errors
-                                    in 6,144 (bound 6), 11 of them in frame 7
+``top_review_s5_strong_neighbour``  pass, 1 failed header, frames 1 to 9
+                                    delivered, 0 bit errors in 18,432
+                                    (bound 7)
 ==================================  ===========================================

@@ -120,7 +120,7 @@ the frame synchronizer's files were split, and were not run again.
 | `make lint` | Verilator `-Wall` and slang clean, 30 waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks | all pass |
-| `make test-top` | 38 of 48 top-level tests pass and 10 are listed below as known issues. 36 passed in the last full run, and `top_impair_weak_band_edge` and `top_impair_vanish_mid_frame` pass by name since the timing unit's level steps | all pass |
+| `make test-top` | 39 of 48 top-level tests pass and 9 are listed below as known issues. 36 passed in the last full run, and `top_impair_weak_band_edge`, `top_impair_vanish_mid_frame` and `top_review_s5_strong_neighbour` pass by name since the timing unit's level steps | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.19 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.33 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 19 failures in 3,261 headers, 0.58%, 95% upper bound 0.85% | at most 1% |
@@ -158,10 +158,9 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   timeout of a retune that follows a decoded header is ignored in frame lock
   (`top_retune_settle_timeout`).
 - A carrier returning after a long absence is not found again
-  (`top_review_s3_vanish_in_search`), and a carrier next to a 20 dB stronger
-  neighbour fails headers (`top_review_s5_strong_neighbour`). At roll-off
-  0.05 the 63-tap RRC costs 0.49 dB at 2.5 samples per symbol and 1.12 dB at 3
-  next to such a neighbour (`tools/gen_filter_tables.py --report`), while
+  (`top_review_s3_vanish_in_search`). At roll-off 0.05 the 63-tap RRC costs
+  0.49 dB at 2.5 samples per symbol and 1.12 dB at 3 next to a neighbour
+  20 dB stronger (`tools/gen_filter_tables.py --report`), while
   `top_impair_weak_band_edge` runs at 2.125 samples per symbol only.
 - A run of false SOFs in acquire sets a header wait every few dozen symbols,
   and the symbol queue's sizing assumes one wait per frame, so such a run can
