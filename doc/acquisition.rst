@@ -144,6 +144,9 @@ Margin before the next SOF         206 symbols, 1751 clocks
 Queue with two bursts in flight    49 + 2 x 18 = 85          110
 Input-buffer fill added by the     0 pairs, room is never    128 pairs
 wait                               withheld
+Release after aligned headers on   at most 37.9 pairs        48 pairs
+every carrier (frame synchronizer
+specification, section 6.2)
 =================================  ========================  ============
 
 ``make unit-acq`` runs this case with two bursts in flight throughout. The

@@ -26,13 +26,16 @@ sir_fs_fly        per-carrier flywheel context, its snapshot and update
 sir_fs_cursor     frame cursor, settle wait, legal frame ends, miss counting
 sir_fs_lock       free detection, settle timeout and loss of lock
 sir_fs_annotate   symbol annotation, job requests, events and barrier set
-sir_fs_est        shared job engine for frequency, phase, header and noise
-sir_fs_jobs       job requests, round-robin selection, per-carrier results
-sir_fs_seq        job sequencer, pass program, ramp and reference update
-sir_fs_derot      symbol store read, ramp derotation, shared CORDIC input
-sir_fs_lag        block means, lag products, slicer, frequency step
+sir_fs_est        job engine: store banks, two lanes, result merge, load values
+sir_fs_lane       one lane, the jobs of the eight carriers of one store bank
+sir_fs_jobs       job slots of a lane, rate classes and grants
+sir_fs_slot       one carrier's requests, pass program and job state
+sir_fs_derot      symbol store read, ramp derotation, CORDIC input
+sir_fs_lag        per-slot block means, lag products, slicer
+sir_fs_mac        complex multiply and per-slot accumulators
+sir_fs_norm       scaling of the two vectors of a pass for the CORDIC
+sir_fs_seq        pass ends, estimate update, ramp start and job commit
 sir_fs_retune     retune and noise scaling, parked search retunes
-sir_fs_mac        complex multiply-accumulate and vector normalisation
 sir_fs_hdr        header wait timers, results, release and event arbitration
 sir_cordic        pipelined CORDIC (16 iterations, rotation and vectoring)
 ================  =============================================================
@@ -40,8 +43,9 @@ sir_cordic        pipelined CORDIC (16 iterations, rotation and vectoring)
 The inputs are rated for at most one symbol every two clocks and at most one
 symbol of a carrier every 8 clocks. Every per-carrier recursion of the symbol
 path closes within that spacing. The unit keeps the last 128 equalizer outputs
-of every carrier (I, Q and the ``sat`` tag bit) in a symbol store of
-2048 x 33 bits behind ``sir_ram_1r1w``. The store is deeper than one SOF and
+of every carrier (I, Q and the ``sat`` tag bit) in a symbol store of two
+banks of 1024 x 33 bits behind ``sir_ram_1r1w``, even carriers in bank 0 and
+odd carriers in bank 1. The store is deeper than one SOF and
 header (68 symbols) so that the header noise can still be measured after the
 first data symbols of the frame have arrived.
 
@@ -171,7 +175,7 @@ The coarse range covers ±10% of the symbol rate with a wide margin for the
 estimator's own error. At Es/N0 = 4 dB the expected rms error of the coarse
 stage is about 0.02 cycle per symbol, well inside the range of the next stage.
 
-When the header is complete the HDR job runs. In frame lock, track and hold
+The HDR job slices the header. In frame lock, track and hold
 the header is derotated with the SOF phase and with ``cr_freq`` of the
 carrier, latched at detection, and that frequency is also the load frequency.
 In frame lock this holds only once carrier recovery has been loaded, which
@@ -198,9 +202,103 @@ ideal        below 1.2e-6 cycle/sym    below 6e-5 cycle
 These values hold at offsets of 0, ±5% and ±10% of the symbol rate. The
 Cramér-Rao bound for 68 symbols at 4 dB is 4.4e-4 cycle per symbol.
 
-The engine serves one job at a time in the order header noise, EST, HDR, with
-carriers taken round robin. An EST job takes about 280 clocks, a refined HDR
-job about 260, an HDR job in lock about 70 and a noise job about 70.
+6.1 Job Engine
+--------------
+
+Every carrier has a job slot (``sir_fs_slot``) that queues its requests (EST
+and HDR at detection, noise after a decoded header), keeps the values of its
+detection and runs one job at a time. A slot starts a queued noise job
+first, then EST, then HDR, and an HDR job waits while an EST of the same
+carrier is queued. The HDR job therefore starts before the header is
+complete, reads each header symbol once it is in the store, and hands its
+results to the decoder only after the end of the header. A detection during
+an HDR job ends that job without results. The slot holds the job's pass program,
+symbol index, ramp phase, estimate (frequency, phase and reference symbol),
+the 36 header decisions and the saturation flag. The estimate left by one
+job seeds the next job of the carrier.
+
+The engine has two lanes (``sir_fs_lane``), one per store bank, so lane 0
+serves the even carriers and lane 1 the odd ones. Each lane takes one symbol
+operation per clock from any of its eight slots: a store read, the
+derotation in the CORDIC, the block means and lag products, and the slicer.
+The operation carries its slot through the pipeline, and the block sums,
+mean sums and product accumulators are kept per slot, so the passes of
+different carriers interleave clock by clock and the latency from one pass
+into the next is filled with other carriers' work.
+
+A pass ends in shared steps, each granted to one slot of the lane at a time.
+The two vectors of a frequency pass are scaled and turned to angles in the
+lane's CORDIC, which takes two issue clocks, and the estimate update then
+applies the step. The ramp start of the next pass is one multiply. The
+commit sends a job's results (header to the decoder, noise, HDR_FAIL, skip,
+parked retune and load values), one job per clock, with the lanes taking
+alternate clocks.
+
+Every grant goes to a noise job first, because the demapper applies the
+header noise only if it arrives before the first data symbol of the frame
+(demapper specification, section 6.2), and that symbol follows the release
+within a few tens of clocks at any symbol rate. Other jobs are granted to the
+fastest carrier first, because a header wait is bounded in the carrier's own
+symbols. The rate class of a carrier is taken from the symbols it delivered
+in the last 4096 clocks, in two classes per octave, and within a class the
+lowest carrier goes first.
+
+The latency of each step is listed in the following table. A job alone in its
+lane runs in these times. With other jobs in the lane, only the symbol
+operations and the two vectoring clocks of each frequency pass take issue
+clocks, and the latencies overlap with other slots' passes.
+
+=============================================  ============
+Step                                           Clocks
+=============================================  ============
+request to the first store read                8
+one pass                                       1 per symbol
+last read of a slicing pass to the next pass   29
+last read of a frequency pass to the next      54
+last read of a job to ``hd_in`` or ``fs_nv``   28 to 29
+EST alone (96 reads)                           263
+refined HDR alone (136 reads)                  255
+HDR in frame lock and noise (36 reads each)    72 to 73
+=============================================  ============
+
+The issue clocks of one job are 102 for EST, 138 for a refined HDR and 36 for
+an HDR in lock and for noise.
+
+6.2 Worst Case
+--------------
+
+A header wait ends when the release arrives or when ``SIR_SQ_HOLD_MAX`` (48)
+symbols of the carrier have been written during the wait (acquisition
+controller specification, section 3.3). Each carrier's deadline is therefore
+48 of its own symbol periods after the first data symbol, about 400 clocks
+at 50 Msym/s and 20,000 clocks at 1 Msym/s. The worst case is every carrier
+of an accepted plan (at most 128 Msym/s in all, 1 to 50 Msym/s each)
+completing its SOF and header in the same clock. A lane then owes 240 issue
+clocks per carrier in search (EST and a refined HDR) and 138 in track. The
+noise jobs that follow the decoded headers come on top of these, 36 issue
+clocks each.
+
+Aligned frames on every carrier of a plan were measured with the ``deadline``
+test of ``make unit-frame_sync`` (section 13), which holds the first data
+symbol at the barrier and times the wait to the release. The results are
+listed in the following table, with carriers of equal rate split over both
+lanes. The bound is 48 symbol periods.
+
+====================================  ==========  =====================  =========
+Plan (state)                          Period      Longest wait           Margin
+====================================  ==========  =====================  =========
+2 at 53 Msym/s, 14 at 1.6 (acquire)   8 clocks    303 clocks, 37.9       21%
+1 at 53 Msym/s, 15 at 5 (acquire)     8 clocks    294 clocks, 36.8       23%
+4 at 32 Msym/s (acquire)              13 clocks   405 clocks, 31.2       35%
+16 at 8 Msym/s (acquire)              53 clocks   1150 clocks, 21.7      55%
+16 at 8 Msym/s (track)                53 clocks   290 clocks, 5.5        89%
+====================================  ==========  =====================  =========
+
+The wait includes the header decoder and the noise job, which the release
+waits for (section 7). The fastest carriers set the margin, because their
+jobs alone take most of their 48 periods, and 53 Msym/s is slightly above
+the fastest carrier of a plan. Two 50 Msym/s carriers of one parity share a
+lane, which this test does not run.
 
 7 Header, Barrier and Header Wait
 =================================
@@ -213,10 +311,12 @@ The result on ``hd_out`` is accepted only for a carrier with a header in
 flight and only with the current generation. Any other result is dropped. A
 result with ``ok`` and a modulation other than 3 is a success and raises
 HDR_OK. A failed result, a header that could not be sliced (section 11), and
-HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. Every
-outcome releases the barrier. Releases and events are queued per carrier and
-sent round robin, one of each per clock, so each leaves within 17 clocks of
-its cause. Events of one carrier that are still queued merge into one
+HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. A failure
+releases the barrier at once. A success releases it once the header noise of
+the frame has been sent or dropped (section 10), because the demapper applies
+that value only if it arrives before the first data symbol. Releases and
+events are queued per carrier and sent round robin, one of each per clock, so
+each leaves within 17 clocks of its cause. Events of one carrier that are still queued merge into one
 multi-hot ``fs_evt``. The barrier leaves in the same clock as the ``fs``
 output of the symbol that completed the detection.
 
@@ -277,7 +377,8 @@ symbols with the final estimate, removes the corrected codeword from
 ``hd_out_code`` and sends the mean squared error on ``fs_nv`` in the format of
 the noise variance (65536 is the squared unit symbol). The job is dropped
 without a result when more than 140 symbols have arrived since the frame's
-SOF, because the store would no longer hold the header.
+SOF, because the store would no longer hold the header. The release of the
+header's barrier waits for this job (section 7).
 
 11 Saturation
 =============
@@ -333,6 +434,8 @@ order        releases and HDR_FAIL events of all 16 carriers due in one
              clock leave in round-robin order, each within 17 clocks
 range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
 mac          the estimator's normalization keeps the sign of negative sums
+deadline     header waits of frames aligned on every carrier of five plans in
+             acquire and track, each below 48 symbol periods (section 6.2)
 ===========  ==================================================================
 
 13.1 Estimate Bounds
@@ -357,12 +460,18 @@ maximum. The coarse stage expects about 0.02 cycle per symbol (section 6),
 and the last pass, the phase difference of two means of 16 symbols divided
 by 16, expects 1.6e-3 cycle per symbol at 4 dB.
 
-The checkers ``sir_frame_sync_sva``, ``sir_fs_est_sva``, ``sir_fs_retune_sva``
-and ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
-invariants, barrier pairing, one header per barrier, the header wait states,
-the job engine's sequencing and the retune rule (a decoded header of the same
-carrier and generation, at most one retune per header, steering enabled, and
-no held retune after a restart). The retune rule is bound to ``sir_fs_retune``,
-which holds the parked retunes. The unit testbench also binds
-``sir_fs_mac_norm_sva``, which checks that each normalization step keeps the
-sign of its value.
+The checkers ``sir_frame_sync_sva``, ``sir_fs_retune_sva`` and
+``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
+invariants, barrier pairing, one header per barrier, the header wait states
+and the retune rule (a decoded header of the same carrier and generation, at
+most one retune per header, steering enabled, and no held retune after a
+restart). The retune rule is bound to ``sir_fs_retune``, which holds the
+parked retunes. ``sir_fs_slot_sva`` checks every job slot: a header or noise
+request never finds the same request still queued, every request starts and
+every job ends within 8192 clocks, grants and results reach a slot only in
+the state that waits for them, and each job is committed once.
+``sir_fs_est_sva`` checks every lane: one CORDIC source per clock, a store
+read only for an issued symbol, no issue while vectoring inputs are on their
+way, tails at least two clocks apart, and load values only after a header.
+The unit testbench also binds ``sir_fs_mac_norm_sva``, which checks that the
+scaling of each pass keeps the sign of both vectors.

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_fs_est_sva.sv : estimator slots, grants and datapath checker
+// sir_fs_est_sva.sv : estimator lane grants and datapath checker
 // ============================================================================
 
 module sir_fs_est_sva (
@@ -53,7 +53,7 @@ module sir_fs_est_sva (
 
 endmodule
 
-bind sir_fs_est sir_fs_est_sva u_sir_fs_est_sva (
+bind sir_fs_lane sir_fs_est_sva u_sir_fs_est_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .p1_valid   (p1_valid),

@@ -11,8 +11,11 @@ module sir_fs_slot_sva (
     start_job,
     est_pend_q,
     hdr_pend_q,
+    hend_seen_q,
     nv_pend_q,
     state_q,
+    iss_req,
+    fin_req,
     iss_now,
     ramp_gnt,
     tail_gnt,
@@ -28,8 +31,11 @@ module sir_fs_slot_sva (
   input wire start_job;
   input wire est_pend_q;
   input wire hdr_pend_q;
+  input wire hend_seen_q;
   input wire nv_pend_q;
   input wire [3:0] state_q;
+  input wire iss_req;
+  input wire fin_req;
   input wire iss_now;
   input wire ramp_gnt;
   input wire tail_gnt;
@@ -45,8 +51,10 @@ module sir_fs_slot_sva (
   localparam [3:0] S_VWAIT = 4'd8;
   localparam [3:0] S_FIN = 4'd10;
 
-  // A refined header job of the slowest carrier waits behind the jobs of all
-  // faster carriers, about 4,300 symbol operations in the worst plan.
+  // A job of the slowest carrier waits behind the jobs of all faster carriers
+  // of its lane, about 2,200 issue clocks in the worst plan. Clocks in which
+  // the job waits for a symbol or for the end of the header are not counted,
+  // because they depend on the carrier's rate.
   localparam integer WAIT_LIMIT = 8192;
   localparam integer JOB_LIMIT = 8192;
 
@@ -59,13 +67,17 @@ module sir_fs_slot_sva (
       busy_q <= '0;
     end else begin
       wait_q <= ((est_pend_q || hdr_pend_q || nv_pend_q) && !start_job) ? wait_q + 1'b1 : '0;
-      busy_q <= (state_q == S_IDLE) ? '0 : busy_q + 1'b1;
+      if (state_q == S_IDLE) begin
+        busy_q <= '0;
+      end else if (!(((state_q == S_RUN) && !iss_req) || ((state_q == S_FIN) && !fin_req))) begin
+        busy_q <= busy_q + 1'b1;
+      end
     end
   end
 
   // a request never finds the same request still queued
   a_hdr_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (hend && !restart) |-> !hdr_pend_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (hend && !restart) |-> !hend_seen_q);
 
   a_nv_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) (nvreq && !restart) |-> !nv_pend_q);
@@ -108,8 +120,11 @@ bind sir_fs_slot sir_fs_slot_sva u_sir_fs_slot_sva (
     .start_job (start_job),
     .est_pend_q(est_pend_q),
     .hdr_pend_q(hdr_pend_q),
+    .hend_seen_q(hend_seen_q),
     .nv_pend_q (nv_pend_q),
     .state_q   (state_q),
+    .iss_req   (iss_req),
+    .fin_req   (fin_req),
     .iss_now   (iss_now),
     .ramp_gnt  (ramp_gnt),
     .tail_gnt  (tail_gnt),

@@ -8,6 +8,7 @@ rtl/frame_sync/sir_fs_seq.v
 rtl/frame_sync/sir_fs_derot.v
 rtl/frame_sync/sir_fs_lag.v
 rtl/frame_sync/sir_fs_retune.v
+rtl/frame_sync/sir_fs_lane.v
 rtl/frame_sync/sir_fs_est.v
 rtl/frame_sync/sir_fs_hdr.v
 rtl/frame_sync/sir_fs_cursor.v

@@ -127,8 +127,6 @@ module sir_frame_sync (
   // ==========================================================================
   localparam integer CNT_W = 16;
   localparam integer SLOT_W = 7;  // 128 stored symbols per carrier
-  localparam integer ST_W = 2 * SIR_SMP_W + 1;
-  localparam integer ST_ADDR_W = SIR_CAR_W + SLOT_W;
   localparam integer DELAY = 9;  // equalizer input register to fs output
 
   // ==========================================================================
@@ -182,26 +180,6 @@ module sir_frame_sync (
       assign count_flat[g*CNT_W+:CNT_W] = count_r[g];
     end
   endgenerate
-
-  // ==========================================================================
-  // Symbol store
-  // ==========================================================================
-  wire                 st_rd_en;
-  wire [ST_ADDR_W-1:0] st_rd_addr;
-  wire [     ST_W-1:0] st_rd_data;
-
-  sir_ram_1r1w #(
-      .DATA_W(ST_W),
-      .ADDR_W(ST_ADDR_W)
-  ) u_store (
-      .clk    (clk),
-      .wr_en  (s0_valid),
-      .wr_addr({s0_car, s0_count[SLOT_W-1:0]}),
-      .wr_data({s0_tag[SIR_TAG_SAT], s0_i, s0_q}),
-      .rd_en  (st_rd_en),
-      .rd_addr(st_rd_addr),
-      .rd_data(st_rd_data)
-  );
 
   // ==========================================================================
   // Correlator
@@ -296,6 +274,8 @@ module sir_frame_sync (
   wire [       SIR_HDR_LEN-1:0] nv_req_code;
   wire                          hfail_valid;
   wire [         SIR_CAR_W-1:0] hfail_car;
+  wire                          nv_done_valid;
+  wire [         SIR_CAR_W-1:0] nv_done_car;
   wire                          ret_valid;
   wire [         SIR_CAR_W-1:0] ret_car;
   wire [    NC*SIR_PHASE_W-1:0] load_phase;
@@ -314,6 +294,8 @@ module sir_frame_sync (
       .hd_in_car       (hd_in_car),
       .hfail_valid     (hfail_valid),
       .hfail_car       (hfail_car),
+      .nv_done_valid   (nv_done_valid),
+      .nv_done_car     (nv_done_car),
       .hd_out_valid    (hd_out_valid),
       .hd_out_car      (hd_out_car),
       .hd_out_gen      (hd_out_gen),
@@ -362,15 +344,17 @@ module sir_frame_sync (
       .nv_req_car      (nv_req_car),
       .nv_req_code     (nv_req_code),
       .sym_count       (count_flat),
-      .st_rd_en        (st_rd_en),
-      .st_rd_addr      (st_rd_addr),
-      .st_rd_data      (st_rd_data),
+      .st_wr_en        (s0_valid),
+      .st_wr_addr      ({s0_car, s0_count[SLOT_W-1:0]}),
+      .st_wr_data      ({s0_tag[SIR_TAG_SAT], s0_i, s0_q}),
       .hd_in_valid     (hd_in_valid),
       .hd_in_car       (hd_in_car),
       .hd_in_gen       (hd_in_gen),
       .hd_in_bits      (hd_in_bits),
       .hfail_valid     (hfail_valid),
       .hfail_car       (hfail_car),
+      .nv_done_valid   (nv_done_valid),
+      .nv_done_car     (nv_done_car),
       .ret_valid       (ret_valid),
       .ret_car         (ret_car),
       .ret_gen         (fs_ret_gen),

@@ -2,7 +2,10 @@
 // sir_fs_derot.v : estimator symbol read, derotation and shared CORDIC
 // ============================================================================
 
-module sir_fs_derot (
+module sir_fs_derot #(
+    parameter integer NC = 8,
+    parameter integer CW = 3
+) (
     clk,
     rst_n,
     iss_valid_q,
@@ -32,11 +35,9 @@ module sir_fs_derot (
 
   `include "sir_defs.vh"
 
-  localparam integer NC = SIR_NCAR;
-  localparam integer CW = SIR_CAR_W;
   localparam integer SLOT_W = 7;
   localparam integer ST_W = 2 * SIR_SMP_W + 1;
-  localparam integer ST_ADDR_W = SIR_CAR_W + SLOT_W;
+  localparam integer ST_ADDR_W = CW + SLOT_W;
 
   // ==========================================================================
   // Constants
@@ -44,7 +45,7 @@ module sir_fs_derot (
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer CD_W = 24;  // CORDIC data
   localparam integer ANG_W = 18;  // CORDIC angle, 2^-18 cycle
-  localparam integer CTAG_W = 12;  // vector, slot, symbol or vector select
+  localparam integer CTAG_W = CW + 8;  // vector, slot, symbol or vector select
 
   // passes
   localparam [1:0] PASS_SLICE = 2'd1;

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_fs_est.v : pipelined frequency, phase, header and noise engine
+// sir_fs_est.v : two-lane frequency, phase, header and noise engine
 // ============================================================================
 
 module sir_fs_est (
@@ -22,15 +22,17 @@ module sir_fs_est (
     nv_req_car,
     nv_req_code,
     sym_count,
-    st_rd_en,
-    st_rd_addr,
-    st_rd_data,
+    st_wr_en,
+    st_wr_addr,
+    st_wr_data,
     hd_in_valid,
     hd_in_car,
     hd_in_gen,
     hd_in_bits,
     hfail_valid,
     hfail_car,
+    nv_done_valid,
+    nv_done_car,
     ret_valid,
     ret_car,
     ret_gen,
@@ -72,15 +74,17 @@ module sir_fs_est (
   input wire [SIR_CAR_W-1:0] nv_req_car;
   input wire [SIR_HDR_LEN-1:0] nv_req_code;
   input wire [NC*CNT_W-1:0] sym_count;
-  output wire st_rd_en;
-  output wire [ST_ADDR_W-1:0] st_rd_addr;
-  input wire [ST_W-1:0] st_rd_data;
+  input wire st_wr_en;
+  input wire [ST_ADDR_W-1:0] st_wr_addr;
+  input wire [ST_W-1:0] st_wr_data;
   output wire hd_in_valid;
   output wire [SIR_CAR_W-1:0] hd_in_car;
   output wire [SIR_GEN_W-1:0] hd_in_gen;
   output wire [SIR_HDR_LEN-1:0] hd_in_bits;
   output wire hfail_valid;
   output wire [SIR_CAR_W-1:0] hfail_car;
+  output wire nv_done_valid;
+  output wire [SIR_CAR_W-1:0] nv_done_car;
   output wire ret_valid;
   output wire [SIR_CAR_W-1:0] ret_car;
   output wire [SIR_GEN_W-1:0] ret_gen;
@@ -97,113 +101,83 @@ module sir_fs_est (
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam integer CW = SIR_CAR_W;
-  localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
-  localparam integer REF_W = 8;  // twice the reference symbol index
-  localparam integer CD_W = 24;  // CORDIC data
-  localparam integer ANG_W = 18;  // CORDIC angle, 2^-18 cycle
-  localparam integer R_W = 18;  // rotated symbol
+  localparam integer NL = 2;  // lanes, one per store bank
+  localparam integer BANK_W = ST_ADDR_W - 1;
   localparam integer ACC_W = 44;
-  localparam integer SUM_W = 24;
-  localparam integer CTAG_W = 12;
-  localparam integer FIN_W = 5;
 
   // ==========================================================================
-  // Engine nets
+  // Symbol store, banked by the lowest carrier bit
   // ==========================================================================
-  // grants
-  wire iss_valid_q;
-  wire [CW-1:0] iss_slot_q;
-  wire ramp_gnt_q;
-  wire [CW-1:0] ramp_slot_q;
-  wire tail_gnt_q;
-  wire [CW-1:0] tail_slot_q;
-  wire fin_gnt_q;
-  wire [CW-1:0] fin_slot_q;
+  // Even carriers are written to bank 0 and odd ones to bank 1, so each lane
+  // reads its own bank once per clock.
+  wire [SIR_CAR_W-1:0] wr_car = st_wr_addr[ST_ADDR_W-1:SLOT_W];
+  wire [BANK_W-1:0] wr_bank_addr = {wr_car[SIR_CAR_W-1:1], st_wr_addr[SLOT_W-1:0]};
+  wire [NL-1:0] rd_en;
+  wire [NL*BANK_W-1:0] rd_addr;
+  wire [NL*ST_W-1:0] rd_data;
 
-  // slot registers
-  wire [NC-1:0] slot_clear;
-  wire [NC-1:0] slot_busy;
-  wire [NC-1:0] slot_live;
-  wire [NC*FIN_W-1:0] slot_kind;
-  wire [NC*SIR_GEN_W-1:0] slot_gen;
-  wire [NC*2-1:0] slot_job;
-  wire [NC*2-1:0] slot_step;
-  wire [NC*2-1:0] slot_pass;
-  wire [NC*7-1:0] slot_n;
-  wire [NC*7-1:0] slot_first;
-  wire [NC*7-1:0] slot_last;
-  wire [NC*3-1:0] slot_bshift;
-  wire [NC*SLOT_W-1:0] slot_base;
-  wire [NC-1:0] slot_search;
-  wire [NC*SIR_FREQ_W-1:0] slot_freq;
-  wire [NC*PH_W-1:0] slot_phase;
-  wire [NC*REF_W-1:0] slot_ref;
-  wire [NC*PH_W-1:0] slot_ramp;
-  wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
+  genvar b;
+  generate
+    for (b = 0; b < NL; b = b + 1) begin : g_bank
+      sir_ram_1r1w #(
+          .DATA_W(ST_W),
+          .ADDR_W(BANK_W)
+      ) u_bank (
+          .clk    (clk),
+          .wr_en  (st_wr_en && (wr_car[0] == b[0])),
+          .wr_addr(wr_bank_addr),
+          .wr_data(st_wr_data),
+          .rd_en  (rd_en[b]),
+          .rd_addr(rd_addr[b*BANK_W+:BANK_W]),
+          .rd_data(rd_data[b*ST_W+:ST_W])
+      );
+    end
+  endgenerate
 
-  // symbol path
-  wire p1_valid;
-  wire [CW-1:0] p1_slot;
-  wire p1_sat;
-  wire cd_out_valid;
-  wire [CD_W-1:0] cd_out_x;
-  wire [CD_W-1:0] cd_out_y;
-  wire [ANG_W-1:0] cd_out_angle;
-  wire [CTAG_W-1:0] cd_out_tag;
-  wire slice_we;
-  wire [CW-1:0] slice_slot;
-  wire [5:0] slice_index;
-  wire slice_bit;
-  wire mul_valid;
-  wire [CW-1:0] mul_slot;
-  wire [R_W-1:0] mul_a_re;
-  wire [R_W-1:0] mul_a_im;
-  wire [R_W-1:0] mul_b_re;
-  wire [R_W-1:0] mul_b_im;
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  // Commits alternate between the lanes clock by clock, so the result ports,
+  // the retune and the load values see one job at a time.
+  reg turn_q;
 
-  // pass ends
-  wire ramp_ack;
-  wire [CW-1:0] ramp_ack_slot;
-  wire [PH_W-1:0] ramp_value;
-  wire [ACC_W-1:0] tail_re;
-  wire [ACC_W-1:0] tail_im;
-  wire [SUM_W-1:0] sum_re;
-  wire [SUM_W-1:0] sum_im;
-  wire tail_busy;
-  wire vec_valid;
-  wire [CW-1:0] vec_slot;
-  wire vec_sel;
-  wire [CD_W-1:0] vec_x;
-  wire [CD_W-1:0] vec_y;
-  wire vec_done;
-  wire [CW-1:0] vec_done_slot;
-  wire [ANG_W-1:0] ang_acc_q;
-  wire [ANG_W-1:0] ang_sum;
-  wire upd_valid;
-  wire [CW-1:0] upd_slot;
-  wire [SIR_FREQ_W-1:0] upd_freq;
-  wire [PH_W-1:0] upd_phase;
-  wire [REF_W-1:0] upd_ref;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= 1'b0;
+    end else begin
+      turn_q <= !turn_q;
+    end
+  end
 
-  // commit
-  wire [ACC_W-1:0] fin_re;
+  wire [NL-1:0] l_hd_valid;
+  wire [NL*SIR_CAR_W-1:0] l_hd_car;
+  wire [NL*SIR_GEN_W-1:0] l_hd_gen;
+  wire [NL*SIR_HDR_LEN-1:0] l_hd_bits;
+  wire [NL-1:0] l_hfail_valid;
+  wire [NL*SIR_CAR_W-1:0] l_hfail_car;
+  wire [NL-1:0] l_nv_valid;
+  wire [NL-1:0] l_nv_done;
+  wire [NL*SIR_CAR_W-1:0] l_nv_done_car;
+  wire [NL*SIR_CAR_W-1:0] l_nv_car;
+  wire [NL*SIR_GEN_W-1:0] l_nv_gen;
+  wire [NL*SIR_NV_W-1:0] l_nv_value;
+  wire [NL-1:0] l_skip_valid;
+  wire [NL*SIR_CAR_W-1:0] l_skip_car;
+  wire [NL-1:0] l_cm_valid;
+  wire [NL*SIR_CAR_W-1:0] l_cm_car;
+  wire [NL*SIR_FREQ_W-1:0] l_cm_freq;
+  wire [NL*ACC_W-1:0] l_cm_acc_re;
+  wire [NL-1:0] l_park_valid;
+  wire [NL*SIR_CAR_W-1:0] l_park_car;
+  wire [NL-1:0] l_ld_valid;
+  wire [NL*SIR_CAR_W-1:0] l_ld_car;
+  wire [NL*SIR_PHASE_W-1:0] l_ld_phase;
+  wire [NL*SIR_FREQ_W-1:0] l_ld_freq;
   wire [42:0] nv_prod_q;
-  wire cm_valid;
-  wire [CW-1:0] cm_car;
-  wire [SIR_FREQ_W-1:0] cm_freq;
-  wire [ACC_W-1:0] cm_acc_re;
-  wire park_valid;
-  wire [CW-1:0] park_car;
-  wire ld_valid;
-  wire [CW-1:0] ld_car;
-  wire [SIR_PHASE_W-1:0] ld_phase;
-  wire [SIR_FREQ_W-1:0] ld_freq;
 
-  // ==========================================================================
-  // Job slots and grants
-  // ==========================================================================
-  sir_fs_jobs u_jobs (
+  sir_fs_lane #(
+      .LANE(0)
+  ) u_lane0 (
       .clk             (clk),
       .rst_n           (rst_n),
       .rf_gen          (rf_gen),
@@ -221,216 +195,143 @@ module sir_fs_est (
       .nv_req_car      (nv_req_car),
       .nv_req_code     (nv_req_code),
       .sym_count       (sym_count),
-      .tail_busy       (tail_busy),
-      .ramp_ack        (ramp_ack),
-      .ramp_ack_slot   (ramp_ack_slot),
-      .ramp_value      (ramp_value),
-      .upd_valid       (upd_valid),
-      .upd_slot        (upd_slot),
-      .upd_freq        (upd_freq),
-      .upd_phase       (upd_phase),
-      .upd_ref         (upd_ref),
-      .p1_sat_valid    (p1_valid && p1_sat),
-      .p1_slot         (p1_slot),
-      .slice_we        (slice_we),
-      .slice_slot      (slice_slot),
-      .slice_index     (slice_index),
-      .slice_bit       (slice_bit),
-      .ld_valid        (ld_valid),
-      .ld_car          (ld_car),
-      .ld_phase        (ld_phase),
-      .ld_freq         (ld_freq),
-      .iss_valid_q     (iss_valid_q),
-      .iss_slot_q      (iss_slot_q),
-      .ramp_gnt_q      (ramp_gnt_q),
-      .ramp_slot_q     (ramp_slot_q),
-      .tail_gnt_q      (tail_gnt_q),
-      .tail_slot_q     (tail_slot_q),
-      .fin_gnt_q       (fin_gnt_q),
-      .fin_slot_q      (fin_slot_q),
-      .slot_clear      (slot_clear),
-      .slot_busy       (slot_busy),
-      .slot_live       (slot_live),
-      .slot_kind       (slot_kind),
-      .slot_gen        (slot_gen),
-      .slot_job        (slot_job),
-      .slot_step       (slot_step),
-      .slot_pass       (slot_pass),
-      .slot_n          (slot_n),
-      .slot_first      (slot_first),
-      .slot_last       (slot_last),
-      .slot_bshift     (slot_bshift),
-      .slot_base       (slot_base),
-      .slot_search     (slot_search),
-      .slot_freq       (slot_freq),
-      .slot_phase      (slot_phase),
-      .slot_ref        (slot_ref),
-      .slot_ramp       (slot_ramp),
-      .slot_hbits      (slot_hbits),
-      .load_phase      (load_phase),
-      .load_freq       (load_freq)
+      .st_rd_en        (rd_en[0]),
+      .st_rd_addr      (rd_addr[0*BANK_W+:BANK_W]),
+      .st_rd_data      (rd_data[0*ST_W+:ST_W]),
+      .hd_in_valid     (l_hd_valid[0]),
+      .hd_in_car       (l_hd_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .hd_in_gen       (l_hd_gen[0*SIR_GEN_W+:SIR_GEN_W]),
+      .hd_in_bits      (l_hd_bits[0*SIR_HDR_LEN+:SIR_HDR_LEN]),
+      .hfail_valid     (l_hfail_valid[0]),
+      .hfail_car       (l_hfail_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .nv_valid        (l_nv_valid[0]),
+      .nv_done_valid   (l_nv_done[0]),
+      .nv_done_car     (l_nv_done_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .nv_car          (l_nv_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .nv_gen          (l_nv_gen[0*SIR_GEN_W+:SIR_GEN_W]),
+      .nv_value        (l_nv_value[0*SIR_NV_W+:SIR_NV_W]),
+      .skip_valid      (l_skip_valid[0]),
+      .skip_car        (l_skip_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .fin_turn        (!turn_q),
+      .nv_prod_q       (nv_prod_q),
+      .cm_valid        (l_cm_valid[0]),
+      .cm_car          (l_cm_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .cm_freq         (l_cm_freq[0*SIR_FREQ_W+:SIR_FREQ_W]),
+      .cm_acc_re       (l_cm_acc_re[0*ACC_W+:ACC_W]),
+      .park_valid      (l_park_valid[0]),
+      .park_car        (l_park_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .ld_valid        (l_ld_valid[0]),
+      .ld_car          (l_ld_car[0*SIR_CAR_W+:SIR_CAR_W]),
+      .ld_phase        (l_ld_phase[0*SIR_PHASE_W+:SIR_PHASE_W]),
+      .ld_freq         (l_ld_freq[0*SIR_FREQ_W+:SIR_FREQ_W])
   );
 
-  // ==========================================================================
-  // Store read and derotation
-  // ==========================================================================
-  sir_fs_derot u_derot (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .iss_valid_q (iss_valid_q),
-      .iss_slot_q  (iss_slot_q),
-      .slot_base   (slot_base),
-      .slot_n      (slot_n),
-      .slot_ramp   (slot_ramp),
-      .slot_pass   (slot_pass),
-      .slot_hbits  (slot_hbits),
-      .vec_valid   (vec_valid),
-      .vec_slot    (vec_slot),
-      .vec_sel     (vec_sel),
-      .vec_x       (vec_x),
-      .vec_y       (vec_y),
-      .st_rd_en    (st_rd_en),
-      .st_rd_addr  (st_rd_addr),
-      .st_rd_data  (st_rd_data),
-      .p1_valid    (p1_valid),
-      .p1_slot     (p1_slot),
-      .p1_sat      (p1_sat),
-      .cd_out_valid(cd_out_valid),
-      .cd_out_x    (cd_out_x),
-      .cd_out_y    (cd_out_y),
-      .cd_out_angle(cd_out_angle),
-      .cd_out_tag  (cd_out_tag)
-  );
-
-  // ==========================================================================
-  // Block means, lag products and slicer
-  // ==========================================================================
-  sir_fs_lag u_lag (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slot_clear   (slot_clear),
-      .slot_pass    (slot_pass),
-      .slot_first   (slot_first),
-      .slot_bshift  (slot_bshift),
-      .cd_out_valid (cd_out_valid),
-      .cd_out_x     (cd_out_x),
-      .cd_out_y     (cd_out_y),
-      .cd_out_angle (cd_out_angle),
-      .cd_out_tag   (cd_out_tag),
-      .slice_we     (slice_we),
-      .slice_slot   (slice_slot),
-      .slice_index  (slice_index),
-      .slice_bit    (slice_bit),
-      .mul_valid    (mul_valid),
-      .mul_slot     (mul_slot),
-      .mul_a_re     (mul_a_re),
-      .mul_a_im     (mul_a_im),
-      .mul_b_re     (mul_b_re),
-      .mul_b_im     (mul_b_im),
-      .sum_slot     (tail_slot_q),
-      .sum_re       (sum_re),
-      .sum_im       (sum_im),
-      .vec_done     (vec_done),
-      .vec_done_slot(vec_done_slot),
-      .ang_acc_q    (ang_acc_q),
-      .ang_sum      (ang_sum)
-  );
-
-  sir_fs_mac #(
-      .NC   (NC),
-      .CW   (CW),
-      .R_W  (R_W),
-      .ACC_W(ACC_W)
-  ) u_mac (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (slot_clear),
-      .mul_valid(mul_valid),
-      .mul_slot (mul_slot),
-      .a_re     (mul_a_re),
-      .a_im     (mul_a_im),
-      .b_re     (mul_b_re),
-      .b_im     (mul_b_im),
-      .tail_slot(tail_slot_q),
-      .tail_re  (tail_re),
-      .tail_im  (tail_im),
-      .fin_slot (fin_slot_q),
-      .fin_re   (fin_re)
-  );
-
-  // ==========================================================================
-  // Pass ends, estimate update and commit
-  // ==========================================================================
-  sir_fs_seq u_seq (
+  sir_fs_lane #(
+      .LANE(1)
+  ) u_lane1 (
       .clk             (clk),
       .rst_n           (rst_n),
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
-      .slot_live       (slot_live),
-      .slot_kind       (slot_kind),
-      .slot_gen        (slot_gen),
-      .slot_first      (slot_first),
-      .slot_last       (slot_last),
-      .slot_bshift     (slot_bshift),
-      .slot_search     (slot_search),
-      .slot_freq       (slot_freq),
-      .slot_phase      (slot_phase),
-      .slot_ref        (slot_ref),
-      .slot_hbits      (slot_hbits),
-      .ramp_gnt_q      (ramp_gnt_q),
-      .ramp_slot_q     (ramp_slot_q),
-      .ramp_ack        (ramp_ack),
-      .ramp_ack_slot   (ramp_ack_slot),
-      .ramp_value      (ramp_value),
-      .tail_gnt_q      (tail_gnt_q),
-      .tail_slot_q     (tail_slot_q),
-      .tail_re         (tail_re),
-      .tail_im         (tail_im),
-      .sum_re          (sum_re),
-      .sum_im          (sum_im),
-      .tail_busy       (tail_busy),
-      .vec_valid       (vec_valid),
-      .vec_slot        (vec_slot),
-      .vec_sel         (vec_sel),
-      .vec_x           (vec_x),
-      .vec_y           (vec_y),
-      .vec_done        (vec_done),
-      .vec_done_slot   (vec_done_slot),
-      .ang_acc_q       (ang_acc_q),
-      .ang_sum         (ang_sum),
-      .upd_valid       (upd_valid),
-      .upd_slot        (upd_slot),
-      .upd_freq        (upd_freq),
-      .upd_phase       (upd_phase),
-      .upd_ref         (upd_ref),
-      .fin_gnt_q       (fin_gnt_q),
-      .fin_slot_q      (fin_slot_q),
-      .fin_re          (fin_re),
+      .det_valid       (det_valid),
+      .det_car         (det_car),
+      .det_base        (det_base),
+      .det_refine      (det_refine),
+      .det_search      (det_search),
+      .det_cr_freq     (det_cr_freq),
+      .hend_valid      (hend_valid),
+      .hend_car        (hend_car),
+      .nv_req_valid    (nv_req_valid),
+      .nv_req_car      (nv_req_car),
+      .nv_req_code     (nv_req_code),
+      .sym_count       (sym_count),
+      .st_rd_en        (rd_en[1]),
+      .st_rd_addr      (rd_addr[1*BANK_W+:BANK_W]),
+      .st_rd_data      (rd_data[1*ST_W+:ST_W]),
+      .hd_in_valid     (l_hd_valid[1]),
+      .hd_in_car       (l_hd_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .hd_in_gen       (l_hd_gen[1*SIR_GEN_W+:SIR_GEN_W]),
+      .hd_in_bits      (l_hd_bits[1*SIR_HDR_LEN+:SIR_HDR_LEN]),
+      .hfail_valid     (l_hfail_valid[1]),
+      .hfail_car       (l_hfail_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .nv_valid        (l_nv_valid[1]),
+      .nv_done_valid   (l_nv_done[1]),
+      .nv_done_car     (l_nv_done_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .nv_car          (l_nv_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .nv_gen          (l_nv_gen[1*SIR_GEN_W+:SIR_GEN_W]),
+      .nv_value        (l_nv_value[1*SIR_NV_W+:SIR_NV_W]),
+      .skip_valid      (l_skip_valid[1]),
+      .skip_car        (l_skip_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .fin_turn        (turn_q),
       .nv_prod_q       (nv_prod_q),
-      .cm_valid        (cm_valid),
-      .cm_car          (cm_car),
-      .cm_freq         (cm_freq),
-      .cm_acc_re       (cm_acc_re),
-      .park_valid      (park_valid),
-      .park_car        (park_car),
-      .ld_valid        (ld_valid),
-      .ld_car          (ld_car),
-      .ld_phase        (ld_phase),
-      .ld_freq         (ld_freq),
-      .hd_in_valid     (hd_in_valid),
-      .hd_in_car       (hd_in_car),
-      .hd_in_gen       (hd_in_gen),
-      .hd_in_bits      (hd_in_bits),
-      .hfail_valid     (hfail_valid),
-      .hfail_car       (hfail_car),
-      .nv_valid        (nv_valid),
-      .nv_car          (nv_car),
-      .nv_gen          (nv_gen),
-      .nv_value        (nv_value),
-      .skip_valid      (skip_valid),
-      .skip_car        (skip_car)
+      .cm_valid        (l_cm_valid[1]),
+      .cm_car          (l_cm_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .cm_freq         (l_cm_freq[1*SIR_FREQ_W+:SIR_FREQ_W]),
+      .cm_acc_re       (l_cm_acc_re[1*ACC_W+:ACC_W]),
+      .park_valid      (l_park_valid[1]),
+      .park_car        (l_park_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .ld_valid        (l_ld_valid[1]),
+      .ld_car          (l_ld_car[1*SIR_CAR_W+:SIR_CAR_W]),
+      .ld_phase        (l_ld_phase[1*SIR_PHASE_W+:SIR_PHASE_W]),
+      .ld_freq         (l_ld_freq[1*SIR_FREQ_W+:SIR_FREQ_W])
   );
+
+  // ==========================================================================
+  // Result merge
+  // ==========================================================================
+  wire hd_sel = l_hd_valid[1];
+  wire hfail_sel = l_hfail_valid[1];
+  wire nv_sel = l_nv_valid[1];
+  wire skip_sel = l_skip_valid[1];
+  wire nv_done_sel = l_nv_done[1];
+  wire cm_sel = l_cm_valid[1];
+  wire unused_cm = &{1'b0, l_cm_valid[0]};
+  wire park_sel = l_park_valid[1];
+  wire ld_sel = l_ld_valid[1];
+
+  assign hd_in_valid = |l_hd_valid;
+  assign hd_in_car   = l_hd_car[hd_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign hd_in_gen   = l_hd_gen[hd_sel*SIR_GEN_W+:SIR_GEN_W];
+  assign hd_in_bits  = l_hd_bits[hd_sel*SIR_HDR_LEN+:SIR_HDR_LEN];
+  assign hfail_valid = |l_hfail_valid;
+  assign hfail_car   = l_hfail_car[hfail_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign nv_valid    = |l_nv_valid;
+  assign nv_car      = l_nv_car[nv_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign nv_gen      = l_nv_gen[nv_sel*SIR_GEN_W+:SIR_GEN_W];
+  assign nv_value    = l_nv_value[nv_sel*SIR_NV_W+:SIR_NV_W];
+  assign skip_valid  = |l_skip_valid;
+  assign nv_done_valid = |l_nv_done;
+  assign nv_done_car = l_nv_done_car[nv_done_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign skip_car    = l_skip_car[skip_sel*SIR_CAR_W+:SIR_CAR_W];
+
+  // ==========================================================================
+  // Load values
+  // ==========================================================================
+  reg [SIR_PHASE_W-1:0] load_phase_r[0:NC-1];
+  reg [SIR_FREQ_W-1:0] load_freq_r[0:NC-1];
+  wire [SIR_CAR_W-1:0] ld_car = l_ld_car[ld_sel*SIR_CAR_W+:SIR_CAR_W];
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NC; c = c + 1) begin
+        load_phase_r[c] <= {SIR_PHASE_W{1'b0}};
+        load_freq_r[c]  <= {SIR_FREQ_W{1'b0}};
+      end
+    end else if (|l_ld_valid) begin
+      load_phase_r[ld_car] <= l_ld_phase[ld_sel*SIR_PHASE_W+:SIR_PHASE_W];
+      load_freq_r[ld_car]  <= l_ld_freq[ld_sel*SIR_FREQ_W+:SIR_FREQ_W];
+    end
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < NC; k = k + 1) begin : g_load
+      assign load_phase[k*SIR_PHASE_W+:SIR_PHASE_W] = load_phase_r[k];
+      assign load_freq[k*SIR_FREQ_W+:SIR_FREQ_W]    = load_freq_r[k];
+    end
+  endgenerate
 
   // ==========================================================================
   // Retune and noise scaling
@@ -447,18 +348,16 @@ module sir_fs_est (
       .det_car         (det_car),
       .nv_req_valid    (nv_req_valid),
       .nv_req_car      (nv_req_car),
-      .cm_car          (cm_car),
-      .cm_freq         (cm_freq),
-      .cm_acc_re       (cm_acc_re),
-      .park_valid      (park_valid),
-      .park_car        (park_car),
+      .cm_car          (l_cm_car[cm_sel*SIR_CAR_W+:SIR_CAR_W]),
+      .cm_freq         (l_cm_freq[cm_sel*SIR_FREQ_W+:SIR_FREQ_W]),
+      .cm_acc_re       (l_cm_acc_re[cm_sel*ACC_W+:ACC_W]),
+      .park_valid      (|l_park_valid),
+      .park_car        (l_park_car[park_sel*SIR_CAR_W+:SIR_CAR_W]),
       .nv_prod_q       (nv_prod_q),
       .ret_valid       (ret_valid),
       .ret_car         (ret_car),
       .ret_gen         (ret_gen),
       .ret_delta       (ret_delta)
   );
-
-  wire unused_bits = &{1'b0, cm_valid, slot_busy, slot_job, slot_step};
 
 endmodule

@@ -15,6 +15,8 @@ module sir_fs_hdr (
     hd_in_car,
     hfail_valid,
     hfail_car,
+    nv_done_valid,
+    nv_done_car,
     hd_out_valid,
     hd_out_car,
     hd_out_gen,
@@ -57,6 +59,8 @@ module sir_fs_hdr (
   input wire [SIR_CAR_W-1:0] hd_in_car;
   input wire hfail_valid;
   input wire [SIR_CAR_W-1:0] hfail_car;
+  input wire nv_done_valid;
+  input wire [SIR_CAR_W-1:0] nv_done_car;
   input wire hd_out_valid;
   input wire [SIR_CAR_W-1:0] hd_out_car;
   input wire [SIR_GEN_W-1:0] hd_out_gen;
@@ -116,6 +120,7 @@ module sir_fs_hdr (
   reg [TO_W-1:0] timer_r[0:NC-1];
   reg [SIR_FSE_W-1:0] evt_pend_r[0:NC-1];
   reg [NC-1:0] rel_pend_r;
+  reg [NC-1:0] nv_wait_r;
   reg [SIR_CAR_W-1:0] evt_rr_q;
   reg [SIR_CAR_W-1:0] rel_rr_q;
 
@@ -180,6 +185,7 @@ module sir_fs_hdr (
       pilot_r    <= {NC{1'b0}};
       sent_r     <= {NC{1'b0}};
       rel_pend_r <= {NC{1'b0}};
+      nv_wait_r  <= {NC{1'b0}};
     end else begin
       for (c = 0; c < NC; c = c + 1) begin
         if (rf_restart_valid && (rf_restart_car == c[SIR_CAR_W-1:0])) begin
@@ -187,6 +193,7 @@ module sir_fs_hdr (
           sent_r[c]     <= 1'b0;
           evt_pend_r[c] <= {SIR_FSE_W{1'b0}};
           rel_pend_r[c] <= 1'b0;
+          nv_wait_r[c]  <= 1'b0;
         end else begin
           evt_pend_r[c] <= evt_next[c];
           if (rel_pick[SIR_CAR_W] && (rel_pick[SIR_CAR_W-1:0] == c[SIR_CAR_W-1:0])) begin
@@ -199,7 +206,8 @@ module sir_fs_hdr (
           end else if (done_ok[c] || done_fail[c]) begin
             state_r[c]    <= done_ok[c] ? HST_OK : HST_FAIL;
             sent_r[c]     <= 1'b0;
-            rel_pend_r[c] <= 1'b1;
+            rel_pend_r[c] <= !done_ok[c];
+            nv_wait_r[c]  <= done_ok[c];
             if (done_ok[c]) begin
               mod_r[c]    <= out_mod;
               length_r[c] <= hd_out_bits[SIR_HDR_LENGTH_LSB+:SIR_LEN_FIELD_W];
@@ -210,6 +218,15 @@ module sir_fs_hdr (
             timer_r[c] <= rf_cfg[c*SIR_CFG_W+SIR_CFG_HDRTO_LSB+:TO_W];
           end else if (sent_r[c]) begin
             timer_r[c] <= timer_r[c] - 1'b1;
+          end
+
+          // A decoded header is released once its noise value has gone to
+          // the demapper, which applies it only ahead of the first data
+          // symbol. A detection releases it at once.
+          if (nv_wait_r[c] && ((nv_done_valid && (nv_done_car == c[SIR_CAR_W-1:0])) ||
+                               (det_valid && (det_car == c[SIR_CAR_W-1:0])))) begin
+            nv_wait_r[c]  <= 1'b0;
+            rel_pend_r[c] <= 1'b1;
           end
         end
       end

@@ -2,7 +2,11 @@
 // sir_fs_jobs.v : estimator job slots, rate classes and grants
 // ============================================================================
 
-module sir_fs_jobs (
+module sir_fs_jobs #(
+    parameter integer NC   = 8,
+    parameter integer CW   = 3,
+    parameter integer LANE = 0
+) (
     clk,
     rst_n,
     rf_gen,
@@ -21,6 +25,7 @@ module sir_fs_jobs (
     nv_req_code,
     sym_count,
     tail_busy,
+    fin_turn,
     ramp_ack,
     ramp_ack_slot,
     ramp_value,
@@ -35,10 +40,6 @@ module sir_fs_jobs (
     slice_slot,
     slice_index,
     slice_bit,
-    ld_valid,
-    ld_car,
-    ld_phase,
-    ld_freq,
     iss_valid_q,
     iss_slot_q,
     ramp_gnt_q,
@@ -65,15 +66,14 @@ module sir_fs_jobs (
     slot_phase,
     slot_ref,
     slot_ramp,
-    slot_hbits,
-    load_phase,
-    load_freq
+    slot_hbits
 );
 
   `include "sir_defs.vh"
 
-  localparam integer NC = SIR_NCAR;
-  localparam integer CW = SIR_CAR_W;
+  localparam integer NCAR = SIR_NCAR;
+  localparam integer CAR_W = SIR_CAR_W;
+  localparam LANE_BIT = (LANE != 0);
   localparam integer CNT_W = 16;
   localparam integer SLOT_W = 7;
 
@@ -82,9 +82,9 @@ module sir_fs_jobs (
   // ==========================================================================
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer REF_W = 8;  // twice the reference symbol index
-  localparam integer FIN_W = 5;
+  localparam integer FIN_W = 6;
   localparam integer RK_W = 4;  // rate class, half an octave per step
-  localparam integer KEY_W = RK_W + 1;  // rate class, then every job ahead of noise
+  localparam integer KEY_W = RK_W + 1;  // noise first, then the rate class
   localparam integer NKEY = 1 << KEY_W;
   localparam integer WIN_W = 12;  // rate window, 4096 clocks
   localparam integer RATE_W = 10;
@@ -92,22 +92,23 @@ module sir_fs_jobs (
 
   input wire clk;
   input wire rst_n;
-  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire [NCAR*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
-  input wire [CW-1:0] rf_restart_car;
+  input wire [CAR_W-1:0] rf_restart_car;
   input wire det_valid;
-  input wire [CW-1:0] det_car;
+  input wire [CAR_W-1:0] det_car;
   input wire [CNT_W-1:0] det_base;
   input wire det_refine;
   input wire det_search;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire hend_valid;
-  input wire [CW-1:0] hend_car;
+  input wire [CAR_W-1:0] hend_car;
   input wire nv_req_valid;
-  input wire [CW-1:0] nv_req_car;
+  input wire [CAR_W-1:0] nv_req_car;
   input wire [SIR_HDR_LEN-1:0] nv_req_code;
-  input wire [NC*CNT_W-1:0] sym_count;
+  input wire [NCAR*CNT_W-1:0] sym_count;
   input wire tail_busy;
+  input wire fin_turn;
   input wire ramp_ack;
   input wire [CW-1:0] ramp_ack_slot;
   input wire [PH_W-1:0] ramp_value;
@@ -122,10 +123,6 @@ module sir_fs_jobs (
   input wire [CW-1:0] slice_slot;
   input wire [5:0] slice_index;
   input wire slice_bit;
-  input wire ld_valid;
-  input wire [CW-1:0] ld_car;
-  input wire [SIR_PHASE_W-1:0] ld_phase;
-  input wire [SIR_FREQ_W-1:0] ld_freq;
   output reg iss_valid_q;
   output reg [CW-1:0] iss_slot_q;
   output reg ramp_gnt_q;
@@ -153,15 +150,15 @@ module sir_fs_jobs (
   output wire [NC*REF_W-1:0] slot_ref;
   output wire [NC*PH_W-1:0] slot_ramp;
   output wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
-  output wire [NC*SIR_PHASE_W-1:0] load_phase;
-  output wire [NC*SIR_FREQ_W-1:0] load_freq;
 
   // ==========================================================================
   // Rate classes
   // ==========================================================================
   // Symbols per 4096 clocks, counted from the symbol counters, give each
-  // carrier a class of half an octave. Every grant goes to the fastest
-  // requesting carrier, because its header-wait bound is the shortest.
+  // carrier a class of half an octave. Every grant goes to a noise job first,
+  // because the demapper takes its result only ahead of the first data
+  // symbol, and otherwise to the fastest carrier, whose header-wait bound is
+  // the shortest.
   reg [WIN_W-1:0] win_q;
   reg [CNT_W-1:0] snap_r[0:NC-1];
   reg [RK_W-1:0] key_r[0:NC-1];
@@ -196,8 +193,8 @@ module sir_fs_jobs (
       win_q <= win_q + 1'b1;
       if (win_q == {WIN_W{1'b1}}) begin
         for (c = 0; c < NC; c = c + 1) begin
-          snap_r[c] <= sym_count[c*CNT_W+:CNT_W];
-          key_r[c]  <= rate_key(sym_count[c*CNT_W+:CNT_W] - snap_r[c]);
+          snap_r[c] <= sym_count[(2*c+LANE)*CNT_W+:CNT_W];
+          key_r[c]  <= rate_key(sym_count[(2*c+LANE)*CNT_W+:CNT_W] - snap_r[c]);
         end
       end
     end
@@ -271,7 +268,7 @@ module sir_fs_jobs (
       ramp_slot_q <= ramp_pick[CW-1:0];
       tail_gnt_q  <= tail_pick[CW] && !tail_gnt_q;
       tail_slot_q <= tail_pick[CW-1:0];
-      fin_gnt_q   <= fin_pick[CW];
+      fin_gnt_q   <= fin_pick[CW] && fin_turn;
       fin_slot_q  <= fin_pick[CW-1:0];
     end
   end
@@ -283,21 +280,22 @@ module sir_fs_jobs (
   generate
     for (k = 0; k < NC; k = k + 1) begin : g_slot
       wire [CW-1:0] me = k;
+      wire [CAR_W-1:0] car = {me, LANE_BIT};
 
       sir_fs_slot u_slot (
           .clk        (clk),
           .rst_n      (rst_n),
-          .gen        (rf_gen[k*SIR_GEN_W+:SIR_GEN_W]),
-          .restart    (rf_restart_valid && (rf_restart_car == me)),
-          .det        (det_valid && (det_car == me)),
+          .gen        (rf_gen[car*SIR_GEN_W+:SIR_GEN_W]),
+          .restart    (rf_restart_valid && (rf_restart_car == car)),
+          .det        (det_valid && (det_car == car)),
           .det_base   (det_base),
           .det_refine (det_refine),
           .det_search (det_search),
           .det_cr_freq(det_cr_freq),
-          .hend       (hend_valid && (hend_car == me)),
-          .nvreq      (nv_req_valid && (nv_req_car == me)),
+          .hend       (hend_valid && (hend_car == car)),
+          .nvreq      (nv_req_valid && (nv_req_car == car)),
           .nvreq_code (nv_req_code),
-          .count      (sym_count[k*CNT_W+:CNT_W]),
+          .count      (sym_count[car*CNT_W+:CNT_W]),
           .iss_now    (iss_valid_q && (iss_slot_q == me)),
           .ramp_gnt   (ramp_gnt_q && (ramp_slot_q == me)),
           .ramp_ack   (ramp_ack && (ramp_ack_slot == me)),
@@ -337,32 +335,7 @@ module sir_fs_jobs (
           .hbits_q    (slot_hbits[k*SIR_HDR_LEN+:SIR_HDR_LEN])
       );
 
-      assign keys[k*KEY_W+:KEY_W] = {key_r[k], slot_job[k*2+:2] != JOB_NV};
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Load values
-  // ==========================================================================
-  reg [SIR_PHASE_W-1:0] load_phase_r[0:NC-1];
-  reg [SIR_FREQ_W-1:0] load_freq_r[0:NC-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (c = 0; c < NC; c = c + 1) begin
-        load_phase_r[c] <= {SIR_PHASE_W{1'b0}};
-        load_freq_r[c]  <= {SIR_FREQ_W{1'b0}};
-      end
-    end else if (ld_valid) begin
-      load_phase_r[ld_car] <= ld_phase;
-      load_freq_r[ld_car]  <= ld_freq;
-    end
-  end
-
-  generate
-    for (k = 0; k < NC; k = k + 1) begin : g_load
-      assign load_phase[k*SIR_PHASE_W+:SIR_PHASE_W] = load_phase_r[k];
-      assign load_freq[k*SIR_FREQ_W+:SIR_FREQ_W]    = load_freq_r[k];
+      assign keys[k*KEY_W+:KEY_W] = {slot_job[k*2+:2] == JOB_NV, key_r[k]};
     end
   endgenerate
 

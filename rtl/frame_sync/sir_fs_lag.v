@@ -2,7 +2,10 @@
 // sir_fs_lag.v : estimator lag products, slicer and angle capture
 // ============================================================================
 
-module sir_fs_lag (
+module sir_fs_lag #(
+    parameter integer NC = 8,
+    parameter integer CW = 3
+) (
     clk,
     rst_n,
     slot_clear,
@@ -35,8 +38,6 @@ module sir_fs_lag (
 
   `include "sir_defs.vh"
 
-  localparam integer NC = SIR_NCAR;
-  localparam integer CW = SIR_CAR_W;
 
   // ==========================================================================
   // Constants
@@ -46,7 +47,7 @@ module sir_fs_lag (
   localparam integer R_W = 18;  // rotated symbol, Q3.12 times the CORDIC gain
   localparam integer SUM_W = 24;
   localparam integer BLK_W = R_W + 6;
-  localparam integer CTAG_W = 12;
+  localparam integer CTAG_W = CW + 8;
   localparam signed [R_W-1:0] UNIT_GAIN = 18'sd6745;  // 4096 times the CORDIC gain
 
   // passes

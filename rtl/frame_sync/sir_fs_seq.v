@@ -2,7 +2,11 @@
 // sir_fs_seq.v : estimator pass ends, estimate update and commit
 // ============================================================================
 
-module sir_fs_seq (
+module sir_fs_seq #(
+    parameter integer NC   = 8,
+    parameter integer CW   = 3,
+    parameter integer LANE = 0
+) (
     clk,
     rst_n,
     rf_gen,
@@ -66,6 +70,8 @@ module sir_fs_seq (
     hfail_valid,
     hfail_car,
     nv_valid,
+    nv_done_valid,
+    nv_done_car,
     nv_car,
     nv_gen,
     nv_value,
@@ -75,8 +81,9 @@ module sir_fs_seq (
 
   `include "sir_defs.vh"
 
-  localparam integer NC = SIR_NCAR;
-  localparam integer CW = SIR_CAR_W;
+  localparam integer NCAR = SIR_NCAR;
+  localparam integer CAR_W = SIR_CAR_W;
+  localparam LANE_BIT = (LANE != 0);
 
   // ==========================================================================
   // Constants
@@ -88,7 +95,7 @@ module sir_fs_seq (
   localparam integer ACC_W = 44;
   localparam integer SUM_W = 24;
   localparam integer FIT_W = 22;  // vector input magnitude below 2^21
-  localparam integer FIN_W = 5;
+  localparam integer FIN_W = 6;
   localparam [REF_W-1:0] LOAD_REF = 8'd136;  // twice the first data symbol index
   localparam [SIR_PHASE_W-1:0] QUARTER_PI = 16'd8192;
 
@@ -97,12 +104,13 @@ module sir_fs_seq (
   localparam integer FIN_NV = 1;
   localparam integer FIN_HFAIL = 2;
   localparam integer FIN_SKIP = 3;
+  localparam integer FIN_NV_END = 5;
 
   input wire clk;
   input wire rst_n;
-  input wire [NC*SIR_GEN_W-1:0] rf_gen;
+  input wire [NCAR*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
-  input wire [CW-1:0] rf_restart_car;
+  input wire [CAR_W-1:0] rf_restart_car;
   input wire [NC-1:0] slot_live;
   input wire [NC*FIN_W-1:0] slot_kind;
   input wire [NC*SIR_GEN_W-1:0] slot_gen;
@@ -145,27 +153,29 @@ module sir_fs_seq (
   input wire [ACC_W-1:0] fin_re;
   input wire [42:0] nv_prod_q;
   output reg cm_valid;
-  output reg [CW-1:0] cm_car;
+  output reg [CAR_W-1:0] cm_car;
   output reg [SIR_FREQ_W-1:0] cm_freq;
   output reg [ACC_W-1:0] cm_acc_re;
   output wire park_valid;
-  output wire [CW-1:0] park_car;
+  output wire [CAR_W-1:0] park_car;
   output wire ld_valid;
-  output wire [CW-1:0] ld_car;
+  output wire [CAR_W-1:0] ld_car;
   output wire [SIR_PHASE_W-1:0] ld_phase;
   output wire [SIR_FREQ_W-1:0] ld_freq;
   output reg hd_in_valid;
-  output reg [CW-1:0] hd_in_car;
+  output reg [CAR_W-1:0] hd_in_car;
   output reg [SIR_GEN_W-1:0] hd_in_gen;
   output reg [SIR_HDR_LEN-1:0] hd_in_bits;
   output reg hfail_valid;
-  output reg [CW-1:0] hfail_car;
+  output reg [CAR_W-1:0] hfail_car;
   output reg nv_valid;
-  output reg [CW-1:0] nv_car;
+  output reg nv_done_valid;
+  output reg [CAR_W-1:0] nv_done_car;
+  output reg [CAR_W-1:0] nv_car;
   output reg [SIR_GEN_W-1:0] nv_gen;
   output reg [SIR_NV_W-1:0] nv_value;
   output reg skip_valid;
-  output reg [CW-1:0] skip_car;
+  output reg [CAR_W-1:0] skip_car;
 
   function automatic [SIR_HDR_LEN-1:0] code_reversed(input [SIR_HDR_LEN-1:0] code);
     integer i;
@@ -176,7 +186,7 @@ module sir_fs_seq (
     end
   endfunction
 
-  function automatic gen_match(input [CW-1:0] car, input [SIR_GEN_W-1:0] gen);
+  function automatic gen_match(input [CAR_W-1:0] car, input [SIR_GEN_W-1:0] gen);
     gen_match = (rf_gen[car*SIR_GEN_W+:SIR_GEN_W] == gen) &&
         !(rf_restart_valid && (rf_restart_car == car));
   endfunction
@@ -343,8 +353,8 @@ module sir_fs_seq (
   reg c3_valid;
   reg [FIN_W-1:0] c2_kind;
   reg [FIN_W-1:0] c3_kind;
-  reg [CW-1:0] c2_car;
-  reg [CW-1:0] c3_car;
+  reg [CAR_W-1:0] c2_car;
+  reg [CAR_W-1:0] c3_car;
   reg [SIR_GEN_W-1:0] c2_gen;
   reg [SIR_GEN_W-1:0] c3_gen;
   reg c2_live;
@@ -376,7 +386,7 @@ module sir_fs_seq (
   end
 
   always @(posedge clk) begin
-    cm_car    <= fin_slot_q;
+    cm_car    <= {fin_slot_q, LANE_BIT};
     cm_freq   <= slot_freq[fin_slot_q*SIR_FREQ_W+:SIR_FREQ_W];
     cm_acc_re <= fin_re;
     c1_kind   <= slot_kind[fin_slot_q*FIN_W+:FIN_W];
@@ -407,15 +417,17 @@ module sir_fs_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hd_in_valid <= 1'b0;
-      hd_in_car   <= {CW{1'b0}};
+      hd_in_car   <= {CAR_W{1'b0}};
       hd_in_gen   <= {SIR_GEN_W{1'b0}};
       hd_in_bits  <= {SIR_HDR_LEN{1'b0}};
       hfail_valid <= 1'b0;
-      hfail_car   <= {CW{1'b0}};
+      hfail_car   <= {CAR_W{1'b0}};
       skip_valid  <= 1'b0;
-      skip_car    <= {CW{1'b0}};
+      skip_car    <= {CAR_W{1'b0}};
       nv_valid    <= 1'b0;
-      nv_car      <= {CW{1'b0}};
+      nv_done_valid <= 1'b0;
+      nv_done_car <= {CAR_W{1'b0}};
+      nv_car      <= {CAR_W{1'b0}};
       nv_gen      <= {SIR_GEN_W{1'b0}};
       nv_value    <= {SIR_NV_W{1'b0}};
     end else begin
@@ -428,6 +440,8 @@ module sir_fs_seq (
       skip_valid  <= c1_ok && c1_kind[FIN_SKIP];
       skip_car    <= cm_car;
       nv_valid    <= c2_ok && c2_kind[FIN_NV];
+      nv_done_valid <= c2_ok && c2_kind[FIN_NV_END];
+      nv_done_car <= c2_car;
       nv_car      <= c2_car;
       nv_gen      <= c2_gen;
       nv_value    <= (nv_prod_q[42:32] != 11'd0) ? {SIR_NV_W{1'b1}} : nv_prod_q[31:16];

@@ -65,7 +65,7 @@ module sir_fs_slot (
   // ==========================================================================
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer REF_W = 8;  // twice the reference symbol index
-  localparam integer FIN_W = 5;
+  localparam integer FIN_W = 6;
   localparam [4:0] DRAIN = 5'd22;  // last issue to the last accumulate, with margin
   localparam integer NV_GUARD = 140;  // symbols after the SOF that keep the header intact
 
@@ -85,6 +85,7 @@ module sir_fs_slot (
   localparam integer FIN_HFAIL = 2;
   localparam integer FIN_SKIP = 3;
   localparam integer FIN_EST = 4;
+  localparam integer FIN_NV_END = 5;
 
   // slot states
   localparam [3:0] S_IDLE = 4'd0;
@@ -164,6 +165,7 @@ module sir_fs_slot (
   // ==========================================================================
   reg est_pend_q;
   reg hdr_pend_q;
+  reg hend_seen_q;
   reg nv_pend_q;
   reg est_ok_q;
   reg refine_r;
@@ -177,6 +179,7 @@ module sir_fs_slot (
   reg refine_q;
   reg sat_q;
   reg [4:0] drain_q;
+  reg [CNT_W-1:0] base_job_q;
 
   wire start_job = (state_q == S_IDLE) && (nv_pend_q || est_pend_q || hdr_pend_q);
   wire [1:0] pick_job = nv_pend_q ? JOB_NV : (est_pend_q ? JOB_EST : JOB_HDR);
@@ -184,20 +187,22 @@ module sir_fs_slot (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      est_pend_q <= 1'b0;
-      hdr_pend_q <= 1'b0;
-      nv_pend_q  <= 1'b0;
-      est_ok_q   <= 1'b0;
-      refine_r   <= 1'b0;
+      est_pend_q  <= 1'b0;
+      hdr_pend_q  <= 1'b0;
+      hend_seen_q <= 1'b0;
+      nv_pend_q   <= 1'b0;
+      est_ok_q    <= 1'b0;
+      refine_r    <= 1'b0;
       search_r   <= 1'b0;
       base_r     <= {CNT_W{1'b0}};
       cr_freq_r  <= {SIR_FREQ_W{1'b0}};
       code_r     <= {SIR_HDR_LEN{1'b0}};
     end else if (restart) begin
-      est_pend_q <= 1'b0;
-      hdr_pend_q <= 1'b0;
-      nv_pend_q  <= 1'b0;
-      est_ok_q   <= 1'b0;
+      est_pend_q  <= 1'b0;
+      hdr_pend_q  <= 1'b0;
+      hend_seen_q <= 1'b0;
+      nv_pend_q   <= 1'b0;
+      est_ok_q    <= 1'b0;
     end else begin
       if (start_job) begin
         case (pick_job)
@@ -210,15 +215,17 @@ module sir_fs_slot (
         est_ok_q <= (step_q == 2'd2);
       end
       if (det) begin
-        est_pend_q <= 1'b1;
-        est_ok_q   <= 1'b0;
+        est_pend_q  <= 1'b1;
+        hdr_pend_q  <= 1'b1;
+        hend_seen_q <= 1'b0;
+        est_ok_q    <= 1'b0;
         refine_r   <= det_refine;
         search_r   <= det_search;
         base_r     <= det_base;
         cr_freq_r  <= det_cr_freq;
       end
       if (hend) begin
-        hdr_pend_q <= 1'b1;
+        hend_seen_q <= 1'b1;
       end
       if (nvreq) begin
         nv_pend_q <= 1'b1;
@@ -269,13 +276,18 @@ module sir_fs_slot (
   wire [CNT_W-1:0] job_dist = count - base_r;
   wire nv_late = (job_dist > NV_GUARD[CNT_W-1:0]);
   wire last_op = (n_q == n_last_q);
+  wire [6:0] n_next = iss_now ? (n_q + 7'd1) : n_q;
+  wire [CNT_W-1:0] stored = count - base_job_q;
+  // symbol n of the job is in the store once the count has passed it
+  wire arrived = (stored > {{(CNT_W - 7) {1'b0}}, n_next});
+  wire hdr_wait = (job_q == JOB_HDR) && !hend_seen_q && !kill_q;
 
   assign live     = !kill_q && (gen_q == gen) && !restart;
   assign busy     = (state_q != S_IDLE);
-  assign iss_req  = (state_q == S_RUN) && !(iss_now && last_op);
+  assign iss_req  = (state_q == S_RUN) && (arrived || kill_q) && !(iss_now && last_op);
   assign ramp_req = (state_q == S_RAMP);
   assign tail_req = (state_q == S_TAIL);
-  assign fin_req  = (state_q == S_FIN);
+  assign fin_req  = (state_q == S_FIN) && !hdr_wait;
   assign clear    = (state_q == S_SETUP);
 
   always @(posedge clk or negedge rst_n) begin
@@ -288,6 +300,7 @@ module sir_fs_slot (
       refine_q  <= 1'b0;
       search_q  <= 1'b0;
       base_q    <= {SLOT_W{1'b0}};
+      base_job_q <= {CNT_W{1'b0}};
       freq_q    <= {SIR_FREQ_W{1'b0}};
       phase_q   <= {PH_W{1'b0}};
       ref_q     <= {REF_W{1'b0}};
@@ -302,7 +315,7 @@ module sir_fs_slot (
       hbits_q   <= {SIR_HDR_LEN{1'b0}};
       fin_kind  <= {FIN_W{1'b0}};
     end else begin
-      if (restart && busy) begin
+      if ((restart || (det && (job_q == JOB_HDR))) && busy) begin
         kill_q <= 1'b1;
       end
       if (p1_sat) begin
@@ -319,16 +332,18 @@ module sir_fs_slot (
             job_q   <= pick_job;
             step_q  <= 2'd0;
             gen_q   <= gen;
-            kill_q  <= 1'b0;
+            kill_q  <= det && (pick_job == JOB_HDR);
           end
         end
 
         S_START: begin
           base_q   <= base_r[SLOT_W-1:0];
+          base_job_q <= base_r;
           refine_q <= refine_r;
           search_q <= search_r;
           hbits_q  <= (job_q == JOB_NV) ? code_reversed(code_r) : {SIR_HDR_LEN{1'b0}};
           fin_kind <= {FIN_W{1'b0}};
+          fin_kind[FIN_NV_END] <= (job_q == JOB_NV);
           if (job_q == JOB_EST) begin
             freq_q  <= {SIR_FREQ_W{1'b0}};
             phase_q <= {PH_W{1'b0}};

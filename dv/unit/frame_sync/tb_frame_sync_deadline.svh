@@ -40,7 +40,7 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
     if (gaps[k] == 0) continue;
     issue_gap[k] = gaps[k];
     set_acq(k, st);
-    set_cfg(k, 8'hA0, 3, 20000, 4000, 16384);
+    set_cfg(k, 8'hF0, 3, 20000, 4000, 16384);
     ch_freq[k]  = real'(k - 8) * 0.005;
     ch_phase[k] = urand();
     ch_sigma[k] = 0.1;

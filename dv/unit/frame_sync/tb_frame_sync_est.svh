@@ -70,34 +70,44 @@ bit  est_probe_on;
 int  est_base[NC];
 
 // the engine's estimate update of an EST job, after the coarse and last pass
-always @(posedge clk) begin
-  int  car;
+function automatic void est_probe(input int car, input int step, input logic [SIR_FREQ_W-1:0] freq);
   int  base;
-  int  step;
   real rtl;
   real model;
   real truth;
+  base  = est_base[car];
+  rtl   = real'($signed(freq)) / 1048576.0;
+  truth = rx_freq[car][base];
+  model = float_pass(car, base, 0.0, 1);
+  if (step == 0) begin
+    est_coarse_err.push_back(wrap_cycle(model - truth));
+    est_coarse_dev.push_back(wrap_cycle(rtl - model));
+  end else begin
+    model = float_pass(car, base, model, 4);
+    model = float_pass(car, base, model, 16);
+    est_fine_err.push_back(wrap_cycle(model - truth));
+    est_fine_dev.push_back(wrap_cycle(rtl - model));
+    est_jobs++;
+  end
+endfunction
+
+always @(posedge clk) begin
+  int slot;
+  int step;
   if (rst_n && u_dut.u_est.det_valid) begin
     est_base[u_dut.u_est.det_car] = int'(u_dut.u_est.det_base);
   end
-  car  = int'(u_dut.u_est.upd_slot);
-  step = int'(u_dut.u_est.slot_step[car*2+:2]);
-  if (rst_n && est_probe_on && u_dut.u_est.upd_valid &&
-      (u_dut.u_est.slot_job[car*2+:2] == EST_JOB_EST) && (step != 1)) begin
-    base  = est_base[car];
-    rtl   = real'($signed(u_dut.u_est.upd_freq)) / 1048576.0;
-    truth = rx_freq[car][base];
-    model = float_pass(car, base, 0.0, 1);
-    if (step == 0) begin
-      est_coarse_err.push_back(wrap_cycle(model - truth));
-      est_coarse_dev.push_back(wrap_cycle(rtl - model));
-    end else begin
-      model = float_pass(car, base, model, 4);
-      model = float_pass(car, base, model, 16);
-      est_fine_err.push_back(wrap_cycle(model - truth));
-      est_fine_dev.push_back(wrap_cycle(rtl - model));
-      est_jobs++;
-    end
+  slot = int'(u_dut.u_est.u_lane0.upd_slot);
+  step = int'(u_dut.u_est.u_lane0.slot_step[slot*2+:2]);
+  if (rst_n && est_probe_on && u_dut.u_est.u_lane0.upd_valid &&
+      (u_dut.u_est.u_lane0.slot_job[slot*2+:2] == EST_JOB_EST) && (step != 1)) begin
+    est_probe(2 * slot, step, u_dut.u_est.u_lane0.upd_freq);
+  end
+  slot = int'(u_dut.u_est.u_lane1.upd_slot);
+  step = int'(u_dut.u_est.u_lane1.slot_step[slot*2+:2]);
+  if (rst_n && est_probe_on && u_dut.u_est.u_lane1.upd_valid &&
+      (u_dut.u_est.u_lane1.slot_job[slot*2+:2] == EST_JOB_EST) && (step != 1)) begin
+    est_probe(2 * slot + 1, step, u_dut.u_est.u_lane1.upd_freq);
   end
 end
 

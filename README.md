@@ -140,17 +140,16 @@ the frame synchronizer's files were split, and were not run again.
 The failing top-level tests run in every `make test-top` and are listed with
 their reasons in `dv/tests/known_issues.txt`. In short:
 
-- Sixteen carriers at the full plan fail (`top_multi_full_plan`,
+- Sixteen carriers at once still fail (`top_multi_full_plan`,
   `top_multi_isolation`, `top_multi_restart_under_traffic`,
-  `top_multi_hol_full_queue`, `top_multi_output_stall`). The frame
-  synchronizer's shared header job engine serves one job at a time, so with
-  many carriers the header waits reach 1,800 to 5,600 clocks against 285 for
-  one carrier. The symbol queue now bounds the wait at 48 pairs, and no input
-  buffer or symbol queue overflows at the full plan, but a frame caught by
-  the bound is lost, and two carriers of the full plan exceed their
-  bit-error bounds.
-  `top_multi_hol_full_queue` runs a carrier outside the plan on purpose, and
-  the engine's input-buffer checker does not yet exempt such a carrier.
+  `top_multi_hol_full_queue`). The frame synchronizer's job engine now runs
+  one symbol operation per clock in each of two lanes, with a job slot per
+  carrier, and frames are no longer lost at the header-wait bound in the
+  isolation runs. The first beat of a shared run's first frame still differs
+  from the alone run by one LLR step, the restart test does not expect the
+  frames that end within its latency allowance, and
+  `top_multi_hol_full_queue` runs a carrier outside the plan on purpose,
+  which the engine's input-buffer checker does not yet exempt.
 - Acquisition reaches 127 of 200 trials. A false SOF on noise can move a
   carrier to acquire, which has no exit on a failed header
   (`top_retune_clears_steering`, `top_acq_trials_subset`), and the settle
