@@ -135,6 +135,7 @@ synchronizer's files were split, and was not run again.
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
 | `make probe-full-plan` | 16 carriers at 400.03 MS/s: 0.974 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 118 of 128 pairs, no overflow | no overflow |
+| `make unit-frame_sync` | frames aligned on every carrier of five plans: longest header wait 37.9 of 48 symbol periods (two carriers at 53 Msym/s), 21.7 with sixteen at 8 Msym/s in acquire | below 48 |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
 | `make formal` | 8 of 9 proofs pass: 4 unbounded, 4 bounded at depths 10 to 18 (`doc/verification.rst`). `acq_issue` (bounded, depth 40) reached depth 35 and was stopped at the 600 s limit, one proof at a time on a loaded machine | all pass |
 | `make coverage` | not rerun after this round of changes; before it, 99.5% of RTL lines and 98.7% of branches of the unit testbenches | 90% |
@@ -146,7 +147,7 @@ synchronizer's files were split, and was not run again.
 The failing top-level tests run in every `make test-top` and are listed with
 their reasons in `dv/tests/known_issues.txt`. In short:
 
-- Sixteen carriers at the full plan fail (`top_multi_full_plan`,
+- Sixteen carriers at once still fail (`top_multi_full_plan`,
   `top_multi_isolation`, `top_multi_restart_under_traffic`,
   `top_multi_hol_full_queue`, `top_multi_output_stall`). The frame
   synchronizer's shared header job engine serves one job at a time, so with
