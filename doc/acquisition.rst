@@ -354,15 +354,17 @@ false frames is
 
   F = r x p_h x p_c x p_h  per symbol period
 
-``top_noise_only_search`` (10^5 symbol periods at 50 Msym/s, ``THRESH`` =
-12) gave 10 detections, so r = 1.0e-4. The share p_c was read from the
-correlator by a probe in the same run and is 6.3e-3 (614 of 97,774 armed
-symbols), against e^-6 = 2.5e-3 for an exponential metric. This gives
-F = 3.1e-10 per symbol period, which is about 57 false frames per hour of
-noise at 50 Msym/s and 1.1 per hour at 1 Msym/s. Without the confirmation,
-a decoded false header led to frame lock and up to ``MISS`` + 1 coasted
-frames, each delivered when its header decoded, so F was about
-r x p_h x 4 p_h, some 600 times higher. The measured r comes from one run
+``make test-top TOP_TESTS="top_noise_only_search +sir_probe"`` (10^5 symbol
+periods at 50 Msym/s, ``THRESH`` = 12) gave 10 detections, so r = 1.0e-4.
+With ``+sir_probe`` the correlator's checker ``sir_fs_corr_sva`` counts the
+armed symbols and those above the threshold and above half of it. It found
+p_c = 6.3e-3 (614 of 97,784 armed symbols), against e^-6 = 2.5e-3 for an
+exponential metric. This gives F = 3.1e-10 per symbol period, which is
+about 56 false frames per hour of noise at 50 Msym/s and 1.1 per hour at
+1 Msym/s. Without the confirmation, a decoded false header led to frame
+lock and up to ``MISS`` + 1 coasted frames (4 with ``MISS`` = 3), each
+delivered when its header decoded, so F was about r x p_h x 4 p_h, some 600
+times higher. The measured r comes from one run
 of 10 detections, so these figures hold to about a factor of two.
 
 5.4 Search Filter

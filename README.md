@@ -90,10 +90,11 @@ The following work and are tested (see Results):
   clocks and one per carrier every 8 clocks, header barrier, and the
   per-carrier acquisition state machine.
 - 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage), differential
-  SOF correlator with flywheel and data-aided estimates, pipelined BCH (36,18)
-  header decoder with inversionless Berlekamp-Massey and Chien search, carrier
-  recovery with pilot blending and slip repair, SNR estimator and max-log
-  demapper to 6-bit LLRs.
+  SOF correlator with a per-carrier product gain, flywheel and data-aided
+  estimates, a header found in search confirmed by the next SOF, pipelined
+  BCH (36,18) header decoder with inversionless Berlekamp-Massey and Chien
+  search, carrier recovery with pilot blending and slip repair, SNR
+  estimator and max-log demapper to 6-bit LLRs.
 - 16 KB output buffer with pages, per-frame descriptors, per-carrier credits
   and terminator beats, AXI4-Stream with TDEST, TUSER and TLAST.
 - APB4 register file with shadow and active settings, restart with the
@@ -110,9 +111,11 @@ issues.
 ## Results
 
 The figures below were measured in this repository with the make target named
-in each row. The acquisition-trial and header-error-rate figures were measured
-before the tracking gains changed to `PLL_KPT` 8 and `PLL_KIT` 11 and before
-the frame synchronizer's files were split, and were not run again.
+in each row. The header-error-rate figure was measured before the tracking
+gains changed to `PLL_KPT` 8 and `PLL_KIT` 11, before the frame
+synchronizer's files were split and before the confirmation of a header found
+in search, and was not run again. The acquisition trials were run after the
+confirmation rule, with `TOP_JOBS=2`.
 
 | Check | Result | Target |
 |---|---|---|
@@ -123,7 +126,7 @@ the frame synchronizer's files were split, and were not run again.
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.19 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.33 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 19 failures in 3,261 headers, 0.58%, 95% upper bound 0.85% | at most 1% |
-| `make acq-trials` | header by the second frame in 127 of 200 trials | at least 190, missed |
+| `make acq-trials` | 111 of 200 trials in frame lock before the third SOF with one of the first three frames delivered first. 26 more entered frame lock on the third SOF, which confirms a header of the second frame, and delivered one of the first three frames first, which the trial criterion of this repository does not count | at least 190, missed |
 | `make cycle-slips` | no slip in 1,015,808 data symbols (tracking gains `PLL_KPT` 8, `PLL_KIT` 11) | no uncorrected slip |
 | `make test-model` | loop models within the test plan's bounds (SOF frequency rms 1.61e-3 cycle per symbol, SNR within 0.04 dB) | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
@@ -151,22 +154,25 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   bit-error bounds.
   `top_multi_hol_full_queue` runs a carrier outside the plan on purpose, and
   the engine's input-buffer checker does not yet exempt such a carrier.
-- Acquisition reaches 127 of 200 trials. A false SOF on noise can move a
-  carrier to acquire, which has no exit on a failed header
-  (`top_retune_clears_steering`, `top_acq_trials_subset`), and the settle
-  timeout of a retune that follows a decoded header is ignored in frame lock
-  (`top_retune_settle_timeout`).
-- A carrier returning after a long absence is not found again
-  (`top_review_s3_vanish_in_search`), its first frame after an SOF miss can
+- Acquisition misses the target of 190 in 200 trials (`make acq-trials`,
+  see Results). The SOF correlator's peak is weak for the first 2,000 to
+  3,000 symbols after bring-up, so the SOFs of the first two frames are often
+  missed (`top_acq_trials_subset`), and a carrier whose symbol count drifts
+  after a long search misses the SOF that must confirm its first header.
+  The first frame delivered after signal B of `top_retune_clears_steering`
+  is acquired carries the slip flag.
+- A carrier returning after a long absence is detected again but delivers
+  no frame, because the timing loop has drifted by about 1% during the
+  search (`top_review_s3_vanish_in_search`), its first frame after an SOF miss can
   carry a wrong correction count (`top_impair_vanish_mid_frame`), and a carrier
-  next to a 20 dB stronger neighbour fails headers and overflows
-  (`top_review_s5_strong_neighbour`, `top_impair_weak_band_edge`). At roll-off
+  at roll-off 0.05 next to a 20 dB stronger neighbour overflows its input
+  buffer (`top_impair_weak_band_edge`). At roll-off
   0.05 the 63-tap RRC costs 0.49 dB at 2.5 samples per symbol and 1.12 dB at 3
   next to such a neighbour (`tools/gen_filter_tables.py --report`).
 - The cycle-slip run saw no slip, so slip repair at the top level is shown
   only by the carrier unit test.
-- The SOF estimator's search estimate is noisy on the low-amplitude equalizer
-  output in search, and a frame found in search is not yet confirmed by a
-  second SOF before it is delivered.
+- The flywheel tests an expected SOF at exactly one symbol, so a symbol
+  count that has slipped by one symbol or more loses the confirmation of a
+  header found in search and, in lock, counts as a miss.
 - `make synth` has not produced a timing report of the current design, so
   425 MHz is not shown. `make pnr` is not set up.
