@@ -139,6 +139,23 @@ already annotated as header symbol 0. With random QPSK data at the input the
 mean metric is 31 times the mean squared product, and an ideal SOF gives
 31^2 times it, so THRESH values between 10 and 16 are practical.
 
+A second comparison at half the threshold, M > (THRESH / 32) x N, is used
+only for the SOF that confirms a header found in search (section 8). At
+Es/N0 = 4 dB a settled receiver gives an SOF a mean metric of about
+31 (S / (S + N))^2 + 1 = 17 times the estimate, computed with S and N the
+signal and noise power of a symbol. Because of the noise on that metric,
+THRESH = 12 misses about one SOF in four, and the half threshold misses
+about one in fifty.
+
+The checker ``sir_fs_corr_sva`` asserts the gain range, gain changes of one
+step and that a metric above the threshold is above half of it too. With the
+plusarg ``+sir_probe`` it prints one line per carrier at the end::
+
+  SIR_PROBE corr carrier=<k> armed=<n> above=<n> near=<n> peaks=<n>
+
+with the armed symbols, those above the threshold and above half of it, and
+the local peaks above the threshold.
+
 5 Annotation
 ============
 
