@@ -67,6 +67,7 @@ symbols and run outside CI. `make test` keeps a short subset of each.
 |---|---|
 | `make acq-trials` | 200 seeded acquisition trials, QPSK at 4 dB, offsets up to 10% of the symbol rate |
 | `make header-error-rate` | at least 3,000 headers at 4 dB in track |
+| `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | no frame from 10^5 symbol periods of noise at 50 Msym/s, 10 SOF detections, 614 of 97,784 symbols above half the threshold, which gives about 56 false frames per hour at 50 Msym/s (`doc/acquisition.rst`, section 5.3) | no frame in the run |
 | `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB under the test plan's phase noise |
 | `make noise-search-long` | 10^6 symbol periods of noise alone in search |
 | `make probe-full-plan` | the 16-carrier full plan with the engine and queue probes |
