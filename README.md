@@ -112,11 +112,8 @@ issues.
 ## Results
 
 The figures below were measured in this repository with the make target named
-in each row. The header-error-rate figure was measured before the tracking
-gains changed to `PLL_KPT` 8 and `PLL_KIT` 11, before the frame
-synchronizer's files were split and before the confirmation of a header found
-in search, and was not run again. The acquisition trials were run after the
-confirmation rule, with `TOP_JOBS=2`.
+in each row. The acquisition trials and the header error rate were run after
+the confirmation of a header found in search, with `TOP_JOBS=2`.
 
 | Check | Result | Target |
 |---|---|---|
@@ -126,7 +123,7 @@ confirmation rule, with `TOP_JOBS=2`.
 | `make test-top` | 36 of 48 top-level tests pass, 12 listed below as known issues | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.19 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.33 dB, 1% offset, 100 ppm | at most 0.4 dB |
-| `make header-error-rate` | 19 failures in 3,261 headers, 0.58%, 95% upper bound 0.85% | at most 1% |
+| `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09% (run with `TOP_JOBS=2` after the confirmation rule; before it 19 in 3,261, 0.58%) | at most 1% |
 | `make acq-trials` | 111 of 200 trials in frame lock before the third SOF with one of the first three frames delivered first. 26 more entered frame lock on the third SOF, which confirms a header of the second frame, and delivered one of the first three frames first, which the trial criterion of this repository does not count | at least 190, missed |
 | `make cycle-slips` | no slip in 1,015,808 data symbols (tracking gains `PLL_KPT` 8, `PLL_KIT` 11) | no uncorrected slip |
 | `make test-model` | loop models within the test plan's bounds (SOF frequency rms 1.61e-3 cycle per symbol, SNR within 0.04 dB) | bounds of the test plan |
