@@ -71,6 +71,7 @@ symbols and run outside CI. `make test` keeps a short subset of each.
 |---|---|
 | `make acq-trials` | 200 seeded acquisition trials, QPSK at 4 dB, offsets up to 10% of the symbol rate |
 | `make header-error-rate` | at least 3,000 headers at 4 dB in track |
+| `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | no frame from 10^5 symbol periods of noise at 50 Msym/s, 10 SOF detections, 614 of 97,784 symbols above half the threshold, which gives about 56 false frames per hour at 50 Msym/s (`doc/acquisition.rst`, section 5.3) | no frame in the run |
 | `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB under the test plan's phase noise |
 | `make noise-search-long` | 10^6 symbol periods of noise alone in search |
 | `make probe-full-plan` | the 16-carrier full plan with the engine and queue probes |
@@ -95,10 +96,11 @@ The following work and are tested (see Results):
   clocks and one per carrier every 8 clocks, header barrier, and the
   per-carrier acquisition state machine.
 - 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage), differential
-  SOF correlator with flywheel and data-aided estimates, pipelined BCH (36,18)
-  header decoder with inversionless Berlekamp-Massey and Chien search, carrier
-  recovery with pilot blending and slip repair, SNR estimator and max-log
-  demapper to 6-bit LLRs.
+  SOF correlator with a per-carrier product gain, flywheel and data-aided
+  estimates, a header found in search confirmed by the next SOF, pipelined
+  BCH (36,18) header decoder with inversionless Berlekamp-Massey and Chien
+  search, carrier recovery with pilot blending and slip repair, SNR
+  estimator and max-log demapper to 6-bit LLRs.
 - 16 KB output buffer with pages, per-frame descriptors, per-carrier credits
   and terminator beats, AXI4-Stream with TDEST, TUSER and TLAST.
 - APB4 register file with shadow and active settings, restart with the
@@ -180,8 +182,8 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   carrier within the plan.
 - The cycle-slip run saw no slip, so slip repair at the top level is shown
   only by the carrier unit test.
-- The SOF estimator's search estimate is noisy on the low-amplitude equalizer
-  output in search, and a frame found in search is not yet confirmed by a
-  second SOF before it is delivered.
+- The flywheel tests an expected SOF at exactly one symbol, so a symbol
+  count that has slipped by one symbol or more loses the confirmation of a
+  header found in search and, in lock, counts as a miss.
 - `make synth` has not produced a timing report of the current design, so
   425 MHz is not shown. `make pnr` is not set up.
