@@ -255,9 +255,12 @@ Test                                       Feature and check
                                            symbol rate
 ``top_retune_clears_steering``             a signal at +9% is acquired on a slot and vanishes, the slot
                                            must pass through search, and a second signal at -9% on the
-                                           same slot must then be acquired and match the model.
-                                           ``FREQ_OFFSET`` must read +9% in track, 0 at the first
-                                           reading in search and -9% at the end, each within 0.5%
+                                           same slot must then be acquired and match the model,
+                                           except that the first frame of the second signal may
+                                           carry the slip flag (carrier recovery specification,
+                                           section 5). ``FREQ_OFFSET`` must read +9% in track, 0
+                                           at the first reading in search and -9% at the end,
+                                           each within 0.5%
 ``top_retune_settle_timeout``              ``SETTLE`` = 32 symbols, below the 64-symbol settle wait, at
                                            +5%. The carrier must leave search and be seen in search
                                            again afterwards
