@@ -155,18 +155,20 @@ their reasons in `dv/tests/known_issues.txt`. In short:
 - Acquisition reaches 128 of 200 trials. In 18 failed trials the wide
   search filter detects no SOF of the first two frames at 4 dB, so the
   carrier locks only in the matched dwell that follows. In 24 the carrier
-  locks on the first frame and then delivers no frame, and 14 never lock.
-  In 10^6 symbol periods of noise alone one false header decoded and
-  one frame reached the stream (`top_noise_only_search_long`).
-  A false SOF on noise can move a
-  carrier to acquire, which has no exit on a failed header
-  (`top_retune_clears_steering`, `top_acq_trials_subset`), and the settle
-  timeout of a retune that follows a decoded header is ignored in frame lock
-  (`top_retune_settle_timeout`).
-- A carrier returning after a long absence is not found again
-  (`top_review_s3_vanish_in_search`), its first frame after an SOF miss can
-  carry a wrong correction count (`top_impair_vanish_mid_frame`), and a carrier
-  next to a 20 dB stronger neighbour fails headers and overflows
+  locks on the first frame, misses the next SOF and delivers no frame, and
+  14 never lock. A carrier that detects a false SOF stays in acquire after a
+  failed header (`top_acq_trials_subset`), and the settle timeout of a
+  retune that follows a decoded header is ignored in frame lock
+  (`top_retune_settle_timeout`). In 10^6 symbol periods of noise alone one
+  false header decoded and one frame reached the stream
+  (`top_noise_only_search_long`).
+- A signal that appears on a slot after a long stretch of noise in search is
+  not detected (`top_review_s3_vanish_in_search`,
+  `top_retune_clears_steering`). In the first the timing integrator reads
+  -0.23% of the symbol rate at the return. A carrier that vanishes in
+  track stays locked on noise, so the open frame lacks the lost-lock flag
+  (`top_impair_vanish_mid_frame`). A carrier next to a 20 dB stronger
+  neighbour fails headers and overflows
   (`top_review_s5_strong_neighbour`, `top_impair_weak_band_edge`). At roll-off
   0.05 the 63-tap RRC costs 0.49 dB at 2.5 samples per symbol and 1.12 dB at 3
   next to such a neighbour (`tools/gen_filter_tables.py --report`).
