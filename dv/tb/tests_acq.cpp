@@ -602,13 +602,14 @@ std::string run_trial(const Trial &t) {
   return text + trace + ")";
 }
 
-// SIR_ACQ_TRIALS (trial indices, separated by commas) reruns a selection,
-// every one of which must pass
+// SIR_ACQ_TRIALS (trial indices, separated by commas) reruns a selection of
+// top_acq_trials, every one of which must pass
 void run_trials(const std::string &name, size_t count, size_t needed) {
   std::vector<Trial> trials = read_trials();
   if (trials.size() < count) throw TestFailure("the trial list holds fewer than " + std::to_string(count) + " trials");
   trials.resize(count);
-  if (const char *chosen = std::getenv("SIR_ACQ_TRIALS")) {
+  const char *chosen = name == "top_acq_trials" ? std::getenv("SIR_ACQ_TRIALS") : nullptr;
+  if (chosen) {
     std::vector<Trial> selection;
     std::stringstream list(chosen);
     std::string item;
