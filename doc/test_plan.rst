@@ -188,10 +188,9 @@ Test                                    Feature and check
 2.1 Sixteen Carriers, Retunes and Acquisition
 ---------------------------------------------
 
-The full-plan test uses the plan in the following table. The filtered rates
-sum to 399.9997 MS/s, less than 1 ppm below 400 MS/s, and the rate weights
-e(R) to 123368 against the limit of 123377. The symbol rates sum to
-186.5 Msym/s. Carriers are placed
+The full-plan test uses the plan in the following table. The rate weights
+e(R) sum to 123361, exactly the limit of the plan check, which is 399.98 MS/s
+of filtered rate. The symbol rates sum to 186.5 Msym/s. Carriers are placed
 side by side from -200 MHz with equal guards and at the same power, and
 carrier 0 has Es/N0 = 18 dB. Frames carry 1,024 data symbols, so the pilot
 flag is sent in the header but no pilot block follows.
@@ -206,15 +205,15 @@ Carrier  Rate Msym/s  R     Modulation  Roll-off  Pilots
 4        14.167       7     QPSK        0.05      off
 5        11.184       9     pi/2-BPSK   0.10      on
 6        6.439        16    8PSK        0.20      off
-7        5.183        20    QPSK        0.35      on
+7        5.8          18    QPSK        0.35      on
 8        4.009        26    pi/2-BPSK   0.05      off
-9        3.864        27    8PSK        0.10      on
+9        3.3          32    8PSK        0.10      on
 10       3.172        33    QPSK        0.20      off
 11       1.728        61    pi/2-BPSK   0.35      on
 12       1.598        66    8PSK        0.05      off
-13       1.410        75    QPSK        0.10      on
+13       1.371        77    QPSK        0.10      on
 14       1.354        78    pi/2-BPSK   0.20      off
-15       1.020        104   8PSK        0.35      on
+15       1.068        99    8PSK        0.35      on
 =======  ===========  ====  ==========  ========  ======
 
 The first frame of every carrier is preceded by filler chosen so that one
@@ -239,7 +238,7 @@ Test                                       Feature and check
                                            and ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
 ``top_multi_plan_refused``                 the plan above is accepted. Of the ratio steps R - 1 that take
                                            the weight past the limit, the one that adds the least (carrier
-                                           14 from 78 to 77, +11) is asked for at a restart. The restart
+                                           2 from 106 to 105, +6) is asked for at a restart. The restart
                                            ends with PSLVERR, ``STATUS`` holds ``REFUSED_RATE`` and the
                                            carrier, ``INT_STATUS``, ``STICKY`` and ``irq`` show
                                            ``REFUSED``, and ``GEN`` and every ``ACT`` word are unchanged
@@ -379,7 +378,7 @@ strobe dropped every few symbols             ``top_impair_strobe_wrap``
 equalizer on a two-ray channel               ``top_impair_multipath_*``
 roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
 16 carriers with a header in flight at once  ``top_multi_full_plan`` (section 2.1)
-plan at 400 MS/s accepted                    ``top_register_map``, ``top_multi_full_plan``
+plan at exactly the rate limit accepted      ``top_multi_full_plan``, ``top_multi_plan_refused``
 one ratio step past the limit refused        ``top_multi_plan_refused``
 false SOF detections on noise alone          ``top_noise_only_search``
 two carriers retuning together               ``top_retune_two_carriers_same_clock``
@@ -456,6 +455,10 @@ Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samp
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset
+Carrier loop slip window        an SOF block 0.3, 0.6 and 1.2 rad past one decision sector in
+                                8PSK, QPSK and pi/2-BPSK, beyond half the sector and inside
+                                the whole: one slip counted, phase corrected by the sector
+                                plus half the sine of the residual within 0.05 rad
 Carrier loop slips              8PSK at 12 dB under the phase noise of section 6, pilots on,
                                 10^6 data symbols: no uncorrected slip (section 6)
 SNR estimator                   QPSK at 10, 13 and 18 dB and 8PSK at 14 and 18 dB: mean
@@ -656,8 +659,11 @@ Timing loop integrator          1575 (ideal 1579) at sps 2.125, 1345 (1342)
                                 at sps 2.5
 Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
                                 (-25 dB)
-Carrier loop tracking           phase rms 0.0177 rad (0.0190 +- 25%),
-                                frequency error -8.6e-8 cycle per symbol
+Carrier loop tracking           phase rms 0.0257 rad (0.0257 +- 25%),
+                                frequency error -1.1e-7 cycle per symbol
+Carrier loop slip window        1 repair in each of 8PSK, QPSK and
+                                pi/2-BPSK, phase within 0.02 rad of the
+                                expected correction
 Carrier loop slips              no rotated run in 1,007,616 symbols at the
                                 tracking gains of section 1.3. The former
                                 gains (PLL_KPT 9, PLL_KIT 12) gave 34
@@ -745,7 +751,6 @@ criterion accepts it now, and ``make acq-trials`` has not been run again.
 ``top_retune_clears_steering`` and ``top_retune_settle_timeout`` used the design
 with the loop status registers. The other results above come from the design
 before those registers were added.
-=======
 
 8.3 Review Tests
 ----------------
