@@ -716,7 +716,8 @@ from their make targets. The results are listed in the following table.
 ==========================================  ===================================================
 Test or target                              Result
 ==========================================  ===================================================
-``top_multi_plan_refused``                  pass
+``top_multi_plan_refused``                  pass, carrier 2 from R = 106 to 105 refused at
+                                            weight 123367
 ``top_retune_two_carriers_same_clock``      pass, 7 frames of each carrier checked,
                                             ``FREQ_OFFSET`` +0.0700 and -0.0898 of the
                                             symbol rate
@@ -731,15 +732,22 @@ Test or target                              Result
                                             noise leaves the slot in acquire, and the
                                             second signal is not acquired
 ``top_acq_trials_subset``                   fail, 1 of 3 trials
-``top_multi_full_plan``                     fail, input-buffer overflow of both 50 Msym/s
-                                            carriers, five carriers deliver no frame, and
-                                            carriers 3 and 5 differ from their alone runs
+``top_multi_full_plan``                     fail, no overflow, truncation or skip. Header
+                                            waits reach the 48-pair bound, carrier 0 delivers
+                                            no frame, the aligned frames of carriers 0, 1, 3,
+                                            4 and 14 never start, and ten carriers differ
+                                            from their alone runs. Carrier 14 follows a false
+                                            header, and carriers 1 and 3 exceed their
+                                            bit-error bounds, alone too (71 in 199,680
+                                            against 24, 33 in 119,808 against 4)
 ``make acq-trials``                         127 of 200 trials, against 190. Roll-off 0.05
                                             gives 54 of 100 and 0.35 gives 73 of 100, and
                                             rates below 5 Msym/s give 2 of 18
 ``make header-error-rate``                  19 failures in 3,261 headers in track, 0.58%,
                                             95% upper bound 0.85%, against 1%
-``make probe-full-plan``                    fail, no ``SIR_PROBE`` line in the log
+``make probe-full-plan``                    0.975 engine outputs per busy clock, deepest
+                                            input buffer 56 of 128 pairs, deepest symbol
+                                            queue 87 of 128 pairs, no overflow
 ``make noise-search-long``                  not run
 ==========================================  ===================================================
 
@@ -749,8 +757,9 @@ criterion accepts it now, and ``make acq-trials`` has not been run again.
 
 ``make header-error-rate`` and the reruns of ``top_retune_two_carriers_same_clock``,
 ``top_retune_clears_steering`` and ``top_retune_settle_timeout`` used the design
-with the loop status registers. The other results above come from the design
-before those registers were added.
+with the loop status registers, and those of the ``top_multi_*`` tests and
+``make probe-full-plan`` the current design. The other results above come from
+the design before those registers were added.
 
 8.3 Review Tests
 ----------------

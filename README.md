@@ -128,7 +128,7 @@ the frame synchronizer's files were split, and were not run again.
 | `make test-model` | loop models within the test plan's bounds (SOF frequency rms 1.61e-3 cycle per symbol, SNR within 0.04 dB) | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
-| `make probe-full-plan` | 16 carriers at 400.03 MS/s: 0.974 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 118 of 128 pairs, no overflow | no overflow |
+| `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 87 of 128 pairs, no overflow | no overflow |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
 | `make coverage` | not rerun after this round of changes; before it, 99.5% of RTL lines and 98.7% of branches of the unit testbenches | 90% |
@@ -147,10 +147,13 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   many carriers the header waits reach 1,800 to 5,600 clocks against 285 for
   one carrier. The symbol queue now bounds the wait at 48 pairs, and no input
   buffer or symbol queue overflows at the full plan, but a frame caught by
-  the bound is lost, and two carriers of the full plan exceed their
-  bit-error bounds.
-  `top_multi_hol_full_queue` runs a carrier outside the plan on purpose, and
-  the engine's input-buffer checker does not yet exempt such a carrier.
+  the bound is lost. LLR values in the first beats of a frame also differ
+  between a carrier's shared and alone runs.
+- Two 8PSK carriers of the full plan (50 Msym/s at roll-off 0.10, and
+  30.357 Msym/s at R = 3) exceed their bit-error bounds in their alone runs
+  as well, by about one error per frame. A pi/2-BPSK carrier of the full
+  plan decodes a false header in search (3 corrections at 33.7 dB) and
+  follows its length.
 - Acquisition reaches 127 of 200 trials. A false SOF on noise can move a
   carrier to acquire, which has no exit on a failed header
   (`top_retune_clears_steering`, `top_acq_trials_subset`), and the settle
