@@ -583,9 +583,9 @@ Register stall_credits("top_multi_output_stall", [] {
 // Full plan with every header wait at once
 // ----------------------------------------------------------------------------
 // Sixteen carriers from 1 to 50 Msym/s whose rate weights sum to exactly the
-// register file's limit, 399.98 MS/s of filtered rate. Frames are placed so that one header of every carrier
-// ends on the sample bus in the same clock, the header of the second frame of
-// the 1 Msym/s carrier. Steering is off, so each carrier's stream must equal
+// register file's limit, 399.98 MS/s of filtered rate. Frames are placed so
+// that one header of every carrier ends on the sample bus in the same clock,
+// the header of the second frame of the 1 Msym/s carrier. Steering is off, so each carrier's stream must equal
 // its stream in a run where it is the only enabled carrier.
 struct PlanLane {
   double rate;
