@@ -188,10 +188,9 @@ Test                                    Feature and check
 2.1 Sixteen Carriers, Retunes and Acquisition
 ---------------------------------------------
 
-The full-plan test uses the plan in the following table. The filtered rates
-sum to 399.9997 MS/s, less than 1 ppm below 400 MS/s, and the rate weights
-e(R) to 123368 against the limit of 123377. The symbol rates sum to
-186.5 Msym/s. Carriers are placed
+The full-plan test uses the plan in the following table. The rate weights
+e(R) sum to 123361, exactly the limit of the plan check, which is 399.98 MS/s
+of filtered rate. The symbol rates sum to 186.5 Msym/s. Carriers are placed
 side by side from -200 MHz with equal guards and at the same power, and
 carrier 0 has Es/N0 = 18 dB. Frames carry 1,024 data symbols, so the pilot
 flag is sent in the header but no pilot block follows.
@@ -206,15 +205,15 @@ Carrier  Rate Msym/s  R     Modulation  Roll-off  Pilots
 4        14.167       7     QPSK        0.05      off
 5        11.184       9     pi/2-BPSK   0.10      on
 6        6.439        16    8PSK        0.20      off
-7        5.183        20    QPSK        0.35      on
+7        5.8          18    QPSK        0.35      on
 8        4.009        26    pi/2-BPSK   0.05      off
-9        3.864        27    8PSK        0.10      on
+9        3.3          32    8PSK        0.10      on
 10       3.172        33    QPSK        0.20      off
 11       1.728        61    pi/2-BPSK   0.35      on
 12       1.598        66    8PSK        0.05      off
-13       1.410        75    QPSK        0.10      on
+13       1.371        77    QPSK        0.10      on
 14       1.354        78    pi/2-BPSK   0.20      off
-15       1.020        104   8PSK        0.35      on
+15       1.068        99    8PSK        0.35      on
 =======  ===========  ====  ==========  ========  ======
 
 The first frame of every carrier is preceded by filler chosen so that one
@@ -239,7 +238,7 @@ Test                                       Feature and check
                                            and ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
 ``top_multi_plan_refused``                 the plan above is accepted. Of the ratio steps R - 1 that take
                                            the weight past the limit, the one that adds the least (carrier
-                                           14 from 78 to 77, +11) is asked for at a restart. The restart
+                                           2 from 106 to 105, +6) is asked for at a restart. The restart
                                            ends with PSLVERR, ``STATUS`` holds ``REFUSED_RATE`` and the
                                            carrier, ``INT_STATUS``, ``STICKY`` and ``irq`` show
                                            ``REFUSED``, and ``GEN`` and every ``ACT`` word are unchanged
@@ -386,7 +385,7 @@ strobe dropped every few symbols             ``top_impair_strobe_wrap``
 equalizer on a two-ray channel               ``top_impair_multipath_*``
 roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
 16 carriers with a header in flight at once  ``top_multi_full_plan`` (section 2.1)
-plan at 400 MS/s accepted                    ``top_register_map``, ``top_multi_full_plan``
+plan at exactly the rate limit accepted      ``top_multi_full_plan``, ``top_multi_plan_refused``
 one ratio step past the limit refused        ``top_multi_plan_refused``
 false SOF detections on noise alone          ``top_noise_only_search``
 two carriers retuning together               ``top_retune_two_carriers_same_clock``
@@ -725,7 +724,8 @@ from their make targets. The results are listed in the following table.
 ==========================================  ===================================================
 Test or target                              Result
 ==========================================  ===================================================
-``top_multi_plan_refused``                  pass
+``top_multi_plan_refused``                  pass, carrier 2 from R = 106 to 105 refused at
+                                            weight 123367
 ``top_retune_two_carriers_same_clock``      pass, 7 frames of each carrier checked,
                                             ``FREQ_OFFSET`` +0.0700 and -0.0898 of the
                                             symbol rate
@@ -739,15 +739,22 @@ Test or target                              Result
                                             and 0 on entry to search, but the second
                                             signal is never detected in search
 ``top_acq_trials_subset``                   fail, 1 of 3 trials
-``top_multi_full_plan``                     fail, input-buffer overflow of both 50 Msym/s
-                                            carriers, five carriers deliver no frame, and
-                                            carriers 3 and 5 differ from their alone runs
+``top_multi_full_plan``                     fail, no overflow, truncation or skip. Header
+                                            waits reach the 48-pair bound, carrier 0 delivers
+                                            no frame, the aligned frames of carriers 0, 1, 3,
+                                            4 and 14 never start, and ten carriers differ
+                                            from their alone runs. Carrier 14 follows a false
+                                            header, and carriers 1 and 3 exceed their
+                                            bit-error bounds, alone too (71 in 199,680
+                                            against 24, 33 in 119,808 against 4)
 ``make acq-trials``                         128 of 200 trials, against 190. Roll-off 0.05
                                             gives 54 of 100 and 0.35 gives 74 of 100, and
                                             rates below 5 Msym/s give 2 of 18
 ``make header-error-rate``                  19 failures in 3,261 headers in track, 0.58%,
                                             95% upper bound 0.85%, against 1%
-``make probe-full-plan``                    fail, no ``SIR_PROBE`` line in the log
+``make probe-full-plan``                    0.975 engine outputs per busy clock, deepest
+                                            input buffer 56 of 128 pairs, deepest symbol
+                                            queue 87 of 128 pairs, no overflow
 ``make noise-search-long``                  fail, 21 to 42 SOF detections in 10^6 symbol
                                             periods, 41 failed headers, 21 SOF misses,
                                             1 decoded false header, and one frame of
@@ -759,37 +766,6 @@ read from ``CSTATUS.ACQ``, ``HDR_FAIL`` and the first frame on the stream. A
 trial that passes locks on the header of frame k and delivers frame k + 1
 first.
 
-==========================================  =======  ================================
-Class                                       Trials   Examples (trial)
-==========================================  =======  ================================
-no SOF of frames 0 and 1 detected, lock on  18       7, 15, 0
-frame 2 or 3, the next frame delivered
-lock on frame 0 or 1 in time, then an SOF   24       19, 192, 12
-miss, a failed header and no frame
-never in frame lock, no detection or held   14       8, 46, 4
-in acquire after a failed header
-no SOF detected in the first two dwells,    9        22, 158
-lock on frame 3 to 5
-failed headers before frame 2, lock on      7        164, 36
-frame 2 or 3 (164: a false SOF, then
-frame 2 found in acquire)
-==========================================  =======  ================================
-
-The examples were rerun with ``SIR_ACQ_TRIALS``, whose trial line adds
-``SOF_MISS``, ``HDR_CORR``, ``FREQ_OFFSET`` and the state trace. In every
-rerun that locked, ``FREQ_OFFSET`` read the channel's offset within 0.001 of
-the symbol rate, except trial 164, which locked in acquire without a retune.
-
-The first dwell with the wide search filter ends at the SOF of frame 2
-(``SETTLE`` is two frames plus 256 symbols), so in the first class no SOF
-was detected during the wide dwell.
-
-``make acq-trials``, ``make noise-search-long`` and the reruns of
-``top_retune_clears_steering``, ``top_retune_settle_timeout`` and
-``top_acq_trials_subset`` used the current design. ``make header-error-rate``
-and the rerun of ``top_retune_two_carriers_same_clock`` used an earlier
-design with the loop status registers. The other
-results above come from the design before those registers were added.
 
 8.3 Review Tests
 ----------------

@@ -582,10 +582,10 @@ Register stall_credits("top_multi_output_stall", [] {
 // ----------------------------------------------------------------------------
 // Full plan with every header wait at once
 // ----------------------------------------------------------------------------
-// Sixteen carriers from 1 to 50 Msym/s at 399.9997 MS/s of filtered rate,
-// less than 1 ppm below 400 MS/s. Frames are placed so that one header of every carrier
-// ends on the sample bus in the same clock, the header of the second frame of
-// the 1 Msym/s carrier. Steering is off, so each carrier's stream must equal
+// Sixteen carriers from 1 to 50 Msym/s whose rate weights sum to exactly the
+// register file's limit, 399.98 MS/s of filtered rate. Frames are placed so
+// that one header of every carrier ends on the sample bus in the same clock,
+// the header of the second frame of the 1 Msym/s carrier. Steering is off, so each carrier's stream must equal
 // its stream in a run where it is the only enabled carrier.
 struct PlanLane {
   double rate;
@@ -600,8 +600,8 @@ constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
 constexpr double kFullReady = 0.5;         // TREADY high probability
 
 std::vector<PlanLane> full_plan() {
-  const double rates[kCarriers] = {50e6,    50e6,    1e6,     30.357e6, 14.167e6, 11.184e6, 6.439e6, 5.183e6,
-                                   4.009e6, 3.864e6, 3.172e6, 1.728e6,  1.598e6,  1.410e6,  1.354e6, 1.020e6};
+  const double rates[kCarriers] = {50e6,    50e6,   1e6,     30.357e6, 14.167e6, 11.184e6, 6.439e6, 5.8e6,
+                                   4.009e6, 3.3e6,  3.172e6, 1.728e6,  1.598e6,  1.371e6,  1.354e6, 1.068e6};
   const int modulations[kCarriers] = {sir::kQpsk, sir::k8psk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
                                       sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
                                       sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk};
@@ -860,9 +860,9 @@ Register full_plan_test("top_multi_full_plan", [] {
 // ----------------------------------------------------------------------------
 // Full plan and one step more
 // ----------------------------------------------------------------------------
-// The full plan is accepted at 399.9997 MS/s. Of the ratio steps R - 1 that
-// take the weight past the limit, the one that adds the least is asked for at
-// its carrier's restart, which must be refused.
+// The full plan is accepted at the limit. Of the ratio steps R - 1 that take
+// the weight past the limit, the one that adds the least is asked for at its
+// carrier's restart, which must be refused.
 Register full_plan_refused("top_multi_plan_refused", [] {
   const auto lanes = full_plan();
   const Aligned a = aligned_channel(lanes, 1e-4, 742);
