@@ -94,8 +94,24 @@ synth:
 
 # One unit as the top, flattened, with the same config and SDC. The full run
 # keeps the units as modules, and its per-module ABC runs take hours.
+# synth-units then links the unit netlists under the top level's own netlist
+# and times the whole block, paths between units included.
 .PHONY: synth-units $(addprefix synth-unit-,$(SIR_UNITS))
+UNIT_NETLISTS = $(foreach u,$(SIR_UNITS),$(BUILD)/synth-$(u)/orfs/results/asap7/sir_$(u)/base/1_2_yosys.v)
+
 synth-units: $(addprefix synth-unit-,$(SIR_UNITS))
+	mkdir -p $(BUILD)/synth-top
+	SIR_ROOT=$(CURDIR) SIR_UNITS="$(SIR_UNITS)" SIR_RTL_FILES="$(RTL_FILES)" \
+	  SIR_CELL_LIBS="$(filter-out %fakeregfile_32x46.lib %fakeregfile_64x64.lib %fakeregfile_128x64.lib,$(STA_LIBS))" \
+	  SIR_SEQ_LIB=$(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  SIR_TOP_NETLIST=$(BUILD)/synth-top/sir_demod.v \
+	  $(YOSYS) -q -l $(BUILD)/synth-top/yosys.log -c syn/top.tcl
+	set -o pipefail; for u in $(SIR_UNITS); do tail -n 1 $(BUILD)/synth-$$u/area.rpt | sed "s/^total */$$u /"; done \
+	  | tee $(BUILD)/synth-top/area.rpt
+	SIR_ROOT=$(CURDIR) SIR_NETLIST="$(UNIT_NETLISTS) $(BUILD)/synth-top/sir_demod.v" SIR_TOP=$(TOP) \
+	  SIR_UNITS="$(SIR_UNITS)" SIR_STA_LIBS="$(STA_LIBS)" \
+	  sta -exit syn/sta.tcl > $(BUILD)/synth-top/timing.rpt
+	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-top/timing.rpt
 
 $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	mkdir -p $(BUILD)/synth-$*

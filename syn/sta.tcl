@@ -4,7 +4,9 @@
 foreach lib $::env(SIR_STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SIR_NETLIST)
+foreach netlist $::env(SIR_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(SIR_TOP)
 read_sdc $::env(SIR_ROOT)/syn/sir_demod.sdc
 
