@@ -27,3 +27,24 @@ splitnets
 opt_clean -purge
 check -assert -mapped
 write_verilog -noattr -noexpr -nohex -nodec $::env(SIR_TOP_NETLIST)
+
+# The unit instances carry the units' localparams, which the unit netlists do
+# not declare, so they are dropped.
+set handle [open $::env(SIR_TOP_NETLIST)]
+set lines [split [read $handle] "\n"]
+close $handle
+set kept {}
+set module ""
+foreach line $lines {
+  if {[regexp {^  (sir_\w+) #\($} $line -> name]} {
+    set module $name
+  } elseif {$module ne "" && [regexp {^  \) (\S+) \($} $line -> instance]} {
+    lappend kept "  $module $instance ("
+    set module ""
+  } elseif {$module eq ""} {
+    lappend kept $line
+  }
+}
+set handle [open $::env(SIR_TOP_NETLIST) w]
+puts -nonewline $handle [join $kept "\n"]
+close $handle
