@@ -166,7 +166,10 @@ s6     clamp to 12 bits, saturation flag
 =====  ==================================================================
 
 The offset update (offset + retune + offload) uses the same carry-save form
-one clock after the write is registered.
+one clock after the write is registered. Each lane registers its frequency
+word F from ``rf_cfg`` before the adder, because the word crosses the chip
+from the register file. F changes only in a restart clock, and the restart
+also clears the phase, so the extra register changes no output.
 
 2 CIC Bank
 ==========
