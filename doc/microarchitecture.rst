@@ -268,3 +268,16 @@ Two hazards of the extra read stage are handled as follows:
 A beat of a restarted carrier in the read stage is dropped there, and its
 page returns. A terminator issued for a restart is marked, so its
 acceptance releases no descriptor of the new generation.
+
+9 Register File Storage
+=======================
+
+The shadow settings are kept in a 16 x 320-bit RAM (``sir_ram_1r1w``), one
+row per carrier. A transfer reads the row of its carrier in the clock it is
+taken, and a restart request reads the row of the restarted carrier. No
+other read is made until the transfer ends, so the row stays on the RAM
+output for the decode, the plan check and the commit into the active
+settings, which are flops. A write merges its word into that row and writes
+the row back. The RAM has no reset, so a valid flag per carrier makes a row
+that has not been written since reset read as zero. Reserved bits are masked
+on every read.
