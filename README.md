@@ -149,7 +149,7 @@ and times the whole block with `syn/sta.tcl`, so the paths between units are
 timed as in the full design. Timing is the slow corner (SS, RVT) before
 placement with ideal clocks. Recovery and removal checks on the asynchronous
 reset pins are not timed here, because before placement the synchronized
-reset is one unbuffered net with the fanout of the block; they are left to
+reset is one unbuffered net with the fanout of the block. They are left to
 the layout flow. The figures below were taken with `make synth-units
 BUILD=build_area ABC_AREA=1`. The area script of ABC was used because the
 flow's speed script took over 30 minutes per unit on the shared machine. The
