@@ -16,7 +16,10 @@ module sir_fe_inbuf_sva (
     input wire [7:0] in_fill,
     input wire [7:0] rd_avail,
     input wire [7:0] wr_ptr          [0:15],
-    input wire [7:0] rd_ptr          [0:15]
+    input wire [7:0] rd_ptr          [0:15],
+    input wire       wr_en_s1,
+    input wire [10:0] wr_addr_s1,
+    input wire [10:0] rd_addr
 );
 
   `include "sir_defs.vh"
@@ -37,6 +40,9 @@ module sir_fe_inbuf_sva (
   a_no_overwrite :
   assert property (accept |-> in_fill < 8'd128);
 
+  // a read never targets the pair still in the write register
+  a_read_after_write :
+  assert property (rd_go && wr_en_s1 |-> rd_addr != wr_addr_s1);
   // reserved pairs never exceed stored pairs
   a_reserve_bound :
   assert property (rd_avail <= rd_fill);
@@ -108,5 +114,8 @@ bind sir_fe_inbuf sir_fe_inbuf_sva u_sir_fe_inbuf_sva (
     .in_fill         (in_fill),
     .rd_avail        (wr_ptr_q[rd_car] - res_ptr_q[rd_car]),
     .wr_ptr          (wr_ptr_q),
-    .rd_ptr          (rd_ptr_q)
+    .rd_ptr          (rd_ptr_q),
+    .wr_en_s1        (wr_en_s1),
+    .wr_addr_s1      (wr_addr_s1),
+    .rd_addr         ({rd_car, rd_slot})
 );

@@ -140,19 +140,40 @@ module sir_fe_inbuf (
   assign ovf_car   = ovf_car_q;
 
   // ==========================================================================
-  // Buffer RAM
+  // Buffer RAM, address and data registered in front of the RAM
   // ==========================================================================
+  // The write lands one clock after the pointer moves. A pair becomes
+  // available to the scheduler only through avail_q, one clock later still,
+  // so no read can reach a pair before its write.
   wire [SIR_FE_REGION_LOG2-1:0] wr_slot = wr_ptr_q[in_car][SIR_FE_REGION_LOG2-1:0];
   wire [SIR_FE_REGION_LOG2-1:0] rd_slot = rd_ptr_q[rd_car][SIR_FE_REGION_LOG2-1:0];
+  reg                           wr_en_s1;
+  reg  [            ADDR_W-1:0] wr_addr_s1;
+  reg  [      SIR_FE_BUF_W-1:0] wr_data_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_s1 <= 1'b0;
+    end else begin
+      wr_en_s1 <= accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      wr_addr_s1 <= {in_car, wr_slot};
+      wr_data_s1 <= {in_retune, in_tag_q[SIR_TAG_SAT], in_data_q};
+    end
+  end
 
   sir_ram_1r1w #(
       .DATA_W(SIR_FE_BUF_W),
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (accept),
-      .wr_addr({in_car, wr_slot}),
-      .wr_data({in_retune, in_tag_q[SIR_TAG_SAT], in_data_q}),
+      .wr_en  (wr_en_s1),
+      .wr_addr(wr_addr_s1),
+      .wr_data(wr_data_s1),
       .rd_en  (rd_go),
       .rd_addr({rd_car, rd_slot}),
       .rd_data(rd_data)
