@@ -60,7 +60,10 @@ SATTH             share of clipped pairs that sets ``sat``, U0.8
 ==============
 
 The cic bus is registered at the engine input. In the following clock the
-pair is checked and written. A pair is dropped without a report when its
+pair is checked and its write pointer moves. The write address, enable and
+data are registered once more in front of the RAM, so the pair is written a
+clock later. It reaches the scheduler only through the registered count of
+stored pairs, after its write. A pair is dropped without a report when its
 generation differs from ``rf_gen`` of its carrier, or when a restart of its
 carrier is on ``rf_restart`` in that clock. Otherwise it is written to the
 carrier's region unless the region already holds 128 pairs, in which case the
