@@ -135,8 +135,8 @@ the frame synchronizer's files were split, and were not run again.
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
 | `make coverage` | not rerun after this round of changes; before it, 99.5% of RTL lines and 98.7% of branches of the unit testbenches | 90% |
 | `make mutants` | 30 planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`). The rows of the acquisition, carrier, equalizer, CIC, header, register-file, mixer and output-buffer units were applied one by one and killed by their unit testbenches (M17 stays waived); the frame-sync rows and the whole table were not rerun after this round of changes (before it, 28 killed and 2 waived with reasons) | all killed, at most 2 waived |
-| `make synth-units BUILD=build_area ABC_AREA=1` | block linked from the unit netlists, slow corner before placement: worst slack -81.6 ps in the filter engine, every other unit met (Area and timing) | 425 MHz, no negative slack, missed |
-| `make synth` | the hierarchical run of the whole block has not finished on this design (more than 90 minutes in Yosys and ABC) | 425 MHz, no negative slack, not shown |
+| `make synth-units BUILD=build_area ABC_AREA=1` | block linked from the unit netlists, slow corner before placement: worst slack +223 ps, no negative slack (Area and timing) | 425 MHz, no negative slack |
+| `make synth` | the hierarchical run of the whole block was stopped after two hours in Yosys and ABC without a result | 425 MHz, no negative slack, not shown |
 
 ## Area and timing
 
@@ -153,7 +153,8 @@ reset is one unbuffered net with the fanout of the block. They are left to
 the layout flow. The figures below were taken with `make synth-units
 BUILD=build_area ABC_AREA=1`. The area script of ABC was used because the
 flow's speed script took over 30 minutes per unit on the shared machine. The
-hierarchical `make synth` of the whole block did not finish in 90 minutes.
+hierarchical `make synth` of the whole block was stopped after two hours in
+Yosys and ABC without a result.
 
 ### Area per unit
 
@@ -165,7 +166,7 @@ following table. The area includes the macros.
 | `regfile` | 81,244 | 11,262 | 7 | 11,123 |
 | `mixer_bank` | 193,958 | 7,090 | 0 | 22,646 |
 | `cic_bank` | 212,442 | 31,177 | 0 | 28,982 |
-| `filter_engine` | 255,096 | 23,264 | 66 | 46,093 |
+| `filter_engine` | 260,683 | 23,342 | 66 | 46,609 |
 | `timing` | 89,646 | 10,804 | 0 | 11,976 |
 | `acq_ctrl` | 49,377 | 6,465 | 16 | 10,782 |
 | `equalizer` | 182,567 | 12,237 | 22 | 23,536 |
@@ -174,9 +175,9 @@ following table. The area includes the macros.
 | `carrier_rec` | 50,861 | 5,852 | 0 | 6,599 |
 | `demapper` | 27,842 | 3,134 | 0 | 3,653 |
 | `out_buf` | 41,856 | 6,162 | 16 | 9,958 |
-| total | 1,299,839 | 132,848 | 143 | 195,308 |
+| total | 1,305,426 | 132,926 | 143 | 195,823 |
 
-The plan put the whole block at 250,000 to 400,000 cells. The sum is 3.2 to
+The plan put the whole block at 250,000 to 400,000 cells. The sum is 3.3 to
 5.2 times that. The count depends on the mapping script: with the speed
 script the mixer bank came to 154,948 cells and 19,226 um^2 (before its
 frequency register, 512 flip-flops fewer) and the output buffer to 42,341
@@ -206,38 +207,39 @@ in flip-flops:
 
 ### Timing
 
-The worst slack of the linked block is -81.6 ps (total negative slack
--354.6 ps), and only the filter engine has failing paths. Ports of the
-block have +572 ps (port to register) and +814 ps (register to port). The
-worst path ending in each unit is listed in the following table.
-`make synth-units` writes the ten worst endpoints of every unit to
-`synth-top/timing.rpt` in the build folder.
+The linked block has no negative slack at 425 MHz. Its worst path, +223 ps,
+is in the filter engine. Ports of the block have +572 ps (port to register)
+and +814 ps (register to port). The worst path ending in each unit is listed
+in the following table. `make synth-units` writes the ten worst endpoints of
+every unit to `synth-top/timing.rpt` in the build folder.
 
 | Unit | Worst slack (ps) | Start point | End point |
 |---|---:|---|---|
 | `regfile` | +1,038 | port `paddr[7]` | `shadow_car_q[0]` |
 | `mixer_bank` | +1,353 | port `smp_valid` | `sat_s0` |
 | `cic_bank` | +1,345 | `u_regfile/rf_restart_car[1]` | `order_q[376]` |
-| `filter_engine` | -82 | `u_inbuf.in_tag_q[0]` | `u_inbuf.wr_ptr_q[31]` |
+| `filter_engine` | +223 | `u_ctx_hb.key_car_q[2]` | `u_ctx_hb.ctx_ok_q[0]` |
 | `timing` | +819 | `u_filter_engine/fe_tag[0]` | `step_q[288]` |
-| `acq_ctrl` | +490 | `u_regfile/rf_restart_car[0]` | `u_queue.u_ram_flags.rd_data[0]` |
+| `acq_ctrl` | +493 | `u_regfile/rf_restart_car[2]` | `u_queue.u_ram_flags.rd_data[0]` |
 | `equalizer` | +785 | `u_acq_ctrl/u_issue.car_i1[1]` | `emit_s1` |
 | `frame_sync` | +940 | `u_corr.c1_car[1]` | `u_corr.c2_iq[31]` |
 | `header_dec` | +1,390 | `u_chien.roots[1]` | `hd_out_bits[16]` |
 | `carrier_rec` | +1,016 | `u_blend.u_block.acc_q_s2[4]` | `u_blend.u_block.rot_i_s3[12]` |
-| `demapper` | +1,071 | `u_regfile/rf_gen[16]` | `nv_q[136]` |
+| `demapper` | +1,060 | `u_regfile/rf_restart_car[2]` | `nv_q[139]` |
 | `out_buf` | +572 | port `m_axis_tready` | `nllr_q[2]` |
 
-The ten failing endpoints are all in the filter engine's input buffer, from
-`u_inbuf.in_tag_q[0]` to `u_inbuf.wr_ptr_q` bits 31 (-81.6 ps), 119 and 87
-(-54.1 ps), 30 (-32.6 ps), 105 (-16.4 ps), 36 and 12 (-15.5 ps), 117 and 85
-(-14.2 ps) and 118 (-11.9 ps). The path is 25 cells deep, and 1,045 ps of it
-is the RAM write address `u_inbuf.u_ram.wr_addr[0]`, which is formed in
-logic and drives the write-address pins of 33 macros unbuffered. In a unit's
-own run the ports carry the SDC's 900 ps delays, so the equalizer (-143 ps
-from `iss_tag[1]`) and acq_ctrl (-150 ps from `rf_restart_car`) fail there.
-Both inputs come straight from flip-flops, and in the linked block these
-paths have +785 ps and +490 ps.
+The first run missed by 81.6 ps in the filter engine's input buffer, from
+`u_inbuf.in_tag_q[0]` to `u_inbuf.wr_ptr_q`, ten endpoints, 25 cells deep.
+1,045 ps of it was the RAM write address, formed in logic and driving the
+write-address pins of 33 macros unbuffered. The write address, enable and
+data are now registered in front of the RAM. Each NCO now also registers its
+frequency word, because the mixer bank's own run missed by 225 ps from
+`rf_cfg` to the phase accumulator. The output buffer's write address, short
+in an earlier report, was already registered and meets. In a unit's own run the
+ports carry the SDC's 900 ps delays, so the equalizer (-143 ps from
+`iss_tag[1]`) and acq_ctrl (-150 ps from `rf_restart_car`) fail there. Both
+inputs come straight from flip-flops, and in the linked block these paths
+have +785 ps and +493 ps.
 
 ## Known issues
 
@@ -272,9 +274,8 @@ their reasons in `dv/tests/known_issues.txt`. In short:
 - The SOF estimator's search estimate is noisy on the low-amplitude equalizer
   output in search, and a frame found in search is not yet confirmed by a
   second SOF before it is delivered.
-- 425 MHz is missed by 81.6 ps before placement in the filter engine's input
-  buffer, whose RAM write address is formed in logic and drives 33 macros
-  (`make synth-units`, see Area and timing). The sum of the units' cells is
-  1.30 million against the plan's 250,000 to 400,000. The hierarchical
-  `make synth` of the whole block has not finished, and `make pnr` is not
-  set up.
+- 425 MHz is shown only before placement, with ideal clocks and the ABC area
+  script (`make synth-units`, see Area and timing). The sum of the units'
+  cells is 1.31 million against the plan's 250,000 to 400,000. The
+  hierarchical `make synth` of the whole block has not finished, and
+  `make pnr` is not set up.
