@@ -17,11 +17,9 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 RTL_FILES := $(abspath $(filter %.v,$(shell cat rtl/common/files.f \
                $(filter-out rtl/common/files.f,$(wildcard rtl/*/files.f)))) rtl/sir_demod.v)
-ORFS_WORK := $(abspath $(BUILD))/orfs
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 STA_LIBS  := $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
              $(foreach m,32x46 64x64 128x64,$(ASAP7_LIB)/fakeregfile_$(m).lib)
-ORFS_RES  := $(ORFS_WORK)/results/asap7/sir_demod/base
 
 export TMPDIR := /tmp
 
@@ -93,19 +91,9 @@ test: unit test-model test-top
 SIR_UNITS := regfile mixer_bank cic_bank filter_engine timing acq_ctrl equalizer \
              frame_sync header_dec carrier_rec demapper out_buf
 
-synth:
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(ORFS_WORK) SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
-	  SIR_UNITS="$(SIR_UNITS)" synth
-	set -o pipefail; python3 tools/synth_area.py $(ORFS_WORK)/reports/asap7/sir_demod/base/synth_stat.txt \
-	  | tee $(BUILD)/synth_area.rpt
-	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(ORFS_RES)/1_2_yosys.v SIR_TOP=$(TOP) SIR_UNITS="$(SIR_UNITS)" \
-	  SIR_STA_LIBS="$(STA_LIBS)" \
-	  sta -exit syn/sta.tcl > $(BUILD)/synth_timing.rpt
-	grep -E "^(sta:|wns|tns)" $(BUILD)/synth_timing.rpt
+synth: synth-units
 
-# One unit as the top, flattened, with the same config and SDC. The full run
-# keeps the units as modules, and its per-module ABC runs take hours.
+# One unit as the top, flattened, with the same config and SDC.
 # synth-units then links the unit netlists under the top level's own netlist
 # and times the whole block, paths between units included.
 .PHONY: synth-units $(addprefix synth-unit-,$(SIR_UNITS))
@@ -129,7 +117,7 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	mkdir -p $(BUILD)/synth-$*
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/synth-$*/orfs SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
-	  SIR_UNITS= DESIGN_NAME=sir_$* DESIGN_NICKNAME=sir_$* SYNTH_HIERARCHICAL=0 synth \
+	  SIR_UNITS= DESIGN_NAME=sir_$* DESIGN_NICKNAME=sir_$* synth \
 	  > $(BUILD)/synth-$*/flow.log 2>&1 || (tail -20 $(BUILD)/synth-$*/flow.log; exit 1)
 	set -o pipefail; python3 tools/synth_area.py \
 	  $(BUILD)/synth-$*/orfs/reports/asap7/sir_$*/base/synth_stat.txt | tee $(BUILD)/synth-$*/area.rpt

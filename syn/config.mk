@@ -16,12 +16,10 @@ export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE      :=
 
-# Every unit keeps its own level of hierarchy, so that the area report and the
-# timing paths come per unit. Everything below a unit is flattened into it.
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-# The slang front end names each module after its instance path.
-export SYNTH_KEEP_MODULES = $(foreach u,$(SIR_UNITS),sir_$(u)$$sir_demod.u_$(u))
+# Each unit is synthesized on its own as the top (DESIGN_NAME from the
+# Makefile) and flattened. A run of the whole block that keeps the units as
+# modules spends hours in ABC per module.
+export SYNTH_HIERARCHICAL   = 0
 
 # Constant tables (the RRC grid, 70 kbit, is the largest) synthesize to logic.
 # RAMs past 4 kbit are macros behind the RAM wrapper, so the limit only has to
