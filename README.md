@@ -134,7 +134,7 @@ in each row, on the current design unless the row names an earlier one.
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.31 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09%, on the design before the timing unit's level steps and the two-lane job engine | at most 1% |
 | `make acq-trials` | header by the second frame in 137 of 200 trials (89 of 100 at roll-off 0.35, 48 of 100 at 0.05, 15 of 18 below 5 Msym/s), on the design before the timing unit's level steps and the two-lane job engine | at least 190, missed |
-| `make noise-search-long` | NOISE_LONG_RESULT | no frame on the stream |
+| `make noise-search-long` | 10^6 symbol periods of noise at 50 Msym/s: 109 to 111 SOF detections, 109 failed headers, 2 decoded false headers, no entry to frame lock and no frame on the stream | no frame on the stream |
 | `make cycle-slips` | no slip in 1,015,808 data symbols (tracking gains `PLL_KPT` 8, `PLL_KIT` 11), on the design before this round of changes to timing recovery and frame synchronization | no uncorrected slip |
 | `make test-model` | loop models within the test plan's bounds, carrier-loop slip window of the whole decision sector | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
@@ -142,9 +142,9 @@ in each row, on the current design unless the row names an earlier one.
 | `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 87 of 128 pairs, no overflow, on the design before the two-lane job engine | no overflow |
 | `make unit-frame_sync` | every carrier of five plans with a header at once: longest header wait 37.9 of 48 symbol periods (two carriers at 53 Msym/s), 21.7 with sixteen at 8 Msym/s in acquire, 5.5 in track | below 48 |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
-| `make formal` | FORMAL_RESULT | all pass |
-| `make coverage` | COVERAGE_RESULT | 90% |
-| `make mutants` | MUTANTS_RESULT | all killed, at most 2 waived |
+| `make formal` | 8 of 9 proofs passed one at a time on a loaded machine before the last merges: 4 unbounded, 4 bounded at depths 10 to 18 (`doc/verification.rst`); `acq_issue` (bounded, depth 40) reached depth 35 and was stopped at the 600 s limit | all pass |
+| `make coverage` | not run on the current design; before this round, 99.5% of RTL lines and 98.7% of branches of the unit testbenches | 90% |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`): the 30 rows of the first draw, of which three (M01, M26, M27) no longer apply because their lines were rewritten, and four rows drawn to replace them; the whole table was not rerun on the current design | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, on the design before the two-lane job engine and the correlator gain; 1,398,157 cells with the frame synchronizer's own run on the current design (Area and timing) | 425 MHz, no negative slack |
 
 ## Area and timing
@@ -283,7 +283,9 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   bound (1.09%) does not.
 - In the derivation of `doc/acquisition.rst` section 5.3, noise alone
   delivers about 56 false frames per hour at 50 Msym/s, from one run of 10
-  detections.
+  detections. `make noise-search-long` later saw 109 to 111 detections in
+  10^6 symbol periods, so the detection rate behind that figure is low by
+  a factor of about 1.1.
 - The flywheel tests an expected SOF at exactly one symbol, so a symbol
   count that has slipped by one symbol loses the confirmation of a header
   found in search and, in lock, counts as a miss.
