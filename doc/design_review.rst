@@ -44,7 +44,7 @@ The findings of the first review are listed in the following table.
      - Serious
      - A burst of a carrier starts only when its symbol queue has room for
        the most symbols the burst can produce (``acq_room``).
-     - ``unit-acq`` (room accounting), ``unit-filter`` (room gating), ``top_multi_hol_full_queue`` (known issue), ``top_multi_full_plan`` (known issue) (16 carriers at the rate limit with every header wait at once)
+     - ``unit-acq`` (room accounting), ``unit-filter`` (room gating), ``top_multi_hol_full_queue``, ``top_multi_full_plan`` (known issue) (16 carriers at the rate limit with every header wait at once)
    * - R3
      - A weight-4 error with S1 = S3 = 0 raises the register length to 4,
        and a locator cut to four coefficients passes as one correction.
@@ -68,7 +68,7 @@ The findings of the first review are listed in the following table.
      - Every frame-sync retune is marked and ORed through decimation. The
        NCO has two add inputs. The retune is sent after the detected
        frame's header has passed and decoded. A settle timeout returns to search.
-     - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune), ``top_retune_two_carriers_same_clock``, ``top_retune_settle_timeout`` (known issue), ``top_retune_clears_steering`` (known issue), ``top_acq_trials_subset`` (known issue) and ``make acq-trials`` (offsets to +10% and -10%). Directed acquisition at 0 and +-0.2% is not yet covered.
+     - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune), ``top_retune_two_carriers_same_clock``, ``top_retune_settle_timeout``, ``top_retune_clears_steering``, ``top_acq_trials_subset`` (known issue) and ``make acq-trials`` (offsets to +10% and -10%). Directed acquisition at 0 and +-0.2% is not yet covered.
    * - R6
      - Behind the matched filter at a 10% offset the Gardner detector and
        the SOF correlator lose the band edge, so the first SOF is missed.
@@ -90,7 +90,7 @@ The findings of the first review are listed in the following table.
      - Credit sums past the buffer are refused. An empty free list counts as
        an exhausted credit. The terminator is a pending flag that needs no
        slot. A restart returns its pages.
-     - ``unit-outbuf``, ``unit-regfile`` (credit sums), proofs ``outbuf_pages`` and ``outbuf_frames``, ``top_multi_output_stall`` (known issue)
+     - ``unit-outbuf``, ``unit-regfile`` (credit sums), proofs ``outbuf_pages`` and ``outbuf_frames``, ``top_multi_output_stall``
    * - R9
      - A write-back of the old generation after a restart revives old state,
        and a 2-bit generation can wrap while old items are live.
@@ -99,7 +99,7 @@ The findings of the first review are listed in the following table.
        write-back, and stale ones are dropped. A clear wins in the same
        clock. Restarts of one carrier are held for ``SIR_RESTART_GUARD``
        clocks.
-     - restart cases of every unit testbench, ``top_multi_restart_under_traffic`` (known issue), ``top_retune_others_bit_exact``
+     - restart cases of every unit testbench, ``top_multi_restart_under_traffic``, ``top_retune_others_bit_exact``
    * - R10
      - A clipping burst over a pilot block or an SOF rotates the PLL, counts
        false slips or loads a biased frequency.
@@ -163,7 +163,7 @@ The cases of the second reading are listed in the following table.
      - A carrier accepts no new frame until its pending terminator has been
        sent. A frame that starts meanwhile is dropped whole and counted as
        truncated.
-     - ``unit-outbuf`` (page freed while a terminator is pending), proof ``outbuf_frames``, ``top_multi_output_stall`` (known issue)
+     - ``unit-outbuf`` (page freed while a terminator is pending), proof ``outbuf_frames``, ``top_multi_output_stall``
    * - S2
      - A clipping burst over the SOF and header of a frame of unknown length
        leaves the flywheel coasting on the previous length, so every
@@ -192,7 +192,7 @@ The cases of the second reading are listed in the following table.
      - Serious
      - When a wide search times out, the matched filter is used for the same
        time, and the two alternate until a header decodes.
-     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05)
+     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05, known issue)
 
 4 Loop Budgets
 ==============
