@@ -40,6 +40,7 @@ coverage-top:
 # Merge and report
 # ----------------------------------------------------------------------------
 coverage-report: coverage-units $(if $(COV_TOP),coverage-top)
+	mkdir -p $(COV_DIR)
 	verilator_coverage --write $(COV_DIR)/merged.dat \
 	  $(wildcard $(BUILD)/unit-*/coverage.dat) $(wildcard $(COV_DIR)/top/dat/*.dat)
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
