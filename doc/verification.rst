@@ -176,27 +176,27 @@ point whose test is listed as a known issue is not claimed.
 
 The figures of the last run of ``make coverage`` are listed in the
 following table, with exclusions applied. The top-level suite was not
-included. Without the exclusions the register file is at 69.4% of lines and
-timing recovery at 91.7%, because most entries of their tables are never
-read. The one cover point of the checkers was reached.
+included. In an earlier run without the exclusions the register file was at
+69.4% of lines and timing recovery at 91.7%, because most entries of their
+tables are never read. The one cover point of the checkers was reached.
 
 ============  =======  ========
 Unit          Lines    Branches
 ============  =======  ========
 acq           100.0%   100.0%
-carrier       99.8%    99.1%
+carrier       99.5%    99.1%
 cic           100.0%   100.0%
 common        100.0%   100.0%
 demapper      100.0%   100.0%
 equalizer     98.9%    100.0%
-filter        97.5%    95.3%
-frame_sync    99.3%    98.3%
+filter        97.4%    95.1%
+frame_sync    99.4%    98.8%
 header        100.0%   100.0%
-mixer         100.0%   100.0%
-outbuf        100.0%   99.2%
+mixer         99.5%    96.8%
+outbuf        100.0%   99.4%
 regfile       100.0%   100.0%
-timing        98.8%    99.0%
-total         99.5%    98.7%
+timing        98.1%    98.4%
+total         99.3%    98.6%
 ============  =======  ========
 
 4 Continuous Integration
