@@ -142,7 +142,7 @@ in each row, on the current design unless the row names an earlier one.
 | `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 87 of 128 pairs, no overflow, on the design before the two-lane job engine | no overflow |
 | `make unit-frame_sync` | every carrier of five plans with a header at once: longest header wait 37.9 of 48 symbol periods (two carriers at 53 Msym/s), 21.7 with sixteen at 8 Msym/s in acquire, 5.5 in track | below 48 |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
-| `make formal` | 8 of 9 proofs passed one at a time on a loaded machine before the last merges: 4 unbounded, 4 bounded at depths 10 to 18 (`doc/verification.rst`); `acq_issue` (bounded, depth 40) reached depth 35 and was stopped at the 600 s limit | all pass |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`); the longest, `acq_issue`, took 255 s beside the planted faults | all pass |
 | `make coverage` | 99.3% of RTL lines and 98.6% of branches of the unit testbenches, 191 lines excluded with reasons, the one cover point of the checkers reached | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`): the 30 rows of the first draw, of which three (M01, M26, M27) no longer apply because their lines were rewritten, and four rows drawn to replace them; the whole table was not rerun on the current design | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, on the design before the two-lane job engine and the correlator gain; 1,398,157 cells with the frame synchronizer's own run on the current design (Area and timing) | 425 MHz, no negative slack |
