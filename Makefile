@@ -50,7 +50,8 @@ elab:
 unit: $(addprefix unit-,$(UNITS))
 
 # UNIT_OPT sets the C++ optimization, which the planted faults lower
-# because their testbenches are built once and run for seconds
+# because most unit testbenches build for minutes and run for seconds. The
+# frame-sync testbench is the exception: it runs for minutes.
 UNIT_OPT ?=
 
 # UNIT_COV instruments the unit testbenches for line and branch coverage, so

@@ -233,8 +233,10 @@ it measured to ``build/top/logs/durations.txt``, which can replace the
 committed one.
 
 Each planted fault is built into its own copy of the unit testbench
-without C++ optimization (``UNIT_OPT=-O0``), because the build of a unit
-testbench takes minutes and its run less than one. On the CIC bank this
+without C++ optimization (``UNIT_OPT=-O0``), because the build of most unit
+testbenches takes minutes and their run less than one. On the CIC bank this
 took the build and run of one copy from 399 s to 235 s, measured with
-``make unit-build-cic unit-run-cic`` on a loaded machine.
+``make unit-build-cic unit-run-cic`` on a loaded machine. The frame-sync
+testbench is the exception: unoptimized, one of its rows ran for about
+13 minutes in ``.ci/run``, and these rows set the length of the stage.
 

@@ -79,7 +79,6 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--runs", required=True)
-    parser.add_argument("--units", default="")
     parser.add_argument("--top", action="store_true")
     args = parser.parse_args()
 
@@ -105,16 +104,12 @@ def main():
         entry[2] += count > 0
         entry[3] += 1
 
-    # runs that failed to build or pass
+    # a failed top-level run; a failed unit run stops make before the report
     failures = []
-    runs = [("unit", unit) for unit in args.units.split()]
-    if args.top:
-        runs.append(("top", ""))
-    for kind, unit in runs:
-        marker = os.path.join(args.runs, kind, unit, "failed")
-        if os.path.exists(marker):
-            with open(marker) as text:
-                failures.append(f"{kind} {unit}: {text.read().strip()} failed".replace("  ", " "))
+    marker = os.path.join(args.runs, "top", "failed")
+    if args.top and os.path.exists(marker):
+        with open(marker) as text:
+            failures.append(f"top: {text.read().strip()} failed")
 
     print(f"{'Unit':<12} {'Lines':>14} {'%':>7} {'Branches':>14} {'%':>7}  Status")
     below = 0

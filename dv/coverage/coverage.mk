@@ -5,7 +5,6 @@
 COV_DIR     = $(BUILD)/coverage
 COV_JOBS    ?= 2
 COV_TARGET  ?= 90
-COV_UNITS   ?= $(UNITS)
 
 # Set COV_TOP=1 to add the top-level suite once it passes. The harness must
 # then write one coverage file per test into $(COV_DIR)/top/dat.
@@ -46,5 +45,5 @@ coverage-report: coverage-units $(if $(COV_TOP),coverage-top)
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	python3 dv/coverage/cov_report.py --info $(COV_DIR)/merged.info --data $(COV_DIR)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --target $(COV_TARGET) \
-	  --runs $(COV_DIR) --units "$(COV_UNITS)" $(if $(COV_TOP),--top) \
+	  --runs $(COV_DIR) $(if $(COV_TOP),--top) \
 	  | tee $(COV_DIR)/report.txt; exit $${PIPESTATUS[0]}
