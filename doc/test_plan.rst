@@ -754,7 +754,7 @@ Test or target                              Result
                                             95% upper bound 0.85%, against 1%
 ``make probe-full-plan``                    0.975 engine outputs per busy clock, deepest
                                             input buffer 56 of 128 pairs, deepest symbol
-                                            queue 87 of 128 pairs, no overflow
+                                            queue 53 of 128 pairs, no overflow
 ``make noise-search-long``                  fail, 21 to 42 SOF detections in 10^6 symbol
                                             periods, 41 failed headers, 21 SOF misses,
                                             1 decoded false header, and one frame of

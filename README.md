@@ -139,7 +139,7 @@ in each row, on the current design unless the row names an earlier one.
 | `make test-model` | loop models within the test plan's bounds, carrier-loop slip window of the whole decision sector | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
-| `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 87 of 128 pairs, no overflow, on the design before the two-lane job engine | no overflow |
+| `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 53 of 128 pairs, no overflow, with carrier 0 failing as listed below | no overflow |
 | `make unit-frame_sync` | every carrier of five plans with a header at once: longest header wait 37.9 of 48 symbol periods (two carriers at 53 Msym/s), 21.7 with sixteen at 8 Msym/s in acquire, 5.5 in track | below 48 |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`); the longest, `acq_issue`, took 255 s beside the planted faults | all pass |
