@@ -333,7 +333,8 @@ The wait includes the header decoder and the noise job, which the release
 waits for (section 7). The fastest carriers set the margin, because their
 jobs alone take most of their 48 periods, and 53 Msym/s is slightly above
 the fastest carrier of a plan. Two 50 Msym/s carriers of one parity share a
-lane, which this test does not run.
+lane, which this test does not run. The top-level test
+``top_multi_fast_same_lane`` runs that case (test plan, section 2.1).
 
 7 Header, Barrier and Header Wait
 =================================

@@ -242,6 +242,17 @@ Test                                       Feature and check
                                            ends with PSLVERR, ``STATUS`` holds ``REFUSED_RATE`` and the
                                            carrier, ``INT_STATUS``, ``STICKY`` and ``irq`` show
                                            ``REFUSED``, and ``GEN`` and every ``ACT`` word are unchanged
+``top_multi_fast_same_lane``               the rates of the plan above with both 50 Msym/s carriers on one
+                                           lane of the frame synchronizer's job engine, on carriers 0 and 2
+                                           and then on 1 and 3, with roll-off 0.35 and 0.2. The pair's
+                                           frames start on the same symbol, and one header of every
+                                           carrier ends in the clock of the first header of the 1 Msym/s
+                                           carrier. TREADY is high with probability 0.5. Every carrier's
+                                           frames match the model, a carrier with three finished frames
+                                           delivers one of its first three first, each fast carrier
+                                           delivers its frame of that clock, its alone run is a bit-exact
+                                           prefix of its shared stream, and ``OVF``, ``SKIP`` and ``TRUNC``
+                                           read zero on every carrier
 ``top_multi_isolation``                    16 carriers at 398.4 MS/s (50, 50, 25 and 12.5 Msym/s and
                                            twelve at 4.4 Msym/s), steering off. Carriers 0, 2 and 3 each
                                            run alone on the same feed with the others disabled, and each
@@ -385,6 +396,7 @@ strobe dropped every few symbols             ``top_impair_strobe_wrap``
 equalizer on a two-ray channel               ``top_impair_multipath_*``
 roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
 16 carriers with a header in flight at once  ``top_multi_full_plan`` (section 2.1)
+two 50 Msym/s headers at once on one lane    ``top_multi_fast_same_lane``
 plan at exactly the rate limit accepted      ``top_multi_full_plan``, ``top_multi_plan_refused``
 one ratio step past the limit refused        ``top_multi_plan_refused``
 false SOF detections on noise alone          ``top_noise_only_search``
@@ -726,6 +738,13 @@ Test or target                              Result
 ==========================================  ===================================================
 ``top_multi_plan_refused``                  pass, carrier 2 from R = 106 to 105 refused at
                                             weight 123367
+``top_multi_fast_same_lane``                fail. With carriers 1 and 3 every carrier matches
+                                            the model and no counter is set, but carrier 3
+                                            delivers its first frame with smaller LLRs than
+                                            in its alone run. With carriers 0 and 2, carrier
+                                            0 decodes a false header in its lead-in filler
+                                            and delivers no frame, alone too, while carrier 2
+                                            matches its alone run
 ``top_retune_two_carriers_same_clock``      pass, 7 frames of each carrier checked,
                                             ``FREQ_OFFSET`` +0.0700 and -0.0898 of the
                                             symbol rate

@@ -631,11 +631,12 @@ struct Aligned {
   uint64_t header_clock = 0;   // that clock
 };
 
-Aligned aligned_channel(const std::vector<PlanLane> &lanes, double run_seconds, uint64_t seed) {
+// The header of frame slow_frame of the slowest carrier sets the common clock
+Aligned aligned_channel(const std::vector<PlanLane> &lanes, double run_seconds, uint64_t seed, int slow_frame = 1) {
   Aligned a;
   double slowest = lanes[0].rate;
   for (const PlanLane &l : lanes) slowest = std::min(slowest, l.rate);
-  const double header_end = (kFullLeadIn + kPlainFrame + kHeaderEnd) / slowest;
+  const double header_end = (kFullLeadIn + slow_frame * kPlainFrame + kHeaderEnd) / slowest;
   a.header_clock = uint64_t(std::llround(header_end * sir::kSampleRate));
   const std::vector<double> centres = place(lanes);
   for (size_t k = 0; k < lanes.size(); ++k) {
@@ -764,13 +765,14 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
   }
 }
 
-std::string full_plan_alone(const Aligned &a, const std::vector<CarrierSettings> &all, int k, uint64_t clocks) {
+std::string full_plan_alone(const Aligned &a, const std::vector<CarrierSettings> &all, int k, uint64_t clocks,
+                            const std::string &test = "top_multi_full_plan") {
   std::vector<CarrierSettings> alone = all;
   for (int j = 0; j < kCarriers; ++j) alone[j].enable = j == k;
   sir::Channel channel(a.params);
   Streams own;
   std::vector<std::string> problems;
-  Bench bench("top_multi_full_plan alone run of carrier " + std::to_string(k), kRandSeed, clocks + 40000);
+  Bench bench(test + " alone run of carrier " + std::to_string(k), kRandSeed, clocks + 40000);
   Scoreboard board(bench);
   attach(bench, board, own);
   bench.set_channel(&channel);
@@ -801,6 +803,22 @@ std::string full_plan_alone(const Aligned &a, const std::vector<CarrierSettings>
   if (!reached) problems.push_back(format("alone run of carrier %ld ended before its frame %ld started on the stream", k,
                                           a.frame[k]));
   return pack_beats(bench, problems, own.beats, {k});
+}
+
+// The alone run of carrier k must be a prefix of its shared stream
+void compare_alone(const ChildResult &child, int k, const Streams &shared, std::vector<std::string> &failures) {
+  Streams own;
+  std::printf("  -- alone run of carrier %d\n%s", k, child.log.c_str());
+  const std::string failure = unpack_beats(child, own.beats);
+  if (!failure.empty()) failures.push_back("alone run of carrier " + std::to_string(k) + ": " + failure);
+  if (own.beats[k].empty()) {
+    failures.push_back("alone run of carrier " + std::to_string(k) + ": no beat delivered, so nothing was compared");
+    return;
+  }
+  const std::string diff = compare_beats(own.beats[k], shared.beats[k], false, "alone", "shared");
+  std::printf("  carrier %2d: %zu beats alone, %zu shared%s\n", k, own.beats[k].size(), shared.beats[k].size(),
+              diff.empty() ? ", alone run is a prefix of the shared run" : "");
+  if (!diff.empty()) failures.push_back("carrier " + std::to_string(k) + " alone against shared: " + diff);
 }
 
 Register full_plan_test("top_multi_full_plan", [] {
@@ -840,19 +858,142 @@ Register full_plan_test("top_multi_full_plan", [] {
   std::printf("  -- shared run\n%s", children[0].log.c_str());
   std::string failure = unpack_beats(children[0], shared.beats);
   if (!failure.empty()) failures.push_back("shared run: " + failure);
+  for (int k = 0; k < kCarriers; ++k) compare_alone(children[k + 1], k, shared, failures);
+  fail_on(failures);
+});
+
+// ----------------------------------------------------------------------------
+// Two fast carriers on one lane
+// ----------------------------------------------------------------------------
+// The job engine of the frame synchronizer serves the even carriers on one
+// lane and the odd ones on the other. Here two 50 Msym/s carriers of one
+// parity share a lane, and the fourteen slower rates of the full plan fill the
+// other indices in order, so the plan weighs exactly the limit. The pair sends
+// equal plain frames from the same symbol, so all its headers end in the same
+// clock, and the first header of the 1 Msym/s carrier and one header of every
+// other carrier end in that clock too.
+//
+// The pair uses roll-off 0.35 and 0.2. At 50 Msym/s and roll-off 0.05,
+// carrier 0 of top_multi_full_plan fails on its own (known issue), which is
+// not what this test is about. Only the pair has alone runs, which must be
+// prefixes of the shared run. The slower carriers are compared with the model
+// only, because their alone runs would take longer than the whole test.
+constexpr const char *kFastPairTest = "top_multi_fast_same_lane";
+constexpr uint64_t kFastPairTail = 80000;  // clocks after the common header clock
+
+std::vector<PlanLane> fast_pair_plan(int first, int second) {
+  const std::vector<PlanLane> full = full_plan();
+  std::vector<PlanLane> lanes;
+  size_t slower = 2;
   for (int k = 0; k < kCarriers; ++k) {
-    Streams own;
-    std::printf("  -- alone run of carrier %d\n%s", k, children[k + 1].log.c_str());
-    failure = unpack_beats(children[k + 1], own.beats);
-    if (!failure.empty()) failures.push_back("alone run of carrier " + std::to_string(k) + ": " + failure);
-    if (own.beats[k].empty()) {
-      failures.push_back("alone run of carrier " + std::to_string(k) + ": no beat delivered, so nothing was compared");
-      continue;
+    if (k == first)
+      lanes.push_back({full[0].rate, sir::kQpsk, 3, (k & 1) != 0});
+    else if (k == second)
+      lanes.push_back({full[1].rate, sir::k8psk, 2, (k & 1) != 0});
+    else
+      lanes.push_back({full[slower++].rate, full[k].modulation, k % 4, (k & 1) != 0});
+  }
+  return lanes;
+}
+
+std::string fast_pair_shared(const Aligned &a, const std::vector<CarrierSettings> &all, int first, int second,
+                             uint64_t clocks) {
+  sir::Channel channel(a.params);
+  Streams streams;
+  std::vector<std::string> problems;
+  Bench bench(std::string(kFastPairTest) + " shared run, pair " + std::to_string(first) + " and " +
+                  std::to_string(second),
+              kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  attach(bench, board, streams);
+  bench.set_channel(&channel);
+  bench.sink().set_pattern(full_plan_ready());
+  bring_up(bench, all, false);
+  bench.run(clocks - bench.cycle());
+
+  // every carrier against the model, those with three finished frames must deliver
+  for (int k = 0; k < kCarriers; ++k) {
+    const double rate = a.params.carriers[k].symbol_rate;
+    CheckOptions o;
+    o.esn0_db = carrier_esn0(a.params, k);
+    o.required = finished(channel.carrier(k), latency_symbols(rate)).size();
+    o.min_frames = o.required >= 3 ? 1 : 0;
+    CarrierResult r = board.check_carrier(k, channel.carrier(k).frames(), o);
+    const int first_frame = first_delivered(board, k, channel.carrier(k));
+    print_carrier_status(bench, k);
+    std::printf("  carrier %2d: %.3f Msym/s, %zu frames finished, %d checked, first %d, %ld bit errors in %ld bits "
+                "(bound %ld)\n",
+                k, rate / 1e6, o.required, r.frames_checked, first_frame, r.bit_errors, r.bits, r.bound);
+    expect_clean_counters(bench, k);
+    if (o.min_frames && first_frame > 2)
+      bench.error(format("carrier %ld: first frame delivered is frame %ld, frame 2 at the latest", k, first_frame));
+  }
+
+  // the pair's frames of the common clock on the stream
+  for (int k : {first, second})
+    for (const FrameRecord &r : channel.carrier(k).frames()) {
+      if (r.index != a.frame[k]) continue;
+      const double rate = a.params.carriers[k].symbol_rate;
+      const uint64_t start = uint64_t(double(r.first_symbol + kHeaderEnd) / rate * sir::kSampleRate);
+      uint64_t beat = 0;
+      for (const OutFrame &f : board.frames(k))
+        if (f.first.header == r.header && f.first_cycle > start && !beat) beat = f.first_cycle;
+      std::printf("  carrier %2d: header of frame %d ends at clock %llu, first beat at %llu\n", k, a.frame[k],
+                  (unsigned long long)start, (unsigned long long)beat);
+      if (!beat) problems.push_back(format("carrier %ld: frame %ld of the common header clock never started", k,
+                                           a.frame[k]));
     }
-    std::string diff = compare_beats(own.beats[k], shared.beats[k], false, "alone", "shared");
-    std::printf("  carrier %2d: %zu beats alone, %zu shared%s\n", k, own.beats[k].size(), shared.beats[k].size(),
-                diff.empty() ? ", alone run is a prefix of the shared run" : "");
-    if (!diff.empty()) failures.push_back("carrier " + std::to_string(k) + " alone against shared: " + diff);
+  for (const std::string &p : problems) std::printf("  error: %s\n", p.c_str());
+  return pack_beats(bench, problems, streams.beats, {first, second});
+}
+
+Register fast_same_lane(kFastPairTest, [] {
+  const int pairs[2][2] = {{0, 2}, {1, 3}};
+  Aligned cases[2];
+  std::vector<CarrierSettings> settings[2];
+  uint64_t shared_clocks[2];
+  std::vector<std::function<std::string()>> jobs;
+  for (int c = 0; c < 2; ++c) {
+    const int first = pairs[c][0], second = pairs[c][1];
+    const auto lanes = fast_pair_plan(first, second);
+    double slowest = lanes[0].rate;
+    for (const PlanLane &l : lanes) slowest = std::min(slowest, l.rate);
+    const double header_end = (kFullLeadIn + kHeaderEnd) / slowest;
+    const double run_seconds = header_end + double(kFastPairTail) / sir::kSampleRate;
+    shared_clocks[c] = uint64_t(run_seconds * sir::kSampleRate);
+    cases[c] = aligned_channel(lanes, run_seconds, 751 + c, 0);
+    cases[c].params.reference = first;  // 18 dB at 50 Msym/s, more on the slower carriers
+    settings[c] = settings_for(cases[c].params);
+    check_plan(settings[c]);
+    const CarrierParams &p = cases[c].params.carriers[first], &q = cases[c].params.carriers[second];
+    if (p.symbol_rate != q.symbol_rate || p.frames.front().gap_before != q.frames.front().gap_before ||
+        cases[c].frame[first] != cases[c].frame[second])
+      throw TestFailure("test setup: the frames of the fast pair are not aligned");
+    std::printf("  pair %d and %d: headers aligned at clock %llu, shared run %llu clocks\n", first, second,
+                (unsigned long long)cases[c].header_clock, (unsigned long long)shared_clocks[c]);
+  }
+  for (int c = 0; c < 2; ++c) {
+    const Aligned &a = cases[c];
+    const std::vector<CarrierSettings> &all = settings[c];
+    const int first = pairs[c][0], second = pairs[c][1];
+    const uint64_t clocks = shared_clocks[c];
+    jobs.push_back([&a, &all, first, second, clocks] { return fast_pair_shared(a, all, first, second, clocks); });
+    for (int k : {first, second}) {
+      const uint64_t alone = a.header_clock + 20000 + uint64_t(100 * sir::kSampleRate / a.params.carriers[k].symbol_rate);
+      jobs.push_back([&a, &all, k, alone] { return full_plan_alone(a, all, k, alone, kFastPairTest); });
+    }
+  }
+  std::fflush(stdout);
+  const std::vector<ChildResult> children = run_children(jobs);
+
+  std::vector<std::string> failures;
+  for (int c = 0; c < 2; ++c) {
+    const ChildResult *run = &children[3 * c];
+    Streams shared;
+    std::printf("  -- shared run, pair %d and %d\n%s", pairs[c][0], pairs[c][1], run->log.c_str());
+    std::string failure = unpack_beats(*run, shared.beats);
+    if (!failure.empty()) failures.push_back(format("shared run of pair %ld and %ld: ", pairs[c][0], pairs[c][1]) + failure);
+    for (int j = 0; j < 2; ++j) compare_alone(*++run, pairs[c][j], shared, failures);
   }
   fail_on(failures);
 });

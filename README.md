@@ -129,7 +129,7 @@ in each row, on the current design unless the row names an earlier one.
 | `make lint` | Verilator `-Wall` and slang clean, 30 waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks | all pass |
-| `make test-top` | 45 of 49 top-level tests pass, 4 listed below as known issues | all pass |
+| `make test-top` | 45 of 50 top-level tests pass, 5 listed below as known issues | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.26 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.31 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09%, on the design before the timing unit's level steps and the two-lane job engine | at most 1% |
@@ -294,8 +294,13 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   withhold room from the engine until its input buffer overflows.
 - The lock detector of carrier recovery is not normalized by the signal
   level. The timing unit's level steps keep it in range in the tests.
-- Two 50 Msym/s carriers on the same lane of the frame synchronizer's job
-  engine are not covered by the deadline test.
+- With both 50 Msym/s carriers on one lane of the frame synchronizer's job
+  engine (`top_multi_fast_same_lane`), carrier 3 delivers its first frame
+  with smaller LLRs than in its alone run, as if its header noise came too
+  late, and the following frames are identical. In the other case carrier 0
+  decodes a false header in its lead-in filler and waits in acquire for the
+  confirming SOF beyond the end of the run, which the acquisition
+  specification allows. The unit's deadline test does not run this case.
 - The cycle-slip run saw no slip, so slip repair at the top level is shown
   only by the carrier unit test.
 - 425 MHz is shown only before placement, with ideal clocks and the ABC area
