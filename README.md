@@ -298,9 +298,9 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   engine (`top_multi_fast_same_lane`), carrier 3 delivers its first frame
   with smaller LLRs than in its alone run, as if its header noise came too
   late, and the following frames are identical. In the other case carrier 0
-  decodes a false header in its lead-in filler and waits in acquire for the
-  confirming SOF beyond the end of the run, which the acquisition
-  specification allows. The unit's deadline test does not run this case.
+  decodes a false header in its lead-in filler and stays in acquire to the
+  end of the run, as it must when that header's length puts the confirming
+  SOF beyond the end. The unit's deadline test does not run this case.
 - The cycle-slip run saw no slip, so slip repair at the top level is shown
   only by the carrier unit test.
 - 425 MHz is shown only before placement, with ideal clocks and the ABC area
