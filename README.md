@@ -35,7 +35,7 @@ reference flow.
 | `doc/` | specification (`interface.rst` first), unit documents, test plan, design review |
 | `dv/unit/` | unit testbenches, `dv/sva/` bound checkers |
 | `dv/tb/`, `dv/model/` | C++ Verilator top-level testbench, channel generator and reference model |
-| `dv/scripts/` | galois header vectors, theoretical BER curves, the multipath loss bound |
+| `dv/scripts/` | galois header vectors, theoretical BER curves, the multipath loss bound, the acquisition trial list |
 | `dv/mutants/` | planted-fault table (deliberate test bugs) and its runner |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | OpenROAD flow configuration, SDC, STA script, top-level netlist script, macro models |
