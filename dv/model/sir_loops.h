@@ -37,7 +37,8 @@ void refine_with_header(const std::vector<cplx> &frame, FreqEstimate *estimate);
 double frequency_crb(double esn0_db, int n);
 
 // ----------------------------------------------------------------------------
-// Timing loop: NCO, cubic interpolator, Gardner detector, PI filter
+// Timing loop: NCO, cubic interpolator, Gardner detector, PI filter, as run
+// outside search
 // ----------------------------------------------------------------------------
 struct TimingOutput {
   cplx value;

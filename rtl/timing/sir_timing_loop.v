@@ -9,6 +9,7 @@ module sir_timing_loop (
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
+    acq_state,
     out_valid_s13,
     out_car_s13,
     out_gen_s13,
@@ -35,6 +36,7 @@ module sir_timing_loop (
   localparam integer TIM_SYM_W = 4;
   localparam integer TIM_CORR_W = 21;
   localparam integer TIM_CORR_MAX = 524288;  // 2^-5 of the step, in 2^-24
+  localparam integer TIM_INTEG_MAX = 4096;  // 230 to 488 ppm of the step
   localparam integer TIM_PWR_W = 32;
   localparam integer TIM_PWR_SHIFT = 3;
   localparam integer TIM_NORM_BASE = 12;
@@ -49,6 +51,7 @@ module sir_timing_loop (
   input wire [SIR_NCAR*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire [SIR_NCAR*SIR_ACQ_W-1:0] acq_state;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
   input wire [SIR_GEN_W-1:0] out_gen_s13;
@@ -271,6 +274,7 @@ module sir_timing_loop (
   wire [SIR_CFG_W-1:0] cfg_s16 = rf_cfg[car_s16*SIR_CFG_W+:SIR_CFG_W];
   wire [3:0] kp_s16 = cfg_s16[SIR_CFG_TIM_KP_LSB+:4];
   wire [3:0] ki_s16 = cfg_s16[SIR_CFG_TIM_KI_LSB+:4];
+  wire search_s16 = (acq_state[car_s16*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,6 +304,7 @@ module sir_timing_loop (
   reg        [       PW-1:0] avg_s17;
   reg                        off_p_s17;
   reg                        off_i_s17;
+  reg                        search_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,7 +322,8 @@ module sir_timing_loop (
     inc_ki_s17  <= wide_s16 >>> ki_s16;
     avg_s17     <= clip_s16 ? avg_s16 : avg_next_s16;
     off_p_s17   <= frozen_s16 || (kp_s16 == TIM_GAIN_OFF);
-    off_i_s17   <= frozen_s16 || (ki_s16 == TIM_GAIN_OFF);
+    off_i_s17   <= frozen_s16 || (ki_s16 == TIM_GAIN_OFF) || search_s16;
+    search_s17  <= search_s16;
   end
 
   // ==========================================================================
@@ -366,6 +372,7 @@ module sir_timing_loop (
   reg         [TIM_SYM_W-1:0] sym_s18;
   reg signed  [       TW-1:0] prop_s18;
   reg signed  [       TW-1:0] inc_s18;
+  reg                         search_s18;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,11 +383,12 @@ module sir_timing_loop (
   end
 
   always @(posedge clk) begin
-    car_s18  <= car_s17;
-    gen_s18  <= gen_s17;
-    sym_s18  <= sym_s17;
-    prop_s18 <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
-    inc_s18  <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
+    car_s18    <= car_s17;
+    gen_s18    <= gen_s17;
+    sym_s18    <= sym_s17;
+    prop_s18   <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
+    inc_s18    <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
+    search_s18 <= search_s17;
   end
 
   // ==========================================================================
@@ -407,10 +415,33 @@ module sir_timing_loop (
     end
   endfunction
 
+  // The integrator is held to a few times the specified clock error. On noise
+  // the detector averages to zero and the integrator walks freely, so without
+  // this bound a long search leaves it thousands of ppm away.
+  localparam signed [31:0] INTEG_HI_INT = TIM_INTEG_MAX;
+  localparam signed [31:0] INTEG_LO_INT = -TIM_INTEG_MAX;
+  localparam signed [AW-1:0] INTEG_HI = INTEG_HI_INT[AW-1:0];
+  localparam signed [AW-1:0] INTEG_LO = INTEG_LO_INT[AW-1:0];
+
+  function automatic signed [CW-1:0] clamp_integ;
+    input signed [AW-1:0] value;
+    begin
+      if (value > INTEG_HI) begin
+        clamp_integ = INTEG_HI[CW-1:0];
+      end else if (value < INTEG_LO) begin
+        clamp_integ = INTEG_LO[CW-1:0];
+      end else begin
+        clamp_integ = value[CW-1:0];
+      end
+    end
+  endfunction
+
   reg [NC*CW-1:0] integ_q;
 
   wire live_s18 = valid_s18 && live(car_s18, gen_s18, rf_gen, rf_restart_valid, rf_restart_car);
-  wire signed [CW-1:0] integ_s18 = integ_q[car_s18*CW+:CW];
+  // in search the integrator is held at zero and the correction is the
+  // proportional term alone
+  wire signed [CW-1:0] integ_s18 = search_s18 ? {CW{1'b0}} : integ_q[car_s18*CW+:CW];
   wire signed [AW-1:0] integ_sum_s18 = {{(AW - CW) {integ_s18[CW-1]}}, integ_s18} +
                                        {{(AW - TW) {inc_s18[TW-1]}}, inc_s18};
   wire signed [AW-1:0] step_sum_s18 = integ_sum_s18 + {{(AW - TW) {prop_s18[TW-1]}}, prop_s18};
@@ -420,7 +451,7 @@ module sir_timing_loop (
       integ_q <= {NC * CW{1'b0}};
     end else begin
       if (live_s18) begin
-        integ_q[car_s18*CW+:CW] <= clamp(integ_sum_s18);
+        integ_q[car_s18*CW+:CW] <= clamp_integ(integ_sum_s18);
       end
       if (rf_restart_valid) begin
         integ_q[rf_restart_car*CW+:CW] <= {CW{1'b0}};
