@@ -528,7 +528,38 @@ std::vector<Trial> read_trials() {
   return trials;
 }
 
-// Returns "pass" or "fail" and the reason
+const char *rolloff_name(int code) {
+  static const char *names[4] = {"0.05", "0.10", "0.20", "0.35"};
+  return names[code & 3];
+}
+
+// Failure classes, read from CSTATUS.ACQ, the counters and the stream alone.
+// A detection ends in a failed header, a decoded header whose confirming SOF
+// is missed, or frame lock on the confirming SOF of frame lock_frame.
+struct TrialSeen {
+  bool detected = false;
+  bool locked = false;
+  int lock_frame = -1;
+  bool lost = false;
+  bool delivered = false;
+  int sent_index = -1;
+  uint32_t failed = 0;
+  uint32_t missed = 0;
+};
+
+const char *trial_class(const TrialSeen &t) {
+  if (t.delivered && t.sent_index < 0) return "wrong header delivered";
+  if (t.lock_frame > 2) return "header decoded only at frame 3 or later";
+  if (t.lost || (t.delivered && !t.locked)) return "lost after lock";
+  if (t.sent_index > 2) return "header decoded only at frame 3 or later";
+  if (t.locked) return "frame lock without a delivered frame";
+  if (t.missed) return "header decoded, confirming SOF missed";
+  if (t.failed) return "detected but header failed";
+  if (t.detected) return "header decoded, still unconfirmed at the end";
+  return "never detected";
+}
+
+// Returns "pass" or "fail", the class and the reason
 std::string run_trial(const Trial &t) {
   Source s;
   s.rate = t.rate;
@@ -544,20 +575,27 @@ std::string run_trial(const Trial &t) {
   params.seed = t.seed ^ 0x5A5A;
   sir::Channel channel(params);
 
-  const uint64_t third_sof = symbol_clock(s.rate, kLeadIn + 2 * kPlainFrame);
   const uint64_t deadline = symbol_clock(s.rate, kLeadIn + 3 * kPlainFrame + 200) + 40000;
   Bench bench("trial " + std::to_string(t.index), kRandSeed, deadline + 20000);
   Scoreboard board(bench);
   bench.set_channel(&channel);
   bring_up(bench, {slot_for(s, 1)}, true);
 
+  // A detection whose header fails can pass between two reads, so HDR_FAIL counts too
+  TrialSeen seen;
   uint64_t locked = 0;
+  uint32_t fails_at_lock = 0;
   uint32_t previous = kSearch;
   std::string trace;
   while (bench.cycle() < deadline) {
     bench.run(kPollClocks);
     const uint32_t state = state_of(bench, 0);
-    if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+    seen.detected |= state != kSearch;
+    if (locked && (state == kSearch || state == kReacquire)) seen.lost = true;
+    if (!locked && (state == kFrameLock || state == kTrack)) {
+      locked = bench.cycle();
+      fails_at_lock = read_counter(bench, 0, Counter::kHeaderFail);
+    }
     if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
     previous = state;
     bool closed = false;
@@ -566,39 +604,47 @@ std::string run_trial(const Trial &t) {
   }
 
   uint32_t first_header = 0;
-  bool delivered = false;
+  uint64_t first_clock = 0;
+  size_t open_beats = 0;
   for (const OutFrame &f : board.frames(0))
-    if (f.closed) {
+    if (!f.closed) {
+      open_beats += f.beats.size();
+    } else if (!seen.delivered) {
       first_header = f.first.header;
-      delivered = true;
-      break;
+      first_clock = f.first_cycle;
+      seen.delivered = true;
     }
   // frames from 3 on carry the default header, so the first match is frame 3
-  int sent_index = -1;
   for (const FrameRecord &r : channel.carrier(0).frames())
-    if (delivered && sent_index < 0 && r.header == first_header) sent_index = r.index;
-  const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
+    if (seen.delivered && seen.sent_index < 0 && r.header == first_header) seen.sent_index = r.index;
+  // the confirming SOF is the last one on the sample bus before frame lock
+  std::vector<uint64_t> sofs;
+  for (int k = 0; k < 8; ++k) sofs.push_back(symbol_clock(s.rate, kLeadIn + k * kPlainFrame));
+  seen.locked = locked != 0;
+  if (locked) seen.lock_frame = int(std::upper_bound(sofs.begin(), sofs.end(), locked) - sofs.begin()) - 1;
+  seen.failed = read_counter(bench, 0, Counter::kHeaderFail);
+  seen.missed = read_counter(bench, 0, Counter::kSofMiss);
   const uint32_t corrected = read_counter(bench, 0, Counter::kHeaderCorr);
-  const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
+  const uint32_t sticky = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_STICKY));
   const double steering = steering_share(bench, 0, s.rate);
-  std::string verdict;
-  if (!delivered)
-    verdict = "fail no frame delivered";
-  else if (sent_index < 0 || sent_index > 2)
-    verdict = "fail first delivered header " + std::to_string(first_header) + " is not that of frames 0 to 2";
-  else if (!locked)
-    verdict = "fail never read in frame lock or track";
-  else
-    verdict = "pass";
-  // SOF clocks of the three frames, for reading the state trace
-  char text[512];
+  seen.lost |= (sticky & SIR_RF_EVT_LOL_MASK) != 0;
+  seen.detected |= seen.failed > 0;
+  const bool passed = seen.delivered && seen.sent_index >= 0 && seen.sent_index <= 2 && seen.locked;
+  const char *verdict = passed ? "pass" : "fail";
+  const char *kind = passed ? "header by the second frame" : trial_class(seen);
+  const std::string first_frame = seen.sent_index < 0   ? std::string("none")
+                                  : seen.sent_index > 2 ? std::string("3 or later")
+                                                        : std::to_string(seen.sent_index);
+
+  char text[768];
   std::snprintf(text, sizeof text,
-                "%s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off code %d, lock at clock %llu, SOFs at "
-                "clocks %llu %llu %llu, first frame %d, HDR_FAIL %u, HDR_CORR %u, SOF_MISS %u, FREQ_OFFSET %+.4f, states",
-                verdict.c_str(), t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset, t.rolloff,
-                (unsigned long long)locked, (unsigned long long)symbol_clock(s.rate, kLeadIn),
-                (unsigned long long)symbol_clock(s.rate, kLeadIn + kPlainFrame), (unsigned long long)third_sof,
-                sent_index, failed, corrected, missed, steering);
+                "%s: %s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off %s, SOFs at clocks %llu %llu %llu, "
+                "frame lock at clock %llu after SOF %d, first frame %s at clock %llu, %zu beats in open frames, "
+                "HDR_FAIL %u (%u before lock), HDR_CORR %u, SOF_MISS %u, STICKY 0x%02x, FREQ_OFFSET %+.4f, states",
+                verdict, kind, t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset, rolloff_name(t.rolloff),
+                (unsigned long long)sofs[0], (unsigned long long)sofs[1], (unsigned long long)sofs[2],
+                (unsigned long long)locked, seen.lock_frame, first_frame.c_str(), (unsigned long long)first_clock,
+                open_beats, seen.failed, locked ? fails_at_lock : seen.failed, corrected, seen.missed, sticky, steering);
   return text + trace + ")";
 }
 
@@ -628,18 +674,28 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
   const std::vector<ChildResult> children = run_children(jobs);
   size_t passed = 0;
   std::string failing;
+  std::vector<std::pair<std::string, size_t>> classes;
   for (size_t n = 0; n < children.size(); ++n) {
-    std::printf("  %s\n", children[n].result.c_str());
-    if (children[n].result.rfind("pass", 0) == 0) {
+    const std::string &result = children[n].result;
+    std::printf("  %s\n", result.c_str());
+    if (result.rfind("pass", 0) == 0) {
       ++passed;
-    } else {
-      failing += " " + std::to_string(trials[n].seed);
-      std::printf("%s", children[n].log.c_str());
+      continue;
     }
+    failing += " " + std::to_string(trials[n].seed);
+    std::printf("%s", children[n].log.c_str());
+    const size_t colon = result.find(": ");
+    const std::string kind = colon == std::string::npos ? result : result.substr(colon + 2, result.find(" (") - colon - 2);
+    auto known = std::find_if(classes.begin(), classes.end(), [&](const auto &c) { return c.first == kind; });
+    if (known == classes.end())
+      classes.emplace_back(kind, 1);
+    else
+      ++known->second;
   }
   std::printf("  result: %s: %zu of %zu trials decoded a header by the second frame (pass at %zu)\n", name.c_str(),
               passed, count, needed);
   std::printf("  result: failing seeds:%s\n", failing.empty() ? " none" : failing.c_str());
+  for (const auto &c : classes) std::printf("  result: %zu failed, %s\n", c.second, c.first.c_str());
   if (passed < needed)
     throw TestFailure(std::to_string(passed) + " of " + std::to_string(count) + " trials passed, " +
                       std::to_string(needed) + " needed");
