@@ -132,8 +132,8 @@ in each row, on the current design unless the row names an earlier one.
 | `make test-top` | 45 of 49 top-level tests pass, 4 listed below as known issues | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.26 dB, 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.31 dB, 1% offset, 100 ppm | at most 0.4 dB |
-| `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09%, on the design before the timing unit's level steps and the two-lane job engine | at most 1% |
-| `make acq-trials` | header by the second frame in 137 of 200 trials (89 of 100 at roll-off 0.35, 48 of 100 at 0.05, 15 of 18 below 5 Msym/s), on the design before the timing unit's level steps and the two-lane job engine | at least 190, missed |
+| `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09%. Six of the failures are delivered frames whose header no frame carried | at most 1% |
+| `make acq-trials` | header by the second frame in 143 of 200 trials (52 of 100 at roll-off 0.05, 91 of 100 at 0.35, 17 of 18 below 5 Msym/s). Of the 57 failures, 30 decode a header and miss its confirming SOF, 14 decode a header only from the third frame on, 8 fail every header, 3 stay in frame lock without a frame on the stream, 1 stays in acquire, 1 is never detected | at least 190, missed |
 | `make noise-search-long` | 10^6 symbol periods of noise at 50 Msym/s: 109 to 111 SOF detections, 109 failed headers, 2 decoded false headers, no entry to frame lock and no frame on the stream | no frame on the stream |
 | `make cycle-slips` | no slip in 1,015,808 data symbols (tracking gains `PLL_KPT` 8, `PLL_KIT` 11), on the design before this round of changes to timing recovery and frame synchronization | no uncorrected slip |
 | `make test-model` | loop models within the test plan's bounds, carrier-loop slip window of the whole decision sector | bounds of the test plan |
@@ -270,17 +270,19 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   level steps alone and fail once the acquisition changes (confirmation by
   the next SOF, matched-filter search first, correlator product gain) are
   added. The cause is not yet traced.
-- Acquisition reaches 137 of 200 trials against 190 (`make acq-trials`,
-  second attempt; 127 before this round), and the CI subset fails two of
-  its three trials (`top_acq_trials_subset`). Most failures are at roll-off
-  0.05: no SOF is detected in the first two frames while the receiver
-  settles, or the SOF that confirms a decoded header is missed.
+- Acquisition reaches 143 of 200 trials against 190 (`make acq-trials`),
+  and the CI subset fails two of its three trials (`top_acq_trials_subset`).
+  Of the 57 failures 48 are at roll-off 0.05, where most headers decoded in
+  search lose their confirming SOF. At roll-off 0.35 the SOFs of the first
+  two frames are mostly not detected. Three trials enter frame lock on the
+  second frame and deliver no frame, and one stays in acquire for five
+  frames after a detection ahead of the first SOF.
 - A carrier that returns after a long absence is found again but delivers
   no frame (`top_review_s3_vanish_in_search`), because the timing loop's
   symbol-rate correction has drifted by up to 0.6% on noise and takes some
   30,000 clocks to come back.
 - The header error rate of 0.79% meets the 1% target, but its 95% upper
-  bound (1.09%) does not.
+  bound (1.09%) does not (`make header-error-rate`).
 - In the derivation of `doc/acquisition.rst` section 5.3, noise alone
   delivers about 56 false frames per hour at 50 Msym/s, from one run of 10
   detections. `make noise-search-long` later saw 109 to 111 detections in
