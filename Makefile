@@ -49,10 +49,11 @@ elab:
 # ----------------------------------------------------------------------------
 unit: $(addprefix unit-,$(UNITS))
 
-# UNIT_OPT sets the C++ optimization, which the planted faults lower
-# because most unit testbenches build for minutes and run for seconds. The
-# frame-sync testbench is the exception: it runs for minutes.
-UNIT_OPT ?=
+# UNIT_OPT sets the C++ optimization of the unit testbenches. Their C++ is
+# mostly the testbench's own tasks inlined into one process, which builds
+# far faster at -O1 than at -O2. The planted faults pick their own level
+# per unit (dv/mutants/mutants.py).
+UNIT_OPT ?= -O1
 
 # UNIT_COV instruments the unit testbenches for line and branch coverage, so
 # that the unit runs of make test also feed make coverage. The planted faults
@@ -130,10 +131,13 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 # ----------------------------------------------------------------------------
 # Planted faults
 # ----------------------------------------------------------------------------
-MUTANT_JOBS ?= 4
+MUTANT_JOBS    ?= 4
+MUTANT_TIMEOUT ?= 900
 
+# MUTANT_TIMEOUT is a wall-clock limit on one run of a unit test, which the
+# cycle watchdogs should always beat. A run past it fails the target.
 mutants:
-	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)

@@ -206,21 +206,26 @@ total         99.3%    98.6%
 stages listed in the following table, with N the number of cores. It prints
 one line with the wall time of each stage, also for a stage that fails.
 
-=============  ===================================================  ==========================================
-Stage          Command                                              Runs
-=============  ===================================================  ==========================================
-``lint-elab``  ``make lint elab``                                   lint and elaboration of the whole design
-``test``       ``make -jN test coverage TOP_JOBS=N``                unit testbenches (built with coverage),
-                                                                    model self-tests, top-level suite, and
-                                                                    the coverage report of the unit runs
-``formal``     ``make -jN formal``                                  the nine proofs, alone on the machine
-``mutants``    ``make mutants MUTANT_JOBS=N``                       the planted-fault table, N rows at a time
-=============  ===================================================  ==========================================
+=============  ====================================================  ==========================================
+Stage          Command                                               Runs
+=============  ====================================================  ==========================================
+``lint-elab``  ``make lint elab``                                    lint and elaboration of the whole design
+``test``       ``make -jN test-top unit-frame_sync test coverage``   top-level suite (``TOP_JOBS=N``), unit
+                                                                     testbenches (built with coverage), model
+                                                                     self-tests, and the coverage report of
+                                                                     the unit runs
+``formal``     ``make -jN formal``                                   the nine proofs, after the test stage
+``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N/2``           the planted-fault table, N/2 rows at a
+                                                                     time, beside the test and formal stages
+=============  ====================================================  ==========================================
 
-The last two stages run side by side. The time-outs of the proofs are
-wall-clock limits, so the planted faults run at the lowest priority and
-take only the cores that the proofs leave idle, which are most of them
-once the short proofs have finished.
+The planted faults start once lint and elaboration have passed and run at
+the lowest priority, so they take only the cores that the tests and proofs
+leave idle. The proofs run after the tests and not beside them, because
+their time-outs are wall-clock limits. The test stage names the top-level suite
+and the frame-sync unit testbench first, because they are its two longest
+chains of build and run, and ``make -j`` starts them ahead of the other
+unit testbenches.
 
 The top-level runner shares ``TOP_JOBS`` job slots between its tests and
 their child runs. A test holds one slot. A test that splits its work into
@@ -232,11 +237,27 @@ list starts ahead of all. Every run writes the list again with the times
 it measured to ``build/top/logs/durations.txt``, which can replace the
 committed one.
 
-Each planted fault is built into its own copy of the unit testbench
-without C++ optimization (``UNIT_OPT=-O0``), because the build of most unit
-testbenches takes minutes and their run less than one. On the CIC bank this
-took the build and run of one copy from 399 s to 235 s, measured with
-``make unit-build-cic unit-run-cic`` on a loaded machine. The frame-sync
-testbench is the exception: unoptimized, one of its rows ran for about
-13 minutes in ``.ci/run``, and these rows set the length of the stage.
+Each planted fault is built into its own copy of the unit testbench,
+without coverage, and the rows start longest unit first. Most unit
+testbenches build for minutes and run for seconds, so their copies are
+built without C++ optimization (``-O0``). The frame-sync testbench runs for
+minutes, so its copies are built at ``-O1``. The following table lists one
+build and run of an unmodified copy (``make unit-build-<unit>
+unit-run-<unit> UNIT_COV=``), in seconds of CPU time, measured on the
+loaded shared machine.
 
+==========  =========  =========  =======
+Unit        ``-O``     Build      Run
+==========  =========  =========  =======
+cic         0          111        23
+cic         1          182        4
+frame_sync  1          389        134
+==========  =========  =========  =======
+
+At ``-O2`` the frame-sync copy ran in 109 s, but its build took 793 s of
+wall-clock time against 313 s at ``-O1`` on the same machine.
+
+A fault is killed by a failing check of its unit testbench or by the
+testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (900 s of
+wall-clock time) is reported as not killed and timed out. A time-out, a copy
+that does not build and a row whose line is gone fail ``make mutants``.

@@ -7,9 +7,10 @@
 draw: picks lines once with shuf across the units, half in control logic, and
       gives each the first operator of a fixed list that applies to it. Later
       draws only add rows.
-run:  applies each fault of a joined unit to a copy of the tree and runs the
-      unit's test there. A failing test (or its cycle watchdog) kills the
-      mutant. A build error is no kill.
+run:  applies each joined fault to a copy of the tree and runs the unit's
+      test there, longest units first. A failing test (or its cycle watchdog)
+      kills the mutant. A build error, a line that is gone or a run past the
+      wall-clock limit is no kill and fails the run.
 relocate: moves each row to where its old text now stands, after edits or a
       split of a file within the same unit. The fault itself never changes.
 """
@@ -19,8 +20,10 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -43,6 +46,18 @@ UNIT_TESTS = {
     "outbuf": "unit-outbuf",
     "regfile": "unit-regfile",
 }
+
+# Units by the build and run time of one fault copy, longest first, which is
+# the order in which their rows start. The C++ that Verilator writes for a
+# unit testbench sets its build time (80 MB for frame_sync, 30 MB for cic,
+# under 13 MB for the others).
+UNIT_ORDER = ["frame_sync", "cic", "carrier", "mixer", "timing", "regfile",
+              "filter", "acq", "outbuf", "equalizer", "demapper", "header"]
+
+# C++ optimization of the fault copies. Most unit testbenches build for
+# minutes and run for seconds, so they build unoptimized. The frame-sync
+# testbench runs for minutes unoptimized and builds for minutes optimized.
+UNIT_OPT = {"frame_sync": "-O1"}
 
 # fixed operator list, first match wins
 OPERATORS = [
@@ -153,7 +168,24 @@ def draw(args):
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
 
 
-def run_one(row, jobs_root):
+def run_make(work, target, unit, timeout=None):
+    # own process group, so that a time-out also ends the simulator below make
+    proc = subprocess.Popen(["make", "-s", target + unit, "UNIT_COV=",
+                             "UNIT_OPT=" + UNIT_OPT.get(unit, "-O0")],
+                            cwd=work, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        return None, ""
+    return proc.returncode, output
+
+
+def run_one(row, jobs_root, timeout):
+    start = time.monotonic()
     work = os.path.join(jobs_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns(
@@ -163,56 +195,63 @@ def run_one(row, jobs_root):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or row["old"] not in lines[number - 1]:
-        return row["id"], "line gone"
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "line gone", 0
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
     unit = row["test"][len("unit-"):]
-    # unoptimized, because the build of a unit testbench takes far longer
-    # than its run
-    build = subprocess.run(["make", "-s", "unit-build-" + unit, "UNIT_OPT=-O0", "UNIT_COV="],
-                           cwd=work, capture_output=True, text=True)
-    if build.returncode != 0:
-        return row["id"], "no build"
-    test = subprocess.run(["make", "-s", "unit-run-" + unit, "UNIT_COV="], cwd=work,
-                          capture_output=True, text=True)
+    # a copy that fails stays in place for its logs
+    status, _ = run_make(work, "unit-build-", unit)
+    if status != 0:
+        return row, "no build", time.monotonic() - start
+    status, output = run_make(work, "unit-run-", unit, timeout)
+    seconds = time.monotonic() - start
+    if status is None:
+        return row, "not killed, timed out after %d s" % timeout, seconds
     shutil.rmtree(work, ignore_errors=True)
-    return row["id"], "killed" if test.returncode != 0 else "survived"
+    if status == 0:
+        return row, "survived", seconds
+    return row, "killed" + (" by the watchdog" if "watchdog" in output else ""), seconds
 
 
 def run(args):
-    rows = [row for row in read_table() if row["joined"] == "yes"]
+    table = read_table()
+    for row in table:
+        row["note"] = row.get("note") or ""
+    rows = [row for row in table if row["joined"] == "yes" and
+            (not args.ids or row["id"] in args.ids)]
     if not rows:
         print("no joined mutants")
         return 1
-    notes = {row["id"]: (row.get("note") or "") for row in rows}
-    waived = [i for i, n in notes.items() if n.startswith("waived:")]
+    waived = [row["id"] for row in rows if row["note"].startswith("waived:")]
     if len(waived) > MAX_WAIVED:
         print("%d waived rows, at most %d allowed" % (len(waived), MAX_WAIVED))
         return 1
+    others = [row["id"] for row in table if row["joined"] != "yes"]
+    if others and not args.ids:
+        print("not joined, so not run: " + " ".join(others))
+    rows.sort(key=lambda row: UNIT_ORDER.index(row["unit"]))
     jobs_root = os.path.join(ROOT, "build", "mutants")
     os.makedirs(jobs_root, exist_ok=True)
-    killed = missed = listed = gone = 0
+    killed = listed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for ident, verdict in pool.map(lambda r: run_one(r, jobs_root), rows):
-            note = notes[ident]
-            if verdict == "killed":
+        futures = [pool.submit(run_one, row, jobs_root, args.timeout)
+                   for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, seconds = future.result()
+            if verdict.startswith("killed"):
                 killed += 1
-            elif verdict in ("no build", "line gone"):
-                # such a row leaves the table, it is never a kill
-                gone += 1
-            elif note:
+            elif verdict == "survived" and row["note"].startswith("waived:"):
                 listed += 1
-                verdict += " (" + note + ")"
+                verdict += " (" + row["note"] + ")"
             else:
-                missed += 1
-            print("%s %s" % (ident, verdict), flush=True)
-    if listed:
-        print("%d survivors listed in the table with their reason" % listed)
-    if gone:
-        print("%d rows no longer apply and leave the table" % gone)
-    print("%d passed, %d failed" % (killed, missed))
-    return 0 if missed == 0 else 1
+                # no build, a gone line or a time-out is never a kill
+                failed += 1
+            print("%s %-10s %-40s %4.0f s" % (row["id"], row["unit"], verdict,
+                                              seconds), flush=True)
+    print("%d killed, %d survivors waived, %d failed" % (killed, listed, failed))
+    return 0 if failed == 0 else 1
 
 
 def relocate(_args):
@@ -255,6 +294,8 @@ def main():
     p_draw.add_argument("--seed", default="sirsa")
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("ids", nargs="*", help="only these rows")
     sub.add_parser("relocate")
     args = parser.parse_args()
     commands = {"draw": draw, "run": run, "relocate": relocate}
