@@ -227,6 +227,12 @@ and the frame-sync unit testbench first, because they are its two longest
 chains of build and run, and ``make -j`` starts them ahead of the other
 unit testbenches.
 
+The stage times of a whole run on this schedule have not been measured,
+because the machine was shared while it was set. On the loaded machine, the
+top-level simulator built in 490 s of CPU time (403 s of wall-clock time
+with ``TOP_JOBS=2``), and ``top_multi_full_plan`` took 1,074 s of CPU time
+over its 17 runs, of which 104 s for the shared run.
+
 The top-level runner shares ``TOP_JOBS`` job slots between its tests and
 their child runs. A test holds one slot. A test that splits its work into
 child runs (``top_multi_full_plan`` runs its shared run and 16 alone runs
@@ -255,7 +261,10 @@ frame_sync  1          389        134
 ==========  =========  =========  =======
 
 At ``-O2`` the frame-sync copy ran in 109 s, but its build took 793 s of
-wall-clock time against 313 s at ``-O1`` on the same machine.
+wall-clock time against 313 s at ``-O1`` on the same machine. Fault M06
+(a detection valid held high) was killed by the frame-sync testbench's
+cycle watchdog after 909 s of wall-clock time for its build and run
+(``python3 dv/mutants/mutants.py run M06``).
 
 A fault is killed by a failing check of its unit testbench or by the
 testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (900 s of

@@ -44,13 +44,16 @@ reference flow.
 ## Build and test
 
 The test command is `make lint elab test`. `.ci/run` installs the Debian and
-Python packages it needs, runs `make lint elab`, then `make test coverage` on
-every core, then `make formal` with `make mutants` beside it at the lowest
-priority, and prints the wall time of each stage. The unit testbenches of
-`make test` are built with coverage, so their one run gives both the unit
-results and the coverage report. Verilator 5.052, Yosys with
-`read_slang`, slang, SymbiYosys and Python 3 with galois, NumPy and SciPy
-are required.
+Python packages it needs and runs `make lint elab`. It then starts
+`make mutants` at the lowest priority, runs `make test coverage` on every
+core beside it, then `make formal`, and prints the wall time of each stage.
+The unit testbenches of `make test` are built with coverage, so their one
+run gives both the unit results and the coverage report. The stage times of
+a whole run on this schedule have not been measured, because the machine
+was shared while it was set. The single steps that were measured on the
+loaded machine are listed in `doc/verification.rst`, section 4. Verilator
+5.052, Yosys with `read_slang`, slang, SymbiYosys and Python 3 with galois,
+NumPy and SciPy are required.
 
 | Target | What it runs |
 |---|---|
@@ -144,7 +147,7 @@ in each row, on the current design unless the row names an earlier one.
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`); the longest, `acq_issue`, took 255 s beside the planted faults | all pass |
 | `make coverage` | 99.3% of RTL lines and 98.6% of branches of the unit testbenches, 191 lines excluded with reasons, the one cover point of the checkers reached | 90% |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`): the 30 rows of the first draw, of which M01, M26 and M27 no longer apply because their lines were rewritten, and M31 to M34, drawn to replace them and not yet joined. In the last run on the current design M02 to M05 were killed, and the other rows had not reported when this was written; a frame-sync row runs its unit test for about 13 minutes | all killed, at most 2 waived |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`): the 30 rows of the first draw, of which M01, M26 and M27 no longer apply because their lines were rewritten, and M31 to M34, drawn to replace them and not yet joined. In the last run on the current design M02 to M05 were killed, and the other rows had not reported when this was written | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, on the design before the two-lane job engine and the correlator gain; 1,398,157 cells with the frame synchronizer's own run on the current design (Area and timing) | 425 MHz, no negative slack |
 
 ## Area and timing
