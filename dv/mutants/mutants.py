@@ -47,10 +47,9 @@ UNIT_TESTS = {
     "regfile": "unit-regfile",
 }
 
-# Units by the build and run time of one fault copy, longest first, which is
-# the order in which their rows start. The C++ that Verilator writes for a
-# unit testbench sets its build time (80 MB for frame_sync, 30 MB for cic,
-# under 13 MB for the others).
+# Start order of the rows, longest build and run of a fault copy first. The
+# frame-sync testbench runs for minutes, and the others are ordered by the
+# size of the C++ that Verilator writes for them, which sets the build time.
 UNIT_ORDER = ["frame_sync", "cic", "carrier", "mixer", "timing", "regfile",
               "filter", "acq", "outbuf", "equalizer", "demapper", "header"]
 
