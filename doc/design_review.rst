@@ -5,14 +5,12 @@ Sirsa-DEMOD Design Review
 1 Method
 ========
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it (operations
-that meet on the same state, full queues, errors and resets in mid-operation)
-and recomputed its budgets. Each fault they could show is listed below with
-its fix and the test or run that covers it. A second reading of the plan
-added the cases of section 3. "Not yet covered" means that no test of the
-project exercises the case yet. A test marked as a known issue runs in the
-suite and fails, as listed in the README.
+Each fault found in the design is listed below with its fix and the test or
+run that covers it. Section 2 lists the first findings and section 3 the
+cases added later. "Not yet covered" means that no test of the project
+exercises the case yet. A test marked as a known issue runs in the suite and
+fails, as listed in the README. A run marked as missed has been made and
+does not reach its target.
 
 2 First Review
 ==============
@@ -59,7 +57,7 @@ The findings of the first review are listed in the following table.
      - In frame lock and track the header is derotated with the tracked
        frequency and the SOF phase. In search and acquire the SOF estimate
        is refined decision-directed over the header.
-     - ``unit-frame_sync`` (estimator at 4 dB), ``make header-error-rate`` (4 dB in track, at least 3,000 headers)
+     - ``unit-frame_sync`` (estimator at 4 dB), ``make header-error-rate`` (4 dB in track, at least 3,000 headers; its 95% upper bound is missed)
    * - R5
      - Small retunes were not marked, the marker could be lost by
        decimation, two writers shared one NCO add port, and a retune at
@@ -68,13 +66,13 @@ The findings of the first review are listed in the following table.
      - Every frame-sync retune is marked and ORed through decimation. The
        NCO has two add inputs. The retune is sent after the detected
        frame's header has passed and decoded. A settle timeout returns to search.
-     - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune), ``top_retune_two_carriers_same_clock``, ``top_retune_settle_timeout``, ``top_retune_clears_steering``, ``top_acq_trials_subset`` (known issue) and ``make acq-trials`` (offsets to +10% and -10%). Directed acquisition at 0 and +-0.2% is not yet covered.
+     - ``unit-mixer`` (both add ports in one clock, marker), ``unit-frame_sync`` (search retune), ``top_retune_two_carriers_same_clock``, ``top_retune_settle_timeout``, ``top_retune_clears_steering``, ``top_acq_trials_subset`` (known issue) and ``make acq-trials`` (offsets to +10% and -10%, missed). Directed acquisition at 0 and +-0.2% is not yet covered.
    * - R6
      - Behind the matched filter at a 10% offset the Gardner detector and
        the SOF correlator lose the band edge, so the first SOF is missed.
      - Serious
      - A wider search filter replaces the RRC in the search state.
-     - ``unit-filter`` (search filter sets), ``unit-acq`` (wide select), ``make acq-trials`` (200 trials, roll-off 0.05 and 0.35 alternating)
+     - ``unit-filter`` (search filter sets), ``unit-acq`` (wide select), ``make acq-trials`` (200 trials, roll-off 0.05 and 0.35 alternating, missed)
    * - R7
      - Nearest-bin RRC selection from 8 bins costs about 0.33 dB for 8PSK at
        roll-off 0.05.
@@ -144,7 +142,7 @@ The findings of the first review are listed in the following table.
 3 Second Review
 ===============
 
-The cases of the second reading are listed in the following table.
+The later cases are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +196,7 @@ The cases of the second reading are listed in the following table.
 ==============
 
 The floating-point loop models of the reference model recompute the loop
-budgets of the plan. Their finding is listed in the following table.
+budgets of the design. Their finding is listed in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -59,7 +59,7 @@ Field       Bits    Meaning
 ==========  ======  =========================================================
 car         3:0     carrier index
 gen         5:4     carrier generation at the time the item was produced
-sat         6       saturation seen in the item's span (see section 6)
+sat         6       saturation seen in the item's span (see section 7)
 retune      7       the item follows a frame-sync retune or a steering clear
 ontime      8       T/2 stream only: 1 on-time sample, 0 midpoint sample
 first       9       first data symbol of a frame (frame sync onwards)

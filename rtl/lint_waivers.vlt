@@ -1,8 +1,10 @@
 `verilator_config
+// ============================================================================
+// lint_waivers.vlt : Verilator lint waivers with reasons
+// ============================================================================
 // the synchronizer's last stage is the asynchronous reset of the block by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sir_reset_sync.v"
-// the shared localparam files are included whole, and every module uses a subset.
-// -match keeps these in force after an inline lint_on around an earlier include.
+// the shared localparam files are included whole, and every module uses a subset
 lint_off -rule UNUSEDPARAM -file "*rtl/common/sir_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/sir_gf64.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*rtl/regfile/sir_regmap.vh" -match "*"

@@ -65,7 +65,8 @@ def main():
         "    case (index)",
     ]
     for i, value in enumerate(table):
-        lines.append(f"      5'd{i:<2}: seed = 12'd{value};")
+        label = f"5'd{i}:"
+        lines.append(f"      {label:<7}seed = 12'd{value};")
     lines += [
         "    endcase",
         "  end",
