@@ -92,22 +92,22 @@ function automatic void est_probe(input int car, input int step, input logic [SI
 endfunction
 
 always @(posedge clk) begin
-  int slot;
-  int step;
   if (rst_n && u_dut.u_est.det_valid) begin
     est_base[u_dut.u_est.det_car] = int'(u_dut.u_est.det_base);
   end
-  slot = int'(u_dut.u_est.u_lane0.upd_slot);
-  step = int'(u_dut.u_est.u_lane0.slot_step[slot*2+:2]);
-  if (rst_n && est_probe_on && u_dut.u_est.u_lane0.upd_valid &&
-      (u_dut.u_est.u_lane0.slot_job[slot*2+:2] == EST_JOB_EST) && (step != 1)) begin
-    est_probe(2 * slot, step, u_dut.u_est.u_lane0.upd_freq);
-  end
-  slot = int'(u_dut.u_est.u_lane1.upd_slot);
-  step = int'(u_dut.u_est.u_lane1.slot_step[slot*2+:2]);
-  if (rst_n && est_probe_on && u_dut.u_est.u_lane1.upd_valid &&
-      (u_dut.u_est.u_lane1.slot_job[slot*2+:2] == EST_JOB_EST) && (step != 1)) begin
-    est_probe(2 * slot + 1, step, u_dut.u_est.u_lane1.upd_freq);
+end
+
+// lane l serves carriers 2 * slot + l
+for (genvar l = 0; l < 2; l++) begin : g_est_probe
+  always @(posedge clk) begin
+    int slot;
+    int step;
+    slot = int'(u_dut.u_est.g_lane[l].u_lane.upd_slot);
+    step = int'(u_dut.u_est.g_lane[l].u_lane.slot_step[slot*2+:2]);
+    if (rst_n && est_probe_on && u_dut.u_est.g_lane[l].u_lane.upd_valid &&
+        (u_dut.u_est.g_lane[l].u_lane.slot_job[slot*2+:2] == EST_JOB_EST) && (step != 1)) begin
+      est_probe(2 * slot + l, step, u_dut.u_est.g_lane[l].u_lane.upd_freq);
+    end
   end
 end
 
