@@ -448,7 +448,10 @@ needs 128 symbols before its first detection.
 The unit testbench (``make unit-frame_sync``) generates π/2-BPSK SOF, header
 and pilot symbols and QPSK data from a seeded generator, applies frequency,
 phase and Gaussian noise, honours the barrier and answers ``hd_in`` with a
-stub decoder. The tests are listed in the following table.
+stub decoder. The run stops with a failing status at the first failed check
+or assertion. A watchdog fails the run when one case, counted from its
+reset, lasts longer than 400,000 clocks (the longest case, in ``miss``,
+takes 308,136). The tests are listed in the following table.
 
 ===========  ==================================================================
 Test         Checks

@@ -8,7 +8,7 @@ module tb_frame_sync;
 
   localparam integer NC = SIR_NCAR;
   localparam integer HD_LATENCY = 10;
-  localparam longint WATCHDOG = 64'd20_000_000;
+  localparam longint WATCHDOG = 64'd400_000;  // clocks per case, the longest (miss) takes 308,136
   localparam real PI = 3.14159265358979323846;
 
   // ==========================================================================
@@ -140,19 +140,25 @@ module tb_frame_sync;
   int n_fail;
   longint cycle;
 
+  longint case_start;
+  longint case_longest;
+
+  // the first failed check ends the run
   task automatic check(input bit ok, input string what);
     if (ok) begin
       n_pass++;
     end else begin
       n_fail++;
-      if (n_fail < 40) $display("FAIL @%0d: %s", cycle, what);
+      $display("FAIL @%0d: %s", cycle, what);
+      $display("%0d passed, %0d failed", n_pass, n_fail);
+      $fatal(1, "frame_sync unit test failed");
     end
   endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("watchdog expired");
+    if (cycle - case_start > WATCHDOG) begin
+      $display("FAIL @%0d: watchdog, case started at clock %0d", cycle, case_start);
       $display("%0d passed, %0d failed", n_pass, n_fail + 1);
       $fatal(1, "watchdog");
     end
@@ -313,8 +319,13 @@ module tb_frame_sync;
     freq_ref_cr = 0;
   endfunction
 
+  // The pure helpers are kept out of line (no_inline_task), because Verilator
+  // would otherwise copy them into every caller and multiply the testbench's
+  // C++ about four times over.
+
   // pi/2-BPSK symbol with bit b at part position n
   function automatic sym_t bpsk(input bit b, input int n);
+    /*verilator no_inline_task*/
     sym_t s;
     real  a;
     a = PI / 4.0 + PI / 2.0 * real'(n % 2);
@@ -451,6 +462,7 @@ module tb_frame_sync;
   endtask
 
   function automatic fexp_t fx(input bit sof_known, input bit ok);
+    /*verilator no_inline_task*/
     fexp_t x;
     x.sof_known = sof_known;
     x.detect = 1;
@@ -747,6 +759,8 @@ module tb_frame_sync;
   // Test helpers
   // ==========================================================================
   task automatic do_reset(input longint unsigned seed);
+    if (cycle - case_start > case_longest) case_longest = cycle - case_start;
+    case_start = cycle;
     rst_n = 1'b0;
     rng   = seed;
     reset_model();
@@ -791,6 +805,7 @@ module tb_frame_sync;
   endtask
 
   function automatic real rms(const ref real v[$]);
+    /*verilator no_inline_task*/
     real acc;
     acc = 0.0;
     foreach (v[i]) acc += v[i] * v[i];
@@ -798,6 +813,7 @@ module tb_frame_sync;
   endfunction
 
   function automatic real maxabs(const ref real v[$]);
+    /*verilator no_inline_task*/
     real m;
     m = 0.0;
     foreach (v[i]) if ((v[i] > m) || (-v[i] > m)) m = (v[i] > 0) ? v[i] : -v[i];
@@ -816,6 +832,8 @@ module tb_frame_sync;
     n_pass = 0;
     n_fail = 0;
     cycle = 0;
+    case_start = 0;
+    case_longest = 0;
     eq_valid = 1'b0;
     eq_tag = '0;
     eq_i = '0;
@@ -828,6 +846,8 @@ module tb_frame_sync;
     hd_out_ncorr = '0;
     hd_out_code = '0;
     run_tests();
+    if (cycle - case_start > case_longest) case_longest = cycle - case_start;
+    $display("longest case %0d clocks, watchdog %0d", case_longest, WATCHDOG);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "frame_sync unit test failed");
     $finish;

@@ -22,13 +22,36 @@ always @(posedge clk) begin
   end
 end
 
+// The plan ends once every carrier has been released after each of its
+// frames. Only the symbols still in flight are then delivered, and the data
+// behind them, which would only pass through, is dropped.
+task automatic deadline_run(input int frames[NC], input longint limit);
+  longint t0;
+  bit     done;
+  bit     idle;
+  t0 = cycle;
+  do begin
+    @(posedge clk);
+    done = 1;
+    idle = 1;
+    for (int k = 0; k < NC; k++) begin
+      if ((cnt_rel[k] < frames[k]) || bar_on[k]) done = 0;
+      if ((txq[k].size() > 0) || (outq[k].size() > 0)) idle = 0;
+    end
+    if (cycle - t0 > limit) check(0, "deadline plan not released");
+  end while (!done && !idle);
+  for (int k = 0; k < NC; k++) txq[k].delete();
+  run_until_idle(limit);
+endtask
+
 // Every carrier of the plan completes its SOF in the same clock, give or take
-// one symbol period, with two frames each. gaps[k] is the symbol period in
-// clocks, 0 for an unused carrier.
+// one symbol period, with two frames at periods up to 60 clocks and one frame
+// at longer periods. gaps[k] is the symbol period in clocks, 0 for an unused
+// carrier.
 task automatic deadline_plan(input string name, input int gaps[NC], input logic [2:0] st);
   int    lead;
   int    syms;
-  int    frames;
+  int    frames[NC];
   real   worst;
   fexp_t x;
   do_reset(64'h6464_0000_0000_0001 + gaps[0] + 7 * gaps[NC-1] + st);
@@ -37,6 +60,7 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
   for (int k = 0; k < NC; k++) begin
     dl_wait_t0[k]  = -1;
     dl_wait_max[k] = 0;
+    frames[k]      = 0;
     if (gaps[k] == 0) continue;
     issue_gap[k] = gaps[k];
     set_acq(k, st);
@@ -47,25 +71,25 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
     set_crf(k, ch_freq[k]);
     syms = lead / gaps[k];
     add_noise_syms(k, syms, 0);
-    frames = (gaps[k] <= 60) ? 2 : 1;
+    frames[k] = (gaps[k] <= 60) ? 2 : 1;
     x = fx(0, 1);
     x.chk = 0;
     add_frame(k, 0, 0, x);
-    if (frames == 2) begin
+    if (frames[k] == 2) begin
       x = fx(1, 1);
       x.chk = 0;
       add_frame(k, 0, 0, x);
     end
     add_noise_syms(k, 10, 0);
   end
-  run_until_idle(4000000);
+  deadline_run(frames, 400000);
   worst = 0.0;
   for (int k = 0; k < NC; k++) begin
     real pairs;
     if (gaps[k] == 0) continue;
     pairs = real'(dl_wait_max[k]) / real'(gaps[k]);
     if (pairs > worst) worst = pairs;
-    check(cnt_rel[k] == cnt_bar[k] && cnt_bar[k] >= 1, $sformatf(
+    check(cnt_rel[k] == cnt_bar[k] && cnt_bar[k] == frames[k], $sformatf(
           "deadline %s car %0d barrier %0d release %0d", name, k, cnt_bar[k], cnt_rel[k]));
     check(pairs < real'(SIR_SQ_HOLD_MAX), $sformatf(
           "deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
