@@ -316,24 +316,33 @@ clocks each.
 Aligned frames on every carrier of a plan were measured with the ``deadline``
 test of ``make unit-frame_sync`` (section 13), which holds the first data
 symbol at the barrier and times the wait to the release. The results are
-listed in the following table, with carriers of equal rate split over both
-lanes. The bound is 48 symbol periods.
+listed in the following table. Carriers of equal rate are split over both
+lanes, except in the plan that puts both fast carriers (0 and 2) on lane 0.
+The bound is 48 symbol periods.
 
-====================================  ==========  =====================  =========
-Plan (state)                          Period      Longest wait           Margin
-====================================  ==========  =====================  =========
-2 at 53 Msym/s, 14 at 1.6 (acquire)   8 clocks    303 clocks, 37.9       21%
-1 at 53 Msym/s, 15 at 5 (acquire)     8 clocks    294 clocks, 36.8       23%
-4 at 32 Msym/s (acquire)              13 clocks   405 clocks, 31.2       35%
-16 at 8 Msym/s (acquire)              53 clocks   1150 clocks, 21.7      55%
-16 at 8 Msym/s (track)                53 clocks   290 clocks, 5.5        89%
-====================================  ==========  =====================  =========
+==============================================  ==========  =====================  =========
+Plan (state)                                    Period      Longest wait           Margin
+==============================================  ==========  =====================  =========
+2 at 53 Msym/s, 14 at 1.6 (acquire)             8 clocks    303 clocks, 37.9       21%
+2 at 53 Msym/s on lane 0, 14 at 1.6 (acquire)   8 clocks    447 clocks, 55.9       -16%
+1 at 53 Msym/s, 15 at 5 (acquire)               8 clocks    294 clocks, 36.8       23%
+4 at 32 Msym/s (acquire)                        13 clocks   405 clocks, 31.2       35%
+16 at 8 Msym/s (acquire)                        53 clocks   1150 clocks, 21.7      55%
+16 at 8 Msym/s (track)                          53 clocks   290 clocks, 5.5        89%
+==============================================  ==========  =====================  =========
 
 The wait includes the header decoder and the noise job, which the release
 waits for (section 7). The fastest carriers set the margin, because their
 jobs alone take most of their 48 periods, and 53 Msym/s is slightly above
-the fastest carrier of a plan. Two 50 Msym/s carriers of one parity share a
-lane, which this test does not run.
+the fastest carrier of a plan.
+
+Two fast carriers on one lane miss the bound. Both are in the same rate
+class, so carrier 0 takes every issue clock it asks for and waits 311 clocks
+(38.9 periods), while carrier 2 runs its refinement pass, second slicing pass
+and noise job after those of carrier 0 and waits 136 clocks longer. In the
+block the acquisition controller then ends the wait of carrier 2 on its
+symbol count, before the noise value has been sent. This plan is listed as a
+known issue of ``make unit-frame_sync``.
 
 7 Header, Barrier and Header Wait
 =================================
@@ -451,7 +460,10 @@ phase and Gaussian noise, honours the barrier and answers ``hd_in`` with a
 stub decoder. The run stops with a failing status at the first failed check
 or assertion. A watchdog fails the run when one case, counted from its
 reset, lasts longer than 400,000 clocks (the longest case, in ``miss``,
-takes 308,136). The tests are listed in the following table.
+takes 308,136). A deadline plan listed in ``dv/tests/known_issues.txt``
+(as ``unit-frame_sync deadline`` and the plan's name) reports a wait past
+the bound without failing the run. The tests are listed in the following
+table.
 
 ===========  ==================================================================
 Test         Checks
@@ -481,8 +493,9 @@ order        releases and HDR_FAIL events of all 16 carriers due in one
              clock leave in round-robin order, each within 17 clocks
 range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
 mac          the estimator's normalization keeps the sign of negative sums
-deadline     header waits of frames aligned on every carrier of five plans in
+deadline     header waits of frames aligned on every carrier of six plans in
              acquire and track, each below 48 symbol periods (section 6.2)
+             except the plan listed as a known issue
 ===========  ==================================================================
 
 13.1 Estimate Bounds

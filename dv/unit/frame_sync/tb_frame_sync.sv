@@ -845,10 +845,11 @@ module tb_frame_sync;
     hd_out_bits = '0;
     hd_out_ncorr = '0;
     hd_out_code = '0;
+    n_known = 0;
     run_tests();
     if (cycle - case_start > case_longest) case_longest = cycle - case_start;
     $display("longest case %0d clocks, watchdog %0d", case_longest, WATCHDOG);
-    $display("%0d passed, %0d failed", n_pass, n_fail);
+    $display("%0d passed, %0d failed, %0d known issues", n_pass, n_fail, n_known);
     if (n_fail != 0) $fatal(1, "frame_sync unit test failed");
     $finish;
   end

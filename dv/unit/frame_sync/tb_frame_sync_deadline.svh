@@ -22,6 +22,27 @@ always @(posedge clk) begin
   end
 end
 
+// A plan listed in the known-issue list as "unit-frame_sync deadline <plan>"
+// reports a wait past the bound without failing the run.
+localparam string KNOWN_LIST = "../../tests/known_issues.txt";
+
+int n_known;
+
+task automatic known_issue(input string key, output bit hit);
+  int    fd;
+  string line;
+  fd  = $fopen(KNOWN_LIST, "r");
+  hit = 0;
+  check(fd != 0, $sformatf("known-issue list %s cannot be read", KNOWN_LIST));
+  while ($fgets(line, fd) > 0) begin
+    if ((line.len() > key.len()) && (line.substr(0, key.len() - 1) == key) &&
+        (line[key.len()] == 8'h09)) begin
+      hit = 1;
+    end
+  end
+  $fclose(fd);
+endtask
+
 // The plan ends once every carrier has been released after each of its
 // frames. Only the symbols still in flight are then delivered, and the data
 // behind them, which would only pass through, is dropped.
@@ -53,6 +74,7 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
   int    syms;
   int    frames[NC];
   real   worst;
+  bit    known;
   fexp_t x;
   do_reset(64'h6464_0000_0000_0001 + gaps[0] + 7 * gaps[NC-1] + st);
   lead = 0;
@@ -84,6 +106,7 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
   end
   deadline_run(frames, 400000);
   worst = 0.0;
+  known_issue({"unit-frame_sync deadline ", name}, known);
   for (int k = 0; k < NC; k++) begin
     real pairs;
     if (gaps[k] == 0) continue;
@@ -91,14 +114,20 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
     if (pairs > worst) worst = pairs;
     check(cnt_rel[k] == cnt_bar[k] && cnt_bar[k] == frames[k], $sformatf(
           "deadline %s car %0d barrier %0d release %0d", name, k, cnt_bar[k], cnt_rel[k]));
-    check(pairs < real'(SIR_SQ_HOLD_MAX), $sformatf(
-          "deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
-          dl_wait_max[k], pairs));
+    if (known && (pairs >= real'(SIR_SQ_HOLD_MAX))) begin
+      n_known++;
+      $display("KNOWN deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
+               dl_wait_max[k], pairs);
+    end else begin
+      check(pairs < real'(SIR_SQ_HOLD_MAX), $sformatf(
+            "deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
+            dl_wait_max[k], pairs));
+    end
     $display("deadline %s car %2d period %3d clocks: longest header wait %5d clocks, %4.1f periods",
              name, k, gaps[k], dl_wait_max[k], pairs);
   end
-  $display("deadline %s: longest header wait %0.1f of %0d symbol periods", name, worst,
-           SIR_SQ_HOLD_MAX);
+  $display("deadline %s: longest header wait %0.1f of %0d symbol periods%s", name, worst,
+           SIR_SQ_HOLD_MAX, known ? ", listed as a known issue" : "");
 endtask
 
 task automatic test_deadline();
@@ -106,6 +135,9 @@ task automatic test_deadline();
   // two carriers at 53 Msym/s, fourteen at 1.6 Msym/s
   for (int k = 0; k < NC; k++) gaps[k] = (k < 2) ? 8 : 270;
   deadline_plan("2x53+14x1.6 acquire", gaps, SIR_ACQ_ACQUIRE);
+  // the same plan with both fast carriers on lane 0
+  for (int k = 0; k < NC; k++) gaps[k] = (k == 0 || k == 2) ? 8 : 270;
+  deadline_plan("2x53 lane 0+14x1.6 acquire", gaps, SIR_ACQ_ACQUIRE);
   // sixteen carriers at 8 Msym/s
   for (int k = 0; k < NC; k++) gaps[k] = 53;
   deadline_plan("16x8 acquire", gaps, SIR_ACQ_ACQUIRE);

@@ -140,7 +140,7 @@ in each row, on the current design unless the row names an earlier one.
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
 | `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 87 of 128 pairs, no overflow, on the design before the two-lane job engine | no overflow |
-| `make unit-frame_sync` | every carrier of five plans with a header at once: longest header wait 37.9 of 48 symbol periods (two carriers at 53 Msym/s), 21.7 with sixteen at 8 Msym/s in acquire, 5.5 in track | below 48 |
+| `make unit-frame_sync` | every carrier of six plans with a header at once: longest header wait 37.9 of 48 symbol periods with two carriers at 53 Msym/s on different lanes, 21.7 with sixteen at 8 Msym/s in acquire, 5.5 in track; 55.9 with the two at 53 Msym/s on one lane (known issue) | below 48, missed on one lane |
 | `make unit-header` | 19,032 header vectors from galois, weights 0 to 6, all 325 R3 patterns | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`); the longest, `acq_issue`, took 255 s beside the planted faults | all pass |
 | `make coverage` | 99.3% of RTL lines and 98.6% of branches of the unit testbenches, 191 lines excluded with reasons, the one cover point of the checkers reached | 90% |
@@ -281,6 +281,12 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   30,000 clocks to come back.
 - The header error rate of 0.79% meets the 1% target, but its 95% upper
   bound (1.09%) does not.
+- Two carriers at 53 Msym/s on the same lane of the frame synchronizer's
+  job engine (carriers 0 and 2) with headers in the same clock: the second
+  waits 55.9 symbol periods for its release against 48 (`make
+  unit-frame_sync`, listed as a known case), because within one rate class
+  the lower carrier takes every issue clock first. In the block its header
+  wait then ends before the header noise reaches the demapper.
 - In the derivation of `doc/acquisition.rst` section 5.3, noise alone
   delivers about 56 false frames per hour at 50 Msym/s, from one run of 10
   detections. `make noise-search-long` later saw 109 to 111 detections in
@@ -294,8 +300,6 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   withhold room from the engine until its input buffer overflows.
 - The lock detector of carrier recovery is not normalized by the signal
   level. The timing unit's level steps keep it in range in the tests.
-- Two 50 Msym/s carriers on the same lane of the frame synchronizer's job
-  engine are not covered by the deadline test.
 - The cycle-slip run saw no slip, so slip repair at the top level is shown
   only by the carrier unit test.
 - 425 MHz is shown only before placement, with ideal clocks and the ABC area
