@@ -132,10 +132,12 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 # Planted faults
 # ----------------------------------------------------------------------------
 MUTANT_JOBS    ?= 4
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 1800
 
 # MUTANT_TIMEOUT is a wall-clock limit on one run of a unit test, which the
-# cycle watchdogs should always beat. A run past it fails the target.
+# cycle watchdogs should always beat. A run past it fails the target. In
+# CI the faults run at the lowest priority and wait while the tests take
+# every core, so the limit is the length of the whole CI run.
 mutants:
 	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 

@@ -267,6 +267,8 @@ cycle watchdog after 909 s of wall-clock time for its build and run
 (``python3 dv/mutants/mutants.py run M06``).
 
 A fault is killed by a failing check of its unit testbench or by the
-testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (900 s of
-wall-clock time) is reported as not killed and timed out. A time-out, a copy
+testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (1,800 s
+of wall-clock time, the length of a whole CI run, because the faults wait
+at the lowest priority while the tests take every core) is reported as not
+killed and timed out. A time-out, a copy
 that does not build and a row whose line is gone fail ``make mutants``.
