@@ -135,7 +135,7 @@ in each row, on the current design unless the row names an earlier one.
 | `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09%. Six of the failures are delivered frames whose header no frame carried | at most 1% |
 | `make acq-trials` | header by the second frame in 143 of 200 trials (52 of 100 at roll-off 0.05, 91 of 100 at 0.35, 17 of 18 below 5 Msym/s). Of the 57 failures, 30 decode a header and miss its confirming SOF, 14 decode a header only from the third frame on, 8 fail every header, 3 stay in frame lock without a frame on the stream, 1 stays in acquire, 1 is never detected | at least 190, missed |
 | `make noise-search-long` | 10^6 symbol periods of noise at 50 Msym/s: 109 to 111 SOF detections, 109 failed headers, 2 decoded false headers, no entry to frame lock and no frame on the stream | no frame on the stream |
-| `make cycle-slips` | no slip in 1,015,808 data symbols (tracking gains `PLL_KPT` 8, `PLL_KIT` 11), on the design before this round of changes to timing recovery and frame synchronization | no uncorrected slip |
+| `make cycle-slips` | no slip and no rotated run in 1,024,000 data symbols of 125 frames (tracking gains `PLL_KPT` 8, `PLL_KIT` 11), 46,064 bit errors in 3,072,000 bits against a bound of 57,099 | no uncorrected slip |
 | `make test-model` | loop models within the test plan's bounds, carrier-loop slip window of the whole decision sector | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
