@@ -63,6 +63,7 @@ rf_cfg                in         THRESH, MISS, HDRTO, SETTLE, SCALE per carrier
 rf_gen, rf_restart_*  in         generation check and per-carrier clear
 rf_steer_en           in         retunes are sent only while high
 acq_state             in         selects the header mode and search behaviour
+acq_clr_*             in         steering clears, which start a settle wait
 eq_*                  in         equalizer output symbols
 cr_freq               in         tracked frequency used in frame lock and track
 fs_*                  out        annotated symbols to carrier recovery
@@ -410,8 +411,12 @@ confirming frame is the first one delivered.
 After a retune, free detections and flywheel hits are ignored until the
 symbol with the ``retune`` tag bit has passed and 64 further symbols have
 arrived. If SETTLE symbols arrive after the retune before that point,
-SETTLE_TO is raised and the carrier searches anywhere. Without a retune there
-is no settle wait.
+SETTLE_TO is raised and the carrier searches anywhere. A steering clear
+(``acq_clr``, taken while ``rf_steer_en`` is high and with the carrier's
+generation) moves the NCO like a retune and starts the same wait. Without
+the wait, a detection whose SOF was mixed before the clear would send a delta
+measured against the old offset, and the carrier would be retuned away from
+its signal. Without a retune or a clear there is no settle wait.
 
 10 Header Noise
 ===============

@@ -11,6 +11,9 @@ module sir_frame_sync (
     rf_restart_car,
     rf_steer_en,
     acq_state,
+    acq_clr_valid,
+    acq_clr_car,
+    acq_clr_gen,
     eq_valid,
     eq_tag,
     eq_i,
@@ -73,6 +76,9 @@ module sir_frame_sync (
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire rf_steer_en;
   input wire [NC*SIR_ACQ_W-1:0] acq_state;
+  input wire acq_clr_valid;
+  input wire [SIR_CAR_W-1:0] acq_clr_car;
+  input wire [SIR_GEN_W-1:0] acq_clr_gen;
   input wire eq_valid;
   input wire [SIR_TAG_W-1:0] eq_tag;
   input wire [SIR_SMP_W-1:0] eq_i;
@@ -387,6 +393,9 @@ module sir_frame_sync (
   wire [SIR_PHASE_W-1:0] ann_load_phase;
   wire [ SIR_FREQ_W-1:0] ann_load_freq;
 
+  // the mixer takes a steering clear only with steering on and the current generation
+  wire clr_live = rf_steer_en && acq_clr_valid && (acq_clr_gen == rf_gen[acq_clr_car*SIR_GEN_W+:SIR_GEN_W]);
+
   sir_fs_fly u_fly (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -412,6 +421,8 @@ module sir_frame_sync (
       .hdr_pilot       (hdr_pilot),
       .ret_valid       (ret_valid),
       .ret_car         (ret_car),
+      .clr_valid       (clr_live),
+      .clr_car         (acq_clr_car),
       .load_phase      (load_phase),
       .load_freq       (load_freq),
       .ann_valid       (ann_valid),

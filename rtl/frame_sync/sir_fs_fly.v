@@ -27,6 +27,8 @@ module sir_fs_fly (
     hdr_pilot,
     ret_valid,
     ret_car,
+    clr_valid,
+    clr_car,
     load_phase,
     load_freq,
     ann_valid,
@@ -84,6 +86,8 @@ module sir_fs_fly (
   input wire [NC-1:0] hdr_pilot;
   input wire ret_valid;
   input wire [SIR_CAR_W-1:0] ret_car;
+  input wire clr_valid;
+  input wire [SIR_CAR_W-1:0] clr_car;
   input wire [NC*SIR_PHASE_W-1:0] load_phase;
   input wire [NC*SIR_FREQ_W-1:0] load_freq;
   output wire ann_valid;
@@ -174,7 +178,8 @@ module sir_fs_fly (
   reg  [      6:0] sn_srun;
   reg              sn_kill;
 
-  wire             pre_ret = ret_valid && (ret_car == pre_car);
+  // a steering clear moves the mixer like a retune and waits the same way
+  wire             pre_ret = (ret_valid && (ret_car == pre_car)) || (clr_valid && (clr_car == pre_car));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,8 +484,8 @@ module sir_fs_fly (
             scount_r[k]  <= n_scount;
             srun_r[k]    <= n_srun;
           end
-          // a retune restarts the settle wait
-          if (ret_valid && (ret_car == k[SIR_CAR_W-1:0])) begin
+          // a retune or a steering clear restarts the settle wait
+          if ((ret_valid && (ret_car == k[SIR_CAR_W-1:0])) || (clr_valid && (clr_car == k[SIR_CAR_W-1:0]))) begin
             settle_r[k] <= ST_MARK;
             scount_r[k] <= 16'd0;
           end
