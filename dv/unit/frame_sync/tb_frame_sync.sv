@@ -22,6 +22,9 @@ module tb_frame_sync;
   logic [    SIR_CAR_W-1:0] rf_restart_car;
   logic                     rf_steer_en;
   logic [ NC*SIR_ACQ_W-1:0] acq_state;
+  logic                     acq_clr_valid;
+  logic [    SIR_CAR_W-1:0] acq_clr_car;
+  logic [    SIR_GEN_W-1:0] acq_clr_gen;
   logic                     eq_valid;
   logic [    SIR_TAG_W-1:0] eq_tag;
   logic [    SIR_SMP_W-1:0] eq_i;
@@ -80,6 +83,9 @@ module tb_frame_sync;
       .rf_restart_car  (rf_restart_car),
       .rf_steer_en     (rf_steer_en),
       .acq_state       (acq_state),
+      .acq_clr_valid   (acq_clr_valid),
+      .acq_clr_car     (acq_clr_car),
+      .acq_clr_gen     (acq_clr_gen),
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),
@@ -756,6 +762,9 @@ module tb_frame_sync;
     rf_restart_car = '0;
     rf_steer_en = 1'b1;
     acq_state = '0;
+    acq_clr_valid = 1'b0;
+    acq_clr_car = '0;
+    acq_clr_gen = '0;
     cr_freq = '0;
     retune_on_ret_acq = 0;
     p_issue = 1.0;
