@@ -227,6 +227,17 @@ struct LinkRegistrar {
   }
 } link_registrar;
 
+// The narrowest roll-off at the fastest rate, as carrier 0 of the full plan
+// (QPSK at 50 Msym/s, roll-off 0.05, offset 0.1% of the symbol rate) but alone.
+Register link_50m_rolloff("top_link_50m_qpsk_rolloff_0p05", [] {
+  Link link;
+  link.rolloff = 0;
+  link.frames = 6;
+  link.min_frames = 4;
+  link.seed = 131;
+  run_link("top_link_50m_qpsk_rolloff_0p05", link);
+});
+
 // ----------------------------------------------------------------------------
 // Header barrier, header errors and header-wait timeout
 // ----------------------------------------------------------------------------
