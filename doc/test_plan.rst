@@ -134,6 +134,8 @@ Test                                    Feature and check
                                         counter equals the frames closed on the stream
 ``top_link_1m_all_mods_mixed_pilots``   the same at 1 Msym/s on three carriers at once, one per
                                         modulation, with the pilot flag changing from frame to frame
+``top_link_50m_qpsk_rolloff_0p05``      the same checks for QPSK at 50 Msym/s and roll-off 0.05
+                                        without pilots, carrier 0 of the full plan alone
 ``top_header_back_to_back``             frames with no gap that change modulation, pilots and length
                                         every frame, so every frame waits at the header barrier
 ``top_header_three_and_four_errors``    headers sent with exactly three errors (corrected, count 3 in
@@ -626,7 +628,8 @@ the impairment tests and the cycle-slip test are reported in section 8.1.
 =======================================  =====================================
 Test                                     Result
 =======================================  =====================================
-``top_link_*``                           pass, all 13
+``top_link_*``                           pass, all 13 (``top_link_50m_qpsk_rolloff_0p05``,
+                                         added after that run, is listed)
 ``top_header_*``                         pass, all 3
 ``top_reset_mid_traffic``                pass
 ``top_random_initial_state``             pass

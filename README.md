@@ -266,10 +266,12 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   roll-off 0.05, delivers its first frame with a third of the decisions
   wrong and then no frame, in its alone run too. Next to a 20 dB stronger
   neighbour at roll-off 0.05 (`top_impair_weak_band_edge`) the first
-  delivered frame is wrong in the same way. Both pass with the timing unit's
-  level steps alone and fail once the acquisition changes (confirmation by
-  the next SOF, matched-filter search first, correlator product gain) are
-  added. The cause is not yet traced.
+  delivered frame is wrong in the same way, and so is the short test of
+  carrier 0 alone (`top_link_50m_qpsk_rolloff_0p05`). At roll-off 0.05 the
+  timing loop integrator swings by several hundred ppm on a clean signal,
+  and the equalizer main tap follows it away from the centre tap. A build
+  whose timing loop bounds its integrator and holds it at zero in search
+  passes the short test and `top_impair_weak_band_edge`.
 - Acquisition reaches 137 of 200 trials against 190 (`make acq-trials`,
   second attempt; 127 before this round), and the CI subset fails two of
   its three trials (`top_acq_trials_subset`). Most failures are at roll-off
