@@ -62,7 +62,7 @@ Port                            Dir     Meaning
 ``rf_gen``                      in      current generation of every carrier
 ``rf_restart_valid``            in      restart pulse, carrier in ``rf_restart_car``
 ``rf_steer_en``                 in      offloads are made only while set
-``acq_state``                   in      tracking gains while the carrier is in TRACK
+``acq_state``                   in      tracking gains in TRACK, carrier inactive in SEARCH
 ``fs_*``                        in      symbol with tag, kind, index, modulation, last, discard,
                                         load phase (U16) and load frequency (2^-20 cycles/symbol)
 ``cr_valid`` to ``cr_discard``  out     derotated symbol, Q3.12, with the annotations of ``fs``
@@ -149,8 +149,10 @@ k = 1 + 2r + 4b, as in the demapper. The SOF bit of index n is
 
 The action taken for a symbol depends on the state of the carrier and on the
 annotations, as listed in the following table. A carrier is active from the
-first load after its restart. It holds from a symbol marked ``fs_discard``
-until the next SOF symbol with index 0.
+first load after its restart. A symbol that arrives while ``acq_state`` reads
+search makes it inactive again until its next load, so that the first SOF after
+a reacquisition is not compared with the phase held before the loss. It holds
+from a symbol marked ``fs_discard`` until the next SOF symbol with index 0.
 
 ==================================  ================================================
 Symbol                              Action

@@ -257,7 +257,11 @@ module sir_carrier_rec (
   wire sof_start_s1 = kind_sof && block_start_s1;
   wire sat_s1 = tag_s1[SIR_TAG_SAT];
   wire load_s1 = tag_s1[SIR_TAG_FIRST] && !discard_s1;
-  wire active_s1 = ctx[CX_ACTIVE] || load_s1;
+  // A carrier in search has lost its signal, so it stays inactive until its
+  // next load. Its first SOF after the return is then not read against the
+  // phase it held before.
+  wire search_s1 = (acq_state[car_s1*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH);
+  wire active_s1 = (ctx[CX_ACTIVE] && !search_s1) || load_s1;
   wire hold_s1 = (ctx[CX_HOLD] && !sof_start_s1 && !load_s1) || discard_s1;
   wire run_s1 = active_s1 && !hold_s1;
   wire known_s1 = run_s1 && (kind_sof || kind_pilot);

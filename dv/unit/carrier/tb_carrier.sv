@@ -495,7 +495,7 @@ module tb_carrier;
     rf_restart_valid = 1'b0;
     rf_restart_car = '0;
     rf_steer_en = 1'b0;
-    acq_state = '0;
+    acq_state = {NC{SIR_ACQ_FRAMELOCK}};
     fs_valid = 1'b0;
     fs_tag = '0;
     fs_i = '0;
@@ -810,7 +810,7 @@ module tb_carrier;
         if (gear == 0) rms_acq = loop_rms(13, 1000, 3000);
         else rms_trk = loop_rms(13, 1000, 3000);
       end
-      acq_state = '0;
+      acq_state = {NC{SIR_ACQ_FRAMELOCK}};
       $display("  gear: loop phase rms %.4f acquisition, %.4f tracking at 10 dB", rms_acq, rms_trk);
       check(rms_trk < 0.6 * rms_acq, "gear: tracking gains in TRACK give less loop phase noise");
     end
@@ -844,7 +844,7 @@ module tb_carrier;
       add_header(14, SIR_MOD_8PSK);
       add_data(14, 200, SIR_MOD_8PSK, 1'b1, ch_phase[14], 0.0, 1'b1);
       run(16'h4000, 32'h1414, 20);
-      acq_state = '0;
+      acq_state = {NC{SIR_ACQ_FRAMELOCK}};
       rot_pilot = rotation(14, pilot_at - 32, pilot_at);
       rot_pilot_after = rotation(14, pilot_at + 32, pilot_at + 64);
       rot_sof = rotation(14, sof_at - 32, sof_at);
@@ -885,7 +885,7 @@ module tb_carrier;
       add_header(15, SIR_MOD_8PSK);
       add_data(15, 200, SIR_MOD_8PSK, 1'b1, ch_phase[15], 0.0, 1'b1);
       run(16'h8000, 32'h1515, 20);
-      acq_state = '0;
+      acq_state = {NC{SIR_ACQ_FRAMELOCK}};
       rot_sof = rotation(15, sof_at - 32, sof_at);
       for (int n = sof_at; n < stim[15].size(); n++) if (o_slip[15][n] && flag_sof < 0) flag_sof = n;
       $display("  pulled back: rotation %0d before the SOF, %0d slips counted, flag from %0d", rot_sof,
