@@ -275,10 +275,10 @@ their reasons in `dv/tests/known_issues.txt`. In short:
   its three trials (`top_acq_trials_subset`). Most failures are at roll-off
   0.05: no SOF is detected in the first two frames while the receiver
   settles, or the SOF that confirms a decoded header is missed.
-- A carrier that returns after a long absence is found again but delivers
-  no frame (`top_review_s3_vanish_in_search`), because the timing loop's
-  symbol-rate correction has drifted by up to 0.6% on noise and takes some
-  30,000 clocks to come back.
+- A carrier that returns after a long absence is found again and delivers
+  its frames without error, but the first of them carries the slip flag
+  (`top_review_s3_vanish_in_search`): carrier recovery compares that SOF
+  block with the phase it held before the loss.
 - The header error rate of 0.79% meets the 1% target, but its 95% upper
   bound (1.09%) does not.
 - In the derivation of `doc/acquisition.rst` section 5.3, noise alone
