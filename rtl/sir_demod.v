@@ -377,7 +377,6 @@ module sir_demod (
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
-      .acq_state       (acq_state),
       .fe_valid        (fe_valid),
       .fe_ready        (fe_ready),
       .fe_tag          (fe_tag),

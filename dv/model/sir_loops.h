@@ -37,8 +37,7 @@ void refine_with_header(const std::vector<cplx> &frame, FreqEstimate *estimate);
 double frequency_crb(double esn0_db, int n);
 
 // ----------------------------------------------------------------------------
-// Timing loop: NCO, cubic interpolator, Gardner detector, PI filter, as run
-// outside search
+// Timing loop: NCO, cubic interpolator, Gardner detector, PI filter
 // ----------------------------------------------------------------------------
 struct TimingOutput {
   cplx value;

@@ -9,7 +9,6 @@ module sir_timing (
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
-    acq_state,
     fe_valid,
     fe_ready,
     fe_tag,
@@ -53,7 +52,6 @@ module sir_timing (
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
-  input wire [NC*SIR_ACQ_W-1:0] acq_state;
   input wire fe_valid;
   output wire fe_ready;
   input wire [SIR_TAG_W-1:0] fe_tag;
@@ -431,7 +429,6 @@ module sir_timing (
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
-      .acq_state       (acq_state),
       .out_valid_s13   (live_s13),
       .out_car_s13     (car_s13),
       .out_gen_s13     (gen_s13),

@@ -9,7 +9,6 @@ module sir_timing_loop (
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
-    acq_state,
     out_valid_s13,
     out_car_s13,
     out_gen_s13,
@@ -51,7 +50,6 @@ module sir_timing_loop (
   input wire [SIR_NCAR*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
-  input wire [SIR_NCAR*SIR_ACQ_W-1:0] acq_state;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
   input wire [SIR_GEN_W-1:0] out_gen_s13;
@@ -274,7 +272,6 @@ module sir_timing_loop (
   wire [SIR_CFG_W-1:0] cfg_s16 = rf_cfg[car_s16*SIR_CFG_W+:SIR_CFG_W];
   wire [3:0] kp_s16 = cfg_s16[SIR_CFG_TIM_KP_LSB+:4];
   wire [3:0] ki_s16 = cfg_s16[SIR_CFG_TIM_KI_LSB+:4];
-  wire search_s16 = (acq_state[car_s16*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,7 +301,6 @@ module sir_timing_loop (
   reg        [       PW-1:0] avg_s17;
   reg                        off_p_s17;
   reg                        off_i_s17;
-  reg                        search_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,8 +318,7 @@ module sir_timing_loop (
     inc_ki_s17  <= wide_s16 >>> ki_s16;
     avg_s17     <= clip_s16 ? avg_s16 : avg_next_s16;
     off_p_s17   <= frozen_s16 || (kp_s16 == TIM_GAIN_OFF);
-    off_i_s17   <= frozen_s16 || (ki_s16 == TIM_GAIN_OFF) || search_s16;
-    search_s17  <= search_s16;
+    off_i_s17   <= frozen_s16 || (ki_s16 == TIM_GAIN_OFF);
   end
 
   // ==========================================================================
@@ -372,7 +367,6 @@ module sir_timing_loop (
   reg         [TIM_SYM_W-1:0] sym_s18;
   reg signed  [       TW-1:0] prop_s18;
   reg signed  [       TW-1:0] inc_s18;
-  reg                         search_s18;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,12 +377,11 @@ module sir_timing_loop (
   end
 
   always @(posedge clk) begin
-    car_s18    <= car_s17;
-    gen_s18    <= gen_s17;
-    sym_s18    <= sym_s17;
-    prop_s18   <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
-    inc_s18    <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
-    search_s18 <= search_s17;
+    car_s18  <= car_s17;
+    gen_s18  <= gen_s17;
+    sym_s18  <= sym_s17;
+    prop_s18 <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
+    inc_s18  <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
   end
 
   // ==========================================================================
@@ -439,9 +432,7 @@ module sir_timing_loop (
   reg [NC*CW-1:0] integ_q;
 
   wire live_s18 = valid_s18 && live(car_s18, gen_s18, rf_gen, rf_restart_valid, rf_restart_car);
-  // in search the integrator is held at zero and the correction is the
-  // proportional term alone
-  wire signed [CW-1:0] integ_s18 = search_s18 ? {CW{1'b0}} : integ_q[car_s18*CW+:CW];
+  wire signed [CW-1:0] integ_s18 = integ_q[car_s18*CW+:CW];
   wire signed [AW-1:0] integ_sum_s18 = {{(AW - CW) {integ_s18[CW-1]}}, integ_s18} +
                                        {{(AW - TW) {inc_s18[TW-1]}}, inc_s18};
   wire signed [AW-1:0] step_sum_s18 = integ_sum_s18 + {{(AW - TW) {prop_s18[TW-1]}}, prop_s18};

@@ -21,7 +21,6 @@ module automatic tb_timing;
   logic [NC*SIR_GEN_W-1:0] rf_gen = '0;
   logic                    rf_restart_valid = 1'b0;
   logic [   SIR_CAR_W-1:0] rf_restart_car = '0;
-  logic [NC*SIR_ACQ_W-1:0] acq_state = {NC{SIR_ACQ_TRACK}};
   logic                    fe_valid = 1'b0;
   logic                    fe_ready;
   logic [   SIR_TAG_W-1:0] fe_tag = '0;
@@ -43,7 +42,6 @@ module automatic tb_timing;
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
-      .acq_state       (acq_state),
       .fe_valid        (fe_valid),
       .fe_ready        (fe_ready),
       .fe_tag          (fe_tag),
@@ -210,7 +208,6 @@ module automatic tb_timing;
       longint ted = longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
       longint pwr = (longint'(o.i) * o.i + longint'(o.q) * o.q) >> 1;
       bit frozen = o.sat || s.prev_sat || s.mid_sat || s.warm < 64;
-      bit search = acq_state[car*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH;
       longint wide = ted * 1024;
       int lead;
       int shift;
@@ -223,8 +220,7 @@ module automatic tb_timing;
       prop  = (frozen || ref_cfg_kp[car] == 15) ? 0 : clamp(
           wide >>> (shift + ref_cfg_kp[car]), -1048576, 1048576
       );
-      if (search) s.integ = 0;
-      inc   = (frozen || search || ref_cfg_ki[car] == 15) ? 0 : clamp(
+      inc   = (frozen || ref_cfg_ki[car] == 15) ? 0 : clamp(
           wide >>> (shift + ref_cfg_ki[car]), -1048576, 1048576
       );
       s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
@@ -830,9 +826,8 @@ module automatic tb_timing;
     // ------------------------------------------------------------------------
     // Noise alone: the integrator walks to its bound and stays there
     // ------------------------------------------------------------------------
-    noise_alone(2.125, 7, 14, SIR_ACQ_TRACK);
-    noise_alone(2.5, 6, 12, SIR_ACQ_REACQ);
-    noise_alone(2.125, 7, 14, SIR_ACQ_SEARCH);
+    noise_alone(2.125, 7, 14);
+    noise_alone(2.5, 6, 12);
 
     // ------------------------------------------------------------------------
     // Output level steps for a weak carrier
@@ -906,14 +901,12 @@ module automatic tb_timing;
   endtask
 
   // white Gaussian noise at 4000 rms per rail, loop on
-  task automatic noise_alone(input real sps, input int kp, input int ki, input logic [2:0] state);
+  task automatic noise_alone(input real sps, input int kp, input int ki);
     longint worst = 0;
     int at_bound = 0;
     int noise_seed = 57;
-    bit search = state == SIR_ACQ_SEARCH;
     restart_all();
     set_cfg(8, step_of(sps), kp, ki);
-    acq_state[8*SIR_ACQ_W+:SIR_ACQ_W] = state;
     xa_i = {};
     xa_q = {};
     for (int n = 0; n < 40000; n++) begin
@@ -924,20 +917,15 @@ module automatic tb_timing;
     for (int n = 0; n < 40000; n += 32) push_burst(8, xa_i, xa_q, n, 32, 0);
     restart_marks = {};
     integ_log[8] = {};
-    run_case($sformatf("noise alone sps %0.3f kp %0d state %0d", sps, kp, state), 0);
-    acq_state[8*SIR_ACQ_W+:SIR_ACQ_W] = SIR_ACQ_TRACK;
+    run_case($sformatf("noise alone sps %0.3f kp %0d", sps, kp), 0);
     foreach (integ_log[8][n]) begin
       longint magnitude = integ_log[8][n] < 0 ? -integ_log[8][n] : integ_log[8][n];
       if (magnitude > worst) worst = magnitude;
       if (magnitude == 4096) at_bound++;
     end
-    $display("noise alone sps %0.3f kp %0d ki %0d state %0d: largest integrator %0d, %0d of %0d symbols at the bound",
-             sps, kp, ki, state, worst, at_bound, integ_log[8].size());
-    if (search) begin
-      check(worst == 0, "noise alone in search: integrator held at zero");
-    end else begin
-      check(worst == 4096, $sformatf("noise alone sps %0.3f: integrator reaches 4096 and no further", sps));
-    end
+    $display("noise alone sps %0.3f kp %0d ki %0d: largest integrator %0d, %0d of %0d symbols at the bound",
+             sps, kp, ki, worst, at_bound, integ_log[8].size());
+    check(worst == 4096, $sformatf("noise alone sps %0.3f: integrator reaches 4096 and no further", sps));
   endtask
 
   // long run with a clock error, eye measured in windows of 500 symbols
