@@ -265,11 +265,9 @@ their reasons in `dv/tests/known_issues.txt`. In short:
 - At the full plan (`top_multi_full_plan`) carrier 0, QPSK at 50 Msym/s and
   roll-off 0.05, delivers its first frame with a third of the decisions
   wrong and then no frame, in its alone run too. Next to a 20 dB stronger
-  neighbour at roll-off 0.05 (`top_impair_weak_band_edge`) the first
-  delivered frame is wrong in the same way. Both pass with the timing unit's
-  level steps alone and fail once the acquisition changes (confirmation by
-  the next SOF, matched-filter search first, correlator product gain) are
-  added. The cause is not yet traced.
+  neighbour at roll-off 0.05 (`top_impair_weak_band_edge`) the same failure
+  is gone since the timing loop's integrator is bounded to +-4096, which
+  keeps it from swinging by up to 800 ppm at this roll-off.
 - Acquisition reaches 137 of 200 trials against 190 (`make acq-trials`,
   second attempt; 127 before this round), and the CI subset fails two of
   its three trials (`top_acq_trials_subset`). Most failures are at roll-off
