@@ -366,8 +366,8 @@ of the test plan are listed in the following table.
 =====================================================  ==========  ==========  =========
 Target                                                 BER         Loss        Required
 =====================================================  ==========  ==========  =========
-``make test-top TOP_TESTS=top_impl_loss_8psk``         1.42e-3     0.33 dB     0.4 dB
-``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.25e-3     0.19 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_8psk``         1.36e-3     0.29 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.33e-3     0.24 dB     0.4 dB
 =====================================================  ==========  ==========  =========
 
 The decision-directed LMS of the equalizer was the main source of 8PSK loss
@@ -411,5 +411,5 @@ costs about 0.08 dB, while the carrier loop, the timing loop and the
 misadjustment of the LMS step each cost less than that spread. The demapper
 scaling cannot change a hard decision, because every LLR keeps the sign of
 the max-log decision, and the run with half the gain gives the same bit
-errors. The rest of the 0.33 dB, about 0.25 dB, does not follow any loop
+errors. The rest of the 8PSK loss in these runs, about 0.25 dB, does not follow any loop
 setting and was not split further by this test.

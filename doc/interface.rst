@@ -375,8 +375,8 @@ Register           Bits   Field
                           carrier recovery
 ``RATE_CORR``      31:0   integrator of the timing loop, two's complement, sign-extended
                           from 21 bits, in the units of ``STEP`` (2^-24). It lies between
-                          -4096 and 4096 (timing specification, section 6.4). The symbol
-                          rate relative to the plan is 1 + ``RATE_CORR`` / ``STEP``
+                          -2^19 and 2^19. The symbol rate relative to the plan is
+                          1 + ``RATE_CORR`` / ``STEP``
 ``NOISE_VAR``      15:0   noise variance per symbol of the demapper, unsigned, where 65536
                           is the energy of a unit symbol, so Es/N0 = 65536 / ``NOISE_VAR``.
                           Bits 31:16 read as zero

@@ -680,7 +680,7 @@ SOF frequency                   rms 1.61e-3 (2.04e-3), max 5.71e-3 (0.031)
                                 cycle per symbol, worst of the five offsets
 Refined frequency               rms 6.13e-4 (6.58e-4) cycle per symbol
 SOF phase                       rms 0.082 rad (0.118)
-Timing loop integrator          1568 (ideal 1579) at sps 2.125, 1334 (1342)
+Timing loop integrator          1575 (ideal 1579) at sps 2.125, 1345 (1342)
                                 at sps 2.5
 Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
                                 (-25 dB)

@@ -134,7 +134,7 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
     const double kp = std::clamp(norm / std::ldexp(1.0, kp_), -1048576.0, 1048576.0);
     const double ki = std::clamp(norm / std::ldexp(1.0, ki_), -1048576.0, 1048576.0);
     correction = std::clamp(integrator_ + ki + kp, -524288.0, 524288.0);
-    integrator_ = std::clamp(integrator_ + ki, -4096.0, 4096.0);
+    integrator_ = std::clamp(integrator_ + ki, -524288.0, 524288.0);
   }
 
   // the correction of symbol n sets the step from symbol n + 10 on

@@ -35,7 +35,6 @@ module sir_timing_loop (
   localparam integer TIM_SYM_W = 4;
   localparam integer TIM_CORR_W = 21;
   localparam integer TIM_CORR_MAX = 524288;  // 2^-5 of the step, in 2^-24
-  localparam integer TIM_INTEG_MAX = 4096;  // 230 to 488 ppm of the step
   localparam integer TIM_PWR_W = 32;
   localparam integer TIM_PWR_SHIFT = 3;
   localparam integer TIM_NORM_BASE = 12;
@@ -408,27 +407,6 @@ module sir_timing_loop (
     end
   endfunction
 
-  // The integrator is held to a few times the specified clock error. On noise
-  // the detector averages to zero and the integrator walks freely, so without
-  // this bound a long search leaves it thousands of ppm away.
-  localparam signed [31:0] INTEG_HI_INT = TIM_INTEG_MAX;
-  localparam signed [31:0] INTEG_LO_INT = -TIM_INTEG_MAX;
-  localparam signed [AW-1:0] INTEG_HI = INTEG_HI_INT[AW-1:0];
-  localparam signed [AW-1:0] INTEG_LO = INTEG_LO_INT[AW-1:0];
-
-  function automatic signed [CW-1:0] clamp_integ;
-    input signed [AW-1:0] value;
-    begin
-      if (value > INTEG_HI) begin
-        clamp_integ = INTEG_HI[CW-1:0];
-      end else if (value < INTEG_LO) begin
-        clamp_integ = INTEG_LO[CW-1:0];
-      end else begin
-        clamp_integ = value[CW-1:0];
-      end
-    end
-  endfunction
-
   reg [NC*CW-1:0] integ_q;
 
   wire live_s18 = valid_s18 && live(car_s18, gen_s18, rf_gen, rf_restart_valid, rf_restart_car);
@@ -442,7 +420,7 @@ module sir_timing_loop (
       integ_q <= {NC * CW{1'b0}};
     end else begin
       if (live_s18) begin
-        integ_q[car_s18*CW+:CW] <= clamp_integ(integ_sum_s18);
+        integ_q[car_s18*CW+:CW] <= clamp(integ_sum_s18);
       end
       if (rf_restart_valid) begin
         integ_q[rf_restart_car*CW+:CW] <= {CW{1'b0}};

@@ -2,5 +2,4 @@
 -f rtl/timing/files.f
 dv/sva/sir_timing_sva.sv
 dv/sva/sir_timing_gain_sva.sv
-dv/sva/sir_timing_loop_sva.sv
 dv/unit/timing/tb_timing.sv

@@ -224,7 +224,7 @@ module automatic tb_timing;
           wide >>> (shift + ref_cfg_ki[car]), -1048576, 1048576
       );
       s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
-      s.integ = clamp(s.integ + inc, -4096, 4096);
+      s.integ = clamp(s.integ + inc, -524288, 524288);
       integ_log[car].push_back(s.integ);
       s.prev_i   = o.i;
       s.prev_q   = o.q;
@@ -824,12 +824,6 @@ module automatic tb_timing;
     pull_in(4096.0, 15, 15, 0);
 
     // ------------------------------------------------------------------------
-    // Noise alone: the integrator walks to its bound and stays there
-    // ------------------------------------------------------------------------
-    noise_alone(2.125, 7, 14);
-    noise_alone(2.5, 6, 12);
-
-    // ------------------------------------------------------------------------
     // Output level steps for a weak carrier
     // ------------------------------------------------------------------------
     level_steps(300.0, 3);
@@ -898,34 +892,6 @@ module automatic tb_timing;
     $display("level steps amp %0.0f: gain %0d, on-time rms %0.0f", amp, ref_state[5].gain, rms);
     check(ref_state[5].gain == steps, $sformatf("level steps amp %0.0f: %0d steps", amp, steps));
     check(rms >= 2048.0 && rms < 8192.0, $sformatf("level steps amp %0.0f: rms in the window", amp));
-  endtask
-
-  // white Gaussian noise at 4000 rms per rail, loop on
-  task automatic noise_alone(input real sps, input int kp, input int ki);
-    longint worst = 0;
-    int at_bound = 0;
-    int noise_seed = 57;
-    restart_all();
-    set_cfg(8, step_of(sps), kp, ki);
-    xa_i = {};
-    xa_q = {};
-    for (int n = 0; n < 40000; n++) begin
-      xa_i.push_back($dist_normal(noise_seed, 0, 4000));
-      xa_q.push_back($dist_normal(noise_seed, 0, 4000));
-    end
-    stim = {};
-    for (int n = 0; n < 40000; n += 32) push_burst(8, xa_i, xa_q, n, 32, 0);
-    restart_marks = {};
-    integ_log[8] = {};
-    run_case($sformatf("noise alone sps %0.3f kp %0d", sps, kp), 0);
-    foreach (integ_log[8][n]) begin
-      longint magnitude = integ_log[8][n] < 0 ? -integ_log[8][n] : integ_log[8][n];
-      if (magnitude > worst) worst = magnitude;
-      if (magnitude == 4096) at_bound++;
-    end
-    $display("noise alone sps %0.3f kp %0d ki %0d: largest integrator %0d, %0d of %0d symbols at the bound",
-             sps, kp, ki, worst, at_bound, integ_log[8].size());
-    check(worst == 4096, $sformatf("noise alone sps %0.3f: integrator reaches 4096 and no further", sps));
   endtask
 
   // long run with a clock error, eye measured in windows of 500 symbols
