@@ -590,7 +590,7 @@ Command                                  Action
                                          long ones, two at a time
 ``make test-top TOP_TESTS="a b"``        runs the named tests
 ``make test-top TOP_TESTS=long``         runs the long tests
-``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 15 minutes)
+``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 13 minutes)
 ``make probe-full-plan``                 runs ``top_multi_full_plan`` with ``+sir_probe`` and
                                          prints the bound checkers' ``SIR_PROBE`` lines of the
                                          shared run. It fails when the engine line or the
@@ -632,37 +632,40 @@ Ideal receiver BER              12, 9 and 24 errors against bounds of 26, 41
                                 and 52 (pi/2-BPSK, QPSK, 8PSK)
 ==============================  ==============================================
 
-The top-level results of the last full run of ``make test`` (30 minutes on
-eight loaded cores, build included) are listed in the following table. The
-listed failures are those of ``dv/tests/known_issues.txt``. The loop models,
-the impairment tests and the cycle-slip test are reported in section 8.1.
+The top-level results of the last full run of ``make test`` (``make -j8
+test TOP_JOBS=8``) are listed in the following table. The listed failures
+are those of ``dv/tests/known_issues.txt``. The loop models, the impairment
+tests and the cycle-slip test are reported in section 8.1.
 
 =======================================  =====================================
 Test                                     Result
 =======================================  =====================================
-``top_link_*``                           pass, all 13 (``top_link_50m_qpsk_rolloff_0p05``,
-                                         added after that run, is listed)
+``top_link_*``                           pass, 13 of 14,
+                                         ``top_link_50m_qpsk_rolloff_0p05``
+                                         fails, listed
 ``top_header_*``                         pass, all 3
 ``top_reset_mid_traffic``                pass
 ``top_random_initial_state``             pass
 ``top_backpressure_*``                   pass, both
 ``top_register_map``                     pass
 ``top_loop_status``                      pass
-``top_impl_loss_qpsk``, ``_8psk``        pass
+``top_impl_loss_qpsk``, ``_8psk``        pass, 0.24 dB and 0.29 dB
 ``top_impair_multipath_*``               pass, all 4
+``top_impair_leo_drift``                 pass
 ``top_impair_clip_in_track``             pass
 ``top_impair_strobe_wrap``               pass
 ``top_impair_vanish_mid_frame``          pass
-``top_impair_weak_band_edge``            pass
-``top_review_s2_*``, ``s4_*``            pass
+``top_impair_weak_band_edge``            fail, listed
+``top_review_s2_*``, ``s4_*``, ``s5_*``  pass
 ``top_review_s3_*``                      fail, listed
-``top_review_s5_*``                      pass
 ``top_multi_plan_refused``               pass
-``top_multi_*`` (other five)             fail, listed
-``top_retune_two_carriers_same_clock``   pass
-``top_retune_others_bit_exact``          pass
-``top_retune_settle_timeout``            fail, listed
-``top_retune_clears_steering``           fail, listed
+``top_multi_isolation``                  pass
+``top_multi_hol_full_queue``             pass
+``top_multi_restart_under_traffic``      pass
+``top_multi_output_stall``               pass
+``top_multi_full_plan``                  fail, listed
+``top_multi_fast_same_lane``             fail, listed
+``top_retune_*``                         pass, all 4
 ``top_noise_only_search``                pass
 ``top_acq_trials_subset``                fail, listed
 =======================================  =====================================
@@ -717,17 +720,18 @@ Test                                Result
 ``top_impair_vanish_mid_frame``     pass, the open frame ends at its length
                                     with ``lostlock``, 0 bit errors in 28,672
                                     after the return (bound 8)
-``top_impair_weak_band_edge``       pass, 103 in 26,624 (bound 117), 13 of
-                                    14 finished frames delivered, 1 failed
-                                    header, no overflow
+``top_impair_weak_band_edge``       fail, frame 2 with 609 of 2048 hard
+                                    decisions wrong, frames 3 to 10 lost
+                                    (listed)
 ``top_loop_status``                 pass, ``FREQ_OFFSET`` 499,627 Hz for
                                     500,000 Hz, ``RATE_CORR`` 98.41 ppm for
                                     100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
                                     dB (model 13.05 dB, channel 13.00 dB)
-``top_cycle_slip_8psk``             fail, 1,015,808 data symbols in 124
-                                    frames, 52,058 bit errors in 3,047,424
-                                    (bound 56,646), 2 uncorrected slips and
-                                    none repaired, ``SLIP`` 0
+``top_cycle_slip_8psk``             pass, no slip and no rotated run in
+                                    1,024,000 data symbols of 125 frames,
+                                    46,064 bit errors in 3,072,000 (bound
+                                    57,099), on the design before the settle
+                                    wait on steering clears
 ==================================  ===========================================
 
 8.2 Sixteen Carriers, Retunes and Acquisition
@@ -753,41 +757,30 @@ Test or target                              Result
                                             symbol rate
 ``top_retune_others_bit_exact``             pass, 918, 490 and 77 beats equal to the alone
                                             runs
-``top_noise_only_search``                   pass, 23 SOF detections in 10^5 symbol periods,
-                                            all 23 headers failed, no decoded false header
-``top_retune_settle_timeout``               fail, the carrier stays in frame lock and track
-                                            after the timed-out retune
-``top_retune_clears_steering``              fail. ``FREQ_OFFSET`` reads +0.0899 in track
-                                            and 0 on entry to search, but the second
-                                            signal is never detected in search
+``top_noise_only_search``                   pass, 10 SOF detections in 10^5 symbol periods,
+                                            all 10 headers failed, no decoded false header
+``top_retune_settle_timeout``               pass
+``top_retune_clears_steering``              pass
 ``top_acq_trials_subset``                   fail, 1 of 3 trials
-``top_multi_full_plan``                     fail, no overflow, truncation or skip. Header
-                                            waits reach the 48-pair bound, carrier 0 delivers
-                                            no frame, the aligned frames of carriers 0, 1, 3,
-                                            4 and 14 never start, and ten carriers differ
-                                            from their alone runs. Carrier 14 follows a false
-                                            header, and carriers 1 and 3 exceed their
-                                            bit-error bounds, alone too (71 in 199,680
-                                            against 24, 33 in 119,808 against 4)
-``make acq-trials``                         128 of 200 trials, against 190. Roll-off 0.05
-                                            gives 54 of 100 and 0.35 gives 74 of 100, and
-                                            rates below 5 Msym/s give 2 of 18
-``make header-error-rate``                  19 failures in 3,261 headers in track, 0.58%,
-                                            95% upper bound 0.85%, against 1%
+``top_multi_full_plan``                     fail, carrier 0 (roll-off 0.05) delivers frame 1
+                                            with 750 of 2048 hard decisions wrong and then no
+                                            frame, alone too. Every other carrier is within
+                                            its bound and equals its alone run, no overflow,
+                                            truncation or skip, cover point reached
+``make acq-trials``                         143 of 200 trials, against 190, on the design
+                                            before the settle wait on steering clears. The
+                                            failure classes are given in the README
+``make header-error-rate``                  26 failures in 3,293 headers in track, 0.79%,
+                                            95% upper bound 1.09%, against 1%, on the same
+                                            design
 ``make probe-full-plan``                    0.975 engine outputs per busy clock, deepest
                                             input buffer 56 of 128 pairs, deepest symbol
-                                            queue 53 of 128 pairs, no overflow
-``make noise-search-long``                  fail, 21 to 42 SOF detections in 10^6 symbol
-                                            periods, 41 failed headers, 21 SOF misses,
-                                            1 decoded false header, and one frame of
-                                            1,844 beats on the stream (``FRAMES`` 1)
+                                            queue 53 of 128 pairs, no overflow, on the same
+                                            design
+``make noise-search-long``                  pass, 109 to 111 SOF detections in 10^6 symbol
+                                            periods, 2 decoded false headers, no frame on
+                                            the stream
 ==========================================  ===================================================
-
-The failed acquisition trials fall into the classes in the following table,
-read from ``CSTATUS.ACQ``, ``HDR_FAIL`` and the first frame on the stream. A
-trial that passes locks on the header of frame k and delivers frame k + 1
-first.
-
 
 8.3 Review Tests
 ----------------
@@ -807,8 +800,8 @@ Test                                Result
                                     header, 1 SOF miss, 53 skips), frames 6
                                     to 10 delivered, 1 bit error in 16,384
                                     (bound 7)
-``top_review_s3_vanish_in_search``  fail, after its return the carrier stays
-                                    in search and delivers none of the 4
+``top_review_s3_vanish_in_search``  fail, after its return the carrier is
+                                    found again but delivers none of the 4
                                     finished frames (at least 2 required)
 ``top_review_s4_isolated_clips``    pass, 487 clipped samples, no hold, 0
                                     skips, 0 bit errors in 4,096 (bound 5)

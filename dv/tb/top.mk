@@ -26,7 +26,7 @@ test-model:
 	$(CXX) -std=c++17 -O2 -Wall -Idv/model -o $(BUILD)/model/selftest $(wildcard dv/model/*.cpp)
 	$(BUILD)/model/selftest
 
-# 10^6 symbols of 8PSK, about ten minutes, outside CI
+# 10^6 symbols of 8PSK, about 13 minutes, outside CI
 cycle-slips:
 	$(MAKE) test-top TOP_TESTS=top_cycle_slip_8psk
 # ----------------------------------------------------------------------------
