@@ -271,4 +271,7 @@ testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (1,800 s
 of wall-clock time, the length of a whole CI run, because the faults wait
 at the lowest priority while the tests take every core) is reported as not
 killed and timed out. A time-out, a copy
-that does not build and a row whose line is gone fail ``make mutants``.
+that does not build and a row whose line is gone fail ``make mutants``. A
+row whose line was rewritten in the design is retired rather than removed:
+its ``joined`` field is set to ``no`` and its note gives the reason. A new
+row is drawn in its place and joined once a trial run has killed it.

@@ -323,6 +323,9 @@ reasons in `dv/tests/known_issues.txt`. In short:
   withhold room from the engine until its input buffer overflows.
 - The lock detector of carrier recovery is not normalized by the signal
   level. The timing unit's level steps keep it in range in the tests.
+- Planted fault M34 (`sir_fs_lag.v`, `&&` turned into `||` in the lag
+  chain's output condition) survived the frame-sync unit testbench in its
+  trial run, so it is not joined, and no check yet catches it.
 - The cycle-slip run saw no slip, so slip repair at the top level is shown
   only by the carrier unit test.
 - 425 MHz is shown only before placement, with ideal clocks and the ABC area
