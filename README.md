@@ -155,7 +155,7 @@ search. Neither touches the timing loop, the equalizer or the job engine.
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
 | `make coverage` | 99.3% of RTL lines and 98.6% of branches of the unit testbenches, 191 lines excluded with reasons, the one cover point of the checkers reached | 90% |
-| `make mutants` | MUTANTS_ROW | all killed, at most 2 waived |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 30 joined: M01, M26 and M27 are retired because their lines were rewritten, M31 to M33 were killed in a trial run and joined, M34 survived and is not joined. The whole table has not yet been run on the current design | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the previous design (Area and timing) | 425 MHz, no negative slack |
 
 ## Area and timing
