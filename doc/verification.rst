@@ -227,11 +227,20 @@ and the frame-sync unit testbench first, because they are its two longest
 chains of build and run, and ``make -j`` starts them ahead of the other
 unit testbenches.
 
-The stage times of a whole run on this schedule have not been measured,
-because the machine was shared while it was set. On the loaded machine, the
-top-level simulator built in 490 s of CPU time (403 s of wall-clock time
-with ``TOP_JOBS=2``), and ``top_multi_full_plan`` took 1,074 s of CPU time
-over its 17 runs, of which 104 s for the shared run.
+A run of ``.ci/run`` on a clean clone with an empty ``HOME`` on the 8-core
+machine, with nothing else running, took 20 minutes. The stage times are
+listed in the following table.
+
+=============  ==========  ===============================================
+Stage          Seconds     Note
+=============  ==========  ===============================================
+packages       4
+python         24
+``lint-elab``  37
+``test``       922         51 top-level tests, 45 pass and 6 listed
+``mutants``    543         beside ``test``, 28 killed and 2 waived
+``formal``     214         after ``test``, longest proof ``acq_issue``
+=============  ==========  ===============================================
 
 The top-level runner shares ``TOP_JOBS`` job slots between its tests and
 their child runs. A test holds one slot. A test that splits its work into

@@ -50,10 +50,11 @@ Python packages it needs and runs `make lint elab`. It then starts
 `make mutants` at the lowest priority, runs `make test coverage` on every
 core beside it, then `make formal`, and prints the wall time of each stage.
 The unit testbenches of `make test` are built with coverage, so their one
-run gives both the unit results and the coverage report. The stage times of
-a whole run on this schedule have not been measured, because the machine
-was shared while it was set. The single steps that were measured on the
-loaded machine are listed in `doc/verification.rst`, section 4. Verilator
+run gives both the unit results and the coverage report. A run of
+`.ci/run` on a clean clone with an empty HOME on this 8-core machine took
+20 minutes: packages and Python 28 s, lint and elaboration 37 s, tests and
+coverage 922 s (the planted faults, 543 s, ran beside them) and the proofs
+214 s. Verilator
 5.052, Yosys with `read_slang`, slang, SymbiYosys and Python 3 with galois,
 NumPy and SciPy are required. The make targets are listed in the following
 table.
@@ -139,7 +140,7 @@ search. Neither touches the timing loop, the equalizer or the job engine.
 | `make lint` | Verilator `-Wall` and slang clean, 30 waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, one deadline case of `unit-frame_sync` listed as a known issue | all pass |
-| `make test-top` | 44 of 50 top-level tests pass, 6 listed below as known issues | all pass |
+| `make test-top` | 45 of 51 top-level tests pass, 6 listed below as known issues | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.24 dB (BER 1.33e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.29 dB (BER 1.36e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09%, on the previous design. Six of the failures are delivered frames whose header no frame carried | at most 1% |
@@ -153,9 +154,9 @@ search. Neither touches the timing loop, the equalizer or the job engine.
 | `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 53 of 128 pairs, no overflow, on the previous design with carrier 0 failing as listed below | no overflow |
 | `make unit-frame_sync` | every carrier of six plans with a header at once: longest header wait 37.9 of 48 symbol periods with two carriers at 53 Msym/s on different lanes, 21.7 with sixteen at 8 Msym/s in acquire, 5.5 in track; 55.9 with the two at 53 Msym/s on one lane (known issue) | below 48, missed on one lane |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`) | all pass |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 214 s | all pass |
 | `make coverage` | 99.3% of RTL lines and 98.6% of branches of the unit testbenches, 191 lines excluded with reasons, the one cover point of the checkers reached | 90% |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 30 joined: M01, M26 and M27 are retired because their lines were rewritten, M31 to M33 were killed in a trial run and joined, M34 survived and is not joined. The whole table has not yet been run on the current design | all killed, at most 2 waived |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 30 joined: M01, M26 and M27 are retired because their lines were rewritten, M31 to M33 were killed in a trial run and joined, M34 survived and is not joined. In `.ci/run` 28 of the 30 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog) and the 2 waived rows, M07 and M17, survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the previous design (Area and timing) | 425 MHz, no negative slack |
 
 ## Area and timing
