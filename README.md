@@ -176,7 +176,11 @@ ABC_AREA=1`, which `make synth` runs, on the previous design (Results). The
 area script of ABC is used because the flow's speed script took over 30
 minutes per unit. A run of the whole block that kept the units as modules
 was stopped after two hours in Yosys and ABC without a result, and is not a
-target.
+target. The two units changed since the previous design, `frame_sync` and
+`carrier_rec`, were also synthesized alone on the current design (`make
+synth-unit-frame_sync synth-unit-carrier_rec ABC_AREA=1`): 204,512 and
+51,715 cells, and each meets 425 MHz in its own run, with +329 ps and
++616 ps from the ports and +911 ps and +1,010 ps between registers.
 
 ### Area per unit
 
