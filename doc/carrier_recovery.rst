@@ -395,8 +395,8 @@ equalizer misadjustment     step doubled (``EQ_LMS`` 8)               -0.05 dB
 equalizer leakage           leakage halved (``EQ_LEAK`` 13)           -0.08 dB
 carrier loop phase jitter   tracking bandwidth doubled (``PLL_KPT``   +0.01 dB
                             8, ``PLL_KIT`` 10)
-timing jitter               loop bandwidth doubled (``TIM_KP`` 6,     -0.02 dB
-                            ``TIM_KI`` 12)
+timing jitter               loop bandwidth doubled (``TIM_KPA`` 6,     -0.02 dB
+                            ``TIM_KIA`` 12)
 demapper scaling            gain halved (``DGAIN`` 8)                 0.00 dB
 ==========================  ========================================  ============
 

@@ -199,7 +199,7 @@ Offset  Name               Access  Reset        Description
 0x0     ``FREQ_OFFSET``    RO      0x0000_0000  NCO steering offset, a read takes the snapshot
 0x4     ``RATE_CORR``      RO      0x0000_0000  timing loop integrator from the snapshot
 0x8     ``NOISE_VAR``      RO      0x0000_4000  noise variance from the snapshot
-0xC     reserved           none                 unmapped
+0xC     ``EQ_MAIN``        RO      0x0000_0003  equalizer main tap from the snapshot
 ======  =================  ======  ===========  ==============================================
 
 5.2 Global Fields
@@ -288,7 +288,7 @@ Word   Bits     Field         Meaning
 0      31:24    ``CREDIT``    output buffer credit in pages of 32 beats
 1      31:0     ``FREQ``      NCO frequency word, 2^32 is one cycle per sample
 2      25:0     ``STEP``      timing step, U2.24, two over samples per symbol
-3      31:0     gains         4-bit shifts: TIM_KP, TIM_KI, EQ_CMA, EQ_LMS, EQ_LEAK,
+3      31:0     gains         4-bit shifts: TIM_KPA, TIM_KIA, EQ_CMA, EQ_LMS, EQ_LEAK,
                               PLL_KPA, PLL_KIA, PLL_KPT from bit 0 up
 4      7:0      gains         4-bit shifts: PLL_KIT, FOFF
 4      15:8     ``DGAIN``     demapper gain, U4.4
@@ -302,7 +302,7 @@ Word   Bits     Field         Meaning
 7      15:0     ``REACQ``     reacquire timer, symbols
 7      23:16    ``SATTH``     clipped share that freezes the loops, U0.8
 8      23:0     ``SCALE``     NCO units per 2^-20 cycle per symbol, U10.14
-9      none                   reserved
+9      7:0      gains         4-bit shifts: TIM_KPT, TIM_KIT from bit 0 up
 =====  =======  ============  ==================================================================
 
 5.5 Restart and Plan Check
@@ -362,8 +362,8 @@ Restarts of other carriers are not held.
 5.6 Loop Status
 ---------------
 
-Each carrier reports the state of its three tracking loops. The fields are
-listed in the following table.
+Each carrier reports the state of its three tracking loops and of its
+equalizer. The fields are listed in the following table.
 
 =================  =====  ==================================================================
 Register           Bits   Field
@@ -380,15 +380,17 @@ Register           Bits   Field
 ``NOISE_VAR``      15:0   noise variance per symbol of the demapper, unsigned, where 65536
                           is the energy of a unit symbol, so Es/N0 = 65536 / ``NOISE_VAR``.
                           Bits 31:16 read as zero
+``EQ_MAIN``        2:0    index (0 to 7) of the equalizer tap with the most energy, 3 for the
+                          centre tap that a restart sets to one. Bits 31:3 read as zero
 =================  =====  ==================================================================
 
-The three values of one carrier are read as one snapshot. A read of
-``FREQ_OFFSET`` of carrier k samples all three values of carrier k at one
-clock edge (section 6) and returns the sampled offset. Reads of ``RATE_CORR``
-and ``NOISE_VAR`` of carrier k return the values of that snapshot until the
+The four values of one carrier are read as one snapshot. A read of
+``FREQ_OFFSET`` of carrier k samples all four values of carrier k at one
+clock edge (section 6) and returns the sampled offset. Reads of ``RATE_CORR``,
+``NOISE_VAR`` and ``EQ_MAIN`` of carrier k return the values of that snapshot until the
 next read of k's ``FREQ_OFFSET``, so software reads ``FREQ_OFFSET`` first.
 Each carrier has its own snapshot. Until the first snapshot after reset,
-``RATE_CORR`` and ``NOISE_VAR`` read their reset values. A restart does not
+``RATE_CORR``, ``NOISE_VAR`` and ``EQ_MAIN`` read their reset values. A restart does not
 change a snapshot, and a new snapshot shows the cleared values.
 
 A restart of the carrier clears the steering offset and the integrator and

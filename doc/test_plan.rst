@@ -103,8 +103,9 @@ Field          Rule
 ``FREQ``       round(f / fs x 2^32) modulo 2^32
 ``SCALE``      round(4096 Rs / fs x 2^14)
 ``CREDIT``     floor(64 / number of carriers)
-gains          TIM_KP 7, TIM_KI 14, EQ_CMA 7, EQ_LMS 9, EQ_LEAK 12, PLL_KPA 7,
-               PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4, DGAIN 16 (unity)
+gains          TIM_KPA 7, TIM_KIA 14, TIM_KPT 7, TIM_KIT 14, EQ_CMA 7, EQ_LMS 9,
+               EQ_LEAK 12, PLL_KPA 7, PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4,
+               DGAIN 16 (unity)
 ``THRESH``     192 (a metric 12 times the noise estimate)
 ``MISS``       3
 ``TRKHDR``     2

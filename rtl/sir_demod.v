@@ -94,11 +94,21 @@ module sir_demod (
   wire                    tim_bend_valid;
   wire [   SIR_CAR_W-1:0] tim_bend_car;
   wire [   SIR_GEN_W-1:0] tim_bend_gen;
+  wire                    tim_mode_valid;
+  wire [   SIR_CAR_W-1:0] tim_mode_car;
+  wire [   SIR_GEN_W-1:0] tim_mode_gen;
+  wire [SIR_BURST_CNT_W-1:0] tim_mode_burst;
+  wire                    tim_mode_wide;
 
   // acquisition controller and symbol issue
   wire [          NC-1:0] acq_room;
   wire [          NC-1:0] acq_wide;
   wire [NC*SIR_ACQ_W-1:0] acq_state;
+  wire                    acq_mode_valid;
+  wire [   SIR_CAR_W-1:0] acq_mode_car;
+  wire [   SIR_GEN_W-1:0] acq_mode_gen;
+  wire [   SIR_SEQ_W-1:0] acq_mode_seq;
+  wire [  SIR_MODE_W-1:0] acq_mode;
   wire                    iss_valid;
   wire [   SIR_TAG_W-1:0] iss_tag;
   wire [   SIR_SMP_W-1:0] iss_mid_i;
@@ -142,6 +152,7 @@ module sir_demod (
   wire [   SIR_CAR_W-1:0] fs_evt_car;
   wire [   SIR_GEN_W-1:0] fs_evt_gen;
   wire [   SIR_FSE_W-1:0] fs_evt;
+  wire [   SIR_SEQ_W-1:0] fs_evt_seq;
   wire                    fs_ret_valid;
   wire [   SIR_CAR_W-1:0] fs_ret_car;
   wire [   SIR_GEN_W-1:0] fs_ret_gen;
@@ -216,6 +227,7 @@ module sir_demod (
   wire [     SIR_NCO_W-1:0] mix_stat_offset;
   wire [SIR_TIM_CORR_W-1:0] tim_stat_corr;
   wire [      SIR_NV_W-1:0] dm_stat_nv;
+  wire [  SIR_EQ_TAP_W-1:0] eq_stat_main;
 
   // ==========================================================================
   // Register file and channel plan
@@ -269,6 +281,7 @@ module sir_demod (
       .mix_stat_offset (mix_stat_offset),
       .tim_stat_corr   (tim_stat_corr),
       .dm_stat_nv      (dm_stat_nv),
+      .eq_stat_main    (eq_stat_main),
       .irq             (irq)
   );
 
@@ -357,6 +370,11 @@ module sir_demod (
       .cic_data        (cic_data),
       .acq_wide        (acq_wide),
       .acq_room        (acq_room),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
       .fe_valid        (fe_valid),
       .fe_ready        (fe_ready),
       .fe_tag          (fe_tag),
@@ -377,6 +395,11 @@ module sir_demod (
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
       .fe_valid        (fe_valid),
       .fe_ready        (fe_ready),
       .fe_tag          (fe_tag),
@@ -390,6 +413,11 @@ module sir_demod (
       .tim_bend_valid  (tim_bend_valid),
       .tim_bend_car    (tim_bend_car),
       .tim_bend_gen    (tim_bend_gen),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
       .rf_stat_car     (rf_stat_car),
       .tim_stat_corr   (tim_stat_corr)
   );
@@ -417,6 +445,11 @@ module sir_demod (
       .acq_room        (acq_room),
       .acq_wide        (acq_wide),
       .acq_state       (acq_state),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
       .iss_valid       (iss_valid),
       .iss_tag         (iss_tag),
       .iss_mid_i       (iss_mid_i),
@@ -434,6 +467,7 @@ module sir_demod (
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
       .fs_evt          (fs_evt),
+      .fs_evt_seq      (fs_evt_seq),
       .cr_lock         (cr_lock),
       .acq_clr_valid   (acq_clr_valid),
       .acq_clr_car     (acq_clr_car),
@@ -466,6 +500,8 @@ module sir_demod (
       .cr_fb_phase     (cr_fb_phase),
       .cr_fb_dd        (cr_fb_dd),
       .cr_fb_mod       (cr_fb_mod),
+      .rf_stat_car     (rf_stat_car),
+      .eq_stat_main    (eq_stat_main),
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),
@@ -522,6 +558,7 @@ module sir_demod (
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
       .fs_evt          (fs_evt),
+      .fs_evt_seq      (fs_evt_seq),
       .fs_ret_valid    (fs_ret_valid),
       .fs_ret_car      (fs_ret_car),
       .fs_ret_gen      (fs_ret_gen),

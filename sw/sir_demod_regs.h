@@ -62,10 +62,13 @@
 #define SIR_RF_FREQ_OFFSET                 0x000u  /* RO, snapshot */
 #define SIR_RF_RATE_CORR                   0x004u  /* RO */
 #define SIR_RF_NOISE_VAR                   0x008u  /* RO */
+#define SIR_RF_EQ_MAIN                     0x00Cu  /* RO */
 #define SIR_RF_FREQ_OFFSET_W               32u
 #define SIR_RF_RATE_CORR_W                 21u
 #define SIR_RF_NOISE_VAR_W                 16u
 #define SIR_RF_NOISE_VAR_RESET             0x00004000u
+#define SIR_RF_EQ_MAIN_W                   3u
+#define SIR_RF_EQ_MAIN_RESET               3u
 #define SIR_RF_CFG                         0x000u  /* RW, ten shadow words */
 #define SIR_RF_ACT                         0x028u  /* RO, ten active words */
 #define SIR_RF_CSTATUS                     0x050u  /* RO */
@@ -108,7 +111,7 @@
 #define SIR_RF_CFG_MASK6                   0xFFFFFFFFu
 #define SIR_RF_CFG_MASK7                   0x00FFFFFFu
 #define SIR_RF_CFG_MASK8                   0x00FFFFFFu
-#define SIR_RF_CFG_MASK9                   0u
+#define SIR_RF_CFG_MASK9                   255u
 #define SIR_RF_CFG_ENABLE                  0u
 #define SIR_RF_CFG_ENABLE_MASK             0x00000001u
 #define SIR_RF_CFG_ENABLE_WORD             0u
@@ -140,10 +143,10 @@
 #define SIR_RF_CFG_STEP_MASK               0x03FFFFFFu
 #define SIR_RF_CFG_STEP_WORD               2u
 #define SIR_RF_CFG_STEP_W                  26u
-#define SIR_RF_CFG_TIM_KP_LSB              0u
-#define SIR_RF_CFG_TIM_KP_WORD             3u
-#define SIR_RF_CFG_TIM_KI_LSB              4u
-#define SIR_RF_CFG_TIM_KI_WORD             3u
+#define SIR_RF_CFG_TIM_KPA_LSB             0u
+#define SIR_RF_CFG_TIM_KPA_WORD            3u
+#define SIR_RF_CFG_TIM_KIA_LSB             4u
+#define SIR_RF_CFG_TIM_KIA_WORD            3u
 #define SIR_RF_CFG_EQ_CMA_LSB              8u
 #define SIR_RF_CFG_EQ_CMA_WORD             3u
 #define SIR_RF_CFG_EQ_LMS_LSB              12u
@@ -207,6 +210,10 @@
 #define SIR_RF_CFG_SCALE_MASK              0x00FFFFFFu
 #define SIR_RF_CFG_SCALE_WORD              8u
 #define SIR_RF_CFG_SCALE_W                 24u
+#define SIR_RF_CFG_TIM_KPT_LSB             0u
+#define SIR_RF_CFG_TIM_KPT_WORD            9u
+#define SIR_RF_CFG_TIM_KIT_LSB             4u
+#define SIR_RF_CFG_TIM_KIT_WORD            9u
 #define SIR_RF_RATIO_MIN                   2u
 #define SIR_RF_RATIO_MAX                   128u
 #define SIR_RF_RATE_FRAC_W                 16u

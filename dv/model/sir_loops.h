@@ -46,7 +46,7 @@ struct TimingOutput {
 
 class TimingLoopModel {
  public:
-  // step is 2 / sps, the gains are the shifts TIM_KP and TIM_KI
+  // step is 2 / sps, the gains are the shifts TIM_KPA and TIM_KIA
   TimingLoopModel(double step, int kp, int ki);
   // one engine sample in the RTL scale (16-bit rails)
   void push(cplx x, bool sat, std::vector<TimingOutput> *out);

@@ -20,7 +20,7 @@ std::array<uint32_t, kCfgWords> CarrierSettings::words() const {
          field(sps_frac, 8) << 16 | field(credit, 8) << 24;
   w[1] = nco_freq;
   w[2] = field(timing_step, 26);
-  w[3] = field(tim_kp, 4) | field(tim_ki, 4) << 4 | field(eq_cma, 4) << 8 | field(eq_lms, 4) << 12 |
+  w[3] = field(tim_kpa, 4) | field(tim_kia, 4) << 4 | field(eq_cma, 4) << 8 | field(eq_lms, 4) << 12 |
          field(eq_leak, 4) << 16 | field(pll_kpa, 4) << 20 | field(pll_kia, 4) << 24 | field(pll_kpt, 4) << 28;
   w[4] = field(pll_kit, 4) | field(offload, 4) << 4 | field(demap_gain, 8) << 8 | field(sof_threshold, 8) << 16 |
          field(miss_limit, 4) << 24 | field(track_headers, 4) << 28;
@@ -28,7 +28,7 @@ std::array<uint32_t, kCfgWords> CarrierSettings::words() const {
   w[6] = field(lock_loss_timer, 16) | field(hold_timer, 16) << 16;
   w[7] = field(reacquire_timer, 16) | field(sat_threshold, 8) << 16;
   w[8] = field(steer_scale, 24);
-  w[9] = 0;
+  w[9] = field(tim_kpt, 4) | field(tim_kit, 4) << 4;
   return w;
 }
 
@@ -57,8 +57,10 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   s.steer_scale = uint32_t(std::lround(4096.0 * plan.symbol_rate / fs * 16384));
 
   // loop gains as shifts
-  s.tim_kp = 7;
-  s.tim_ki = 14;
+  s.tim_kpa = 7;
+  s.tim_kia = 14;
+  s.tim_kpt = 7;
+  s.tim_kit = 14;
   s.eq_cma = 7;
   s.eq_lms = 9;
   s.eq_leak = 12;

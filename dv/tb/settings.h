@@ -29,7 +29,7 @@ struct CarrierSettings {
   int credit = 0;
   uint32_t nco_freq = 0;
   uint32_t timing_step = 0;
-  int tim_kp = 0, tim_ki = 0, eq_cma = 0, eq_lms = 0, eq_leak = 0;
+  int tim_kpa = 0, tim_kia = 0, tim_kpt = 0, tim_kit = 0, eq_cma = 0, eq_lms = 0, eq_leak = 0;
   int pll_kpa = 0, pll_kia = 0, pll_kpt = 0, pll_kit = 0;
   int offload = 0;
   int demap_gain = 16;

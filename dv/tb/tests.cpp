@@ -652,8 +652,10 @@ Register register_map("top_register_map", [] {
   if (!r.slverr) bench.error("read of the reserved carrier offset 0x05C without PSLVERR");
   r = bench.access(true, SIR_RF_ID, 0x12345678);
   if (!r.slverr) bench.error("write to ID without PSLVERR");
-  r = bench.access(false, SIR_RF_LOOP_ADDR(4u, 0x00Cu), 0);
-  if (!r.slverr) bench.error("read of the reserved loop status offset 0x00C without PSLVERR");
+  r = bench.access(false, SIR_RF_LOOP_ADDR(4u, SIR_RF_EQ_MAIN), 0);
+  if (r.slverr || r.data != SIR_RF_EQ_MAIN_RESET) bench.error("EQ_MAIN of carrier 4 after reset");
+  r = bench.access(true, SIR_RF_LOOP_ADDR(4u, SIR_RF_EQ_MAIN), 0);
+  if (!r.slverr) bench.error("write to EQ_MAIN without PSLVERR");
   r = bench.access(true, SIR_RF_LOOP_ADDR(4u, SIR_RF_NOISE_VAR), 0);
   if (!r.slverr) bench.error("write to NOISE_VAR without PSLVERR");
   expect_value(bench, "NOISE_VAR after a write", bench.read(SIR_RF_LOOP_ADDR(4u, SIR_RF_NOISE_VAR)),

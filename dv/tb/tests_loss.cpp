@@ -123,8 +123,10 @@ Register loss_sources(
            }},
           {"timing loop doubled",
            [](CarrierSettings &s) {
-             s.tim_kp -= 1;
-             s.tim_ki -= 2;
+             s.tim_kpa -= 1;
+             s.tim_kia -= 2;
+             s.tim_kpt -= 1;
+             s.tim_kit -= 2;
            }},
           {"demapper gain halved", [](CarrierSettings &s) { s.demap_gain /= 2; }},
       };

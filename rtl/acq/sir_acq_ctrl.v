@@ -22,6 +22,11 @@ module sir_acq_ctrl (
     acq_room,
     acq_wide,
     acq_state,
+    acq_mode_valid,
+    acq_mode_car,
+    acq_mode_gen,
+    acq_mode_seq,
+    acq_mode,
     iss_valid,
     iss_tag,
     iss_mid_i,
@@ -39,6 +44,7 @@ module sir_acq_ctrl (
     fs_evt_car,
     fs_evt_gen,
     fs_evt,
+    fs_evt_seq,
     cr_lock,
     acq_clr_valid,
     acq_clr_car,
@@ -77,6 +83,11 @@ module sir_acq_ctrl (
   output wire [NC-1:0] acq_room;
   output wire [NC-1:0] acq_wide;
   output wire [NC*SIR_ACQ_W-1:0] acq_state;
+  output wire acq_mode_valid;
+  output wire [SIR_CAR_W-1:0] acq_mode_car;
+  output wire [SIR_GEN_W-1:0] acq_mode_gen;
+  output wire [SIR_SEQ_W-1:0] acq_mode_seq;
+  output wire [SIR_MODE_W-1:0] acq_mode;
   output wire iss_valid;
   output wire [SIR_TAG_W-1:0] iss_tag;
   output wire [SW-1:0] iss_mid_i;
@@ -94,6 +105,7 @@ module sir_acq_ctrl (
   input wire [SIR_CAR_W-1:0] fs_evt_car;
   input wire [SIR_GEN_W-1:0] fs_evt_gen;
   input wire [SIR_FSE_W-1:0] fs_evt;
+  input wire [SIR_SEQ_W-1:0] fs_evt_seq;
   input wire [NC-1:0] cr_lock;
   output wire acq_clr_valid;
   output wire [SIR_CAR_W-1:0] acq_clr_car;
@@ -266,5 +278,13 @@ module sir_acq_ctrl (
   assign acq_clr_gen   = clr_gen_q;
   assign acq_lol_valid = lol_valid_q;
   assign acq_lol_car   = lol_car_q;
+
+  // mode events, none sent yet
+  assign acq_mode_valid = 1'b0;
+  assign acq_mode_car   = {SIR_CAR_W{1'b0}};
+  assign acq_mode_gen   = {SIR_GEN_W{1'b0}};
+  assign acq_mode_seq   = {SIR_SEQ_W{1'b0}};
+  assign acq_mode       = {SIR_MODE_W{1'b0}};
+  wire unused_evt_seq = ^fs_evt_seq;
 
 endmodule

@@ -99,6 +99,21 @@ localparam integer SIR_FSE_LOCK_LOST  = 4;  // miss limit reached
 localparam integer SIR_FSE_SETTLE_TO  = 5;  // settle timeout after a retune
 
 // ----------------------------------------------------------------------------
+// Mode events to the units ahead of the symbol queue
+// ----------------------------------------------------------------------------
+// A mode decided behind the queue at symbol n of a carrier takes effect in
+// the timing unit at that carrier's own symbol n + SIR_MODE_DELAY. The timing
+// unit passes the filter choice on to the engine for the carrier's own burst
+// b + SIR_MODE_BURSTS, b being the bursts it has seen end. Neither effect
+// depends on the latency of the queue or on other carriers.
+localparam integer SIR_MODE_W      = 2;
+localparam integer SIR_MODE_WIDE   = 0;    // filter engine: search filter
+localparam integer SIR_MODE_TRACK  = 1;    // timing loop: tracking gear
+localparam integer SIR_MODE_DELAY  = 256;  // symbols, above the worst decision latency
+localparam integer SIR_BURST_CNT_W = 8;    // per-carrier burst index, modulo 256
+localparam integer SIR_MODE_BURSTS = 4;    // bursts, above the engine's lead on timing
+
+// ----------------------------------------------------------------------------
 // Filter engine and symbol queue budgets
 // ----------------------------------------------------------------------------
 localparam integer SIR_FE_BURST     = 32;  // engine outputs per burst
@@ -110,9 +125,10 @@ localparam integer SIR_SQ_HOLD_MAX  = 48;  // symbols queued during a header wai
 // ----------------------------------------------------------------------------
 // Loop status readout
 // ----------------------------------------------------------------------------
-// Mixer bank, timing and demapper return the state of the requested carrier
+// Mixer bank, timing, equalizer and demapper return the state of the requested carrier
 // this many clocks after the carrier index, all sampled at the same edge.
 localparam integer SIR_STAT_LAT = 2;
+localparam integer SIR_EQ_TAP_W = 3;  // equalizer tap index, 0 to 7
 
 // ----------------------------------------------------------------------------
 // Output
@@ -154,8 +170,8 @@ localparam integer SIR_CFG_FREQ_LSB    = 32;   // 32 bits
 // word 2, TIM_STEP
 localparam integer SIR_CFG_STEP_LSB    = 64;   // 26 bits: U2.24, two over sps
 // word 3, GAIN0
-localparam integer SIR_CFG_TIM_KP_LSB  = 96;   // 4-bit shifts from here on
-localparam integer SIR_CFG_TIM_KI_LSB  = 100;
+localparam integer SIR_CFG_TIM_KPA_LSB = 96;   // 4-bit shifts from here on
+localparam integer SIR_CFG_TIM_KIA_LSB = 100;
 localparam integer SIR_CFG_EQ_CMA_LSB  = 104;
 localparam integer SIR_CFG_EQ_LMS_LSB  = 108;
 localparam integer SIR_CFG_EQ_LEAK_LSB = 112;
@@ -180,4 +196,6 @@ localparam integer SIR_CFG_REACQ_LSB   = 224;  // 16 bits: reacquire timer, symb
 localparam integer SIR_CFG_SATTH_LSB   = 240;  // 8 bits: clipped share that freezes, U0.8
 // word 8, STEER
 localparam integer SIR_CFG_SCALE_LSB   = 256;  // 24 bits: NCO units per 2^-20 cycle/symbol, U10.14
-// word 9, reserved
+// word 9, GAIN2
+localparam integer SIR_CFG_TIM_KPT_LSB = 288;  // 4 bits: timing loop, tracking gear
+localparam integer SIR_CFG_TIM_KIT_LSB = 292;

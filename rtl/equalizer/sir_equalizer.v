@@ -21,6 +21,8 @@ module sir_equalizer (
     cr_fb_phase,
     cr_fb_dd,
     cr_fb_mod,
+    rf_stat_car,
+    eq_stat_main,
     eq_valid,
     eq_tag,
     eq_i,
@@ -73,6 +75,8 @@ module sir_equalizer (
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire [SIR_CAR_W-1:0] rf_stat_car;
+  output wire [SIR_EQ_TAP_W-1:0] eq_stat_main;
   input wire iss_valid;
   input wire [SIR_TAG_W-1:0] iss_tag;
   input wire [SIR_SMP_W-1:0] iss_mid_i;
@@ -402,5 +406,9 @@ module sir_equalizer (
   assign eq_tag = tag_d[6];
   assign eq_i = y_i_s6;
   assign eq_q = y_q_s6;
+
+  // main tap readout, not measured yet
+  assign eq_stat_main = CENTRE[SIR_EQ_TAP_W-1:0];
+  wire unused_stat_car = ^rf_stat_car;
 
 endmodule

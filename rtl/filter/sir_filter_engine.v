@@ -14,6 +14,11 @@ module sir_filter_engine (
     cic_data,
     acq_wide,
     acq_room,
+    tim_mode_valid,
+    tim_mode_car,
+    tim_mode_gen,
+    tim_mode_burst,
+    tim_mode_wide,
     fe_valid,
     fe_ready,
     fe_tag,
@@ -48,6 +53,11 @@ module sir_filter_engine (
   input wire [4*SIR_CIC_W-1:0] cic_data;
   input wire [SIR_NCAR-1:0] acq_wide;
   input wire [SIR_NCAR-1:0] acq_room;
+  input wire tim_mode_valid;
+  input wire [SIR_CAR_W-1:0] tim_mode_car;
+  input wire [SIR_GEN_W-1:0] tim_mode_gen;
+  input wire [SIR_BURST_CNT_W-1:0] tim_mode_burst;
+  input wire tim_mode_wide;
   output wire fe_valid;
   input wire fe_ready;
   output wire [SIR_TAG_W-1:0] fe_tag;
@@ -377,5 +387,8 @@ module sir_filter_engine (
 
   wire unused_info = ^{rrc_info[SIR_FE_INFO_WIDE], rrc_info[SIR_FE_INFO_CLS_LSB+:2], ctx_locked[0],
                       ctx_pending[0], ctx_ready[2:1], coef_ready};
+
+  // mode events, not used yet
+  wire unused_mode = ^{tim_mode_valid, tim_mode_car, tim_mode_gen, tim_mode_burst, tim_mode_wide};
 
 endmodule

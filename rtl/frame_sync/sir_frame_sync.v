@@ -52,6 +52,7 @@ module sir_frame_sync (
     fs_evt_car,
     fs_evt_gen,
     fs_evt,
+    fs_evt_seq,
     fs_ret_valid,
     fs_ret_car,
     fs_ret_gen,
@@ -117,6 +118,7 @@ module sir_frame_sync (
   output wire [SIR_CAR_W-1:0] fs_evt_car;
   output wire [SIR_GEN_W-1:0] fs_evt_gen;
   output wire [SIR_FSE_W-1:0] fs_evt;
+  output wire [SIR_SEQ_W-1:0] fs_evt_seq;
   output wire fs_ret_valid;
   output wire [SIR_CAR_W-1:0] fs_ret_car;
   output wire [SIR_GEN_W-1:0] fs_ret_gen;
@@ -469,5 +471,8 @@ module sir_frame_sync (
   assign fs_load_freq = ann_load_freq;
 
   wire unused_inputs = &{1'b0, hd_out_ncorr, corr_valid, corr_car, corr_full, out_tag[SIR_TAG_FIRST]};
+
+  // event symbol, not sent yet
+  assign fs_evt_seq = {SIR_SEQ_W{1'b0}};
 
 endmodule

@@ -51,6 +51,7 @@ module sir_regfile (
     mix_stat_offset,
     tim_stat_corr,
     dm_stat_nv,
+    eq_stat_main,
     irq
 );
 
@@ -118,6 +119,7 @@ module sir_regfile (
   input wire [SIR_NCO_W-1:0] mix_stat_offset;
   input wire [SIR_TIM_CORR_W-1:0] tim_stat_corr;
   input wire [SIR_NV_W-1:0] dm_stat_nv;
+  input wire [SIR_EQ_TAP_W-1:0] eq_stat_main;
   output wire irq;
 
   // ==========================================================================
@@ -169,6 +171,7 @@ module sir_regfile (
   localparam integer LI_FREQ_OFFSET = SIR_RF_FREQ_OFFSET / 4;
   localparam integer LI_RATE_CORR = SIR_RF_RATE_CORR / 4;
   localparam integer LI_NOISE_VAR = SIR_RF_NOISE_VAR / 4;
+  localparam integer LI_EQ_MAIN = SIR_RF_EQ_MAIN / 4;
 
   wire hit_id = !page_car && (dec_gword == GI_ID[9:0]);
   wire hit_ctrl = !page_car && (dec_gword == GI_CTRL[9:0]);
@@ -185,6 +188,7 @@ module sir_regfile (
   wire hit_freq_offset = hit_loop && (loop_word == LI_FREQ_OFFSET[1:0]);
   wire hit_rate_corr = hit_loop && (loop_word == LI_RATE_CORR[1:0]);
   wire hit_noise_var = hit_loop && (loop_word == LI_NOISE_VAR[1:0]);
+  wire hit_eq_main = hit_loop && (loop_word == LI_EQ_MAIN[1:0]);
 
   wire hit_cfg = page_car && (dec_word < SIR_CFG_WORDS[4:0]);
   wire hit_act = page_car && (dec_word >= WI_ACT[4:0]) && (dec_word < WI_ACT_END[4:0]);
@@ -194,7 +198,7 @@ module sir_regfile (
   wire hit_cnt = page_car && (dec_word >= WI_CNT[4:0]);
 
   wire hit_ro = hit_id || hit_status || hit_gen || hit_act || hit_cstatus || hit_cnt ||
-      hit_freq_offset || hit_rate_corr || hit_noise_var;
+      hit_freq_offset || hit_rate_corr || hit_noise_var || hit_eq_main;
   wire hit_rw = hit_ctrl || hit_int_status || hit_int_enable || hit_restart || hit_cfg ||
       hit_sticky || hit_cnt_clr;
   wire dec_error = !(hit_ro || hit_rw) || (write_q && hit_ro);
@@ -474,6 +478,7 @@ module sir_regfile (
   reg [SNAP_WAIT_W-1:0] snap_wait_q;
   reg [SIR_TIM_CORR_W-1:0] snap_corr_q[0:NC-1];
   reg [SIR_NV_W-1:0] snap_nv_q[0:NC-1];
+  reg [SIR_EQ_TAP_W-1:0] snap_main_q[0:NC-1];
 
   wire snap_take = (state_q == ST_SNAP) && (snap_wait_q == SNAP_TAKE);
 
@@ -498,10 +503,12 @@ module sir_regfile (
       for (s = 0; s < NC; s = s + 1) begin
         snap_corr_q[s] <= {SIR_TIM_CORR_W{1'b0}};
         snap_nv_q[s]   <= SIR_RF_NOISE_VAR_RESET[SIR_NV_W-1:0];
+        snap_main_q[s] <= SIR_RF_EQ_MAIN_RESET[SIR_EQ_TAP_W-1:0];
       end
     end else if (snap_take) begin
       snap_corr_q[stat_car_q] <= tim_stat_corr;
       snap_nv_q[stat_car_q]   <= dm_stat_nv;
+      snap_main_q[stat_car_q] <= eq_stat_main;
     end
   end
 
@@ -562,6 +569,9 @@ module sir_regfile (
     end
     if (hit_noise_var) begin
       read_value[SIR_NV_W-1:0] = snap_nv_q[loop_car];
+    end
+    if (hit_eq_main) begin
+      read_value[SIR_EQ_TAP_W-1:0] = snap_main_q[loop_car];
     end
   end
 

@@ -60,15 +60,18 @@ localparam integer SIR_RF_EVT_W        = 7;
 // ----------------------------------------------------------------------------
 // Loop status block, offsets within the block of one carrier
 // ----------------------------------------------------------------------------
-// A read of FREQ_OFFSET takes the snapshot of all three values.
+// A read of FREQ_OFFSET takes the snapshot of all four values.
 localparam integer SIR_RF_FREQ_OFFSET = 'h000;  // RO, snapshot
 localparam integer SIR_RF_RATE_CORR   = 'h004;  // RO
 localparam integer SIR_RF_NOISE_VAR   = 'h008;  // RO
+localparam integer SIR_RF_EQ_MAIN     = 'h00C;  // RO
 
 localparam integer SIR_RF_FREQ_OFFSET_W     = SIR_NCO_W;
 localparam integer SIR_RF_RATE_CORR_W       = SIR_TIM_CORR_W;
 localparam integer SIR_RF_NOISE_VAR_W       = SIR_NV_W;
 localparam [31:0]  SIR_RF_NOISE_VAR_RESET   = 32'h0000_4000;
+localparam integer SIR_RF_EQ_MAIN_W         = SIR_EQ_TAP_W;
+localparam [31:0]  SIR_RF_EQ_MAIN_RESET     = 32'h0000_0003;
 
 // ----------------------------------------------------------------------------
 // Carrier page, offsets within the page
@@ -112,7 +115,7 @@ localparam [31:0]  SIR_RF_CFG_MASK5 = 32'hFFFF_FFFF;
 localparam [31:0]  SIR_RF_CFG_MASK6 = 32'hFFFF_FFFF;
 localparam [31:0]  SIR_RF_CFG_MASK7 = 32'h00FF_FFFF;
 localparam [31:0]  SIR_RF_CFG_MASK8 = 32'h00FF_FFFF;
-localparam [31:0]  SIR_RF_CFG_MASK9 = 32'h0000_0000;
+localparam [31:0]  SIR_RF_CFG_MASK9 = 32'h0000_00FF;
 
 // word 0
 localparam integer SIR_RF_CFG_ENABLE      = SIR_CFG_ENABLE;
@@ -133,8 +136,8 @@ localparam integer SIR_RF_CFG_FREQ_W      = 32;
 localparam integer SIR_RF_CFG_STEP_LSB    = SIR_CFG_STEP_LSB - 64;
 localparam integer SIR_RF_CFG_STEP_W      = 26;
 // word 3
-localparam integer SIR_RF_CFG_TIM_KP_LSB  = SIR_CFG_TIM_KP_LSB - 96;
-localparam integer SIR_RF_CFG_TIM_KI_LSB  = SIR_CFG_TIM_KI_LSB - 96;
+localparam integer SIR_RF_CFG_TIM_KPA_LSB  = SIR_CFG_TIM_KPA_LSB - 96;
+localparam integer SIR_RF_CFG_TIM_KIA_LSB  = SIR_CFG_TIM_KIA_LSB - 96;
 localparam integer SIR_RF_CFG_EQ_CMA_LSB  = SIR_CFG_EQ_CMA_LSB - 96;
 localparam integer SIR_RF_CFG_EQ_LMS_LSB  = SIR_CFG_EQ_LMS_LSB - 96;
 localparam integer SIR_RF_CFG_EQ_LEAK_LSB = SIR_CFG_EQ_LEAK_LSB - 96;
@@ -172,6 +175,9 @@ localparam integer SIR_RF_CFG_SATTH_W     = 8;
 // word 8
 localparam integer SIR_RF_CFG_SCALE_LSB   = SIR_CFG_SCALE_LSB - 256;
 localparam integer SIR_RF_CFG_SCALE_W     = 24;
+// word 9
+localparam integer SIR_RF_CFG_TIM_KPT_LSB = SIR_CFG_TIM_KPT_LSB - 288;
+localparam integer SIR_RF_CFG_TIM_KIT_LSB = SIR_CFG_TIM_KIT_LSB - 288;
 
 // ----------------------------------------------------------------------------
 // Channel plan

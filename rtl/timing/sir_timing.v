@@ -9,6 +9,11 @@ module sir_timing (
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
+    acq_mode_valid,
+    acq_mode_car,
+    acq_mode_gen,
+    acq_mode_seq,
+    acq_mode,
     fe_valid,
     fe_ready,
     fe_tag,
@@ -22,6 +27,11 @@ module sir_timing (
     tim_bend_valid,
     tim_bend_car,
     tim_bend_gen,
+    tim_mode_valid,
+    tim_mode_car,
+    tim_mode_gen,
+    tim_mode_burst,
+    tim_mode_wide,
     rf_stat_car,
     tim_stat_corr
 );
@@ -52,6 +62,11 @@ module sir_timing (
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire acq_mode_valid;
+  input wire [SIR_CAR_W-1:0] acq_mode_car;
+  input wire [SIR_GEN_W-1:0] acq_mode_gen;
+  input wire [SIR_SEQ_W-1:0] acq_mode_seq;
+  input wire [SIR_MODE_W-1:0] acq_mode;
   input wire fe_valid;
   output wire fe_ready;
   input wire [SIR_TAG_W-1:0] fe_tag;
@@ -65,6 +80,11 @@ module sir_timing (
   output wire tim_bend_valid;
   output wire [SIR_CAR_W-1:0] tim_bend_car;
   output wire [SIR_GEN_W-1:0] tim_bend_gen;
+  output wire tim_mode_valid;
+  output wire [SIR_CAR_W-1:0] tim_mode_car;
+  output wire [SIR_GEN_W-1:0] tim_mode_gen;
+  output wire [SIR_BURST_CNT_W-1:0] tim_mode_burst;
+  output wire tim_mode_wide;
   input wire [SIR_CAR_W-1:0] rf_stat_car;
   output wire [TIM_CORR_W-1:0] tim_stat_corr;
 
@@ -472,5 +492,13 @@ module sir_timing (
       .gain_i_s13      (gain_i_s13),
       .gain_q_s13      (gain_q_s13)
   );
+
+  // mode events, not used or sent yet
+  assign tim_mode_valid = 1'b0;
+  assign tim_mode_car   = {SIR_CAR_W{1'b0}};
+  assign tim_mode_gen   = {SIR_GEN_W{1'b0}};
+  assign tim_mode_burst = {SIR_BURST_CNT_W{1'b0}};
+  assign tim_mode_wide  = 1'b0;
+  wire unused_mode = ^{acq_mode_valid, acq_mode_car, acq_mode_gen, acq_mode_seq, acq_mode};
 
 endmodule

@@ -269,8 +269,8 @@ module sir_timing_loop (
   wire signed [WW-1:0] wide_s16 = {ted_s16, {TIM_ERR_GAIN{1'b0}}};
 
   wire [SIR_CFG_W-1:0] cfg_s16 = rf_cfg[car_s16*SIR_CFG_W+:SIR_CFG_W];
-  wire [3:0] kp_s16 = cfg_s16[SIR_CFG_TIM_KP_LSB+:4];
-  wire [3:0] ki_s16 = cfg_s16[SIR_CFG_TIM_KI_LSB+:4];
+  wire [3:0] kp_s16 = cfg_s16[SIR_CFG_TIM_KPA_LSB+:4];
+  wire [3:0] ki_s16 = cfg_s16[SIR_CFG_TIM_KIA_LSB+:4];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,8 +428,8 @@ module sir_timing_loop (
     end
   end
 
-  wire unused_bits = ^{pwr_sum_s15[0], cfg_s16[SIR_CFG_W-1:SIR_CFG_TIM_KI_LSB+4],
-                       cfg_s16[SIR_CFG_TIM_KP_LSB-1:0]};
+  wire unused_bits = ^{pwr_sum_s15[0], cfg_s16[SIR_CFG_W-1:SIR_CFG_TIM_KIA_LSB+4],
+                       cfg_s16[SIR_CFG_TIM_KPA_LSB-1:0]};
 
   assign upd_valid_s18 = live_s18;
   assign upd_car_s18   = car_s18;

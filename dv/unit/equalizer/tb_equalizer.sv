@@ -61,6 +61,8 @@ module tb_equalizer;
       .cr_fb_phase     (cr_fb_phase),
       .cr_fb_dd        (cr_fb_dd),
       .cr_fb_mod       (cr_fb_mod),
+      .rf_stat_car     ({SIR_CAR_W{1'b0}}),
+      .eq_stat_main    (),
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),

@@ -124,6 +124,7 @@ module tb_frame_sync;
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
       .fs_evt          (fs_evt),
+      .fs_evt_seq      (),
       .fs_ret_valid    (fs_ret_valid),
       .fs_ret_car      (fs_ret_car),
       .fs_ret_gen      (fs_ret_gen),

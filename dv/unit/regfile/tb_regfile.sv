@@ -166,6 +166,7 @@ module tb_regfile;
       .mix_stat_offset (mix_stat_offset),
       .tim_stat_corr   (tim_stat_corr),
       .dm_stat_nv      (dm_stat_nv),
+      .eq_stat_main    (3'd3),
       .irq             (irq)
   );
 

@@ -42,6 +42,11 @@ module automatic tb_timing;
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
+      .acq_mode_valid  (1'b0),
+      .acq_mode_car    ({SIR_CAR_W{1'b0}}),
+      .acq_mode_gen    ({SIR_GEN_W{1'b0}}),
+      .acq_mode_seq    ({SIR_SEQ_W{1'b0}}),
+      .acq_mode        ({SIR_MODE_W{1'b0}}),
       .fe_valid        (fe_valid),
       .fe_ready        (fe_ready),
       .fe_tag          (fe_tag),
@@ -55,6 +60,11 @@ module automatic tb_timing;
       .tim_bend_valid  (tim_bend_valid),
       .tim_bend_car    (tim_bend_car),
       .tim_bend_gen    (tim_bend_gen)
+      .tim_mode_valid  (),
+      .tim_mode_car    (),
+      .tim_mode_gen    (),
+      .tim_mode_burst  (),
+      .tim_mode_wide   (),
   );
 
   always #1 clk = !clk;
@@ -568,8 +578,8 @@ module automatic tb_timing;
   task automatic set_cfg(input int car, input longint step, input int kp, input int ki);
     rf_cfg[car*SIR_CFG_W+SIR_CFG_ENABLE] = 1'b1;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_STEP_LSB+:SIR_TIM_STEP_W] = step[SIR_TIM_STEP_W-1:0];
-    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KP_LSB+:4] = kp[3:0];
-    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KI_LSB+:4] = ki[3:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KPA_LSB+:4] = kp[3:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KIA_LSB+:4] = ki[3:0];
     ref_cfg_step[car] = step;
     ref_cfg_kp[car] = kp;
     ref_cfg_ki[car] = ki;
