@@ -387,5 +387,95 @@ Register s5("top_review_s5_strong_neighbour", [] {
   bench.expect_no_errors();
 });
 
+
+// ----------------------------------------------------------------------------
+// R17 and R18: a lone decodable header ahead of the true stream
+// ----------------------------------------------------------------------------
+// A lone SOF and header at one offset, whose header decodes and names the
+// longest frame (length field 31), is followed a quarter frame after its
+// header by a regular frame stream at another offset, on the same slot with
+// steering on. The lone header must not hold the carrier away from the
+// stream. The stream's header decodes by its second frame, so the first frame
+// delivered is frame 3 at the latest, every frame after it is delivered, no
+// frame carries the lone header, and the steering ends at the stream's offset.
+constexpr int kFalseLength = 31;
+constexpr int kFalseStream = 99;
+constexpr int kStreamFrames = 8;
+
+void run_false_header(const std::string &name, double lone_offset, double stream_offset, uint64_t seed) {
+  Link lone;
+  lone.offset = lone_offset;
+  lone.frames = 1;
+  lone.seed = seed;
+  Link stream;
+  stream.offset = stream_offset;
+  stream.frames = kStreamFrames;
+  stream.seed = seed + 1;
+  ChannelParams params;
+  params.carriers.push_back(carrier_for(lone));
+  params.carriers.push_back(carrier_for(stream));
+  CarrierParams &a = params.carriers[0];
+  CarrierParams &b = params.carriers[1];
+  a.frames[0].fields.length = kFalseLength;
+  a.frames[0].fields.stream = kFalseStream;
+  a.frames[0].fields.code = 5;
+  a.frames[0].gap_before = kLeadIn;
+  const double lone_end = kLeadIn + sir::kSofLen + sir::kHdrLen;
+  const double stream_start = lone_end + (sir::kSofLen + sir::kHdrLen + sir::kBlockLen) / 4;
+  a.absent.push_back({0, symbol_seconds(a, kLeadIn - 2)});
+  a.absent.push_back({symbol_seconds(a, lone_end + 2), 1.0});
+  b.frames[0].gap_before = int(stream_start);
+  b.number_streams = true;
+  b.absent.push_back({0, symbol_seconds(b, stream_start - 2)});
+  params.esn0_db = 13;
+  params.seed = seed + 2;
+  sir::Channel channel(params);
+
+  const uint64_t clocks = symbol_clock(b, double(frame_start(b, kStreamFrames))) + 40000;
+  Bench bench(name, kRandSeed, clocks + 40000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, settings_for(b));
+  uint32_t last_state = 8;
+  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
+    if (state != last_state) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
+    last_state = state;
+  });
+
+  const uint32_t lone_header = channel.carrier(0).frames().front().header;
+  for (const OutFrame &f : board.frames(0))
+    if (f.first.header == lone_header) bench.error(format("a frame with the lone header 0x%05lx left at clock %ld",
+                                                          long(lone_header), long(f.first_cycle)));
+  const SentFrames sent = frames_between(channel.carrier(1), 0, 1e12, latency_symbols(stream.rate));
+  CheckOptions o;
+  o.esn0_db = params.esn0_db;
+  o.min_frames = std::max(1, int(sent.finished) - 3);
+  o.required = sent.finished;
+  CarrierResult r = board.check_carrier(0, sent.frames, o);
+  expect_finished_delivered(bench, board, sent.frames, sent.finished, o.min_frames);
+  int first = -1;
+  for (const OutFrame &f : board.frames(0))
+    for (const FrameRecord &s : sent.frames)
+      if (first < 0 && f.closed && f.first.header == s.header) first = s.index;
+  if (first < 0 || first > 3) bench.error(format("first frame of the stream delivered is %ld, frame 3 at the latest", first));
+
+  const double steering = double(int32_t(bench.read(SIR_RF_LOOP_ADDR(0u, SIR_RF_FREQ_OFFSET)))) * sir::kSampleRate /
+                          4294967296.0 / stream.rate;
+  std::printf("  lone header 0x%05x at %+.3f from symbol %d, stream at %+.3f from symbol %.0f, first delivered frame %d\n",
+              lone_header, lone_offset, kLeadIn, stream_offset, stream_start, first);
+  std::printf("  FREQ_OFFSET at the end %+.4f of the symbol rate, stream at %+.4f\n", steering, stream_offset);
+  if (std::fabs(steering - stream_offset) > 0.005)
+    bench.error(tb::format("FREQ_OFFSET %+.4f of the symbol rate at the end, the stream is at %+.4f", steering,
+                           stream_offset));
+  print_frames(board, sent.frames);
+  report(bench, name, r);
+  bench.expect_no_errors();
+}
+
+Register r18("top_review_r18_false_header_far",
+             [] { run_false_header("top_review_r18_false_header_far", -0.07, 0.08, 1801); });
+Register r17("top_review_r17_false_header_near",
+             [] { run_false_header("top_review_r17_false_header_near", 0.05, 0.02, 1701); });
+
 }  // namespace
 }  // namespace tb
