@@ -110,7 +110,9 @@ FrameRecord FrameBuilder::build(const FrameSpec &spec, long position, std::vecto
   const int bps = bits_per_symbol(modulation);
   const int blocks = spec.fields.length + 1;
   for (int block = 0; block < blocks; ++block) {
-    for (int n = 0; n < kBlockLen; ++n, ++index) {
+    // a trimmed frame has no bits for the symbols left off, so they are never compared
+    const int length = block + 1 < blocks ? kBlockLen : kBlockLen - spec.trim;
+    for (int n = 0; n < length; ++n, ++index) {
       int b[3] = {0, 0, 0};
       for (int k = 0; k < bps; ++k) {
         b[k] = int(rng_() & 1);

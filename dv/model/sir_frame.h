@@ -60,6 +60,7 @@ struct FrameSpec {
   HeaderFields fields;
   uint64_t header_flip = 0;  // codeword bits inverted on the air
   int gap_before = 0;        // filler symbols ahead of the SOF
+  int trim = 0;              // last data symbols left off the air, so the next SOF comes early
 };
 
 struct FrameRecord {

@@ -368,6 +368,94 @@ Register retune_settle("top_retune_settle_timeout", [] {
 });
 
 // ----------------------------------------------------------------------------
+// Confirming SOF one symbol early or late
+// ----------------------------------------------------------------------------
+// The flywheel predicts the next SOF from the decoded length, and the symbol
+// count can be off by one at the end of the clock tolerance. Here the frames
+// themselves are one symbol short (the last data symbol left off) or followed
+// by one filler symbol. In the first run the SOF that confirms the header of
+// frame 0 comes one symbol early and the SOF of frame 5 one symbol late, in
+// lock. The second run swaps the two. Each SOF must be accepted: no SOF_MISS
+// and no LOL event, frame lock entered on frame 1 and kept, and every frame
+// from frame 2 on delivered and matching the model.
+struct Shift {
+  const char *name;
+  int short_frame;  // frame sent one symbol short, -1 for none
+  int late_frame;   // frame sent one symbol late, -1 for none
+};
+
+Register confirm_early_late("top_acq_confirm_early_late", [] {
+  const Shift shifts[2] = {{"early confirmation, late SOF in lock", 0, 5},
+                           {"late confirmation, early SOF in lock", 4, 1}};
+  std::vector<std::string> failures;
+  for (int run = 0; run < 2; ++run) {
+    const Shift &shift = shifts[run];
+    Source s;
+    s.frames = 9;
+    s.seed = 1501 + uint64_t(run);
+    s.phase = 0.7 + run;
+    ChannelParams params;
+    params.carriers.push_back(carrier_for(s));
+    CarrierParams &c = params.carriers[0];
+    if (shift.short_frame >= 0) c.frames[size_t(shift.short_frame)].trim = 1;
+    if (shift.late_frame >= 0) c.frames[size_t(shift.late_frame)].gap_before = 1;
+    params.esn0_db = 13;
+    params.seed = 1503 + uint64_t(run);
+    sir::Channel channel(params);
+    const uint64_t clocks = symbol_clock(s.rate, kLeadIn + s.frames * kPlainFrame) + 40000;
+    Bench bench(std::string("top_acq_confirm_early_late ") + shift.name, kRandSeed, clocks + 20000);
+    Scoreboard board(bench);
+    bench.set_channel(&channel);
+    bring_up(bench, {slot_for(s, 1)}, true);
+    std::printf("  -- %s\n", shift.name);
+
+    uint64_t locked = 0;
+    uint32_t previous = 8;
+    long left = 0;
+    while (bench.cycle() < clocks) {
+      bench.run(std::min<uint64_t>(kPollClocks, clocks - bench.cycle()));
+      const uint32_t state = state_of(bench, 0);
+      if (state != previous) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
+      previous = state;
+      if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+      if (locked && state != kFrameLock && state != kTrack) ++left;
+    }
+    CarrierResult r = check(bench, board, 0, channel.carrier(0), s.rate, params.esn0_db, 4);
+    (void)r;
+    const std::vector<uint64_t> sofs = [&] {
+      std::vector<uint64_t> clocks_at;
+      for (const FrameRecord &f : channel.carrier(0).frames()) clocks_at.push_back(symbol_clock(s.rate, double(f.first_symbol)));
+      return clocks_at;
+    }();
+    const int lock_frame = int(std::upper_bound(sofs.begin(), sofs.end(), locked) - sofs.begin()) - 1;
+    int first = -1;
+    for (const OutFrame &f : board.frames(0))
+      for (const FrameRecord &sent : channel.carrier(0).frames())
+        if (first < 0 && f.closed && f.first.header == sent.header) first = sent.index;
+    const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
+    const uint32_t sticky = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_STICKY));
+    std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame delivered %d, SOF_MISS %u\n",
+                (unsigned long long)locked, lock_frame, first, missed);
+    if (!locked) bench.error("never read in frame lock or track");
+    else if (lock_frame != 1) bench.error(format("frame lock entered after the SOF of frame %.0f, not frame 1", lock_frame));
+    if (left) bench.error(format("left frame lock or track at %.0f polls", double(left)));
+    if (first < 0 || first > 2) bench.error(format("first frame delivered is %.0f, frame 2 expected", first));
+    if (missed) bench.error(format("SOF_MISS counted %.0f", missed));
+    if (sticky & SIR_RF_EVT_LOL_MASK) bench.error("LOL sticky bit set, STICKY reads " + std::to_string(sticky));
+    for (const FrameRecord &f : channel.carrier(0).frames())
+      if ((f.index == shift.short_frame && f.spec.trim != 1) || (f.index == shift.late_frame && f.spec.gap_before != 1))
+        bench.error("test setup: the shifted frame was not sent as planned");
+    if (bench.errors())
+      failures.push_back(std::string(shift.name) + ": " + std::to_string(bench.errors()) + " errors, first: " +
+                         bench.first_error());
+  }
+  if (!failures.empty()) {
+    for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
+    throw TestFailure(std::to_string(failures.size()) + " runs failed, first: " + failures.front());
+  }
+});
+
+// ----------------------------------------------------------------------------
 // Retune of one carrier, the others bit-exact
 // ----------------------------------------------------------------------------
 // Carrier 0 is moved by software from signal X to signal Y (a new FREQ and a
@@ -492,12 +580,12 @@ Register retune_others("top_retune_others_bit_exact", [] {
 // ----------------------------------------------------------------------------
 // Acquisition trials
 // ----------------------------------------------------------------------------
-// QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A header decoded
-// in search is confirmed by the next SOF, and that frame is the first one
-// delivered. A trial passes when the first frame on the stream carries the
-// header of one of the first three frames, which shows that a header of the
-// first or second frame decoded, and the carrier was read in frame lock or
-// track.
+// QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A trial passes
+// when a header of the stream decodes correctly and is confirmed by the SOF
+// of the second frame (frame 1). The carrier then enters frame lock between
+// the SOFs of frames 1 and 2 on the sample bus, the confirming frame's data
+// is discarded, and the first frame on the stream is frame 2 with its own
+// header.
 struct Trial {
   int index = 0;
   uint64_t seed = 0;
@@ -549,9 +637,11 @@ struct TrialSeen {
 
 const char *trial_class(const TrialSeen &t) {
   if (t.delivered && t.sent_index < 0) return "wrong header delivered";
-  if (t.lock_frame > 2) return "header decoded only at frame 3 or later";
+  if (t.delivered && t.sent_index < 2) return "frame delivered before the third frame";
+  if (t.lock_frame > 1) return "header confirmed only from frame 2 on";
+  if (t.locked && t.lock_frame < 1) return "frame lock before the second SOF";
   if (t.lost || (t.delivered && !t.locked)) return "lost after lock";
-  if (t.sent_index > 2) return "header decoded only at frame 3 or later";
+  if (t.sent_index > 2) return "confirmed on frame 1, frame 2 not delivered";
   if (t.locked) return "frame lock without a delivered frame";
   if (t.missed) return "header decoded, confirming SOF missed";
   if (t.failed) return "detected but header failed";
@@ -629,9 +719,9 @@ std::string run_trial(const Trial &t) {
   const double steering = steering_share(bench, 0, s.rate);
   seen.lost |= (sticky & SIR_RF_EVT_LOL_MASK) != 0;
   seen.detected |= seen.failed > 0;
-  const bool passed = seen.delivered && seen.sent_index >= 0 && seen.sent_index <= 2 && seen.locked;
+  const bool passed = seen.delivered && seen.sent_index == 2 && seen.locked && seen.lock_frame == 1 && !seen.lost;
   const char *verdict = passed ? "pass" : "fail";
-  const char *kind = passed ? "header by the second frame" : trial_class(seen);
+  const char *kind = passed ? "header confirmed by the second frame" : trial_class(seen);
   const std::string first_frame = seen.sent_index < 0   ? std::string("none")
                                   : seen.sent_index > 2 ? std::string("3 or later")
                                                         : std::to_string(seen.sent_index);
@@ -692,7 +782,7 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
     else
       ++known->second;
   }
-  std::printf("  result: %s: %zu of %zu trials decoded a header by the second frame (pass at %zu)\n", name.c_str(),
+  std::printf("  result: %s: %zu of %zu trials confirmed a header by the second frame (pass at %zu)\n", name.c_str(),
               passed, count, needed);
   std::printf("  result: failing seeds:%s\n", failing.empty() ? " none" : failing.c_str());
   for (const auto &c : classes) std::printf("  result: %zu failed, %s\n", c.second, c.first.c_str());
