@@ -38,8 +38,8 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   s.enable = plan.enable;
   s.rolloff = plan.rolloff;
 
-  // CIC ratio: the largest R that keeps 2 or more samples per symbol after the half-band
-  s.ratio = std::clamp(int(std::floor(fs / (4 * plan.symbol_rate))), 2, 128);
+  // CIC ratio: the plan's, or the largest R that keeps 2 or more samples per symbol after the half-band
+  s.ratio = plan.ratio ? plan.ratio : std::clamp(int(std::floor(fs / (4 * plan.symbol_rate))), 2, 128);
   s.sps = fs / (2.0 * s.ratio * plan.symbol_rate);
   s.sps_frac = std::clamp(int(std::lround((s.sps - 2) * 256)), 0, 255);
   s.timing_step = uint32_t(std::lround(2.0 / s.sps * (1 << 24)));

@@ -18,6 +18,7 @@ struct CarrierPlan {
   int carriers = 1;      // enabled carriers sharing the output buffer
   int header_timeout = 0;  // clocks, 0 for the default
   int frame_symbols = 2200;  // longest frame expected, sets the timers
+  int ratio = 0;             // CIC ratio, 0 for the largest that keeps 2 samples per symbol
 };
 
 struct CarrierSettings {

@@ -603,12 +603,14 @@ Register loss_8psk("top_impl_loss_8psk", [] { run_loss("top_impl_loss_8psk", sir
 // ----------------------------------------------------------------------------
 // Register map, plan check and interrupt
 // ----------------------------------------------------------------------------
+// SPSFRAC 255 carries the most filtered rate per symbol
 uint32_t plan_word0(int ratio, int credit) {
   CarrierSettings s;
   s.enable = true;
   s.rolloff = 3;
   s.ratio = ratio;
   s.shift = 0;
+  s.sps_frac = 255;
   s.credit = credit;
   return s.words()[0];
 }
@@ -672,10 +674,10 @@ Register register_map("top_register_map", [] {
   expect_value(bench, "CFG9", bench.read(cfg0 + 36), SIR_RF_CFG_MASK9);
   expect_value(bench, "CNT_CLR", bench.read(SIR_RF_CAR_ADDR(3u, SIR_RF_CNT_CLR)), 0);
 
-  // the plan closest below 400 MS/s (399.82) with the whole buffer is accepted
+  // a plan near both rate limits (377.95 MS/s, 126.15 Msym/s) with the whole buffer is accepted
   for (int k = 0; k < 16; ++k) {
-    bench.write(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CFG), plan_word0(k < 3 ? 2 : k == 15 ? 35 : 34, 4));
-    if (restart(bench, k).slverr) bench.error("restart of carrier " + std::to_string(k) + " refused in a 399.82 MS/s plan");
+    bench.write(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CFG), plan_word0(k < 3 ? 2 : k == 15 ? 35 : 48, 4));
+    if (restart(bench, k).slverr) bench.error("restart of carrier " + std::to_string(k) + " refused in a 377.95 MS/s plan");
   }
   expect_value(bench, "GEN after one restart each", bench.read(SIR_RF_GEN), 0x55555555);
   expect_value(bench, "ACT0 of carrier 15", bench.read(SIR_RF_CAR_ADDR(15u, SIR_RF_ACT)), plan_word0(35, 4));
@@ -686,7 +688,7 @@ Register register_map("top_register_map", [] {
     uint32_t word;
     uint32_t reason;
     const char *name;
-  } refusals[] = {{plan_word0(33, 4), SIR_RF_STATUS_REFUSED_RATE_MASK, "rate 400.19 MS/s"},
+  } refusals[] = {{plan_word0(7, 4), SIR_RF_STATUS_REFUSED_RATE_MASK, "rate 402.23 MS/s"},
                   {plan_word0(35, 5), SIR_RF_STATUS_REFUSED_CREDIT_MASK, "credits 65"},
                   {plan_word0(1, 4), SIR_RF_STATUS_REFUSED_RANGE_MASK, "ratio 1"},
                   {plan_word0(35, 0), SIR_RF_STATUS_REFUSED_RANGE_MASK, "credit 0"}};

@@ -36,7 +36,8 @@ constexpr uint64_t kRestartGuard = 1024;  // SIR_RESTART_GUARD
 constexpr int kShortFrame = sir::kSofLen + sir::kHdrLen + sir::kBlockLen;
 constexpr uint32_t kStickyOvf = SIR_RF_EVT_OVF_MASK;
 constexpr uint32_t kStickyTrunc = SIR_RF_EVT_TRUNC_MASK;
-constexpr double kPlanRate = 400e6;  // filtered samples per second of every enabled carrier
+constexpr double kPlanRate = 400e6;    // filtered samples per second of every enabled carrier
+constexpr double kSymbolLimit = 128e6;  // symbols per second of every enabled carrier
 
 std::string format(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0, long e = 0) {
   char text[256];
@@ -54,23 +55,25 @@ struct Lane {
   int rolloff;
 };
 
-// Three fast carriers, one at 12.5 Msym/s and twelve at 4.4 Msym/s (R = 24)
-// give 398.4 MS/s of filtered rate against the 400 MS/s limit.
+// One carrier at 50 Msym/s, two at 25, one at 12.5 and twelve at 1.25 Msym/s
+// (R = 85) give 127.5 Msym/s against the 128 Msym/s limit, 269.06 MS/s of
+// filtered rate.
 std::vector<Lane> mixed_plan() {
   std::vector<Lane> lanes = {
       {50e6, -172e6, sir::kQpsk, 3},
-      {50e6, -100e6, sir::k8psk, 2},
+      {25e6, -100e6, sir::k8psk, 2},
       {25e6, -45e6, sir::kBpsk, 1},
       {12.5e6, -15e6, sir::k8psk, 3},
   };
-  for (int j = 0; j < 12; ++j) lanes.push_back({4.4e6, 10e6 + 15e6 * j, j % 3, j % 4});
+  for (int j = 0; j < 12; ++j) lanes.push_back({1.25e6, 10e6 + 15e6 * j, j % 3, j % 4});
   return lanes;
 }
 
-// Fourteen carriers at R = 8 and two at R = 16, also 398.4 MS/s
+// Fourteen carriers at 8 Msym/s (R = 13) and two at 6.5 Msym/s (R = 16),
+// 125.0 Msym/s and 239.9 MS/s
 std::vector<Lane> even_plan() {
   std::vector<Lane> lanes;
-  for (int j = 0; j < 16; ++j) lanes.push_back({j < 14 ? 12.5e6 : 6.5e6, -190e6 + 25e6 * j, j % 3, j % 4});
+  for (int j = 0; j < 16; ++j) lanes.push_back({j < 14 ? 8e6 : 6.5e6, -190e6 + 25e6 * j, j % 3, j % 4});
   return lanes;
 }
 
@@ -113,22 +116,27 @@ double carrier_esn0(const ChannelParams &params, int k) {
          params.carriers[k].level_db - ref.level_db;
 }
 
+// Symbol rate of a carrier as the plan check sees it, from RATIO and SPSFRAC
+double plan_symbol_rate(int ratio, int spsfrac) { return sir::kSampleRate / (2.0 * ratio * (2 + spsfrac / 256.0)); }
+double plan_symbol_rate(const CarrierSettings &s) { return plan_symbol_rate(s.ratio, s.sps_frac); }
+
 // The plan rules of the register file, so that a refusal is the design's fault
 void check_plan(const std::vector<CarrierSettings> &settings) {
   long weight = 0, credits = 0;
-  double rate = 0;
+  double rate = 0, symbols = 0;
   for (const CarrierSettings &s : settings)
     if (s.enable) {
       weight += (65536 + s.ratio - 1) / s.ratio;
       credits += s.credit;
       rate += sir::kSampleRate / (2.0 * s.ratio);
+      symbols += plan_symbol_rate(s);
     }
   // every test plan keeps its filtered rate at or below 400 MS/s, not only its weight
-  if (weight > long(SIR_RF_RATE_LIMIT) || credits > 64 || rate > kPlanRate)
-    throw TestFailure(format("test plan outside the limits: weight %ld, credits %ld, %ld kS/s filtered", weight,
-                             credits, long(rate / 1e3)));
-  std::printf("  plan: %.4f MS/s filtered, rate weight %ld of %ld, %ld credits\n", rate / 1e6, weight,
-              long(SIR_RF_RATE_LIMIT), credits);
+  if (weight > long(SIR_RF_RATE_LIMIT) || credits > 64 || rate > kPlanRate || symbols > kSymbolLimit * (1 + 1e-12))
+    throw TestFailure(format("test plan outside the limits: weight %ld, credits %ld, %ld kS/s filtered, %ld ksym/s",
+                             weight, credits, long(rate / 1e3), long(symbols / 1e3)));
+  std::printf("  plan: %.4f MS/s filtered, %.4f Msym/s, rate weight %ld of %ld, %ld credits\n", rate / 1e6,
+              symbols / 1e6, weight, long(SIR_RF_RATE_LIMIT), credits);
 }
 
 // Every frame sent after a symbol. A frame still in flight may be delivered
@@ -297,10 +305,11 @@ Register isolation("top_multi_isolation", [] {
 // Carrier 0 is given the largest timing step, so it produces symbols faster
 // than issue takes them (56 against 53 Msym/s) and its symbol queue stays
 // full. Its header wait is at the maximum as well. The 15 others run at
-// 398.4 MS/s in total and must lose nothing.
+// 162.81 MS/s in total and must lose nothing. The plan check sees carrier 0
+// at its SPSFRAC rate of 50 Msym/s, so the plan is accepted.
 Register head_of_line("top_multi_hol_full_queue", [] {
   const auto lanes = mixed_plan();
-  const uint64_t clocks = frame_clocks(12.5e6, 4.5) + 8000;
+  const uint64_t clocks = frame_clocks(12.5e6, 6.5) + 8000;
   const ChannelParams params = channel_for(lanes, clocks, 711, 18);
   std::vector<CarrierSettings> all = settings_for(params);
   check_plan(all);
@@ -320,7 +329,7 @@ Register head_of_line("top_multi_hol_full_queue", [] {
   for (int k = 1; k < kCarriers; ++k) expect_no_overflow(bench, k);
 
   // the fast carriers must deliver every frame after the first
-  const int needed[4] = {0, 8, 4, 1};
+  const int needed[4] = {0, 8, 8, 2};
   for (int k = 1; k < kCarriers; ++k) {
     const double rate = params.carriers[k].symbol_rate;
     CheckOptions o;
@@ -492,7 +501,7 @@ struct Phase {
 
 Register stall_credits("top_multi_output_stall", [] {
   const auto lanes = even_plan();
-  const uint64_t settle = frame_clocks(12.5e6, 3.5);
+  const uint64_t settle = frame_clocks(8e6, 3.5);
   const Phase phases[] = {{30000, 200}, {20000, 600}, {20000, 40}, {20000, 1500}, {25000, 300}, {15000, 33}};
   uint64_t clocks = settle + 60000 + kDrainClocks;
   for (const Phase &p : phases) clocks += p.stall + p.release;
@@ -582,31 +591,56 @@ Register stall_credits("top_multi_output_stall", [] {
 // ----------------------------------------------------------------------------
 // Full plan with every header wait at once
 // ----------------------------------------------------------------------------
-// Sixteen carriers from 1 to 50 Msym/s whose rate weights sum to exactly the
-// register file's limit, 399.98 MS/s of filtered rate. Frames are placed so
-// that one header of every carrier ends on the sample bus in the same clock,
-// the header of the second frame of the 1 Msym/s carrier. Steering is off, so each carrier's stream must equal
-// its stream in a run where it is the only enabled carrier.
+// Sixteen carriers from 3 to 35 Msym/s, every one at SPSFRAC 255 (2.996
+// samples per symbol), which carries the most filtered rate per symbol. The
+// symbol rates sum to 127.78 Msym/s, just within the 128 Msym/s rule, and the
+// filtered rate is 382.84 MS/s. No plan within the symbol-rate rule can pass
+// 3 x 128 = 384 MS/s, because no carrier reaches 3 samples per symbol, so
+// this is as near to the 400 MS/s rule as the two rules allow. Frames are
+// placed so that one header of every carrier ends on the sample bus in the
+// same clock, the header of the third frame of the slowest carriers, which is
+// the first frame that a carrier delivers. Steering is off, so each carrier's
+// stream must equal its stream in a run where it is the only enabled carrier.
 struct PlanLane {
   double rate;
   int modulation;
   int rolloff;
   bool pilots;
+  int ratio = 0;  // 0 for the testbench's rule
 };
 
 constexpr int kFullLeadIn = 256;           // filler symbols ahead of the first SOF
 constexpr int kHeaderEnd = sir::kSofLen + sir::kHdrLen;
 constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
 constexpr double kFullReady = 0.5;         // TREADY high probability
+constexpr int kAlignedFrame = 2;           // frame of the slowest carrier whose header sets the common clock
+
+const int kPlanModulations[kCarriers] = {sir::kQpsk, sir::k8psk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
+                                         sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
+                                         sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk};
 
 std::vector<PlanLane> full_plan() {
-  const double rates[kCarriers] = {50e6,    50e6,   1e6,     30.357e6, 14.167e6, 11.184e6, 6.439e6, 5.8e6,
-                                   4.009e6, 3.3e6,  3.172e6, 1.728e6,  1.598e6,  1.371e6,  1.354e6, 1.068e6};
-  const int modulations[kCarriers] = {sir::kQpsk, sir::k8psk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
-                                      sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
-                                      sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk};
+  const int ratios[kCarriers] = {2, 3, 24, 6, 8, 10, 12, 14, 16, 18, 20, 22, 24, 24, 24, 24};
   std::vector<PlanLane> lanes;
-  for (int k = 0; k < kCarriers; ++k) lanes.push_back({rates[k], modulations[k], k < 2 ? k : k % 4, (k & 1) != 0});
+  for (int k = 0; k < kCarriers; ++k)
+    lanes.push_back({plan_symbol_rate(ratios[k], 255), kPlanModulations[k], k < 2 ? k : k % 4, (k & 1) != 0, ratios[k]});
+  return lanes;
+}
+
+// Two carriers at 50 Msym/s (R = 2, SPSFRAC 32) and fourteen at the highest
+// equal rate that keeps the sum within 128 Msym/s (R = 53, SPSFRAC 2,
+// 1.9969 Msym/s), 127.96 Msym/s in all. The fast pair uses roll-off 0.35 and
+// 0.2, because the roll-off 0.05 case has tests of its own.
+std::vector<PlanLane> worst_plan(int first = 0, int second = 1) {
+  std::vector<PlanLane> lanes;
+  for (int k = 0; k < kCarriers; ++k) {
+    if (k == first)
+      lanes.push_back({plan_symbol_rate(2, 32), sir::kQpsk, 3, (k & 1) != 0, 2});
+    else if (k == second)
+      lanes.push_back({plan_symbol_rate(2, 32), sir::k8psk, 2, (k & 1) != 0, 2});
+    else
+      lanes.push_back({plan_symbol_rate(53, 2), kPlanModulations[k], k % 4, (k & 1) != 0, 53});
+  }
   return lanes;
 }
 
@@ -632,7 +666,7 @@ struct Aligned {
 };
 
 // The header of frame slow_frame of the slowest carrier sets the common clock
-Aligned aligned_channel(const std::vector<PlanLane> &lanes, double run_seconds, uint64_t seed, int slow_frame = 1) {
+Aligned aligned_channel(const std::vector<PlanLane> &lanes, double run_seconds, uint64_t seed, int slow_frame) {
   Aligned a;
   double slowest = lanes[0].rate;
   for (const PlanLane &l : lanes) slowest = std::min(slowest, l.rate);
@@ -671,6 +705,17 @@ Aligned aligned_channel(const std::vector<PlanLane> &lanes, double run_seconds, 
   return a;
 }
 
+// Settings of every lane, with its own CIC ratio where it names one
+std::vector<CarrierSettings> lane_settings(const Aligned &a, const std::vector<PlanLane> &lanes) {
+  std::vector<CarrierSettings> all;
+  for (size_t k = 0; k < lanes.size(); ++k) {
+    CarrierPlan plan = plan_for(a.params.carriers[k], int(lanes.size()));
+    plan.ratio = lanes[k].ratio;
+    all.push_back(compute_settings(plan));
+  }
+  return all;
+}
+
 ReadyPattern full_plan_ready() {
   ReadyPattern p;
   p.kind = ReadyPattern::kRandom;
@@ -697,12 +742,13 @@ void expect_clean_counters(Bench &bench, int carrier) {
                        truncations));
 }
 
-std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings> &all, uint64_t clocks) {
+std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings> &all, uint64_t clocks,
+                             const std::string &test) {
   sir::Channel channel(a.params);
   Streams streams;
   std::vector<std::string> problems;
   {
-    Bench bench("top_multi_full_plan shared", kRandSeed, clocks + 40000);
+    Bench bench(test + " shared", kRandSeed, clocks + 40000);
     Scoreboard board(bench);
     attach(bench, board, streams);
     bench.set_channel(&channel);
@@ -766,7 +812,7 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
 }
 
 std::string full_plan_alone(const Aligned &a, const std::vector<CarrierSettings> &all, int k, uint64_t clocks,
-                            const std::string &test = "top_multi_full_plan") {
+                            const std::string &test) {
   std::vector<CarrierSettings> alone = all;
   for (int j = 0; j < kCarriers; ++j) alone[j].enable = j == k;
   sir::Channel channel(a.params);
@@ -821,32 +867,31 @@ void compare_alone(const ChildResult &child, int k, const Streams &shared, std::
   if (!diff.empty()) failures.push_back("carrier " + std::to_string(k) + " alone against shared: " + diff);
 }
 
-Register full_plan_test("top_multi_full_plan", [] {
-  const auto lanes = full_plan();
+// Shared run and one alone run per carrier, each alone run a prefix of the shared stream
+void run_aligned(const std::string &test, const std::vector<PlanLane> &lanes, uint64_t seed) {
   double slowest = lanes[0].rate;
   for (const PlanLane &l : lanes) slowest = std::min(slowest, l.rate);
 
   // the slowest carrier's aligned frame must have left whole
-  const double header_end = (kFullLeadIn + kPlainFrame + kHeaderEnd) / slowest;
+  const double header_end = (kFullLeadIn + kAlignedFrame * kPlainFrame + kHeaderEnd) / slowest;
   const double run_seconds = header_end + (sir::kBlockLen + 60) / slowest + 30000 / sir::kSampleRate;
   const uint64_t shared_clocks = uint64_t(run_seconds * sir::kSampleRate);
-  const Aligned a = aligned_channel(lanes, run_seconds, 741);
-  std::vector<CarrierSettings> all = settings_for(a.params);
+  const Aligned a = aligned_channel(lanes, run_seconds, seed, kAlignedFrame);
+  const std::vector<CarrierSettings> all = lane_settings(a, lanes);
   check_plan(all);
-  double symbols = 0;
-  for (const PlanLane &l : lanes) symbols += l.rate;
-  std::printf("  plan: %.3f Msym/s in sum, headers aligned at clock %llu\n", symbols / 1e6,
-              (unsigned long long)a.header_clock);
+  for (size_t k = 0; k < lanes.size(); ++k)
+    if (std::fabs(plan_symbol_rate(all[k]) - lanes[k].rate) > 1)
+      throw TestFailure(format("test setup: carrier %ld runs at %ld sym/s, the plan check sees %ld", long(k),
+                               long(lanes[k].rate), long(plan_symbol_rate(all[k]))));
+  std::printf("  headers aligned at clock %llu\n", (unsigned long long)a.header_clock);
 
-  std::vector<uint64_t> alone_clocks;
   std::vector<std::function<std::string()>> jobs;
-  jobs.push_back([&a, &all, shared_clocks] { return full_plan_shared(a, all, shared_clocks); });
+  jobs.push_back([&a, &all, shared_clocks, test] { return full_plan_shared(a, all, shared_clocks, test); });
   uint64_t total = shared_clocks;
   for (int k = 0; k < kCarriers; ++k) {
     const uint64_t clocks = a.header_clock + 20000 + uint64_t(100 * sir::kSampleRate / lanes[k].rate);
-    alone_clocks.push_back(clocks);
     total += clocks;
-    jobs.push_back([&a, &all, k, clocks] { return full_plan_alone(a, all, k, clocks); });
+    jobs.push_back([&a, &all, k, clocks, test] { return full_plan_alone(a, all, k, clocks, test); });
   }
   std::printf("  %llu clocks in all: shared run %llu, 16 alone runs, %d at a time\n", (unsigned long long)total,
               (unsigned long long)shared_clocks, runner_settings().jobs);
@@ -860,41 +905,37 @@ Register full_plan_test("top_multi_full_plan", [] {
   if (!failure.empty()) failures.push_back("shared run: " + failure);
   for (int k = 0; k < kCarriers; ++k) compare_alone(children[k + 1], k, shared, failures);
   fail_on(failures);
-});
+}
+
+Register full_plan_test("top_multi_full_plan", [] { run_aligned("top_multi_full_plan", full_plan(), 741); });
+
+// ----------------------------------------------------------------------------
+// Worst plan of the two rules
+// ----------------------------------------------------------------------------
+// The plan check's worst accepted plan for the header jobs: two carriers at
+// 50 Msym/s and fourteen as fast as both rules allow, with one header of every
+// carrier ending in the same clock, as in the full-plan test.
+Register worst_plan_test("top_multi_worst_plan_aligned",
+                         [] { run_aligned("top_multi_worst_plan_aligned", worst_plan(), 761); });
 
 // ----------------------------------------------------------------------------
 // Two fast carriers on one lane
 // ----------------------------------------------------------------------------
 // The job engine of the frame synchronizer serves the even carriers on one
-// lane and the odd ones on the other. Here two 50 Msym/s carriers of one
-// parity share a lane, and the fourteen slower rates of the full plan fill the
-// other indices in order, so the plan weighs exactly the limit. The pair sends
-// equal plain frames from the same symbol, so all its headers end in the same
-// clock, and the first header of the 1 Msym/s carrier and one header of every
-// other carrier end in that clock too.
+// lane and the odd ones on the other. Here the two 50 Msym/s carriers of the
+// worst plan have one parity and share a lane, and the other fourteen run at
+// the worst plan's 1.9969 Msym/s. The pair sends equal plain frames from the
+// same symbol, so all its headers end in the same clock, and the first header
+// of every slow carrier ends in that clock too.
 //
-// The pair uses roll-off 0.35 and 0.2. At 50 Msym/s and roll-off 0.05,
-// carrier 0 of top_multi_full_plan fails on its own (known issue), which is
-// not what this test is about. Only the pair has alone runs, which must be
-// prefixes of the shared run. The slower carriers are compared with the model
-// only, because their alone runs would take longer than the whole test.
+// The pair uses roll-off 0.35 and 0.2, as in the worst plan. Only the pair
+// has alone runs, which must be prefixes of the shared run. The slower
+// carriers are compared with the model only, because their alone runs would
+// take longer than the whole test.
 constexpr const char *kFastPairTest = "top_multi_fast_same_lane";
 constexpr uint64_t kFastPairTail = 80000;  // clocks after the common header clock
 
-std::vector<PlanLane> fast_pair_plan(int first, int second) {
-  const std::vector<PlanLane> full = full_plan();
-  std::vector<PlanLane> lanes;
-  size_t slower = 2;
-  for (int k = 0; k < kCarriers; ++k) {
-    if (k == first)
-      lanes.push_back({full[0].rate, sir::kQpsk, 3, (k & 1) != 0});
-    else if (k == second)
-      lanes.push_back({full[1].rate, sir::k8psk, 2, (k & 1) != 0});
-    else
-      lanes.push_back({full[slower++].rate, full[k].modulation, k % 4, (k & 1) != 0});
-  }
-  return lanes;
-}
+std::vector<PlanLane> fast_pair_plan(int first, int second) { return worst_plan(first, second); }
 
 std::string fast_pair_shared(const Aligned &a, const std::vector<CarrierSettings> &all, int first, int second,
                              uint64_t clocks) {
@@ -963,7 +1004,7 @@ Register fast_same_lane(kFastPairTest, [] {
     shared_clocks[c] = uint64_t(run_seconds * sir::kSampleRate);
     cases[c] = aligned_channel(lanes, run_seconds, 751 + c, 0);
     cases[c].params.reference = first;  // 18 dB at 50 Msym/s, more on the slower carriers
-    settings[c] = settings_for(cases[c].params);
+    settings[c] = lane_settings(cases[c], lanes);
     check_plan(settings[c]);
     const CarrierParams &p = cases[c].params.carriers[first], &q = cases[c].params.carriers[second];
     if (p.symbol_rate != q.symbol_rate || p.frames.front().gap_before != q.frames.front().gap_before ||
@@ -999,75 +1040,171 @@ Register fast_same_lane(kFastPairTest, [] {
 });
 
 // ----------------------------------------------------------------------------
-// Full plan and one step more
+// Plan check at the two limits
 // ----------------------------------------------------------------------------
-// The full plan is accepted at the limit. Of the ratio steps R - 1 that take
-// the weight past the limit, the one that adds the least is asked for at its
-// carrier's restart, which must be refused.
-Register full_plan_refused("top_multi_plan_refused", [] {
-  const auto lanes = full_plan();
-  const Aligned a = aligned_channel(lanes, 1e-4, 742);
-  std::vector<CarrierSettings> all = settings_for(a.params);
-  check_plan(all);
+// The refusal of the symbol-rate rule sets a STATUS bit above REFUSED_RANGE,
+// which the specification names.
+#ifdef SIR_RF_STATUS_REFUSED_SYMRATE_MASK
+constexpr uint32_t kSymbolReason = SIR_RF_STATUS_REFUSED_SYMRATE_MASK;
+#else
+constexpr uint32_t kSymbolReason = ~(SIR_RF_STATUS_LOCK_MASK | SIR_RF_STATUS_REFUSED_CAR_MASK |
+                                     SIR_RF_STATUS_REFUSED_RATE_MASK | SIR_RF_STATUS_REFUSED_CREDIT_MASK |
+                                     SIR_RF_STATUS_REFUSED_RANGE_MASK);
+#endif
 
-  int step_carrier = -1;
-  long weight = 0, least = LONG_MAX;
-  std::vector<long> ups;
-  for (int k = 0; k < kCarriers; ++k) {
-    const long w = (65536 + all[k].ratio - 1) / all[k].ratio;
-    ups.push_back(all[k].ratio > 2 ? (65536 + all[k].ratio - 2) / (all[k].ratio - 1) - w : 0);
-    weight += w;
-  }
-  for (int k = 0; k < kCarriers; ++k)
-    if (weight + ups[k] > long(SIR_RF_RATE_LIMIT) && ups[k] < least) {
-      least = ups[k];
-      step_carrier = k;
-    }
-  if (step_carrier < 0) throw TestFailure(format("test setup: no ratio step takes weight %ld past the limit", weight));
-  std::printf("  plan weight %ld of %ld, carrier %d from R = %d to %d adds %ld\n", weight, long(SIR_RF_RATE_LIMIT),
-              step_carrier, all[step_carrier].ratio, all[step_carrier].ratio - 1, least);
+uint32_t plan_word(int ratio, int spsfrac, int credit) {
+  CarrierSettings s;
+  s.enable = true;
+  s.rolloff = 3;
+  s.ratio = ratio;
+  s.sps_frac = spsfrac;
+  s.credit = credit;
+  return s.words()[0];
+}
 
-  Bench bench("top_multi_plan_refused", kRandSeed, 200000);
-  bring_up(bench, all, false);
+// Restart of carrier k with a new word 0 that the plan check must refuse for
+// the given reasons (STATUS bits), with every other effect of section 5.5.
+void expect_refused(Bench &bench, int carrier, uint32_t word, uint32_t reasons, const std::string &what) {
+  bench.write(SIR_RF_INT_STATUS, SIR_RF_EVT_REFUSED_MASK);
   bench.write(SIR_RF_INT_ENABLE, SIR_RF_EVT_REFUSED_MASK);
+  bench.write(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_STICKY), SIR_RF_EVT_REFUSED_MASK);
   bench.run(kRestartGuard + 64);
   const uint32_t generations = bench.read(SIR_RF_GEN);
   std::vector<uint32_t> active;
   for (int k = 0; k < kCarriers; ++k)
     for (int w = 0; w < kCfgWords; ++w) active.push_back(bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT + 4u * w)));
-  if (bench.irq()) bench.error("irq high before the refused restart");
+  if (bench.irq()) bench.error(what + ": irq high before the restart");
 
-  CarrierSettings stepped = all[step_carrier];
-  stepped.ratio -= 1;
-  const auto words = stepped.words();
-  bench.write(carrier_word_addr(step_carrier, 0), words[0]);
-  ApbResult r = bench.access(true, SIR_RF_RESTART, uint32_t(step_carrier) | SIR_RF_RESTART_GO_MASK);
-  if (!r.slverr) bench.error("restart one rate step past the full plan ended without PSLVERR");
+  bench.write(carrier_word_addr(carrier, 0), word);
+  ApbResult r = bench.access(true, SIR_RF_RESTART, uint32_t(carrier) | SIR_RF_RESTART_GO_MASK);
+  if (!r.slverr) bench.error(what + ": restart ended without PSLVERR");
   bench.run(4);
-
   const uint32_t status = bench.read(SIR_RF_STATUS);
   const uint32_t refused_car = (status & SIR_RF_STATUS_REFUSED_CAR_MASK) >> SIR_RF_STATUS_REFUSED_CAR_LSB;
-  if (!(status & SIR_RF_STATUS_REFUSED_RATE_MASK) || refused_car != uint32_t(step_carrier))
-    bench.error(format("STATUS 0x%08lx does not record a rate refusal of carrier %ld", long(status), step_carrier));
-  if (status & (SIR_RF_STATUS_REFUSED_CREDIT_MASK | SIR_RF_STATUS_REFUSED_RANGE_MASK))
-    bench.error(format("STATUS 0x%08lx gives a credit or range reason for a rate refusal", long(status)));
-  if (!(bench.read(SIR_RF_INT_STATUS) & SIR_RF_EVT_REFUSED_MASK)) bench.error("INT_STATUS.REFUSED clear after the refusal");
-  if (!(bench.read(SIR_RF_CAR_ADDR(uint32_t(step_carrier), SIR_RF_STICKY)) & SIR_RF_EVT_REFUSED_MASK))
-    bench.error("STICKY.REFUSED of the refused carrier is clear");
-  if (!bench.irq()) bench.error("irq low after the refusal with REFUSED enabled");
-  if (bench.read(SIR_RF_GEN) != generations) bench.error("GEN changed by the refused restart");
+  std::printf("  %s: PSLVERR %d, STATUS 0x%08x\n", what.c_str(), int(r.slverr), status);
+  if (refused_car != uint32_t(carrier))
+    bench.error(what + format(": STATUS 0x%08lx names carrier %ld, refused carrier %ld", long(status), long(refused_car),
+                              carrier));
+  const uint32_t groups[4] = {kSymbolReason, SIR_RF_STATUS_REFUSED_RATE_MASK, SIR_RF_STATUS_REFUSED_CREDIT_MASK,
+                              SIR_RF_STATUS_REFUSED_RANGE_MASK};
+  for (uint32_t group : groups) {
+    if ((reasons & group) && !(status & group))
+      bench.error(what + format(": STATUS 0x%08lx lacks the reason in bits 0x%08lx", long(status), long(group)));
+    if (!(reasons & group) && (status & group))
+      bench.error(what + format(": STATUS 0x%08lx gives a reason in bits 0x%08lx that does not hold", long(status),
+                                long(group)));
+  }
+  if (!(bench.read(SIR_RF_INT_STATUS) & SIR_RF_EVT_REFUSED_MASK)) bench.error(what + ": INT_STATUS.REFUSED clear");
+  if (!(bench.read(SIR_RF_CAR_ADDR(uint32_t(carrier), SIR_RF_STICKY)) & SIR_RF_EVT_REFUSED_MASK))
+    bench.error(what + ": STICKY.REFUSED of the refused carrier is clear");
+  if (!bench.irq()) bench.error(what + ": irq low after the refusal with REFUSED enabled");
+  if (bench.read(SIR_RF_GEN) != generations) bench.error(what + ": GEN changed by the refused restart");
   size_t n = 0;
   for (int k = 0; k < kCarriers; ++k)
     for (int w = 0; w < kCfgWords; ++w, ++n) {
       const uint32_t now = bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT + 4u * w));
       if (now != active[n])
-        bench.error(format("ACT%ld of carrier %ld changed from 0x%08lx to 0x%08lx by the refused restart", w, k,
-                           long(active[n]), long(now)));
+        bench.error(what + format(": ACT%ld of carrier %ld changed from 0x%08lx to 0x%08lx", w, k, long(active[n]),
+                                  long(now)));
     }
   bench.write(SIR_RF_INT_STATUS, SIR_RF_EVT_REFUSED_MASK);
   bench.run(4);
-  if (bench.irq()) bench.error("irq still high after INT_STATUS.REFUSED was cleared");
-  bench.expect_no_errors();
+  if (bench.irq()) bench.error(what + ": irq still high after INT_STATUS.REFUSED was cleared");
+}
+
+// Restarts of the listed carriers with their word 0 alone, each must be accepted
+void expect_accepted(Bench &bench, const std::vector<uint32_t> &words, const std::string &what) {
+  for (size_t k = 0; k < words.size(); ++k) {
+    bench.write(carrier_word_addr(int(k), 0), words[k]);
+    if (bench.access(true, SIR_RF_RESTART, uint32_t(k) | SIR_RF_RESTART_GO_MASK).slverr)
+      bench.error(what + ": restart of carrier " + std::to_string(k) + " refused");
+  }
+}
+
+// Three parts, each from reset. The full plan is accepted, and of the steps
+// of one carrier's RATIO down by one or SPSFRAC down by one that take the
+// plan past a limit, the one that adds the least symbol rate is refused. Two
+// 50 Msym/s carriers are accepted and a third is refused although the three
+// weigh 318.75 MS/s. A plan of exactly 128 Msym/s (50, 50, 25, 2 and 1 Msym/s,
+// every one at SPSFRAC 32) is accepted, and its slowest carrier one SPSFRAC
+// step faster (128.0018 Msym/s) is refused.
+Register plan_refused("top_multi_plan_refused", [] {
+  const std::vector<PlanLane> lanes = full_plan();
+  const Aligned a = aligned_channel(lanes, 1e-4, 742, kAlignedFrame);
+  const std::vector<CarrierSettings> all = lane_settings(a, lanes);
+  check_plan(all);
+
+  // the least step past a limit
+  double symbols = 0;
+  long weight = 0;
+  for (const CarrierSettings &s : all) {
+    symbols += plan_symbol_rate(s);
+    weight += (65536 + s.ratio - 1) / s.ratio;
+  }
+  int step_carrier = -1, step_ratio = 0, step_spsfrac = 0;
+  double least = 1e30;
+  for (int k = 0; k < kCarriers; ++k) {
+    const int ratio = all[k].ratio, spsfrac = all[k].sps_frac;
+    const int candidates[2][2] = {{ratio - 1, spsfrac}, {ratio, spsfrac - 1}};
+    for (const auto &c : candidates) {
+      if (c[0] < 2 || c[1] < 0) continue;
+      const double added = plan_symbol_rate(c[0], c[1]) - plan_symbol_rate(all[k]);
+      const long heavier = weight + (65536 + c[0] - 1) / c[0] - (65536 + ratio - 1) / ratio;
+      if ((symbols + added > kSymbolLimit || heavier > long(SIR_RF_RATE_LIMIT)) && added < least) {
+        least = added;
+        step_carrier = k;
+        step_ratio = c[0];
+        step_spsfrac = c[1];
+      }
+    }
+  }
+  if (step_carrier < 0) throw TestFailure("test setup: no step takes the full plan past a limit");
+  const long step_weight = weight + (65536 + step_ratio - 1) / step_ratio - (65536 + all[step_carrier].ratio - 1) /
+                                                                                 all[step_carrier].ratio;
+  std::printf("  full plan %.4f Msym/s, weight %ld; carrier %d to R = %d, SPSFRAC %d gives %.4f Msym/s, weight %ld\n",
+              symbols / 1e6, weight, step_carrier, step_ratio, step_spsfrac, (symbols + least) / 1e6, step_weight);
+  const uint32_t step_reasons = (symbols + least > kSymbolLimit ? kSymbolReason : 0) |
+                                (step_weight > long(SIR_RF_RATE_LIMIT) ? SIR_RF_STATUS_REFUSED_RATE_MASK : 0);
+  {
+    Bench bench("top_multi_plan_refused full plan", kRandSeed, 200000);
+    bring_up(bench, all, false);
+    CarrierSettings stepped = all[step_carrier];
+    stepped.ratio = step_ratio;
+    stepped.sps_frac = step_spsfrac;
+    expect_refused(bench, step_carrier, stepped.words()[0], step_reasons, "full plan one step past");
+    bench.expect_no_errors();
+  }
+
+  // three carriers at 50 Msym/s
+  {
+    Bench bench("top_multi_plan_refused three at 50 Msym/s", kRandSeed, 200000);
+    bench.reset(8);
+    bench.run(16);
+    const uint32_t fast = plan_word(2, 32, 4);
+    expect_accepted(bench, {fast, fast}, "two carriers at 50 Msym/s");
+    expect_refused(bench, 2, fast, kSymbolReason, "third carrier at 50 Msym/s, 150 Msym/s and 318.75 MS/s");
+    bench.expect_no_errors();
+  }
+
+  // exactly 128 Msym/s, then one SPSFRAC step more
+  {
+    const int ratios[5] = {2, 2, 4, 50, 100};
+    double sum = 0;
+    std::vector<uint32_t> words;
+    for (int ratio : ratios) {
+      sum += plan_symbol_rate(ratio, 32);
+      words.push_back(plan_word(ratio, 32, 4));
+    }
+    const double past = sum - plan_symbol_rate(100, 32) + plan_symbol_rate(100, 31);
+    std::printf("  plan at %.6f Msym/s, one step past at %.6f Msym/s\n", sum / 1e6, past / 1e6);
+    if (std::fabs(sum - kSymbolLimit) > 1e-3) throw TestFailure("test setup: the plan is not at 128 Msym/s");
+    Bench bench("top_multi_plan_refused exactly 128 Msym/s", kRandSeed, 200000);
+    bench.reset(8);
+    bench.run(16);
+    expect_accepted(bench, words, "plan of exactly 128 Msym/s");
+    expect_refused(bench, 4, plan_word(100, 31, 4), kSymbolReason, "one SPSFRAC step past 128 Msym/s");
+    bench.expect_no_errors();
+  }
 });
 
 }  // namespace
