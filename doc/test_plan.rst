@@ -124,108 +124,140 @@ gains          TIM_KPA 7, TIM_KIA 14, TIM_KPT 7, TIM_KIT 14, EQ_CMA 7, EQ_LMS 9,
 The top-level tests are listed in the following table. A test name selects
 it on the runner's command line.
 
-======================================  ============================================================
-Test                                    Feature and check
-======================================  ============================================================
-``top_link_50m_<mod>_<pilots>``         one carrier at 50 Msym/s, pi/2-BPSK, QPSK and 8PSK, pilots on
-``top_link_10m_<mod>_<pilots>``         and off, offset 0.1% of the symbol rate. Every header,
-                                        correction count, frame boundary, TLAST, TDEST and TUSER
-                                        field matches the model, LLRs are never zero, hard-decision
-                                        errors are within the bound of section 4, and the ``FRAMES``
-                                        counter equals the frames closed on the stream
-``top_link_1m_all_mods_mixed_pilots``   the same at 1 Msym/s on three carriers at once, one per
-                                        modulation, with the pilot flag changing from frame to frame
-``top_link_50m_qpsk_rolloff_0p05``      the same checks for QPSK at 50 Msym/s and roll-off 0.05
-                                        without pilots, carrier 0 of the full plan alone
-``top_header_back_to_back``             frames with no gap that change modulation, pilots and length
-                                        every frame, so every frame waits at the header barrier
-``top_header_three_and_four_errors``    headers sent with exactly three errors (corrected, count 3 in
-                                        TUSER), with four errors that the code must refuse, and with
-                                        the reserved modulation. Refused frames are discarded and
-                                        counted, the next frame is delivered, and ``HDR_CORR``
-                                        counts exactly the six corrected bits
-``top_header_wait_timeout``             header-wait timeout of 2 clocks, below the header path
-                                        latency. No frame leaves and every timeout is counted
-``top_reset_mid_traffic``               reset asserted while a frame is on the stream and an APB
-                                        access is in flight. TVALID and PREADY are low while reset
-                                        is held, an APB read and a sample are issued in the first
-                                        clock after release, and the block then delivers clean frames
-``top_random_initial_state``            two runs with different initial-state seeds give the same
-                                        beats in the same clocks
-``top_backpressure_random``             three carriers, TREADY high with probability 0.3. No frame is
-                                        truncated, beats of different TDEST interleave, frames match
-``top_backpressure_long_stalls``        three carriers, TREADY low for 120,000 of every 200,000
-                                        clocks. Truncated frames end with TLAST and the truncation
-                                        flag, truncation counters match, frames never mix
-``top_register_map``                    reset values, PSLVERR on unmapped and read-only addresses,
-                                        byte strobes and field masks, a plan of 399.82 MS/s
-                                        accepted, refusals for rate (400.19 MS/s), credit and range
-                                        with STATUS, STICKY and the interrupt, generations, and the
-                                        1024-clock restart guard
-``top_impl_loss_qpsk``                  implementation-loss target, section 5
-``top_impl_loss_8psk``                  implementation-loss target, section 5
-``top_cycle_slip_8psk``                 cycle-slip target, section 6 (long run)
-``top_impair_multipath_*``              two-ray channel, second ray 0.5 or 1.5 symbols late and 6 or
-                                        10 dB down, equalizer in CMA until decision-directed and in
-                                        DD-LMS with leakage after, loss bound of section 5.1
-``top_impair_leo_drift``                frequency and symbol-clock drift of a low-orbit pass, loss
-                                        bound of section 5.1 (long run)
-``top_impair_clip_in_track``            5 us full-scale burst over a pilot block in track. The
-                                        carrier never leaves frame lock, track or hold, no ``LOL``
-                                        event, no slip counted, skips counted, the frame under the
-                                        burst is whole and carries ``sat``, the other frames are clean
-``top_impair_vanish_mid_frame``         carrier gone in mid-frame for 1200 symbols, back with a new
-                                        phase. The open frame ends at its decoded length with TLAST
-                                        and ``lostlock``, frames are delivered again from the second
-                                        frame that starts after the return at the latest
-``top_impair_strobe_wrap``              45 Msym/s, a strobe dropped every 6.5 engine samples, +100
-                                        ppm. Every frame has the model's LLR count, loss bound of
-                                        section 5.1
-``top_impair_weak_band_edge``           roll-off 0.05, neighbour 20 dB stronger with its band edge on
-                                        the weak carrier's, loss bound of section 5.1
-``top_loop_status``                     the per-carrier status registers of frequency offset, timing
-                                        correction and noise variance against the loop models and
-                                        the channel, bounds of section 4.1
-======================================  ============================================================
+==========================================  ============================================================
+Test                                        Feature and check
+==========================================  ============================================================
+``top_link_50m_<mod>_<pilots>``             one carrier at 50 Msym/s, pi/2-BPSK, QPSK and 8PSK, pilots on
+``top_link_10m_<mod>_<pilots>``             and off, offset 0.1% of the symbol rate. Every header,
+                                            correction count, frame boundary, TLAST, TDEST and TUSER
+                                            field matches the model, LLRs are never zero, hard-decision
+                                            errors are within the bound of section 4, and the ``FRAMES``
+                                            counter equals the frames closed on the stream
+``top_link_1m_all_mods_mixed_pilots``       the same at 1 Msym/s on three carriers at once, one per
+                                            modulation, with the pilot flag changing from frame to frame
+``top_link_50m_qpsk_rolloff_0p05``          the same checks for QPSK at 50 Msym/s and roll-off 0.05
+                                            without pilots
+``top_link_50m_long_frame_rolloff_0p05``    QPSK at 50 Msym/s, roll-off 0.05, +100 ppm: three frames of
+                                            1024 data symbols, one of 32 blocks (length field 31) and
+                                            two more. The frames from the first delivered one on match
+                                            the model within the link bound, the long frame is delivered
+                                            whole, and at the end the carrier is in frame lock or track
+                                            and ``EQ_MAIN`` reads 3
+``top_header_back_to_back``                 frames with no gap that change modulation, pilots and length
+                                            every frame, so every frame waits at the header barrier
+``top_header_three_and_four_errors``        headers sent with exactly three errors (corrected, count 3 in
+                                            TUSER), with four errors that the code must refuse, and with
+                                            the reserved modulation. Refused frames are discarded and
+                                            counted, the next frame is delivered, and ``HDR_CORR``
+                                            counts exactly the six corrected bits
+``top_header_wait_timeout``                 header-wait timeout of 2 clocks, below the header path
+                                            latency. No frame leaves and every timeout is counted
+``top_reset_mid_traffic``                   reset asserted while a frame is on the stream and an APB
+                                            access is in flight. TVALID and PREADY are low while reset
+                                            is held, an APB read and a sample are issued in the first
+                                            clock after release, and the block then delivers clean frames
+``top_random_initial_state``                two runs with different initial-state seeds give the same
+                                            beats in the same clocks
+``top_backpressure_random``                 three carriers, TREADY high with probability 0.3. No frame is
+                                            truncated, beats of different TDEST interleave, frames match
+``top_backpressure_long_stalls``            three carriers, TREADY low for 120,000 of every 200,000
+                                            clocks. Truncated frames end with TLAST and the truncation
+                                            flag, truncation counters match, frames never mix
+``top_register_map``                        reset values, PSLVERR on unmapped and read-only addresses,
+                                            byte strobes and field masks, a plan of 377.95 MS/s and
+                                            126.15 Msym/s (three carriers at R = 2, twelve at 48 and one
+                                            at 35, all at SPSFRAC 255) accepted, refusals for rate
+                                            (402.23 MS/s), credit and range with STATUS, STICKY and the
+                                            interrupt, generations, and the 1024-clock restart guard
+``top_impl_loss_qpsk``                      implementation-loss target, section 5
+``top_impl_loss_8psk``                      implementation-loss target, section 5
+``top_impl_loss_qpsk_rolloff_0p05``         implementation-loss target at roll-off 0.05, section 5
+``top_impl_loss_8psk_rolloff_0p05``         implementation-loss target at roll-off 0.05, section 5
+``top_cycle_slip_8psk``                     cycle-slip target, section 6 (long run)
+``top_impair_multipath_*``                  two-ray channel, second ray 0.5 or 1.5 symbols late and 6 or
+                                            10 dB down, equalizer in CMA until decision-directed and in
+                                            DD-LMS with leakage after, loss bound of section 5.1
+``top_impair_leo_drift``                    frequency and symbol-clock drift of a low-orbit pass, loss
+                                            bound of section 5.1 (long run)
+``top_impair_clip_in_track``                5 us full-scale burst over a pilot block in track. The
+                                            carrier never leaves frame lock, track or hold, no ``LOL``
+                                            event, no slip counted, skips counted, the frame under the
+                                            burst is whole and carries ``sat``, the other frames are clean
+``top_impair_vanish_mid_frame``             carrier gone in mid-frame for 1200 symbols, back with a new
+                                            phase. The open frame ends at its decoded length with TLAST
+                                            and ``lostlock``, frames are delivered again from the second
+                                            frame that starts after the return at the latest
+``top_impair_strobe_wrap``                  45 Msym/s, a strobe dropped every 6.5 engine samples, +100
+                                            ppm. Every frame has the model's LLR count, loss bound of
+                                            section 5.1
+``top_impair_weak_band_edge``               roll-off 0.05, neighbour 20 dB stronger with its band edge on
+                                            the weak carrier's, loss bound of section 5.1
+``top_loop_status``                         the per-carrier status registers of frequency offset, timing
+                                            correction and noise variance against the loop models and
+                                            the channel, bounds of section 4.1
+==========================================  ============================================================
 
 2.1 Sixteen Carriers, Retunes and Acquisition
 ---------------------------------------------
 
-The full-plan test uses the plan in the following table. The rate weights
-e(R) sum to 123361, exactly the limit of the plan check, which is 399.98 MS/s
-of filtered rate. The symbol rates sum to 186.5 Msym/s. Carriers are placed
-side by side from -200 MHz with equal guards and at the same power, and
-carrier 0 has Es/N0 = 18 dB. Frames carry 1,024 data symbols, so the pilot
-flag is sent in the header but no pilot block follows.
+The full-plan test uses the plan in the following table. Every carrier runs
+at SPSFRAC 255 (2.996 samples per symbol), which carries the most filtered
+rate per symbol. The symbol rates sum to 127.78 Msym/s, within the 128 Msym/s
+rule of the plan check, and the filtered rate is 382.84 MS/s (rate weights
+118075 of 123361). No plan within the symbol-rate rule passes 3 x 128 =
+384 MS/s, because no carrier reaches 3 samples per symbol, so the 400 MS/s
+rule can no longer be reached. Carriers are placed side by side from
+-200 MHz with equal guards and at the same power, and carrier 0 has Es/N0 =
+18 dB. Frames carry 1,024 data symbols, so the pilot flag is sent in the
+header but no pilot block follows.
 
-=======  ===========  ====  ==========  ========  ======
-Carrier  Rate Msym/s  R     Modulation  Roll-off  Pilots
-=======  ===========  ====  ==========  ========  ======
-0        50           2     QPSK        0.05      off
-1        50           2     8PSK        0.10      on
-2        1            106   pi/2-BPSK   0.20      off
-3        30.357       3     8PSK        0.35      on
-4        14.167       7     QPSK        0.05      off
-5        11.184       9     pi/2-BPSK   0.10      on
-6        6.439        16    8PSK        0.20      off
-7        5.8          18    QPSK        0.35      on
-8        4.009        26    pi/2-BPSK   0.05      off
-9        3.3          32    8PSK        0.10      on
-10       3.172        33    QPSK        0.20      off
-11       1.728        61    pi/2-BPSK   0.35      on
-12       1.598        66    8PSK        0.05      off
-13       1.371        77    QPSK        0.10      on
-14       1.354        78    pi/2-BPSK   0.20      off
-15       1.068        99    8PSK        0.35      on
-=======  ===========  ====  ==========  ========  ======
+=======  ===========  ====  =======  ==========  ========  ======
+Carrier  Rate Msym/s  R     SPSFRAC  Modulation  Roll-off  Pilots
+=======  ===========  ====  =======  ==========  ========  ======
+0        35.463       2     255      QPSK        0.05      off
+1        23.642       3     255      8PSK        0.10      on
+2        2.955        24    255      pi/2-BPSK   0.20      off
+3        11.821       6     255      8PSK        0.35      on
+4        8.866        8     255      QPSK        0.05      off
+5        7.093        10    255      pi/2-BPSK   0.10      on
+6        5.911        12    255      8PSK        0.20      off
+7        5.066        14    255      QPSK        0.35      on
+8        4.433        16    255      pi/2-BPSK   0.05      off
+9        3.940        18    255      8PSK        0.10      on
+10       3.546        20    255      QPSK        0.20      off
+11       3.224        22    255      pi/2-BPSK   0.35      on
+12       2.955        24    255      8PSK        0.05      off
+13       2.955        24    255      QPSK        0.10      on
+14       2.955        24    255      pi/2-BPSK   0.20      off
+15       2.955        24    255      8PSK        0.35      on
+=======  ===========  ====  =======  ==========  ========  ======
 
 The first frame of every carrier is preceded by filler chosen so that one
 header of every carrier ends on the sample bus in the same clock, the header
-of the second frame of the 1 Msym/s carrier. Steering is off. The clock
-counts of the runs are printed at the start of the test log. The shared run
-and the 16 alone runs are child processes of the test, as many at a time as
-the runner's ``--jobs``. Each alone run lasts until its carrier's aligned
-frame has started on the stream.
+of the third frame of the slowest carriers. That frame is the first one a
+carrier delivers, because the second frame confirms the header found in
+search and its data is discarded. Steering is off. The clock counts of the
+runs are printed at the start of the test log. The shared run and the 16
+alone runs are child processes of the test, as many at a time as the
+runner's ``--jobs``. Each alone run lasts until its carrier's aligned frame
+has started on the stream.
+
+The worst plan that the plan check accepts for the frame synchronizer's
+header jobs holds two carriers at 50 Msym/s and fourteen at the highest
+equal rate that keeps the sum within 128 Msym/s, as listed in the following
+table. It sums to 127.96 Msym/s and 268.63 MS/s (weights 82854).
+``top_multi_worst_plan_aligned`` runs it as the full-plan test runs the full
+plan, with the same alignment, and ``top_multi_fast_same_lane`` runs it with
+the two fast carriers on one lane.
+
+==========  ===========  ====  =======  ===========================  ===========================
+Carrier     Rate Msym/s  R     SPSFRAC  Modulation                   Roll-off, pilots
+==========  ===========  ====  =======  ===========================  ===========================
+0           50           2     32       QPSK                         0.35, off
+1           50           2     32       8PSK                         0.20, on
+2 to 15     1.9969       53    2        as in the full plan          0.05 to 0.35 by k mod 4,
+                                                                     on for odd k
+==========  ===========  ====  =======  ===========================  ===========================
 
 The tests are listed in the following table. Tests marked long run only by
 name or from their make target.
@@ -233,39 +265,50 @@ name or from their make target.
 =========================================  ==============================================================
 Test                                       Feature and check
 =========================================  ==============================================================
-``top_multi_full_plan``                    the plan above with TREADY high with probability 0.5. Every
+``top_multi_full_plan``                    the full plan with TREADY high with probability 0.5. Every
                                            carrier's frames match the model in the shared run and in its
                                            alone run, the first delivered frame of every carrier is one
                                            of its first three, every alone run is a bit-exact prefix of
-                                           its carrier's shared stream and reaches its aligned frame,
-                                           and ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
-``top_multi_plan_refused``                 the plan above is accepted. Of the ratio steps R - 1 that take
-                                           the weight past the limit, the one that adds the least (carrier
-                                           2 from 106 to 105, +6) is asked for at a restart. The restart
-                                           ends with PSLVERR, ``STATUS`` holds ``REFUSED_RATE`` and the
-                                           carrier, ``INT_STATUS``, ``STICKY`` and ``irq`` show
-                                           ``REFUSED``, and ``GEN`` and every ``ACT`` word are unchanged
-``top_multi_fast_same_lane``               the rates of the plan above with both 50 Msym/s carriers on one
-                                           lane of the frame synchronizer's job engine, on carriers 0 and 2
-                                           and then on 1 and 3, with roll-off 0.35 and 0.2. The pair's
-                                           frames start on the same symbol, and one header of every
-                                           carrier ends in the clock of the first header of the 1 Msym/s
-                                           carrier. TREADY is high with probability 0.5. Every carrier's
-                                           frames match the model, a carrier with three finished frames
-                                           delivers one of its first three first, each fast carrier
-                                           delivers its frame of that clock, its alone run is a bit-exact
-                                           prefix of its shared stream, and ``OVF``, ``SKIP`` and ``TRUNC``
-                                           read zero on every carrier
-``top_multi_isolation``                    16 carriers at 398.4 MS/s (50, 50, 25 and 12.5 Msym/s and
-                                           twelve at 4.4 Msym/s), steering off. Carriers 0, 2 and 3 each
-                                           run alone on the same feed with the others disabled, and each
-                                           alone stream is a bit-exact prefix of its shared stream. The
-                                           shared frames match the model and no carrier overflows
+                                           its carrier's shared stream and reaches its aligned frame, and
+                                           ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
+``top_multi_worst_plan_aligned``           the worst plan with the alignment and every check of
+                                           ``top_multi_full_plan``
+``top_multi_plan_refused``                 three parts, each from reset. The full plan is accepted, and
+                                           of the steps of one carrier by one in ``RATIO`` or ``SPSFRAC``
+                                           that take it past a limit, the one that adds the least symbol
+                                           rate (carrier 9 from R = 18 to 17, 128.01 Msym/s) is refused.
+                                           Two 50 Msym/s carriers (R = 2, SPSFRAC 32) are accepted and a
+                                           third is refused at 150 Msym/s and 318.75 MS/s. A plan of
+                                           exactly 128 Msym/s (50, 50, 25, 2 and 1 Msym/s at R = 2, 2, 4,
+                                           50 and 100, all at SPSFRAC 32) is accepted, and its 1 Msym/s
+                                           carrier at SPSFRAC 31 (128.0018 Msym/s) is refused. Each
+                                           refusal ends with PSLVERR, ``STATUS`` names the carrier and
+                                           exactly the broken rules (the symbol-rate bit above
+                                           ``REFUSED_RANGE``, ``REFUSED_RATE`` for the 400 MS/s rule),
+                                           ``INT_STATUS``, ``STICKY`` and ``irq`` show ``REFUSED``, and
+                                           ``GEN`` and every ``ACT`` word are unchanged
+``top_multi_fast_same_lane``               the worst plan with both 50 Msym/s carriers on one lane of the
+                                           frame synchronizer's job engine, on carriers 0 and 2 and then
+                                           on 1 and 3. The pair's frames start on the same symbol, and
+                                           the first header of every slow carrier ends in the clock of
+                                           the pair's headers. TREADY is high with probability 0.5. Every
+                                           carrier's frames match the model, a carrier with three
+                                           finished frames delivers one of its first three first, each
+                                           fast carrier delivers its frame of that clock, its alone run
+                                           is a bit-exact prefix of its shared stream, and ``OVF``,
+                                           ``SKIP`` and ``TRUNC`` read zero on every carrier
+``top_multi_isolation``                    16 carriers at 127.5 Msym/s and 269.06 MS/s (50, 25, 25 and
+                                           12.5 Msym/s and twelve at 1.25 Msym/s), steering off. Carriers
+                                           0, 2 and 3 each run alone on the same feed with the others
+                                           disabled, and each alone stream is a bit-exact prefix of its
+                                           shared stream. The shared frames match the model and no
+                                           carrier overflows
 ``top_multi_hol_full_queue``               the plan of ``top_multi_isolation`` with carrier 0 outside the
-                                           plan (largest ``STEP``, 56 Msym/s at R = 2). Carrier 0
+                                           plan (largest ``STEP``, 56 Msym/s at R = 2, while the plan
+                                           check sees its ``SPSFRAC`` rate of 50 Msym/s). Carrier 0
                                            overflows and counts it, no other carrier overflows, and
                                            carriers 1 to 3 deliver every frame after their first (at
-                                           least 8, 4 and 1) matching the model
+                                           least 8, 8 and 2) matching the model
 ``top_multi_restart_under_traffic``        the same plan, carrier 0 restarted at a seeded random clock,
                                            again at once (held by the guard) and while its frame is on
                                            the stream. Pulses are 1024 clocks apart or more, an open
@@ -273,13 +316,14 @@ Test                                       Feature and check
                                            follows, ``GEN`` wraps to 0, ``TRUNC`` reads 0, two frames
                                            after the last restart match the model, and every other
                                            carrier's stream equals that of a run without restarts
-``top_multi_output_stall``                 16 carriers at 398.4 MS/s with four pages each, six TREADY
-                                           stalls of 15,000 to 30,000 clocks with releases of 33 to
-                                           1,500 clocks. Frames match the model with truncation
-                                           allowed, no frame is left open before the next, ``TRUNC``
-                                           lies between the terminators seen and those plus the
-                                           missing frames, ``FRAMES`` equals the frames closed whole,
-                                           a truncation is seen and no carrier overflows
+``top_multi_output_stall``                 16 carriers at 125.02 Msym/s (fourteen at 8 and two at 6.5
+                                           Msym/s) with four pages each, six TREADY stalls of 15,000 to
+                                           30,000 clocks with releases of 33 to 1,500 clocks. Frames
+                                           match the model with truncation allowed, no frame is left open
+                                           before the next, ``TRUNC`` lies between the terminators seen
+                                           and those plus the missing frames, ``FRAMES`` equals the
+                                           frames closed whole, a truncation is seen and no carrier
+                                           overflows
 ``top_noise_only_search``                  a carrier slot fed with noise alone (500 LSB rms) in search
                                            at the default threshold for 10^5 symbol periods at
                                            50 Msym/s. No beat leaves and ``FRAMES`` stays zero. The
@@ -307,6 +351,16 @@ Test                                       Feature and check
                                            signal while three carriers run, steering off. Carrier 0
                                            delivers the new signal's frames, and each of the three
                                            others gives the same beats as its alone run
+``top_acq_confirm_early_late``             QPSK at 50 Msym/s and 13 dB, steering on, two runs. In the
+                                           first, frame 0 is sent one data symbol short, so the SOF that
+                                           confirms its header comes one symbol early, and frame 5
+                                           follows one filler symbol, so its SOF comes one symbol late in
+                                           lock. The second run has the confirming SOF one symbol late
+                                           and the SOF of frame 5 one symbol early (frame 4 short). In
+                                           both, frame lock is entered after the SOF of frame 1 and kept,
+                                           ``SOF_MISS`` reads 0, no ``LOL`` event is set, and the frames
+                                           from frame 2 on are delivered and match the model. The symbols
+                                           left off a short frame are not compared
 ``top_acq_trials_subset``                  trials 0 to 2 of the acquisition list (+10% and -10% at
                                            50 Msym/s, -10% at 1 Msym/s), all must pass
 ``top_acq_trials`` (long)                  the 200 trials of ``dv/tests/cases/acq_trials.txt``. At least
@@ -326,14 +380,25 @@ An acquisition trial is one carrier of QPSK at Es/N0 = 4 dB with the rate,
 offset, initial phase, timing offset and roll-off of its line in the list.
 Trials 0 to 3 hold the extremes (+10% and -10% at 50 Msym/s and at
 1 Msym/s), the others are drawn uniformly, and even trials use roll-off 0.05
-and odd ones 0.35. A trial passes when the first frame on the stream
-carries the header of one of the first three frames and ``CSTATUS.ACQ`` has
-been read in frame lock or track. A header decoded in search is confirmed by
-the next SOF where its length puts it, and that next frame is the first one
-delivered (acquisition specification, section 5.2). The second or third
-frame on the stream first therefore shows that the header of the first or
-second frame decoded. The first frame can be delivered first only after a
-false detection whose header decoded, and its own header then decoded too.
+and odd ones 0.35. A trial passes when a header of the stream decodes
+correctly and is confirmed by the second frame. A header found in search
+stays pending until the SOF where its length puts the next frame, and the
+data of that confirming frame is discarded, so the first frame on the stream
+is the third one. The testbench therefore passes a trial when all of the
+following hold:
+
+* ``CSTATUS.ACQ``, read every 500 clocks, is first read in frame lock or
+  track between the SOFs of the second and the third frame on the sample bus,
+* the first frame on the stream carries the header of the third frame,
+* the carrier is not read in search or reacquire after frame lock, and its
+  ``LOL`` event is clear.
+
+A failed trial is given a class in the log: a wrong header delivered, a
+frame delivered before the third, a header confirmed only from the third
+frame on, frame lock before the second SOF, lost after lock, the third frame
+not delivered after a confirmation by the second, frame lock without a
+delivered frame, a confirming SOF missed, every header failed, a header still
+unconfirmed at the end, or never detected.
 
 A header of the error-rate runs counts when its frame's SOF is on the sample
 bus after the carrier was first read in track. It fails when no frame with
@@ -366,6 +431,37 @@ Sum of carriers                 Es/N0 of a weak carrier next to one 20 dB strong
 Clipping burst and quantizer    burst samples flagged, no flag outside, every sample in range
 Carrier absence                 no signal during the gap, same power after it
 ==============================  ===============================================================
+
+2.2 Review Tests
+----------------
+
+The tests of the later design review findings R16 to R18 are listed in the
+following table. Each checks the delivered frames against the model at the
+link allowance of section 4.
+
+=========================================  ============================================================
+Test                                       Feature and check
+=========================================  ============================================================
+``top_review_r16_gear_isolation``          steering off. Carrier 0 (QPSK, 10 Msym/s, roll-off 0.05, 13
+                                           dB) runs once alone and once beside carrier 1 (8PSK, 50
+                                           Msym/s, roll-off 0.35, same Es/N0) on the same feed.
+                                           ``TIM_KPT`` and ``TIM_KIT`` are one and two steps above
+                                           ``TIM_KPA`` and ``TIM_KIA``, so the timing loop changes gear
+                                           at the entry to frame lock. Every beat of carrier 0 in the
+                                           alone run (data, TUSER and TLAST) equals the same beat of
+                                           the shared run, the carrier is read in frame lock or track
+                                           in both runs, and at least four of its frames start on the
+                                           stream after that reading
+``top_review_r18_false_header_far``        QPSK at 50 Msym/s and 13 dB on one slot, steering on. A lone
+                                           SOF and header at -7% of the symbol rate, whose header
+                                           decodes and names length field 31, is followed 273 symbols
+                                           (a quarter frame) after its header by a frame stream at +8%.
+                                           The first frame of the stream on the output is frame 3 at
+                                           the latest, every finished frame after it is delivered, no
+                                           frame carries the lone header, and ``FREQ_OFFSET`` reads +8%
+                                           within 0.5% of the symbol rate at the end
+``top_review_r17_false_header_near``       the same with the lone header at +5% and the stream at +2%
+=========================================  ============================================================
 
 3 Cover Points
 ==============
@@ -400,8 +496,17 @@ equalizer on a two-ray channel               ``top_impair_multipath_*``
 roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
 16 carriers with a header in flight at once  ``top_multi_full_plan`` (section 2.1)
 two 50 Msym/s headers at once on one lane    ``top_multi_fast_same_lane``
-plan at exactly the rate limit accepted      ``top_multi_full_plan``, ``top_multi_plan_refused``
-one ratio step past the limit refused        ``top_multi_plan_refused``
+plan at exactly 128 Msym/s accepted          ``top_multi_plan_refused``
+one step past 128 Msym/s refused             ``top_multi_plan_refused``
+three 50 Msym/s carriers refused             ``top_multi_plan_refused``
+worst accepted plan, every header aligned    ``top_multi_worst_plan_aligned``
+timing gear shift beside a fast carrier      ``top_review_r16_gear_isolation``
+frame of length field 31 at roll-off 0.05    ``top_link_50m_long_frame_rolloff_0p05``
+equalizer main tap read at the centre        ``top_link_50m_long_frame_rolloff_0p05``
+pending header replaced by a later one       ``top_review_r17_false_header_near``,
+                                             ``top_review_r18_false_header_far``
+confirming SOF one symbol early and late     ``top_acq_confirm_early_late``
+SOF one symbol early and late in lock        ``top_acq_confirm_early_late``
 false SOF detections on noise alone          ``top_noise_only_search``
 two carriers retuning together               ``top_retune_two_carriers_same_clock``
 return to search after a retune              ``top_retune_settle_timeout``,
@@ -516,7 +621,8 @@ Target                      Conditions
 ==========================  ==============================================================
 Implementation loss         50 Msym/s, Es/N0 at theoretical BER 1e-3 (9.80 dB QPSK,
                             14.78 dB 8PSK), offset 1% of the symbol rate, symbol clock
-                            +100 ppm, 40 QPSK or 30 8PSK frames of 1024 data symbols. The
+                            +100 ppm, 40 QPSK or 30 8PSK frames of 1024 data symbols, at
+                            roll-off 0.35 and, in the ``_rolloff_0p05`` tests, 0.05. The
                             DUT passes at up to 0.4 dB of loss
 Cycle slips                 8PSK at 12 dB, 50 Msym/s, pilots on, frames of 8192 data
                             symbols, 10^6 data symbols, Wiener phase noise of section 6
