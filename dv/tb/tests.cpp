@@ -752,6 +752,147 @@ Register register_map("top_register_map", [] {
 });
 
 // ----------------------------------------------------------------------------
+// Reset and restart without traffic
+// ----------------------------------------------------------------------------
+// Block reset on an idle block: two carriers configured and restarted, the
+// interrupt enabled and a loop snapshot taken, then no samples. A read issued
+// in the first clock after the release is accepted, and every register of the
+// global page and of the two carriers reads its reset value afterwards.
+Register reset_idle("top_reset_idle", [] {
+  Bench bench("top_reset_idle", kRandSeed, 200000);
+  std::vector<Beat> beats;
+  bench.sink().on_beat = [&](const Beat &b) { beats.push_back(b); };
+  bench.set_sample_enable(false);
+  bench.reset(8);
+  bench.run(16);
+  Link link;
+  link.rate = 10e6;
+  const CarrierSettings s = settings_for(carrier_for(link));
+  const int used[2] = {0, 5};
+  for (int k : used)
+    if (!configure_carrier(bench, k, s)) bench.error("carrier plan refused");
+  bench.write(SIR_RF_CTRL, 0);
+  bench.write(SIR_RF_INT_ENABLE, 0x7F);
+  bench.read(SIR_RF_LOOP_ADDR(5u, SIR_RF_FREQ_OFFSET));
+  bench.run(2000);
+
+  bench.set_reset(true);
+  bench.run(5);
+  const uint64_t released = bench.cycle();
+  bench.set_reset(false);
+  ApbResult first;
+  bool done = false;
+  ApbMaster::Request probe;
+  probe.addr = SIR_RF_GEN;
+  probe.done = [&](const ApbResult &r) {
+    first = r;
+    done = true;
+  };
+  bench.apb().push(probe);
+  bench.run_until([&] { return done; }, 12, "the first APB access after reset");
+  std::printf("  first access after reset completed %llu clocks after release, %llu wait states\n",
+              (unsigned long long)(bench.cycle() - released), (unsigned long long)first.waits);
+  if (first.slverr || first.data != 0) bench.error("GEN read in the first clock after reset is not 0");
+
+  expect_value(bench, "ID", bench.read(SIR_RF_ID), SIR_RF_ID_VALUE);
+  expect_value(bench, "CTRL", bench.read(SIR_RF_CTRL), 1);
+  expect_value(bench, "STATUS", bench.read(SIR_RF_STATUS), 0);
+  expect_value(bench, "INT_STATUS", bench.read(SIR_RF_INT_STATUS), 0);
+  expect_value(bench, "INT_ENABLE", bench.read(SIR_RF_INT_ENABLE), 0);
+  expect_value(bench, "RESTART", bench.read(SIR_RF_RESTART), 0);
+  for (int k : used) {
+    const std::string of = " of carrier " + std::to_string(k);
+    for (int w = 0; w < kCfgWords; ++w) {
+      expect_value(bench, ("CFG" + std::to_string(w) + of).c_str(), bench.read(carrier_word_addr(k, w)), 0);
+      expect_value(bench, ("ACT" + std::to_string(w) + of).c_str(),
+                   bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT + 4u * w)), 0);
+    }
+    expect_value(bench, ("CSTATUS" + of).c_str(), bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CSTATUS)), 0);
+    expect_value(bench, ("STICKY" + of).c_str(), bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_STICKY)), 0);
+    for (uint32_t i = 0; i < SIR_RF_CNT_NUM; ++i)
+      expect_value(bench, ("CNT" + std::to_string(i) + of).c_str(),
+                   bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CNT + 4 * i)), 0);
+    // the snapshot of carrier 5 was taken before the reset and must not survive it
+    expect_value(bench, ("RATE_CORR" + of).c_str(), bench.read(SIR_RF_LOOP_ADDR(uint32_t(k), SIR_RF_RATE_CORR)), 0);
+    expect_value(bench, ("NOISE_VAR" + of).c_str(), bench.read(SIR_RF_LOOP_ADDR(uint32_t(k), SIR_RF_NOISE_VAR)),
+                 SIR_RF_NOISE_VAR_RESET);
+    expect_value(bench, ("EQ_MAIN" + of).c_str(), bench.read(SIR_RF_LOOP_ADDR(uint32_t(k), SIR_RF_EQ_MAIN)),
+                 SIR_RF_EQ_MAIN_RESET);
+  }
+  if (bench.irq()) bench.error("irq high after reset");
+  if (!beats.empty()) bench.error(std::to_string(beats.size()) + " beats left an idle block");
+  bench.expect_no_errors();
+});
+
+// A carrier restart of an idle carrier, with the next transfers queued behind
+// it, so the first starts in the clock after the restart's last wait state.
+// They see the new generation and active set, the running guard, and a shadow
+// write that does not reach the active set.
+Register restart_first_access("top_restart_first_access", [] {
+  Bench bench("top_restart_first_access", kRandSeed, 100000);
+  bench.set_sample_enable(false);
+  bench.reset(8);
+  bench.run(16);
+  Link link;
+  link.rate = 10e6;
+  const CarrierSettings s = settings_for(carrier_for(link));
+  const auto words = s.words();
+  const int k = 3;
+  for (int w = 0; w < kCfgWords; ++w) bench.write(carrier_word_addr(k, w), words[w]);
+  bench.run(8);
+
+  struct Step {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    ApbResult result;
+    uint64_t done_at = 0;
+  };
+  CarrierSettings next = s;
+  next.credit = s.credit / 2;
+  const uint32_t cfg0 = carrier_word_addr(k, 0);
+  const uint32_t act0 = SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT);
+  std::vector<Step> steps = {{true, SIR_RF_RESTART, uint32_t(k) | SIR_RF_RESTART_GO_MASK, {}},
+                             {false, SIR_RF_GEN, 0, {}},
+                             {false, act0, 0, {}},
+                             {false, SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CSTATUS), 0, {}},
+                             {true, cfg0, next.words()[0], {}},
+                             {false, act0, 0, {}},
+                             {false, cfg0, 0, {}}};
+  size_t finished = 0;
+  for (Step &step : steps) {
+    ApbMaster::Request request;
+    request.write = step.write;
+    request.addr = step.addr;
+    request.data = step.data;
+    request.done = [&step, &finished, &bench](const ApbResult &r) {
+      step.result = r;
+      step.done_at = bench.cycle();
+      ++finished;
+    };
+    bench.apb().push(request);
+  }
+  bench.run_until([&] { return finished == steps.size(); }, 2000, "the transfers after the restart");
+
+  const uint64_t gap = steps[1].done_at - steps[0].done_at;
+  std::printf("  restart done at clock %llu, GEN read done %llu clocks later\n", (unsigned long long)steps[0].done_at,
+              (unsigned long long)gap);
+  if (steps[0].result.slverr) bench.error("restart refused");
+  if (gap > 2 + kApbWaits + 1) bench.error("the read after the restart did not start in the next clock");
+  for (size_t n = 1; n < steps.size(); ++n)
+    if (steps[n].result.slverr) bench.error("PSLVERR on transfer " + std::to_string(n) + " after the restart");
+  expect_value(bench, "GEN right after the restart", (steps[1].result.data >> (2 * k)) & 3, 1);
+  expect_value(bench, "ACT0 right after the restart", steps[2].result.data, words[0]);
+  const uint32_t cstatus = steps[3].result.data;
+  expect_value(bench, "CSTATUS.GEN right after the restart",
+               (cstatus & SIR_RF_CSTATUS_GEN_MASK) >> SIR_RF_CSTATUS_GEN_LSB, 1);
+  if (!(cstatus & SIR_RF_CSTATUS_GUARD_MASK)) bench.error("CSTATUS.GUARD clear right after the restart");
+  expect_value(bench, "ACT0 after a shadow write", steps[5].result.data, words[0]);
+  expect_value(bench, "CFG0 after a shadow write", steps[6].result.data, next.words()[0]);
+  bench.expect_no_errors();
+});
+
+// ----------------------------------------------------------------------------
 // Cycle slips under phase noise
 // ----------------------------------------------------------------------------
 // A slip shows in the delivered LLRs as a run of data symbols whose decided
