@@ -1159,6 +1159,7 @@ Register plan_refused("top_multi_plan_refused", [] {
     }
   }
   if (step_carrier < 0) throw TestFailure("test setup: no step takes the full plan past a limit");
+  std::vector<std::string> failures;
   const long step_weight = weight + (65536 + step_ratio - 1) / step_ratio - (65536 + all[step_carrier].ratio - 1) /
                                                                                  all[step_carrier].ratio;
   std::printf("  full plan %.4f Msym/s, weight %ld; carrier %d to R = %d, SPSFRAC %d gives %.4f Msym/s, weight %ld\n",
@@ -1172,7 +1173,7 @@ Register plan_refused("top_multi_plan_refused", [] {
     stepped.ratio = step_ratio;
     stepped.sps_frac = step_spsfrac;
     expect_refused(bench, step_carrier, stepped.words()[0], step_reasons, "full plan one step past");
-    bench.expect_no_errors();
+    carry_errors(bench, failures, bench.name().c_str());
   }
 
   // three carriers at 50 Msym/s
@@ -1183,7 +1184,7 @@ Register plan_refused("top_multi_plan_refused", [] {
     const uint32_t fast = plan_word(2, 32, 4);
     expect_accepted(bench, {fast, fast}, "two carriers at 50 Msym/s");
     expect_refused(bench, 2, fast, kSymbolReason, "third carrier at 50 Msym/s, 150 Msym/s and 318.75 MS/s");
-    bench.expect_no_errors();
+    carry_errors(bench, failures, bench.name().c_str());
   }
 
   // exactly 128 Msym/s, then one SPSFRAC step more
@@ -1203,8 +1204,9 @@ Register plan_refused("top_multi_plan_refused", [] {
     bench.run(16);
     expect_accepted(bench, words, "plan of exactly 128 Msym/s");
     expect_refused(bench, 4, plan_word(100, 31, 4), kSymbolReason, "one SPSFRAC step past 128 Msym/s");
-    bench.expect_no_errors();
+    carry_errors(bench, failures, bench.name().c_str());
   }
+  fail_on(failures);
 });
 
 }  // namespace

@@ -394,7 +394,11 @@ Register s5("top_review_s5_strong_neighbour", [] {
 // A lone SOF and header at one offset, whose header decodes and names the
 // longest frame (length field 31), is followed a quarter frame after its
 // header by a regular frame stream at another offset, on the same slot with
-// steering on. The lone header must not hold the carrier away from the
+// steering on. The lone frame's data goes on for half of that gap, so that
+// its last header symbols have their neighbours in the filters, and the
+// stream's filler starts in the other half. The carrier must be in acquire
+// with no failed header once the lone header has been decoded, or the case
+// was not reached. The lone header must not hold the carrier away from the
 // stream. The stream's header decodes by its second frame, so the first frame
 // delivered is frame 3 at the latest, every frame after it is delivered, no
 // frame carries the lone header, and the steering ends at the stream's offset.
@@ -422,11 +426,12 @@ void run_false_header(const std::string &name, double lone_offset, double stream
   a.frames[0].gap_before = kLeadIn;
   const double lone_end = kLeadIn + sir::kSofLen + sir::kHdrLen;
   const double stream_start = lone_end + (sir::kSofLen + sir::kHdrLen + sir::kBlockLen) / 4;
+  const double handover = (lone_end + stream_start) / 2;
   a.absent.push_back({0, symbol_seconds(a, kLeadIn - 2)});
-  a.absent.push_back({symbol_seconds(a, lone_end + 2), 1.0});
+  a.absent.push_back({symbol_seconds(a, handover), 1.0});
   b.frames[0].gap_before = int(stream_start);
   b.number_streams = true;
-  b.absent.push_back({0, symbol_seconds(b, stream_start - 2)});
+  b.absent.push_back({0, symbol_seconds(b, handover)});
   params.esn0_db = 13;
   params.seed = seed + 2;
   sir::Channel channel(params);
@@ -437,10 +442,22 @@ void run_false_header(const std::string &name, double lone_offset, double stream
   bench.set_channel(&channel);
   bring_up(bench, settings_for(b));
   uint32_t last_state = 8;
-  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
+  auto trace = [&](uint32_t state) {
     if (state != last_state) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
     last_state = state;
-  });
+  };
+
+  // the lone header decoded: acquire and no failure before the stream's first SOF has passed
+  const uint64_t decoded = symbol_clock(a, handover);
+  run_polled(bench, decoded - bench.cycle(), trace);
+  const uint32_t state = state_of(bench, 0);
+  const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
+  std::printf("  clock %llu, after the lone header: %s, HDR_FAIL %u\n", (unsigned long long)bench.cycle(),
+              state_name(state), failed);
+  if (state != kAcquire || failed)
+    bench.error(format("the lone header was not held as decoded: state %ld, HDR_FAIL %ld at clock %ld", state, failed,
+                       long(bench.cycle())));
+  run_polled(bench, clocks - bench.cycle(), trace);
 
   const uint32_t lone_header = channel.carrier(0).frames().front().header;
   for (const OutFrame &f : board.frames(0))
