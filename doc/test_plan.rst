@@ -156,6 +156,18 @@ Test                                        Feature and check
                                             access is in flight. TVALID and PREADY are low while reset
                                             is held, an APB read and a sample are issued in the first
                                             clock after release, and the block then delivers clean frames
+``top_reset_idle``                          reset of an idle block (no samples) after two carriers were
+                                            configured, the interrupt enabled and a loop snapshot taken.
+                                            A read issued in the first clock after the release returns
+                                            ``GEN`` = 0, and every global register and every register of
+                                            the two carriers (``CFG``, ``ACT``, ``CSTATUS``, ``STICKY``,
+                                            counters, loop status) reads its reset value, ``irq`` is low
+                                            and no beat leaves
+``top_restart_first_access``                restart of an idle carrier with six transfers queued behind
+                                            it, the first starting in the clock after the restart's last
+                                            wait state. They read the new ``GEN``, the new ``ACT0``,
+                                            ``CSTATUS.GEN`` = 1 with ``GUARD`` set, and a shadow write
+                                            of ``CFG0`` that leaves ``ACT0`` unchanged
 ``top_random_initial_state``                two runs with different initial-state seeds give the same
                                             beats in the same clocks
 ``top_backpressure_random``                 three carriers, TREADY high with probability 0.3. No frame is
@@ -196,6 +208,16 @@ Test                                        Feature and check
                                             correction and noise variance against the loop models and
                                             the channel, bounds of section 4.1
 ==========================================  ============================================================
+
+The block reset and the carrier restart are each tested alone, in mid-traffic
+and with an access in the first clock after they end. The block reset is
+covered by ``top_reset_idle`` (alone, first access) and
+``top_reset_mid_traffic`` (a frame on the stream and an APB transfer in
+flight, first access and first sample). The carrier restart is covered by
+``top_restart_first_access`` (alone, first access), ``top_register_map``
+(guard), ``top_multi_restart_under_traffic`` (mid-traffic, the beat that
+follows a restart on the stream) and ``top_retune_others_bit_exact`` (a
+restart that moves a carrier while others run).
 
 2.1 Sixteen Carriers, Retunes and Acquisition
 ---------------------------------------------
@@ -484,6 +506,8 @@ truncation with terminator beat              ``top_backpressure_long_stalls``
 beats of different TDEST interleaved         ``top_backpressure_*``
 reset with a frame open on the stream        ``top_reset_mid_traffic``
 APB access waiting on PREADY after reset     ``top_reset_mid_traffic``
+reset of an idle block                       ``top_reset_idle``
+transfer in the first clock after a restart  ``top_restart_first_access``
 restart refused for rate, credit and range   ``top_register_map``
 restart held by the guard                    ``top_register_map``
 repaired cycle slip flagged in TUSER         ``top_cycle_slip_8psk``
