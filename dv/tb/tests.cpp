@@ -767,7 +767,7 @@ Register reset_idle("top_reset_idle", [] {
   bench.run(16);
   Link link;
   link.rate = 10e6;
-  const CarrierSettings s = settings_for(carrier_for(link));
+  const CarrierSettings s = settings_for(carrier_for(link), 2);
   const int used[2] = {0, 5};
   for (int k : used)
     if (!configure_carrier(bench, k, s)) bench.error("carrier plan refused");
