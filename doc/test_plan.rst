@@ -268,9 +268,10 @@ The worst plan that the plan check accepts for the frame synchronizer's
 header jobs holds two carriers at 50 Msym/s and fourteen at the highest
 equal rate that keeps the sum within 128 Msym/s, as listed in the following
 table. It sums to 127.96 Msym/s and 268.63 MS/s (weights 82854).
-``top_multi_worst_plan_aligned`` runs it as the full-plan test runs the full
-plan, with the same alignment, and ``top_multi_fast_same_lane`` runs it with
-the two fast carriers on one lane.
+``top_multi_worst_plan_aligned`` (long) runs it as the full-plan test runs the
+full plan, with the same alignment, ``top_multi_worst_plan_fast_pair`` runs
+it with alone runs of the fast pair only, and ``top_multi_fast_same_lane``
+runs it with the two fast carriers on one lane.
 
 ==========  ===========  ====  =======  ===========================  ===========================
 Carrier     Rate Msym/s  R     SPSFRAC  Modulation                   Roll-off, pilots
@@ -293,8 +294,13 @@ Test                                       Feature and check
                                            of its first three, every alone run is a bit-exact prefix of
                                            its carrier's shared stream and reaches its aligned frame, and
                                            ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
-``top_multi_worst_plan_aligned``           the worst plan with the alignment and every check of
+``top_multi_worst_plan_aligned`` (long)    the worst plan with the alignment and every check of
                                            ``top_multi_full_plan``
+``top_multi_worst_plan_fast_pair``         the worst plan with the two 50 Msym/s carriers on different
+                                           lanes, run as ``top_multi_fast_same_lane`` runs its pairs:
+                                           the first header of every slow carrier ends with headers of
+                                           the pair, and each fast carrier's alone run is a bit-exact
+                                           prefix of its shared stream
 ``top_multi_plan_refused``                 three parts, each from reset. The full plan is accepted, and
                                            of the steps of one carrier by one in ``RATIO`` or ``SPSFRAC``
                                            that take it past a limit, the one that adds the least symbol
@@ -523,7 +529,8 @@ two 50 Msym/s headers at once on one lane    ``top_multi_fast_same_lane``
 plan at exactly 128 Msym/s accepted          ``top_multi_plan_refused``
 one step past 128 Msym/s refused             ``top_multi_plan_refused``
 three 50 Msym/s carriers refused             ``top_multi_plan_refused``
-worst accepted plan, every header aligned    ``top_multi_worst_plan_aligned``
+worst accepted plan, every header aligned    ``top_multi_worst_plan_aligned``,
+                                             ``top_multi_worst_plan_fast_pair``
 timing gear shift beside a fast carrier      ``top_review_r16_gear_isolation``
 frame of length field 31 at roll-off 0.05    ``top_link_50m_long_frame_rolloff_0p05``
 equalizer main tap read at the centre        ``top_link_50m_long_frame_rolloff_0p05``

@@ -2,6 +2,7 @@
 // tests_multi.cpp : multi-carrier isolation, restart and stall tests
 // ============================================================================
 #include <algorithm>
+#include <array>
 #include <climits>
 #include <cmath>
 #include <cstdint>
@@ -915,8 +916,8 @@ Register full_plan_test("top_multi_full_plan", [] { run_aligned("top_multi_full_
 // The plan check's worst accepted plan for the header jobs: two carriers at
 // 50 Msym/s and fourteen as fast as both rules allow, with one header of every
 // carrier ending in the same clock, as in the full-plan test.
-Register worst_plan_test("top_multi_worst_plan_aligned",
-                         [] { run_aligned("top_multi_worst_plan_aligned", worst_plan(), 761); });
+Register worst_plan_test(
+    "top_multi_worst_plan_aligned", [] { run_aligned("top_multi_worst_plan_aligned", worst_plan(), 761); }, true);
 
 // ----------------------------------------------------------------------------
 // Two fast carriers on one lane
@@ -938,11 +939,11 @@ constexpr uint64_t kFastPairTail = 80000;  // clocks after the common header clo
 std::vector<PlanLane> fast_pair_plan(int first, int second) { return worst_plan(first, second); }
 
 std::string fast_pair_shared(const Aligned &a, const std::vector<CarrierSettings> &all, int first, int second,
-                             uint64_t clocks) {
+                             uint64_t clocks, const std::string &test) {
   sir::Channel channel(a.params);
   Streams streams;
   std::vector<std::string> problems;
-  Bench bench(std::string(kFastPairTest) + " shared run, pair " + std::to_string(first) + " and " +
+  Bench bench(test + " shared run, pair " + std::to_string(first) + " and " +
                   std::to_string(second),
               kRandSeed, clocks + 40000);
   Scoreboard board(bench);
@@ -988,13 +989,14 @@ std::string fast_pair_shared(const Aligned &a, const std::vector<CarrierSettings
   return pack_beats(bench, problems, streams.beats, {first, second});
 }
 
-Register fast_same_lane(kFastPairTest, [] {
-  const int pairs[2][2] = {{0, 2}, {1, 3}};
-  Aligned cases[2];
-  std::vector<CarrierSettings> settings[2];
-  uint64_t shared_clocks[2];
+// Each pair runs its own shared run with alone runs of the pair only
+void run_fast_pairs(const std::string &test, const std::vector<std::array<int, 2>> &pairs, uint64_t seed) {
+  const size_t count = pairs.size();
+  std::vector<Aligned> cases(count);
+  std::vector<std::vector<CarrierSettings>> settings(count);
+  std::vector<uint64_t> shared_clocks(count);
   std::vector<std::function<std::string()>> jobs;
-  for (int c = 0; c < 2; ++c) {
+  for (size_t c = 0; c < count; ++c) {
     const int first = pairs[c][0], second = pairs[c][1];
     const auto lanes = fast_pair_plan(first, second);
     double slowest = lanes[0].rate;
@@ -1002,7 +1004,7 @@ Register fast_same_lane(kFastPairTest, [] {
     const double header_end = (kFullLeadIn + kHeaderEnd) / slowest;
     const double run_seconds = header_end + double(kFastPairTail) / sir::kSampleRate;
     shared_clocks[c] = uint64_t(run_seconds * sir::kSampleRate);
-    cases[c] = aligned_channel(lanes, run_seconds, 751 + c, 0);
+    cases[c] = aligned_channel(lanes, run_seconds, seed + c, 0);
     cases[c].params.reference = first;  // 18 dB at 50 Msym/s, more on the slower carriers
     settings[c] = lane_settings(cases[c], lanes);
     check_plan(settings[c]);
@@ -1013,22 +1015,22 @@ Register fast_same_lane(kFastPairTest, [] {
     std::printf("  pair %d and %d: headers aligned at clock %llu, shared run %llu clocks\n", first, second,
                 (unsigned long long)cases[c].header_clock, (unsigned long long)shared_clocks[c]);
   }
-  for (int c = 0; c < 2; ++c) {
+  for (size_t c = 0; c < count; ++c) {
     const Aligned &a = cases[c];
     const std::vector<CarrierSettings> &all = settings[c];
     const int first = pairs[c][0], second = pairs[c][1];
     const uint64_t clocks = shared_clocks[c];
-    jobs.push_back([&a, &all, first, second, clocks] { return fast_pair_shared(a, all, first, second, clocks); });
+    jobs.push_back([&a, &all, first, second, clocks, test] { return fast_pair_shared(a, all, first, second, clocks, test); });
     for (int k : {first, second}) {
       const uint64_t alone = a.header_clock + 20000 + uint64_t(100 * sir::kSampleRate / a.params.carriers[k].symbol_rate);
-      jobs.push_back([&a, &all, k, alone] { return full_plan_alone(a, all, k, alone, kFastPairTest); });
+      jobs.push_back([&a, &all, k, alone, test] { return full_plan_alone(a, all, k, alone, test); });
     }
   }
   std::fflush(stdout);
   const std::vector<ChildResult> children = run_children(jobs);
 
   std::vector<std::string> failures;
-  for (int c = 0; c < 2; ++c) {
+  for (size_t c = 0; c < count; ++c) {
     const ChildResult *run = &children[3 * c];
     Streams shared;
     std::printf("  -- shared run, pair %d and %d\n%s", pairs[c][0], pairs[c][1], run->log.c_str());
@@ -1037,7 +1039,16 @@ Register fast_same_lane(kFastPairTest, [] {
     for (int j = 0; j < 2; ++j) compare_alone(*++run, pairs[c][j], shared, failures);
   }
   fail_on(failures);
-});
+}
+
+Register fast_same_lane(kFastPairTest, [] { run_fast_pairs(kFastPairTest, {{0, 2}, {1, 3}}, 751); });
+
+// The worst plan with its two fast carriers on different lanes, compared
+// alone and shared over their frames around the first header of the slow
+// carriers. The full comparison of every carrier is the long
+// top_multi_worst_plan_aligned.
+Register worst_plan_short("top_multi_worst_plan_fast_pair",
+                          [] { run_fast_pairs("top_multi_worst_plan_fast_pair", {{0, 1}}, 771); });
 
 // ----------------------------------------------------------------------------
 // Plan check at the two limits
