@@ -394,9 +394,10 @@ Register s5("top_review_s5_strong_neighbour", [] {
 // A lone SOF and header at one offset, whose header decodes and names the
 // longest frame (length field 31), is followed a quarter frame after its
 // header by a regular frame stream at another offset, on the same slot with
-// steering on. The lone frame's data goes on for half of that gap, so that
-// its last header symbols have their neighbours in the filters, and the
-// stream's filler starts in the other half. The carrier must be in acquire
+// steering on. The lone frame's filler runs from the start, so that the
+// loops settle on it as on any lead-in, and its data goes on for half of the
+// gap, so that its last header symbols have their neighbours in the filters.
+// The stream's filler starts in the other half. The carrier must be in acquire
 // with no failed header once the lone header has been decoded, or the case
 // was not reached. The lone header must not hold the carrier away from the
 // stream. The stream's header decodes by its second frame, so the first frame
@@ -427,7 +428,6 @@ void run_false_header(const std::string &name, double lone_offset, double stream
   const double lone_end = kLeadIn + sir::kSofLen + sir::kHdrLen;
   const double stream_start = lone_end + (sir::kSofLen + sir::kHdrLen + sir::kBlockLen) / 4;
   const double handover = (lone_end + stream_start) / 2;
-  a.absent.push_back({0, symbol_seconds(a, kLeadIn - 2)});
   a.absent.push_back({symbol_seconds(a, handover), 1.0});
   b.frames[0].gap_before = int(stream_start);
   b.number_streams = true;
