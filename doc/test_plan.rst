@@ -481,13 +481,17 @@ Test                                       Feature and check
                                            in both runs, and at least four of its frames start on the
                                            stream after that reading
 ``top_review_r18_false_header_far``        QPSK at 50 Msym/s and 13 dB on one slot, steering on. A lone
-                                           SOF and header at -7% of the symbol rate, whose header
-                                           decodes and names length field 31, is followed 273 symbols
-                                           (a quarter frame) after its header by a frame stream at +8%.
-                                           The first frame of the stream on the output is frame 3 at
-                                           the latest, every finished frame after it is delivered, no
-                                           frame carries the lone header, and ``FREQ_OFFSET`` reads +8%
-                                           within 0.5% of the symbol rate at the end
+                                           frame at -7% of the symbol rate, whose header decodes and
+                                           names length field 31, sends its filler from the start, its
+                                           SOF, header and 136 data symbols, and then stops. A frame
+                                           stream at +8% starts with filler there and sends its first
+                                           SOF 273 symbols (a quarter frame) after the lone header. The
+                                           carrier must be in acquire with ``HDR_FAIL`` at 0 when the
+                                           lone frame stops, or the case was not reached. The first
+                                           frame of the stream on the output is frame 3 at the latest,
+                                           every finished frame after it is delivered, no frame carries
+                                           the lone header, and ``FREQ_OFFSET`` reads +8% within 0.5%
+                                           of the symbol rate at the end
 ``top_review_r17_false_header_near``       the same with the lone header at +5% and the stream at +2%
 =========================================  ============================================================
 
