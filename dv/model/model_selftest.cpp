@@ -675,6 +675,106 @@ void test_timing_loop(double sps, bool noise) {
     check(eye_db < -25 && count_ok, name, fmt("eye error %.1f dB, integrator %.0f (ideal %.0f)", eye_db, mean, ideal));
 }
 
+// Engine output of one QPSK carrier: raised-cosine symbols plus AWGN through
+// the receive RRC, in the RTL scale at the nominal on-time rms of 5500
+struct TimingSource {
+  std::vector<cplx> a, noise;
+  double beta;
+  static const int kOver = 4;
+  TimingSource(long symbols, double rolloff, double esn0_db, unsigned seed) : beta(rolloff) {
+    std::mt19937_64 rng(seed);
+    a.resize(size_t(symbols));
+    for (cplx &x : a) x = map_qpsk(int(rng() & 1), int(rng() & 1));
+    if (esn0_db < 90) {
+      std::normal_distribution<double> gauss(0, std::sqrt(std::pow(10.0, -esn0_db / 10) * kOver / 2));
+      noise.resize(size_t(symbols) * kOver);
+      for (cplx &x : noise) x = cplx(gauss(rng), gauss(rng));
+    }
+  }
+  cplx at(double t) const {
+    cplx x = 0;
+    const long k0 = long(std::floor(t));
+    for (long k = std::max(0L, k0 - 40); k <= k0 + 40 && k < long(a.size()); ++k) x += a[size_t(k)] * raised_cosine(t - double(k), beta);
+    const long j0 = long(std::floor(t * kOver));
+    for (long j = std::max(0L, j0 - 16 * kOver); j <= j0 + 16 * kOver && j < long(noise.size()); ++j)
+      x += noise[size_t(j)] * rrc_pulse(t - double(j) / kOver, beta) / double(kOver);
+    return 5500.0 * x;
+  }
+};
+
+// Integrator excursion and jitter of the timing loop per roll-off, 100 ppm
+// clock error, integrator left free. The excursion is the largest distance of
+// the integrator from the clock error after the first quarter, in ppm of the
+// step. The jitter is the rms of the on-time strobe instants about their mean.
+struct TimingNoise {
+  double excursion, peak, jitter;
+  long outputs, expected;
+};
+
+TimingNoise timing_noise(int rolloff, double sps, double esn0_db, bool track, long symbols) {
+  const double betas[4] = {0.05, 0.10, 0.20, 0.35}, ppm = 100, offset = 0.3;
+  const TimingSource source(symbols + 100, betas[rolloff], esn0_db, unsigned(31 + rolloff));
+  const double step = std::round(2 / sps * 16777216) / 16777216;
+  TimingLoopModel loop(step, 7, 14, rolloff, 6, 14);
+  loop.set_bounded(false);
+  if (track) loop.set_gear(true, 0);
+  std::vector<TimingOutput> out;
+  const long samples = long(double(symbols - 50) * sps);
+  const double ideal = step * ppm * 1e-6 * 16777216, unit = step * 16777216 * 1e-6;
+  double excursion = 0, peak = 0;
+  for (long m = 0; m < samples; ++m) {
+    loop.push(source.at(double(m) / sps * (1 + ppm * 1e-6) + offset), false, &out);
+    if (m > samples / 4) {
+      excursion = std::max(excursion, std::fabs(loop.integrator() - ideal) / unit);
+      peak = std::max(peak, std::fabs(loop.integrator()) / unit);
+    }
+  }
+  std::vector<double> error;
+  for (size_t n = out.size() / 4; n < out.size(); ++n) {
+    if (!out[n].ontime) continue;
+    const double t = out[n].when / sps * (1 + ppm * 1e-6) + offset;
+    error.push_back(t - std::round(t));
+  }
+  double mean = 0, var = 0;
+  for (double e : error) mean += e;
+  mean /= double(error.size());
+  for (double e : error) var += (e - mean) * (e - mean);
+  return {excursion, peak, std::sqrt(var / double(error.size())), long(out.size()), 2 * (symbols - 50)};
+}
+
+// bounds of the test plan, section 4.1: excursion in ppm and jitter in UI
+// rms per roll-off, clean and at 4 dB, acquisition and tracking gear
+void test_timing_rolloffs() {
+  const char *names[4] = {"0p05", "0p10", "0p20", "0p35"};
+  const double clean_excursion[4] = {60, 60, 60, 300}, clean_jitter[4] = {0.005, 0.005, 0.005, 0.01};
+  const double noisy_excursion[2] = {1000, 350}, noisy_jitter[2] = {0.15, 0.07};
+  for (int r = 0; r < 4; ++r) {
+    for (int gear = 0; gear < 2; ++gear) {
+      double worst[4] = {0, 0, 0, 0}, peak = 0;
+      bool count_ok = true;
+      for (double sps : {2.0, 2.5, 3.0}) {
+        for (int noisy = 0; noisy < 2; ++noisy) {
+          const TimingNoise n = timing_noise(r, sps, noisy ? 4 : 99, gear == 1, 12000);
+          worst[2 * noisy] = std::max(worst[2 * noisy], n.excursion);
+          worst[2 * noisy + 1] = std::max(worst[2 * noisy + 1], n.jitter);
+          if (!noisy) peak = std::max(peak, n.peak);
+          count_ok = count_ok && std::labs(n.outputs - n.expected) < 100;
+        }
+      }
+      const double bound = 1e6 / 2048;  // STEP / 2^11
+      char name[40];
+      std::snprintf(name, sizeof name, "loop_timing_a%s_%s", names[r], gear ? "track" : "acq");
+      const bool ok = worst[0] <= clean_excursion[r] && worst[1] <= clean_jitter[r] && worst[2] <= noisy_excursion[gear] &&
+                      worst[3] <= noisy_jitter[gear] && peak <= 0.75 * bound && count_ok;
+      char detail[200];
+      std::snprintf(detail, sizeof detail,
+                    "clean %.0f ppm %.4f UI (peak %.0f of bound %.0f), 4 dB %.0f ppm %.4f UI", worst[0], worst[1], peak,
+                    bound, worst[2], worst[3]);
+      check(ok, name, detail);
+    }
+  }
+}
+
 // noise bandwidth of the carrier loop at shifts kp and ki, section 3.2 of the
 // carrier recovery specification
 double carrier_bn_t(int kp, int ki) {
@@ -864,6 +964,7 @@ int main() {
   test_timing_loop(2.5, true);
   test_timing_loop(2.125, false);
   test_timing_loop(2.5, false);
+  test_timing_rolloffs();
   test_carrier_loop();
   test_carrier_slip_window();
   test_carrier_slips();

@@ -93,8 +93,30 @@ double frequency_crb(double esn0_db, int n) {
 // ----------------------------------------------------------------------------
 // Timing loop
 // ----------------------------------------------------------------------------
-TimingLoopModel::TimingLoopModel(double step, int kp, int ki)
-    : nominal_(std::clamp(step, 0.5, 1.0625)), step_(nominal_), kp_(kp), ki_(ki) {}
+TimingRolloff timing_rolloff(int rolloff) {
+  static const TimingRolloff table[4] = {
+      {7, -1, true},
+      {7, 3, true},
+      {7, 5, true},
+      {10, -1, false},
+  };
+  return table[std::clamp(rolloff, 0, 3)];
+}
+
+TimingLoopModel::TimingLoopModel(double step, int kp, int ki, int rolloff, int kpt, int kit)
+    : TimingLoopModel(step, kp, ki, timing_rolloff(rolloff), kpt, kit) {}
+
+TimingLoopModel::TimingLoopModel(double step, int kp, int ki, TimingRolloff rolloff, int kpt, int kit)
+    : nominal_(std::clamp(step, 0.5, 1.0625)),
+      step_(nominal_),
+      kp_(kp),
+      ki_(ki),
+      kpt_(kpt),
+      kit_(kit),
+      rolloff_(rolloff) {}
+
+// STEP / 2^12, about 244 ppm of the nominal step
+double TimingLoopModel::bound() const { return std::floor(std::round(nominal_ * 16777216.0) / 4096.0); }
 
 void TimingLoopModel::push(cplx x, bool sat, std::vector<TimingOutput> *out) {
   for (int k = 0; k < 3; ++k) history_[k] = history_[k + 1];
@@ -103,6 +125,7 @@ void TimingLoopModel::push(cplx x, bool sat, std::vector<TimingOutput> *out) {
   if (d < 0) strobe(residue_ / step_, sat, out);
   if (d < -1) strobe((residue_ + 1) / step_, sat, out);
   residue_ = d - std::floor(d);
+  ++inputs_;
 }
 
 // 4-point Lagrange cubic between history 1 and 2
@@ -110,10 +133,12 @@ void TimingLoopModel::strobe(double mu, bool sat, std::vector<TimingOutput> *out
   const cplx *x = history_;
   const double a = mu + 1, b = mu, c = mu - 1, d = mu - 2;
   const cplx y = -x[0] * (b * c * d) / 6.0 + x[1] * (a * c * d) / 2.0 - x[2] * (a * b * d) / 2.0 + x[3] * (a * b * c) / 6.0;
-  out->push_back({y, ontime_next_});
+  out->push_back({y, ontime_next_, double(inputs_ - 2) + mu});
   if (ontime_next_) {
     detect(y, sat);
   } else {
+    older_midpoint_ = midpoint_;
+    older_sat_ = midpoint_sat_;
     midpoint_ = y;
     midpoint_sat_ = sat;
   }
@@ -125,16 +150,33 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
     const double p = std::norm(y) / 2;
     power_ = power_ == 0 ? p : power_ - power_ / 8 + p / 8;
   }
-  const bool frozen = sat || previous_sat_ || midpoint_sat_ || ontime_count_ < 64;
+  if (gear_index_ >= 0 && ontime_count_ >= gear_index_) {
+    track_ = gear_track_;
+    gear_index_ = -1;
+  }
+
+  const bool frozen = sat || previous_sat_ || midpoint_sat_ || (rolloff_.modulus && older_sat_) || ontime_count_ < 64;
   double correction = integrator_;
   if (!frozen) {
-    const double e = std::real((y - previous_on_) * std::conj(midpoint_));
     const int lead = power_ >= 1 ? int(std::floor(std::log2(power_))) : 0;
-    const double norm = e * 1024 / std::ldexp(1.0, std::max(lead - 12, 0));
-    const double kp = std::clamp(norm / std::ldexp(1.0, kp_), -1048576.0, 1048576.0);
-    const double ki = std::clamp(norm / std::ldexp(1.0, ki_), -1048576.0, 1048576.0);
-    correction = std::clamp(integrator_ + ki + kp, -524288.0, 524288.0);
-    integrator_ = std::clamp(integrator_ + ki, -524288.0, 524288.0);
+    const double scale = std::ldexp(1.0, rolloff_.high) + (rolloff_.low >= 0 ? std::ldexp(1.0, rolloff_.low) : 0);
+    const double shift = std::ldexp(1.0, std::max(lead - 12, 0));
+    double norm;
+    if (rolloff_.modulus) {
+      // modulus form: the previous on-time sample's power error weighs the
+      // slope across it, so a clean PSK signal leaves no self-noise at zero error
+      const double slope = std::real(std::conj(previous_on_) * (midpoint_ - older_midpoint_));
+      norm = (slope / shift) * ((previous_power_ - power_) / shift) * scale / 4096;
+    } else {
+      norm = std::real((y - previous_on_) * std::conj(midpoint_)) * scale / shift;
+    }
+    // the tracking-gear shifts count from a base four times lower
+    const int kp = track_ ? kpt_ : kp_, ki = track_ ? kit_ : ki_, base = track_ ? 2 : 0;
+    const double prop = kp == 15 ? 0 : std::clamp(norm / std::ldexp(1.0, kp + base), -1048576.0, 1048576.0);
+    const double inc = ki == 15 ? 0 : std::clamp(norm / std::ldexp(1.0, ki + base), -1048576.0, 1048576.0);
+    const double limit = bounded_ ? bound() : 524288.0;
+    correction = std::clamp(integrator_ + inc + prop, -524288.0, 524288.0);
+    integrator_ = std::clamp(integrator_ + inc, -limit, limit);
   }
 
   // the correction of symbol n sets the step from symbol n + 10 on
@@ -145,6 +187,7 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
   }
   previous_on_ = y;
   previous_sat_ = sat;
+  previous_power_ = std::norm(y) / 2;
   ++ontime_count_;
 }
 

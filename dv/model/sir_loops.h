@@ -42,16 +42,37 @@ double frequency_crb(double esn0_db, int n);
 struct TimingOutput {
   cplx value;
   bool ontime = false;
+  double when = 0;  // strobe position in input samples
 };
+
+// Detector per roll-off (0.05, 0.10, 0.20, 0.35): Gardner or the modulus
+// form, and the scale 2^high + 2^low
+struct TimingRolloff {
+  int high;
+  int low;  // -1 for none
+  bool modulus;
+};
+TimingRolloff timing_rolloff(int rolloff);
 
 class TimingLoopModel {
  public:
-  // step is 2 / sps, the gains are the shifts TIM_KPA and TIM_KIA
-  TimingLoopModel(double step, int kp, int ki);
+  // step is 2 / sps, the gains are the shifts of the acquisition gear
+  // (TIM_KPA, TIM_KIA) and of the tracking gear (TIM_KPT, TIM_KIT)
+  TimingLoopModel(double step, int kp, int ki, int rolloff = 3, int kpt = 15, int kit = 15);
+  TimingLoopModel(double step, int kp, int ki, TimingRolloff rolloff, int kpt, int kit);
   // one engine sample in the RTL scale (16-bit rails)
   void push(cplx x, bool sat, std::vector<TimingOutput> *out);
+  // gear of the detector updates from on-time sample index on
+  void set_gear(bool track, long index) {
+    gear_track_ = track;
+    gear_index_ = index;
+  }
+  void set_bounded(bool bounded) { bounded_ = bounded; }
   double integrator() const { return integrator_; }  // 2^-24 of the step
   double step() const { return step_; }
+  double bound() const;  // integrator bound, 2^-24 of the step
+  long ontime_count() const { return ontime_count_; }
+  bool tracking() const { return track_; }
 
  private:
   void strobe(double mu, bool sat, std::vector<TimingOutput> *out);
@@ -59,12 +80,19 @@ class TimingLoopModel {
 
   double nominal_;
   double step_;
-  int kp_, ki_;
+  int kp_, ki_, kpt_, kit_;
+  TimingRolloff rolloff_;
+  bool bounded_ = true;
+  bool track_ = false;
+  bool gear_track_ = false;
+  long gear_index_ = -1;
   double residue_ = 0;
+  long inputs_ = 0;
   cplx history_[4];
   bool ontime_next_ = false;
-  cplx previous_on_, midpoint_;
-  bool previous_sat_ = true, midpoint_sat_ = true;
+  cplx previous_on_, midpoint_, older_midpoint_;
+  bool previous_sat_ = true, midpoint_sat_ = true, older_sat_ = true;
+  double previous_power_ = 0;
   long ontime_count_ = 0;
   double power_ = 0;
   double integrator_ = 0;
