@@ -115,8 +115,8 @@ TimingLoopModel::TimingLoopModel(double step, int kp, int ki, TimingRolloff roll
       kit_(kit),
       rolloff_(rolloff) {}
 
-// STEP / 2^12, about 244 ppm of the nominal step
-double TimingLoopModel::bound() const { return std::floor(std::round(nominal_ * 16777216.0) / 4096.0); }
+// STEP / 2^11, about 488 ppm of the nominal step
+double TimingLoopModel::bound() const { return std::floor(std::round(nominal_ * 16777216.0) / 2048.0); }
 
 void TimingLoopModel::push(cplx x, bool sat, std::vector<TimingOutput> *out) {
   for (int k = 0; k < 3; ++k) history_[k] = history_[k + 1];
@@ -146,6 +146,7 @@ void TimingLoopModel::strobe(double mu, bool sat, std::vector<TimingOutput> *out
 }
 
 void TimingLoopModel::detect(const cplx &y, bool sat) {
+  const double before = power_;
   if (!sat) {
     const double p = std::norm(y) / 2;
     power_ = power_ == 0 ? p : power_ - power_ / 8 + p / 8;
@@ -163,10 +164,15 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
     const double shift = std::ldexp(1.0, std::max(lead - 12, 0));
     double norm;
     if (rolloff_.modulus) {
-      // modulus form: the previous on-time sample's power error weighs the
-      // slope across it, so a clean PSK signal leaves no self-noise at zero error
+      // modulus form: the power error of the previous on-time sample weighs
+      // the slope across it, so a clean PSK signal leaves no self-noise at
+      // zero error. Both are normalized by the average before this sample.
+      const int lead_before = before >= 1 ? int(std::floor(std::log2(before))) : 0;
+      const double shift_before = std::ldexp(1.0, std::max(lead_before - 12, 0));
       const double slope = std::real(std::conj(previous_on_) * (midpoint_ - older_midpoint_));
-      norm = (slope / shift) * ((previous_power_ - power_) / shift) * scale / 4096;
+      const double weight = previous_power_ - before;
+      norm = std::clamp(slope / shift_before, -131072.0, 131071.0) * std::clamp(weight / shift_before, -131072.0, 131071.0) *
+             scale / 4096;
     } else {
       norm = std::real((y - previous_on_) * std::conj(midpoint_)) * scale / shift;
     }
