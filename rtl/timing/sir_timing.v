@@ -365,6 +365,7 @@ module sir_timing (
   // Interpolation, stages s1 to s13
   // ==========================================================================
   wire [         15:0] mu_s5;
+  wire                 track_s13;
 
   sir_timing_mu u_mu (
       .clk    (clk),
@@ -449,11 +450,13 @@ module sir_timing (
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
+      .nominal         (nominal_q),
       .out_valid_s13   (live_s13),
       .out_car_s13     (car_s13),
       .out_gen_s13     (gen_s13),
       .out_ontime_s13  (ontime_s13),
       .out_sym_s13     (sym_s13),
+      .out_track_s13   (track_s13),
       .out_sat_s13     (sat_s13),
       .out_i_s13       (y_i_s13),
       .out_q_s13       (y_q_s13),
@@ -493,12 +496,32 @@ module sir_timing (
       .gain_q_s13      (gain_q_s13)
   );
 
-  // mode events, not used or sent yet
-  assign tim_mode_valid = 1'b0;
-  assign tim_mode_car   = {SIR_CAR_W{1'b0}};
-  assign tim_mode_gen   = {SIR_GEN_W{1'b0}};
-  assign tim_mode_burst = {SIR_BURST_CNT_W{1'b0}};
-  assign tim_mode_wide  = 1'b0;
-  wire unused_mode = ^{acq_mode_valid, acq_mode_car, acq_mode_gen, acq_mode_seq, acq_mode};
+  // ==========================================================================
+  // Mode events
+  // ==========================================================================
+  sir_timing_mode u_mode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
+      .out_valid_s13   (live_s13),
+      .out_car_s13     (car_s13),
+      .out_ontime_s13  (ontime_s13),
+      .bend_valid_s13  (tim_bend_valid),
+      .bend_car_s13    (car_s13),
+      .bend_gen_s13    (gen_s13),
+      .track_s13       (track_s13),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide)
+  );
 
 endmodule

@@ -9,11 +9,13 @@ module sir_timing_loop (
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
+    nominal,
     out_valid_s13,
     out_car_s13,
     out_gen_s13,
     out_ontime_s13,
     out_sym_s13,
+    out_track_s13,
     out_sat_s13,
     out_i_s13,
     out_q_s13,
@@ -35,6 +37,12 @@ module sir_timing_loop (
   localparam integer TIM_SYM_W = 4;
   localparam integer TIM_CORR_W = 21;
   localparam integer TIM_CORR_MAX = 524288;  // 2^-5 of the step, in 2^-24
+  localparam integer TIM_STEP_W = SIR_TIM_STEP_W;
+  localparam integer TIM_BOUND_SHIFT = 11;  // integrator bound, STEP / 2^11
+  localparam integer TIM_TRACK_BASE = 2;  // tracking-gear shifts count from 2^-2
+  localparam integer TIM_MOD_W = 18;  // modulus operands after normalization
+  localparam integer TIM_MOD_SHIFT = 12;
+  localparam [1:0] TIM_ROLLOFF_0P35 = 2'd3;
   localparam integer TIM_PWR_W = 32;
   localparam integer TIM_PWR_SHIFT = 3;
   localparam integer TIM_NORM_BASE = 12;
@@ -49,11 +57,13 @@ module sir_timing_loop (
   input wire [SIR_NCAR*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire [SIR_NCAR*TIM_STEP_W-1:0] nominal;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
   input wire [SIR_GEN_W-1:0] out_gen_s13;
   input wire out_ontime_s13;
   input wire [TIM_SYM_W-1:0] out_sym_s13;
+  input wire out_track_s13;
   input wire out_sat_s13;
   input wire [SIR_SMP_W-1:0] out_i_s13;
   input wire [SIR_SMP_W-1:0] out_q_s13;
@@ -98,20 +108,35 @@ module sir_timing_loop (
   reg [NC*SW-1:0] mid_i_q;
   reg [NC*SW-1:0] mid_q_q;
   reg [NC-1:0] mid_sat_q;
+  reg [NC*SW-1:0] older_i_q;
+  reg [NC*SW-1:0] older_q_q;
+  reg [NC-1:0] older_sat_q;
 
   wire live_s13 = out_valid_s13 && live(
       out_car_s13, out_gen_s13, rf_gen, rf_restart_valid, rf_restart_car
   );
   wire signed [SW-1:0] prev_i_s13 = prev_i_q[out_car_s13*SW+:SW];
   wire signed [SW-1:0] prev_q_s13 = prev_q_q[out_car_s13*SW+:SW];
+  wire signed [SW-1:0] mid_i_s13 = mid_i_q[out_car_s13*SW+:SW];
+  wire signed [SW-1:0] mid_q_s13 = mid_q_q[out_car_s13*SW+:SW];
+  wire signed [SW-1:0] older_i_s13 = older_i_q[out_car_s13*SW+:SW];
+  wire signed [SW-1:0] older_q_s13 = older_q_q[out_car_s13*SW+:SW];
   wire signed [SW-1:0] y_i_s13 = out_i_s13;
   wire signed [SW-1:0] y_q_s13 = out_q_s13;
-  wire signed [SW:0] diff_i_s13 = y_i_s13 - prev_i_s13;
-  wire signed [SW:0] diff_q_s13 = y_q_s13 - prev_q_s13;
+  wire [1:0] rolloff_s13 = rf_cfg[out_car_s13*SIR_CFG_W+SIR_CFG_ROLLOFF_LSB+:2];
+  wire modulus_s13 = (rolloff_s13 != TIM_ROLLOFF_0P35);
+
+  // Gardner: on-time difference times the midpoint. Modulus form: midpoint
+  // difference times the previous on-time sample, weighed later by its power.
+  wire signed [SW:0] diff_i_s13 = modulus_s13 ? mid_i_s13 - older_i_s13 : y_i_s13 - prev_i_s13;
+  wire signed [SW:0] diff_q_s13 = modulus_s13 ? mid_q_s13 - older_q_s13 : y_q_s13 - prev_q_s13;
+  wire signed [SW-1:0] other_i_s13 = modulus_s13 ? prev_i_s13 : mid_i_s13;
+  wire signed [SW-1:0] other_q_s13 = modulus_s13 ? prev_q_s13 : mid_q_s13;
   wire [TIM_WARM_W-1:0] warm_s13 = warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
   wire               warmed_s13 = (warm_s13 == TIM_WARM);
   wire               frozen_s13 = out_sat_s13 || prev_sat_q[out_car_s13] ||
-                                  mid_sat_q[out_car_s13] || !warmed_s13;
+                                  mid_sat_q[out_car_s13] ||
+                                  (modulus_s13 && older_sat_q[out_car_s13]) || !warmed_s13;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,6 +147,9 @@ module sir_timing_loop (
       mid_i_q    <= {NC * SW{1'b0}};
       mid_q_q    <= {NC * SW{1'b0}};
       mid_sat_q  <= {NC{1'b0}};
+      older_i_q  <= {NC * SW{1'b0}};
+      older_q_q  <= {NC * SW{1'b0}};
+      older_sat_q <= {NC{1'b0}};
     end else begin
       if (live_s13 && out_ontime_s13) begin
         prev_i_q[out_car_s13*SW+:SW] <= out_i_s13;
@@ -132,9 +160,12 @@ module sir_timing_loop (
         end
       end
       if (live_s13 && !out_ontime_s13) begin
-        mid_i_q[out_car_s13*SW+:SW] <= out_i_s13;
-        mid_q_q[out_car_s13*SW+:SW] <= out_q_s13;
-        mid_sat_q[out_car_s13]      <= out_sat_s13;
+        mid_i_q[out_car_s13*SW+:SW]   <= out_i_s13;
+        mid_q_q[out_car_s13*SW+:SW]   <= out_q_s13;
+        mid_sat_q[out_car_s13]        <= out_sat_s13;
+        older_i_q[out_car_s13*SW+:SW] <= mid_i_s13;
+        older_q_q[out_car_s13*SW+:SW] <= mid_q_s13;
+        older_sat_q[out_car_s13]      <= mid_sat_q[out_car_s13];
       end
       if (rf_restart_valid) begin
         prev_i_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
@@ -144,6 +175,9 @@ module sir_timing_loop (
         mid_i_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
         mid_q_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
         mid_sat_q[rf_restart_car]       <= 1'b0;
+        older_i_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
+        older_q_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
+        older_sat_q[rf_restart_car]      <= 1'b0;
       end
     end
   end
@@ -153,6 +187,8 @@ module sir_timing_loop (
   reg        [SIR_GEN_W-1:0] gen_s14;
   reg        [TIM_SYM_W-1:0] sym_s14;
   reg                        frozen_s14;
+  reg                        modulus_s14;
+  reg                        track_s14;
   reg                        clip_s14;
   reg signed [         SW:0] diff_i_s14;
   reg signed [         SW:0] diff_q_s14;
@@ -174,11 +210,13 @@ module sir_timing_loop (
     gen_s14    <= out_gen_s13;
     sym_s14    <= out_sym_s13;
     frozen_s14 <= frozen_s13;
+    modulus_s14 <= modulus_s13;
+    track_s14  <= out_track_s13;
     clip_s14   <= out_sat_s13;
     diff_i_s14 <= diff_i_s13;
     diff_q_s14 <= diff_q_s13;
-    mid_i_s14  <= mid_i_q[out_car_s13*SW+:SW];
-    mid_q_s14  <= mid_q_q[out_car_s13*SW+:SW];
+    mid_i_s14  <= other_i_s13;
+    mid_q_s14  <= other_q_s13;
     on_i_s14   <= out_i_s13;
     on_q_s14   <= out_q_s13;
   end
@@ -191,6 +229,8 @@ module sir_timing_loop (
   reg         [SIR_GEN_W-1:0] gen_s15;
   reg         [TIM_SYM_W-1:0] sym_s15;
   reg                         frozen_s15;
+  reg                         modulus_s15;
+  reg                         track_s15;
   reg                         clip_s15;
   reg signed  [       2*SW:0] ted_i_s15;
   reg signed  [       2*SW:0] ted_q_s15;
@@ -213,6 +253,8 @@ module sir_timing_loop (
     gen_s15    <= gen_s14;
     sym_s15    <= sym_s14;
     frozen_s15 <= frozen_s14;
+    modulus_s15 <= modulus_s14;
+    track_s15  <= track_s14;
     clip_s15   <= clip_s14;
     ted_i_s15  <= diff_i_s14 * mid_i_s14;
     ted_q_s15  <= diff_q_s14 * mid_q_s14;
@@ -228,11 +270,58 @@ module sir_timing_loop (
   reg        [SIR_GEN_W-1:0] gen_s16;
   reg        [TIM_SYM_W-1:0] sym_s16;
   reg                        frozen_s16;
+  reg                        modulus_s16;
+  reg                        track_s16;
   reg                        clip_s16;
   reg signed [     2*SW+1:0] ted_s16;
   reg        [       PW-1:0] pwr_s16;
+  reg signed [TIM_MOD_W-1:0] slope_s16;
+  reg signed [TIM_MOD_W-1:0] weight_s16;
 
   wire       [       2*SW:0] pwr_sum_s15 = {1'b0, pwr_i_s15} + {1'b0, pwr_q_s15};
+  wire signed [    2*SW+1:0] ted_sum_s15 = ted_i_s15 + ted_q_s15;
+
+  // Modulus form, normalized by the average before this sample. The average
+  // and the previous power are written at s16 by the carrier's previous
+  // on-time sample, at least two clocks ahead, so both are settled here.
+  reg [NC*PW-1:0] avg_q;
+  reg [NC*PW-1:0] prev_pwr_q;
+
+  wire [PW-1:0] avg_s15 = avg_q[car_s15*PW+:PW];
+  wire signed [PW:0] weight_wide_s15 = $signed({1'b0, prev_pwr_q[car_s15*PW+:PW]}) -
+                                       $signed({1'b0, avg_s15});
+
+  reg [4:0] lead_s15;
+  integer c;
+  always @(*) begin
+    lead_s15 = 5'd0;
+    for (c = 0; c < PW; c = c + 1) begin
+      if (avg_s15[c]) begin
+        lead_s15 = c[4:0];
+      end
+    end
+  end
+
+  wire [4:0] mod_sh_s15 = (lead_s15 > TIM_NORM_BASE[4:0]) ? (lead_s15 - TIM_NORM_BASE[4:0]) : 5'd0;
+  wire signed [2*SW+1:0] slope_sh_s15 = ted_sum_s15 >>> mod_sh_s15;
+  wire signed [PW:0] weight_sh_s15 = weight_wide_s15 >>> mod_sh_s15;
+
+  localparam integer MW = 2 * SW + 2;
+  localparam signed [MW-1:0] MOD_HI = {{(MW - TIM_MOD_W + 1) {1'b0}}, {(TIM_MOD_W - 1) {1'b1}}};
+  localparam signed [MW-1:0] MOD_LO = {{(MW - TIM_MOD_W + 1) {1'b1}}, {(TIM_MOD_W - 1) {1'b0}}};
+
+  function automatic signed [TIM_MOD_W-1:0] clamp_mod;
+    input signed [MW-1:0] value;
+    begin
+      if (value > MOD_HI) begin
+        clamp_mod = MOD_HI[TIM_MOD_W-1:0];
+      end else if (value < MOD_LO) begin
+        clamp_mod = MOD_LO[TIM_MOD_W-1:0];
+      end else begin
+        clamp_mod = value[TIM_MOD_W-1:0];
+      end
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,16 +336,18 @@ module sir_timing_loop (
     gen_s16    <= gen_s15;
     sym_s16    <= sym_s15;
     frozen_s16 <= frozen_s15;
+    modulus_s16 <= modulus_s15;
+    track_s16  <= track_s15;
     clip_s16   <= clip_s15;
-    ted_s16    <= ted_i_s15 + ted_q_s15;
+    ted_s16    <= ted_sum_s15;
     pwr_s16    <= pwr_sum_s15[2*SW:1];
+    slope_s16  <= clamp_mod(slope_sh_s15);
+    weight_s16 <= clamp_mod({{(MW - PW - 1) {weight_sh_s15[PW]}}, weight_sh_s15});
   end
 
   // ==========================================================================
   // Stage s16: power average and normalization
   // ==========================================================================
-  reg [NC*PW-1:0] avg_q;
-
   wire live_s16 = valid_s16 && live(car_s16, gen_s16, rf_gen, rf_restart_valid, rf_restart_car);
   wire [PW-1:0] avg_s16 = avg_q[car_s16*PW+:PW];
   // the first unclipped symbol after a restart loads the average directly
@@ -269,18 +360,32 @@ module sir_timing_loop (
   wire signed [WW-1:0] wide_s16 = {ted_s16, {TIM_ERR_GAIN{1'b0}}};
 
   wire [SIR_CFG_W-1:0] cfg_s16 = rf_cfg[car_s16*SIR_CFG_W+:SIR_CFG_W];
-  wire [3:0] kp_s16 = cfg_s16[SIR_CFG_TIM_KPA_LSB+:4];
-  wire [3:0] ki_s16 = cfg_s16[SIR_CFG_TIM_KIA_LSB+:4];
+  wire [3:0] kp_field_s16 = track_s16 ? cfg_s16[SIR_CFG_TIM_KPT_LSB+:4] :
+                                        cfg_s16[SIR_CFG_TIM_KPA_LSB+:4];
+  wire [3:0] ki_field_s16 = track_s16 ? cfg_s16[SIR_CFG_TIM_KIT_LSB+:4] :
+                                        cfg_s16[SIR_CFG_TIM_KIA_LSB+:4];
+  wire [4:0] base_s16 = track_s16 ? TIM_TRACK_BASE[4:0] : 5'd0;
+  wire [4:0] kp_s16 = {1'b0, kp_field_s16} + base_s16;
+  wire [4:0] ki_s16 = {1'b0, ki_field_s16} + base_s16;
+
+  // modulus scale 2^7 + 2^low per roll-off
+  wire [1:0] rolloff_s16 = cfg_s16[SIR_CFG_ROLLOFF_LSB+:2];
+  wire signed [2*TIM_MOD_W-1:0] modprod_s16 = slope_s16 * weight_s16;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      avg_q <= {NC * PW{1'b0}};
+      avg_q      <= {NC * PW{1'b0}};
+      prev_pwr_q <= {NC * PW{1'b0}};
     end else begin
       if (live_s16 && !clip_s16) begin
         avg_q[car_s16*PW+:PW] <= avg_next_s16;
       end
+      if (live_s16) begin
+        prev_pwr_q[car_s16*PW+:PW] <= pwr_s16;
+      end
       if (rf_restart_valid) begin
-        avg_q[rf_restart_car*PW+:PW] <= {PW{1'b0}};
+        avg_q[rf_restart_car*PW+:PW]      <= {PW{1'b0}};
+        prev_pwr_q[rf_restart_car*PW+:PW] <= {PW{1'b0}};
       end
     end
   end
@@ -300,6 +405,11 @@ module sir_timing_loop (
   reg        [       PW-1:0] avg_s17;
   reg                        off_p_s17;
   reg                        off_i_s17;
+  reg                        modulus_s17;
+  reg        [          4:0] kp_s17;
+  reg        [          4:0] ki_s17;
+  reg        [          1:0] rolloff_s17;
+  reg signed [2*TIM_MOD_W-1:0] modprod_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,8 +426,13 @@ module sir_timing_loop (
     prop_kp_s17 <= wide_s16 >>> kp_s16;
     inc_ki_s17  <= wide_s16 >>> ki_s16;
     avg_s17     <= clip_s16 ? avg_s16 : avg_next_s16;
-    off_p_s17   <= frozen_s16 || (kp_s16 == TIM_GAIN_OFF);
-    off_i_s17   <= frozen_s16 || (ki_s16 == TIM_GAIN_OFF);
+    off_p_s17   <= frozen_s16 || (kp_field_s16 == TIM_GAIN_OFF);
+    off_i_s17   <= frozen_s16 || (ki_field_s16 == TIM_GAIN_OFF);
+    modulus_s17 <= modulus_s16;
+    kp_s17      <= kp_s16;
+    ki_s17      <= ki_s16;
+    rolloff_s17 <= rolloff_s16;
+    modprod_s17 <= modprod_s16;
   end
 
   // ==========================================================================
@@ -357,8 +472,21 @@ module sir_timing_loop (
   end
 
   wire [4:0] norm_sh_s17 = (lead_s17 > TIM_NORM_BASE[4:0]) ? (lead_s17 - TIM_NORM_BASE[4:0]) : 5'd0;
-  wire signed [       WW-1:0] prop_sh_s17 = prop_kp_s17 >>> norm_sh_s17;
-  wire signed [       WW-1:0] inc_sh_s17 = inc_ki_s17 >>> norm_sh_s17;
+  wire signed [       WW-1:0] prop_gard_s17 = prop_kp_s17 >>> norm_sh_s17;
+  wire signed [       WW-1:0] inc_gard_s17 = inc_ki_s17 >>> norm_sh_s17;
+
+  // modulus scale per roll-off: 0.05 2^7, 0.10 2^7 + 2^3, 0.20 2^7 + 2^5
+  wire signed [WW-1:0] modprod_w_s17 = {{(WW - 2 * TIM_MOD_W) {modprod_s17[2*TIM_MOD_W-1]}},
+                                        modprod_s17};
+  wire signed [WW-1:0] mod_low_s17 = (rolloff_s17 == 2'd1) ? (modprod_w_s17 <<< 3) :
+                                     (rolloff_s17 == 2'd2) ? (modprod_w_s17 <<< 5) :
+                                     {WW{1'b0}};
+  wire signed [WW-1:0] mod_scaled_s17 = (modprod_w_s17 <<< 7) + mod_low_s17;
+  wire signed [WW-1:0] prop_mod_s17 = mod_scaled_s17 >>> (kp_s17 + TIM_MOD_SHIFT[4:0]);
+  wire signed [WW-1:0] inc_mod_s17 = mod_scaled_s17 >>> (ki_s17 + TIM_MOD_SHIFT[4:0]);
+
+  wire signed [WW-1:0] prop_sh_s17 = modulus_s17 ? prop_mod_s17 : prop_gard_s17;
+  wire signed [WW-1:0] inc_sh_s17 = modulus_s17 ? inc_mod_s17 : inc_gard_s17;
 
   reg                         valid_s18;
   reg         [SIR_CAR_W-1:0] car_s18;
@@ -366,6 +494,7 @@ module sir_timing_loop (
   reg         [TIM_SYM_W-1:0] sym_s18;
   reg signed  [       TW-1:0] prop_s18;
   reg signed  [       TW-1:0] inc_s18;
+  reg         [TIM_STEP_W-TIM_BOUND_SHIFT-1:0] bound_s18;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,6 +510,7 @@ module sir_timing_loop (
     sym_s18  <= sym_s17;
     prop_s18 <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
     inc_s18  <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
+    bound_s18 <= nominal[car_s17*TIM_STEP_W+TIM_BOUND_SHIFT+:TIM_STEP_W-TIM_BOUND_SHIFT];
   end
 
   // ==========================================================================
@@ -415,12 +545,19 @@ module sir_timing_loop (
                                        {{(AW - TW) {inc_s18[TW-1]}}, inc_s18};
   wire signed [AW-1:0] step_sum_s18 = integ_sum_s18 + {{(AW - TW) {prop_s18[TW-1]}}, prop_s18};
 
+  // anti-windup bound, a fixed fraction of the carrier's nominal step
+  wire signed [AW-1:0] bound_hi_s18 = {{(AW - TIM_STEP_W + TIM_BOUND_SHIFT) {1'b0}}, bound_s18};
+  wire signed [AW-1:0] bound_lo_s18 = -bound_hi_s18;
+  wire signed [AW-1:0] integ_next_s18 = (integ_sum_s18 > bound_hi_s18) ? bound_hi_s18 :
+                                        (integ_sum_s18 < bound_lo_s18) ? bound_lo_s18 :
+                                        integ_sum_s18;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integ_q <= {NC * CW{1'b0}};
     end else begin
       if (live_s18) begin
-        integ_q[car_s18*CW+:CW] <= clamp(integ_sum_s18);
+        integ_q[car_s18*CW+:CW] <= integ_next_s18[CW-1:0];
       end
       if (rf_restart_valid) begin
         integ_q[rf_restart_car*CW+:CW] <= {CW{1'b0}};
@@ -428,8 +565,7 @@ module sir_timing_loop (
     end
   end
 
-  wire unused_bits = ^{pwr_sum_s15[0], cfg_s16[SIR_CFG_W-1:SIR_CFG_TIM_KIA_LSB+4],
-                       cfg_s16[SIR_CFG_TIM_KPA_LSB-1:0]};
+  wire unused_bits = ^{pwr_sum_s15[0], cfg_s16, nominal, integ_next_s18[AW-1:CW]};
 
   assign upd_valid_s18 = live_s18;
   assign upd_car_s18   = car_s18;

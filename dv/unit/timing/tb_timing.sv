@@ -34,6 +34,16 @@ module automatic tb_timing;
   logic                    tim_bend_valid;
   logic [   SIR_CAR_W-1:0] tim_bend_car;
   logic [   SIR_GEN_W-1:0] tim_bend_gen;
+  logic                    acq_mode_valid = 1'b0;
+  logic [   SIR_CAR_W-1:0] acq_mode_car = '0;
+  logic [   SIR_GEN_W-1:0] acq_mode_gen = '0;
+  logic [   SIR_SEQ_W-1:0] acq_mode_seq = '0;
+  logic [  SIR_MODE_W-1:0] acq_mode = '0;
+  logic                    tim_mode_valid;
+  logic [   SIR_CAR_W-1:0] tim_mode_car;
+  logic [   SIR_GEN_W-1:0] tim_mode_gen;
+  logic [SIR_BURST_CNT_W-1:0] tim_mode_burst;
+  logic                    tim_mode_wide;
 
   sir_timing u_dut (
       .clk             (clk),
@@ -42,11 +52,11 @@ module automatic tb_timing;
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
-      .acq_mode_valid  (1'b0),
-      .acq_mode_car    ({SIR_CAR_W{1'b0}}),
-      .acq_mode_gen    ({SIR_GEN_W{1'b0}}),
-      .acq_mode_seq    ({SIR_SEQ_W{1'b0}}),
-      .acq_mode        ({SIR_MODE_W{1'b0}}),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
       .fe_valid        (fe_valid),
       .fe_ready        (fe_ready),
       .fe_tag          (fe_tag),
@@ -59,12 +69,14 @@ module automatic tb_timing;
       .tim_q           (tim_q),
       .tim_bend_valid  (tim_bend_valid),
       .tim_bend_car    (tim_bend_car),
-      .tim_bend_gen    (tim_bend_gen)
-      .tim_mode_valid  (),
-      .tim_mode_car    (),
-      .tim_mode_gen    (),
-      .tim_mode_burst  (),
-      .tim_mode_wide   (),
+      .tim_bend_gen    (tim_bend_gen),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
+      .rf_stat_car     ({SIR_CAR_W{1'b0}}),
+      .tim_stat_corr   ()
   );
 
   always #1 clk = !clk;
@@ -123,6 +135,17 @@ module automatic tb_timing;
     bit mid_sat;
     longint avg;
     longint integ;
+    int older_i;
+    int older_q;
+    bit older_sat;
+    longint prev_pwr;
+    int count;
+    bit pend_valid;
+    int pend_seq;
+    int pend_mode;
+    bit track;
+    bit wide;
+    int bends;
     longint level;
     int gain;
     int gain_step;
@@ -133,6 +156,18 @@ module automatic tb_timing;
   longint ref_cfg_step[NC];
   int ref_cfg_kp[NC];
   int ref_cfg_ki[NC];
+  int ref_cfg_kpt[NC];
+  int ref_cfg_kit[NC];
+  int ref_cfg_rolloff[NC];
+
+  // relay messages expected from the reference, in order
+  typedef struct {
+    int car;
+    int burst;
+    bit wide;
+  } relay_t;
+  relay_t relay_expect[$];
+  relay_t relay_got[$];
 
   function automatic void ref_clear(int car);
     ref_t blank;
@@ -158,6 +193,17 @@ module automatic tb_timing;
     blank.level = 64'h80_0000;
     blank.gain = 0;
     blank.gain_step = 0;
+    blank.older_i = 0;
+    blank.older_q = 0;
+    blank.older_sat = 0;
+    blank.prev_pwr = 0;
+    blank.count = 0;
+    blank.pend_valid = 0;
+    blank.pend_seq = 0;
+    blank.pend_mode = 0;
+    blank.track = 0;
+    blank.wide = 0;
+    blank.bends = 0;
     ref_state[car] = blank;
   endfunction
 
@@ -211,34 +257,75 @@ module automatic tb_timing;
   function automatic void ref_loop(int car, out_t o);
     ref_t s = ref_state[car];
     if (!o.ontime) begin
-      s.mid_i   = o.i;
-      s.mid_q   = o.q;
-      s.mid_sat = o.sat;
+      s.older_i   = s.mid_i;
+      s.older_q   = s.mid_q;
+      s.older_sat = s.mid_sat;
+      s.mid_i     = o.i;
+      s.mid_q     = o.q;
+      s.mid_sat   = o.sat;
     end else begin
-      longint ted = longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
+      bit modulus = ref_cfg_rolloff[car] != 3;
+      longint ted = modulus ?
+          longint'(s.prev_i) * (s.mid_i - s.older_i) + longint'(s.prev_q) * (s.mid_q - s.older_q) :
+          longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
       longint pwr = (longint'(o.i) * o.i + longint'(o.q) * o.q) >> 1;
-      bit frozen = o.sat || s.prev_sat || s.mid_sat || s.warm < 64;
+      bit frozen = o.sat || s.prev_sat || s.mid_sat || (modulus && s.older_sat) || s.warm < 64;
       longint wide = ted * 1024;
+      longint avg_before = s.avg;
+      longint bound = clamp_step(ref_cfg_step[car]) >> 11;
       int lead;
       int shift;
+      int kp;
+      int ki;
+      bit due;
       longint prop;
       longint inc;
+
+      // mode event due at this symbol
+      due = s.pend_valid && (((s.count - s.pend_seq) & 4095) < 2048);
+      if (due) begin
+        s.track = s.pend_mode[SIR_MODE_TRACK];
+        s.pend_valid = 0;
+        if (s.pend_mode[SIR_MODE_WIDE] != s.wide) begin
+          relay_t r;
+          r.car = car;
+          r.burst = (s.bends + SIR_MODE_BURSTS) & 255;
+          r.wide = s.pend_mode[SIR_MODE_WIDE];
+          relay_expect.push_back(r);
+          s.wide = r.wide;
+        end
+      end
+      s.count = (s.count + 1) & 4095;
+      kp = s.track ? ref_cfg_kpt[car] : ref_cfg_kp[car];
+      ki = s.track ? ref_cfg_kit[car] : ref_cfg_ki[car];
+
       // the normalization uses the average that includes this symbol
       if (!o.sat) s.avg = (s.avg == 0) ? pwr : s.avg - (s.avg >> 3) + (pwr >> 3);
-      lead  = lead_one(s.avg);
-      shift = (lead > 12) ? lead - 12 : 0;
-      prop  = (frozen || ref_cfg_kp[car] == 15) ? 0 : clamp(
-          wide >>> (shift + ref_cfg_kp[car]), -1048576, 1048576
-      );
-      inc   = (frozen || ref_cfg_ki[car] == 15) ? 0 : clamp(
-          wide >>> (shift + ref_cfg_ki[car]), -1048576, 1048576
-      );
+      if (modulus) begin
+        // modulus form, normalized by the average before this symbol
+        longint slope;
+        longint weight;
+        lead   = lead_one(avg_before);
+        shift  = (lead > 12) ? lead - 12 : 0;
+        slope  = clamp(ted >>> shift, -131072, 131071);
+        weight = clamp((s.prev_pwr - avg_before) >>> shift, -131072, 131071);
+        wide   = slope * weight * 128;
+        if (ref_cfg_rolloff[car] == 1) wide += slope * weight * 8;
+        if (ref_cfg_rolloff[car] == 2) wide += slope * weight * 32;
+        shift = 12 + (s.track ? 2 : 0);
+      end else begin
+        lead  = lead_one(s.avg);
+        shift = ((lead > 12) ? lead - 12 : 0) + (s.track ? 2 : 0);
+      end
+      prop = (frozen || kp == 15) ? 0 : clamp(wide >>> (shift + kp), -1048576, 1048576);
+      inc  = (frozen || ki == 15) ? 0 : clamp(wide >>> (shift + ki), -1048576, 1048576);
       s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
-      s.integ = clamp(s.integ + inc, -524288, 524288);
+      s.integ = clamp(s.integ + inc, -bound, bound);
       integ_log[car].push_back(s.integ);
       s.prev_i   = o.i;
       s.prev_q   = o.q;
       s.prev_sat = o.sat;
+      s.prev_pwr = pwr;
       if (s.warm < 64) s.warm++;
     end
     ref_state[car] = s;
@@ -490,6 +577,7 @@ module automatic tb_timing;
       end
       if (stim[n].stale) continue;
       ref_input(stim[n].car, stim[n].i, stim[n].q, stim[n].sat, stim[n].retune, outs);
+      if (stim[n].last) ref_state[stim[n].car].bends++;
       if (pending_after_restart(stim[n].car, n)) begin
         foreach (outs[m]) post_q[stim[n].car].push_back(outs[m]);
         post_count[stim[n].car] += outs.size();
@@ -575,8 +663,15 @@ module automatic tb_timing;
     return longint'($rtoi(2.0 / sps * 16777216.0 + 0.5));
   endfunction
 
-  task automatic set_cfg(input int car, input longint step, input int kp, input int ki);
+  task automatic set_cfg(input int car, input longint step, input int kp, input int ki,
+                         input int rolloff = 3, input int kpt = 6, input int kit = 14);
     rf_cfg[car*SIR_CFG_W+SIR_CFG_ENABLE] = 1'b1;
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_ROLLOFF_LSB+:2] = rolloff[1:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KPT_LSB+:4] = kpt[3:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KIT_LSB+:4] = kit[3:0];
+    ref_cfg_rolloff[car] = rolloff;
+    ref_cfg_kpt[car] = kpt;
+    ref_cfg_kit[car] = kit;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_STEP_LSB+:SIR_TIM_STEP_W] = step[SIR_TIM_STEP_W-1:0];
     rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KPA_LSB+:4] = kp[3:0];
     rf_cfg[car*SIR_CFG_W+SIR_CFG_TIM_KIA_LSB+:4] = ki[3:0];
