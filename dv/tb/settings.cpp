@@ -59,7 +59,7 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   // loop gains as shifts
   s.tim_kpa = 7;
   s.tim_kia = 14;
-  s.tim_kpt = 7;
+  s.tim_kpt = 6;
   s.tim_kit = 14;
   s.eq_cma = 7;
   s.eq_lms = 9;

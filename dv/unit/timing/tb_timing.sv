@@ -113,6 +113,7 @@ module automatic tb_timing;
     bit sat;
     bit retune;
     int sym;
+    real when;
   } out_t;
 
   typedef struct {
@@ -146,6 +147,7 @@ module automatic tb_timing;
     bit track;
     bit wide;
     int bends;
+    longint inputs;
     longint level;
     int gain;
     int gain_step;
@@ -153,6 +155,7 @@ module automatic tb_timing;
 
   ref_t ref_state[NC];
   longint integ_log[NC][$];
+  real when_log[NC][$];
   longint ref_cfg_step[NC];
   int ref_cfg_kp[NC];
   int ref_cfg_ki[NC];
@@ -204,6 +207,7 @@ module automatic tb_timing;
     blank.track = 0;
     blank.wide = 0;
     blank.bends = 0;
+    blank.inputs = 0;
     ref_state[car] = blank;
   endfunction
 
@@ -378,6 +382,8 @@ module automatic tb_timing;
       o.sat = ev_sat;
       o.retune = j ? 1'b0 : ev_ret;
       o.sym = on_sym;
+      o.when = $itor(s.inputs - 2) + mu / 65536.0;
+      if (o.ontime) when_log[car].push_back(o.when);
       outs.push_back(o);
     end
     s.hist_i[2] = s.hist_i[1];
@@ -387,6 +393,7 @@ module automatic tb_timing;
     s.hist_q[1] = s.hist_q[0];
     s.hist_q[0] = xq;
     s.resid = d & 64'hFFFFFF;
+    s.inputs++;
     s.ontime_next = first_on ^ strobes[0];
     s.pend_sat = (strobes == 0) && ev_sat;
     s.pend_retune = (strobes == 0) && ev_ret;
@@ -415,6 +422,10 @@ module automatic tb_timing;
     bit last;
     bit restart;
     bit stale;
+    bit is_event;
+    int evt_seq;
+    int evt_mode;
+    bit drain;
   } item_t;
 
   item_t stim[$];
@@ -486,6 +497,13 @@ module automatic tb_timing;
       end
     end
     if (rst_n && !fe_ready) ready_low++;
+    if (rst_n && tim_mode_valid) begin
+      relay_t r;
+      r.car = int'(tim_mode_car);
+      r.burst = int'(tim_mode_burst);
+      r.wide = tim_mode_wide;
+      if (tim_mode_gen == rf_gen[r.car*SIR_GEN_W+:SIR_GEN_W]) relay_got.push_back(r);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -506,6 +524,20 @@ module automatic tb_timing;
         seen_any[stim[n].car] = 0;
         @(negedge clk);
         rf_restart_valid = 1'b0;
+        n++;
+        continue;
+      end
+      if (stim[n].is_event) begin
+        @(negedge clk);
+        fe_valid = 1'b0;
+        if (stim[n].drain) repeat (40) @(negedge clk);
+        acq_mode_valid = 1'b1;
+        acq_mode_car = stim[n].car[SIR_CAR_W-1:0];
+        acq_mode_gen = rf_gen[stim[n].car*SIR_GEN_W+:SIR_GEN_W] + (stim[n].stale ? 2'd1 : 2'd0);
+        acq_mode_seq = stim[n].evt_seq[SIR_SEQ_W-1:0];
+        acq_mode = stim[n].evt_mode[SIR_MODE_W-1:0];
+        @(negedge clk);
+        acq_mode_valid = 1'b0;
         n++;
         continue;
       end
@@ -553,6 +585,7 @@ module automatic tb_timing;
     end
     check(stale_seen == 0, {name, ": no stale output"});
     check(!order_bad, {name, ": midpoint and on-time alternate"});
+    check(same_relays(), {name, ": filter relay as the reference"});
     if (failed == bad_before) $display("case %s ok", name);
   endtask
 
@@ -562,7 +595,10 @@ module automatic tb_timing;
     // reference runs up to the first restart, the rest is prepared when the
     // driver reaches each restart
     for (int c = 0; c < NC; c++) ref_clear(c);
+    relay_expect = {};
+    relay_got = {};
     for (int c = 0; c < NC; c++) begin
+      when_log[c] = {};
       expect_q[c] = {};
       bend_expect[c] = {};
       exp_count[c] = 0;
@@ -573,6 +609,14 @@ module automatic tb_timing;
         // later items of this carrier belong to the new generation
         ref_clear(stim[n].car);
         restart_marks.push_back(n);
+        continue;
+      end
+      if (stim[n].is_event) begin
+        if (!stim[n].stale) begin
+          ref_state[stim[n].car].pend_valid = 1;
+          ref_state[stim[n].car].pend_seq = stim[n].evt_seq & 4095;
+          ref_state[stim[n].car].pend_mode = stim[n].evt_mode;
+        end
         continue;
       end
       if (stim[n].stale) continue;
@@ -602,6 +646,16 @@ module automatic tb_timing;
     return 0;
   endfunction
 
+  function automatic bit same_relays();
+    if (relay_got.size() != relay_expect.size()) return 0;
+    foreach (relay_got[n]) begin
+      if (relay_got[n].car != relay_expect[n].car || relay_got[n].burst != relay_expect[n].burst ||
+          relay_got[n].wide != relay_expect[n].wide)
+        return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic bit same_outs(out_t a[$], out_t b[$]);
     if (a.size() != b.size()) return 0;
     foreach (a[n]) begin
@@ -626,17 +680,45 @@ module automatic tb_timing;
 
   int sym_i[];
   int sym_q[];
+  real noise_i[$];
+  real noise_q[$];
+  localparam integer NOISE_OVER = 4;
+
+  // unit-energy root-raised cosine, t in symbols
+  function automatic real rrc_pulse(real t, real beta);
+    real pi = 3.14159265358979;
+    real x = 4.0 * beta * t;
+    if (t > -1e-9 && t < 1e-9) return 1.0 - beta + 4.0 * beta / pi;
+    if (x * x > 1.0 - 1e-6 && x * x < 1.0 + 1e-6) begin
+      return beta / $sqrt(2.0) * ((1.0 + 2.0 / pi) * $sin(pi / (4.0 * beta)) +
+                                  (1.0 - 2.0 / pi) * $cos(pi / (4.0 * beta)));
+    end
+    return ($sin(pi * t * (1.0 - beta)) + x * $cos(pi * t * (1.0 + beta))) /
+        (pi * t * (1.0 - x * x));
+  endfunction
 
   // raised-cosine QPSK sampled at sps_true samples per symbol, offset tau symbols
   task automatic make_psk(input int car, input int nsamp, input real sps_true, input real tau,
-                          input real amp, input int seed_value, ref int xs_i[$], ref int xs_q[$]);
+                          input real amp, input int seed_value, ref int xs_i[$], ref int xs_q[$],
+                          input real beta = 0.35, input real esn0_db = 99.0);
     int nsym = int'(nsamp / sps_true) + 40;
     int unused = $urandom(seed_value);
+    int span = (beta < 0.3) ? 24 : 8;
+    int noise_seed = seed_value;
+    real sigma = $sqrt(2.0 / $pow(10.0, esn0_db / 10.0) * NOISE_OVER / 2.0);
     sym_i = new[nsym];
     sym_q = new[nsym];
     foreach (sym_i[k]) begin
       sym_i[k] = $urandom_range(1) ? 1 : -1;
       sym_q[k] = $urandom_range(1) ? 1 : -1;
+    end
+    noise_i = {};
+    noise_q = {};
+    if (esn0_db < 90.0) begin
+      for (int j = 0; j < nsym * NOISE_OVER; j++) begin
+        noise_i.push_back(sigma * $dist_normal(noise_seed, 0, 100000) / 100000.0);
+        noise_q.push_back(sigma * $dist_normal(noise_seed, 0, 100000) / 100000.0);
+      end
     end
     xs_i = {};
     xs_q = {};
@@ -645,11 +727,21 @@ module automatic tb_timing;
       real vi = 0.0;
       real vq = 0.0;
       int  k0 = int'($floor(t));
-      for (int k = k0 - 8; k <= k0 + 8; k++) begin
+      for (int k = k0 - span; k <= k0 + span; k++) begin
         if (k >= 0 && k < nsym) begin
-          real p = rc_pulse(t - k, 0.35);
+          real p = rc_pulse(t - k, beta);
           vi += sym_i[k] * p;
           vq += sym_q[k] * p;
+        end
+      end
+      if (esn0_db < 90.0) begin
+        int j0 = int'($floor(t * NOISE_OVER));
+        for (int j = j0 - 8 * NOISE_OVER; j <= j0 + 8 * NOISE_OVER; j++) begin
+          if (j >= 0 && j < noise_i.size()) begin
+            real h = rrc_pulse(t - $itor(j) / NOISE_OVER, beta) / NOISE_OVER;
+            vi += noise_i[j] * h;
+            vq += noise_q[j] * h;
+          end
         end
       end
       xs_i.push_back(int'(clamp(longint'($rtoi(vi * amp + (vi >= 0 ? 0.5 : -0.5))), -32768, 32767
@@ -934,10 +1026,129 @@ module automatic tb_timing;
     level_steps(300.0, 3);
     level_steps(1200.0, 1);
 
+    // ------------------------------------------------------------------------
+    // Loop noise per roll-off, gear change by mode events, filter relay
+    // ------------------------------------------------------------------------
+    for (int r = 0; r < 4; r++) begin
+      rolloff_noise(r, 0);
+      rolloff_noise(r, 1);
+    end
+    gear_case();
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "timing unit test failed");
     $finish;
   end
+
+  // Excursion of the integrator from the clock error after the first quarter,
+  // in ppm of the step, and jitter of the on-time strobes about their mean,
+  // in UI rms, against the bounds of the loop model (acquisition gear)
+  task automatic rolloff_noise(input int rolloff, input bit noisy);
+    real betas[4] = '{0.05, 0.10, 0.20, 0.35};
+    real sps_true = 2.5 / 1.0001;
+    real tau = 0.3;
+    longint step = step_of(2.5);
+    real ideal = $itor(step) * 1e-4;
+    real excursion = 0.0;
+    real mean = 0.0;
+    real var_sum = 0.0;
+    real jitter;
+    real bound_excursion;
+    real bound_jitter;
+    int nsamp = 30000;
+    int total;
+    int first;
+    string name;
+    name = $sformatf("roll-off %0.2f %s", betas[rolloff], noisy ? "4 dB" : "clean");
+    restart_all();
+    set_cfg(4, step, 7, 14, rolloff);
+    make_psk(4, nsamp, sps_true, tau, 3900.0, 51 + rolloff, xa_i, xa_q, betas[rolloff],
+             noisy ? 4.0 : 99.0);
+    stim = {};
+    for (int n = 0; n < nsamp; n += 32) push_burst(4, xa_i, xa_q, n, 32, 0);
+    restart_marks = {};
+    integ_log[4] = {};
+    run_case(name, 0);
+    total = integ_log[4].size();
+    for (int n = total / 4; n < total; n++) begin
+      real d = $itor(integ_log[4][n]) - ideal;
+      if (d < 0.0) d = -d;
+      if (d > excursion) excursion = d;
+    end
+    excursion = excursion / $itor(step) * 1e6;
+    first = when_log[4].size() / 4;
+    for (int n = first; n < when_log[4].size(); n++) begin
+      real t = when_log[4][n] / sps_true - tau;
+      mean += t - $floor(t + 0.5);
+    end
+    mean /= (when_log[4].size() - first);
+    for (int n = first; n < when_log[4].size(); n++) begin
+      real t = when_log[4][n] / sps_true - tau;
+      real e = t - $floor(t + 0.5) - mean;
+      var_sum += e * e;
+    end
+    jitter = $sqrt(var_sum / (when_log[4].size() - first));
+    bound_excursion = noisy ? 1000.0 : (rolloff == 3) ? 300.0 : 60.0;
+    bound_jitter = noisy ? 0.15 : (rolloff == 3) ? 0.01 : 0.005;
+    $display("%s: excursion %0.0f ppm (bound %0.0f), jitter %0.4f UI (bound %0.3f)", name,
+             excursion, bound_excursion, jitter, bound_jitter);
+    check(excursion <= bound_excursion, {name, ": integrator excursion within the model bound"});
+    check(jitter <= bound_jitter, {name, ": jitter within the model bound"});
+  endtask
+
+  task automatic add_event(input int car, input int seq, input int mode, input bit stale,
+                           input bit drain);
+    item_t it;
+    it.car = car;
+    it.i = 0;
+    it.q = 0;
+    it.sat = 0;
+    it.retune = 0;
+    it.last = 0;
+    it.restart = 0;
+    it.stale = stale;
+    it.is_event = 1;
+    it.evt_seq = seq;
+    it.evt_mode = mode;
+    it.drain = drain;
+    stim.push_back(it);
+  endtask
+
+  // Gear change at an exact symbol index, the filter relay on a change of
+  // the wide bit only, a stale event and a late one
+  task automatic gear_case();
+    out_t exact[$];
+    out_t shifted[$];
+    int late_at = 0;
+    restart_all();
+    set_cfg(6, step_of(2.5), 7, 14, 0);
+    make_psk(6, 12000, 2.5 / 1.0001, 0.3, 3900.0, 61, xa_i, xa_q, 0.05, 99.0);
+    for (int pass = 0; pass < 2; pass++) begin
+      stim = {};
+      for (int n = 0; n < 12000; n += 32) begin
+        push_burst(6, xa_i, xa_q, n, 32, 0);
+        if (n == 512) add_event(6, pass ? 1001 : 1000, 2, 0, 0);
+        if (n == 3008) add_event(6, 1500, 3, 0, 0);
+        if (n == 5024) add_event(6, 2100, 2, 0, 0);
+        if (n == 6016) add_event(6, 2500, 0, 1, 0);
+        if (n == 10016) add_event(6, 3000, 1, 0, 1);
+      end
+      restart_marks = {};
+      prepare_split();
+      if (pass == 0) exact = expect_q[6];
+      else shifted = expect_q[6];
+    end
+    check(!same_outs(exact, shifted), "gear change: reference differs with the index one later");
+    foreach (stim[n]) if (stim[n].is_event && stim[n].evt_seq == 1001) stim[n].evt_seq = 1000;
+    restart_marks = {};
+    run_case("gear change", 0);
+    check(relay_expect.size() == 3, $sformatf(
+          "gear change: three relay messages expected (%0d)", relay_expect.size()));
+    foreach (relay_got[n]) begin
+      $display("gear change: relay car %0d burst %0d wide %0b", relay_got[n].car,
+               relay_got[n].burst, relay_got[n].wide);
+    end
+  endtask
 
   // restart case: expectations before and after the restart
   task automatic run_restart_case();
