@@ -103,7 +103,7 @@ Field          Rule
 ``FREQ``       round(f / fs x 2^32) modulo 2^32
 ``SCALE``      round(4096 Rs / fs x 2^14)
 ``CREDIT``     floor(64 / number of carriers)
-gains          TIM_KPA 7, TIM_KIA 14, TIM_KPT 7, TIM_KIT 14, EQ_CMA 7, EQ_LMS 9,
+gains          TIM_KPA 7, TIM_KIA 14, TIM_KPT 6, TIM_KIT 14, EQ_CMA 7, EQ_LMS 9,
                EQ_LEAK 12, PLL_KPA 7, PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4,
                DGAIN 16 (unity)
 ``THRESH``     192 (a metric 12 times the noise estimate)
@@ -449,8 +449,9 @@ Hamming distance of the sector's label.
 The reference model holds floating-point models of the loops, written from
 the unit specifications: the SOF frequency estimator (coarse, fine 1 and
 fine 2, and the refinement over the header), the timing loop (cubic
-interpolator, Gardner detector, PI filter with the power normalization and
-the 10-symbol correction delay), the carrier loop (second-order
+interpolator, Gardner and modulus detectors with the scale per roll-off, PI
+filter with the power normalization, the two gears, the integrator bound
+and the 10-symbol correction delay), the carrier loop (second-order
 decision-directed PLL, block estimate with slip repair, lock detector) and
 the SNR estimator (data-aided and decision-directed variance recursion with
 the header value). ``make test-model`` holds them to the bounds in the
@@ -474,6 +475,19 @@ Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samp
                                 half within 10% of the step error at 20 dB, eye error (section
                                 9 of the timing specification) below -25 dB without noise,
                                 two outputs per symbol
+Timing loop noise per roll-off  QPSK, raised-cosine symbols with AWGN through the receive RRC,
+                                on-time rms 5500, 100 ppm, 12,000 symbols at 2, 2.5 and 3
+                                samples per symbol, integrator left free. Excursion (largest
+                                distance of the integrator from the clock error after the first
+                                quarter, ppm of the step) and jitter (rms of the on-time strobe
+                                instants about their mean) on a clean signal at most 60 ppm and
+                                0.005 UI at roll-offs 0.05, 0.10 and 0.20, and 300 ppm and
+                                0.01 UI at 0.35, in either gear. At Es/N0 = 4 dB at most
+                                1000 ppm and 0.15 UI in the acquisition gear, 350 ppm and
+                                0.07 UI in the tracking gear. On a clean signal the integrator
+                                stays below 0.75 of its bound (STEP / 2^11). The unit test
+                                holds the RTL to the same bounds in the acquisition gear at
+                                2.5 samples per symbol
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset
