@@ -187,6 +187,49 @@ delay. The equalizer applies the carrier-recovery feedback of symbol
 disabled, every carrier's output is a bit-exact function of its own input
 samples and its own settings.
 
+6.1 Mode Events
+---------------
+
+No unit ahead of the symbol queue (mixer, CIC, filter engine, timing
+recovery) reads a per-carrier state set behind the queue as a live level.
+How many of a carrier's symbols pass the queue before such a level changes
+depends on the other carriers' traffic, so a live read would make a
+carrier's output depend on its neighbours. A mode decided behind the queue
+is sent instead as an event that carries the carrier's own symbol index
+``n + SIR_MODE_DELAY``, where ``n`` is the ``seq`` of the symbol whose
+processing caused the decision. Two hops use it:
+
+* ``acq_mode_*`` from ``sir_acq_ctrl`` to ``sir_timing``. The timing unit
+  counts its on-time outputs of the carrier since the restart (the ``seq``
+  that the issue logic gives the same symbols) and applies the event when
+  its count reaches the index.
+* ``tim_mode_*`` from ``sir_timing`` to ``sir_filter_engine``. When an
+  applied event changes the carrier's wide bit, the timing unit sends it
+  with a burst index, the carrier's bursts whose ``fe_last`` it has seen
+  since the restart plus ``SIR_MODE_BURSTS``, modulo 256. The engine counts
+  the carrier's started bursts and uses the new filter from that burst on.
+
+``SIR_MODE_DELAY`` is 256 symbols. When the event for symbol ``n`` reaches
+the timing unit, the unit has produced at most the carrier's symbols still
+in its queue region (128 pairs), those of a burst in flight between the
+engine and the queue (``SIR_BURST_SYMS``, 18) and the few issued while the
+decision passes the back-end pipeline (within about 40 clocks, at most 5
+symbols at one symbol per 8 clocks), so at most about 151 symbols past
+``n``. A header result counts from the frame's first data symbol, and the
+header wait holds issue there, so it is bounded by the same queue region.
+The index is therefore always ahead of the timing unit's count, and an
+event applies at exactly its index whatever the other carriers do.
+
+``SIR_MODE_BURSTS`` is 4 because the engine starts at most three bursts of
+a carrier that have not yet ended at the timing output (one running, one
+prepared and one being decided, acquisition specification, section 3.3).
+The burst named by the relay has therefore not started when the relay
+arrives. Both indices are compared modulo their range with a half-range
+window. An event whose index has already passed applies at once, at the
+receiver's next symbol or burst of that carrier, and a restart clears a
+pending event and returns the carrier to its restart mode (acquisition
+gear, matched filter).
+
 7 Saturation
 ============
 

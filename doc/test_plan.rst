@@ -473,7 +473,7 @@ SOF phase estimate              rms error at the SOF centre at most 1.5 times
 Timing loop                     100 ppm symbol-clock error at 2.125 and 2.5 samples per
                                 symbol, QPSK, 20,000 symbols: mean integrator over the second
                                 half within 10% of the step error at 20 dB, eye error (section
-                                9 of the timing specification) below -25 dB without noise,
+                                10 of the timing specification) below -25 dB without noise,
                                 two outputs per symbol
 Timing loop noise per roll-off  QPSK, raised-cosine symbols with AWGN through the receive RRC,
                                 on-time rms 5500, 100 ppm, 12,000 symbols at 2, 2.5 and 3
