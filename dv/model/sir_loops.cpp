@@ -104,16 +104,13 @@ TimingRolloff timing_rolloff(int rolloff) {
 }
 
 TimingLoopModel::TimingLoopModel(double step, int kp, int ki, int rolloff, int kpt, int kit)
-    : TimingLoopModel(step, kp, ki, timing_rolloff(rolloff), kpt, kit) {}
-
-TimingLoopModel::TimingLoopModel(double step, int kp, int ki, TimingRolloff rolloff, int kpt, int kit)
     : nominal_(std::clamp(step, 0.5, 1.0625)),
       step_(nominal_),
       kp_(kp),
       ki_(ki),
       kpt_(kpt),
       kit_(kit),
-      rolloff_(rolloff) {}
+      rolloff_(timing_rolloff(rolloff)) {}
 
 // STEP / 2^11, about 488 ppm of the nominal step
 double TimingLoopModel::bound() const { return std::floor(std::round(nominal_ * 16777216.0) / 2048.0); }

@@ -59,7 +59,6 @@ class TimingLoopModel {
   // step is 2 / sps, the gains are the shifts of the acquisition gear
   // (TIM_KPA, TIM_KIA) and of the tracking gear (TIM_KPT, TIM_KIT)
   TimingLoopModel(double step, int kp, int ki, int rolloff = 3, int kpt = 15, int kit = 15);
-  TimingLoopModel(double step, int kp, int ki, TimingRolloff rolloff, int kpt, int kit);
   // one engine sample in the RTL scale (16-bit rails)
   void push(cplx x, bool sat, std::vector<TimingOutput> *out);
   // gear of the detector updates from on-time sample index on

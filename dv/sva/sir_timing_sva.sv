@@ -20,7 +20,10 @@ module sir_timing_sva (
     input wire        has_ontime_s0,
     input wire [ 3:0] car_s0,
     input wire        upd_valid,
-    input wire [ 3:0] upd_car
+    input wire [ 3:0] upd_car,
+    input wire        tim_mode_valid,
+    input wire [ 3:0] tim_mode_car,
+    input wire        tim_mode_wide
 );
 
   // doubled strobes lower ready for exactly one clock
@@ -96,6 +99,26 @@ module sir_timing_sva (
     live_s0 && has_ontime_s0 && decided_q[car_s0*16+:16] >= 16'd10 |->
       written_q[car_s0*16+:16] >= decided_q[car_s0*16+:16] - 16'd9);
 
+  // the relay sends a carrier's wide bit only when it changes
+  reg [15:0] sent_wide_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_wide_q <= 16'd0;
+    end else begin
+      if (tim_mode_valid) begin
+        sent_wide_q[tim_mode_car] <= tim_mode_wide;
+      end
+      if (rf_restart_valid) begin
+        sent_wide_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  a_relay_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tim_mode_valid && !(rf_restart_valid && rf_restart_car == tim_mode_car) |->
+      tim_mode_wide != sent_wide_q[tim_mode_car]);
+
 endmodule
 
 bind sir_timing sir_timing_sva u_sir_timing_sva (
@@ -116,5 +139,8 @@ bind sir_timing sir_timing_sva u_sir_timing_sva (
     .has_ontime_s0   (has_ontime_s0),
     .car_s0          (car_s0),
     .upd_valid       (upd_valid_s18),
-    .upd_car         (upd_car_s18)
+    .upd_car         (upd_car_s18),
+    .tim_mode_valid  (tim_mode_valid),
+    .tim_mode_car    (tim_mode_car),
+    .tim_mode_wide   (tim_mode_wide)
 );

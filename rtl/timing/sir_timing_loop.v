@@ -133,22 +133,22 @@ module sir_timing_loop (
   wire signed [SW-1:0] other_i_s13 = modulus_s13 ? prev_i_s13 : mid_i_s13;
   wire signed [SW-1:0] other_q_s13 = modulus_s13 ? prev_q_s13 : mid_q_s13;
   wire [TIM_WARM_W-1:0] warm_s13 = warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
-  wire               warmed_s13 = (warm_s13 == TIM_WARM);
+  wire warmed_s13 = (warm_s13 == TIM_WARM);
   wire               frozen_s13 = out_sat_s13 || prev_sat_q[out_car_s13] ||
                                   mid_sat_q[out_car_s13] ||
                                   (modulus_s13 && older_sat_q[out_car_s13]) || !warmed_s13;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_i_q   <= {NC * SW{1'b0}};
-      prev_q_q   <= {NC * SW{1'b0}};
-      prev_sat_q <= {NC{1'b0}};
-      warm_q     <= {NC * TIM_WARM_W{1'b0}};
-      mid_i_q    <= {NC * SW{1'b0}};
-      mid_q_q    <= {NC * SW{1'b0}};
-      mid_sat_q  <= {NC{1'b0}};
-      older_i_q  <= {NC * SW{1'b0}};
-      older_q_q  <= {NC * SW{1'b0}};
+      prev_i_q    <= {NC * SW{1'b0}};
+      prev_q_q    <= {NC * SW{1'b0}};
+      prev_sat_q  <= {NC{1'b0}};
+      warm_q      <= {NC * TIM_WARM_W{1'b0}};
+      mid_i_q     <= {NC * SW{1'b0}};
+      mid_q_q     <= {NC * SW{1'b0}};
+      mid_sat_q   <= {NC{1'b0}};
+      older_i_q   <= {NC * SW{1'b0}};
+      older_q_q   <= {NC * SW{1'b0}};
       older_sat_q <= {NC{1'b0}};
     end else begin
       if (live_s13 && out_ontime_s13) begin
@@ -168,16 +168,16 @@ module sir_timing_loop (
         older_sat_q[out_car_s13]      <= mid_sat_q[out_car_s13];
       end
       if (rf_restart_valid) begin
-        prev_i_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
-        prev_q_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
-        prev_sat_q[rf_restart_car]      <= 1'b0;
+        prev_i_q[rf_restart_car*SW+:SW]               <= {SW{1'b0}};
+        prev_q_q[rf_restart_car*SW+:SW]               <= {SW{1'b0}};
+        prev_sat_q[rf_restart_car]                    <= 1'b0;
         warm_q[rf_restart_car*TIM_WARM_W+:TIM_WARM_W] <= {TIM_WARM_W{1'b0}};
-        mid_i_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
-        mid_q_q[rf_restart_car*SW+:SW]  <= {SW{1'b0}};
-        mid_sat_q[rf_restart_car]       <= 1'b0;
-        older_i_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
-        older_q_q[rf_restart_car*SW+:SW] <= {SW{1'b0}};
-        older_sat_q[rf_restart_car]      <= 1'b0;
+        mid_i_q[rf_restart_car*SW+:SW]                <= {SW{1'b0}};
+        mid_q_q[rf_restart_car*SW+:SW]                <= {SW{1'b0}};
+        mid_sat_q[rf_restart_car]                     <= 1'b0;
+        older_i_q[rf_restart_car*SW+:SW]              <= {SW{1'b0}};
+        older_q_q[rf_restart_car*SW+:SW]              <= {SW{1'b0}};
+        older_sat_q[rf_restart_car]                   <= 1'b0;
       end
     end
   end
@@ -265,21 +265,21 @@ module sir_timing_loop (
   // ==========================================================================
   // Stage s15: sums
   // ==========================================================================
-  reg                        valid_s16;
-  reg        [SIR_CAR_W-1:0] car_s16;
-  reg        [SIR_GEN_W-1:0] gen_s16;
-  reg        [TIM_SYM_W-1:0] sym_s16;
-  reg                        frozen_s16;
-  reg                        modulus_s16;
-  reg                        track_s16;
-  reg                        clip_s16;
-  reg signed [     2*SW+1:0] ted_s16;
-  reg        [       PW-1:0] pwr_s16;
+  reg valid_s16;
+  reg [SIR_CAR_W-1:0] car_s16;
+  reg [SIR_GEN_W-1:0] gen_s16;
+  reg [TIM_SYM_W-1:0] sym_s16;
+  reg frozen_s16;
+  reg modulus_s16;
+  reg track_s16;
+  reg clip_s16;
+  reg signed [2*SW+1:0] ted_s16;
+  reg [PW-1:0] pwr_s16;
   reg signed [TIM_MOD_W-1:0] slope_s16;
   reg signed [TIM_MOD_W-1:0] weight_s16;
 
-  wire       [       2*SW:0] pwr_sum_s15 = {1'b0, pwr_i_s15} + {1'b0, pwr_q_s15};
-  wire signed [    2*SW+1:0] ted_sum_s15 = ted_i_s15 + ted_q_s15;
+  wire [2*SW:0] pwr_sum_s15 = {1'b0, pwr_i_s15} + {1'b0, pwr_q_s15};
+  wire signed [2*SW+1:0] ted_sum_s15 = ted_i_s15 + ted_q_s15;
 
   // Modulus form, normalized by the average before this sample. The average
   // and the previous power are written at s16 by the carrier's previous
@@ -288,8 +288,11 @@ module sir_timing_loop (
   reg [NC*PW-1:0] prev_pwr_q;
 
   wire [PW-1:0] avg_s15 = avg_q[car_s15*PW+:PW];
-  wire signed [PW:0] weight_wide_s15 = $signed({1'b0, prev_pwr_q[car_s15*PW+:PW]}) -
-                                       $signed({1'b0, avg_s15});
+  wire signed [PW:0] weight_wide_s15 = $signed(
+      {1'b0, prev_pwr_q[car_s15*PW+:PW]}
+  ) - $signed(
+      {1'b0, avg_s15}
+  );
 
   reg [4:0] lead_s15;
   integer c;
@@ -396,19 +399,19 @@ module sir_timing_loop (
   assign lvl_clip_s16  = clip_s16;
   assign lvl_pwr_s16   = pwr_s16;
 
-  reg                        valid_s17;
-  reg        [SIR_CAR_W-1:0] car_s17;
-  reg        [SIR_GEN_W-1:0] gen_s17;
-  reg        [TIM_SYM_W-1:0] sym_s17;
-  reg signed [       WW-1:0] prop_kp_s17;
-  reg signed [       WW-1:0] inc_ki_s17;
-  reg        [       PW-1:0] avg_s17;
-  reg                        off_p_s17;
-  reg                        off_i_s17;
-  reg                        modulus_s17;
-  reg        [          4:0] kp_s17;
-  reg        [          4:0] ki_s17;
-  reg        [          1:0] rolloff_s17;
+  reg                          valid_s17;
+  reg        [  SIR_CAR_W-1:0] car_s17;
+  reg        [  SIR_GEN_W-1:0] gen_s17;
+  reg        [  TIM_SYM_W-1:0] sym_s17;
+  reg signed [         WW-1:0] prop_kp_s17;
+  reg signed [         WW-1:0] inc_ki_s17;
+  reg        [         PW-1:0] avg_s17;
+  reg                          off_p_s17;
+  reg                          off_i_s17;
+  reg                          modulus_s17;
+  reg        [            4:0] kp_s17;
+  reg        [            4:0] ki_s17;
+  reg        [            1:0] rolloff_s17;
   reg signed [2*TIM_MOD_W-1:0] modprod_s17;
 
   always @(posedge clk or negedge rst_n) begin
@@ -472,12 +475,13 @@ module sir_timing_loop (
   end
 
   wire [4:0] norm_sh_s17 = (lead_s17 > TIM_NORM_BASE[4:0]) ? (lead_s17 - TIM_NORM_BASE[4:0]) : 5'd0;
-  wire signed [       WW-1:0] prop_gard_s17 = prop_kp_s17 >>> norm_sh_s17;
-  wire signed [       WW-1:0] inc_gard_s17 = inc_ki_s17 >>> norm_sh_s17;
+  wire signed [WW-1:0] prop_gard_s17 = prop_kp_s17 >>> norm_sh_s17;
+  wire signed [WW-1:0] inc_gard_s17 = inc_ki_s17 >>> norm_sh_s17;
 
   // modulus scale per roll-off: 0.05 2^7, 0.10 2^7 + 2^3, 0.20 2^7 + 2^5
-  wire signed [WW-1:0] modprod_w_s17 = {{(WW - 2 * TIM_MOD_W) {modprod_s17[2*TIM_MOD_W-1]}},
-                                        modprod_s17};
+  wire signed [WW-1:0] modprod_w_s17 = {
+    {(WW - 2 * TIM_MOD_W) {modprod_s17[2*TIM_MOD_W-1]}}, modprod_s17
+  };
   wire signed [WW-1:0] mod_low_s17 = (rolloff_s17 == 2'd1) ? (modprod_w_s17 <<< 3) :
                                      (rolloff_s17 == 2'd2) ? (modprod_w_s17 <<< 5) :
                                      {WW{1'b0}};
@@ -488,13 +492,13 @@ module sir_timing_loop (
   wire signed [WW-1:0] prop_sh_s17 = modulus_s17 ? prop_mod_s17 : prop_gard_s17;
   wire signed [WW-1:0] inc_sh_s17 = modulus_s17 ? inc_mod_s17 : inc_gard_s17;
 
-  reg                         valid_s18;
-  reg         [SIR_CAR_W-1:0] car_s18;
-  reg         [SIR_GEN_W-1:0] gen_s18;
-  reg         [TIM_SYM_W-1:0] sym_s18;
-  reg signed  [       TW-1:0] prop_s18;
-  reg signed  [       TW-1:0] inc_s18;
-  reg         [TIM_STEP_W-TIM_BOUND_SHIFT-1:0] bound_s18;
+  reg valid_s18;
+  reg [SIR_CAR_W-1:0] car_s18;
+  reg [SIR_GEN_W-1:0] gen_s18;
+  reg [TIM_SYM_W-1:0] sym_s18;
+  reg signed [TW-1:0] prop_s18;
+  reg signed [TW-1:0] inc_s18;
+  reg [TIM_STEP_W-TIM_BOUND_SHIFT-1:0] bound_s18;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,11 +509,11 @@ module sir_timing_loop (
   end
 
   always @(posedge clk) begin
-    car_s18  <= car_s17;
-    gen_s18  <= gen_s17;
-    sym_s18  <= sym_s17;
-    prop_s18 <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
-    inc_s18  <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
+    car_s18   <= car_s17;
+    gen_s18   <= gen_s17;
+    sym_s18   <= sym_s17;
+    prop_s18  <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
+    inc_s18   <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
     bound_s18 <= nominal[car_s17*TIM_STEP_W+TIM_BOUND_SHIFT+:TIM_STEP_W-TIM_BOUND_SHIFT];
   end
 

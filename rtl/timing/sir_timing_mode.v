@@ -59,27 +59,27 @@ module sir_timing_mode (
   // ==========================================================================
   // Per-carrier state
   // ==========================================================================
-  reg [NC*QW-1:0] count_q;
-  reg [NC-1:0] pend_valid_q;
-  reg [NC*QW-1:0] pend_seq_q;
-  reg [NC*SIR_MODE_W-1:0] pend_mode_q;
-  reg [NC-1:0] track_q;
-  reg [NC-1:0] wide_q;
-  reg [NC*BW-1:0] burst_q;
+  reg  [        NC*QW-1:0] count_q;
+  reg  [           NC-1:0] pend_valid_q;
+  reg  [        NC*QW-1:0] pend_seq_q;
+  reg  [NC*SIR_MODE_W-1:0] pend_mode_q;
+  reg  [           NC-1:0] track_q;
+  reg  [           NC-1:0] wide_q;
+  reg  [        NC*BW-1:0] burst_q;
 
   // ==========================================================================
   // Event due at this on-time sample
   // ==========================================================================
   // An index up to half the count range behind the count is due, so an
   // event that arrives late applies at the carrier's next on-time sample.
-  wire                  ontime_s13 = out_valid_s13 && out_ontime_s13;
-  wire [        QW-1:0] count_s13 = count_q[out_car_s13*QW+:QW];
-  wire [        QW-1:0] ahead_s13 = count_s13 - pend_seq_q[out_car_s13*QW+:QW];
-  wire                  due_s13 = pend_valid_q[out_car_s13] && !ahead_s13[QW-1];
-  wire                  apply_s13 = ontime_s13 && due_s13;
-  wire [SIR_MODE_W-1:0] mode_s13 = pend_mode_q[out_car_s13*SIR_MODE_W+:SIR_MODE_W];
-  wire                  wide_s13 = mode_s13[SIR_MODE_WIDE];
-  wire                  relay_s13 = apply_s13 && (wide_s13 != wide_q[out_car_s13]);
+  wire                     ontime_s13 = out_valid_s13 && out_ontime_s13;
+  wire [           QW-1:0] count_s13 = count_q[out_car_s13*QW+:QW];
+  wire [           QW-1:0] ahead_s13 = count_s13 - pend_seq_q[out_car_s13*QW+:QW];
+  wire                     due_s13 = pend_valid_q[out_car_s13] && !ahead_s13[QW-1];
+  wire                     apply_s13 = ontime_s13 && due_s13;
+  wire [   SIR_MODE_W-1:0] mode_s13 = pend_mode_q[out_car_s13*SIR_MODE_W+:SIR_MODE_W];
+  wire                     wide_s13 = mode_s13[SIR_MODE_WIDE];
+  wire                     relay_s13 = apply_s13 && (wide_s13 != wide_q[out_car_s13]);
 
   assign track_s13 = apply_s13 ? mode_s13[SIR_MODE_TRACK] : track_q[out_car_s13];
 
@@ -117,17 +117,17 @@ module sir_timing_mode (
 
       // a newer event replaces the pending one
       if (event_live) begin
-        pend_valid_q[acq_mode_car]                           <= 1'b1;
-        pend_seq_q[acq_mode_car*QW+:QW]                      <= acq_mode_seq;
+        pend_valid_q[acq_mode_car]                       <= 1'b1;
+        pend_seq_q[acq_mode_car*QW+:QW]                  <= acq_mode_seq;
         pend_mode_q[acq_mode_car*SIR_MODE_W+:SIR_MODE_W] <= acq_mode;
       end
 
       if (rf_restart_valid) begin
-        count_q[rf_restart_car*QW+:QW]     <= {QW{1'b0}};
-        pend_valid_q[rf_restart_car]       <= 1'b0;
-        track_q[rf_restart_car]            <= 1'b0;
-        wide_q[rf_restart_car]             <= 1'b0;
-        burst_q[rf_restart_car*BW+:BW]     <= {BW{1'b0}};
+        count_q[rf_restart_car*QW+:QW] <= {QW{1'b0}};
+        pend_valid_q[rf_restart_car]   <= 1'b0;
+        track_q[rf_restart_car]        <= 1'b0;
+        wide_q[rf_restart_car]         <= 1'b0;
+        burst_q[rf_restart_car*BW+:BW] <= {BW{1'b0}};
       end
     end
   end
