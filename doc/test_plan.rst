@@ -486,8 +486,7 @@ Timing loop noise per roll-off  QPSK, raised-cosine symbols with AWGN through th
                                 1000 ppm and 0.15 UI in the acquisition gear, 350 ppm and
                                 0.07 UI in the tracking gear. On a clean signal the integrator
                                 stays below 0.75 of its bound (STEP / 2^11). The unit test
-                                holds the RTL to the same bounds in the acquisition gear at
-                                2.5 samples per symbol
+                                holds the RTL to the same bounds in the acquisition gear
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset

@@ -1030,8 +1030,10 @@ module automatic tb_timing;
     // Loop noise per roll-off, gear change by mode events, filter relay
     // ------------------------------------------------------------------------
     for (int r = 0; r < 4; r++) begin
-      rolloff_noise(r, 0);
-      rolloff_noise(r, 1);
+      for (int k = 0; k < 3; k++) begin
+        rolloff_noise(r, 0, 2.0 + 0.5 * k);
+        rolloff_noise(r, 1, 2.0 + 0.5 * k);
+      end
     end
     gear_case();
 
@@ -1043,11 +1045,11 @@ module automatic tb_timing;
   // Excursion of the integrator from the clock error after the first quarter,
   // in ppm of the step, and jitter of the on-time strobes about their mean,
   // in UI rms, against the bounds of the loop model (acquisition gear)
-  task automatic rolloff_noise(input int rolloff, input bit noisy);
+  task automatic rolloff_noise(input int rolloff, input bit noisy, input real sps);
     real betas[4] = '{0.05, 0.10, 0.20, 0.35};
-    real sps_true = 2.5 / 1.0001;
+    real sps_true = sps / 1.0001;
     real tau = 0.3;
-    longint step = step_of(2.5);
+    longint step = step_of(sps);
     real ideal = $itor(step) * 1e-4;
     real excursion = 0.0;
     real mean = 0.0;
@@ -1055,11 +1057,11 @@ module automatic tb_timing;
     real jitter;
     real bound_excursion;
     real bound_jitter;
-    int nsamp = 30000;
+    int nsamp = int'(12000 * sps);
     int total;
     int first;
     string name;
-    name = $sformatf("roll-off %0.2f %s", betas[rolloff], noisy ? "4 dB" : "clean");
+    name = $sformatf("roll-off %0.2f sps %0.1f %s", betas[rolloff], sps, noisy ? "4 dB" : "clean");
     restart_all();
     set_cfg(4, step, 7, 14, rolloff);
     make_psk(4, nsamp, sps_true, tau, 3900.0, 51 + rolloff, xa_i, xa_q, betas[rolloff],
