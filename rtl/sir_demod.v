@@ -368,7 +368,6 @@ module sir_demod (
       .cic_valid       (cic_valid),
       .cic_tag         (cic_tag),
       .cic_data        (cic_data),
-      .acq_wide        (acq_wide),
       .acq_room        (acq_room),
       .tim_mode_valid  (tim_mode_valid),
       .tim_mode_car    (tim_mode_car),

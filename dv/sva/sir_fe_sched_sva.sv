@@ -19,7 +19,19 @@ module sir_fe_sched_sva #(
     input wire [   CAND_W-1:0] cand3_q,
     input wire [         15:0] acq_room,
     input wire [         15:0] coef_ok,
-    input wire                 units_ready
+    input wire                 units_ready,
+    input wire [         31:0] rf_gen,
+    input wire                 rf_restart_valid,
+    input wire [          3:0] rf_restart_car,
+    input wire                 tim_mode_valid,
+    input wire [          3:0] tim_mode_car,
+    input wire [          1:0] tim_mode_gen,
+    input wire [          7:0] tim_mode_burst,
+    input wire                 tim_mode_wide,
+    input wire [          3:0] cand_car,
+    input wire [          3:0] prep_car_q,
+    input wire                 prep_wide_q,
+    input wire                 run_wide_q
 );
 
   localparam integer FILL_W = CAND_W - 5;
@@ -85,24 +97,101 @@ module sir_fe_sched_sva #(
   c_no_bubble :
   cover property (issue && run_cnt_q == 5'd31 && start);
 
+  // ==========================================================================
+  // Filter choice
+  // ==========================================================================
+  // Own copy of the mode rule: bursts started since the restart, one pending
+  // event of the current generation, due from its burst index on within half
+  // of the 256 counts.
+  logic [7:0] m_count[16];
+  logic       m_pend [16];
+  logic [1:0] m_gen  [16];
+  logic [7:0] m_burst[16];
+  logic       m_wide [16];
+  logic       m_cur  [16];
+  logic [7:0] m_ahead;
+  logic       m_due;
+  logic       m_expect;
+
+  always_comb begin
+    m_ahead  = m_count[cand_car] - m_burst[cand_car];
+    m_due    = m_pend[cand_car] && m_gen[cand_car] == rf_gen[cand_car*2+:2] && m_ahead < 8'd128;
+    m_expect = m_due ? m_wide[cand_car] : m_cur[cand_car];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 16; k++) begin
+        m_count[k] <= '0;
+        m_pend[k]  <= 1'b0;
+        m_gen[k]   <= '0;
+        m_burst[k] <= '0;
+        m_wide[k]  <= 1'b0;
+        m_cur[k]   <= 1'b0;
+      end
+    end else begin
+      if (start) m_count[prep_car_q] <= m_count[prep_car_q] + 8'd1;
+      if (decide && m_due) begin
+        m_cur[cand_car]  <= m_wide[cand_car];
+        m_pend[cand_car] <= 1'b0;
+      end
+      if (tim_mode_valid && tim_mode_gen == rf_gen[tim_mode_car*2+:2]) begin
+        m_pend[tim_mode_car]  <= 1'b1;
+        m_gen[tim_mode_car]   <= tim_mode_gen;
+        m_burst[tim_mode_car] <= tim_mode_burst;
+        m_wide[tim_mode_car]  <= tim_mode_wide;
+      end
+      if (rf_restart_valid) begin
+        m_count[rf_restart_car] <= '0;
+        m_pend[rf_restart_car]  <= 1'b0;
+        m_cur[rf_restart_car]   <= 1'b0;
+      end
+    end
+  end
+
+  a_choice_mode :
+  assert property (decide |=> prep_wide_q == $past(m_expect));
+
+  // a burst keeps the set chosen at its decision
+  a_choice_start :
+  assert property (start |=> run_wide_q == $past(prep_wide_q));
+
+  a_choice_held :
+  assert property (run_q && !start |=> $stable(run_wide_q));
+
+  c_choice_late :
+  cover property (decide && m_due && m_ahead != 8'd0);
+
 endmodule
 
 bind sir_fe_sched sir_fe_sched_sva #(
-    .CAND_W(CAND_W)
+    .CAND_W          (CAND_W)
 ) u_sir_fe_sched_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .decide      (decide),
-    .start       (start),
-    .issue       (issue),
-    .prep_valid_q(prep_valid_q),
-    .prep_restart(prep_restart),
-    .run_dead    (run_dead),
-    .run_q       (run_q),
-    .run_cnt_q   (run_cnt_q),
-    .cand1_q     (cand1_q),
-    .cand3_q     (cand3_q),
-    .acq_room    (acq_room),
-    .coef_ok     (coef_ok),
-    .units_ready (units_ready)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .decide          (decide),
+    .start           (start),
+    .issue           (issue),
+    .prep_valid_q    (prep_valid_q),
+    .prep_restart    (prep_restart),
+    .run_dead        (run_dead),
+    .run_q           (run_q),
+    .run_cnt_q       (run_cnt_q),
+    .cand1_q         (cand1_q),
+    .cand3_q         (cand3_q),
+    .acq_room        (acq_room),
+    .coef_ok         (coef_ok),
+    .units_ready     (units_ready),
+    .rf_gen          (rf_gen),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
+    .tim_mode_valid  (tim_mode_valid),
+    .tim_mode_car    (tim_mode_car),
+    .tim_mode_gen    (tim_mode_gen),
+    .tim_mode_burst  (tim_mode_burst),
+    .tim_mode_wide   (tim_mode_wide),
+    .cand_car        (cand_car),
+    .prep_car_q      (prep_car_q),
+    .prep_wide_q     (prep_wide_q),
+    .run_wide_q      (run_wide_q)
 );

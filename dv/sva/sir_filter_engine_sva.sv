@@ -25,10 +25,18 @@ module sir_filter_engine_sva (
     input wire            prep,
     input wire [16*8-1:0] avail,
     input wire [    15:0] acq_room,
-    input wire [    15:0] coef_ok
+    input wire [    15:0] coef_ok,
+    input wire            adv,
+    input wire            mul_valid,
+    input wire [    11:0] mul_info,
+    input wire            coef_swap,
+    input wire [     3:0] coef_car,
+    input wire [     1:0] coef_gen,
+    input wire            coef_wide
 );
 
   `include "sir_defs.vh"
+  `include "sir_fe_defs.vh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -75,6 +83,45 @@ module sir_filter_engine_sva (
 
   a_ovf_needs_input :
   assert property (fe_ovf_valid |-> $past(cic_valid, 2));
+
+  // ==========================================================================
+  // Filter set of a burst
+  // ==========================================================================
+  // At the RRC multiply stage every sample of a burst carries the choice of
+  // its first sample, and a set switched in there is the one the sample names.
+  logic [3:0] mul_car;
+  logic [1:0] mul_gen;
+  logic       mul_wide;
+  logic       prev_open;
+  logic [3:0] prev_car;
+  logic [1:0] prev_gen;
+  logic       prev_wide;
+
+  assign mul_car  = mul_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W];
+  assign mul_gen  = mul_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W];
+  assign mul_wide = mul_info[SIR_FE_INFO_WIDE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_open <= 1'b0;
+      prev_car  <= '0;
+      prev_gen  <= '0;
+      prev_wide <= 1'b0;
+    end else if (adv && mul_valid) begin
+      prev_open <= !mul_info[SIR_FE_INFO_LAST];
+      prev_car  <= mul_car;
+      prev_gen  <= mul_gen;
+      prev_wide <= mul_wide;
+    end
+  end
+
+  a_burst_one_set :
+  assert property (adv && mul_valid && prev_open && mul_car == prev_car && mul_gen == prev_gen
+                   |-> mul_wide == prev_wide);
+
+  a_set_owner :
+  assert property (coef_swap |-> coef_car == mul_car && coef_gen == mul_gen &&
+                   coef_wide == mul_wide);
 
   // ==========================================================================
   // Overflow
@@ -175,5 +222,12 @@ bind sir_filter_engine sir_filter_engine_sva u_sir_filter_engine_sva (
     .prep            (u_sched.prep_valid_q),
     .avail           (avail),
     .acq_room        (acq_room),
-    .coef_ok         (coef_ok)
+    .coef_ok         (coef_ok),
+    .adv             (adv),
+    .mul_valid       (u_rrc.pre_valid),
+    .mul_info        (u_rrc.pre_info),
+    .coef_swap       (coef_swap),
+    .coef_car        (u_coef.sh_car_q),
+    .coef_gen        (u_coef.sh_gen_q),
+    .coef_wide       (u_coef.sh_wide_q)
 );

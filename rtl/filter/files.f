@@ -7,5 +7,6 @@ rtl/filter/sir_fe_comp.v
 rtl/filter/sir_fe_rrc.v
 rtl/filter/sir_fe_coef.v
 rtl/filter/sir_fe_inbuf.v
+rtl/filter/sir_fe_mode.v
 rtl/filter/sir_fe_sched.v
 rtl/filter/sir_filter_engine.v

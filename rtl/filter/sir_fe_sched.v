@@ -11,7 +11,11 @@ module sir_fe_sched (
     rf_restart_valid,
     rf_restart_car,
     acq_room,
-    acq_wide,
+    tim_mode_valid,
+    tim_mode_car,
+    tim_mode_gen,
+    tim_mode_burst,
+    tim_mode_wide,
     avail,
     coef_ok,
     ctx_ready,
@@ -62,7 +66,11 @@ module sir_fe_sched (
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire [SIR_NCAR-1:0] acq_room;
-  input wire [SIR_NCAR-1:0] acq_wide;
+  input wire tim_mode_valid;
+  input wire [SIR_CAR_W-1:0] tim_mode_car;
+  input wire [SIR_GEN_W-1:0] tim_mode_gen;
+  input wire [SIR_BURST_CNT_W-1:0] tim_mode_burst;
+  input wire tim_mode_wide;
   input wire [SIR_NCAR*SIR_FE_PTR_W-1:0] avail;
   input wire [SIR_NCAR-1:0] coef_ok;
   input wire ctx_ready;
@@ -228,7 +236,8 @@ module sir_fe_sched (
   wire [SIR_GEN_W-1:0] cand_gen = rf_gen[cand_car*SIR_GEN_W+:SIR_GEN_W];
   wire [          7:0] cand_ratio = rf_cfg[cand_car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:8];
   wire [          7:0] cand_satth = rf_cfg[cand_car*SIR_CFG_W+SIR_CFG_SATTH_LSB+:8];
-  wire                 cand_wide = acq_wide[cand_car];
+  wire [ SIR_NCAR-1:0] mode_wide;
+  wire                 cand_wide = mode_wide[cand_car];
   reg  [          1:0] cand_cls;
 
   // compensator class of R: 2, 3, 4 to 7, 8 or more
@@ -245,6 +254,25 @@ module sir_fe_sched (
   end
 
   wire decide = !prep_valid_q && cand_valid && !cand_stale;
+
+  // filter choice per carrier, taken at the decision
+  sir_fe_mode u_mode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
+      .start_valid     (start),
+      .start_car       (prep_car_q),
+      .take_valid      (decide),
+      .take_car        (cand_car),
+      .mode_wide       (mode_wide)
+  );
   wire cand_ctx = !last_valid_q || (cand_car != last_car_q) || (cand_gen != last_gen_q);
   wire cand_coef = cand_ctx || (cand_wide != last_wide_q);
 

@@ -12,7 +12,6 @@ module sir_filter_engine (
     cic_valid,
     cic_tag,
     cic_data,
-    acq_wide,
     acq_room,
     tim_mode_valid,
     tim_mode_car,
@@ -51,7 +50,6 @@ module sir_filter_engine (
   input wire cic_valid;
   input wire [SIR_TAG_W-1:0] cic_tag;
   input wire [4*SIR_CIC_W-1:0] cic_data;
-  input wire [SIR_NCAR-1:0] acq_wide;
   input wire [SIR_NCAR-1:0] acq_room;
   input wire tim_mode_valid;
   input wire [SIR_CAR_W-1:0] tim_mode_car;
@@ -163,7 +161,11 @@ module sir_filter_engine (
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .acq_room        (acq_room),
-      .acq_wide        (acq_wide),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
       .avail           (avail),
       .coef_ok         (coef_ok),
       .ctx_ready       (ctx_ready[0] && !ctx_pending[1] && !ctx_pending[2]),
@@ -387,8 +389,5 @@ module sir_filter_engine (
 
   wire unused_info = ^{rrc_info[SIR_FE_INFO_WIDE], rrc_info[SIR_FE_INFO_CLS_LSB+:2], ctx_locked[0],
                       ctx_pending[0], ctx_ready[2:1], coef_ready};
-
-  // mode events, not used yet
-  wire unused_mode = ^{tim_mode_valid, tim_mode_car, tim_mode_gen, tim_mode_burst, tim_mode_wide};
 
 endmodule

@@ -27,8 +27,12 @@ module tb_filter;
   logic                    cic_valid;
   logic [   SIR_TAG_W-1:0] cic_tag;
   logic [ 4*SIR_CIC_W-1:0] cic_data;
-  logic [          NC-1:0] acq_wide;
   logic [          NC-1:0] acq_room;
+  logic                    tim_mode_valid;
+  logic [   SIR_CAR_W-1:0] tim_mode_car;
+  logic [   SIR_GEN_W-1:0] tim_mode_gen;
+  logic [SIR_BURST_CNT_W-1:0] tim_mode_burst;
+  logic                    tim_mode_wide;
   logic                    fe_valid;
   logic                    fe_ready;
   logic [   SIR_TAG_W-1:0] fe_tag;
@@ -53,13 +57,12 @@ module tb_filter;
       .cic_valid       (cic_valid),
       .cic_tag         (cic_tag),
       .cic_data        (cic_data),
-      .acq_wide        (acq_wide),
       .acq_room        (acq_room),
-      .tim_mode_valid  (1'b0),
-      .tim_mode_car    ({SIR_CAR_W{1'b0}}),
-      .tim_mode_gen    ({SIR_GEN_W{1'b0}}),
-      .tim_mode_burst  ({SIR_BURST_CNT_W{1'b0}}),
-      .tim_mode_wide   (1'b0),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
       .fe_valid        (fe_valid),
       .fe_ready        (fe_ready),
       .fe_tag          (fe_tag),
@@ -103,6 +106,32 @@ module tb_filter;
   longint    restart_cyc[NC];
   int        expect_ovf [ $];
 
+  // Filter choice. A decided burst of carrier k has the index mode_starts[k],
+  // the number of its bursts started since its restart. A due pending event
+  // sets the choice from that burst on.
+  localparam int BURST_MOD = 1 << SIR_BURST_CNT_W;
+  int        mode_starts[NC];
+  bit        mode_cur   [NC];
+  bit        mode_pend  [NC];
+  int        mode_pgen  [NC];
+  int        mode_pburst[NC];
+  bit        mode_pwide [NC];
+  int        exp_set_q  [NC]                                   [$];  // decided, not started
+  int        burst_log  [NC]                                   [$];  // set of each full burst
+  bit        want_wide  [NC];
+  int        mode_events = 0;
+  int        mode_dropped = 0;
+  int        mode_late = 0;
+
+  task automatic mode_clear(int k);
+    mode_starts[k] = 0;
+    mode_cur[k]    = 0;
+    mode_pend[k]   = 0;
+    want_wide[k]   = 0;
+    exp_set_q[k].delete();
+    burst_log[k].delete();
+  endtask
+
   task automatic model_restart(int k);
     acc_q[k].delete();
     acc_cnt[k]  = 0;
@@ -110,6 +139,37 @@ module tb_filter;
     pend_ret[k] = 0;
     ref_m[k].restart(rf_cfg[k*SIR_CFG_W+:SIR_CFG_W]);
     restart_cyc[k] = cyc;
+    mode_clear(k);
+  endtask
+
+  function automatic int cur_gen(int k);
+    return int'(rf_gen[k*SIR_GEN_W+:SIR_GEN_W]);
+  endfunction
+
+  function automatic bit mode_due(int k);
+    return mode_pend[k] && mode_pgen[k] == cur_gen(k) &&
+        ((mode_starts[k] - mode_pburst[k]) & (BURST_MOD - 1)) < BURST_MOD / 2;
+  endfunction
+
+  task automatic mode_decide(int k);
+    if (mode_due(k)) begin
+      if (mode_starts[k] != mode_pburst[k]) mode_late++;
+      mode_cur[k]  = mode_pwide[k];
+      mode_pend[k] = 0;
+    end
+    exp_set_q[k].push_back(int'(mode_cur[k]));
+  endtask
+
+  task automatic mode_event(int k, int g, int b, bit w);
+    mode_events++;
+    if (g != cur_gen(k) || (rf_restart_valid && int'(rf_restart_car) == k)) begin
+      mode_dropped++;
+      return;
+    end
+    mode_pend[k]   = 1;
+    mode_pgen[k]   = g;
+    mode_pburst[k] = b;
+    mode_pwide[k]  = w;
   endtask
 
   // ==========================================================================
@@ -184,7 +244,8 @@ module tb_filter;
   int     start_q_car   [ $];
   int     start_q_gen   [ $];
   longint start_q_cyc   [ $];
-  longint wide_change   [NC];
+  int     start_q_set   [ $];
+  int     burst_exp;
   longint room_low_since[NC];
   int     lat_min;
   int     lat_max;
@@ -217,10 +278,6 @@ module tb_filter;
   int     gap_clk;
   int     gap_idle;
 
-  function automatic int cur_gen(int k);
-    return int'(rf_gen[k*SIR_GEN_W+:SIR_GEN_W]);
-  endfunction
-
   task automatic close_burst();
     logic [SIR_CFG_W-1:0] cfg;
     if (burst_open && burst_len == BURST && burst_set >= 0) begin
@@ -229,13 +286,11 @@ module tb_filter;
       cov_cls[ref_m[burst_car].cls]++;
       if (cfg[SIR_CFG_SPSFRAC_LSB+:4] == 4'd8) cov_mid++;
     end
-    if (burst_open && burst_len > 0) begin
-      if (burst_set >= 0 && cyc - wide_change[burst_car] > 200) begin
-        check(burst_set == int'(acq_wide[burst_car]), $sformatf(
-              "car %0d burst used set %0d, acq_wide %0d", burst_car, burst_set, acq_wide[burst_car]
-              ));
-      end
+    if (burst_open && burst_len > 0 && burst_set >= 0) begin
+      check(burst_set == burst_exp, $sformatf(
+            "car %0d burst used set %0d, mode %0d", burst_car, burst_set, burst_exp));
     end
+    if (burst_open && burst_len == BURST) burst_log[burst_car].push_back(burst_set);
     burst_open = 0;
     burst_len  = 0;
     burst_set  = -1;
@@ -274,15 +329,19 @@ module tb_filter;
         void'(start_q_car.pop_front());
         void'(start_q_gen.pop_front());
         void'(start_q_cyc.pop_front());
+        void'(start_q_set.pop_front());
       end
       check(start_q_car.size() > 0 && start_q_car[0] == k && start_q_gen[0] == g, $sformatf(
             "burst of car %0d without matching fe_start", k));
+      burst_exp = -1;
       if (start_q_car.size() > 0) begin
         if (int'(cyc - start_q_cyc[0]) < lat_min) lat_min = int'(cyc - start_q_cyc[0]);
         if (int'(cyc - start_q_cyc[0]) > lat_max) lat_max = int'(cyc - start_q_cyc[0]);
+        burst_exp = start_q_set[0];
         void'(start_q_car.pop_front());
         void'(start_q_gen.pop_front());
         void'(start_q_cyc.pop_front());
+        void'(start_q_set.pop_front());
       end
       burst_open = 1;
       burst_car  = k;
@@ -304,10 +363,11 @@ module tb_filter;
     out_cnt[k]++;
     mr = (int'($signed(fe_i)) == yi[0]) && (int'($signed(fe_q)) == yq[0]);
     mw = (int'($signed(fe_i)) == yi[1]) && (int'($signed(fe_q)) == yq[1]);
-    check(mr || mw, $sformatf(
-          "car %0d output %0d: got %0d,%0d want rrc %0d,%0d wide %0d,%0d",
+    check((burst_exp == 0) ? mr : (burst_exp == 1) ? mw : 0, $sformatf(
+          "car %0d output %0d set %0d: got %0d,%0d want rrc %0d,%0d wide %0d,%0d",
           k,
           out_cnt[k],
+          burst_exp,
           $signed(
               fe_i
           ),
@@ -390,6 +450,12 @@ module tb_filter;
       mon_item.p.sat = cic_tag[SIR_TAG_SAT];
       mon_item.p.retune = cic_tag[SIR_TAG_RETUNE];
 
+      // a decision sees the events of earlier clocks, and a restart wins
+      if (u_dut.u_sched.res_valid) mode_decide(int'(u_dut.u_sched.res_car));
+      if (tim_mode_valid) begin
+        mode_event(int'(tim_mode_car), int'(tim_mode_gen), int'(tim_mode_burst), tim_mode_wide);
+      end
+
       if (rf_restart_valid) model_restart(int'(rf_restart_car));
 
       if (fe_valid && !presenting) begin
@@ -415,6 +481,10 @@ module tb_filter;
         start_q_car.push_back(k);
         start_q_gen.push_back(int'(fe_start_gen));
         start_q_cyc.push_back(cyc);
+        check(exp_set_q[k].size() > 0 || restart_cyc[k] == cyc, $sformatf(
+              "fe_start car %0d without a decision", k));
+        start_q_set.push_back((exp_set_q[k].size() > 0) ? exp_set_q[k].pop_front() : -1);
+        if (restart_cyc[k] != cyc) mode_starts[k] = (mode_starts[k] + 1) % BURST_MOD;
         check(int'(fe_start_gen) == cur_gen(k) || cyc - restart_cyc[k] <= 2, $sformatf(
               "fe_start car %0d with stale gen", k));
         check(!(room_low_since[k] >= 0 && cyc - room_low_since[k] > 16), $sformatf(
@@ -461,11 +531,14 @@ module tb_filter;
       out_cnt[k] = 0;
       pend_ret[k] = 0;
       restart_cyc[k] = cyc;
+      mode_clear(k);
     end
+    mode_req_q.delete();
     expect_ovf.delete();
     start_q_car.delete();
     start_q_gen.delete();
     start_q_cyc.delete();
+    start_q_set.delete();
     burst_open = 0;
     burst_len = 0;
     burst_set = -1;
@@ -477,6 +550,14 @@ module tb_filter;
   // ==========================================================================
   // Drivers
   // ==========================================================================
+  typedef struct {
+    int car;
+    int gen;
+    int burst;
+    bit wide;
+  } mode_req_t;
+  mode_req_t mode_req_q[$];
+
   longint cyc_drv = 0;
   always @(posedge clk) begin
     cyc_drv <= cyc_drv + 1;
@@ -486,7 +567,25 @@ module tb_filter;
       cic_tag   <= '0;
       cic_data  <= 64'h0123_4567_89ab_cdef;
       fe_ready  <= 1'b1;
+      tim_mode_valid <= 1'b0;
     end else begin
+      // one mode event per clock, a negative field takes the current value
+      if (mode_req_q.size() > 0) begin
+        mode_req_t m;
+        m = mode_req_q.pop_front();
+        tim_mode_valid <= 1'b1;
+        tim_mode_car   <= 4'(m.car);
+        tim_mode_gen   <= (m.gen < 0) ? rf_gen[m.car*SIR_GEN_W+:SIR_GEN_W] : 2'(m.gen);
+        tim_mode_burst <= (m.burst < 0) ? 8'(mode_starts[m.car]) : 8'(m.burst);
+        tim_mode_wide  <= m.wide;
+      end else begin
+        tim_mode_valid <= 1'b0;
+        tim_mode_car   <= 'x;
+        tim_mode_gen   <= 'x;
+        tim_mode_burst <= 'x;
+        tim_mode_wide  <= 'x;
+      end
+
       for (int k = 0; k < NC; k++) begin
         if (src_on[k] && period[k] > 0 && (cyc_drv % period[k]) == phase[k]) begin
           item_t it;
@@ -590,9 +689,34 @@ module tb_filter;
     if (v) room_low_since[k] = -1;
   endtask
 
+  // the choice from the carrier's next decided burst on
   task automatic set_wide(int k, bit v);
-    if (acq_wide[k] != v) wide_change[k] = cyc + 1;
-    acq_wide[k] <= v;
+    want_wide[k] = v;
+    mode_req_q.push_back('{car: k, gen: -1, burst: -1, wide: v});
+  endtask
+
+  task automatic send_mode(int k, bit v, int burst, int gen = -1);
+    mode_req_q.push_back('{car: k, gen: gen, burst: ((burst % BURST_MOD) + BURST_MOD) % BURST_MOD,
+                           wide: v});
+  endtask
+
+  task automatic wait_starts(int k, int n);
+    while (mode_starts[k] < n) tick(1);
+    tick(1);
+  endtask
+
+  // every full burst of carrier k since its restart, at least count of them,
+  // used the search filter exactly in the index ranges [first, last)
+  task automatic check_log(string name, int k, int count, int first0, int last0, int first1 = -1,
+                           int last1 = -1);
+    int want;
+    check(burst_log[k].size() >= count, $sformatf(
+          "%s: car %0d has %0d full bursts, %0d expected", name, k, burst_log[k].size(), count));
+    for (int b = 0; b < burst_log[k].size(); b++) begin
+      want = ((b >= first0 && b < last0) || (b >= first1 && b < last1)) ? 1 : 0;
+      check(burst_log[k][b] == want, $sformatf(
+            "%s: car %0d burst %0d used set %0d, %0d expected", name, k, b, burst_log[k][b], want));
+    end
   endtask
 
   task automatic stop_sources();
@@ -700,7 +824,6 @@ module tb_filter;
     rst_n = 1'b0;
     rf_cfg = '0;
 
-    acq_wide = '0;
     acq_room = '1;
     ready_pct = 0;
     lat_min = 1 << 30;
@@ -710,7 +833,7 @@ module tb_filter;
       ref_m[k] = new();
       rng[k] = 32'h1234_5678 + 32'h9e37_79b9 * (k + 1);
       src_on[k] = 0;
-      wide_change[k] = -1000;
+      mode_clear(k);
       room_low_since[k] = -1;
       restart_cyc[k] = -1000;
       ovf_mode[k] = 0;
@@ -745,7 +868,7 @@ module tb_filter;
     ready_pct = 8;
     for (int step = 0; step < 20; step++) begin
       tick(1000);
-      set_wide(step % NC, !acq_wide[step%NC]);
+      set_wide(step % NC, !want_wide[step%NC]);
       if (step % 4 == 1) begin
         set_room((step * 7) % NC, 0);
         tick(60);
@@ -875,7 +998,7 @@ module tb_filter;
                     int'($urandom_range(255)), int'($urandom_range(64)));
           end
         end
-        1: set_wide(k, !acq_wide[k]);
+        1: set_wide(k, !want_wide[k]);
         default: begin
           if (k >= 2) begin
             set_room(k, 0);
@@ -952,7 +1075,7 @@ module tb_filter;
       no_bubble("search filter switches, one carrier", 200);
       for (int n = 0; n < 6; n++) begin
         while (!(fe_start_valid && fe_start_car == 4)) tick(1);
-        set_wide(4, !acq_wide[4]);
+        set_wide(4, !want_wide[4]);
         tick(1);
       end
     join
@@ -968,7 +1091,7 @@ module tb_filter;
       no_bubble("search filter switches, two carriers", 300);
       for (int n = 0; n < 8; n++) begin
         tick(37);
-        set_wide(4 + n % 2, !acq_wide[4+n%2]);
+        set_wide(4 + n % 2, !want_wide[4+n%2]);
       end
     join
     drain("search filter switches, two carriers");
@@ -999,6 +1122,92 @@ module tb_filter;
     join
     drain("bursts after restarts");
 
+    // ------------------------------------------------------------------------
+    // 12: mode events at exact burst indices, late, of a stale generation,
+    //     pending at a restart, and on two carriers in turn
+    // ------------------------------------------------------------------------
+    ready_pct = 2;
+    restart(7, 0, 2, 100, 16);
+    source(7, 3, 0, 12000, 300, 0);
+    send_mode(7, 1, 5);
+    wait_starts(7, 7);
+    send_mode(7, 0, 9);
+    wait_starts(7, 14);
+    drain("mode event at a burst index");
+    check_log("mode event at a burst index", 7, 14, 5, 9);
+
+    // The event comes right after a start, before the next burst is decided,
+    // and names a burst that has already run.
+    restart(7, 1, 3, 40, 16);
+    source(7, 3, 0, 12000, 0, 0);
+    wait_starts(7, 4);
+    while (!(fe_start_valid && fe_start_car == 7)) tick(1);
+    tick(1);
+    begin
+      int late_at;
+      late_at = mode_starts[7];
+      send_mode(7, 1, late_at - 3);
+      wait_starts(7, late_at + 5);
+      drain("late mode event");
+      check_log("late mode event", 7, late_at + 5, late_at, 1 << 30);
+    end
+
+    // A stale event neither applies nor replaces the pending one.
+    restart(7, 2, 2, 200, 16);
+    source(7, 3, 0, 12000, 0, 0);
+    wait_starts(7, 2);
+    send_mode(7, 1, 6);
+    send_mode(7, 0, 4, (cur_gen(7) + 3) % 4);
+    wait_starts(7, 10);
+    drain("stale mode event");
+    check_log("stale mode event", 7, 10, 6, 1 << 30);
+
+    // A restart clears the choice and the pending event. Four restarts bring
+    // the generation back, so a pending event left over would apply at burst 9.
+    restart(7, 3, 2, 8, 16);
+    source(7, 3, 0, 12000, 0, 0);
+    send_mode(7, 1, 2);
+    wait_starts(7, 5);
+    send_mode(7, 1, 9);
+    wait_starts(7, 6);
+    for (int n = 0; n < 4; n++) begin
+      if (n > 0) tick(SIR_RESTART_GUARD + 10);
+      restart(7, 3, 2, 8, 16);
+    end
+    wait_starts(7, 14);
+    drain("restart with a mode event pending");
+    check_log("restart with a mode event pending", 7, 14, 0, 0);
+
+    // Two carriers, events back to back, and a newer event of carrier 9
+    // replacing its pending one.
+    restart(8, 0, 2, 128, 16);
+    restart(9, 1, 2, 64, 16);
+    source(8, 3, 0, 12000, 0, 0);
+    source(9, 3, 1, 11000, 0, 0);
+    wait_starts(8, 2);
+    wait_starts(9, 2);
+    begin
+      int on8, on9, off8, off9;
+      on8 = mode_starts[8] + 3;
+      on9 = mode_starts[9] + 6;
+      send_mode(8, 1, on8);
+      send_mode(9, 1, on9 - 2);
+      send_mode(9, 1, on9);
+      wait_starts(8, on8 + 2);
+      wait_starts(9, on9 + 1);
+      off8 = mode_starts[8] + 2;
+      off9 = mode_starts[9] + 3;
+      send_mode(9, 0, off9);
+      send_mode(8, 0, off8);
+      wait_starts(8, off8 + 3);
+      wait_starts(9, off9 + 3);
+      drain("mode events on two carriers");
+      check_log("mode events on two carriers", 8, off8 + 3, on8, off8);
+      check_log("mode events on two carriers", 9, off9 + 3, on9, off9);
+    end
+    check(mode_late > 0 && mode_dropped > 0, $sformatf(
+          "mode events: %0d late, %0d dropped", mode_late, mode_dropped));
+
     for (int r = 0; r < 4; r++) begin
       for (int f = 0; f < 2; f++) begin
         check(cov_set[r][f] > 0, $sformatf("no burst with roll-off %0d filter %0d", r, f));
@@ -1013,6 +1222,7 @@ module tb_filter;
     $display("outputs with sat %0d, retune %0d, clipped %0d, midway bursts %0d", sat_seen,
              retune_seen, clip_seen, cov_mid);
     $display("carrier switches without a gap %0d", tight_switch);
+    $display("mode events %0d, late %0d, dropped %0d", mode_events, mode_late, mode_dropped);
     $display("largest region fill outside the overflow test %0d pairs", fill_max);
     $display("latency fe_start to first output: %0d to %0d clocks", lat_min, lat_max);
     $display("%0d passed, %0d failed", passed, failed);
