@@ -380,6 +380,12 @@ def main():
             isi, tot = total_loss(h, s, a)
             print('  sps %.2f: ISI and noise loss %.3f dB, neighbour ISR %.1f dB, '
                   'total %.3f dB' % (s, isi, neighbour_isr(h, s, a), tot))
+    beta63 = pick_beta(0.05, 63)
+    for s in (2.0, 2.5, 3.0):
+        h = full_taps(quantize(rrc_taps(s, 0.05, beta63, 63), RRC_FRAC)[:RRC_TAPS // 2 + 1])
+        isi, tot = total_loss(h, s, 0.05)
+        print('roll-off 0.05 sps %.1f with 63 taps (beta %.1f): ISI and noise loss %.3f dB, '
+              'neighbour ISR %.1f dB, total %.3f dB' % (s, beta63, isi, neighbour_isr(h, s, 0.05), tot))
     for s in (2.0, 2.5, 3.0):
         h = full_taps(quantize(rrc_taps(s, 0.05, betas[0], ROLLOFF_LEN[0]),
                                RRC_FRAC)[:RRC_TAPS // 2 + 1])
