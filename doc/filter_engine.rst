@@ -8,11 +8,12 @@ Sirsa-DEMOD Filter Engine
 The filter engine (``sir_filter_engine``) is one pipeline shared by the 16
 carriers. For every CIC pair it runs a half-band decimator by two, a CIC
 droop compensator and a matched filter of 127 taps at roll-off 0.05 and 63
-taps at the other roll-offs, and it produces one complex output sample. Pairs wait in per-carrier regions of an input buffer. A
-scheduler takes them out in bursts of ``SIR_FE_BURST`` (32) pairs of one
-carrier, and the delay lines of the three filters are swapped between
-carriers through a context store without losing a clock. The output rate of
-carrier k is fs/(2R) with fs = 425 MHz, which is 2 to 3 samples per symbol.
+taps at the other roll-offs, and it produces one complex output sample.
+Pairs wait in per-carrier regions of an input buffer. A scheduler takes them
+out in bursts of ``SIR_FE_BURST`` (32) pairs of one carrier, and the delay
+lines of the three filters are swapped between carriers through a context
+store without losing a clock. The output rate of carrier k is fs/(2R) with
+fs = 425 MHz, which is 2 to 3 samples per symbol.
 
 ::
 
