@@ -103,12 +103,12 @@ module sir_fe_sched_sva #(
   // Own copy of the mode rule: bursts started since the restart, one pending
   // event of the current generation, due from its burst index on within half
   // of the 256 counts.
-  logic [7:0] m_count[16];
-  logic       m_pend [16];
-  logic [1:0] m_gen  [16];
-  logic [7:0] m_burst[16];
-  logic       m_wide [16];
-  logic       m_cur  [16];
+  logic [7:0] m_count  [16];
+  logic       m_pend   [16];
+  logic [1:0] m_gen    [16];
+  logic [7:0] m_burst  [16];
+  logic       m_wide   [16];
+  logic       m_cur    [16];
   logic [7:0] m_ahead;
   logic       m_due;
   logic       m_expect;
@@ -165,7 +165,7 @@ module sir_fe_sched_sva #(
 endmodule
 
 bind sir_fe_sched sir_fe_sched_sva #(
-    .CAND_W          (CAND_W)
+    .CAND_W(CAND_W)
 ) u_sir_fe_sched_sva (
     .clk             (clk),
     .rst_n           (rst_n),

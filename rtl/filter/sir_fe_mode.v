@@ -43,22 +43,22 @@ module sir_fe_mode (
   // ==========================================================================
   // Burst count, pending event and current choice
   // ==========================================================================
-  reg  [SIR_NCAR*CNT_W-1:0] count_q;
-  reg  [      SIR_NCAR-1:0] pend_valid_q;
-  reg  [SIR_NCAR*SIR_GEN_W-1:0] pend_gen_q;
-  reg  [SIR_NCAR*CNT_W-1:0] pend_burst_q;
-  reg  [      SIR_NCAR-1:0] pend_wide_q;
-  reg  [      SIR_NCAR-1:0] wide_q;
+  reg     [    SIR_NCAR*CNT_W-1:0] count_q;
+  reg     [          SIR_NCAR-1:0] pend_valid_q;
+  reg     [SIR_NCAR*SIR_GEN_W-1:0] pend_gen_q;
+  reg     [    SIR_NCAR*CNT_W-1:0] pend_burst_q;
+  reg     [          SIR_NCAR-1:0] pend_wide_q;
+  reg     [          SIR_NCAR-1:0] wide_q;
 
   // The next burst of carrier k has index count_q[k]. A pending event is due
   // once that index is at or past its burst, within half the count range, so
   // an event that arrives late still applies at the next burst.
-  reg  [      SIR_NCAR-1:0] due;
-  reg  [         CNT_W-1:0] ahead;
-  integer                   k;
+  reg     [          SIR_NCAR-1:0] due;
+  reg     [             CNT_W-1:0] ahead;
+  integer                          k;
   always @(*) begin
     for (k = 0; k < SIR_NCAR; k = k + 1) begin
-      ahead  = count_q[k*CNT_W+:CNT_W] - pend_burst_q[k*CNT_W+:CNT_W];
+      ahead = count_q[k*CNT_W+:CNT_W] - pend_burst_q[k*CNT_W+:CNT_W];
       due[k] = pend_valid_q[k] && !ahead[CNT_W-1] &&
           (pend_gen_q[k*SIR_GEN_W+:SIR_GEN_W] == rf_gen[k*SIR_GEN_W+:SIR_GEN_W]);
     end
@@ -98,10 +98,10 @@ module sir_fe_mode (
 
           // a newer event replaces the pending one
           if (event_live && (tim_mode_car == k[SIR_CAR_W-1:0])) begin
-            pend_valid_q[k]                     <= 1'b1;
-            pend_gen_q[k*SIR_GEN_W+:SIR_GEN_W]  <= tim_mode_gen;
-            pend_burst_q[k*CNT_W+:CNT_W]        <= tim_mode_burst;
-            pend_wide_q[k]                      <= tim_mode_wide;
+            pend_valid_q[k]                    <= 1'b1;
+            pend_gen_q[k*SIR_GEN_W+:SIR_GEN_W] <= tim_mode_gen;
+            pend_burst_q[k*CNT_W+:CNT_W]       <= tim_mode_burst;
+            pend_wide_q[k]                     <= tim_mode_wide;
           end
         end
       end

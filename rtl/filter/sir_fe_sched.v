@@ -254,25 +254,6 @@ module sir_fe_sched (
   end
 
   wire decide = !prep_valid_q && cand_valid && !cand_stale;
-
-  // filter choice per carrier, taken at the decision
-  sir_fe_mode u_mode (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rf_gen          (rf_gen),
-      .rf_restart_valid(rf_restart_valid),
-      .rf_restart_car  (rf_restart_car),
-      .tim_mode_valid  (tim_mode_valid),
-      .tim_mode_car    (tim_mode_car),
-      .tim_mode_gen    (tim_mode_gen),
-      .tim_mode_burst  (tim_mode_burst),
-      .tim_mode_wide   (tim_mode_wide),
-      .start_valid     (start),
-      .start_car       (prep_car_q),
-      .take_valid      (decide),
-      .take_car        (cand_car),
-      .mode_wide       (mode_wide)
-  );
   wire cand_ctx = !last_valid_q || (cand_car != last_car_q) || (cand_gen != last_gen_q);
   wire cand_coef = cand_ctx || (cand_wide != last_wide_q);
 
@@ -292,6 +273,25 @@ module sir_fe_sched (
   wire units_ready = (!prep_ctx_q || (ctx_ready && (!ctx_locked || spaced))) &&
       (!prep_coef_q || (coef_ready && (!coef_locked || spaced)));
   wire start = prep_valid_q && !prep_restart && units_ready && (!run_q || run_end);
+
+  // filter choice per carrier, taken at the decision
+  sir_fe_mode u_mode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
+      .start_valid     (start),
+      .start_car       (prep_car_q),
+      .take_valid      (decide),
+      .take_car        (cand_car),
+      .mode_wide       (mode_wide)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -18,32 +18,32 @@ module tb_filter;
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                    clk = 1'b0;
-  logic                    rst_n;
-  logic [NC*SIR_CFG_W-1:0] rf_cfg;
-  logic [NC*SIR_GEN_W-1:0] rf_gen;
-  logic                    rf_restart_valid;
-  logic [   SIR_CAR_W-1:0] rf_restart_car;
-  logic                    cic_valid;
-  logic [   SIR_TAG_W-1:0] cic_tag;
-  logic [ 4*SIR_CIC_W-1:0] cic_data;
-  logic [          NC-1:0] acq_room;
-  logic                    tim_mode_valid;
-  logic [   SIR_CAR_W-1:0] tim_mode_car;
-  logic [   SIR_GEN_W-1:0] tim_mode_gen;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  logic [   NC*SIR_CFG_W-1:0] rf_cfg;
+  logic [   NC*SIR_GEN_W-1:0] rf_gen;
+  logic                       rf_restart_valid;
+  logic [      SIR_CAR_W-1:0] rf_restart_car;
+  logic                       cic_valid;
+  logic [      SIR_TAG_W-1:0] cic_tag;
+  logic [    4*SIR_CIC_W-1:0] cic_data;
+  logic [             NC-1:0] acq_room;
+  logic                       tim_mode_valid;
+  logic [      SIR_CAR_W-1:0] tim_mode_car;
+  logic [      SIR_GEN_W-1:0] tim_mode_gen;
   logic [SIR_BURST_CNT_W-1:0] tim_mode_burst;
-  logic                    tim_mode_wide;
-  logic                    fe_valid;
-  logic                    fe_ready;
-  logic [   SIR_TAG_W-1:0] fe_tag;
-  logic [   SIR_SMP_W-1:0] fe_i;
-  logic [   SIR_SMP_W-1:0] fe_q;
-  logic                    fe_last;
-  logic                    fe_start_valid;
-  logic [   SIR_CAR_W-1:0] fe_start_car;
-  logic [   SIR_GEN_W-1:0] fe_start_gen;
-  logic                    fe_ovf_valid;
-  logic [   SIR_CAR_W-1:0] fe_ovf_car;
+  logic                       tim_mode_wide;
+  logic                       fe_valid;
+  logic                       fe_ready;
+  logic [      SIR_TAG_W-1:0] fe_tag;
+  logic [      SIR_SMP_W-1:0] fe_i;
+  logic [      SIR_SMP_W-1:0] fe_q;
+  logic                       fe_last;
+  logic                       fe_start_valid;
+  logic [      SIR_CAR_W-1:0] fe_start_car;
+  logic [      SIR_GEN_W-1:0] fe_start_gen;
+  logic                       fe_ovf_valid;
+  logic [      SIR_CAR_W-1:0] fe_ovf_car;
 
   always #1 clk = ~clk;
 
@@ -110,18 +110,18 @@ module tb_filter;
   // the number of its bursts started since its restart. A due pending event
   // sets the choice from that burst on.
   localparam int BURST_MOD = 1 << SIR_BURST_CNT_W;
-  int        mode_starts[NC];
-  bit        mode_cur   [NC];
-  bit        mode_pend  [NC];
-  int        mode_pgen  [NC];
-  int        mode_pburst[NC];
-  bit        mode_pwide [NC];
-  int        exp_set_q  [NC]                                   [$];  // decided, not started
-  int        burst_log  [NC]                                   [$];  // set of each full burst
-  bit        want_wide  [NC];
-  int        mode_events = 0;
-  int        mode_dropped = 0;
-  int        mode_late = 0;
+  int mode_starts      [NC];
+  bit mode_cur         [NC];
+  bit mode_pend        [NC];
+  int mode_pgen        [NC];
+  int mode_pburst      [NC];
+  bit mode_pwide       [NC];
+  int exp_set_q        [NC] [$];  // decided, not started
+  int burst_log        [NC] [$];  // set of each full burst
+  bit want_wide        [NC];
+  int mode_events = 0;
+  int mode_dropped = 0;
+  int mode_late = 0;
 
   task automatic mode_clear(int k);
     mode_starts[k] = 0;
@@ -564,9 +564,9 @@ module tb_filter;
     if (!rst_n) begin
       // a pair waiting for the first clock after reset
       cic_valid <= inject_first;
-      cic_tag   <= '0;
-      cic_data  <= 64'h0123_4567_89ab_cdef;
-      fe_ready  <= 1'b1;
+      cic_tag <= '0;
+      cic_data <= 64'h0123_4567_89ab_cdef;
+      fe_ready <= 1'b1;
       tim_mode_valid <= 1'b0;
     end else begin
       // one mode event per clock, a negative field takes the current value
@@ -696,8 +696,8 @@ module tb_filter;
   endtask
 
   task automatic send_mode(int k, bit v, int burst, int gen = -1);
-    mode_req_q.push_back('{car: k, gen: gen, burst: ((burst % BURST_MOD) + BURST_MOD) % BURST_MOD,
-                           wide: v});
+    mode_req_q.push_back('{car: k, gen: gen,
+                         burst: ((burst % BURST_MOD) + BURST_MOD) % BURST_MOD, wide: v});
   endtask
 
   task automatic wait_starts(int k, int n);
