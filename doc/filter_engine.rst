@@ -457,18 +457,18 @@ filters, the rounding and saturation, the tap interpolation, the saturation
 share and the retune rule, fed with the pairs that the acceptance rule of
 section 2 admits. A model of the mode rule of section 3 gives the filter set
 of every burst. It takes the burst index from the ``fe_start`` pulses and
-the clock of each decision from the scheduler, which is the only internal
-signal it reads. Outputs are checked bit-exactly in order per carrier
+the clock of each decision from the scheduler's decision strobe. Outputs are checked bit-exactly in order per carrier
 against the model's output for that set, so a burst on the wrong set or
 with a set change inside it fails. The bound checkers assert the output
 handshake, the fullest-carrier rule, the shadow protocol, the start without
 a gap of a burst prepared in time (section 3), the buffer pointers and the
 absence of overflow of a carrier within the plan outside its restart window
 (section 2). For the filter choice they keep their own copy of the mode
-rule and assert that every decision takes the choice it gives, that a
-started burst keeps it, that all samples of a burst reach the RRC multiply
-stage with one choice and that a set switched in there is the one of the
-sample's carrier, generation and choice.
+rule and assert that every decision takes the choice it gives and comes at
+least 7 clocks after the carrier's last ``fe_start`` pulse, that a started
+burst keeps it, that all samples of a burst reach the RRC multiply stage
+with one choice and that a set switched in there is the one of the sample's
+carrier, generation and choice.
 
 The test phases are listed in the following table.
 

@@ -152,6 +152,24 @@ module sir_fe_sched_sva #(
   a_choice_mode :
   assert property (decide |=> prep_wide_q == $past(m_expect));
 
+  // clocks since the fe_start pulse of each carrier's last burst, so that an
+  // event sent up to 6 clocks after that pulse still meets the next decision
+  logic [3:0] m_since[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 16; k++) m_since[k] <= 4'd15;
+    end else begin
+      for (int k = 0; k < 16; k++) begin
+        if (start && prep_car_q == k[3:0]) m_since[k] <= 4'd0;
+        else if (m_since[k] != 4'd15) m_since[k] <= m_since[k] + 4'd1;
+      end
+    end
+  end
+
+  a_decide_spacing :
+  assert property (decide |-> m_since[cand_car] >= 4'd7);
+
   // a burst keeps the set chosen at its decision
   a_choice_start :
   assert property (start |=> run_wide_q == $past(prep_wide_q));
