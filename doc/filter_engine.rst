@@ -23,6 +23,7 @@ carrier k is fs/(2R) with fs = 425 MHz, which is 2 to 3 samples per symbol.
 
   context stores: half-band, compensator, RRC delay lines (1R1W RAM each)
   coefficient store: RRC and search taps per carrier, formed at restart
+  mode table: filter choice and pending mode event per carrier
 
 The ports are listed in the following table. Widths come from
 ``sir_defs.vh``.
@@ -34,7 +35,11 @@ rf_cfg, rf_gen                in     active settings and generations
 rf_restart_valid, _car        in     restart pulse of one carrier
 cic_valid, cic_tag, cic_data  in     one pair per clock at most, never held
 acq_room                      in     per carrier, a burst may be started
-acq_wide                      in     per carrier, use the search filter
+tim_mode_valid, _car, _gen    in     mode event of one carrier, at most one
+                                     per clock
+tim_mode_burst                in     burst index from which the event applies,
+                                     modulo 2^SIR_BURST_CNT_W (256)
+tim_mode_wide                 in     1 selects the search filter, 0 the RRC
 fe_valid                      out    output sample valid
 fe_ready                      in     transfer when fe_valid and fe_ready
 fe_tag, fe_i, fe_q            out    output sample, tag with car, gen, sat,
@@ -110,9 +115,35 @@ started in the last four clocks, a carrier decided in the last three clocks
 and a carrier restarted in the last four clocks. Other carriers are not held
 back. At the start ``fe_start_valid`` pulses for one clock with the carrier
 and generation, in the clock of the first issue. ``acq_room`` must reflect
-that burst no later than the fourth clock after the pulse. The search filter
-choice (``acq_wide``) is sampled at the decision, so a change takes effect
-at a burst boundary.
+that burst no later than the fourth clock after the pulse.
+
+The filter of a burst, RRC or search filter, is chosen at its decision and
+kept for the whole burst. The choice is never read from a level set behind
+the symbol queue, because the position in the carrier's own stream at which
+such a level changes would depend on the other carriers. It follows mode
+events instead, which name the carrier's own burst index. Each carrier has a
+burst count, a current choice and one pending event, all cleared by its
+restart, which selects the RRC. The count is the number of the carrier's
+bursts started since its restart, modulo 256, so a burst that is decided
+has the index equal to the count. The rules are the following:
+
+* An event on ``tim_mode`` is kept as the carrier's pending event when
+  ``tim_mode_gen`` equals ``rf_gen`` of the carrier and no restart of that
+  carrier is on ``rf_restart`` in the same clock. Otherwise it is dropped. A
+  kept event replaces the pending one.
+* At a decision the pending event is due when its generation is still
+  current and (count - ``tim_mode_burst``) modulo 256 is below 128. A due
+  event becomes the current choice and is cleared. The burst uses the
+  current choice.
+* A decision sees the events of the clocks before it. It takes place at
+  least 7 clocks after the ``fe_start`` pulse of the carrier's previous
+  burst and at least 2 clocks before its own.
+
+An event that arrives before the decision of the burst it names is applied
+at exactly that burst. A late event, whose burst has been decided already,
+is applied at the next decision of the carrier. The engine takes no action
+on the retune marker itself. After a retune the RRC takes over at the burst
+that the carrier's mode event names.
 
 The prepared burst starts in the clock of the running burst's last issue
 when the following hold:
@@ -293,27 +324,35 @@ Roll-off   sps    ISI + noise   Neighbour ISR   Total
 
 At roll-off 0.10 and above the engine stays below 0.1 dB in every case. At
 roll-off 0.05 a 63-tap filter cannot reject a neighbour 20 dB stronger that
-starts at the band edge: the transition band is 5% of the symbol rate, and
-about 150 taps would be needed at 3 samples per symbol. Without such a
-neighbour the loss at roll-off 0.05 stays at or below 0.11 dB. A guard band
-helps only in part: with a carrier spacing of 1.2 symbol rates the total at
-roll-off 0.05 is 0.035, 0.116 and 0.305 dB at 2, 2.5 and 3 samples per
-symbol.
+starts at the band edge, because the transition band is only 5% of the
+symbol rate. Without such a neighbour the loss at roll-off 0.05 stays at or
+below 0.11 dB, and with a carrier spacing of 1.2 symbol rates the total is
+0.035, 0.116 and 0.305 dB at 2, 2.5 and 3 samples per symbol. A longer RRC
+at roll-off 0.05 would bring the total with the neighbour at the band edge
+to 0.032, 0.096 and 0.192 dB with 95 taps, and to 0.010, 0.023 and 0.051 dB
+with 127 taps. The engine keeps 63 taps at every roll-off, and roll-off 0.05
+is accepted over the whole samples-per-symbol range. Limiting it to the low
+end of that range would leave some symbol rates without a valid ratio (40
+Msym/s, for example, is reached only with R = 2 at 2.66 samples per symbol).
+
+Every figure of this section is printed by
+``tools/gen_filter_tables.py --report``, which also writes the tables (it
+needs NumPy and SciPy).
 
 7 Search Filter
 ===============
 
-The search filter replaces the RRC while ``acq_wide`` of the carrier is set.
-It is a Kaiser-windowed (beta 5.0) lowpass of 63 taps with its passband edge
-at (0.5(1+a) + 0.1) symbol rates, that is the roll-off plus 10% of the symbol
-rate on each side, and its cutoff 0.06 symbol rates higher. The passband
+The search filter replaces the RRC in the bursts for which the carrier's
+mode selects it (section 3). It is a Kaiser-windowed (beta 5.0) lowpass of
+63 taps with its passband edge at (0.5(1+a) + 0.1) symbol rates, that is
+the roll-off plus 10% of the symbol rate on each side, and its cutoff 0.06
+symbol rates higher. The passband
 deviation is at most 0.02 dB at 2 samples per symbol and 0.28 dB at 3. Its
 taps are interpolated on the same grid as the RRC, which changes the
 passband response by at most 0.073 dB against exact taps. At roll-off 0.35
 and 2 samples per symbol the half-band filter attenuates the outer edge of
-the search band by 0.41 dB. The search filter
-uses the same delay line, so a switch between the two filters needs no
-context change.
+the search band by 0.41 dB. The search filter uses the same delay line, so
+a switch between the two filters needs no context change.
 
 8 Tags
 ======
@@ -416,19 +455,28 @@ The engine has its own testbench (``make unit-filter``). Its reference model
 is written from this specification: a per-carrier integer model of the three
 filters, the rounding and saturation, the tap interpolation, the saturation
 share and the retune rule, fed with the pairs that the acceptance rule of
-section 2 admits. Outputs are checked bit-exactly in order per carrier, and
-each burst must use one filter set, equal to ``acq_wide`` where that has been
-stable. The bound checkers assert the output handshake, the fullest-carrier
-rule, the shadow protocol, the start without a gap of a burst prepared in
-time (section 3), the buffer pointers and the absence of overflow of a carrier within the
-plan outside its restart window (section 2).
+section 2 admits. A model of the mode rule of section 3 gives the filter set
+of every burst. It takes the burst index from the ``fe_start`` pulses and
+the clock of each decision from the scheduler's decision strobe. Outputs are checked bit-exactly in order per carrier
+against the model's output for that set, so a burst on the wrong set or
+with a set change inside it fails. The bound checkers assert the output
+handshake, the fullest-carrier rule, the shadow protocol, the start without
+a gap of a burst prepared in time (section 3), the buffer pointers and the
+absence of overflow of a carrier within the plan outside its restart window
+(section 2). For the filter choice they keep their own copy of the mode
+rule and assert that every decision takes the choice it gives and comes at
+least 7 clocks after the carrier's last ``fe_start`` pulse, that a started
+burst keeps it, that all samples of a burst reach the RRC multiply stage
+with one choice and that a set switched in there is the one of the sample's
+carrier, generation and choice.
 
 The test phases are listed in the following table.
 
 ==================  ==========================================================
 Phase               Content
 ==================  ==========================================================
-single carrier      one carrier, search filter switched on and off
+single carrier      one carrier, search filter switched on and off by mode
+                    events
 interleaved         16 carriers, every roll-off, ratio class and search set,
                     sps on and midway between grid points, acq_room drops
 plan limit          3 carriers at R = 2 and 13 at R = 34 (0.941 pairs per
@@ -457,12 +505,19 @@ bursts after        8 carriers with a backlog, a restarted carrier joining
 restarts            them and two restarts that cut running bursts after
                     about 20 and 13 pairs, 900 clocks with exactly two
                     clocks without an issued pair (the restart pulses)
+mode events         the search filter from burst 5 to burst 8 by two events
+                    sent ahead, a late event naming a burst three back, an
+                    event of a stale generation after a pending one, a
+                    pending event over four restarts that bring the
+                    generation back, and events of two carriers back to
+                    back, one replacing its pending event, each checked
+                    against the burst indices it names
 ==================  ==========================================================
 
 Every phase ends by draining and checking that each carrier has produced one
 output for every pair of its complete bursts. The run on the fixed seed
-takes about 147,000 clocks and makes about 560,000 checks with no failure. The
-same testbench passes with the seeds 1 to 5, 11 and 99.
+takes about 160,000 clocks and makes about 585,000 checks with no failure.
+The same testbench passes with the seeds 1 to 5, 11 and 99.
 
 12 Probe
 ========
