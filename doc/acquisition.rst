@@ -9,9 +9,10 @@ The acquisition controller sits between timing recovery and the back end. It
 collects each carrier's T/2 samples into symbol pairs (midpoint, on-time) in a
 symbol queue, issues the pairs into the equalizer under the rate and barrier
 rules, and runs one acquisition state machine per carrier. It also tells the
-filter engine which carriers have room for another burst and which should
-use the wide search filter, and it asks the mixer bank to clear a carrier's
-steering offset when that carrier falls back to search.
+filter engine which carriers have room for another burst, sends mode events
+that set each carrier's filter and timing-loop gear at one of that carrier's
+own symbol indices, and asks the mixer bank to clear a carrier's steering
+offset when that carrier falls back to search.
 
 The unit has the following parts:
 
@@ -21,7 +22,7 @@ The unit has the following parts:
   barrier.
 * ``sir_acq_fsm``: the state machine of one carrier, instantiated 16 times.
 * ``sir_acq_ctrl``: the top, with the steering-clear and loss-of-lock
-  pulses.
+  pulses and the mode events.
 
 2 Ports
 =======
@@ -39,7 +40,7 @@ Port                   Dir  Meaning
 ``tim_bend_*``         in   end of a filter-engine burst
 ``fe_start_*``         in   start of a filter-engine burst
 ``acq_room``           out  per carrier: the engine may start a burst
-``acq_wide``           out  per carrier: the engine uses the wide search filter
+``acq_mode_*``         out  mode event: valid, carrier, generation, seq and mode
 ``acq_state``          out  per carrier: ``SIR_ACQ_*`` state, 3 bits
 ``iss_valid``          out  one issued symbol
 ``iss_tag``            out  car, gen, sat, retune and seq; ontime and first are zero
@@ -48,6 +49,7 @@ Port                   Dir  Meaning
 ``fs_bar_*``           in   barrier set for a carrier at a sequence number
 ``fs_rel_*``           in   barrier release
 ``fs_evt_*``           in   frame synchronizer events of one carrier, ``SIR_FSE_*``
+``fs_evt_seq``         in   seq of the symbol that raised the event
 ``cr_lock``            in   per carrier: carrier-recovery lock
 ``acq_clr_*``          out  steering offset of a carrier to be cleared, with generation
 ``acq_ovf_*``          out  symbol-queue overflow of a carrier
@@ -55,7 +57,10 @@ Port                   Dir  Meaning
 =====================  ===  ==============================================================
 
 Every input item, event, barrier, release, burst start and burst end whose
-generation differs from ``rf_gen`` of its carrier is ignored.
+generation differs from ``rf_gen`` of its carrier is ignored. No output is a
+per-carrier level that a unit ahead of the symbol queue reads, apart from
+``acq_room``, which only decides when the engine may start a burst and
+never what the burst computes.
 
 3 Symbol Queue
 ==============
@@ -111,10 +116,28 @@ two clocks after ``fe_start`` and a burst end three clocks after
 -------------------------------
 
 A carrier held at its barrier keeps filling its region while the engine
-serves it. The wait ends when the frame synchronizer releases it or when
-``SIR_SQ_HOLD_MAX`` (48) pairs have been written during the wait, whichever
-comes first (section 4.2). The backlog of one wait is therefore gone before
-the carrier's next SOF, and it never withholds room from the engine.
+serves it. The wait ends when the frame synchronizer releases it or when the
+carrier's wait budget is empty, whichever comes first (section 4.2). The
+budget holds ``SIR_SQ_HOLD_MAX`` (48) pairs. Every pair written while the
+carrier is held takes one from it, and every 20 pairs written while the
+carrier is not held give one back, up to 48. A restart fills it. A shortest
+frame gives back at least 52 pairs, so one header per frame always finds
+the full budget, and the backlog of one wait is gone before the carrier's
+next SOF without withholding room from the engine.
+
+The budget also bounds the waits of a run of false SOFs. In acquire the
+correlator keeps searching (section 5.2), and every detection sets a
+barrier, so noise can start a wait every few dozen symbols. Without the
+budget each of these waits could add up to 48 pairs before the previous
+backlog had drained. With it, the pairs that waits add to the backlog never
+exceed 48 at an accepted plan. While the carrier is held, a written pair adds
+one pair of backlog and takes one from the budget. While it is not held, the
+backlog drains by at least one pair per 16 written (53.1 against at most
+50 Msym/s, when the carrier gets its own issue rate), and the budget grows
+by one per 20. The sum of backlog and budget therefore never grows past 48,
+and the figures of the following table hold for any pattern of waits. The
+case of every carrier waiting at once is treated at the end of this
+section.
 
 The sizing holds for every plan the register file accepts, for each carrier
 within the plan as defined in the interface specification, section 5.5
@@ -247,10 +270,11 @@ barrier that breaks this rule does not hold until the sequence number wraps,
 and the checker flags it. A restart lifts the barrier. The header-wait
 timeout belongs to the frame synchronizer.
 
-A held carrier requests again once ``SIR_SQ_HOLD_MAX`` (48) pairs have been
-written during the wait, and the grant of the barrier symbol clears the
-barrier. The wait counts from
-the first clock in which the carrier's next symbol is the barrier symbol. The frame
+A held carrier requests again once its wait budget (section 3.3) is empty,
+and the grant of the barrier symbol clears the barrier. The budget is
+counted from the write pointer and reaches zero in the clock of the write
+that empties it. A carrier counts as held from the first clock in which its
+next symbol is the barrier symbol. The frame
 synchronizer then sees the first data symbol before the header result and
 treats the frame as lost (frame synchronizer specification, section 5). Its
 release of that barrier comes later and has no effect.
@@ -261,10 +285,18 @@ release of that barrier comes later and has no effect.
 5.1 States
 ----------
 
-Each carrier's state is given on ``acq_state``. Timers count that carrier's
-issued symbols, so they do not depend on other carriers' traffic. A timer
-setting of 0 switches that timer off. A timer expires in the clock in which
-its count reaches the setting.
+Each carrier's state is given on ``acq_state``. Acquire has three phases,
+which are internal to the controller:
+
+* header awaited: a detection in search whose header has no result yet;
+* pending: a header found in search has decoded and waits for its
+  confirming SOF;
+* confirming: the confirming SOF has been found and the header of the
+  confirming frame has no result yet.
+
+Timers count that carrier's issued symbols, so they do not depend on other
+carriers' traffic. A timer setting of 0 switches that timer off. A timer
+expires in the clock in which its count reaches the setting.
 
 The timers are listed in the following table.
 
@@ -287,115 +319,200 @@ header and saturates at 15.
 The transitions are listed in the following table, in priority order within
 each state. A symbol means an issued symbol of that carrier, and its sat flag
 is the one in ``iss_tag``. Events not listed for a state are ignored, and
-``SOF_MISS`` is ignored in every state.
+``SOF_MISS`` is ignored in every state. The wide flag selects the filter of
+search (section 5.4).
 
-==========  ==============================================  ==========  ==============================
-From        Condition                                       To          Action
-==========  ==============================================  ==========  ==============================
-any         restart                                         search      all state cleared, no clear
-any         ``ENABLE`` = 0                                  search      held there, no issue
-any         queue overflow                                  search      dwell 0, steering clear
-search      ``HDR_OK``                                      acquire     confirm set, good count 1,
-                                                                        matched search next
-search      ``SOF``                                         acquire     confirm clear
-search      dwell timer expires                             search      toggle wide and matched
-acquire     ``SETTLE_TO``                                   search      dwell 0, toggle wide and
-                                                                        matched, steering clear
-acquire     confirm set and ``LOCK_LOST``                   search      dwell 0, steering clear
-acquire     confirm set and ``SOF``                         frame lock  good count kept
-acquire     confirm clear and ``HDR_OK``                    acquire     confirm set, good count 1,
-                                                                        matched search next
-acquire     confirm clear and ``HDR_FAIL``                  search      dwell timer kept
-frame lock  ``SETTLE_TO``                                   search      dwell 0, steering clear,
-                                                                        matched
-frame lock  ``LOCK_LOST``                                   reacquire   loss-of-lock pulse
-frame lock  symbol with sat                                 hold        return to frame lock
-frame lock  good count >= ``TRKHDR`` and ``cr_lock``        track       loss-of-lock timer 0
-track       ``LOCK_LOST``                                   reacquire   loss-of-lock pulse
-track       symbol with sat                                 hold        return to track
-track       ``HDR_OK``                                      track       loss-of-lock timer 0
-track       loss-of-lock timer expires                      reacquire   loss-of-lock pulse
-hold        symbol without sat                              return
-hold        hold timer expires                              reacquire   loss-of-lock pulse
-reacquire   ``HDR_OK``                                      frame lock  good count 1, matched search next
-reacquire   reacquire timer expires                         search      steering clear, matched
-==========  ==============================================  ==========  ==============================
+====================  ==================================  ====================  ==============================
+From                  Condition                           To                    Action
+====================  ==================================  ====================  ==============================
+any                   restart                             search                all state cleared, no clear
+any                   ``ENABLE`` = 0                      search                held there, no issue
+any                   queue overflow                      search                dwell 0, steering clear
+search                ``HDR_OK``                          acquire, pending      good count 1
+search                ``SOF``                             acquire, awaited
+search                dwell timer expires                 search                toggle wide
+acquire               ``SETTLE_TO``                       search                dwell 0, toggle wide,
+                                                                                steering clear
+acquire, awaited      ``HDR_OK``                          acquire, pending      good count 1
+acquire, awaited      ``HDR_FAIL``                        search                dwell timer kept
+acquire, pending      ``LOCK_LOST``                       search                dwell timer kept
+acquire, pending      ``SOF``                             acquire, confirming
+acquire, pending      ``HDR_OK``                          acquire, pending      good count 1 (replacement)
+acquire, confirming   ``HDR_OK``                          frame lock            good count 2, wide cleared
+acquire, confirming   ``HDR_FAIL`` or ``LOCK_LOST``       search                dwell timer kept
+frame lock            ``SETTLE_TO``                       search                dwell 0, steering clear,
+                                                                                wide cleared
+frame lock            ``LOCK_LOST``                       reacquire             loss-of-lock pulse
+frame lock            symbol with sat                     hold                  return to frame lock
+frame lock            good count >= ``TRKHDR``            track                 loss-of-lock timer 0
+                      and ``cr_lock``
+track                 ``LOCK_LOST``                       reacquire             loss-of-lock pulse
+track                 symbol with sat                     hold                  return to track
+track                 ``HDR_OK``                          track                 loss-of-lock timer 0
+track                 loss-of-lock timer expires          reacquire             loss-of-lock pulse
+hold                  symbol without sat                  return
+hold                  hold timer expires                  reacquire             loss-of-lock pulse
+reacquire             ``HDR_OK``                          frame lock            good count 1, wide cleared
+reacquire             reacquire timer expires             search                steering clear, wide cleared
+====================  ==================================  ====================  ==============================
 
-Acquire holds a carrier from its detection in search to the decision on it.
-The dwell timer does not count in acquire. While confirm is clear the header
-of the detection is pending, and a failed header returns the carrier to
-search with no steering clear, because no retune was made. A decoded header
-sets confirm, and the frame synchronizer retunes the carrier (frame
-synchronizer specification, section 9). The carrier enters frame lock only
-when the flywheel finds the next SOF where the decoded length puts it, and
-that frame is the first one delivered. The flywheel reports a missed
-confirming SOF as ``LOCK_LOST``, without coasting, and the carrier then
-searches again from the matched filter with its steering cleared.
+A header found in search is never acted on at once, because about 3% of
+noise words decode within distance 3. It stays pending until the flywheel
+finds its confirming SOF, where the decoded length puts it (frame
+synchronizer specification, section 8). While it is pending the carrier
+keeps its steering and the filter that found it, the dwell timer stops, and
+the correlator keeps searching. A later detection whose header decodes
+replaces the pending header, and the flywheel then expects the SOF that the
+new header names. A later detection whose header fails leaves the pending
+header as it was. The flywheel raises ``SOF`` in acquire only for the
+confirming SOF, so a free detection in acquire is seen by the controller
+only through its header result.
+
+At confirmation the carrier moves to the confirming phase. The frame
+synchronizer estimates the frequency from the confirming frame, whose
+samples were mixed with the steering that the carrier has had since search,
+and retunes the carrier by that estimate once the confirming frame's header
+has decoded. The same ``HDR_OK`` takes the carrier to frame lock and clears
+the wide flag, and the matched filter takes over at the retune marker. The
+confirming frame was mixed before the retune and is discarded, so the first
+frame delivered is the one after it. A pending header whose window passes
+without its SOF (``LOCK_LOST``) and a confirming header that fails return
+the carrier to search without a steering clear, because no retune was made.
+
+A false header therefore never moves the carrier away from a true signal,
+and it costs at most the time to the next true SOF, not the length that it
+names. A true pending header can still be replaced by a false detection
+whose header decodes. With the detection rate r and the decode chance p_h of
+section 5.3, the chance that this happens before the confirming SOF of a
+frame of N symbols is 1 - exp(-r p_h N), which is 2.4e-3 for the shortest
+frame (1,092 symbols) and 7.3e-2 for the longest (33,828 symbols). The true
+carrier is then usually found again at its next SOF by a free detection, so
+a replacement costs one frame. These figures take r from noise alone and
+assume the same rate between the SOFs of a carrier.
 
 Frame lock counts ``HDR_OK`` up and clears the count on ``HDR_FAIL`` in the
 same clock in which it checks the condition for track. A settle timeout in
 frame lock returns the carrier to search like one in acquire. It is not
-expected, because the flywheel accepts the confirming SOF only after the
-retune has settled. Hold keeps the flywheel of the frame synchronizer running
-and freezes the loops of the other units, which read ``acq_state``. It ignores ``LOCK_LOST``, so a
-clipping burst shorter than the hold time does not cause reacquisition.
+expected, because the flywheel accepts an SOF only after the retune has
+settled. Hold keeps the flywheel of the frame synchronizer running and
+freezes the loops of the other units, which read ``acq_state``. It ignores
+``LOCK_LOST``, so a clipping burst shorter than the hold time does not cause
+reacquisition.
 
 5.3 False Frames
 ----------------
 
-A slot that holds noise alone delivers a frame only when four events occur
+A slot that holds noise alone delivers a frame only when five events occur
 in a row: a detection in search, a decoded header for it, a metric above half
-the threshold at the one symbol where that header puts the confirming SOF,
-and a decoded header of the confirming frame. A random 36-bit word lies
-within distance 3 of one of the 2^18 codewords with probability
+the threshold at one of the three symbols of the confirmation window where
+that header puts the confirming SOF, a decoded header of the confirming
+frame, and a decoded header of the frame after it, which the flywheel
+processes whether or not its SOF is found. A random 36-bit word lies within
+distance 3 of one of the 2^18 codewords with probability
 2^18 x 7807 / 2^36 = 0.0298 (7807 words lie within distance 3 of each
 codeword), and three of the four modulation values are legal, so a header
 decodes on noise with probability p_h = 0.0223. With r detections and a
-share p_c of symbols above half the threshold per symbol period, the rate of
-false frames is
+share p_c of symbols above half the threshold per symbol period, false frame
+lock is entered at the rate
 
 ::
 
-  F = r x p_h x p_c x p_h  per symbol period
+  L = r x p_h x 3 p_c x p_h  per symbol period
+
+and the first false frame is delivered at the rate F = L x p_h.
 
 ``make test-top TOP_TESTS="top_noise_only_search +sir_probe"`` (10^5 symbol
 periods at 50 Msym/s, ``THRESH`` = 12) gave 10 detections, so r = 1.0e-4.
 With ``+sir_probe`` the correlator's checker ``sir_fs_corr_sva`` counts the
 armed symbols and those above the threshold and above half of it. It found
 p_c = 6.3e-3 (614 of 97,784 armed symbols), against e^-6 = 2.5e-3 for an
-exponential metric. This gives F = 3.1e-10 per symbol period, which is
-about 56 false frames per hour of noise at 50 Msym/s and 1.1 per hour at
-1 Msym/s. Without the confirmation, a decoded false header led to frame
-lock and up to ``MISS`` + 1 coasted frames (4 with ``MISS`` = 3), each
-delivered when its header decoded, so F was about r x p_h x 4 p_h, some 600
-times higher. The measured r comes from one run
-of 10 detections, so these figures hold to about a factor of two.
+exponential metric. This gives L = 9.4e-10 and F = 2.1e-11 per symbol
+period, about 3.8 false frames per hour of noise at 50 Msym/s and 0.08 per
+hour at 1 Msym/s. The window of three symbols (frame synchronizer
+specification, section 8) triples L against a test at one symbol. Delivering
+only from the frame after the confirming one divides F by 45 (1/p_h). With
+the test at one symbol and the confirming frame delivered, F was
+r x p_h x p_c x p_h = 3.1e-10. A false lock lasts until the flywheel counts
+``MISS`` + 1 misses in a row, and each frame that it processes meanwhile is
+delivered when its header decodes. The measured r comes from one run of 10
+detections, so these figures hold to about a factor of two.
 
-5.4 Search Filter
------------------
+5.4 Search Filter and Mode Events
+---------------------------------
 
-``acq_wide[k]`` is asserted in search, and in acquire while confirm is
-clear, when the carrier's wide flag is set. The flag toggles when the dwell
-timer expires and when a settle timeout returns the carrier from acquire.
-Search therefore alternates between the matched and the wide filter, one
-settle time each, until a header decodes. It starts on the matched filter,
-which detects the SOF at Es/N0 = 4 dB better than the wide filter even at an
-offset of 10% of the symbol rate and roll-off 0.05. The header of a detection
-is filtered as its SOF was, and the matched filter takes over with the
-retune. The flag is cleared by a restart, by every ``HDR_OK`` in search,
-acquire or reacquire, by a missed confirmation, by a settle timeout in frame
-lock and by the reacquire timeout, so every new search after a lock starts
-matched.
+The mode of a carrier has two bits. ``SIR_MODE_WIDE`` is set in search, and
+in every phase of acquire, while the carrier's wide flag is set.
+``SIR_MODE_TRACK`` is set in frame lock, track and hold and clear in search,
+acquire and reacquire, like the gear of carrier recovery. Reacquire keeps
+the acquisition gear so that the timing loop can follow a carrier that has
+moved while it was lost. After a restart the mode is 0 (matched filter,
+acquisition gear), which is also the mode that the receivers return to at a
+restart.
+
+The wide flag toggles when the dwell timer expires and when a settle
+timeout returns the carrier from acquire. Search therefore alternates
+between the matched and the wide filter, one settle time each, until a
+header decodes. It starts on the matched filter, which detects the SOF at
+Es/N0 = 4 dB better than the wide filter even at an offset of 10% of the
+symbol rate and roll-off 0.05. A pending header and its confirming frame are
+filtered as their SOFs were. The flag is cleared by a restart, by the
+``HDR_OK`` of a confirming header or in reacquire, by a settle timeout in
+frame lock and by the reacquire timeout, so every new search after a lock
+starts matched.
+
+No unit ahead of the symbol queue reads the mode as a level. Every change
+of a carrier's mode is sent on ``acq_mode`` as the carrier's full mode with
+``acq_mode_seq`` = n + ``SIR_MODE_DELAY`` (256), modulo 4096, where n is the
+seq of the symbol whose processing caused the change. The filter engine and
+the timing unit apply it from that symbol index of the carrier on. The
+symbol n is taken as listed in the following table.
+
+=====================================  ========================================
+Cause of the change                    n
+=====================================  ========================================
+frame synchronizer event               ``fs_evt_seq`` of the event
+dwell, hold, reacquire and loss-of-    seq of the issued symbol that ends the
+lock timers, hold entry and exit       timer or carries the sat flag
+queue overflow, ``ENABLE`` = 0         seq of the carrier's last issued symbol
+=====================================  ========================================
+
+``fs_evt_seq`` is a function of the carrier's own stream. It is the seq of
+the symbol whose processing raised the event, and for a header result the
+seq of that frame's first data symbol. A header result that comes from the
+header-wait timeout (``HDRTO``, counted in clocks) is stamped the same way,
+but whether the timeout fires depends on the load of the frame synchronizer,
+so a mode change caused by it is deterministic only in its index, not in
+whether it happens. An overflow and a disable are outside the accepted
+plans and the stream, so their stamps are not. Events of one carrier that
+the frame synchronizer merges carry the later of their seqs (frame
+synchronizer specification, section 7).
+
+Changes wait as one pending event per carrier, holding the mode and the
+index, and leave one per clock, lowest carrier first, three clocks after the
+event or symbol that caused them when nothing else is pending. A newer
+change of a carrier replaces its pending one. This gives the same result at
+the receivers as sending both, because a receiver also keeps one pending
+event per carrier, and two changes that meet in the controller are far less
+than ``SIR_MODE_DELAY`` symbols apart. For the same reason two changes of one
+carrier less than ``SIR_MODE_DELAY`` symbols apart take effect as the later
+one alone, so ``SETTLE`` must be at least 256 for the dwell to alternate the
+filter. A restart drops the carrier's pending change, and
+``acq_mode_gen`` is the carrier's generation when the event leaves.
 
 5.5 Pulses
 ----------
 
 Every entry to search asks for a steering clear, except by restart, by
-disable and by a failed header in acquire. Every entry to reacquire asks for a loss-of-lock pulse. Requests wait
-as pending bits and leave one per clock per bus, lowest carrier first.
-``acq_clr_gen`` is the carrier's generation when the pulse leaves. A restart
-drops the carrier's pending requests. With no other request pending, a pulse
-leaves three clocks after the event that caused the transition.
+disable, by a failed header in acquire and by a pending header whose window
+passes, because no retune was made in these cases. Every entry to reacquire
+asks for a loss-of-lock pulse. Requests wait as pending bits and leave one
+per clock per bus, lowest carrier first. ``acq_clr_gen`` is the carrier's
+generation when the pulse leaves. A restart drops the carrier's pending
+requests. With no other request pending, a pulse leaves three clocks after
+the event that caused the transition. The mixer bank takes a clear only
+while ``rf_steer_en`` is high (front-end specification, section 1.4). With
+steering off a clear changes nothing, sets no retune marker and starts no
+settle wait.
 
 6 Restart and Disable
 =====================

@@ -63,7 +63,7 @@ rf_cfg                in         THRESH, MISS, HDRTO, SETTLE, SCALE per carrier
 rf_gen, rf_restart_*  in         generation check and per-carrier clear
 rf_steer_en           in         retunes are sent only while high
 acq_state             in         selects the header mode and search behaviour
-acq_clr_*             in         steering clears, which start a settle wait
+mix_clr_*             in         steering clears taken by the mixer bank
 eq_*                  in         equalizer output symbols
 cr_freq               in         tracked frequency used in frame lock and track
 fs_*                  out        annotated symbols to carrier recovery
@@ -71,6 +71,7 @@ hd_in_*               out        36 hard header bits to the header decoder
 hd_out_*              in         header result, in order, fixed latency
 fs_bar_*, fs_rel_*    out        barrier set and release to the symbol issue
 fs_evt_*              out        events to the acquisition controller
+fs_evt_seq            out        seq of the symbol that raised the event
 fs_ret_*              out        frequency retune to the mixer bank
 fs_nv_*               out        header noise variance to the demapper
 fs_skip_*             out        one pulse per skipped data-aided update
@@ -177,7 +178,8 @@ fs_index        position in the SOF (0-31), header (0-35) or pilot block
 fs_mod          the frame's modulation on data symbols, 0 on all others
 fs_tag[first]   first data symbol of a frame whose header decoded
 fs_last         last data symbol of such a frame
-fs_discard      data and pilots of a frame detected in the search state, and
+fs_discard      data and pilots of a frame detected in the search or acquire
+                state, and
                 every symbol from the first data symbol of a lost header up to
                 the next detection
 fs_load_phase   phase at the first data symbol, only with ``first``
@@ -363,71 +365,110 @@ releases the barrier at once. A success releases it once the header noise of
 the frame has been sent or dropped (section 10), because the demapper applies
 that value only if it arrives before the first data symbol. Releases and
 events are queued per carrier and sent round robin, one of each per clock, so
-each leaves within 17 clocks of its cause. Events of one carrier that are still queued merge into one
-multi-hot ``fs_evt``. The barrier leaves in the same clock as the ``fs``
-output of the symbol that completed the detection.
+each leaves within 17 clocks of its cause. The barrier leaves in the same
+clock as the ``fs`` output of the symbol that completed the detection.
+
+Every event carries ``fs_evt_seq``, the ``seq`` of the symbol whose
+processing raised it. For a flywheel event (SOF, SOF_MISS, LOCK_LOST,
+SETTLE_TO) this is the symbol of the flywheel step that raised it. For a
+header result it is the first data symbol of that frame (``fs_bar_seq`` -
+``SIR_EQ_LOOKAHEAD``), also when the result comes from the HDRTO timeout.
+Events of one carrier that are still queued merge into one multi-hot
+``fs_evt``, which carries the later of their seqs, compared modulo 4096
+over half the range.
 
 8 Flywheel
 ==========
 
 A decoded header gives the frame length 32 + 36 + (L + 1) x 1024 symbols,
-plus L x 32 with pilots. The flywheel then annotates the next 32 symbols as
-the SOF and tests the threshold at the last of them. A hit raises SOF and
-clears the miss count. A miss raises SOF_MISS and the frame is coasted: the
-barrier is set, the estimate is made and the header is decoded as for a hit.
-When the miss count would exceed MISS, the event is SOF_MISS and LOCK_LOST
-together, no frame is processed, and the carrier searches anywhere. The first
-SOF expected after a header decoded in search confirms that detection, and it
-is tested while ``acq_state`` reads acquire. A miss there is never coasted.
-It gives SOF_MISS and LOCK_LOST together whatever MISS is set to, so a false
-detection whose header happened to decode delivers no frame.
+plus L x 32 with pilots. When the first data symbol of such a frame arrives,
+the flywheel sets its expectation: the last symbol E of the next SOF. It
+annotates the next 32 symbols up to E as the SOF and tests the correlator
+metric in a window of three symbols, E - 1, E and E + 1, because the
+carrier's symbol count can drift by a symbol against the frame over a long
+frame. The first symbol of the window whose metric passes the test is taken
+as the last SOF symbol, and the header is taken to start at the symbol
+after it. The test is the threshold, and the half threshold (section 4) for
+a confirming SOF. A hit raises SOF and clears the miss count.
 
-After a lost header (failed, timed out or skipped) the flywheel stays locked
-and accepts a detection only where a frame of any legal length would end,
-which is 1092 + 1024 L or 1092 + 1056 L symbols after the lost frame's SOF
-(L from 0 to 31). A miss is counted once the longest frame (33,828 symbols)
-has passed with no detection. From then on a detection is accepted anywhere
-and a further miss is counted every 33,829 symbols. A carrier that was not yet
-locked searches anywhere after a lost header, and so does every carrier while
-``acq_state`` reads search. A detection in search starts afresh, with the
-flywheel off and carrier recovery not loaded. Free detections are ignored
-while the flywheel knows the frame length.
+The decision on a miss is made at E + 1. A miss raises SOF_MISS and the
+frame is coasted from E: the barrier is set, the estimate is made and the
+header is decoded as for a hit at E. When the miss count would exceed MISS,
+the event is SOF_MISS and LOCK_LOST together, no frame is processed, and the
+carrier searches anywhere. An early hit at E - 1 is taken even when E would
+also pass, and a symbol outside the window never counts as the expected SOF.
+
+A header that decodes while ``acq_state`` reads search or acquire is a
+header found in search, and its expected SOF confirms it (acquisition
+controller specification, section 5.2). It is tested at the half threshold
+and never coasted. A miss gives SOF_MISS and LOCK_LOST together, whatever
+MISS is set to. While ``acq_state`` reads acquire, the correlator keeps
+searching and free detections are accepted anywhere, except at a symbol of
+the window that gives a hit. Their SOF is not reported, because in acquire
+SOF means the confirming SOF. A free detection whose header decodes sets
+the expectation anew, so it replaces the pending header. One whose header
+fails leaves the expectation as it was. While ``acq_state`` reads search,
+the window is not tested and a free detection clears the expectation.
+
+After a lost header (failed, timed out or skipped) in frame lock, track or
+hold the expectation is cleared, the flywheel stays locked and accepts a
+detection only where a frame of any legal length would end, which is
+1092 + 1024 L or 1092 + 1056 L symbols after the lost frame's SOF (L from 0
+to 31). A miss is counted once the longest frame (33,828 symbols) has
+passed with no detection. From then on a detection is accepted anywhere and
+a further miss is counted every 33,829 symbols. A carrier that was not yet
+locked searches anywhere after a lost header, and so does every carrier
+while ``acq_state`` reads search. A detection in search starts afresh, with
+the flywheel off and carrier recovery not loaded. Free detections are
+ignored while the flywheel knows the frame length, except in acquire.
+
+The window adds two symbols in which noise can pass the test, so it
+triples the chance that a false pending header is confirmed (acquisition
+controller specification, section 5.3), and it adds the same chance of an
+early hit one symbol before a true SOF, after which that frame's header is
+sliced one symbol off and fails.
 
 9 Search Retune and Settle
 ==========================
 
-For a frame detected in the search state, the HDR job ends by computing a
-retune delta. The delta is the estimated frequency f (2^-20 cycle per symbol,
-signed) times SCALE (U10.14), shifted right by 14, as a 32-bit two's
-complement value. A positive frequency gives a positive delta. The delta is
-held per carrier until the header result of that frame returns, and it is
-sent on ``fs_ret`` only when the result is a success as defined in section 7
-(``hd_out_ok`` with a legal modulation, for the carrier and generation of the
-detection). ``fs_ret_valid`` is asserted two clocks after that ``hd_out``
-result if ``rf_steer_en`` is high in the clock after the result. The header
-goes to the decoder only once it has been sliced, so the retune always leaves
-after the last header symbol of the frame has left on ``fs``.
+No retune is made for a header found in search. The retune is made for the
+frame whose SOF confirms it. The detection of a confirming SOF is marked,
+and its HDR job ends by computing a retune delta. The delta is the
+estimated frequency f (2^-20 cycle per symbol, signed) times SCALE (U10.14),
+shifted right by 14, as a 32-bit two's complement value. A positive
+frequency gives a positive delta. The estimate is measured on the confirming
+frame, whose samples were mixed with the carrier's steering of the search
+state, because no retune was made while the header was pending. The delta
+is held per carrier until the header result of that frame returns, and it
+is sent on ``fs_ret`` only when the result is a success as defined in
+section 7 (``hd_out_ok`` with a legal modulation, for the carrier and
+generation of the detection). ``fs_ret_valid`` is asserted two clocks after
+that ``hd_out`` result if ``rf_steer_en`` is high in the clock after the
+result. The header goes to the decoder only once it has been sliced, so the
+retune always leaves after the last header symbol of the confirming frame
+has left on ``fs``.
 
 A failed header, a result with the reserved modulation, a header that could
-not be sliced and a header-wait timeout send no retune, because a false
-detection would otherwise move the NCO by a random estimate. A result that
+not be sliced and a header-wait timeout send no retune. A result that
 arrives after the timeout is dropped as in section 7. A held delta is
 discarded by a new detection or a restart of the carrier, so at most one
-retune is sent per header. Whatever the outcome, the header of the frame
-raises its event as in section 7, and the data of the frame is discarded.
-After a decoded header the acquisition controller keeps the carrier in
-acquire until the flywheel confirms the next SOF (section 8), and the
-confirming frame is the first one delivered.
+retune is sent per confirmation. Whatever the outcome, the header of the
+frame raises its event as in section 7. The data of a frame detected while
+``acq_state`` reads search or acquire, the confirming frame included, is
+discarded, so the first frame delivered after a search is the one after the
+confirming frame.
 
 After a retune, free detections and flywheel hits are ignored until the
 symbol with the ``retune`` tag bit has passed and 64 further symbols have
 arrived. If SETTLE symbols arrive after the retune before that point,
 SETTLE_TO is raised and the carrier searches anywhere. A steering clear
-(``acq_clr``, taken while ``rf_steer_en`` is high and with the carrier's
-generation) moves the NCO like a retune and starts the same wait. Without
-the wait, a detection whose SOF was mixed before the clear would send a delta
-measured against the old offset, and the carrier would be retuned away from
-its signal. Without a retune or a clear there is no settle wait.
+that the mixer bank has taken (``mix_clr``, front-end specification,
+section 1.4) moves the NCO like a retune and starts the same wait. Without
+the wait, a detection whose SOF was mixed before the clear would send a
+delta measured against the old offset, and the carrier would be retuned away
+from its signal. Without a retune or a clear there is no settle wait, and a
+clear that the mixer bank drops (steering off, a stale generation or a
+restart of the carrier in the same clock) starts none.
 
 10 Header Noise
 ===============
@@ -453,7 +494,8 @@ header. A saturated header symbol skips the refinement in search and acquire
 ==========================
 
 ``rf_restart_valid`` clears every per-carrier state of the unit in one clock,
-including queued jobs, events, releases and a held retune, and a job in
+including queued jobs, events, releases, the flywheel's expectation and a
+held retune, and a job in
 progress for that carrier completes without results. Input symbols and ``hd_out`` results whose
 generation differs from ``rf_gen`` are dropped. After a restart the correlator
 needs 128 symbols before its first detection.

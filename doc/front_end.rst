@@ -50,6 +50,7 @@ mix_i, mix_q          192       12 bits per lane
 mix_sat               16        input flag or product saturation, per lane
 mix_retune            16        retune marker, per lane
 mix_gen               32        generation of the sample, per lane
+mix_clr_valid/car     1, 4      steering clear taken, with its carrier
 ====================  ========  ================================================
 
 1.2 NCO Table
@@ -137,6 +138,12 @@ marker is emitted in ``mix_retune`` of that lane with the next sample
 presented from clock t+1 on, and is then cleared. A marker set while an older
 one is being emitted is kept for the following sample. An offload sets no
 marker.
+
+Every clear that is taken is reported on ``mix_clr_valid`` and
+``mix_clr_car`` in the clock in which it is applied to the offset, clock t+1
+for a clear presented in clock t. A clear that is dropped (steering off, a
+stale generation or a restart of its carrier in the same clock) gives no
+pulse. The frame synchronizer starts its settle wait from these pulses.
 
 1.5 Restart
 -----------
