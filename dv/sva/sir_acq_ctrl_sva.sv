@@ -16,6 +16,7 @@ module sir_acq_ctrl_sva (
     input wire [191:0] seq_q,
     input wire [191:0] bar_seq_q,
     input wire [ 15:0] bar_q,
+    input wire [ 95:0] budget,
     input wire         bar_live,
     input wire [  3:0] fs_bar_car,
     input wire [ 11:0] fs_bar_seq,
@@ -33,6 +34,7 @@ module sir_acq_ctrl_sva (
 
   localparam integer REGION = 128;
   localparam integer HOLD_MAX = 48;
+  localparam integer REFILL = 20;
   localparam integer RESTART_WINDOW = 1024;
   localparam integer CFG_W = 320;
   localparam integer CFG_RATIO_LSB = 3;
@@ -60,22 +62,51 @@ module sir_acq_ctrl_sva (
     end
   end
 
-  // unless HOLD_MAX pairs were written during the wait by the request clock
-  reg [127:0] hold_base_q;
+  // Unless the wait budget was empty by the request clock. The budget holds
+  // HOLD_MAX pairs, loses one per pair written while held and gains one per
+  // REFILL pairs written while not held.
+  reg [127:0] wr_last_q;
   reg [ 15:0] expired_q;
+  int         budget_q [16];
+  int         unheld_q [16];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_base_q <= '0;
-      expired_q   <= 16'd0;
-    end else begin
+      wr_last_q <= '0;
+      expired_q <= 16'd0;
       for (int k = 0; k < 16; k++) begin
-        if (!(bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12])) begin
-          hold_base_q[k*8+:8] <= wr_ptr[k*8+:8];
+        budget_q[k] <= HOLD_MAX;
+        unheld_q[k] <= 0;
+      end
+    end else begin
+      wr_last_q <= wr_ptr;
+      for (int k = 0; k < 16; k++) begin
+        automatic bit held = bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12];
+        automatic bit wrote = wr_ptr[k*8+:8] != wr_last_q[k*8+:8];
+        automatic int left = budget_q[k] - int'(wrote && held && budget_q[k] > 0);
+        expired_q[k] <= (left == 0);
+        if (rf_restart_valid && rf_restart_car == k) begin
+          budget_q[k]       <= HOLD_MAX;
+          unheld_q[k]       <= 0;
+          wr_last_q[k*8+:8] <= 8'd0;
+        end else if (wrote && held) begin
+          budget_q[k] <= left;
+        end else if (wrote) begin
+          unheld_q[k] <= (unheld_q[k] + 1) % REFILL;
+          if (unheld_q[k] == REFILL - 1 && budget_q[k] < HOLD_MAX) budget_q[k] <= budget_q[k] + 1;
         end
-        expired_q[k] <= 8'(wr_ptr[k*8+:8] - hold_base_q[k*8+:8]) >= 8'(HOLD_MAX);
       end
     end
   end
+
+  // the controller's budget follows the rule, so waits close together never
+  // add more than HOLD_MAX pairs of backlog
+  generate
+    for (genvar k = 0; k < 16; k++) begin : g_budget
+      a_wait_budget :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(budget[k*6+:6]) == budget_q[k] && budget_q[k] <= HOLD_MAX);
+    end
+  endgenerate
 
   a_issue_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,6 +216,7 @@ bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .seq_q           (u_issue.seq_q),
     .bar_seq_q       (u_issue.bar_seq_q),
     .bar_q           (u_issue.bar_q),
+    .budget          (u_issue.budget_q),
     .bar_live        (u_issue.bar_live),
     .fs_bar_car      (fs_bar_car),
     .fs_bar_seq      (fs_bar_seq),

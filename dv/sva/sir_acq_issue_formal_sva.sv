@@ -63,26 +63,41 @@ module sir_acq_issue_formal_sva (
   logic [SIR_SEQ_W-1:0] bar_seq_d1_q[NC];
   logic [SIR_SEQ_W-1:0] bar_seq_d2_q[NC];
 
-  // HOLD_MAX pairs written during the wait by the request clock, two clocks
-  // before the issue. A carrier is held from the issue of the symbol before
-  // its barrier symbol.
+  // Wait budget empty by the request clock, two clocks before the issue. The
+  // budget starts at HOLD_MAX, loses a pair for every pair written while held
+  // and gains one for every 20 written while not held. A carrier is held from
+  // the issue of the symbol before its barrier symbol.
   logic [       NC-1:0] expired;
   logic [       NC-1:0] held;
   logic [       NC-1:0] expired_d1_q;
   logic [       NC-1:0] expired_d2_q;
-  logic [    PTR_W-1:0] hold_base_q [NC];
+  logic [    PTR_W-1:0] wr_last_q   [NC];
+  int                   budget_q    [NC];
+  int                   unheld_q    [NC];
+  logic [       NC-1:0] wrote;
 
   always_comb begin
     for (int k = 0; k < NC; k++) begin
       held[k] = bar_q[k] && ((next_seq_q[k] == bar_seq_q[k]) ||
                              (iss_valid && iss_car == k && SIR_SEQ_W'(iss_seq + 1) == bar_seq_q[k]));
-      expired[k] = PTR_W'(wr_ptr[k*PTR_W+:PTR_W] - hold_base_q[k]) >= PTR_W'(SIR_SQ_HOLD_MAX);
+      wrote[k] = wr_ptr[k*PTR_W+:PTR_W] != wr_last_q[k];
+      expired[k] = (budget_q[k] - int'(wrote[k] && held[k])) <= 0;
     end
   end
 
   always @(posedge clk) begin
     for (int k = 0; k < NC; k++) begin
-      if (!rst_n || !held[k]) hold_base_q[k] <= wr_ptr[k*PTR_W+:PTR_W];
+      wr_last_q[k] <= wr_ptr[k*PTR_W+:PTR_W];
+      if (!rst_n || (rf_restart_valid && rf_restart_car == k)) begin
+        wr_last_q[k] <= '0;
+        budget_q[k]  <= SIR_SQ_HOLD_MAX;
+        unheld_q[k]  <= 0;
+      end else if (wrote[k] && held[k]) begin
+        if (budget_q[k] > 0) budget_q[k] <= budget_q[k] - 1;
+      end else if (wrote[k]) begin
+        unheld_q[k] <= (unheld_q[k] + 1) % 20;
+        if (unheld_q[k] == 19 && budget_q[k] < SIR_SQ_HOLD_MAX) budget_q[k] <= budget_q[k] + 1;
+      end
     end
   end
 

@@ -20,7 +20,6 @@ module sir_acq_ctrl (
     fe_start_car,
     fe_start_gen,
     acq_room,
-    acq_wide,
     acq_state,
     acq_mode_valid,
     acq_mode_car,
@@ -81,7 +80,6 @@ module sir_acq_ctrl (
   input wire [SIR_CAR_W-1:0] fe_start_car;
   input wire [SIR_GEN_W-1:0] fe_start_gen;
   output wire [NC-1:0] acq_room;
-  output wire [NC-1:0] acq_wide;
   output wire [NC*SIR_ACQ_W-1:0] acq_state;
   output wire acq_mode_valid;
   output wire [SIR_CAR_W-1:0] acq_mode_car;
@@ -185,8 +183,12 @@ module sir_acq_ctrl (
   // ==========================================================================
   wire [SIR_CAR_W-1:0] iss_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire evt_live = fs_evt_valid && (rf_gen[fs_evt_car*SIR_GEN_W+:SIR_GEN_W] == fs_evt_gen);
+  wire [SIR_SEQ_W-1:0] iss_seq = iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   wire [NC-1:0] clr_req;
   wire [NC-1:0] lol_req;
+  wire [NC-1:0] mode_req;
+  wire [NC*SIR_MODE_W-1:0] mode_all;
+  wire [NC*SIR_SEQ_W-1:0] mode_seq_all;
 
   genvar g;
   generate
@@ -200,8 +202,10 @@ module sir_acq_ctrl (
           .enable    (cfg[SIR_CFG_ENABLE]),
           .evt_valid (evt_live && fs_evt_car == g),
           .evt       (fs_evt),
+          .evt_seq   (fs_evt_seq),
           .sym_valid (iss_valid && iss_car == g),
           .sym_sat   (iss_tag[SIR_TAG_SAT]),
+          .sym_seq   (iss_seq),
           .cr_lock   (cr_lock[g]),
           .ovf       (acq_ovf_valid && acq_ovf_car == g),
           .cfg_trkhdr(cfg[SIR_CFG_TRKHDR_LSB+:4]),
@@ -210,7 +214,9 @@ module sir_acq_ctrl (
           .cfg_hold  (cfg[SIR_CFG_HOLD_LSB+:16]),
           .cfg_reacq (cfg[SIR_CFG_REACQ_LSB+:16]),
           .state     (acq_state[g*SIR_ACQ_W+:SIR_ACQ_W]),
-          .wide      (acq_wide[g]),
+          .mode      (mode_all[g*SIR_MODE_W+:SIR_MODE_W]),
+          .mode_valid(mode_req[g]),
+          .mode_seq  (mode_seq_all[g*SIR_SEQ_W+:SIR_SEQ_W]),
           .clr_req   (clr_req[g]),
           .lol_req   (lol_req[g])
       );
@@ -279,12 +285,66 @@ module sir_acq_ctrl (
   assign acq_lol_valid = lol_valid_q;
   assign acq_lol_car   = lol_car_q;
 
-  // mode events, none sent yet
-  assign acq_mode_valid = 1'b0;
-  assign acq_mode_car   = {SIR_CAR_W{1'b0}};
-  assign acq_mode_gen   = {SIR_GEN_W{1'b0}};
-  assign acq_mode_seq   = {SIR_SEQ_W{1'b0}};
-  assign acq_mode       = {SIR_MODE_W{1'b0}};
-  wire unused_evt_seq = ^fs_evt_seq;
+  // ==========================================================================
+  // Mode events
+  // ==========================================================================
+  // A newer change of a carrier replaces its pending one, which the receivers
+  // would do anyway because both are far less than SIR_MODE_DELAY apart.
+  reg  [           NC-1:0] mode_pend_q;
+  reg  [NC*SIR_MODE_W-1:0] mode_hold_q;
+  reg  [ NC*SIR_SEQ_W-1:0] mode_idx_q;
+  reg                      mode_valid_q;
+  reg  [    SIR_CAR_W-1:0] mode_car_q;
+  reg  [    SIR_GEN_W-1:0] mode_gen_q;
+  reg  [    SIR_SEQ_W-1:0] mode_seq_q;
+  reg  [   SIR_MODE_W-1:0] mode_q;
+
+  reg  [    SIR_CAR_W-1:0] mode_pick;
+  integer                  mb;
+  always @(*) begin
+    mode_pick = {SIR_CAR_W{1'b0}};
+    for (mb = NC - 1; mb >= 0; mb = mb - 1) begin
+      if (mode_pend_q[mb]) begin
+        mode_pick = mb[SIR_CAR_W-1:0];
+      end
+    end
+  end
+
+  wire mode_any = (mode_pend_q != {NC{1'b0}});
+  wire [NC-1:0] mode_take = mode_any ? ({{(NC - 1) {1'b0}}, 1'b1} << mode_pick) : {NC{1'b0}};
+  integer m;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_pend_q  <= {NC{1'b0}};
+      mode_valid_q <= 1'b0;
+      mode_car_q   <= {SIR_CAR_W{1'b0}};
+      mode_gen_q   <= {SIR_GEN_W{1'b0}};
+      mode_seq_q   <= {SIR_SEQ_W{1'b0}};
+      mode_q       <= {SIR_MODE_W{1'b0}};
+    end else begin
+      mode_pend_q  <= ((mode_pend_q & ~mode_take) | mode_req) & ~restart_mask;
+      mode_valid_q <= mode_any && !restart_mask[mode_pick];
+      mode_car_q   <= mode_pick;
+      mode_gen_q   <= rf_gen[mode_pick*SIR_GEN_W+:SIR_GEN_W];
+      mode_seq_q   <= mode_idx_q[mode_pick*SIR_SEQ_W+:SIR_SEQ_W];
+      mode_q       <= mode_hold_q[mode_pick*SIR_MODE_W+:SIR_MODE_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (m = 0; m < NC; m = m + 1) begin
+      if (mode_req[m]) begin
+        mode_hold_q[m*SIR_MODE_W+:SIR_MODE_W] <= mode_all[m*SIR_MODE_W+:SIR_MODE_W];
+        mode_idx_q[m*SIR_SEQ_W+:SIR_SEQ_W]    <= mode_seq_all[m*SIR_SEQ_W+:SIR_SEQ_W];
+      end
+    end
+  end
+
+  assign acq_mode_valid = mode_valid_q;
+  assign acq_mode_car   = mode_car_q;
+  assign acq_mode_gen   = mode_gen_q;
+  assign acq_mode_seq   = mode_seq_q;
+  assign acq_mode       = mode_q;
 
 endmodule

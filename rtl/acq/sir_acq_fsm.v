@@ -9,8 +9,10 @@ module sir_acq_fsm (
     enable,
     evt_valid,
     evt,
+    evt_seq,
     sym_valid,
     sym_sat,
+    sym_seq,
     cr_lock,
     ovf,
     cfg_trkhdr,
@@ -19,7 +21,9 @@ module sir_acq_fsm (
     cfg_hold,
     cfg_reacq,
     state,
-    wide,
+    mode,
+    mode_valid,
+    mode_seq,
     clr_req,
     lol_req
 );
@@ -28,6 +32,8 @@ module sir_acq_fsm (
 
   localparam integer TMR_W = 16;
   localparam integer GOOD_W = 4;
+  // longest frame, its SOF and the late symbol of the confirmation window
+  localparam integer PEND_MAX = 33828 + 32 + 2;
 
   input wire clk;
   input wire rst_n;
@@ -35,8 +41,10 @@ module sir_acq_fsm (
   input wire enable;
   input wire evt_valid;
   input wire [SIR_FSE_W-1:0] evt;
+  input wire [SIR_SEQ_W-1:0] evt_seq;
   input wire sym_valid;
   input wire sym_sat;
+  input wire [SIR_SEQ_W-1:0] sym_seq;
   input wire cr_lock;
   input wire ovf;
   input wire [GOOD_W-1:0] cfg_trkhdr;
@@ -45,7 +53,9 @@ module sir_acq_fsm (
   input wire [TMR_W-1:0] cfg_hold;
   input wire [TMR_W-1:0] cfg_reacq;
   output wire [SIR_ACQ_W-1:0] state;
-  output wire wide;
+  output wire [SIR_MODE_W-1:0] mode;
+  output wire mode_valid;
+  output wire [SIR_SEQ_W-1:0] mode_seq;
   output wire clr_req;
   output wire lol_req;
 
@@ -58,9 +68,18 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] lol_q;
   reg [GOOD_W-1:0] good_q;
   reg wide_sel_q;
-  reg confirm_q;
+  reg [1:0] phase_q;
   reg clr_q;
   reg lol_req_q;
+  reg [SIR_MODE_W-1:0] mode_q;
+  reg mode_valid_q;
+  reg [SIR_SEQ_W-1:0] mode_seq_q;
+  reg [SIR_SEQ_W-1:0] last_seq_q;
+
+  // acquire phases
+  localparam [1:0] PH_AWAIT = 2'd0;
+  localparam [1:0] PH_PENDING = 2'd1;
+  localparam [1:0] PH_CONFIRM = 2'd2;
 
   // events
   wire ev_sof = evt_valid && evt[SIR_FSE_SOF];
@@ -76,6 +95,7 @@ module sir_acq_fsm (
   wire hold_hit = sym_valid && (cfg_hold != {TMR_W{1'b0}}) && (timer_inc >= cfg_hold);
   wire reacq_hit = sym_valid && (cfg_reacq != {TMR_W{1'b0}}) && (timer_inc >= cfg_reacq);
   wire lol_hit = sym_valid && (cfg_lol != {TMR_W{1'b0}}) && (lol_inc >= cfg_lol);
+  wire pend_hit = sym_valid && (lol_inc >= PEND_MAX[TMR_W-1:0]);
 
   wire [GOOD_W-1:0] good_inc = (good_q == {GOOD_W{1'b1}}) ? good_q : good_q + 1'b1;
   wire [GOOD_W-1:0] good_next = ev_hdr_fail ? {GOOD_W{1'b0}} : ev_hdr_ok ? good_inc : good_q;
@@ -89,9 +109,11 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] lol_d;
   reg [GOOD_W-1:0] good_d;
   reg wide_sel_d;
-  reg confirm_d;
+  reg [1:0] phase_d;
   reg clr_d;
   reg lol_req_d;
+  reg by_evt_d;
+  reg by_last_d;
 
   always @(*) begin
     state_d        = state_q;
@@ -99,60 +121,83 @@ module sir_acq_fsm (
     timer_d        = timer_q;
     lol_d          = lol_q;
     good_d         = good_q;
-    wide_sel_d      = wide_sel_q;
-    confirm_d      = confirm_q;
+    wide_sel_d     = wide_sel_q;
+    phase_d        = phase_q;
     clr_d          = 1'b0;
     lol_req_d      = 1'b0;
+    by_evt_d       = 1'b0;
+    by_last_d      = 1'b0;
 
     case (state_q)
       SIR_ACQ_SEARCH: begin
         if (ev_hdr_ok) begin
-          state_d   = SIR_ACQ_ACQUIRE;
-          confirm_d = 1'b1;
-          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
-          wide_sel_d = 1'b0;
+          state_d  = SIR_ACQ_ACQUIRE;
+          phase_d  = PH_PENDING;
+          good_d   = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+          lol_d    = {TMR_W{1'b0}};
+          by_evt_d = 1'b1;
         end else if (ev_sof) begin
-          state_d   = SIR_ACQ_ACQUIRE;
-          confirm_d = 1'b0;
+          state_d  = SIR_ACQ_ACQUIRE;
+          phase_d  = PH_AWAIT;
+          by_evt_d = 1'b1;
         end else if (settle_hit) begin
           wide_sel_d = !wide_sel_q;
-          timer_d   = {TMR_W{1'b0}};
+          timer_d    = {TMR_W{1'b0}};
         end else if (sym_valid) begin
           timer_d = timer_inc;
         end
       end
 
-      // a decoded header waits for its confirming SOF, which the flywheel
-      // reports as SOF or as LOCK_LOST
+      // A header found in search stays pending until the flywheel finds its
+      // confirming SOF. No retune is made before the confirming header decodes.
       SIR_ACQ_ACQUIRE: begin
+        by_evt_d = 1'b1;
         if (ev_settle) begin
-          state_d   = SIR_ACQ_SEARCH;
-          timer_d   = {TMR_W{1'b0}};
+          state_d    = SIR_ACQ_SEARCH;
+          timer_d    = {TMR_W{1'b0}};
           wide_sel_d = !wide_sel_q;
-          clr_d     = 1'b1;
-        end else if (confirm_q && ev_lost) begin
-          state_d = SIR_ACQ_SEARCH;
-          timer_d = {TMR_W{1'b0}};
-          clr_d   = 1'b1;
-        end else if (confirm_q && ev_sof) begin
-          state_d   = SIR_ACQ_FRAMELOCK;
-          confirm_d = 1'b0;
-          good_d    = good_next;
-        end else if (!confirm_q && ev_hdr_ok) begin
-          confirm_d = 1'b1;
-          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
-          wide_sel_d = 1'b0;
-        end else if (!confirm_q && ev_hdr_fail) begin
-          state_d = SIR_ACQ_SEARCH;
+          clr_d      = 1'b1;
+        end else if (phase_q == PH_AWAIT) begin
+          if (ev_hdr_ok) begin
+            phase_d = PH_PENDING;
+            good_d  = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+            lol_d   = {TMR_W{1'b0}};
+          end else if (ev_hdr_fail) begin
+            state_d = SIR_ACQ_SEARCH;
+          end
+        end else if (phase_q == PH_PENDING) begin
+          // the pending timer only backs up the flywheel's window
+          if (ev_lost) begin
+            state_d = SIR_ACQ_SEARCH;
+          end else if (ev_sof) begin
+            phase_d = PH_CONFIRM;
+          end else if (ev_hdr_ok) begin
+            good_d = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+            lol_d  = {TMR_W{1'b0}};
+          end else if (pend_hit) begin
+            state_d  = SIR_ACQ_SEARCH;
+            by_evt_d = 1'b0;
+          end else if (sym_valid) begin
+            lol_d = lol_inc;
+          end
+        end else begin
+          if (ev_hdr_ok) begin
+            state_d    = SIR_ACQ_FRAMELOCK;
+            good_d     = good_inc;
+            wide_sel_d = 1'b0;
+          end else if (ev_hdr_fail || ev_lost) begin
+            state_d = SIR_ACQ_SEARCH;
+          end
         end
       end
 
       SIR_ACQ_FRAMELOCK: begin
+        by_evt_d = evt_valid;
         if (ev_settle) begin
-          state_d   = SIR_ACQ_SEARCH;
-          timer_d   = {TMR_W{1'b0}};
+          state_d    = SIR_ACQ_SEARCH;
+          timer_d    = {TMR_W{1'b0}};
           wide_sel_d = 1'b0;
-          clr_d     = 1'b1;
+          clr_d      = 1'b1;
         end else if (ev_lost) begin
           state_d   = SIR_ACQ_REACQ;
           timer_d   = {TMR_W{1'b0}};
@@ -171,6 +216,7 @@ module sir_acq_fsm (
       end
 
       SIR_ACQ_TRACK: begin
+        by_evt_d = ev_lost;
         if (ev_lost) begin
           state_d   = SIR_ACQ_REACQ;
           timer_d   = {TMR_W{1'b0}};
@@ -204,14 +250,15 @@ module sir_acq_fsm (
 
       SIR_ACQ_REACQ: begin
         if (ev_hdr_ok) begin
-          state_d   = SIR_ACQ_FRAMELOCK;
-          good_d    = {{(GOOD_W - 1) {1'b0}}, 1'b1};
+          state_d    = SIR_ACQ_FRAMELOCK;
+          good_d     = {{(GOOD_W - 1) {1'b0}}, 1'b1};
           wide_sel_d = 1'b0;
+          by_evt_d   = 1'b1;
         end else if (reacq_hit) begin
-          state_d   = SIR_ACQ_SEARCH;
-          timer_d   = {TMR_W{1'b0}};
+          state_d    = SIR_ACQ_SEARCH;
+          timer_d    = {TMR_W{1'b0}};
           wide_sel_d = 1'b0;
-          clr_d     = 1'b1;
+          clr_d      = 1'b1;
         end else if (sym_valid) begin
           timer_d = timer_inc;
         end
@@ -226,13 +273,28 @@ module sir_acq_fsm (
     // queue overflow restarts the search
     if (ovf) begin
       state_d   = SIR_ACQ_SEARCH;
-      confirm_d = 1'b0;
+      phase_d   = PH_AWAIT;
       timer_d   = {TMR_W{1'b0}};
       lol_req_d = 1'b0;
       clr_d     = 1'b1;
+      by_last_d = 1'b1;
     end
   end
 
+  // ==========================================================================
+  // Mode
+  // ==========================================================================
+  localparam [SIR_SEQ_W-1:0] MODE_DELAY = SIR_MODE_DELAY[SIR_SEQ_W-1:0];
+
+  wire wide_d = ((state_d == SIR_ACQ_SEARCH) || (state_d == SIR_ACQ_ACQUIRE)) && wide_sel_d;
+  wire track_d = (state_d == SIR_ACQ_FRAMELOCK) || (state_d == SIR_ACQ_TRACK) ||
+       (state_d == SIR_ACQ_HOLD);
+  wire [SIR_MODE_W-1:0] mode_d = {track_d, wide_d};
+  wire [SIR_SEQ_W-1:0] cause_seq = by_last_d ? last_seq_q : by_evt_d ? evt_seq : sym_seq;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= SIR_ACQ_SEARCH;
@@ -240,39 +302,65 @@ module sir_acq_fsm (
       timer_q        <= {TMR_W{1'b0}};
       lol_q          <= {TMR_W{1'b0}};
       good_q         <= {GOOD_W{1'b0}};
-      wide_sel_q      <= 1'b0;
-      confirm_q      <= 1'b0;
+      wide_sel_q     <= 1'b0;
+      phase_q        <= PH_AWAIT;
       clr_q          <= 1'b0;
       lol_req_q      <= 1'b0;
-    end else if (clear || !enable) begin
+      mode_q         <= {SIR_MODE_W{1'b0}};
+      mode_valid_q   <= 1'b0;
+      mode_seq_q     <= {SIR_SEQ_W{1'b0}};
+      last_seq_q     <= {SIR_SEQ_W{1'b0}};
+    end else if (clear) begin
       state_q        <= SIR_ACQ_SEARCH;
       resume_track_q <= 1'b0;
       timer_q        <= {TMR_W{1'b0}};
       lol_q          <= {TMR_W{1'b0}};
       good_q         <= {GOOD_W{1'b0}};
-      wide_sel_q      <= 1'b0;
-      confirm_q      <= 1'b0;
+      wide_sel_q     <= 1'b0;
+      phase_q        <= PH_AWAIT;
       clr_q          <= 1'b0;
       lol_req_q      <= 1'b0;
+      mode_q         <= {SIR_MODE_W{1'b0}};
+      mode_valid_q   <= 1'b0;
+      mode_seq_q     <= {SIR_SEQ_W{1'b0}};
+      last_seq_q     <= {SIR_SEQ_W{1'b0}};
+    end else if (!enable) begin
+      state_q        <= SIR_ACQ_SEARCH;
+      resume_track_q <= 1'b0;
+      timer_q        <= {TMR_W{1'b0}};
+      lol_q          <= {TMR_W{1'b0}};
+      good_q         <= {GOOD_W{1'b0}};
+      wide_sel_q     <= 1'b0;
+      phase_q        <= PH_AWAIT;
+      clr_q          <= 1'b0;
+      lol_req_q      <= 1'b0;
+      mode_q         <= {SIR_MODE_W{1'b0}};
+      mode_valid_q   <= (mode_q != {SIR_MODE_W{1'b0}});
+      mode_seq_q     <= last_seq_q + MODE_DELAY;
     end else begin
       state_q        <= state_d;
       resume_track_q <= resume_track_d;
       timer_q        <= timer_d;
       lol_q          <= lol_d;
       good_q         <= good_d;
-      wide_sel_q      <= wide_sel_d;
-      confirm_q      <= confirm_d && (state_d == SIR_ACQ_ACQUIRE);
+      wide_sel_q     <= wide_sel_d;
+      phase_q        <= (state_d == SIR_ACQ_ACQUIRE) ? phase_d : PH_AWAIT;
       clr_q          <= clr_d;
       lol_req_q      <= lol_req_d;
+      mode_q         <= mode_d;
+      mode_valid_q   <= (mode_d != mode_q);
+      mode_seq_q     <= cause_seq + MODE_DELAY;
+      if (sym_valid) begin
+        last_seq_q <= sym_seq;
+      end
     end
   end
 
-  assign state   = state_q;
-  // Search starts on the matched filter, which detects better than the wide
-  // one even at 10% offset. Acquire keeps the search filter until the retune.
-  assign wide = ((state_q == SIR_ACQ_SEARCH) || ((state_q == SIR_ACQ_ACQUIRE) && !confirm_q)) &&
-      wide_sel_q;
-  assign clr_req = clr_q;
-  assign lol_req = lol_req_q;
+  assign state      = state_q;
+  assign mode       = mode_q;
+  assign mode_valid = mode_valid_q;
+  assign mode_seq   = mode_seq_q;
+  assign clr_req    = clr_q;
+  assign lol_req    = lol_req_q;
 
 endmodule

@@ -41,7 +41,10 @@ module sir_acq_issue (
   // The registered request adds one clock to the count, so a load of 6 gives
   // exactly one symbol per carrier every 8 clocks.
   localparam [COOL_W-1:0] CAR_GAP = 3'd6;
-  localparam [PTR_W-1:0] HOLD_MAX = SIR_SQ_HOLD_MAX[PTR_W-1:0];
+  localparam integer BUDGET_W = 6;
+  localparam integer REFILL_W = 5;
+  localparam [BUDGET_W-1:0] HOLD_MAX = SIR_SQ_HOLD_MAX[BUDGET_W-1:0];
+  localparam [REFILL_W-1:0] REFILL_LAST = 5'd19;  // one pair back per 20 written unheld
   localparam integer LEVEL_W = 3;
 
   input wire clk;
@@ -86,11 +89,14 @@ module sir_acq_issue (
   wire [          NC-1:0] request;
   wire [  NC*LEVEL_W-1:0] level;
 
-  // A header wait ends once HOLD_MAX pairs have been written during it, so
-  // its backlog can drain before the next SOF and never withholds room. The
-  // write pointer is sampled in every clock the carrier is not held.
-  reg [NC*PTR_W-1:0] hold_base_q;
-  wire [NC-1:0] held;
+  // Wait budget. A pair written while held takes one, and every 20 pairs
+  // written while not held give one back, so a run of waits close together
+  // leaves no more backlog than one wait of HOLD_MAX pairs.
+  reg  [   NC*PTR_W-1:0] wr_last_q;
+  reg  [NC*BUDGET_W-1:0] budget_q;
+  reg  [NC*REFILL_W-1:0] refill_q;
+  wire [         NC-1:0] held;
+  wire [         NC-1:0] expired;
 
   genvar g;
   genvar l;
@@ -98,22 +104,45 @@ module sir_acq_issue (
     for (g = 0; g < NC; g = g + 1) begin : g_req
       wire enabled = rf_cfg[g*SIR_CFG_W+SIR_CFG_ENABLE];
       wire [PTR_W-1:0] count = wr_ptr[g*PTR_W+:PTR_W] - rd_ptr_q[g*PTR_W+:PTR_W];
-      wire [PTR_W-1:0] waited = wr_ptr[g*PTR_W+:PTR_W] - hold_base_q[g*PTR_W+:PTR_W];
       wire filled = (count != {PTR_W{1'b0}});
-      wire expired = (waited >= HOLD_MAX);
+      wire written = (wr_ptr[g*PTR_W+:PTR_W] != wr_last_q[g*PTR_W+:PTR_W]);
+      wire [BUDGET_W-1:0] budget = budget_q[g*BUDGET_W+:BUDGET_W];
+      wire [REFILL_W-1:0] refill = refill_q[g*REFILL_W+:REFILL_W];
+      wire take = written && held[g] && (budget != {BUDGET_W{1'b0}});
+      wire [BUDGET_W-1:0] budget_left = budget - {{(BUDGET_W - 1) {1'b0}}, take};
       assign held[g] = bar_q[g] &&
                        (seq_q[g*SIR_SEQ_W+:SIR_SEQ_W] == bar_seq_q[g*SIR_SEQ_W+:SIR_SEQ_W]);
+      assign expired[g] = (budget_left == {BUDGET_W{1'b0}});
       wire cooled = (cool_q[g*COOL_W+:COOL_W] == {COOL_W{1'b0}});
       wire clearing = rf_restart_valid && (rf_restart_car == g);
-      assign request[g] = enabled && filled && (!held[g] || expired) && cooled && !clearing;
+      assign request[g] = enabled && filled && (!held[g] || expired[g]) && cooled && !clearing;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          hold_base_q[g*PTR_W+:PTR_W] <= {PTR_W{1'b0}};
-        end else if (!held[g]) begin
-          hold_base_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
+          wr_last_q[g*PTR_W+:PTR_W]       <= {PTR_W{1'b0}};
+          budget_q[g*BUDGET_W+:BUDGET_W]  <= HOLD_MAX;
+          refill_q[g*REFILL_W+:REFILL_W]  <= {REFILL_W{1'b0}};
+        end else if (clearing) begin
+          wr_last_q[g*PTR_W+:PTR_W]       <= {PTR_W{1'b0}};
+          budget_q[g*BUDGET_W+:BUDGET_W]  <= HOLD_MAX;
+          refill_q[g*REFILL_W+:REFILL_W]  <= {REFILL_W{1'b0}};
+        end else begin
+          wr_last_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
+          if (written && held[g]) begin
+            budget_q[g*BUDGET_W+:BUDGET_W] <= budget_left;
+          end else if (written) begin
+            if (refill == REFILL_LAST) begin
+              refill_q[g*REFILL_W+:REFILL_W] <= {REFILL_W{1'b0}};
+              if (budget != HOLD_MAX) begin
+                budget_q[g*BUDGET_W+:BUDGET_W] <= budget + 1'b1;
+              end
+            end else begin
+              refill_q[g*REFILL_W+:REFILL_W] <= refill + 1'b1;
+            end
+          end
         end
       end
+
       assign level[g*LEVEL_W+:LEVEL_W] = count[PTR_W-1] ? {LEVEL_W{1'b1}} :
                                                          count[PTR_W-2-:LEVEL_W];
     end

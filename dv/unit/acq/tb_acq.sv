@@ -36,7 +36,11 @@ module automatic tb_acq;
   logic [   SIR_CAR_W-1:0] fe_start_car = '0;
   logic [   SIR_GEN_W-1:0] fe_start_gen = '0;
   logic [          NC-1:0] acq_room;
-  logic [          NC-1:0] acq_wide;
+  logic                    acq_mode_valid;
+  logic [   SIR_CAR_W-1:0] acq_mode_car;
+  logic [   SIR_GEN_W-1:0] acq_mode_gen;
+  logic [   SIR_SEQ_W-1:0] acq_mode_seq;
+  logic [  SIR_MODE_W-1:0] acq_mode;
   logic [NC*SIR_ACQ_W-1:0] acq_state;
   logic                    iss_valid;
   logic [   SIR_TAG_W-1:0] iss_tag;
@@ -55,6 +59,7 @@ module automatic tb_acq;
   logic [   SIR_CAR_W-1:0] fs_evt_car = '0;
   logic [   SIR_GEN_W-1:0] fs_evt_gen = '0;
   logic [   SIR_FSE_W-1:0] fs_evt = '0;
+  logic [   SIR_SEQ_W-1:0] fs_evt_seq = '0;
   logic [          NC-1:0] cr_lock = '0;
   logic                    acq_clr_valid;
   logic [   SIR_CAR_W-1:0] acq_clr_car;
@@ -82,13 +87,12 @@ module automatic tb_acq;
       .fe_start_car    (fe_start_car),
       .fe_start_gen    (fe_start_gen),
       .acq_room        (acq_room),
-      .acq_wide        (acq_wide),
       .acq_state       (acq_state),
-      .acq_mode_valid  (),
-      .acq_mode_car    (),
-      .acq_mode_gen    (),
-      .acq_mode_seq    (),
-      .acq_mode        (),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
       .iss_valid       (iss_valid),
       .iss_tag         (iss_tag),
       .iss_mid_i       (iss_mid_i),
@@ -106,7 +110,7 @@ module automatic tb_acq;
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
       .fs_evt          (fs_evt),
-      .fs_evt_seq      ({SIR_SEQ_W{1'b0}}),
+      .fs_evt_seq      (fs_evt_seq),
       .cr_lock         (cr_lock),
       .acq_clr_valid   (acq_clr_valid),
       .acq_clr_car     (acq_clr_car),
@@ -165,6 +169,12 @@ module automatic tb_acq;
   int ovf_seen[NC];
   int clr_bad_gen;
 
+  // mode as the receivers see it: the last event of the current generation
+  logic [SIR_MODE_W-1:0] mode_rx[NC];
+  logic [ SIR_SEQ_W-1:0] mode_idx_rx[NC];
+  int mode_cnt[NC];
+  int mode_bad_gen;
+
   always @(posedge clk) begin
     if (rst_n && iss_valid) begin
       int c = int'(iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
@@ -210,6 +220,15 @@ module automatic tb_acq;
       if (acq_clr_gen != rf_gen[acq_clr_car*SIR_GEN_W+:SIR_GEN_W]) clr_bad_gen++;
     end
     if (rst_n && acq_lol_valid) lol_seen[acq_lol_car]++;
+    if (rst_n && acq_mode_valid) begin
+      if (acq_mode_gen != rf_gen[acq_mode_car*SIR_GEN_W+:SIR_GEN_W]) begin
+        mode_bad_gen++;
+      end else begin
+        mode_rx[acq_mode_car] = acq_mode;
+        mode_idx_rx[acq_mode_car] = acq_mode_seq;
+        mode_cnt[acq_mode_car]++;
+      end
+    end
     if (rst_n && acq_ovf_valid) ovf_seen[acq_ovf_car]++;
   end
 
@@ -337,9 +356,13 @@ module automatic tb_acq;
     wait_drained(car);
   endtask
 
+  // seq of the symbol that raised the next event
+  int evt_seq_next = 0;
+
   task automatic event_pulse(input int car, input int bit_index, input bit stale);
     @(negedge clk);
     fs_evt_valid = 1'b1;
+    fs_evt_seq = evt_seq_next[SIR_SEQ_W-1:0];
     fs_evt_car = car[SIR_CAR_W-1:0];
     fs_evt_gen = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + (stale ? 2'd1 : 2'd0);
     fs_evt = '0;
@@ -391,6 +414,7 @@ module automatic tb_acq;
     rf_restart_valid = 1'b1;
     rf_restart_car   = car[SIR_CAR_W-1:0];
     rf_gen[car*SIR_GEN_W+:SIR_GEN_W] += 1;
+    mode_rx[car]    = '0;
     expect_q[car]   = {};
     next_seq[car]   = 0;
     pair_index[car] = 0;
@@ -420,6 +444,19 @@ module automatic tb_acq;
     check(state_of(car) == st, $sformatf("%s: state %0d (expected %0d)", what, state_of(car), st));
   endtask
 
+  function automatic bit wide_of(int car);
+    return mode_rx[car][SIR_MODE_WIDE];
+  endfunction
+
+  // the last mode event of a carrier: its mode and its index
+  task automatic expect_mode(input int car, input logic [1:0] mode, input int index,
+                             input string what);
+    repeat (2) @(posedge clk);
+    check(mode_rx[car] == mode && (index < 0 || mode_idx_rx[car] == index[SIR_SEQ_W-1:0]),
+          $sformatf("%s: mode %0d index %0d (expected %0d index %0d)", what, mode_rx[car],
+                    mode_idx_rx[car], mode, index));
+  endtask
+
   // ==========================================================================
   // Cases
   // ==========================================================================
@@ -430,7 +467,8 @@ module automatic tb_acq;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
     check(acq_room == {NC{1'b1}}, "room everywhere after reset");
-    check(acq_wide == {NC{1'b0}}, "matched filter everywhere after reset");
+    for (int c = 0; c < NC; c++) mode_rx[c] = '0;
+    check(mode_cnt.sum() == 0, "no mode event after reset");
     for (int c = 0; c < NC; c++) expect_state(c, SIR_ACQ_SEARCH, "reset");
 
     // ------------------------------------------------------------------------
@@ -654,6 +692,60 @@ module automatic tb_acq;
     end
 
     // ------------------------------------------------------------------------
+    // Header waits of a run of false SOFs
+    // ------------------------------------------------------------------------
+    // A 50 Msym/s carrier gets a barrier 40 symbols after each wait and no
+    // release, as in acquire on noise. Only the first wait may take the whole budget, so
+    // the queue never holds more than one wait's backlog.
+    begin
+      int deepest = 0;
+      int ends[$];
+      bit done = 1'b0;
+      restart(13);
+      burst_start(13, 1'b0);
+      burst_start(13, 1'b0);
+      pace_x2 = '{default: 0};
+      pace_x2[13] = 17;
+      fork
+        begin
+          traffic(2600 * 17 / 2);
+          done = 1'b1;
+        end
+        begin
+          repeat (100 * 17 / 2) @(posedge clk);
+          for (int w = 0; w < 12; w++) begin
+            logic [SIR_SEQ_W-1:0] at = 12'(next_seq[13] + expect_q[13].size() + BAR_FROM_SOF);
+            barrier(13, int'(at));
+            while (12'(next_seq[13] - at - 1) > 12'd2048) @(posedge clk);
+            ends.push_back(expect_q[13].size() + 1);
+            repeat (40 * 17 / 2) @(posedge clk);
+          end
+        end
+        while (!done) begin
+          @(posedge clk);
+          if (expect_q[13].size() > deepest) deepest = expect_q[13].size();
+        end
+      join
+      wait_drained(13);
+      $display("  run of false SOFs: queue at the end of each wait %p, deepest %0d", ends, deepest);
+      begin
+        int later = 0;
+        for (int w = 1; w < ends.size(); w++) if (ends[w] > later) later = ends[w];
+        check(later <= ends[0], $sformatf(
+              "false SOFs: no later wait ends deeper than the first (%0d)", later));
+      end
+      check(ends.size() == 12 && ends[0] >= SIR_SQ_HOLD_MAX && ends[0] <= SIR_SQ_HOLD_MAX + 1,
+            $sformatf("false SOFs: the first wait ends at the full budget (%0d)", ends[0]));
+      check(deepest <= SIR_SQ_HOLD_MAX + 1, $sformatf(
+            "false SOFs: backlog of later waits stays within one wait (deepest %0d)", deepest));
+      check(ovf_seen[13] == 0 && bad_data == 0 && bad_gap == 0 && acq_room[13],
+            "false SOFs: no loss, room kept");
+      release_barrier(13);
+      burst_end(13, 1'b0);
+      burst_end(13, 1'b0);
+    end
+
+    // ------------------------------------------------------------------------
     // State machine, carrier 0
     // ------------------------------------------------------------------------
     fsm_walk();
@@ -706,6 +798,7 @@ module automatic tb_acq;
     // frame synchronizer releases none of them, so every wait ends at the
     // bound and all backlogs compete for issue.
     begin
+      for (int c = 0; c < NC; c++) restart(c);
       for (int c = 0; c < NC; c++) pace_x2[c] = (c < 3) ? 17 : 272;
       fork
         traffic(2000 * 17 / 2);
@@ -740,57 +833,89 @@ module automatic tb_acq;
     int c = 0;
     int clr0;
     int lol0;
+    int cnt0;
+    localparam logic [1:0] M_WIDE = 2'b01;
+    localparam logic [1:0] M_TRACK = 2'b10;
     restart(c);
     cr_lock[c] = 1'b0;
     repeat (2) @(posedge clk);
     expect_state(c, SIR_ACQ_SEARCH, "walk start");
-    check(!acq_wide[c], "search starts matched");
+    check(!wide_of(c), "search starts matched");
 
-    // alternation of matched and wide search
+    // alternation of matched and wide search, stamped with the symbol that
+    // ends the dwell
     feed(c, 19, 1'b0);
-    check(!acq_wide[c], "matched before the settle time");
+    check(!wide_of(c) && mode_cnt[c] == 0, "matched before the settle time");
     feed(c, 1, 1'b0);
-    check(acq_wide[c], "wide after the settle time");
+    expect_mode(c, M_WIDE, 19 + SIR_MODE_DELAY, "wide after the settle time");
     feed(c, 20, 1'b0);
-    check(!acq_wide[c], "matched again after another settle time");
+    expect_mode(c, 2'b00, 39 + SIR_MODE_DELAY, "matched again after another settle time");
     feed(c, 20, 1'b0);
-    check(acq_wide[c], "wide again after a third settle time");
+    expect_mode(c, M_WIDE, 59 + SIR_MODE_DELAY, "wide again after a third settle time");
 
     // search to acquire and back
     event_pulse(c, SIR_FSE_SOF, 1'b1);
     expect_state(c, SIR_ACQ_SEARCH, "stale SOF ignored");
     event_pulse(c, SIR_FSE_SOF, 1'b0);
     expect_state(c, SIR_ACQ_ACQUIRE, "SOF in search");
-    check(acq_wide[c], "acquire keeps the search filter before its header");
+    check(wide_of(c), "acquire keeps the search filter before its header");
     clr0 = clr_seen[c];
     event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "header fail in acquire");
     check(clr_seen[c] == clr0, "a failed header sends no steering clear");
-    check(acq_wide[c], "search keeps its filter after a failed header");
+    check(wide_of(c), "search keeps its filter after a failed header");
+
+    // pending header with the wide filter: kept while pending, replaced by a
+    // later decoded header, kept through a later failed one, dropped when its
+    // window passes, all without a retune or a clear
+    cnt0 = mode_cnt[c];
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "pending header");
+    check(wide_of(c) && mode_cnt[c] == cnt0, "pending header keeps the search filter");
+    event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "a later failed header keeps the pending one");
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "a later decoded header replaces the pending one");
+    event_pulse(c, SIR_FSE_SOF_MISS, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "SOF miss alone keeps the pending header");
+    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
+    expect_state(c, SIR_ACQ_SEARCH, "pending window passed");
+    check(clr_seen[c] == clr0, "a passed window sends no steering clear");
+    check(wide_of(c) && mode_cnt[c] == cnt0, "search after a passed window keeps its filter");
+
+    // settle timeout in acquire
     event_pulse(c, SIR_FSE_SOF, 1'b0);
     expect_state(c, SIR_ACQ_ACQUIRE, "SOF in search again");
+    evt_seq_next = 300;
     event_pulse(c, SIR_FSE_SETTLE_TO, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "settle timeout in acquire");
     check(clr_seen[c] == clr0 + 1, "settle timeout clears the steering");
-    check(!acq_wide[c], "search after a settle timeout alternates to matched");
+    expect_mode(c, 2'b00, 300 + SIR_MODE_DELAY, "search after a settle timeout alternates to matched");
 
-    // confirmation of a decoded header
-    event_pulse(c, SIR_FSE_SOF, 1'b0);
-    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
-    expect_state(c, SIR_ACQ_ACQUIRE, "decoded header waits for its confirmation");
-    check(!acq_wide[c], "acquire uses the matched filter after the retune");
+    // confirmation whose header fails
     clr0 = clr_seen[c];
-    event_pulse(c, SIR_FSE_SOF_MISS, 1'b0);
-    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
-    expect_state(c, SIR_ACQ_SEARCH, "missed confirmation");
-    check(clr_seen[c] == clr0 + 1, "missed confirmation clears the steering");
-    check(!acq_wide[c], "search after a missed confirmation starts matched");
-
-    // acquire to frame lock to track
-    event_pulse(c, SIR_FSE_SOF, 1'b0);
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     event_pulse(c, SIR_FSE_SOF, 1'b0);
-    expect_state(c, SIR_ACQ_FRAMELOCK, "confirming SOF in acquire");
+    expect_state(c, SIR_ACQ_ACQUIRE, "confirming SOF waits for its header");
+    event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
+    expect_state(c, SIR_ACQ_SEARCH, "failed confirming header");
+    check(clr_seen[c] == clr0, "failed confirming header sends no steering clear");
+
+    // toggle to wide, then acquire to frame lock at the confirming header
+    feed(c, 20, 1'b0);
+    check(wide_of(c), "wide before the confirmation");
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    evt_seq_next = 4000;
+    event_pulse(c, SIR_FSE_SOF, 1'b0);
+    expect_state(c, SIR_ACQ_ACQUIRE, "confirming SOF");
+    check(wide_of(c), "confirming frame keeps the search filter");
+    evt_seq_next = 4090;
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
+    expect_state(c, SIR_ACQ_FRAMELOCK, "decoded confirming header");
+    expect_mode(c, M_TRACK, (4090 + SIR_MODE_DELAY) % 4096,
+                "frame lock: matched filter and tracking gear from the first data symbol");
     event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_FRAMELOCK, "a failed header restarts the count");
@@ -800,23 +925,28 @@ module automatic tb_acq;
     repeat (2) @(posedge clk);
     expect_state(c, SIR_ACQ_TRACK, "good headers and PLL lock");
 
-    // loss-of-lock timer in track
+    // loss-of-lock timer in track, stamped with the symbol that ends it
     feed(c, 30, 1'b0);
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     lol0 = lol_seen[c];
     feed(c, 49, 1'b0);
     expect_state(c, SIR_ACQ_TRACK, "track below the loss-of-lock time");
+    cnt0 = next_seq[c];
     feed(c, 1, 1'b0);
     expect_state(c, SIR_ACQ_REACQ, "loss-of-lock timer");
     check(lol_seen[c] == lol0 + 1, "loss of lock pulsed");
+    expect_mode(c, 2'b00, (cnt0 + SIR_MODE_DELAY) % 4096, "reacquire: acquisition gear");
 
     // reacquire to frame lock, then track
+    evt_seq_next = 12;
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_FRAMELOCK, "header ok in reacquire");
+    expect_mode(c, M_TRACK, 12 + SIR_MODE_DELAY, "frame lock after reacquire: tracking gear");
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_TRACK, "back to track");
 
-    // hold and return
+    // hold and return, no mode change
+    cnt0 = mode_cnt[c];
     feed(c, 1, 1'b1);
     expect_state(c, SIR_ACQ_HOLD, "saturated symbol in track");
     event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
@@ -825,28 +955,34 @@ module automatic tb_acq;
     expect_state(c, SIR_ACQ_HOLD, "hold during saturation");
     feed(c, 1, 1'b0);
     expect_state(c, SIR_ACQ_TRACK, "hold returns to track");
+    check(mode_cnt[c] == cnt0, "hold keeps the tracking gear");
 
     // hold timer
     lol0 = lol_seen[c];
     feed(c, 10, 1'b1);
     expect_state(c, SIR_ACQ_HOLD, "hold below the hold time");
+    cnt0 = next_seq[c];
     feed(c, 1, 1'b1);
     expect_state(c, SIR_ACQ_REACQ, "hold timer");
     check(lol_seen[c] == lol0 + 1, "hold timeout pulses loss of lock");
+    expect_mode(c, 2'b00, (cnt0 + SIR_MODE_DELAY) % 4096, "hold timeout: acquisition gear");
 
     // reacquire timer
     clr0 = clr_seen[c];
+    cnt0 = mode_cnt[c];
     feed(c, 29, 1'b0);
     expect_state(c, SIR_ACQ_REACQ, "reacquire below its time");
     feed(c, 1, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "reacquire timer");
     check(clr_seen[c] == clr0 + 1, "reacquire timeout clears the steering");
-    check(!acq_wide[c], "search after reacquire starts matched");
+    check(!wide_of(c) && mode_cnt[c] == cnt0, "search after reacquire starts matched");
 
-    // search straight to acquire with a decoded header, lock lost
+    // search straight to a pending header, confirmed, lock lost
+    cr_lock[c] = 1'b0;
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_ACQUIRE, "header ok in search");
     event_pulse(c, SIR_FSE_SOF, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_FRAMELOCK, "confirmed after header ok in search");
     feed(c, 1, 1'b1);
     expect_state(c, SIR_ACQ_HOLD, "saturated symbol in frame lock");
@@ -856,6 +992,7 @@ module automatic tb_acq;
     event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
     expect_state(c, SIR_ACQ_REACQ, "lock lost in frame lock");
     check(lol_seen[c] == lol0 + 1, "lock lost pulses loss of lock");
+    cr_lock[c] = 1'b1;
 
     // track, lock lost
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
@@ -873,19 +1010,23 @@ module automatic tb_acq;
     event_pulse(c, SIR_FSE_SETTLE_TO, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "settle timeout in frame lock");
     check(clr_seen[c] == clr0 + 1, "settle timeout in frame lock clears the steering");
-    check(!acq_wide[c], "search after a settle timeout in frame lock starts matched");
+    check(!wide_of(c), "search after a settle timeout in frame lock starts matched");
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     event_pulse(c, SIR_FSE_SOF, 1'b0);
+    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
     expect_state(c, SIR_ACQ_REACQ, "lock lost before the restart test");
 
-    // restart from any state goes to search without a clear
+    // restart from any state goes to search without a clear or a mode event
     clr0 = clr_seen[c];
+    cnt0 = mode_cnt[c];
     restart(c);
     repeat (4) @(posedge clk);
     expect_state(c, SIR_ACQ_SEARCH, "restart");
     check(clr_seen[c] == clr0, "restart sends no steering clear");
+    check(mode_cnt[c] == cnt0, "restart sends no mode event");
     cr_lock[c] = 1'b0;
+    evt_seq_next = 0;
   endtask
 
 endmodule
