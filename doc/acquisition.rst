@@ -338,6 +338,7 @@ acquire, awaited      ``HDR_FAIL``                        search                
 acquire, pending      ``LOCK_LOST``                       search                dwell timer kept
 acquire, pending      ``SOF``                             acquire, confirming
 acquire, pending      ``HDR_OK``                          acquire, pending      good count 1 (replacement)
+acquire, pending      33,862 symbols since the header     search                dwell timer kept
 acquire, confirming   ``HDR_OK``                          frame lock            good count 2, wide cleared
 acquire, confirming   ``HDR_FAIL`` or ``LOCK_LOST``       search                dwell timer kept
 frame lock            ``SETTLE_TO``                       search                dwell 0, steering clear,
@@ -378,6 +379,12 @@ confirming frame was mixed before the retune and is discarded, so the first
 frame delivered is the one after it. A pending header whose window passes
 without its SOF (``LOCK_LOST``) and a confirming header that fails return
 the carrier to search without a steering clear, because no retune was made.
+
+The pending timer counts the carrier's symbols since the pending header
+decoded. Its limit, the longest frame, its SOF and the late symbol of the
+window, is never reached while the flywheel follows the header, and only
+keeps a carrier from waiting in acquire for a window that the flywheel has
+dropped.
 
 A false header therefore never moves the carrier away from a true signal,
 and it costs at most the time to the next true SOF, not the length that it
@@ -519,8 +526,10 @@ settle wait.
 
 A restart of carrier k sets, in the same clock, k's queue pointers, midpoint
 register, bursts in flight, sequence number, spacing counter, barrier, state
-machine and pending pulses to their reset values. No steering clear is sent,
-because the mixer bank clears the steering at the restart itself. From the
+machine, pending pulses and pending mode change to their reset values. No
+steering clear and no mode event is sent,
+because the mixer bank clears the steering and the receivers of the mode
+return to mode 0 at the restart itself. From the
 restart clock on, no pair of k's previous generation is presented on
 ``iss``.
 
@@ -534,9 +543,10 @@ The unit testbench ``dv/unit/acq`` runs with ``make unit-acq``. It checks
 every issued pair against the pairs sent, with its sequence number and flags,
 the spacing rules on every issue, and the cases in the following table. The
 checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the barrier and its
-bound, reads of filled regions only, the count bound, no overflow of a
-carrier within the plan outside its restart window, bursts in flight and
-legal states.
+bound, the wait budget against its own model of the rule of section 3.3,
+reads of filled regions only, the count bound, no overflow of a carrier
+within the plan outside its restart window, bursts in flight and legal
+states.
 
 With the plusarg ``+sir_probe`` the checker keeps the deepest fill of every
 region over the whole simulation, resets included, and prints one line per
@@ -565,11 +575,23 @@ Long header wait                                 50 Msym/s, two bursts in flight
                                                  kept, backlog gone before the next SOF
 Released header wait                             released before the bound, backlog gone
                                                  before the next SOF
-Every carrier waiting at once                    plan of section 3.3, none released: no
-                                                 overflow, room kept, depth at most 74,
-                                                 every backlog gone
-State machine                                    every transition of section 5.2, timers,
-                                                 wide and matched alternation, pulses
+Run of false SOFs                                50 Msym/s, two bursts in flight, a barrier
+                                                 40 symbols after each of 12 waits, none
+                                                 released: the first wait ends at 48, no
+                                                 later one deeper, queue at most 49
+Every carrier waiting at once                    plan of section 3.3 from a restart, none
+                                                 released: no overflow, room kept, depth
+                                                 at most 74, every backlog gone
+State machine                                    every transition of section 5.2 but the
+                                                 pending timer, timers, wide and matched
+                                                 alternation, pulses, pending header,
+                                                 replacement, passed window, failed
+                                                 confirming header
+Mode events                                      mode and index of every change in the
+                                                 state machine case: dwell toggles, settle
+                                                 timeout, confirmation, loss-of-lock, hold
+                                                 and reacquire timers, none for hold entry
+                                                 and exit or a restart
 Disabled carrier                                 no issue, stays in search
 Restart in mid traffic                           backlog dropped, seq from 0, other carrier
                                                  untouched

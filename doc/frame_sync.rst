@@ -407,8 +407,10 @@ searching and free detections are accepted anywhere, except at a symbol of
 the window that gives a hit. Their SOF is not reported, because in acquire
 SOF means the confirming SOF. A free detection whose header decodes sets
 the expectation anew, so it replaces the pending header. One whose header
-fails leaves the expectation as it was. While ``acq_state`` reads search,
-the window is not tested and a free detection clears the expectation.
+fails leaves the expectation as it was. While ``acq_state`` reads search, a
+hit in the window is an ordinary detection at the threshold, a miss ends the
+frame without an event, and a free detection is accepted anywhere and clears
+the expectation.
 
 After a lost header (failed, timed out or skipped) in frame lock, track or
 hold the expectation is cleared, the flywheel stays locked and accepts a
@@ -545,7 +547,19 @@ mac          the estimator's normalization keeps the sign of negative sums
 deadline     header waits of frames aligned on every carrier of six plans in
              acquire and track, each below 48 symbol periods (section 6.2)
              except the plan listed as a known issue
+pending      a header found in search confirmed by the next SOF with one
+             retune, for the confirming frame, whose data is discarded; a
+             lone header naming the longest frame replaced by a true stream,
+             retuned by the true stream's estimate; a pending window that
+             passes (SOF_MISS and LOCK_LOST, no retune); event stamps
+window       the next SOF one symbol early, on time, one late and two late,
+             as a confirming SOF and in track with MISS = 0
 ===========  ==================================================================
+
+The ``search``, ``retune`` and ``pending`` tests drive ``acq_state`` from the
+events with a reduced copy of the acquisition state machine. The
+``estimator``, ``stages`` and ``range`` tests run in reacquire, which
+refines the header like search and acquire and delivers every frame.
 
 13.1 Estimate Bounds
 --------------------

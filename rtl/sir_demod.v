@@ -64,6 +64,8 @@ module sir_demod (
   wire [          NC-1:0] mix_sat;
   wire [          NC-1:0] mix_retune;
   wire [NC*SIR_GEN_W-1:0] mix_gen;
+  wire                    mix_clr_valid;
+  wire [   SIR_CAR_W-1:0] mix_clr_car;
 
   // CIC bank
   wire [               NC-1:0] rf_cic_enable;
@@ -102,7 +104,7 @@ module sir_demod (
 
   // acquisition controller and symbol issue
   wire [          NC-1:0] acq_room;
-  wire [          NC-1:0] acq_wide;
+  wire [          NC-1:0] acq_wide = {NC{1'b0}};
   wire [NC*SIR_ACQ_W-1:0] acq_state;
   wire                    acq_mode_valid;
   wire [   SIR_CAR_W-1:0] acq_mode_car;
@@ -317,6 +319,8 @@ module sir_demod (
       .mix_sat         (mix_sat),
       .mix_retune      (mix_retune),
       .mix_gen         (mix_gen),
+      .mix_clr_valid   (mix_clr_valid),
+      .mix_clr_car     (mix_clr_car),
       .rf_stat_car     (rf_stat_car),
       .mix_stat_offset (mix_stat_offset)
   );
@@ -443,7 +447,6 @@ module sir_demod (
       .fe_start_car    (fe_start_car),
       .fe_start_gen    (fe_start_gen),
       .acq_room        (acq_room),
-      .acq_wide        (acq_wide),
       .acq_state       (acq_state),
       .acq_mode_valid  (acq_mode_valid),
       .acq_mode_car    (acq_mode_car),
@@ -517,9 +520,8 @@ module sir_demod (
       .rf_restart_car  (rf_restart_car),
       .rf_steer_en     (rf_steer_en),
       .acq_state       (acq_state),
-      .acq_clr_valid   (acq_clr_valid),
-      .acq_clr_car     (acq_clr_car),
-      .acq_clr_gen     (acq_clr_gen),
+      .mix_clr_valid   (mix_clr_valid),
+      .mix_clr_car     (mix_clr_car),
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),

@@ -11,9 +11,8 @@ module sir_frame_sync (
     rf_restart_car,
     rf_steer_en,
     acq_state,
-    acq_clr_valid,
-    acq_clr_car,
-    acq_clr_gen,
+    mix_clr_valid,
+    mix_clr_car,
     eq_valid,
     eq_tag,
     eq_i,
@@ -77,9 +76,8 @@ module sir_frame_sync (
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire rf_steer_en;
   input wire [NC*SIR_ACQ_W-1:0] acq_state;
-  input wire acq_clr_valid;
-  input wire [SIR_CAR_W-1:0] acq_clr_car;
-  input wire [SIR_GEN_W-1:0] acq_clr_gen;
+  input wire mix_clr_valid;
+  input wire [SIR_CAR_W-1:0] mix_clr_car;
   input wire eq_valid;
   input wire [SIR_TAG_W-1:0] eq_tag;
   input wire [SIR_SMP_W-1:0] eq_i;
@@ -275,6 +273,8 @@ module sir_frame_sync (
   wire                          evt_req_valid;
   wire [         SIR_CAR_W-1:0] evt_req_car;
   wire [         SIR_FSE_W-1:0] evt_req;
+  wire [         SIR_SEQ_W-1:0] evt_req_seq;
+  wire [         SIR_SEQ_W-1:0] det_seq;
   wire [              NC*2-1:0] hdr_state;
   wire [              NC*2-1:0] hdr_mod;
   wire [NC*SIR_LEN_FIELD_W-1:0] hdr_length;
@@ -300,6 +300,7 @@ module sir_frame_sync (
       .rf_restart_car  (rf_restart_car),
       .det_valid       (det_valid),
       .det_car         (det_car),
+      .det_seq         (det_seq),
       .hd_in_valid     (hd_in_valid),
       .hd_in_car       (hd_in_car),
       .hfail_valid     (hfail_valid),
@@ -315,6 +316,7 @@ module sir_frame_sync (
       .evt_req_valid   (evt_req_valid),
       .evt_req_car     (evt_req_car),
       .evt_req         (evt_req),
+      .evt_req_seq     (evt_req_seq),
       .hdr_state       (hdr_state),
       .hdr_mod         (hdr_mod),
       .hdr_length      (hdr_length),
@@ -328,7 +330,8 @@ module sir_frame_sync (
       .fs_evt_valid    (fs_evt_valid),
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
-      .fs_evt          (fs_evt)
+      .fs_evt          (fs_evt),
+      .fs_evt_seq      (fs_evt_seq)
   );
 
   // ==========================================================================
@@ -395,9 +398,6 @@ module sir_frame_sync (
   wire [SIR_PHASE_W-1:0] ann_load_phase;
   wire [ SIR_FREQ_W-1:0] ann_load_freq;
 
-  // the mixer takes a steering clear only with steering on and the current generation
-  wire clr_live = rf_steer_en && acq_clr_valid && (acq_clr_gen == rf_gen[acq_clr_car*SIR_GEN_W+:SIR_GEN_W]);
-
   sir_fs_fly u_fly (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -423,8 +423,8 @@ module sir_frame_sync (
       .hdr_pilot       (hdr_pilot),
       .ret_valid       (ret_valid),
       .ret_car         (ret_car),
-      .clr_valid       (clr_live),
-      .clr_car         (acq_clr_car),
+      .clr_valid       (mix_clr_valid),
+      .clr_car         (mix_clr_car),
       .load_phase      (load_phase),
       .load_freq       (load_freq),
       .ann_valid       (ann_valid),
@@ -447,6 +447,8 @@ module sir_frame_sync (
       .evt_req_valid   (evt_req_valid),
       .evt_req_car     (evt_req_car),
       .evt_req         (evt_req),
+      .evt_req_seq     (evt_req_seq),
+      .det_seq         (det_seq),
       .fs_bar_valid    (fs_bar_valid),
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
@@ -471,8 +473,5 @@ module sir_frame_sync (
   assign fs_load_freq = ann_load_freq;
 
   wire unused_inputs = &{1'b0, hd_out_ncorr, corr_valid, corr_car, corr_full, out_tag[SIR_TAG_FIRST]};
-
-  // event symbol, not sent yet
-  assign fs_evt_seq = {SIR_SEQ_W{1'b0}};
 
 endmodule

@@ -8,6 +8,7 @@ module sir_fs_annotate (
     live,
     sym_car,
     sym_gen,
+    sym_seq,
     acq,
     cr_freq,
     load_phase,
@@ -23,6 +24,7 @@ module sir_fs_annotate (
     o_bar_seq,
     o_hend,
     o_evt,
+    o_confirm,
     n_crload,
     ann_valid,
     ann_kind,
@@ -44,6 +46,8 @@ module sir_fs_annotate (
     evt_req_valid,
     evt_req_car,
     evt_req,
+    evt_req_seq,
+    det_seq,
     fs_bar_valid,
     fs_bar_car,
     fs_bar_gen,
@@ -60,6 +64,7 @@ module sir_fs_annotate (
   input wire live;
   input wire [SIR_CAR_W-1:0] sym_car;
   input wire [SIR_GEN_W-1:0] sym_gen;
+  input wire [SIR_SEQ_W-1:0] sym_seq;
   input wire [SIR_ACQ_W-1:0] acq;
   input wire [NC*SIR_FREQ_W-1:0] cr_freq;
   input wire [NC*SIR_PHASE_W-1:0] load_phase;
@@ -75,6 +80,7 @@ module sir_fs_annotate (
   input wire [SIR_SEQ_W-1:0] o_bar_seq;
   input wire o_hend;
   input wire [SIR_FSE_W-1:0] o_evt;
+  input wire o_confirm;
   input wire n_crload;
   output reg ann_valid;
   output reg [SIR_KIND_W-1:0] ann_kind;
@@ -96,6 +102,8 @@ module sir_fs_annotate (
   output reg evt_req_valid;
   output reg [SIR_CAR_W-1:0] evt_req_car;
   output reg [SIR_FSE_W-1:0] evt_req;
+  output reg [SIR_SEQ_W-1:0] evt_req_seq;
+  output reg [SIR_SEQ_W-1:0] det_seq;
   output reg fs_bar_valid;
   output reg [SIR_CAR_W-1:0] fs_bar_car;
   output reg [SIR_GEN_W-1:0] fs_bar_gen;
@@ -103,6 +111,7 @@ module sir_fs_annotate (
 
   wire [SIR_CAR_W-1:0] c = sym_car;
   wire acq_locked = (acq == SIR_ACQ_FRAMELOCK) || (acq == SIR_ACQ_TRACK) || (acq == SIR_ACQ_HOLD);
+  localparam [SIR_SEQ_W-1:0] LOOKAHEAD = SIR_EQ_LOOKAHEAD[SIR_SEQ_W-1:0];
 
   // ==========================================================================
   // Outputs
@@ -129,6 +138,8 @@ module sir_fs_annotate (
       evt_req_valid  <= 1'b0;
       evt_req_car    <= {SIR_CAR_W{1'b0}};
       evt_req        <= {SIR_FSE_W{1'b0}};
+      evt_req_seq    <= {SIR_SEQ_W{1'b0}};
+      det_seq        <= {SIR_SEQ_W{1'b0}};
       fs_bar_valid   <= 1'b0;
       fs_bar_car     <= {SIR_CAR_W{1'b0}};
       fs_bar_gen     <= {SIR_GEN_W{1'b0}};
@@ -147,13 +158,16 @@ module sir_fs_annotate (
       det_car        <= c;
       det_base       <= o_base;
       det_refine     <= !acq_locked || ((acq == SIR_ACQ_FRAMELOCK) && !n_crload);
-      det_search     <= (acq == SIR_ACQ_SEARCH);
+      // the retune is kept for the frame that confirms a pending header
+      det_search     <= o_confirm;
       det_cr_freq    <= cr_freq[c*SIR_FREQ_W+:SIR_FREQ_W];
       hend_valid     <= live && o_hend;
       hend_car       <= c;
       evt_req_valid  <= live && (o_evt != {SIR_FSE_W{1'b0}});
       evt_req_car    <= c;
       evt_req        <= o_evt;
+      evt_req_seq    <= sym_seq;
+      det_seq        <= o_bar_seq - LOOKAHEAD;
       fs_bar_valid   <= live && o_det;
       fs_bar_car     <= c;
       fs_bar_gen     <= sym_gen;

@@ -37,6 +37,9 @@ module sir_fs_cursor (
     sn_settle,
     sn_scount,
     sn_srun,
+    sn_exp_act,
+    sn_exp_own,
+    sn_exp_left,
     n_fw,
     n_act,
     n_part,
@@ -58,6 +61,9 @@ module sir_fs_cursor (
     n_settle,
     n_scount,
     n_srun,
+    n_exp_act,
+    n_exp_own,
+    n_exp_left,
     o_kind,
     o_index,
     o_mod,
@@ -69,6 +75,7 @@ module sir_fs_cursor (
     o_bar_seq,
     o_hend,
     o_evt,
+    o_confirm,
     settled,
     settle_to
 );
@@ -112,6 +119,9 @@ module sir_fs_cursor (
   input wire [1:0] sn_settle;
   input wire [15:0] sn_scount;
   input wire [6:0] sn_srun;
+  input wire sn_exp_act;
+  input wire sn_exp_own;
+  input wire [CNT_W-1:0] sn_exp_left;
   output reg [1:0] n_fw;
   output reg n_act;
   output reg [2:0] n_part;
@@ -133,6 +143,9 @@ module sir_fs_cursor (
   output reg [1:0] n_settle;
   output reg [15:0] n_scount;
   output reg [6:0] n_srun;
+  output reg n_exp_act;
+  output reg n_exp_own;
+  output reg [CNT_W-1:0] n_exp_left;
   output reg [SIR_KIND_W-1:0] o_kind;
   output reg [SIR_INDEX_W-1:0] o_index;
   output reg [1:0] o_mod;
@@ -144,6 +157,7 @@ module sir_fs_cursor (
   output reg [SIR_SEQ_W-1:0] o_bar_seq;
   output reg o_hend;
   output reg [SIR_FSE_W-1:0] o_evt;
+  output reg o_confirm;
   output reg settled;
   output reg settle_to;
 
@@ -179,6 +193,7 @@ module sir_fs_cursor (
   localparam integer BAR_HDR0 = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
   localparam integer BAR_SOF31 = SIR_HDR_LEN + 1 + SIR_EQ_LOOKAHEAD;
   localparam [CNT_W-1:0] ANY_MISS_POS = ANY_MISS[CNT_W-1:0];
+  localparam [CNT_W-1:0] EXP_AFTER_FIRST = 30;  // data length plus this is E after the first data symbol
   localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
   localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
 
@@ -197,7 +212,17 @@ module sir_fs_cursor (
   wire [3:0] miss = sn_miss;
   wire [4:0] flen = sn_flen;
   wire confirming = (acq == SIR_ACQ_ACQUIRE);
+  wire search = (acq == SIR_ACQ_SEARCH);
   reg [4:0] miss_next;
+
+  // confirmation window around the expected last SOF symbol E
+  wire win_early = (sn_exp_left == {{(CNT_W - 1) {1'b0}}, 1'b1});
+  wire win_on = (sn_exp_left == {CNT_W{1'b0}});
+  wire win_late = (sn_exp_left == {CNT_W{1'b1}});
+  wire win_pass = (confirming ? corr_near : corr_above) && settled;
+  wire [5:0] exp_blocks = {1'b0, hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W]} + 6'd1;
+  wire [CNT_W-1:0] exp_data = {exp_blocks, 10'd0} +
+       (hdr_pilot[c] ? {6'd0, hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W], 5'd0} : {CNT_W{1'b0}});
 
   always @(*) begin
     n_fw      = fw;
@@ -221,6 +246,10 @@ module sir_fs_cursor (
     n_settle  = sn_settle;
     n_scount  = sn_scount;
     n_srun    = sn_srun;
+    n_exp_act = sn_exp_act;
+    n_exp_own = sn_exp_own;
+    n_exp_left = sn_exp_left - 1'b1;
+    o_confirm = 1'b0;
     o_kind    = SIR_KIND_NONE;
     o_index   = {SIR_INDEX_W{1'b0}};
     o_mod     = SIR_MOD_BPSK;
@@ -282,28 +311,10 @@ module sir_fs_cursor (
           o_kind  = SIR_KIND_SOF;
           o_index = idx[SIR_INDEX_W-1:0];
           n_idx   = idx + 10'd1;
+          // the SOF test itself is made in the window below
           if (idx == 10'd31) begin
-            n_part    = P_HDR;
-            n_idx     = 10'd0;
-            n_fsearch = (acq == SIR_ACQ_SEARCH);
-            // The SOF that confirms a header found in search is tested at half
-            // the threshold, because its position is known, and is never coasted.
-            if ((confirming ? corr_near : corr_above) && settled) begin
-              o_evt[SIR_FSE_SOF] = 1'b1;
-              n_miss             = 4'd0;
-              o_det              = 1'b1;
-            end else if (confirming || (miss_next > {1'b0, miss_limit})) begin
-              o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
-              o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
-              n_fw                     = FW_OFF;
-              n_act                    = 1'b0;
-            end else begin
-              o_evt[SIR_FSE_SOF_MISS] = 1'b1;
-              n_miss                  = miss_next[3:0];
-              o_det                   = 1'b1;
-            end
-            o_base    = sym_count - 16'd31;
-            o_bar_seq = sym_seq + BAR_FROM_SOF31;
+            n_part = P_HDR;
+            n_idx  = 10'd0;
           end
         end
         P_HDR: begin
@@ -318,18 +329,27 @@ module sir_fs_cursor (
         end
         default: begin
           // header outcome is taken at the first data symbol
+          // A decoded header sets the expected SOF. A lost one clears it,
+          // except in acquire, where it leaves a pending header as it was.
           if (part == P_FIRST) begin
             if (hst == HST_OK) begin
-              n_part = P_DATA;
-              n_fw   = FW_KNOWN;
-              n_fmod = hdr_mod[c*2+:2];
-              n_flen = hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W];
-              n_fpil = hdr_pilot[c];
-              n_blk  = 5'd0;
+              n_part     = P_DATA;
+              n_fw       = FW_KNOWN;
+              n_fmod     = hdr_mod[c*2+:2];
+              n_flen     = hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W];
+              n_fpil     = hdr_pilot[c];
+              n_blk      = 5'd0;
+              n_exp_act  = 1'b1;
+              n_exp_own  = 1'b1;
+              n_exp_left = exp_data + EXP_AFTER_FIRST;
             end else begin
               n_part    = P_LOST;
               n_fw      = (fw == FW_OFF) ? FW_OFF : FW_ANY;
               n_anyfree = 1'b0;
+              n_exp_own = 1'b0;
+              if (!confirming) begin
+                n_exp_act = 1'b0;
+              end
             end
           end
           if (n_part == P_DATA) begin
@@ -367,6 +387,67 @@ module sir_fs_cursor (
           end
         end
       endcase
+    end
+
+    // Expected SOF, tested at E - 1, E and E + 1. The first symbol that passes
+    // is the last SOF symbol. The SOF that confirms a header found in search
+    // is tested at half the threshold and is never coasted. A miss is decided
+    // at E + 1, which is then the first header symbol of a coasted frame. In
+    // search a hit is an ordinary detection and a miss ends the frame.
+    if (sn_exp_act && (win_early || win_on || win_late) && win_pass) begin
+      o_kind             = SIR_KIND_SOF;
+      o_index            = 6'd31;
+      o_evt              = {SIR_FSE_W{1'b0}};
+      o_evt[SIR_FSE_SOF] = 1'b1;
+      o_det              = 1'b1;
+      o_confirm          = confirming;
+      o_discard          = 1'b0;
+      o_first            = 1'b0;
+      o_last             = 1'b0;
+      o_base             = sym_count - 16'd31;
+      o_bar_seq          = sym_seq + BAR_FROM_SOF31;
+      n_miss             = 4'd0;
+      n_act              = 1'b1;
+      n_part             = P_HDR;
+      n_idx              = 10'd0;
+      n_pos              = 16'd32;
+      n_started          = 1'b0;
+      n_fsearch          = confirming || search;
+      n_exp_act          = 1'b0;
+      n_exp_own          = 1'b0;
+    end else if (sn_exp_act && win_late) begin
+      n_exp_act = 1'b0;
+      n_exp_own = 1'b0;
+      if (search) begin
+        if (sn_exp_own) begin
+          n_fw   = FW_OFF;
+          n_act  = 1'b0;
+          o_kind = SIR_KIND_NONE;
+        end
+      end else if (confirming || (miss_next > {1'b0, miss_limit})) begin
+        o_evt                    = {SIR_FSE_W{1'b0}};
+        o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
+        o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
+        if (sn_exp_own) begin
+          n_fw   = FW_OFF;
+          n_act  = 1'b0;
+          o_kind = SIR_KIND_NONE;
+        end
+      end else begin
+        o_kind                  = SIR_KIND_HDR;
+        o_index                 = {SIR_INDEX_W{1'b0}};
+        o_evt                   = {SIR_FSE_W{1'b0}};
+        o_evt[SIR_FSE_SOF_MISS] = 1'b1;
+        o_det                   = 1'b1;
+        o_discard               = 1'b0;
+        n_miss                  = miss_next[3:0];
+        n_act                   = 1'b1;
+        n_part                  = P_HDR;
+        n_idx                   = 10'd1;
+        n_pos                   = 16'd33;
+        n_started               = 1'b0;
+        n_fsearch               = 1'b0;
+      end
     end
 
     // coasting after a lost header: count a miss once the longest frame has passed

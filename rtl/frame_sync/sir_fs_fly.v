@@ -51,6 +51,8 @@ module sir_fs_fly (
     evt_req_valid,
     evt_req_car,
     evt_req,
+    evt_req_seq,
+    det_seq,
     fs_bar_valid,
     fs_bar_car,
     fs_bar_gen,
@@ -110,6 +112,8 @@ module sir_fs_fly (
   output wire evt_req_valid;
   output wire [SIR_CAR_W-1:0] evt_req_car;
   output wire [SIR_FSE_W-1:0] evt_req;
+  output wire [SIR_SEQ_W-1:0] evt_req_seq;
+  output wire [SIR_SEQ_W-1:0] det_seq;
   output wire fs_bar_valid;
   output wire [SIR_CAR_W-1:0] fs_bar_car;
   output wire [SIR_GEN_W-1:0] fs_bar_gen;
@@ -149,6 +153,9 @@ module sir_fs_fly (
   reg  [      1:0] settle_r                                    [0:NC-1];
   reg  [     15:0] scount_r                                    [0:NC-1];
   reg  [      6:0] srun_r                                      [0:NC-1];
+  reg  [   NC-1:0] exp_act_r;
+  reg  [   NC-1:0] exp_own_r;
+  reg  [CNT_W-1:0] exp_left_r                                  [0:NC-1];
 
   // ==========================================================================
   // Context read, one clock ahead of the symbol step
@@ -176,10 +183,16 @@ module sir_fs_fly (
   reg  [      1:0] sn_settle;
   reg  [     15:0] sn_scount;
   reg  [      6:0] sn_srun;
+  reg              sn_exp_act;
+  reg              sn_exp_own;
+  reg  [CNT_W-1:0] sn_exp_left;
   reg              sn_kill;
 
-  // a steering clear moves the mixer like a retune and waits the same way
-  wire             pre_ret = (ret_valid && (ret_car == pre_car)) || (clr_valid && (clr_car == pre_car));
+  // A taken steering clear moves the mixer like a retune and waits the same
+  // way. One decode serves the snapshot and the context update.
+  wire [   NC-1:0] steer_hit = (ret_valid ? ({{(NC - 1) {1'b0}}, 1'b1} << ret_car) : {NC{1'b0}}) |
+                               (clr_valid ? ({{(NC - 1) {1'b0}}, 1'b1} << clr_car) : {NC{1'b0}});
+  wire             pre_ret = steer_hit[pre_car];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,6 +217,9 @@ module sir_fs_fly (
       sn_settle  <= ST_IDLE;
       sn_scount  <= 16'd0;
       sn_srun    <= 7'd0;
+      sn_exp_act <= 1'b0;
+      sn_exp_own <= 1'b0;
+      sn_exp_left <= {CNT_W{1'b0}};
       sn_kill    <= 1'b0;
     end else begin
       sn_fw      <= fw_r[pre_car];
@@ -227,6 +243,9 @@ module sir_fs_fly (
       sn_settle  <= pre_ret ? ST_MARK : settle_r[pre_car];
       sn_scount  <= pre_ret ? 16'd0 : scount_r[pre_car];
       sn_srun    <= srun_r[pre_car];
+      sn_exp_act <= exp_act_r[pre_car];
+      sn_exp_own <= exp_own_r[pre_car];
+      sn_exp_left <= exp_left_r[pre_car];
       sn_kill    <= rf_restart_valid && (rf_restart_car == pre_car);
     end
   end
@@ -264,6 +283,12 @@ module sir_fs_fly (
   wire [1:0] n_settle;
   wire [15:0] n_scount;
   wire [6:0] n_srun;
+  wire n_exp_act;
+  wire n_exp_own;
+  wire [CNT_W-1:0] n_exp_left;
+  wire cur_exp_act;
+  wire cur_exp_own;
+  wire o_confirm;
 
   // step outputs
   wire [SIR_KIND_W-1:0] o_kind;
@@ -333,6 +358,9 @@ module sir_fs_fly (
       .sn_settle   (sn_settle),
       .sn_scount   (sn_scount),
       .sn_srun     (sn_srun),
+      .sn_exp_act  (sn_exp_act),
+      .sn_exp_own  (sn_exp_own),
+      .sn_exp_left (sn_exp_left),
       .n_fw        (cur_fw),
       .n_act       (cur_act),
       .n_part      (cur_part),
@@ -354,6 +382,9 @@ module sir_fs_fly (
       .n_settle    (cur_settle),
       .n_scount    (n_scount),
       .n_srun      (n_srun),
+      .n_exp_act   (cur_exp_act),
+      .n_exp_own   (cur_exp_own),
+      .n_exp_left  (n_exp_left),
       .o_kind      (cur_o_kind),
       .o_index     (cur_o_index),
       .o_mod       (o_mod),
@@ -365,6 +396,7 @@ module sir_fs_fly (
       .o_bar_seq   (o_bar_seq),
       .o_hend      (cur_o_hend),
       .o_evt       (cur_o_evt),
+      .o_confirm   (o_confirm),
       .settled     (settled),
       .settle_to   (settle_to)
   );
@@ -401,6 +433,8 @@ module sir_fs_fly (
       .cur_o_det    (cur_o_det),
       .cur_o_hend   (cur_o_hend),
       .cur_o_evt    (cur_o_evt),
+      .cur_exp_act  (cur_exp_act),
+      .cur_exp_own  (cur_exp_own),
       .n_fw         (n_fw),
       .n_act        (n_act),
       .n_part       (n_part),
@@ -416,7 +450,9 @@ module sir_fs_fly (
       .o_discard    (o_discard),
       .o_det        (o_det),
       .o_hend       (o_hend),
-      .o_evt        (o_evt)
+      .o_evt        (o_evt),
+      .n_exp_act    (n_exp_act),
+      .n_exp_own    (n_exp_own)
   );
 
   // ==========================================================================
@@ -442,8 +478,11 @@ module sir_fs_fly (
         settle_r[k] <= ST_IDLE;
         scount_r[k] <= 16'd0;
         srun_r[k]   <= 7'd0;
+        exp_left_r[k] <= {CNT_W{1'b0}};
       end
       act_r     <= {NC{1'b0}};
+      exp_act_r <= {NC{1'b0}};
+      exp_own_r <= {NC{1'b0}};
       fpil_r    <= {NC{1'b0}};
       fsearch_r <= {NC{1'b0}};
       crload_r  <= {NC{1'b0}};
@@ -460,6 +499,8 @@ module sir_fs_fly (
           anyfree_r[k] <= 1'b0;
           started_r[k] <= 1'b0;
           crload_r[k]  <= 1'b0;
+          exp_act_r[k] <= 1'b0;
+          exp_own_r[k] <= 1'b0;
         end else begin
           if (live && (c == k[SIR_CAR_W-1:0])) begin
             fw_r[k]      <= n_fw;
@@ -483,9 +524,12 @@ module sir_fs_fly (
             settle_r[k]  <= n_settle;
             scount_r[k]  <= n_scount;
             srun_r[k]    <= n_srun;
+            exp_act_r[k] <= n_exp_act;
+            exp_own_r[k] <= n_exp_own;
+            exp_left_r[k] <= n_exp_left;
           end
           // a retune or a steering clear restarts the settle wait
-          if ((ret_valid && (ret_car == k[SIR_CAR_W-1:0])) || (clr_valid && (clr_car == k[SIR_CAR_W-1:0]))) begin
+          if (steer_hit[k]) begin
             settle_r[k] <= ST_MARK;
             scount_r[k] <= 16'd0;
           end
@@ -503,6 +547,7 @@ module sir_fs_fly (
       .live          (live),
       .sym_car       (sym_car),
       .sym_gen       (sym_gen),
+      .sym_seq       (sym_seq),
       .acq           (acq),
       .cr_freq       (cr_freq),
       .load_phase    (load_phase),
@@ -518,6 +563,7 @@ module sir_fs_fly (
       .o_bar_seq     (o_bar_seq),
       .o_hend        (o_hend),
       .o_evt         (o_evt),
+      .o_confirm     (o_confirm && !settle_to),
       .n_crload      (n_crload),
       .ann_valid     (ann_valid),
       .ann_kind      (ann_kind),
@@ -539,6 +585,8 @@ module sir_fs_fly (
       .evt_req_valid (evt_req_valid),
       .evt_req_car   (evt_req_car),
       .evt_req       (evt_req),
+      .evt_req_seq   (evt_req_seq),
+      .det_seq       (det_seq),
       .fs_bar_valid  (fs_bar_valid),
       .fs_bar_car    (fs_bar_car),
       .fs_bar_gen    (fs_bar_gen),

@@ -11,6 +11,7 @@ module sir_fs_hdr (
     rf_restart_car,
     det_valid,
     det_car,
+    det_seq,
     hd_in_valid,
     hd_in_car,
     hfail_valid,
@@ -26,6 +27,7 @@ module sir_fs_hdr (
     evt_req_valid,
     evt_req_car,
     evt_req,
+    evt_req_seq,
     hdr_state,
     hdr_mod,
     hdr_length,
@@ -39,7 +41,8 @@ module sir_fs_hdr (
     fs_evt_valid,
     fs_evt_car,
     fs_evt_gen,
-    fs_evt
+    fs_evt,
+    fs_evt_seq
 );
 
   `include "sir_defs.vh"
@@ -55,6 +58,7 @@ module sir_fs_hdr (
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire det_valid;
   input wire [SIR_CAR_W-1:0] det_car;
+  input wire [SIR_SEQ_W-1:0] det_seq;
   input wire hd_in_valid;
   input wire [SIR_CAR_W-1:0] hd_in_car;
   input wire hfail_valid;
@@ -70,6 +74,7 @@ module sir_fs_hdr (
   input wire evt_req_valid;
   input wire [SIR_CAR_W-1:0] evt_req_car;
   input wire [SIR_FSE_W-1:0] evt_req;
+  input wire [SIR_SEQ_W-1:0] evt_req_seq;
   output wire [NC*2-1:0] hdr_state;
   output wire [NC*2-1:0] hdr_mod;
   output wire [NC*SIR_LEN_FIELD_W-1:0] hdr_length;
@@ -84,6 +89,7 @@ module sir_fs_hdr (
   output reg [SIR_CAR_W-1:0] fs_evt_car;
   output reg [SIR_GEN_W-1:0] fs_evt_gen;
   output reg [SIR_FSE_W-1:0] fs_evt;
+  output reg [SIR_SEQ_W-1:0] fs_evt_seq;
 
   // header states
   localparam [1:0] HST_IDLE = 2'd0;
@@ -93,6 +99,15 @@ module sir_fs_hdr (
 
   function automatic [SIR_GEN_W-1:0] gen_of(input [SIR_CAR_W-1:0] car);
     gen_of = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+  endfunction
+
+  // the later of two symbol indices, modulo 4096 over half the range
+  function automatic [SIR_SEQ_W-1:0] later(input [SIR_SEQ_W-1:0] a, input [SIR_SEQ_W-1:0] b);
+    reg [SIR_SEQ_W-1:0] ahead;
+    begin
+      ahead = b - a;
+      later = ahead[SIR_SEQ_W-1] ? a : b;
+    end
   endfunction
 
   function automatic [SIR_CAR_W:0] pick(input [NC-1:0] req, input [SIR_CAR_W-1:0] ptr);
@@ -119,6 +134,8 @@ module sir_fs_hdr (
   reg [NC-1:0] sent_r;
   reg [TO_W-1:0] timer_r[0:NC-1];
   reg [SIR_FSE_W-1:0] evt_pend_r[0:NC-1];
+  reg [SIR_SEQ_W-1:0] evt_seq_r[0:NC-1];
+  reg [SIR_SEQ_W-1:0] hdr_seq_r[0:NC-1];
   reg [NC-1:0] rel_pend_r;
   reg [NC-1:0] nv_wait_r;
   reg [SIR_CAR_W-1:0] evt_rr_q;
@@ -136,6 +153,8 @@ module sir_fs_hdr (
   reg [NC-1:0] expired;
   reg [NC-1:0] evt_any;
   reg [SIR_FSE_W-1:0] evt_next[0:NC-1];
+  reg [SIR_SEQ_W-1:0] seq_next[0:NC-1];
+  reg held_any;
   integer c;
   integer ca;
   integer cb;
@@ -155,11 +174,20 @@ module sir_fs_hdr (
   wire [SIR_CAR_W:0] evt_pick = pick(evt_any, evt_rr_q);
   wire [SIR_CAR_W:0] rel_pick = pick(rel_pend_r, rel_rr_q);
 
+  // Merged events carry the later of their symbol indices. A header result
+  // carries the first data symbol of its frame.
   always @(*) begin
+    held_any = 1'b0;
     for (cb = 0; cb < NC; cb = cb + 1) begin
       evt_next[cb] = evt_pend_r[cb];
+      seq_next[cb] = evt_seq_r[cb];
       if (evt_pick[SIR_CAR_W] && (evt_pick[SIR_CAR_W-1:0] == cb[SIR_CAR_W-1:0])) begin
         evt_next[cb] = {SIR_FSE_W{1'b0}};
+      end
+      held_any = (evt_next[cb] != {SIR_FSE_W{1'b0}});
+      if (done_ok[cb] || done_fail[cb]) begin
+        seq_next[cb] = held_any ? later(seq_next[cb], hdr_seq_r[cb]) : hdr_seq_r[cb];
+        held_any     = 1'b1;
       end
       if (done_ok[cb]) begin
         evt_next[cb][SIR_FSE_HDR_OK] = 1'b1;
@@ -169,6 +197,7 @@ module sir_fs_hdr (
       end
       if (evt_req_valid && (evt_req_car == cb[SIR_CAR_W-1:0])) begin
         evt_next[cb] = evt_next[cb] | evt_req;
+        seq_next[cb] = held_any ? later(seq_next[cb], evt_req_seq) : evt_req_seq;
       end
     end
   end
@@ -181,6 +210,8 @@ module sir_fs_hdr (
         length_r[c]   <= {SIR_LEN_FIELD_W{1'b0}};
         timer_r[c]    <= {TO_W{1'b0}};
         evt_pend_r[c] <= {SIR_FSE_W{1'b0}};
+        evt_seq_r[c]  <= {SIR_SEQ_W{1'b0}};
+        hdr_seq_r[c]  <= {SIR_SEQ_W{1'b0}};
       end
       pilot_r    <= {NC{1'b0}};
       sent_r     <= {NC{1'b0}};
@@ -196,13 +227,15 @@ module sir_fs_hdr (
           nv_wait_r[c]  <= 1'b0;
         end else begin
           evt_pend_r[c] <= evt_next[c];
+          evt_seq_r[c]  <= seq_next[c];
           if (rel_pick[SIR_CAR_W] && (rel_pick[SIR_CAR_W-1:0] == c[SIR_CAR_W-1:0])) begin
             rel_pend_r[c] <= 1'b0;
           end
 
           if (det_valid && (det_car == c[SIR_CAR_W-1:0])) begin
-            state_r[c] <= HST_WAIT;
-            sent_r[c]  <= 1'b0;
+            state_r[c]   <= HST_WAIT;
+            sent_r[c]    <= 1'b0;
+            hdr_seq_r[c] <= det_seq;
           end else if (done_ok[c] || done_fail[c]) begin
             state_r[c]    <= done_ok[c] ? HST_OK : HST_FAIL;
             sent_r[c]     <= 1'b0;
@@ -244,6 +277,7 @@ module sir_fs_hdr (
       fs_evt_car   <= {SIR_CAR_W{1'b0}};
       fs_evt_gen   <= {SIR_GEN_W{1'b0}};
       fs_evt       <= {SIR_FSE_W{1'b0}};
+      fs_evt_seq   <= {SIR_SEQ_W{1'b0}};
       fs_rel_valid <= 1'b0;
       fs_rel_car   <= {SIR_CAR_W{1'b0}};
       fs_rel_gen   <= {SIR_GEN_W{1'b0}};
@@ -256,6 +290,7 @@ module sir_fs_hdr (
       fs_evt_car <= evt_pick[SIR_CAR_W-1:0];
       fs_evt_gen <= gen_of(evt_pick[SIR_CAR_W-1:0]);
       fs_evt <= evt_pend_r[evt_pick[SIR_CAR_W-1:0]];
+      fs_evt_seq <= evt_seq_r[evt_pick[SIR_CAR_W-1:0]];
       if (evt_pick[SIR_CAR_W]) begin
         evt_rr_q <= evt_pick[SIR_CAR_W-1:0] + 1'b1;
       end

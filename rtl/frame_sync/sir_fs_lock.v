@@ -34,6 +34,8 @@ module sir_fs_lock (
     cur_o_det,
     cur_o_hend,
     cur_o_evt,
+    cur_exp_act,
+    cur_exp_own,
     n_fw,
     n_act,
     n_part,
@@ -49,7 +51,9 @@ module sir_fs_lock (
     o_discard,
     o_det,
     o_hend,
-    o_evt
+    o_evt,
+    n_exp_act,
+    n_exp_own
 );
 
   `include "sir_defs.vh"
@@ -87,6 +91,8 @@ module sir_fs_lock (
   input wire cur_o_det;
   input wire cur_o_hend;
   input wire [SIR_FSE_W-1:0] cur_o_evt;
+  input wire cur_exp_act;
+  input wire cur_exp_own;
   output reg [1:0] n_fw;
   output reg n_act;
   output reg [2:0] n_part;
@@ -103,6 +109,8 @@ module sir_fs_lock (
   output reg o_det;
   output reg o_hend;
   output reg [SIR_FSE_W-1:0] o_evt;
+  output reg n_exp_act;
+  output reg n_exp_own;
 
   // ==========================================================================
   // Constants
@@ -124,6 +132,7 @@ module sir_fs_lock (
   wire act = sn_act;
   wire [2:0] part = sn_part;
   wire search = (acq == SIR_ACQ_SEARCH);
+  wire acquire = (acq == SIR_ACQ_ACQUIRE);
   wire legal = sn_started && (((sn_r1024 == 10'd0) && !sn_q1024[5]) ||
                                 ((sn_r1056 == 11'd0) && !sn_q1056[5]));
   reg free_ok;
@@ -147,28 +156,35 @@ module sir_fs_lock (
     o_det = cur_o_det;
     o_hend = cur_o_hend;
     o_evt = cur_o_evt;
+    n_exp_act = cur_exp_act;
+    n_exp_own = cur_exp_own;
 
     // Free detection, confirmed one symbol after the correlation peak. A
     // carrier in search is searched anywhere, also when the flywheel still
-    // waits for a legal frame end after a lost header.
-    free_ok = corr_peak && settled && (hst != HST_WAIT) &&
+    // waits for a legal frame end after a lost header. In acquire the search
+    // goes on beside a pending header, and its SOF is not reported because
+    // SOF there means the confirming SOF.
+    free_ok = corr_peak && settled && (hst != HST_WAIT) && !cur_o_det &&
         (((fw == FW_OFF) && (!act || (part == P_LOST))) ||
-         ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal || search)));
+         ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal || search)) ||
+         search || acquire);
     if (free_ok && (n_act == act)) begin
       o_kind             = SIR_KIND_HDR;
       o_index            = {SIR_INDEX_W{1'b0}};
       o_discard          = 1'b0;
       o_det              = 1'b1;
       o_evt              = {SIR_FSE_W{1'b0}};
-      o_evt[SIR_FSE_SOF] = 1'b1;
+      o_evt[SIR_FSE_SOF] = !acquire;
       n_act              = 1'b1;
       n_part             = P_HDR;
       n_idx              = 10'd1;
       n_pos              = 16'd33;
       n_miss             = 4'd0;
-      n_fsearch          = search;
+      n_fsearch          = search || acquire;
       n_started          = 1'b0;
-      if ((fw == FW_OFF) || search) begin
+      n_exp_act          = cur_exp_act && acquire;
+      n_exp_own          = 1'b0;
+      if ((fw == FW_OFF) || search || acquire) begin
         n_fw     = FW_OFF;
         n_crload = 1'b0;
       end
@@ -185,6 +201,8 @@ module sir_fs_lock (
       n_fw                     = FW_OFF;
       n_act                    = 1'b0;
       n_settle                 = ST_IDLE;
+      n_exp_act                = 1'b0;
+      n_exp_own                = 1'b0;
     end
 
     if (!n_act) begin

@@ -31,6 +31,8 @@ module sir_mixer_bank (
     mix_sat,
     mix_retune,
     mix_gen,
+    mix_clr_valid,
+    mix_clr_car,
     rf_stat_car,
     mix_stat_offset
 );
@@ -69,6 +71,8 @@ module sir_mixer_bank (
   output wire [NC-1:0] mix_sat;
   output wire [NC-1:0] mix_retune;
   output wire [GEN_ALL_W-1:0] mix_gen;
+  output wire mix_clr_valid;
+  output wire [SIR_CAR_W-1:0] mix_clr_car;
   input wire [SIR_CAR_W-1:0] rf_stat_car;
   output wire [SIR_NCO_W-1:0] mix_stat_offset;
 
@@ -108,6 +112,7 @@ module sir_mixer_bank (
   reg     [       NC-1:0] ret_hit_q;
   reg     [       NC-1:0] off_hit_q;
   reg     [       NC-1:0] clr_hit_q;
+  reg     [SIR_CAR_W-1:0] clr_car_q;
   reg     [SIR_NCO_W-1:0] ret_delta_q;
   reg     [SIR_NCO_W-1:0] off_delta_q;
 
@@ -136,6 +141,18 @@ module sir_mixer_bank (
       clr_hit_q <= clr_hit;
     end
   end
+
+  // taken clears, for the frame synchronizer's settle wait
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_car_q <= {SIR_CAR_W{1'b0}};
+    end else begin
+      clr_car_q <= acq_clr_car;
+    end
+  end
+
+  assign mix_clr_valid = (clr_hit_q != {NC{1'b0}});
+  assign mix_clr_car   = clr_car_q;
 
   always @(posedge clk) begin
     ret_delta_q <= fs_ret_delta;

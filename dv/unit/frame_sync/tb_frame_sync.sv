@@ -83,9 +83,8 @@ module tb_frame_sync;
       .rf_restart_car  (rf_restart_car),
       .rf_steer_en     (rf_steer_en),
       .acq_state       (acq_state),
-      .acq_clr_valid   (acq_clr_valid),
-      .acq_clr_car     (acq_clr_car),
-      .acq_clr_gen     (acq_clr_gen),
+      .mix_clr_valid   (acq_clr_valid),
+      .mix_clr_car     (acq_clr_car),
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),
@@ -837,6 +836,7 @@ module tb_frame_sync;
   `include "tb_frame_sync_corner.svh"
   `include "tb_frame_sync_est.svh"
   `include "tb_frame_sync_deadline.svh"
+  `include "tb_frame_sync_pending.svh"
 
   initial begin
     n_pass = 0;
@@ -857,6 +857,7 @@ module tb_frame_sync;
     hd_out_code = '0;
     n_known = 0;
     run_tests();
+    run_pending_tests();
     if (cycle - case_start > case_longest) case_longest = cycle - case_start;
     $display("longest case %0d clocks, watchdog %0d", case_longest, WATCHDOG);
     $display("%0d passed, %0d failed, %0d known issues", n_pass, n_fail, n_known);

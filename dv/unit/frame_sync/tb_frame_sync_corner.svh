@@ -130,7 +130,7 @@ task automatic test_est_range();
   for (int o = 0; o <= 4; o++) begin
     real gain;
     do_reset(64'h5252_0000_0000_0001 + o);
-    set_acq(0, SIR_ACQ_ACQUIRE);
+    set_acq(0, SIR_ACQ_REACQ);
     // lag-1 product in the second half plane
     if (o < 4) begin
       gain = 1.0;

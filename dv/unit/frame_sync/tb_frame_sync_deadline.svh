@@ -130,22 +130,24 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
            SIR_SQ_HOLD_MAX, known ? ", listed as a known issue" : "");
 endtask
 
+// The acquire plans run in reacquire, which gives the same jobs (estimate and
+// refined header) without the free detections that acquire accepts.
 task automatic test_deadline();
   int gaps[NC];
   // two carriers at 53 Msym/s, fourteen at 1.6 Msym/s
   for (int k = 0; k < NC; k++) gaps[k] = (k < 2) ? 8 : 270;
-  deadline_plan("2x53+14x1.6 acquire", gaps, SIR_ACQ_ACQUIRE);
+  deadline_plan("2x53+14x1.6 acquire", gaps, SIR_ACQ_REACQ);
   // the same plan with both fast carriers on lane 0
   for (int k = 0; k < NC; k++) gaps[k] = (k == 0 || k == 2) ? 8 : 270;
-  deadline_plan("2x53 lane 0+14x1.6 acquire", gaps, SIR_ACQ_ACQUIRE);
+  deadline_plan("2x53 lane 0+14x1.6 acquire", gaps, SIR_ACQ_REACQ);
   // sixteen carriers at 8 Msym/s
   for (int k = 0; k < NC; k++) gaps[k] = 53;
-  deadline_plan("16x8 acquire", gaps, SIR_ACQ_ACQUIRE);
+  deadline_plan("16x8 acquire", gaps, SIR_ACQ_REACQ);
   deadline_plan("16x8 track", gaps, SIR_ACQ_TRACK);
   // four carriers at 32 Msym/s
   for (int k = 0; k < NC; k++) gaps[k] = (k < 4) ? 13 : 0;
-  deadline_plan("4x32 acquire", gaps, SIR_ACQ_ACQUIRE);
+  deadline_plan("4x32 acquire", gaps, SIR_ACQ_REACQ);
   // one carrier at 53 Msym/s, fifteen at 5 Msym/s
   for (int k = 0; k < NC; k++) gaps[k] = (k < 1) ? 8 : 85;
-  deadline_plan("1x53+15x5 acquire", gaps, SIR_ACQ_ACQUIRE);
+  deadline_plan("1x53+15x5 acquire", gaps, SIR_ACQ_REACQ);
 endtask

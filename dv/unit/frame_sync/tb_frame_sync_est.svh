@@ -130,7 +130,7 @@ task automatic test_est_stages();
     est_fine_dev.delete();
     est_jobs = 0;
     est_probe_on = 1;
-    set_acq(0, SIR_ACQ_ACQUIRE);
+    set_acq(0, SIR_ACQ_REACQ);
     set_cfg(0, 8'hA0, 15, 4000, 4000, 16384);
     ch_sigma[0] = $sqrt(1.0 / (2.0 * (10.0 ** 0.4)));
     ch_freq[0] = offsets[o];

@@ -140,7 +140,7 @@ task automatic test_estimator();
   for (int o = 0; o < 5; o++) begin
     // ideal
     do_reset(64'h5151_0000_0000_0001 + o);
-    set_acq(0, SIR_ACQ_ACQUIRE);
+    set_acq(0, SIR_ACQ_REACQ);
     ch_freq[0]  = offsets[o];
     ch_phase[0] = urand();
     add_noise_syms(0, 100, 1);
@@ -160,7 +160,7 @@ task automatic test_estimator();
 
     // Es/N0 = 4 dB
     do_reset(64'h7777_0000_0000_0001 + o);
-    set_acq(0, SIR_ACQ_ACQUIRE);
+    set_acq(0, SIR_ACQ_REACQ);
     set_cfg(0, 8'hA0, 15, 4000, 4000, 16384);
     sigma = $sqrt(1.0 / (2.0 * (10.0 ** 0.4)));
     ch_sigma[0] = sigma;
@@ -191,19 +191,22 @@ endtask
 // --------------------------------------------------------------------------
 task automatic test_search();
   fexp_t x;
+  fexp_t conf;
   real   f0;
-  // retune and flywheel into the next frame
+  // retune at the confirming frame and flywheel into the next frame
   do_reset(64'h3333_1111_2222_0001);
   set_acq(0, SIR_ACQ_SEARCH);
-  retune_on_ret_acq = 1;
+  fsm_emul = 1;
   f0 = 0.08;
   ch_freq[0] = f0;
   ch_phase[0] = 0.7;
   add_noise_syms(0, 100, 1);
   x = fx(0, 1);
   x.search = 1;
+  conf = fx(1, 1);
+  conf.search = 1;
   add_frame(0, 0, 0, x);
-  add_frame(0, 1, 1, fx(1, 1));
+  add_frame(0, 1, 1, conf);
   add_frame(0, 0, 0, fx(1, 1));
   add_noise_syms(0, 10, 0);
   run_until_idle(300000);
@@ -224,11 +227,11 @@ task automatic test_search();
   set_acq(0, SIR_ACQ_SEARCH);
   set_cfg(0, 8'hF0, 3, 4000, 4000, 3 * 16384);
   scale_real[0] = 3.0 * 16384.0;
-  retune_on_ret_acq = 1;
+  fsm_emul = 1;
   ch_freq[0] = -0.06;
   add_noise_syms(0, 100, 1);
   add_frame(0, 0, 0, x);
-  add_frame(0, 0, 0, fx(1, 1));
+  add_frame(0, 0, 0, conf);
   run_until_idle(300000);
   check(cnt_ret[0] == 1, "search scaled retune count");
   check(
@@ -254,17 +257,20 @@ task automatic test_search();
   do_reset(64'h3333_1111_2222_0004);
   set_acq(0, SIR_ACQ_SEARCH);
   set_cfg(0, 8'hF0, 3, 4000, 300, 16384);
-  retune_on_ret_acq = 1;
+  fsm_emul = 1;
   retune_mark_en[0] = 0;
   ch_freq[0] = 0.03;
   add_noise_syms(0, 100, 1);
   x.chk = 0;
+  conf.chk = 0;
   add_frame(0, 0, 0, x);
-  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, x);
   run_until_idle(300000);
   check(cnt_evt[0][SIR_FSE_SETTLE_TO] == 1, $sformatf(
         "settle timeout events %0d", cnt_evt[0][SIR_FSE_SETTLE_TO]));
-  expect_counts(0, 2, 2, 0, 0, 0, "settle timeout");
+  expect_counts(0, 3, 3, 0, 0, 0, "settle timeout");
+  fsm_emul = 0;
 endtask
 
 // --------------------------------------------------------------------------
@@ -272,6 +278,7 @@ endtask
 // --------------------------------------------------------------------------
 task automatic test_retune();
   fexp_t x;
+  fexp_t conf;
   fexp_t lost;
   real   f0;
   real   f1;
@@ -279,12 +286,14 @@ task automatic test_retune();
 
   x = fx(0, 1);
   x.search = 1;
+  conf = fx(1, 1);
+  conf.search = 1;
   lost = fx(0, 0);
 
   // failed header, with a stale ok result ahead of it: no retune
   do_reset(64'h9999_2222_0000_0001);
   set_acq(0, SIR_ACQ_SEARCH);
-  retune_on_ret_acq = 1;
+  fsm_emul = 1;
   f0 = 0.045;
   ch_freq[0] = f0;
   ch_phase[0] = 0.2;
@@ -293,12 +302,12 @@ task automatic test_retune();
   stale_frame[0] = 0;
   add_frame(0, 0, 0, lost);
   add_frame(0, 0, 0, x);
-  add_frame(0, 0, 0, fx(1, 1));
+  add_frame(0, 0, 0, conf);
   run_until_idle(300000);
   expect_counts(0, 3, 2, 1, 0, 0, "retune fail");
-  check(ret_count(0, 0) == 0, "retune after a failed header");
-  check(ret_count(0, 1) == 1 && ret_log.size() == 1, $sformatf(
-        "retune fail: %0d retunes, %0d for the next frame", ret_log.size(), ret_count(0, 1)));
+  check(ret_count(0, 0) == 0 && ret_count(0, 1) == 0, "retune after a failed or pending header");
+  check(ret_count(0, 2) == 1 && ret_log.size() == 1, $sformatf(
+        "retune fail: %0d retunes, %0d for the confirming frame", ret_log.size(), ret_count(0, 2)));
   if (ret_log.size() > 0) begin
     check(delta_near(ret_log[0].delta, f0, 16384.0), $sformatf(
           "retune fail: next frame delta %0d for %g", ret_log[0].delta, f0));
@@ -309,7 +318,7 @@ task automatic test_retune();
   do_reset(64'h9999_2222_0000_0002);
   set_cfg(0, 8'hF0, 3, 500, 4000, 16384);
   set_acq(0, SIR_ACQ_SEARCH);
-  retune_on_ret_acq = 1;
+  fsm_emul = 1;
   f0 = -0.032;
   ch_freq[0] = f0;
   add_noise_syms(0, 100, 1);
@@ -317,12 +326,12 @@ task automatic test_retune();
   late_delay = 540;
   add_frame(0, 1, 0, lost);
   add_frame(0, 0, 0, x);
-  add_frame(0, 0, 0, fx(1, 1));
+  add_frame(0, 0, 0, conf);
   run_until_idle(300000);
   expect_counts(0, 3, 2, 1, 0, 0, "retune timeout");
-  check(ret_count(0, 0) == 0, "retune after a timed-out header");
-  check(ret_count(0, 1) == 1 && ret_log.size() == 1, $sformatf(
-        "retune timeout: %0d retunes, %0d for the next frame", ret_log.size(), ret_count(0, 1)));
+  check(ret_count(0, 0) == 0 && ret_count(0, 1) == 0, "retune after a timed-out or pending header");
+  check(ret_count(0, 2) == 1 && ret_log.size() == 1, $sformatf(
+        "retune timeout: %0d retunes, %0d for the confirming frame", ret_log.size(), ret_count(0, 2)));
   if (ret_log.size() > 0) begin
     check(delta_near(ret_log[0].delta, f0, 16384.0), $sformatf(
           "retune timeout: next frame delta %0d for %g", ret_log[0].delta, f0));
@@ -334,30 +343,30 @@ task automatic test_retune();
   set_cfg(0, 8'hF0, 3, 4000, 4000, int'(scale));
   scale_real[0] = scale;
   set_acq(0, SIR_ACQ_SEARCH);
-  retune_on_ret_acq = 1;
+  fsm_emul = 1;
   f0 = -0.095;
   ch_freq[0] = f0;
   ch_phase[0] = 0.6;
   add_noise_syms(0, 100, 1);
   add_frame(0, 0, 0, x);
-  add_frame(0, 1, 1, fx(1, 1));
+  add_frame(0, 1, 1, conf);
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(300000);
   expect_counts(0, 3, 3, 0, 0, 0, "retune ok");
-  check(ret_count(0, 0) == 1 && ret_log.size() == 1, $sformatf(
-        "retune ok: %0d retunes, %0d for the decoded frame", ret_log.size(), ret_count(0, 0)));
+  check(ret_count(0, 1) == 1 && ret_log.size() == 1, $sformatf(
+        "retune ok: %0d retunes, %0d for the confirming frame", ret_log.size(), ret_count(0, 1)));
   if (ret_log.size() > 0) begin
     check(delta_near(ret_log[0].delta, f0, scale), $sformatf(
           "retune ok: delta %0d for %g at scale %g", ret_log[0].delta, f0, scale));
     $display("retune: delta %0d for %g at scale %g", ret_log[0].delta, f0, scale);
   end
-  check(cnt_first[0] == 2, "retune ok first count");
+  check(cnt_first[0] == 1, "retune ok first count");
   check(maxabs(meas_ferr) < 2.0e-5, $sformatf(
         "retune ok residual frequency error %g", maxabs(meas_ferr)));
 
   // restart between slicing and the result, next to a carrier that retunes
   do_reset(64'h9999_2222_0000_0004);
-  retune_on_ret_acq = 1;
+  fsm_emul = 1;
   f0 = 0.071;
   f1 = -0.052;
   for (int k = 0; k < 2; k++) begin
@@ -368,9 +377,9 @@ task automatic test_retune();
   lost.chk = 0;
   add_frame(0, 0, 0, lost);
   add_frame(0, 0, 0, x);
-  add_frame(0, 0, 0, fx(1, 1));
+  add_frame(0, 0, 0, conf);
   add_frame(1, 0, 0, x);
-  add_frame(1, 0, 0, fx(1, 1));
+  add_frame(1, 0, 0, conf);
   wait (cnt_hd_in[0] == 1);
   repeat (5) @(posedge clk);
   @(negedge clk);
@@ -383,8 +392,8 @@ task automatic test_retune();
   rf_restart_valid = 1'b0;
   run_until_idle(600000);
   check(ret_count(0, 0) == 0, "retune after a restart before the result");
-  check(ret_count(0, 1) == 1, $sformatf("restart: car 0 next frame retunes %0d", ret_count(0, 1)));
-  check(ret_count(1, 0) == 1, $sformatf("restart: car 1 retunes %0d", ret_count(1, 0)));
+  check(ret_count(0, 2) == 1, $sformatf("restart: car 0 confirming frame retunes %0d", ret_count(0, 2)));
+  check(ret_count(1, 1) == 1, $sformatf("restart: car 1 retunes %0d", ret_count(1, 1)));
   check(ret_log.size() == 2, $sformatf("restart: %0d retunes", ret_log.size()));
   foreach (ret_log[i]) begin
     check(delta_near(ret_log[i].delta, (ret_log[i].car == 0) ? f0 : f1, 16384.0), $sformatf(
@@ -557,9 +566,9 @@ task automatic test_sat();
   check(cnt_hd_in[0] == 4, "sat lock header count");
   check(cnt_nv[0] == 3, $sformatf("sat lock noise count %0d", cnt_nv[0]));
 
-  // acquire: a saturated header symbol skips the refinement and the noise
+  // reacquire: a saturated header symbol skips the refinement and the noise
   do_reset(64'h7777_0000_1111_0002);
-  set_acq(0, SIR_ACQ_ACQUIRE);
+  set_acq(0, SIR_ACQ_REACQ);
   ch_freq[0] = 0.002;
   add_noise_syms(0, 100, 1);
   x = fx(0, 1);

@@ -1,0 +1,255 @@
+// ============================================================================
+// tb_frame_sync_pending.svh : pending header, confirmation window and stamps
+// ============================================================================
+
+// Acquisition state machine of the controller, reduced to the transitions
+// that the frame synchronizer's events drive. Enabled per test.
+bit fsm_emul;
+int fsm_phase[NC];  // 0 header awaited, 1 pending, 2 confirming
+
+localparam int PH_AWAIT = 0;
+localparam int PH_PENDING = 1;
+localparam int PH_CONFIRM = 2;
+
+// every case starts without it
+always @(negedge rst_n) fsm_emul = 1'b0;
+
+always @(posedge clk) begin
+  int k;
+  logic [2:0] st;
+  if (rst_n && fsm_emul && rf_restart_valid) begin
+    set_acq(int'(rf_restart_car), SIR_ACQ_SEARCH);
+  end
+  if (rst_n && fsm_emul && fs_evt_valid && (fs_evt_gen == rf_gen[fs_evt_car*SIR_GEN_W+:SIR_GEN_W])) begin
+    k  = fs_evt_car;
+    st = acq_state[k*SIR_ACQ_W+:SIR_ACQ_W];
+    case (st)
+      SIR_ACQ_SEARCH: begin
+        if (fs_evt[SIR_FSE_HDR_OK]) begin
+          set_acq(k, SIR_ACQ_ACQUIRE);
+          fsm_phase[k] = PH_PENDING;
+        end else if (fs_evt[SIR_FSE_SOF]) begin
+          set_acq(k, SIR_ACQ_ACQUIRE);
+          fsm_phase[k] = PH_AWAIT;
+        end
+      end
+      SIR_ACQ_ACQUIRE: begin
+        if (fs_evt[SIR_FSE_SETTLE_TO]) begin
+          set_acq(k, SIR_ACQ_SEARCH);
+        end else if (fsm_phase[k] == PH_AWAIT) begin
+          if (fs_evt[SIR_FSE_HDR_OK]) fsm_phase[k] = PH_PENDING;
+          else if (fs_evt[SIR_FSE_HDR_FAIL]) set_acq(k, SIR_ACQ_SEARCH);
+        end else if (fsm_phase[k] == PH_PENDING) begin
+          if (fs_evt[SIR_FSE_LOCK_LOST]) set_acq(k, SIR_ACQ_SEARCH);
+          else if (fs_evt[SIR_FSE_SOF]) fsm_phase[k] = PH_CONFIRM;
+        end else begin
+          if (fs_evt[SIR_FSE_HDR_OK]) set_acq(k, SIR_ACQ_FRAMELOCK);
+          else if (fs_evt[SIR_FSE_HDR_FAIL] || fs_evt[SIR_FSE_LOCK_LOST]) set_acq(k, SIR_ACQ_SEARCH);
+        end
+      end
+      default: begin
+        if (fs_evt[SIR_FSE_SETTLE_TO]) set_acq(k, SIR_ACQ_SEARCH);
+        else if (fs_evt[SIR_FSE_LOCK_LOST]) set_acq(k, SIR_ACQ_REACQ);
+      end
+    endcase
+  end
+end
+
+// event stamps: the seq of the raising symbol, for a header result the seq of
+// the frame's first data symbol
+int stamp_bad;
+int stamp_seen;
+logic [SIR_SEQ_W-1:0] last_sof_seq[NC];
+
+always @(posedge clk) begin
+  int k;
+  if (rst_n && fs_valid) begin
+    k = fs_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+    if (fs_kind == SIR_KIND_SOF && fs_index == 6'd31) last_sof_seq[k] = fs_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+  end
+  if (rst_n && fs_evt_valid) begin
+    k = fs_evt_car;
+    stamp_seen++;
+    if (fs_evt[SIR_FSE_HDR_OK] || fs_evt[SIR_FSE_HDR_FAIL]) begin
+      if (u_dut.fs_evt_seq != hdr0_seq[k] + 12'(SIR_HDR_LEN)) begin
+        stamp_bad++;
+        $display("car %0d header event seq %0d, first data symbol %0d", k, u_dut.fs_evt_seq,
+                 hdr0_seq[k] + 12'(SIR_HDR_LEN));
+      end
+    end else if (fs_evt[SIR_FSE_SOF]) begin
+      // a flywheel hit is raised by the last SOF symbol, a free detection by
+      // the first header symbol
+      if (u_dut.fs_evt_seq != hdr0_seq[k] - 12'd1 && u_dut.fs_evt_seq != hdr0_seq[k]) begin
+        stamp_bad++;
+        $display("car %0d SOF event seq %0d, first header symbol %0d", k, u_dut.fs_evt_seq, hdr0_seq[k]);
+      end
+    end
+  end
+end
+
+// frame of a lone false detection: an SOF and a decodable header, then noise
+task automatic add_lone_header(input int car, input int len);
+  fexp_t x;
+  x = fx(0, 1);
+  x.search = 1;
+  x.chk = 0;
+  add_frame(car, len, 0, x);
+  // keep the SOF, the header and a few data symbols, replace the rest by noise
+  repeat ((len + 1) * SIR_BLOCK_LEN - 8) void'(txq[car].pop_back());
+endtask
+
+// --------------------------------------------------------------------------
+// Pending header: confirmation, retune at confirmation, replacement, expiry
+// --------------------------------------------------------------------------
+task automatic test_pending();
+  fexp_t x;
+  fexp_t conf;
+  real   f0;
+
+  x = fx(0, 1);
+  x.search = 1;
+  conf = fx(1, 1);
+  conf.search = 1;
+
+  // a header found in search is confirmed by the next SOF, which is found at
+  // half the threshold; the retune is made for the confirming frame, whose
+  // data is discarded like the first frame's, and the next frame is delivered
+  do_reset(64'h7777_0000_1111_0001);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  f0 = 0.06;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.4;
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, x);
+  add_frame(0, 1, 1, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 3, 0, 0, 0, "pending");
+  check(cnt_ret[0] == 1 && ret_count(0, 0) == 0 && ret_count(0, 1) == 1, $sformatf(
+        "pending: one retune, for the confirming frame (%0d, first %0d, confirming %0d)",
+        cnt_ret[0], ret_count(0, 0), ret_count(0, 1)));
+  check(delta_near(last_ret_delta[0], f0, 16384.0), $sformatf(
+        "pending: retune delta %0d for the confirming frame's offset", last_ret_delta[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "pending: frame lock after the confirmation");
+  check(cnt_first[0] == 1, $sformatf("pending: one delivered first data symbol (%0d)", cnt_first[0]));
+  check(stamp_bad == 0, "pending: event stamps");
+
+  // a later detection whose header decodes replaces the pending header: the
+  // lone header names the longest frame, the true frames confirm each other
+  do_reset(64'h7777_0000_1111_0002);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  f0 = -0.04;
+  ch_freq[0] = f0;
+  add_noise_syms(0, 100, 1);
+  add_lone_header(0, 31);
+  add_noise_syms(0, 300, 0);
+  x.chk = 0;
+  add_frame(0, 0, 0, x);
+  x.chk = 1;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  check(cnt_evt[0][SIR_FSE_HDR_OK] == 4 && cnt_evt[0][SIR_FSE_LOCK_LOST] == 0, $sformatf(
+        "replacement: 4 decoded headers (%0d), no lock lost (%0d)", cnt_evt[0][SIR_FSE_HDR_OK],
+        cnt_evt[0][SIR_FSE_LOCK_LOST]));
+  check(cnt_ret[0] == 1 && ret_count(0, 2) == 1, $sformatf(
+        "replacement: one retune, for the confirming frame (%0d)", cnt_ret[0]));
+  check(delta_near(last_ret_delta[0], f0, 16384.0), $sformatf(
+        "replacement: retune delta %0d measured against the search steering", last_ret_delta[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "replacement: frame lock");
+  check(stamp_bad == 0, "replacement: event stamps");
+
+  // a pending header whose window passes returns the carrier to search, with
+  // no retune
+  do_reset(64'h7777_0000_1111_0003);
+  fsm_emul = 1;
+  set_acq(0, SIR_ACQ_SEARCH);
+  ch_freq[0] = 0.02;
+  add_noise_syms(0, 100, 1);
+  add_lone_header(0, 0);
+  add_noise_syms(0, 1200, 0);
+  run_until_idle(300000);
+  check(cnt_evt[0][SIR_FSE_HDR_OK] == 1 && cnt_evt[0][SIR_FSE_SOF_MISS] == 1 &&
+        cnt_evt[0][SIR_FSE_LOCK_LOST] == 1, $sformatf(
+        "expiry: decoded %0d, miss %0d, lost %0d", cnt_evt[0][SIR_FSE_HDR_OK],
+        cnt_evt[0][SIR_FSE_SOF_MISS], cnt_evt[0][SIR_FSE_LOCK_LOST]));
+  check(cnt_ret[0] == 0, "expiry: no retune");
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_SEARCH, "expiry: back in search");
+  fsm_emul = 0;
+endtask
+
+// --------------------------------------------------------------------------
+// Confirmation window: the next SOF one symbol early or late
+// --------------------------------------------------------------------------
+// shift < 0 drops symbols from the end of the first frame, shift > 0 inserts
+// noise symbols after it
+task automatic window_case(input int shift, input bit pending, input bit hit,
+                           input longint unsigned seed);
+  fexp_t a;
+  fexp_t b;
+  string tag;
+  tag = $sformatf("window %s %0d", pending ? "confirm" : "lock", shift);
+  do_reset(seed);
+  hd_in_bits_chk = 1'b1;
+  fsm_emul = pending;
+  stamp_bad = 0;
+  set_acq(0, pending ? SIR_ACQ_SEARCH : SIR_ACQ_TRACK);
+  if (!pending) set_cfg(0, 8'hF0, 0, 4000, 4000, 16384);
+  ch_freq[0] = 0.01;
+  set_crf(0, 0.01);
+  add_noise_syms(0, 100, 1);
+  a = fx(0, 1);
+  a.search = pending;
+  add_frame(0, 0, 0, a);
+  if (shift < 0) begin
+    repeat (-shift) void'(txq[0].pop_back());
+  end else if (shift > 0) begin
+    add_noise_syms(0, shift, 0);
+  end
+  b = fx(1, 1);
+  b.chk = 0;
+  b.search = pending;
+  add_frame(0, 0, 0, b);
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  if (hit) begin
+    check(cnt_evt[0][SIR_FSE_SOF] == 2 && cnt_evt[0][SIR_FSE_SOF_MISS] == 0 &&
+          cnt_evt[0][SIR_FSE_HDR_OK] == 2, $sformatf(
+          "%s: SOF %0d, miss %0d, decoded %0d", tag, cnt_evt[0][SIR_FSE_SOF],
+          cnt_evt[0][SIR_FSE_SOF_MISS], cnt_evt[0][SIR_FSE_HDR_OK]));
+    if (pending) begin
+      check(cnt_ret[0] == 1 && ret_count(0, 1) == 1, $sformatf("%s: retune at confirmation", tag));
+      check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, $sformatf("%s: frame lock", tag));
+    end
+  end else begin
+    check(cnt_evt[0][SIR_FSE_SOF_MISS] == 1 && cnt_evt[0][SIR_FSE_LOCK_LOST] == 1, $sformatf(
+          "%s: outside the window, miss %0d, lost %0d", tag, cnt_evt[0][SIR_FSE_SOF_MISS],
+          cnt_evt[0][SIR_FSE_LOCK_LOST]));
+    check(cnt_ret[0] == 0, $sformatf("%s: no retune", tag));
+  end
+  check(stamp_bad == 0, $sformatf("%s: event stamps", tag));
+  fsm_emul = 0;
+endtask
+
+task automatic test_window();
+  window_case(-1, 1'b1, 1'b1, 64'h7777_1111_0000_0001);
+  window_case(0, 1'b1, 1'b1, 64'h7777_1111_0000_0002);
+  window_case(1, 1'b1, 1'b1, 64'h7777_1111_0000_0003);
+  window_case(2, 1'b1, 1'b0, 64'h7777_1111_0000_0004);
+  window_case(-1, 1'b0, 1'b1, 64'h7777_1111_0000_0005);
+  window_case(1, 1'b0, 1'b1, 64'h7777_1111_0000_0006);
+  window_case(2, 1'b0, 1'b0, 64'h7777_1111_0000_0007);
+endtask
+
+task automatic run_pending_tests();
+  string name;
+  if (!$value$plusargs("test=%s", name)) name = "all";
+  if (name == "all" || name == "pending") test_pending();
+  if (name == "all" || name == "window") test_window();
+endtask
