@@ -48,6 +48,8 @@ module tb_mixer;
   logic [   SIR_CAR_W-1:0] cr_off_car;
   logic [   SIR_GEN_W-1:0] cr_off_gen;
   logic [   SIR_NCO_W-1:0] cr_off_delta;
+  logic                    mix_clr_valid;
+  logic [   SIR_CAR_W-1:0] mix_clr_car;
   logic                    acq_clr_valid;
   logic [   SIR_CAR_W-1:0] acq_clr_car;
   logic [   SIR_GEN_W-1:0] acq_clr_gen;
@@ -86,7 +88,9 @@ module tb_mixer;
       .mix_q           (mix_q),
       .mix_sat         (mix_sat),
       .mix_retune      (mix_retune),
-      .mix_gen         (mix_gen)
+      .mix_gen         (mix_gen),
+      .mix_clr_valid   (mix_clr_valid),
+      .mix_clr_car     (mix_clr_car)
   );
 
   // ==========================================================================
@@ -211,6 +215,7 @@ module tb_mixer;
     // a reset empties the pipeline and clears every lane
     if (!rst_n) begin
       expect_q.delete();
+      clr_exp_q.delete();
       for (int k = 0; k < NC; k++) begin
         ref_phase[k]   = 0;
         ref_offset[k]  = 0;
@@ -264,6 +269,7 @@ module tb_mixer;
       )) && !restart;
       if (clr) begin
         ref_offset[k] = 0;
+        clr_exp_q.push_back(k);
       end else begin
         if (ret) ref_offset[k] = ref_offset[k] + fs_ret_delta;
         if (off) ref_offset[k] = ref_offset[k] + cr_off_delta;
@@ -271,6 +277,22 @@ module tb_mixer;
       if (ret || clr) ref_pending[k] = 1;
     end
   endtask
+
+  // ==========================================================================
+  // Clears taken, reported one clock after they are presented
+  // ==========================================================================
+  int clr_exp_q[$];
+  int clr_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && mix_clr_valid) begin
+      clr_pulses++;
+      check(clr_exp_q.size() > 0 && clr_exp_q[0] == int'(mix_clr_car), $sformatf(
+            "clear taken for carrier %0d (expected %0d)", mix_clr_car,
+            clr_exp_q.size() > 0 ? clr_exp_q[0] : -1));
+      if (clr_exp_q.size() > 0) void'(clr_exp_q.pop_front());
+    end
+  end
 
   // ==========================================================================
   // Output monitor
@@ -662,6 +684,8 @@ module tb_mixer;
     test_random();
     test_reset_in_traffic();
     check(expect_q.size() == 0, "every sample came out");
+    check(clr_exp_q.size() == 0 && clr_pulses > 0, $sformatf(
+          "every taken clear reported (%0d pulses, %0d missing)", clr_pulses, clr_exp_q.size()));
     finish();
   end
 
