@@ -29,7 +29,11 @@ module sir_acq_ctrl_sva (
     input wire         acq_clr_valid,
     input wire         acq_lol_valid,
     input wire         acq_ovf_valid,
-    input wire [  3:0] acq_ovf_car
+    input wire [  3:0] acq_ovf_car,
+    input wire [ 31:0] rf_gen,
+    input wire         acq_mode_valid,
+    input wire [  3:0] acq_mode_car,
+    input wire [  1:0] acq_mode_gen
 );
 
   localparam integer REGION = 128;
@@ -197,8 +201,15 @@ module sir_acq_ctrl_sva (
   // pulses are never X after reset
   a_pulses_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {acq_clr_valid, acq_lol_valid, acq_ovf_valid, rd_en}
+      {acq_clr_valid, acq_lol_valid, acq_ovf_valid, rd_en, acq_mode_valid}
   ));
+
+  // a mode event carries its carrier's current generation, except one that
+  // meets the carrier's restart and is dropped by the receivers
+  a_mode_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_mode_valid && !(rf_restart_valid && rf_restart_car == acq_mode_car) |->
+      acq_mode_gen == rf_gen[acq_mode_car*2+:2]);
 
 endmodule
 
@@ -229,5 +240,9 @@ bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .acq_clr_valid   (acq_clr_valid),
     .acq_lol_valid   (acq_lol_valid),
     .acq_ovf_valid   (acq_ovf_valid),
-    .acq_ovf_car     (acq_ovf_car)
+    .acq_ovf_car     (acq_ovf_car),
+    .rf_gen          (rf_gen),
+    .acq_mode_valid  (acq_mode_valid),
+    .acq_mode_car    (acq_mode_car),
+    .acq_mode_gen    (acq_mode_gen)
 );
