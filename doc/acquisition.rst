@@ -380,12 +380,6 @@ frame delivered is the one after it. A pending header whose window passes
 without its SOF (``LOCK_LOST``) and a confirming header that fails return
 the carrier to search without a steering clear, because no retune was made.
 
-The pending timer counts the carrier's symbols since the pending header
-decoded. Its limit, the longest frame, its SOF and the late symbol of the
-window, is never reached while the flywheel follows the header, and only
-keeps a carrier from waiting in acquire for a window that the flywheel has
-dropped.
-
 A false header therefore never moves the carrier away from a true signal,
 and it costs at most the time to the next true SOF, not the length that it
 names. A true pending header can still be replaced by a false detection
@@ -396,6 +390,12 @@ frame (1,092 symbols) and 7.3e-2 for the longest (33,828 symbols). The true
 carrier is then usually found again at its next SOF by a free detection, so
 a replacement costs one frame. These figures take r from noise alone and
 assume the same rate between the SOFs of a carrier.
+
+The pending timer counts the carrier's symbols since the pending header
+decoded. Its limit, the longest frame, its SOF and the late symbol of the
+window, is never reached while the flywheel follows the header, and only
+keeps a carrier from waiting in acquire for a window that the flywheel has
+dropped.
 
 Frame lock counts ``HDR_OK`` up and clears the count on ``HDR_FAIL`` in the
 same clock in which it checks the condition for track. A settle timeout in

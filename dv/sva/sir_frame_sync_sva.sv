@@ -28,7 +28,10 @@ module sir_frame_sync_sva (
     fs_evt,
     fs_ret_valid,
     fs_ret_car,
-    fs_ret_gen
+    fs_ret_gen,
+    det_valid,
+    det_car,
+    det_confirm
 );
 
   `include "sir_defs.vh"
@@ -62,24 +65,31 @@ module sir_frame_sync_sva (
   input wire fs_ret_valid;
   input wire [SIR_CAR_W-1:0] fs_ret_car;
   input wire [SIR_GEN_W-1:0] fs_ret_gen;
+  input wire det_valid;
+  input wire [SIR_CAR_W-1:0] det_car;
+  input wire det_confirm;
 
   // barrier and header tracking per carrier
   logic [NC-1:0] bar_open;
   logic [NC-1:0] hd_sent;
   logic [NC-1:0] ret_armed;
+  logic [NC-1:0] confirmed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bar_open  <= '0;
       hd_sent   <= '0;
       ret_armed <= '0;
+      confirmed <= '0;
     end else begin
       for (int k = 0; k < NC; k++) begin
         if (rf_restart_valid && (rf_restart_car == k[SIR_CAR_W-1:0])) begin
           bar_open[k]  <= 1'b0;
           hd_sent[k]   <= 1'b0;
           ret_armed[k] <= 1'b0;
+          confirmed[k] <= 1'b0;
         end else begin
+          if (det_valid && (det_car == k[SIR_CAR_W-1:0])) confirmed[k] <= det_confirm;
           if (fs_ret_valid && (fs_ret_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b0;
           if (hd_in_valid && (hd_in_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b1;
           if (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0])) bar_open[k] <= 1'b1;
@@ -145,6 +155,10 @@ module sir_frame_sync_sva (
   a_ret_steer :
   assert property (@(posedge clk) disable iff (!rst_n) fs_ret_valid |-> $past(rf_steer_en));
 
+  // only the frame that confirms a pending header retunes its carrier
+  a_ret_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_ret_valid |-> confirmed[fs_ret_car]);
+
 endmodule
 
 bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
@@ -173,5 +187,8 @@ bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
     .fs_evt          (fs_evt),
     .fs_ret_valid    (fs_ret_valid),
     .fs_ret_car      (fs_ret_car),
-    .fs_ret_gen      (fs_ret_gen)
+    .fs_ret_gen      (fs_ret_gen),
+    .det_valid       (det_valid),
+    .det_car         (det_car),
+    .det_confirm     (det_search)
 );
