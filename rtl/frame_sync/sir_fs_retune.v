@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_fs_retune.v : estimator retune scaling, parking and noise scaling
+// sir_fs_retune.v : retune scaling, parking and noise scaling
 // ============================================================================
 
 module sir_fs_retune (
@@ -83,11 +83,11 @@ module sir_fs_retune (
   end
 
   // ==========================================================================
-  // Pending search retunes
+  // Parked retunes of confirming frames
   // ==========================================================================
-  // A search retune is parked here once its header has gone to the decoder,
-  // and it is sent on the decoded-header pulse (nv_req), so a false detection
-  // whose header fails or times out never moves the NCO.
+  // The retune of a frame that confirms a pending header is parked here once
+  // its header has gone to the decoder, and it is sent on the decoded-header
+  // pulse (nv_req), so a header that fails or times out never moves the NCO.
   reg [NC-1:0] ret_pend_r;
   reg [SIR_NCO_W-1:0] ret_hold_r[0:NC-1];
 
