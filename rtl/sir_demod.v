@@ -104,7 +104,6 @@ module sir_demod (
 
   // acquisition controller and symbol issue
   wire [          NC-1:0] acq_room;
-  wire [          NC-1:0] acq_wide = {NC{1'b0}};
   wire [NC*SIR_ACQ_W-1:0] acq_state;
   wire                    acq_mode_valid;
   wire [   SIR_CAR_W-1:0] acq_mode_car;
