@@ -20,7 +20,9 @@ module sir_equalizer_sva (
     eq_tag,
     fb_write,
     fb_seq,
-    fb_car_w
+    fb_car_w,
+    centre_valid_d,
+    centre_cars
 );
 
   `include "sir_defs.vh"
@@ -48,6 +50,8 @@ module sir_equalizer_sva (
   input wire fb_write;
   input wire [SIR_SEQ_W-1:0] fb_seq;
   input wire [SIR_CAR_W-1:0] fb_car_w;
+  input wire [10:8] centre_valid_d;
+  input wire [3*SIR_CAR_W-1:0] centre_cars;
 
   wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -140,6 +144,20 @@ module sir_equalizer_sva (
   a_record_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) fb_write |-> !fb_late);
 
+  // --------------------------------------------------------------------------
+  // Centre decision stored before the next write-back of the carrier
+  // --------------------------------------------------------------------------
+  function automatic bit centre_pending(input [SIR_CAR_W-1:0] car);
+    centre_pending = 1'b0;
+    for (int k = 8; k <= 10; k++) begin
+      if (centre_valid_d[k] && (centre_cars[(k-8)*SIR_CAR_W+:SIR_CAR_W] == car)) centre_pending = 1'b1;
+    end
+  endfunction
+
+  a_centre_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_d[6] |-> !centre_pending(car_stages[4*SIR_CAR_W+:SIR_CAR_W]));
+
   a_out_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (eq_valid && seen_q[out_car]) |-> (out_seq == last_seq_q[out_car] + 1'b1));
@@ -164,5 +182,7 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .eq_tag          (eq_tag),
     .fb_write        (fb_write),
     .fb_seq          (fb_seq),
-    .fb_car_w        (cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W])
+    .fb_car_w        (cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]),
+    .centre_valid_d  (centre_valid_d),
+    .centre_cars     ({centre_car_d[10], centre_car_d[9], centre_car_d[8]})
 );

@@ -1,4 +1,5 @@
 rtl/equalizer/sir_eq_fir.v
 rtl/equalizer/sir_eq_tapupd.v
 rtl/equalizer/sir_eq_error.v
+rtl/equalizer/sir_eq_centre.v
 rtl/equalizer/sir_equalizer.v

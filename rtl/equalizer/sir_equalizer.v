@@ -45,8 +45,10 @@ module sir_equalizer (
   localparam integer HIST_TAG_LSB = NPAIR * PAIR_W;
   localparam integer HIST_SAT_LSB = HIST_TAG_LSB + 2 * SIR_TAG_W;
   localparam integer HIST_W = HIST_SAT_LSB + NPAIR;
-  // tap word
+  // tap word: taps, then the count of updates still held after a shift
   localparam integer TAPS_W = NTAP * 2 * TAP_W;
+  localparam integer SETTLE_W = 3;
+  localparam integer TAPR_W = TAPS_W + SETTLE_W;
   // error word: past outputs, pending error, its mode
   localparam integer ERRW_ERR_LSB = NOUT * SMP2_W;
   localparam integer ERRW_DD = ERRW_ERR_LSB + SMP2_W;
@@ -63,6 +65,12 @@ module sir_equalizer (
   localparam [CNT_W-1:0] CNT_STEADY = 2'd2;
   localparam [TAP_W-1:0] TAP_ONE = 24'h10_0000;
   localparam integer CENTRE = 3;
+  localparam [SIR_EQ_TAP_W-1:0] MAIN_RESET = CENTRE[SIR_EQ_TAP_W-1:0];
+  // A shift by one symbol leaves the errors of the five outputs made with
+  // the old taps in the update pipeline, so those five updates are skipped.
+  localparam [SETTLE_W-1:0] SETTLE_LEN = 3'd5;
+  localparam integer SHIFT_TAPS = 2;
+  localparam integer SHIFT_W = SHIFT_TAPS * 2 * TAP_W;
   // the record of output s-4 is read with input s+2
   localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
   localparam [SIR_SEQ_W-1:0] FB_DELAY = FB_BACK[SIR_SEQ_W-1:0];
@@ -153,7 +161,7 @@ module sir_equalizer (
   // Context and feedback stores
   // ==========================================================================
   wire [HIST_W-1:0] hist_rd;
-  wire [TAPS_W-1:0] taps_rd;
+  wire [TAPR_W-1:0] taps_rd;
   wire [ERRW_W-1:0] errw_rd;
   wire [FB_W-1:0] fb_rd;
 
@@ -161,7 +169,7 @@ module sir_equalizer (
   wire taps_we;
   wire errw_we;
   wire [HIST_W-1:0] hist_wr;
-  wire [TAPS_W-1:0] taps_wr;
+  wire [TAPR_W-1:0] taps_wr;
   wire [ERRW_W-1:0] errw_wr;
 
   reg [SIR_CAR_W-1:0] car_s1;
@@ -182,7 +190,7 @@ module sir_equalizer (
   );
 
   sir_ram_1r1w #(
-      .DATA_W(TAPS_W),
+      .DATA_W(TAPR_W),
       .ADDR_W(SIR_CAR_W)
   ) u_taps_ram (
       .clk    (clk),
@@ -257,7 +265,9 @@ module sir_equalizer (
     {(TAPS_W - CENTRE * 2 * TAP_W - TAP_W) {1'b0}}, TAP_ONE, {(CENTRE * 2 * TAP_W) {1'b0}}
   };
   wire [HIST_W-1:0] hist_s1 = fresh_s1 ? {HIST_W{1'b0}} : hist_rd;
-  wire [TAPS_W-1:0] taps_s1 = fresh_s1 ? taps_default : taps_rd;
+  wire [TAPS_W-1:0] taps_s1 = fresh_s1 ? taps_default : taps_rd[TAPS_W-1:0];
+  wire [SETTLE_W-1:0] settle_s1 = fresh_s1 ? {SETTLE_W{1'b0}} : taps_rd[TAPS_W+:SETTLE_W];
+  wire [SETTLE_W-1:0] settle_next_s1 = (settle_s1 == {SETTLE_W{1'b0}}) ? settle_s1 : settle_s1 - 1'b1;
   wire [ERRW_W-1:0] errw_s1 = fresh_s1 ? {ERRW_W{1'b0}} : errw_rd;
 
   wire [NPAIR-1:0] sat_hist_s1 = hist_s1[HIST_SAT_LSB+:NPAIR];
@@ -307,7 +317,8 @@ module sir_equalizer (
   wire [3:0] cma_step_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4];
   wire [3:0] step_s1 = pending_dd_s1 ? lms_step_s1 : cma_step_s1;
   wire [3:0] leak_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4];
-  wire update_s1 = emit_s1 && (sat_hist_s1 == {NPAIR{1'b0}}) && !in_sat_s1;
+  wire update_s1 = emit_s1 && (sat_hist_s1 == {NPAIR{1'b0}}) && !in_sat_s1 &&
+      (settle_s1 == {SETTLE_W{1'b0}});
 
   // ==========================================================================
   // Datapath
@@ -316,6 +327,7 @@ module sir_equalizer (
   wire [SIR_SMP_W-1:0] y_q_s6;
   wire [SMP2_W-1:0] err_s7;
   wire err_dd_s7;
+  wire [TAPS_W-1:0] taps_new_s6;
 
   sir_eq_fir u_fir (
       .clk     (clk),
@@ -335,7 +347,7 @@ module sir_equalizer (
       .step_shift(step_s1),
       .leak_shift(leak_s1),
       .enable    (update_s1),
-      .taps_new  (taps_wr)
+      .taps_new  (taps_new_s6)
   );
 
   sir_eq_error u_error (
@@ -354,6 +366,8 @@ module sir_equalizer (
   reg [7:2] valid_d;
   reg [SIR_CAR_W-1:0] car_d[2:7];
   reg emit_d[2:7];
+  reg update_d[2:6];
+  reg [SETTLE_W-1:0] settle_d[2:6];
   reg [SIR_TAG_W-1:0] tag_d[2:6];
   reg [(NOUT-1)*SMP2_W-1:0] outs_d[2:7];
   reg [SMP2_W-1:0] y_s7;
@@ -377,6 +391,12 @@ module sir_equalizer (
   always @(posedge clk) begin
     car_d[2]  <= car_s1;
     emit_d[2] <= emit_s1;
+    update_d[2] <= update_s1;
+    settle_d[2] <= settle_next_s1;
+    for (j = 3; j <= 6; j = j + 1) begin
+      update_d[j] <= update_d[j-1];
+      settle_d[j] <= settle_d[j-1];
+    end
     tag_d[2]  <= hist_s1[HIST_TAG_LSB+:SIR_TAG_W];
     outs_d[2] <= errw_s1[NOUT*SMP2_W-1:SMP2_W];
     for (j = 3; j <= 7; j = j + 1) begin
@@ -398,7 +418,7 @@ module sir_equalizer (
   // ==========================================================================
   // Write-back and output
   // ==========================================================================
-  assign taps_we = valid_d[6] && !kill(car_d[6]);
+  assign taps_we = live_d[6];
   assign errw_we = valid_d[7] && !kill(car_d[7]);
   assign errw_wr = {err_dd_s7, err_s7, y_s7, outs_d[7]};
 
@@ -407,8 +427,90 @@ module sir_equalizer (
   assign eq_i = y_i_s6;
   assign eq_q = y_q_s6;
 
-  // main tap readout, not measured yet
-  assign eq_stat_main = CENTRE[SIR_EQ_TAP_W-1:0];
-  wire unused_stat_car = ^rf_stat_car;
+  // ==========================================================================
+  // Centre of the taps
+  // ==========================================================================
+  // The centre decided after the previous update of the carrier moves the
+  // new taps by one symbol, towards tap 3, in the write-back of an update.
+  reg [NC-1:0] late_q;
+  reg [NC-1:0] early_q;
+  reg [SIR_EQ_TAP_W*NC-1:0] main_q;
+
+  wire shift_late_s6 = update_d[6] && late_q[car_d[6]];
+  wire shift_early_s6 = update_d[6] && early_q[car_d[6]];
+  wire [TAPS_W-1:0] taps_late_s6 = {{SHIFT_W{1'b0}}, taps_new_s6[TAPS_W-1:SHIFT_W]};
+  wire [TAPS_W-1:0] taps_early_s6 = {taps_new_s6[TAPS_W-SHIFT_W-1:0], {SHIFT_W{1'b0}}};
+  wire [TAPS_W-1:0] taps_out_s6 = shift_late_s6 ? taps_late_s6 :
+      shift_early_s6 ? taps_early_s6 : taps_new_s6;
+  wire [SETTLE_W-1:0] settle_out_s6 = (shift_late_s6 || shift_early_s6) ? SETTLE_LEN : settle_d[6];
+
+  assign taps_wr = {settle_out_s6, taps_out_s6};
+
+  wire [SIR_EQ_TAP_W-1:0] main_s10;
+  wire late_s10;
+  wire early_s10;
+
+  sir_eq_centre u_centre (
+      .clk  (clk),
+      .taps (taps_out_s6),
+      .main (main_s10),
+      .late (late_s10),
+      .early(early_s10)
+  );
+
+  // stages 8 to 10 of the centre, beside the next item of the carrier
+  reg [10:8] centre_valid_d;
+  reg [SIR_CAR_W-1:0] centre_car_d[8:10];
+
+  wire live_s7 = valid_d[7] && !kill(car_d[7]);
+  wire live_s8 = centre_valid_d[8] && !kill(centre_car_d[8]);
+  wire live_s9 = centre_valid_d[9] && !kill(centre_car_d[9]);
+  wire live_s10 = centre_valid_d[10] && !kill(centre_car_d[10]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre_valid_d <= 3'd0;
+    end else begin
+      centre_valid_d <= {live_s9, live_s8, live_s7};
+    end
+  end
+
+  always @(posedge clk) begin
+    centre_car_d[8]  <= car_d[7];
+    centre_car_d[9]  <= centre_car_d[8];
+    centre_car_d[10] <= centre_car_d[9];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q  <= {NC{1'b0}};
+      early_q <= {NC{1'b0}};
+      main_q  <= {NC{MAIN_RESET}};
+    end else begin
+      if (live_s10) begin
+        late_q[centre_car_d[10]] <= late_s10;
+        early_q[centre_car_d[10]] <= early_s10;
+        main_q[centre_car_d[10]*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= main_s10;
+      end
+      if (rf_restart_valid) begin
+        late_q[rf_restart_car] <= 1'b0;
+        early_q[rf_restart_car] <= 1'b0;
+        main_q[rf_restart_car*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= MAIN_RESET;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Main tap readout
+  // --------------------------------------------------------------------------
+  reg [SIR_CAR_W-1:0] stat_car_q;
+  reg [SIR_EQ_TAP_W-1:0] stat_main_q;
+
+  always @(posedge clk) begin
+    stat_car_q  <= rf_stat_car;
+    stat_main_q <= main_q[stat_car_q*SIR_EQ_TAP_W+:SIR_EQ_TAP_W];
+  end
+
+  assign eq_stat_main = stat_main_q;
 
 endmodule

@@ -37,6 +37,8 @@ module tb_equalizer;
   logic [ SIR_PHASE_W-1:0] cr_fb_phase;
   logic                    cr_fb_dd;
   logic [             1:0] cr_fb_mod;
+  logic [   SIR_CAR_W-1:0] rf_stat_car;
+  wire  [SIR_EQ_TAP_W-1:0] eq_stat_main;
   wire                     eq_valid;
   wire  [   SIR_TAG_W-1:0] eq_tag;
   wire  [   SIR_SMP_W-1:0] eq_i;
@@ -61,8 +63,8 @@ module tb_equalizer;
       .cr_fb_phase     (cr_fb_phase),
       .cr_fb_dd        (cr_fb_dd),
       .cr_fb_mod       (cr_fb_mod),
-      .rf_stat_car     ({SIR_CAR_W{1'b0}}),
-      .eq_stat_main    (),
+      .rf_stat_car     (rf_stat_car),
+      .eq_stat_main    (eq_stat_main),
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),
@@ -196,6 +198,75 @@ module tb_equalizer;
     end
   endtask
 
+  // Gaussian sample from two uniform draws (Box-Muller)
+  function automatic real gauss(inout int unsigned state);
+    real u1 = (real'(xorshift(state)) + 1.0) / 4294967297.0;
+    real u2 = real'(xorshift(state)) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  // raised-cosine pulse, t in symbols
+  function automatic real rc_pulse(input real t, input real beta);
+    real pi_t = 3.141592653589793 * t;
+    real sinc = (t == 0.0) ? 1.0 : $sin(pi_t) / pi_t;
+    real den = 1.0 - (2.0 * beta * t) ** 2;
+    if (den < 1e-6 && den > -1e-6) return sinc * 3.141592653589793 / 4.0;
+    return sinc * $cos(beta * pi_t) / den;
+  endfunction
+
+  // QPSK through a raised-cosine pulse, received with a delay that ramps
+  // linearly by ramp symbols from symbol start over span symbols, plus AWGN
+  task automatic make_drift_stream(input int car, input int count, input int unsigned seed,
+                                   input real beta, input int start, input int span,
+                                   input real ramp, input real sigma);
+    localparam int TAIL = 48;
+    real a_re[$];
+    real a_im[$];
+    int unsigned state = seed;
+    stim_mid_i[car].delete();
+    stim_mid_q[car].delete();
+    stim_on_i[car].delete();
+    stim_on_q[car].delete();
+    stim_sat[car].delete();
+    sym_re[car].delete();
+    sym_im[car].delete();
+    for (int n = 0; n < count + TAIL; n++) begin
+      int unsigned bits = xorshift(state);
+      a_re.push_back(bits[0] ? -0.7071067811865476 : 0.7071067811865476);
+      a_im.push_back(bits[1] ? -0.7071067811865476 : 0.7071067811865476);
+    end
+    // pair n holds the samples at n - 1/2 and n
+    for (int n = 0; n < count; n++) begin
+      real r_re[2];
+      real r_im[2];
+      for (int h = 0; h < 2; h++) begin
+        real t = real'(n) - 0.5 + 0.5 * real'(h);
+        real delay;
+        real acc_re = 0.0;
+        real acc_im = 0.0;
+        if (t <= real'(start)) delay = 0.0;
+        else if (t >= real'(start + span)) delay = ramp;
+        else delay = ramp * (t - real'(start)) / real'(span);
+        for (int m = n - TAIL; m <= n + TAIL; m++) begin
+          if (m >= 0) begin
+            real p = rc_pulse(t - delay - real'(m), beta);
+            acc_re += a_re[m] * p;
+            acc_im += a_im[m] * p;
+          end
+        end
+        r_re[h] = acc_re + sigma * gauss(state);
+        r_im[h] = acc_im + sigma * gauss(state);
+      end
+      stim_mid_i[car].push_back(to_fix(r_re[0]));
+      stim_mid_q[car].push_back(to_fix(r_im[0]));
+      stim_on_i[car].push_back(to_fix(r_re[1]));
+      stim_on_q[car].push_back(to_fix(r_im[1]));
+      stim_sat[car].push_back(1'b0);
+      sym_re[car].push_back(a_re[n]);
+      sym_im[car].push_back(a_im[n]);
+    end
+  endtask
+
   // ==========================================================================
   // Settings and restart
   // ==========================================================================
@@ -316,6 +387,104 @@ module tb_equalizer;
   end
 
   // ==========================================================================
+  // Tap write-backs and main tap readout
+  // ==========================================================================
+  // While a carrier is watched, the readout index alternates between it and
+  // an idle carrier, and every read is checked against the taps written
+  // back before it. The expected main tap comes from full-precision
+  // energies, so a tap within 10% of the largest energy also counts.
+  localparam real MAIN_TIE = 0.9;
+  localparam int MAIN_DELAY = 5;  // tap write-back to the main tap register
+  localparam int CENTRE_TAP = 3;
+
+  int watch_car = -1;
+  int idle_car = 12;
+  longint write_at[$];
+  real write_energy[$];  // eight per write-back
+  real centre_max;
+  int main_seen[8];
+  int main_reads;
+  int main_bad;
+  int idle_bad;
+  int stat_shift[2];
+
+  task automatic watch_start(input int car);
+    watch_car = car;
+    write_at.delete();
+    write_energy.delete();
+    centre_max = 0.0;
+    main_reads = 0;
+    main_bad = 0;
+    idle_bad = 0;
+    for (int k = 0; k < 8; k++) main_seen[k] = 0;
+  endtask
+
+  always @(posedge clk) begin : tap_monitor
+    real energy[8];
+    real total;
+    real moment;
+    real w_re;
+    real w_im;
+    real centre;
+    if (watch_car >= 0 && u_dut.taps_we && int'(u_dut.car_d[6]) == watch_car) begin
+      total = 0.0;
+      moment = 0.0;
+      for (int k = 0; k < 8; k++) begin
+        w_re = real'($signed(u_dut.taps_wr[k*48+:24])) / 1048576.0;
+        w_im = real'($signed(u_dut.taps_wr[k*48+24+:24])) / 1048576.0;
+        energy[k] = w_re * w_re + w_im * w_im;
+        total += energy[k];
+        moment += real'(k - 3) * energy[k];
+      end
+      if (total > 0.0) begin
+        centre = moment / total;
+        if (centre < 0.0) centre = -centre;
+        if (centre > centre_max) centre_max = centre;
+      end
+      write_at.push_back(cycle);
+      for (int k = 0; k < 8; k++) write_energy.push_back(energy[k]);
+      if (write_at.size() > 8) begin
+        void'(write_at.pop_front());
+        for (int k = 0; k < 8; k++) void'(write_energy.pop_front());
+      end
+    end
+  end
+
+  always @(negedge clk) begin : stat_reader
+    int asked;
+    longint sampled;
+    int value;
+    int last;
+    real top;
+    asked = stat_shift[1];
+    stat_shift[1] = stat_shift[0];
+    if (watch_car >= 0) begin
+      sampled = cycle - 1;
+      value = int'(eq_stat_main);
+      if (asked == idle_car) begin
+        if (value != CENTRE_TAP) idle_bad++;
+      end else if (asked == watch_car) begin
+        last = -1;
+        for (int w = 0; w < write_at.size(); w++) begin
+          if (write_at[w] <= sampled - MAIN_DELAY) last = w;
+        end
+        if (last >= 0) begin
+          top = 0.0;
+          for (int k = 0; k < 8; k++) begin
+            if (write_energy[last*8+k] > top) top = write_energy[last*8+k];
+          end
+          main_reads++;
+          main_seen[value]++;
+          if (write_energy[last*8+value] < MAIN_TIE * top) main_bad++;
+        end
+      end
+      rf_stat_car = (int'(rf_stat_car) == watch_car) ? idle_car[SIR_CAR_W-1:0] :
+          watch_car[SIR_CAR_W-1:0];
+    end
+    stat_shift[0] = int'(rf_stat_car);
+  end
+
+  // ==========================================================================
   // Measurements
   // ==========================================================================
   // rms of |y| - 1 over outputs [first, last)
@@ -358,6 +527,7 @@ module tb_equalizer;
     rf_restart_valid = 1'b0;
     rf_restart_car = '0;
     acq_state = '0;
+    rf_stat_car = '0;
     iss_valid = 1'b0;
     iss_tag = '0;
     iss_mid_i = '0;
@@ -572,6 +742,89 @@ module tb_equalizer;
       $display("  restart: %0d outputs of 200 before the generation changed", before_count);
       check(before_count < 198 && before_count > 0,
             "restart: stale generation dropped after restart");
+    end
+
+    // ------------------------------------------------------------------------
+    // 9. Timing offset drifting by one symbol, later and earlier
+    // ------------------------------------------------------------------------
+    // Roll-off 0.05, Es/N0 30 dB, the steps and leakage of the test plan and
+    // DD-LMS from the first output. The delay is constant for 1000 symbols,
+    // ramps by one symbol over 20000 (50 ppm) and then stays.
+    for (int dir = 0; dir < 2; dir++) begin
+      int  car = 10 + dir;
+      int  count = 23000;
+      int  outs;
+      int  slip_at = 0;
+      int  slip_errors;
+      int  errors_0;
+      int  prefix_0 [$];
+      int  prefix_1 [$];
+      real worst_rms = 0.0;
+      string name = (dir == 0) ? "later" : "earlier";
+      set_steps(car, 9, 9, 12);
+      make_drift_stream(car, count, 32'h5eed_0010 + dir, 0.05, 1000, 20000,
+                        (dir == 0) ? 1.0 : -1.0, 0.022);
+      resp_on[car] = 1'b1;
+      resp_phase[car] = 0;
+      resp_mod[car] = SIR_MOD_QPSK;
+      resp_start[car] = 0;
+      restart(car);
+      watch_start(car);
+      run(16'h0001 << car, 32'h0000_0c0c + dir, 20);
+      watch_car = -1;
+      resp_on[car] = 1'b0;
+      outs = out_i[car].size();
+      // decision error in windows of 250 outputs after the first 250
+      for (int first = 250; first + 250 <= outs; first += 250) begin
+        real acc = 0.0;
+        for (int n = first; n < first + 250; n++) begin
+          real y_re = real'(out_i[car][n]) / ONE;
+          real y_im = real'(out_q[car][n]) / ONE;
+          real d_re = (y_re < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+          real d_im = (y_im < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+          acc += (y_re - d_re) ** 2 + (y_im - d_im) ** 2;
+        end
+        if ($sqrt(acc / 250.0) > worst_rms) worst_rms = $sqrt(acc / 250.0);
+      end
+      // one slip: symbol n before it, n - 1 (later) or n + 1 (earlier) after
+      prefix_0.push_back(0);
+      prefix_1.push_back(0);
+      for (int n = 0; n < outs; n++) begin
+        int  m = (dir == 0) ? n - 1 : n + 1;
+        bit  d_re = out_i[car][n] < 0;
+        bit  d_im = out_q[car][n] < 0;
+        bit  bad_0 = (d_re != (sym_re[car][n] < 0.0)) || (d_im != (sym_im[car][n] < 0.0));
+        bit  bad_1 = 1'b1;
+        if (m >= 0 && m < count) begin
+          bad_1 = (d_re != (sym_re[car][m] < 0.0)) || (d_im != (sym_im[car][m] < 0.0));
+        end
+        prefix_0.push_back(prefix_0[n] + int'(bad_0));
+        prefix_1.push_back(prefix_1[n] + int'(bad_1));
+      end
+      errors_0 = prefix_0[outs];
+      slip_errors = errors_0;
+      for (int m = 0; m <= outs; m++) begin
+        int total = prefix_0[m] + prefix_1[outs] - prefix_1[m];
+        if (total < slip_errors) begin
+          slip_errors = total;
+          slip_at = m;
+        end
+      end
+      $display("  drift %s: error rms %.4f worst of 250, slip at output %0d, %0d symbol errors",
+               name, worst_rms, slip_at, slip_errors);
+      $display("  drift %s: centre at most %.2f taps off, main tap read %0d times:", name,
+               centre_max, main_reads);
+      $display("    w0 %0d, w1 %0d, w2 %0d, w3 %0d, w4 %0d, w5 %0d, w6 %0d, w7 %0d", main_seen[0],
+               main_seen[1], main_seen[2], main_seen[3], main_seen[4], main_seen[5],
+               main_seen[6], main_seen[7]);
+      check(main_reads > 1000 && main_bad == 0 && idle_bad == 0,
+            $sformatf("drift %s: main tap readout follows the taps, idle carrier reads 3", name));
+      check(main_seen[0] + main_seen[1] + main_seen[5] + main_seen[6] + main_seen[7] == 0 &&
+            main_seen[2] > 0 && main_seen[4] > 0 && centre_max < 1.5,
+            $sformatf("drift %s: main tap within one position of w3", name));
+      check(worst_rms < 0.15, $sformatf("drift %s: decision error below 0.15 rms", name));
+      check(slip_at > 1000 && slip_at < 21000 && slip_errors <= 1 && errors_0 > 100,
+            $sformatf("drift %s: one symbol slip inside the ramp, no other error", name));
     end
 
     $display("%0d passed, %0d failed", passed, failed);
