@@ -237,21 +237,30 @@ replaces theta in any case.
 6 Lock Detector
 ===============
 
-The detector smooths the magnitude of the phase detector output of
-decision-directed symbols, normalized so that random decisions give 4096:
+The detector compares the smoothed magnitude of the phase detector output
+with the smoothed signal level, so that its thresholds mean the same at any
+symbol amplitude. Both are taken from decision-directed symbols. The level r
+is the in-phase part of the derotated symbol on its decision,
+``Re(z * exp(-j*k*pi/4))``, which is never negative for the nearest point. For
+the error of symbol n-1, taken with the symbol n that follows it:
 
 ::
 
-  u = min((abs(e_prev) * N) >> 5, 65535),  N = 50, 86, 164
-  L = L + ((u - L) >> 7)
+  u = min((abs(e_prev) * N) >> 5, 65535),  N = 32, 77, 160
+  L = L + ((u - L + 64) >> 7)
+  A = A + ((r_prev - A + 64) >> 7)
 
 N is chosen by the modulation of the detector output (pi/2-BPSK, QPSK,
-8PSK). ``cr_lock`` is set when L falls below 3277 (0.8 of random) and
-cleared when L rises above 3686 (0.9). After a restart L is 4096 and
-``cr_lock`` is clear. ``cr_lock`` changes in the clock after the
-write-back of the symbol and follows ``cr_lost`` by one symbol.
-``cr_lost`` is set from the symbol at which lock is lost until the next SOF
-symbol with index 0.
+8PSK) so that uniformly random phases give L = A, since the mean of
+abs(e) over the mean of r is tan(pi/(2M)) for a decision sector of 2*pi/M.
+The smoothing steps are rounded, because a floor biases both averages by
+about 64 and moves their ratio at small levels. ``cr_lock`` is set when
+5 L < 4 A (0.8 of random) and cleared when 10 L > 9 A (0.9). Both values are
+updated only on symbols that have a detector output and no sat tag. After a
+restart L and A are 4096 and ``cr_lock`` is clear. ``cr_lock`` changes in the
+clock after the write-back of the symbol and follows ``cr_lost`` by one
+symbol. ``cr_lost`` is set from the symbol at which lock is lost until the
+next SOF symbol with index 0.
 
 7 Frequency Offload
 ===================
@@ -299,7 +308,7 @@ wins over a write in the same clock. Items of k in the pipeline or in the
 block estimate are dropped and write nothing. Symbols whose generation
 differs from ``rf_gen`` are dropped.
 
-The context (167 bits per carrier) is held in a 16-word RAM. Flops hold the
+The context (199 bits per carrier) is held in a 16-word RAM. Flops hold the
 context valid bits, ``cr_freq``, ``cr_lock`` and the pending block
 corrections.
 
@@ -330,8 +339,13 @@ noise                 of 0.01 rad per symbol, steps of -2*pi/8        block, fla
                       before a pilot block and +2*pi/8 before an SOF  symbol after each block
 slip pulled back      as above, step of -2*pi/8 before an SOF that    1 slip, flag from header index 1
                       turns back by 0.5 rad over the SOF              (0 with the half-sector window)
-lock                  QPSK 20 dB, then random phases                  lock falls after 273 symbols,
+lock                  QPSK 20 dB, then random phases                  lock falls after 271 symbols,
                                                                       lost until the next SOF
+lock level            as above at 1/4, 1 and 2 of ``SIR_SYM_ONE``     locked at each level, falls after
+                                                                      307, 271 and 215 symbols, within
+                                                                      4 of a floating-point model of
+                                                                      section 6, L/A on random phases
+                                                                      0.972, 0.966, 0.960 (0.9 to 1.1)
 offload               FOFF 2, SCALE 1.5, 3000 symbols                 2 offloads at symbols 1023 and
                                                                       2047, delta exact
 saturation            sat on 100 data symbols and one pilot           f unchanged, 1 skip, no slip
@@ -342,6 +356,10 @@ gears                 QPSK 10 dB, 2e-4 cycles/symbol, FRAMELOCK and   loop phase
                       TRACK                                           rad (tracking below 0.6 times
                                                                       acquisition)
 ====================  ==============================================  ===============================
+
+The fall times of the lock level test differ because the loop gain follows
+the level, so each run derotates the random part differently. The model
+takes the same outputs and places the fall within 4 symbols of the RTL.
 
 The loop phase rms of the gear test agrees with the linear estimate
 sqrt(2 * Bn*T / (2 * Es/N0)) of 0.038 and 0.019 rad.

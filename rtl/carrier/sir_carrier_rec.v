@@ -66,7 +66,8 @@ module sir_carrier_rec (
   localparam integer CX_THETA = 0;
   localparam integer CX_FREQ = CX_THETA + THETA_W;
   localparam integer CX_ERR = CX_FREQ + FRQ_W;
-  localparam integer CX_ERR_DD = CX_ERR + ERR_W;
+  localparam integer CX_LEVEL = CX_ERR + ERR_W;
+  localparam integer CX_ERR_DD = CX_LEVEL + ERR_W;
   localparam integer CX_ERR_MOD = CX_ERR_DD + 1;
   localparam integer CX_ACTIVE = CX_ERR_MOD + 2;
   localparam integer CX_HOLD = CX_ACTIVE + 1;
@@ -76,14 +77,16 @@ module sir_carrier_rec (
   localparam integer CX_BSAT = CX_ACC_Q + ACC_W;
   localparam integer CX_DUE = CX_BSAT + 1;
   localparam integer CX_METRIC = CX_DUE + 2;
-  localparam integer CX_LOCK = CX_METRIC + MET_W;
+  localparam integer CX_AMP = CX_METRIC + MET_W;
+  localparam integer CX_LOCK = CX_AMP + MET_W;
   localparam integer CX_LOST = CX_LOCK + 1;
   localparam integer CX_SLIP = CX_LOST + 1;
   localparam integer CX_OFF = CX_SLIP + 1;
   localparam integer CX_W = CX_OFF + OFF_CNT_W;
 
-  // lock detector starts at the metric of random decisions
+  // lock detector starts at the metric of random decisions at unit level
   localparam [MET_W-1:0] METRIC_INIT = 16'd4096;
+  localparam [MET_W-1:0] AMP_INIT = 16'd4096;
 
   localparam integer BLOCK_LEN = SIR_SOF_LEN;
   localparam [SIR_INDEX_W-1:0] BLOCK_LAST = BLOCK_LEN[SIR_INDEX_W-1:0] - 1'b1;
@@ -245,7 +248,7 @@ module sir_carrier_rec (
   end
 
   wire [CX_W-1:0] ctx_default = {
-    {(CX_W - CX_METRIC - MET_W) {1'b0}}, METRIC_INIT, {CX_METRIC{1'b0}}
+    {(CX_W - CX_AMP - MET_W) {1'b0}}, AMP_INIT, METRIC_INIT, {CX_METRIC{1'b0}}
   };
   wire [CX_W-1:0] ctx = fresh_s1 ? ctx_default : ctx_rd;
 
@@ -311,6 +314,7 @@ module sir_carrier_rec (
   wire [THETA_W-1:0] theta_next_s3;
   wire [FRQ_W-1:0] freq_next_s3;
   wire [MET_W-1:0] metric_next_s3;
+  wire [MET_W-1:0] amp_next_s3;
   wire lock_next_s3;
   wire lost_next_s3;
   wire [ACC_W-1:0] acc_i_next_s1;
@@ -325,6 +329,7 @@ module sir_carrier_rec (
   reg [SIR_SMP_W-1:0] z_i_s6;
   reg [SIR_SMP_W-1:0] z_q_s6;
   wire [ERR_W-1:0] err_s7;
+  wire [ERR_W-1:0] level_s7;
   wire [ACC_W-1:0] acc_i_s7;
   wire [ACC_W-1:0] acc_q_s7;
 
@@ -363,7 +368,8 @@ module sir_carrier_rec (
       .z_q_s6           (z_q_s6),
       .point_s6         (point_s6),
       .pd_s6            (ann6_pd),
-      .err_s7           (err_s7)
+      .err_s7           (err_s7),
+      .level_s7         (level_s7)
   );
 
   sir_cr_lock u_lock (
@@ -378,12 +384,15 @@ module sir_carrier_rec (
       .err_s1        (ctx[CX_ERR+:ERR_W]),
       .err_dd_s1     (ctx[CX_ERR_DD]),
       .err_mod_s1    (ctx[CX_ERR_MOD+:2]),
+      .level_s1      (ctx[CX_LEVEL+:ERR_W]),
       .sat_s1        (sat_s1),
       .metric_s1     (ctx[CX_METRIC+:MET_W]),
+      .amp_s1        (ctx[CX_AMP+:MET_W]),
       .lock_s1       (ctx[CX_LOCK]),
       .lost_s3       (ann3_lost),
       .sof_start_s3  (ann3_sof_start),
       .metric_next_s3(metric_next_s3),
+      .amp_next_s3   (amp_next_s3),
       .lock_next_s3  (lock_next_s3),
       .lost_next_s3  (lost_next_s3)
   );
@@ -534,6 +543,7 @@ module sir_carrier_rec (
   reg [THETA_W-1:0] theta_d[4:7];
   reg [FRQ_W-1:0] freq_d[4:7];
   reg [MET_W-1:0] metric_d[4:7];
+  reg [MET_W-1:0] amp_d[4:7];
   reg lock_d[4:7];
   reg lost_d[4:7];
 
@@ -566,6 +576,7 @@ module sir_carrier_rec (
     theta_d[4]  <= theta_next_s3;
     freq_d[4]   <= freq_next_s3;
     metric_d[4] <= metric_next_s3;
+    amp_d[4]    <= amp_next_s3;
     lock_d[4]   <= lock_next_s3;
     lost_d[4]   <= lost_next_s3;
     for (j = 5; j <= 7; j = j + 1) begin
@@ -573,6 +584,7 @@ module sir_carrier_rec (
       theta_d[j]  <= theta_d[j-1];
       freq_d[j]   <= freq_d[j-1];
       metric_d[j] <= metric_d[j-1];
+      amp_d[j]    <= amp_d[j-1];
       lock_d[j]   <= lock_d[j-1];
       lost_d[j]   <= lost_d[j-1];
     end
@@ -658,6 +670,7 @@ module sir_carrier_rec (
     ann_s7[A_SLIP],
     lost_d[7],
     lock_d[7],
+    amp_d[7],
     metric_d[7],
     ann_s7[A_DUE+:2],
     ann_s7[A_BSAT],
@@ -668,6 +681,7 @@ module sir_carrier_rec (
     ann_s7[A_ACTIVE],
     ann_s7[A_SYM_MOD+:2],
     ann_s7[A_PD],
+    level_s7,
     err_s7,
     freq_d[7],
     theta_d[7]

@@ -24,7 +24,8 @@ module sir_cr_loop (
     z_q_s6,
     point_s6,
     pd_s6,
-    err_s7
+    err_s7,
+    level_s7
 );
 
   `include "sir_defs.vh"
@@ -61,6 +62,7 @@ module sir_cr_loop (
   input wire [2:0] point_s6;
   input wire pd_s6;
   output reg [ERR_W-1:0] err_s7;
+  output reg [ERR_W-1:0] level_s7;
 
   // ==========================================================================
   // Loop state used for this symbol
@@ -135,8 +137,11 @@ module sir_cr_loop (
       .out_q(rot_q_s6)
   );
 
+  // the in-phase part is the signal level seen by the lock detector, and it
+  // is never negative because the decision is the nearest point
   always @(posedge clk) begin
-    err_s7 <= pd_s6 ? sat16(rot_q_s6) : {ERR_W{1'b0}};
+    err_s7   <= pd_s6 ? sat16(rot_q_s6) : {ERR_W{1'b0}};
+    level_s7 <= (pd_s6 && !rot_i_s6[ROT_W-1]) ? sat16(rot_i_s6) : {ERR_W{1'b0}};
   end
 
   // --------------------------------------------------------------------------

@@ -166,6 +166,7 @@ module tb_carrier;
   real ch_freq[NC];
   real ch_sigma[NC];
   real ch_walk[NC];
+  real ch_gain[NC];
   bit ch_random[NC];
   int unsigned ch_rng[NC];
   int data_pos[NC];
@@ -210,8 +211,8 @@ module tb_carrier;
     real   r_re;
     real   r_im;
     rot = ch_random[car] ? TWO_PI * uniform(car) : ch_phase[car];
-    r_re = a_re * $cos(rot) - a_im * $sin(rot) + ch_sigma[car] * gauss(car);
-    r_im = a_re * $sin(rot) + a_im * $cos(rot) + ch_sigma[car] * gauss(car);
+    r_re = ch_gain[car] * (a_re * $cos(rot) - a_im * $sin(rot) + ch_sigma[car] * gauss(car));
+    r_im = ch_gain[car] * (a_re * $sin(rot) + a_im * $cos(rot) + ch_sigma[car] * gauss(car));
     it.y_i = to_fix(r_re);
     it.y_q = to_fix(r_im);
     it.kind = kind;
@@ -298,6 +299,7 @@ module tb_carrier;
     ch_phase[car] = phase;
     ch_random[car] = 1'b0;
     ch_walk[car] = 0.0;
+    ch_gain[car] = 1.0;
     ch_sigma[car] = $sqrt(0.5 / (10.0 ** (esn0_db / 10.0)));
     data_pos[car] = 0;
   endtask
@@ -466,6 +468,33 @@ module tb_carrier;
     return count;
   endfunction
 
+  // Floating-point lock detector on QPSK outputs: the first symbol after
+  // from that is unlocked, and the mean metric over level ratio from
+  // ratio_first to the end
+  task automatic lock_model(input int car, input int from, input int ratio_first,
+                            input int last, output int unlock_at, output real ratio);
+    real metric = 4096.0;
+    real level = 4096.0;
+    real acc = 0.0;
+    bit  lock = 1'b0;
+    unlock_at = -1;
+    for (int n = 1; n < last; n++) begin
+      real z_re = real'(o_i[car][n-1]);
+      real z_im = real'(o_q[car][n-1]);
+      real d_re = (z_re < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+      real d_im = (z_im < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+      real e = z_im * d_re - z_re * d_im;
+      real r = z_re * d_re + z_im * d_im;
+      metric += ((e < 0.0 ? -e : e) * 77.0 / 32.0 - metric) / 128.0;
+      level += (r - level) / 128.0;
+      if (5.0 * metric < 4.0 * level) lock = 1'b1;
+      else if (10.0 * metric > 9.0 * level) lock = 1'b0;
+      if (n >= from && !lock && unlock_at < 0) unlock_at = n;
+      if (n >= ratio_first) acc += metric / level;
+    end
+    ratio = acc / real'(last - ratio_first);
+  endtask
+
   // majority rotation, in steps of pi/4, of the symbols first to last - 1
   function automatic int rotation(input int car, input int first, input int last);
     int count[8];
@@ -620,6 +649,41 @@ module tb_carrier;
       // cr_lock is sampled one symbol after the lost flag is formed
       check(lost_at == unlock_at - 1 && o_lost[5][2499] && !o_lost[5][2500] && !o_lost[5][total-1],
             "lock: lost flags the rest of the frame and clears at the SOF");
+    end
+
+    // ------------------------------------------------------------------------
+    // 4b. Lock threshold at signal levels of 1/4, 1 and 2 of SIR_SYM_ONE
+    // ------------------------------------------------------------------------
+    // The detector is modelled in floating point from the derotated outputs,
+    // as in section 6 of the specification. Its metric over level ratio on
+    // random phases must be near one at every level, and the RTL must lose
+    // lock where the model does.
+    begin
+      real levels[3] = '{0.25, 1.0, 2.0};
+      for (int l = 0; l < 3; l++) begin
+        int  car = 10 + l;
+        int  unlock_at = -1;
+        int  model_at;
+        real ratio;
+        restart(car);
+        new_stream(car, 32'h0000_5555, 0.0, 0.2, 20.0);
+        ch_gain[car] = levels[l];
+        add_data(car, 1500, SIR_MOD_QPSK, 1'b1, 0.2, 0.0, 1'b0);
+        ch_random[car] = 1'b1;
+        add_data(car, 1000, SIR_MOD_QPSK, 1'b0, 0.0, 0.0, 1'b1);
+        ch_random[car] = 1'b0;
+        run(16'h0001 << car, 32'h5a + l, 20);
+        for (int n = 1500; n < 2500; n++) begin
+          if (!o_lock[car][n] && unlock_at < 0) unlock_at = n;
+        end
+        lock_model(car, 1500, 2000, 2500, model_at, ratio);
+        $display("  lock level %.2f: locked %0d at 1499, unlocked at %0d, model %0d, ratio %.3f",
+                 levels[l], o_lock[car][1499], unlock_at, model_at, ratio);
+        check(o_lock[car][1499] && unlock_at > 1500 && unlock_at - model_at <= 4 &&
+              model_at - unlock_at <= 4 && ratio > 0.9 && ratio < 1.1, $sformatf(
+              "lock level: %.2f of SIR_SYM_ONE locks, and falls on random phases as modelled",
+              levels[l]));
+      end
     end
 
     // ------------------------------------------------------------------------
