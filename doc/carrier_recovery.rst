@@ -312,6 +312,56 @@ The context (199 bits per carrier) is held in a 16-word RAM. Flops hold the
 context valid bits, ``cr_freq``, ``cr_lock`` and the pending block
 corrections.
 
+9.1 Acquisition State
+---------------------
+
+Each symbol reads ``acq_state`` of its carrier in stage 1, for the gear
+(TRACK) and for the inactive flag (SEARCH) of section 4. The unit sits behind
+the symbol queue, so a live read is allowed. Its result is a function of the
+carrier's own stream only if every change of the state is first seen by the
+same symbol of that carrier, whatever the other carriers' load. The symbols
+of one carrier are accepted at least 8 clocks apart, which the bound checker
+asserts. The changes fall into the classes listed in the following table.
+
+==========================================  ====================================  ==============
+Change of ``acq_state``                     First symbol of the carrier with it   Own stream
+==========================================  ====================================  ==============
+decided on a header result (``HDR_OK``,     first data symbol, because issue is   yes
+``HDR_FAIL``): to acquire, frame lock or    held at the barrier until the result
+track                                       and the header symbols passed before
+frame lock to track on a rising             symbol m + 1 when ``cr_lock`` rose    yes
+``cr_lock``                                 at symbol m: ``cr_lock`` changes 8
+                                            clocks after m is accepted and the
+                                            state one clock later, no later
+                                            than stage 1 of symbol m + 1
+hold on a sat symbol, end of hold, and      any of the symbols issued before the  no
+the loss-of-lock, hold and reacquire        change and still between the issue
+timers, which change the state when a       logic and this unit, depending on
+symbol is issued                            when they were issued
+settle timeout and lock lost, raised by     depends on the frame synchronizer's   no
+the frame synchronizer while symbols of     latencies against the carrier's
+the carrier are in flight                   spacing
+==========================================  ====================================  ==============
+
+The first two classes therefore do not depend on the other carriers. The
+last two do. A hold, for instance, starts when the first sat symbol is
+issued, and up to three earlier symbols that have not reached this unit then
+run with the acquisition gains instead of the tracking gains. How many of
+them do depends on the issue times, and so on the other carriers. A fall
+to search from the reacquire timer likewise decides whether the last symbols
+before it still update the loop and the lock detector, whose state survives
+the next load. The outputs of a carrier can thus differ by a small loop
+phase around a saturation burst or a loss of lock, which the isolation rule
+does not allow. No test covers this case yet (``top_multi_isolation`` has no
+saturation burst).
+
+The remedy is to apply these two bits at the carrier's own symbol count, as
+the mode events do for the units ahead of the queue. The gear can follow
+the tracking bit of the mode events (``SIR_MODE_TRACK``) with its symbol
+index, which this unit can count from the tag's ``seq``. The inactive flag
+needs a bit of its own or a marker in the symbol's tag. Both change the
+interface of the acquisition controller and are not part of this unit.
+
 10 Verification
 ===============
 

@@ -9,7 +9,11 @@ The equalizer is an eight-tap complex FIR filter on the T/2 symbol pairs of
 the issue bus. It emits one Q3.12 symbol per input pair and adapts its taps
 per carrier, by CMA until carrier recovery reports decision-directed
 operation and by decision-directed LMS afterwards. Leakage is applied on every
-update, and updates stop while saturation is flagged.
+update, and updates stop while saturation is flagged. The taps are kept
+centred on the centre tap w3 by moving them one symbol back towards it when
+the centre of their in-band energy leaves w3 by more than 1.125 taps
+(section 4.5), and the tap with the most energy is reported for the loop
+status register ``EQ_MAIN``.
 
 The unit is a seven-stage pipeline without stalls. The issue rules give it at
 most one pair every two clocks and one pair of a carrier every eight clocks.
@@ -39,7 +43,7 @@ Port                    Dir     Meaning
 ``rf_cfg``              in      settings, ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK`` used
 ``rf_gen``              in      current generation of every carrier
 ``rf_restart_valid``    in      restart pulse, carrier in ``rf_restart_car``
-``acq_state``           in      not used
+``acq_state``           in      not used (section 4.6)
 ``iss_valid``           in      one symbol pair
 ``iss_tag``             in      tag of the pair, ``seq`` set
 ``iss_mid_i/q``         in      midpoint sample, between symbols s-1 and s
@@ -49,6 +53,8 @@ Port                    Dir     Meaning
 ``cr_fb_phase``         in      phase used by carrier recovery, U16 cycles
 ``cr_fb_dd``            in      the symbol was processed decision-directed
 ``cr_fb_mod``           in      modulation in which it was decided
+``rf_stat_car``         in      carrier of the main tap readout
+``eq_stat_main``        out     main tap of that carrier, ``SIR_STAT_LAT`` clocks later
 ``eq_valid``            out     one output symbol
 ``eq_tag``              out     tag of the input pair of symbol s, unchanged
 ``eq_i``, ``eq_q``      out     output symbol, Q3.12
@@ -166,17 +172,91 @@ Records are kept in 8 slots per carrier, addressed by the low three bits of
 ``seq``, with a valid bit per slot. A record whose generation differs from
 ``rf_gen`` is dropped.
 
-5 Restart and Generations
+4.5 Centring
+------------
+
+The eight taps span four symbols, and an update can move their energy along
+them by any amount. When the timing loop ahead of the queue drifts, LMS and
+CMA follow it, and the energy would reach the end of the taps after a drift
+of about one symbol. The taps are therefore re-centred by a tap shift. The
+timing loop is not told, because it sits ahead of the symbol queue, and it
+sees the shift only as a constant offset.
+
+After every write-back the centre of the taps is measured on the taps
+smoothed by [1 2 1]:
+
+::
+
+  v_k = w_(k-1) + 2 w_k + w_(k+1),    w_(-1) = w_8 = 0
+  E_k = |v_k|^2
+  c   = sum over k of (k - 3) E_k / sum over k of E_k
+
+The smoothing has a zero at half the T/2 rate. The signal has no energy
+near that frequency, so LMS does not control the part of the taps there, and
+only the leakage removes it. After a search with the wide filter that part
+can be as large as the in-band taps, and the plain energy would move the
+centre without moving the response. E_k uses bits 23 to 10 of each tap part,
+and then bits 15 to 5 of the magnitude of each part of v_k, with the one's
+complement standing in for the magnitude. The division is not formed: c is
+compared with 1.125 as 8 M against 9 S, M and S being the two sums.
+
+When c > 1.125, the next update of the carrier writes its new taps one
+symbol earlier, w_k = w_(k+2) for k up to 5 and w6 = w7 = 0. When
+c < -1.125 they are written one symbol later, w_k = w_(k-2) for k from 2 and
+w0 = w1 = 0. A shift by one T/2 tap would place the output between two
+symbols, so the shift is always two taps. The output of a carrier then
+repeats one symbol (c > 1.125) or skips one (c < -1.125), which is the symbol
+that the timing loop gained or lost while the taps followed it. Afterwards c
+is near -0.875 or 0.875, so a shift back needs a further drift of a quarter
+of a symbol in the opposite direction.
+
+An input pair that makes no update (section 4.3) makes no shift either, and
+the decision waits for the next update. The outputs made before the shift
+have errors that belong to the old taps, so the five updates after a shift
+are skipped, with their leakage. The decision is formed from the taps written
+by the previous update of the carrier and is stored in per-carrier flops 6
+clocks after that write-back, before the next pair of the carrier reaches
+its write-back. The shift thus happens at a fixed symbol of the carrier's own
+stream.
+
+4.6 CMA, LMS and the Acquisition State
+--------------------------------------
+
+The equalizer does not read ``acq_state``. The choice between CMA and LMS is
+made per symbol from the feedback record of symbol s-4 (section 4.2), and
+its ``cr_fb_dd`` is set by carrier recovery from that symbol's own
+annotations and from whether carrier recovery is active for the carrier
+(Carrier Recovery, section 4). The record is read at a fixed symbol count,
+and the bound checker requires every record to be stored before the pair that
+reads it, so which error is used is a function of the carrier's own stream.
+It inherits any dependence that carrier recovery's active flag has on the
+timing of ``acq_state`` (Carrier Recovery, section 9.1).
+
+5 Main Tap Readout
+==================
+
+The main tap of a carrier is the index of the tap with the largest
+|re| + |im|, taken from bits 23 to 10 of each part with the one's complement
+standing in for the magnitude. Among equal values the lower index is
+reported. A per-carrier 3-bit register holds it. It is written 6 clocks after
+every write-back of the carrier's taps, from the taps written, and it is set
+to 3 by reset and by a restart of the carrier. ``eq_stat_main`` returns the
+register of carrier ``rf_stat_car`` ``SIR_STAT_LAT`` (2) clocks after the
+index is presented. It is read as ``EQ_MAIN`` (Interface, section 5.6).
+
+6 Restart and Generations
 =========================
 
 A restart of carrier k clears, in the clock of ``rf_restart_valid``, the
 count of its inputs and the valid bits of its record slots. A clear wins over
 an update in the same clock. Items of k that are in the pipeline are dropped
 at every stage and write nothing back. The next pair of k reads the default
-context: unit centre tap, zero history, zero past outputs and no pending
-error. Pairs whose generation differs from ``rf_gen`` are dropped.
+context: unit centre tap, zero history, zero past outputs, no pending
+error and no skipped updates. The shift decision of k is cleared and its main
+tap is set to 3 in the same clock. Pairs whose generation differs from
+``rf_gen`` are dropped.
 
-6 Storage
+7 Storage
 =========
 
 The context of a carrier is held in three RAM words, all read in the clock of
@@ -187,16 +267,17 @@ Store            Size            Contents                              Written
 ===============  ==============  ====================================  ==========
 history          16 x 564 bits   pairs s-6 to s+1, tags of s and s+1,  stage 1
                                  sat flags of the pairs
-taps             16 x 384 bits   eight complex 24-bit taps             stage 6
+taps             16 x 387 bits   eight complex 24-bit taps, count of   stage 6
+                                 updates still skipped after a shift
 error            16 x 161 bits   outputs s-4 to s-1, pending error,    stage 7
                                  its mode
 records          128 x 31 bits   seq, phase, dd, modulation            on arrival
 ===============  ==============  ====================================  ==========
 
-Flops hold the input count (2 bits) and the 8 record valid bits of each
-carrier.
+Flops hold the input count (2 bits), the 8 record valid bits, the shift
+decision (2 bits) and the main tap (3 bits) of each carrier.
 
-7 Verification
+8 Verification
 ==============
 
 The testbench ``dv/unit/equalizer`` (``make unit-equalizer``) drives seeded
@@ -227,11 +308,33 @@ saturation             gain 0.5, sat on the first 1000 pairs           output eq
 isolation              two carriers (CMA, DD-LMS), alone and           bit-identical outputs
                        interleaved at random spacing
 restart in traffic     restart with a new generation after 600 clocks  no output of the old generation
+drift, later and       roll-off 0.05 raised-cosine pulse, Es/N0 30     main tap read on w2 to w4 only
+earlier                dB, LMS 2^-9, CMA 2^-9, leak 2^-12, records     (w2 and w4 both seen), every
+                       from the first output, delay constant for 1000  read within 10% of the largest
+                       symbols, then ramped by +1 or -1 symbol over    |re| + |im| of the taps written
+                       20000 (50 ppm), 23000 symbols                   before it, idle carrier reads 3,
+                                                                       centre at most 1.13 and 1.12
+                                                                       taps off (below 1.5), decision
+                                                                       error at most 0.113 and 0.123
+                                                                       per 250 outputs (below 0.15),
+                                                                       one slip at output 13110 and
+                                                                       13141, no other symbol error
 =====================  ==============================================  ===============================
+
+The decision error of the drift test is the rms of y minus its own QPSK
+decision. Most of it is the gain deficit of about 12% that a leakage of
+2^-12 leaves against an LMS step of 2^-9, and it is there at a constant
+delay too. The ramp is slow because LMS at 2^-9 follows the taps with a time
+constant of about 300 symbols, so a faster drift leaves a lag that no
+centring rule removes. While the readout is checked, the index
+``rf_stat_car`` alternates every clock between the watched carrier and an
+idle one, which checks the latency of 2 clocks as well.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
 input count bound, the output generation, the output order per carrier and
-that every feedback record arrives before the pair that reads it. The unit testbench also binds
+that every feedback record arrives before the pair that reads it. It also
+checks that the shift decision of a carrier is stored before the next
+write-back of that carrier. The unit testbench also binds
 ``sir_eq_context_sva``, which requires the history, tap and error stores to be
 written only for a live item.

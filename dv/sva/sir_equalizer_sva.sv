@@ -50,8 +50,8 @@ module sir_equalizer_sva (
   input wire fb_write;
   input wire [SIR_SEQ_W-1:0] fb_seq;
   input wire [SIR_CAR_W-1:0] fb_car_w;
-  input wire [10:8] centre_valid_d;
-  input wire [3*SIR_CAR_W-1:0] centre_cars;
+  input wire [12:8] centre_valid_d;
+  input wire [5*SIR_CAR_W-1:0] centre_cars;
 
   wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -149,7 +149,7 @@ module sir_equalizer_sva (
   // --------------------------------------------------------------------------
   function automatic bit centre_pending(input [SIR_CAR_W-1:0] car);
     centre_pending = 1'b0;
-    for (int k = 8; k <= 10; k++) begin
+    for (int k = 8; k <= 12; k++) begin
       if (centre_valid_d[k] && (centre_cars[(k-8)*SIR_CAR_W+:SIR_CAR_W] == car)) centre_pending = 1'b1;
     end
   endfunction
@@ -184,5 +184,5 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .fb_seq          (fb_seq),
     .fb_car_w        (cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]),
     .centre_valid_d  (centre_valid_d),
-    .centre_cars     ({centre_car_d[10], centre_car_d[9], centre_car_d[8]})
+    .centre_cars     ({centre_car_d[12], centre_car_d[11], centre_car_d[10], centre_car_d[9], centre_car_d[8]})
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_eq_centre.v : tap energies, main tap and energy centre
+// sir_eq_centre.v : main tap and in-band energy centre of the taps
 // ============================================================================
 
 module sir_eq_centre (
@@ -10,13 +10,18 @@ module sir_eq_centre (
     output wire            early
 );
 
-  // The taps enter in stage 6, the outputs are valid from stage 10 regs. The
-  // energy of a tap is re^2 + im^2 of its magnitude bits 22 to 12 (unit
-  // 2^12), with the one's complement standing in for the magnitude.
+  // The taps enter in stage 6 and the outputs are valid in stage 12. The
+  // main tap has the largest |re| + |im|. The centre is taken from the taps
+  // smoothed by [1 2 1], which removes the part of the taps near half the
+  // T/2 rate. The signal has no energy there, so LMS leaves that part to the
+  // leakage, and it would move the centre without moving the response.
   localparam integer NTAP = 8;
   localparam integer TAP_W = 24;
+  localparam integer TOP_W = 14;  // tap bits 23 to 10, unit 2^10
+  localparam integer L1_W = TOP_W;
+  localparam integer SMO_W = TOP_W + 3;
   localparam integer MAG_W = 11;
-  localparam integer MAG_LSB = 12;
+  localparam integer MAG_LSB = 5;
   localparam integer EN_W = 2 * MAG_W + 1;
   localparam integer HALF_W = EN_W + 2;
   localparam integer SUM_W = EN_W + 3;
@@ -24,76 +29,67 @@ module sir_eq_centre (
   localparam integer DIFF_W = MOM_W + 5;
 
   integer k;
+  genvar g;
 
   // --------------------------------------------------------------------------
-  // Stage 7, magnitudes
+  // Stage 7, top bits of the taps
   // --------------------------------------------------------------------------
-  reg [MAG_W-1:0] mag_re_s7[0:NTAP-1];
-  reg [MAG_W-1:0] mag_im_s7[0:NTAP-1];
+  reg [(NTAP+2)*TOP_W-1:0] top_re_s7;
+  reg [(NTAP+2)*TOP_W-1:0] top_im_s7;
+
+  // with a zero tap beside each end
+  always @(posedge clk) begin
+    top_re_s7 <= {((NTAP + 2) * TOP_W) {1'b0}};
+    top_im_s7 <= {((NTAP + 2) * TOP_W) {1'b0}};
+    for (k = 0; k < NTAP; k = k + 1) begin
+      top_re_s7[(k+1)*TOP_W+:TOP_W] <= taps[k*48+TAP_W-TOP_W+:TOP_W];
+      top_im_s7[(k+1)*TOP_W+:TOP_W] <= taps[k*48+TAP_W+TAP_W-TOP_W+:TOP_W];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 8, smoothed taps and |re| + |im|
+  // --------------------------------------------------------------------------
+  reg [SMO_W-1:0] smo_re_s8[0:NTAP-1];
+  reg [SMO_W-1:0] smo_im_s8[0:NTAP-1];
+  reg [L1_W-1:0] l1_s8[0:NTAP-1];
 
   always @(posedge clk) begin
     for (k = 0; k < NTAP; k = k + 1) begin
-      mag_re_s7[k] <= magnitude(taps[k*48+:TAP_W]);
-      mag_im_s7[k] <= magnitude(taps[k*48+TAP_W+:TAP_W]);
+      smo_re_s8[k] <= smooth(top_re_s7[k*TOP_W+:3*TOP_W]);
+      smo_im_s8[k] <= smooth(top_im_s7[k*TOP_W+:3*TOP_W]);
+      l1_s8[k]     <= {1'b0, fold(top_re_s7[(k+1)*TOP_W+:TOP_W])} +
+          {1'b0, fold(top_im_s7[(k+1)*TOP_W+:TOP_W])};
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 8, energies
+  // Stage 9, magnitudes, first two levels of the main tap search
   // --------------------------------------------------------------------------
-  reg [EN_W-1:0] energy_s8[0:NTAP-1];
-
-  genvar g;
-
-  generate
-    for (g = 0; g < NTAP; g = g + 1) begin : g_energy
-      wire [2*MAG_W-1:0] square_re = mag_re_s7[g] * mag_re_s7[g];
-      wire [2*MAG_W-1:0] square_im = mag_im_s7[g] * mag_im_s7[g];
-
-      always @(posedge clk) begin
-        energy_s8[g] <= {1'b0, square_re} + {1'b0, square_im};
-      end
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Stage 9, half sums, half moments about tap 3, first two argmax levels
-  // --------------------------------------------------------------------------
-  wire [EN_W-1:0] e0 = energy_s8[0];
-  wire [EN_W-1:0] e1 = energy_s8[1];
-  wire [EN_W-1:0] e2 = energy_s8[2];
-  wire [EN_W-1:0] e3 = energy_s8[3];
-  wire [EN_W-1:0] e4 = energy_s8[4];
-  wire [EN_W-1:0] e5 = energy_s8[5];
-  wire [EN_W-1:0] e6 = energy_s8[6];
-  wire [EN_W-1:0] e7 = energy_s8[7];
-
-  reg [HALF_W-1:0] sum_early_s9;
-  reg [HALF_W-1:0] sum_late_s9;
-  reg [MOM_W-1:0] mom_early_s9;
-  reg [MOM_W-1:0] mom_late_s9;
+  reg [MAG_W-1:0] mag_re_s9[0:NTAP-1];
+  reg [MAG_W-1:0] mag_im_s9[0:NTAP-1];
 
   always @(posedge clk) begin
-    sum_early_s9 <= {2'b00, e0} + {2'b00, e1} + {2'b00, e2} + {2'b00, e3};
-    sum_late_s9  <= {2'b00, e4} + {2'b00, e5} + {2'b00, e6} + {2'b00, e7};
-    mom_early_s9 <= {4'd0, e0, 1'b0} + {5'd0, e0} + {4'd0, e1, 1'b0} + {5'd0, e2};
-    mom_late_s9  <= {5'd0, e4} + {4'd0, e5, 1'b0} + {4'd0, e6, 1'b0} + {5'd0, e6} + {3'd0, e7, 2'b00};
+    for (k = 0; k < NTAP; k = k + 1) begin
+      mag_re_s9[k] <= magnitude(smo_re_s8[k]);
+      mag_im_s9[k] <= magnitude(smo_im_s8[k]);
+    end
   end
 
   // ties go to the lower index
-  wire [2:0] win_01 = (e1 > e0) ? 3'd1 : 3'd0;
-  wire [2:0] win_23 = (e3 > e2) ? 3'd3 : 3'd2;
-  wire [2:0] win_45 = (e5 > e4) ? 3'd5 : 3'd4;
-  wire [2:0] win_67 = (e7 > e6) ? 3'd7 : 3'd6;
-  wire [EN_W-1:0] max_01 = (e1 > e0) ? e1 : e0;
-  wire [EN_W-1:0] max_23 = (e3 > e2) ? e3 : e2;
-  wire [EN_W-1:0] max_45 = (e5 > e4) ? e5 : e4;
-  wire [EN_W-1:0] max_67 = (e7 > e6) ? e7 : e6;
+  wire [2:0] win_01 = (l1_s8[1] > l1_s8[0]) ? 3'd1 : 3'd0;
+  wire [2:0] win_23 = (l1_s8[3] > l1_s8[2]) ? 3'd3 : 3'd2;
+  wire [2:0] win_45 = (l1_s8[5] > l1_s8[4]) ? 3'd5 : 3'd4;
+  wire [2:0] win_67 = (l1_s8[7] > l1_s8[6]) ? 3'd7 : 3'd6;
+  wire [L1_W-1:0] max_01 = (l1_s8[1] > l1_s8[0]) ? l1_s8[1] : l1_s8[0];
+  wire [L1_W-1:0] max_23 = (l1_s8[3] > l1_s8[2]) ? l1_s8[3] : l1_s8[2];
+  wire [L1_W-1:0] max_45 = (l1_s8[5] > l1_s8[4]) ? l1_s8[5] : l1_s8[4];
+  wire [L1_W-1:0] max_67 = (l1_s8[7] > l1_s8[6]) ? l1_s8[7] : l1_s8[6];
 
   reg [2:0] win_early_s9;
   reg [2:0] win_late_s9;
-  reg [EN_W-1:0] max_early_s9;
-  reg [EN_W-1:0] max_late_s9;
+  reg [L1_W-1:0] max_early_s9;
+  reg [L1_W-1:0] max_late_s9;
 
   always @(posedge clk) begin
     win_early_s9 <= (max_23 > max_01) ? win_23 : win_01;
@@ -103,32 +99,102 @@ module sir_eq_centre (
   end
 
   // --------------------------------------------------------------------------
-  // Stage 10, total energy, moment and main tap
+  // Stage 10, energies of the smoothed taps, main tap
   // --------------------------------------------------------------------------
-  reg [SUM_W-1:0] sum_s10;
-  reg signed [MOM_W:0] mom_s10;
+  reg [EN_W-1:0] energy_s10[0:NTAP-1];
+  reg [2:0] main_s10;
+
+  generate
+    for (g = 0; g < NTAP; g = g + 1) begin : g_energy
+      wire [2*MAG_W-1:0] square_re = mag_re_s9[g] * mag_re_s9[g];
+      wire [2*MAG_W-1:0] square_im = mag_im_s9[g] * mag_im_s9[g];
+
+      always @(posedge clk) begin
+        energy_s10[g] <= {1'b0, square_re} + {1'b0, square_im};
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    sum_s10 <= {1'b0, sum_early_s9} + {1'b0, sum_late_s9};
-    mom_s10 <= $signed({1'b0, mom_late_s9}) - $signed({1'b0, mom_early_s9});
-    main    <= (max_late_s9 > max_early_s9) ? win_late_s9 : win_early_s9;
+    main_s10 <= (max_late_s9 > max_early_s9) ? win_late_s9 : win_early_s9;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 11, half sums and half moments about tap 3
+  // --------------------------------------------------------------------------
+  wire [EN_W-1:0] e0 = energy_s10[0];
+  wire [EN_W-1:0] e1 = energy_s10[1];
+  wire [EN_W-1:0] e2 = energy_s10[2];
+  wire [EN_W-1:0] e3 = energy_s10[3];
+  wire [EN_W-1:0] e4 = energy_s10[4];
+  wire [EN_W-1:0] e5 = energy_s10[5];
+  wire [EN_W-1:0] e6 = energy_s10[6];
+  wire [EN_W-1:0] e7 = energy_s10[7];
+
+  reg [HALF_W-1:0] sum_early_s11;
+  reg [HALF_W-1:0] sum_late_s11;
+  reg [MOM_W-1:0] mom_early_s11;
+  reg [MOM_W-1:0] mom_late_s11;
+  reg [2:0] main_s11;
+
+  always @(posedge clk) begin
+    sum_early_s11 <= {2'b00, e0} + {2'b00, e1} + {2'b00, e2} + {2'b00, e3};
+    sum_late_s11  <= {2'b00, e4} + {2'b00, e5} + {2'b00, e6} + {2'b00, e7};
+    mom_early_s11 <= {4'd0, e0, 1'b0} + {5'd0, e0} + {4'd0, e1, 1'b0} + {5'd0, e2};
+    mom_late_s11  <= {5'd0, e4} + {4'd0, e5, 1'b0} + {4'd0, e6, 1'b0} + {5'd0, e6} + {3'd0, e7, 2'b00};
+    main_s11      <= main_s10;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 12, total energy and moment
+  // --------------------------------------------------------------------------
+  reg [SUM_W-1:0] sum_s12;
+  reg signed [MOM_W:0] mom_s12;
+
+  always @(posedge clk) begin
+    sum_s12 <= {1'b0, sum_early_s11} + {1'b0, sum_late_s11};
+    mom_s12 <= $signed({1'b0, mom_late_s11}) - $signed({1'b0, mom_early_s11});
+    main    <= main_s11;
   end
 
   // centre = moment / sum, compared with +-1.125 taps as 8 * moment against 9 * sum
-  wire signed [DIFF_W-1:0] mom8 = {{(DIFF_W - MOM_W - 4) {mom_s10[MOM_W]}}, mom_s10, 3'b000};
-  wire signed [DIFF_W-1:0] sum9 = $signed({{(DIFF_W - SUM_W - 3) {1'b0}}, sum_s10, 3'b000}) +
-      $signed({{(DIFF_W - SUM_W) {1'b0}}, sum_s10});
+  wire signed [DIFF_W-1:0] mom8 = {{(DIFF_W - MOM_W - 4) {mom_s12[MOM_W]}}, mom_s12, 3'b000};
+  wire signed [DIFF_W-1:0] sum9 = $signed({{(DIFF_W - SUM_W - 3) {1'b0}}, sum_s12, 3'b000}) +
+      $signed({{(DIFF_W - SUM_W) {1'b0}}, sum_s12});
 
   assign late  = (mom8 > sum9);
   assign early = (mom8 < -sum9);
 
   // --------------------------------------------------------------------------
-  // Magnitude bits of a tap
+  // Helpers
   // --------------------------------------------------------------------------
-  function automatic [MAG_W-1:0] magnitude;
-    input [TAP_W-1:0] value;
+  // three neighbouring taps, the earliest in the low bits
+  function automatic [SMO_W-1:0] smooth;
+    input [3*TOP_W-1:0] three;
+    reg [TOP_W-1:0] earlier;
+    reg [TOP_W-1:0] middle;
+    reg [TOP_W-1:0] later;
     begin
-      magnitude = value[TAP_W-1] ? ~value[MAG_LSB+:MAG_W] : value[MAG_LSB+:MAG_W];
+      earlier = three[0+:TOP_W];
+      middle  = three[TOP_W+:TOP_W];
+      later  = three[2*TOP_W+:TOP_W];
+      smooth = {{3{earlier[TOP_W-1]}}, earlier} + {{2{middle[TOP_W-1]}}, middle, 1'b0} +
+          {{3{later[TOP_W-1]}}, later};
+    end
+  endfunction
+
+  // one's complement stands in for the magnitude
+  function automatic [TOP_W-2:0] fold;
+    input [TOP_W-1:0] value;
+    begin
+      fold = value[TOP_W-1] ? ~value[TOP_W-2:0] : value[TOP_W-2:0];
+    end
+  endfunction
+
+  function automatic [MAG_W-1:0] magnitude;
+    input [SMO_W-1:0] value;
+    begin
+      magnitude = value[SMO_W-1] ? ~value[MAG_LSB+:MAG_W] : value[MAG_LSB+:MAG_W];
     end
   endfunction
 

@@ -446,39 +446,45 @@ module sir_equalizer (
 
   assign taps_wr = {settle_out_s6, taps_out_s6};
 
-  wire [SIR_EQ_TAP_W-1:0] main_s10;
-  wire late_s10;
-  wire early_s10;
+  wire [SIR_EQ_TAP_W-1:0] main_s12;
+  wire late_s12;
+  wire early_s12;
 
   sir_eq_centre u_centre (
       .clk  (clk),
       .taps (taps_out_s6),
-      .main (main_s10),
-      .late (late_s10),
-      .early(early_s10)
+      .main (main_s12),
+      .late (late_s12),
+      .early(early_s12)
   );
 
-  // stages 8 to 10 of the centre, beside the next item of the carrier
-  reg [10:8] centre_valid_d;
-  reg [SIR_CAR_W-1:0] centre_car_d[8:10];
+  // stages 8 to 12 of the centre, beside the next item of the carrier
+  reg [12:8] centre_valid_d;
+  reg [SIR_CAR_W-1:0] centre_car_d[8:12];
 
-  wire live_s7 = valid_d[7] && !kill(car_d[7]);
-  wire live_s8 = centre_valid_d[8] && !kill(centre_car_d[8]);
-  wire live_s9 = centre_valid_d[9] && !kill(centre_car_d[9]);
-  wire live_s10 = centre_valid_d[10] && !kill(centre_car_d[10]);
+  wire [12:7] centre_live;
+
+  assign centre_live[7] = valid_d[7] && !kill(car_d[7]);
+
+  generate
+    for (g = 8; g <= 12; g = g + 1) begin : g_centre_live
+      assign centre_live[g] = centre_valid_d[g] && !kill(centre_car_d[g]);
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      centre_valid_d <= 3'd0;
+      centre_valid_d <= 5'd0;
     end else begin
-      centre_valid_d <= {live_s9, live_s8, live_s7};
+      centre_valid_d <= centre_live[11:7];
     end
   end
 
   always @(posedge clk) begin
-    centre_car_d[8]  <= car_d[7];
-    centre_car_d[9]  <= centre_car_d[8];
-    centre_car_d[10] <= centre_car_d[9];
+    centre_car_d[8] <= car_d[7];
+    for (j = 9; j <= 12; j = j + 1) begin
+      centre_car_d[j] <= centre_car_d[j-1];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -487,10 +493,10 @@ module sir_equalizer (
       early_q <= {NC{1'b0}};
       main_q  <= {NC{MAIN_RESET}};
     end else begin
-      if (live_s10) begin
-        late_q[centre_car_d[10]] <= late_s10;
-        early_q[centre_car_d[10]] <= early_s10;
-        main_q[centre_car_d[10]*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= main_s10;
+      if (centre_live[12]) begin
+        late_q[centre_car_d[12]] <= late_s12;
+        early_q[centre_car_d[12]] <= early_s12;
+        main_q[centre_car_d[12]*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= main_s12;
       end
       if (rf_restart_valid) begin
         late_q[rf_restart_car] <= 1'b0;

@@ -391,10 +391,11 @@ module tb_equalizer;
   // ==========================================================================
   // While a carrier is watched, the readout index alternates between it and
   // an idle carrier, and every read is checked against the taps written
-  // back before it. The expected main tap comes from full-precision
-  // energies, so a tap within 10% of the largest energy also counts.
+  // back before it. The expected main tap comes from |re| + |im| in full
+  // precision, so a tap within 10% of the largest also counts. The centre
+  // is that of the energies of the taps smoothed by [1 2 1].
   localparam real MAIN_TIE = 0.9;
-  localparam int MAIN_DELAY = 5;  // tap write-back to the main tap register
+  localparam int MAIN_DELAY = 7;  // tap write-back to the main tap register
   localparam int CENTRE_TAP = 3;
 
   int watch_car = -1;
@@ -423,18 +424,29 @@ module tb_equalizer;
     real energy[8];
     real total;
     real moment;
-    real w_re;
-    real w_im;
+    real w_re[10];
+    real w_im[10];
+    real s_re;
+    real s_im;
     real centre;
     if (watch_car >= 0 && u_dut.taps_we && int'(u_dut.car_d[6]) == watch_car) begin
       total = 0.0;
       moment = 0.0;
+      w_re[0] = 0.0;
+      w_im[0] = 0.0;
+      w_re[9] = 0.0;
+      w_im[9] = 0.0;
       for (int k = 0; k < 8; k++) begin
-        w_re = real'($signed(u_dut.taps_wr[k*48+:24])) / 1048576.0;
-        w_im = real'($signed(u_dut.taps_wr[k*48+24+:24])) / 1048576.0;
-        energy[k] = w_re * w_re + w_im * w_im;
-        total += energy[k];
-        moment += real'(k - 3) * energy[k];
+        w_re[k+1] = real'($signed(u_dut.taps_wr[k*48+:24])) / 1048576.0;
+        w_im[k+1] = real'($signed(u_dut.taps_wr[k*48+24+:24])) / 1048576.0;
+        energy[k] = ((w_re[k+1] < 0.0) ? -w_re[k+1] : w_re[k+1]) +
+            ((w_im[k+1] < 0.0) ? -w_im[k+1] : w_im[k+1]);
+      end
+      for (int k = 0; k < 8; k++) begin
+        s_re = w_re[k] + 2.0 * w_re[k+1] + w_re[k+2];
+        s_im = w_im[k] + 2.0 * w_im[k+1] + w_im[k+2];
+        total += s_re * s_re + s_im * s_im;
+        moment += real'(k - 3) * (s_re * s_re + s_im * s_im);
       end
       if (total > 0.0) begin
         centre = moment / total;
