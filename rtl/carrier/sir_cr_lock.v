@@ -112,13 +112,21 @@ module sir_cr_lock (
 
   // rounded steps, because a floor would bias both values by half a step and
   // shift their ratio at small levels
-  wire signed [MET_W+1:0] metric_diff = $signed({2'b00, metric_u}) - $signed({2'b00, metric_s2}) + SMOOTH_HALF;
+  wire signed [MET_W+1:0] metric_diff = $signed(
+      {2'b00, metric_u}
+  ) - $signed(
+      {2'b00, metric_s2}
+  ) + SMOOTH_HALF;
   wire signed [MET_W-METRIC_SHIFT+1:0] metric_step = metric_diff[MET_W+1:METRIC_SHIFT];
 
   // the smoothed value stays within 0 to 65535, so 16 bits carry the sum
   wire [MET_W-1:0] metric_sum = metric_s2 + {{(METRIC_SHIFT - 2) {metric_step[MET_W-METRIC_SHIFT+1]}}, metric_step};
 
-  wire signed [MET_W+1:0] amp_diff = $signed({2'b00, level_s2}) - $signed({2'b00, amp_s2}) + SMOOTH_HALF;
+  wire signed [MET_W+1:0] amp_diff = $signed(
+      {2'b00, level_s2}
+  ) - $signed(
+      {2'b00, amp_s2}
+  ) + SMOOTH_HALF;
   wire signed [MET_W-METRIC_SHIFT+1:0] amp_step = amp_diff[MET_W+1:METRIC_SHIFT];
   wire [MET_W-1:0] amp_sum = amp_s2 + {{(METRIC_SHIFT - 2) {amp_step[MET_W-METRIC_SHIFT+1]}}, amp_step};
 

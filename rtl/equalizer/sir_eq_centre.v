@@ -58,8 +58,11 @@ module sir_eq_centre (
     for (k = 0; k < NTAP; k = k + 1) begin
       smo_re_s8[k] <= smooth(top_re_s7[k*TOP_W+:3*TOP_W]);
       smo_im_s8[k] <= smooth(top_im_s7[k*TOP_W+:3*TOP_W]);
-      l1_s8[k]     <= {1'b0, fold(top_re_s7[(k+1)*TOP_W+:TOP_W])} +
-          {1'b0, fold(top_im_s7[(k+1)*TOP_W+:TOP_W])};
+      l1_s8[k] <= {1'b0, fold(
+          top_re_s7[(k+1)*TOP_W+:TOP_W]
+      )} + {1'b0, fold(
+          top_im_s7[(k+1)*TOP_W+:TOP_W]
+      )};
     end
   end
 
@@ -139,10 +142,10 @@ module sir_eq_centre (
 
   always @(posedge clk) begin
     sum_early_s11 <= {2'b00, e0} + {2'b00, e1} + {2'b00, e2} + {2'b00, e3};
-    sum_late_s11  <= {2'b00, e4} + {2'b00, e5} + {2'b00, e6} + {2'b00, e7};
+    sum_late_s11 <= {2'b00, e4} + {2'b00, e5} + {2'b00, e6} + {2'b00, e7};
     mom_early_s11 <= {4'd0, e0, 1'b0} + {5'd0, e0} + {4'd0, e1, 1'b0} + {5'd0, e2};
     mom_late_s11  <= {5'd0, e4} + {4'd0, e5, 1'b0} + {4'd0, e6, 1'b0} + {5'd0, e6} + {3'd0, e7, 2'b00};
-    main_s11      <= main_s10;
+    main_s11 <= main_s10;
   end
 
   // --------------------------------------------------------------------------
@@ -159,8 +162,11 @@ module sir_eq_centre (
 
   // centre = moment / sum, compared with +-1.125 taps as 8 * moment against 9 * sum
   wire signed [DIFF_W-1:0] mom8 = {{(DIFF_W - MOM_W - 4) {mom_s12[MOM_W]}}, mom_s12, 3'b000};
-  wire signed [DIFF_W-1:0] sum9 = $signed({{(DIFF_W - SUM_W - 3) {1'b0}}, sum_s12, 3'b000}) +
-      $signed({{(DIFF_W - SUM_W) {1'b0}}, sum_s12});
+  wire signed [DIFF_W-1:0] sum9 = $signed(
+      {{(DIFF_W - SUM_W - 3) {1'b0}}, sum_s12, 3'b000}
+  ) + $signed(
+      {{(DIFF_W - SUM_W) {1'b0}}, sum_s12}
+  );
 
   assign late  = (mom8 > sum9);
   assign early = (mom8 < -sum9);
@@ -176,8 +182,8 @@ module sir_eq_centre (
     reg [TOP_W-1:0] later;
     begin
       earlier = three[0+:TOP_W];
-      middle  = three[TOP_W+:TOP_W];
-      later  = three[2*TOP_W+:TOP_W];
+      middle = three[TOP_W+:TOP_W];
+      later = three[2*TOP_W+:TOP_W];
       smooth = {{3{earlier[TOP_W-1]}}, earlier} + {{2{middle[TOP_W-1]}}, middle, 1'b0} +
           {{3{later[TOP_W-1]}}, later};
     end

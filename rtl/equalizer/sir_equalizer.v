@@ -389,7 +389,7 @@ module sir_equalizer (
   end
 
   always @(posedge clk) begin
-    car_d[2]  <= car_s1;
+    car_d[2] <= car_s1;
     emit_d[2] <= emit_s1;
     update_d[2] <= update_s1;
     settle_d[2] <= settle_next_s1;
