@@ -210,6 +210,13 @@ that the timing loop gained or lost while the taps followed it. Afterwards c
 is near -0.875 or 0.875, so a shift back needs a further drift of a quarter
 of a symbol in the opposite direction.
 
+A shift is thus a symbol slip of the carrier's output. It is harmless in
+search, where most shifts happen while CMA settles on its first delay. In
+frame lock the frame synchronizer's flywheel sees the next SOF one symbol
+early or late, which it counts as a missed SOF, and the data of the frame
+after the shift is one symbol off. Shifts in lock are therefore expected
+only when the timing loop itself drifts by more than half a symbol.
+
 An input pair that makes no update (section 4.3) makes no shift either, and
 the decision waits for the next update. The outputs made before the shift
 have errors that belong to the old taps, so the five updates after a shift
