@@ -434,9 +434,15 @@ of the test plan are listed in the following table.
 =====================================================  ==========  ==========  =========
 Target                                                 BER         Loss        Required
 =====================================================  ==========  ==========  =========
-``make test-top TOP_TESTS=top_impl_loss_8psk``         1.36e-3     0.29 dB     0.4 dB
-``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.33e-3     0.24 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_8psk``         1.40e-3     0.31 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.00e-3     0.00 dB     0.4 dB
 =====================================================  ==========  ==========  =========
+
+The QPSK run counts 84 bit errors in 41 frames. It checks two frames fewer
+than the same seed did without the equalizer's centring, because a tap shift
+while the first header waited for its confirming SOF cost that confirmation
+(Equalizer, section 4.5). Each run counts 80 to 200 bit errors, so the loss
+of one run is known to about 0.1 dB.
 
 The decision-directed LMS of the equalizer was the main source of 8PSK loss
 with the previous step of 2^-7 (``EQ_LMS`` 7), which missed the target (first

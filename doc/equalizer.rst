@@ -175,8 +175,8 @@ Records are kept in 8 slots per carrier, addressed by the low three bits of
 4.5 Centring
 ------------
 
-The eight taps span four symbols, and an update can move their energy along
-them by any amount. When the timing loop ahead of the queue drifts, LMS and
+The eight taps span four symbols, and the updates can move their energy
+along them by any amount. When the timing loop ahead of the queue drifts, LMS and
 CMA follow it, and the energy would reach the end of the taps after a drift
 of about one symbol. The taps are therefore re-centred by a tap shift. The
 timing loop is not told, because it sits ahead of the symbol queue, and it
@@ -212,10 +212,11 @@ of a symbol in the opposite direction.
 
 A shift is thus a symbol slip of the carrier's output. It is harmless in
 search, where most shifts happen while CMA settles on its first delay. In
-frame lock the frame synchronizer's flywheel sees the next SOF one symbol
-early or late, which it counts as a missed SOF, and the data of the frame
-after the shift is one symbol off. Shifts in lock are therefore expected
-only when the timing loop itself drifts by more than half a symbol.
+acquire it moves the confirming SOF by one symbol, and the flywheel, which
+tests the expected position only, loses that confirmation. In frame lock the
+flywheel counts the next SOF as missed, and the data after the shift is one
+symbol off up to that SOF. Shifts in lock are therefore expected only when
+the timing loop itself drifts by more than half a symbol.
 
 An input pair that makes no update (section 4.3) makes no shift either, and
 the decision waits for the next update. The outputs made before the shift
@@ -336,6 +337,22 @@ constant of about 300 symbols, so a faster drift leaves a lag that no
 centring rule removes. While the readout is checked, the index
 ``rf_stat_car`` alternates every clock between the watched carrier and an
 idle one, which checks the latency of 2 clocks as well.
+
+At the top level the centring is seen in the runs listed in the following
+table, each a ``make test-top TOP_TESTS=<test>`` target.
+
+==================================  ===========================================  ==========
+Test                                Result                                       Bound
+==================================  ===========================================  ==========
+``top_link_50m_qpsk_rolloff_0p05``  7 frames, 0 bit errors in 14,336 bits        7 errors
+``top_link_50m_8psk_pilots``        6 frames, 1 bit error in 36,864 bits         10 errors
+``top_impair_multipath_1p5_6db``    14 frames, 54 bit errors in 28,672 bits      125 errors
+``top_multi_isolation``             every alone run a prefix of the shared run   bit-exact
+==================================  ===========================================  ==========
+
+A timing drift of more than half a symbol in lock still makes a shift and
+thus a symbol slip (section 4.5). ``top_impair_weak_band_edge`` fails that
+way, as listed with the known issues.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
