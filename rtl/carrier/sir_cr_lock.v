@@ -36,6 +36,7 @@ module sir_cr_lock (
   localparam integer NORM_SHIFT = 5;
   localparam integer METRIC_SHIFT = 7;
   localparam integer CMP_W = MET_W + 4;
+  localparam signed [MET_W+1:0] SMOOTH_HALF = 1 <<< (METRIC_SHIFT - 1);
 
   // the metric equals the smoothed level when the decisions are random
   localparam [MET_W-1:0] METRIC_MAX = 16'hffff;
@@ -108,8 +109,6 @@ module sir_cr_lock (
   wire [MET_IN_W-NORM_SHIFT-1:0] metric_u_wide = metric_in_s2[MET_IN_W-1:NORM_SHIFT];
   wire metric_u_big = (metric_u_wide[MET_IN_W-NORM_SHIFT-1:MET_W] != 0);
   wire [MET_W-1:0] metric_u = metric_u_big ? METRIC_MAX : metric_u_wide[MET_W-1:0];
-  localparam signed [MET_W+1:0] SMOOTH_HALF = 1 <<< (METRIC_SHIFT - 1);
-
   // rounded steps, because a floor would bias both values by half a step and
   // shift their ratio at small levels
   wire signed [MET_W+1:0] metric_diff = $signed(
