@@ -326,7 +326,10 @@ earlier                dB, LMS 2^-9, CMA 2^-9, leak 2^-12, records     (w2 and w
                                                                        error at most 0.113 and 0.123
                                                                        per 250 outputs (below 0.15),
                                                                        one slip at output 13110 and
-                                                                       13141, no other symbol error
+                                                                       13141, no other symbol error,
+                                                                       the later case bit-identical
+                                                                       when run again beside carrier 3
+                                                                       at another spacing
 =====================  ==============================================  ===============================
 
 The decision error of the drift test is the rms of y minus its own QPSK

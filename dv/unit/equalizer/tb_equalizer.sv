@@ -837,6 +837,18 @@ module tb_equalizer;
       check(worst_rms < 0.15, $sformatf("drift %s: decision error below 0.15 rms", name));
       check(slip_at > 1000 && slip_at < 21000 && slip_errors <= 1 && errors_0 > 100,
             $sformatf("drift %s: one symbol slip inside the ramp, no other error", name));
+      // the shift lands on the same symbol beside another carrier
+      if (dir == 0) begin
+        keep_i = out_i[car];
+        keep_q = out_q[car];
+        resp_on[car] = 1'b1;
+        restart(car);
+        restart(3);
+        run((16'h0001 << car) | 16'h0008, 32'h0000_0d0d, 40);
+        resp_on[car] = 1'b0;
+        check(out_i[car] == keep_i && out_q[car] == keep_q,
+              "drift later: bit-identical outputs alone and beside carrier 3");
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
