@@ -338,15 +338,16 @@ hold on a sat symbol, end of hold, and      any of the symbols issued before the
 the loss-of-lock, hold and reacquire        change and still between the issue
 timers, which change the state when a       logic and this unit, depending on
 symbol is issued                            when they were issued
-settle timeout and lock lost, raised by     depends on the frame synchronizer's   no
+settle timeout and lock lost, raised by     depends on the frame synchronizer's   not shown
 the frame synchronizer while symbols of     latencies against the carrier's
 the carrier are in flight                   spacing
 ==========================================  ====================================  ==============
 
 The first two classes therefore do not depend on the other carriers. The
-last two do. A hold, for instance, starts when the first sat symbol is
-issued, and up to three earlier symbols that have not reached this unit then
-run with the acquisition gains instead of the tracking gains. How many of
+third does, and the fourth has not been shown free of it. A hold, for
+instance, starts when the first sat symbol is issued, and the few earlier
+symbols that have not reached this unit by then run with the acquisition
+gains instead of the tracking gains. How many of
 them do depends on the issue times, and so on the other carriers. A fall
 to search from the reacquire timer likewise decides whether the last symbols
 before it still update the loop and the lock detector, whose state survives
@@ -356,9 +357,9 @@ does not allow. No test covers this case yet (``top_multi_isolation`` has no
 saturation burst).
 
 The remedy is to apply these two bits at the carrier's own symbol count, as
-the mode events do for the units ahead of the queue. The gear can follow
-the tracking bit of the mode events (``SIR_MODE_TRACK``) with its symbol
-index, which this unit can count from the tag's ``seq``. The inactive flag
+the mode events do for the units ahead of the queue. The gear can follow a
+tracking bit delivered with a symbol index, like ``SIR_MODE_TRACK`` of the
+mode events, which this unit can compare with the tag's ``seq``. The inactive flag
 needs a bit of its own or a marker in the symbol's tag. Both change the
 interface of the acquisition controller and are not part of this unit.
 
