@@ -237,21 +237,30 @@ replaces theta in any case.
 6 Lock Detector
 ===============
 
-The detector smooths the magnitude of the phase detector output of
-decision-directed symbols, normalized so that random decisions give 4096:
+The detector compares the smoothed magnitude of the phase detector output
+with the smoothed signal level, so that its thresholds mean the same at any
+symbol amplitude. Both are taken from decision-directed symbols. The level r
+is the in-phase part of the derotated symbol on its decision,
+``Re(z * exp(-j*k*pi/4))``, which is never negative for the nearest point. For
+the error of symbol n-1, taken with the symbol n that follows it:
 
 ::
 
-  u = min((abs(e_prev) * N) >> 5, 65535),  N = 50, 86, 164
-  L = L + ((u - L) >> 7)
+  u = min((abs(e_prev) * N) >> 5, 65535),  N = 32, 77, 160
+  L = L + ((u - L + 64) >> 7)
+  A = A + ((r_prev - A + 64) >> 7)
 
 N is chosen by the modulation of the detector output (pi/2-BPSK, QPSK,
-8PSK). ``cr_lock`` is set when L falls below 3277 (0.8 of random) and
-cleared when L rises above 3686 (0.9). After a restart L is 4096 and
-``cr_lock`` is clear. ``cr_lock`` changes in the clock after the
-write-back of the symbol and follows ``cr_lost`` by one symbol.
-``cr_lost`` is set from the symbol at which lock is lost until the next SOF
-symbol with index 0.
+8PSK) so that uniformly random phases give L = A, since the mean of
+abs(e) over the mean of r is tan(pi/(2M)) for a decision sector of 2*pi/M.
+The smoothing steps are rounded, because a floor biases both averages by
+about 64 and moves their ratio at small levels. ``cr_lock`` is set when
+5 L < 4 A (0.8 of random) and cleared when 10 L > 9 A (0.9). Both values are
+updated only on symbols that have a detector output and no sat tag. After a
+restart L and A are 4096 and ``cr_lock`` is clear. ``cr_lock`` changes in the
+clock after the write-back of the symbol and follows ``cr_lost`` by one
+symbol. ``cr_lost`` is set from the symbol at which lock is lost until the
+next SOF symbol with index 0.
 
 7 Frequency Offload
 ===================
@@ -299,9 +308,60 @@ wins over a write in the same clock. Items of k in the pipeline or in the
 block estimate are dropped and write nothing. Symbols whose generation
 differs from ``rf_gen`` are dropped.
 
-The context (167 bits per carrier) is held in a 16-word RAM. Flops hold the
+The context (199 bits per carrier) is held in a 16-word RAM. Flops hold the
 context valid bits, ``cr_freq``, ``cr_lock`` and the pending block
 corrections.
+
+9.1 Acquisition State
+---------------------
+
+Each symbol reads ``acq_state`` of its carrier in stage 1, for the gear
+(TRACK) and for the inactive flag (SEARCH) of section 4. The unit sits behind
+the symbol queue, so a live read is allowed. Its result is a function of the
+carrier's own stream only if every change of the state is first seen by the
+same symbol of that carrier, whatever the other carriers' load. The symbols
+of one carrier are accepted at least 8 clocks apart, which the bound checker
+asserts. The changes fall into the classes listed in the following table.
+
+==========================================  ====================================  ==============
+Change of ``acq_state``                     First symbol of the carrier with it   Own stream
+==========================================  ====================================  ==============
+decided on a header result (``HDR_OK``,     first data symbol, because issue is   yes
+``HDR_FAIL``): to acquire, frame lock or    held at the barrier until the result
+track                                       and the header symbols passed before
+frame lock to track on a rising             symbol m + 1 when ``cr_lock`` rose    yes
+``cr_lock``                                 at symbol m: ``cr_lock`` changes 8
+                                            clocks after m is accepted and the
+                                            state one clock later, no later
+                                            than stage 1 of symbol m + 1
+hold on a sat symbol, end of hold, and      any of the symbols issued before the  no
+the loss-of-lock, hold and reacquire        change and still between the issue
+timers, which change the state when a       logic and this unit, depending on
+symbol is issued                            when they were issued
+settle timeout and lock lost, raised by     depends on the frame synchronizer's   not shown
+the frame synchronizer while symbols of     latencies against the carrier's
+the carrier are in flight                   spacing
+==========================================  ====================================  ==============
+
+The first two classes therefore do not depend on the other carriers. The
+third does, and the fourth has not been shown free of it. A hold, for
+instance, starts when the first sat symbol is issued, and the few earlier
+symbols that have not reached this unit by then run with the acquisition
+gains instead of the tracking gains. How many of
+them do depends on the issue times, and so on the other carriers. A fall
+to search from the reacquire timer likewise decides whether the last symbols
+before it still update the loop and the lock detector, whose state survives
+the next load. The outputs of a carrier can thus differ by a small loop
+phase around a saturation burst or a loss of lock, which the isolation rule
+does not allow. No test covers this case yet (``top_multi_isolation`` has no
+saturation burst).
+
+The remedy is to apply these two bits at the carrier's own symbol count, as
+the mode events do for the units ahead of the queue. The gear can follow a
+tracking bit delivered with a symbol index, like ``SIR_MODE_TRACK`` of the
+mode events, which this unit can compare with the tag's ``seq``. The inactive flag
+needs a bit of its own or a marker in the symbol's tag. Both change the
+interface of the acquisition controller and are not part of this unit.
 
 10 Verification
 ===============
@@ -330,8 +390,13 @@ noise                 of 0.01 rad per symbol, steps of -2*pi/8        block, fla
                       before a pilot block and +2*pi/8 before an SOF  symbol after each block
 slip pulled back      as above, step of -2*pi/8 before an SOF that    1 slip, flag from header index 1
                       turns back by 0.5 rad over the SOF              (0 with the half-sector window)
-lock                  QPSK 20 dB, then random phases                  lock falls after 273 symbols,
+lock                  QPSK 20 dB, then random phases                  lock falls after 271 symbols,
                                                                       lost until the next SOF
+lock level            as above at 1/4, 1 and 2 of ``SIR_SYM_ONE``     locked at each level, falls after
+                                                                      307, 271 and 215 symbols, within
+                                                                      4 of a floating-point model of
+                                                                      section 6, L/A on random phases
+                                                                      0.972, 0.966, 0.960 (0.9 to 1.1)
 offload               FOFF 2, SCALE 1.5, 3000 symbols                 2 offloads at symbols 1023 and
                                                                       2047, delta exact
 saturation            sat on 100 data symbols and one pilot           f unchanged, 1 skip, no slip
@@ -342,6 +407,10 @@ gears                 QPSK 10 dB, 2e-4 cycles/symbol, FRAMELOCK and   loop phase
                       TRACK                                           rad (tracking below 0.6 times
                                                                       acquisition)
 ====================  ==============================================  ===============================
+
+The fall times of the lock level test differ because the loop gain follows
+the level, so each run derotates the random part differently. The model
+takes the same outputs and places the fall within 4 symbols of the RTL.
 
 The loop phase rms of the gear test agrees with the linear estimate
 sqrt(2 * Bn*T / (2 * Es/N0)) of 0.038 and 0.019 rad.
@@ -366,9 +435,15 @@ of the test plan are listed in the following table.
 =====================================================  ==========  ==========  =========
 Target                                                 BER         Loss        Required
 =====================================================  ==========  ==========  =========
-``make test-top TOP_TESTS=top_impl_loss_8psk``         1.36e-3     0.29 dB     0.4 dB
-``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.33e-3     0.24 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_8psk``         1.40e-3     0.31 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.00e-3     0.00 dB     0.4 dB
 =====================================================  ==========  ==========  =========
+
+The QPSK run counts 84 bit errors in 41 frames. It checks two frames fewer
+than the same seed did without the equalizer's centring, because a tap shift
+while the first header waited for its confirming SOF cost that confirmation
+(Equalizer, section 4.5). Each run counts 80 to 200 bit errors, so the loss
+of one run is known to about 0.1 dB.
 
 The decision-directed LMS of the equalizer was the main source of 8PSK loss
 with the previous step of 2^-7 (``EQ_LMS`` 7), which missed the target (first
