@@ -217,6 +217,7 @@ Register          Bits     Field
 ``STATUS``        20       ``REFUSED_RATE``: last refusal exceeded the sample rate
 ``STATUS``        21       ``REFUSED_CREDIT``: last refusal exceeded the buffer
 ``STATUS``        22       ``REFUSED_RANGE``: last refusal had a value out of range
+``STATUS``        23       ``REFUSED_SYMRATE``: last refusal exceeded the symbol rate
 ``RESTART``       3:0      ``CAR``: carrier to restart, reads back the last value
 ``RESTART``       8        ``GO``: write 1 to restart ``CAR``, reads 0
 ================  =======  ===========================================================
@@ -310,12 +311,14 @@ Word   Bits     Field         Meaning
 
 A write to ``RESTART`` with ``GO`` set restarts carrier ``CAR``. The plan is
 checked with the carrier's shadow word 0 and the active word 0 of every other
-carrier. The restart is accepted when all three rules hold:
+carrier. The restart is accepted when all four rules hold:
 
 * every enabled carrier has R from 2 to 128 and a credit of at least 1 (this
   is checked for the restarted carrier, the others passed it before),
 * the sum of e(R) = ceil(65536 / R) over the enabled carriers is at most
   123361,
+* the sum of t(R, F) over the enabled carriers is at most 631636, with t
+  defined below and F the carrier's ``SPSFRAC``,
 * the sum of the credits of the enabled carriers is at most 64.
 
 A disabled carrier adds nothing and is never out of range. An accepted restart
@@ -325,7 +328,9 @@ one clock. The active set, the generation and the pulse change at the same
 clock edge, the one that ends the last wait state. A refused restart leaves
 the active set and generation unchanged, ends with ``pslverr``, records the
 reason in ``STATUS`` and sets ``REFUSED`` in ``INT_STATUS`` and in the
-carrier's ``STICKY``.
+carrier's ``STICKY``. Every rule that fails sets its own bit in ``STATUS``
+(``REFUSED_RANGE``, ``REFUSED_RATE``, ``REFUSED_SYMRATE``,
+``REFUSED_CREDIT``), so one refusal can record more than one reason.
 
 A carrier's filtered sample rate is 425 / (2R) MS/s, and the limit is 400 MS/s.
 The limit 123361 is floor(65536 x 800 / 425). Because every entry is rounded
@@ -335,6 +340,31 @@ up, the sum of the entries is never below the exact sum, so every plan past
 three carriers at R = 2 and thirteen at R = 34 sum to exactly 400 MS/s and
 weigh 123368, so they are refused, while three at R = 2, twelve at R = 34
 and one at R = 35 (399.82 MS/s) weigh 123313 and are accepted.
+
+A carrier's symbol rate follows from its settings as
+Rs = 425 / (2R x sps) Msym/s with sps = 2 + F / 256, that is
+Rs = 54400 / (R x (512 + F)) Msym/s, and the limit is the aggregate of
+128 Msym/s. The check uses no divider. Its weight t(R, F) is the product of
+two table entries, each rounded up, and the product is rounded up:
+
+* a(R) = ceil(2^20 / R), 20 bits,
+* b(F) = ceil(2^28 / (512 + F)), 20 bits,
+* t(R, F) = ceil(a(R) x b(F) / 2^20), at most 262144.
+
+The exact weight of a carrier is 2^28 / (R x (512 + F)) = Rs x 2^28 / 54400,
+so 128 Msym/s weighs 2^28 / 425 = 631612.84. Every entry is at least its
+exact weight and exceeds it by less than 1.493 (the largest excess, 1.4928,
+is at R = 93 and F = 10, found over all 32512 pairs of R and F). Sixteen
+entries therefore exceed the exact sum by less than 23.885, and the limit
+631636 is floor(631612.84 + 23.885). Every plan at or below 128 Msym/s is
+accepted, a plan exactly at the aggregate included. A plan whose exact
+weight exceeds 631636, which is 128.0047 Msym/s, is refused. A plan between
+the two, at most 0.0047 Msym/s (37 ppm) past the aggregate, is accepted or
+refused by its rounding. For example, two carriers at R = 2 and F = 32
+(50 Msym/s each) and fourteen at R = 50 and F = 32 (2 Msym/s each) sum to
+exactly 128 Msym/s, weigh 631628 and are accepted, while one of the
+fourteen at R = 49 (2.041 Msym/s) takes the weight to 631829, and that
+restart is refused.
 
 The plan check does not examine ``STEP``, and a restart is never refused for
 it. A carrier is within the plan while it is enabled and its ``STEP`` meets
