@@ -321,7 +321,8 @@ carrier. The restart is accepted when all four rules hold:
   defined below and F the carrier's ``SPSFRAC``,
 * the sum of the credits of the enabled carriers is at most 64.
 
-A disabled carrier adds nothing and is never out of range. An accepted restart
+A disabled carrier adds nothing and is never out of range, and a ratio outside
+2 to 128 adds nothing to the two rate sums. An accepted restart
 copies the shadow set to the active set, increments the carrier's 2-bit
 generation (wrapping from 3 to 0) and pulses the restart to every unit for
 one clock. The active set, the generation and the pulse change at the same
@@ -365,6 +366,11 @@ refused by its rounding. For example, two carriers at R = 2 and F = 32
 exactly 128 Msym/s, weigh 631628 and are accepted, while one of the
 fourteen at R = 49 (2.041 Msym/s) takes the weight to 631829, and that
 restart is refused.
+
+A carrier's filtered sample rate is sps times its symbol rate, and sps is
+below 3, so a plan within the symbol-rate rule stays below 384.02 MS/s and
+within the sample-rate rule. ``REFUSED_RATE`` is therefore set only together
+with ``REFUSED_SYMRATE``.
 
 The plan check does not examine ``STEP``, and a restart is never refused for
 it. A carrier is within the plan while it is enabled and its ``STEP`` meets

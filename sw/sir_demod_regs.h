@@ -38,6 +38,8 @@
 #define SIR_RF_STATUS_REFUSED_CREDIT_MASK  0x00200000u
 #define SIR_RF_STATUS_REFUSED_RANGE        22u
 #define SIR_RF_STATUS_REFUSED_RANGE_MASK   0x00400000u
+#define SIR_RF_STATUS_REFUSED_SYMRATE      23u
+#define SIR_RF_STATUS_REFUSED_SYMRATE_MASK 0x00800000u
 #define SIR_RF_GEN_W                       2u
 #define SIR_RF_RESTART_CAR_LSB             0u
 #define SIR_RF_RESTART_CAR_MASK            0x0000000Fu
@@ -218,5 +220,8 @@
 #define SIR_RF_RATIO_MAX                   128u
 #define SIR_RF_RATE_FRAC_W                 16u
 #define SIR_RF_RATE_LIMIT                  0x0001E1E1u
+#define SIR_RF_SYM_INV_W                   20u
+#define SIR_RF_SYM_ENTRY_W                 19u
+#define SIR_RF_SYM_LIMIT                   0x0009A354u
 
 #endif /* SIR_DEMOD_REGS_H */

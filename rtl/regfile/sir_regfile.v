@@ -216,6 +216,7 @@ module sir_regfile (
   reg [SIR_CAR_W-1:0] restart_car_q;
   reg [SIR_CAR_W-1:0] refused_car_q;
   reg refused_rate_q;
+  reg refused_symrate_q;
   reg refused_credit_q;
   reg refused_range_q;
 
@@ -323,6 +324,7 @@ module sir_regfile (
   wire plan_done;
   wire plan_ok;
   wire plan_rate;
+  wire plan_symrate;
   wire plan_credit;
   wire plan_range;
   wire commit = (state_q == ST_CHECK) && plan_done && plan_ok;
@@ -338,18 +340,19 @@ module sir_regfile (
   end
 
   sir_rf_plan u_plan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (plan_start),
-      .start_car     (chk_car_q),
-      .start_word    (shadow_row[31:0]),
-      .act_word      (act_word0),
-      .commit        (commit),
-      .done          (plan_done),
-      .ok            (plan_ok),
-      .refused_rate  (plan_rate),
-      .refused_credit(plan_credit),
-      .refused_range (plan_range)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (plan_start),
+      .start_car      (chk_car_q),
+      .start_word     (shadow_row[31:0]),
+      .act_word       (act_word0),
+      .commit         (commit),
+      .done           (plan_done),
+      .ok             (plan_ok),
+      .refused_rate   (plan_rate),
+      .refused_symrate(plan_symrate),
+      .refused_credit (plan_credit),
+      .refused_range  (plan_range)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -361,6 +364,7 @@ module sir_regfile (
       chk_car_q         <= {SIR_CAR_W{1'b0}};
       refused_car_q     <= {SIR_CAR_W{1'b0}};
       refused_rate_q    <= 1'b0;
+      refused_symrate_q <= 1'b0;
       refused_credit_q  <= 1'b0;
       refused_range_q   <= 1'b0;
     end else begin
@@ -374,10 +378,11 @@ module sir_regfile (
         restart_out_car_q <= chk_car_q;
       end
       if (refuse) begin
-        refused_car_q    <= chk_car_q;
-        refused_rate_q   <= plan_rate;
-        refused_credit_q <= plan_credit;
-        refused_range_q  <= plan_range;
+        refused_car_q     <= chk_car_q;
+        refused_rate_q    <= plan_rate;
+        refused_symrate_q <= plan_symrate;
+        refused_credit_q  <= plan_credit;
+        refused_range_q   <= plan_range;
       end
     end
   end
@@ -531,6 +536,7 @@ module sir_regfile (
       read_value[SIR_RF_STATUS_REFUSED_RATE] = refused_rate_q;
       read_value[SIR_RF_STATUS_REFUSED_CREDIT] = refused_credit_q;
       read_value[SIR_RF_STATUS_REFUSED_RANGE] = refused_range_q;
+      read_value[SIR_RF_STATUS_REFUSED_SYMRATE] = refused_symrate_q;
     end
     if (hit_gen) begin
       read_value = gen_q;

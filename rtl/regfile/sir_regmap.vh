@@ -38,6 +38,7 @@ localparam integer SIR_RF_STATUS_REFUSED_CAR_W   = 4;
 localparam integer SIR_RF_STATUS_REFUSED_RATE    = 20;  // last refusal: sample rate sum
 localparam integer SIR_RF_STATUS_REFUSED_CREDIT  = 21;  // last refusal: credit sum
 localparam integer SIR_RF_STATUS_REFUSED_RANGE   = 22;  // last refusal: value out of range
+localparam integer SIR_RF_STATUS_REFUSED_SYMRATE = 23;  // last refusal: symbol rate sum
 
 // GEN, two bits per carrier
 localparam integer SIR_RF_GEN_W = 2;
@@ -188,3 +189,10 @@ localparam integer SIR_RF_RATIO_MIN   = 2;
 localparam integer SIR_RF_RATIO_MAX   = 128;
 localparam integer SIR_RF_RATE_FRAC_W = 16;
 localparam integer SIR_RF_RATE_LIMIT  = 123361;
+// Symbol-rate weight t = ceil(a(R) b(F) / 2^20) from a(R) = ceil(2^20 / R) and
+// b(F) = ceil(2^28 / (512 + F)). An entry exceeds its exact weight by less
+// than 1.493, so the limit floor(2^28 / 425 + 16 x 1.493) accepts every plan
+// at or below 128 Msym/s.
+localparam integer SIR_RF_SYM_INV_W   = 20;
+localparam integer SIR_RF_SYM_ENTRY_W = 19;
+localparam integer SIR_RF_SYM_LIMIT   = 631636;

@@ -26,6 +26,7 @@ module tb_regfile;
   localparam int L_FREQ_OFFSET = 'h000;
   localparam int L_RATE_CORR = 'h004;
   localparam int L_NOISE_VAR = 'h008;
+  localparam int L_EQ_MAIN = 'h00C;
   localparam int NOISE_VAR_RESET = 'h4000;
   localparam int SNAP_WAITS = 5;
   localparam bit [31:0] CFG_MASK[10] = '{
@@ -38,7 +39,7 @@ module tb_regfile;
       32'hFFFF_FFFF,
       32'h00FF_FFFF,
       32'h00FF_FFFF,
-      32'h0000_0000
+      32'h0000_00FF
   };
   localparam int EV_REFUSED = 0;
   localparam int EV_OVF = 1;
@@ -326,22 +327,34 @@ module tb_regfile;
   // Settings model
   // --------------------------------------------------------------------------
   logic [31:0] shadow[NC] [10];
+  logic [31:0] last_refusal = '0;  // STATUS without the lock field
   logic [31:0] active[NC] [10];
   int          gen   [NC];
 
-  function automatic logic [31:0] word0(bit en, int ratio, int credit);
-    return {credit[7:0], 8'd0, 5'd0, ratio[7:0], 2'd0, en};
+  function automatic logic [31:0] word0(bit en, int ratio, int credit, int spsfrac = 32);
+    return {credit[7:0], spsfrac[7:0], 5'd0, ratio[7:0], 2'd0, en};
   endfunction
 
-  // ceil(2^16 / R), from the specification
+  // plan check weights and limits, from the specification
+  localparam int RATE_LIMIT = 123361;
+  localparam longint SYM_LIMIT = 631636;
+
   function automatic int rate_entry(int ratio);
     return (65536 + ratio - 1) / ratio;
   endfunction
 
+  function automatic longint sym_entry(int ratio, int spsfrac);
+    longint a = ((64'd1 << 20) + ratio - 1) / ratio;
+    longint b = ((64'd1 << 28) + 512 + spsfrac - 1) / (512 + spsfrac);
+    return (a * b + (64'd1 << 20) - 1) >> 20;
+  endfunction
+
+  // refusal reasons in STATUS bit order: rate, credit, range, symbol rate
   function automatic bit plan_ok(int car, logic [31:0] w0, output bit r_rate, output bit r_cred,
-                                 output bit r_range);
+                                 output bit r_range, output bit r_sym);
     int rate = 0;
     int cred = 0;
+    longint sym = 0;
     r_range = 1'b0;
     for (int c = 0; c < NC; c++) begin
       logic [31:0] w = (c == car) ? w0 : active[c][0];
@@ -350,15 +363,27 @@ module tb_regfile;
         int credit = w[31:24];
         if (ratio < 2 || ratio > 128 || credit == 0) begin
           if (c == car) r_range = 1'b1;
-        end else begin
+        end
+        if (ratio >= 2 && ratio <= 128) begin
           rate += rate_entry(ratio);
+          sym += sym_entry(ratio, w[23:16]);
         end
         cred += credit;
       end
     end
-    r_rate = rate > 123361;
+    r_rate = rate > RATE_LIMIT;
+    r_sym  = sym > SYM_LIMIT;
     r_cred = cred > 64;
-    return !(r_rate || r_cred || r_range);
+    return !(r_rate || r_sym || r_cred || r_range);
+  endfunction
+
+  // symbol-rate weight of the enabled carriers other than car
+  function automatic longint sym_others(int car);
+    longint sym = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (c != car && active[c][0][0]) sym += sym_entry(active[c][0][10:3], active[c][0][23:16]);
+    end
+    return sym;
   endfunction
 
   task automatic set_cfg(int car, int w, logic [31:0] value);
@@ -370,14 +395,17 @@ module tb_regfile;
 
   // restart through the register, compare with the model
   task automatic restart(int car, output bit err, output int waits);
-    bit r_rate, r_cred, r_range, ok;
+    bit r_rate, r_cred, r_range, r_sym, ok;
     int mark = pulse_count[car];
     logic [31:0] dummy;
-    ok = plan_ok(car, shadow[car][0], r_rate, r_cred, r_range);
+    ok = plan_ok(car, shadow[car][0], r_rate, r_cred, r_range, r_sym);
     apb(1'b1, A_RESTART, 32'h100 | car, 4'h3, dummy, err);
     waits = last_waits;
     check(err == !ok, $sformatf("restart car %0d: pslverr %0d, model accepts %0d", car, err, ok));
     repeat (2) @(posedge clk);
+    if (!ok) begin
+      last_refusal = {8'd0, r_sym, r_range, r_cred, r_rate, 4'(car), 16'd0};
+    end
     if (ok) begin
       for (int w = 0; w < 10; w++) active[car][w] = shadow[car][w];
       gen[car] = (gen[car] + 1) % 4;
@@ -517,6 +545,7 @@ module tb_regfile;
       pulse_cycle[c] = -GUARD;
     end
     int_status = '0;
+    last_refusal = '0;
   endtask
 
   task automatic check_reset_values(string what);
@@ -686,11 +715,14 @@ module tb_regfile;
     expect_wr(loop_addr(2, L_NOISE_VAR), 32'hFFFF_FFFF, 1'b1, "NOISE_VAR is read-only");
     check_snapshots("after writes to the loop block");
     begin
-      int loop_unmapped[5] = '{'h0FC, 'h10C, 'h17C, 'h1FC, 'h200};
+      int loop_unmapped[3] = '{'h0FC, 'h200, 'h204};
       foreach (loop_unmapped[i]) begin
         rd(loop_unmapped[i], data, err);
         check(err && data == 32'h0, $sformatf("unmapped read 0x%03x", loop_unmapped[i]));
       end
+      // the equalizer input is tied to the centre tap
+      expect_wr(loop_addr(9, L_EQ_MAIN), 32'hFFFF_FFFF, 1'b1, "EQ_MAIN is read-only");
+      for (int c = 0; c < NC; c++) expect_rd(loop_addr(c, L_EQ_MAIN), 32'h3, "EQ_MAIN");
     end
 
     // ---- control and steering
@@ -706,11 +738,13 @@ module tb_regfile;
     expect_rd(A_RESTART, 32'h5, "RESTART carrier reads back");
     check(pulse_count[5] == 0, "no restart without the GO strobe");
 
-    // ---- plan just below 400 MS/s: three at R = 2, twelve at 34, one at 35
+    // ---- sample-rate rule: 300 MS/s, then one carrier at R = 2 takes it to
+    // exactly 400 MS/s, which weighs 123368. Below 3 samples per symbol no
+    // plan passes the symbol-rate rule and fails this one, so both bits are set.
     for (int c = 0; c < NC; c++) begin
-      set_cfg(c, 0, word0(1, c < 3 ? 2 : (c == NC - 1 ? 35 : 34), 4));
+      set_cfg(c, 0, word0(1, c < 2 ? 2 : 34, 4, 255));
       restart(c, err, waits);
-      check(!err, $sformatf("plan at 399.82 MS/s, carrier %0d", c));
+      check(!err, $sformatf("plan at 300 MS/s, carrier %0d", c));
     end
     expect_rd(A_GEN, 32'h5555_5555, "GEN after one restart each");
     for (int c = 0; c < NC; c++) begin
@@ -718,14 +752,12 @@ module tb_regfile;
         expect_rd(car_addr(c, C_ACT + 4 * w), active[c][w], "active read back");
       end
     end
-
-    // just above: one carrier from R = 34 to R = 33 (400.01 MS/s)
     expect_wr(A_INT_ENABLE, 32'h1, 1'b0, "enable plan interrupt");
-    wait_guard(9);
-    set_cfg(9, 0, word0(1, 33, 4));
+    set_cfg(9, 0, word0(1, 2, 4, 0));
     restart(9, err, waits);
-    check(err, "plan above 400 MS/s refused");
-    expect_rd(A_STATUS, (32'd1 << 20) | (32'd9 << 16), "STATUS after rate refusal");
+    check(err, "plan at 400 MS/s and 151 Msym/s refused");
+    expect_rd(A_STATUS, (32'd1 << 23) | (32'd1 << 20) | (32'd9 << 16),
+              "STATUS after sample-rate and symbol-rate refusal");
     expect_rd(A_GEN, 32'h5555_5555, "generation unchanged by a refusal");
     repeat (3) @(posedge clk);
     check(irq, "interrupt on refusal");
@@ -734,8 +766,35 @@ module tb_regfile;
     repeat (3) @(posedge clk);
     check(!irq, "interrupt cleared");
 
+    // ---- symbol-rate rule: exactly 128 Msym/s, two carriers at 50 Msym/s
+    // (R = 2, SPSFRAC 32) and fourteen at 2 Msym/s (R = 50), weighs 631628.
+    // The slow carriers go first, so every step stays within the rules.
+    for (int n = 0; n < NC; n++) begin
+      int c;
+      c = (n + 2) % NC;
+      wait_guard(c);
+      set_cfg(c, 0, word0(1, c < 2 ? 2 : 50, 4, 32));
+      restart(c, err, waits);
+      check(!err, $sformatf("plan at 128 Msym/s, carrier %0d", c));
+    end
+    expect_rd(A_GEN, 32'hAAAA_AAAA, "GEN after two restarts each");
+    check(sym_others(-1) == 631628, $sformatf("plan weight %0d", sym_others(-1)));
+
+    // just above: one slow carrier from R = 50 to R = 49 (128.04 Msym/s)
+    wait_guard(9);
+    set_cfg(9, 0, word0(1, 49, 4, 32));
+    restart(9, err, waits);
+    check(err, "plan above 128 Msym/s refused");
+    expect_rd(A_STATUS, (32'd1 << 23) | (32'd9 << 16), "STATUS after symbol-rate refusal");
+    expect_rd(A_GEN, 32'hAAAA_AAAA, "generation unchanged by a symbol-rate refusal");
+    expect_rd(car_addr(9, C_ACT), word0(1, 50, 4, 32), "active set unchanged by the refusal");
+    repeat (3) @(posedge clk);
+    check(irq, "interrupt on symbol-rate refusal");
+    expect_wr(A_INT_STATUS, 32'h1, 1'b0, "clear refusal interrupt");
+    int_status[EV_REFUSED] = 1'b0;
+
     // credits one page over the buffer
-    set_cfg(9, 0, word0(1, 34, 5));
+    set_cfg(9, 0, word0(1, 50, 5, 32));
     restart(9, err, waits);
     check(err, "credit sum 65 refused");
     expect_rd(A_STATUS, (32'd1 << 21) | (32'd9 << 16), "STATUS after credit refusal");
@@ -744,21 +803,21 @@ module tb_regfile;
     foreach (bad_values[i]) begin
       int v;
       v = bad_values[i];
-      set_cfg(12, 0, (v == 0) ? word0(1, 34, 0) : word0(1, v, 4));
+      set_cfg(12, 0, (v == 0) ? word0(1, 50, 0, 32) : word0(1, v, 4, 32));
       restart(12, err, waits);
       check(err, $sformatf("out of range value %0d refused", v));
     end
     expect_rd(A_STATUS, (32'd1 << 22) | (32'd12 << 16), "STATUS after range refusal");
 
     // a disabled carrier is never out of range
-    set_cfg(12, 0, word0(0, 0, 0));
+    set_cfg(12, 0, word0(0, 0, 0, 0));
     wait_guard(12);
     restart(12, err, waits);
     check(!err, "disabled carrier accepted");
     expect_rd(car_addr(12, C_ACT), 32'h0, "carrier 12 disabled");
 
     // ---- guard: a second restart of one carrier waits, another does not
-    set_cfg(12, 0, word0(1, 34, 4));
+    set_cfg(12, 0, word0(1, 50, 4, 32));
     restart(12, err, waits);
     check(!err && waits >= GUARD - 40, $sformatf("restart held by the guard (%0d waits)", waits));
     check(pulse_cycle[12] > 0, "guard pulse seen");
@@ -788,7 +847,7 @@ module tb_regfile;
       expect_rd(car_addr(c, C_CSTATUS), {25'd0, 1'b0, 2'(gen[c]), cr_lock[c], acq_state[3*c+:3]},
                 $sformatf("CSTATUS car %0d", c));
     end
-    expect_rd(A_STATUS, {9'd0, 3'b100, 4'd12, cr_lock}, "STATUS lock field");
+    expect_rd(A_STATUS, last_refusal | {16'd0, cr_lock}, "STATUS lock field");
 
     // ---- counters, sticky bits and interrupt under random events
     expect_wr(A_INT_ENABLE, 32'h7F, 1'b0, "enable all interrupts");
@@ -868,6 +927,71 @@ module tb_regfile;
     dm_skip_valid <= 1'b0;
     repeat (3) @(posedge clk);
     expect_rd(car_addr(2, C_CNT + 28), 32'hFFFF_FFFF, "counter saturates");
+
+    // ---- random plans: one carrier moved at random, then another set to the
+    // heaviest accepted and the lightest refused symbol-rate weight
+    begin
+      int n_edge_ok;
+      int n_edge_refused;
+      n_edge_ok = 0;
+      n_edge_refused = 0;
+      for (int round = 0; round < 40; round++) begin
+        int k;
+        longint budget;
+        longint below;
+        longint above;
+        int below_r, below_f, above_r, above_f;
+        k = $urandom_range(0, NC - 1);
+        wait_guard(k);
+        set_cfg(k, 0, word0($urandom_range(0, 3) != 0, $urandom_range(2, 128), $urandom_range(1, 4),
+                             $urandom_range(0, 255)));
+        restart(k, err, waits);
+        expect_rd(A_STATUS, last_refusal | {16'd0, cr_lock}, "STATUS after a random restart");
+
+        k = $urandom_range(0, NC - 1);
+        budget = SYM_LIMIT - sym_others(k);
+        below = -1;
+        above = -1;
+        for (int r = 2; r <= 128; r++) begin
+          for (int f = 0; f < 256; f++) begin
+            longint t;
+            t = sym_entry(r, f);
+            if (t <= budget && t > below) begin
+              below = t;
+              below_r = r;
+              below_f = f;
+            end
+            if (t > budget && (above < 0 || t < above)) begin
+              above = t;
+              above_r = r;
+              above_f = f;
+            end
+          end
+        end
+        if (below >= 0) begin
+          wait_guard(k);
+          set_cfg(k, 0, word0(1, below_r, 1, below_f));
+          restart(k, err, waits);
+          check(!err, $sformatf("heaviest accepted weight %0d of budget %0d, car %0d R %0d F %0d",
+                                below, budget, k, below_r, below_f));
+          n_edge_ok++;
+        end
+        if (above >= 0) begin
+          wait_guard(k);
+          budget = SYM_LIMIT - sym_others(k);
+          set_cfg(k, 0, word0(1, above_r, 1, above_f));
+          restart(k, err, waits);
+          check(err == (above > budget), $sformatf(
+                "lightest refused weight %0d of budget %0d, car %0d R %0d F %0d", above, budget, k,
+                above_r, above_f));
+          expect_rd(A_STATUS, last_refusal | {16'd0, cr_lock}, "STATUS after an edge restart");
+          if (err) n_edge_refused++;
+        end
+      end
+      $display("random plans: %0d heaviest accepted, %0d lightest refused", n_edge_ok,
+               n_edge_refused);
+      check(n_edge_ok >= 20 && n_edge_refused >= 20, "random plans reach the symbol-rate limit");
+    end
 
     // ---- reset in mid-transfer, then an access in the first clock after
     @(negedge clk);
