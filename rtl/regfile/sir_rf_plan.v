@@ -43,7 +43,7 @@ module sir_rf_plan (
   localparam integer INV_W = SIR_RF_SYM_INV_W;
   localparam integer SYM_W = SIR_RF_SYM_ENTRY_W;
   localparam integer SSUM_W = SYM_W + 4;
-  localparam integer PROD_W = 2 * INV_W;
+  localparam integer PROD_W = INV_W + SYM_W;
 
   // --------------------------------------------------------------------------
   // Stage 1: candidate fields and table look-up
@@ -101,14 +101,16 @@ module sir_rf_plan (
   // --------------------------------------------------------------------------
   // The candidate joins the symbol-rate tree at its third level, after its
   // product and rounding stages, so the verdict keeps the clock of the
-  // sample-rate rule.
+  // sample-rate rule. Both table entries are at most 2^19, so the product
+  // fits in 39 bits.
   reg  [PROD_W-1:0] sym_prod_s2;
   reg  [ SYM_W-1:0] sym_cand_s3;
 
   wire              sym_round_up = |sym_prod_s2[INV_W-1:0];
 
   always @(posedge clk) begin
-    sym_prod_s2 <= inv_ratio_s1 * inv_sps_s1;
+    sym_prod_s2 <= {{(PROD_W - INV_W) {1'b0}}, inv_ratio_s1} *
+        {{(PROD_W - INV_W) {1'b0}}, inv_sps_s1};
     sym_cand_s3 <= sym_prod_s2[INV_W+:SYM_W] + {{(SYM_W - 1) {1'b0}}, sym_round_up};
   end
 
