@@ -793,6 +793,13 @@ module tb_regfile;
     expect_wr(A_INT_STATUS, 32'h1, 1'b0, "clear refusal interrupt");
     int_status[EV_REFUSED] = 1'b0;
 
+    // a third carrier at 50 Msym/s: 374 MS/s passes the sample-rate rule,
+    // 176 Msym/s is refused by the symbol-rate rule alone
+    set_cfg(9, 0, word0(1, 2, 4, 32));
+    restart(9, err, waits);
+    check(err, "third carrier at 50 Msym/s refused");
+    expect_rd(A_STATUS, (32'd1 << 23) | (32'd9 << 16), "STATUS after the third fast carrier");
+
     // credits one page over the buffer
     set_cfg(9, 0, word0(1, 50, 5, 32));
     restart(9, err, waits);
