@@ -220,18 +220,22 @@ happens at the first data symbol of a delivered frame (``first`` without
 first frame after a search detection is discarded and ``cr_freq`` has never
 been set. The loaded flag is cleared by a restart, by a detection while the
 flywheel is off and by the loss of the frame position.
-In search, acquire and reacquire the header is sliced with the SOF estimate,
-the decisions are used to remove the header modulation, and a fourth pass
-correlates two blocks of 32 symbols (symbols 4 to 35 and 36 to 67, lag 32,
-range ±0.016 cycle). The refined frequency and the phase at the frame centre
-then slice the header a second time. The measured accuracy at the first data
-symbol is listed in the following table (16 frames per offset at 4 dB).
+In search, acquire and reacquire the header is refined before it is sliced
+for the decoder. A fourth pass runs over symbols 4 to 67 with the SOF
+estimate and correlates two blocks of 32 symbols (symbols 4 to 35 and 36 to
+67, lag 32, range ±0.016 cycle). The SOF symbols enter the blocks with their
+known values removed. Each header symbol is sliced in the same pass and
+enters its block turned by its own decision, so the first slicing costs no
+pass of its own. The refined frequency and the phase at the frame centre
+then slice the header a second time. The accuracy at the first data symbol,
+measured by the ``estimator`` test of ``make unit-frame_sync`` (16 frames per
+offset at 4 dB), is listed in the following table.
 
 ===========  ========================  ===================================
 Es/N0        Frequency error           Phase error at the first data symbol
 ===========  ========================  ===================================
 ideal        below 1.2e-6 cycle/sym    below 6e-5 cycle
-4 dB         rms 4.1e-4 to 7.1e-4,     rms 0.015 to 0.027 cycle
+4 dB         rms 4.6e-4 to 7.6e-4,     rms 0.017 to 0.025 cycle
              max 1.7e-3 cycle/sym
 ===========  ========================  ===================================
 
@@ -270,14 +274,33 @@ commit sends a job's results (header to the decoder, noise, HDR_FAIL, skip,
 parked retune and load values), one job per clock, with the lanes taking
 alternate clocks.
 
-Every grant goes to a noise job first, because the demapper applies the
-header noise only if it arrives before the first data symbol of the frame
-(demapper specification, section 6.2), and that symbol follows the release
-within a few tens of clocks at any symbol rate. Other jobs are granted to the
-fastest carrier first, because a header wait is bounded in the carrier's own
-symbols. The rate class of a carrier is taken from the symbols it delivered
-in the last 4096 clocks, in two classes per octave, and within a class the
-lowest carrier goes first.
+Grants go by deadline. A header wait is bounded in the carrier's own
+symbols, so at detection the engine turns the bound into a clock: the slot's
+deadline is the detection clock plus 86 symbol periods (36 header symbols,
+the equalizer look-ahead of 2 and the 48 symbols of the wait). The period
+follows from the carrier's active settings as R (512 + SPSFRAC) / 128
+clocks, one multiply per detection, so the deadline does not depend on the
+other carriers. A pass is due at the deadline less the work that still
+follows it on the carrier's own chain, taken from the following table, and
+each grant goes to the requesting slot whose pass is due first, the lower
+slot on a tie. The remaining work is that of a fast carrier, for which the
+order matters. A noise job is ordered like any other pass. The release waits
+for it (section 7), so the demapper still receives the header noise ahead of
+the first data symbol.
+
+=========================  ==========================
+Pass                       Clocks before the deadline
+=========================  ==========================
+EST pass s (0 to 2)        526 - 86 s
+refined header pass        268
+header slicing             150
+noise                      66
+=========================  ==========================
+
+The order of every pair of slots is registered one clock after their due
+times, so a grant is a single AND-OR level over eight requests. Deadlines
+are compared modulo 2^20 clocks, which exceeds twice the longest horizon
+(65,962 clocks at R = 128 and SPSFRAC = 255).
 
 The latency of each step is listed in the following table. A job alone in its
 lane runs in these times. With other jobs in the lane, only the symbol
@@ -289,63 +312,93 @@ Step                                           Clocks
 =============================================  ============
 request to the first store read                8
 one pass                                       1 per symbol
-last read of a slicing pass to the next pass   29
 last read of a frequency pass to the next      54
 last read of a job to ``hd_in`` or ``fs_nv``   28 to 29
 EST alone (96 reads)                           263
-refined HDR alone (136 reads)                  255
+refined HDR alone (100 reads)                  190
 HDR in frame lock and noise (36 reads each)    72 to 73
 =============================================  ============
 
-The issue clocks of one job are 102 for EST, 138 for a refined HDR and 36 for
-an HDR in lock and for noise.
+The issue clocks of one job are 102 for EST, 102 for a refined HDR (64 reads
+of the refined header pass, its two vectoring clocks and 36 reads of the
+slicing) and 36 for an HDR in lock and for noise.
 
 6.2 Worst Case
 --------------
 
 A header wait ends when the release arrives or when ``SIR_SQ_HOLD_MAX`` (48)
 symbols of the carrier have been written during the wait (acquisition
-controller specification, section 3.3). Each carrier's deadline is therefore
-48 of its own symbol periods after the first data symbol, about 400 clocks
-at 50 Msym/s and 20,000 clocks at 1 Msym/s. The worst case is every carrier
-of an accepted plan (at most 128 Msym/s in all, 1 to 50 Msym/s each)
-completing its SOF and header in the same clock. A lane then owes 240 issue
-clocks per carrier in search (EST and a refined HDR) and 138 in track. The
-noise jobs that follow the decoded headers come on top of these, 36 issue
-clocks each.
+controller specification, section 3.3). Each carrier's bound is therefore
+48 of its own symbol periods after the first data symbol, 408 clocks at
+50 Msym/s and 20,400 clocks at 1 Msym/s. The wait includes the header
+decoder and the noise job, which the release waits for (section 7).
 
-Aligned frames on every carrier of a plan were measured with the ``deadline``
-test of ``make unit-frame_sync`` (section 13), which holds the first data
-symbol at the barrier and times the wait to the release. The results are
-listed in the following table. Carriers of equal rate are split over both
-lanes, except in the plan that puts both fast carriers (0 and 2) on lane 0.
-The bound is 48 symbol periods.
+The plan check refuses plans whose symbol rates sum past 128 Msym/s
+(interface specification, section 5.5), so an accepted plan holds at most
+two carriers at 50 Msym/s. The worst accepted plan for the engine puts both
+on one lane, lets every header end in the same clock and keeps every carrier
+in acquire, where the header is refined. The other fourteen carriers share
+the remaining 28 Msym/s, at most 2 Msym/s each when all run at the same rate
+(R = 50 and SPSFRAC = 32, which puts the plan exactly at 128 Msym/s and
+272 MS/s). Their passes are due thousands of clocks after those of the fast
+pair, so they take only issue clocks that the pair leaves free, apart from
+single steps that are not preempted (a commit, a ramp start, the two
+vectoring clocks of a pass end).
+
+The analysis below takes the pair at the issue limit of 8 clocks per symbol
+(53 Msym/s), which any carrier of a plan can reach while its queue drains,
+so the bound is 384 clocks. The header lasts 288 clocks after the detection.
+The two EST jobs (102 issue clocks each) interleave, each filling the pass
+ends of the other, and both end about 274 clocks after the detection, before
+the header ends. The work that the lane owes the pair after the header end
+is listed in the following table, with the delays of the second carrier's
+own chain that the first carrier's work cannot fill.
+
+========================================================  ======
+Item                                                      Clocks
+========================================================  ======
+refined header passes, 2 x (64 reads + 2 vectoring)       132
+header slicing, 2 x 36 reads                              72
+noise jobs, 2 x 36 reads                                  72
+second pass end (54) less the first slicing (36)          18
+slicing to noise request (28 + 8 + 8) less 36             8
+last noise read to the release (28 + 17)                  45
+total                                                     347
+========================================================  ======
+
+As long as both EST jobs end before the header, the sum bounds the wait of
+the second carrier: 347 clocks, 43.4 periods of 8 clocks and 40.8 periods
+at 50 Msym/s, against 48. Lanes are not chosen by
+load, because the pair meets the bound on one lane.
+
+Aligned frames of several plans were measured with the ``deadline`` test of
+``make unit-frame_sync`` (section 13), which holds the first data symbol at
+the barrier and times the wait to the release. The stub decoder takes 10
+clocks. The results are listed in the following table. Carriers of equal
+rate are split over both lanes, except in the plans that put both fast
+carriers (0 and 2) on lane 0. The first frames start in the same clock,
+except in the worst accepted plan, whose first headers end in the same
+clock. Carriers at periods up to 60 clocks send a second frame, which
+starts after their own first header wait.
 
 ==============================================  ==========  =====================  =========
 Plan (state)                                    Period      Longest wait           Margin
 ==============================================  ==========  =====================  =========
-2 at 53 Msym/s, 14 at 1.6 (acquire)             8 clocks    303 clocks, 37.9       21%
-2 at 53 Msym/s on lane 0, 14 at 1.6 (acquire)   8 clocks    447 clocks, 55.9       -16%
-1 at 53 Msym/s, 15 at 5 (acquire)               8 clocks    294 clocks, 36.8       23%
-4 at 32 Msym/s (acquire)                        13 clocks   405 clocks, 31.2       35%
-16 at 8 Msym/s (acquire)                        53 clocks   1150 clocks, 21.7      55%
-16 at 8 Msym/s (track)                          53 clocks   290 clocks, 5.5        89%
+2 at 53 Msym/s, 14 at 1.6 (acquire)             8 clocks    239 clocks, 29.9       38%
+2 at 53 Msym/s on lane 0, 14 at 1.6 (acquire)   8 clocks    307 clocks, 38.4       20%
+worst accepted plan, above (acquire)            8 clocks    244 clocks, 30.5       36%
+1 at 53 Msym/s, 15 at 5 (acquire)               8 clocks    229 clocks, 28.6       40%
+4 at 32 Msym/s (acquire)                        13 clocks   227 clocks, 17.5       64%
+16 at 8 Msym/s (acquire)                        53 clocks   586 clocks, 11.1       77%
+16 at 8 Msym/s (track)                          53 clocks   289 clocks, 5.5        89%
 ==============================================  ==========  =====================  =========
 
-The wait includes the header decoder and the noise job, which the release
-waits for (section 7). The fastest carriers set the margin, because their
-jobs alone take most of their 48 periods, and 53 Msym/s is slightly above
-the fastest carrier of a plan.
-
-Two fast carriers on one lane miss the bound. Both are in the same rate
-class, so carrier 0 takes every issue clock it asks for and waits 311 clocks
-(38.9 periods), while carrier 2 runs its refinement pass, second slicing pass
-and noise job after those of carrier 0 and waits 136 clocks longer. In the
-block the acquisition controller then ends the wait of carrier 2 on its
-symbol count, before the noise value has been sent. This plan is listed as a
-known issue of ``make unit-frame_sync``. The top-level test
-``top_multi_fast_same_lane`` runs the case in the block (test plan,
-section 2.1).
+The longest wait of the pair on lane 0 is that of carrier 2 in its second
+frame, which starts 124 clocks after that of carrier 0 because carrier 2's
+first wait was longer. Carrier 0's passes are then due first, and carrier 2
+runs its refined header pass behind carrier 0's slicing and noise job. The
+top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
+lane in the block (test plan, section 2.1).
 
 7 Header, Barrier and Header Wait
 =================================
@@ -500,9 +553,9 @@ order        releases and HDR_FAIL events of all 16 carriers due in one
              clock leave in round-robin order, each within 17 clocks
 range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
 mac          the estimator's normalization keeps the sign of negative sums
-deadline     header waits of frames aligned on every carrier of six plans in
-             acquire and track, each below 48 symbol periods (section 6.2)
-             except the plan listed as a known issue
+deadline     header waits of frames aligned on every carrier of seven plans
+             in acquire and track, the worst plan that the plan check accepts
+             among them, each below 48 symbol periods (section 6.2)
 ===========  ==================================================================
 
 13.1 Estimate Bounds

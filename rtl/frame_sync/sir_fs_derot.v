@@ -49,6 +49,7 @@ module sir_fs_derot #(
 
   // passes
   localparam [1:0] PASS_SLICE = 2'd1;
+  localparam [1:0] PASS_FOLD = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -79,8 +80,8 @@ module sir_fs_derot #(
   // ==========================================================================
   // Store read and symbol preparation
   // ==========================================================================
-  wire [      6:0] iss_n = slot_n[iss_slot_q*7+:7];
-  wire [ PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
+  wire [       6:0] iss_n = slot_n[iss_slot_q*7+:7];
+  wire [  PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
   wire [SLOT_W-1:0] iss_base = slot_base[iss_slot_q*SLOT_W+:SLOT_W];
 
   assign st_rd_en   = iss_valid_q;
@@ -115,7 +116,8 @@ module sir_fs_derot #(
   wire [SIR_HDR_LEN-1:0] p1_hbits = slot_hbits[p1_slot*SIR_HDR_LEN+:SIR_HDR_LEN];
   wire p1_hbit = p1_hbits[p1_h];
   wire p1_bit = p1_sof ? SIR_SOF_WORD[5'd31-p1_n[4:0]] : p1_hbit;
-  wire p1_neg = (p1_pass != PASS_SLICE) && p1_bit;
+  // the folded pass slices the header and leaves its signs to the slicer
+  wire p1_neg = (p1_pass != PASS_SLICE) && !((p1_pass == PASS_FOLD) && !p1_sof) && p1_bit;
 
   // multiply by (-j)^(n mod 2) and by the known symbol sign
   reg [SIR_SMP_W:0] p1_x;

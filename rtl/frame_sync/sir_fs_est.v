@@ -104,6 +104,10 @@ module sir_fs_est (
   localparam integer NL = 2;  // lanes, one per store bank
   localparam integer BANK_W = ST_ADDR_W - 1;
   localparam integer ACC_W = 44;
+  localparam integer HOR_W = 18;  // deadline horizon in clocks
+  localparam integer PER_W = 18;  // 128 symbol periods in clocks
+  // periods from a detection to the end of a header wait
+  localparam integer HOR_SYMS = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD + SIR_SQ_HOLD_MAX;
 
   // ==========================================================================
   // Symbol store, banked by the lowest carrier bit
@@ -135,11 +139,49 @@ module sir_fs_est (
   endgenerate
 
   // ==========================================================================
+  // Deadline horizon of a detection
+  // ==========================================================================
+  // A symbol period is 2R sps = R (512 + SPSFRAC) / 128 clocks. The horizon
+  // of a detection is the time to the end of its header wait, HOR_SYMS
+  // periods, and the lanes grant jobs to the earliest deadline.
+  reg dl_valid_q1;
+  reg dl_valid_q2;
+  reg [SIR_CAR_W-1:0] dl_car_q1;
+  reg [SIR_CAR_W-1:0] dl_car_q2;
+  reg [PER_W-1:0] dl_period_q1;
+  reg [HOR_W-1:0] dl_horizon_q2;
+
+  wire [SIR_CFG_RATIO_W-1:0] dl_ratio =
+      rf_cfg[det_car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
+  wire [7:0] dl_spsfrac = rf_cfg[det_car*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8];
+  wire [PER_W+6:0] dl_scaled = {7'd0, dl_period_q1} * {{PER_W{1'b0}}, HOR_SYMS[6:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_valid_q1 <= 1'b0;
+      dl_valid_q2 <= 1'b0;
+    end else begin
+      dl_valid_q1 <= det_valid;
+      dl_valid_q2 <= dl_valid_q1;
+    end
+  end
+
+  always @(posedge clk) begin
+    dl_car_q1 <= det_car;
+    dl_period_q1  <= {{(PER_W - SIR_CFG_RATIO_W) {1'b0}}, dl_ratio} *
+        {{(PER_W - 10) {1'b0}}, 2'b10, dl_spsfrac};
+    dl_car_q2 <= dl_car_q1;
+    dl_horizon_q2 <= dl_scaled[HOR_W+6:7];
+  end
+
+  wire unused_scaled = &{1'b0, dl_scaled[6:0]};
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
   // Commits alternate between the lanes clock by clock, so the result ports,
   // the retune and the load values see one job at a time.
-  reg turn_q;
+  reg  turn_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,6 +234,9 @@ module sir_fs_est (
           .det_refine      (det_refine),
           .det_search      (det_search),
           .det_cr_freq     (det_cr_freq),
+          .dl_valid        (dl_valid_q2),
+          .dl_car          (dl_car_q2),
+          .dl_horizon      (dl_horizon_q2),
           .hend_valid      (hend_valid),
           .hend_car        (hend_car),
           .nv_req_valid    (nv_req_valid),
@@ -244,20 +289,20 @@ module sir_fs_est (
   wire park_sel = l_park_valid[1];
   wire ld_sel = l_ld_valid[1];
 
-  assign hd_in_valid = |l_hd_valid;
-  assign hd_in_car   = l_hd_car[hd_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign hd_in_gen   = l_hd_gen[hd_sel*SIR_GEN_W+:SIR_GEN_W];
-  assign hd_in_bits  = l_hd_bits[hd_sel*SIR_HDR_LEN+:SIR_HDR_LEN];
-  assign hfail_valid = |l_hfail_valid;
-  assign hfail_car   = l_hfail_car[hfail_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign nv_valid    = |l_nv_valid;
-  assign nv_car      = l_nv_car[nv_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign nv_gen      = l_nv_gen[nv_sel*SIR_GEN_W+:SIR_GEN_W];
-  assign nv_value    = l_nv_value[nv_sel*SIR_NV_W+:SIR_NV_W];
-  assign skip_valid  = |l_skip_valid;
+  assign hd_in_valid   = |l_hd_valid;
+  assign hd_in_car     = l_hd_car[hd_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign hd_in_gen     = l_hd_gen[hd_sel*SIR_GEN_W+:SIR_GEN_W];
+  assign hd_in_bits    = l_hd_bits[hd_sel*SIR_HDR_LEN+:SIR_HDR_LEN];
+  assign hfail_valid   = |l_hfail_valid;
+  assign hfail_car     = l_hfail_car[hfail_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign nv_valid      = |l_nv_valid;
+  assign nv_car        = l_nv_car[nv_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign nv_gen        = l_nv_gen[nv_sel*SIR_GEN_W+:SIR_GEN_W];
+  assign nv_value      = l_nv_value[nv_sel*SIR_NV_W+:SIR_NV_W];
+  assign skip_valid    = |l_skip_valid;
   assign nv_done_valid = |l_nv_done;
-  assign nv_done_car = l_nv_done_car[nv_done_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign skip_car    = l_skip_car[skip_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign nv_done_car   = l_nv_done_car[nv_done_sel*SIR_CAR_W+:SIR_CAR_W];
+  assign skip_car      = l_skip_car[skip_sel*SIR_CAR_W+:SIR_CAR_W];
 
   // ==========================================================================
   // Load values

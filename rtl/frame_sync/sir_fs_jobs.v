@@ -18,6 +18,9 @@ module sir_fs_jobs #(
     det_refine,
     det_search,
     det_cr_freq,
+    dl_valid,
+    dl_car,
+    dl_horizon,
     hend_valid,
     hend_car,
     nv_req_valid,
@@ -83,12 +86,20 @@ module sir_fs_jobs #(
   localparam integer PH_W = 21;  // phase ramp, 2^-21 cycle
   localparam integer REF_W = 8;  // twice the reference symbol index
   localparam integer FIN_W = 6;
-  localparam integer RK_W = 4;  // rate class, half an octave per step
-  localparam integer KEY_W = RK_W + 1;  // noise first, then the rate class
-  localparam integer NKEY = 1 << KEY_W;
-  localparam integer WIN_W = 12;  // rate window, 4096 clocks
-  localparam integer RATE_W = 10;
-  localparam [1:0] JOB_NV = 2'd2;
+  localparam integer HOR_W = 18;  // deadline horizon in clocks
+  localparam integer TIME_W = 20;  // deadline clock, compared modulo 2^20
+  localparam integer LEFT_W = 10;
+
+  // clocks from the start of a pass to the release of a fast carrier
+  localparam [LEFT_W-1:0] LEFT_NV = 10'd66;
+  localparam [LEFT_W-1:0] LEFT_SLICE = 10'd150;
+  localparam [LEFT_W-1:0] LEFT_FOLD = 10'd268;
+  localparam [LEFT_W-1:0] LEFT_EST = 10'd526;
+  localparam [LEFT_W-1:0] LEFT_EST_PASS = 10'd86;
+
+  localparam [1:0] PASS_FREQ = 2'd0;
+  localparam [1:0] PASS_SLICE = 2'd1;
+  localparam [1:0] PASS_NV = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -101,6 +112,9 @@ module sir_fs_jobs #(
   input wire det_refine;
   input wire det_search;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
+  input wire dl_valid;
+  input wire [CAR_W-1:0] dl_car;
+  input wire [HOR_W-1:0] dl_horizon;
   input wire hend_valid;
   input wire [CAR_W-1:0] hend_car;
   input wire nv_req_valid;
@@ -152,79 +166,96 @@ module sir_fs_jobs #(
   output wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
 
   // ==========================================================================
-  // Rate classes
+  // Deadlines
   // ==========================================================================
-  // Symbols per 4096 clocks, counted from the symbol counters, give each
-  // carrier a class of half an octave. Every grant goes to a noise job first,
-  // because the demapper takes its result only ahead of the first data
-  // symbol, and otherwise to the fastest carrier, whose header-wait bound is
-  // the shortest.
-  reg [WIN_W-1:0] win_q;
-  reg [CNT_W-1:0] snap_r[0:NC-1];
-  reg [RK_W-1:0] key_r[0:NC-1];
+  // Each slot keeps the clock at which the header wait of its last detection
+  // ends. A pass is due that deadline less the work that still follows it on
+  // the carrier's own chain, and every grant goes to the requesting slot whose
+  // pass is due first. The order of every pair of slots is registered, so a
+  // grant is one level of AND-OR. Equal times go to the lower slot.
+  reg [TIME_W-1:0] now_q;
+  reg [TIME_W-1:0] dl_r[0:NC-1];
+  reg [TIME_W-1:0] due_r[0:NC-1];
+  reg [NC-1:0] first_q[0:NC-1];  // first_q[i][j]: slot i goes before slot j
+  wire [NC*LEFT_W-1:0] slot_left;
 
-  // two classes per octave, from 4 symbols per window up
-  function automatic [RK_W-1:0] rate_key(input [CNT_W-1:0] delta);
-    integer i;
-    reg [RATE_W-1:0] rate;
-    reg [RK_W-1:0] key;
+  function automatic [LEFT_W-1:0] left(input [1:0] pass, input [1:0] step);
     begin
-      rate = (delta[CNT_W-1:RATE_W] != 0) ? {RATE_W{1'b1}} : delta[RATE_W-1:0];
-      key  = {RK_W{1'b0}};
-      for (i = 2; i < RATE_W; i = i + 1) begin
-        if (rate[i]) begin
-          key = {i[RK_W-2:0] - 3'd2, rate[i-1]};
-        end
-      end
-      rate_key = key;
+      case (pass)
+        PASS_FREQ: left = LEFT_EST - ({{(LEFT_W - 2) {1'b0}}, step} * LEFT_EST_PASS);
+        PASS_SLICE: left = LEFT_SLICE;
+        PASS_NV: left = LEFT_NV;
+        default: left = LEFT_FOLD;
+      endcase
     end
   endfunction
 
+  wire [CW-1:0] dl_slot = dl_car[CAR_W-1:1];
+  wire dl_mine = dl_valid && (dl_car[0] == LANE_BIT);
+
   integer c;
+  integer d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_q <= {WIN_W{1'b0}};
+      now_q <= {TIME_W{1'b0}};
       for (c = 0; c < NC; c = c + 1) begin
-        snap_r[c] <= {CNT_W{1'b0}};
-        key_r[c]  <= {RK_W{1'b0}};
+        dl_r[c]    <= {TIME_W{1'b0}};
+        due_r[c]   <= {TIME_W{1'b0}};
+        first_q[c] <= {NC{1'b0}};
       end
     end else begin
-      win_q <= win_q + 1'b1;
-      if (win_q == {WIN_W{1'b1}}) begin
-        for (c = 0; c < NC; c = c + 1) begin
-          snap_r[c] <= sym_count[(2*c+LANE)*CNT_W+:CNT_W];
-          key_r[c]  <= rate_key(sym_count[(2*c+LANE)*CNT_W+:CNT_W] - snap_r[c]);
+      now_q <= now_q + 1'b1;
+      if (dl_mine) begin
+        dl_r[dl_slot] <= now_q + {{(TIME_W - HOR_W) {1'b0}}, dl_horizon};
+      end
+      for (c = 0; c < NC; c = c + 1) begin
+        due_r[c] <= dl_r[c] - {{(TIME_W - LEFT_W) {1'b0}}, slot_left[c*LEFT_W+:LEFT_W]};
+        for (d = 0; d < NC; d = d + 1) begin
+          if (c < d) begin
+            first_q[c][d] <= !ahead(due_r[d], due_r[c]);
+          end else if (c > d) begin
+            first_q[c][d] <= ahead(due_r[c], due_r[d]);
+          end else begin
+            first_q[c][d] <= 1'b1;
+          end
         end
       end
     end
   end
 
-  // highest class first, then the lowest carrier
-  function automatic [CW:0] pick(input [NC-1:0] req, input [NC*KEY_W-1:0] keys);
+  // a ahead of b modulo 2^TIME_W
+  function automatic ahead(input [TIME_W-1:0] a, input [TIME_W-1:0] b);
+    reg [TIME_W-1:0] diff;
+    begin
+      diff  = a - b;
+      ahead = diff[TIME_W-1];
+    end
+  endfunction
+
+  // the requesting slot that goes before every other requesting slot
+  function automatic [CW:0] pick(input [NC-1:0] req);
     integer i;
     integer j;
-    reg [NKEY-1:0] hit;
-    reg [KEY_W-1:0] top;
+    reg win;
     reg [CW:0] sel;
     begin
-      hit = {NKEY{1'b0}};
-      for (i = 0; i < NC; i = i + 1) begin
-        for (j = 0; j < NKEY; j = j + 1) begin
-          if (req[i] && (keys[i*KEY_W+:KEY_W] == j[KEY_W-1:0])) begin
-            hit[j] = 1'b1;
-          end
-        end
-      end
-      top = {KEY_W{1'b0}};
-      for (j = 0; j < NKEY; j = j + 1) begin
-        if (hit[j]) begin
-          top = j[KEY_W-1:0];
-        end
-      end
+      // the lowest request stands in, should stale deadlines ever wrap into
+      // an order without a first slot
       sel = {1'b0, {CW{1'b0}}};
       for (i = NC - 1; i >= 0; i = i - 1) begin
-        if (req[i] && (keys[i*KEY_W+:KEY_W] == top)) begin
+        if (req[i]) begin
+          sel = {1'b1, i[CW-1:0]};
+        end
+      end
+      for (i = 0; i < NC; i = i + 1) begin
+        win = req[i];
+        for (j = 0; j < NC; j = j + 1) begin
+          if (req[j] && !first_q[i][j]) begin
+            win = 1'b0;
+          end
+        end
+        if (win) begin
           sel = {1'b1, i[CW-1:0]};
         end
       end
@@ -239,16 +270,15 @@ module sir_fs_jobs #(
   wire [NC-1:0] ramp_req;
   wire [NC-1:0] tail_req;
   wire [NC-1:0] fin_req;
-  wire [NC*KEY_W-1:0] keys;
 
   // a registered grant masks its slot until the slot has left the request
   wire [NC-1:0] ramp_mask = ramp_gnt_q ? ({{(NC - 1) {1'b0}}, 1'b1} << ramp_slot_q) : {NC{1'b0}};
   wire [NC-1:0] fin_mask = fin_gnt_q ? ({{(NC - 1) {1'b0}}, 1'b1} << fin_slot_q) : {NC{1'b0}};
 
-  wire [CW:0] iss_pick = pick(iss_req, keys);
-  wire [CW:0] ramp_pick = pick(ramp_req & ~ramp_mask, keys);
-  wire [CW:0] tail_pick = pick(tail_req, keys);
-  wire [CW:0] fin_pick = pick(fin_req & ~fin_mask, keys);
+  wire [  CW:0] iss_pick = pick(iss_req);
+  wire [  CW:0] ramp_pick = pick(ramp_req & ~ramp_mask);
+  wire [  CW:0] tail_pick = pick(tail_req);
+  wire [  CW:0] fin_pick = pick(fin_req & ~fin_mask);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +365,7 @@ module sir_fs_jobs #(
           .hbits_q    (slot_hbits[k*SIR_HDR_LEN+:SIR_HDR_LEN])
       );
 
-      assign keys[k*KEY_W+:KEY_W] = {slot_job[k*2+:2] == JOB_NV, key_r[k]};
+      assign slot_left[k*LEFT_W+:LEFT_W] = left(slot_pass[k*2+:2], slot_step[k*2+:2]);
     end
   endgenerate
 

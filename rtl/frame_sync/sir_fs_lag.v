@@ -54,6 +54,7 @@ module sir_fs_lag #(
   localparam [1:0] PASS_FREQ = 2'd0;
   localparam [1:0] PASS_SLICE = 2'd1;
   localparam [1:0] PASS_NV = 2'd2;
+  localparam [1:0] PASS_FOLD = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -102,6 +103,12 @@ module sir_fs_lag #(
   wire first_block = ((cd_rel & ~block_mask) == 7'd0);
   wire [5:0] cd_h = cd_n[5:0] - 6'd32;
 
+  // the folded pass slices each header symbol and turns it by its decision
+  wire fold_hdr = (pass_k == PASS_FOLD) && !(cd_n < 7'd32);
+  wire fold_neg = fold_hdr && r_x[R_W-1];
+  wire [R_W-1:0] f_x = r_x ^ {R_W{fold_neg}};
+  wire [R_W-1:0] f_y = r_y ^ {R_W{fold_neg}};
+
   // per-slot block sums, previous block mean and mean sum
   reg [BLK_W-1:0] blk_re_r[0:NC-1];
   reg [BLK_W-1:0] blk_im_r[0:NC-1];
@@ -110,12 +117,12 @@ module sir_fs_lag #(
   reg [SUM_W-1:0] sum_re_r[0:NC-1];
   reg [SUM_W-1:0] sum_im_r[0:NC-1];
 
-  wire [BLK_W-1:0] blk_re_new = blk_re_r[cd_slot] + {{6{r_x[R_W-1]}}, r_x};
-  wire [BLK_W-1:0] blk_im_new = blk_im_r[cd_slot] + {{6{r_y[R_W-1]}}, r_y};
+  wire [BLK_W-1:0] blk_re_new = blk_re_r[cd_slot] + {{6{f_x[R_W-1]}}, f_x} + {{(BLK_W - 1) {1'b0}}, fold_neg};
+  wire [BLK_W-1:0] blk_im_new = blk_im_r[cd_slot] + {{6{f_y[R_W-1]}}, f_y} + {{(BLK_W - 1) {1'b0}}, fold_neg};
   wire [BLK_W-1:0] mean_re = $signed(blk_re_new) >>> bshift_k;
   wire [BLK_W-1:0] mean_im = $signed(blk_im_new) >>> bshift_k;
   wire [R_W-1:0] err_re = r_x - UNIT_GAIN;
-  wire freq_op = cd_rot && (pass_k == PASS_FREQ);
+  wire freq_op = cd_rot && ((pass_k == PASS_FREQ) || (pass_k == PASS_FOLD));
 
   assign sum_re = sum_re_r[sum_slot];
   assign sum_im = sum_im_r[sum_slot];
@@ -177,7 +184,7 @@ module sir_fs_lag #(
       slice_index <= 6'd0;
       slice_bit   <= 1'b0;
     end else begin
-      slice_we    <= cd_rot && (pass_k == PASS_SLICE);
+      slice_we    <= cd_rot && ((pass_k == PASS_SLICE) || fold_hdr);
       slice_slot  <= cd_slot;
       slice_index <= cd_h;
       slice_bit   <= r_x[R_W-1];

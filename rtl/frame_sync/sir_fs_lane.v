@@ -16,6 +16,9 @@ module sir_fs_lane #(
     det_refine,
     det_search,
     det_cr_freq,
+    dl_valid,
+    dl_car,
+    dl_horizon,
     hend_valid,
     hend_car,
     nv_req_valid,
@@ -73,6 +76,9 @@ module sir_fs_lane #(
   input wire det_refine;
   input wire det_search;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
+  input wire dl_valid;
+  input wire [SIR_CAR_W-1:0] dl_car;
+  input wire [17:0] dl_horizon;
   input wire hend_valid;
   input wire [SIR_CAR_W-1:0] hend_car;
   input wire nv_req_valid;
@@ -223,6 +229,9 @@ module sir_fs_lane #(
       .det_refine      (det_refine),
       .det_search      (det_search),
       .det_cr_freq     (det_cr_freq),
+      .dl_valid        (dl_valid),
+      .dl_car          (dl_car),
+      .dl_horizon      (dl_horizon),
       .hend_valid      (hend_valid),
       .hend_car        (hend_car),
       .nv_req_valid    (nv_req_valid),

@@ -78,6 +78,7 @@ module sir_fs_slot (
   localparam [1:0] PASS_FREQ = 2'd0;
   localparam [1:0] PASS_SLICE = 2'd1;
   localparam [1:0] PASS_NV = 2'd2;
+  localparam [1:0] PASS_FOLD = 2'd3;  // slicing and a frequency pass in one
 
   // results handed to the commit stage, one bit each
   localparam integer FIN_HDR = 0;
@@ -193,10 +194,10 @@ module sir_fs_slot (
       nv_pend_q   <= 1'b0;
       est_ok_q    <= 1'b0;
       refine_r    <= 1'b0;
-      search_r   <= 1'b0;
-      base_r     <= {CNT_W{1'b0}};
-      cr_freq_r  <= {SIR_FREQ_W{1'b0}};
-      code_r     <= {SIR_HDR_LEN{1'b0}};
+      search_r    <= 1'b0;
+      base_r      <= {CNT_W{1'b0}};
+      cr_freq_r   <= {SIR_FREQ_W{1'b0}};
+      code_r      <= {SIR_HDR_LEN{1'b0}};
     end else if (restart) begin
       est_pend_q  <= 1'b0;
       hdr_pend_q  <= 1'b0;
@@ -219,10 +220,10 @@ module sir_fs_slot (
         hdr_pend_q  <= 1'b1;
         hend_seen_q <= 1'b0;
         est_ok_q    <= 1'b0;
-        refine_r   <= det_refine;
-        search_r   <= det_search;
-        base_r     <= det_base;
-        cr_freq_r  <= det_cr_freq;
+        refine_r    <= det_refine;
+        search_r    <= det_search;
+        base_r      <= det_base;
+        cr_freq_r   <= det_cr_freq;
       end
       if (hend) begin
         hend_seen_q <= 1'b1;
@@ -252,7 +253,8 @@ module sir_fs_slot (
         prog_bshift = (step_q == 2'd0) ? 3'd0 : ((step_q == 2'd1) ? 3'd2 : 3'd4);
       end
       JOB_HDR: begin
-        if (step_q == 2'd1) begin
+        if (refine_q && (step_q == 2'd0)) begin
+          prog_pass   = PASS_FOLD;
           prog_first  = 7'd4;
           prog_last   = 7'd67;
           prog_bshift = 3'd5;
@@ -292,28 +294,28 @@ module sir_fs_slot (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= S_IDLE;
-      job_q     <= JOB_EST;
-      step_q    <= 2'd0;
-      gen_q     <= {SIR_GEN_W{1'b0}};
-      kill_q    <= 1'b0;
-      refine_q  <= 1'b0;
-      search_q  <= 1'b0;
-      base_q    <= {SLOT_W{1'b0}};
+      state_q    <= S_IDLE;
+      job_q      <= JOB_EST;
+      step_q     <= 2'd0;
+      gen_q      <= {SIR_GEN_W{1'b0}};
+      kill_q     <= 1'b0;
+      refine_q   <= 1'b0;
+      search_q   <= 1'b0;
+      base_q     <= {SLOT_W{1'b0}};
       base_job_q <= {CNT_W{1'b0}};
-      freq_q    <= {SIR_FREQ_W{1'b0}};
-      phase_q   <= {PH_W{1'b0}};
-      ref_q     <= {REF_W{1'b0}};
-      pass_q    <= PASS_FREQ;
-      n_q       <= 7'd0;
-      n_first_q <= 7'd0;
-      n_last_q  <= 7'd0;
-      bshift_q  <= 3'd0;
-      ramp_q    <= {PH_W{1'b0}};
-      drain_q   <= 5'd0;
-      sat_q     <= 1'b0;
-      hbits_q   <= {SIR_HDR_LEN{1'b0}};
-      fin_kind  <= {FIN_W{1'b0}};
+      freq_q     <= {SIR_FREQ_W{1'b0}};
+      phase_q    <= {PH_W{1'b0}};
+      ref_q      <= {REF_W{1'b0}};
+      pass_q     <= PASS_FREQ;
+      n_q        <= 7'd0;
+      n_first_q  <= 7'd0;
+      n_last_q   <= 7'd0;
+      bshift_q   <= 3'd0;
+      ramp_q     <= {PH_W{1'b0}};
+      drain_q    <= 5'd0;
+      sat_q      <= 1'b0;
+      hbits_q    <= {SIR_HDR_LEN{1'b0}};
+      fin_kind   <= {FIN_W{1'b0}};
     end else begin
       if ((restart || (det && (job_q == JOB_HDR))) && busy) begin
         kill_q <= 1'b1;
@@ -337,11 +339,11 @@ module sir_fs_slot (
         end
 
         S_START: begin
-          base_q   <= base_r[SLOT_W-1:0];
+          base_q <= base_r[SLOT_W-1:0];
           base_job_q <= base_r;
           refine_q <= refine_r;
           search_q <= search_r;
-          hbits_q  <= (job_q == JOB_NV) ? code_reversed(code_r) : {SIR_HDR_LEN{1'b0}};
+          hbits_q <= (job_q == JOB_NV) ? code_reversed(code_r) : {SIR_HDR_LEN{1'b0}};
           fin_kind <= {FIN_W{1'b0}};
           fin_kind[FIN_NV_END] <= (job_q == JOB_NV);
           if (job_q == JOB_EST) begin
@@ -399,7 +401,7 @@ module sir_fs_slot (
         S_DRAIN: begin
           if (drain_q != 5'd0) begin
             drain_q <= drain_q - 5'd1;
-          end else if (pass_q == PASS_FREQ) begin
+          end else if ((pass_q == PASS_FREQ) || ((pass_q == PASS_FOLD) && !sat_q)) begin
             state_q <= S_TAIL;
           end else begin
             state_q <= S_NEXT;
@@ -437,9 +439,6 @@ module sir_fs_slot (
             JOB_HDR: begin
               if (refine_q && (step_q == 2'd0) && !sat_q) begin
                 step_q  <= 2'd1;
-                state_q <= S_SETUP;
-              end else if (refine_q && (step_q == 2'd1)) begin
-                step_q  <= 2'd2;
                 state_q <= S_SETUP;
               end else begin
                 fin_kind[FIN_HDR]  <= 1'b1;

@@ -65,11 +65,12 @@ task automatic deadline_run(input int frames[NC], input longint limit);
   run_until_idle(limit);
 endtask
 
-// Every carrier of the plan completes its SOF in the same clock, give or take
-// one symbol period, with two frames at periods up to 60 clocks and one frame
-// at longer periods. gaps[k] is the symbol period in clocks, 0 for an unused
-// carrier.
-task automatic deadline_plan(input string name, input int gaps[NC], input logic [2:0] st);
+// Every carrier of the plan starts its first frame in the same clock, give or
+// take one symbol period, or with end_aligned completes its first header in
+// the same clock. Carriers at periods up to 60 clocks send two frames and the
+// others one. gaps[k] is the symbol period in clocks, 0 for an unused carrier.
+task automatic deadline_plan(input string name, input int gaps[NC], input logic [2:0] st,
+                             input bit end_aligned = 0);
   int    lead;
   int    syms;
   int    frames[NC];
@@ -78,7 +79,9 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
   fexp_t x;
   do_reset(64'h6464_0000_0000_0001 + gaps[0] + 7 * gaps[NC-1] + st);
   lead = 0;
-  for (int k = 0; k < NC; k++) if (gaps[k] * 160 > lead) lead = gaps[k] * 160;
+  for (int k = 0; k < NC; k++) begin
+    if (gaps[k] * (end_aligned ? 228 : 160) > lead) lead = gaps[k] * (end_aligned ? 228 : 160);
+  end
   for (int k = 0; k < NC; k++) begin
     dl_wait_t0[k]  = -1;
     dl_wait_max[k] = 0;
@@ -91,7 +94,7 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
     ch_phase[k] = urand();
     ch_sigma[k] = 0.1;
     set_crf(k, ch_freq[k]);
-    syms = lead / gaps[k];
+    syms = lead / gaps[k] - (end_aligned ? SIR_SOF_LEN + SIR_HDR_LEN : 0);
     add_noise_syms(k, syms, 0);
     frames[k] = (gaps[k] <= 60) ? 2 : 1;
     x = fx(0, 1);
@@ -148,4 +151,11 @@ task automatic test_deadline();
   // one carrier at 53 Msym/s, fifteen at 5 Msym/s
   for (int k = 0; k < NC; k++) gaps[k] = (k < 1) ? 8 : 85;
   deadline_plan("1x53+15x5 acquire", gaps, SIR_ACQ_ACQUIRE);
+  // The worst plan that the plan check accepts: two carriers at 50 Msym/s on
+  // lane 0 and fourteen at 2 Msym/s (128 Msym/s), every first header ending
+  // in the same clock, all in acquire. The fast pair runs at the issue limit
+  // of 8 clocks per symbol, above 50 Msym/s, so the bound is tighter than at
+  // the plan's own rate.
+  for (int k = 0; k < NC; k++) gaps[k] = (k == 0 || k == 2) ? 8 : 212;
+  deadline_plan("worst 2x50 lane 0+14x2 acquire", gaps, SIR_ACQ_ACQUIRE, 1);
 endtask
