@@ -374,30 +374,31 @@ load, because the pair meets the bound on one lane.
 Aligned frames of several plans were measured with the ``deadline`` test of
 ``make unit-frame_sync`` (section 13), which holds the first data symbol at
 the barrier and times the wait to the release. The stub decoder takes 10
-clocks. The results are listed in the following table. Carriers of equal
-rate are split over both lanes, except in the plans that put both fast
-carriers (0 and 2) on lane 0. The first frames start in the same clock,
-except in the worst accepted plan, whose first headers end in the same
-clock. Carriers at periods up to 60 clocks send a second frame, which
-starts after their own first header wait.
+clocks, and each carrier's ratio and SPSFRAC are set to match its period.
+The results are listed in the following table. Carriers of equal rate are
+split over both lanes, except in the plans that put both fast carriers (0
+and 2) on lane 0. The first frames start in the same clock, except in the
+worst accepted plan, whose first headers end in the same clock. Carriers at
+periods up to 60 clocks send a second frame, which starts after their own
+first header wait.
 
 ==============================================  ==========  =====================  =========
 Plan (state)                                    Period      Longest wait           Margin
 ==============================================  ==========  =====================  =========
 2 at 53 Msym/s, 14 at 1.6 (acquire)             8 clocks    239 clocks, 29.9       38%
 2 at 53 Msym/s on lane 0, 14 at 1.6 (acquire)   8 clocks    307 clocks, 38.4       20%
-worst accepted plan, above (acquire)            8 clocks    244 clocks, 30.5       36%
+worst accepted plan, above (acquire)            8 clocks    261 clocks, 32.6       32%
 1 at 53 Msym/s, 15 at 5 (acquire)               8 clocks    229 clocks, 28.6       40%
 4 at 32 Msym/s (acquire)                        13 clocks   227 clocks, 17.5       64%
 16 at 8 Msym/s (acquire)                        53 clocks   586 clocks, 11.1       77%
 16 at 8 Msym/s (track)                          53 clocks   289 clocks, 5.5        89%
 ==============================================  ==========  =====================  =========
 
-The longest wait of the pair on lane 0 is that of carrier 2 in its second
-frame, which starts 124 clocks after that of carrier 0 because carrier 2's
-first wait was longer. Carrier 0's passes are then due first, and carrier 2
-runs its refined header pass behind carrier 0's slicing and noise job. The
-top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
+The longest wait is that of carrier 2 in the second plan, whose first frame
+is detected 4 clocks after that of carrier 0, so that carrier 0's passes are
+due first throughout. In the worst accepted plan the shared symbol issue of
+the testbench lets the pair's detections drift 62 clocks apart, and the
+second carrier waits less. The top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
 lane in the block (test plan, section 2.1).
 
 7 Header, Barrier and Header Wait

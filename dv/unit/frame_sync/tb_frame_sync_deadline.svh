@@ -65,22 +65,72 @@ task automatic deadline_run(input int frames[NC], input longint limit);
   run_until_idle(limit);
 endtask
 
+// noise, the frames and 10 symbols after them
+localparam int DL_LEAD = 160;
+
+task automatic deadline_queue(input int k, input int lead, input int frames);
+  fexp_t x;
+  add_noise_syms(k, lead, 0);
+  x = fx(0, 1);
+  x.chk = 0;
+  add_frame(k, 0, 0, x);
+  if (frames == 2) begin
+    x = fx(1, 1);
+    x.chk = 0;
+    add_frame(k, 0, 0, x);
+  end
+  add_noise_syms(k, 10, 0);
+endtask
+
+// The job engine takes a carrier's symbol period from its settings, 2R sps
+// = R (512 + SPSFRAC) / 128 clocks, so the plan sets them to match the gap:
+// the largest R that keeps two or more samples per symbol.
+function automatic void set_period(input int k, input int gap);
+  int ratio;
+  int frac;
+  ratio = gap / 4;
+  if (ratio < 2) ratio = 2;
+  frac = (gap * 128 + ratio / 2) / ratio - 512;
+  if (frac < 0) frac = 0;
+  if (frac > 255) frac = 255;
+  rf_cfg[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W] = SIR_CFG_RATIO_W'(ratio);
+  rf_cfg[k*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8] = 8'(frac);
+endfunction
+
+// A carrier whose symbols start later is queued at its start clock, because
+// issue collisions would let a long lead-in of noise drift against the others.
+bit     dl_pending[NC];
+longint dl_start  [NC];
+int     dl_frames [NC];
+
+always @(posedge clk) begin
+  for (int k = 0; k < NC; k++) begin
+    if (dl_pending[k] && (cycle >= dl_start[k])) begin
+      dl_pending[k] = 0;
+      deadline_queue(k, DL_LEAD, dl_frames[k]);
+    end
+  end
+end
+
 // Every carrier of the plan starts its first frame in the same clock, give or
 // take one symbol period, or with end_aligned completes its first header in
 // the same clock. Carriers at periods up to 60 clocks send two frames and the
 // others one. gaps[k] is the symbol period in clocks, 0 for an unused carrier.
 task automatic deadline_plan(input string name, input int gaps[NC], input logic [2:0] st,
                              input bit end_aligned = 0);
-  int    lead;
-  int    syms;
-  int    frames[NC];
-  real   worst;
-  bit    known;
-  fexp_t x;
+  int  span;
+  int  lead;
+  int  frames[NC];
+  real worst;
+  bit  known;
   do_reset(64'h6464_0000_0000_0001 + gaps[0] + 7 * gaps[NC-1] + st);
+  span = 0;
   lead = 0;
   for (int k = 0; k < NC; k++) begin
-    if (gaps[k] * (end_aligned ? 228 : 160) > lead) lead = gaps[k] * (end_aligned ? 228 : 160);
+    if (gaps[k] * DL_LEAD > lead) lead = gaps[k] * DL_LEAD;
+    if (gaps[k] * (DL_LEAD + SIR_SOF_LEN + SIR_HDR_LEN) > span) begin
+      span = gaps[k] * (DL_LEAD + SIR_SOF_LEN + SIR_HDR_LEN);
+    end
   end
   for (int k = 0; k < NC; k++) begin
     dl_wait_t0[k]  = -1;
@@ -90,23 +140,21 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
     issue_gap[k] = gaps[k];
     set_acq(k, st);
     set_cfg(k, 8'hF0, 3, 20000, 4000, 16384);
+    set_period(k, gaps[k]);
     ch_freq[k]  = real'(k - 8) * 0.005;
     ch_phase[k] = urand();
     ch_sigma[k] = 0.1;
     set_crf(k, ch_freq[k]);
-    syms = lead / gaps[k] - (end_aligned ? SIR_SOF_LEN + SIR_HDR_LEN : 0);
-    add_noise_syms(k, syms, 0);
     frames[k] = (gaps[k] <= 60) ? 2 : 1;
-    x = fx(0, 1);
-    x.chk = 0;
-    add_frame(k, 0, 0, x);
-    if (frames[k] == 2) begin
-      x = fx(1, 1);
-      x.chk = 0;
-      add_frame(k, 0, 0, x);
+    if (end_aligned) begin
+      dl_start[k]   = cycle + span - gaps[k] * (DL_LEAD + SIR_SOF_LEN + SIR_HDR_LEN);
+      dl_frames[k]  = frames[k];
+      dl_pending[k] = 1;
+    end else begin
+      deadline_queue(k, lead / gaps[k], frames[k]);
     end
-    add_noise_syms(k, 10, 0);
   end
+  if (end_aligned) @(posedge clk);
   deadline_run(frames, 400000);
   worst = 0.0;
   known_issue({"unit-frame_sync deadline ", name}, known);
