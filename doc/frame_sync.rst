@@ -28,7 +28,7 @@ sir_fs_lock       free detection, settle timeout and loss of lock
 sir_fs_annotate   symbol annotation, job requests, events and barrier set
 sir_fs_est        job engine: store banks, two lanes, result merge, load values
 sir_fs_lane       one lane, the jobs of the eight carriers of one store bank
-sir_fs_jobs       job slots of a lane, rate classes and grants
+sir_fs_jobs       job slots of a lane, deadlines and grants
 sir_fs_slot       one carrier's requests, pass program and job state
 sir_fs_derot      symbol store read, ramp derotation, CORDIC input
 sir_fs_lag        per-slot block means, lag products, slicer

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_fs_jobs.v : estimator job slots, rate classes and grants
+// sir_fs_jobs.v : estimator job slots, deadlines and grants
 // ============================================================================
 
 module sir_fs_jobs #(
