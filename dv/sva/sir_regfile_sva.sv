@@ -54,6 +54,39 @@ module sir_regfile_sva #(
       rf_restart_valid |-> rf_gen[2*rf_restart_car+:2] == gen_prev[2*rf_restart_car+:2] + 2'd1);
 
   // --------------------------------------------------------------------------
+  // Every accepted plan meets the three sums of the specification
+  // --------------------------------------------------------------------------
+  // The weights are computed here by division, independently of the tables.
+  function automatic bit plan_within(input logic [NC*CFG_W-1:0] cfg);
+    longint rate;
+    longint sym;
+    longint credit;
+    rate   = 0;
+    sym    = 0;
+    credit = 0;
+    for (int k = 0; k < NC; k++) begin
+      logic [31:0] w;
+      longint ratio;
+      longint inv_ratio;
+      longint inv_sps;
+      w = cfg[k*CFG_W+:32];
+      if (w[0]) begin
+        ratio = longint'(w[10:3]);
+        if ((ratio < 2) || (ratio > 128) || (w[31:24] == 8'd0)) return 0;
+        inv_ratio = ((64'd1 << 20) + ratio - 1) / ratio;
+        inv_sps   = ((64'd1 << 28) + 511 + longint'(w[23:16])) / (512 + longint'(w[23:16]));
+        rate += (65536 + ratio - 1) / ratio;
+        sym += (inv_ratio * inv_sps + (64'd1 << 20) - 1) >> 20;
+        credit += longint'(w[31:24]);
+      end
+    end
+    return (rate <= 123361) && (sym <= 631636) && (credit <= 64);
+  endfunction
+
+  a_plan_within_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) rf_restart_valid |-> plan_within(rf_cfg));
+
+  // --------------------------------------------------------------------------
   // Interrupt level
   // --------------------------------------------------------------------------
   a_irq_level :
