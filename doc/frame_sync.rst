@@ -112,40 +112,59 @@ zero.
 
 A change of g takes effect from the next product of the carrier. With that
 product the 30 stored products are doubled (saturated to ±7) or halved
-(rounded half away from zero), and the noise estimate is multiplied or
-divided by 4, so that no metric mixes two gains and a change of g moves
-neither the metric against the estimate nor the false-detection rate.
+(rounded half away from zero), and the noise estimate and the energy
+reference (below) are multiplied or divided by 4, so that no metric mixes
+two gains and a change of g moves neither the metric against the estimate
+nor the false-detection rate.
 
-The noise estimate N of a carrier is built as follows, counting symbols from
-the last restart:
+The window energy E of a symbol is the sum of re^2 + im^2 over the 31
+quantized products of its correlation, in squared steps. For data or noise
+at the input the mean metric equals the mean of E, and an ideal SOF gives a
+metric of 31 E. The noise estimate N and the energy reference R of a carrier
+are learned together, counting symbols from the last restart, as listed in
+the following table.
 
-==============  ===============================================================
-Symbols         Noise estimate
-==============  ===============================================================
-1 to 31         no metric (history not full)
-32 to 63        block average of the first 32 metrics
-64 onward       running average, N += (M - N) / 32 while M is below the
-                threshold, and N += N / 128 + 2^-4 while it is above
-==============  ===============================================================
+==============  =================================  ==========================
+Symbols         Noise estimate N                   Energy reference R
+==============  =================================  ==========================
+1 to 31         no metric (history not full)       no metric
+32 to 63        block average of the first 32      block average of the first
+                metrics                            32 energies
+64 onward       N += (M - N) / 32 while M is       R += (E - R) / 32 while M
+                below the threshold, and           is below the threshold,
+                N += N / 128 + 2^-4 while it is    unchanged while it is
+                above                              above
+==============  =================================  ==========================
+
+N is held in U17.4 and R in U12.4.
+
+A symbol is above the threshold when M x R > (THRESH / 16) x N x E, with
+THRESH the U4.4 field ``SIR_CFG_THRESH``. The threshold is thus the learned
+ratio N / R of metric to energy, applied to the energy of the current window.
+Thresholds are evaluated from the 128th symbol after a restart. A detection
+is the local peak: the symbol whose metric was above the threshold and is not
+exceeded by the metric of the next symbol of the carrier. That next symbol is
+the first header symbol, and it leaves already annotated as header symbol 0.
+THRESH values between 10 and 16 are practical.
+
+The timing unit raises or lowers a weak carrier by 6 dB at one symbol
+(timing recovery specification, section 7). Every product after the step is
+4 times larger or smaller and the metric 16 times, while N still holds the
+old level and adapts only over some 100 symbols. E changes with the metric
+as the step moves through the 31 products of the window, so the test above
+is not moved by the step and needs no marker of it. A test against N alone
+would see every metric 16 times too high for that time after a raise and
+detect on noise, and would miss SOFs after a lower.
 
 The estimate creeps up while the metric is above the threshold. An SOF holds
-the metric above for a few symbols and raises N by a few percent, but an
-estimate formed while the input was still silent (for example a carrier that
-appears after its restart) would otherwise keep every later symbol above the
-threshold, so that the correlator detected continuously and never learned the
-noise level.
+the metric above for a few symbols and raises N by a few percent. An estimate
+formed while the input was still silent (for example a carrier that appears
+after its restart) rests on few metrics, and the creep keeps it from holding
+later symbols above the threshold.
 
-A symbol is above the threshold when M > (THRESH / 16) x N, with THRESH the
-U4.4 field ``SIR_CFG_THRESH``. Thresholds are evaluated from the 128th symbol
-after a restart. A detection is the local peak: the symbol whose metric was
-above the threshold and is not exceeded by the metric of the next symbol of
-the carrier. That next symbol is the first header symbol, and it leaves
-already annotated as header symbol 0. With random QPSK data at the input the
-mean metric is 31 times the mean squared product, and an ideal SOF gives
-31^2 times it, so THRESH values between 10 and 16 are practical.
-
-A second comparison at half the threshold, M > (THRESH / 32) x N, is used
-only for the SOF that confirms a header found in search (section 8). At
+A second comparison at half the threshold, M x R > (THRESH / 32) x N x E,
+is used only for the SOF that confirms a header found in search (section 8).
+At
 Es/N0 = 4 dB a settled receiver gives an SOF a mean metric of about
 31 (S / (S + N))^2 + 1 = 17 times the estimate, computed with S and N the
 signal and noise power of a symbol. Because of the noise on that metric,
@@ -503,6 +522,8 @@ mac          the estimator's normalization keeps the sign of negative sums
 deadline     header waits of frames aligned on every carrier of six plans in
              acquire and track, each below 48 symbol periods (section 6.2)
              except the plan listed as a known issue
+level        no detection over eight 6 dB raises of noise and data at 4 dB,
+             and an SOF found 40 symbols after a 6 dB lower (section 4)
 ===========  ==================================================================
 
 13.1 Estimate Bounds

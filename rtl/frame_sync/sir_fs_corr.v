@@ -55,6 +55,12 @@ module sir_fs_corr (
   localparam integer MET_W = 17;
   localparam integer NOISE_W = MET_W + 4;  // U17.4
   localparam integer THR_W = 8;  // U4.4
+  localparam integer GRP_E_W = 10;  // energy of eight lags
+  localparam integer ENERGY_W = 12;  // energy of the window, at most 31 x 98
+  localparam integer EREF_W = ENERGY_W + 4;  // U12.4
+  localparam integer TE_W = THR_W + ENERGY_W;
+  localparam integer LIMIT_W = NOISE_W + TE_W;
+  localparam integer WEIGHT_W = MET_W + EREF_W;
   localparam integer CNT_W = 7;
   localparam [CNT_W-1:0] CNT_FULL = 7'd31;
   localparam [CNT_W-1:0] CNT_AVG = 7'd63;  // end of the block average
@@ -111,6 +117,7 @@ module sir_fs_corr (
   // --------------------------------------------------------------------------
   reg  [      CNT_W-1:0] count_r      [0:NC-1];
   reg  [    NOISE_W-1:0] noise_r      [0:NC-1];
+  reg  [     EREF_W-1:0] energy_r     [0:NC-1];
   reg  [      MET_W-1:0] prev_metric_r[0:NC-1];
   reg  [         NC-1:0] prev_above_r;
   reg  [     GAIN_W-1:0] gain_r       [0:NC-1];
@@ -365,6 +372,27 @@ module sir_fs_corr (
     end
   end
 
+  // window energy, the sum of |d|^2 over the 31 lags
+  function automatic [5:0] square(input [DQ_W-1:0] value);
+    square = {2'd0, magnitude(value)} * {2'd0, magnitude(value)};
+  endfunction
+
+  reg [GRP_E_W-1:0] c3_grp_energy[0:3];
+  integer e;
+  integer j;
+
+  always @(*) begin
+    for (e = 0; e < 4; e = e + 1) begin
+      c3_grp_energy[e] = {GRP_E_W{1'b0}};
+      for (j = 8 * e; j < 8 * e + 8; j = j + 1) begin
+        if (j < LAGS) begin
+          c3_grp_energy[e] = c3_grp_energy[e] + {4'd0, square(c3_hist_new[j*ENT_W+:DQ_W])} +
+              {4'd0, square(c3_hist_new[j*ENT_W+DQ_W+:DQ_W])};
+        end
+      end
+    end
+  end
+
   reg                     c4_valid;
   reg                     c4_up;
   reg                     c4_down;
@@ -372,6 +400,7 @@ module sir_fs_corr (
   reg     [SIR_GEN_W-1:0] c4_gen;
   reg     [    GRP_W-1:0] c4_grp_re[0:3];
   reg     [    GRP_W-1:0] c4_grp_im[0:3];
+  reg     [  GRP_E_W-1:0] c4_grp_energy[0:3];
   integer                 gs;
 
   always @(posedge clk or negedge rst_n) begin
@@ -390,6 +419,7 @@ module sir_fs_corr (
     for (gs = 0; gs < 4; gs = gs + 1) begin
       c4_grp_re[gs] <= c3_grp_re[gs];
       c4_grp_im[gs] <= c3_grp_im[gs];
+      c4_grp_energy[gs] <= c3_grp_energy[gs];
     end
   end
 
@@ -407,6 +437,7 @@ module sir_fs_corr (
   reg [SIR_GEN_W-1:0] c5_gen;
   reg [    SUM_W-1:0] c5_re;
   reg [    SUM_W-1:0] c5_im;
+  reg [ ENERGY_W-1:0] c5_energy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,6 +454,8 @@ module sir_fs_corr (
     c5_down <= c4_down;
     c5_re  <= widen(c4_grp_re[0]) + widen(c4_grp_re[1]) + widen(c4_grp_re[2]) + widen(c4_grp_re[3]);
     c5_im  <= widen(c4_grp_im[0]) + widen(c4_grp_im[1]) + widen(c4_grp_im[2]) + widen(c4_grp_im[3]);
+    c5_energy <= {2'b00, c4_grp_energy[0]} + {2'b00, c4_grp_energy[1]} +
+        {2'b00, c4_grp_energy[2]} + {2'b00, c4_grp_energy[3]};
   end
 
   // --------------------------------------------------------------------------
@@ -430,6 +463,7 @@ module sir_fs_corr (
   // --------------------------------------------------------------------------
   wire [    MET_W-1:0] c5_re_sq = $signed(c5_re) * $signed(c5_re);
   wire [    MET_W-1:0] c5_im_sq = $signed(c5_im) * $signed(c5_im);
+  wire [    THR_W-1:0] c5_thr = rf_cfg[c5_car*SIR_CFG_W+SIR_CFG_THRESH_LSB+:THR_W];
 
   reg                  c6_valid;
   reg                  c6_down;
@@ -437,6 +471,8 @@ module sir_fs_corr (
   reg  [SIR_CAR_W-1:0] c6_car;
   reg  [SIR_GEN_W-1:0] c6_gen;
   reg  [    MET_W-1:0] c6_metric;
+  reg  [ ENERGY_W-1:0] c6_energy;
+  reg  [     TE_W-1:0] c6_thr_energy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,32 +488,46 @@ module sir_fs_corr (
     c6_up     <= c5_up;
     c6_down   <= c5_down;
     c6_metric <= c5_re_sq + c5_im_sq;
+    c6_energy <= c5_energy;
+    c6_thr_energy <= c5_thr * c5_energy;
   end
 
   // --------------------------------------------------------------------------
   // c6: threshold from the noise estimate
   // --------------------------------------------------------------------------
-  wire [        THR_W-1:0] c6_thr = rf_cfg[c6_car*SIR_CFG_W+SIR_CFG_THRESH_LSB+:THR_W];
+  // The noise estimate N and the energy reference R are learned together, and
+  // the threshold is taken as THRESH x N x E / R with E the energy of the
+  // current window. A level step of the input moves E with the metric, so the
+  // threshold follows the step within the window and needs no step marker.
   wire [      NOISE_W-1:0] c6_noise_rd = noise_r[c6_car];
   wire [      NOISE_W+1:0] c6_noise_x4 = {c6_noise_rd, 2'b00};
+  wire [       EREF_W-1:0] c6_ref_rd = energy_r[c6_car];
+  wire [       EREF_W+1:0] c6_ref_x4 = {c6_ref_rd, 2'b00};
   reg  [      NOISE_W-1:0] c6_noise;
+  reg  [       EREF_W-1:0] c6_ref;
 
   always @(*) begin
     if (c6_up) begin
       c6_noise = (c6_noise_x4[NOISE_W+1:NOISE_W] != 2'b00) ? {NOISE_W{1'b1}} : c6_noise_x4[NOISE_W-1:0];
+      c6_ref   = (c6_ref_x4[EREF_W+1:EREF_W] != 2'b00) ? {EREF_W{1'b1}} : c6_ref_x4[EREF_W-1:0];
     end else if (c6_down) begin
       c6_noise = {2'b00, c6_noise_rd[NOISE_W-1:2]};
+      c6_ref   = {2'b00, c6_ref_rd[EREF_W-1:2]};
     end else begin
       c6_noise = c6_noise_rd;
+      c6_ref   = c6_ref_rd;
     end
   end
 
   reg                      c7_valid;
   reg  [      NOISE_W-1:0] c7_noise;
+  reg  [       EREF_W-1:0] c7_ref;
+  reg  [     ENERGY_W-1:0] c7_energy;
   reg  [    SIR_CAR_W-1:0] c7_car;
   reg  [    SIR_GEN_W-1:0] c7_gen;
   reg  [        MET_W-1:0] c7_metric;
-  reg  [NOISE_W+THR_W-1:0] c7_limit;
+  reg  [       WEIGHT_W-1:0] c7_weighted;
+  reg  [      LIMIT_W-1:0] c7_limit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,8 +541,11 @@ module sir_fs_corr (
     c7_car    <= c6_car;
     c7_gen    <= c6_gen;
     c7_noise  <= c6_noise;
+    c7_ref    <= c6_ref;
+    c7_energy <= c6_energy;
     c7_metric <= c6_metric;
-    c7_limit  <= c6_thr * c6_noise;
+    c7_weighted <= c6_metric * c6_ref;
+    c7_limit  <= c6_noise * c6_thr_energy;
   end
 
   // --------------------------------------------------------------------------
@@ -501,9 +554,10 @@ module sir_fs_corr (
   wire [CNT_W-1:0] c7_count = count_r[c7_car];
   wire c7_armed = (c7_count == CNT_ARMED);
   wire c7_full = (c7_count >= CNT_FULL);
-  wire               c7_above = c7_armed && ({{(NOISE_W + THR_W - MET_W - 8) {1'b0}}, c7_metric, 8'd0} > c7_limit);
+  // M x R x 16 > THRESH x N x E, with THRESH in U4.4 and N and R in U.4
+  wire               c7_above = c7_armed && ({{(LIMIT_W - WEIGHT_W - 4) {1'b0}}, c7_weighted, 4'd0} > c7_limit);
   // half the threshold, for an SOF at a known position
-  wire               c7_near = c7_armed && ({{(NOISE_W + THR_W - MET_W - 9) {1'b0}}, c7_metric, 9'd0} > c7_limit);
+  wire               c7_near = c7_armed && ({{(LIMIT_W - WEIGHT_W - 5) {1'b0}}, c7_weighted, 5'd0} > c7_limit);
   wire c7_peak = c7_armed && prev_above_r[c7_car] && (c7_metric <= prev_metric_r[c7_car]);
   wire [NOISE_W:0] c7_delta = {1'b0, c7_metric, 4'd0} - {1'b0, c7_noise};
   wire [NOISE_W-1:0] c7_step = {
@@ -511,6 +565,11 @@ module sir_fs_corr (
   };
   wire [NOISE_W-1:0] c7_share = {5'd0, c7_metric[MET_W-1:1]};  // metric / 32 in U17.4
   wire c7_block = c7_full && (c7_count < CNT_AVG);
+  wire [EREF_W:0] c7_ref_delta = {1'b0, c7_energy, 4'd0} - {1'b0, c7_ref};
+  wire [EREF_W-1:0] c7_ref_step = {
+    {(NOISE_SHIFT - 1) {c7_ref_delta[EREF_W]}}, c7_ref_delta[EREF_W:NOISE_SHIFT]
+  };
+  wire [EREF_W-1:0] c7_ref_share = {5'd0, c7_energy[ENERGY_W-1:1]};  // energy / 32 in U12.4
 
   // While above the threshold the estimate creeps up by 1/128 plus one LSB per
   // symbol. An SOF moves it by a few percent, and an estimate taken while the
@@ -525,6 +584,7 @@ module sir_fs_corr (
       for (c = 0; c < NC; c = c + 1) begin
         count_r[c]       <= {CNT_W{1'b0}};
         noise_r[c]       <= {NOISE_W{1'b0}};
+        energy_r[c]      <= {EREF_W{1'b0}};
         prev_metric_r[c] <= {MET_W{1'b0}};
       end
       prev_above_r <= {NC{1'b0}};
@@ -533,6 +593,7 @@ module sir_fs_corr (
         if (rf_restart_valid && (rf_restart_car == c[SIR_CAR_W-1:0])) begin
           count_r[c]       <= {CNT_W{1'b0}};
           noise_r[c]       <= {NOISE_W{1'b0}};
+          energy_r[c]      <= {EREF_W{1'b0}};
           prev_metric_r[c] <= {MET_W{1'b0}};
           prev_above_r[c]  <= 1'b0;
         end else if (c7_write && (c7_car == c[SIR_CAR_W-1:0])) begin
@@ -541,13 +602,17 @@ module sir_fs_corr (
           end
           // block average of the first 32 metrics, then a running average
           if (c7_count == CNT_FULL) begin
-            noise_r[c] <= c7_share;
+            noise_r[c]  <= c7_share;
+            energy_r[c] <= c7_ref_share;
           end else if (c7_block) begin
-            noise_r[c] <= c7_noise + c7_share;
+            noise_r[c]  <= c7_noise + c7_share;
+            energy_r[c] <= c7_ref + c7_ref_share;
           end else if (c7_full && !c7_above) begin
-            noise_r[c] <= c7_noise + c7_step;
+            noise_r[c]  <= c7_noise + c7_step;
+            energy_r[c] <= c7_ref + c7_ref_step;
           end else if (c7_full) begin
-            noise_r[c] <= c7_creep[NOISE_W] ? {NOISE_W{1'b1}} : c7_creep[NOISE_W-1:0];
+            noise_r[c]  <= c7_creep[NOISE_W] ? {NOISE_W{1'b1}} : c7_creep[NOISE_W-1:0];
+            energy_r[c] <= c7_ref;
           end
           prev_metric_r[c] <= c7_metric;
           prev_above_r[c]  <= c7_above;
