@@ -172,7 +172,9 @@ THRESH = 12 misses about one SOF in four, and the half threshold misses
 about one in fifty.
 
 The checker ``sir_fs_corr_sva`` asserts the gain range, gain changes of one
-step and that a metric above the threshold is above half of it too. With the
+step, that a metric above the threshold is above half of it too, that E
+stays within 31 x 98 and that no metric is above half the threshold without
+a nonzero E and R. With the
 plusarg ``+sir_probe`` it prints one line per carrier at the end::
 
   SIR_PROBE corr carrier=<k> armed=<n> above=<n> near=<n> peaks=<n>

@@ -11,7 +11,9 @@ module sir_fs_corr_sva (
     c7_armed,
     c7_above,
     c7_near,
-    c7_peak
+    c7_peak,
+    c7_energy,
+    c7_ref
 );
 
   `include "sir_defs.vh"
@@ -19,6 +21,7 @@ module sir_fs_corr_sva (
   localparam integer NC = SIR_NCAR;
   localparam integer GAIN_W = 4;
   localparam integer GAIN_MAX = 12;
+  localparam integer ENERGY_MAX = 31 * 98;  // 31 lags of 7^2 + 7^2
 
   input wire clk;
   input wire rst_n;
@@ -29,6 +32,8 @@ module sir_fs_corr_sva (
   input wire c7_above;
   input wire c7_near;
   input wire c7_peak;
+  input wire [11:0] c7_energy;
+  input wire [15:0] c7_ref;
 
   default clocking @(posedge clk);
   endclocking
@@ -56,6 +61,14 @@ module sir_fs_corr_sva (
   a_near_covers_above :
   assert property (c7_valid && c7_above |-> c7_near)
   else $error("metric above the threshold but not above half of it");
+
+  a_energy_range :
+  assert property (c7_valid |-> c7_energy <= ENERGY_MAX)
+  else $error("window energy %0d above %0d", c7_energy, ENERGY_MAX);
+
+  a_above_needs_reference :
+  assert property (c7_valid && c7_near |-> (c7_ref != 0) && (c7_energy != 0))
+  else $error("metric above half the threshold with no energy reference");
 
   a_armed_only :
   assert property (c7_valid && (c7_near || c7_peak) |-> c7_armed)
@@ -111,5 +124,7 @@ bind sir_fs_corr sir_fs_corr_sva u_sir_fs_corr_sva (
     .c7_armed(c7_armed),
     .c7_above(c7_above),
     .c7_near (c7_near),
-    .c7_peak (c7_peak)
+    .c7_peak (c7_peak),
+    .c7_energy(c7_energy),
+    .c7_ref  (c7_ref)
 );
