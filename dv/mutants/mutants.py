@@ -10,7 +10,9 @@ draw: picks lines once with shuf across the units, half in control logic, and
 run:  applies each joined fault to a copy of the tree and runs the unit's
       test there, longest units first. A failing test (or its cycle watchdog)
       kills the mutant. A build error, a line that is gone or a run past the
-      wall-clock limit is no kill and fails the run.
+      wall-clock limit is no kill and fails the run. A row whose test is
+      eqy:<script> is an equivalence proof instead: the script plants the
+      fault in its own copy, and eqy must prove that copy equal to the tree.
 relocate: moves each row to where its old text now stands, after edits or a
       split of a file within the same unit. The fault itself never changes.
 """
@@ -196,6 +198,8 @@ def run_one(row, jobs_root, timeout):
     if number > len(lines) or row["old"] not in lines[number - 1]:
         shutil.rmtree(work, ignore_errors=True)
         return row, "line gone", 0
+    if row["test"].startswith("eqy:"):
+        return prove_equivalent(row, work, timeout, start)
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
@@ -212,6 +216,26 @@ def run_one(row, jobs_root, timeout):
     if status == 0:
         return row, "survived", seconds
     return row, "killed" + (" by the watchdog" if "watchdog" in output else ""), seconds
+
+
+def prove_equivalent(row, work, timeout, start):
+    # The proof script plants the fault in its own copy of the file, so the
+    # tree stays unchanged and serves as the gold side.
+    script = row["test"][len("eqy:"):]
+    proc = subprocess.Popen(["eqy", "-f", "-d", "build/eqy-" + row["id"], script],
+                            cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        return row, "not proved, timed out after %d s" % timeout, time.monotonic() - start
+    seconds = time.monotonic() - start
+    if proc.returncode == 0 and "PASS" in output:
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "proved equivalent", seconds
+    return row, "not proved equivalent", seconds
 
 
 def run(args):
@@ -233,7 +257,7 @@ def run(args):
     rows.sort(key=lambda row: UNIT_ORDER.index(row["unit"]))
     jobs_root = os.path.join(ROOT, "build", "mutants")
     os.makedirs(jobs_root, exist_ok=True)
-    killed = listed = failed = 0
+    killed = proved = listed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = [pool.submit(run_one, row, jobs_root, args.timeout)
                    for row in rows]
@@ -241,6 +265,8 @@ def run(args):
             row, verdict, seconds = future.result()
             if verdict.startswith("killed"):
                 killed += 1
+            elif verdict == "proved equivalent":
+                proved += 1
             elif verdict == "survived" and row["note"].startswith("waived:"):
                 listed += 1
                 verdict += " (" + row["note"] + ")"
@@ -249,7 +275,8 @@ def run(args):
                 failed += 1
             print("%s %-10s %-40s %4.0f s" % (row["id"], row["unit"], verdict,
                                               seconds), flush=True)
-    print("%d killed, %d survivors waived, %d failed" % (killed, listed, failed))
+    print("%d killed, %d proved equivalent, %d survivors waived, %d failed" %
+          (killed, proved, listed, failed))
     return 0 if failed == 0 else 1
 
 
