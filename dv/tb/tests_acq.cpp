@@ -489,7 +489,8 @@ Register retune_others("top_retune_others_bit_exact", [] {
   const CarrierSettings moved = slot_for(sources[4], 4);
 
   const uint64_t retune_clock = symbol_clock(25e6, kLeadIn + 4 * kPlainFrame) + 3000;
-  const uint64_t clocks = retune_clock + symbol_clock(25e6, 5 * kPlainFrame) + 40000;
+  // one frame of the slowest carrier more for its discarded confirming frame
+  const uint64_t clocks = retune_clock + symbol_clock(25e6, 5 * kPlainFrame) + 40000 + symbol_clock(rates[3], kPlainFrame);
 
   auto run = [&](int alone) {
     std::vector<CarrierSettings> enabled = slots;
