@@ -164,7 +164,8 @@ void run_link(const std::string &name, const Link &link) {
 
 // At 1 Msym/s a frame takes half a million clocks, so the three modulations
 // run at once on three carriers, and the pilot flag changes frame by frame.
-// Each carrier is checked on its own against the model.
+// Each carrier is checked on its own against the model. The run is four
+// frames long because the confirming frame of acquisition is discarded.
 Register link_1m("top_link_1m_all_mods_mixed_pilots", [] {
   ChannelParams params;
   const double frequencies[3] = {-61e6, 12.5e6, 97e6};
@@ -174,7 +175,7 @@ Register link_1m("top_link_1m_all_mods_mixed_pilots", [] {
     link.frequency = frequencies[m];
     link.modulation = m;
     link.alternate_pilots = true;
-    link.frames = 3;
+    link.frames = 4;
     link.seed = uint64_t(200 + m);
     params.carriers.push_back(carrier_for(link));
     params.carriers.back().level_db = default_esn0(m) - default_esn0(sir::kBpsk);
@@ -182,7 +183,7 @@ Register link_1m("top_link_1m_all_mods_mixed_pilots", [] {
   params.esn0_db = default_esn0(sir::kBpsk);
   params.seed = 203;
   sir::Channel channel(params);
-  const uint64_t clocks = frame_clocks(params.carriers[2], 3) + drain_clocks(1e6);
+  const uint64_t clocks = frame_clocks(params.carriers[2], 4) + drain_clocks(1e6);
   Bench bench("top_link_1m_all_mods_mixed_pilots", kRandSeed, clocks + clocks / 4 + 20000);
   Scoreboard board(bench);
   start(bench, channel, params);
@@ -215,8 +216,10 @@ struct LinkRegistrar {
             link.length = pilots ? 1 : 0;  // a pilot block needs two data blocks
             link.esn0_db = default_esn0(m);
             link.seed = uint64_t(100 + 10 * r + 2 * m + pilots);
+            // A pilot frame at 10 Msym/s is too long for the drain to cover
+            // the discarded confirming frame, so it gets one frame more.
             if (r == 1) {
-              link.frames = 3;
+              link.frames = pilots ? 4 : 3;
               link.min_frames = 2;
             }
             std::string name = std::string("top_link_") + rate_names[r] + "_" + mod_name(m) + (pilots ? "_pilots" : "_nopilots");
