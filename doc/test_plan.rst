@@ -256,9 +256,10 @@ Carrier  Rate Msym/s  R     SPSFRAC  Modulation  Roll-off  Pilots
 
 The first frame of every carrier is preceded by filler chosen so that one
 header of every carrier ends on the sample bus in the same clock, the header
-of the third frame of the slowest carriers. That frame is the first one a
-carrier delivers, because the second frame confirms the header found in
-search and its data is discarded. Steering is off. The clock counts of the
+of the fourth frame of the slowest carriers. A carrier delivers its third
+frame first when the header of its first frame decodes, because the second
+frame confirms that header and its data is discarded, and its fourth frame
+first when one header fails before. Steering is off. The clock counts of the
 runs are printed at the start of the test log. The shared run and the 16
 alone runs are child processes of the test, as many at a time as the
 runner's ``--jobs``. Each alone run lasts until its carrier's aligned frame
@@ -291,7 +292,7 @@ Test                                       Feature and check
 ``top_multi_full_plan``                    the full plan with TREADY high with probability 0.5. Every
                                            carrier's frames match the model in the shared run and in its
                                            alone run, the first delivered frame of every carrier is one
-                                           of its first three, every alone run is a bit-exact prefix of
+                                           of its first four, every alone run is a bit-exact prefix of
                                            its carrier's shared stream and reaches its aligned frame, and
                                            ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
 ``top_multi_worst_plan_aligned`` (long)    the worst plan with the alignment and every check of
@@ -301,20 +302,27 @@ Test                                       Feature and check
                                            the first header of every slow carrier ends with headers of
                                            the pair, and each fast carrier's alone run is a bit-exact
                                            prefix of its shared stream
-``top_multi_plan_refused``                 three parts, each from reset. The full plan is accepted, and
+``top_multi_plan_refused``                 four parts, each from reset. The full plan is accepted, and
                                            of the steps of one carrier by one in ``RATIO`` or ``SPSFRAC``
-                                           that take it past a limit, the one that adds the least symbol
-                                           rate (carrier 9 from R = 18 to 17, 128.01 Msym/s) is refused.
-                                           Two 50 Msym/s carriers (R = 2, SPSFRAC 32) are accepted and a
-                                           third is refused at 150 Msym/s and 318.75 MS/s. A plan of
-                                           exactly 128 Msym/s (50, 50, 25, 2 and 1 Msym/s at R = 2, 2, 4,
-                                           50 and 100, all at SPSFRAC 32) is accepted, and its 1 Msym/s
-                                           carrier at SPSFRAC 31 (128.0018 Msym/s) is refused. Each
+                                           that take it past the 400 MS/s rule or past 128.0047 Msym/s
+                                           (exact weight above 631636), the one that adds the least
+                                           symbol rate (carrier 9 from R = 18 to 17, 128.01 Msym/s) is
+                                           refused. Two 50 Msym/s carriers (R = 2, SPSFRAC 32) are
+                                           accepted and a third is refused at 150 Msym/s and 318.75
+                                           MS/s. A plan of exactly 128 Msym/s (50, 50, 25, 2 and 1
+                                           Msym/s at R = 2, 2, 4, 50 and 100, all at SPSFRAC 32) is
+                                           accepted, and its 1 Msym/s carrier at SPSFRAC 29 (128.0055
+                                           Msym/s, the least step past 128.0047 Msym/s) is refused. The
+                                           example of the interface specification, two carriers at R =
+                                           2 and fourteen at R = 50 (weight 631628), is accepted and one
+                                           of the fourteen at R = 49 (weight 631829) is refused. Each
                                            refusal ends with PSLVERR, ``STATUS`` names the carrier and
-                                           exactly the broken rules (the symbol-rate bit above
-                                           ``REFUSED_RANGE``, ``REFUSED_RATE`` for the 400 MS/s rule),
+                                           exactly the broken rules (``REFUSED_SYMRATE`` in every case,
+                                           ``REFUSED_RATE`` only where the rate weights pass 123361),
                                            ``INT_STATUS``, ``STICKY`` and ``irq`` show ``REFUSED``, and
-                                           ``GEN`` and every ``ACT`` word are unchanged
+                                           ``GEN`` and every ``ACT`` word are unchanged. Every plan of
+                                           the multi-carrier tests is checked against both weight sums
+                                           of the plan check before it is used
 ``top_multi_fast_same_lane``               the worst plan with both 50 Msym/s carriers on one lane of the
                                            frame synchronizer's job engine, on carriers 0 and 2 and then
                                            on 1 and 3. The pair's frames start on the same symbol, and

@@ -121,23 +121,41 @@ double carrier_esn0(const ChannelParams &params, int k) {
 double plan_symbol_rate(int ratio, int spsfrac) { return sir::kSampleRate / (2.0 * ratio * (2 + spsfrac / 256.0)); }
 double plan_symbol_rate(const CarrierSettings &s) { return plan_symbol_rate(s.ratio, s.sps_frac); }
 
+// Symbol-rate weight of one carrier as the plan check computes it, from two
+// tables rounded up and a product rounded up
+long symbol_weight(int ratio, int spsfrac) {
+  const uint64_t a = ((uint64_t(1) << 20) + uint64_t(ratio) - 1) / uint64_t(ratio);
+  const uint64_t b = ((uint64_t(1) << 28) + uint64_t(512 + spsfrac) - 1) / uint64_t(512 + spsfrac);
+  return long((a * b + (uint64_t(1) << 20) - 1) >> 20);
+}
+long symbol_weight(const CarrierSettings &s) { return symbol_weight(s.ratio, s.sps_frac); }
+
+// Unrounded weight, 2^28 / (R x (512 + F)). A plan whose sum of these exceeds
+// SIR_RF_SYM_LIMIT is refused whatever the rounding.
+double exact_symbol_weight(int ratio, int spsfrac) { return 268435456.0 / (double(ratio) * (512 + spsfrac)); }
+
 // The plan rules of the register file, so that a refusal is the design's fault
 void check_plan(const std::vector<CarrierSettings> &settings) {
-  long weight = 0, credits = 0;
+  long weight = 0, symbol_weights = 0, credits = 0;
   double rate = 0, symbols = 0;
   for (const CarrierSettings &s : settings)
     if (s.enable) {
       weight += (65536 + s.ratio - 1) / s.ratio;
+      symbol_weights += symbol_weight(s);
       credits += s.credit;
       rate += sir::kSampleRate / (2.0 * s.ratio);
       symbols += plan_symbol_rate(s);
     }
   // every test plan keeps its filtered rate at or below 400 MS/s, not only its weight
-  if (weight > long(SIR_RF_RATE_LIMIT) || credits > 64 || rate > kPlanRate || symbols > kSymbolLimit * (1 + 1e-12))
-    throw TestFailure(format("test plan outside the limits: weight %ld, credits %ld, %ld kS/s filtered, %ld ksym/s",
-                             weight, credits, long(rate / 1e3), long(symbols / 1e3)));
-  std::printf("  plan: %.4f MS/s filtered, %.4f Msym/s, rate weight %ld of %ld, %ld credits\n", rate / 1e6,
-              symbols / 1e6, weight, long(SIR_RF_RATE_LIMIT), credits);
+  if (weight > long(SIR_RF_RATE_LIMIT) || symbol_weights > long(SIR_RF_SYM_LIMIT) || credits > 64 ||
+      rate > kPlanRate || symbols > kSymbolLimit * (1 + 1e-12))
+    throw TestFailure(format("test plan outside the limits: weight %ld, symbol weight %ld, credits %ld, %ld kS/s "
+                             "filtered, %ld ksym/s",
+                             weight, symbol_weights, credits, long(rate / 1e3), long(symbols / 1e3)));
+  std::printf("  plan: %.4f MS/s filtered, %.4f Msym/s, rate weight %ld of %ld, symbol weight %ld of %ld, %ld "
+              "credits\n",
+              rate / 1e6, symbols / 1e6, weight, long(SIR_RF_RATE_LIMIT), symbol_weights, long(SIR_RF_SYM_LIMIT),
+              credits);
 }
 
 // Every frame sent after a symbol. A frame still in flight may be delivered
@@ -599,9 +617,11 @@ Register stall_credits("top_multi_output_stall", [] {
 // 3 x 128 = 384 MS/s, because no carrier reaches 3 samples per symbol, so
 // this is as near to the 400 MS/s rule as the two rules allow. Frames are
 // placed so that one header of every carrier ends on the sample bus in the
-// same clock, the header of the third frame of the slowest carriers, which is
-// the first frame that a carrier delivers. Steering is off, so each carrier's
-// stream must equal its stream in a run where it is the only enabled carrier.
+// same clock, the header of the fourth frame of the slowest carriers. That is
+// the latest first frame of a carrier whose first header fails, one frame
+// later than with an immediate retune because the confirming frame is
+// discarded. Steering is off, so each carrier's stream must equal its stream
+// in a run where it is the only enabled carrier.
 struct PlanLane {
   double rate;
   int modulation;
@@ -614,7 +634,7 @@ constexpr int kFullLeadIn = 256;           // filler symbols ahead of the first 
 constexpr int kHeaderEnd = sir::kSofLen + sir::kHdrLen;
 constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
 constexpr double kFullReady = 0.5;         // TREADY high probability
-constexpr int kAlignedFrame = 2;           // frame of the slowest carrier whose header sets the common clock
+constexpr int kAlignedFrame = 3;           // frame of the slowest carrier whose header sets the common clock
 
 const int kPlanModulations[kCarriers] = {sir::kQpsk, sir::k8psk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
                                          sir::k8psk, sir::kQpsk, sir::kBpsk, sir::k8psk, sir::kQpsk, sir::kBpsk,
@@ -770,7 +790,9 @@ std::string full_plan_shared(const Aligned &a, const std::vector<CarrierSettings
                   rate / 1e6, r.frames_checked, r.bit_errors, r.bits, r.bound);
       expect_clean_counters(bench, k);
       const int first = first_delivered(board, k, channel.carrier(k));
-      if (first > 2) bench.error(format("carrier %ld: first frame delivered is frame %ld, frame 2 at the latest", k, first));
+      if (first > kAlignedFrame)
+        bench.error(format("carrier %ld: first frame delivered is frame %ld, frame %ld at the latest", k, first,
+                           kAlignedFrame));
     }
 
     // cover: each window runs from the clock in which the aligned header's last
@@ -1053,15 +1075,7 @@ Register worst_plan_short("top_multi_worst_plan_fast_pair",
 // ----------------------------------------------------------------------------
 // Plan check at the two limits
 // ----------------------------------------------------------------------------
-// The refusal of the symbol-rate rule sets a STATUS bit above REFUSED_RANGE,
-// which the specification names.
-#ifdef SIR_RF_STATUS_REFUSED_SYMRATE_MASK
 constexpr uint32_t kSymbolReason = SIR_RF_STATUS_REFUSED_SYMRATE_MASK;
-#else
-constexpr uint32_t kSymbolReason = ~(SIR_RF_STATUS_LOCK_MASK | SIR_RF_STATUS_REFUSED_CAR_MASK |
-                                     SIR_RF_STATUS_REFUSED_RATE_MASK | SIR_RF_STATUS_REFUSED_CREDIT_MASK |
-                                     SIR_RF_STATUS_REFUSED_RANGE_MASK);
-#endif
 
 uint32_t plan_word(int ratio, int spsfrac, int credit) {
   CarrierSettings s;
@@ -1132,13 +1146,44 @@ void expect_accepted(Bench &bench, const std::vector<uint32_t> &words, const std
   }
 }
 
-// Three parts, each from reset. The full plan is accepted, and of the steps
-// of one carrier's RATIO down by one or SPSFRAC down by one that take the
-// plan past a limit, the one that adds the least symbol rate is refused. Two
-// 50 Msym/s carriers are accepted and a third is refused although the three
-// weigh 318.75 MS/s. A plan of exactly 128 Msym/s (50, 50, 25, 2 and 1 Msym/s,
-// every one at SPSFRAC 32) is accepted, and its slowest carrier one SPSFRAC
-// step faster (128.0018 Msym/s) is refused.
+// Reasons that the plan check gives for a plan, from the rate sums of its
+// enabled carriers
+uint32_t plan_reasons(const std::vector<std::array<int, 2>> &plan) {
+  long weight = 0, symbol_weights = 0;
+  for (const auto &c : plan) {
+    weight += (65536 + c[0] - 1) / c[0];
+    symbol_weights += symbol_weight(c[0], c[1]);
+  }
+  return (weight > long(SIR_RF_RATE_LIMIT) ? SIR_RF_STATUS_REFUSED_RATE_MASK : 0) |
+         (symbol_weights > long(SIR_RF_SYM_LIMIT) ? kSymbolReason : 0);
+}
+
+double exact_symbol_weight(const std::vector<std::array<int, 2>> &plan) {
+  double sum = 0;
+  for (const auto &c : plan) sum += exact_symbol_weight(c[0], c[1]);
+  return sum;
+}
+
+// A refused plan must lie past the rounding tolerance of the symbol-rate rule,
+// so that its refusal does not depend on the rounding
+void expect_past_tolerance(const std::vector<std::array<int, 2>> &plan, const char *what) {
+  const double exact = exact_symbol_weight(plan);
+  if (exact <= double(SIR_RF_SYM_LIMIT) || !(plan_reasons(plan) & kSymbolReason))
+    throw TestFailure(std::string("test setup: ") + what + format(" weighs %ld exactly, not past %ld", long(exact),
+                                                                  long(SIR_RF_SYM_LIMIT)));
+}
+
+// Four parts, each from reset. The full plan is accepted, and of the steps of
+// one carrier's RATIO down by one or SPSFRAC down by one that take the plan
+// past the tolerance of the symbol-rate rule or past the sample-rate rule, the
+// one that adds the least symbol rate is refused. Two 50 Msym/s carriers are
+// accepted and a third is refused although the three weigh 318.75 MS/s. A plan
+// of exactly 128 Msym/s (50, 50, 25, 2 and 1 Msym/s, every one at SPSFRAC 32)
+// is accepted, and its slowest carrier at SPSFRAC 29 (128.0055 Msym/s) is
+// refused, the least SPSFRAC step past the 128.0047 Msym/s that the rounding
+// can accept. The last part is the example of the specification, two carriers
+// at R = 2 and fourteen at R = 50 (exactly 128 Msym/s, weight 631628) accepted
+// and one of the fourteen at R = 49 (weight 631829) refused.
 Register plan_refused("top_multi_plan_refused", [] {
   const std::vector<PlanLane> lanes = full_plan();
   const Aligned a = aligned_channel(lanes, 1e-4, 742, kAlignedFrame);
@@ -1146,75 +1191,121 @@ Register plan_refused("top_multi_plan_refused", [] {
   check_plan(all);
 
   // the least step past a limit
+  std::vector<std::array<int, 2>> full;
   double symbols = 0;
-  long weight = 0;
   for (const CarrierSettings &s : all) {
+    full.push_back({s.ratio, s.sps_frac});
     symbols += plan_symbol_rate(s);
-    weight += (65536 + s.ratio - 1) / s.ratio;
   }
-  int step_carrier = -1, step_ratio = 0, step_spsfrac = 0;
+  int step_carrier = -1;
+  std::vector<std::array<int, 2>> stepped;
   double least = 1e30;
   for (int k = 0; k < kCarriers; ++k) {
     const int ratio = all[k].ratio, spsfrac = all[k].sps_frac;
     const int candidates[2][2] = {{ratio - 1, spsfrac}, {ratio, spsfrac - 1}};
     for (const auto &c : candidates) {
       if (c[0] < 2 || c[1] < 0) continue;
+      std::vector<std::array<int, 2>> plan = full;
+      plan[k] = {c[0], c[1]};
       const double added = plan_symbol_rate(c[0], c[1]) - plan_symbol_rate(all[k]);
-      const long heavier = weight + (65536 + c[0] - 1) / c[0] - (65536 + ratio - 1) / ratio;
-      if ((symbols + added > kSymbolLimit || heavier > long(SIR_RF_RATE_LIMIT)) && added < least) {
+      const bool past = exact_symbol_weight(plan) > double(SIR_RF_SYM_LIMIT) ||
+                        (plan_reasons(plan) & SIR_RF_STATUS_REFUSED_RATE_MASK);
+      if (past && added < least) {
         least = added;
         step_carrier = k;
-        step_ratio = c[0];
-        step_spsfrac = c[1];
+        stepped = plan;
       }
     }
   }
   if (step_carrier < 0) throw TestFailure("test setup: no step takes the full plan past a limit");
+  expect_past_tolerance(stepped, "the full plan's step");
   std::vector<std::string> failures;
-  const long step_weight = weight + (65536 + step_ratio - 1) / step_ratio - (65536 + all[step_carrier].ratio - 1) /
-                                                                                 all[step_carrier].ratio;
-  std::printf("  full plan %.4f Msym/s, weight %ld; carrier %d to R = %d, SPSFRAC %d gives %.4f Msym/s, weight %ld\n",
-              symbols / 1e6, weight, step_carrier, step_ratio, step_spsfrac, (symbols + least) / 1e6, step_weight);
-  const uint32_t step_reasons = (symbols + least > kSymbolLimit ? kSymbolReason : 0) |
-                                (step_weight > long(SIR_RF_RATE_LIMIT) ? SIR_RF_STATUS_REFUSED_RATE_MASK : 0);
+  const uint32_t step_reasons = plan_reasons(stepped);
+  std::printf("  full plan %.4f Msym/s, exact weight %.2f; carrier %d to R = %d, SPSFRAC %d gives %.4f Msym/s, exact "
+              "weight %.2f, reasons 0x%08x\n",
+              symbols / 1e6, exact_symbol_weight(full), step_carrier, stepped[step_carrier][0],
+              stepped[step_carrier][1], (symbols + least) / 1e6, exact_symbol_weight(stepped), step_reasons);
   {
     Bench bench("top_multi_plan_refused full plan", kRandSeed, 200000);
     bring_up(bench, all, false);
-    CarrierSettings stepped = all[step_carrier];
-    stepped.ratio = step_ratio;
-    stepped.sps_frac = step_spsfrac;
-    expect_refused(bench, step_carrier, stepped.words()[0], step_reasons, "full plan one step past");
+    CarrierSettings changed = all[step_carrier];
+    changed.ratio = stepped[step_carrier][0];
+    changed.sps_frac = stepped[step_carrier][1];
+    expect_refused(bench, step_carrier, changed.words()[0], step_reasons, "full plan one step past");
     carry_errors(bench, failures, bench.name().c_str());
   }
 
   // three carriers at 50 Msym/s
   {
+    const std::vector<std::array<int, 2>> three = {{2, 32}, {2, 32}, {2, 32}};
+    expect_past_tolerance(three, "three carriers at 50 Msym/s");
     Bench bench("top_multi_plan_refused three at 50 Msym/s", kRandSeed, 200000);
     bench.reset(8);
     bench.run(16);
     const uint32_t fast = plan_word(2, 32, 4);
     expect_accepted(bench, {fast, fast}, "two carriers at 50 Msym/s");
-    expect_refused(bench, 2, fast, kSymbolReason, "third carrier at 50 Msym/s, 150 Msym/s and 318.75 MS/s");
+    expect_refused(bench, 2, fast, plan_reasons(three), "third carrier at 50 Msym/s, 150 Msym/s and 318.75 MS/s");
     carry_errors(bench, failures, bench.name().c_str());
   }
 
-  // exactly 128 Msym/s, then one SPSFRAC step more
+  // exactly 128 Msym/s, then the slowest carrier past the tolerance
   {
     const int ratios[5] = {2, 2, 4, 50, 100};
+    constexpr int kPastSpsfrac = 29;
     double sum = 0;
+    std::vector<std::array<int, 2>> plan;
     std::vector<uint32_t> words;
     for (int ratio : ratios) {
       sum += plan_symbol_rate(ratio, 32);
+      plan.push_back({ratio, 32});
       words.push_back(plan_word(ratio, 32, 4));
     }
-    const double past = sum - plan_symbol_rate(100, 32) + plan_symbol_rate(100, 31);
-    std::printf("  plan at %.6f Msym/s, one step past at %.6f Msym/s\n", sum / 1e6, past / 1e6);
-    if (std::fabs(sum - kSymbolLimit) > 1e-3) throw TestFailure("test setup: the plan is not at 128 Msym/s");
+    std::vector<std::array<int, 2>> past = plan;
+    past[4][1] = kPastSpsfrac;
+    std::vector<std::array<int, 2>> nearer = plan;
+    nearer[4][1] = kPastSpsfrac + 1;
+    std::printf("  plan at %.6f Msym/s, carrier 4 at SPSFRAC %d gives %.6f Msym/s, exact weight %.2f\n", sum / 1e6,
+                kPastSpsfrac, (sum - plan_symbol_rate(100, 32) + plan_symbol_rate(100, kPastSpsfrac)) / 1e6,
+                exact_symbol_weight(past));
+    if (std::fabs(sum - kSymbolLimit) > 1e-3 || plan_reasons(plan))
+      throw TestFailure("test setup: the plan is not at 128 Msym/s within both rules");
+    expect_past_tolerance(past, "carrier 4 at SPSFRAC 29");
+    if (exact_symbol_weight(nearer) > double(SIR_RF_SYM_LIMIT))
+      throw TestFailure("test setup: SPSFRAC 29 is not the least step past the tolerance");
     Bench bench("top_multi_plan_refused exactly 128 Msym/s", kRandSeed, 200000);
     bench.reset(8);
     bench.run(16);
     expect_accepted(bench, words, "plan of exactly 128 Msym/s");
-    expect_refused(bench, 4, plan_word(100, 31, 4), kSymbolReason, "one SPSFRAC step past 128 Msym/s");
+    expect_refused(bench, 4, plan_word(100, kPastSpsfrac, 4), plan_reasons(past),
+                   "slowest carrier at SPSFRAC 29, 128.0055 Msym/s");
+    carry_errors(bench, failures, bench.name().c_str());
+  }
+
+  // the example of the specification
+  {
+    std::vector<std::array<int, 2>> plan;
+    std::vector<uint32_t> words;
+    for (int k = 0; k < kCarriers; ++k) {
+      const int ratio = k < 2 ? 2 : 50;
+      plan.push_back({ratio, 32});
+      words.push_back(plan_word(ratio, 32, 4));
+    }
+    std::vector<std::array<int, 2>> past = plan;
+    past[15][0] = 49;
+    long weight = 0, past_weight = 0;
+    for (int k = 0; k < kCarriers; ++k) {
+      weight += symbol_weight(plan[k][0], plan[k][1]);
+      past_weight += symbol_weight(past[k][0], past[k][1]);
+    }
+    std::printf("  sixteen carriers at 128 Msym/s weigh %ld, one at R = 49 %ld\n", weight, past_weight);
+    if (weight != 631628 || past_weight != 631829 || plan_reasons(plan))
+      throw TestFailure("test setup: the weights differ from the example of the specification");
+    expect_past_tolerance(past, "one of the fourteen at R = 49");
+    Bench bench("top_multi_plan_refused example", kRandSeed, 200000);
+    bench.reset(8);
+    bench.run(16);
+    expect_accepted(bench, words, "sixteen carriers at exactly 128 Msym/s");
+    expect_refused(bench, 15, plan_word(49, 32, 4), plan_reasons(past), "carrier 15 at R = 49, 128.0408 Msym/s");
     carry_errors(bench, failures, bench.name().c_str());
   }
   fail_on(failures);
