@@ -205,10 +205,11 @@ Register s2("top_review_s2_clip_over_sof", [] {
 // ----------------------------------------------------------------------------
 // S3: carrier gone for a long time in search
 // ----------------------------------------------------------------------------
-// The carrier at a 3% offset vanishes after frame 3 and stays away through
+// The carrier at a 3% offset vanishes after frame 4 and stays away through
 // loss of lock, reacquire and four dwells of search on noise, then returns
-// mid-frame with a new phase. It must be delivered again from the third
-// frame after its return.
+// mid-frame with a new phase. It must be delivered again from the fourth
+// frame after its return, because the pending and the confirming frame of
+// the reacquisition are not delivered.
 Register s3("top_review_s3_vanish_in_search", [] {
   Link link;
   link.offset = 0.03;
@@ -220,7 +221,8 @@ Register s3("top_review_s3_vanish_in_search", [] {
   CarrierSettings s = settings_for(c);
   s.lock_loss_timer = 1500;
   s.reacquire_timer = 1200;
-  const long gone_symbol = frame_start(c, 4);
+  // one frame more before the carrier vanishes for the discarded confirming frame
+  const long gone_symbol = frame_start(c, 5);
   const double away = double(s.lock_loss_timer + s.reacquire_timer + 4 * s.settle_timeout);
   const double back_symbol = double(gone_symbol) + away;
   c.absent.push_back({symbol_seconds(c, double(gone_symbol)), symbol_seconds(c, away)});
@@ -228,7 +230,7 @@ Register s3("top_review_s3_vanish_in_search", [] {
   params.seed = 832;
   sir::Channel channel(params);
 
-  const int after_frames = 6;
+  const int after_frames = 7;
   const uint64_t back = symbol_clock(c, back_symbol);
   const uint64_t clocks = back + symbol_clock(c, double(after_frames * sir::frame_symbols(c.frames[0].fields))) + 12000;
   Bench bench("top_review_s3_vanish_in_search", kRandSeed, clocks + 40000);
@@ -269,7 +271,7 @@ Register s3("top_review_s3_vanish_in_search", [] {
     if (++polls_after % 20 == 0) print_loop("after the return");
   });
 
-  expect_frame_at(channel.carrier(0), 4, gone_symbol);
+  expect_frame_at(channel.carrier(0), 5, gone_symbol);
   const double margin = latency_symbols(link.rate);
   CheckOptions o;
   o.esn0_db = params.esn0_db;
@@ -280,7 +282,7 @@ Register s3("top_review_s3_vanish_in_search", [] {
   expect_finished_delivered(bench, before_board, early.frames, early.finished, o.min_frames);
   report(bench, "before", r);
   const SentFrames late = frames_between(channel.carrier(0), back_symbol, 1e12, margin);
-  o.min_frames = std::max(1, int(late.finished) - 2);
+  o.min_frames = std::max(1, int(late.finished) - 3);
   o.required = late.finished;
   r = after_board.check_carrier(0, late.frames, o);
   expect_finished_delivered(bench, after_board, late.frames, late.finished, o.min_frames);
@@ -296,7 +298,9 @@ Register s3("top_review_s3_vanish_in_search", [] {
 // ----------------------------------------------------------------------------
 // One clipped sample every 650 to 750 samples puts at most four flagged pairs
 // in the 80-pair span at R = 16, below SATTH = 16 (six pairs). No symbol may
-// be flagged, so the carrier must acquire and deliver clean frames.
+// be flagged, so the carrier must acquire and deliver clean frames. The run
+// is one frame longer than the two delivered frames need, for the discarded
+// confirming frame.
 Register s4("top_review_s4_isolated_clips", [] {
   Link link;
   link.rate = 6.5e6;
@@ -307,7 +311,7 @@ Register s4("top_review_s4_isolated_clips", [] {
   CarrierParams &c = params.carriers[0];
   params.esn0_db = 13;
   params.seed = 842;
-  const uint64_t clocks = symbol_clock(c, 4.6 * sir::frame_symbols(c.frames[0].fields)) + 12000;
+  const uint64_t clocks = symbol_clock(c, 5.6 * sir::frame_symbols(c.frames[0].fields)) + 12000;
   std::mt19937_64 rng(843);
   for (uint64_t n = 700; n < clocks; n += 650 + rng() % 101)
     params.clips.push_back({(double(n) - 0.5) / sir::kSampleRate, 1.0 / sir::kSampleRate});
@@ -327,7 +331,7 @@ Register s4("top_review_s4_isolated_clips", [] {
   const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(link.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;
-  o.min_frames = std::max(1, int(sent.finished) - 2);
+  o.min_frames = std::max(1, int(sent.finished) - 3);
   o.required = sent.finished;
   CarrierResult r = board.check_carrier(0, sent.frames, o);
   expect_finished_delivered(bench, board, sent.frames, sent.finished, o.min_frames);
