@@ -132,14 +132,14 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 # Planted faults
 # ----------------------------------------------------------------------------
 MUTANT_JOBS    ?= 4
-MUTANT_TIMEOUT ?= 1800
 
 # MUTANT_TIMEOUT is a wall-clock limit on one run of a unit test, which the
 # cycle watchdogs should always beat. A run past it fails the target. In
 # CI the faults run at the lowest priority and wait while the tests take
-# every core, so the limit is the length of the whole CI run.
+# every core, so the limit is the length of the whole CI run. Its default
+# (1800 s) is set in dv/mutants/mutants.py, which serves runs without make too.
 mutants:
-	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_TIMEOUT),--timeout $(MUTANT_TIMEOUT))
 
 clean:
 	rm -rf $(BUILD)

@@ -127,29 +127,48 @@ Property                        Statement
 ==========================
 
 Every proved property is also written as concurrent SVA in a bound checker,
-so that it runs in every simulation that compiles ``dv/sva/*.sv``. The
-checkers are listed in the following table.
+so that it runs in every simulation that compiles ``dv/sva/*.sv``: the
+top-level suite of ``make test`` and the unit testbenches whose file lists
+name the checker. The assertions of each proof are listed in the following
+table by their labels in the simulation copy.
 
-=================================  ====================  ==========================================
-Checker                            Bound to              Properties
-=================================  ====================  ==========================================
-``sir_fifo_formal_sva.sv``         ``sir_fifo``          count, empty, full, order against a queue
-``sir_header_dec_formal_sva.sv``   ``sir_header_dec``    one result per input, tag after 8 clocks
-``sir_acq_issue_formal_sva.sv``    ``sir_acq_issue``     issue gap, carrier gap, sequence,
-                                                         generation, barrier
-``sir_out_buf_formal_sva.sv``      ``sir_out_buf``       hold, framing, terminator, and order of
-                                                         every data beat against the beats stored
-``sir_cic_bank_formal_sva.sv``     ``sir_cic_bank``      one pop, every pair against the pairs
-                                                         pushed, current generation, wait bound
-=================================  ====================  ==========================================
+=================================  ====================  ===================================================
+Checker                            Bound to              Assertions (property of section 1.3)
+=================================  ====================  ===================================================
+``sir_fifo_formal_sva.sv``         ``sir_fifo``          ``a_order`` (``a_track_data``), ``a_count_ref``,
+                                                         ``a_count_bound``, ``a_empty``, ``a_full``
+``sir_header_dec_formal_sva.sv``   ``sir_header_dec``    ``a_one_result_per_input``, ``a_result_tag``
+                                                         (``a_track_car``, ``_gen``)
+``sir_acq_issue_formal_sva.sv``    ``sir_acq_issue``     ``a_issue_gap``, ``a_carrier_gap``,
+                                                         ``a_seq_order``, ``a_gen_current``, ``a_barrier``
+``sir_out_buf_formal_sva.sv``      ``sir_out_buf``       ``a_valid_held``, ``a_payload_held``,
+                                                         ``a_term_clean``, ``a_sof_after_last``,
+                                                         ``a_frame_continues``, ``a_tdest_order``,
+                                                         ``a_frame_contiguous``, ``a_page_owned_once``,
+                                                         ``a_page_none_lost``
+``sir_cic_bank_formal_sva.sv``     ``sir_cic_bank``      ``a_one_pop``, ``a_no_loss_no_dup``,
+                                                         ``a_current_gen``, ``a_wait_bound``
+``sir_cic_bank_sva.sv``            ``sir_cic_bank``      ``a_pair_bound`` (``a_fifo_bound``),
+                                                         ``a_order_no_overflow`` (``a_order_room``)
+=================================  ====================  ===================================================
 
 In simulation the output buffer and the CIC bank are checked on their real
 payload against a queue of the beats or pairs stored per carrier, in place
 of the numbers that the free sources of the proofs attach. The simulation
 copies run at the full configuration, so the CIC wait bound is 17 clocks
-from push to bus (16 carriers) and the page rules are left to the proof.
-The level bounds of the CIC bank at full size (a lane FIFO never above 4,
-the order queue never above 16) are asserted by ``sir_cic_bank_sva.sv``.
+from push to bus (16 carriers), a lane FIFO holds at most 4 pairs and the
+order queue at most 16 entries.
+
+The page rules walk the page table of the output buffer in every clock, as
+the proof does: the free list, the chain of every carrier, every chain
+waiting to return after a restart and the page whose last beat is in the
+read stage. No page may be found twice (``a_page_owned_once``) and every
+page must be found (``a_page_none_lost``). ``a_frame_contiguous`` counts the
+beats stored for each frame and requires that a frame closed with TLAST has
+sent exactly that many data beats. A frame whose carrier was restarted
+while it was open is not counted, because the restart drops its stored
+beats. The frame proof's ``a_tdest_used`` only confines the free beat source
+of the reduced configuration and has no simulation copy.
 
 3 Coverage
 ==========

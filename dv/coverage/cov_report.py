@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 # ============================================================================
-# cov_report.py : RTL line and branch coverage per unit
+# cov_report.py : RTL line, branch and cover-point coverage
 # ============================================================================
 
 import argparse
+import glob
 import os
 import re
 import sys
@@ -48,15 +49,40 @@ def read_exclusions(path):
 
 
 def read_cover_points(path):
-    # user cover points, from the merged coverage data
+    # user cover points of one coverage file, by the label of the cover
     points = {}
     with open(path, errors="replace") as data:
         for text in data:
             if "v_user" not in text:
                 continue
-            key, _, count = text.rpartition(" ")
-            points[key] = points.get(key, 0) + int(count)
+            key, _, count = text.rstrip().rpartition(" ")
+            fields = dict(field.split("\x02", 1) for field in key.split("\x01") if "\x02" in field)
+            label = fields.get("o") or fields.get("h", key)
+            points[label] = points.get(label, 0) + int(count)
     return points
+
+
+def read_checker_labels(folder):
+    # every cover of the bound checkers, so that one left out of a build fails
+    labels = set()
+    pattern = re.compile(r"^\s*(c_\w+)\s*:\s*(?:\n\s*)?cover\b", re.M)
+    for path in sorted(glob.glob(os.path.join(folder, "*.sv"))):
+        with open(path) as source:
+            labels.update(pattern.findall(source.read()))
+    return labels
+
+
+def read_known(path):
+    # cover points listed as "cover <label><TAB>reason"
+    known = {}
+    with open(path) as table:
+        for text in table:
+            if text.startswith("cover "):
+                name, _, reason = text[6:].rstrip("\n").partition("\t")
+                if not reason.strip():
+                    sys.exit(f"{path}: cover point {name} listed without a reason")
+                known[name.strip()] = reason.strip()
+    return known
 
 
 def excluded(rules, name, number):
@@ -78,14 +104,19 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--runs", required=True)
-    parser.add_argument("--top", action="store_true")
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--checkers", required=True)
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--top", required=True)
     args = parser.parse_args()
 
     lines, branches = read_info(args.info)
     rules = read_exclusions(args.exclusions)
+    failures = []
 
-    # RTL only, testbenches and checkers are not counted
+    # ------------------------------------------------------------------------
+    # Lines and branches of the RTL, testbenches and checkers not counted
+    # ------------------------------------------------------------------------
     table = {}
     dropped = 0
     for (name, number), count in lines.items():
@@ -103,13 +134,6 @@ def main():
         entry = table.setdefault(unit_of(name), [0, 0, 0, 0])
         entry[2] += count > 0
         entry[3] += 1
-
-    # a failed top-level run; a failed unit run stops make before the report
-    failures = []
-    marker = os.path.join(args.runs, "top", "failed")
-    if args.top and os.path.exists(marker):
-        with open(marker) as text:
-            failures.append(f"top: {text.read().strip()} failed")
 
     print(f"{'Unit':<12} {'Lines':>14} {'%':>7} {'Branches':>14} {'%':>7}  Status")
     below = 0
@@ -129,12 +153,59 @@ def main():
     print(f"{'total':<12} {total[0]:>6} / {total[1]:<5} {line_pct:>6.1f} {total[2]:>6} / {total[3]:<5}"
           f" {branch_pct:>6.1f}  {'below target' if low else 'ok'}")
     print(f"target {args.target:.0f}% of lines and branches, {dropped} lines excluded")
-    points = read_cover_points(args.data)
-    reached = sum(1 for count in points.values() if count > 0)
-    print(f"cover points reached: {reached} of {len(points)}")
+    if low or below:
+        failures.append("line or branch coverage below target")
+
+    # excluded lines that a run reached, candidates to retire
+    for file, first, last in rules:
+        reached = sum(1 for (name, number), count in lines.items()
+                      if name == file and first <= number <= last and count > 0)
+        listed = sum(1 for (name, number) in lines if name == file and first <= number <= last)
+        print(f"exclusion {file}:{first}-{last}: {reached} of {listed} lines reached")
+
+    # ------------------------------------------------------------------------
+    # Cover points, with the runs that reached each
+    # ------------------------------------------------------------------------
+    runs = {}
+    for path in args.units:
+        runs[os.path.basename(os.path.dirname(path))] = read_cover_points(path)
+    top_files = sorted(glob.glob(os.path.join(args.top, "*.dat")))
+    if not top_files:
+        failures.append(f"no top-level coverage files in {args.top}")
+    for path in top_files:
+        test = os.path.basename(path).split(".")[0]
+        for label, count in read_cover_points(path).items():
+            runs.setdefault(test, {})
+            runs[test][label] = runs[test].get(label, 0) + count
+
+    merged = read_cover_points(args.data)
+    known = read_known(args.known)
+    labels = sorted(read_checker_labels(args.checkers) | set(merged))
+    missed = 0
+    print()
+    print(f"{'Cover point':<36} {'Hits':>9}  Reached by")
+    for label in labels:
+        hits = merged.get(label, 0)
+        tests = sorted(run for run, points in runs.items() if points.get(label, 0) > 0)
+        if hits > 0:
+            shown = ", ".join(tests[:3]) + (f" and {len(tests) - 3} more" if len(tests) > 3 else "")
+            note = "  (listed as known)" if label in known else ""
+            print(f"{label:<36} {hits:>9}  {shown}{note}")
+        elif label in known:
+            print(f"{label:<36} {hits:>9}  KNOWN: {known[label]}")
+        else:
+            missed += 1
+            not_built = "" if label in merged else " (not in any build of this run)"
+            print(f"{label:<36} {hits:>9}  NOT REACHED{not_built}")
+    reached = sum(1 for label in labels if merged.get(label, 0) > 0)
+    listed = sum(1 for label in labels if merged.get(label, 0) == 0 and label in known)
+    print(f"cover points reached: {reached} of {len(labels)}, {listed} listed as known, {missed} missed")
+    if missed:
+        failures.append(f"{missed} cover points not reached")
+
     for failure in failures:
-        print(failure)
-    if low or below or failures or reached < len(points):
+        print(f"FAIL coverage: {failure}")
+    if failures:
         sys.exit(1)
 
 

@@ -293,6 +293,7 @@ def main():
     p_draw.add_argument("--seed", default="sirsa")
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=4)
+    # seconds of wall-clock time per row, the length of a whole CI run
     p_run.add_argument("--timeout", type=int, default=1800)
     p_run.add_argument("ids", nargs="*", help="only these rows")
     sub.add_parser("relocate")

@@ -17,8 +17,13 @@
 #include "bench.h"
 #include "tests.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
+
+std::string current_test = "sim";
 
 int run_one(const tb::TestCase &test) {
   try {
@@ -85,6 +90,19 @@ void write_durations(const std::string &path, const std::map<std::string, double
 }
 
 }  // namespace
+
+// Called by the final block of the top-level checker for every model, with
+// that model's context current. One file per model, so child runs count too.
+extern "C" void sir_coverage_write() {
+#if VM_COVERAGE
+  const char *dir = std::getenv("SIR_COV_DIR");
+  if (!dir || !*dir) return;
+  static int models = 0;
+  const std::string path = std::string(dir) + "/" + current_test + "." + std::to_string(getpid()) + "." +
+                           std::to_string(models++) + ".dat";
+  Verilated::threadContextp()->coveragep()->write(path);
+#endif
+}
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
@@ -168,6 +186,7 @@ int main(int argc, char **argv) {
       pid_t pid = fork();
       if (pid == 0) {
         tb::runner_settings().owner = owner;
+        current_test = test->name;
         std::string path = logs + "/" + test->name + ".log";
         if (!std::freopen(path.c_str(), "w", stdout)) _exit(3);
         setvbuf(stdout, nullptr, _IOLBF, 0);

@@ -7,17 +7,28 @@ TOP_CPP   := $(abspath $(wildcard dv/tb/*.cpp) $(filter-out %model_selftest.cpp,
 TOP_INC   := -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath sw)
 TOP_JOBS  ?= 2
 TOP_TESTS ?= all
+
+# TOP_COV instruments the top level for line, branch and cover-point
+# coverage, so that the one build and run of make test also feeds make
+# coverage. Every model writes its own file into TOP_COV_DIR when it ends.
+TOP_COV     ?= 1
+TOP_COV_DIR  = $(TOP_DIR)/coverage
+
 TOP_FLAGS  = --cc --exe --build --assert --x-assign unique --x-initial unique -j $(TOP_JOBS) \
              -Wno-fatal -Wno-lint -Wno-style --top-module sir_demod +incdir+rtl/common \
+             $(if $(TOP_COV),--coverage-line --coverage-user) \
              -CFLAGS "-std=c++17 $(TOP_INC)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 
 .PHONY: test-top test-model cycle-slips
 
 test-top:
 	mkdir -p $(TOP_DIR)/logs
+	rm -rf $(TOP_COV_DIR)
+	$(if $(TOP_COV),mkdir -p $(TOP_COV_DIR))
 	$(VERILATOR) $(TOP_FLAGS) -f rtl/sir_demod.f $(wildcard dv/sva/*.sv) $(TOP_CPP) --Mdir $(TOP_DIR) -o sim \
 	  > $(TOP_DIR)/build.log 2>&1 || (tail -40 $(TOP_DIR)/build.log; exit 1)
-	SIR_ROOT=$(CURDIR) $(TOP_DIR)/sim --jobs $(TOP_JOBS) --logs $(TOP_DIR)/logs \
+	SIR_ROOT=$(CURDIR) $(if $(TOP_COV),SIR_COV_DIR=$(abspath $(TOP_COV_DIR))) \
+	  $(TOP_DIR)/sim --jobs $(TOP_JOBS) --logs $(TOP_DIR)/logs \
 	  --known dv/tests/known_issues.txt --durations dv/tests/durations.txt $(TOP_TESTS) \
 	  +verilator+rand+reset+2 +verilator+seed+7
 
