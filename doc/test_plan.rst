@@ -370,44 +370,113 @@ Carrier absence                 no signal during the gap, same power after it
 3 Cover Points
 ==============
 
-The following table lists the cover points and the test that reaches each.
+Every cover point is a ``cover property`` in a bound checker
+``dv/sva/sir_*_cover.sv``, named ``c_<unit>_<point>``. A point whose state
+must outlive a reset is an immediate ``cover`` on state held in an
+associative array, because a flop of the checker would start at a random
+value. The checkers watch unit ports and the state encodings of
+``sir_defs.vh``. Inside the units they read only the truncation cause of
+the output buffer, the stage before the header decoder's output register
+(to tell a failed locator from the reserved modulation) and the plan weight
+of the channel plan check.
 
-===========================================  ==========================================
-Cover point                                  Reached by
-===========================================  ==========================================
-each modulation with and without pilots      ``top_link_*``
-symbol rates 1, 10, 25 and 50 Msym/s         ``top_link_*``, ``top_backpressure_*``
-modulation change between adjacent frames    ``top_header_back_to_back``
-header corrected with 3 errors               ``top_header_three_and_four_errors``
-header refused with 4 errors                 ``top_header_three_and_four_errors``
-header refused for the reserved modulation   ``top_header_three_and_four_errors``
-header-wait timeout                          ``top_header_wait_timeout``
-last beat with 1 to 10 valid LLRs            ``top_link_*`` (4 for 8PSK, 10 otherwise)
-TREADY low with TVALID high                  ``top_backpressure_*``
-truncation with terminator beat              ``top_backpressure_long_stalls``
-beats of different TDEST interleaved         ``top_backpressure_*``
-reset with a frame open on the stream        ``top_reset_mid_traffic``
-APB access waiting on PREADY after reset     ``top_reset_mid_traffic``
-restart refused for rate, credit and range   ``top_register_map``
-restart held by the guard                    ``top_register_map``
-repaired cycle slip flagged in TUSER         ``top_cycle_slip_8psk``
-hold entered and left in track               ``top_impair_clip_in_track``
-pilot-block estimate skipped for saturation  ``top_impair_clip_in_track``
-saturation flagged in TUSER                  ``top_impair_clip_in_track``
-lost lock flagged in TUSER                   ``top_impair_vanish_mid_frame``
-strobe dropped every few symbols             ``top_impair_strobe_wrap``
-equalizer on a two-ray channel               ``top_impair_multipath_*``
-roll-off 0.05 next to a stronger carrier     ``top_impair_weak_band_edge``
-16 carriers with a header in flight at once  ``top_multi_full_plan`` (section 2.1)
-two 50 Msym/s headers at once on one lane    ``top_multi_fast_same_lane``
-plan at exactly the rate limit accepted      ``top_multi_full_plan``, ``top_multi_plan_refused``
-one ratio step past the limit refused        ``top_multi_plan_refused``
-false SOF detections on noise alone          ``top_noise_only_search``
-two carriers retuning together               ``top_retune_two_carriers_same_clock``
-return to search after a retune              ``top_retune_settle_timeout``,
-                                             ``top_retune_clears_steering``
-acquisition at +10% and -10%                 ``top_acq_trials_subset``, ``top_acq_trials``
-===========================================  ==========================================
+``make coverage`` prints every cover point with its hit count and the runs
+that reached it. A point that no run reached fails the target, unless
+``dv/tests/known_issues.txt`` lists it as ``cover <label>`` with its reason.
+A point reached only by a test that is listed as a known issue still
+counts, because the point is a condition of the design, not a pass of the
+test.
+
+The cover points of the block are listed in the following table with the
+label that collects each and the test meant to reach it. ``<mod>`` is
+``bpsk``, ``qpsk`` or ``8psk``, and ``<r>`` is ``0p05``, ``0p10``, ``0p20``
+or ``0p35``. A symbol rate counts within 3% of its nominal value, computed
+from ``RATIO`` and ``SPSFRAC``. A frame holds whole 1024-symbol blocks, so
+the last beat of a whole frame carries an even number of LLRs. A two-ray
+channel and a stronger neighbour are conditions of the channel generator
+that no port of the block shows, so they are reached by their tests alone.
+
+=============================================  ===============================================  ==================================================================
+Cover point                                    Collected by                                     Reached by
+=============================================  ===============================================  ==================================================================
+each modulation with and without pilots        ``c_ob_<mod>_pilots``, ``c_ob_<mod>_no_pilots``  ``top_link_*``
+every modulation at every roll-off             ``c_ob_<mod>_rolloff_<r>``                       ``top_link_*``, ``top_multi_full_plan``
+symbol rates 1, 10, 25 and 50 Msym/s           ``c_ob_rate_1m``, ``_10m``, ``_25m``, ``_50m``   ``top_link_*``, ``top_multi_isolation``
+modulation change between adjacent frames      ``c_ob_mod_change``                              ``top_header_back_to_back``
+header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``                  ``top_header_three_and_four_errors``
+header refused with 4 errors                   ``c_hdr_failed``                                 ``top_header_three_and_four_errors``
+header refused for the reserved modulation     ``c_hdr_reserved_mod``                           ``top_header_three_and_four_errors``
+header-wait timeout                            ``c_fs_header_timeout``                          ``top_header_wait_timeout``
+last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``
+TREADY low with TVALID high                    ``c_ob_stalled``                                 ``top_backpressure_*``
+truncation with terminator beat                ``c_ob_terminator``                              ``top_backpressure_long_stalls``
+truncation by the carrier's credit             ``c_ob_trunc_credit``                            ``top_backpressure_long_stalls``
+truncation by an empty free list               ``c_ob_trunc_free_empty``                        ``top_multi_output_stall``
+beats of different TDEST interleaved           ``c_ob_tdest_interleaved``                       ``top_backpressure_*``
+reset with a frame open on the stream          ``c_ob_reset_frame_open``                        ``top_reset_mid_traffic``
+APB access waiting on PREADY after reset       ``c_apb_wait_after_reset``                       ``top_reset_mid_traffic``
+restart refused for rate, credit and range     ``c_rf_refused_rate``, ``_credit``, ``_range``   ``top_register_map``
+restart held by the guard                      ``c_apb_restart_held_by_guard``                  ``top_register_map``
+restart of one carrier while others stream     ``c_ob_restart_while_others_stream``             ``top_multi_restart_under_traffic``
+restart with the carrier's frame open          ``c_ob_restart_frame_open``                      ``top_multi_restart_under_traffic``
+repaired cycle slip                            ``c_cr_slip_repaired``                           ``top_cycle_slip_8psk``
+repaired cycle slip flagged in TUSER           ``c_ob_slip_flag``                               ``top_cycle_slip_8psk``
+pilot-block estimate skipped for saturation    ``c_cr_pilot_skipped_sat``                       ``top_impair_clip_in_track``
+saturation flagged in TUSER                    ``c_ob_sat_flag``                                ``top_impair_clip_in_track``
+lost lock flagged in TUSER                     ``c_ob_lostlock_flag``                           ``top_impair_vanish_mid_frame``
+strobe skipped                                 ``c_tim_strobe_skipped``                         ``top_impair_strobe_wrap``, any carrier above 2 samples per symbol
+strobe doubled                                 ``c_tim_strobe_doubled``                         ``unit-timing`` (step 1.05)
+equalizer on a two-ray channel                 test only                                        ``top_impair_multipath_*``
+roll-off 0.05 next to a stronger carrier       test only                                        ``top_impair_weak_band_edge``
+16 carriers with a header in flight at once    ``c_fs_all_headers_waiting``                     ``top_multi_full_plan``
+two 50 Msym/s headers at once on one lane      ``c_fs_fast_pair_one_lane``                      ``top_multi_fast_same_lane``
+plan at exactly the rate limit checked         ``c_rf_plan_at_limit``                           ``top_multi_full_plan``, ``top_multi_plan_refused``
+one ratio step past the limit refused          ``c_rf_plan_just_over``                          ``top_multi_plan_refused``
+false SOF detection refused by its header      ``c_acq_awaited_hdr_fail``                       ``top_noise_only_search``
+two carriers retuning together                 ``c_fs_two_retunes_together``                    ``top_retune_two_carriers_same_clock``
+retune by 9% of the symbol rate or more        ``c_fs_retune_over_9_percent``                   ``top_acq_trials_subset``, ``top_retune_*``
+=============================================  ===============================================  ==================================================================
+
+The acquisition cover points follow the transitions of the acquisition
+specification, section 5.2, and are listed in the following table. A state
+change is credited to the frame synchronizer's events of the current
+generation, the restart, the queue overflow or ``ENABLE`` in the two clocks
+before it. A change with none of them is credited to the timer or symbol of
+its row. The acquire phases (header awaited, pending, confirming) are
+internal to the controller, so the checker follows them from the events.
+
+============================================  ================================  =============================================================
+Cover point                                   Collected by                      Reached by
+============================================  ================================  =============================================================
+each acquisition state entered                ``c_acq_in_<state>``              ``top_impair_clip_in_track``, ``top_impair_vanish_mid_frame``
+any state to search by restart                ``c_acq_restart_to_search``       ``top_multi_restart_under_traffic``
+any state to search by ``ENABLE`` = 0         ``c_acq_disable_to_search``       ``top_retune_others_bit_exact``
+any state to search by queue overflow         ``c_acq_overflow_to_search``      ``top_multi_hol_full_queue``
+search to acquire by ``HDR_OK``               ``c_acq_search_hdr_ok``           ``top_acq_trials_subset``
+search to acquire by ``SOF``                  ``c_acq_search_sof``              ``top_link_*``
+dwell timer toggle in search                  ``c_acq_search_dwell``            ``top_noise_only_search``
+acquire to search by ``SETTLE_TO``            ``c_acq_acquire_settle_to``       ``top_retune_settle_timeout``
+awaited header decoded                        ``c_acq_awaited_hdr_ok``          ``top_link_*``
+awaited header failed                         ``c_acq_awaited_hdr_fail``        ``top_noise_only_search``
+pending header finds its SOF                  ``c_acq_pending_sof``             ``top_link_*``
+pending header replaced                       ``c_acq_pending_replaced``        ``top_acq_trials_subset``
+pending header window passed                  ``c_acq_pending_window_passed``   ``top_acq_trials_subset``
+pending header confirmed                      ``c_acq_pending_confirmed``       ``top_link_*``
+confirming header failed or lost              ``c_acq_confirming_fail``         ``top_acq_trials_subset``
+frame lock to search by ``SETTLE_TO``         ``c_acq_framelock_settle_to``     none, not expected (acquisition specification, section 5.2)
+frame lock to reacquire by ``LOCK_LOST``      ``c_acq_framelock_lock_lost``     ``top_impair_vanish_mid_frame``
+hold entered from frame lock                  ``c_acq_framelock_to_hold``       ``top_review_s2_clip_over_sof``
+frame lock to track                           ``c_acq_framelock_to_track``      ``top_link_*``
+track to reacquire by ``LOCK_LOST``           ``c_acq_track_lock_lost``         ``top_impair_vanish_mid_frame``
+track to reacquire by the loss-of-lock timer  ``c_acq_track_lol_timer``         ``top_impair_vanish_mid_frame``
+hold entered from track                       ``c_acq_track_to_hold``           ``top_impair_clip_in_track``
+good header in track                          ``c_acq_track_hdr_ok``            ``top_link_*``
+hold back to frame lock                       ``c_acq_hold_to_framelock``       ``top_review_s2_clip_over_sof``
+hold back to track                            ``c_acq_hold_to_track``           ``top_impair_clip_in_track``
+hold timer expired                            ``c_acq_hold_timer``              ``top_review_s2_clip_over_sof``
+reacquire to frame lock                       ``c_acq_reacquire_to_framelock``  ``top_impair_vanish_mid_frame``
+reacquire to search                           ``c_acq_reacquire_to_search``     ``top_review_s3_vanish_in_search``
+============================================  ================================  =============================================================
 
 4 Error Bounds
 ==============

@@ -16,7 +16,7 @@ TOP_COV_DIR  = $(TOP_DIR)/coverage
 
 TOP_FLAGS  = --cc --exe --build --assert --x-assign unique --x-initial unique -j $(TOP_JOBS) \
              -Wno-fatal -Wno-lint -Wno-style --top-module sir_demod +incdir+rtl/common \
-             $(if $(TOP_COV),--coverage-line --coverage-user) \
+             $(if $(TOP_COV),--coverage-line --coverage-user $(abspath dv/coverage/top_coverage.vlt)) \
              -CFLAGS "-std=c++17 $(TOP_INC)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 
 .PHONY: test-top test-model cycle-slips
