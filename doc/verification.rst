@@ -173,50 +173,84 @@ of the reduced configuration and has no simulation copy.
 3 Coverage
 ==========
 
-The unit testbenches of ``make test`` are built with ``--coverage-line`` and
-``--coverage-user`` (``UNIT_COV``, on by default), and each run writes its
-coverage file. ``make coverage`` runs the unit tests if they have not run in
-the same invocation and merges their files with ``verilator_coverage``, so
-in CI one build and run of each unit testbench gives both the unit test
-results and the coverage figures. The planted faults build without the
-instrumentation. Line and branch coverage is
-reported for the files under ``rtl/`` only, per unit and in total, against a
-target of 90% of lines and of branches. The cover points of the checkers
-are reported as reached or not. A unit whose testbench fails, or a figure
-below the target, fails the target.
+The unit testbenches and the top-level suite of ``make test`` are built with
+``--coverage-line`` and ``--coverage-user`` (``UNIT_COV`` and ``TOP_COV``,
+both on by default), so one build and run of each gives both the test
+results and the coverage. Each unit run writes its coverage file. At the
+top level every model writes its own file into ``build/top/coverage`` when
+it is finalized, through ``sir_coverage_write`` in ``dv/tb/main.cpp``, which
+the final block of ``sir_demod_cover.sv`` calls. The child runs of a test
+are therefore counted too, and a file that cannot be written fails the test.
+``make coverage`` depends on the unit runs and on ``make test-top``, merges
+their files with ``verilator_coverage`` and reports on them. ``COV_UNITS``
+and ``TOP_TESTS`` select a subset, by default every unit testbench and every
+top-level test except the long ones. A missing unit file stops the merge,
+and a run without top-level files fails the report.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
-reason. The generated constant tables are excluded, because every line of a
-table is one entry. ``COV_TOP=1`` adds the top-level suite, whose harness
-must then write one coverage file per test. The cover points of the test
-plan (section 3 of the test plan) are not in this report. Each is reached by
-the top-level test named there, which runs in ``make test-top``, and a
-point whose test is listed as a known issue is not claimed.
+Line and branch coverage is reported for the files under ``rtl/`` only, per
+unit and in total, against a target of 90% of lines and of branches. The
+mixer bank, the CIC bank and the filter engine are left out of the
+top-level instrumentation (``dv/coverage/top_coverage.vlt``), because they
+run in every clock of every carrier. Their own testbenches measure them.
+Every cover point of section 3 of the test plan is listed with its hit
+count and the runs that reached it. A point that no run reached fails the
+target unless ``dv/tests/known_issues.txt`` lists it with its reason, and a
+figure below the target fails it as well.
 
-The figures of the last run of ``make coverage`` are listed in the
-following table, with exclusions applied. The top-level suite was not
-included. In an earlier run without the exclusions the register file was at
-69.4% of lines and timing recovery at 91.7%, because most entries of their
-tables are never read. The one cover point of the checkers was reached.
+3.1 Exclusions
+--------------
 
-============  =======  ========
-Unit          Lines    Branches
-============  =======  ========
-acq           100.0%   100.0%
-carrier       99.5%    99.1%
-cic           100.0%   100.0%
-common        100.0%   100.0%
-demapper      100.0%   100.0%
-equalizer     98.9%    100.0%
-filter        97.4%    95.1%
-frame_sync    99.4%    98.8%
-header        100.0%   100.0%
-mixer         99.5%    96.8%
-outbuf        100.0%   99.4%
-regfile       100.0%   100.0%
-timing        98.1%    98.4%
-total         99.3%    98.6%
-============  =======  ========
+The exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
+reason, and the report prints how many lines of each were reached. They are
+listed in the following table.
+
+===================================  =====  ===============================================
+Lines                                Lines  Reason
+===================================  =====  ===============================================
+``rtl/regfile/sir_rf_rate_rom.v``    127    generated table of ceil(2^16 / R), one line
+13 to 139                                   per ratio, so a missed line is an entry that
+                                            no test reads
+``rtl/timing/sir_timing_recip.v``    64     generated reciprocal seed table, one line per
+13 to 76                                    index
+===================================  =====  ===============================================
+
+COVERAGE_EXCLUSION_RESULTS
+
+3.2 Results
+-----------
+
+COVERAGE_RESULTS
+
+3.3 Cost
+--------
+
+The coverage instrumentation was timed on three top-level tests
+(``make test-top TOP_TESTS="top_header_three_and_four_errors
+top_backpressure_long_stalls top_impair_clip_in_track" TOP_JOBS=2``) with
+each build, one after the other, on the shared 8-core machine at a load
+of about 20. The results are listed in the following table, in seconds of
+wall-clock time per test as the runner prints them.
+
+================================  ======  ============  ==============  ================
+Build                             Build   ``header_``   ``backpres-``   ``impair_clip_``
+                                          ``three_``    ``sure_long_``  ``in_track``
+================================  ======  ============  ==============  ================
+no coverage, no cover checkers    308     11.2          31.5            25.9
+cover checkers, ``TOP_COV=``      248     11.1          28.7            22.4
+``TOP_COV=1``, every unit         405     30.1          88.2            70.5
+``TOP_COV=1`` (default)           378     33.0          81.8            63.4
+================================  ======  ============  ==============  ================
+
+The cover checkers and the page walk cost nothing measurable. Line and
+branch instrumentation makes the top-level tests 2.5 to 2.9 times slower,
+and leaving out the three units that run in every clock saves only about
+10%, so the cost is spread over the units behind the filter engine. The
+generated C++ is about twice as large. Taken over the last ``.ci/run``
+(test stage 922 s on 8 cores, ``top_multi_full_plan`` 778 s of it), the
+longest top-level test alone would take about 2,100 s with coverage, so
+the test stage would no longer fit the half hour on 8 cores. On 2 cores
+the top-level suite (about 2,700 s of tests) would take about an hour with
+coverage, against about 25 minutes without.
 
 4 Continuous Integration
 ========================
@@ -229,10 +263,10 @@ one line with the wall time of each stage, also for a stage that fails.
 Stage          Command                                               Runs
 =============  ====================================================  ==========================================
 ``lint-elab``  ``make lint elab``                                    lint and elaboration of the whole design
-``test``       ``make -jN test-top unit-frame_sync test coverage``   top-level suite (``TOP_JOBS=N``), unit
-                                                                     testbenches (built with coverage), model
-                                                                     self-tests, and the coverage report of
-                                                                     the unit runs
+``test``       ``make -jN test-top unit-frame_sync test coverage``   top-level suite (``TOP_JOBS=N``) and unit
+                                                                     testbenches, both built with coverage,
+                                                                     model self-tests, and the coverage
+                                                                     report of the unit and top-level runs
 ``formal``     ``make -jN formal``                                   the nine proofs, after the test stage
 ``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N/2``           the planted-fault table, N/2 rows at a
                                                                      time, beside the test and formal stages
