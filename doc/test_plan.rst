@@ -400,18 +400,18 @@ that no port of the block shows, so they are reached by their tests alone.
 Cover point                                    Collected by                                     Reached by
 =============================================  ===============================================  ==================================================================
 each modulation with and without pilots        ``c_ob_<mod>_pilots``, ``c_ob_<mod>_no_pilots``  ``top_link_*``
-every modulation at every roll-off             ``c_ob_<mod>_rolloff_<r>``                       ``top_link_*``, ``top_multi_full_plan``
+every modulation at every roll-off             ``c_ob_<mod>_rolloff_<r>``                       ``top_multi_output_stall``, ``top_multi_full_plan``
 symbol rates 1, 10, 25 and 50 Msym/s           ``c_ob_rate_1m``, ``_10m``, ``_25m``, ``_50m``   ``top_link_*``, ``top_multi_isolation``
 modulation change between adjacent frames      ``c_ob_mod_change``                              ``top_header_back_to_back``
-header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``                  ``top_header_three_and_four_errors``
+header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``                  ``top_header_three_and_four_errors`` (3), ``top_acq_trials_subset`` (1, 2)
 header refused with 4 errors                   ``c_hdr_failed``                                 ``top_header_three_and_four_errors``
 header refused for the reserved modulation     ``c_hdr_reserved_mod``                           ``top_header_three_and_four_errors``
 header-wait timeout                            ``c_fs_header_timeout``                          ``top_header_wait_timeout``
-last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``
+last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``, none for 10 (listed)
 TREADY low with TVALID high                    ``c_ob_stalled``                                 ``top_backpressure_*``
 truncation with terminator beat                ``c_ob_terminator``                              ``top_backpressure_long_stalls``
 truncation by the carrier's credit             ``c_ob_trunc_credit``                            ``top_backpressure_long_stalls``
-truncation by an empty free list               ``c_ob_trunc_free_empty``                        ``top_multi_output_stall``
+truncation by an empty free list               ``c_ob_trunc_free_empty``                        none at the top level (listed)
 beats of different TDEST interleaved           ``c_ob_tdest_interleaved``                       ``top_backpressure_*``
 reset with a frame open on the stream          ``c_ob_reset_frame_open``                        ``top_reset_mid_traffic``
 APB access waiting on PREADY after reset       ``c_apb_wait_after_reset``                       ``top_reset_mid_traffic``
@@ -419,22 +419,22 @@ restart refused for rate, credit and range     ``c_rf_refused_rate``, ``_credit`
 restart held by the guard                      ``c_apb_restart_held_by_guard``                  ``top_register_map``
 restart of one carrier while others stream     ``c_ob_restart_while_others_stream``             ``top_multi_restart_under_traffic``
 restart with the carrier's frame open          ``c_ob_restart_frame_open``                      ``top_multi_restart_under_traffic``
-repaired cycle slip                            ``c_cr_slip_repaired``                           ``top_cycle_slip_8psk``
-repaired cycle slip flagged in TUSER           ``c_ob_slip_flag``                               ``top_cycle_slip_8psk``
+repaired cycle slip                            ``c_cr_slip_repaired``                           ``top_impair_vanish_mid_frame``, ``top_retune_clears_steering``
+repaired cycle slip flagged in TUSER           ``c_ob_slip_flag``                               ``top_impair_vanish_mid_frame``
 pilot-block estimate skipped for saturation    ``c_cr_pilot_skipped_sat``                       ``top_impair_clip_in_track``
 saturation flagged in TUSER                    ``c_ob_sat_flag``                                ``top_impair_clip_in_track``
 lost lock flagged in TUSER                     ``c_ob_lostlock_flag``                           ``top_impair_vanish_mid_frame``
 strobe skipped                                 ``c_tim_strobe_skipped``                         ``top_impair_strobe_wrap``, any carrier above 2 samples per symbol
-strobe doubled                                 ``c_tim_strobe_doubled``                         ``unit-timing`` (step 1.05)
+strobe doubled                                 ``c_tim_strobe_doubled``                         ``top_link_1m_all_mods_mixed_pilots``, ``top_multi_hol_full_queue``
 equalizer on a two-ray channel                 test only                                        ``top_impair_multipath_*``
 roll-off 0.05 next to a stronger carrier       test only                                        ``top_impair_weak_band_edge``
-16 carriers with a header in flight at once    ``c_fs_all_headers_waiting``                     ``top_multi_full_plan``
+16 carriers with a header in flight at once    ``c_fs_all_headers_waiting``                     ``top_multi_full_plan``, ``top_multi_output_stall``
 two 50 Msym/s headers at once on one lane      ``c_fs_fast_pair_one_lane``                      ``top_multi_fast_same_lane``
-plan at exactly the rate limit checked         ``c_rf_plan_at_limit``                           ``top_multi_full_plan``, ``top_multi_plan_refused``
+plan at exactly the rate limit checked         ``c_rf_plan_at_limit``                           ``top_multi_plan_refused``
 one ratio step past the limit refused          ``c_rf_plan_just_over``                          ``top_multi_plan_refused``
-false SOF detection refused by its header      ``c_acq_awaited_hdr_fail``                       ``top_noise_only_search``
-two carriers retuning together                 ``c_fs_two_retunes_together``                    ``top_retune_two_carriers_same_clock``
-retune by 9% of the symbol rate or more        ``c_fs_retune_over_9_percent``                   ``top_acq_trials_subset``, ``top_retune_*``
+false SOF detection refused by its header      ``c_acq_awaited_hdr_fail``                       ``top_noise_only_search``, ``top_header_wait_timeout``
+two carriers retuning together                 ``c_fs_two_retunes_together``                    ``top_retune_two_carriers_same_clock``, ``top_multi_output_stall``
+retune by 9% of the symbol rate or more        ``c_fs_retune_over_9_percent``                   ``top_acq_trials_subset``
 =============================================  ===============================================  ==================================================================
 
 The acquisition cover points follow the transitions of the acquisition
@@ -448,34 +448,34 @@ internal to the controller, so the checker follows them from the events.
 ============================================  ================================  =============================================================
 Cover point                                   Collected by                      Reached by
 ============================================  ================================  =============================================================
-each acquisition state entered                ``c_acq_in_<state>``              ``top_impair_clip_in_track``, ``top_impair_vanish_mid_frame``
-any state to search by restart                ``c_acq_restart_to_search``       ``top_multi_restart_under_traffic``
-any state to search by ``ENABLE`` = 0         ``c_acq_disable_to_search``       ``top_retune_others_bit_exact``
-any state to search by queue overflow         ``c_acq_overflow_to_search``      ``top_multi_hol_full_queue``
-search to acquire by ``HDR_OK``               ``c_acq_search_hdr_ok``           ``top_acq_trials_subset``
+each acquisition state entered                ``c_acq_in_<state>``              ``top_impair_clip_in_track``, ``top_retune_clears_steering``
+any state to search by restart                ``c_acq_restart_to_search``       ``top_multi_restart_under_traffic``, ``top_retune_others_bit_exact``
+any state to search by ``ENABLE`` = 0         ``c_acq_disable_to_search``       none (listed)
+any state to search by queue overflow         ``c_acq_overflow_to_search``      none (listed)
+search to acquire by ``HDR_OK``               ``c_acq_search_hdr_ok``           none (listed)
 search to acquire by ``SOF``                  ``c_acq_search_sof``              ``top_link_*``
-dwell timer toggle in search                  ``c_acq_search_dwell``            ``top_noise_only_search``
+dwell timer toggle in search                  ``c_acq_search_dwell``            ``top_noise_only_search`` once mode events are sent (listed)
 acquire to search by ``SETTLE_TO``            ``c_acq_acquire_settle_to``       ``top_retune_settle_timeout``
 awaited header decoded                        ``c_acq_awaited_hdr_ok``          ``top_link_*``
 awaited header failed                         ``c_acq_awaited_hdr_fail``        ``top_noise_only_search``
 pending header finds its SOF                  ``c_acq_pending_sof``             ``top_link_*``
-pending header replaced                       ``c_acq_pending_replaced``        ``top_acq_trials_subset``
-pending header window passed                  ``c_acq_pending_window_passed``   ``top_acq_trials_subset``
-pending header confirmed                      ``c_acq_pending_confirmed``       ``top_link_*``
-confirming header failed or lost              ``c_acq_confirming_fail``         ``top_acq_trials_subset``
-frame lock to search by ``SETTLE_TO``         ``c_acq_framelock_settle_to``     none, not expected (acquisition specification, section 5.2)
-frame lock to reacquire by ``LOCK_LOST``      ``c_acq_framelock_lock_lost``     ``top_impair_vanish_mid_frame``
-hold entered from frame lock                  ``c_acq_framelock_to_hold``       ``top_review_s2_clip_over_sof``
+pending header replaced                       ``c_acq_pending_replaced``        none (listed)
+pending header window passed                  ``c_acq_pending_window_passed``   ``top_review_s3_vanish_in_search``
+pending header confirmed                      ``c_acq_pending_confirmed``       ``top_link_*`` once acquire has its confirming phase (listed)
+confirming header failed or lost              ``c_acq_confirming_fail``         none (listed)
+frame lock to search by ``SETTLE_TO``         ``c_acq_framelock_settle_to``     none, not expected (listed)
+frame lock to reacquire by ``LOCK_LOST``      ``c_acq_framelock_lock_lost``     none (listed)
+hold entered from frame lock                  ``c_acq_framelock_to_hold``       none (listed)
 frame lock to track                           ``c_acq_framelock_to_track``      ``top_link_*``
-track to reacquire by ``LOCK_LOST``           ``c_acq_track_lock_lost``         ``top_impair_vanish_mid_frame``
-track to reacquire by the loss-of-lock timer  ``c_acq_track_lol_timer``         ``top_impair_vanish_mid_frame``
+track to reacquire by ``LOCK_LOST``           ``c_acq_track_lock_lost``         none (listed)
+track to reacquire by the loss-of-lock timer  ``c_acq_track_lol_timer``         ``top_retune_clears_steering``, ``top_review_s3_vanish_in_search``
 hold entered from track                       ``c_acq_track_to_hold``           ``top_impair_clip_in_track``
 good header in track                          ``c_acq_track_hdr_ok``            ``top_link_*``
-hold back to frame lock                       ``c_acq_hold_to_framelock``       ``top_review_s2_clip_over_sof``
-hold back to track                            ``c_acq_hold_to_track``           ``top_impair_clip_in_track``
-hold timer expired                            ``c_acq_hold_timer``              ``top_review_s2_clip_over_sof``
-reacquire to frame lock                       ``c_acq_reacquire_to_framelock``  ``top_impair_vanish_mid_frame``
-reacquire to search                           ``c_acq_reacquire_to_search``     ``top_review_s3_vanish_in_search``
+hold back to frame lock                       ``c_acq_hold_to_framelock``       none (listed)
+hold back to track                            ``c_acq_hold_to_track``           ``top_impair_clip_in_track``, ``top_review_s2_clip_over_sof``
+hold timer expired                            ``c_acq_hold_timer``              none (listed)
+reacquire to frame lock                       ``c_acq_reacquire_to_framelock``  none (listed)
+reacquire to search                           ``c_acq_reacquire_to_search``     ``top_retune_clears_steering``, ``top_review_s3_vanish_in_search``
 ============================================  ================================  =============================================================
 
 4 Error Bounds

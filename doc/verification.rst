@@ -214,12 +214,59 @@ Lines                                Lines  Reason
 13 to 76                                    index
 ===================================  =====  ===============================================
 
-COVERAGE_EXCLUSION_RESULTS
+Top-level runs read 24 of the 127 entries of the rate table and 21 of the
+64 seeds, so neither exclusion can be retired.
 
 3.2 Results
 -----------
 
-COVERAGE_RESULTS
+The figures of the last run are listed in the following table, with the
+exclusions applied. They were taken with ``make coverage TOP_JOBS=2
+COV_UNITS="acq carrier cic demapper equalizer filter frame_sync header mixer
+outbuf" TOP_TESTS="<29 tests>"`` over ten unit testbenches and 29 of the 51
+top-level tests (the header, backpressure, reset, register, clipping,
+vanish, strobe, ``top_link_1m_*``, four ``top_link_50m_*``,
+``top_link_10m_qpsk_pilots``, restart, plan, queue, stall, isolation,
+retune, review s2 and s3, noise and acquisition-subset tests). The unit
+testbenches of the register file and of timing recovery did not pass on
+the design measured (the register file testbench does not yet know
+settings word 9, and the timing testbench does not build), so those two
+units are measured by the top level alone. ``top_multi_full_plan``,
+``top_multi_fast_same_lane``, the link tests at roll-off 0.05, the loss,
+multipath, drift and loop-status tests were not run with coverage.
+
+============  ===========  ===========  ===============================
+Unit          Lines        Branches     Measured by
+============  ===========  ===========  ===============================
+acq           100.0%       100.0%       unit and top level
+carrier       99.8%        99.7%        unit and top level
+cic           100.0%       100.0%       unit
+common        100.0%       100.0%       unit and top level
+demapper      100.0%       100.0%       unit and top level
+equalizer     100.0%       100.0%       unit and top level
+filter        97.4%        95.1%        unit
+frame_sync    99.4%        99.1%        unit and top level
+header        100.0%       100.0%       unit and top level
+mixer         99.5%        96.8%        unit
+outbuf        100.0%       99.8%        unit and top level
+regfile       98.7%        98.6%        top level
+timing        99.7%        100.0%       top level
+total         99.4%        99.2%        4,869 of 4,898 lines, 4,495 of
+                                        4,532 branches
+============  ===========  ===========  ===============================
+
+The top level adds lines that the unit testbenches leave: the equalizer
+went from 98.9% of lines in its unit run to 100.0%, and carrier recovery
+from 99.5% to 99.8%. The unit builds and the top-level build name the arms
+of some branches differently (``if`` and ``elsif`` against ``block``), so a
+merged branch count is the union of both namings and is larger than that
+of the unit runs alone.
+
+Of the 95 cover points, 78 were reached. The 16 that no test of
+``make test`` reaches are listed in ``dv/tests/known_issues.txt`` with
+their reasons. The one point missed, ``c_fs_fast_pair_one_lane``, belongs to
+``top_multi_fast_same_lane``, which was not in the run, so the run failed
+the target on it.
 
 3.3 Cost
 --------
@@ -242,15 +289,16 @@ cover checkers, ``TOP_COV=``      248     11.1          28.7            22.4
 ================================  ======  ============  ==============  ================
 
 The cover checkers and the page walk cost nothing measurable. Line and
-branch instrumentation makes the top-level tests 2.5 to 2.9 times slower,
-and leaving out the three units that run in every clock saves only about
-10%, so the cost is spread over the units behind the filter engine. The
-generated C++ is about twice as large. Taken over the last ``.ci/run``
-(test stage 922 s on 8 cores, ``top_multi_full_plan`` 778 s of it), the
-longest top-level test alone would take about 2,100 s with coverage, so
-the test stage would no longer fit the half hour on 8 cores. On 2 cores
-the top-level suite (about 2,700 s of tests) would take about an hour with
-coverage, against about 25 minutes without.
+branch instrumentation makes the top-level tests 2.5 to 2.9 times slower
+and doubles the generated C++, and leaving out the three units that run in
+every clock saves only about 10%, so the cost is spread over the units
+behind the filter engine. The run of section 3.2 took 20.5 minutes on 2
+cores, of which about 6 for the ten unit testbenches. Scaled to the last
+``.ci/run`` (test stage 922 s on 8 cores, of which ``top_multi_full_plan``
+took 778 s), the longest top-level test alone would take about 2,000 s, so
+the test stage misses the half hour on 8 cores with coverage on. On 2 cores
+the whole suite was not run with coverage. From the factor above it would
+take well over an hour, which leaves little margin to the two hours.
 
 4 Continuous Integration
 ========================
