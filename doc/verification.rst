@@ -274,26 +274,34 @@ the target on it.
 The coverage instrumentation was timed on three top-level tests
 (``make test-top TOP_TESTS="top_header_three_and_four_errors
 top_backpressure_long_stalls top_impair_clip_in_track" TOP_JOBS=2``) with
-each build, one after the other, on the shared 8-core machine at a load
-of about 20. The results are listed in the following table, in seconds of
-wall-clock time per test as the runner prints them.
+each build, one build after the other, on the shared 8-core machine. The
+machine was loaded by other work, so the builds are compared within each
+set of rows. The results are listed in the following table, in seconds of
+wall-clock time as the runner prints them.
 
-================================  ======  ============  ==============  ================
-Build                             Build   ``header_``   ``backpres-``   ``impair_clip_``
-                                          ``three_``    ``sure_long_``  ``in_track``
-================================  ======  ============  ==============  ================
-no coverage, no cover checkers    308     11.2          31.5            25.9
-cover checkers, ``TOP_COV=``      248     11.1          28.7            22.4
-``TOP_COV=1``, every unit         405     30.1          88.2            70.5
-``TOP_COV=1`` (default)           378     33.0          81.8            63.4
-================================  ======  ============  ==============  ================
+=====================================  ====  =====  ===========  ===========  ============
+Build                                  Load  Build  ``header_``  ``backpr_``  ``impair_``
+                                                    ``three_``   ``long_``    ``clip_``
+=====================================  ====  =====  ===========  ===========  ============
+no coverage, no cover checkers         20    308    11.2         31.5         25.9
+cover checkers, ``TOP_COV=``           20    248    11.1         28.7         22.4
+``TOP_COV=1``, every unit              20    405    30.1         88.2         70.5
+``TOP_COV=1`` (default)                20    378    33.0         81.8         63.4
+cover checkers, ``TOP_COV=``           11           8.4          16.0         12.2
+``TOP_COV=1`` (default)                11           21.8         42.5         32.5
+default and estimator job engine off   11    209    17.3         34.3         26.0
+=====================================  ====  =====  ===========  ===========  ============
 
 The cover checkers and the page walk cost nothing measurable. Line and
 branch instrumentation makes the top-level tests 2.5 to 2.9 times slower
-and doubles the generated C++, and leaving out the three units that run in
-every clock saves only about 10%, so the cost is spread over the units
-behind the filter engine. The run of section 3.2 took 20.5 minutes on 2
-cores, of which about 6 for the ten unit testbenches. Scaled to the last
+and doubles the generated C++. Leaving out the three units that run in
+every clock saves only about 10%. A profile of the instrumented model puts
+the largest share in the frame synchronizer's estimator job engine, and
+leaving its files out as well (``sir_fs_est``, ``_lane``, ``_jobs``,
+``_slot``, ``_seq``, ``_derot``, ``sir_cordic``) brings the factor to about
+2.1. That variant was timed only, and it is not the default.
+
+The run of section 3.2 took 20.5 minutes on 2 cores, of which about 6 for the ten unit testbenches. Scaled to the last
 ``.ci/run`` (test stage 922 s on 8 cores, of which ``top_multi_full_plan``
 took 778 s), the longest top-level test alone would take about 2,000 s, so
 the test stage misses the half hour on 8 cores with coverage on. On 2 cores
