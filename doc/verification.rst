@@ -127,77 +127,186 @@ Property                        Statement
 ==========================
 
 Every proved property is also written as concurrent SVA in a bound checker,
-so that it runs in every simulation that compiles ``dv/sva/*.sv``. The
-checkers are listed in the following table.
+so that it runs in every simulation that compiles ``dv/sva/*.sv``: the
+top-level suite of ``make test`` and the unit testbenches whose file lists
+name the checker. The assertions of each proof are listed in the following
+table by their labels in the simulation copy.
 
-=================================  ====================  ==========================================
-Checker                            Bound to              Properties
-=================================  ====================  ==========================================
-``sir_fifo_formal_sva.sv``         ``sir_fifo``          count, empty, full, order against a queue
-``sir_header_dec_formal_sva.sv``   ``sir_header_dec``    one result per input, tag after 8 clocks
-``sir_acq_issue_formal_sva.sv``    ``sir_acq_issue``     issue gap, carrier gap, sequence,
-                                                         generation, barrier
-``sir_out_buf_formal_sva.sv``      ``sir_out_buf``       hold, framing, terminator, and order of
-                                                         every data beat against the beats stored
-``sir_cic_bank_formal_sva.sv``     ``sir_cic_bank``      one pop, every pair against the pairs
-                                                         pushed, current generation, wait bound
-=================================  ====================  ==========================================
+=================================  ====================  ===================================================
+Checker                            Bound to              Assertions (property of section 1.3)
+=================================  ====================  ===================================================
+``sir_fifo_formal_sva.sv``         ``sir_fifo``          ``a_order`` (``a_track_data``), ``a_count_ref``,
+                                                         ``a_count_bound``, ``a_empty``, ``a_full``
+``sir_header_dec_formal_sva.sv``   ``sir_header_dec``    ``a_one_result_per_input``, ``a_result_tag``
+                                                         (``a_track_car``, ``_gen``)
+``sir_acq_issue_formal_sva.sv``    ``sir_acq_issue``     ``a_issue_gap``, ``a_carrier_gap``,
+                                                         ``a_seq_order``, ``a_gen_current``, ``a_barrier``
+``sir_out_buf_formal_sva.sv``      ``sir_out_buf``       ``a_valid_held``, ``a_payload_held``,
+                                                         ``a_term_clean``, ``a_sof_after_last``,
+                                                         ``a_frame_continues``, ``a_tdest_order``,
+                                                         ``a_frame_contiguous``, ``a_page_owned_once``,
+                                                         ``a_page_none_lost``
+``sir_cic_bank_formal_sva.sv``     ``sir_cic_bank``      ``a_one_pop``, ``a_no_loss_no_dup``,
+                                                         ``a_current_gen``, ``a_wait_bound``
+``sir_cic_bank_sva.sv``            ``sir_cic_bank``      ``a_pair_bound`` (``a_fifo_bound``),
+                                                         ``a_order_no_overflow`` (``a_order_room``)
+=================================  ====================  ===================================================
 
 In simulation the output buffer and the CIC bank are checked on their real
 payload against a queue of the beats or pairs stored per carrier, in place
 of the numbers that the free sources of the proofs attach. The simulation
 copies run at the full configuration, so the CIC wait bound is 17 clocks
-from push to bus (16 carriers) and the page rules are left to the proof.
-The level bounds of the CIC bank at full size (a lane FIFO never above 4,
-the order queue never above 16) are asserted by ``sir_cic_bank_sva.sv``.
+from push to bus (16 carriers), a lane FIFO holds at most 4 pairs and the
+order queue at most 16 entries.
+
+The page rules walk the page table of the output buffer in every clock, as
+the proof does: the free list, the chain of every carrier, every chain
+waiting to return after a restart and the page whose last beat is in the
+read stage. No page may be found twice (``a_page_owned_once``) and every
+page must be found (``a_page_none_lost``). ``a_frame_contiguous`` counts the
+beats stored for each frame and requires that a frame closed with TLAST has
+sent exactly that many data beats. A frame whose carrier was restarted
+while it was open is not counted, because the restart drops its stored
+beats. The frame proof's ``a_tdest_used`` only confines the free beat source
+of the reduced configuration and has no simulation copy.
 
 3 Coverage
 ==========
 
-The unit testbenches of ``make test`` are built with ``--coverage-line`` and
-``--coverage-user`` (``UNIT_COV``, on by default), and each run writes its
-coverage file. ``make coverage`` runs the unit tests if they have not run in
-the same invocation and merges their files with ``verilator_coverage``, so
-in CI one build and run of each unit testbench gives both the unit test
-results and the coverage figures. The planted faults build without the
-instrumentation. Line and branch coverage is
-reported for the files under ``rtl/`` only, per unit and in total, against a
-target of 90% of lines and of branches. The cover points of the checkers
-are reported as reached or not. A unit whose testbench fails, or a figure
-below the target, fails the target.
+The unit testbenches and the top-level suite of ``make test`` are built with
+``--coverage-line`` and ``--coverage-user`` (``UNIT_COV`` and ``TOP_COV``,
+both on by default), so one build and run of each gives both the test
+results and the coverage. Each unit run writes its coverage file. At the
+top level every model writes its own file into ``build/top/coverage`` when
+it is finalized, through ``sir_coverage_write`` in ``dv/tb/main.cpp``, which
+the final block of ``sir_demod_cover.sv`` calls. The child runs of a test
+are therefore counted too, and a file that cannot be written fails the test.
+``make coverage`` depends on the unit runs and on ``make test-top``, merges
+their files with ``verilator_coverage`` and reports on them. ``COV_UNITS``
+and ``TOP_TESTS`` select a subset, by default every unit testbench and every
+top-level test except the long ones. A missing unit file stops the merge,
+and a run without top-level files fails the report.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
-reason. The generated constant tables are excluded, because every line of a
-table is one entry. ``COV_TOP=1`` adds the top-level suite, whose harness
-must then write one coverage file per test. The cover points of the test
-plan (section 3 of the test plan) are not in this report. Each is reached by
-the top-level test named there, which runs in ``make test-top``, and a
-point whose test is listed as a known issue is not claimed.
+Line and branch coverage is reported for the files under ``rtl/`` only, per
+unit and in total, against a target of 90% of lines and of branches. The
+mixer bank, the CIC bank and the filter engine are left out of the
+top-level instrumentation (``dv/coverage/top_coverage.vlt``), because they
+run in every clock of every carrier. Their own testbenches measure them.
+Every cover point of section 3 of the test plan is listed with its hit
+count and the runs that reached it. A point that no run reached fails the
+target unless ``dv/tests/known_issues.txt`` lists it with its reason, and a
+figure below the target fails it as well.
 
-The figures of the last run of ``make coverage`` are listed in the
-following table, with exclusions applied. The top-level suite was not
-included. In an earlier run without the exclusions the register file was at
-69.4% of lines and timing recovery at 91.7%, because most entries of their
-tables are never read. The one cover point of the checkers was reached.
+3.1 Exclusions
+--------------
 
-============  =======  ========
-Unit          Lines    Branches
-============  =======  ========
-acq           100.0%   100.0%
-carrier       99.5%    99.1%
-cic           100.0%   100.0%
-common        100.0%   100.0%
-demapper      100.0%   100.0%
-equalizer     98.9%    100.0%
-filter        97.4%    95.1%
-frame_sync    99.4%    98.8%
-header        100.0%   100.0%
-mixer         99.5%    96.8%
-outbuf        100.0%   99.4%
-regfile       100.0%   100.0%
-timing        98.1%    98.4%
-total         99.3%    98.6%
-============  =======  ========
+The exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
+reason, and the report prints how many lines of each were reached. They are
+listed in the following table.
+
+===================================  =====  ===============================================
+Lines                                Lines  Reason
+===================================  =====  ===============================================
+``rtl/regfile/sir_rf_rate_rom.v``    127    generated table of ceil(2^16 / R), one line
+13 to 139                                   per ratio, so a missed line is an entry that
+                                            no test reads
+``rtl/timing/sir_timing_recip.v``    64     generated reciprocal seed table, one line per
+13 to 76                                    index
+===================================  =====  ===============================================
+
+Top-level runs read 24 of the 127 entries of the rate table and 21 of the
+64 seeds, so neither exclusion can be retired.
+
+3.2 Results
+-----------
+
+The figures of the last run are listed in the following table, with the
+exclusions applied. They were taken with ``make coverage TOP_JOBS=2
+COV_UNITS="acq carrier cic demapper equalizer filter frame_sync header mixer
+outbuf" TOP_TESTS="<29 tests>"`` over ten unit testbenches and 29 of the 51
+top-level tests (the header, backpressure, reset, register, clipping,
+vanish, strobe, ``top_link_1m_*``, four ``top_link_50m_*``,
+``top_link_10m_qpsk_pilots``, restart, plan, queue, stall, isolation,
+retune, review s2 and s3, noise and acquisition-subset tests). The unit
+testbenches of the register file and of timing recovery did not pass on
+the design measured (the register file testbench does not yet know
+settings word 9, and the timing testbench does not build), so those two
+units are measured by the top level alone. ``top_multi_full_plan``,
+``top_multi_fast_same_lane``, the link tests at roll-off 0.05, the loss,
+multipath, drift and loop-status tests were not run with coverage.
+
+============  ===========  ===========  ===============================
+Unit          Lines        Branches     Measured by
+============  ===========  ===========  ===============================
+acq           100.0%       100.0%       unit and top level
+carrier       99.8%        99.7%        unit and top level
+cic           100.0%       100.0%       unit
+common        100.0%       100.0%       unit and top level
+demapper      100.0%       100.0%       unit and top level
+equalizer     100.0%       100.0%       unit and top level
+filter        97.4%        95.1%        unit
+frame_sync    99.4%        99.1%        unit and top level
+header        100.0%       100.0%       unit and top level
+mixer         99.5%        96.8%        unit
+outbuf        100.0%       99.8%        unit and top level
+regfile       98.7%        98.6%        top level
+timing        99.7%        100.0%       top level
+total         99.4%        99.2%        4,869 of 4,898 lines, 4,495 of
+                                        4,532 branches
+============  ===========  ===========  ===============================
+
+The top level adds lines that the unit testbenches leave: the equalizer
+went from 98.9% of lines in its unit run to 100.0%, and carrier recovery
+from 99.5% to 99.8%. The unit builds and the top-level build name the arms
+of some branches differently (``if`` and ``elsif`` against ``block``), so a
+merged branch count is the union of both namings and is larger than that
+of the unit runs alone.
+
+Of the 95 cover points, 78 were reached. The 16 that no test of
+``make test`` reaches are listed in ``dv/tests/known_issues.txt`` with
+their reasons. The one point missed, ``c_fs_fast_pair_one_lane``, belongs to
+``top_multi_fast_same_lane``, which was not in the run, so the run failed
+the target on it.
+
+3.3 Cost
+--------
+
+The coverage instrumentation was timed on three top-level tests
+(``make test-top TOP_TESTS="top_header_three_and_four_errors
+top_backpressure_long_stalls top_impair_clip_in_track" TOP_JOBS=2``) with
+each build, one build after the other, on the shared 8-core machine. The
+machine was loaded by other work, so the builds are compared within each
+set of rows. The results are listed in the following table, in seconds of
+wall-clock time as the runner prints them.
+
+=====================================  ====  =====  ===========  ===========  ============
+Build                                  Load  Build  ``header_``  ``backpr_``  ``impair_``
+                                                    ``three_``   ``long_``    ``clip_``
+=====================================  ====  =====  ===========  ===========  ============
+no coverage, no cover checkers         20    308    11.2         31.5         25.9
+cover checkers, ``TOP_COV=``           20    248    11.1         28.7         22.4
+``TOP_COV=1``, every unit              20    405    30.1         88.2         70.5
+``TOP_COV=1`` (default)                20    378    33.0         81.8         63.4
+cover checkers, ``TOP_COV=``           11           8.4          16.0         12.2
+``TOP_COV=1`` (default)                11           21.8         42.5         32.5
+default and estimator job engine off   11    209    17.3         34.3         26.0
+=====================================  ====  =====  ===========  ===========  ============
+
+The cover checkers and the page walk cost nothing measurable. Line and
+branch instrumentation makes the top-level tests 2.5 to 2.9 times slower
+and doubles the generated C++. Leaving out the three units that run in
+every clock saves only about 10%. A profile of the instrumented model puts
+the largest share in the frame synchronizer's estimator job engine, and
+leaving its files out as well (``sir_fs_est``, ``_lane``, ``_jobs``,
+``_slot``, ``_seq``, ``_derot``, ``sir_cordic``) brings the factor to about
+2.1. That variant was timed only, and it is not the default.
+
+The run of section 3.2 took 20.5 minutes on 2 cores, of which about 6 for the ten unit testbenches. Scaled to the last
+``.ci/run`` (test stage 922 s on 8 cores, of which ``top_multi_full_plan``
+took 778 s), the longest top-level test alone would take about 2,000 s, so
+the test stage misses the half hour on 8 cores with coverage on. On 2 cores
+the whole suite was not run with coverage. From the factor above it would
+take well over an hour, which leaves little margin to the two hours.
 
 4 Continuous Integration
 ========================
@@ -210,10 +319,10 @@ one line with the wall time of each stage, also for a stage that fails.
 Stage          Command                                               Runs
 =============  ====================================================  ==========================================
 ``lint-elab``  ``make lint elab``                                    lint and elaboration of the whole design
-``test``       ``make -jN test-top unit-frame_sync test coverage``   top-level suite (``TOP_JOBS=N``), unit
-                                                                     testbenches (built with coverage), model
-                                                                     self-tests, and the coverage report of
-                                                                     the unit runs
+``test``       ``make -jN test-top unit-frame_sync test coverage``   top-level suite (``TOP_JOBS=N``) and unit
+                                                                     testbenches, both built with coverage,
+                                                                     model self-tests, and the coverage
+                                                                     report of the unit and top-level runs
 ``formal``     ``make -jN formal``                                   the nine proofs, after the test stage
 ``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N/2``           the planted-fault table, N/2 rows at a
                                                                      time, beside the test and formal stages
