@@ -665,7 +665,7 @@ module sir_out_buf (
   assign m_axis_tdata   = term_q ? {SIR_AXIS_W{1'b0}} :
       {{(SIR_AXIS_W - LLR_BITS) {1'b0}}, ram_rdata[LLR_BITS-1:0]};
   assign m_axis_tuser = term_q ? tuser_term : tuser_data;
-  assign m_axis_tlast = out_last;
+  assign m_axis_tlast = tvalid_q && out_last;
   assign ob_frame_valid = frame_valid_q;
   assign ob_frame_car = frame_car_q;
   assign ob_trunc_valid = trunc_valid_q;
