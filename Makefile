@@ -129,6 +129,40 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-$*/timing.rpt
 
 # ----------------------------------------------------------------------------
+# Layout, one run per unit or submodule
+# ----------------------------------------------------------------------------
+# The runs and their order are listed in syn/pnr/runs.mk, each with its own
+# config in syn/pnr. A run takes hours and many GB, so the runs are outside
+# CI and PNR_HOME can point outside the build folder.
+include syn/pnr/runs.mk
+
+PNR_HOME  ?= $(BUILD)/pnr
+NUM_CORES ?= 2
+
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/$*.mk \
+  WORK_HOME=$(abspath $(PNR_HOME))/$* SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
+  DESIGN_NICKNAME=$* NUM_CORES=$(NUM_CORES)
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
+
+pnr: $(addprefix pnr-,$(PNR_RUNS))
+	python3 tools/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
+
+pnr-report:
+	python3 tools/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
+
+# pnr-synth-<run> stops after the flow's synthesis, to size a run
+$(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
+	mkdir -p $(PNR_HOME)/$*
+	$(PNR_FLOW) synth > $(PNR_HOME)/$*/synth.log 2>&1 || (tail -20 $(PNR_HOME)/$*/synth.log; exit 1)
+	python3 tools/synth_area.py $(PNR_HOME)/$*/reports/asap7/$*/base/synth_stat.txt
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	mkdir -p $(PNR_HOME)/$*
+	$(PNR_FLOW) finish > $(PNR_HOME)/$*/flow.log 2>&1 || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
+	python3 tools/pnr_report.py $(PNR_HOME) $*
+
+# ----------------------------------------------------------------------------
 # Planted faults
 # ----------------------------------------------------------------------------
 MUTANT_JOBS    ?= 4

@@ -44,3 +44,11 @@ export GDS_ALLOW_EMPTY      = fake.*
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
+
+# ----------------------------------------------------------------------------
+# Layout runs
+# ----------------------------------------------------------------------------
+# A run config in syn/pnr includes this file and names its top module and the
+# child instances (SIR_PNR_EVERT) that are laid out in runs of their own.
+export SYNTH_CANONICALIZE_TCL = $(if $(SIR_PNR_EVERT),$(SIR_ROOT)/syn/pnr/evert.tcl)
+export POST_FINAL_REPORT_TCL  = $(SIR_ROOT)/syn/pnr/report.tcl

@@ -10,19 +10,30 @@ set_clock_uncertainty 50 [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
-set data_inputs [list]
-foreach port [get_ports *] {
-  set name [get_name $port]
-  if {$name ne "clk" && $name ne "rst_n" && [get_property $port direction] eq "input"} {
-    lappend data_inputs $port
+# Every port but the clock gets a minimum and a maximum delay. The reset is
+# included, because in a unit or submodule run it is the synchronized reset
+# released by a flop of the top level, so recovery and removal are timed.
+# The minimum input delay stands for the clock latency and clock-to-output
+# delay of the sending register. That register sits on the same clock tree
+# as the registers of the run, so a port is not held to an ideal clock edge.
+set inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk"} {
+    lappend inputs $port
   }
 }
-set_input_delay  -max 900 -clock clk $data_inputs
-set_input_delay  -min 60  -clock clk $data_inputs
+set_input_delay  -max 900 -clock clk $inputs
+set_input_delay  -min 250 -clock clk $inputs
 set_output_delay -max 900 -clock clk [all_outputs]
 set_output_delay -min 60  -clock clk [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 [all_outputs]
 
-# The reset is asserted asynchronously and released through the synchronizer.
-set_false_path -from [get_ports rst_n]
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# At the top level the reset pin is asserted asynchronously and released
+# through the synchronizer, so no timing path starts at it.
+if {[current_design] eq "sir_demod"} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -1,0 +1,6 @@
+# ============================================================================
+# fs_jobs.mk : frame-sync job slots and grants of lane 0
+# ============================================================================
+include $(SIR_ROOT)/syn/config.mk
+
+export DESIGN_NAME   = sir_fs_jobs
