@@ -163,6 +163,44 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	python3 tools/pnr_report.py $(PNR_HOME) $*
 
 # ----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized netlists
+# ----------------------------------------------------------------------------
+# GATE_SYNTH is the build folder of a finished make synth. gate-x starts the
+# whole block from unknown state in Icarus and checks that the control
+# outputs are known through reset. The whole block is too large for Verilator
+# here, so gate-sim runs the unit netlists of GATE_UNITS under their own unit
+# testbenches, whose checks use ports only.
+GATE_SYNTH ?= $(BUILD)
+GATE_UNITS ?= header:header_dec demapper:demapper
+ASAP7_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+ASAP7_VLT   := $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_CELLS)) syn/models/sir_asap7_seq.v
+UNIT_NETLIST = $(GATE_SYNTH)/synth-$(1)/orfs/results/asap7/sir_$(1)/base/1_2_yosys.v
+GATE_NETLISTS = $(foreach u,$(SIR_UNITS),$(call UNIT_NETLIST,$(u))) $(GATE_SYNTH)/synth-top/sir_demod.v
+
+.PHONY: gate-x gate-sim $(addprefix gate-sim-,$(foreach g,$(GATE_UNITS),$(firstword $(subst :, ,$(g)))))
+
+gate-x:
+	mkdir -p $(BUILD)/gate-x
+	iverilog -g2012 -o $(BUILD)/gate-x/sim -s gate_x_tb syn/pnr/gate_x_tb.v syn/models/sir_asap7_macros.v \
+	  $(ASAP7_CELLS) $(GATE_NETLISTS) > $(BUILD)/gate-x/build.log 2>&1 || (tail -20 $(BUILD)/gate-x/build.log; exit 1)
+	vvp -n $(BUILD)/gate-x/sim > $(BUILD)/gate-x/sim.log 2>&1; tail -5 $(BUILD)/gate-x/sim.log
+	grep -q "^gate-x: PASS" $(BUILD)/gate-x/sim.log
+
+gate-sim: $(addprefix gate-sim-,$(foreach g,$(GATE_UNITS),$(firstword $(subst :, ,$(g)))))
+
+# gate-sim-<testbench>: the testbench's own files around the unit netlist
+GATE_UNIT = $(lastword $(subst :, ,$(filter $*:%,$(GATE_UNITS))))
+$(addprefix gate-sim-,$(foreach g,$(GATE_UNITS),$(firstword $(subst :, ,$(g))))): gate-sim-%:
+	mkdir -p $(BUILD)/gate-$*
+	$(VERILATOR) $(filter-out --coverage%,$(SIM_FLAGS)) \
+	  $(filter +incdir% dv/unit/%,$(shell cat dv/unit/$*/files.f)) \
+	  syn/models/sir_asap7_macros.v $(ASAP7_VLT) $(call UNIT_NETLIST,$(GATE_UNIT)) --top-module tb_$* \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	  --Mdir $(BUILD)/gate-$* -o sim > $(BUILD)/gate-$*/build.log 2>&1 || (tail -40 $(BUILD)/gate-$*/build.log; exit 1)
+	cd dv/unit/$* && $(abspath $(BUILD))/gate-$*/sim $(RUN_FLAGS)
+
+# ----------------------------------------------------------------------------
 # Planted faults
 # ----------------------------------------------------------------------------
 MUTANT_JOBS    ?= 4

@@ -52,3 +52,6 @@ export PLACE_DENSITY        = 0.55
 # child instances (SIR_PNR_EVERT) that are laid out in runs of their own.
 export SYNTH_CANONICALIZE_TCL = $(if $(SIR_PNR_EVERT),$(SIR_ROOT)/syn/pnr/evert.tcl)
 export POST_FINAL_REPORT_TCL  = $(SIR_ROOT)/syn/pnr/report.tcl
+export PRE_CTS_TCL            = $(SIR_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(SIR_ROOT)/syn/pnr/repair.tcl
+export SIR_MAX_BUFFER_PERCENT = 60

@@ -32,8 +32,9 @@ set_load 2.0 [all_outputs]
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
-# At the top level the reset pin is asserted asynchronously and released
-# through the synchronizer, so no timing path starts at it.
-if {[current_design] eq "sir_demod"} {
+# At the top level and in the reset synchronizer the reset pin is asserted
+# asynchronously and released through the synchronizer, so no timing path
+# starts at it.
+if {[current_design] in {sir_demod sir_reset_sync}} {
   set_false_path -from [get_ports rst_n]
 }

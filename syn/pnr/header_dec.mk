@@ -3,4 +3,4 @@
 # ============================================================================
 include $(SIR_ROOT)/syn/config.mk
 
-export DESIGN_NAME = sir_header_dec
+export DESIGN_NAME   = sir_header_dec

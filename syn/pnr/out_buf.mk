@@ -1,7 +1,6 @@
 # ============================================================================
-# fe_top.mk : filter engine with its context files
+# out_buf.mk : output buffer, whole unit
 # ============================================================================
 include $(SIR_ROOT)/syn/config.mk
 
-export DESIGN_NAME   = sir_filter_engine
-export SIR_PNR_EVERT = u_sched u_comp u_rrc u_halfband u_inbuf u_coef
+export DESIGN_NAME   = sir_out_buf

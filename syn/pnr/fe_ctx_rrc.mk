@@ -1,0 +1,10 @@
+# ============================================================================
+# fe_ctx_rrc.mk : filter engine with its RRC context file
+# ============================================================================
+include $(SIR_ROOT)/syn/config.mk
+
+export DESIGN_NAME   = sir_filter_engine
+export SIR_PNR_EVERT = u_sched u_comp u_rrc u_halfband u_inbuf u_coef u_ctx_hb u_ctx_comp
+
+# The engine's own logic is also in fe_ctx_hb. It is kept here so that the
+# context file gets the parameters of its instance.
