@@ -139,9 +139,11 @@ include syn/pnr/runs.mk
 PNR_HOME  ?= $(BUILD)/pnr
 NUM_CORES ?= 2
 
+# The runs are mapped with the ABC area script, as in make synth, because the
+# speed script takes far longer on the multipliers.
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/$*.mk \
   WORK_HOME=$(abspath $(PNR_HOME))/$* SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
-  DESIGN_NICKNAME=$* NUM_CORES=$(NUM_CORES)
+  DESIGN_NICKNAME=$* NUM_CORES=$(NUM_CORES) ABC_AREA=1
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
 
