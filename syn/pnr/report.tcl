@@ -29,7 +29,7 @@ foreach inst [$block getInsts] {
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $summary "== design"
-puts $summary "top [get_name [current_design]]"
+puts $summary "top [current_design]"
 puts $summary "cells $cells"
 puts $summary "macros $macros"
 puts $summary [format "area %.1f" $area]
