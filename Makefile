@@ -159,9 +159,15 @@ $(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
 	$(PNR_FLOW) synth > $(PNR_HOME)/$*/synth.log 2>&1 || (tail -20 $(PNR_HOME)/$*/synth.log; exit 1)
 	python3 tools/synth_area.py $(PNR_HOME)/$*/reports/asap7/$*/base/synth_stat.txt
 
+PNR_BASE = $(PNR_HOME)/$*/$(1)/asap7/$*/base
+
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	mkdir -p $(PNR_HOME)/$*
-	$(PNR_FLOW) finish > $(PNR_HOME)/$*/flow.log 2>&1 || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
+	$(PNR_FLOW) synth > $(PNR_HOME)/$*/flow.log 2>&1 || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
+	python3 syn/pnr/die_area.py $(call PNR_BASE,results)/1_2_yosys.v $(call PNR_BASE,reports)/synth_stat.txt \
+	  $$(awk '/^export DESIGN_NAME/ {print $$4}' syn/pnr/$*.mk) $(PNR_HOME)/$*/die.mk
+	$(PNR_FLOW) SIR_DIE_MK=$(abspath $(PNR_HOME))/$*/die.mk finish >> $(PNR_HOME)/$*/flow.log 2>&1 \
+	  || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
 	python3 tools/pnr_report.py $(PNR_HOME) $*
 
 # ----------------------------------------------------------------------------

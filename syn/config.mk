@@ -55,3 +55,11 @@ export POST_FINAL_REPORT_TCL  = $(SIR_ROOT)/syn/pnr/report.tcl
 export PRE_CTS_TCL            = $(SIR_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(SIR_ROOT)/syn/pnr/repair.tcl
 export SIR_MAX_BUFFER_PERCENT = 60
+
+# A run cut out of a unit has thousands of ports, so pins go on two layers
+# per edge one track apart, and the die grows to fit them (SIR_DIE_MK, from
+# syn/pnr/die_area.py after synthesis).
+export IO_PLACER_H            = M4 M6
+export IO_PLACER_V            = M5 M7
+export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
+-include $(SIR_DIE_MK)
