@@ -179,6 +179,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 # here, so gate-sim runs the unit netlists of GATE_UNITS under their own unit
 # testbenches, whose checks use ports only.
 GATE_SYNTH ?= $(BUILD)
+comma      := ,
 GATE_UNITS ?= header:header_dec demapper:demapper carrier:carrier_rec
 ASAP7_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -194,6 +195,25 @@ gate-x:
 	  $(ASAP7_CELLS) $(GATE_NETLISTS) > $(BUILD)/gate-x/build.log 2>&1 || (tail -20 $(BUILD)/gate-x/build.log; exit 1)
 	vvp -n $(BUILD)/gate-x/sim > $(BUILD)/gate-x/sim.log 2>&1; tail -5 $(BUILD)/gate-x/sim.log
 	grep -q "^gate-x: PASS" $(BUILD)/gate-x/sim.log
+
+# The whole block needs more than 15 GB in Icarus, so gate-x-units starts the
+# units that drive the control outputs alone, with their inputs idle.
+GATE_X_UNITS ?= out_buf:m_axis_tvalid,m_axis_tlast regfile:pready,pslverr,irq
+GATE_X_NAMES := $(foreach g,$(GATE_X_UNITS),$(firstword $(subst :, ,$(g))))
+
+.PHONY: gate-x-units $(addprefix gate-x-,$(GATE_X_NAMES))
+
+gate-x-units: $(addprefix gate-x-,$(GATE_X_NAMES))
+
+$(addprefix gate-x-,$(GATE_X_NAMES)): gate-x-%:
+	mkdir -p $(BUILD)/gate-x-$*
+	python3 syn/pnr/gate_x_unit.py $(call UNIT_NETLIST,$*) sir_$* \
+	  $(subst $(comma), ,$(lastword $(subst :, ,$(filter $*:%,$(GATE_X_UNITS))))) > $(BUILD)/gate-x-$*/tb.v
+	iverilog -g2012 -o $(BUILD)/gate-x-$*/sim -s gate_x_tb $(BUILD)/gate-x-$*/tb.v syn/models/sir_asap7_macros.v \
+	  $(ASAP7_CELLS) $(call UNIT_NETLIST,$*) > $(BUILD)/gate-x-$*/build.log 2>&1 \
+	  || (tail -20 $(BUILD)/gate-x-$*/build.log; exit 1)
+	vvp -n $(BUILD)/gate-x-$*/sim > $(BUILD)/gate-x-$*/sim.log 2>&1; tail -5 $(BUILD)/gate-x-$*/sim.log
+	grep -q "^gate-x: PASS" $(BUILD)/gate-x-$*/sim.log
 
 gate-sim: $(addprefix gate-sim-,$(foreach g,$(GATE_UNITS),$(firstword $(subst :, ,$(g)))))
 
