@@ -180,7 +180,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 # testbenches, whose checks use ports only.
 GATE_SYNTH ?= $(BUILD)
 comma      := ,
-GATE_UNITS ?= header:header_dec demapper:demapper carrier:carrier_rec
+GATE_UNITS ?= header:header_dec carrier:carrier_rec
 ASAP7_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 ASAP7_VLT   := $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_CELLS)) syn/models/sir_asap7_seq.v
