@@ -129,6 +129,106 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-$*/timing.rpt
 
 # ----------------------------------------------------------------------------
+# Layout, one run per unit or submodule
+# ----------------------------------------------------------------------------
+# The runs and their order are listed in syn/pnr/runs.mk, each with its own
+# config in syn/pnr. A run takes hours and many GB, so the runs are outside
+# CI and PNR_HOME can point outside the build folder.
+include syn/pnr/runs.mk
+
+PNR_HOME  ?= $(BUILD)/pnr
+NUM_CORES ?= 2
+
+# The runs are mapped with the ABC area script, as in make synth, because the
+# speed script takes far longer on the multipliers.
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/$*.mk \
+  WORK_HOME=$(abspath $(PNR_HOME))/$* SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
+  DESIGN_NICKNAME=$* NUM_CORES=$(NUM_CORES) ABC_AREA=1
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
+
+pnr: $(addprefix pnr-,$(PNR_RUNS))
+	python3 tools/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
+
+pnr-report:
+	python3 tools/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
+
+# pnr-synth-<run> stops after the flow's synthesis, to size a run
+$(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
+	mkdir -p $(PNR_HOME)/$*
+	$(PNR_FLOW) synth > $(PNR_HOME)/$*/synth.log 2>&1 || (tail -20 $(PNR_HOME)/$*/synth.log; exit 1)
+	python3 tools/synth_area.py $(PNR_HOME)/$*/reports/asap7/$*/base/synth_stat.txt
+
+PNR_BASE = $(PNR_HOME)/$*/$(1)/asap7/$*/base
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	mkdir -p $(PNR_HOME)/$*
+	$(PNR_FLOW) synth > $(PNR_HOME)/$*/flow.log 2>&1 || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
+	python3 syn/pnr/die_area.py $(call PNR_BASE,results)/1_2_yosys.v $(call PNR_BASE,reports)/synth_stat.txt \
+	  $$(awk '/^export DESIGN_NAME/ {print $$4}' syn/pnr/$*.mk) $(PNR_HOME)/$*/die.mk
+	$(PNR_FLOW) SIR_DIE_MK=$(abspath $(PNR_HOME))/$*/die.mk finish >> $(PNR_HOME)/$*/flow.log 2>&1 \
+	  || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
+	python3 tools/pnr_report.py $(PNR_HOME) $*
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized netlists
+# ----------------------------------------------------------------------------
+# GATE_SYNTH is the build folder of a finished make synth. gate-x starts the
+# whole block from unknown state in Icarus and checks that the control
+# outputs are known through reset. The whole block is too large for Verilator
+# here, so gate-sim runs the unit netlists of GATE_UNITS under their own unit
+# testbenches, whose checks use ports only.
+GATE_SYNTH ?= $(BUILD)
+comma      := ,
+GATE_UNITS ?= header:header_dec carrier:carrier_rec
+ASAP7_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+ASAP7_VLT   := $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_CELLS)) syn/models/sir_asap7_seq.v
+UNIT_NETLIST = $(GATE_SYNTH)/synth-$(1)/orfs/results/asap7/sir_$(1)/base/1_2_yosys.v
+GATE_NETLISTS = $(foreach u,$(SIR_UNITS),$(call UNIT_NETLIST,$(u))) $(GATE_SYNTH)/synth-top/sir_demod.v
+
+.PHONY: gate-x gate-sim $(addprefix gate-sim-,$(foreach g,$(GATE_UNITS),$(firstword $(subst :, ,$(g)))))
+
+gate-x:
+	mkdir -p $(BUILD)/gate-x
+	iverilog -g2012 -o $(BUILD)/gate-x/sim -s gate_x_tb syn/pnr/gate_x_tb.v syn/models/sir_asap7_macros.v \
+	  $(ASAP7_CELLS) $(GATE_NETLISTS) > $(BUILD)/gate-x/build.log 2>&1 || (tail -20 $(BUILD)/gate-x/build.log; exit 1)
+	vvp -n $(BUILD)/gate-x/sim > $(BUILD)/gate-x/sim.log 2>&1; tail -5 $(BUILD)/gate-x/sim.log
+	grep -q "^gate-x: PASS" $(BUILD)/gate-x/sim.log
+
+# The whole block needs more than 15 GB in Icarus, so gate-x-units starts the
+# units that drive the control outputs alone, with their inputs idle.
+GATE_X_UNITS ?= out_buf:m_axis_tvalid,m_axis_tlast regfile:pready,pslverr,irq
+GATE_X_NAMES := $(foreach g,$(GATE_X_UNITS),$(firstword $(subst :, ,$(g))))
+
+.PHONY: gate-x-units $(addprefix gate-x-,$(GATE_X_NAMES))
+
+gate-x-units: $(addprefix gate-x-,$(GATE_X_NAMES))
+
+$(addprefix gate-x-,$(GATE_X_NAMES)): gate-x-%:
+	mkdir -p $(BUILD)/gate-x-$*
+	python3 syn/pnr/gate_x_unit.py $(call UNIT_NETLIST,$*) sir_$* \
+	  $(subst $(comma), ,$(lastword $(subst :, ,$(filter $*:%,$(GATE_X_UNITS))))) > $(BUILD)/gate-x-$*/tb.v
+	iverilog -g2012 -o $(BUILD)/gate-x-$*/sim -s gate_x_tb $(BUILD)/gate-x-$*/tb.v syn/models/sir_asap7_macros.v \
+	  $(ASAP7_CELLS) $(call UNIT_NETLIST,$*) > $(BUILD)/gate-x-$*/build.log 2>&1 \
+	  || (tail -20 $(BUILD)/gate-x-$*/build.log; exit 1)
+	vvp -n $(BUILD)/gate-x-$*/sim > $(BUILD)/gate-x-$*/sim.log 2>&1; tail -5 $(BUILD)/gate-x-$*/sim.log
+	grep -q "^gate-x: PASS" $(BUILD)/gate-x-$*/sim.log
+
+gate-sim: $(addprefix gate-sim-,$(foreach g,$(GATE_UNITS),$(firstword $(subst :, ,$(g)))))
+
+# gate-sim-<testbench>: the testbench's own files around the unit netlist
+GATE_UNIT = $(lastword $(subst :, ,$(filter $*:%,$(GATE_UNITS))))
+$(addprefix gate-sim-,$(foreach g,$(GATE_UNITS),$(firstword $(subst :, ,$(g))))): gate-sim-%:
+	mkdir -p $(BUILD)/gate-$*
+	$(VERILATOR) $(filter-out --coverage%,$(SIM_FLAGS)) \
+	  $(filter +incdir% dv/unit/%,$(shell cat dv/unit/$*/files.f)) \
+	  syn/models/sir_asap7_macros.v $(ASAP7_VLT) $(call UNIT_NETLIST,$(GATE_UNIT)) --top-module tb_$* \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	  --Mdir $(BUILD)/gate-$* -o sim > $(BUILD)/gate-$*/build.log 2>&1 || (tail -40 $(BUILD)/gate-$*/build.log; exit 1)
+	cd dv/unit/$* && $(abspath $(BUILD))/gate-$*/sim $(RUN_FLAGS)
+
+# ----------------------------------------------------------------------------
 # Planted faults
 # ----------------------------------------------------------------------------
 MUTANT_JOBS    ?= 4

@@ -44,3 +44,26 @@ export GDS_ALLOW_EMPTY      = fake.*
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
+
+# ----------------------------------------------------------------------------
+# Layout runs
+# ----------------------------------------------------------------------------
+# A run config in syn/pnr includes this file and names its top module and the
+# child instances (SIR_PNR_EVERT) that are laid out in runs of their own.
+export SYNTH_CANONICALIZE_TCL = $(if $(SIR_PNR_EVERT),$(SIR_ROOT)/syn/pnr/evert.tcl)
+export POST_FINAL_REPORT_TCL  = $(SIR_ROOT)/syn/pnr/report.tcl
+export PRE_CTS_TCL            = $(SIR_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(SIR_ROOT)/syn/pnr/repair.tcl
+export SIR_MAX_BUFFER_PERCENT = 60
+
+# Hold is repaired on estimated parasitics, and the extraction after routing
+# moves it by a few picoseconds, so it is repaired to 20 ps.
+export HOLD_SLACK_MARGIN      = 20
+
+# A run cut out of a unit has thousands of ports, so pins go on two layers
+# per edge one track apart, and the die grows to fit them (SIR_DIE_MK, from
+# syn/pnr/die_area.py after synthesis).
+export IO_PLACER_H            = M4 M6
+export IO_PLACER_V            = M5 M7
+export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
+-include $(SIR_DIE_MK)
