@@ -350,7 +350,7 @@ Register s5("top_review_s5_strong_neighbour", [] {
   Link weak;
   weak.frequency = -40e6;
   weak.offset = 0.01;
-  weak.frames = 10;
+  weak.frames = 11;
   weak.seed = 851;
   Link strong = weak;
   strong.frequency = weak.frequency + (1 + sir::rolloff_value(weak.rolloff)) * weak.rate;
@@ -367,7 +367,7 @@ Register s5("top_review_s5_strong_neighbour", [] {
   sir::Channel channel(params);
 
   const CarrierParams &c = params.carriers[0];
-  const uint64_t clocks = symbol_clock(c, double(frame_start(c, 9))) + 12000;
+  const uint64_t clocks = symbol_clock(c, double(frame_start(c, 10))) + 12000;
   Bench bench("top_review_s5_strong_neighbour", kRandSeed, clocks + 40000);
   Scoreboard board(bench);
   bench.set_channel(&channel);
@@ -375,8 +375,10 @@ Register s5("top_review_s5_strong_neighbour", [] {
   bench.run(clocks - bench.cycle());
 
   // Search starts on the matched filter, which rejects the neighbour, so the
-  // acquisition bound holds: every frame from the third on is delivered.
-  const int first_required = 2;
+  // acquisition bound holds: every frame from the fourth on is delivered. The
+  // run is one frame longer than the bound needs, because the confirming
+  // frame's data is discarded.
+  const int first_required = 3;
   const SentFrames sent = frames_between(channel.carrier(0), 0, 1e12, latency_symbols(weak.rate));
   CheckOptions o;
   o.esn0_db = params.esn0_db;

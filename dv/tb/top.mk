@@ -8,15 +8,19 @@ TOP_INC   := -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath sw)
 TOP_JOBS  ?= 2
 TOP_TESTS ?= all
 
-# TOP_COV instruments the top level for line, branch and cover-point
-# coverage, so that the one build and run of make test also feeds make
-# coverage. Every model writes its own file into TOP_COV_DIR when it ends.
-TOP_COV     ?= 1
+# TOP_COV instruments the top level, so that the one build and run of make
+# test also feeds make coverage. "user" collects the cover points of the bound
+# checkers. "line" adds line and branch coverage, which makes the suite about
+# 2.6 times slower, so make test leaves it out and the merged figure is taken
+# with make coverage TOP_COV=line outside CI. Every model writes its own file
+# into TOP_COV_DIR when it ends.
+TOP_COV     ?= user
 TOP_COV_DIR  = $(TOP_DIR)/coverage
 
 TOP_FLAGS  = --cc --exe --build --assert --x-assign unique --x-initial unique -j $(TOP_JOBS) \
              -Wno-fatal -Wno-lint -Wno-style --top-module sir_demod +incdir+rtl/common \
-             $(if $(TOP_COV),--coverage-line --coverage-user $(abspath dv/coverage/top_coverage.vlt)) \
+             $(if $(TOP_COV),$(if $(filter line,$(TOP_COV)),--coverage-line) --coverage-user \
+               $(abspath dv/coverage/top_coverage.vlt)) \
              -CFLAGS "-std=c++17 $(TOP_INC)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 
 .PHONY: test-top test-model cycle-slips
