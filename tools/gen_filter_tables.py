@@ -20,12 +20,16 @@ from scipy.optimize import brentq
 # ----------------------------------------------------------------------------
 HB_TAPS = 19
 COMP_TAPS = 9
-RRC_TAPS = 63
+RRC_TAPS = 127
 COEF_W = 16
 HB_FRAC = 15
 COMP_FRAC = 14
 RRC_FRAC = 15
 ROLLOFFS = (0.05, 0.10, 0.20, 0.35)
+# RRC length per roll-off, centred in the RRC_TAPS delay line with zero
+# outer taps; the search filter has WIDE_LEN taps at every roll-off
+ROLLOFF_LEN = (127, 63, 63, 63)
+WIDE_LEN = 63
 # representative ratio of every compensator class: 2, 3, 4 to 7, 8 or more
 COMP_CLASSES = ((2,), (3,), (4, 5, 6, 7), (8, 12, 16, 32, 64, 128))
 CIC_STAGES = 4
@@ -193,23 +197,28 @@ def design_comp(hb_q):
 # ----------------------------------------------------------------------------
 
 
-def rrc_taps(sps, a, beta):
-    n = np.arange(RRC_TAPS) - (RRC_TAPS - 1) / 2
-    h = rrc(n / sps, a) / sps * signal.windows.kaiser(RRC_TAPS, beta)
-    return h / np.sum(h)
+def pad(h):
+    side = (RRC_TAPS - len(h)) // 2
+    return np.concatenate([np.zeros(side), h, np.zeros(side)])
+
+
+def rrc_taps(sps, a, beta, length):
+    n = np.arange(length) - (length - 1) / 2
+    h = rrc(n / sps, a) / sps * signal.windows.kaiser(length, beta)
+    return pad(h / np.sum(h))
 
 
 def wide_taps(sps, a):
     edge = (0.5 * (1 + a) + WIDE_MARGIN) / sps
     cut = edge + 0.5 * WIDE_TRANS / sps
-    h = signal.firwin(RRC_TAPS, 2 * cut, window=('kaiser', 5.0))
-    return h / np.sum(h)
+    h = signal.firwin(WIDE_LEN, 2 * cut, window=('kaiser', 5.0))
+    return pad(h / np.sum(h))
 
 
-def pick_beta(a):
+def pick_beta(a, length):
     best = None
     for beta in (0.0, 1.0, 2.0, 3.0, 4.0):
-        worst = max(total_loss(rrc_taps(s, a, beta), s, a)[1] for s in (2.0, 2.5, 3.0))
+        worst = max(total_loss(rrc_taps(s, a, beta, length), s, a)[1] for s in (2.0, 2.5, 3.0))
         if best is None or worst < best[1]:
             best = (beta, worst)
     return best[0]
@@ -220,7 +229,8 @@ def grid_tables(points, betas):
     table = np.zeros((len(ROLLOFFS), 2, points, RRC_TAPS // 2 + 1), dtype=int)
     for r, a in enumerate(ROLLOFFS):
         for g, s in enumerate(sps):
-            table[r, 0, g] = quantize(rrc_taps(s, a, betas[r]), RRC_FRAC)[:RRC_TAPS // 2 + 1]
+            table[r, 0, g] = quantize(rrc_taps(s, a, betas[r], ROLLOFF_LEN[r]),
+                                      RRC_FRAC)[:RRC_TAPS // 2 + 1]
             table[r, 1, g] = quantize(wide_taps(s, a), RRC_FRAC)[:RRC_TAPS // 2 + 1]
     return table
 
@@ -248,7 +258,8 @@ def grid_mismatch(table, grid_log2, betas):
             frac = (g << fb) + (1 << (fb - 1))
             sps = SPS_MIN + frac / 256
             ti = full_taps(interp(table, r, 0, frac, grid_log2))
-            te = full_taps(quantize(rrc_taps(sps, a, betas[r]), RRC_FRAC)[:RRC_TAPS // 2 + 1])
+            te = full_taps(quantize(rrc_taps(sps, a, betas[r], ROLLOFF_LEN[r]),
+                                    RRC_FRAC)[:RRC_TAPS // 2 + 1])
             w = max(w, isi_loss(ti, sps, a) - isi_loss(te, sps, a))
         worst.append(w)
     return worst
@@ -331,7 +342,7 @@ def main():
 
     hb_q, hb_edge = design_hb()
     comp_sets, comp_ripple, comp_edge = design_comp(hb_q)
-    betas = [pick_beta(a) for a in ROLLOFFS]
+    betas = [pick_beta(a, n) for a, n in zip(ROLLOFFS, ROLLOFF_LEN)]
 
     grid_log2 = None
     for log2 in (1, 2, 3, 4):
@@ -362,9 +373,10 @@ def main():
         print('compensator class %d (R %s): residual droop %.3f dB to %.4f, taps %s' % (
             i, ratios, comp_ripple[i], comp_edge, [int(v) for v in comp_sets[i]]))
     for r, a in enumerate(ROLLOFFS):
-        print('roll-off %.2f: Kaiser beta %.1f' % (a, betas[r]))
+        print('roll-off %.2f: %d taps, Kaiser beta %.1f' % (a, ROLLOFF_LEN[r], betas[r]))
         for s in (2.0, 2.25, 2.5, 2.75, 3.0):
-            h = full_taps(quantize(rrc_taps(s, a, betas[r]), RRC_FRAC)[:RRC_TAPS // 2 + 1])
+            h = full_taps(quantize(rrc_taps(s, a, betas[r], ROLLOFF_LEN[r]),
+                                   RRC_FRAC)[:RRC_TAPS // 2 + 1])
             isi, tot = total_loss(h, s, a)
             print('  sps %.2f: ISI and noise loss %.3f dB, neighbour ISR %.1f dB, '
                   'total %.3f dB' % (s, isi, neighbour_isr(h, s, a), tot))
@@ -379,7 +391,8 @@ def main():
                   'neighbour ISR %.1f dB, total %.3f dB' % (s, length, isi,
                                                             neighbour_isr(h, s, 0.05), tot))
     for s in (2.0, 2.5, 3.0):
-        h = full_taps(quantize(rrc_taps(s, 0.05, betas[0]), RRC_FRAC)[:RRC_TAPS // 2 + 1])
+        h = full_taps(quantize(rrc_taps(s, 0.05, betas[0], ROLLOFF_LEN[0]),
+                               RRC_FRAC)[:RRC_TAPS // 2 + 1])
         isr = 10 ** (neighbour_isr(h, s, 0.05, 1.2) / 10)
         print('roll-off 0.05 sps %.1f with spacing 1.2: total %.3f dB' % (
             s, 10 * np.log10(10 ** (isi_loss(h, s, 0.05) / 10) + isr * ESN0)))

@@ -29,7 +29,7 @@ module sir_fe_coef (
   localparam integer U = SIR_FE_RRC_UNIQUE;
   localparam integer CW = SIR_FE_COEF_W;
   localparam integer SET_W = U * CW;
-  localparam integer LANES = 4;
+  localparam integer LANES = U / 8;
   localparam integer GROUPS = U / LANES;
   localparam integer FB = 8 - SIR_FE_GRID_LOG2;
   localparam integer ROM_A_W = 8;

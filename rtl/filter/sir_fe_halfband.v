@@ -30,7 +30,7 @@ module sir_fe_halfband (
   localparam integer U = SIR_FE_HB_UNIQUE;
   localparam integer SMP_BITS = KEEP * SIR_FE_CPX_W;
   localparam integer HIST_LSB = SMP_BITS;
-  localparam integer CNT_LSB = HIST_LSB + SIR_FE_SAT_SPAN;
+  localparam integer CNT_LSB = HIST_LSB + SIR_FE_SAT_HIST;
   localparam integer CTX_W = CNT_LSB + SIR_FE_SAT_CNT_W;
   localparam integer CENTRE = N / 2;
 
@@ -58,7 +58,7 @@ module sir_fe_halfband (
   reg [SIR_CAR_W-1:0] own_car_q;
   reg [SIR_GEN_W-1:0] own_gen_q;
   reg [N*SIR_FE_CPX_W-1:0] win_q;
-  reg [SIR_FE_SAT_SPAN-1:0] hist_q;
+  reg [SIR_FE_SAT_HIST-1:0] hist_q;
   reg [SIR_FE_SAT_CNT_W-1:0] count_q;
 
   wire [SIR_CAR_W-1:0] in_car = in_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W];
@@ -69,7 +69,7 @@ module sir_fe_halfband (
   wire [CTX_W-1:0] cur_ctx = {count_q, hist_q, win_q[SMP_BITS-1:0]};
   wire swap_sel = in_valid && (!own_valid_q || (own_car_q != in_car) || (own_gen_q != in_gen));
   wire [CTX_W-1:0] base = swap_sel ? ctx_shadow : cur_ctx;
-  wire [SIR_FE_SAT_SPAN-1:0] base_hist = base[HIST_LSB+:SIR_FE_SAT_SPAN];
+  wire [SIR_FE_SAT_HIST-1:0] base_hist = base[HIST_LSB+:SIR_FE_SAT_HIST];
   wire [SIR_FE_SAT_CNT_W-1:0] base_count = base[CNT_LSB+:SIR_FE_SAT_CNT_W];
 
   assign ctx_swap      = adv && swap_sel;
@@ -90,13 +90,15 @@ module sir_fe_halfband (
     end
   end
 
-  // newest sample in the lowest slot
+  // The share counts the flags from SIR_FE_SAT_LAG to SIR_FE_SAT_HIST - 1
+  // pairs back, the pairs under the half-band, the compensator and the central
+  // 63 RRC taps of the same output. The newest flags only wait in the history.
   always @(posedge clk) begin
     if (step) begin
       win_q <= {base[SMP_BITS-1:0], in_pair[SIR_FE_CPX_W-1:0], in_pair[SIR_FE_CPX_W+:SIR_FE_CPX_W]};
-      hist_q <= {base_hist[SIR_FE_SAT_SPAN-2:0], in_sat};
-      count_q <= base_count + {{(SIR_FE_SAT_CNT_W - 1) {1'b0}}, in_sat}
-                 - {{(SIR_FE_SAT_CNT_W - 1) {1'b0}}, base_hist[SIR_FE_SAT_SPAN-1]};
+      hist_q <= {base_hist[SIR_FE_SAT_HIST-2:0], in_sat};
+      count_q <= base_count + {{(SIR_FE_SAT_CNT_W - 1) {1'b0}}, base_hist[SIR_FE_SAT_LAG-1]}
+                 - {{(SIR_FE_SAT_CNT_W - 1) {1'b0}}, base_hist[SIR_FE_SAT_HIST-1]};
     end
   end
 

@@ -35,7 +35,7 @@ module sir_filter_engine (
   `include "sir_fe_defs.vh"
   `include "sir_fe_tables.vh"
 
-  localparam integer HB_CTX_W = (SIR_FE_HB_TAPS - 2) * SIR_FE_CPX_W + SIR_FE_SAT_SPAN +
+  localparam integer HB_CTX_W = (SIR_FE_HB_TAPS - 2) * SIR_FE_CPX_W + SIR_FE_SAT_HIST +
       SIR_FE_SAT_CNT_W;
   localparam integer COMP_CTX_W = (SIR_FE_COMP_TAPS - 1) * SIR_FE_CPX_W;
   localparam integer RRC_CTX_W = (SIR_FE_RRC_TAPS - 1) * SIR_FE_CPX_W;

@@ -8,6 +8,10 @@ package sir_fe_ref_pkg;
   `include "sir_fe_tables.vh"
 
   localparam int SPAN = 80;
+  localparam int LAG = 32;
+  localparam int NT = SIR_FE_RRC_TAPS;
+  localparam int NU = SIR_FE_RRC_UNIQUE;
+  localparam int WORD_W = NU * 16;
 
   typedef struct packed {
     logic signed [15:0] q1;
@@ -41,7 +45,7 @@ package sir_fe_ref_pkg;
   endfunction
 
   function automatic int rom_tap(int word, int u);
-    return int'($signed(SIR_FE_RRC_ROM[word*512+u*16+:16]));
+    return int'($signed(SIR_FE_RRC_ROM[word*WORD_W+u*16+:16]));
   endfunction
 
   function automatic int ratio_class(int r);
@@ -57,14 +61,14 @@ package sir_fe_ref_pkg;
   class sir_fe_ref;
     int satth;
     int cls;
-    int taps[2][32];
+    int taps[2][NU];
     int hb_i[19];
     int hb_q[19];
-    bit hist[SPAN];
+    bit hist[SPAN+LAG];
     int cp_i[9];
     int cp_q[9];
-    int rr_i[63];
-    int rr_q[63];
+    int rr_i[NT];
+    int rr_q[NT];
 
     // taps at the exact sps: linear interpolation between two grid tables
     function void form_taps(int roll, int spsfrac);
@@ -72,7 +76,7 @@ package sir_fe_ref_pkg;
       g = spsfrac / 16;
       f = spsfrac % 16;
       for (int s = 0; s < 2; s++) begin
-        for (int u = 0; u < 32; u++) begin
+        for (int u = 0; u < NU; u++) begin
           lo = rom_tap((roll * 2 + s) * 17 + g, u);
           hi = rom_tap((roll * 2 + s) * 17 + g + 1, u);
           taps[s][u] = lo + (((hi - lo) * f + 8) >>> 4);
@@ -124,10 +128,10 @@ package sir_fe_ref_pkg;
       hbo_q = round_shift(aq, 15);
 
       // saturation share over the span
-      for (int j = SPAN - 1; j >= 1; j--) hist[j] = hist[j-1];
+      for (int j = SPAN + LAG - 1; j >= 1; j--) hist[j] = hist[j-1];
       hist[0] = p.sat;
       cnt = 0;
-      for (int j = 0; j < SPAN; j++) cnt += hist[j];
+      for (int j = LAG; j < SPAN + LAG; j++) cnt += hist[j];
       sat = (cnt * 256) > (satth * SPAN);
       retune = p.retune;
 
@@ -148,7 +152,7 @@ package sir_fe_ref_pkg;
       cpo_q = round_shift(aq, 14);
 
       // RRC and search filter on one delay line
-      for (int j = 62; j >= 1; j--) begin
+      for (int j = NT - 1; j >= 1; j--) begin
         rr_i[j] = rr_i[j-1];
         rr_q[j] = rr_q[j-1];
       end
@@ -157,8 +161,8 @@ package sir_fe_ref_pkg;
       for (int s = 0; s < 2; s++) begin
         ai = 0;
         aq = 0;
-        for (int j = 0; j < 63; j++) begin
-          n = (j > 31) ? 62 - j : j;
+        for (int j = 0; j < NT; j++) begin
+          n = (j > NU - 1) ? NT - 1 - j : j;
           ai += longint'(taps[s][n]) * rr_i[j];
           aq += longint'(taps[s][n]) * rr_q[j];
         end

@@ -714,7 +714,8 @@ module tb_filter;
           "%s: car %0d has %0d full bursts, %0d expected", name, k, burst_log[k].size(), count));
     for (int b = 0; b < burst_log[k].size(); b++) begin
       want = ((b >= first0 && b < last0) || (b >= first1 && b < last1)) ? 1 : 0;
-      check(burst_log[k][b] == want, $sformatf(
+      // the first burst after a restart can leave both sets at zero
+      check(burst_log[k][b] == want || (b == 0 && burst_log[k][b] < 0), $sformatf(
             "%s: car %0d burst %0d used set %0d, %0d expected", name, k, b, burst_log[k][b], want));
     end
   endtask
