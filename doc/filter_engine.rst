@@ -7,18 +7,19 @@ Sirsa-DEMOD Filter Engine
 
 The filter engine (``sir_filter_engine``) is one pipeline shared by the 16
 carriers. For every CIC pair it runs a half-band decimator by two, a CIC
-droop compensator and a 63-tap matched filter, and it produces one complex
-output sample. Pairs wait in per-carrier regions of an input buffer. A
-scheduler takes them out in bursts of ``SIR_FE_BURST`` (32) pairs of one
-carrier, and the delay lines of the three filters are swapped between
-carriers through a context store without losing a clock. The output rate of
-carrier k is fs/(2R) with fs = 425 MHz, which is 2 to 3 samples per symbol.
+droop compensator and a matched filter of 127 taps at roll-off 0.05 and 63
+taps at the other roll-offs, and it produces one complex output sample.
+Pairs wait in per-carrier regions of an input buffer. A scheduler takes them
+out in bursts of ``SIR_FE_BURST`` (32) pairs of one carrier, and the delay
+lines of the three filters are swapped between carriers through a context
+store without losing a clock. The output rate of carrier k is fs/(2R) with
+fs = 425 MHz, which is 2 to 3 samples per symbol.
 
 ::
 
   cic bus -> input register -> input buffer (16 regions of 128 pairs)
           -> scheduler issue -> half-band (19 taps, decimate by 2)
-          -> compensator (9 taps) -> RRC or search filter (63 taps)
+          -> compensator (9 taps) -> RRC or search filter (127-tap line)
           -> output register -> fe bus
 
   context stores: half-band, compensator, RRC delay lines (1R1W RAM each)
@@ -202,9 +203,9 @@ The context stores are listed in the following table.
 ===========  ================================  ======  =========  ===========
 Filter       Contents                          Bits    Words      RAM
 ===========  ================================  ======  =========  ===========
-half-band    17 samples, 80 flags, count       631     1          16 x 631
+half-band    17 samples, 112 flags, count      663     1          16 x 663
 compensator  8 samples                         256     1          16 x 256
-RRC          62 samples                        1984    4          64 x 496
+RRC          126 samples                       4032    4          64 x 1008
 ===========  ================================  ======  =========  ===========
 
 Every store and load carries the generation. A store whose generation is no
@@ -222,7 +223,7 @@ reloaded in 6, well inside the 32 clocks of a burst.
 All three filters are direct form with symmetric taps folded before the
 multipliers. The multiplies (17-bit folded sample by 16-bit tap) have a stage
 of their own and are followed by an adder tree with one level per stage in
-40-bit arithmetic. Each filter output is rounded half up (add half an LSB,
+40-bit arithmetic (six levels in the RRC). Each filter output is rounded half up (add half an LSB,
 shift right arithmetically) and saturated to 16 bits. The filters are listed
 in the following table.
 
@@ -231,7 +232,7 @@ Filter        Taps   Rate    Tap format  Shift        Gain      Multipliers
 ============  =====  ======  ==========  ===========  ========  ===========
 half-band     19     2 in    Q1.15       15           DC 1      10
 compensator   9      1 in    Q2.14       14           DC 1      10
-RRC, search   63     1 in    Q1.15       15           DC 1      64
+RRC, search   127    1 in    Q1.15       15           DC 1      128
 ============  =====  ======  ==========  ===========  ========  ===========
 
 The half-band filter takes both samples of a pair, with the newer sample
@@ -242,6 +243,10 @@ exactly one (their taps sum to 2^15 and 2^14). The RRC taps are normalized
 before quantization so that the DC gain is one, which is also the gain at the
 symbol centre for a transmitter with a unit-energy RRC pulse, so a symbol of
 amplitude A leaves with amplitude A. The search filter has the same DC gain.
+The RRC delay line holds 127 samples. A 63-tap filter (the RRC at roll-off
+0.10 to 0.35 and every search filter) is centred in it with its 32 outer
+taps on each side at zero, so every filter has a group delay of 63 output
+samples.
 
 The tables are written by ``tools/gen_filter_tables.py`` into
 ``rtl/filter/sir_fe_tables.vh``. The half-band and compensator taps are given
@@ -269,25 +274,39 @@ for the four classes.
 6 Matched Filter Coefficients
 =============================
 
-The RRC taps depend on the roll-off and on the exact samples per symbol. The
-tables hold the 32 distinct taps for each roll-off on a grid of 17 points,
-sps = 2 + g/16 for g = 0 to 16, with a Kaiser window of beta 2.0 (roll-off
-0.05, 0.10, 0.20) or 3.0 (0.35). At every restart the engine forms the taps of
-the carrier by linear interpolation, with g = SPSFRAC[7:4] and
+The RRC length is chosen per roll-off against the case of a neighbour 20 dB
+stronger whose spectrum starts at the band edge. At roll-off 0.05 the
+transition band is 5% of the symbol rate, and a 63-tap filter cannot reject
+such a neighbour. Its loss, computed as in the second table below, reaches
+0.176, 0.494 and 1.120 dB at 2, 2.5 and 3 samples per symbol. The RRC therefore has 127 taps
+at roll-off 0.05 and 63 taps at 0.10, 0.20 and 0.35, where 63 taps already
+stay below 0.1 dB. The RRC stage is built for 127 taps at one output per
+clock (sections 5 and 10), so the longer filter costs neither throughput nor
+a plan rule. Limiting roll-off 0.05 to the low end of the samples-per-symbol
+range was not chosen, because it would leave some symbol rates without a
+valid ratio (40 Msym/s, for example, is reached only with R = 2 at 2.66
+samples per symbol).
+
+The taps depend on the roll-off and on the exact samples per symbol. The
+tables hold the 64 distinct taps (h[0] to the centre tap h[63]) for each
+roll-off on a grid of 17 points, sps = 2 + g/16 for g = 0 to 16, with a
+Kaiser window of beta 2.0 (roll-off 0.05, 0.10, 0.20) or 3.0 (0.35). In the
+sets of 63 taps, h[0] to h[31] are zero. At every restart the engine forms
+the taps of the carrier by linear interpolation, with g = SPSFRAC[7:4] and
 f = SPSFRAC[3:0]:
 
   tap[u] = T[g][u] + (((T[g+1][u] - T[g][u]) * f + 8) >>> 4)
 
 where ``>>>`` is an arithmetic shift. Word (r*2 + s)*17 + g of
 ``SIR_FE_RRC_ROM`` holds T[g] for roll-off code r and set s (0 for the RRC, 1
-for the search filter), with tap u (u = 31 is the centre) in bits 16u+15 to
-16u. The half-band and compensator constants use the same packing. The RRC set and the search set are both
-formed and kept in a coefficient store (``sir_ram_1r1w`` of 32 words of 512
-bits). Forming one carrier takes 26 clocks with four small interpolation
-multipliers. Restarts are queued, lowest carrier first, and a carrier is not
-scheduled before its sets are stored. The set used by a burst is loaded into
-a shadow register and switched in the multiply stage of the first sample of
-the burst.
+for the search filter), with tap u (u = 63 is the centre) in bits 16u+15 to
+16u. The half-band and compensator constants use the same packing. The RRC
+set and the search set are both formed and kept in a coefficient store
+(``sir_ram_1r1w`` of 32 words of 1024 bits). Forming one carrier takes 26
+clocks with eight small interpolation multipliers. Restarts are queued,
+lowest carrier first, and a carrier is not scheduled before its sets are
+stored. The set used by a burst is loaded into a shadow register and
+switched in the multiply stage of the first sample of the burst.
 
 The grid is the coarsest power-of-two grid whose interpolation mismatch
 costs at most half of the 0.05 dB allowance. The mismatch loss is the
@@ -299,9 +318,9 @@ the figures in the following table.
 ==============  ========  ========  ========  ========
 Grid intervals  0.05      0.10      0.20      0.35
 ==============  ========  ========  ========  ========
-4               0.342     0.102     0.017     0.004
+4               0.402     0.102     0.017     0.004
 8               0.062     0.015     0.002     0.001
-16 (used)       0.012     0.003     0.000     0.000
+16 (used)       0.008     0.003     0.000     0.000
 ==============  ========  ========  ========  ========
 
 The losses of the quantized grid tables themselves (truncation, window,
@@ -310,43 +329,33 @@ quantization, at the best phase) and the interference from a neighbour
 following table in dB. The total treats the interference as noise at
 Es/N0 = 14.78 dB.
 
-=========  =====  ============  ==============  ==========
-Roll-off   sps    ISI + noise   Neighbour ISR   Total
-=========  =====  ============  ==============  ==========
-0.05       2.00   0.029         -29.4           0.176
-0.05       2.50   0.063         -24.5           0.494
-0.05       3.00   0.110         -20.5           1.120
-0.10       2.00   0.004         -39.8           0.018
-0.10       3.00   0.017         -32.8           0.085
-0.20       3.00   0.002         -41.9           0.011
-0.35       3.00   0.001         -49.6           0.003
-=========  =====  ============  ==============  ==========
+=========  =====  =====  ============  ==============  ==========
+Roll-off   Taps   sps    ISI + noise   Neighbour ISR   Total
+=========  =====  =====  ============  ==============  ==========
+0.05       127    2.00   0.002         -42.3           0.010
+0.05       127    2.50   0.004         -38.5           0.023
+0.05       127    3.00   0.008         -34.9           0.051
+0.10       63     2.00   0.004         -39.8           0.018
+0.10       63     3.00   0.017         -32.8           0.085
+0.20       63     3.00   0.002         -41.9           0.011
+0.35       63     3.00   0.001         -49.6           0.003
+=========  =====  =====  ============  ==============  ==========
 
-At roll-off 0.10 and above the engine stays below 0.1 dB in every case. At
-roll-off 0.05 a 63-tap filter cannot reject a neighbour 20 dB stronger that
-starts at the band edge, because the transition band is only 5% of the
-symbol rate. Without such a neighbour the loss at roll-off 0.05 stays at or
-below 0.11 dB, and with a carrier spacing of 1.2 symbol rates the total is
-0.035, 0.116 and 0.305 dB at 2, 2.5 and 3 samples per symbol. A longer RRC
-at roll-off 0.05 would bring the total with the neighbour at the band edge
-to 0.032, 0.096 and 0.192 dB with 95 taps, and to 0.010, 0.023 and 0.051 dB
-with 127 taps. The engine keeps 63 taps at every roll-off, and roll-off 0.05
-is accepted over the whole samples-per-symbol range. Limiting it to the low
-end of that range would leave some symbol rates without a valid ratio (40
-Msym/s, for example, is reached only with R = 2 at 2.66 samples per symbol).
-
-Every figure of this section is printed by
-``tools/gen_filter_tables.py --report``, which also writes the tables (it
-needs NumPy and SciPy).
+The engine stays at or below 0.085 dB in every case, and at or below
+0.051 dB at roll-off 0.05. With a carrier spacing of 1.2 symbol rates the
+total at roll-off 0.05 is 0.003, 0.006 and 0.014 dB at 2, 2.5 and 3 samples
+per symbol. Every figure of this section, the 63-tap figures at roll-off
+0.05 included, is printed by ``tools/gen_filter_tables.py --report``, which
+also writes the tables (it needs NumPy and SciPy).
 
 7 Search Filter
 ===============
 
 The search filter replaces the RRC in the bursts for which the carrier's
 mode selects it (section 3). It is a Kaiser-windowed (beta 5.0) lowpass of
-63 taps with its passband edge at (0.5(1+a) + 0.1) symbol rates, that is
-the roll-off plus 10% of the symbol rate on each side, and its cutoff 0.06
-symbol rates higher. The passband
+63 taps, centred in the RRC delay line, with its passband edge
+at (0.5(1+a) + 0.1) symbol rates, that is the roll-off plus 10% of the symbol
+rate on each side, and its cutoff 0.06 symbol rates higher. The passband
 deviation is at most 0.02 dB at 2 samples per symbol and 0.28 dB at 3. Its
 taps are interpolated on the same grid as the RRC, which changes the
 passband response by at most 0.073 dB against exact taps. At roll-off 0.35
@@ -359,18 +368,23 @@ a switch between the two filters needs no context change.
 
 The output tag carries the carrier, the generation, ``sat`` and ``retune``.
 The other tag bits are zero. ``retune`` is set on exactly the output whose
-newest pair carried the retune marker.
+newest pair carried the retune marker. Pairs that follow the marker reach
+the RRC centre 63 outputs later, and they fill every tap of the three
+filters 111 outputs later at roll-offs 0.10 to 0.35 and 143 outputs later
+at roll-off 0.05.
 
-The saturation flag of each pair is kept in an 80-pair history per carrier,
-which is the span of the three filters (output m depends on pairs m-79 to
-m). ``sat`` is set on an output when
+Output m depends on pairs m-111 to m-32 through the half-band filter, the
+compensator and the central 63 RRC taps. At roll-off 0.05 it also depends
+on pairs m-143 to m-112 and m-31 to m through the outer RRC taps, which hold
+less than 0.1% of that filter's energy. The saturation flags of the last 112
+pairs are kept per carrier, and ``sat`` is set on an output when
 
   count * 256 > SATTH * 80
 
-where count is the number of flagged pairs among the last 80, the current
-one included. One isolated clipped pair is a share of 1.25%, so any SATTH of
-4 or more ignores it, while SATTH = 16 (6.25%) sets ``sat`` once 6 of the
-last 80 pairs are flagged. At R = 128 (1.66 M pairs per second) a 5 us
+where count is the number of flagged pairs among pairs m-111 to m-32. One
+isolated clipped pair is a share of 1.25%, so any SATTH of 4 or more ignores
+it, while SATTH = 16 (6.25%) sets ``sat`` once 6 of the 80 pairs are
+flagged. At R = 128 (1.66 M pairs per second) a 5 us
 clipping burst covers 8 pairs.
 
 9 Output and Timing
@@ -393,7 +407,7 @@ half-band delay-line exchange        1
 compensator delay-line exchange      8
 RRC delay-line exchange              15
 RRC coefficient switch               17
-first output (``fe_valid``)          25
+first output (``fe_valid``)          26
 ===================================  =======
 
 At the plan limit of 400 MS/s (0.94 pairs per clock) the engine is busy 94%
@@ -403,6 +417,16 @@ while no burst is prepared reaches its first issue up to 7 clocks later (4
 in the selector, 2 to prepare and start, 1 to issue), and these clocks count
 as busy clocks without output. With holds on fewer than 5% of the clocks the
 128-pair regions never fill for an accepted plan.
+
+The 127-tap delay line keeps this capacity. The RRC stage multiplies all 64
+folded pairs of a sample in one clock, and its adder tree has one more level
+than a 63-tap stage would need, which adds one clock of latency but no issue
+slot. The 126-sample line is stored and loaded in four RAM words of 1008
+bits, as many words as a 62-sample line, so the RRC shadow still passes its
+line on within the 12 issued pairs of the start rule (section 3). The RRC
+and search sets of 64 taps are formed in 26 clocks and switched in the
+multiply stage of a burst's first sample, so a change of carrier,
+generation or filter choice still costs no clock.
 
 The capacity measured by ``make unit-filter`` is listed in the following
 table. Busy clocks are counted as in section 12, and clocks held by
@@ -431,22 +455,23 @@ context or a coefficient set.
 10 Resources
 ============
 
-The engine has 84 filter multipliers (17 by 16 bits) and four small
-interpolation multipliers (17 by 5 bits). The RAMs are listed in the
+The engine has 148 filter multipliers (17 by 16 bits), 128 of them in the
+RRC stage, and eight small interpolation multipliers (17 by 5 bits). The RAMs are listed in the
 following table.
 
 =====================  ============  ==========
 RAM                    Words x bits  kbit
 =====================  ============  ==========
 input buffer           2048 x 66     135.2
-half-band context      16 x 631      10.1
+half-band context      16 x 663      10.6
 compensator context    16 x 256      4.1
-RRC context            64 x 496      31.7
-coefficient store      32 x 512      16.4
+RRC context            64 x 1008     64.5
+coefficient store      32 x 1024     32.8
 =====================  ============  ==========
 
-The grid tables are a constant of 136 words of 512 bits, read once per
-formation step.
+The grid tables are a constant of 136 words of 1024 bits, read once per
+formation step. Bits 511 to 0 (taps h[0] to h[31]) are zero in every word
+but the 17 words of the roll-off 0.05 RRC.
 
 11 Verification
 ===============
@@ -516,7 +541,7 @@ mode events         the search filter from burst 5 to burst 8 by two events
 
 Every phase ends by draining and checking that each carrier has produced one
 output for every pair of its complete bursts. The run on the fixed seed
-takes about 160,000 clocks and makes about 585,000 checks with no failure.
+takes about 159,000 clocks and makes about 570,000 checks with no failure.
 The same testbench passes with the seeds 1 to 5, 11 and 99.
 
 12 Probe

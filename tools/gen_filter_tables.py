@@ -380,16 +380,12 @@ def main():
             isi, tot = total_loss(h, s, a)
             print('  sps %.2f: ISI and noise loss %.3f dB, neighbour ISR %.1f dB, '
                   'total %.3f dB' % (s, isi, neighbour_isr(h, s, a), tot))
-    # a longer RRC at roll-off 0.05, not built, against the same neighbour
-    for length in (95, 127):
-        n = np.arange(length) - (length - 1) / 2
-        for s in (2.0, 2.5, 3.0):
-            h = rrc(n / s, 0.05) / s * signal.windows.kaiser(length, betas[0])
-            h = np.round(h / np.sum(h) * (1 << RRC_FRAC)) / (1 << RRC_FRAC)
-            isi, tot = total_loss(h, s, 0.05)
-            print('roll-off 0.05 sps %.1f with %d taps: ISI and noise loss %.3f dB, '
-                  'neighbour ISR %.1f dB, total %.3f dB' % (s, length, isi,
-                                                            neighbour_isr(h, s, 0.05), tot))
+    beta63 = pick_beta(0.05, 63)
+    for s in (2.0, 2.5, 3.0):
+        h = full_taps(quantize(rrc_taps(s, 0.05, beta63, 63), RRC_FRAC)[:RRC_TAPS // 2 + 1])
+        isi, tot = total_loss(h, s, 0.05)
+        print('roll-off 0.05 sps %.1f with 63 taps (beta %.1f): ISI and noise loss %.3f dB, '
+              'neighbour ISR %.1f dB, total %.3f dB' % (s, beta63, isi, neighbour_isr(h, s, 0.05), tot))
     for s in (2.0, 2.5, 3.0):
         h = full_taps(quantize(rrc_taps(s, 0.05, betas[0], ROLLOFF_LEN[0]),
                                RRC_FRAC)[:RRC_TAPS // 2 + 1])
