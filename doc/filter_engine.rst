@@ -278,14 +278,14 @@ The RRC length is chosen per roll-off against the case of a neighbour 20 dB
 stronger whose spectrum starts at the band edge. At roll-off 0.05 the
 transition band is 5% of the symbol rate, and a 63-tap filter cannot reject
 such a neighbour. Its loss, computed as in the second table below, reaches
-0.176, 0.494 and 1.120 dB at 2, 2.5 and 3 samples per symbol. The RRC therefore has 127 taps
-at roll-off 0.05 and 63 taps at 0.10, 0.20 and 0.35, where 63 taps already
-stay below 0.1 dB. The RRC stage is built for 127 taps at one output per
-clock (sections 5 and 10), so the longer filter costs neither throughput nor
-a plan rule. Limiting roll-off 0.05 to the low end of the samples-per-symbol
-range was not chosen, because it would leave some symbol rates without a
-valid ratio (40 Msym/s, for example, is reached only with R = 2 at 2.66
-samples per symbol).
+0.176, 0.494 and 1.120 dB at 2, 2.5 and 3 samples per symbol. The RRC
+therefore has 127 taps at roll-off 0.05 and 63 taps at 0.10, 0.20 and 0.35,
+where 63 taps already stay below 0.1 dB. The RRC stage is built for 127 taps
+at one output per clock (sections 5 and 9), so the longer filter costs
+neither throughput nor a plan rule. Limiting roll-off 0.05 to the low end of
+the samples-per-symbol range was not chosen, because it would leave some
+symbol rates without a valid ratio (40 Msym/s, for example, is reached only
+with R = 2 at 2.66 samples per symbol).
 
 The taps depend on the roll-off and on the exact samples per symbol. The
 tables hold the 64 distinct taps (h[0] to the centre tap h[63]) for each
