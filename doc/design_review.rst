@@ -6,8 +6,9 @@ Sirsa-DEMOD Design Review
 ========
 
 Each fault found in the design is listed below with its fix and the test or
-run that covers it. Section 2 lists the first findings and section 3 the
-cases added later. "Not yet covered" means that no test of the project
+run that covers it. Section 2 lists the first findings, section 3 the
+cases added later and section 4 the review of the timing, acquisition and
+budget changes. "Not yet covered" means that no test of the project
 exercises the case yet. A test marked as a known issue runs in the suite and
 fails, as listed in the README. A run marked as missed has been made and
 does not reach its target.
@@ -192,7 +193,75 @@ The later cases are listed in the following table.
        time, and the two alternate until a header decodes.
      - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05, known issue)
 
-4 Loop Budgets
+4 Review of the Timing, Acquisition and Budget Changes
+======================================================
+
+A later review read the changed timing, frame-synchronizer and budget
+passages of the design. Its findings are listed in the following table.
+R16 and R17 change the fix of R5: the retune is made at the confirmation
+of a header found in search, not at its first decode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R16
+     - Steering off, carrier 0 at 10 Msym/s alone and beside carrier 1 at
+       50 Msym/s. Frame lock is decided behind the symbol queue, and a gear
+       shift placed on carrier 0's next front-end sample takes effect after
+       a number of its symbols that depends on carrier 1's traffic, so the
+       two runs differ.
+     - Serious
+     - A mode decided behind the queue carries the carrier's own symbol
+       index n + 256, where the timing unit applies it, and the timing unit
+       passes the filter choice to the engine for the carrier's own burst
+       four bursts on. The equalizer's centre is held by a constraint in
+       its own tap update.
+     - ``top_review_r16_gear_isolation``, ``top_multi_isolation``, ``unit-timing`` (mode events), ``unit-filter`` (mode relay)
+   * - R17
+     - Steering 0, true offset +2%, a false pending retune of +5%. The
+       replacing detection was mixed after the false retune and measures
+       -3%, so steering set to 0 - 3% leaves the carrier 5% off.
+     - Serious
+     - No retune is made for a pending header. At confirmation the retune
+       is measured against the steering that mixed the confirming frame's
+       own samples.
+     - ``top_review_r17_false_header_near``, ``unit-acq`` (pending header)
+   * - R18
+     - True offset +8%, a false estimate of -7%. The true SOF arrives 15%
+       off, behind the matched filter and beyond the estimator's range, so
+       the carrier waits up to 33,828 symbols for the false window.
+     - Serious
+     - While a header is pending the carrier keeps its steering and the
+       search filter. The retune and the filter switch happen at
+       confirmation, and the first delivered frame is the one after the
+       confirming frame.
+     - ``top_review_r18_false_header_far``, ``top_acq_trials_subset``, ``make acq-trials``
+   * - R19
+     - Three 50 Msym/s carriers at R = 2 and one at R = 3 pass the 400 MS/s
+       rule. Two of the fast carriers share a lane of the estimator job
+       engine with equal deadlines, so the second waits 55.9 symbol periods
+       against 48.
+     - Serious
+     - The plan check also refuses symbol rates that sum past 128 Msym/s,
+       and the job engine schedules by deadline.
+     - ``top_multi_plan_refused``, ``top_multi_worst_plan_aligned`` (long), ``top_multi_fast_same_lane``, ``unit-frame_sync`` (deadline cases)
+   * - R20
+     - Layout at 2 to 4 carriers drops two or three compare-select levels of
+       the arbiters, the engine scheduler, the timing unit's context file,
+       issue, the AXI round robin and the APB page mux, so their placed
+       timing at 16 carriers is never seen.
+     - Serious
+     - Layout runs keep 16 carriers. A unit past about 50,000 cells is laid
+       out as its submodules, and a replicated lane once.
+     - ``make pnr``
+
+5 Loop Budgets
 ==============
 
 The floating-point loop models of the reference model recompute the loop
