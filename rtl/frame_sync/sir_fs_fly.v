@@ -296,6 +296,9 @@ module sir_fs_fly (
   wire [1:0] o_mod;
   wire o_first;
   wire o_last;
+  wire [1:0] cur_o_mod;
+  wire cur_o_first;
+  wire cur_o_last;
   wire o_discard;
   wire o_det;
   wire [CNT_W-1:0] o_base;
@@ -387,9 +390,9 @@ module sir_fs_fly (
       .n_exp_left  (n_exp_left),
       .o_kind      (cur_o_kind),
       .o_index     (cur_o_index),
-      .o_mod       (o_mod),
-      .o_first     (o_first),
-      .o_last      (o_last),
+      .o_mod       (cur_o_mod),
+      .o_first     (cur_o_first),
+      .o_last      (cur_o_last),
       .o_discard   (cur_o_discard),
       .o_det       (cur_o_det),
       .o_base      (o_base),
@@ -416,7 +419,6 @@ module sir_fs_fly (
       .sn_q1024     (sn_q1024),
       .sn_r1056     (sn_r1056),
       .sn_q1056     (sn_q1056),
-      .o_first      (o_first),
       .cur_fw       (cur_fw),
       .cur_act      (cur_act),
       .cur_part     (cur_part),
@@ -429,6 +431,9 @@ module sir_fs_fly (
       .cur_settle   (cur_settle),
       .cur_o_kind   (cur_o_kind),
       .cur_o_index  (cur_o_index),
+      .cur_o_mod    (cur_o_mod),
+      .cur_o_first  (cur_o_first),
+      .cur_o_last   (cur_o_last),
       .cur_o_discard(cur_o_discard),
       .cur_o_det    (cur_o_det),
       .cur_o_hend   (cur_o_hend),
@@ -447,6 +452,9 @@ module sir_fs_fly (
       .n_settle     (n_settle),
       .o_kind       (o_kind),
       .o_index      (o_index),
+      .o_mod        (o_mod),
+      .o_first      (o_first),
+      .o_last       (o_last),
       .o_discard    (o_discard),
       .o_det        (o_det),
       .o_hend       (o_hend),

@@ -17,7 +17,6 @@ module sir_fs_lock (
     sn_q1024,
     sn_r1056,
     sn_q1056,
-    o_first,
     cur_fw,
     cur_act,
     cur_part,
@@ -30,6 +29,9 @@ module sir_fs_lock (
     cur_settle,
     cur_o_kind,
     cur_o_index,
+    cur_o_mod,
+    cur_o_first,
+    cur_o_last,
     cur_o_discard,
     cur_o_det,
     cur_o_hend,
@@ -48,6 +50,9 @@ module sir_fs_lock (
     n_settle,
     o_kind,
     o_index,
+    o_mod,
+    o_first,
+    o_last,
     o_discard,
     o_det,
     o_hend,
@@ -74,7 +79,6 @@ module sir_fs_lock (
   input wire [5:0] sn_q1024;
   input wire [10:0] sn_r1056;
   input wire [5:0] sn_q1056;
-  input wire o_first;
   input wire [1:0] cur_fw;
   input wire cur_act;
   input wire [2:0] cur_part;
@@ -87,6 +91,9 @@ module sir_fs_lock (
   input wire [1:0] cur_settle;
   input wire [SIR_KIND_W-1:0] cur_o_kind;
   input wire [SIR_INDEX_W-1:0] cur_o_index;
+  input wire [1:0] cur_o_mod;
+  input wire cur_o_first;
+  input wire cur_o_last;
   input wire cur_o_discard;
   input wire cur_o_det;
   input wire cur_o_hend;
@@ -105,6 +112,9 @@ module sir_fs_lock (
   output reg [1:0] n_settle;
   output reg [SIR_KIND_W-1:0] o_kind;
   output reg [SIR_INDEX_W-1:0] o_index;
+  output reg [1:0] o_mod;
+  output reg o_first;
+  output reg o_last;
   output reg o_discard;
   output reg o_det;
   output reg o_hend;
@@ -209,6 +219,13 @@ module sir_fs_lock (
       n_started = 1'b0;
       n_crload  = 1'b0;
     end
+
+    // A detection, a window decision or a settle timeout can take the first
+    // or last data symbol of a frame. The frame flags and the modulation are
+    // then dropped with the data kind, so no load value goes out.
+    o_mod   = (o_kind == SIR_KIND_DATA) ? cur_o_mod : SIR_MOD_BPSK;
+    o_first = (o_kind == SIR_KIND_DATA) && cur_o_first;
+    o_last  = (o_kind == SIR_KIND_DATA) && cur_o_last;
 
     // carrier recovery is loaded at a delivered first data symbol
     if (o_first && !o_discard) begin

@@ -837,6 +837,7 @@ module tb_frame_sync;
   `include "tb_frame_sync_est.svh"
   `include "tb_frame_sync_deadline.svh"
   `include "tb_frame_sync_pending.svh"
+  `include "tb_frame_sync_fix.svh"
 
   initial begin
     n_pass = 0;
@@ -858,6 +859,7 @@ module tb_frame_sync;
     n_known = 0;
     run_tests();
     run_pending_tests();
+    run_fix_tests();
     if (cycle - case_start > case_longest) case_longest = cycle - case_start;
     $display("longest case %0d clocks, watchdog %0d", case_longest, WATCHDOG);
     $display("%0d passed, %0d failed, %0d known issues", n_pass, n_fail, n_known);
