@@ -374,9 +374,13 @@ synchronizer estimates the frequency from the confirming frame, whose
 samples were mixed with the steering that the carrier has had since search,
 and retunes the carrier by that estimate once the confirming frame's header
 has decoded. The same ``HDR_OK`` takes the carrier to frame lock and clears
-the wide flag, and the matched filter takes over at the retune marker. The
-confirming frame was mixed before the retune and is discarded, so the first
-frame delivered is the one after it. A pending header whose window passes
+the wide flag. The mode event of that change names the symbol
+``SIR_MODE_DELAY`` (256) symbols after the confirming frame's first data
+symbol (section 5.4), and the filter engine selects the matched filter from
+the burst that the timing unit's relay then names, at most
+``SIR_MODE_BURSTS`` (4) bursts later. The filter engine takes no action on
+the retune marker. The confirming frame was mixed before the retune and is
+discarded, so the first frame delivered is the one after it. A pending header whose window passes
 without its SOF (``LOCK_LOST``) and a confirming header that fails return
 the carrier to search without a steering clear, because no retune was made.
 

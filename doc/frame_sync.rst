@@ -193,6 +193,16 @@ referred to the SOF constellation, so that SOF symbol n is close to
 pilot structure are taken from the header result when the first data symbol
 arrives. A frame whose header has no result at that point is treated as lost.
 
+A symbol that a detection, a window decision or a settle timeout takes over
+leaves with the kind that these give it, never as data. When this happens
+to the first or last data symbol of a frame, ``fs_tag[first]`` and
+``fs_last`` are cleared with the data kind, ``fs_mod`` is 0, no load values go out and
+carrier recovery is not loaded. In search and acquire a free detection can
+be confirmed at the first data symbol of a frame whose header decoded, when
+the last 32 header symbols correlate with the SOF. This depends only on
+the carrier's own stream. That symbol then leaves as header symbol 0 of the
+new detection.
+
 6 Frequency and Phase Estimation
 ================================
 
@@ -526,6 +536,13 @@ from its signal. Without a retune or a clear there is no settle wait, and a
 clear that the mixer bank drops (steering off, a stale generation or a
 restart of the carrier in the same clock) starts none.
 
+The ``retune`` tag bit serves only this wait. The filter engine does not
+act on it. The choice between the search filter and the matched filter
+follows the mode events of the acquisition controller (acquisition
+controller specification, section 5.4), so after a confirmation the matched
+filter takes over at the burst named by the mode event of the confirming
+header's ``HDR_OK``, not at the retune.
+
 10 Header Noise
 ===============
 
@@ -608,6 +625,10 @@ pending      a header found in search confirmed by the next SOF with one
              passes (SOF_MISS and LOCK_LOST, no retune); event stamps
 window       the next SOF one symbol early, on time, one late and two late,
              as a confirming SOF and in track with MISS = 0
+first_peak   a header whose last 32 symbols carry the SOF word, in search and
+             in acquire: the free detection on the first data symbol makes
+             it header symbol 0, with no ``fs_tag[first]``, ``fs_last`` or
+             ``fs_mod`` on any symbol other than data
 ===========  ==================================================================
 
 The ``search``, ``retune`` and ``pending`` tests drive ``acq_state`` from the
