@@ -8,7 +8,7 @@ module tb_frame_sync;
 
   localparam integer NC = SIR_NCAR;
   localparam integer HD_LATENCY = 10;
-  localparam longint WATCHDOG = 64'd400_000;  // clocks per case, the longest (miss) takes 308,136
+  localparam longint WATCHDOG = 64'd400_000;  // clocks per case, the longest (miss) takes 308,072
   localparam real PI = 3.14159265358979323846;
 
   // ==========================================================================
@@ -838,6 +838,7 @@ module tb_frame_sync;
   `include "tb_frame_sync_deadline.svh"
   `include "tb_frame_sync_pending.svh"
   `include "tb_frame_sync_corr.svh"
+  `include "tb_frame_sync_fix.svh"
 
   initial begin
     n_pass = 0;
@@ -860,6 +861,7 @@ module tb_frame_sync;
     run_tests();
     run_pending_tests();
     run_corr_tests();
+    run_fix_tests();
     if (cycle - case_start > case_longest) case_longest = cycle - case_start;
     $display("longest case %0d clocks, watchdog %0d", case_longest, WATCHDOG);
     $display("%0d passed, %0d failed, %0d known issues", n_pass, n_fail, n_known);
