@@ -250,7 +250,7 @@ of a header found in search, not at its first decode.
      - Serious
      - The plan check also refuses symbol rates that sum past 128 Msym/s,
        and the job engine schedules by deadline.
-     - ``top_multi_plan_refused``, ``top_multi_worst_plan_aligned`` (long), ``top_multi_fast_same_lane``, ``unit-frame_sync`` (deadline cases)
+     - ``top_multi_plan_refused``, ``top_multi_worst_plan_fast_pair``, ``top_multi_worst_plan_aligned`` (long), ``top_multi_fast_same_lane``, ``unit-frame_sync`` (deadline cases, worst 2x50 lane 0+14x2), ``unit-regfile`` (third carrier at 50 Msym/s refused)
    * - R20
      - Layout at 2 to 4 carriers drops two or three compare-select levels of
        the arbiters, the engine scheduler, the timing unit's context file,

@@ -908,41 +908,39 @@ Ideal receiver BER              12, 9 and 24 errors against bounds of 26, 41
                                 and 52 (pi/2-BPSK, QPSK, 8PSK)
 ==============================  ==============================================
 
-The top-level results of the last full run of ``make test`` (``make -j8
-test TOP_JOBS=8``) are listed in the following table. The listed failures
-are those of ``dv/tests/known_issues.txt``. The loop models, the impairment
-tests and the cycle-slip test are reported in section 8.1.
+The top-level results of the last full run of ``make test``, made by
+``.ci/run`` on a clean clone, are listed in the following table. The listed
+failures are those of ``dv/tests/known_issues.txt``. The loop models, the
+impairment tests and the cycle-slip test are reported in section 8.1.
 
 =======================================  =====================================
 Test                                     Result
 =======================================  =====================================
-``top_link_*``                           pass, 13 of 14,
-                                         ``top_link_50m_qpsk_rolloff_0p05``
-                                         fails, listed
+``top_link_*``                           pass, all 13
 ``top_header_*``                         pass, all 3
-``top_reset_mid_traffic``                pass
+``top_reset_*``, ``top_restart_*``       pass, all 3
 ``top_random_initial_state``             pass
 ``top_backpressure_*``                   pass, both
 ``top_register_map``                     pass
 ``top_loop_status``                      pass
-``top_impl_loss_qpsk``, ``_8psk``        pass, 0.24 dB and 0.29 dB
-``top_impair_multipath_*``               pass, all 4
-``top_impair_leo_drift``                 pass
-``top_impair_clip_in_track``             pass
-``top_impair_strobe_wrap``               pass
-``top_impair_vanish_mid_frame``          pass
-``top_impair_weak_band_edge``            fail, listed
-``top_review_s2_*``, ``s4_*``, ``s5_*``  pass
-``top_review_s3_*``                      fail, listed
+``top_impl_loss_qpsk``, ``_8psk``        pass, -0.03 dB and 0.29 dB
+``top_impl_loss_*_rolloff_0p05``         pass, 0.08 dB (QPSK) and 0.39 dB
+                                         (8PSK)
+``top_impair_*``                         pass, all 9
+``top_review_s2_*`` to ``s5_*``          pass, all 4
+``top_review_r16_*``, ``r17_*``,         pass, all 3
+``r18_*``
 ``top_multi_plan_refused``               pass
 ``top_multi_isolation``                  pass
 ``top_multi_hol_full_queue``             pass
 ``top_multi_restart_under_traffic``      pass
 ``top_multi_output_stall``               pass
+``top_multi_fast_same_lane``             pass
+``top_multi_worst_plan_fast_pair``       pass
 ``top_multi_full_plan``                  fail, listed
-``top_multi_fast_same_lane``             fail, listed
 ``top_retune_*``                         pass, all 4
 ``top_noise_only_search``                pass
+``top_acq_confirm_early_late``           fail, listed
 ``top_acq_trials_subset``                fail, listed
 =======================================  =====================================
 

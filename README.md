@@ -49,15 +49,18 @@ The test command is `make lint elab test`. `.ci/run` installs the Debian and
 Python packages it needs and runs `make lint elab`. It then starts
 `make mutants` at the lowest priority, runs `make test coverage` on every
 core beside it, then `make formal`, and prints the wall time of each stage.
-The unit testbenches of `make test` are built with coverage, so their one
-run gives both the unit results and the coverage report. A run of
-`.ci/run` on a clean clone with an empty HOME on this 8-core machine took
-20 minutes: packages and Python 28 s, lint and elaboration 37 s, tests and
-coverage 922 s (the planted faults, 543 s, ran beside them) and the proofs
-214 s. Verilator
-5.052, Yosys with `read_slang`, slang, SymbiYosys and Python 3 with galois,
-NumPy and SciPy are required. The make targets are listed in the following
-table.
+The unit testbenches of `make test` are built with line, branch and
+cover-point coverage, and the top level with the cover points of the bound
+checkers, so their one run gives both the results and the coverage report.
+A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
+machine, beside a layout run, took 19 minutes: packages and Python 18 s,
+lint and elaboration 26 s, tests and coverage 878 s (the planted faults,
+878 s, ran beside them) and the proofs 211 s. Its coverage and
+planted-fault stages failed on a cover point list, two table exclusions
+and a moved fault line, which were then corrected, and the run was not
+repeated; the coverage report was run again on its data and passes. Verilator 5.052, Yosys with `read_slang`, slang,
+SymbiYosys, eqy and Python 3 with galois, NumPy and SciPy are required. The
+make targets are listed in the following table.
 
 | Target | What it runs |
 |---|---|
@@ -66,11 +69,15 @@ table.
 | `make test` | every unit testbench, the model self-tests, then the top-level suite |
 | `make unit-<name>` | one unit testbench (`mixer`, `cic`, `filter`, ...) |
 | `make test-top` | the top-level suite, longest tests first and `TOP_JOBS` (2) at a time (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
-| `make mutants` | the planted-fault table against the unit testbenches |
+| `make mutants` | the planted-fault table against the unit testbenches, and the equivalence proof of a row that has one |
 | `make formal` | the SymbiYosys proofs |
-| `make coverage` | line, branch and cover-point coverage of the unit testbenches |
+| `make coverage` | line and branch coverage of the unit testbenches and the cover points of the unit and top-level runs (`TOP_COV=line` adds the top level's line and branch coverage, about 2.6 times slower) |
 | `make synth` | every unit synthesized on its own, then the block linked from the unit netlists and a mapped top level, area per unit and slow-corner timing of the whole block (`make synth-units`) |
 | `make synth-unit-<unit>` | one unit (`regfile`, `mixer_bank`, `cic_bank`, ...) as the top, flattened, with the same config and SDC, its area and slow-corner timing |
+| `make pnr` | every layout run of `syn/pnr/runs.mk` through the OpenROAD flow, then `make pnr-report` (Layout) |
+| `make pnr-<run>`, `make pnr-report` | one layout run; the one-line summary of every run, which fails on a missing report, negative slack, a router violation or an unrouted net |
+| `make gate-x`, `make gate-x-units` | the synthesized netlist from unknown state in Icarus, control outputs known after reset; the same on the units that drive them |
+| `make gate-sim` | unit netlists of `make synth` under their unit testbenches in Verilator with the ASAP7 cell models |
 
 The following targets measure the requirements' figures over many trials or
 symbols and run outside CI. `make test` keeps a short subset of each.
@@ -90,80 +97,101 @@ The following work and are tested (see Results):
 
 - 16 NCO mixers with a 64-entry quarter-wave table and first-order
   correction, two steering add ports, saturation of the mixer product into
-  the saturation flag.
+  the saturation flag, and a report of the steering clears each NCO took.
 - 16 four-stage CIC decimators, R from 2 to 128, with pair arbitration that
   cannot overflow for an accepted plan.
-- Shared filter engine: half-band, CIC compensator per class of R, RRC for
-  roll-offs 0.05 to 0.35 with taps interpolated per carrier at restart, wide
-  search filter, per-carrier contexts in RAM, bursts of different carriers
-  back to back without a bubble.
-- Timing recovery with a cubic Farrow interpolator, Gardner detector and PI
-  loop, exactly two samples per symbol, and output level steps of up to
-  18 dB for a carrier far below the level of the whole input.
-- Symbol queue with a bounded header wait, issue at one symbol every two
-  clocks and one per carrier every 8 clocks, header barrier, and the
-  per-carrier acquisition state machine.
-- 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage), differential
-  SOF correlator with a per-carrier product gain, flywheel and data-aided
-  estimates, a header found in search confirmed by the next SOF, pipelined
-  BCH (36,18) header decoder with inversionless Berlekamp-Massey and Chien
-  search, carrier recovery with pilot blending and slip repair, SNR
-  estimator and max-log demapper to 6-bit LLRs.
+- Shared filter engine: half-band, CIC compensator per class of R, RRC of
+  127 taps at roll-off 0.05 and 63 taps at 0.10 to 0.35 with taps
+  interpolated per carrier at restart, wide search filter, per-carrier
+  contexts in RAM, bursts of different carriers back to back without a
+  bubble.
+- Timing recovery with a cubic Farrow interpolator and a PI loop, exactly two
+  samples per symbol, output level steps of up to 18 dB for a carrier far
+  below the level of the whole input. The detector is Gardner's at roll-off
+  0.35 and a modulus-weighted detector at 0.05 to 0.20, which has no
+  self-noise on a clean signal, with a loop gain set per roll-off so that
+  the noise bandwidth is the same at every roll-off, two gears, and an
+  integrator bounded at 488 ppm of the step.
+- Mode events: the acquisition controller, behind the symbol queue, sends
+  each mode change (timing gear, search filter) with the carrier's own
+  symbol index plus 256, the timing unit applies it at that symbol and passes
+  the filter choice on to the engine for the carrier's own burst four bursts
+  later, so no unit ahead of the queue reads a state set behind it.
+- Symbol queue with a header wait bounded by a per-carrier budget, issue at
+  one symbol every two clocks and one per carrier every 8 clocks, header
+  barrier, and the per-carrier acquisition state machine. A header found in
+  search stays pending, with no retune, until the next SOF confirms it
+  within one symbol of where its length puts it. A later decoded header
+  replaces it, and the carrier is retuned by the confirming frame's own
+  estimate.
+- 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage) that holds
+  its centre of energy at the centre tap by shifting its taps one symbol,
+  differential SOF correlator whose threshold scales with the energy of its
+  window, flywheel and data-aided estimates, an estimator job engine
+  scheduled by deadline, pipelined BCH (36,18) header decoder with
+  inversionless Berlekamp-Massey and Chien search, carrier recovery with
+  pilot blending, slip repair and a lock detector normalized by the signal
+  level, SNR estimator and max-log demapper to 6-bit LLRs.
 - 16 KB output buffer with pages, per-frame descriptors, per-carrier credits
   and terminator beats, AXI4-Stream with TDEST, TUSER and TLAST.
-- APB4 register file with shadow and active settings, restart with the
-  400 MS/s plan check, counters, a level interrupt, and per-carrier loop
-  status (frequency offset, symbol-rate correction, noise variance) read as
-  one snapshot. `sw/sir_demod_regs.h` gives the register map to software.
+- APB4 register file with shadow and active settings, restart with the plan
+  check (400 MS/s of filtered samples and 128 Msym/s of symbols), counters,
+  a level interrupt, and per-carrier loop status (frequency offset,
+  symbol-rate correction, noise variance, equalizer main tap) read as one
+  snapshot. `sw/sir_demod_regs.h` gives the register map to software.
 
 One carrier runs end to end from the sample bus to the AXI4-Stream at 1, 10
-and 50 Msym/s in pi/2-BPSK, QPSK and 8PSK with and without pilots. Two-ray
-multipath, low-orbit frequency and clock drift, a symbol-clock error with
-strobe skips every few symbols, a clipping burst in track and a carrier that
-vanishes in mid-frame are handled. Sixteen carriers run at once with every
-carrier's stream identical to its stream alone (`top_multi_isolation`),
-under restarts, output stalls and a carrier held outside the plan. A
-carrier at 50 Msym/s and roll-off 0.05 still fails, alone and at the full
-plan, and two 50 Msym/s carriers on one lane of the frame synchronizer's job
-engine break isolation on a first frame, as listed under Known issues.
+and 50 Msym/s in pi/2-BPSK, QPSK and 8PSK with and without pilots, at every
+roll-off including 0.05 at 50 Msym/s. Two-ray multipath, low-orbit frequency
+and clock drift, a symbol-clock error with strobe skips every few symbols, a
+clipping burst in track, a carrier that vanishes in mid-frame and a weak
+carrier next to one 20 dB stronger are handled. Sixteen carriers run at once
+with every carrier's stream identical to its stream alone
+(`top_multi_isolation`), under restarts, output stalls and a carrier held
+outside the plan. The full 16-carrier plan still stops on a frame-sync
+assertion, and acquisition misses its target, as listed under Known issues.
 
 ## Results
 
 The figures below were measured in this repository with the make target named
 in each row. A row that names no design was measured on the current design.
-"The previous design" is the design before the settle wait on steering clears
-in the frame synchronizer and the carrier-recovery rule for carriers seen in
-search. Neither touches the timing loop, the equalizer or the job engine.
+"The design before the last merges" is the design with the timing loop per
+roll-off, the pending-header rule, the correlator's energy-scaled threshold,
+the deadline-scheduled job engine and the plan check at 128 Msym/s, but
+without the 127-tap filter at roll-off 0.05, the top-level cover points and
+the frame synchronizer's rule that frame flags go only on data symbols.
 
 | Check | Result | Target |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang clean, 30 waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
+| `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
-| `make unit` | 12 unit testbenches, 0 failed checks, one deadline case of `unit-frame_sync` listed as a known issue | all pass |
-| `make test-top` | 45 of 51 top-level tests pass, 6 listed below as known issues | all pass |
-| `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK loss 0.24 dB (BER 1.33e-3), 1% offset, 100 ppm | at most 0.4 dB |
-| `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK loss 0.29 dB (BER 1.36e-3), 1% offset, 100 ppm | at most 0.4 dB |
-| `make header-error-rate` | 26 failures in 3,293 headers, 0.79%, 95% upper bound 1.09%, on the previous design. Six of the failures are delivered frames whose header no frame carried | at most 1% |
-| `make acq-trials` | header by the second frame in 143 of 200 trials (52 of 100 at roll-off 0.05, 91 of 100 at 0.35, 17 of 18 below 5 Msym/s), on the previous design. Of the 57 failures, 30 decode a header and miss its confirming SOF, 14 decode a header only from the third frame on, 8 fail every header, 3 stay in frame lock without a frame on the stream, 1 stays in acquire, 1 is never detected | at least 190, missed |
-| `make noise-search-long` | 10^6 symbol periods of noise at 50 Msym/s: 109 to 111 SOF detections, 109 failed headers, 2 decoded false headers, no entry to frame lock and no frame on the stream | no frame on the stream |
-| `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s: 10 SOF detections, 614 of 97,784 armed symbols above half the threshold, about 56 false frames per hour at 50 Msym/s by `doc/acquisition.rst`, section 5.3 | no frame in the run |
-| `make cycle-slips` | no slip and no rotated run in 1,024,000 data symbols of 125 frames (tracking gains `PLL_KPT` 8, `PLL_KIT` 11), 46,064 bit errors in 3,072,000 bits against a bound of 57,099, on the previous design | no uncorrected slip |
-| `make test-model` | loop models within the test plan's bounds, carrier-loop slip window of the whole decision sector | bounds of the test plan |
+| `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue | all pass |
+| `make test-top` | 61 top-level tests in the suite: 58 pass, 3 listed below as known issues | all pass |
+| `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK at roll-off 0.35: loss -0.03 dB (BER 9.65e-4, within the spread of the run), 1% offset, 100 ppm | at most 0.4 dB |
+| `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK at roll-off 0.35: loss 0.29 dB (BER 1.37e-3), 1% offset, 100 ppm | at most 0.4 dB |
+| `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
+| `make test-top TOP_TESTS=top_impl_loss_8psk_rolloff_0p05` | 8PSK at roll-off 0.05, 50 Msym/s: loss 0.39 dB (BER 1.52e-3), 1% offset, 100 ppm; 0.43 dB with the 63-tap filter | at most 0.4 dB |
+| `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on the design before the last merges | at most 1% |
+| `make acq-trials` | a header confirmed by the second frame in 129 of 200 trials (51 of 100 at roll-off 0.05, 78 of 100 at 0.35), on the design before the last merges. Of the 71 failures, 69 confirm a header only from the third frame on, 1 misses its confirming SOF and 1 is confirmed on the second frame but does not deliver the third. The pass definition is the one of `doc/test_plan.rst`, stricter than the earlier count of 143 of 200 | at least 190, missed |
+| `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s on the pending-header design: 9 SOF detections, 627 of 98,177 symbols above half the threshold, 1 decoded false header whose window passed with no retune, about 3.5 false frames per hour at 50 Msym/s by `doc/acquisition.rst`, section 5.3. The energy-scaled threshold was not yet in that design; with it `top_noise_only_search` saw no detection in the run | no frame in the run |
+| `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
+| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
-| `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers | no switch bubble |
-| `make probe-full-plan` | 16 carriers at 399.98 MS/s: 0.975 engine outputs per busy clock, deepest input buffer 56 of 128 pairs, deepest symbol queue 53 of 128 pairs, no overflow, on the previous design with carrier 0 failing as listed below | no overflow |
-| `make unit-frame_sync` | every carrier of six plans with a header at once: longest header wait 37.9 of 48 symbol periods with two carriers at 53 Msym/s on different lanes, 21.7 with sixteen at 8 Msym/s in acquire, 5.5 in track; 55.9 with the two at 53 Msym/s on one lane (known issue) | below 48, missed on one lane |
+| `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters | no switch bubble |
+| `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 214 s | all pass |
-| `make coverage` | 99.3% of RTL lines and 98.6% of branches of the unit testbenches, 191 lines excluded with reasons, the one cover point of the checkers reached | 90% |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 30 joined: M01, M26 and M27 are retired because their lines were rewritten, M31 to M33 were killed in a trial run and joined, M34 survived and is not joined. In `.ci/run` 28 of the 30 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog) and the 2 waived rows, M07 and M17, survived as their reasons say | all killed, at most 2 waived |
-| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the previous design (Area and timing) | 425 MHz, no negative slack |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 211 s | all pass |
+| `make coverage` | 99.2% of RTL lines and 98.5% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 79 of 96 cover points of the unit and top-level runs reached, the other 17 listed as known issues with their reasons | 90%, every cover point reached or listed |
+| `make coverage TOP_COV=line` | 99.4% of lines and 99.2% of branches merged over 10 unit testbenches and 29 of 51 top-level tests, on the design before the last merges; the full suite was not run with line coverage at the top level | 90% |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 27 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent in 630 s, the 2 waived rows M07 and M17 survived as their reasons say, and M05 found its line moved; M05 was killed when run again at its new line (`python3 dv/mutants/mutants.py run M05`) | all killed, at most 2 waived |
+| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the design before the changes of the Features list; five changed units alone on the current design in Area and timing | 425 MHz, no negative slack |
+| `make pnr` | no layout run has finished with every check met (Layout) | every run clean |
 
 ## Area and timing
 
 Every unit was synthesized on its own with `make synth-unit-<unit>`, the unit
 as the top and flattened, from `syn/config.mk` and `syn/sir_demod.sdc`
-(425 MHz, 2,353 ps, 50 ps uncertainty, 900 ps port delays). `make
+(425 MHz, 2,353 ps, 50 ps uncertainty, 900 ps maximum port delays). `make
 synth-units` then maps the top level around the units (`syn/top.tcl`, which
 adds only the reset synchronizer), links the twelve unit netlists under it
 and times the whole block with `syn/sta.tcl`, so the paths between units are
@@ -171,16 +199,25 @@ timed as in the full design. Timing is the slow corner (SS, RVT) before
 placement with ideal clocks. Recovery and removal checks on the asynchronous
 reset pins are not timed here, because before placement the synchronized
 reset is one unbuffered net with the fanout of the block. They are left to
-the layout flow. The figures below were taken with `make synth-units
-ABC_AREA=1`, which `make synth` runs, on the previous design (Results). The
-area script of ABC is used because the flow's speed script took over 30
-minutes per unit. A run of the whole block that kept the units as modules
-was stopped after two hours in Yosys and ABC without a result, and is not a
-target. The two units changed since the previous design, `frame_sync` and
-`carrier_rec`, were also synthesized alone on the current design (`make
-synth-unit-frame_sync synth-unit-carrier_rec ABC_AREA=1`): 204,512 and
-51,715 cells, and each meets 425 MHz in its own run, with +329 ps and
-+616 ps from the ports and +911 ps and +1,010 ps between registers.
+the layout flow. The tables below were taken with `make synth-units
+ABC_AREA=1`, which `make synth` runs, on the design before the timing,
+acquisition, filter and job-engine changes of the Features list. The whole
+block has not been synthesized again since. The area script of ABC is used
+because the flow's speed script took over 30 minutes per unit.
+
+Five changed units were synthesized alone on the current design with `make
+synth-unit-<unit> ABC_AREA=1`. Their figures are listed in the following
+table. Each meets 425 MHz between registers in its own run, and the paths
+that miss start at a port with the SDC's 900 ps input delay, as before the
+changes.
+
+| Unit | Cells | Flip-flops | Worst slack, register to register (ps) | Worst slack from a port (ps) |
+|---|---:|---:|---:|---:|
+| `timing` | 107,357 | 13,162 | +809.8 | -307.5 (port to port), -8.4 (port to register) |
+| `regfile` | 87,587 | 12,001 | +1,141.3 | +890.3 |
+| `acq_ctrl` | 56,048 | 7,366 | +662.7 | -150.1 |
+| `equalizer` | 203,413 | 13,455 | +934.1 | -158.8 |
+| `carrier_rec` | 54,268 | 6,524 | +960.3 | +616.8 |
 
 ### Area per unit
 
@@ -267,72 +304,160 @@ unit (-276 ps from `rf_gen` to its output `tim_q`, a path through the
 unit's output stage with no register). In the linked block these paths
 start at flip-flops of the neighbouring units and meet.
 
+## Layout
+
+The block is laid out unit by unit at the full count of 16 carriers, from
+`syn/config.mk` and `syn/sir_demod.sdc`, because the linked block of about
+1.4 million cells is far larger than a 24 GB layout machine takes. A unit
+past about 50,000 cells is laid out as its submodules, and a lane that is
+repeated per carrier (one NCO, one complex multiplier, one CIC lane, lane 0
+of the frame-sync estimator, one rail of the Farrow interpolator) is laid out
+once. The arbiters, schedulers, context files with forwarding and output
+muxes keep their full 16-carrier width. Each run has a config
+`syn/pnr/<run>.mk`, which includes `syn/config.mk`, names the top module of
+the run and cuts child instances out of it (`syn/pnr/evert.tcl`). A cut
+instance is laid out in a run of its own, and its pins become ports of the
+run with the unit's port delays. The runs are mapped with the ABC area
+script, as in `make synth`, and a die with thousands of ports is sized by
+`syn/pnr/die_area.py` to fit its pins.
+
+Every run is timed at 425 MHz with 50 ps of clock uncertainty for setup and
+hold, at the WC and BC corners. Inputs have 900 ps maximum and 250 ps
+minimum delay, outputs 900 ps and 60 ps. The minimum input delay stands for
+the clock latency and clock-to-output delay of the sending register, which
+sits on the same clock tree. In a unit run the reset input is the
+synchronized reset, so recovery and removal are timed, and at the top level
+the asynchronous reset is a false path. Hold is repaired to 20 ps, and the
+limit on buffers inserted by timing repair is raised to 60% of the instances
+(`syn/pnr/repair.tcl`), because most register-to-register paths with no
+logic between them need a hold buffer at 50 ps uncertainty.
+
+The runs are listed in the following table with their size after the flow's
+synthesis (`make pnr-synth-<run>`) on the design before the 127-tap filter.
+
+| Run | Unit | Top module | Cut out | Cells |
+|---|---|---|---|---:|
+| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 20,733 |
+| `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 48,182 |
+| `fs_corr` | `frame_sync` | `sir_fs_corr` |  | 51,805 |
+| `acq_ctrl` | `acq_ctrl` | `sir_acq_ctrl` |  | 49,422 |
+| `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 |
+| `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error` | 40,827 |
+| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 28,524 |
+| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 41,569 |
+| `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 |
+| `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 |
+| `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 |
+| `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_mac` | 33,314 |
+| `fe_rrc_mac` | `filter_engine` | `sir_fe_rrc` | `u_fold` | 281,213 |
+| `fe_coef` | `filter_engine` | `sir_fe_coef` |  | 20,777 |
+| `fe_inbuf` | `filter_engine` | `sir_fe_inbuf` |  | 6,263 |
+| `tim_loop` | `timing` | `sir_timing_loop` |  | 27,174 |
+| `tim_farrow` | `timing` | `sir_timing_farrow` |  | 19,351 |
+| `tim_gain` | `timing` | `sir_timing_gain` |  | 5,129 |
+| `tim_mu` | `timing` | `sir_timing_mu` |  | 8,955 |
+| `fs_top` | `frame_sync` | `sir_frame_sync` | `u_corr`, `u_est` | 29,829 |
+| `fs_lane` | `frame_sync` | `sir_fs_lane` | `u_jobs`, `u_derot` | 39,674 |
+| `fs_jobs` | `frame_sync` | `sir_fs_jobs` |  | 18,351 |
+| `fs_derot` | `frame_sync` | `sir_fs_derot` |  | 13,693 |
+| `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,210 |
+| `eq_fir` | `equalizer` | `sir_eq_fir` |  | 66,579 |
+| `eq_tapupd` | `equalizer` | `sir_eq_tapupd` |  | 70,511 |
+| `eq_error` | `equalizer` | `sir_eq_error` |  | 25,656 |
+| `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 31,090 |
+| `cr_blend` | `carrier_rec` | `sir_cr_blend` |  | 12,630 |
+| `cr_derotate` | `carrier_rec` | `sir_cr_derotate` |  | 15,390 |
+| `rf_top` | `regfile` | `sir_regfile` | `u_plan`, `u_stats` | 48,476 |
+| `rf_stats` | `regfile` | `sir_rf_stats` |  | 30,527 |
+| `rf_plan` | `regfile` | `sir_rf_plan` |  | 5,800 |
+| `demapper` | `demapper` | `sir_demapper` |  | 27,842 |
+| `cic_top` | `cic_bank` | `sir_cic_bank` | `g_lane*` | 6,039 |
+| `cic_lane` | `cic_bank` | `sir_cic` |  | 16,995 |
+| `mix_top` | `mixer_bank` | `sir_mixer_bank` | `g_lane*` | 4,972 |
+| `mix_nco` | `mixer_bank` | `sir_nco` |  | 6,364 |
+| `mix_cmul` | `mixer_bank` | `sir_cmul` |  | 10,889 |
+| `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
+| `reset_sync` | `top level` | `sir_reset_sync` |  | 5 |
+
+No run has finished with every check met. `header_dec` (4,374 cells) was
+routed with every net and no router violation, with +1,123.7 ps setup and
++45.8 ps hold at WC and +1,268.2 ps setup and -2.9 ps hold at BC, before the
+hold margin of 20 ps was added. `fe_ctx_hb` passed clock-tree synthesis with no
+setup violation and 5,615 hold buffers and has not finished routing. Four runs are single modules past the limit with
+nothing to cut out: `eq_fir` (66,579 cells), `eq_tapupd` (70,511),
+`fe_rrc_mac` (281,213, more with the 127-tap filter) and `fs_corr` (51,805).
+The first three are not laid out until their RTL is split into submodules.
+A run needs up to about 15 GB and several hours on 3 cores, so `make pnr` is
+not run in CI.
+
+### Gate level
+
+The whole block netlist is too large for the simulators here: Icarus was
+stopped at 15.6 GB while it still elaborated it, and Verilator took over 5
+minutes and 2 GB on an 81,000-cell unit before any C++ was compiled. `make
+gate-x` is therefore run on the units that drive the control outputs (`make
+gate-x-units`), and `make gate-sim` runs unit netlists under their unit
+testbenches, with `syn/models/sir_asap7_seq.v` for the sequential cells
+because Verilator does not schedule the PDK's flip-flop primitives as
+registers. On the netlists of the design before the changes of this
+release, the header decoder passed its 19,032 checks and carrier recovery
+its 36, and from unknown state the register file had PREADY, PSLVERR and irq
+known from the second clock. The output buffer's TLAST was unknown from
+reset until the first read of its data RAM. TLAST is now held low while
+TVALID is low, and the output buffer has not been synthesized and checked
+again since.
+
 ## Known issues
 
 The failing tests run in every `make test` and are listed with their
-reasons in `dv/tests/known_issues.txt`. In short:
+reasons in `dv/tests/known_issues.txt`, together with the cover points that
+no test of `make test` reaches. In short:
 
-- At roll-off 0.05 a 50 Msym/s carrier delivers its first frame with a third
-  of the decisions wrong and then loses lock: carrier 0 of the full plan
-  (`top_multi_full_plan`), the same carrier alone
-  (`top_link_50m_qpsk_rolloff_0p05`) and a weak carrier next to a 20 dB
-  stronger neighbour (`top_impair_weak_band_edge`). The cause is the timing
-  loop. At roll-off 0.05 its integrator swings by up to about 800 ppm on a
-  clean signal, and the equalizer's main tap follows it by one to two
-  symbols. Bounding the integrator at +-4096 (2^-24 of the step, 230 to
-  488 ppm) makes all three tests pass, carrier 0 of the full plan with no
-  bit error in 115 frames. With the bound and a hold at zero in search,
-  `make acq-trials` reached 161 of 200. The bound is not in the design, because with it a carrier of `top_multi_output_stall`
-  decodes a false header in search and then waits in acquire past the end
-  of the run (next item). Holding the integrator at zero in search was also
-  tried, and it breaks the bit-exact isolation of carriers, because the
-  timing loop sits ahead of the symbol queue.
-- A header decoded within distance 3 on a false detection in search retunes
-  the carrier by a false estimate, and the carrier then waits in acquire
-  for the confirming SOF where that header's length puts it, up to 32 x
-  1024 symbols later, while true SOFs are not looked for. This is seen in
-  `top_multi_fast_same_lane` (carrier 0 in its lead-in filler) and in one
-  acquisition trial, and it keeps the timing-loop bound above out of the
-  design. A rule that replaces the pending header by a later detection whose
-  header decodes is the intended fix.
-- Acquisition reaches 143 of 200 trials against 190 (`make acq-trials`, on
-  the previous design), and the CI subset fails two of its three trials
-  (`top_acq_trials_subset`). Of the 57 failures 48 are at roll-off 0.05,
-  where most headers decoded in search lose their confirming SOF. At
-  roll-off 0.35 the SOFs of the first two frames are mostly not detected.
-  Three trials enter frame lock on the second frame and deliver no frame.
-- A carrier that returns after a long absence is found again but delivers
-  no frame (`top_review_s3_vanish_in_search`), because the timing loop's
-  symbol-rate correction has drifted by up to 0.6% on noise and takes some
-  30,000 clocks to come back. With the integrator bound the test passes.
-- Two carriers at 53 Msym/s on the same lane of the frame synchronizer's
-  job engine with headers in the same clock: the second waits 55.9 symbol
-  periods for its release against 48 (`make unit-frame_sync`, listed as a
-  known case), because within one rate class the lower carrier takes every
-  issue clock first. In the block its header wait then ends before the
-  header noise reaches the demapper, so its first frame differs from its
-  alone run (`top_multi_fast_same_lane`, carriers 1 and 3). An accepted plan
-  can hold three 50 Msym/s carriers, so two of them always share a lane.
-- The header error rate of 0.79% meets the 1% target, but its 95% upper
-  bound (1.09%) does not (`make header-error-rate`).
-- In the derivation of `doc/acquisition.rst` section 5.3, noise alone
-  delivers about 56 false frames per hour at 50 Msym/s, from one run of 10
-  detections. `make noise-search-long` saw 109 to 111 detections in 10^6
-  symbol periods, so the detection rate behind that figure is low by a
-  factor of about 1.1.
-- The flywheel tests an expected SOF at exactly one symbol, so a symbol
-  count that has slipped by one symbol loses the confirmation of a header
-  found in search and, in lock, counts as a miss.
-- A run of false SOFs in acquire sets a header wait every few dozen symbols,
-  and the symbol queue's sizing assumes one wait per frame, so such a run can
-  withhold room from the engine until its input buffer overflows.
-- The lock detector of carrier recovery is not normalized by the signal
-  level. The timing unit's level steps keep it in range in the tests.
-- Planted fault M34 (`sir_fs_lag.v`, `&&` turned into `||` in the lag
-  chain's output condition) survived the frame-sync unit testbench in its
-  trial run, so it is not joined, and no check yet catches it.
-- The cycle-slip run saw no slip, so slip repair at the top level is shown
-  only by the carrier unit test.
-- 425 MHz is shown only before placement, with ideal clocks and the ABC area
-  script. The units sum to 1.40 million cells against the block's budget of
-  250,000 to 400,000. `make pnr` is not set up.
+- `top_multi_full_plan` stops on the frame synchronizer checker's assertion
+  `a_bar_single` in carrier 5 (7.1 Msym/s, pi/2-BPSK, roll-off 0.10) about 50
+  symbols after the SOF of the frame that confirms its first header, alone
+  and shared, so the full plan is not compared. Its cause is not traced.
+- Acquisition confirms a header by the second frame in 129 of 200 trials
+  against 190 (`make acq-trials`, on the design before the last merges), and
+  the CI subset passes none of its three trials (`top_acq_trials_subset`).
+  Nearly every failure confirms its header one frame late: at roll-off 0.05
+  and an offset near 10% the first SOF is mostly not found, because search
+  starts on the matched filter and changes to the wide filter only after the
+  dwell time.
+- An SOF one symbol off in lock is accepted, but the frame it starts is
+  delivered with the slip flag (`top_acq_confirm_early_late`, frame 5).
+- The equalizer keeps its centre of energy at the centre tap by shifting its
+  taps one symbol when the centre moves more than 1.125 taps. Such a shift
+  drops or repeats one output symbol, so in lock it misaligns the rest of its
+  frame. No test of `make test` shows a shift in lock.
+- Carrier recovery reads the acquisition state live per symbol. Changes made
+  on a header result or on its own lock are seen by the same symbol whatever
+  the load, but the changes made when a symbol is issued (hold on a clipped
+  symbol, the loss-of-lock, hold and reacquire timers) can land on a
+  different symbol when other carriers load the issue logic. No test covers
+  this (`doc/carrier_recovery.rst`, section 9.1).
+- In acquire, a replacing header whose first data symbol falls on the late
+  edge of the pending header's window loses to the window's miss, which
+  raises SOF_MISS and LOCK_LOST instead of keeping the new expectation.
+- The modulus-weighted timing detector's gain varies by up to 4 times with
+  the signal level, against 2 times for the Gardner detector, within the
+  range of the timing unit's level steps.
+- `make acq-trials`, `make header-error-rate` and the noise-only figures
+  were measured on the design before the last merges, and `make cycle-slips`,
+  `make noise-search-long` and `make probe-full-plan` were not run on this
+  design.
+- The whole block was not synthesized again after the changes of the
+  Features list, so 425 MHz is shown for the linked block only on the earlier
+  design, and for five changed units alone. The units summed to 1.40 million
+  cells against the block's budget of 250,000 to 400,000, and the 127-tap
+  filter adds to the filter engine.
+- No layout run has finished with every check met (`make pnr`), and three
+  single modules (`eq_fir`, `eq_tapupd`, `fe_rrc_mac`) are too large for a
+  layout run until their RTL is split.
+- The whole netlist is too large for gate-level simulation here, so
+  `make gate-sim` and `make gate-x-units` run on unit netlists, and the output
+  buffer's netlist has not been checked again since TLAST was held low
+  without TVALID.
+- The top level's line and branch coverage was merged with the units' only
+  on a subset of the tests and on the design before the last merges (`make
+  coverage TOP_COV=line`).
