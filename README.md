@@ -53,14 +53,16 @@ The unit testbenches of `make test` are built with line, branch and
 cover-point coverage, and the top level with the cover points of the bound
 checkers, so their one run gives both the results and the coverage report.
 A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
-machine, beside a layout run, took 19 minutes: packages and Python 18 s,
-lint and elaboration 26 s, tests and coverage 878 s (the planted faults,
-878 s, ran beside them) and the proofs 211 s. Its coverage and
-planted-fault stages failed on a cover point list, two table exclusions
-and a moved fault line, which were then corrected, and the run was not
-repeated; the coverage report was run again on its data and passes. Verilator 5.052, Yosys with `read_slang`, slang,
-SymbiYosys, eqy and Python 3 with galois, NumPy and SciPy are required. The
-make targets are listed in the following table.
+machine, beside a layout run and unit syntheses, took 19 minutes: packages
+and Python 18 s, lint and elaboration 26 s, tests and coverage 878 s, with
+the planted faults beside them, and the proofs 211 s. Its coverage and
+planted-fault stages failed on the list of unreached cover points, two
+table exclusions and a moved fault line. These were corrected afterwards
+and the whole run was not repeated, but the coverage report passes on the
+data of that run and the moved fault is killed at its new line. Verilator
+5.052, Yosys with `read_slang`, slang, SymbiYosys, eqy and Python 3 with
+galois, NumPy and SciPy are required. The make targets are listed in the
+following table.
 
 | Target | What it runs |
 |---|---|
