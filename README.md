@@ -416,9 +416,15 @@ reasons in `dv/tests/known_issues.txt`, together with the cover points that
 no test of `make test` reaches. In short:
 
 - `top_multi_full_plan` stops on the frame synchronizer checker's assertion
-  `a_bar_single` in carrier 5 (7.1 Msym/s, pi/2-BPSK, roll-off 0.10) about 50
-  symbols after the SOF of the frame that confirms its first header, alone
-  and shared, so the full plan is not compared. Its cause is not traced.
+  `a_bar_single` in carrier 5 (7.1 Msym/s, pi/2-BPSK, roll-off 0.10), alone
+  and shared, so the full plan is not compared. A trace shows the checker
+  stricter than the specification: in acquire, a free detection sets a
+  barrier about 21 symbols before the confirming SOF, and the confirming SOF
+  then sets a second barrier over the open one, which the frame-sync
+  specification allows because the later detection replaces the earlier.
+  The checker's rule and one sentence of the specification are still to be
+  changed, and a queued release that could lift a newer barrier of the same
+  carrier is to be cancelled at the detection.
 - Acquisition confirms a header by the second frame in 129 of 200 trials
   against 190 (`make acq-trials`, on the design before the last merges), and
   the CI subset passes none of its three trials (`top_acq_trials_subset`).
