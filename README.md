@@ -53,13 +53,9 @@ The unit testbenches of `make test` are built with line, branch and
 cover-point coverage, and the top level with the cover points of the bound
 checkers, so their one run gives both the results and the coverage report.
 A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
-machine, beside a layout run and unit syntheses, took 19 minutes: packages
-and Python 18 s, lint and elaboration 26 s, tests and coverage 878 s, with
-the planted faults beside them, and the proofs 211 s. Its coverage and
-planted-fault stages failed on the list of unreached cover points, two
-table exclusions and a moved fault line. These were corrected afterwards
-and the whole run was not repeated, but the coverage report passes on the
-data of that run and the moved fault is killed at its new line. Verilator
+machine, beside a layout run, passed in 22 minutes: packages and Python
+16 s, lint and elaboration 27 s, tests and coverage 1,001 s with the planted
+faults beside them (998 s), and the proofs 254 s. Verilator
 5.052, Yosys with `read_slang`, slang, SymbiYosys, eqy and Python 3 with
 galois, NumPy and SciPy are required. The make targets are listed in the
 following table.
@@ -182,10 +178,10 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters | no switch bubble |
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 211 s | all pass |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 254 s | all pass |
 | `make coverage` | 99.2% of RTL lines and 98.5% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 79 of 96 cover points of the unit and top-level runs reached, the other 17 listed as known issues with their reasons | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines and 99.2% of branches merged over 10 unit testbenches and 29 of 51 top-level tests, on the design before the last merges; the full suite was not run with line coverage at the top level | 90% |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 27 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent in 630 s, the 2 waived rows M07 and M17 survived as their reasons say, and M05 found its line moved; M05 was killed when run again at its new line (`python3 dv/mutants/mutants.py run M05`) | all killed, at most 2 waived |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the design before the changes of the Features list; five changed units alone on the current design in Area and timing | 425 MHz, no negative slack |
 | `make pnr` | no layout run has finished with every check met (Layout) | every run clean |
 
