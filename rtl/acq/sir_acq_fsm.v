@@ -289,7 +289,9 @@ module sir_acq_fsm (
   wire wide_d = ((state_d == SIR_ACQ_SEARCH) || (state_d == SIR_ACQ_ACQUIRE)) && wide_sel_d;
   wire track_d = (state_d == SIR_ACQ_FRAMELOCK) || (state_d == SIR_ACQ_TRACK) ||
        (state_d == SIR_ACQ_HOLD);
-  wire [SIR_MODE_W-1:0] mode_d = {track_d, wide_d};
+  wire cr_track_d = (state_d == SIR_ACQ_TRACK) || ((state_d == SIR_ACQ_HOLD) && resume_track_d);
+  wire found_d = (state_d != SIR_ACQ_SEARCH);
+  wire [SIR_MODE_W-1:0] mode_d = {found_d, cr_track_d, track_d, wide_d};
   wire [SIR_SEQ_W-1:0] cause_seq = by_last_d ? last_seq_q : by_evt_d ? evt_seq : sym_seq;
 
   // ==========================================================================

@@ -105,10 +105,14 @@ localparam integer SIR_FSE_SETTLE_TO  = 5;  // settle timeout after a retune
 // the timing unit at that carrier's own symbol n + SIR_MODE_DELAY. The timing
 // unit passes the filter choice on to the engine for the carrier's own burst
 // b + SIR_MODE_BURSTS, b being the bursts it has seen end. Neither effect
-// depends on the latency of the queue or on other carriers.
-localparam integer SIR_MODE_W      = 2;
-localparam integer SIR_MODE_WIDE   = 0;    // filter engine: search filter
-localparam integer SIR_MODE_TRACK  = 1;    // timing loop: tracking gear
+// depends on the latency of the queue or on other carriers. Carrier recovery,
+// behind the queue, applies its two bits at the same symbol index by the
+// tag's seq.
+localparam integer SIR_MODE_W        = 4;
+localparam integer SIR_MODE_WIDE     = 0;  // filter engine: search filter
+localparam integer SIR_MODE_TRACK    = 1;  // timing loop: tracking gear
+localparam integer SIR_MODE_CR_TRACK = 2;  // carrier recovery: tracking gear
+localparam integer SIR_MODE_FOUND    = 3;  // carrier recovery: carrier out of search
 localparam integer SIR_MODE_DELAY  = 256;  // symbols, above the worst decision latency
 localparam integer SIR_BURST_CNT_W = 8;    // per-carrier burst index, modulo 256
 localparam integer SIR_MODE_BURSTS = 4;    // bursts, above the engine's lead on timing

@@ -449,7 +449,7 @@ module automatic tb_acq;
   endfunction
 
   // the last mode event of a carrier: its mode and its index
-  task automatic expect_mode(input int car, input logic [1:0] mode, input int index,
+  task automatic expect_mode(input int car, input logic [SIR_MODE_W-1:0] mode, input int index,
                              input string what);
     repeat (2) @(posedge clk);
     check(mode_rx[car] == mode && (index < 0 || mode_idx_rx[car] == index[SIR_SEQ_W-1:0]),
@@ -834,8 +834,10 @@ module automatic tb_acq;
     int clr0;
     int lol0;
     int cnt0;
-    localparam logic [1:0] M_WIDE = 2'b01;
-    localparam logic [1:0] M_TRACK = 2'b10;
+    localparam logic [SIR_MODE_W-1:0] M_WIDE = 4'b0001;
+    localparam logic [SIR_MODE_W-1:0] M_FOUND = 4'b1000;
+    localparam logic [SIR_MODE_W-1:0] M_FOUND_WIDE = 4'b1001;
+    localparam logic [SIR_MODE_W-1:0] M_TRACK = 4'b1010;
     restart(c);
     cr_lock[c] = 1'b0;
     repeat (2) @(posedge clk);
@@ -849,7 +851,7 @@ module automatic tb_acq;
     feed(c, 1, 1'b0);
     expect_mode(c, M_WIDE, 19 + SIR_MODE_DELAY, "wide after the settle time");
     feed(c, 20, 1'b0);
-    expect_mode(c, 2'b00, 39 + SIR_MODE_DELAY, "matched again after another settle time");
+    expect_mode(c, 4'b0000, 39 + SIR_MODE_DELAY, "matched again after another settle time");
     feed(c, 20, 1'b0);
     expect_mode(c, M_WIDE, 59 + SIR_MODE_DELAY, "wide again after a third settle time");
 
@@ -872,7 +874,7 @@ module automatic tb_acq;
     event_pulse(c, SIR_FSE_SOF, 1'b0);
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_ACQUIRE, "pending header");
-    check(wide_of(c) && mode_cnt[c] == cnt0, "pending header keeps the search filter");
+    check(mode_rx[c] == M_FOUND_WIDE && mode_cnt[c] == cnt0 + 1, "pending header keeps the search filter");
     event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
     expect_state(c, SIR_ACQ_ACQUIRE, "a later failed header keeps the pending one");
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
@@ -882,7 +884,7 @@ module automatic tb_acq;
     event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "pending window passed");
     check(clr_seen[c] == clr0, "a passed window sends no steering clear");
-    check(wide_of(c) && mode_cnt[c] == cnt0, "search after a passed window keeps its filter");
+    check(mode_rx[c] == M_WIDE && mode_cnt[c] == cnt0 + 2, "search after a passed window keeps its filter");
 
     // settle timeout in acquire
     event_pulse(c, SIR_FSE_SOF, 1'b0);
@@ -891,7 +893,7 @@ module automatic tb_acq;
     event_pulse(c, SIR_FSE_SETTLE_TO, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "settle timeout in acquire");
     check(clr_seen[c] == clr0 + 1, "settle timeout clears the steering");
-    expect_mode(c, 2'b00, 300 + SIR_MODE_DELAY, "search after a settle timeout alternates to matched");
+    expect_mode(c, 4'b0000, 300 + SIR_MODE_DELAY, "search after a settle timeout alternates to matched");
 
     // confirmation whose header fails
     clr0 = clr_seen[c];
@@ -935,7 +937,7 @@ module automatic tb_acq;
     feed(c, 1, 1'b0);
     expect_state(c, SIR_ACQ_REACQ, "loss-of-lock timer");
     check(lol_seen[c] == lol0 + 1, "loss of lock pulsed");
-    expect_mode(c, 2'b00, (cnt0 + SIR_MODE_DELAY) % 4096, "reacquire: acquisition gear");
+    expect_mode(c, M_FOUND, (cnt0 + SIR_MODE_DELAY) % 4096, "reacquire: acquisition gear");
 
     // reacquire to frame lock, then track
     evt_seq_next = 12;
@@ -965,7 +967,7 @@ module automatic tb_acq;
     feed(c, 1, 1'b1);
     expect_state(c, SIR_ACQ_REACQ, "hold timer");
     check(lol_seen[c] == lol0 + 1, "hold timeout pulses loss of lock");
-    expect_mode(c, 2'b00, (cnt0 + SIR_MODE_DELAY) % 4096, "hold timeout: acquisition gear");
+    expect_mode(c, M_FOUND, (cnt0 + SIR_MODE_DELAY) % 4096, "hold timeout: acquisition gear");
 
     // reacquire timer
     clr0 = clr_seen[c];
@@ -975,7 +977,7 @@ module automatic tb_acq;
     feed(c, 1, 1'b0);
     expect_state(c, SIR_ACQ_SEARCH, "reacquire timer");
     check(clr_seen[c] == clr0 + 1, "reacquire timeout clears the steering");
-    check(!wide_of(c) && mode_cnt[c] == cnt0, "search after reacquire starts matched");
+    check(mode_rx[c] == 4'b0000 && mode_cnt[c] == cnt0 + 1, "search after reacquire starts matched");
 
     // search straight to a pending header, confirmed, lock lost
     cr_lock[c] = 1'b0;
