@@ -169,11 +169,9 @@ def draw(args):
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
 
 
-def run_make(work, target, unit, timeout=None):
-    # own process group, so that a time-out also ends the simulator below make
-    proc = subprocess.Popen(["make", "-s", target + unit, "UNIT_COV=",
-                             "UNIT_OPT=" + UNIT_OPT.get(unit, "-O0")],
-                            cwd=work, stdout=subprocess.PIPE,
+def run_group(command, work, timeout=None):
+    # own process group, so that a time-out also ends the tools below
+    proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True,
                             start_new_session=True)
     try:
@@ -183,6 +181,11 @@ def run_make(work, target, unit, timeout=None):
         proc.communicate()
         return None, ""
     return proc.returncode, output
+
+
+def run_make(work, target, unit, timeout=None):
+    return run_group(["make", "-s", target + unit, "UNIT_COV=",
+                      "UNIT_OPT=" + UNIT_OPT.get(unit, "-O0")], work, timeout)
 
 
 def run_one(row, jobs_root, timeout):
@@ -222,17 +225,12 @@ def prove_equivalent(row, work, timeout, start):
     # The proof script plants the fault in its own copy of the file, so the
     # tree stays unchanged and serves as the gold side.
     script = row["test"][len("eqy:"):]
-    proc = subprocess.Popen(["eqy", "-f", "-d", "build/eqy-" + row["id"], script],
-                            cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
+    status, output = run_group(["eqy", "-f", "-d", "build/eqy-" + row["id"], script],
+                               work, timeout)
+    if status is None:
         return row, "not proved, timed out after %d s" % timeout, time.monotonic() - start
     seconds = time.monotonic() - start
-    if proc.returncode == 0 and "PASS" in output:
+    if status == 0 and "PASS" in output:
         shutil.rmtree(work, ignore_errors=True)
         return row, "proved equivalent", seconds
     return row, "not proved equivalent", seconds
