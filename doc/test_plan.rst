@@ -143,6 +143,10 @@ Test                                        Feature and check
                                             the model within the link bound, the long frame is delivered
                                             whole, and at the end the carrier is in frame lock or track
                                             and ``EQ_MAIN`` reads 3
+``top_link_50m_qpsk_five_blocks``           QPSK at 50 Msym/s, two frames of one block, two of five blocks
+                                            (length field 4) and one more. The frames from the first
+                                            delivered one on match the model, and a five-block frame is
+                                            delivered whole with ten LLRs in its last beat
 ``top_header_back_to_back``                 frames with no gap that change modulation, pilots and length
                                             every frame, so every frame waits at the header barrier
 ``top_header_three_and_four_errors``        headers sent with exactly three errors (corrected, count 3 in
@@ -168,6 +172,15 @@ Test                                        Feature and check
                                             wait state. They read the new ``GEN``, the new ``ACT0``,
                                             ``CSTATUS.GEN`` = 1 with ``GUARD`` set, and a shadow write
                                             of ``CFG0`` that leaves ``ACT0`` unchanged
+``top_restart_others_streaming``            three carriers at 25 Msym/s, steering off. Carrier 0 is
+                                            restarted while a frame of every carrier is open on the
+                                            stream, with three reads queued behind the restart, the first
+                                            starting in the clock after its last wait state. They read
+                                            ``GEN`` = 2, ``CSTATUS.GEN`` = 2 with ``GUARD`` set and an
+                                            unchanged ``ACT0``. The open frame of carrier 0 ends with a
+                                            terminator that ``TRUNC`` does not count, the frames of every
+                                            carrier match the model, and carriers 1 and 2 each equal
+                                            their alone run beat for beat
 ``top_random_initial_state``                two runs with different initial-state seeds give the same
                                             beats in the same clocks
 ``top_backpressure_random``                 three carriers, TREADY high with probability 0.3. No frame is
@@ -209,15 +222,27 @@ Test                                        Feature and check
                                             the channel, bounds of section 4.1
 ==========================================  ============================================================
 
-The block reset and the carrier restart are each tested alone, in mid-traffic
-and with an access in the first clock after they end. The block reset is
-covered by ``top_reset_idle`` (alone, first access) and
-``top_reset_mid_traffic`` (a frame on the stream and an APB transfer in
-flight, first access and first sample). The carrier restart is covered by
-``top_restart_first_access`` (alone, first access), ``top_register_map``
-(guard), ``top_multi_restart_under_traffic`` (mid-traffic, the beat that
-follows a restart on the stream) and ``top_retune_others_bit_exact`` (a
-restart that moves a carrier while others run).
+The block reset and the carrier restart are each tested alone, in
+mid-traffic and with an access in the first clock after they end. The tests
+are listed in the following table.
+
+===============  ==============================  =====================================  ==================================
+Reset            Alone                           In mid-traffic                         Access in the first clock after
+===============  ==============================  =====================================  ==================================
+Block reset      ``top_reset_idle``              ``top_reset_mid_traffic``              ``top_reset_idle``,
+                                                                                        ``top_reset_mid_traffic``
+Carrier restart  ``top_restart_first_access``    ``top_multi_restart_under_traffic``,   ``top_restart_first_access``,
+                                                 ``top_restart_others_streaming``       ``top_restart_others_streaming``
+===============  ==============================  =====================================  ==================================
+
+The block reset in mid-traffic is asserted with a frame on the stream and an
+APB transfer in flight, and an APB read and a sample follow in the first
+clock after the release. ``top_multi_restart_under_traffic`` restarts a
+carrier while its own frame is on the stream, and
+``top_restart_others_streaming`` while a frame of every carrier is, with APB
+reads in the first clock after the restart. The restart guard is tested by
+``top_register_map``, and a restart that moves a carrier while others run by
+``top_retune_others_bit_exact``.
 
 2.1 Sixteen Carriers, Retunes and Acquisition
 ---------------------------------------------
@@ -576,9 +601,16 @@ label that collects each and the test meant to reach it. ``<mod>`` is
 ``bpsk``, ``qpsk`` or ``8psk``, and ``<r>`` is ``0p05``, ``0p10``, ``0p20``
 or ``0p35``. A symbol rate counts within 3% of its nominal value, computed
 from ``RATIO`` and ``SPSFRAC``. A frame holds whole 1024-symbol blocks, so
-the last beat of a whole frame carries an even number of LLRs. A two-ray
-channel and a stronger neighbour are conditions of the channel generator
+the last beat of a whole frame carries an even number of LLRs, and ten only
+when the frame has a multiple of five blocks. A plan counts as at 128 Msym/s
+when its symbol-rate weight (``doc/interface.rst``, section 5.5) is above
+631612, the exact weight of the aggregate rounded down, and no greater than
+the limit of 631636. It counts as just past the tolerance when the weight
+exceeds the limit by 1 to 64, which is up to 0.013 Msym/s. A two-ray channel
+and a stronger neighbour are conditions of the channel generator
 that no port of the block shows, so they are reached by their tests alone.
+The output-buffer checker is also bound in the testbench of ``unit-outbuf``,
+and ``make coverage`` merges its counts with those of the top level.
 
 =============================================  ===============================================  ==================================================================
 Cover point                                    Collected by                                     Reached by
@@ -591,17 +623,17 @@ header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``  
 header refused with 4 errors                   ``c_hdr_failed``                                 ``top_header_three_and_four_errors``
 header refused for the reserved modulation     ``c_hdr_reserved_mod``                           ``top_header_three_and_four_errors``
 header-wait timeout                            ``c_fs_header_timeout``                          ``top_header_wait_timeout``
-last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``, none for 10 (listed)
+last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``, ``top_link_50m_qpsk_five_blocks`` (10)
 TREADY low with TVALID high                    ``c_ob_stalled``                                 ``top_backpressure_*``
 truncation with terminator beat                ``c_ob_terminator``                              ``top_backpressure_long_stalls``
 truncation by the carrier's credit             ``c_ob_trunc_credit``                            ``top_backpressure_long_stalls``
-truncation by an empty free list               ``c_ob_trunc_free_empty``                        none at the top level (listed)
+truncation by an empty free list               ``c_ob_trunc_free_empty``                        ``unit-outbuf``
 beats of different TDEST interleaved           ``c_ob_tdest_interleaved``                       ``top_backpressure_*``
 reset with a frame open on the stream          ``c_ob_reset_frame_open``                        ``top_reset_mid_traffic``
 APB access waiting on PREADY after reset       ``c_apb_wait_after_reset``                       ``top_reset_mid_traffic``
 restart refused for rate, credit and range     ``c_rf_refused_rate``, ``_credit``, ``_range``   ``top_register_map``
 restart held by the guard                      ``c_apb_restart_held_by_guard``                  ``top_register_map``
-restart of one carrier while others stream     ``c_ob_restart_while_others_stream``             ``top_multi_restart_under_traffic``
+restart of one carrier while others stream     ``c_ob_restart_while_others_stream``             ``top_restart_others_streaming``
 restart with the carrier's frame open          ``c_ob_restart_frame_open``                      ``top_multi_restart_under_traffic``
 repaired cycle slip                            ``c_cr_slip_repaired``                           ``top_impair_vanish_mid_frame``, ``top_retune_clears_steering``
 repaired cycle slip flagged in TUSER           ``c_ob_slip_flag``                               ``top_impair_vanish_mid_frame``
@@ -614,12 +646,13 @@ equalizer on a two-ray channel                 test only                        
 roll-off 0.05 next to a stronger carrier       test only                                        ``top_impair_weak_band_edge``
 16 carriers with a header in flight at once    ``c_fs_all_headers_waiting``                     ``top_multi_full_plan``, ``top_multi_output_stall``
 two 50 Msym/s headers at once on one lane      ``c_fs_fast_pair_one_lane``                      ``top_multi_fast_same_lane``
-plan at exactly the rate limit checked         ``c_rf_plan_at_limit``                           ``top_multi_plan_refused``
-one ratio step past the limit refused          ``c_rf_plan_just_over``                          ``top_multi_plan_refused``
+plan at 128 Msym/s within the tolerance        ``c_rf_plan_at_limit``                           ``top_multi_plan_refused``
+plan just past the tolerance                   ``c_rf_plan_just_over``                          ``top_multi_plan_refused``
+restart refused for the symbol rate            ``c_rf_refused_symrate``                         ``top_multi_plan_refused``
 false SOF detection refused by its header      ``c_acq_awaited_hdr_fail``                       ``top_noise_only_search``, ``top_header_wait_timeout``
 reset of an idle block                         test only                                        ``top_reset_idle``
 transfer in the first clock after a restart    test only                                        ``top_restart_first_access``
-three 50 Msym/s carriers refused               ``c_rf_refused_rate``                            ``top_multi_plan_refused``
+three 50 Msym/s carriers refused               ``c_rf_refused_symrate``                         ``top_multi_plan_refused``
 worst accepted plan, every header aligned      test only                                        ``top_multi_worst_plan_aligned``, ``top_multi_worst_plan_fast_pair``
 timing gear shift beside a fast carrier        test only                                        ``top_review_r16_gear_isolation``
 frame of length field 31 at roll-off 0.05      test only                                        ``top_link_50m_long_frame_rolloff_0p05``
