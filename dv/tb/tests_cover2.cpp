@@ -130,6 +130,10 @@ Register five_blocks("top_link_50m_qpsk_five_blocks", [] {
 // on the same feed with the same APB traffic (the restart of the then
 // disabled carrier 0 included), and each alone stream must equal its stream
 // of the shared run beat for beat.
+//
+// The restart is timed by the stream, not by a clock. Carriers sent on one
+// frame grid close their frames together, so a restart at the frame start of
+// one carrier can fall into the gap between frames of all the others.
 struct RestartRun {
   std::vector<Beat> beats[kCarriers];
   uint64_t requested = 0;  // clock at which the restart was queued
@@ -159,7 +163,7 @@ Register restart_streaming("top_restart_others_streaming", [] {
   const uint64_t after = sent_clocks(params.carriers[0], 2);   // feed after the restart
   std::vector<std::string> failures;
 
-  // ---- shared run
+  // shared run
   RestartRun shared;
   uint64_t samples = 0;
   {
@@ -281,7 +285,7 @@ Register restart_streaming("top_restart_others_streaming", [] {
                                            bench.first_error());
   }
 
-  // ---- alone runs of carriers 1 and 2
+  // alone runs of carriers 1 and 2
   for (int k = 1; k < 3; ++k) {
     std::vector<CarrierSettings> alone = all;
     for (size_t j = 0; j < alone.size(); ++j) alone[j].enable = int(j) == k;
