@@ -503,6 +503,70 @@ Test                                       Feature and check
 ``top_review_r17_false_header_near``       the same with the lone header at +5% and the stream at +2%
 =========================================  ============================================================
 
+2.3 Acquisition Transitions
+---------------------------
+
+The tests of the following table reach the transitions of the acquisition
+specification (section 5.2) that the link and impairment tests do not. Each
+runs one QPSK carrier at 50 Msym/s, 13 dB and an offset of 0.1% of the symbol
+rate, with frames of 1,024 data symbols, and follows ``CSTATUS.ACQ`` every
+500 clocks, or every 16 clocks plus the read around a state that lasts only
+a few hundred clocks. A state sequence is checked as the states read in
+order, and the frames that must be delivered are checked against the model
+at the link allowance of section 4.
+
+=============================================  ============================================================
+Test                                           Feature and check
+=============================================  ============================================================
+``top_cover_disable_in_track``                 a shadow write of ``ENABLE`` = 0 in track changes nothing,
+                                               and the restart that loads it takes the carrier to search,
+                                               where it stays. ``ACT0.ENABLE`` reads 0, ``GEN`` has
+                                               advanced, ``FREQ_OFFSET`` reads 0, the frame open on the
+                                               stream ends with a terminator that ``TRUNC`` does not
+                                               count, and no other beat follows
+``top_cover_clip_in_frame_lock``               ``TRKHDR`` = 15 keeps the carrier in frame lock. A 5 us
+                                               burst in the data of frame 3 gives hold and a return to
+                                               frame lock, no ``LOL`` event, the frame under the burst
+                                               whole with ``sat`` and every other frame from frame 2 clean
+``top_cover_vanish_in_frame_lock``             ``TRKHDR`` = 15 and ``MISS`` = 0. The carrier vanishes in
+                                               frame 3 and returns 200 symbols after frame 4's SOF. The
+                                               missed SOF of frame 4 gives reacquire within 300 symbols of
+                                               its last symbol, one ``SOF_MISS`` and the ``LOL`` event,
+                                               frame 5 detected in reacquire gives frame lock, the
+                                               steering stays within 0.2% of the symbol rate of the
+                                               offset, and frame 5 and every later frame are delivered
+``top_cover_hold_timeout``                     a 1,200-symbol burst in frame 4 outlasts ``HOLD`` (1,000).
+                                               Hold, reacquire and frame lock follow in that order and
+                                               never search or acquire, the hold lasts 8 to 8.5 clocks per
+                                               ``HOLD`` symbol (the issue spacing), the ``LOL`` event is
+                                               set, and frame 6 and every later frame are delivered clean
+``top_cover_confirming_header_fail``           the headers of frames 1 and 3 carry four errors that the
+                                               model refuses. At least one of them follows a pending
+                                               header, and that one reads acquire and then search, with
+                                               one ``HDR_FAIL``. ``FREQ_OFFSET`` stays 0, no ``LOL`` event,
+                                               the carrier then reaches frame lock, no frame before frame
+                                               6 is delivered and every frame after the first delivered
+                                               one is
+``top_cover_pending_window_passed``            a lone SOF and decodable header naming the shortest frame,
+                                               200 data symbols and then noise. Acquire while the header
+                                               is pending, search within 300 symbols after its window,
+                                               one ``SOF_MISS``, no ``HDR_FAIL``, no ``LOL`` event,
+                                               ``FREQ_OFFSET`` 0 and no frame delivered
+``top_cover_reacquire_timeout_in_header``      steering off until track, then on, ``MISS`` = 0 and
+                                               ``SETTLE`` = 48. The carrier vanishes in frame 3, the
+                                               missed SOF of frame 4 gives reacquire, and ``REACQ``
+                                               expires while the header of frame 6, detected in
+                                               reacquire, is being decoded. The states read reacquire,
+                                               search, acquire (the header decoded in search) and search
+                                               (the settle wait of the steering clear times out), with
+                                               no ``HDR_FAIL`` and ``FREQ_OFFSET`` 0. With steering off
+                                               again the carrier locks on frames 7 and 8. Frame 6, left
+                                               open by the settle timeout, is closed by a terminator when
+                                               frame 9 starts and frame 9 is dropped whole (``TRUNC`` 2,
+                                               interface specification, section 7.2), so frame 10 and
+                                               every later frame are delivered
+=============================================  ============================================================
+
 3 Cover Points
 ==============
 
@@ -642,31 +706,31 @@ Cover point                                   Collected by                      
 ============================================  ================================  =============================================================
 each acquisition state entered                ``c_acq_in_<state>``              ``top_impair_clip_in_track``, ``top_retune_clears_steering``
 any state to search by restart                ``c_acq_restart_to_search``       ``top_multi_restart_under_traffic``, ``top_retune_others_bit_exact``
-any state to search by ``ENABLE`` = 0         ``c_acq_disable_to_search``       none (listed)
+any state to search by ``ENABLE`` = 0         ``c_acq_disable_to_search``       ``top_cover_disable_in_track``
 any state to search by queue overflow         ``c_acq_overflow_to_search``      none (listed)
-search to acquire by ``HDR_OK``               ``c_acq_search_hdr_ok``           none (listed)
+search to acquire by ``HDR_OK``               ``c_acq_search_hdr_ok``           ``top_cover_reacquire_timeout_in_header``
 search to acquire by ``SOF``                  ``c_acq_search_sof``              ``top_link_*``
 dwell timer toggle in search                  ``c_acq_search_dwell``            ``top_noise_only_search`` once mode events are sent (listed)
-acquire to search by ``SETTLE_TO``            ``c_acq_acquire_settle_to``       ``top_retune_settle_timeout``
+acquire to search by ``SETTLE_TO``            ``c_acq_acquire_settle_to``       ``top_cover_reacquire_timeout_in_header``
 awaited header decoded                        ``c_acq_awaited_hdr_ok``          ``top_link_*``
 awaited header failed                         ``c_acq_awaited_hdr_fail``        ``top_noise_only_search``
 pending header finds its SOF                  ``c_acq_pending_sof``             ``top_link_*``
 pending header replaced                       ``c_acq_pending_replaced``        none (listed)
-pending header window passed                  ``c_acq_pending_window_passed``   ``top_review_s3_vanish_in_search``
+pending header window passed                  ``c_acq_pending_window_passed``   ``top_cover_pending_window_passed``
 pending header confirmed                      ``c_acq_pending_confirmed``       ``top_link_*`` once acquire has its confirming phase (listed)
-confirming header failed or lost              ``c_acq_confirming_fail``         none (listed)
+confirming header failed or lost              ``c_acq_confirming_fail``         ``top_cover_confirming_header_fail``
 frame lock to search by ``SETTLE_TO``         ``c_acq_framelock_settle_to``     none, not expected (listed)
-frame lock to reacquire by ``LOCK_LOST``      ``c_acq_framelock_lock_lost``     none (listed)
-hold entered from frame lock                  ``c_acq_framelock_to_hold``       none (listed)
+frame lock to reacquire by ``LOCK_LOST``      ``c_acq_framelock_lock_lost``     ``top_cover_vanish_in_frame_lock``
+hold entered from frame lock                  ``c_acq_framelock_to_hold``       ``top_cover_clip_in_frame_lock``
 frame lock to track                           ``c_acq_framelock_to_track``      ``top_link_*``
-track to reacquire by ``LOCK_LOST``           ``c_acq_track_lock_lost``         none (listed)
+track to reacquire by ``LOCK_LOST``           ``c_acq_track_lock_lost``         ``top_cover_reacquire_timeout_in_header``
 track to reacquire by the loss-of-lock timer  ``c_acq_track_lol_timer``         ``top_retune_clears_steering``, ``top_review_s3_vanish_in_search``
 hold entered from track                       ``c_acq_track_to_hold``           ``top_impair_clip_in_track``
 good header in track                          ``c_acq_track_hdr_ok``            ``top_link_*``
-hold back to frame lock                       ``c_acq_hold_to_framelock``       none (listed)
+hold back to frame lock                       ``c_acq_hold_to_framelock``       ``top_cover_clip_in_frame_lock``
 hold back to track                            ``c_acq_hold_to_track``           ``top_impair_clip_in_track``, ``top_review_s2_clip_over_sof``
-hold timer expired                            ``c_acq_hold_timer``              none (listed)
-reacquire to frame lock                       ``c_acq_reacquire_to_framelock``  none (listed)
+hold timer expired                            ``c_acq_hold_timer``              ``top_cover_hold_timeout``
+reacquire to frame lock                       ``c_acq_reacquire_to_framelock``  ``top_cover_vanish_in_frame_lock``, ``top_cover_hold_timeout``
 reacquire to search                           ``c_acq_reacquire_to_search``     ``top_retune_clears_steering``, ``top_review_s3_vanish_in_search``
 ============================================  ================================  =============================================================
 

@@ -206,7 +206,8 @@ void print_delivered(const Scoreboard &board, sir::CarrierSource &source) {
 // ENABLE is a shadow setting, so writing it alone changes nothing until a
 // restart loads it. The restart that loads ENABLE = 0 must take the carrier
 // from track to search, where it stays. Nothing of the carrier leaves
-// afterwards except the terminator of a frame that was open on the stream.
+// afterwards except the terminator of the frame that was open on the
+// stream, which TRUNC does not count.
 Register disable_in_track("top_cover_disable_in_track", [] {
   const int frames = 6;
   ChannelParams params;
@@ -264,6 +265,10 @@ Register disable_in_track("top_cover_disable_in_track", [] {
       if (!(u.trunc && b.last) || b.cycle > quiet_from + 2000) ++late;
     }
   if (starts || late) bench.error(text("%ld frame starts and %ld other beats after the disabling restart", starts, late));
+  for (const OutFrame &f : board.frames(0))
+    if (!f.closed) bench.error(text("a frame started at clock %llu was left open", (unsigned long long)f.first_cycle));
+  const uint32_t truncated = read_counter(bench, 0, Counter::kTrunc);
+  if (truncated) bench.error(text("TRUNC %u, the terminator after a restart is not counted", truncated));
   std::printf("  states:%s\n", log.describe().c_str());
   print_delivered(board, channel.carrier(0));
   print_carrier_status(bench, 0);
