@@ -29,7 +29,6 @@ using sir::FrameSpec;
 
 constexpr double kRate = 50e6;
 constexpr double kEsN0 = 13;
-constexpr int kFrameSymbols = 1092;  // length field 0, no pilots
 constexpr uint64_t kFinePoll = 16;   // clocks between state reads near a short state
 
 std::string text(const char *pattern, ...) {
