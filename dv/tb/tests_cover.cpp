@@ -638,13 +638,14 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   sir::Channel channel(params);
 
   // The timer starts a few symbols after the missed SOF of frame 4, and
-  // issue runs some symbols ahead of the frame synchronizer, so aiming it
-  // at header symbol 6 of frame 6 makes it expire about halfway through the
-  // header as the frame synchronizer sees it.
+  // issue runs some symbols ahead of the frame synchronizer. Aimed at header
+  // symbol 15 of frame 6 it expires about halfway between the detection
+  // event and the header result, and it stays between them when moved by
+  // 12 symbols either way.
   CarrierSettings s = settings_for(c);
   s.miss_limit = 0;
   s.settle_timeout = 48;
-  s.reacquire_timer = int((sof_end(c, 6) + 7) - (sof_end(c, 4) + 1));
+  s.reacquire_timer = int((sof_end(c, 6) + 16) - (sof_end(c, 4) + 1));
   const uint64_t clocks = symbol_clock(c, double(frame_start(c, frames))) + 20000;
   Bench bench("top_cover_reacquire_timeout_in_header", kRandSeed, clocks + 40000);
   Scoreboard board(bench);
