@@ -44,6 +44,8 @@ Module                  Contents
 ``sir_cr_lock``         gear select and lock detector (sections 3.2 and 6)
 ``sir_cr_offload``      offload count, share of the loop frequency and NCO scaling
                         (section 7)
+``sir_cr_mode``         pending mode event and applied mode bits per carrier
+                        (section 9.1)
 ``sir_cr_derotate``     sine table and complex derotation, shared with the equalizer
 ``sir_cr_slicer``       decision by modulation, shared with the equalizer
 ``sir_cr_rotate``       rotation by a multiple of pi/4, shared with the equalizer
@@ -62,7 +64,8 @@ Port                            Dir     Meaning
 ``rf_gen``                      in      current generation of every carrier
 ``rf_restart_valid``            in      restart pulse, carrier in ``rf_restart_car``
 ``rf_steer_en``                 in      offloads are made only while set
-``acq_state``                   in      tracking gains in TRACK, carrier inactive in SEARCH
+``acq_mode_*``                  in      mode event with carrier, generation, index and mode bits
+                                        (section 9.1)
 ``fs_*``                        in      symbol with tag, kind, index, modulation, last, discard,
                                         load phase (U16) and load frequency (2^-20 cycles/symbol)
 ``cr_valid`` to ``cr_discard``  out     derotated symbol, Q3.12, with the annotations of ``fs``
@@ -108,8 +111,8 @@ Q1.14 (``tools/gen_cr_sincos.py``). ``corr`` is a block correction (section
 5) and ``offload`` is described in section 7.
 
 The gains are 4-bit shifts. KP and KI are ``PLL_KPA`` and ``PLL_KIA`` in
-acquisition and ``PLL_KPT`` and ``PLL_KIT`` while ``acq_state`` of the
-carrier is TRACK. In radians per radian, the gains are kp = 2*pi * 2^-KP and
+acquisition and ``PLL_KPT`` and ``PLL_KIT`` while the applied tracking bit of
+the carrier is set (section 9.1). In radians per radian, the gains are kp = 2*pi * 2^-KP and
 ki = 2*pi * 2^-(KI+6). The values used in the tests, with the resulting loop,
 are listed in the following table.
 
@@ -149,10 +152,11 @@ k = 1 + 2r + 4b, as in the demapper. The SOF bit of index n is
 
 The action taken for a symbol depends on the state of the carrier and on the
 annotations, as listed in the following table. A carrier is active from the
-first load after its restart. A symbol that arrives while ``acq_state`` reads
-search makes it inactive again until its next load, so that the first SOF after
-a reacquisition is not compared with the phase held before the loss. It holds
-from a symbol marked ``fs_discard`` until the next SOF symbol with index 0.
+first load after its restart. A symbol that arrives while the applied found
+bit of the carrier is clear (section 9.1) makes it inactive again until its
+next load, so that the first SOF after a reacquisition is not compared with
+the phase held before the loss. It holds from a symbol marked ``fs_discard``
+until the next SOF symbol with index 0.
 
 ==================================  ================================================
 Symbol                              Action
@@ -180,8 +184,9 @@ Over a block of 32 known symbols (index 0 to 31) the sum
 
   acc = sum of sqrt(2) * z * conj(p)
 
-is formed exactly in 24 bits, where p is the known point. At index 31 the
-nearest multiple k of 2*pi/M is found, M being the data modulation of the
+is formed exactly in 24 bits, where p is the known point. A block is used
+only when its 32 symbols reach the unit as consecutive known symbols with
+index 0 to 31. At index 31 the nearest multiple k of 2*pi/M is found, M being the data modulation of the
 frame (2, 4 or 8). For an SOF it is the modulation of the previous frame.
 8PSK uses the slicer on ``sat16(acc >> 4)``, QPSK the nearest axis, pi/2-BPSK
 the sign of the real part. With ``rot = acc * exp(-j*k*pi/4)`` the estimate is
@@ -225,14 +230,38 @@ with KP 9 and KI 12. Note that this run had no slip, so the repair itself is
 covered by the unit tests of section 10.
 
 The correction is added to theta at the second symbol after index 31. A slip
-is counted on ``cr_slip_valid`` 11 clocks after the last block symbol is
-accepted. ``cr_slip`` is set from the symbol that applies the repair until
+is counted on ``cr_slip_valid`` when its correction is applied, 2 clocks
+after ``fs_valid`` of that symbol, so a correction that is dropped is not
+counted. ``cr_slip`` is set from the symbol that applies the repair until
 the next SOF symbol with index 0. A slip found at a pilot block is thus
 flagged on the rest of its frame. A slip found at an SOF is flagged from the
 second header symbol on, which is the next frame, because the last beat of
 the previous frame may already have left. Blocks are not used before the
 first load after a restart. Note that the load at the next first data symbol
 replaces theta in any case.
+
+The flywheel accepts an SOF one symbol before or after its predicted end
+(frame synchronizer specification, section 8). By then the SOF symbols ahead
+of the hit have left with the indices of the predicted position, and the hit
+itself leaves as SOF index 31. The symbols then reach this unit as listed in
+the following table. A block summed one place off gives an estimate near a
+quarter turn, which would be repaired and flagged as a slip on a frame that
+has none.
+
+=========  ==============================================  ==================================
+SOF        Annotation of the symbols                       Action
+=========  ==============================================  ==================================
+on time    SOF 0 to 31 with index 0 to 31                  block used
+early      SOF 0 as the last data symbol, SOF 1 to 30      no block, index 30 is missing
+           with index 0 to 29, SOF 31 with index 31
+late       the symbol before the SOF with index 0, SOF     the block ending at index 31 is
+           0 to 30 with index 1 to 31, SOF 31 with index   used, and its correction, not yet
+           31 again                                        applied, is dropped by the second
+                                                           index 31
+=========  ==============================================  ==================================
+
+Neither moved SOF gives a correction or a slip. The header that follows keeps
+the loop phase, and the load at the first data symbol sets it as usual.
 
 6 Lock Detector
 ===============
@@ -308,60 +337,57 @@ wins over a write in the same clock. Items of k in the pipeline or in the
 block estimate are dropped and write nothing. Symbols whose generation
 differs from ``rf_gen`` are dropped.
 
-The context (199 bits per carrier) is held in a 16-word RAM. Flops hold the
-context valid bits, ``cr_freq``, ``cr_lock`` and the pending block
-corrections.
+The context (205 bits per carrier) is held in a 16-word RAM. Flops hold the
+context valid bits, ``cr_freq``, ``cr_lock``, the pending block corrections
+and the mode state of section 9.1. A restart also clears the carrier's
+pending mode event and sets its mode bits to 0.
 
-9.1 Acquisition State
----------------------
+9.1 Mode Bits
+-------------
 
-Each symbol reads ``acq_state`` of its carrier in stage 1, for the gear
-(TRACK) and for the inactive flag (SEARCH) of section 4. The unit sits behind
-the symbol queue, so a live read is allowed. Its result is a function of the
-carrier's own stream only if every change of the state is first seen by the
-same symbol of that carrier, whatever the other carriers' load. The symbols
-of one carrier are accepted at least 8 clocks apart, which the bound checker
-asserts. The changes fall into the classes listed in the following table.
+The gear of section 3.2 and the found bit of section 4 are two bits of the
+mode events of the acquisition controller (acquisition controller
+specification, section 5.4), which this unit applies at the carrier's own
+symbol index. They are listed in the following table.
 
-==========================================  ====================================  ==============
-Change of ``acq_state``                     First symbol of the carrier with it   Own stream
-==========================================  ====================================  ==============
-decided on a header result (``HDR_OK``,     first data symbol, because issue is   yes
-``HDR_FAIL``): to acquire, frame lock or    held at the barrier until the result
-track                                       and the header symbols passed before
-frame lock to track on a rising             symbol m + 1 when ``cr_lock`` rose    yes
-``cr_lock``                                 at symbol m: ``cr_lock`` changes 8
-                                            clocks after m is accepted and the
-                                            state one clock later, no later
-                                            than stage 1 of symbol m + 1
-hold on a sat symbol, end of hold, and      any of the symbols issued before the  no
-the loss-of-lock, hold and reacquire        change and still between the issue
-timers, which change the state when a       logic and this unit, depending on
-symbol is issued                            when they were issued
-settle timeout and lock lost, raised by     depends on the frame synchronizer's   not shown
-the frame synchronizer while symbols of     latencies against the carrier's
-the carrier are in flight                   spacing
-==========================================  ====================================  ==============
+=====================  ===  ============================================  ====================================
+Bit                    Pos  Set by the acquisition controller in          Use in this unit
+=====================  ===  ============================================  ====================================
+``SIR_MODE_CR_TRACK``  2    track, and a hold that returns to track       gains ``PLL_KPT`` and ``PLL_KIT``
+``SIR_MODE_FOUND``     3    every state except search                     clear: carrier inactive until its
+                                                                          next load
+=====================  ===  ============================================  ====================================
 
-The first two classes therefore do not depend on the other carriers. The
-third does, and the fourth has not been shown free of it. A hold, for
-instance, starts when the first sat symbol is issued, and the few earlier
-symbols that have not reached this unit by then run with the acquisition
-gains instead of the tracking gains. How many of
-them do depends on the issue times, and so on the other carriers. A fall
-to search from the reacquire timer likewise decides whether the last symbols
-before it still update the loop and the lock detector, whose state survives
-the next load. The outputs of a carrier can thus differ by a small loop
-phase around a saturation burst or a loss of lock, which the isolation rule
-does not allow. No test covers this case yet (``top_multi_isolation`` has no
-saturation burst).
+An event carries the carrier, its generation, the index n + 256
+(``SIR_MODE_DELAY``), where n is the carrier's symbol that caused the change,
+and all four mode bits. Bits 0 and 1 serve the units ahead of the symbol
+queue and are not used here. The unit keeps one pending event per carrier.
+An event of a stale generation, or one in the clock of a restart of its
+carrier, is dropped. So is an event that leaves bits 2 and 3 as the pending
+event, or the applied bits when none is pending, will have them, so that an
+event for the other units never pushes back a pending change. Any other
+event replaces the pending one.
 
-The remedy is to apply these two bits at the carrier's own symbol count, as
-the mode events do for the units ahead of the queue. The gear can follow a
-tracking bit delivered with a symbol index, like ``SIR_MODE_TRACK`` of the
-mode events, which this unit can compare with the tag's ``seq``. The inactive flag
-needs a bit of its own or a marker in the symbol's tag. Both change the
-interface of the acquisition controller and are not part of this unit.
+The pending event applies at the first accepted symbol of the carrier whose
+tag ``seq`` s satisfies (s - index) mod 4096 < 2048. That is the stamped
+symbol itself, or the next symbol when the event arrives less than half the
+range after its index has passed. That symbol and every later one use the new
+bits. A restart clears the pending event and both bits, which is the mode of
+search.
+
+The bits used by a symbol are thus a function of its ``seq`` and of the
+events of its own carrier, whose indices the acquisition controller takes
+from that carrier's symbols, whatever the load of the other carriers. The
+index lies 256 symbols after its cause, above the latency of any decision, so
+the event is pending before its symbol reaches this unit. The gear and the
+inactive flag therefore change 256 symbols after the state does. A change
+that is replaced by a later one before it applies is never seen by this
+unit, which can happen only for a state that lasts fewer than 256 symbols.
+
+The bound checker asserts that every event applies at exactly the symbol
+given by this rule, computed from the ports (``a_mode_at_index``), and that
+an applied index is never more than half the range behind the symbol
+(``a_mode_behind``).
 
 10 Verification
 ===============
@@ -403,9 +429,18 @@ saturation            sat on 100 data symbols and one pilot           f unchange
 discard               discarded frame between two frames              f unchanged, no record with dd
 isolation             two carriers alone and interleaved              bit-identical outputs and phases
 restart in traffic    restart after 2000 clocks                       equal to a restart when idle
-gears                 QPSK 10 dB, 2e-4 cycles/symbol, FRAMELOCK and   loop phase rms 0.037 and 0.021
-                      TRACK                                           rad (tracking below 0.6 times
+gears                 QPSK 10 dB, 2e-4 cycles/symbol, tracking bit    loop phase rms 0.037 and 0.021
+                      clear and set from the first symbol             rad (tracking below 0.6 times
                                                                       acquisition)
+mode events           QPSK 12 dB, 2400 symbols, tracking bit at       feedback phase equal to a run
+                      symbol 1200 and mode 0 at symbol 1700, the      without events up to symbol
+                      same events sent at other times next to a       1200 and not at 1201, detector
+                      busy carrier, and an event sent 500 symbols     off from symbol 1700, outputs
+                      after its index                                 bit-identical, late event
+                                                                      applied at the next symbol
+moved SOF             8PSK 25 dB, an SOF one symbol early and one     no slip counted or flagged,
+                      late, annotated as the flywheel sends them      header phase rms 0.039 and
+                                                                      0.036 rad (below 0.05)
 ====================  ==============================================  ===============================
 
 The fall times of the lock level test differ because the loop gain follows
@@ -418,8 +453,8 @@ sqrt(2 * Bn*T / (2 * Es/N0)) of 0.038 and 0.019 rad.
 The bound checker ``dv/sva/sir_carrier_rec_sva.sv`` checks the input rules,
 that no item of a carrier is in the pipeline when its next symbol is
 accepted, that a block correction is stored before the symbol that applies
-it, the output generation and order, and that offloads follow
-``rf_steer_en``.
+it and that a slip is counted only by that symbol, the output generation and
+order, that offloads follow ``rf_steer_en``, and the mode rule of section 9.1.
 
 11 Implementation Loss
 ======================

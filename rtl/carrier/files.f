@@ -8,4 +8,5 @@ rtl/carrier/sir_cr_loop.v
 rtl/carrier/sir_cr_lock.v
 rtl/carrier/sir_cr_blend.v
 rtl/carrier/sir_cr_offload.v
+rtl/carrier/sir_cr_mode.v
 rtl/carrier/sir_carrier_rec.v

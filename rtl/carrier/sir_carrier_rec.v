@@ -10,7 +10,11 @@ module sir_carrier_rec (
     rf_restart_valid,
     rf_restart_car,
     rf_steer_en,
-    acq_state,
+    acq_mode_valid,
+    acq_mode_car,
+    acq_mode_gen,
+    acq_mode_seq,
+    acq_mode,
     fs_valid,
     fs_tag,
     fs_i,
@@ -82,7 +86,8 @@ module sir_carrier_rec (
   localparam integer CX_LOST = CX_LOCK + 1;
   localparam integer CX_SLIP = CX_LOST + 1;
   localparam integer CX_OFF = CX_SLIP + 1;
-  localparam integer CX_W = CX_OFF + OFF_CNT_W;
+  localparam integer CX_ORDER = CX_OFF + OFF_CNT_W;
+  localparam integer CX_W = CX_ORDER + SIR_INDEX_W;
 
   // lock detector starts at the metric of random decisions at unit level
   localparam [MET_W-1:0] METRIC_INIT = 16'd4096;
@@ -91,6 +96,7 @@ module sir_carrier_rec (
   localparam integer BLOCK_LEN = SIR_SOF_LEN;
   localparam [SIR_INDEX_W-1:0] BLOCK_LAST = BLOCK_LEN[SIR_INDEX_W-1:0] - 1'b1;
   localparam [SIR_PHASE_W-1:0] QUARTER = 16'h4000;
+  localparam [SIR_INDEX_W-1:0] ORDER_NONE = {SIR_INDEX_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -100,7 +106,11 @@ module sir_carrier_rec (
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire rf_steer_en;
-  input wire [NC*SIR_ACQ_W-1:0] acq_state;
+  input wire acq_mode_valid;
+  input wire [SIR_CAR_W-1:0] acq_mode_car;
+  input wire [SIR_GEN_W-1:0] acq_mode_gen;
+  input wire [SIR_SEQ_W-1:0] acq_mode_seq;
+  input wire [SIR_MODE_W-1:0] acq_mode;
   input wire fs_valid;
   input wire [SIR_TAG_W-1:0] fs_tag;
   input wire [SIR_SMP_W-1:0] fs_i;
@@ -152,6 +162,32 @@ module sir_carrier_rec (
   wire [SIR_CAR_W-1:0] in_car = fs_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_GEN_W-1:0] in_gen = fs_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
   wire in_accept = fs_valid && (in_gen == rf_gen[in_car*SIR_GEN_W+:SIR_GEN_W]) && !kill(in_car);
+
+  // --------------------------------------------------------------------------
+  // Mode bits at the symbol index
+  // --------------------------------------------------------------------------
+  wire mode_apply;
+  wire mode_track;
+  wire mode_found;
+
+  sir_cr_mode u_mode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
+      .in_accept       (in_accept),
+      .in_car          (in_car),
+      .in_seq          (fs_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W]),
+      .in_apply        (mode_apply),
+      .in_track        (mode_track),
+      .in_found        (mode_found)
+  );
 
   // --------------------------------------------------------------------------
   // Per-carrier flops
@@ -223,6 +259,8 @@ module sir_carrier_rec (
   reg                   discard_s1;
   reg [SIR_PHASE_W-1:0] load_phase_s1;
   reg [ SIR_FREQ_W-1:0] load_freq_s1;
+  reg                   track_s1;
+  reg                   search_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,10 +283,12 @@ module sir_carrier_rec (
     discard_s1    <= fs_discard;
     load_phase_s1 <= fs_load_phase;
     load_freq_s1  <= fs_load_freq;
+    track_s1      <= mode_track;
+    search_s1     <= !mode_found;
   end
 
   wire [CX_W-1:0] ctx_default = {
-    {(CX_W - CX_AMP - MET_W) {1'b0}}, AMP_INIT, METRIC_INIT, {CX_METRIC{1'b0}}
+    ORDER_NONE, {(CX_ORDER - CX_AMP - MET_W) {1'b0}}, AMP_INIT, METRIC_INIT, {CX_METRIC{1'b0}}
   };
   wire [CX_W-1:0] ctx = fresh_s1 ? ctx_default : ctx_rd;
 
@@ -263,14 +303,23 @@ module sir_carrier_rec (
   // A carrier in search has lost its signal, so it stays inactive until its
   // next load. Its first SOF after the return is then not read against the
   // phase it held before.
-  wire search_s1 = (acq_state[car_s1*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH);
   wire active_s1 = (ctx[CX_ACTIVE] && !search_s1) || load_s1;
   wire hold_s1 = (ctx[CX_HOLD] && !sof_start_s1 && !load_s1) || discard_s1;
   wire run_s1 = active_s1 && !hold_s1;
   wire known_s1 = run_s1 && (kind_sof || kind_pilot);
   wire decide_s1 = run_s1 && (kind_hdr || kind_data);
   wire pd_s1 = decide_s1 && !sat_s1;
-  wire block_end_s1 = known_s1 && (index_s1 == BLOCK_LAST);
+
+  // A block is used only when its 32 symbols arrive as consecutive known
+  // symbols with index 0 to 31. The flywheel can move an SOF by one symbol
+  // after its first symbols have left with the predicted index, which shows
+  // as index 30 skipped (early) or index 31 twice (late).
+  wire [SIR_INDEX_W-1:0] order_s1 = ctx[CX_ORDER+:SIR_INDEX_W];
+  wire in_order_s1 = known_s1 &&
+       (block_start_s1 || ((order_s1 != ORDER_NONE) && (index_s1 == order_s1 + 1'b1)));
+  wire [SIR_INDEX_W-1:0] order_next_s1 = in_order_s1 ? index_s1 : ORDER_NONE;
+  wire block_end_s1 = in_order_s1 && (index_s1 == BLOCK_LAST);
+  wire sof_moved_s1 = known_s1 && kind_sof && (index_s1 == BLOCK_LAST) && !in_order_s1;
   wire kill_s1 = kill(car_s1);
 
   // modulation and pi/2-BPSK parity of this symbol, the parity is the
@@ -290,7 +339,6 @@ module sir_carrier_rec (
   wire [3:0] kit_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_PLL_KIT_LSB+:4];
   wire [3:0] foff_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_FOFF_LSB+:4];
   wire [SCALE_W-1:0] scale_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_SCALE_LSB+:SCALE_W];
-  wire track_s1 = (acq_state[car_s1*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_TRACK);
 
   // ==========================================================================
   // Loop, lock detector, blocks and offload
@@ -402,11 +450,13 @@ module sir_carrier_rec (
       .rst_n           (rst_n),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
+      .valid_s1        (valid_s1 && !kill_s1),
       .car_s1          (car_s1),
       .known_s1        (known_s1),
       .block_start_s1  (block_start_s1),
       .sof_start_s1    (sof_start_s1),
       .block_end_s1    (block_end_s1),
+      .sof_moved_s1    (sof_moved_s1),
       .sat_s1          (sat_s1),
       .acc_i_s1        (ctx[CX_ACC_I+:ACC_W]),
       .acc_q_s1        (ctx[CX_ACC_Q+:ACC_W]),
@@ -504,12 +554,14 @@ module sir_carrier_rec (
   localparam integer A_OFF = A_SLIP + 1;
   localparam integer A_BLOCK_END = A_OFF + OFF_CNT_W;
   localparam integer A_SOF_START = A_BLOCK_END + 1;
-  localparam integer A_W = A_SOF_START + 1;
+  localparam integer A_ORDER = A_SOF_START + 1;
+  localparam integer A_W = A_ORDER + SIR_INDEX_W;
 
   wire [SIR_PHASE_W-1:0] fb_phase_s1 = phase_use_s1 +
       (((sym_mod_s1 == SIR_MOD_BPSK) && sym_parity_s1) ? QUARTER : {SIR_PHASE_W{1'b0}});
 
   wire [A_W-1:0] ann_s1 = {
+    order_next_s1,
     sof_start_s1,
     block_end_s1,
     off_next_s1,
@@ -666,6 +718,7 @@ module sir_carrier_rec (
   assign freq_wr = freq_d[7][FRQ_W-1-:SIR_FREQ_W];
   assign lock_wr = lock_d[7];
   assign ctx_wr = {
+    ann_s7[A_ORDER+:SIR_INDEX_W],
     ann_s7[A_OFF+:OFF_CNT_W],
     ann_s7[A_SLIP],
     lost_d[7],

@@ -7,11 +7,13 @@ module sir_cr_blend (
     rst_n,
     rf_restart_valid,
     rf_restart_car,
+    valid_s1,
     car_s1,
     known_s1,
     block_start_s1,
     sof_start_s1,
     block_end_s1,
+    sof_moved_s1,
     sat_s1,
     acc_i_s1,
     acc_q_s1,
@@ -56,11 +58,13 @@ module sir_cr_blend (
   input wire rst_n;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
+  input wire valid_s1;
   input wire [SIR_CAR_W-1:0] car_s1;
   input wire known_s1;
   input wire block_start_s1;
   input wire sof_start_s1;
   input wire block_end_s1;
+  input wire sof_moved_s1;
   input wire sat_s1;
   input wire [ACC_W-1:0] acc_i_s1;
   input wire [ACC_W-1:0] acc_q_s1;
@@ -85,8 +89,8 @@ module sir_cr_blend (
   input wire [SIR_CAR_W-1:0] car_s7;
   input wire [1:0] mod_s7;
   input wire bsat_s7;
-  output wire cr_slip_valid;
-  output wire [SIR_CAR_W-1:0] cr_slip_car;
+  output reg cr_slip_valid;
+  output reg [SIR_CAR_W-1:0] cr_slip_car;
   output wire cr_skip_valid;
   output wire [SIR_CAR_W-1:0] cr_skip_car;
 
@@ -124,14 +128,32 @@ module sir_cr_blend (
   // ==========================================================================
   wire apply_s1 = (due_s1 == DUE_APPLY);
 
-  // correction two symbols after the block end
+  // Correction two symbols after the block end. An SOF moved one symbol
+  // late ends a second time in the next symbol, which drops the correction
+  // of the first end.
   assign corr_s1 = apply_s1 ? corr_delta_q[car_s1*THETA_W+:THETA_W] : {THETA_W{1'b0}};
-  assign due_next_s1 = block_end_s1 ? DUE_START : ((due_s1 != DUE_NONE) ? due_s1 - 2'd1 : DUE_NONE);
-  assign slip_next_s1 = (slip_s1 && !sof_start_s1) || (apply_s1 && corr_slip_q[car_s1]);
+  assign due_next_s1 = block_end_s1 ? DUE_START :
+                       sof_moved_s1 ? DUE_NONE :
+                       (due_s1 != DUE_NONE) ? due_s1 - 2'd1 : DUE_NONE;
+  wire slip_apply_s1 = apply_s1 && corr_slip_q[car_s1];
+  assign slip_next_s1 = (slip_s1 && !sof_start_s1) || slip_apply_s1;
+
+  // a slip is counted when its repair is applied
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_slip_valid <= 1'b0;
+    end else begin
+      cr_slip_valid <= valid_s1 && slip_apply_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cr_slip_car <= car_s1;
+  end
 
   assign acc_i_next_s1 = known_s1 ? (block_start_s1 ? {ACC_W{1'b0}} : acc_i_s1) : acc_i_s1;
   assign acc_q_next_s1 = known_s1 ? (block_start_s1 ? {ACC_W{1'b0}} : acc_q_s1) : acc_q_s1;
-  assign bsat_next_s1 = known_s1 ? ((bsat_s1 && !block_start_s1) || sat_s1) : bsat_s1;
+  assign bsat_next_s1  = known_s1 ? ((bsat_s1 && !block_start_s1) || sat_s1) : bsat_s1;
 
   // ==========================================================================
   // Stage 5, sqrt(2) * z * conj(p) for the known point p
@@ -209,8 +231,6 @@ module sir_cr_blend (
       .out_skip        (block_skip)
   );
 
-  assign cr_slip_valid = block_valid && block_slip;
-  assign cr_slip_car   = block_car;
   assign cr_skip_valid = block_valid && block_skip;
   assign cr_skip_car   = block_car;
 

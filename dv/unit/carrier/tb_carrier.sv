@@ -26,7 +26,11 @@ module tb_carrier;
   logic                     rf_restart_valid;
   logic [    SIR_CAR_W-1:0] rf_restart_car;
   logic                     rf_steer_en;
-  logic [ NC*SIR_ACQ_W-1:0] acq_state;
+  logic                     acq_mode_valid;
+  logic [    SIR_CAR_W-1:0] acq_mode_car;
+  logic [    SIR_GEN_W-1:0] acq_mode_gen;
+  logic [    SIR_SEQ_W-1:0] acq_mode_seq;
+  logic [   SIR_MODE_W-1:0] acq_mode;
   logic                     fs_valid;
   logic [    SIR_TAG_W-1:0] fs_tag;
   logic [    SIR_SMP_W-1:0] fs_i;
@@ -73,7 +77,11 @@ module tb_carrier;
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .rf_steer_en     (rf_steer_en),
-      .acq_state       (acq_state),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
       .fs_valid        (fs_valid),
       .fs_tag          (fs_tag),
       .fs_i            (fs_i),
@@ -318,6 +326,7 @@ module tb_carrier;
   int off_pos[NC][$];
   int slip_count[NC];
   int skip_count[NC];
+  longint issue_cycle[NC][$];
 
   task automatic clear_outputs(input int car);
     o_i[car].delete();
@@ -333,15 +342,38 @@ module tb_carrier;
     off_pos[car].delete();
     slip_count[car] = 0;
     skip_count[car] = 0;
+    issue_cycle[car].delete();
   endtask
 
+  // mode event for one clock, returns the clock count it was sent in
+  task automatic send_mode(input int car, input bit cr_track, input bit found, input int index,
+                           output longint sent_at);
+    acq_mode_valid = 1'b1;
+    acq_mode_car = car[SIR_CAR_W-1:0];
+    acq_mode_gen = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+    acq_mode_seq = index[SIR_SEQ_W-1:0];
+    acq_mode = '0;
+    acq_mode[SIR_MODE_CR_TRACK] = cr_track;
+    acq_mode[SIR_MODE_FOUND] = found;
+    sent_at = cycle;
+    @(negedge clk);
+    acq_mode_valid = 1'b0;
+  endtask
+
+  // A restart leaves the carrier in mode 0, so it is followed by an event
+  // that takes the carrier out of search from its first symbol, in the
+  // gear given by restart_track.
+  bit [NC-1:0] restart_track = '0;
+
   task automatic restart(input int car);
+    longint sent_at;
     @(negedge clk);
     rf_restart_valid = 1'b1;
     rf_restart_car = car[SIR_CAR_W-1:0];
     rf_gen[car*SIR_GEN_W+:SIR_GEN_W] = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
     @(negedge clk);
     rf_restart_valid = 1'b0;
+    send_mode(car, restart_track[car], 1'b1, 0, sent_at);
     clear_outputs(car);
   endtask
 
@@ -421,6 +453,7 @@ module tb_carrier;
         fs_load_phase = it.load_phase[15:0];
         fs_load_freq = it.load_freq[SIR_FREQ_W-1:0];
         last_issue[pick] = cycle;
+        issue_cycle[pick].push_back(cycle);
         next[pick]++;
         @(negedge clk);
         fs_valid = 1'b0;
@@ -524,7 +557,11 @@ module tb_carrier;
     rf_restart_valid = 1'b0;
     rf_restart_car = '0;
     rf_steer_en = 1'b0;
-    acq_state = {NC{SIR_ACQ_FRAMELOCK}};
+    acq_mode_valid = 1'b0;
+    acq_mode_car = '0;
+    acq_mode_gen = '0;
+    acq_mode_seq = '0;
+    acq_mode = '0;
     fs_valid = 1'b0;
     fs_tag = '0;
     fs_i = '0;
@@ -866,15 +903,15 @@ module tb_carrier;
       real rms_acq;
       real rms_trk;
       for (int gear = 0; gear < 2; gear++) begin
+        restart_track[13] = (gear == 1);
         restart(13);
-        acq_state[13*SIR_ACQ_W+:SIR_ACQ_W] = (gear == 1) ? SIR_ACQ_TRACK : SIR_ACQ_FRAMELOCK;
         new_stream(13, 32'h0000_dddd, 2.0e-4, 0.3, 10.0);
         add_data(13, 3000, SIR_MOD_QPSK, 1'b1, 0.3, 2.0e-4, 1'b1);
         run(16'h2000, 32'hff, 20);
         if (gear == 0) rms_acq = loop_rms(13, 1000, 3000);
         else rms_trk = loop_rms(13, 1000, 3000);
       end
-      acq_state = {NC{SIR_ACQ_FRAMELOCK}};
+      restart_track = '0;
       $display("  gear: loop phase rms %.4f acquisition, %.4f tracking at 10 dB", rms_acq, rms_trk);
       check(rms_trk < 0.6 * rms_acq, "gear: tracking gains in TRACK give less loop phase noise");
     end
@@ -891,8 +928,8 @@ module tb_carrier;
       int rot_next;
       int flag_pilot = -1;
       int flag_sof = -1;
+      restart_track[14] = 1'b1;
       restart(14);
-      acq_state[14*SIR_ACQ_W+:SIR_ACQ_W] = SIR_ACQ_TRACK;
       new_stream(14, 32'h0000_eeee, 0.0, 0.4, 12.0);
       ch_walk[14] = 0.01;
       add_data(14, 700, SIR_MOD_8PSK, 1'b1, 0.4, 0.0, 1'b0);
@@ -908,7 +945,7 @@ module tb_carrier;
       add_header(14, SIR_MOD_8PSK);
       add_data(14, 200, SIR_MOD_8PSK, 1'b1, ch_phase[14], 0.0, 1'b1);
       run(16'h4000, 32'h1414, 20);
-      acq_state = {NC{SIR_ACQ_FRAMELOCK}};
+      restart_track = '0;
       rot_pilot = rotation(14, pilot_at - 32, pilot_at);
       rot_pilot_after = rotation(14, pilot_at + 32, pilot_at + 64);
       rot_sof = rotation(14, sof_at - 32, sof_at);
@@ -933,8 +970,8 @@ module tb_carrier;
       int sof_at;
       int rot_sof;
       int flag_sof = -1;
+      restart_track[15] = 1'b1;
       restart(15);
-      acq_state[15*SIR_ACQ_W+:SIR_ACQ_W] = SIR_ACQ_TRACK;
       new_stream(15, 32'h0000_ffff, 0.0, -1.1, 12.0);
       ch_walk[15] = 0.01;
       add_data(15, 700, SIR_MOD_8PSK, 1'b1, -1.1, 0.0, 1'b0);
@@ -949,7 +986,7 @@ module tb_carrier;
       add_header(15, SIR_MOD_8PSK);
       add_data(15, 200, SIR_MOD_8PSK, 1'b1, ch_phase[15], 0.0, 1'b1);
       run(16'h8000, 32'h1515, 20);
-      acq_state = {NC{SIR_ACQ_FRAMELOCK}};
+      restart_track = '0;
       rot_sof = rotation(15, sof_at - 32, sof_at);
       for (int n = sof_at; n < stim[15].size(); n++) if (o_slip[15][n] && flag_sof < 0) flag_sof = n;
       $display("  pulled back: rotation %0d before the SOF, %0d slips counted, flag from %0d", rot_sof,
@@ -957,6 +994,141 @@ module tb_carrier;
       check(rot_sof == 7, "pulled back: forced slip rotates the data by one step");
       check(slip_count[15] == 1 && flag_sof == sof_at + 33,
             "pulled back: slip with a residual of 0.25 rad counted and flagged on the next frame");
+    end
+
+    // ------------------------------------------------------------------------
+    // 14. Mode events take effect at the carrier's own symbol index
+    // ------------------------------------------------------------------------
+    // A reference run keeps the acquisition gains. The gear event names symbol
+    // 1200, so every feedback phase up to symbol 1200 matches the reference
+    // and the next one, the first formed with the tracking gains, does not.
+    // An event to mode 0 at symbol 1700 stops the detector there. The same
+    // events sent at other times, next to a busy carrier, must give the same
+    // outputs. An event whose index has passed applies at the next symbol.
+    begin
+      int car = 3;
+      int other = 2;
+      int switch_at = 1200;
+      int search_at = 1700;
+      int late_from;
+      longint sent_at;
+      bit before_same = 1'b1;
+      bit dd_ok = 1'b1;
+      bit late_ok = 1'b1;
+      int ref_ph[$];
+
+      restart(car);
+      new_stream(car, 32'h0000_3131, 3.0e-4, 0.6, 12.0);
+      add_data(car, 2400, SIR_MOD_QPSK, 1'b1, 0.6, 3.0e-4, 1'b1);
+      run(16'h0001 << car, 32'h31, 20);
+      ref_ph = o_fb_phase[car];
+
+      restart(car);
+      new_stream(car, 32'h0000_3131, 3.0e-4, 0.6, 12.0);
+      add_data(car, 2400, SIR_MOD_QPSK, 1'b1, 0.6, 3.0e-4, 1'b1);
+      fork
+        run(16'h0001 << car, 32'h32, 20);
+        begin
+          // after the restart's own event has applied, which this one would replace
+          while (issue_cycle[car].size() < 10) @(negedge clk);
+          send_mode(car, 1'b1, 1'b1, switch_at, sent_at);
+          while (issue_cycle[car].size() < 1300) @(negedge clk);
+          send_mode(car, 1'b0, 1'b0, search_at, sent_at);
+        end
+      join
+      for (int n = 0; n <= switch_at; n++) if (o_fb_phase[car][n] != ref_ph[n]) before_same = 1'b0;
+      for (int n = switch_at; n < search_at; n++) if (!o_fb_dd[car][n]) dd_ok = 1'b0;
+      for (int n = search_at; n < 2400; n++) if (o_fb_dd[car][n]) dd_ok = 1'b0;
+      $display("  mode: phase at symbol %0d is %0d with the gear event, %0d without",
+               switch_at + 1, o_fb_phase[car][switch_at+1], ref_ph[switch_at+1]);
+      check(before_same && o_fb_phase[car][switch_at+1] != ref_ph[switch_at+1],
+            "mode: tracking gains from exactly the stamped symbol");
+      check(dd_ok, "mode: detector stops at exactly the symbol of the event to mode 0");
+      keep_i  = o_i[car];
+      keep_q  = o_q[car];
+      keep_ph = o_fb_phase[car];
+
+      restart(car);
+      restart(other);
+      new_stream(car, 32'h0000_3131, 3.0e-4, 0.6, 12.0);
+      add_data(car, 2400, SIR_MOD_QPSK, 1'b1, 0.6, 3.0e-4, 1'b1);
+      new_stream(other, 32'h0000_3232, -2.0e-4, 0.1, 15.0);
+      add_data(other, 2400, SIR_MOD_8PSK, 1'b1, 0.1, -2.0e-4, 1'b1);
+      fork
+        run((16'h0001 << car) | (16'h0001 << other), 32'h33, 5);
+        begin
+          while (issue_cycle[car].size() < 600) @(negedge clk);
+          send_mode(car, 1'b1, 1'b1, switch_at, sent_at);
+          while (issue_cycle[car].size() < 1650) @(negedge clk);
+          send_mode(car, 1'b0, 1'b0, search_at, sent_at);
+        end
+      join
+      check(o_i[car] == keep_i && o_q[car] == keep_q && o_fb_phase[car] == keep_ph,
+            "mode: same outputs with the events sent at other times next to a busy carrier");
+
+      restart(car);
+      new_stream(car, 32'h0000_3131, 3.0e-4, 0.6, 12.0);
+      add_data(car, 2400, SIR_MOD_QPSK, 1'b1, 0.6, 3.0e-4, 1'b1);
+      fork
+        run(16'h0001 << car, 32'h34, 20);
+        begin
+          while (issue_cycle[car].size() < 1500) @(negedge clk);
+          send_mode(car, 1'b0, 1'b0, 1000, sent_at);
+        end
+      join
+      late_from = -1;
+      for (int n = 0; n < 2400; n++) begin
+        if (late_from < 0 && issue_cycle[car][n] > sent_at) late_from = n;
+      end
+      for (int n = 0; n < 2400; n++) if (o_fb_dd[car][n] != (n < late_from)) late_ok = 1'b0;
+      $display("  mode: late event sent with 1500 symbols issued, detector stops at symbol %0d",
+               late_from);
+      check(late_from >= 1500 && late_ok, "mode: a late event applies at the next symbol");
+    end
+
+    // ------------------------------------------------------------------------
+    // 15. SOF moved by one symbol in the flywheel window
+    // ------------------------------------------------------------------------
+    // The symbols reach the unit annotated as the frame synchronizer sends
+    // them when it accepts an SOF one symbol off the predicted end. Late: the
+    // symbol before the SOF is annotated SOF index 0, SOF symbols 0 to 30 get
+    // indices 1 to 31 and SOF symbol 31, the hit, index 31 again. Early: SOF
+    // symbol 0 leaves as the last data symbol, SOF symbols 1 to 30 get
+    // indices 0 to 29 and SOF symbol 31, the hit, index 31. Neither block
+    // may give a correction or a slip.
+    for (int late = 0; late < 2; late++) begin
+      string name[2] = '{"early", "late"};
+      int car = late;
+      int sof_at;
+      bit flagged = 1'b0;
+      restart(car);
+      new_stream(car, 32'h0000_1515 + late, 1.0e-4, 0.9, 25.0);
+      add_data(car, 400, SIR_MOD_8PSK, 1'b1, 0.9, 1.0e-4, 1'b0);
+      if (late == 1) begin
+        add_data(car, 200, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b1);
+        sof_at = stim[car].size();
+        push(car, xorshift(ch_rng[car]) % 8, SIR_KIND_SOF, 0, SIR_MOD_BPSK, 0, 0);
+        for (int n = 0; n < 31; n++) begin
+          push(car, bpsk_point(SIR_SOF_WORD[31-n], n % 2), SIR_KIND_SOF, n + 1, SIR_MOD_BPSK, 0, 0);
+        end
+      end else begin
+        add_data(car, 199, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b0);
+        sof_at = stim[car].size();
+        push(car, bpsk_point(SIR_SOF_WORD[31], 0), SIR_KIND_DATA, data_pos[car] % 64, SIR_MOD_8PSK,
+             0, 1);
+        for (int n = 1; n < 31; n++) begin
+          push(car, bpsk_point(SIR_SOF_WORD[31-n], n % 2), SIR_KIND_SOF, n - 1, SIR_MOD_BPSK, 0, 0);
+        end
+      end
+      push(car, bpsk_point(SIR_SOF_WORD[0], 1), SIR_KIND_SOF, 31, SIR_MOD_BPSK, 0, 0);
+      add_header(car, SIR_MOD_8PSK);
+      add_data(car, 100, SIR_MOD_8PSK, 1'b1, ch_phase[car], 1.0e-4, 1'b1);
+      run(16'h0001 << car, 32'h1616 + late, 20);
+      for (int n = 0; n < stim[car].size(); n++) if (o_slip[car][n]) flagged = 1'b1;
+      $display("  moved SOF %s: %0d slips counted, header phase rms %.4f rad", name[late],
+               slip_count[car], phase_rms(car, sof_at + 34, sof_at + 69));
+      check(slip_count[car] == 0 && !flagged && phase_rms(car, sof_at + 34, sof_at + 69) < 0.05,
+            $sformatf("moved SOF: one symbol %s gives no correction and no slip", name[late]));
     end
 
     $display("%0d passed, %0d failed", passed, failed);
