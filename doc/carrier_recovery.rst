@@ -470,11 +470,14 @@ of the test plan are listed in the following table.
 =====================================================  ==========  ==========  =========
 Target                                                 BER         Loss        Required
 =====================================================  ==========  ==========  =========
-``make test-top TOP_TESTS=top_impl_loss_8psk``         1.40e-3     0.31 dB     0.4 dB
-``make test-top TOP_TESTS=top_impl_loss_qpsk``         1.00e-3     0.00 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_8psk``         1.32e-3     0.26 dB     0.4 dB
+``make test-top TOP_TESTS=top_impl_loss_qpsk``         9.65e-4     -0.03 dB    0.4 dB
 =====================================================  ==========  ==========  =========
 
-The QPSK run counts 84 bit errors in 41 frames. It checks two frames fewer
+The 8PSK run counts 130 bit errors in 32 frames and the QPSK run 81 bit
+errors in 41 frames. With the gear read from the acquisition state at each
+symbol instead of the mode events of section 9.1, the same runs counted 135
+and 81 (0.29 and -0.03 dB). It checks two frames fewer
 than the same seed did without the equalizer's centring, because a tap shift
 while the first header waited for its confirming SOF cost that confirmation
 (Equalizer, section 4.5). Each run counts 80 to 200 bit errors, so the loss
