@@ -226,7 +226,7 @@ bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
     .fs_valid(fs_valid),
     .fs_tag(fs_tag),
     .in_accept(in_accept),
-    .mode_apply(mode_apply),
+    .mode_apply(u_mode.in_apply),
     .valid_s1(valid_s1),
     .car_s1(car_s1),
     .apply_s1(u_blend.apply_s1),

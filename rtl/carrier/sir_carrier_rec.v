@@ -166,7 +166,6 @@ module sir_carrier_rec (
   // --------------------------------------------------------------------------
   // Mode bits at the symbol index
   // --------------------------------------------------------------------------
-  wire mode_apply;
   wire mode_track;
   wire mode_found;
 
@@ -184,7 +183,6 @@ module sir_carrier_rec (
       .in_accept       (in_accept),
       .in_car          (in_car),
       .in_seq          (fs_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W]),
-      .in_apply        (mode_apply),
       .in_track        (mode_track),
       .in_found        (mode_found)
   );

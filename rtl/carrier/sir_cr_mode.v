@@ -16,7 +16,6 @@ module sir_cr_mode (
     in_accept,
     in_car,
     in_seq,
-    in_apply,
     in_track,
     in_found
 );
@@ -44,7 +43,6 @@ module sir_cr_mode (
   input wire in_accept;
   input wire [SIR_CAR_W-1:0] in_car;
   input wire [QW-1:0] in_seq;
-  output wire in_apply;
   output wire in_track;
   output wire in_found;
 
@@ -66,7 +64,8 @@ module sir_cr_mode (
   wire [BITS_W-1:0] bits_in = due ? pend_bits_q[in_car*BITS_W+:BITS_W] :
                                     bits_q[in_car*BITS_W+:BITS_W];
 
-  assign in_apply = in_accept && due;
+  wire in_apply = in_accept && due;
+
   assign in_track = bits_in[BIT_TRACK];
   assign in_found = bits_in[BIT_FOUND];
 
