@@ -186,8 +186,8 @@ Over a block of 32 known symbols (index 0 to 31) the sum
 
 is formed exactly in 24 bits, where p is the known point. A block is used
 only when its 32 symbols reach the unit as consecutive known symbols with
-index 0 to 31. At index 31 the nearest multiple k of 2*pi/M is found, M being the data modulation of the
-frame (2, 4 or 8). For an SOF it is the modulation of the previous frame.
+index 0 to 31. At index 31 the nearest multiple k of 2*pi/M is found, M
+being the data modulation of the frame (2, 4 or 8). For an SOF it is the modulation of the previous frame.
 8PSK uses the slicer on ``sat16(acc >> 4)``, QPSK the nearest axis, pi/2-BPSK
 the sign of the real part. With ``rot = acc * exp(-j*k*pi/4)`` the estimate is
 near when
@@ -254,10 +254,10 @@ SOF        Annotation of the symbols                       Action
 on time    SOF 0 to 31 with index 0 to 31                  block used
 early      SOF 0 as the last data symbol, SOF 1 to 30      no block, index 30 is missing
            with index 0 to 29, SOF 31 with index 31
-late       the symbol before the SOF with index 0, SOF     the block ending at index 31 is
-           0 to 30 with index 1 to 31, SOF 31 with index   used, and its correction, not yet
-           31 again                                        applied, is dropped by the second
-                                                           index 31
+late       the symbol before the SOF with index 0, SOF     a block ends at the first index
+           0 to 30 with index 1 to 31, SOF 31 with index   31, and the second index 31 drops
+           31 again                                        its correction before it is
+                                                           applied
 =========  ==============================================  ==================================
 
 Neither moved SOF gives a correction or a slip. The header that follows keeps
@@ -378,11 +378,14 @@ search.
 The bits used by a symbol are thus a function of its ``seq`` and of the
 events of its own carrier, whose indices the acquisition controller takes
 from that carrier's symbols, whatever the load of the other carriers. The
-index lies 256 symbols after its cause, above the latency of any decision, so
-the event is pending before its symbol reaches this unit. The gear and the
-inactive flag therefore change 256 symbols after the state does. A change
-that is replaced by a later one before it applies is never seen by this
-unit, which can happen only for a state that lasts fewer than 256 symbols.
+one exception is a change caused by the header-wait timeout, which is
+stamped the same way but whose firing depends on the load (acquisition
+controller specification, section 5.4). The index lies 256 symbols after its
+cause, above the latency of any decision, so the event is pending before its
+symbol reaches this unit. The gear and the inactive flag therefore change
+256 symbols after the state does. A change that is replaced by a later one
+before it applies is never seen by this unit, which can happen only for a
+state that lasts fewer than about 256 symbols.
 
 The bound checker asserts that every event applies at exactly the symbol
 given by this rule, computed from the ports (``a_mode_at_index``), and that
