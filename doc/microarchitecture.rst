@@ -197,7 +197,7 @@ depends on the other carriers' traffic, so a live read would make a
 carrier's output depend on its neighbours. A mode decided behind the queue
 is sent instead as an event that carries the carrier's own symbol index
 ``n + SIR_MODE_DELAY``, where ``n`` is the ``seq`` of the symbol whose
-processing caused the decision. Two hops use it:
+processing caused the decision. Three receivers use it:
 
 * ``acq_mode_*`` from ``sir_acq_ctrl`` to ``sir_timing``. The timing unit
   counts its on-time outputs of the carrier since the restart (the ``seq``
@@ -208,6 +208,11 @@ processing caused the decision. Two hops use it:
   with a burst index, the carrier's bursts whose ``fe_last`` it has seen
   since the restart plus ``SIR_MODE_BURSTS``, modulo 256. The engine counts
   the carrier's started bursts and uses the new filter from that burst on.
+* ``acq_mode_*`` from ``sir_acq_ctrl`` to ``sir_carrier_rec``. Carrier
+  recovery sits behind the queue, but the state it reads changes while
+  symbols of the carrier are in flight, so it takes its gear and its found
+  flag from the same events and applies them at the symbol whose tag
+  ``seq`` reaches the index (carrier recovery specification, section 9.1).
 
 ``SIR_MODE_DELAY`` is 256 symbols. When the event for symbol ``n`` reaches
 the timing unit, the unit has produced at most the carrier's symbols still
