@@ -98,6 +98,20 @@ module sir_timing_loop (
     end
   endfunction
 
+  // position of the leading one, 0 for a zero average
+  function automatic [4:0] leading_one;
+    input [TIM_PWR_W-1:0] value;
+    integer b;
+    begin
+      leading_one = 5'd0;
+      for (b = 0; b < TIM_PWR_W; b = b + 1) begin
+        if (value[b]) begin
+          leading_one = b[4:0];
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Stage s13: sample context
   // ==========================================================================
@@ -294,16 +308,7 @@ module sir_timing_loop (
       {1'b0, avg_s15}
   );
 
-  reg [4:0] lead_s15;
-  integer c;
-  always @(*) begin
-    lead_s15 = 5'd0;
-    for (c = 0; c < PW; c = c + 1) begin
-      if (avg_s15[c]) begin
-        lead_s15 = c[4:0];
-      end
-    end
-  end
+  wire [4:0] lead_s15 = leading_one(avg_s15);
 
   wire [4:0] mod_sh_s15 = (lead_s15 > TIM_NORM_BASE[4:0]) ? (lead_s15 - TIM_NORM_BASE[4:0]) : 5'd0;
   wire signed [2*SW+1:0] slope_sh_s15 = ted_sum_s15 >>> mod_sh_s15;
@@ -463,16 +468,7 @@ module sir_timing_loop (
   // The average used is the one that includes this symbol. Normalizing by
   // the previous average alone lets a strong symbol after weak ones kick the
   // integrator, and the loop then fails to pull in at the top level.
-  reg [4:0] lead_s17;
-  integer b;
-  always @(*) begin
-    lead_s17 = 5'd0;
-    for (b = 0; b < PW; b = b + 1) begin
-      if (avg_s17[b]) begin
-        lead_s17 = b[4:0];
-      end
-    end
-  end
+  wire [4:0] lead_s17 = leading_one(avg_s17);
 
   wire [4:0] norm_sh_s17 = (lead_s17 > TIM_NORM_BASE[4:0]) ? (lead_s17 - TIM_NORM_BASE[4:0]) : 5'd0;
   wire signed [WW-1:0] prop_gard_s17 = prop_kp_s17 >>> norm_sh_s17;
