@@ -94,13 +94,27 @@ double frequency_crb(double esn0_db, int n) {
 // Timing loop
 // ----------------------------------------------------------------------------
 TimingRolloff timing_rolloff(int rolloff) {
-  static const TimingRolloff table[4] = {
-      {7, -1, true},
-      {7, 3, true},
-      {7, 5, true},
-      {10, -1, false},
+  return {std::clamp(rolloff, 0, 3) != 3};
+}
+
+// Scale of the detector per roll-off and per four bits below the leading one
+// of the normalizing average, about C * 3.25 / m^2 for the modulus form and
+// 1661 / m for the Gardner detector with an average of m * 2^L. It holds the
+// gain seen by the loop within 30% over the level range, where a scale fixed
+// per roll-off lets it vary by a factor of 4 (2 for the Gardner detector).
+double timing_scale(int rolloff, double average) {
+  static const double table[4][16] = {
+      {384, 320, 320, 288, 254, 224, 224, 192, 192, 160, 144, 144, 132, 124, 112, 112},
+      {448, 384, 320, 288, 272, 248, 224, 192, 192, 160, 160, 144, 136, 130, 120, 112},
+      {496, 448, 384, 320, 320, 288, 264, 240, 224, 192, 192, 192, 160, 160, 144, 136},
+      {1536, 1536, 1536, 1280, 1280, 1280, 1152, 1152, 1088, 1040, 1008, 960, 960, 896, 896, 896},
   };
-  return table[std::clamp(rolloff, 0, 3)];
+  int mantissa = 0;
+  if (average >= 1) {
+    const double lead = std::ldexp(1.0, int(std::floor(std::log2(average))));
+    mantissa = std::clamp(int(std::floor((average / lead - 1) * 16)), 0, 15);
+  }
+  return table[std::clamp(rolloff, 0, 3)][mantissa];
 }
 
 TimingLoopModel::TimingLoopModel(double step, int kp, int ki, int rolloff, int kpt, int kit)
@@ -110,7 +124,8 @@ TimingLoopModel::TimingLoopModel(double step, int kp, int ki, int rolloff, int k
       ki_(ki),
       kpt_(kpt),
       kit_(kit),
-      rolloff_(timing_rolloff(rolloff)) {}
+      rolloff_(timing_rolloff(rolloff)),
+      rolloff_index_(std::clamp(rolloff, 0, 3)) {}
 
 // STEP / 2^11, about 488 ppm of the nominal step
 double TimingLoopModel::bound() const { return std::floor(std::round(nominal_ * 16777216.0) / 2048.0); }
@@ -157,7 +172,6 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
   double correction = integrator_;
   if (!frozen) {
     const int lead = power_ >= 1 ? int(std::floor(std::log2(power_))) : 0;
-    const double scale = std::ldexp(1.0, rolloff_.high) + (rolloff_.low >= 0 ? std::ldexp(1.0, rolloff_.low) : 0);
     const double shift = std::ldexp(1.0, std::max(lead - 12, 0));
     double norm;
     if (rolloff_.modulus) {
@@ -169,9 +183,9 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
       const double slope = std::real(std::conj(previous_on_) * (midpoint_ - older_midpoint_));
       const double weight = previous_power_ - before;
       norm = std::clamp(slope / shift_before, -131072.0, 131071.0) * std::clamp(weight / shift_before, -131072.0, 131071.0) *
-             scale / 4096;
+             timing_scale(rolloff_index_, before) / 4096;
     } else {
-      norm = std::real((y - previous_on_) * std::conj(midpoint_)) * scale / shift;
+      norm = std::real((y - previous_on_) * std::conj(midpoint_)) * timing_scale(3, power_) / shift;
     }
     // the tracking-gear shifts count from a base four times lower
     const int kp = track_ ? kpt_ : kp_, ki = track_ ? kit_ : ki_, base = track_ ? 2 : 0;

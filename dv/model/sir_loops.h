@@ -45,14 +45,13 @@ struct TimingOutput {
   double when = 0;  // strobe position in input samples
 };
 
-// Detector per roll-off (0.05, 0.10, 0.20, 0.35): Gardner or the modulus
-// form, and the scale 2^high + 2^low
+// Detector per roll-off (0.05, 0.10, 0.20, 0.35): Gardner or the modulus form
 struct TimingRolloff {
-  int high;
-  int low;  // -1 for none
   bool modulus;
 };
 TimingRolloff timing_rolloff(int rolloff);
+// detector scale of a roll-off at a normalizing average
+double timing_scale(int rolloff, double average);
 
 class TimingLoopModel {
  public:
@@ -81,6 +80,7 @@ class TimingLoopModel {
   double step_;
   int kp_, ki_, kpt_, kit_;
   TimingRolloff rolloff_;
+  int rolloff_index_;
   bool bounded_ = true;
   bool track_ = false;
   bool gear_track_ = false;

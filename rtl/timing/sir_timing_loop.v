@@ -46,7 +46,8 @@ module sir_timing_loop (
   localparam integer TIM_PWR_W = 32;
   localparam integer TIM_PWR_SHIFT = 3;
   localparam integer TIM_NORM_BASE = 12;
-  localparam integer TIM_ERR_GAIN = 10;
+  localparam integer TIM_MANT_W = 4;  // average bits below the leading one
+  localparam integer TIM_SHIFT_W = 6;
   localparam [3:0] TIM_GAIN_OFF = 4'd15;
   localparam integer TIM_WARM_W = 7;
   localparam [TIM_WARM_W-1:0] TIM_WARM = 7'd64;  // on-time samples before the loop runs
@@ -109,6 +110,112 @@ module sir_timing_loop (
           leading_one = b[4:0];
         end
       end
+    end
+  endfunction
+
+  // bits below the leading one
+  function automatic [TIM_MANT_W-1:0] mantissa;
+    input [TIM_PWR_W-1:0] value;
+    input [4:0] lead;
+    reg [TIM_PWR_W-1:0] aligned;
+    begin
+      aligned  = value << (5'd31 - lead);
+      mantissa = aligned[TIM_PWR_W-2-:TIM_MANT_W];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Scale tables
+  // --------------------------------------------------------------------------
+  // A scale is 2^high + 2^low, 2^high - 2^low or 2^high alone, coded as
+  // {high, low, low used, low subtracted}.
+  localparam integer CODE_W = 10;
+
+  // Gardner, about 1661 / m for an average of m * 2^L
+  function automatic [CODE_W-1:0] gardner_scale;
+    input [TIM_MANT_W-1:0] mant;
+    begin
+      case (mant)
+        4'd0:    gardner_scale = {4'd10, 4'd9, 2'b10};  // 1536
+        4'd1:    gardner_scale = {4'd10, 4'd9, 2'b10};  // 1536
+        4'd2:    gardner_scale = {4'd10, 4'd9, 2'b10};  // 1536
+        4'd3:    gardner_scale = {4'd10, 4'd8, 2'b10};  // 1280
+        4'd4:    gardner_scale = {4'd10, 4'd8, 2'b10};  // 1280
+        4'd5:    gardner_scale = {4'd10, 4'd8, 2'b10};  // 1280
+        4'd6:    gardner_scale = {4'd10, 4'd7, 2'b10};  // 1152
+        4'd7:    gardner_scale = {4'd10, 4'd7, 2'b10};  // 1152
+        4'd8:    gardner_scale = {4'd10, 4'd6, 2'b10};  // 1088
+        4'd9:    gardner_scale = {4'd10, 4'd4, 2'b10};  // 1040
+        4'd10:   gardner_scale = {4'd10, 4'd4, 2'b11};  // 1008
+        4'd11:   gardner_scale = {4'd10, 4'd6, 2'b11};  // 960
+        4'd12:   gardner_scale = {4'd10, 4'd6, 2'b11};  // 960
+        4'd13:   gardner_scale = {4'd10, 4'd7, 2'b11};  // 896
+        4'd14:   gardner_scale = {4'd10, 4'd7, 2'b11};  // 896
+        default: gardner_scale = {4'd10, 4'd7, 2'b11};  // 896
+      endcase
+    end
+  endfunction
+
+  // modulus form, about C * 3.25 / m^2 with C of the roll-off
+  function automatic [CODE_W-1:0] modulus_scale;
+    input [1:0] rolloff;
+    input [TIM_MANT_W-1:0] mant;
+    begin
+      case ({rolloff, mant})
+        // 0.05, C = 128
+        6'h00:   modulus_scale = {4'd8, 4'd7, 2'b10};  // 384
+        6'h01:   modulus_scale = {4'd8, 4'd6, 2'b10};  // 320
+        6'h02:   modulus_scale = {4'd8, 4'd6, 2'b10};  // 320
+        6'h03:   modulus_scale = {4'd8, 4'd5, 2'b10};  // 288
+        6'h04:   modulus_scale = {4'd8, 4'd1, 2'b11};  // 254
+        6'h05:   modulus_scale = {4'd8, 4'd5, 2'b11};  // 224
+        6'h06:   modulus_scale = {4'd8, 4'd5, 2'b11};  // 224
+        6'h07:   modulus_scale = {4'd7, 4'd6, 2'b10};  // 192
+        6'h08:   modulus_scale = {4'd7, 4'd6, 2'b10};  // 192
+        6'h09:   modulus_scale = {4'd7, 4'd5, 2'b10};  // 160
+        6'h0a:   modulus_scale = {4'd7, 4'd4, 2'b10};  // 144
+        6'h0b:   modulus_scale = {4'd7, 4'd4, 2'b10};  // 144
+        6'h0c:   modulus_scale = {4'd7, 4'd2, 2'b10};  // 132
+        6'h0d:   modulus_scale = {4'd7, 4'd2, 2'b11};  // 124
+        6'h0e:   modulus_scale = {4'd7, 4'd4, 2'b11};  // 112
+        6'h0f:   modulus_scale = {4'd7, 4'd4, 2'b11};  // 112
+        // 0.10, C = 136
+        6'h10:   modulus_scale = {4'd9, 4'd6, 2'b11};  // 448
+        6'h11:   modulus_scale = {4'd8, 4'd7, 2'b10};  // 384
+        6'h12:   modulus_scale = {4'd8, 4'd6, 2'b10};  // 320
+        6'h13:   modulus_scale = {4'd8, 4'd5, 2'b10};  // 288
+        6'h14:   modulus_scale = {4'd8, 4'd4, 2'b10};  // 272
+        6'h15:   modulus_scale = {4'd8, 4'd3, 2'b11};  // 248
+        6'h16:   modulus_scale = {4'd8, 4'd5, 2'b11};  // 224
+        6'h17:   modulus_scale = {4'd7, 4'd6, 2'b10};  // 192
+        6'h18:   modulus_scale = {4'd7, 4'd6, 2'b10};  // 192
+        6'h19:   modulus_scale = {4'd7, 4'd5, 2'b10};  // 160
+        6'h1a:   modulus_scale = {4'd7, 4'd5, 2'b10};  // 160
+        6'h1b:   modulus_scale = {4'd7, 4'd4, 2'b10};  // 144
+        6'h1c:   modulus_scale = {4'd7, 4'd3, 2'b10};  // 136
+        6'h1d:   modulus_scale = {4'd7, 4'd1, 2'b10};  // 130
+        6'h1e:   modulus_scale = {4'd7, 4'd3, 2'b11};  // 120
+        6'h1f:   modulus_scale = {4'd7, 4'd4, 2'b11};  // 112
+        // 0.20, C = 160
+        6'h20:   modulus_scale = {4'd9, 4'd4, 2'b11};  // 496
+        6'h21:   modulus_scale = {4'd9, 4'd6, 2'b11};  // 448
+        6'h22:   modulus_scale = {4'd8, 4'd7, 2'b10};  // 384
+        6'h23:   modulus_scale = {4'd8, 4'd6, 2'b10};  // 320
+        6'h24:   modulus_scale = {4'd8, 4'd6, 2'b10};  // 320
+        6'h25:   modulus_scale = {4'd8, 4'd5, 2'b10};  // 288
+        6'h26:   modulus_scale = {4'd8, 4'd3, 2'b10};  // 264
+        6'h27:   modulus_scale = {4'd8, 4'd4, 2'b11};  // 240
+        6'h28:   modulus_scale = {4'd8, 4'd5, 2'b11};  // 224
+        6'h29:   modulus_scale = {4'd7, 4'd6, 2'b10};  // 192
+        6'h2a:   modulus_scale = {4'd7, 4'd6, 2'b10};  // 192
+        6'h2b:   modulus_scale = {4'd7, 4'd6, 2'b10};  // 192
+        6'h2c:   modulus_scale = {4'd7, 4'd5, 2'b10};  // 160
+        6'h2d:   modulus_scale = {4'd7, 4'd5, 2'b10};  // 160
+        6'h2e:   modulus_scale = {4'd7, 4'd4, 2'b10};  // 144
+        6'h2f:   modulus_scale = {4'd7, 4'd3, 2'b10};  // 136
+        // 0.35 runs the Gardner path
+        default: modulus_scale = {4'd7, 4'd0, 2'b00};  // 128
+      endcase
     end
   endfunction
 
@@ -289,6 +396,8 @@ module sir_timing_loop (
   reg clip_s16;
   reg signed [2*SW+1:0] ted_s16;
   reg [PW-1:0] pwr_s16;
+  reg [PW-1:0] avg_next_s16;
+  reg [TIM_MANT_W-1:0] mant_before_s16;
   reg signed [TIM_MOD_W-1:0] slope_s16;
   reg signed [TIM_MOD_W-1:0] weight_s16;
 
@@ -309,6 +418,16 @@ module sir_timing_loop (
   );
 
   wire [4:0] lead_s15 = leading_one(avg_s15);
+  wire [TIM_MANT_W-1:0] mant_s15 = mantissa(avg_s15, lead_s15);
+
+  // Average with this sample. The power and the blend form one adder tree,
+  // because the power sum alone already fills the stage.
+  wire [4:0] pwr_low_s15 = {1'b0, pwr_i_s15[3:0]} + {1'b0, pwr_q_s15[3:0]};
+  wire [PW-1:0] blend_s15 = avg_s15 - (avg_s15 >> TIM_PWR_SHIFT) + (pwr_i_s15 >> 4) +
+                            (pwr_q_s15 >> 4) + {{(PW - 1) {1'b0}}, pwr_low_s15[4]};
+  // the first unclipped symbol after a restart loads the average directly
+  wire [PW-1:0] avg_next_s15 = clip_s15 ? avg_s15 :
+                               (avg_s15 == {PW{1'b0}}) ? pwr_sum_s15[2*SW:1] : blend_s15;
 
   wire [4:0] mod_sh_s15 = (lead_s15 > TIM_NORM_BASE[4:0]) ? (lead_s15 - TIM_NORM_BASE[4:0]) : 5'd0;
   wire signed [2*SW+1:0] slope_sh_s15 = ted_sum_s15 >>> mod_sh_s15;
@@ -349,6 +468,8 @@ module sir_timing_loop (
     clip_s16   <= clip_s15;
     ted_s16    <= ted_sum_s15;
     pwr_s16    <= pwr_sum_s15[2*SW:1];
+    avg_next_s16 <= avg_next_s15;
+    mant_before_s16 <= mant_s15;
     slope_s16  <= clamp_mod(slope_sh_s15);
     weight_s16 <= clamp_mod({{(MW - PW - 1) {weight_sh_s15[PW]}}, weight_sh_s15});
   end
@@ -357,16 +478,6 @@ module sir_timing_loop (
   // Stage s16: power average and normalization
   // ==========================================================================
   wire live_s16 = valid_s16 && live(car_s16, gen_s16, rf_gen, rf_restart_valid, rf_restart_car);
-  wire [PW-1:0] avg_s16 = avg_q[car_s16*PW+:PW];
-  // the first unclipped symbol after a restart loads the average directly
-  wire [PW-1:0] avg_next_s16 = (avg_s16 == {PW{1'b0}}) ? pwr_s16 :
-                               avg_s16 - (avg_s16 >> TIM_PWR_SHIFT) + (pwr_s16 >> TIM_PWR_SHIFT);
-
-  // gain shifts ahead of the normalization
-  localparam integer WW = 2 * SW + 2 + TIM_ERR_GAIN;
-
-  wire signed [WW-1:0] wide_s16 = {ted_s16, {TIM_ERR_GAIN{1'b0}}};
-
   wire [SIR_CFG_W-1:0] cfg_s16 = rf_cfg[car_s16*SIR_CFG_W+:SIR_CFG_W];
   wire [3:0] kp_field_s16 = track_s16 ? cfg_s16[SIR_CFG_TIM_KPT_LSB+:4] :
                                         cfg_s16[SIR_CFG_TIM_KPA_LSB+:4];
@@ -376,9 +487,21 @@ module sir_timing_loop (
   wire [4:0] kp_s16 = {1'b0, kp_field_s16} + base_s16;
   wire [4:0] ki_s16 = {1'b0, ki_field_s16} + base_s16;
 
-  // modulus scale 2^7 + 2^low per roll-off
+  // Gardner normalization by the average with this sample, the modulus form
+  // by the one before it
+  wire [4:0] lead_s16 = leading_one(avg_next_s16);
+  wire [TIM_MANT_W-1:0] mant_s16 = mantissa(avg_next_s16, lead_s16);
+  wire [4:0] norm_sh_s16 = (lead_s16 > TIM_NORM_BASE[4:0]) ? (lead_s16 - TIM_NORM_BASE[4:0]) : 5'd0;
   wire [1:0] rolloff_s16 = cfg_s16[SIR_CFG_ROLLOFF_LSB+:2];
-  wire signed [2*TIM_MOD_W-1:0] modprod_s16 = slope_s16 * weight_s16;
+  wire [CODE_W-1:0] code_s16 = modulus_s16 ? modulus_scale(rolloff_s16, mant_before_s16) :
+                                             gardner_scale(mant_s16);
+  wire [TIM_SHIFT_W-1:0] base_sh_s16 = modulus_s16 ? TIM_MOD_SHIFT[TIM_SHIFT_W-1:0] :
+                                                     {1'b0, norm_sh_s16};
+
+  localparam integer XW = 2 * TIM_MOD_W;
+  wire signed [XW-1:0] modprod_s16 = slope_s16 * weight_s16;
+  wire signed [XW-1:0] detect_s16 = modulus_s16 ? modprod_s16 :
+                                    {{(XW - 2 * SW - 2) {ted_s16[2*SW+1]}}, ted_s16};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,16 +531,12 @@ module sir_timing_loop (
   reg        [  SIR_CAR_W-1:0] car_s17;
   reg        [  SIR_GEN_W-1:0] gen_s17;
   reg        [  TIM_SYM_W-1:0] sym_s17;
-  reg signed [         WW-1:0] prop_kp_s17;
-  reg signed [         WW-1:0] inc_ki_s17;
-  reg        [         PW-1:0] avg_s17;
+  reg signed [         XW-1:0] detect_s17;
+  reg        [     CODE_W-1:0] code_s17;
+  reg        [TIM_SHIFT_W-1:0] prop_shift_s17;
+  reg        [TIM_SHIFT_W-1:0] inc_shift_s17;
   reg                          off_p_s17;
   reg                          off_i_s17;
-  reg                          modulus_s17;
-  reg        [            4:0] kp_s17;
-  reg        [            4:0] ki_s17;
-  reg        [            1:0] rolloff_s17;
-  reg signed [2*TIM_MOD_W-1:0] modprod_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,22 +550,19 @@ module sir_timing_loop (
     car_s17     <= car_s16;
     gen_s17     <= gen_s16;
     sym_s17     <= sym_s16;
-    prop_kp_s17 <= wide_s16 >>> kp_s16;
-    inc_ki_s17  <= wide_s16 >>> ki_s16;
-    avg_s17     <= clip_s16 ? avg_s16 : avg_next_s16;
+    detect_s17  <= detect_s16;
+    code_s17    <= code_s16;
+    prop_shift_s17 <= base_sh_s16 + {1'b0, kp_s16};
+    inc_shift_s17  <= base_sh_s16 + {1'b0, ki_s16};
     off_p_s17   <= frozen_s16 || (kp_field_s16 == TIM_GAIN_OFF);
     off_i_s17   <= frozen_s16 || (ki_field_s16 == TIM_GAIN_OFF);
-    modulus_s17 <= modulus_s16;
-    kp_s17      <= kp_s16;
-    ki_s17      <= ki_s16;
-    rolloff_s17 <= rolloff_s16;
-    modprod_s17 <= modprod_s16;
   end
 
   // ==========================================================================
   // Stage s17: proportional and integral terms
   // ==========================================================================
   localparam integer TW = CW + 1;
+  localparam integer WW = XW + 12;
   localparam signed [31:0] TERM_MAX_INT = 2 * TIM_CORR_MAX;
   localparam signed [31:0] TERM_MIN_INT = -2 * TIM_CORR_MAX;
   localparam signed [WW-1:0] TERM_HI = {{(WW - 32) {1'b0}}, TERM_MAX_INT};
@@ -465,28 +581,18 @@ module sir_timing_loop (
     end
   endfunction
 
-  // The average used is the one that includes this symbol. Normalizing by
-  // the previous average alone lets a strong symbol after weak ones kick the
-  // integrator, and the loop then fails to pull in at the top level.
-  wire [4:0] lead_s17 = leading_one(avg_s17);
-
-  wire [4:0] norm_sh_s17 = (lead_s17 > TIM_NORM_BASE[4:0]) ? (lead_s17 - TIM_NORM_BASE[4:0]) : 5'd0;
-  wire signed [WW-1:0] prop_gard_s17 = prop_kp_s17 >>> norm_sh_s17;
-  wire signed [WW-1:0] inc_gard_s17 = inc_ki_s17 >>> norm_sh_s17;
-
-  // modulus scale per roll-off: 0.05 2^7, 0.10 2^7 + 2^3, 0.20 2^7 + 2^5
-  wire signed [WW-1:0] modprod_w_s17 = {
-    {(WW - 2 * TIM_MOD_W) {modprod_s17[2*TIM_MOD_W-1]}}, modprod_s17
-  };
-  wire signed [WW-1:0] mod_low_s17 = (rolloff_s17 == 2'd1) ? (modprod_w_s17 <<< 3) :
-                                     (rolloff_s17 == 2'd2) ? (modprod_w_s17 <<< 5) :
-                                     {WW{1'b0}};
-  wire signed [WW-1:0] mod_scaled_s17 = (modprod_w_s17 <<< 7) + mod_low_s17;
-  wire signed [WW-1:0] prop_mod_s17 = mod_scaled_s17 >>> (kp_s17 + TIM_MOD_SHIFT[4:0]);
-  wire signed [WW-1:0] inc_mod_s17 = mod_scaled_s17 >>> (ki_s17 + TIM_MOD_SHIFT[4:0]);
-
-  wire signed [WW-1:0] prop_sh_s17 = modulus_s17 ? prop_mod_s17 : prop_gard_s17;
-  wire signed [WW-1:0] inc_sh_s17 = modulus_s17 ? inc_mod_s17 : inc_gard_s17;
+  // scale from the table, then one shift by the gain and the normalization
+  wire [3:0] high_s17 = code_s17[CODE_W-1-:4];
+  wire [3:0] low_s17 = code_s17[2+:4];
+  wire low_used_s17 = code_s17[1];
+  wire low_sub_s17 = code_s17[0];
+  wire signed [WW-1:0] detect_w_s17 = {{(WW - XW) {detect_s17[XW-1]}}, detect_s17};
+  wire signed [WW-1:0] term_high_s17 = detect_w_s17 <<< high_s17;
+  wire signed [WW-1:0] term_low_s17 = low_used_s17 ? (detect_w_s17 <<< low_s17) : {WW{1'b0}};
+  wire signed [WW-1:0] scaled_s17 = low_sub_s17 ? term_high_s17 - term_low_s17 :
+                                                  term_high_s17 + term_low_s17;
+  wire signed [WW-1:0] prop_term_s17 = scaled_s17 >>> prop_shift_s17;
+  wire signed [WW-1:0] inc_term_s17 = scaled_s17 >>> inc_shift_s17;
 
   reg valid_s18;
   reg [SIR_CAR_W-1:0] car_s18;
@@ -508,8 +614,8 @@ module sir_timing_loop (
     car_s18   <= car_s17;
     gen_s18   <= gen_s17;
     sym_s18   <= sym_s17;
-    prop_s18  <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_sh_s17);
-    inc_s18   <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_sh_s17);
+    prop_s18  <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_term_s17);
+    inc_s18   <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_term_s17);
     bound_s18 <= nominal[car_s17*TIM_STEP_W+TIM_BOUND_SHIFT+:TIM_STEP_W-TIM_BOUND_SHIFT];
   end
 

@@ -258,6 +258,27 @@ module automatic tb_timing;
     return pos;
   endfunction
 
+  // four bits below the leading one of the average
+  function automatic int mant_of(longint v);
+    int lead = lead_one(v);
+    return int'(((v << (31 - lead)) >> 27) & 15);
+  endfunction
+
+  // scale tables of the specification, section 6.2
+  function automatic longint gardner_scale(int mant);
+    int table_g[16] = '{1536, 1536, 1536, 1280, 1280, 1280, 1152, 1152,
+                        1088, 1040, 1008, 960, 960, 896, 896, 896};
+    return table_g[mant];
+  endfunction
+
+  function automatic longint modulus_scale(int rolloff, int mant);
+    int table_m[3][16] = '{
+        '{384, 320, 320, 288, 254, 224, 224, 192, 192, 160, 144, 144, 132, 124, 112, 112},
+        '{448, 384, 320, 288, 272, 248, 224, 192, 192, 160, 160, 144, 136, 130, 120, 112},
+        '{496, 448, 384, 320, 320, 288, 264, 240, 224, 192, 192, 192, 160, 160, 144, 136}};
+    return table_m[rolloff][mant];
+  endfunction
+
   function automatic void ref_loop(int car, out_t o);
     ref_t s = ref_state[car];
     if (!o.ontime) begin
@@ -274,7 +295,7 @@ module automatic tb_timing;
           longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
       longint pwr = (longint'(o.i) * o.i + longint'(o.q) * o.q) >> 1;
       bit frozen = o.sat || s.prev_sat || s.mid_sat || (modulus && s.older_sat) || s.warm < 64;
-      longint wide = ted * 1024;
+      longint wide;
       longint avg_before = s.avg;
       longint bound = clamp_step(ref_cfg_step[car]) >> 11;
       int lead;
@@ -313,12 +334,11 @@ module automatic tb_timing;
         shift  = (lead > 12) ? lead - 12 : 0;
         slope  = clamp(ted >>> shift, -131072, 131071);
         weight = clamp((s.prev_pwr - avg_before) >>> shift, -131072, 131071);
-        wide   = slope * weight * 128;
-        if (ref_cfg_rolloff[car] == 1) wide += slope * weight * 8;
-        if (ref_cfg_rolloff[car] == 2) wide += slope * weight * 32;
-        shift = 12 + (s.track ? 2 : 0);
+        wide   = slope * weight * modulus_scale(ref_cfg_rolloff[car], mant_of(avg_before));
+        shift  = 12 + (s.track ? 2 : 0);
       end else begin
         lead  = lead_one(s.avg);
+        wide  = ted * gardner_scale(mant_of(s.avg));
         shift = ((lead > 12) ? lead - 12 : 0) + (s.track ? 2 : 0);
       end
       prop = (frozen || kp == 15) ? 0 : clamp(wide >>> (shift + kp), -1048576, 1048576);
@@ -1037,10 +1057,118 @@ module automatic tb_timing;
     end
     gear_case();
 
+    // ------------------------------------------------------------------------
+    // Detector gain over the level range
+    // ------------------------------------------------------------------------
+    for (int r = 0; r < 4; r++) detector_gain(r);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "timing unit test failed");
     $finish;
   end
+
+  // Detector output seen by the loop, read from the loop pipeline at s17
+  // with the loop off. The scaled output is taken before the shift by the
+  // gain field. The fixed scale of the earlier design (2^10 for the Gardner
+  // detector, C of the roll-off for the modulus form) is applied to the same
+  // detector values for comparison.
+  bit  probe_on = 0;
+  real probe_new_sum;
+  real probe_old_sum;
+  int  probe_count;
+  int  probe_skip;
+
+  always @(posedge clk) begin
+    if (probe_on && u_dut.u_loop.valid_s17 && u_dut.u_loop.car_s17 == 4) begin
+      longint detect = u_dut.u_loop.detect_s17;
+      longint scaled = u_dut.u_loop.scaled_s17;
+      int norm = int'(u_dut.u_loop.prop_shift_s17) - 15;
+      longint fixed = (ref_cfg_rolloff[4] == 3) ? 1024 : (ref_cfg_rolloff[4] == 1) ? 136 :
+                      (ref_cfg_rolloff[4] == 2) ? 160 : 128;
+      if (probe_skip > 0) begin
+        probe_skip--;
+      end else begin
+        probe_new_sum += $itor(scaled >>> norm);
+        probe_old_sum += $itor((detect * fixed) >>> norm);
+        probe_count++;
+      end
+    end
+  end
+
+  // mean detector output at a fixed strobe offset, new and fixed scale
+  task automatic detector_mean(input int rolloff, input real amp, input real tau, output real mean_new,
+                               output real mean_old);
+    real betas[4] = '{0.05, 0.10, 0.20, 0.35};
+    int  nsamp = 3000;
+    restart_all();
+    set_cfg(4, step_of(2.5), 15, 15, rolloff, 15, 15);
+    make_psk(4, nsamp, 2.5, tau, amp, 61, xa_i, xa_q, betas[rolloff]);
+    stim = {};
+    for (int n = 0; n < nsamp; n += 32) push_burst(4, xa_i, xa_q, n, 32, 0);
+    restart_marks = {};
+    probe_new_sum = 0.0;
+    probe_old_sum = 0.0;
+    probe_count = 0;
+    probe_skip = 150;
+    probe_on = 1;
+    run_case($sformatf("detector gain roll-off %0.2f amp %0.0f offset %0.2f", betas[rolloff], amp, tau), 0);
+    probe_on = 0;
+    mean_new = probe_new_sum / probe_count;
+    mean_old = probe_old_sum / probe_count;
+  endtask
+
+  // Gain as the slope between strobe offsets of +-0.05 symbol about the
+  // symbol centre, with the loop off, at 33 levels
+  // 2^(1/8) apart from 6 dB above the nominal on-time rms of 5500 to 18 dB
+  // below it, the span of the level steps. The spread is the largest gain
+  // over the smallest.
+  task automatic detector_gain(input int rolloff);
+    real betas[4] = '{0.05, 0.10, 0.20, 0.35};
+    real lo_new = 1e30;
+    real hi_new = 0.0;
+    real lo_old = 1e30;
+    real hi_old = 0.0;
+    real nominal_new = 0.0;
+    real nominal_old = 0.0;
+    real phase = 0.0;
+    real unused_new;
+    real unused_old;
+    string name;
+    // strobe phase of the free-running NCO against the symbols
+    detector_mean(rolloff, 3900.0, 0.0, unused_new, unused_old);
+    foreach (when_log[4][n]) begin
+      real t = when_log[4][n] / 2.5;
+      phase += t - $floor(t + 0.5);
+    end
+    phase /= when_log[4].size();
+    for (int j = -8; j <= 24; j++) begin
+      real amp = 3900.0 * $pow(2.0, -j / 8.0);
+      real late_new;
+      real late_old;
+      real early_new;
+      real early_old;
+      real gain_new;
+      real gain_old;
+      detector_mean(rolloff, amp, phase - 0.05, late_new, late_old);
+      detector_mean(rolloff, amp, phase + 0.05, early_new, early_old);
+      gain_new = (late_new - early_new) / 0.1;
+      gain_old = (late_old - early_old) / 0.1;
+      if (gain_new < 0.0) gain_new = -gain_new;
+      if (gain_old < 0.0) gain_old = -gain_old;
+      if (gain_new < lo_new) lo_new = gain_new;
+      if (gain_new > hi_new) hi_new = gain_new;
+      if (gain_old < lo_old) lo_old = gain_old;
+      if (gain_old > hi_old) hi_old = gain_old;
+      if (j == 0) begin
+        nominal_new = gain_new;
+        nominal_old = gain_old;
+      end
+    end
+    name = $sformatf("detector gain roll-off %0.2f", betas[rolloff]);
+    $display("%s: spread %0.2f (fixed scale %0.2f), at the nominal level %0.0f (fixed scale %0.0f)",
+             name, hi_new / lo_new, hi_old / lo_old, nominal_new, nominal_old);
+    check(hi_new <= 1.35 * lo_new, {name, ": spread over the level range at most 1.35"});
+  endtask
 
   // Excursion of the integrator from the clock error after the first quarter,
   // in ppm of the step, and jitter of the on-time strobes about their mean,
