@@ -7,7 +7,9 @@ module sir_eq_centre (
     input  wire [8*48-1:0] taps,
     output reg  [     2:0] main,
     output wire            late,
-    output wire            early
+    output wire            early,
+    output wire [     1:0] pull,
+    output wire            pull_late
 );
 
   // The taps enter in stage 6 and the outputs are valid in stage 12. The
@@ -170,6 +172,16 @@ module sir_eq_centre (
 
   assign late  = (mom8 > sum9);
   assign early = (mom8 < -sum9);
+
+  // pull level, |centre| past 0.5, 0.75 and 1 tap
+  wire signed [DIFF_W-1:0] sum1 = {{(DIFF_W - SUM_W) {1'b0}}, sum_s12};
+  wire signed [DIFF_W-1:0] sum4 = sum1 <<< 2;
+  wire signed [DIFF_W-1:0] sum6 = (sum1 <<< 2) + (sum1 <<< 1);
+  wire signed [DIFF_W-1:0] sum8 = sum1 <<< 3;
+  wire signed [DIFF_W-1:0] mom8_abs = mom_s12[MOM_W] ? -mom8 : mom8;
+
+  assign pull = (mom8_abs > sum8) ? 2'd3 : (mom8_abs > sum6) ? 2'd2 : (mom8_abs > sum4) ? 2'd1 : 2'd0;
+  assign pull_late = !mom_s12[MOM_W];
 
   // --------------------------------------------------------------------------
   // Helpers

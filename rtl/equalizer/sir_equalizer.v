@@ -70,6 +70,11 @@ module sir_equalizer (
   // the old taps in the update pipeline, so those five updates are skipped.
   localparam [SETTLE_W-1:0] SETTLE_LEN = 3'd5;
   localparam integer SHIFT_TAPS = 2;
+  // outer-tap leakage per pull level, on taps PULL_DIST or more from w3
+  localparam integer PULL_DIST = 2;
+  localparam [4:0] PULL_SHIFT_1 = 5'd12;
+  localparam [4:0] PULL_SHIFT_2 = 5'd11;
+  localparam [4:0] PULL_SHIFT_3 = 5'd10;
   localparam integer SHIFT_W = SHIFT_TAPS * 2 * TAP_W;
   // the record of output s-4 is read with input s+2
   localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
@@ -367,6 +372,7 @@ module sir_equalizer (
   reg [SIR_CAR_W-1:0] car_d[2:7];
   reg emit_d[2:7];
   reg update_d[2:6];
+  reg lms_d[2:6];
   reg [SETTLE_W-1:0] settle_d[2:6];
   reg [SIR_TAG_W-1:0] tag_d[2:6];
   reg [(NOUT-1)*SMP2_W-1:0] outs_d[2:7];
@@ -392,9 +398,11 @@ module sir_equalizer (
     car_d[2] <= car_s1;
     emit_d[2] <= emit_s1;
     update_d[2] <= update_s1;
+    lms_d[2] <= pending_dd_s1;
     settle_d[2] <= settle_next_s1;
     for (j = 3; j <= 6; j = j + 1) begin
       update_d[j] <= update_d[j-1];
+      lms_d[j] <= lms_d[j-1];
       settle_d[j] <= settle_d[j-1];
     end
     tag_d[2]  <= hist_s1[HIST_TAG_LSB+:SIR_TAG_W];
@@ -432,16 +440,46 @@ module sir_equalizer (
   // ==========================================================================
   // The centre decided after the previous update of the carrier moves the
   // new taps by one symbol, towards tap 3, in the write-back of an update.
+  // Once the carrier has made an LMS update the shift is no longer made, and
+  // an LMS update leaks the outer taps on the side of the centre instead.
   reg [NC-1:0] late_q;
   reg [NC-1:0] early_q;
+  reg [2*NC-1:0] pull_q;
+  reg [NC-1:0] pull_late_q;
+  reg [NC-1:0] lms_seen_q;
   reg [SIR_EQ_TAP_W*NC-1:0] main_q;
 
-  wire shift_late_s6 = update_d[6] && late_q[car_d[6]];
-  wire shift_early_s6 = update_d[6] && early_q[car_d[6]];
+  wire shift_ok_s6 = update_d[6] && !lms_d[6] && !lms_seen_q[car_d[6]];
+  wire shift_late_s6 = shift_ok_s6 && late_q[car_d[6]];
+  wire shift_early_s6 = shift_ok_s6 && early_q[car_d[6]];
+  wire [1:0] pull_s6 = (update_d[6] && lms_d[6]) ? pull_q[car_d[6]*2+:2] : 2'd0;
+  wire pull_late_s6 = pull_late_q[car_d[6]];
+
+  // outer-tap leakage, none below half a tap
+  wire [TAPS_W-1:0] taps_pulled_s6;
+
+  generate
+    for (g = 0; g < NTAP; g = g + 1) begin : g_pull
+      localparam integer DIST_LATE = g - CENTRE;
+      localparam integer DIST_EARLY = CENTRE - g;
+      wire [1:0] level = (pull_late_s6 ? (DIST_LATE >= PULL_DIST) : (DIST_EARLY >= PULL_DIST)) ?
+          pull_s6 : 2'd0;
+      wire [4:0] pull_shift = (level == 2'd3) ? PULL_SHIFT_3 : (level == 2'd2) ? PULL_SHIFT_2 :
+          PULL_SHIFT_1;
+      wire signed [TAP_W-1:0] w_i = taps_new_s6[g*2*TAP_W+:TAP_W];
+      wire signed [TAP_W-1:0] w_q = taps_new_s6[g*2*TAP_W+TAP_W+:TAP_W];
+      wire signed [TAP_W-1:0] part_i = w_i >>> pull_shift;
+      wire signed [TAP_W-1:0] part_q = w_q >>> pull_shift;
+      wire signed [TAP_W-1:0] leak_i = (level == 2'd0) ? {TAP_W{1'b0}} : part_i;
+      wire signed [TAP_W-1:0] leak_q = (level == 2'd0) ? {TAP_W{1'b0}} : part_q;
+      assign taps_pulled_s6[g*2*TAP_W+:2*TAP_W] = {w_q - leak_q, w_i - leak_i};
+    end
+  endgenerate
+
   wire [TAPS_W-1:0] taps_late_s6 = {{SHIFT_W{1'b0}}, taps_new_s6[TAPS_W-1:SHIFT_W]};
   wire [TAPS_W-1:0] taps_early_s6 = {taps_new_s6[TAPS_W-SHIFT_W-1:0], {SHIFT_W{1'b0}}};
   wire [TAPS_W-1:0] taps_out_s6 = shift_late_s6 ? taps_late_s6 :
-      shift_early_s6 ? taps_early_s6 : taps_new_s6;
+      shift_early_s6 ? taps_early_s6 : taps_pulled_s6;
   wire [SETTLE_W-1:0] settle_out_s6 = (shift_late_s6 || shift_early_s6) ? SETTLE_LEN : settle_d[6];
 
   assign taps_wr = {settle_out_s6, taps_out_s6};
@@ -449,13 +487,17 @@ module sir_equalizer (
   wire [SIR_EQ_TAP_W-1:0] main_s12;
   wire late_s12;
   wire early_s12;
+  wire [1:0] pull_s12;
+  wire pull_late_s12;
 
   sir_eq_centre u_centre (
       .clk  (clk),
       .taps (taps_out_s6),
       .main (main_s12),
       .late (late_s12),
-      .early(early_s12)
+      .early(early_s12),
+      .pull (pull_s12),
+      .pull_late(pull_late_s12)
   );
 
   // stages 8 to 12 of the centre, beside the next item of the carrier
@@ -491,16 +533,27 @@ module sir_equalizer (
     if (!rst_n) begin
       late_q  <= {NC{1'b0}};
       early_q <= {NC{1'b0}};
+      pull_q <= {2 * NC{1'b0}};
+      pull_late_q <= {NC{1'b0}};
+      lms_seen_q <= {NC{1'b0}};
       main_q  <= {NC{MAIN_RESET}};
     end else begin
+      if (live_d[6] && update_d[6] && lms_d[6]) begin
+        lms_seen_q[car_d[6]] <= 1'b1;
+      end
       if (centre_live[12]) begin
         late_q[centre_car_d[12]] <= late_s12;
         early_q[centre_car_d[12]] <= early_s12;
+        pull_q[centre_car_d[12]*2+:2] <= pull_s12;
+        pull_late_q[centre_car_d[12]] <= pull_late_s12;
         main_q[centre_car_d[12]*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= main_s12;
       end
       if (rf_restart_valid) begin
         late_q[rf_restart_car] <= 1'b0;
         early_q[rf_restart_car] <= 1'b0;
+        pull_q[rf_restart_car*2+:2] <= 2'd0;
+        pull_late_q[rf_restart_car] <= 1'b0;
+        lms_seen_q[rf_restart_car] <= 1'b0;
         main_q[rf_restart_car*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= MAIN_RESET;
       end
     end

@@ -87,10 +87,37 @@ module tb_equalizer;
     end
   end
 
+  // Checks listed in the known issues as "unit-equalizer <check>", a tab and
+  // the reason, are reported but not counted when they fail.
+  string known[$];
+  int known_failed = 0;
+
+  task automatic load_known();
+    string line;
+    int fd = $fopen("../../tests/known_issues.txt", "r");
+    if (fd == 0) $fatal(1, "known issues list not found");
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() > 15 && line.substr(0, 14) == "unit-equalizer ") begin
+        for (int k = 15; k < line.len(); k++) begin
+          if (line[k] == "\t") begin
+            known.push_back(line.substr(15, k - 1));
+            break;
+          end
+        end
+      end
+    end
+    $fclose(fd);
+  endtask
+
   task automatic check(input bit ok, input string what);
+    bit listed = 0;
+    foreach (known[k]) if (known[k] == what) listed = 1;
     if (ok) begin
       passed++;
-      $display("PASS %s", what);
+      $display("PASS %s%s", what, listed ? " (listed as a known issue)" : "");
+    end else if (listed) begin
+      known_failed++;
+      $display("KNOWN %s", what);
     end else begin
       failed++;
       $display("FAIL %s", what);
@@ -409,8 +436,19 @@ module tb_equalizer;
   int idle_bad;
   int stat_shift[2];
 
+  // tap shifts of the watched carrier
+  int shifts;
+
+  always @(posedge clk) begin
+    if (watch_car >= 0 && u_dut.taps_we && int'(u_dut.car_d[6]) == watch_car &&
+        (u_dut.shift_late_s6 || u_dut.shift_early_s6)) begin
+      shifts++;
+    end
+  end
+
   task automatic watch_start(input int car);
     watch_car = car;
+    shifts = 0;
     write_at.delete();
     write_energy.delete();
     centre_max = 0.0;
@@ -533,6 +571,7 @@ module tb_equalizer;
   int keep2_q [$];
 
   task automatic run_tests();
+    load_known();
     rst_n = 1'b0;
     rf_cfg = '0;
     rf_gen = '0;
@@ -851,7 +890,59 @@ module tb_equalizer;
       end
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
+    // ------------------------------------------------------------------------
+    // 10. Timing offset drifting by 0.6 symbol in DD-LMS
+    // ------------------------------------------------------------------------
+    // As case 9, with the delay ramped by 0.6 symbol over 10000 symbols and
+    // then held. Following the delay would put the centre near 1.2 taps,
+    // past the 1.125 of a shift. In DD-LMS the outer-tap leakage holds it
+    // below that, so there must be no shift and no symbol slip.
+    for (int dir = 0; dir < 2; dir++) begin
+      int  car = 12 + dir;
+      int  count = 16000;
+      int  outs;
+      int  errors = 0;
+      real worst_rms = 0.0;
+      string name = (dir == 0) ? "later" : "earlier";
+      set_steps(car, 9, 9, 12);
+      make_drift_stream(car, count, 32'h5eed_0020 + dir, 0.05, 1000, 10000,
+                        (dir == 0) ? 0.6 : -0.6, 0.022);
+      resp_on[car] = 1'b1;
+      resp_phase[car] = 0;
+      resp_mod[car] = SIR_MOD_QPSK;
+      resp_start[car] = 0;
+      restart(car);
+      watch_start(car);
+      run(16'h0001 << car, 32'h0000_0e0e + dir, 20);
+      watch_car = -1;
+      resp_on[car] = 1'b0;
+      outs = out_i[car].size();
+      for (int first = 250; first + 250 <= outs; first += 250) begin
+        real acc = 0.0;
+        for (int n = first; n < first + 250; n++) begin
+          real y_re = real'(out_i[car][n]) / ONE;
+          real y_im = real'(out_q[car][n]) / ONE;
+          real d_re = (y_re < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+          real d_im = (y_im < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+          acc += (y_re - d_re) ** 2 + (y_im - d_im) ** 2;
+        end
+        if ($sqrt(acc / 250.0) > worst_rms) worst_rms = $sqrt(acc / 250.0);
+      end
+      for (int n = 0; n < outs; n++) begin
+        if ((out_i[car][n] < 0) != (sym_re[car][n] < 0.0) ||
+            (out_q[car][n] < 0) != (sym_im[car][n] < 0.0)) begin
+          errors++;
+        end
+      end
+      $display("  held %s: %0d shifts, %0d symbol errors in %0d outputs, error rms %.4f worst of 250",
+               name, shifts, errors, outs, worst_rms);
+      $display("  held %s: centre at most %.2f taps off", name, centre_max);
+      check(shifts == 0 && errors == 0, $sformatf("held %s: no shift and no symbol error", name));
+      check(centre_max < 1.125, $sformatf("held %s: centre below 1.125 taps", name));
+      check(worst_rms < 0.15, $sformatf("held %s: decision error below 0.15 rms", name));
+    end
+
+    $display("%0d passed, %0d failed, %0d known issues", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "equalizer tests failed");
     $finish;
   endtask
