@@ -22,7 +22,11 @@ module sir_equalizer_sva (
     fb_seq,
     fb_car_w,
     centre_valid_d,
-    centre_cars
+    centre_cars,
+    taps_we,
+    tap_shift,
+    lms_update,
+    lms_seen
 );
 
   `include "sir_defs.vh"
@@ -52,6 +56,10 @@ module sir_equalizer_sva (
   input wire [SIR_CAR_W-1:0] fb_car_w;
   input wire [12:8] centre_valid_d;
   input wire [5*SIR_CAR_W-1:0] centre_cars;
+  input wire taps_we;
+  input wire tap_shift;
+  input wire lms_update;
+  input wire lms_seen;
 
   wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -158,6 +166,11 @@ module sir_equalizer_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_d[6] |-> !centre_pending(car_stages[4*SIR_CAR_W+:SIR_CAR_W]));
 
+  // no tap shift once the carrier has made an LMS update
+  a_no_shift_after_lms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (taps_we && tap_shift) |-> (!lms_update && !lms_seen));
+
   a_out_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (eq_valid && seen_q[out_car]) |-> (out_seq == last_seq_q[out_car] + 1'b1));
@@ -184,5 +197,9 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .fb_seq          (fb_seq),
     .fb_car_w        (cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]),
     .centre_valid_d  (centre_valid_d),
-    .centre_cars     ({centre_car_d[12], centre_car_d[11], centre_car_d[10], centre_car_d[9], centre_car_d[8]})
+    .centre_cars     ({centre_car_d[12], centre_car_d[11], centre_car_d[10], centre_car_d[9], centre_car_d[8]}),
+    .taps_we         (taps_we),
+    .tap_shift       (shift_late_s6 || shift_early_s6),
+    .lms_update      (lms_d[6]),
+    .lms_seen        (lms_seen_q[car_d[6]])
 );

@@ -113,17 +113,6 @@ module sir_timing_loop (
     end
   endfunction
 
-  // bits below the leading one
-  function automatic [TIM_MANT_W-1:0] mantissa;
-    input [TIM_PWR_W-1:0] value;
-    input [4:0] lead;
-    reg [TIM_PWR_W-1:0] aligned;
-    begin
-      aligned  = value << (5'd31 - lead);
-      mantissa = aligned[TIM_PWR_W-2-:TIM_MANT_W];
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Scale tables
   // --------------------------------------------------------------------------
@@ -418,7 +407,8 @@ module sir_timing_loop (
   );
 
   wire [4:0] lead_s15 = leading_one(avg_s15);
-  wire [TIM_MANT_W-1:0] mant_s15 = mantissa(avg_s15, lead_s15);
+  wire [PW-1:0] aligned_s15 = avg_s15 << (5'd31 - lead_s15);
+  wire [TIM_MANT_W-1:0] mant_s15 = aligned_s15[PW-2-:TIM_MANT_W];
 
   // Average with this sample. The power and the blend form one adder tree,
   // because the power sum alone already fills the stage.
@@ -490,7 +480,8 @@ module sir_timing_loop (
   // Gardner normalization by the average with this sample, the modulus form
   // by the one before it
   wire [4:0] lead_s16 = leading_one(avg_next_s16);
-  wire [TIM_MANT_W-1:0] mant_s16 = mantissa(avg_next_s16, lead_s16);
+  wire [PW-1:0] aligned_s16 = avg_next_s16 << (5'd31 - lead_s16);
+  wire [TIM_MANT_W-1:0] mant_s16 = aligned_s16[PW-2-:TIM_MANT_W];
   wire [4:0] norm_sh_s16 = (lead_s16 > TIM_NORM_BASE[4:0]) ? (lead_s16 - TIM_NORM_BASE[4:0]) : 5'd0;
   wire [1:0] rolloff_s16 = cfg_s16[SIR_CFG_ROLLOFF_LSB+:2];
   wire [CODE_W-1:0] code_s16 = modulus_s16 ? modulus_scale(rolloff_s16, mant_before_s16) :
@@ -671,7 +662,17 @@ module sir_timing_loop (
     end
   end
 
-  wire unused_bits = ^{pwr_sum_s15[0], cfg_s16, nominal, integ_next_s18[AW-1:CW]};
+  wire unused_bits = ^{
+    pwr_sum_s15[0],
+    pwr_low_s15[3:0],
+    aligned_s15[PW-1],
+    aligned_s15[PW-TIM_MANT_W-2:0],
+    aligned_s16[PW-1],
+    aligned_s16[PW-TIM_MANT_W-2:0],
+    cfg_s16,
+    nominal,
+    integ_next_s18[AW-1:CW]
+  };
 
   assign upd_valid_s18 = live_s18;
   assign upd_car_s18   = car_s18;
