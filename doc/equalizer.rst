@@ -382,8 +382,8 @@ table, each a ``make test-top TOP_TESTS=<test>`` target.
 Test                                Result                                       Bound
 ==================================  ===========================================  ==========
 ``top_link_50m_qpsk_rolloff_0p05``  7 frames, 0 bit errors in 14,336 bits        7 errors
-``top_link_50m_8psk_pilots``        6 frames, 1 bit error in 36,864 bits         10 errors
-``top_impair_multipath_1p5_6db``    14 frames, 54 bit errors in 28,672 bits      125 errors
+``top_link_50m_8psk_pilots``        5 frames, 1 bit error in 30,720 bits         9 errors
+``top_impair_multipath_1p5_6db``    14 frames, 55 bit errors in 28,672 bits      125 errors
 ``top_multi_isolation``             every alone run a prefix of the shared run   bit-exact
 ==================================  ===========================================  ==========
 
