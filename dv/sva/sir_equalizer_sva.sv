@@ -24,9 +24,10 @@ module sir_equalizer_sva (
     centre_valid_d,
     centre_cars,
     taps_we,
+    tap_car,
     tap_shift,
     lms_update,
-    lms_seen
+    centre_past
 );
 
   `include "sir_defs.vh"
@@ -57,9 +58,10 @@ module sir_equalizer_sva (
   input wire [12:8] centre_valid_d;
   input wire [5*SIR_CAR_W-1:0] centre_cars;
   input wire taps_we;
+  input wire [SIR_CAR_W-1:0] tap_car;
   input wire tap_shift;
   input wire lms_update;
-  input wire lms_seen;
+  input wire centre_past;
 
   wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -166,10 +168,29 @@ module sir_equalizer_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_d[6] |-> !centre_pending(car_stages[4*SIR_CAR_W+:SIR_CAR_W]));
 
-  // no tap shift once the carrier has made an LMS update
+  // --------------------------------------------------------------------------
+  // Centring after the first LMS update
+  // --------------------------------------------------------------------------
+  // Once a carrier has adapted by LMS, a shift is made only from a centre
+  // that the outer-tap leakage could not hold below the shift limit.
+  reg [NC-1:0] lms_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lms_seen_q <= {NC{1'b0}};
+    end else begin
+      if (taps_we && lms_update) begin
+        lms_seen_q[tap_car] <= 1'b1;
+      end
+      if (rf_restart_valid) begin
+        lms_seen_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
   a_no_shift_after_lms :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (taps_we && tap_shift) |-> (!lms_update && !lms_seen));
+      (taps_we && tap_shift && lms_seen_q[tap_car]) |-> centre_past);
 
   a_out_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -199,7 +220,8 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .centre_valid_d  (centre_valid_d),
     .centre_cars     ({centre_car_d[12], centre_car_d[11], centre_car_d[10], centre_car_d[9], centre_car_d[8]}),
     .taps_we         (taps_we),
+    .tap_car         (car_d[6]),
     .tap_shift       (shift_late_s6 || shift_early_s6),
-    .lms_update      (lms_d[6]),
-    .lms_seen        (lms_seen_q[car_d[6]])
+    .lms_update      (update_d[6] && lms_d[6]),
+    .centre_past     (pull_q[car_d[6]] && (late_q[car_d[6]] || early_q[car_d[6]]))
 );

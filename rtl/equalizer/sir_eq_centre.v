@@ -8,7 +8,7 @@ module sir_eq_centre (
     output reg  [     2:0] main,
     output wire            late,
     output wire            early,
-    output wire [     1:0] pull,
+    output wire            pull,
     output wire            pull_late
 );
 
@@ -173,14 +173,13 @@ module sir_eq_centre (
   assign late  = (mom8 > sum9);
   assign early = (mom8 < -sum9);
 
-  // pull level, |centre| past 0.5, 0.75 and 1 tap
-  wire signed [DIFF_W-1:0] sum1 = {{(DIFF_W - SUM_W) {1'b0}}, sum_s12};
-  wire signed [DIFF_W-1:0] sum4 = sum1 <<< 2;
-  wire signed [DIFF_W-1:0] sum6 = (sum1 <<< 2) + (sum1 <<< 1);
-  wire signed [DIFF_W-1:0] sum8 = sum1 <<< 3;
-  wire signed [DIFF_W-1:0] mom8_abs = mom_s12[MOM_W] ? -mom8 : mom8;
+  // outer-tap leakage past 1.0625 taps, as 16 |moment| against 17 * sum
+  wire [MOM_W-1:0] mom_abs = mom_s12[MOM_W] ? -mom_s12[MOM_W-1:0] : mom_s12[MOM_W-1:0];
+  wire [DIFF_W-1:0] mom16 = {1'b0, mom_abs, 4'b0000};
+  wire [DIFF_W-1:0] sum17 = {{(DIFF_W - SUM_W - 4) {1'b0}}, sum_s12, 4'b0000} +
+      {{(DIFF_W - SUM_W) {1'b0}}, sum_s12};
 
-  assign pull = (mom8_abs > sum8) ? 2'd3 : (mom8_abs > sum6) ? 2'd2 : (mom8_abs > sum4) ? 2'd1 : 2'd0;
+  assign pull = (mom16 > sum17);
   assign pull_late = !mom_s12[MOM_W];
 
   // --------------------------------------------------------------------------

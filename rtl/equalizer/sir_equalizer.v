@@ -70,11 +70,9 @@ module sir_equalizer (
   // the old taps in the update pipeline, so those five updates are skipped.
   localparam [SETTLE_W-1:0] SETTLE_LEN = 3'd5;
   localparam integer SHIFT_TAPS = 2;
-  // outer-tap leakage per pull level, on taps PULL_DIST or more from w3
+  // outer-tap leakage 2^-11, on taps PULL_DIST or more from w3
   localparam integer PULL_DIST = 2;
-  localparam [4:0] PULL_SHIFT_1 = 5'd12;
-  localparam [4:0] PULL_SHIFT_2 = 5'd11;
-  localparam [4:0] PULL_SHIFT_3 = 5'd10;
+  localparam integer PULL_SHIFT = 11;
   localparam integer SHIFT_W = SHIFT_TAPS * 2 * TAP_W;
   // the record of output s-4 is read with input s+2
   localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
@@ -440,38 +438,33 @@ module sir_equalizer (
   // ==========================================================================
   // The centre decided after the previous update of the carrier moves the
   // new taps by one symbol, towards tap 3, in the write-back of an update.
-  // Once the carrier has made an LMS update the shift is no longer made, and
-  // an LMS update leaks the outer taps on the side of the centre instead.
+  // An LMS update leaks the outer taps on the side of the centre once it is
+  // past 1.0625 taps, which holds a small drift short of the shift.
   reg [NC-1:0] late_q;
   reg [NC-1:0] early_q;
-  reg [2*NC-1:0] pull_q;
+  reg [NC-1:0] pull_q;
   reg [NC-1:0] pull_late_q;
-  reg [NC-1:0] lms_seen_q;
   reg [SIR_EQ_TAP_W*NC-1:0] main_q;
 
-  wire shift_ok_s6 = update_d[6] && !lms_d[6] && !lms_seen_q[car_d[6]];
-  wire shift_late_s6 = shift_ok_s6 && late_q[car_d[6]];
-  wire shift_early_s6 = shift_ok_s6 && early_q[car_d[6]];
-  wire [1:0] pull_s6 = (update_d[6] && lms_d[6]) ? pull_q[car_d[6]*2+:2] : 2'd0;
+  wire shift_late_s6 = update_d[6] && late_q[car_d[6]];
+  wire shift_early_s6 = update_d[6] && early_q[car_d[6]];
+  wire pull_s6 = update_d[6] && lms_d[6] && pull_q[car_d[6]];
   wire pull_late_s6 = pull_late_q[car_d[6]];
 
-  // outer-tap leakage, none below half a tap
+  // outer-tap leakage
   wire [TAPS_W-1:0] taps_pulled_s6;
 
   generate
     for (g = 0; g < NTAP; g = g + 1) begin : g_pull
       localparam integer DIST_LATE = g - CENTRE;
       localparam integer DIST_EARLY = CENTRE - g;
-      wire [1:0] level = (pull_late_s6 ? (DIST_LATE >= PULL_DIST) : (DIST_EARLY >= PULL_DIST)) ?
-          pull_s6 : 2'd0;
-      wire [4:0] pull_shift = (level == 2'd3) ? PULL_SHIFT_3 : (level == 2'd2) ? PULL_SHIFT_2 :
-          PULL_SHIFT_1;
+      wire outer = pull_late_s6 ? (DIST_LATE >= PULL_DIST) : (DIST_EARLY >= PULL_DIST);
       wire signed [TAP_W-1:0] w_i = taps_new_s6[g*2*TAP_W+:TAP_W];
       wire signed [TAP_W-1:0] w_q = taps_new_s6[g*2*TAP_W+TAP_W+:TAP_W];
-      wire signed [TAP_W-1:0] part_i = w_i >>> pull_shift;
-      wire signed [TAP_W-1:0] part_q = w_q >>> pull_shift;
-      wire signed [TAP_W-1:0] leak_i = (level == 2'd0) ? {TAP_W{1'b0}} : part_i;
-      wire signed [TAP_W-1:0] leak_q = (level == 2'd0) ? {TAP_W{1'b0}} : part_q;
+      wire signed [TAP_W-1:0] part_i = w_i >>> PULL_SHIFT;
+      wire signed [TAP_W-1:0] part_q = w_q >>> PULL_SHIFT;
+      wire signed [TAP_W-1:0] leak_i = (pull_s6 && outer) ? part_i : {TAP_W{1'b0}};
+      wire signed [TAP_W-1:0] leak_q = (pull_s6 && outer) ? part_q : {TAP_W{1'b0}};
       assign taps_pulled_s6[g*2*TAP_W+:2*TAP_W] = {w_q - leak_q, w_i - leak_i};
     end
   endgenerate
@@ -487,16 +480,16 @@ module sir_equalizer (
   wire [SIR_EQ_TAP_W-1:0] main_s12;
   wire late_s12;
   wire early_s12;
-  wire [1:0] pull_s12;
+  wire pull_s12;
   wire pull_late_s12;
 
   sir_eq_centre u_centre (
-      .clk  (clk),
-      .taps (taps_out_s6),
-      .main (main_s12),
-      .late (late_s12),
-      .early(early_s12),
-      .pull (pull_s12),
+      .clk      (clk),
+      .taps     (taps_out_s6),
+      .main     (main_s12),
+      .late     (late_s12),
+      .early    (early_s12),
+      .pull     (pull_s12),
       .pull_late(pull_late_s12)
   );
 
@@ -531,29 +524,24 @@ module sir_equalizer (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late_q  <= {NC{1'b0}};
-      early_q <= {NC{1'b0}};
-      pull_q <= {2 * NC{1'b0}};
+      late_q      <= {NC{1'b0}};
+      early_q     <= {NC{1'b0}};
+      pull_q      <= {NC{1'b0}};
       pull_late_q <= {NC{1'b0}};
-      lms_seen_q <= {NC{1'b0}};
-      main_q  <= {NC{MAIN_RESET}};
+      main_q      <= {NC{MAIN_RESET}};
     end else begin
-      if (live_d[6] && update_d[6] && lms_d[6]) begin
-        lms_seen_q[car_d[6]] <= 1'b1;
-      end
       if (centre_live[12]) begin
         late_q[centre_car_d[12]] <= late_s12;
         early_q[centre_car_d[12]] <= early_s12;
-        pull_q[centre_car_d[12]*2+:2] <= pull_s12;
+        pull_q[centre_car_d[12]] <= pull_s12;
         pull_late_q[centre_car_d[12]] <= pull_late_s12;
         main_q[centre_car_d[12]*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= main_s12;
       end
       if (rf_restart_valid) begin
         late_q[rf_restart_car] <= 1'b0;
         early_q[rf_restart_car] <= 1'b0;
-        pull_q[rf_restart_car*2+:2] <= 2'd0;
+        pull_q[rf_restart_car] <= 1'b0;
         pull_late_q[rf_restart_car] <= 1'b0;
-        lms_seen_q[rf_restart_car] <= 1'b0;
         main_q[rf_restart_car*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= MAIN_RESET;
       end
     end
