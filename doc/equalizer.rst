@@ -10,12 +10,12 @@ the issue bus. It emits one Q3.12 symbol per input pair and adapts its taps
 per carrier, by CMA until carrier recovery reports decision-directed
 operation and by decision-directed LMS afterwards. Leakage is applied on every
 update, and updates stop while saturation is flagged. The taps are kept
-centred on the centre tap w3 (section 4.5). During CMA acquisition they are
-moved one symbol back towards it when the centre of their in-band energy
-leaves w3 by more than 1.125 taps. From the first LMS update on, a leakage
-on the outer taps holds the centre instead, so no symbol is dropped or
-repeated in lock. The tap with the most energy is reported for the loop
-status register ``EQ_MAIN``.
+centred on the centre tap w3 (section 4.5). They are moved one symbol back
+towards it when the centre of their in-band energy leaves w3 by more than
+1.125 taps. In decision-directed operation a leakage on the outer taps holds
+a small drift short of that limit, so a shift in lock is made only for a
+drift that the leakage cannot hold. The tap with the most energy is reported
+for the loop status register ``EQ_MAIN``.
 
 The unit is a seven-stage pipeline without stalls. The issue rules give it at
 most one pair every two clocks and one pair of a carrier every eight clocks.
@@ -180,10 +180,10 @@ Records are kept in 8 slots per carrier, addressed by the low three bits of
 The eight taps span four symbols, and the updates can move their energy
 along them by any amount. When the timing loop ahead of the queue drifts, LMS and
 CMA follow it, and the energy would reach the end of the taps after a drift
-of about one symbol. The centre is therefore held near w3, by a tap shift
-while the carrier acquires with CMA and by a leakage on the outer taps once
-it adapts by LMS. The timing loop is not told, because it sits ahead of the
-symbol queue.
+of about one symbol. The centre is therefore held near w3 by a tap shift of
+one symbol, and in decision-directed operation a leakage on the outer taps
+keeps a small drift from reaching the shift. The timing loop is not told,
+because it sits ahead of the symbol queue.
 
 After every write-back the centre of the taps is measured on the taps
 smoothed by [1 2 1]:
@@ -202,15 +202,12 @@ centre without moving the response. E_k uses bits 23 to 10 of each tap part,
 and then bits 15 to 5 of the magnitude of each part of v_k, with the one's
 complement standing in for the magnitude. The division is not formed: c is
 compared with 1.125 as 8 M against 9 S, M and S being the two sums, and
-|c| with 0.5, 0.75 and 1 as 8 |M| against 4 S, 6 S and 8 S.
+|c| with 1.0625 as 16 |M| against 17 S.
 
-The rule depends on whether the carrier has made an LMS update (an update
-whose error is the LMS error of section 4.2) since its restart.
-
-Before the first LMS update, when c > 1.125, the next update of the carrier
-writes its new taps one symbol earlier, w_k = w_(k+2) for k up to 5 and
-w6 = w7 = 0. When c < -1.125 they are written one symbol later,
-w_k = w_(k-2) for k from 2 and w0 = w1 = 0. A shift by one T/2 tap would
+When c > 1.125, the next update of the carrier writes its new taps one
+symbol earlier, w_k = w_(k+2) for k up to 5 and w6 = w7 = 0. When
+c < -1.125 they are written one symbol later, w_k = w_(k-2) for k from 2
+and w0 = w1 = 0. A shift by one T/2 tap would
 place the output between two symbols, so the shift is always two taps. The
 output of a carrier then repeats one symbol (c > 1.125) or skips one
 (c < -1.125). Afterwards c is near -0.875 or 0.875, so a shift back needs a
@@ -218,33 +215,38 @@ further drift of a quarter of a symbol in the opposite direction. Such a
 slip is harmless in search, where most shifts happen while CMA settles on
 its first delay.
 
-From the first LMS update on, no shift is made, because a shift in frame
-lock or track would misalign the rest of its frame and the flywheel would
-count the next SOF as missed. Each LMS update instead leaks the taps two or
-more positions from w3 on the side of the centre (w5 to w7 for c > 0, w0
-and w1 for c < 0) after the update of section 4.3:
+In lock a slip costs the rest of the frame, whose symbols are delivered one
+position off until the next SOF re-centres it. That SOF is still found,
+because the flywheel tests one symbol either side of where it expects it
+(Frame Synchronizer, section 8). An LMS update (an update whose error is the LMS error of section 4.2)
+therefore also leaks the taps two or more positions from w3 on the side of
+the centre (w5 to w7 for c > 0, w0 and w1 for c < 0) when |c| is past
+1.0625 taps. The leakage follows the update of section 4.3:
 
 ::
 
-  w_k = w_k - (w_k >> P)
+  w_k = w_k - (w_k >> 11)
 
-P is 12, 11 and 10 when |c| is past 0.5, 0.75 and 1 tap, and no tap is
-leaked while |c| is at most 0.5. The leakage makes tails away from w3
-costly, so LMS holds the energy near w3 at the price of some residual ISI
-when the delay has really moved. In the unit test a drift of 0.6 symbol,
-which would move the centre to about 1.2 taps and make a shift, leaves it
-at 1.06 taps with no symbol error (section 8). CMA updates after the first
-LMS update, for example in a hold or after a loss of lock, make no shift
-and no outer leakage. Only a restart returns the carrier to the shift rule.
+The leakage makes a tail away from w3 costly, so LMS settles with the
+centre below the shift limit, at the price of some residual ISI while the
+delay has really moved. A drift that the leakage can hold never shifts. In
+the unit test a drift of 0.6 symbol, which would take the centre to about
+1.2 taps, leaves it at 1.09 taps with no shift and no symbol error
+(section 8). A larger drift overcomes the leakage and still shifts, so a
+drift of one symbol makes exactly one shift. The leakage starts near the
+limit and has a single weak level because its residual ISI adds to the
+decision error wherever it acts, and most of all just before a shift. CMA
+updates make no outer leakage, and the shift rule is the same for CMA and
+LMS updates.
 
 An input pair that makes no update (section 4.3) makes no shift and no
-outer leakage either, and the decision waits for the next update. The outputs made before the shift
-have errors that belong to the old taps, so the five updates after a shift
-are skipped, with their leakage. The decision is formed from the taps written
-by the previous update of the carrier, together with the leakage level and
-its side, and is stored in per-carrier flops 6
-clocks after that write-back, before the next pair of the carrier reaches
-its write-back. The shift thus happens at a fixed symbol of the carrier's own
+outer leakage either, and the decision waits for the next update. The
+outputs made before the shift have errors that belong to the old taps, so
+the five updates after a shift are skipped, with their leakage. The decision
+is formed from the taps written by the previous update of the carrier,
+together with the leakage flag and its side, and is stored in per-carrier
+flops 6 clocks after that write-back, before the next pair of the carrier
+reaches its write-back. The shift thus happens at a fixed symbol of the carrier's own
 stream.
 
 4.6 CMA, LMS and the Acquisition State
@@ -280,8 +282,8 @@ count of its inputs and the valid bits of its record slots. A clear wins over
 an update in the same clock. Items of k that are in the pipeline are dropped
 at every stage and write nothing back. The next pair of k reads the default
 context: unit centre tap, zero history, zero past outputs, no pending
-error and no skipped updates. The shift decision of k is cleared and its main
-tap is set to 3 in the same clock. Pairs whose generation differs from
+error and no skipped updates. The shift decision and leakage flag of k are
+cleared and its main tap is set to 3 in the same clock. Pairs whose generation differs from
 ``rf_gen`` are dropped.
 
 7 Storage
@@ -303,8 +305,8 @@ records          128 x 31 bits   seq, phase, dd, modulation            on arriva
 ===============  ==============  ====================================  ==========
 
 Flops hold the input count (2 bits), the 8 record valid bits, the shift
-decision (2 bits), the leakage level (2 bits) and its side, the LMS flag
-and the main tap (3 bits) of each carrier.
+decision (2 bits), the leakage flag and its side and the main tap (3 bits)
+of each carrier.
 
 8 Verification
 ==============
@@ -337,39 +339,37 @@ saturation             gain 0.5, sat on the first 1000 pairs           output eq
 isolation              two carriers (CMA, DD-LMS), alone and           bit-identical outputs
                        interleaved at random spacing
 restart in traffic     restart with a new generation after 600 clocks  no output of the old generation
-drift, later and       roll-off 0.05 raised-cosine pulse, Es/N0 30     main tap read on w3 and w4
-earlier                dB, LMS 2^-9, CMA 2^-9, leak 2^-12, records     (later) or w2 and w3 (earlier),
-                       from the first output, delay constant for 1000  every read within 10% of the
-                       symbols, then ramped by +1 or -1 symbol over    largest |re| + |im| of the taps
-                       20000 (50 ppm), 23000 symbols                   written before it, idle carrier
-                                                                       reads 3, centre at most 1.72
-                                                                       and 1.62 taps off (below 1.5),
-                                                                       decision error at most 0.223
-                                                                       and 0.230 per 250 outputs
-                                                                       (below 0.15), no slip and no
-                                                                       symbol error (one slip
-                                                                       expected), the later case
-                                                                       bit-identical when run again
-                                                                       beside carrier 3 at another
-                                                                       spacing
+drift, later and       roll-off 0.05 raised-cosine pulse, Es/N0 30     main tap read on w2 to w4 only
+earlier                dB, LMS 2^-9, CMA 2^-9, leak 2^-12, records     (w2 and w4 both seen), every
+                       from the first output, delay constant for 1000  read within 10% of the largest
+                       symbols, then ramped by +1 or -1 symbol over    |re| + |im| of the taps written
+                       20000 (50 ppm), 23000 symbols                   before it, idle carrier reads 3,
+                                                                       centre at most 1.11 and 1.12
+                                                                       taps off (below 1.5), decision
+                                                                       error at most 0.142 and 0.144
+                                                                       per 250 outputs (below 0.15),
+                                                                       one slip at output 13579 and
+                                                                       13647, no other symbol error,
+                                                                       the later case bit-identical
+                                                                       when run again beside carrier 3
+                                                                       at another spacing
 held, later and        as drift, ramped by +0.6 or -0.6 symbol over    no shift, no symbol error,
-earlier                10000 symbols, 16000 symbols                    centre at most 1.06 and 1.04
+earlier                10000 symbols, 16000 symbols                    centre at most 1.09 and 1.08
                                                                        taps off (below 1.125),
-                                                                       decision error at most 0.151
-                                                                       and 0.138 (below 0.15)
+                                                                       decision error at most 0.133
+                                                                       and 0.123 (below 0.15)
 =====================  ==============================================  ===============================
 
-The drift case was written for the shift rule and expects one slip, so it
-fails its centre, main tap, decision error and slip checks, and the held
-case fails its decision error bound on the later side by 0.001. These
-checks are listed with the known issues. The same held case on the shift
-rule makes one shift and about 3,600 symbol errors after the slip, with a
-decision error of 0.12.
+The drift and held cases run in DD-LMS from the first output, so every
+shift they see is made in lock. In the drift case the leakage holds the
+centre below 1.125 taps until the delay has moved by about 0.63 symbol,
+and the single shift follows (the slips at outputs 13579 and 13647).
 
 The decision error of the drift and held cases is the rms of y minus its
 own QPSK decision. Most of it is the gain deficit of about 12% that a leakage of
 2^-12 leaves against an LMS step of 2^-9, and it is there at a constant
-delay too. The ramp is slow because LMS at 2^-9 follows the taps with a time
+delay too. The outer leakage adds residual ISI while it acts, which is
+largest just before the shift of the drift case. The ramp is slow because LMS at 2^-9 follows the taps with a time
 constant of about 300 symbols, so a faster drift leaves a lag that no
 centring rule removes. While the readout is checked, the index
 ``rf_stat_car`` alternates every clock between the watched carrier and an
@@ -378,25 +378,27 @@ idle one, which checks the latency of 2 clocks as well.
 At the top level the centring is seen in the runs listed in the following
 table, each a ``make test-top TOP_TESTS=<test>`` target.
 
-==================================  ===========================================  ==========
-Test                                Result                                       Bound
-==================================  ===========================================  ==========
-``top_link_50m_qpsk_rolloff_0p05``  7 frames, 0 bit errors in 14,336 bits        7 errors
-``top_link_50m_8psk_pilots``        5 frames, 1 bit error in 30,720 bits         9 errors
-``top_impair_multipath_1p5_6db``    14 frames, 55 bit errors in 28,672 bits      125 errors
-``top_multi_isolation``             every alone run a prefix of the shared run   bit-exact
-==================================  ===========================================  ==========
+========================================  ===========================================  ==========
+Test                                      Result                                       Bound
+========================================  ===========================================  ==========
+``top_link_50m_qpsk_rolloff_0p05``        7 frames, 0 bit errors in 14,336 bits        7 errors
+``top_link_50m_long_frame_rolloff_0p05``  8 frames, 0 bit errors in 79,872 bits        13 errors
+``top_link_50m_8psk_pilots``              5 frames, 1 bit error in 30,720 bits         9 errors
+``top_impair_multipath_1p5_6db``          14 frames, 55 bit errors in 28,672 bits      125 errors
+``top_multi_isolation``                   every alone run a prefix of the shared run   bit-exact
+========================================  ===========================================  ==========
 
-A timing drift in lock makes no shift (section 4.5). A drift of well over
-one symbol would run the energy towards the end of the taps, and the errors
-would grow until the carrier loses lock.
+A timing drift in lock that the outer leakage can hold makes no shift
+(section 4.5). A larger drift shifts the taps, and the frame in which the
+shift lands is re-centred at its next SOF.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
 input count bound, the output generation, the output order per carrier and
 that every feedback record arrives before the pair that reads it. It also
 checks that the shift decision of a carrier is stored before the next
-write-back of that carrier, and that no shift is written after the first
-LMS update of the carrier. The unit testbench also binds
+write-back of that carrier, and that after the first LMS update of a carrier
+a shift is written only from a centre past both the leakage limit and the
+shift limit. The unit testbench also binds
 ``sir_eq_context_sva``, which requires the history, tap and error stores to be
 written only for a live item.
