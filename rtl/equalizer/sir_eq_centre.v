@@ -7,7 +7,9 @@ module sir_eq_centre (
     input  wire [8*48-1:0] taps,
     output reg  [     2:0] main,
     output wire            late,
-    output wire            early
+    output wire            early,
+    output wire            pull,
+    output wire            pull_late
 );
 
   // The taps enter in stage 6 and the outputs are valid in stage 12. The
@@ -170,6 +172,15 @@ module sir_eq_centre (
 
   assign late  = (mom8 > sum9);
   assign early = (mom8 < -sum9);
+
+  // outer-tap leakage past 1.0625 taps, as 16 |moment| against 17 * sum
+  wire [MOM_W-1:0] mom_abs = mom_s12[MOM_W] ? -mom_s12[MOM_W-1:0] : mom_s12[MOM_W-1:0];
+  wire [DIFF_W-1:0] mom16 = {1'b0, mom_abs, 4'b0000};
+  wire [DIFF_W-1:0] sum17 = {{(DIFF_W - SUM_W - 4) {1'b0}}, sum_s12, 4'b0000} +
+      {{(DIFF_W - SUM_W) {1'b0}}, sum_s12};
+
+  assign pull = (mom16 > sum17);
+  assign pull_late = !mom_s12[MOM_W];
 
   // --------------------------------------------------------------------------
   // Helpers
