@@ -440,6 +440,9 @@ lane in the block (test plan, section 2.1).
 The 36 header decisions go out on ``hd_in`` with bit i equal to c_i, so
 header symbol n sets bit 35 - n. The barrier is sent at detection with
 ``fs_bar_seq`` = ``seq`` of the first data symbol + ``SIR_EQ_LOOKAHEAD``.
+In search and acquire a later detection can replace an open barrier of its
+carrier, and any release still queued for the earlier header is then
+dropped, so only the later header's result releases the carrier.
 
 The result on ``hd_out`` is accepted only for a carrier with a header in
 flight and only with the current generation. Any other result is dropped. A
@@ -652,6 +655,11 @@ first_peak   a header whose last 32 symbols carry the SOF word, in search and
              in acquire: the free detection on the first data symbol makes
              it header symbol 0, with no ``fs_tag[first]``, ``fs_last`` or
              ``fs_mod`` on any symbol other than data
+bar          two lone headers in acquire, the issue passing the first barrier
+             once, the first result delayed by 90 to 166 clocks and decoded
+             or failed: the second barrier holds the issue until the second
+             header's result, and at least one second detection finds the
+             first release queued
 ===========  ==================================================================
 
 The ``search``, ``retune`` and ``pending`` tests drive ``acq_state`` from the

@@ -8,6 +8,7 @@ module sir_frame_sync_sva (
     rf_restart_valid,
     rf_restart_car,
     rf_steer_en,
+    acq_state,
     eq_valid,
     fs_valid,
     fs_tag,
@@ -44,6 +45,7 @@ module sir_frame_sync_sva (
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire rf_steer_en;
+  input wire [NC*SIR_ACQ_W-1:0] acq_state;
   input wire eq_valid;
   input wire fs_valid;
   input wire [SIR_TAG_W-1:0] fs_tag;
@@ -74,6 +76,23 @@ module sir_frame_sync_sva (
   logic [NC-1:0] hd_sent;
   logic [NC-1:0] ret_armed;
   logic [NC-1:0] confirmed;
+  logic [NC-1:0] unlocked_q;
+
+  // The flywheel decides a detection on the state one clock before its barrier.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlocked_q <= '0;
+    end else begin
+      for (int k = 0; k < NC; k++) begin
+        unlocked_q[k] <= (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH) ||
+                         (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_ACQUIRE);
+      end
+    end
+  end
+
+  // A barrier set in search or acquire replaces an open barrier of its
+  // carrier, because a later detection takes over the header wait.
+  wire bar_replace = fs_bar_valid && unlocked_q[fs_bar_car];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,12 +111,17 @@ module sir_frame_sync_sva (
           if (det_valid && (det_car == k[SIR_CAR_W-1:0])) confirmed[k] <= det_confirm;
           if (fs_ret_valid && (fs_ret_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b0;
           if (hd_in_valid && (hd_in_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b1;
-          if (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0])) bar_open[k] <= 1'b1;
           if (fs_rel_valid && (fs_rel_car == k[SIR_CAR_W-1:0])) begin
             bar_open[k] <= 1'b0;
             hd_sent[k]  <= 1'b0;
           end
           if (hd_in_valid && (hd_in_car == k[SIR_CAR_W-1:0])) hd_sent[k] <= 1'b1;
+
+          // the symbol issue lets a new barrier win over a release in the same clock
+          if (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0])) begin
+            bar_open[k] <= 1'b1;
+            hd_sent[k]  <= 1'b0;
+          end
         end
       end
     end
@@ -134,10 +158,13 @@ module sir_frame_sync_sva (
   a_event_bits :
   assert property (@(posedge clk) disable iff (!rst_n) fs_evt_valid |-> fs_evt != '0);
 
-  // barrier pairing and one header per barrier
+  // Barrier pairing and one header per barrier. Outside search and acquire a
+  // barrier is set only once the previous one has been released.
   a_bar_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fs_bar_valid && !(rf_restart_valid && (rf_restart_car == fs_bar_car))
+                   fs_bar_valid && !bar_replace &&
+                   !(rf_restart_valid && (rf_restart_car == fs_bar_car)) &&
+                   !(fs_rel_valid && (fs_rel_car == fs_bar_car))
                    |-> !bar_open[fs_bar_car]);
   a_rel_after_bar :
   assert property (@(posedge clk) disable iff (!rst_n) fs_rel_valid |-> bar_open[fs_rel_car]);
@@ -167,6 +194,7 @@ bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
     .rf_steer_en     (rf_steer_en),
+    .acq_state       (acq_state),
     .eq_valid        (eq_valid),
     .fs_valid        (fs_valid),
     .fs_tag          (fs_tag),

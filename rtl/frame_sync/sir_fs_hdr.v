@@ -232,10 +232,23 @@ module sir_fs_hdr (
             rel_pend_r[c] <= 1'b0;
           end
 
+          // A decoded header is released once its noise value has gone to
+          // the demapper, which applies it only ahead of the first data
+          // symbol.
+          if (nv_wait_r[c] && nv_done_valid && (nv_done_car == c[SIR_CAR_W-1:0])) begin
+            nv_wait_r[c]  <= 1'b0;
+            rel_pend_r[c] <= 1'b1;
+          end
+
+          // A detection replaces the open barrier with its own, so a release
+          // still queued for the older header is dropped. It would otherwise
+          // lift the new barrier before the new header's result.
           if (det_valid && (det_car == c[SIR_CAR_W-1:0])) begin
-            state_r[c]   <= HST_WAIT;
-            sent_r[c]    <= 1'b0;
-            hdr_seq_r[c] <= det_seq;
+            state_r[c]    <= HST_WAIT;
+            sent_r[c]     <= 1'b0;
+            hdr_seq_r[c]  <= det_seq;
+            rel_pend_r[c] <= 1'b0;
+            nv_wait_r[c]  <= 1'b0;
           end else if (done_ok[c] || done_fail[c]) begin
             state_r[c]    <= done_ok[c] ? HST_OK : HST_FAIL;
             sent_r[c]     <= 1'b0;
@@ -251,15 +264,6 @@ module sir_fs_hdr (
             timer_r[c] <= rf_cfg[c*SIR_CFG_W+SIR_CFG_HDRTO_LSB+:TO_W];
           end else if (sent_r[c]) begin
             timer_r[c] <= timer_r[c] - 1'b1;
-          end
-
-          // A decoded header is released once its noise value has gone to
-          // the demapper, which applies it only ahead of the first data
-          // symbol. A detection releases it at once.
-          if (nv_wait_r[c] && ((nv_done_valid && (nv_done_car == c[SIR_CAR_W-1:0])) ||
-                               (det_valid && (det_car == c[SIR_CAR_W-1:0])))) begin
-            nv_wait_r[c]  <= 1'b0;
-            rel_pend_r[c] <= 1'b1;
           end
         end
       end
@@ -296,7 +300,8 @@ module sir_fs_hdr (
       end
 
       fs_rel_valid <= rel_pick[SIR_CAR_W] &&
-          !(rf_restart_valid && (rf_restart_car == rel_pick[SIR_CAR_W-1:0]));
+          !(rf_restart_valid && (rf_restart_car == rel_pick[SIR_CAR_W-1:0])) &&
+          !(det_valid && (det_car == rel_pick[SIR_CAR_W-1:0]));
       fs_rel_car <= rel_pick[SIR_CAR_W-1:0];
       fs_rel_gen <= gen_of(rel_pick[SIR_CAR_W-1:0]);
       if (rel_pick[SIR_CAR_W]) begin

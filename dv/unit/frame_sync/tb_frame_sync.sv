@@ -224,6 +224,9 @@ module tb_frame_sync;
   int last_issue[NC];
   bit bar_on[NC];
   logic [SIR_SEQ_W-1:0] bar_seq[NC];
+  int bar_expire[NC];  // clocks after which the issue passes a barrier once, 0 never
+  int bar_held[NC];
+  bit bar_passed[NC];
   logic [SIR_SEQ_W-1:0] hdr0_seq[NC];
   logic [SIR_HDR_LEN-1:0] code_now[NC];
   int frame_now[NC];
@@ -286,6 +289,9 @@ module tb_frame_sync;
       last_issue[k] = -100;
       bar_on[k] = 0;
       bar_seq[k] = '0;
+      bar_expire[k] = 0;
+      bar_held[k] = 0;
+      bar_passed[k] = 0;
       hdr0_seq[k] = '0;
       code_now[k] = '0;
       frame_now[k] = -1;
@@ -511,7 +517,7 @@ module tb_frame_sync;
   function automatic bit blocked(input int k);
     logic [SIR_SEQ_W-1:0] lim;
     logic [SIR_SEQ_W-1:0] ahead;
-    if (!bar_on[k]) return 0;
+    if (!bar_on[k] || bar_passed[k]) return 0;
     lim   = bar_seq[k] - SIR_EQ_LOOKAHEAD;
     ahead = seq_next[k] - lim;
     return ahead < 12'd2048;
@@ -564,6 +570,17 @@ module tb_frame_sync;
       eq_valid <= 1'b0;
       since_issue = since_issue + 1;
       for (int k = 0; k < NC; k++) last_issue[k] = last_issue[k] + 1;
+
+      // wait budget of the symbol issue, spent in one wait
+      for (int k = 0; k < NC; k++) begin
+        if ((bar_expire[k] > 0) && (txq[k].size() > 0) && blocked(k)) begin
+          bar_held[k]++;
+          if (bar_held[k] >= bar_expire[k]) begin
+            bar_passed[k] = 1;
+            bar_expire[k] = 0;
+          end
+        end
+      end
       if (since_issue >= global_gap) begin
         for (int j = 0; j < NC; j++) begin
           int k;
@@ -711,7 +728,14 @@ module tb_frame_sync;
         end
       end
 
-      // barrier and release
+      // release and barrier, a new barrier wins over a release in the same clock
+      if (fs_rel_valid) begin
+        k = fs_rel_car;
+        cnt_rel[k]++;
+        check(bar_on[k], "release without barrier");
+        bar_on[k] = 0;
+        rel_cycle[k] = cycle;
+      end
       if (fs_bar_valid) begin
         k = fs_bar_car;
         cnt_bar[k]++;
@@ -721,16 +745,13 @@ module tb_frame_sync;
               fs_bar_seq,
               hdr0_seq[k] + 12'(SIR_HDR_LEN + SIR_EQ_LOOKAHEAD)
               ));
-        check(!bar_on[k], "barrier set twice");
+        // a detection in search or acquire replaces an open barrier
+        check(!bar_on[k] || (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH) ||
+              (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_ACQUIRE), "barrier set twice");
         bar_on[k]  = 1;
         bar_seq[k] = fs_bar_seq;
-      end
-      if (fs_rel_valid) begin
-        k = fs_rel_car;
-        cnt_rel[k]++;
-        check(bar_on[k], "release without barrier");
-        bar_on[k] = 0;
-        rel_cycle[k] = cycle;
+        bar_passed[k] = 0;
+        bar_held[k] = 0;
       end
       if (fs_evt_valid) begin
         k = fs_evt_car;
@@ -839,6 +860,7 @@ module tb_frame_sync;
   `include "tb_frame_sync_pending.svh"
   `include "tb_frame_sync_corr.svh"
   `include "tb_frame_sync_fix.svh"
+  `include "tb_frame_sync_bar.svh"
 
   initial begin
     n_pass = 0;
@@ -862,6 +884,7 @@ module tb_frame_sync;
     run_pending_tests();
     run_corr_tests();
     run_fix_tests();
+    run_bar_tests();
     if (cycle - case_start > case_longest) case_longest = cycle - case_start;
     $display("longest case %0d clocks, watchdog %0d", case_longest, WATCHDOG);
     $display("%0d passed, %0d failed, %0d known issues", n_pass, n_fail, n_known);
