@@ -14,6 +14,7 @@ module sir_frame_sync_sva (
     fs_tag,
     fs_kind,
     fs_index,
+    fs_mod,
     fs_last,
     hd_in_valid,
     hd_in_car,
@@ -51,6 +52,7 @@ module sir_frame_sync_sva (
   input wire [SIR_TAG_W-1:0] fs_tag;
   input wire [SIR_KIND_W-1:0] fs_kind;
   input wire [SIR_INDEX_W-1:0] fs_index;
+  input wire [1:0] fs_mod;
   input wire fs_last;
   input wire hd_in_valid;
   input wire [SIR_CAR_W-1:0] hd_in_car;
@@ -142,6 +144,9 @@ module sir_frame_sync_sva (
   a_last_on_data :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fs_valid && fs_last |-> fs_kind == SIR_KIND_DATA);
+  a_mod_on_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fs_valid && (fs_kind != SIR_KIND_DATA) |-> fs_mod == SIR_MOD_BPSK);
   a_sof_index :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fs_valid && (fs_kind == SIR_KIND_SOF) |-> fs_index < SIR_SOF_LEN);
@@ -200,6 +205,7 @@ bind sir_frame_sync sir_frame_sync_sva u_sir_frame_sync_sva (
     .fs_tag          (fs_tag),
     .fs_kind         (fs_kind),
     .fs_index        (fs_index),
+    .fs_mod          (fs_mod),
     .fs_last         (fs_last),
     .hd_in_valid     (hd_in_valid),
     .hd_in_car       (hd_in_car),
