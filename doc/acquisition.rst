@@ -320,14 +320,12 @@ The transitions are listed in the following table, in priority order within
 each state. A symbol means an issued symbol of that carrier, and its sat flag
 is the one in ``iss_tag``. Events not listed for a state are ignored, and
 ``SOF_MISS`` is ignored in every state. The wide flag selects the filter of
-search, and the start filter is the search filter at roll-off 0.05 and the
-matched filter otherwise (section 5.4).
+search (section 5.4).
 
 ====================  ==================================  ====================  ==============================
 From                  Condition                           To                    Action
 ====================  ==================================  ====================  ==============================
-any                   restart                             search                all state cleared, start
-                                                                                filter, no clear
+any                   restart                             search                all state cleared, no clear
 any                   ``ENABLE`` = 0                      search                held there, no issue
 any                   queue overflow                      search                dwell 0, steering clear
 search                ``HDR_OK``                          acquire, pending      good count 1
@@ -344,7 +342,7 @@ acquire, pending      33,862 symbols since the header     search                
 acquire, confirming   ``HDR_OK``                          frame lock            good count 2, wide cleared
 acquire, confirming   ``HDR_FAIL`` or ``LOCK_LOST``       search                dwell timer kept
 frame lock            ``SETTLE_TO``                       search                dwell 0, steering clear,
-                                                                                start filter
+                                                                                wide cleared
 frame lock            ``LOCK_LOST``                       reacquire             loss-of-lock pulse
 frame lock            symbol with sat                     hold                  return to frame lock
 frame lock            good count >= ``TRKHDR``            track                 loss-of-lock timer 0
@@ -356,7 +354,7 @@ track                 loss-of-lock timer expires          reacquire             
 hold                  symbol without sat                  return
 hold                  hold timer expires                  reacquire             loss-of-lock pulse
 reacquire             ``HDR_OK``                          frame lock            good count 1, wide cleared
-reacquire             reacquire timer expires             search                steering clear, start filter
+reacquire             reacquire timer expires             search                steering clear, wide cleared
 ====================  ==================================  ====================  ==============================
 
 A header found in search is never acted on at once, because about 3% of
@@ -473,26 +471,22 @@ Reacquire keeps the acquisition gears so that the loops can follow a
 carrier that has moved while it was lost. After a restart the receivers
 return to mode 0 (matched filter, acquisition gears).
 
-The wide flag selects the filter of search. It is set at a restart when the
-roll-off is 0.05 and cleared for the other roll-offs, and it toggles when
-the dwell timer expires and when a settle timeout returns the carrier from
-acquire. Search therefore starts on the filter of its roll-off and
-alternates between the two filters, one settle time each, until a header
-decodes. At roll-off 0.05 the RRC passes only 2.5% of the symbol rate
-beyond the Nyquist band, so a carrier 5 to 10% off loses a band edge behind
-it. The timing detector then sees little band-edge energy and the SOF
-metric drops, while the search filter passes the whole offset band. At the
-wider roll-offs the RRC keeps most of an offset carrier and its better
-noise rejection wins. A carrier that starts on the search filter sends the
-mode in the clock after its restart with ``acq_mode_seq`` = 0, so the
-receivers apply it from its symbol 0. The timing unit relays it to the
-filter engine like any other change, and the first ``SIR_MODE_BURSTS``
-bursts still use the RRC.
-
-A pending header and its confirming frame are filtered as their SOFs were.
-The flag is cleared by the ``HDR_OK`` of a confirming header or in
-reacquire, and it is set to the start filter of the roll-off by a restart,
-by a settle timeout in frame lock and by the reacquire timeout.
+The wide flag toggles when the dwell timer expires and when a settle
+timeout returns the carrier from acquire. Search therefore alternates
+between the matched and the wide filter, one settle time each, until a
+header decodes. It starts on the matched filter. At roll-off 0.05 and an
+offset near 10% of the symbol rate the search filter gives the SOF a
+higher metric, because the RRC cuts one band edge of the offset carrier,
+but it also passes up to 16% of the symbol rate of a neighbour whose band
+starts at the carrier's band edge. With a search that starts wide at
+roll-off 0.05, ``top_impair_weak_band_edge`` (neighbour 20 dB stronger)
+fails two headers in search and delivers 11 of its 12 frames. At offsets up
+to about 5% the matched filter detects better at every roll-off, so search
+starts matched at every roll-off. A pending header and its confirming frame
+are filtered as their SOFs were. The flag is cleared by a restart, by the
+``HDR_OK`` of a confirming header or in reacquire, by a settle timeout in
+frame lock and by the reacquire timeout, so every new search after a lock
+starts matched.
 
 No unit ahead of the symbol queue reads the mode as a level. Every change
 of a carrier's mode is sent on ``acq_mode`` as the carrier's full mode with
@@ -553,12 +547,11 @@ settle wait.
 
 A restart of carrier k sets, in the same clock, k's queue pointers, midpoint
 register, bursts in flight, sequence number, spacing counter, barrier, state
-machine, pending pulses and pending mode change to their reset values, and
-the wide flag to the start filter of the roll-off. No steering clear is
-sent, because the mixer bank clears the steering itself. The receivers of
-the mode return to mode 0 at the restart, so a mode event follows only for
-a carrier at roll-off 0.05, which starts on the search filter (section 5.4).
-From the restart clock on, no pair of k's previous generation is presented on
+machine, pending pulses and pending mode change to their reset values. No
+steering clear and no mode event is sent,
+because the mixer bank clears the steering and the receivers of the mode
+return to mode 0 at the restart itself. From the
+restart clock on, no pair of k's previous generation is presented on
 ``iss``.
 
 A carrier whose ``ENABLE`` setting is 0 stays in search, ignores events and
@@ -619,9 +612,7 @@ Mode events                                      mode and index of every change 
                                                  state machine case: dwell toggles, settle
                                                  timeout, confirmation, loss-of-lock, hold
                                                  and reacquire timers, none for hold entry
-                                                 and exit or a restart at roll-off 0.35,
-                                                 the wide start at roll-off 0.05 from
-                                                 symbol 0
+                                                 and exit or a restart
 Disabled carrier                                 no issue, stays in search
 Restart in mid traffic                           backlog dropped, seq from 0, other carrier
                                                  untouched

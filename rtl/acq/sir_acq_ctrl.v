@@ -208,7 +208,6 @@ module sir_acq_ctrl (
           .sym_seq   (iss_seq),
           .cr_lock   (cr_lock[g]),
           .ovf       (acq_ovf_valid && acq_ovf_car == g),
-          .cfg_rolloff(cfg[SIR_CFG_ROLLOFF_LSB+:2]),
           .cfg_trkhdr(cfg[SIR_CFG_TRKHDR_LSB+:4]),
           .cfg_settle(cfg[SIR_CFG_SETTLE_LSB+:16]),
           .cfg_lol   (cfg[SIR_CFG_LOL_LSB+:16]),

@@ -15,7 +15,6 @@ module sir_acq_fsm (
     sym_seq,
     cr_lock,
     ovf,
-    cfg_rolloff,
     cfg_trkhdr,
     cfg_settle,
     cfg_lol,
@@ -35,7 +34,6 @@ module sir_acq_fsm (
   localparam integer GOOD_W = 4;
   // longest frame, its SOF and the late symbol of the confirmation window
   localparam integer PEND_MAX = 33828 + 32 + 2;
-  localparam [1:0] ROLLOFF_005 = 2'd0;
 
   input wire clk;
   input wire rst_n;
@@ -49,7 +47,6 @@ module sir_acq_fsm (
   input wire [SIR_SEQ_W-1:0] sym_seq;
   input wire cr_lock;
   input wire ovf;
-  input wire [1:0] cfg_rolloff;
   input wire [GOOD_W-1:0] cfg_trkhdr;
   input wire [TMR_W-1:0] cfg_settle;
   input wire [TMR_W-1:0] cfg_lol;
@@ -99,10 +96,6 @@ module sir_acq_fsm (
   wire reacq_hit = sym_valid && (cfg_reacq != {TMR_W{1'b0}}) && (timer_inc >= cfg_reacq);
   wire lol_hit = sym_valid && (cfg_lol != {TMR_W{1'b0}}) && (lol_inc >= cfg_lol);
   wire pend_hit = sym_valid && (lol_inc >= PEND_MAX[TMR_W-1:0]);
-
-  // Search starts on the search filter at roll-off 0.05, where the RRC cuts
-  // too much of a carrier that is 5 to 10% off, and on the RRC otherwise.
-  wire start_wide = (cfg_rolloff == ROLLOFF_005);
 
   wire [GOOD_W-1:0] good_inc = (good_q == {GOOD_W{1'b1}}) ? good_q : good_q + 1'b1;
   wire [GOOD_W-1:0] good_next = ev_hdr_fail ? {GOOD_W{1'b0}} : ev_hdr_ok ? good_inc : good_q;
@@ -203,7 +196,7 @@ module sir_acq_fsm (
         if (ev_settle) begin
           state_d    = SIR_ACQ_SEARCH;
           timer_d    = {TMR_W{1'b0}};
-          wide_sel_d = start_wide;
+          wide_sel_d = 1'b0;
           clr_d      = 1'b1;
         end else if (ev_lost) begin
           state_d   = SIR_ACQ_REACQ;
@@ -264,7 +257,7 @@ module sir_acq_fsm (
         end else if (reacq_hit) begin
           state_d    = SIR_ACQ_SEARCH;
           timer_d    = {TMR_W{1'b0}};
-          wide_sel_d = start_wide;
+          wide_sel_d = 1'b0;
           clr_d      = 1'b1;
         end else if (sym_valid) begin
           timer_d = timer_inc;
@@ -291,8 +284,7 @@ module sir_acq_fsm (
   // ==========================================================================
   // Restart and disable
   // ==========================================================================
-  // A restart or a disabled carrier puts every field back to its reset value,
-  // except that the wide flag takes the start filter of the roll-off.
+  // one path for restart and disable
   wire restart_d = clear || !enable;
 
   wire [SIR_ACQ_W-1:0] state_n = restart_d ? SIR_ACQ_SEARCH : state_d;
@@ -300,7 +292,7 @@ module sir_acq_fsm (
   wire [TMR_W-1:0] timer_n = restart_d ? {TMR_W{1'b0}} : timer_d;
   wire [TMR_W-1:0] lol_n = restart_d ? {TMR_W{1'b0}} : lol_d;
   wire [GOOD_W-1:0] good_n = restart_d ? {GOOD_W{1'b0}} : good_d;
-  wire wide_sel_n = restart_d ? start_wide : wide_sel_d;
+  wire wide_sel_n = !restart_d && wide_sel_d;
   wire [1:0] phase_n = (!restart_d && (state_d == SIR_ACQ_ACQUIRE)) ? phase_d : PH_AWAIT;
   wire clr_n = !restart_d && clr_d;
   wire lol_req_n = !restart_d && lol_req_d;
@@ -310,17 +302,17 @@ module sir_acq_fsm (
   // ==========================================================================
   localparam [SIR_SEQ_W-1:0] MODE_DELAY = SIR_MODE_DELAY[SIR_SEQ_W-1:0];
 
-  wire wide_n = enable && ((state_n == SIR_ACQ_SEARCH) || (state_n == SIR_ACQ_ACQUIRE)) && wide_sel_n;
+  wire wide_n = ((state_n == SIR_ACQ_SEARCH) || (state_n == SIR_ACQ_ACQUIRE)) && wide_sel_n;
   wire track_n = (state_n == SIR_ACQ_FRAMELOCK) || (state_n == SIR_ACQ_TRACK) ||
        (state_n == SIR_ACQ_HOLD);
   wire cr_track_n = (state_n == SIR_ACQ_TRACK) || ((state_n == SIR_ACQ_HOLD) && resume_track_n);
   wire found_n = (state_n != SIR_ACQ_SEARCH);
   wire [SIR_MODE_W-1:0] mode_n = {found_n, cr_track_n, track_n, wide_n};
 
-  // The receivers return to mode 0 at a restart, so a carrier that starts on
-  // the search filter sends it at once, due from its symbol 0.
+  // The receivers return to mode 0 at a restart by themselves, so a restart
+  // sends no event.
   wire [SIR_SEQ_W-1:0] cause_seq = (by_last_d || !enable) ? last_seq_q : by_evt_d ? evt_seq : sym_seq;
-  wire mode_valid_n = clear ? (mode_n != {SIR_MODE_W{1'b0}}) : (mode_n != mode_q);
+  wire mode_valid_n = !clear && (mode_n != mode_q);
   wire [SIR_SEQ_W-1:0] mode_seq_n = clear ? {SIR_SEQ_W{1'b0}} : cause_seq + MODE_DELAY;
 
   // ==========================================================================

@@ -422,13 +422,9 @@ module automatic tb_acq;
     rf_restart_valid = 1'b0;
   endtask
 
-  localparam logic [1:0] ROLLOFF_005 = 2'd0;
-  localparam logic [1:0] ROLLOFF_035 = 2'd3;
-
   task automatic configure(input int car, input bit enable);
     rf_cfg[car*SIR_CFG_W+:SIR_CFG_W] = '0;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_ENABLE] = enable;
-    rf_cfg[car*SIR_CFG_W+SIR_CFG_ROLLOFF_LSB+:2] = ROLLOFF_035;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_TRKHDR_LSB+:4] = 4'd2;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_SETTLE_LSB+:16] = 16'd20;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_LOL_LSB+:16] = 16'd50;
@@ -1031,29 +1027,6 @@ module automatic tb_acq;
     expect_state(c, SIR_ACQ_SEARCH, "restart");
     check(clr_seen[c] == clr0, "restart sends no steering clear");
     check(mode_cnt[c] == cnt0, "restart sends no mode event");
-
-    // at roll-off 0.05 search starts on the search filter from symbol 0
-    rf_cfg[c*SIR_CFG_W+SIR_CFG_ROLLOFF_LSB+:2] = ROLLOFF_005;
-    cnt0 = mode_cnt[c];
-    restart(c);
-    repeat (4) @(posedge clk);
-    expect_mode(c, M_WIDE, 0, "roll-off 0.05 starts wide from symbol 0");
-    check(mode_cnt[c] == cnt0 + 1, "one mode event after the restart");
-    feed(c, 20, 1'b0);
-    expect_mode(c, 4'b0000, 19 + SIR_MODE_DELAY, "matched after the settle time");
-    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
-    event_pulse(c, SIR_FSE_SOF, 1'b0);
-    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
-    event_pulse(c, SIR_FSE_LOCK_LOST, 1'b0);
-    expect_state(c, SIR_ACQ_REACQ, "lock lost before the reacquire timeout");
-    feed(c, 30, 1'b0);
-    expect_state(c, SIR_ACQ_SEARCH, "reacquire timeout");
-    check(wide_of(c), "search after reacquire starts wide at roll-off 0.05");
-    rf_cfg[c*SIR_CFG_W+SIR_CFG_ROLLOFF_LSB+:2] = ROLLOFF_035;
-    cnt0 = mode_cnt[c];
-    restart(c);
-    repeat (4) @(posedge clk);
-    check(mode_cnt[c] == cnt0, "roll-off 0.35 restart sends no mode event");
     cr_lock[c] = 1'b0;
     evt_seq_next = 0;
   endtask
