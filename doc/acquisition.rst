@@ -389,8 +389,8 @@ and it costs at most the time to the next true SOF, not the length that it
 names. A true pending header can still be replaced by a false detection
 whose header decodes. With the detection rate r and the decode chance p_h of
 section 5.3, the chance that this happens before the confirming SOF of a
-frame of N symbols is 1 - exp(-r p_h N), which is 2.2e-3 for the shortest
-frame (1,092 symbols) and 6.6e-2 for the longest (33,828 symbols). The true
+frame of N symbols is 1 - exp(-r p_h N), which is 6.8e-3 for the shortest
+frame (1,092 symbols) and 0.19 for the longest (33,828 symbols). The true
 carrier is then usually found again at its next SOF by a free detection, so
 a replacement costs one frame. These figures take r from noise alone and
 assume the same rate between the SOFs of a carrier.
@@ -432,24 +432,37 @@ lock is entered at the rate
 
 and the first false frame is delivered at the rate F = L x p_h.
 
+The test plan sets ``THRESH`` = 8. At Es/N0 = 4 dB a threshold of 12
+misses about one settled SOF in four (frame synchronizer specification,
+section 4), and the first SOF after a restart, which arrives while the loops
+still settle, is missed more often, so a header found by the second frame
+needs the lower threshold. The false detections that it adds cost little,
+because a failed header returns the carrier to search at once and a decoded
+one stays pending until its confirming SOF.
+
 ``make test-top TOP_TESTS="top_noise_only_search +sir_probe"`` (10^5 symbol
-periods at 50 Msym/s, ``THRESH`` = 12) gave 9 detections, so r = 9.0e-5.
-With ``+sir_probe`` the correlator's checker ``sir_fs_corr_sva`` counts the
-armed symbols and those above the threshold and above half of it. It found
-p_c = 6.4e-3 (627 of 98,177 armed symbols), against e^-6 = 2.5e-3 for an
-exponential metric. One of the 9 headers decoded. It stayed pending, its
-window passed with SOF_MISS and LOCK_LOST, and the carrier returned to
-search with no retune and no frame lock. This gives L = 8.6e-10 and
-F = 1.9e-11 per symbol period, about 3.5 false frames per hour of noise at
-50 Msym/s and 0.07 per hour at 1 Msym/s. The window of three symbols (frame
-synchronizer specification, section 8) triples L against a test at one
-symbol. Delivering only from the frame after the confirming one divides F
-by 45 (1/p_h). With the test at one symbol and the confirming frame
-delivered, F would be r x p_h x p_c x p_h = 2.9e-10. A false lock lasts
-until the flywheel counts ``MISS`` + 1 misses in a row, and each frame that
-it processes meanwhile is delivered when its header decodes. The measured r
-comes from one run of 9 detections, so these figures hold to about a factor
-of two.
+periods at 50 Msym/s, ``THRESH`` = 8) counted 99,846 armed symbols, 28
+detections and 2,084 symbols above half the threshold, so r = 2.8e-4 and
+p_c = 2.1e-2, against e^-4 = 1.8e-2 for an exponential metric. With
+``+sir_probe`` the correlator's checker ``sir_fs_corr_sva`` counts the armed
+symbols, those above the threshold and above half of it, and the local
+peaks. Of the 28 headers, 25 failed, and the decoded ones corrected 6 bits
+in all, so between 2 and 6 decoded. One pending window passed with SOF_MISS
+and LOCK_LOST, and the carrier never entered frame lock. With p_h = 0.0223
+this gives L = 8.7e-9 and F = 1.9e-10 per symbol period, about 35 false
+frames per hour of noise at 50 Msym/s and 0.7 per hour at 1 Msym/s. The
+same test at ``THRESH`` = 12 gave r = 9.0e-5 and p_c = 6.4e-3 (9
+detections, 627 of 98,177 armed symbols), L = 8.6e-10 and F = 1.9e-11, so
+the lower threshold raises the false-frame rate about tenfold. The window of
+three symbols (frame synchronizer specification, section 8) triples L
+against a test at one symbol. Delivering only from the frame after the
+confirming one divides F by 45 (1/p_h). With the test at one symbol and the
+confirming frame delivered, F would be r x p_h x p_c x p_h = 2.9e-9. A
+false lock lasts until the flywheel counts ``MISS`` + 1 misses in a row,
+and each frame that it processes meanwhile is delivered when its header
+decodes. The measured r comes from one run of 28 detections and holds to
+about 20%. The share of headers that decoded after a detection on noise (2
+to 6 of 28) lies above p_h, so F may be higher than computed.
 
 5.4 Search Filter and Mode Events
 ---------------------------------
