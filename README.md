@@ -111,10 +111,12 @@ The following work and are tested (see Results):
   the noise bandwidth is the same at every roll-off, two gears, and an
   integrator bounded at 488 ppm of the step.
 - Mode events: the acquisition controller, behind the symbol queue, sends
-  each mode change (timing gear, search filter) with the carrier's own
-  symbol index plus 256, the timing unit applies it at that symbol and passes
-  the filter choice on to the engine for the carrier's own burst four bursts
-  later, so no unit ahead of the queue reads a state set behind it.
+  each mode change (search filter, timing gear, carrier-recovery gear, out
+  of search) with the carrier's own symbol index plus 256. The timing unit
+  applies it at that symbol and passes the filter choice on to the engine
+  for the carrier's own burst four bursts later, and carrier recovery
+  applies its two bits at the symbol whose tag carries that index, so no
+  unit reads a per-carrier state whose timing depends on other carriers.
 - Symbol queue with a header wait bounded by a per-carrier budget, issue at
   one symbol every two clocks and one per carrier every 8 clocks, header
   barrier, and the per-carrier acquisition state machine. A header found in
@@ -123,7 +125,8 @@ The following work and are tested (see Results):
   replaces it, and the carrier is retuned by the confirming frame's own
   estimate.
 - 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage) that holds
-  its centre of energy at the centre tap by shifting its taps one symbol,
+  its centre of energy at the centre tap by a leakage on its outer taps in
+  lock and, past 1.125 taps, by shifting its taps one symbol,
   differential SOF correlator whose threshold scales with the energy of its
   window, flywheel and data-aided estimates, an estimator job engine
   scheduled by deadline, pipelined BCH (36,18) header decoder with
@@ -146,8 +149,9 @@ clipping burst in track, a carrier that vanishes in mid-frame and a weak
 carrier next to one 20 dB stronger are handled. Sixteen carriers run at once
 with every carrier's stream identical to its stream alone
 (`top_multi_isolation`), under restarts, output stalls and a carrier held
-outside the plan. The full 16-carrier plan still stops on a frame-sync
-assertion, and acquisition misses its target, as listed under Known issues.
+outside the plan, and in the full 16-carrier plan near 400 MS/s
+(`top_multi_full_plan`). Acquisition misses its target, as listed under
+Known issues.
 
 ## Results
 
@@ -411,16 +415,6 @@ The failing tests run in every `make test` and are listed with their
 reasons in `dv/tests/known_issues.txt`, together with the cover points that
 no test of `make test` reaches. In short:
 
-- `top_multi_full_plan` stops on the frame synchronizer checker's assertion
-  `a_bar_single` in carrier 5 (7.1 Msym/s, pi/2-BPSK, roll-off 0.10), alone
-  and shared, so the full plan is not compared. A trace shows the checker
-  stricter than the specification: in acquire, a free detection sets a
-  barrier about 21 symbols before the confirming SOF, and the confirming SOF
-  then sets a second barrier over the open one, which the frame-sync
-  specification allows because the later detection replaces the earlier.
-  The checker's rule and one sentence of the specification are still to be
-  changed, and a queued release that could lift a newer barrier of the same
-  carrier is to be cancelled at the detection.
 - Acquisition confirms a header by the second frame in 129 of 200 trials
   against 190 (`make acq-trials`, on the design before the last merges), and
   the CI subset passes none of its three trials (`top_acq_trials_subset`).
@@ -428,24 +422,21 @@ no test of `make test` reaches. In short:
   and an offset near 10% the first SOF is mostly not found, because search
   starts on the matched filter and changes to the wide filter only after the
   dwell time.
-- An SOF one symbol off in lock is accepted, but the frame it starts is
-  delivered with the slip flag (`top_acq_confirm_early_late`, frame 5).
-- The equalizer keeps its centre of energy at the centre tap by shifting its
-  taps one symbol when the centre moves more than 1.125 taps. Such a shift
-  drops or repeats one output symbol, so in lock it misaligns the rest of its
-  frame. No test of `make test` shows a shift in lock.
-- Carrier recovery reads the acquisition state live per symbol. Changes made
-  on a header result or on its own lock are seen by the same symbol whatever
-  the load, but the changes made when a symbol is issued (hold on a clipped
-  symbol, the loss-of-lock, hold and reacquire timers) can land on a
-  different symbol when other carriers load the issue logic. No test covers
-  this (`doc/carrier_recovery.rst`, section 9.1).
+- The equalizer shifts its taps one symbol when the centre of its energy
+  moves more than 1.125 taps. In lock a leakage on the outer taps holds a
+  drift of about 0.6 symbol short of that (`make unit-equalizer`, held
+  cases), and a larger drift still shifts. Such a shift drops or repeats one
+  output symbol, so the rest of its frame is one symbol off until the next
+  SOF re-centres it.
 - In acquire, a replacing header whose first data symbol falls on the late
   edge of the pending header's window loses to the window's miss, which
   raises SOF_MISS and LOCK_LOST instead of keeping the new expectation.
-- The modulus-weighted timing detector's gain varies by up to 4 times with
-  the signal level, against 2 times for the Gardner detector, within the
-  range of the timing unit's level steps.
+- The timing detector's scale comes from a table on the power average, so
+  its gain varies by at most 1.11 times over 24 dB of level (`make
+  unit-timing`), against 2.8 (modulus-weighted) and 1.7 (Gardner) with the
+  former fixed scales at the same levels. The Gardner column sits 6% below
+  the former gain at the nominal level to keep the model's excursion bound
+  at roll-off 0.35.
 - `make acq-trials`, `make header-error-rate` and the noise-only figures
   were measured on the design before the last merges, and `make cycle-slips`,
   `make noise-search-long` and `make probe-full-plan` were not run on this
@@ -453,8 +444,8 @@ no test of `make test` reaches. In short:
 - The whole block was not synthesized again after the changes of the
   Features list, so 425 MHz is shown for the linked block only on the earlier
   design, and for five changed units alone. The units summed to 1.40 million
-  cells against the block's budget of 250,000 to 400,000, and the 127-tap
-  filter adds to the filter engine.
+  cells, against the plan's early estimate of 250,000 to 400,000 (no area
+  target is set), and the 127-tap filter adds to the filter engine.
 - No layout run has finished with every check met (`make pnr`), and three
   single modules (`eq_fir`, `eq_tapupd`, `fe_rrc_mac`) are too large for a
   layout run until their RTL is split.
