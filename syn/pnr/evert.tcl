@@ -31,3 +31,50 @@ foreach wire [tee -q -s result.string select -list w:*__*] {
   }
 }
 yosys cd ..
+
+# ----------------------------------------------------------------------------
+# Feedthroughs
+# ----------------------------------------------------------------------------
+# An output that is wired straight to an input (a port of the run or a pin of
+# another cut instance) holds no logic of this run. It is connected at the
+# level above, so both ports are removed here. Kept, they make most of the
+# pins of a cut-out run and fill its die with port buffers.
+proc sir_top_rtlil {top} {
+  set path [file join $::env(OBJECTS_DIR) sir_evert_top.rtlil]
+  yosys select -none
+  yosys select $top
+  yosys write_rtlil -selected $path
+  yosys select -clear
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  return $text
+}
+
+if {[llength [env_var_or_empty SIR_PNR_EVERT]] > 0} {
+  yosys opt_clean -purge $top
+  set text [sir_top_rtlil $top]
+  set inputs [dict create]
+  set outputs [dict create]
+  foreach {-> direction name} [regexp -all -inline -line {^\s*wire .*\m(input|output) \d+ \\(\S+)$} $text] {
+    dict set ${direction}s $name 1
+  }
+  set sources [dict create]
+  foreach {-> sink source} [regexp -all -inline -line {^\s*connect \\(\S+) \\(\S+)$} $text] {
+    if {[dict exists $outputs $sink] && [dict exists $inputs $source]} {
+      yosys delete -port $top/w:$sink
+      dict set sources $source 1
+    }
+  }
+  yosys opt_clean -purge $top
+
+  # inputs left without a load
+  set text [sir_top_rtlil $top]
+  foreach source [dict keys $sources] {
+    if {[regexp -all -line -- "\\\\${source}(\\s|\$)" $text] <= 1} {
+      yosys delete -port $top/w:$source
+    }
+  }
+  yosys opt_clean -purge $top
+  puts "evert: [dict size $sources] inputs fed outputs straight through"
+}
