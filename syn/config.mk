@@ -56,9 +56,9 @@ export PRE_CTS_TCL            = $(SIR_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(SIR_ROOT)/syn/pnr/repair.tcl
 export SIR_MAX_BUFFER_PERCENT = 60
 
-# Hold is repaired on estimated parasitics, and the extraction after routing
-# moves it by a few picoseconds, so it is repaired to 20 ps.
-export HOLD_SLACK_MARGIN      = 20
+# Hold is repaired on global-route parasitics, and the extraction after
+# detailed routing lowers BC hold by up to about 25 ps, so it is repaired to 45 ps.
+export HOLD_SLACK_MARGIN      = 45
 
 # A run cut out of a unit has thousands of ports, so pins go on two layers
 # per edge one track apart, and the die grows to fit them (SIR_DIE_MK, from
