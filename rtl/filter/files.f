@@ -1,4 +1,5 @@
 +incdir+rtl/filter
+rtl/filter/sir_fe_mac_part.v
 rtl/filter/sir_fe_mac.v
 rtl/filter/sir_fe_fold.v
 rtl/filter/sir_fe_ctx.v

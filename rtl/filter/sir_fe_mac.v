@@ -54,6 +54,9 @@ module sir_fe_mac #(
   localparam integer LEVELS = clog2(LEAVES);
   localparam integer P = 1 << LEVELS;
   localparam integer DEPTH = LEVELS + 2;
+  localparam integer PART_LEVELS = LEVELS < 4 ? LEVELS : 4;
+  localparam integer PART_LEAVES = 1 << PART_LEVELS;
+  localparam integer PARTS = P / PART_LEAVES;
   localparam integer COEF_W = SIR_FE_COEF_W;
   localparam signed [SIR_FE_ACC_W-1:0] ROUND = 1 <<< (SHIFT - 1);
   localparam signed [SIR_FE_ACC_W-1:0] SMP_MAX = (1 <<< (SIR_SMP_W - 1)) - 1;
@@ -85,54 +88,77 @@ module sir_fe_mac #(
 
   assign out_valid = valid_q[DEPTH-1];
 
-  generate
-    if (EXTRA == 0) begin : g_no_extra
-      wire unused_extra = ^in_extra;
-    end
-  endgenerate
   assign out_info = info_q[DEPTH-1];
 
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  genvar lane, j;
+  // Each lane sums its leaves in parts of at most 16 leaves, one subtree of
+  // the full tree per part, so a part is laid out once and repeated.
+  genvar lane, k, j;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      reg signed [SIR_FE_ACC_W-1:0] node_q[1:2*P-1];
+      wire signed [SIR_FE_ACC_W-1:0] part_sum[0:PARTS-1];
       reg signed [SIR_SMP_W-1:0] out_q;
-      wire signed [SIR_FE_ACC_W-1:0] rounded = node_q[1] + ROUND;
+      wire signed [SIR_FE_ACC_W-1:0] root;
+      wire signed [SIR_FE_ACC_W-1:0] rounded = root + ROUND;
       wire signed [SIR_FE_ACC_W-1:0] scaled = rounded >>> SHIFT;
 
-      // products and padding leaves
-      for (j = 0; j < P; j = j + 1) begin : g_leaf
-        if (j < TERMS) begin : g_prod
-          wire signed [SIR_FE_PRE_W-1:0] pre = in_pre[(lane*TERMS+j)*SIR_FE_PRE_W+:SIR_FE_PRE_W];
-          wire signed [COEF_W-1:0] coef = in_coef[j*COEF_W+:COEF_W];
-          always @(posedge clk) begin
-            if (adv) begin
-              node_q[P+j] <= pre * coef;
-            end
-          end
-        end else if (j == TERMS && EXTRA != 0) begin : g_extra
-          always @(posedge clk) begin
-            if (adv) begin
-              node_q[P+j] <= in_extra[lane*SIR_FE_ACC_W+:SIR_FE_ACC_W];
-            end
-          end
-        end else begin : g_pad
-          always @(posedge clk) begin
-            node_q[P+j] <= {SIR_FE_ACC_W{1'b0}};
+      // parts, padded past the last product
+      for (k = 0; k < PARTS; k = k + 1) begin : g_part
+        localparam integer FIRST = k * PART_LEAVES;
+        localparam integer PART_TERMS = TERMS <= FIRST ? 0
+            : TERMS - FIRST >= PART_LEAVES ? PART_LEAVES : TERMS - FIRST;
+        localparam integer PART_EXTRA = (EXTRA != 0 && TERMS >= FIRST && TERMS < FIRST + PART_LEAVES) ? 1 : 0;
+        wire [PART_LEAVES*SIR_FE_PRE_W-1:0] part_pre;
+        wire [PART_LEAVES*COEF_W-1:0] part_coef;
+
+        for (j = 0; j < PART_LEAVES; j = j + 1) begin : g_leaf
+          if (j < PART_TERMS) begin : g_term
+            assign part_pre[j*SIR_FE_PRE_W+:SIR_FE_PRE_W] =
+                in_pre[(lane*TERMS+FIRST+j)*SIR_FE_PRE_W+:SIR_FE_PRE_W];
+            assign part_coef[j*COEF_W+:COEF_W] = in_coef[(FIRST+j)*COEF_W+:COEF_W];
+          end else begin : g_pad
+            assign part_pre[j*SIR_FE_PRE_W+:SIR_FE_PRE_W] = {SIR_FE_PRE_W{1'b0}};
+            assign part_coef[j*COEF_W+:COEF_W] = {COEF_W{1'b0}};
           end
         end
+
+        sir_fe_mac_part #(
+            .LEVELS(PART_LEVELS),
+            .TERMS (PART_TERMS),
+            .EXTRA (PART_EXTRA)
+        ) u_part (
+            .clk     (clk),
+            .adv     (adv),
+            .in_pre  (part_pre),
+            .in_coef (part_coef),
+            .in_extra(in_extra[lane*SIR_FE_ACC_W+:SIR_FE_ACC_W]),
+            .out_sum (part_sum[k])
+        );
       end
 
-      // adder tree, one level per stage
-      for (j = 1; j < P; j = j + 1) begin : g_node
-        always @(posedge clk) begin
-          if (adv) begin
-            node_q[j] <= node_q[2*j] + node_q[2*j+1];
+      // upper levels of the tree, one level per stage
+      if (PARTS == 1) begin : g_one_part
+        assign root = part_sum[0];
+      end else begin : g_upper
+        reg signed [SIR_FE_ACC_W-1:0] node_q[1:PARTS-1];
+        for (j = 1; j < PARTS; j = j + 1) begin : g_node
+          if (2 * j < PARTS) begin : g_inner
+            always @(posedge clk) begin
+              if (adv) begin
+                node_q[j] <= node_q[2*j] + node_q[2*j+1];
+              end
+            end
+          end else begin : g_base
+            always @(posedge clk) begin
+              if (adv) begin
+                node_q[j] <= part_sum[2*j-PARTS] + part_sum[2*j+1-PARTS];
+              end
+            end
           end
         end
+        assign root = node_q[1];
       end
 
       // round half up and saturate

@@ -1,0 +1,83 @@
+// ============================================================================
+// sir_fe_mac_part.v : products and adder subtree of one lane
+// ============================================================================
+
+module sir_fe_mac_part #(
+    parameter integer LEVELS = 4,
+    parameter integer TERMS  = 16,
+    parameter integer EXTRA  = 0
+) (
+    clk,
+    adv,
+    in_pre,
+    in_coef,
+    in_extra,
+    out_sum
+);
+
+  `include "sir_defs.vh"
+  `include "sir_fe_defs.vh"
+  `include "sir_fe_tables.vh"
+
+  localparam integer LEAVES = 1 << LEVELS;
+  localparam integer COEF_W = SIR_FE_COEF_W;
+
+  input wire clk;
+  input wire adv;
+  input wire [LEAVES*SIR_FE_PRE_W-1:0] in_pre;
+  input wire [LEAVES*COEF_W-1:0] in_coef;
+  input wire [SIR_FE_ACC_W-1:0] in_extra;
+  output wire [SIR_FE_ACC_W-1:0] out_sum;
+
+  reg signed [SIR_FE_ACC_W-1:0] node_q[1:2*LEAVES-1];
+
+  // ==========================================================================
+  // Products and padding leaves
+  // ==========================================================================
+  genvar j;
+  generate
+    for (j = 0; j < LEAVES; j = j + 1) begin : g_leaf
+      if (j < TERMS) begin : g_prod
+        wire signed [SIR_FE_PRE_W-1:0] pre = in_pre[j*SIR_FE_PRE_W+:SIR_FE_PRE_W];
+        wire signed [COEF_W-1:0] coef = in_coef[j*COEF_W+:COEF_W];
+        always @(posedge clk) begin
+          if (adv) begin
+            node_q[LEAVES+j] <= pre * coef;
+          end
+        end
+      end else if (j == TERMS && EXTRA != 0) begin : g_extra
+        wire unused_pre = ^{in_pre[j*SIR_FE_PRE_W+:SIR_FE_PRE_W], in_coef[j*COEF_W+:COEF_W]};
+        always @(posedge clk) begin
+          if (adv) begin
+            node_q[LEAVES+j] <= in_extra;
+          end
+        end
+      end else begin : g_pad
+        wire unused_pre = ^{in_pre[j*SIR_FE_PRE_W+:SIR_FE_PRE_W], in_coef[j*COEF_W+:COEF_W]};
+        always @(posedge clk) begin
+          node_q[LEAVES+j] <= {SIR_FE_ACC_W{1'b0}};
+        end
+      end
+    end
+
+    if (EXTRA == 0 || TERMS >= LEAVES) begin : g_no_extra
+      wire unused_extra = ^in_extra;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Adder subtree, one level per stage
+  // ==========================================================================
+  generate
+    for (j = 1; j < LEAVES; j = j + 1) begin : g_node
+      always @(posedge clk) begin
+        if (adv) begin
+          node_q[j] <= node_q[2*j] + node_q[2*j+1];
+        end
+      end
+    end
+  endgenerate
+
+  assign out_sum = node_q[1];
+
+endmodule
