@@ -1,3 +1,4 @@
+rtl/equalizer/sir_eq_fir_tap.v
 rtl/equalizer/sir_eq_fir.v
 rtl/equalizer/sir_eq_tapupd.v
 rtl/equalizer/sir_eq_error.v

@@ -27,44 +27,24 @@ module sir_eq_fir (
   // --------------------------------------------------------------------------
   // Products, first half then second half
   // --------------------------------------------------------------------------
-  reg signed [PROD_W-1:0] prod_ii[0:NHALF-1];
-  reg signed [PROD_W-1:0] prod_qq[0:NHALF-1];
-  reg signed [PROD_W-1:0] prod_iq[0:NHALF-1];
-  reg signed [PROD_W-1:0] prod_qi[0:NHALF-1];
-  reg signed [ SUM_W-1:0] comb_re[0:NHALF-1];
-  reg signed [ SUM_W-1:0] comb_im[0:NHALF-1];
+  // Each multiplier slot is a module of its own, so it is laid out once.
+  wire signed [SUM_W-1:0] comb_re[0:NHALF-1];
+  wire signed [SUM_W-1:0] comb_im[0:NHALF-1];
 
   genvar g;
 
   generate
     for (g = 0; g < NHALF; g = g + 1) begin : g_prod
-      wire [35:0] coef = in_first ? coefs[g*36+:36] : coefs[(g+NHALF)*36+:36];
-      wire [31:0] smp = in_first ? window[g*32+:32] : window[(g+NHALF)*32+:32];
-      wire signed [COEF_W-1:0] coef_i = coef[COEF_W-1:0];
-      wire signed [COEF_W-1:0] coef_q = coef[2*COEF_W-1:COEF_W];
-      wire signed [SMP_W-1:0] smp_i = smp[SMP_W-1:0];
-      wire signed [SMP_W-1:0] smp_q = smp[2*SMP_W-1:SMP_W];
-
-      always @(posedge clk) begin
-        prod_ii[g] <= coef_i * smp_i;
-        prod_qq[g] <= coef_q * smp_q;
-        prod_iq[g] <= coef_i * smp_q;
-        prod_qi[g] <= coef_q * smp_i;
-      end
-
-      // complex combine
-      always @(posedge clk) begin
-        comb_re[g] <= $signed(
-            {{(SUM_W - PROD_W) {prod_ii[g][PROD_W-1]}}, prod_ii[g]}
-        ) - $signed(
-            {{(SUM_W - PROD_W) {prod_qq[g][PROD_W-1]}}, prod_qq[g]}
-        );
-        comb_im[g] <= $signed(
-            {{(SUM_W - PROD_W) {prod_iq[g][PROD_W-1]}}, prod_iq[g]}
-        ) + $signed(
-            {{(SUM_W - PROD_W) {prod_qi[g][PROD_W-1]}}, prod_qi[g]}
-        );
-      end
+      sir_eq_fir_tap u_tap (
+          .clk        (clk),
+          .in_first   (in_first),
+          .coef_first (coefs[g*36+:36]),
+          .coef_second(coefs[(g+NHALF)*36+:36]),
+          .smp_first  (window[g*32+:32]),
+          .smp_second (window[(g+NHALF)*32+:32]),
+          .comb_re    (comb_re[g]),
+          .comb_im    (comb_im[g])
+      );
     end
   endgenerate
 
