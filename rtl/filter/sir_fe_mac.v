@@ -54,7 +54,7 @@ module sir_fe_mac #(
   localparam integer LEVELS = clog2(LEAVES);
   localparam integer P = 1 << LEVELS;
   localparam integer DEPTH = LEVELS + 2;
-  localparam integer PART_LEVELS = LEVELS < 4 ? LEVELS : 4;
+  localparam integer PART_LEVELS = LEVELS < 3 ? LEVELS : 3;
   localparam integer PART_LEAVES = 1 << PART_LEVELS;
   localparam integer PARTS = P / PART_LEAVES;
   localparam integer COEF_W = SIR_FE_COEF_W;
@@ -93,7 +93,7 @@ module sir_fe_mac #(
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  // Each lane sums its leaves in parts of at most 16 leaves, one subtree of
+  // Each lane sums its leaves in parts of at most 8 leaves, one subtree of
   // the full tree per part, so a part is laid out once and repeated.
   genvar lane, k, j;
   generate

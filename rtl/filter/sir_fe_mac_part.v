@@ -3,8 +3,8 @@
 // ============================================================================
 
 module sir_fe_mac_part #(
-    parameter integer LEVELS = 4,
-    parameter integer TERMS  = 16,
+    parameter integer LEVELS = 3,
+    parameter integer TERMS  = 8,
     parameter integer EXTRA  = 0
 ) (
     clk,
