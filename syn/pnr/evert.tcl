@@ -35,8 +35,8 @@ yosys cd ..
 # ----------------------------------------------------------------------------
 # Feedthroughs
 # ----------------------------------------------------------------------------
-# An output that is wired straight to an input (a port of the run or a pin of
-# another cut instance) holds no logic of this run. It is connected at the
+# An output that is wired straight to inputs or constants (ports of the run or
+# pins of another cut instance) holds no logic of this run. It is connected at the
 # level above, so both ports are removed here. Kept, they make most of the
 # pins of a cut-out run and fill its die with port buffers.
 proc sir_top_rtlil {top} {
@@ -60,10 +60,30 @@ if {[llength [env_var_or_empty SIR_PNR_EVERT]] > 0} {
     dict set ${direction}s $name 1
   }
   set sources [dict create]
-  foreach {-> sink source} [regexp -all -inline -line {^\s*connect \\(\S+) \\(\S+)$} $text] {
-    if {[dict exists $outputs $sink] && [dict exists $inputs $source]} {
+  foreach {-> sink driver} [regexp -all -inline -line {^\s*connect \\(\S+) (.+)$} $text] {
+    if {![dict exists $outputs $sink]} {
+      continue
+    }
+    # every chunk of the driver an input, a slice of one or a constant
+    set chunks [regexp -all -inline {\\\S+(?: \[[0-9:]+\])?|[0-9]+'[01xz]+} $driver]
+    set rest [string trim [regsub -all {\\\S+(?: \[[0-9:]+\])?|[0-9]+'[01xz]+|[{}]} $driver ""]]
+    set names [list]
+    foreach chunk $chunks {
+      if {[regexp {^\\(\S+)} $chunk -> name]} {
+        lappend names $name
+      }
+    }
+    set straight [expr {$rest eq "" && [llength $chunks] > 0}]
+    foreach name $names {
+      if {![dict exists $inputs $name]} {
+        set straight 0
+      }
+    }
+    if {$straight} {
       yosys delete -port $top/w:$sink
-      dict set sources $source 1
+      foreach name $names {
+        dict set sources $name 1
+      }
     }
   }
   yosys opt_clean -purge $top

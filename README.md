@@ -315,9 +315,15 @@ muxes keep their full 16-carrier width. Each run has a config
 `syn/pnr/<run>.mk`, which includes `syn/config.mk`, names the top module of
 the run and cuts child instances out of it (`syn/pnr/evert.tcl`). A cut
 instance is laid out in a run of its own, and its pins become ports of the
-run with the unit's port delays. The runs are mapped with the ABC area
-script, as in `make synth`, and a die with thousands of ports is sized by
-`syn/pnr/die_area.py` to fit its pins.
+run with the unit's port delays. A port of the run that is wired straight
+to another (a settings bus passed on to a cut instance, or a pin of one cut
+instance wired to a pin of another) holds no logic of the run, so both are
+removed and the connection is left to the level above. Without this rule the
+filter engine's cut-out runs had up to 28,000 port bits, most of them three
+copies of the 5,120-bit settings bus, and a die sized to its pins with the
+cells packed into one corner did not route. The runs are mapped with the ABC
+area script, as in `make synth`, and a die with thousands of ports is sized
+by `syn/pnr/die_area.py` to fit its pins.
 
 Every run is timed at 425 MHz with 50 ps of clock uncertainty for setup and
 hold, at the WC and BC corners. Inputs have 900 ps maximum and 250 ps
@@ -325,10 +331,14 @@ minimum delay, outputs 900 ps and 60 ps. The minimum input delay stands for
 the clock latency and clock-to-output delay of the sending register, which
 sits on the same clock tree. In a unit run the reset input is the
 synchronized reset, so recovery and removal are timed, and at the top level
-the asynchronous reset is a false path. Hold is repaired to 20 ps, and the
-limit on buffers inserted by timing repair is raised to 60% of the instances
-(`syn/pnr/repair.tcl`), because most register-to-register paths with no
-logic between them need a hold buffer at 50 ps uncertainty.
+the asynchronous reset is a false path. Hold is repaired to 45 ps on
+global-route parasitics, because the extraction after detailed routing lowers
+hold at BC by up to about 25 ps and the flow does not repair timing after
+detailed routing. The limit on buffers inserted by timing repair is raised to
+60% of the instances (`syn/pnr/repair.tcl`), because most
+register-to-register paths with no logic between them need a hold buffer at
+50 ps uncertainty, and to 100% in `fe_ctx_hb`, where every data pin of the
+context macros holds 50 ps past the clock.
 
 The runs are listed in the following table with their size after the flow's
 synthesis (`make pnr-synth-<run>`) on the design before the 127-tap filter.
