@@ -232,7 +232,7 @@ following table. The area includes the macros.
 | `acq_ctrl` | 49,404 | 6,481 | 16 | 10,807 |
 | `equalizer` | 182,567 | 12,237 | 22 | 23,536 |
 | `frame_sync` | 204,015 | 23,712 | 16 | 30,959 |
-| `header_dec` | 3,666 | 632 | 0 | 630 |
+| `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
 | `carrier_rec` | 50,861 | 5,852 | 0 | 6,599 |
 | `demapper` | 27,842 | 3,134 | 0 | 3,653 |
 | `out_buf` | 41,856 | 6,162 | 16 | 9,958 |
@@ -285,7 +285,7 @@ every unit to `synth-top/timing.rpt` in the build folder.
 | `acq_ctrl` | +500 | `u_regfile/rf_restart_car[0]` | `u_queue.u_ram_flags.rd_data[0]` |
 | `equalizer` | +608 | `u_acq_ctrl/u_issue.car_i1[1]` | `emit_s1` |
 | `frame_sync` | +912 | `u_corr.c1_car[0]` | `u_corr.c2_iq[30]` |
-| `header_dec` | +1,390 | `u_chien.roots[1]` | `hd_out_bits[16]` |
+| `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
 | `carrier_rec` | +1,016 | `u_blend.u_block.acc_q_s2[4]` | `u_blend.u_block.rot_i_s3[12]` |
 | `demapper` | +1,056 | `u_regfile/rf_gen[0]` | `nv_q[136]` |
 | `out_buf` | +572 | port `m_axis_tready` | `nllr_q[2]` |
@@ -341,62 +341,73 @@ register-to-register paths with no logic between them need a hold buffer at
 context macros holds 50 ps past the clock.
 
 The runs are listed in the following table with their size after the flow's
-synthesis (`make pnr-synth-<run>`) on the design before the 127-tap filter.
+synthesis (`make pnr-synth-<run>`). Sizes marked * were taken on the current
+design, the others on the design before the 127-tap filter.
 
 | Run | Unit | Top module | Cut out | Cells |
 |---|---|---|---|---:|
-| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 20,733 |
-| `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 48,182 |
+| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,041 * |
+| `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * |
 | `fs_corr` | `frame_sync` | `sir_fs_corr` |  | 51,805 |
 | `acq_ctrl` | `acq_ctrl` | `sir_acq_ctrl` |  | 49,422 |
 | `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 |
-| `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error` | 40,827 |
-| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 28,524 |
-| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 41,569 |
+| `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error`, `u_centre` | 44,957 * |
+| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 30,393 * |
+| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 24,898 * |
 | `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 |
 | `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 |
 | `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 |
-| `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_mac` | 33,314 |
-| `fe_rrc_mac` | `filter_engine` | `sir_fe_rrc` | `u_fold` | 281,213 |
+| `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_fold`, `u_mac` | 8,015 * |
+| `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) |  | 60,963 * |
+| `fe_rrc_mac` | `filter_engine` | `sir_fe_mac` (RRC instance) | `*.u_part` | 9,389 * |
+| `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * |
 | `fe_coef` | `filter_engine` | `sir_fe_coef` |  | 20,777 |
 | `fe_inbuf` | `filter_engine` | `sir_fe_inbuf` |  | 6,263 |
 | `tim_loop` | `timing` | `sir_timing_loop` |  | 27,174 |
 | `tim_farrow` | `timing` | `sir_timing_farrow` |  | 19,351 |
 | `tim_gain` | `timing` | `sir_timing_gain` |  | 5,129 |
 | `tim_mu` | `timing` | `sir_timing_mu` |  | 8,955 |
-| `fs_top` | `frame_sync` | `sir_frame_sync` | `u_corr`, `u_est` | 29,829 |
-| `fs_lane` | `frame_sync` | `sir_fs_lane` | `u_jobs`, `u_derot` | 39,674 |
+| `fs_top` | `frame_sync` | `sir_frame_sync` | `u_corr`, `u_est` | 25,945 * |
+| `fs_lane` | `frame_sync` | `sir_fs_lane` | `u_jobs`, `u_derot` | 39,884 * |
 | `fs_jobs` | `frame_sync` | `sir_fs_jobs` |  | 18,351 |
 | `fs_derot` | `frame_sync` | `sir_fs_derot` |  | 13,693 |
-| `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,210 |
-| `eq_fir` | `equalizer` | `sir_eq_fir` |  | 66,579 |
+| `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,986 * |
+| `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,987 * |
+| `eq_fir_tap` | `equalizer` | `sir_eq_fir_tap` |  | 16,321 * |
 | `eq_tapupd` | `equalizer` | `sir_eq_tapupd` |  | 70,511 |
 | `eq_error` | `equalizer` | `sir_eq_error` |  | 25,656 |
-| `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 31,090 |
+| `eq_centre` | `equalizer` | `sir_eq_centre` |  | 25,116 * |
+| `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 33,747 * |
 | `cr_blend` | `carrier_rec` | `sir_cr_blend` |  | 12,630 |
 | `cr_derotate` | `carrier_rec` | `sir_cr_derotate` |  | 15,390 |
-| `rf_top` | `regfile` | `sir_regfile` | `u_plan`, `u_stats` | 48,476 |
+| `rf_top` | `regfile` | `sir_regfile` | `u_plan`, `u_stats` | 48,878 * |
 | `rf_stats` | `regfile` | `sir_rf_stats` |  | 30,527 |
 | `rf_plan` | `regfile` | `sir_rf_plan` |  | 5,800 |
 | `demapper` | `demapper` | `sir_demapper` |  | 27,842 |
-| `cic_top` | `cic_bank` | `sir_cic_bank` | `g_lane*` | 6,039 |
+| `cic_top` | `cic_bank` | `sir_cic_bank` | `g_lane*` | 6,023 * |
 | `cic_lane` | `cic_bank` | `sir_cic` |  | 16,995 |
-| `mix_top` | `mixer_bank` | `sir_mixer_bank` | `g_lane*` | 4,972 |
+| `mix_top` | `mixer_bank` | `sir_mixer_bank` | `g_lane*` | 4,449 * |
 | `mix_nco` | `mixer_bank` | `sir_nco` |  | 6,364 |
 | `mix_cmul` | `mixer_bank` | `sir_cmul` |  | 10,889 |
 | `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
 | `reset_sync` | `top level` | `sir_reset_sync` |  | 5 |
 
-No run has finished with every check met. `header_dec` (4,374 cells) was
-routed with every net and no router violation, with +1,123.7 ps setup and
-+45.8 ps hold at WC and +1,268.2 ps setup and -2.9 ps hold at BC, before the
-hold margin of 20 ps was added. `fe_ctx_hb` passed clock-tree synthesis with no
-setup violation and 5,615 hold buffers and has not finished routing. Four runs are single modules past the limit with
-nothing to cut out: `eq_fir` (66,579 cells), `eq_tapupd` (70,511),
-`fe_rrc_mac` (281,213, more with the 127-tap filter) and `fs_corr` (51,805).
-The first three are not laid out until their RTL is split into submodules.
-A run needs up to about 15 GB and several hours on 3 cores, so `make pnr` is
-not run in CI.
+The runs in the following table have finished with every check met, each
+from `make pnr-<run>` with the hold margin of 45 ps (slack in ps, cells after
+layout without fill and tap cells).
+
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | Router violations |
+|---|---:|---:|---:|---:|---:|---:|
+| `header_dec` | 5,992 | +1,109.9 | +62.1 | +1,261.4 | +41.5 | 0 |
+| `tim_mu` | 9,110 | +808.5 | +104.8 | +1,169.3 | +42.0 | 0 |
+
+With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
+-2.9 ps hold at BC. The other runs have not been laid out on the current
+design. Three runs are single modules past the limit of about 50,000 cells
+with nothing to cut out: `fe_rrc_fold` (60,963 cells), `eq_tapupd` (70,511)
+and `fs_corr` (51,805). They are not laid out until their RTL is split into
+submodules. A run needs up to about 15 GB and up to several hours on 2 cores,
+so `make pnr` is not run in CI.
 
 ### Gate level
 
