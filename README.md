@@ -307,18 +307,20 @@ start at flip-flops of the neighbouring units and meet.
 The block is laid out unit by unit at the full count of 16 carriers, from
 `syn/config.mk` and `syn/sir_demod.sdc`, because the linked block of about
 1.4 million cells is far larger than a 24 GB layout machine takes. A unit
-past about 50,000 cells is laid out as its submodules, and a lane that is
-repeated per carrier (one NCO, one complex multiplier, one CIC lane, lane 0
-of the frame-sync estimator, one rail of the Farrow interpolator) is laid out
-once. The arbiters, schedulers, context files with forwarding and output
+past about 50,000 cells is laid out as its submodules, and a repeated block
+(one NCO, one complex multiplier, one CIC lane, lane 0 of the frame-sync
+estimator, one rail of the Farrow interpolator, one part of eight products
+of the RRC filter's MAC, one multiplier slot of the equalizer FIR) is laid
+out once. The arbiters, schedulers, context files with forwarding and output
 muxes keep their full 16-carrier width. Each run has a config
 `syn/pnr/<run>.mk`, which includes `syn/config.mk`, names the top module of
 the run and cuts child instances out of it (`syn/pnr/evert.tcl`). A cut
 instance is laid out in a run of its own, and its pins become ports of the
-run with the unit's port delays. A port of the run that is wired straight
-to another (a settings bus passed on to a cut instance, or a pin of one cut
-instance wired to a pin of another) holds no logic of the run, so both are
-removed and the connection is left to the level above. Without this rule the
+run with the unit's port delays. An output of the run that is wired
+straight to inputs or constants (a settings bus passed on to a cut instance,
+or a pin of one cut instance wired to a pin of another) holds no logic of
+the run, so it is removed, with any input left without a load, and the
+connection is left to the level above. Without this rule the
 filter engine's cut-out runs had up to 28,000 port bits, most of them three
 copies of the 5,120-bit settings bus, and a die sized to its pins with the
 cells packed into one corner did not route. The runs are mapped with the ABC
