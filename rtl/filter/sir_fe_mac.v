@@ -87,8 +87,7 @@ module sir_fe_mac #(
   end
 
   assign out_valid = valid_q[DEPTH-1];
-
-  assign out_info = info_q[DEPTH-1];
+  assign out_info  = info_q[DEPTH-1];
 
   // ==========================================================================
   // Lanes
@@ -107,9 +106,10 @@ module sir_fe_mac #(
       // parts, padded past the last product
       for (k = 0; k < PARTS; k = k + 1) begin : g_part
         localparam integer FIRST = k * PART_LEAVES;
+        localparam integer LAST = FIRST + PART_LEAVES;
         localparam integer PART_TERMS = TERMS <= FIRST ? 0
             : TERMS - FIRST >= PART_LEAVES ? PART_LEAVES : TERMS - FIRST;
-        localparam integer PART_EXTRA = (EXTRA != 0 && TERMS >= FIRST && TERMS < FIRST + PART_LEAVES) ? 1 : 0;
+        localparam integer PART_EXTRA = (EXTRA != 0 && TERMS >= FIRST && TERMS < LAST) ? 1 : 0;
         wire [PART_LEAVES*SIR_FE_PRE_W-1:0] part_pre;
         wire [PART_LEAVES*COEF_W-1:0] part_coef;
 

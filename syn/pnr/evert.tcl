@@ -56,7 +56,8 @@ if {[llength [env_var_or_empty SIR_PNR_EVERT]] > 0} {
   set text [sir_top_rtlil $top]
   set inputs [dict create]
   set outputs [dict create]
-  foreach {-> direction name} [regexp -all -inline -line {^\s*wire .*\m(input|output) \d+ \\(\S+)$} $text] {
+  set ports [regexp -all -inline -line {^\s*wire .*\m(input|output) \d+ \\(\S+)$} $text]
+  foreach {-> direction name} $ports {
     dict set ${direction}s $name 1
   }
   set sources [dict create]
