@@ -361,7 +361,7 @@ design, the others on the design before the 127-tap filter.
 | `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 |
 | `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 |
 | `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 |
-| `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_fold`, `u_mac` | 8,015 * |
+| `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_fold`, `u_mac` | 7,934 * |
 | `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) |  | 60,963 * |
 | `fe_rrc_mac` | `filter_engine` | `sir_fe_mac` (RRC instance) | `*.u_part` | 9,389 * |
 | `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * |
@@ -376,7 +376,7 @@ design, the others on the design before the 127-tap filter.
 | `fs_jobs` | `frame_sync` | `sir_fs_jobs` |  | 18,351 |
 | `fs_derot` | `frame_sync` | `sir_fs_derot` |  | 13,693 |
 | `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,986 * |
-| `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,987 * |
+| `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,443 * |
 | `eq_fir_tap` | `equalizer` | `sir_eq_fir_tap` |  | 16,321 * |
 | `eq_tapupd` | `equalizer` | `sir_eq_tapupd` |  | 70,511 |
 | `eq_error` | `equalizer` | `sir_eq_error` |  | 25,656 |
@@ -388,9 +388,9 @@ design, the others on the design before the 127-tap filter.
 | `rf_stats` | `regfile` | `sir_rf_stats` |  | 30,527 |
 | `rf_plan` | `regfile` | `sir_rf_plan` |  | 5,800 |
 | `demapper` | `demapper` | `sir_demapper` |  | 27,842 |
-| `cic_top` | `cic_bank` | `sir_cic_bank` | `g_lane*` | 6,023 * |
+| `cic_top` | `cic_bank` | `sir_cic_bank` | `g_lane*` | 5,320 * |
 | `cic_lane` | `cic_bank` | `sir_cic` |  | 16,995 |
-| `mix_top` | `mixer_bank` | `sir_mixer_bank` | `g_lane*` | 4,449 * |
+| `mix_top` | `mixer_bank` | `sir_mixer_bank` | `g_lane*` | 3,553 * |
 | `mix_nco` | `mixer_bank` | `sir_nco` |  | 6,364 |
 | `mix_cmul` | `mixer_bank` | `sir_cmul` |  | 10,889 |
 | `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
