@@ -396,14 +396,22 @@ design, the others on the design before the 127-tap filter.
 | `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
 | `reset_sync` | `top level` | `sir_reset_sync` |  | 5 |
 
-The runs in the following table have finished with every check met, each
+The runs in the following table have finished on the current flow, each
 from `make pnr-<run>` with the hold margin of 45 ps (slack in ps, cells after
 layout without fill and tap cells).
 
-| Run | Cells | WC setup | WC hold | BC setup | BC hold | Router violations |
-|---|---:|---:|---:|---:|---:|---:|
-| `header_dec` | 5,992 | +1,109.9 | +62.1 | +1,261.4 | +41.5 | 0 |
-| `tim_mu` | 9,110 | +808.5 | +104.8 | +1,169.3 | +42.0 | 0 |
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | Router violations | Result |
+|---|---:|---:|---:|---:|---:|---:|---|
+| `header_dec` | 5,992 | +1,109.9 | +62.1 | +1,261.4 | +41.5 | 0 | met |
+| `tim_mu` | 9,110 | +808.5 | +104.8 | +1,169.3 | +42.0 | 0 | met |
+| `fe_sched` | 8,196 | +50.0 | +78.1 | +296.3 | +34.8 | 2 | missed |
+| `fs_derot` | 18,307 | -4.5 | +81.4 | +251.3 | +37.1 | 0 | missed |
+
+The two violations of `fe_sched` are metal spacing on M4 at the die edge,
+between the clock pin and its neighbours of the 5,120-bit settings bus. The
+setup miss of `fs_derot` is a combinational path from the input `iss_slot_q`
+through an adder to the output `st_rd_addr`, which gets only the 453 ps left
+by the 900 ps input and output delays.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. The other runs have not been laid out on the current
