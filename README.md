@@ -410,8 +410,8 @@ layout without fill and tap cells).
 The two violations of `fe_sched` are metal spacing on M4 at the die edge,
 between the clock pin and its neighbours of the 5,120-bit settings bus. The
 setup miss of `fs_derot` is a combinational path from the input `iss_slot_q`
-through an adder to the output `st_rd_addr`, which gets only the 453 ps left
-by the 900 ps input and output delays.
+through an adder to the output `st_rd_addr`, which gets only the 503 ps left
+by the 900 ps input and output delays and the 50 ps uncertainty.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. The other runs have not been laid out on the current
