@@ -341,8 +341,9 @@ detailed routing. The limit on buffers inserted by timing repair is raised to
 register-to-register paths with no logic between them need a hold buffer at
 50 ps uncertainty, and to 100% in `fe_ctx_hb`, where every data pin of the
 context macros holds 50 ps past the clock. Repair that stops at the limit is
-started once more, because `fe_ctx_hb` needs more hold buffers (about 8,000
-on 8,000 instances) than one call of the repair may insert.
+started once more, because `fe_ctx_hb` needs more hold buffers than one call
+of the repair may insert (10,546 in its clock-tree step, 8,024 of them in the
+first call).
 
 The runs are listed in the following table with their size after the flow's
 synthesis (`make pnr-synth-<run>`). Sizes marked * were taken on the current
