@@ -414,6 +414,12 @@ setup miss of `fs_derot` is a combinational path from the input `iss_slot_q`
 through an adder to the output `st_rd_addr`, which gets only the 503 ps left
 by the 900 ps input and output delays and the 50 ps uncertainty.
 
+`make pnr-fe_ctx_hb` now has 1,498 port bits and 5,041 cells after synthesis
+(20,733 before the feedthrough rule). Its global route has no overflow and
+needed no extra iteration, and its clock-tree step ended with no setup
+violation and hold met at 45 ps. Detailed routing had 1,104 violations after
+its first iteration and has not finished.
+
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. The other runs have not been laid out on the current
 design. Three runs are single modules past the limit of about 50,000 cells
