@@ -31,3 +31,71 @@ foreach wire [tee -q -s result.string select -list w:*__*] {
   }
 }
 yosys cd ..
+
+# ----------------------------------------------------------------------------
+# Feedthroughs
+# ----------------------------------------------------------------------------
+# An output that is wired straight to inputs or constants (ports of the run or
+# pins of another cut instance) holds no logic of this run. It is connected at the
+# level above, so both ports are removed here. Kept, they make most of the
+# pins of a cut-out run and fill its die with port buffers.
+proc sir_top_rtlil {top} {
+  set path [file join $::env(OBJECTS_DIR) sir_evert_top.rtlil]
+  yosys select -none
+  yosys select $top
+  yosys write_rtlil -selected $path
+  yosys select -clear
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  return $text
+}
+
+if {[llength [env_var_or_empty SIR_PNR_EVERT]] > 0} {
+  yosys opt_clean -purge $top
+  set text [sir_top_rtlil $top]
+  set inputs [dict create]
+  set outputs [dict create]
+  set ports [regexp -all -inline -line {^\s*wire .*\m(input|output) \d+ \\(\S+)$} $text]
+  foreach {-> direction name} $ports {
+    dict set ${direction}s $name 1
+  }
+  set sources [dict create]
+  foreach {-> sink driver} [regexp -all -inline -line {^\s*connect \\(\S+) (.+)$} $text] {
+    if {![dict exists $outputs $sink]} {
+      continue
+    }
+    # every chunk of the driver an input, a slice of one or a constant
+    set chunks [regexp -all -inline {\\\S+(?: \[[0-9:]+\])?|[0-9]+'[01xz]+} $driver]
+    set rest [string trim [regsub -all {\\\S+(?: \[[0-9:]+\])?|[0-9]+'[01xz]+|[{}]} $driver ""]]
+    set names [list]
+    foreach chunk $chunks {
+      if {[regexp {^\\(\S+)} $chunk -> name]} {
+        lappend names $name
+      }
+    }
+    set straight [expr {$rest eq "" && [llength $chunks] > 0}]
+    foreach name $names {
+      if {![dict exists $inputs $name]} {
+        set straight 0
+      }
+    }
+    if {$straight} {
+      yosys delete -port $top/w:$sink
+      foreach name $names {
+        dict set sources $name 1
+      }
+    }
+  }
+  yosys opt_clean -purge $top
+
+  # inputs left without a load
+  set text [sir_top_rtlil $top]
+  foreach source [dict keys $sources] {
+    if {[regexp -all -line -- "\\\\${source}(\\s|\$)" $text] <= 1} {
+      yosys delete -port $top/w:$source
+    }
+  }
+  yosys opt_clean -purge $top
+  puts "evert: [dict size $sources] inputs fed outputs straight through"
+}
