@@ -486,9 +486,13 @@ no test of `make test` reaches. In short:
   design, and for five changed units alone. The units summed to 1.40 million
   cells, against the plan's early estimate of 250,000 to 400,000 (no area
   target is set), and the 127-tap filter adds to the filter engine.
-- No layout run has finished with every check met (`make pnr`), and three
-  single modules (`eq_fir`, `eq_tapupd`, `fe_rrc_mac`) are too large for a
-  layout run until their RTL is split.
+- Of the layout runs, `header_dec` and `tim_mu` have met every check
+  (`make pnr-<run>`, Layout), `fe_sched` ends with two router spacing
+  violations at its clock pin, and `fs_derot` misses setup by 4.5 ps at WC
+  on a path from an input through an adder to an output, which needs a
+  register in `sir_fs_derot`. The other runs have not finished. Three
+  modules are still past the size of one run: `fe_rrc_fold` (60,963 cells),
+  `eq_tapupd` (70,511) and `fs_corr` (51,805).
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists, and the output
   buffer's netlist has not been checked again since TLAST was held low
