@@ -21,10 +21,11 @@ export ADDER_MAP_FILE      :=
 # modules spends hours in ABC per module.
 export SYNTH_HIERARCHICAL   = 0
 
-# Constant tables (the RRC grid, 70 kbit, is the largest) synthesize to logic.
-# RAMs past 4 kbit are macros behind the RAM wrapper, so the limit only has to
-# admit the tables.
-export SYNTH_MEMORY_MAX_BITS = 131072
+# Constant tables synthesize to logic. The largest is the RRC grid, 256 kbit
+# with the 127-tap filter at roll-off 0.05 (256 rows of 1,024 bits). RAMs past
+# 4 kbit are macros behind the RAM wrapper, so the limit only has to admit the
+# tables.
+export SYNTH_MEMORY_MAX_BITS = 262144
 
 # ----------------------------------------------------------------------------
 # Corners and macros
