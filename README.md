@@ -485,7 +485,11 @@ no test of `make test` reaches. In short:
   Features list, so 425 MHz is shown for the linked block only on the earlier
   design, and for five changed units alone. The units summed to 1.40 million
   cells, against the plan's early estimate of 250,000 to 400,000 (no area
-  target is set), and the 127-tap filter adds to the filter engine.
+  target is set), and the 127-tap filter adds to the filter engine. A `make
+  synth ABC_AREA=1` started on this design stopped in the filter engine at
+  the flow's memory limit, which the 256-kbit grid table of the 127-tap
+  filter exceeded. The limit in `syn/config.mk` is now raised to admit it,
+  and the run has not been repeated.
 - Of the layout runs, `header_dec` and `tim_mu` have met every check
   (`make pnr-<run>`, Layout), `fe_sched` ends with two router spacing
   violations at its clock pin, and `fs_derot` misses setup by 4.5 ps at WC
