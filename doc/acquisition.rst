@@ -515,7 +515,20 @@ frame synchronizer event               ``fs_evt_seq`` of the event
 dwell, hold, reacquire and loss-of-    seq of the issued symbol that ends the
 lock timers, hold entry and exit       timer or carries the sat flag
 queue overflow, ``ENABLE`` = 0         seq of the carrier's last issued symbol
+frame lock to track                    the later of the header result's
+                                       ``fs_evt_seq`` and ``cr_lock_seq``
 =====================================  ========================================
+
+Track needs both the header count and the PLL lock, and the controller can
+see the two meet in either order, depending on when the header result
+arrives. Carrier recovery therefore returns with ``cr_lock`` the seq of the
+symbol that raised it (``cr_lock_seq``), and the change to track is stamped
+with the later of the two in the carrier's stream. At a header result, issue
+is held at the frame's first data symbol plus the equalizer's look-ahead, so
+a lock raised after that symbol is at most a few symbols later. A lock seq
+up to 63 symbols after the header's ``fs_evt_seq`` counts as later, and any
+other as earlier, which also keeps a lock that has stood for thousands of
+symbols from being misread across the wrap of the seq.
 
 ``fs_evt_seq`` is a function of the carrier's own stream. It is the seq of
 the symbol whose processing raised the event, and for a header result the

@@ -74,6 +74,7 @@ Port                            Dir     Meaning
 ``cr_fb_*``                     out     feedback record, in the clock of ``cr_valid``
 ``cr_freq``                     out     loop frequency per carrier, 2^-20 cycles/symbol
 ``cr_lock``                     out     lock detector per carrier
+``cr_lock_seq``                 out     per carrier, seq of the symbol that last raised ``cr_lock``
 ``cr_off_*``                    out     frequency offload in NCO units, with carrier and generation
 ``cr_slip_valid``               out     one repaired slip, carrier in ``cr_slip_car``
 ``cr_skip_valid``               out     one block estimate skipped for saturation
@@ -288,7 +289,9 @@ about 64 and moves their ratio at small levels. ``cr_lock`` is set when
 updated only on symbols that have a detector output and no sat tag. After a
 restart L and A are 4096 and ``cr_lock`` is clear. ``cr_lock`` changes in the
 clock after the write-back of the symbol and follows ``cr_lost`` by one
-symbol. ``cr_lost`` is set from the symbol at which lock is lost until the
+symbol. When it rises, ``cr_lock_seq`` of the carrier takes the seq of that
+symbol, so that the acquisition controller can stamp the change to track by
+the stream (acquisition specification, section 5.4). ``cr_lost`` is set from the symbol at which lock is lost until the
 next SOF symbol with index 0.
 
 7 Frequency Offload

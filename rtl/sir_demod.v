@@ -197,6 +197,7 @@ module sir_demod (
   wire [             1:0] cr_fb_mod;
   wire [NC*SIR_FREQ_W-1:0] cr_freq;
   wire [          NC-1:0] cr_lock;
+  wire [NC*SIR_SEQ_W-1:0] cr_lock_seq;
   wire                    cr_off_valid;
   wire [   SIR_CAR_W-1:0] cr_off_car;
   wire [   SIR_GEN_W-1:0] cr_off_gen;
@@ -470,6 +471,7 @@ module sir_demod (
       .fs_evt          (fs_evt),
       .fs_evt_seq      (fs_evt_seq),
       .cr_lock         (cr_lock),
+      .cr_lock_seq     (cr_lock_seq),
       .acq_clr_valid   (acq_clr_valid),
       .acq_clr_car     (acq_clr_car),
       .acq_clr_gen     (acq_clr_gen),
@@ -629,6 +631,7 @@ module sir_demod (
       .cr_fb_mod       (cr_fb_mod),
       .cr_freq         (cr_freq),
       .cr_lock         (cr_lock),
+      .cr_lock_seq     (cr_lock_seq),
       .cr_off_valid    (cr_off_valid),
       .cr_off_car      (cr_off_car),
       .cr_off_gen      (cr_off_gen),

@@ -45,6 +45,7 @@ module sir_acq_ctrl (
     fs_evt,
     fs_evt_seq,
     cr_lock,
+    cr_lock_seq,
     acq_clr_valid,
     acq_clr_car,
     acq_clr_gen,
@@ -105,6 +106,7 @@ module sir_acq_ctrl (
   input wire [SIR_FSE_W-1:0] fs_evt;
   input wire [SIR_SEQ_W-1:0] fs_evt_seq;
   input wire [NC-1:0] cr_lock;
+  input wire [NC*SIR_SEQ_W-1:0] cr_lock_seq;
   output wire acq_clr_valid;
   output wire [SIR_CAR_W-1:0] acq_clr_car;
   output wire [SIR_GEN_W-1:0] acq_clr_gen;
@@ -196,29 +198,30 @@ module sir_acq_ctrl (
       wire [SIR_CFG_W-1:0] cfg = rf_cfg[g*SIR_CFG_W+:SIR_CFG_W];
 
       sir_acq_fsm u_fsm (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (rf_restart_valid && rf_restart_car == g),
-          .enable    (cfg[SIR_CFG_ENABLE]),
-          .evt_valid (evt_live && fs_evt_car == g),
-          .evt       (fs_evt),
-          .evt_seq   (fs_evt_seq),
-          .sym_valid (iss_valid && iss_car == g),
-          .sym_sat   (iss_tag[SIR_TAG_SAT]),
-          .sym_seq   (iss_seq),
-          .cr_lock   (cr_lock[g]),
-          .ovf       (acq_ovf_valid && acq_ovf_car == g),
-          .cfg_trkhdr(cfg[SIR_CFG_TRKHDR_LSB+:4]),
-          .cfg_settle(cfg[SIR_CFG_SETTLE_LSB+:16]),
-          .cfg_lol   (cfg[SIR_CFG_LOL_LSB+:16]),
-          .cfg_hold  (cfg[SIR_CFG_HOLD_LSB+:16]),
-          .cfg_reacq (cfg[SIR_CFG_REACQ_LSB+:16]),
-          .state     (acq_state[g*SIR_ACQ_W+:SIR_ACQ_W]),
-          .mode      (mode_all[g*SIR_MODE_W+:SIR_MODE_W]),
-          .mode_valid(mode_req[g]),
-          .mode_seq  (mode_seq_all[g*SIR_SEQ_W+:SIR_SEQ_W]),
-          .clr_req   (clr_req[g]),
-          .lol_req   (lol_req[g])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clear      (rf_restart_valid && rf_restart_car == g),
+          .enable     (cfg[SIR_CFG_ENABLE]),
+          .evt_valid  (evt_live && fs_evt_car == g),
+          .evt        (fs_evt),
+          .evt_seq    (fs_evt_seq),
+          .sym_valid  (iss_valid && iss_car == g),
+          .sym_sat    (iss_tag[SIR_TAG_SAT]),
+          .sym_seq    (iss_seq),
+          .cr_lock    (cr_lock[g]),
+          .cr_lock_seq(cr_lock_seq[g*SIR_SEQ_W+:SIR_SEQ_W]),
+          .ovf        (acq_ovf_valid && acq_ovf_car == g),
+          .cfg_trkhdr (cfg[SIR_CFG_TRKHDR_LSB+:4]),
+          .cfg_settle (cfg[SIR_CFG_SETTLE_LSB+:16]),
+          .cfg_lol    (cfg[SIR_CFG_LOL_LSB+:16]),
+          .cfg_hold   (cfg[SIR_CFG_HOLD_LSB+:16]),
+          .cfg_reacq  (cfg[SIR_CFG_REACQ_LSB+:16]),
+          .state      (acq_state[g*SIR_ACQ_W+:SIR_ACQ_W]),
+          .mode       (mode_all[g*SIR_MODE_W+:SIR_MODE_W]),
+          .mode_valid (mode_req[g]),
+          .mode_seq   (mode_seq_all[g*SIR_SEQ_W+:SIR_SEQ_W]),
+          .clr_req    (clr_req[g]),
+          .lol_req    (lol_req[g])
       );
     end
   endgenerate
@@ -290,17 +293,17 @@ module sir_acq_ctrl (
   // ==========================================================================
   // A newer change of a carrier replaces its pending one, which the receivers
   // would do anyway because both are far less than SIR_MODE_DELAY apart.
-  reg  [           NC-1:0] mode_pend_q;
-  reg  [NC*SIR_MODE_W-1:0] mode_hold_q;
-  reg  [ NC*SIR_SEQ_W-1:0] mode_idx_q;
-  reg                      mode_valid_q;
-  reg  [    SIR_CAR_W-1:0] mode_car_q;
-  reg  [    SIR_GEN_W-1:0] mode_gen_q;
-  reg  [    SIR_SEQ_W-1:0] mode_seq_q;
-  reg  [   SIR_MODE_W-1:0] mode_q;
+  reg     [           NC-1:0] mode_pend_q;
+  reg     [NC*SIR_MODE_W-1:0] mode_hold_q;
+  reg     [ NC*SIR_SEQ_W-1:0] mode_idx_q;
+  reg                         mode_valid_q;
+  reg     [    SIR_CAR_W-1:0] mode_car_q;
+  reg     [    SIR_GEN_W-1:0] mode_gen_q;
+  reg     [    SIR_SEQ_W-1:0] mode_seq_q;
+  reg     [   SIR_MODE_W-1:0] mode_q;
 
-  reg  [    SIR_CAR_W-1:0] mode_pick;
-  integer                  mb;
+  reg     [    SIR_CAR_W-1:0] mode_pick;
+  integer                     mb;
   always @(*) begin
     mode_pick = {SIR_CAR_W{1'b0}};
     for (mb = NC - 1; mb >= 0; mb = mb - 1) begin

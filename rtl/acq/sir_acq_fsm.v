@@ -14,6 +14,7 @@ module sir_acq_fsm (
     sym_sat,
     sym_seq,
     cr_lock,
+    cr_lock_seq,
     ovf,
     cfg_trkhdr,
     cfg_settle,
@@ -46,6 +47,7 @@ module sir_acq_fsm (
   input wire sym_sat;
   input wire [SIR_SEQ_W-1:0] sym_seq;
   input wire cr_lock;
+  input wire [SIR_SEQ_W-1:0] cr_lock_seq;
   input wire ovf;
   input wire [GOOD_W-1:0] cfg_trkhdr;
   input wire [TMR_W-1:0] cfg_settle;
@@ -114,6 +116,7 @@ module sir_acq_fsm (
   reg lol_req_d;
   reg by_evt_d;
   reg by_last_d;
+  reg by_track_d;
 
   always @(*) begin
     state_d        = state_q;
@@ -127,6 +130,7 @@ module sir_acq_fsm (
     lol_req_d      = 1'b0;
     by_evt_d       = 1'b0;
     by_last_d      = 1'b0;
+    by_track_d     = 1'b0;
 
     case (state_q)
       SIR_ACQ_SEARCH: begin
@@ -207,9 +211,10 @@ module sir_acq_fsm (
           resume_track_d = 1'b0;
           timer_d        = {TMR_W{1'b0}};
         end else if ((good_next >= cfg_trkhdr) && cr_lock) begin
-          state_d = SIR_ACQ_TRACK;
-          good_d  = good_next;
-          lol_d   = {TMR_W{1'b0}};
+          state_d    = SIR_ACQ_TRACK;
+          good_d     = good_next;
+          by_track_d = 1'b1;
+          lol_d      = {TMR_W{1'b0}};
         end else begin
           good_d = good_next;
         end
@@ -311,7 +316,20 @@ module sir_acq_fsm (
 
   // The receivers return to mode 0 at a restart by themselves, so a restart
   // sends no event.
-  wire [SIR_SEQ_W-1:0] cause_seq = (by_last_d || !enable) ? last_seq_q : by_evt_d ? evt_seq : sym_seq;
+  // Track needs both the header count and the PLL lock, so its change is
+  // stamped with whichever of the two came later in the carrier's stream,
+  // never with the clock in which the controller saw them meet. At a header
+  // result, issue is held at the frame's first data symbol plus the
+  // equalizer's look-ahead, so a lock raised after that symbol is at most a
+  // few symbols later, and an older lock is not.
+  localparam [SIR_SEQ_W-1:0] LOCK_LATE_MAX = 64;
+  wire [SIR_SEQ_W-1:0] lock_after = cr_lock_seq - evt_seq;
+  wire lock_late = (lock_after != {SIR_SEQ_W{1'b0}}) && (lock_after < LOCK_LATE_MAX);
+  wire count_done = (good_q >= cfg_trkhdr);
+  wire track_by_hdr = ev_hdr_ok && !count_done && !lock_late;
+  wire [SIR_SEQ_W-1:0] track_seq = track_by_hdr ? evt_seq : cr_lock_seq;
+  wire [SIR_SEQ_W-1:0] cause_seq = (by_last_d || !enable) ? last_seq_q :
+       by_track_d ? track_seq : by_evt_d ? evt_seq : sym_seq;
   wire mode_valid_n = !clear && (mode_n != mode_q);
   wire [SIR_SEQ_W-1:0] mode_seq_n = clear ? {SIR_SEQ_W{1'b0}} : cause_seq + MODE_DELAY;
 

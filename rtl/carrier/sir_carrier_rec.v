@@ -44,6 +44,7 @@ module sir_carrier_rec (
     cr_fb_mod,
     cr_freq,
     cr_lock,
+    cr_lock_seq,
     cr_off_valid,
     cr_off_car,
     cr_off_gen,
@@ -139,6 +140,7 @@ module sir_carrier_rec (
   output reg [1:0] cr_fb_mod;
   output wire [NC*SIR_FREQ_W-1:0] cr_freq;
   output wire [NC-1:0] cr_lock;
+  output wire [NC*SIR_SEQ_W-1:0] cr_lock_seq;
   output wire cr_off_valid;
   output wire [SIR_CAR_W-1:0] cr_off_car;
   output wire [SIR_GEN_W-1:0] cr_off_gen;
@@ -193,35 +195,45 @@ module sir_carrier_rec (
   reg [NC-1:0] ctx_valid_q;
   reg [NC*SIR_FREQ_W-1:0] freq_q;
   reg [NC-1:0] lock_q;
+  reg [NC*SIR_SEQ_W-1:0] lock_seq_q;
 
   wire ctx_we;
   wire [SIR_CAR_W-1:0] ctx_wr_car;
   wire [CX_W-1:0] ctx_wr;
   wire [SIR_FREQ_W-1:0] freq_wr;
   wire lock_wr;
+  wire [SIR_SEQ_W-1:0] seq_wr;
 
+  // The seq of the symbol that raised the lock goes with it, so that the
+  // acquisition controller stamps the change to track by the stream.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_valid_q <= {NC{1'b0}};
       freq_q      <= {(NC * SIR_FREQ_W) {1'b0}};
       lock_q      <= {NC{1'b0}};
+      lock_seq_q  <= {(NC * SIR_SEQ_W) {1'b0}};
     end else begin
       if (ctx_we) begin
         ctx_valid_q[ctx_wr_car] <= 1'b1;
         freq_q[ctx_wr_car*SIR_FREQ_W+:SIR_FREQ_W] <= freq_wr;
         lock_q[ctx_wr_car] <= lock_wr;
+        if (lock_wr && !lock_q[ctx_wr_car]) begin
+          lock_seq_q[ctx_wr_car*SIR_SEQ_W+:SIR_SEQ_W] <= seq_wr;
+        end
       end
       // a restart wins over every write
       if (rf_restart_valid) begin
         ctx_valid_q[rf_restart_car] <= 1'b0;
         freq_q[rf_restart_car*SIR_FREQ_W+:SIR_FREQ_W] <= {SIR_FREQ_W{1'b0}};
         lock_q[rf_restart_car] <= 1'b0;
+        lock_seq_q[rf_restart_car*SIR_SEQ_W+:SIR_SEQ_W] <= {SIR_SEQ_W{1'b0}};
       end
     end
   end
 
-  assign cr_freq = freq_q;
-  assign cr_lock = lock_q;
+  assign cr_freq     = freq_q;
+  assign cr_lock     = lock_q;
+  assign cr_lock_seq = lock_seq_q;
 
   // --------------------------------------------------------------------------
   // Context store
@@ -715,6 +727,7 @@ module sir_carrier_rec (
   assign ctx_wr_car = car_d[7];
   assign freq_wr = freq_d[7][FRQ_W-1-:SIR_FREQ_W];
   assign lock_wr = lock_d[7];
+  assign seq_wr = ann_s7[A_TAG+SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   assign ctx_wr = {
     ann_s7[A_ORDER+:SIR_INDEX_W],
     ann_s7[A_OFF+:OFF_CNT_W],

@@ -61,6 +61,7 @@ module automatic tb_acq;
   logic [   SIR_FSE_W-1:0] fs_evt = '0;
   logic [   SIR_SEQ_W-1:0] fs_evt_seq = '0;
   logic [          NC-1:0] cr_lock = '0;
+  logic [NC*SIR_SEQ_W-1:0] cr_lock_seq = '0;
   logic                    acq_clr_valid;
   logic [   SIR_CAR_W-1:0] acq_clr_car;
   logic [   SIR_GEN_W-1:0] acq_clr_gen;
@@ -112,6 +113,7 @@ module automatic tb_acq;
       .fs_evt          (fs_evt),
       .fs_evt_seq      (fs_evt_seq),
       .cr_lock         (cr_lock),
+      .cr_lock_seq     (cr_lock_seq),
       .acq_clr_valid   (acq_clr_valid),
       .acq_clr_car     (acq_clr_car),
       .acq_clr_gen     (acq_clr_gen),
@@ -838,6 +840,7 @@ module automatic tb_acq;
     localparam logic [SIR_MODE_W-1:0] M_FOUND = 4'b1000;
     localparam logic [SIR_MODE_W-1:0] M_FOUND_WIDE = 4'b1001;
     localparam logic [SIR_MODE_W-1:0] M_TRACK = 4'b1010;
+    localparam logic [SIR_MODE_W-1:0] M_CR_TRACK = 4'b1110;
     restart(c);
     cr_lock[c] = 1'b0;
     repeat (2) @(posedge clk);
@@ -923,9 +926,11 @@ module automatic tb_acq;
     expect_state(c, SIR_ACQ_FRAMELOCK, "a failed header restarts the count");
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_FRAMELOCK, "two good headers without PLL lock");
+    cr_lock_seq[c*SIR_SEQ_W+:SIR_SEQ_W] = 12'd1234;
     cr_lock[c] = 1'b1;
     repeat (2) @(posedge clk);
     expect_state(c, SIR_ACQ_TRACK, "good headers and PLL lock");
+    expect_mode(c, M_CR_TRACK, 1234 + SIR_MODE_DELAY, "track stamped by the symbol that raised the lock");
 
     // loss-of-lock timer in track, stamped with the symbol that ends it
     feed(c, 30, 1'b0);
@@ -946,6 +951,7 @@ module automatic tb_acq;
     expect_mode(c, M_TRACK, 12 + SIR_MODE_DELAY, "frame lock after reacquire: tracking gear");
     event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
     expect_state(c, SIR_ACQ_TRACK, "back to track");
+    expect_mode(c, M_CR_TRACK, 12 + SIR_MODE_DELAY, "track stamped by the header over an older lock");
 
     // hold and return, no mode change
     cnt0 = mode_cnt[c];
