@@ -174,7 +174,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk_rolloff_0p05` | 8PSK at roll-off 0.05, 50 Msym/s: loss 0.39 dB (BER 1.52e-3), 1% offset, 100 ppm; 0.43 dB with the 63-tap filter | at most 0.4 dB |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on the design before the last merges | at most 1% |
-| `make acq-trials` | a header confirmed by the second frame in 129 of 200 trials (51 of 100 at roll-off 0.05, 78 of 100 at 0.35), on the design before the last merges. Of the 71 failures, 69 confirm a header only from the third frame on, 1 misses its confirming SOF and 1 is confirmed on the second frame but does not deliver the third. The pass definition is the one of `doc/test_plan.rst`, stricter than the earlier count of 143 of 200 | at least 190, missed |
+| `make acq-trials` | a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35). Of the 32 failures, 31 confirm a header only from the third frame on, and 1 is confirmed on the second frame but the third frame's header fails. Measured before the change to track was stamped by the PLL lock's symbol, which acts only after the confirmation that a trial measures | at least 190, missed |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s on the pending-header design: 9 SOF detections, 627 of 98,177 symbols above half the threshold, 1 decoded false header whose window passed with no retune, about 3.5 false frames per hour at 50 Msym/s by `doc/acquisition.rst`, section 5.3. The energy-scaled threshold was not yet in that design; with it `top_noise_only_search` saw no detection in the run | no frame in the run |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
 | `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol | bounds of the test plan |
@@ -455,13 +455,18 @@ The failing tests run in every `make test` and are listed with their
 reasons in `dv/tests/known_issues.txt`, together with the cover points that
 no test of `make test` reaches. In short:
 
-- Acquisition confirms a header by the second frame in 129 of 200 trials
-  against 190 (`make acq-trials`, on the design before the last merges), and
-  the CI subset passes none of its three trials (`top_acq_trials_subset`).
-  Nearly every failure confirms its header one frame late: at roll-off 0.05
-  and an offset near 10% the first SOF is mostly not found, because search
-  starts on the matched filter and changes to the wide filter only after the
-  dwell time.
+- Acquisition confirms a header by the second frame in 168 of 200 trials
+  against 190 (`make acq-trials`: 75 of 100 at roll-off 0.05, 93 of 100 at
+  0.35), and the CI subset passes two of its three trials
+  (`top_acq_trials_subset`, trial 2 at 1 Msym/s and -10% fails). Of the 32
+  failures, 31 confirm a header only from the third frame on: the first SOF,
+  256 symbols after the signal appears, is missed or its header fails,
+  because the loops have not settled by then (its correlator peak was 5 to
+  11 times the noise estimate in the traced trials, where later SOFs reach
+  about 15). The other one is confirmed on the second frame, and the third
+  frame's header fails. A false detection up to about 36 symbols before a
+  true SOF can also hide it, because the true SOF then falls in the false
+  one's header wait.
 - The equalizer shifts its taps one symbol when the centre of its energy
   moves more than 1.125 taps. In lock a leakage on the outer taps holds a
   drift of about 0.6 symbol short of that (`make unit-equalizer`, held
