@@ -507,5 +507,7 @@ no test of `make test` reaches. In short:
   buffer's netlist has not been checked again since TLAST was held low
   without TVALID.
 - The top level's line and branch coverage was merged with the units' only
-  on a subset of the tests and on the design before the last merges (`make
-  coverage TOP_COV=line`).
+  on a subset of the tests and on an earlier design (`make coverage
+  TOP_COV=line`). A run over the whole suite on this design was started and
+  stopped before its top-level build finished, to leave the machine to the
+  other runs, so the merged figure was not measured again.
