@@ -432,13 +432,19 @@ lock is entered at the rate
 
 and the first false frame is delivered at the rate F = L x p_h.
 
-The test plan sets ``THRESH`` = 8. At Es/N0 = 4 dB a threshold of 12
-misses about one settled SOF in four (frame synchronizer specification,
-section 4), and the first SOF after a restart, which arrives while the loops
-still settle, is missed more often, so a header found by the second frame
-needs the lower threshold. The false detections that it adds cost little,
-because a failed header returns the carrier to search at once and a decoded
-one stays pending until its confirming SOF.
+The test plan sets ``THRESH`` = 12. At Es/N0 = 4 dB that threshold misses
+about one settled SOF in four (frame synchronizer specification, section
+4), and the first SOF after a restart, which arrives while the loops still
+settle, is missed more often, so a header found by the second frame needs a
+lower threshold. With ``THRESH`` = 8, 168 of 200 acquisition trials passed
+(``make acq-trials``), against 129 at 12 on an earlier design, and its false
+detections cost little, because a failed header returns the carrier to
+search at once and a decoded one stays pending until its confirming SOF.
+It is not the test plan's setting yet, because the full 16-carrier plan
+then stopped on the header-job checker: a detection that replaces an
+earlier one within its header window can receive the earlier one's header
+end, so its header job may start before its own header has arrived. The
+figures below are given for both thresholds.
 
 ``make test-top TOP_TESTS="top_noise_only_search +sir_probe"`` (10^5 symbol
 periods at 50 Msym/s, ``THRESH`` = 8) counted 99,846 armed symbols, 28

@@ -170,9 +170,9 @@ Es/N0 = 4 dB a settled receiver gives an SOF a mean metric of about
 31 (S / (S + N))^2 + 1 = 17 times the estimate, computed with S and N the
 signal and noise power of a symbol. Because of the noise on that metric,
 THRESH = 12 misses about one SOF in four, and the half threshold misses
-about one in fifty. The test plan sets THRESH = 8, which misses fewer SOFs
-and detects more often on data and noise. The cost of these false
-detections is given in the acquisition specification, section 5.3.
+about one in fifty. THRESH = 8 misses fewer SOFs and detects more often on
+data and noise. The cost of these false detections, and why the test plan
+keeps 12, are given in the acquisition specification, section 5.3.
 
 The checker ``sir_fs_corr_sva`` asserts the gain range, gain changes of one
 step, that a metric above the threshold is above half of it too, that E

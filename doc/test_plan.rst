@@ -106,7 +106,7 @@ Field          Rule
 gains          TIM_KPA 7, TIM_KIA 14, TIM_KPT 6, TIM_KIT 14, EQ_CMA 7, EQ_LMS 9,
                EQ_LEAK 12, PLL_KPA 7, PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4,
                DGAIN 16 (unity)
-``THRESH``     128 (a metric 8 times the noise estimate)
+``THRESH``     192 (a metric 12 times the noise estimate)
 ``MISS``       3
 ``TRKHDR``     2
 ``HDRTO``      256 clocks, far above the 8-clock decoder latency

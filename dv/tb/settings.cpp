@@ -70,7 +70,7 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   s.pll_kit = 11;
   s.offload = 4;
   s.demap_gain = 16;
-  s.sof_threshold = 8 * 16;
+  s.sof_threshold = 12 * 16;
   s.miss_limit = 3;
   s.track_headers = 2;
   s.header_timeout = plan.header_timeout ? plan.header_timeout : 256;

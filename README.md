@@ -174,7 +174,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk_rolloff_0p05` | 8PSK at roll-off 0.05, 50 Msym/s: loss 0.39 dB (BER 1.52e-3), 1% offset, 100 ppm; 0.43 dB with the 63-tap filter | at most 0.4 dB |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on the design before the last merges | at most 1% |
-| `make acq-trials` | a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35). Of the 32 failures, 31 confirm a header only from the third frame on, and 1 is confirmed on the second frame but the third frame's header fails. Measured before the change to track was stamped by the PLL lock's symbol, which acts only after the confirmation that a trial measures | at least 190, missed |
+| `make acq-trials` | with `THRESH` at 8 (the test plan keeps 12), a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35). Of the 32 failures, 31 confirm a header only from the third frame on, and 1 is confirmed on the second frame but the third frame's header fails. Measured before the change to track was stamped by the PLL lock's symbol, which acts only after the confirmation that a trial measures | at least 190, missed |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s on the pending-header design: 9 SOF detections, 627 of 98,177 symbols above half the threshold, 1 decoded false header whose window passed with no retune, about 3.5 false frames per hour at 50 Msym/s by `doc/acquisition.rst`, section 5.3. The energy-scaled threshold was not yet in that design; with it `top_noise_only_search` saw no detection in the run | no frame in the run |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
 | `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol | bounds of the test plan |
@@ -456,9 +456,11 @@ reasons in `dv/tests/known_issues.txt`, together with the cover points that
 no test of `make test` reaches. In short:
 
 - Acquisition confirms a header by the second frame in 168 of 200 trials
-  against 190 (`make acq-trials`: 75 of 100 at roll-off 0.05, 93 of 100 at
-  0.35), and the CI subset passes two of its three trials
-  (`top_acq_trials_subset`, trial 2 at 1 Msym/s and -10% fails). Of the 32
+  against 190 (`make acq-trials` with the SOF threshold `THRESH` at 8 times
+  the noise estimate: 75 of 100 at roll-off 0.05, 93 of 100 at 0.35). The
+  test plan keeps `THRESH` at 12, because at 8 the full plan stopped on the
+  header-job checker (next item), and the trials were not run at 12 on this
+  design. The CI subset (`top_acq_trials_subset`) fails, see its reason. Of the 32
   failures, 31 confirm a header only from the third frame on: the first SOF,
   256 symbols after the signal appears, is missed or its header fails,
   because the loops have not settled by then (its correlator peak was 5 to
@@ -467,6 +469,14 @@ no test of `make test` reaches. In short:
   frame's header fails. A false detection up to about 36 symbols before a
   true SOF can also hide it, because the true SOF then falls in the false
   one's header wait.
+- A detection that replaces an earlier one of the same carrier within the
+  earlier one's header window can receive the earlier detection's header
+  end, so its header job may start before its own header symbols have
+  arrived. With `THRESH` at 8, `top_multi_full_plan` stopped on the
+  checker's `a_hdr_no_overflow` (`sir_fs_slot_sva`) in the alone run of
+  carrier 11. At the test plan's 12 such replacements are rarer, and no
+  test of `make test` shows one. The header end is to carry the detection it
+  belongs to.
 - The equalizer shifts its taps one symbol when the centre of its energy
   moves more than 1.125 taps. In lock a leakage on the outer taps holds a
   drift of about 0.6 symbol short of that (`make unit-equalizer`, held
