@@ -66,4 +66,8 @@ export HOLD_SLACK_MARGIN      = 45
 export IO_PLACER_H            = M4 M6
 export IO_PLACER_V            = M5 M7
 export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
+
+# The clock pin is placed first, alone at the middle of the bottom edge, and
+# the edge is kept free of other pins for 1.5 um to each side of it.
+export PRE_IO_PLACEMENT_TCL   = $(SIR_ROOT)/syn/pnr/clock_pin.tcl
 -include $(SIR_DIE_MK)
