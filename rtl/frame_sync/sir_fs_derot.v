@@ -80,12 +80,29 @@ module sir_fs_derot #(
   // ==========================================================================
   // Store read and symbol preparation
   // ==========================================================================
-  wire [       6:0] iss_n = slot_n[iss_slot_q*7+:7];
-  wire [  PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
-  wire [SLOT_W-1:0] iss_base = slot_base[iss_slot_q*SLOT_W+:SLOT_W];
+  wire    [          6:0] iss_n = slot_n[iss_slot_q*7+:7];
+  wire    [     PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
+
+  // store address of each slot, one clock ahead
+  //
+  // Base plus index is summed from the previous clock's slot registers, plus
+  // one for the slot issued then, so the address leaves through a mux only.
+  // A slot issues only while running, where its base holds and its index
+  // steps by one per issue, so the sum can be stale only in a clock where
+  // that slot cannot issue.
+  reg     [NC*SLOT_W-1:0] addr_next_q;
+
+  integer                 k;
+
+  always @(posedge clk) begin
+    for (k = 0; k < NC; k = k + 1) begin
+      addr_next_q[k*SLOT_W+:SLOT_W] <= slot_base[k*SLOT_W+:SLOT_W] + slot_n[k*7+:7]
+                                       + {{(SLOT_W - 1) {1'b0}}, iss_valid_q && (iss_slot_q == k)};
+    end
+  end
 
   assign st_rd_en   = iss_valid_q;
-  assign st_rd_addr = {iss_slot_q, iss_base + iss_n};
+  assign st_rd_addr = {iss_slot_q, addr_next_q[iss_slot_q*SLOT_W+:SLOT_W]};
 
   reg [      6:0] p1_n;
   reg [ANG_W-1:0] p1_angle;
