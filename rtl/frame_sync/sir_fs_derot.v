@@ -80,8 +80,8 @@ module sir_fs_derot #(
   // ==========================================================================
   // Store read and symbol preparation
   // ==========================================================================
-  wire    [          6:0] iss_n = slot_n[iss_slot_q*7+:7];
-  wire    [     PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
+  wire [          6:0] iss_n = slot_n[iss_slot_q*7+:7];
+  wire [     PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
 
   // store address of each slot, one clock ahead
   //
@@ -90,16 +90,20 @@ module sir_fs_derot #(
   // A slot issues only while running, where its base holds and its index
   // steps by one per issue, so the sum can be stale only in a clock where
   // that slot cannot issue.
-  reg     [NC*SLOT_W-1:0] addr_next_q;
+  reg  [NC*SLOT_W-1:0] addr_next_q;
 
-  integer                 k;
+  genvar slot;
 
-  always @(posedge clk) begin
-    for (k = 0; k < NC; k = k + 1) begin
-      addr_next_q[k*SLOT_W+:SLOT_W] <= slot_base[k*SLOT_W+:SLOT_W] + slot_n[k*7+:7]
-                                       + {{(SLOT_W - 1) {1'b0}}, iss_valid_q && (iss_slot_q == k)};
+  generate
+    for (slot = 0; slot < NC; slot = slot + 1) begin : g_addr
+      localparam [CW-1:0] SLOT_ID = slot;
+
+      always @(posedge clk) begin
+        addr_next_q[slot*SLOT_W+:SLOT_W] <= slot_base[slot*SLOT_W+:SLOT_W] + slot_n[slot*7+:7]
+                                          + {{(SLOT_W - 1) {1'b0}}, iss_valid_q && (iss_slot_q == SLOT_ID)};
+      end
     end
-  end
+  endgenerate
 
   assign st_rd_en   = iss_valid_q;
   assign st_rd_addr = {iss_slot_q, addr_next_q[iss_slot_q*SLOT_W+:SLOT_W]};
