@@ -1,6 +1,8 @@
 +incdir+rtl/filter
 rtl/filter/sir_fe_mac_part.v
 rtl/filter/sir_fe_mac.v
+rtl/filter/sir_fe_fold_window.v
+rtl/filter/sir_fe_fold_pre.v
 rtl/filter/sir_fe_fold.v
 rtl/filter/sir_fe_ctx.v
 rtl/filter/sir_fe_halfband.v

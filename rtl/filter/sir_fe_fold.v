@@ -51,12 +51,11 @@ module sir_fe_fold #(
   reg own_valid_q;
   reg [SIR_CAR_W-1:0] own_car_q;
   reg [SIR_GEN_W-1:0] own_gen_q;
-  reg [N*SIR_FE_CPX_W-1:0] win_q;
+  wire [N*SIR_FE_CPX_W-1:0] win;
 
   wire [SIR_CAR_W-1:0] in_car = in_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W];
   wire [SIR_GEN_W-1:0] in_gen = in_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W];
   wire step = adv && in_valid;
-  wire [CTX_W-1:0] cur_ctx = win_q[CTX_W-1:0];
 
   wire swap_sel = in_valid && (!own_valid_q || (own_car_q != in_car) || (own_gen_q != in_gen));
 
@@ -64,7 +63,7 @@ module sir_fe_fold #(
   assign ctx_old_valid = own_valid_q;
   assign ctx_old_car   = own_car_q;
   assign ctx_old_gen   = own_gen_q;
-  assign ctx_old       = cur_ctx;
+  assign ctx_old       = win[CTX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,20 +77,24 @@ module sir_fe_fold #(
     end
   end
 
-  always @(posedge clk) begin
-    if (step) begin
-      win_q <= {swap_sel ? ctx_shadow : cur_ctx, in_data};
-    end
-  end
+  sir_fe_fold_window #(
+      .N(N)
+  ) u_window (
+      .clk       (clk),
+      .step      (step),
+      .swap_sel  (swap_sel),
+      .in_data   (in_data),
+      .ctx_shadow(ctx_shadow),
+      .win       (win)
+  );
 
   // ==========================================================================
   // Fold
   // ==========================================================================
-  reg                        win_valid_q;
-  reg [   SIR_FE_INFO_W-1:0] win_info_q;
-  reg                        pre_valid_q;
-  reg [   SIR_FE_INFO_W-1:0] pre_info_q;
-  reg [2*U*SIR_FE_PRE_W-1:0] pre_q;
+  reg                     win_valid_q;
+  reg [SIR_FE_INFO_W-1:0] win_info_q;
+  reg                     pre_valid_q;
+  reg [SIR_FE_INFO_W-1:0] pre_info_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,32 +106,39 @@ module sir_fe_fold #(
     end
   end
 
-  integer u, lane;
   always @(posedge clk) begin
     if (adv) begin
       win_info_q <= in_info;
       pre_info_q <= win_info_q;
-      for (lane = 0; lane < 2; lane = lane + 1) begin
-        for (u = 0; u < U; u = u + 1) begin
-          if (u == N - 1 - u) begin
-            pre_q[(lane*U+u)*SIR_FE_PRE_W+:SIR_FE_PRE_W] <= {
-              win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+SIR_SMP_W-1],
-              win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+:SIR_SMP_W]
-            };
-          end else begin
-            pre_q[(lane*U+u)*SIR_FE_PRE_W+:SIR_FE_PRE_W] <=
-                {win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+SIR_SMP_W-1],
-                 win_q[u*SIR_FE_CPX_W+lane*SIR_SMP_W+:SIR_SMP_W]} +
-                {win_q[(N-1-u)*SIR_FE_CPX_W+lane*SIR_SMP_W+SIR_SMP_W-1],
-                 win_q[(N-1-u)*SIR_FE_CPX_W+lane*SIR_SMP_W+:SIR_SMP_W]};
-          end
-        end
-      end
     end
   end
 
+  // one pre-add per lane, I then Q
+  wire [2*U*SIR_FE_PRE_W-1:0] pre_lanes;
+
+  genvar lane, tap;
+
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      wire [N*SIR_SMP_W-1:0] smp;
+
+      for (tap = 0; tap < N; tap = tap + 1) begin : g_tap
+        assign smp[tap*SIR_SMP_W+:SIR_SMP_W] = win[tap*SIR_FE_CPX_W+lane*SIR_SMP_W+:SIR_SMP_W];
+      end
+
+      sir_fe_fold_pre #(
+          .N(N)
+      ) u_pre (
+          .clk(clk),
+          .adv(adv),
+          .smp(smp),
+          .pre(pre_lanes[lane*U*SIR_FE_PRE_W+:U*SIR_FE_PRE_W])
+      );
+    end
+  endgenerate
+
   assign pre_valid = pre_valid_q;
   assign pre_info  = pre_info_q;
-  assign pre_data  = pre_q;
+  assign pre_data  = pre_lanes;
 
 endmodule
