@@ -314,8 +314,9 @@ The block is laid out unit by unit at the full count of 16 carriers, from
 past about 50,000 cells is laid out as its submodules, and a repeated block
 (one NCO, one complex multiplier, one CIC lane, lane 0 of the frame-sync
 estimator, one rail of the Farrow interpolator, one part of eight products
-of the RRC filter's MAC, one multiplier slot of the equalizer FIR) is laid
-out once. The arbiters, schedulers, context files with forwarding and output
+of the RRC filter's MAC, one lane of the RRC filter's pre-add, one
+multiplier slot of the equalizer FIR, one slot of the equalizer tap update)
+is laid out once. The arbiters, schedulers, context files with forwarding and output
 muxes keep their full 16-carrier width. Each run has a config
 `syn/pnr/<run>.mk`, which includes `syn/config.mk`, names the top module of
 the run and cuts child instances out of it (`syn/pnr/evert.tcl`). A cut
@@ -329,7 +330,11 @@ filter engine's cut-out runs had up to 28,000 port bits, most of them three
 copies of the 5,120-bit settings bus, and a die sized to its pins with the
 cells packed into one corner did not route. The runs are mapped with the ABC
 area script, as in `make synth`, and a die with thousands of ports is sized
-by `syn/pnr/die_area.py` to fit its pins.
+by `syn/pnr/die_area.py` to fit its pins. The clock pin is placed first,
+alone at the middle of the bottom edge, and no other pin is placed within
+1.5 um of it on that edge (`syn/pnr/clock_pin.tcl`), because the router left
+the clock pin of `fe_sched` too close to its neighbours on M4 when all pins
+were one track apart.
 
 Every run is timed at 425 MHz with 50 ps of clock uncertainty for setup and
 hold, at the WC and BC corners. Inputs have 900 ps maximum and 250 ps
@@ -351,7 +356,8 @@ first call).
 
 The runs are listed in the following table with their size after the flow's
 synthesis (`make pnr-synth-<run>`). Sizes marked * were taken on the current
-design, the others on the design before the 127-tap filter.
+design, the others on the design before the 127-tap filter. The runs
+without a size are new and have not been synthesized yet.
 
 | Run | Unit | Top module | Cut out | Cells |
 |---|---|---|---|---:|
@@ -367,7 +373,9 @@ design, the others on the design before the 127-tap filter.
 | `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 |
 | `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 |
 | `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_fold`, `u_mac` | 7,934 * |
-| `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) |  | 60,963 * |
+| `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) | `u_window`, `*.u_pre` |  |
+| `fe_rrc_window` | `filter_engine` | `sir_fe_fold_window` (127 taps) |  |  |
+| `fe_rrc_pre` | `filter_engine` | `sir_fe_fold_pre` (127 taps) |  |  |
 | `fe_rrc_mac` | `filter_engine` | `sir_fe_mac` (RRC instance) | `*.u_part` | 9,389 * |
 | `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * |
 | `fe_coef` | `filter_engine` | `sir_fe_coef` |  | 20,777 |
@@ -383,7 +391,8 @@ design, the others on the design before the 127-tap filter.
 | `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,986 * |
 | `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,443 * |
 | `eq_fir_tap` | `equalizer` | `sir_eq_fir_tap` |  | 16,321 * |
-| `eq_tapupd` | `equalizer` | `sir_eq_tapupd` |  | 70,511 |
+| `eq_tapupd` | `equalizer` | `sir_eq_tapupd` | `*.u_slot` |  |
+| `eq_tapupd_slot` | `equalizer` | `sir_eq_tapupd_slot` |  |  |
 | `eq_error` | `equalizer` | `sir_eq_error` |  | 25,656 |
 | `eq_centre` | `equalizer` | `sir_eq_centre` |  | 25,116 * |
 | `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 33,747 * |
@@ -414,9 +423,13 @@ layout without fill and tap cells).
 
 The two violations of `fe_sched` are metal spacing on M4 at the die edge,
 between the clock pin and its neighbours of the 5,120-bit settings bus. The
-setup miss of `fs_derot` is a combinational path from the input `iss_slot_q`
-through an adder to the output `st_rd_addr`, which gets only the 503 ps left
-by the 900 ps input and output delays and the 50 ps uncertainty.
+clock pin has since been given a free stretch of edge, and `make
+pnr-fe_sched` is being run again. The setup miss of `fs_derot` is a
+combinational path from the input `iss_slot_q` through an adder to the
+output `st_rd_addr`, which gets only the 503 ps left by the 900 ps input and
+output delays and the 50 ps uncertainty. The derotator now sums each slot's
+store address one clock ahead, from the slot registers, so the address
+leaves through a multiplexer only. Its second layout has not finished.
 
 `make pnr-fe_ctx_hb` now has 1,498 port bits and 5,041 cells after synthesis
 (20,733 before the feedthrough rule). Its global route has no overflow and
@@ -426,10 +439,12 @@ its first iteration and has not finished.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. The other runs have not been laid out on the current
-design. Three runs are single modules past the limit of about 50,000 cells
-with nothing to cut out: `fe_rrc_fold` (60,963 cells), `eq_tapupd` (70,511)
-and `fs_corr` (51,805). They are not laid out until their RTL is split into
-submodules. A run needs up to about 15 GB and up to several hours on 2 cores,
+design. Before their split, the RRC filter's fold had 60,963 cells and
+the equalizer tap update 70,511. The fold is now split into its delay line
+(`sir_fe_fold_window`) and one pre-add per lane (`sir_fe_fold_pre`), and the
+tap update into its four slots (`sir_eq_tapupd_slot`). `fs_corr` (51,805
+cells) is still one module past the limit, so it is not laid out until its
+RTL is split into submodules. A run needs up to about 15 GB and up to several hours on 2 cores,
 so `make pnr` is not run in CI.
 
 ### Gate level
