@@ -356,8 +356,7 @@ first call).
 
 The runs are listed in the following table with their size after the flow's
 synthesis (`make pnr-synth-<run>`). Sizes marked * were taken on the current
-design, the others on the design before the 127-tap filter. The runs
-without a size are new and have not been synthesized yet.
+design, the others on the design before the 127-tap filter.
 
 | Run | Unit | Top module | Cut out | Cells |
 |---|---|---|---|---:|
@@ -373,9 +372,9 @@ without a size are new and have not been synthesized yet.
 | `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 |
 | `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 |
 | `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_fold`, `u_mac` | 7,934 * |
-| `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) | `u_window`, `*.u_pre` |  |
-| `fe_rrc_window` | `filter_engine` | `sir_fe_fold_window` (127 taps) |  |  |
-| `fe_rrc_pre` | `filter_engine` | `sir_fe_fold_pre` (127 taps) |  |  |
+| `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) | `u_window`, `*.u_pre` | 132 * |
+| `fe_rrc_window` | `filter_engine` | `sir_fe_fold_window` (127 taps) |  | 22,088 * |
+| `fe_rrc_pre` | `filter_engine` | `sir_fe_fold_pre` (127 taps) |  | 15,140 * |
 | `fe_rrc_mac` | `filter_engine` | `sir_fe_mac` (RRC instance) | `*.u_part` | 9,389 * |
 | `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * |
 | `fe_coef` | `filter_engine` | `sir_fe_coef` |  | 20,777 |
@@ -391,8 +390,8 @@ without a size are new and have not been synthesized yet.
 | `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,986 * |
 | `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,443 * |
 | `eq_fir_tap` | `equalizer` | `sir_eq_fir_tap` |  | 16,321 * |
-| `eq_tapupd` | `equalizer` | `sir_eq_tapupd` | `*.u_slot` |  |
-| `eq_tapupd_slot` | `equalizer` | `sir_eq_tapupd_slot` |  |  |
+| `eq_tapupd` | `equalizer` | `sir_eq_tapupd` | `*.u_slot` | 1,183 * |
+| `eq_tapupd_slot` | `equalizer` | `sir_eq_tapupd_slot` |  | 16,140 * |
 | `eq_error` | `equalizer` | `sir_eq_error` |  | 25,656 |
 | `eq_centre` | `equalizer` | `sir_eq_centre` |  | 25,116 * |
 | `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 33,747 * |
