@@ -417,13 +417,13 @@ layout without fill and tap cells).
 |---|---:|---:|---:|---:|---:|---:|---|
 | `header_dec` | 5,992 | +1,109.9 | +62.1 | +1,261.4 | +41.5 | 0 | met |
 | `tim_mu` | 9,110 | +808.5 | +104.8 | +1,169.3 | +42.0 | 0 | met |
-| `fe_sched` | 8,196 | +50.0 | +78.1 | +296.3 | +34.8 | 2 | missed |
+| `fe_sched` | 8,176 | +49.7 | +85.3 | +296.9 | +37.0 | 0 | met |
 | `fs_derot` | 18,307 | -4.5 | +81.4 | +251.3 | +37.1 | 0 | missed |
 
-The two violations of `fe_sched` are metal spacing on M4 at the die edge,
-between the clock pin and its neighbours of the 5,120-bit settings bus. The
-clock pin has since been given a free stretch of edge, and `make
-pnr-fe_sched` is being run again. The setup miss of `fs_derot` is a
+The first run of `fe_sched` (8,196 cells) had two router violations, metal
+spacing on M4 at the die edge between the clock pin and its neighbours of
+the 5,120-bit settings bus, and it met with the clock pin placed alone. The
+setup miss of `fs_derot` is a
 combinational path from the input `iss_slot_q` through an adder to the
 output `st_rd_addr`, which gets only the 503 ps left by the 900 ps input and
 output delays and the 50 ps uncertainty. The derotator now sums each slot's
