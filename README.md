@@ -422,8 +422,9 @@ layout without fill and tap cells).
 
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
-the 5,120-bit settings bus, and it met with the clock pin placed alone. The
-setup miss of `fs_derot` is a
+the 5,120-bit settings bus, and it met with the clock pin placed alone.
+
+The `fs_derot` row is from the design before its fix. The setup miss is a
 combinational path from the input `iss_slot_q` through an adder to the
 output `st_rd_addr`, which gets only the 503 ps left by the 900 ps input and
 output delays and the 50 ps uncertainty. The derotator now sums each slot's
