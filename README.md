@@ -520,13 +520,13 @@ no test of `make test` reaches. In short:
   the flow's memory limit, which the 256-kbit grid table of the 127-tap
   filter exceeded. The limit in `syn/config.mk` is now raised to admit it,
   and the run has not been repeated.
-- Of the layout runs, `header_dec` and `tim_mu` have met every check
-  (`make pnr-<run>`, Layout), `fe_sched` ends with two router spacing
-  violations at its clock pin, and `fs_derot` misses setup by 4.5 ps at WC
-  on a path from an input through an adder to an output, which needs a
-  register in `sir_fs_derot`. The other runs have not finished. Three
-  modules are still past the size of one run: `fe_rrc_fold` (60,963 cells),
-  `eq_tapupd` (70,511) and `fs_corr` (51,805).
+- Of the layout runs, `header_dec`, `tim_mu` and `fe_sched` (second
+  attempt, clock pin placed alone) have met every check (`make pnr-<run>`,
+  Layout). `fs_derot` missed setup by 4.5 ps at WC on a path from an input
+  through an adder to an output; its store address is now registered, and
+  its second layout had not finished when this was written. The other runs
+  have not finished. `fs_corr` (51,805 cells) is still one module past the
+  size of one run.
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists, and the output
   buffer's netlist has not been checked again since TLAST was held low
