@@ -419,10 +419,19 @@ layout without fill and tap cells).
 | `tim_mu` | 9,110 | +808.5 | +104.8 | +1,169.3 | +42.0 | 0 | met |
 | `fe_sched` | 8,176 | +49.7 | +85.3 | +296.9 | +37.0 | 0 | met |
 | `fs_derot` | 18,307 | -4.5 | +81.4 | +251.3 | +37.1 | 0 | missed |
+| `mix_top` | 6,312 | +253.3 | +83.0 | +390.6 | +32.1 | 2 | missed |
+| `tim_gain` | 7,931 | -157.0 | +80.5 | +199.5 | +39.1 | 0 | missed |
 
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
 the 5,120-bit settings bus, and it met with the clock pin placed alone.
+
+The `mix_top` row is from the flow before the clock-pin rule, and its two
+violations are of the same kind as in the first run of `fe_sched`. The
+`tim_gain` miss is a combinational path from the input `out_car_s13`
+through the gain selection to the output `gain_i_s13`, which needs a
+register in `sir_timing_gain` like the one added to the derotator. Neither
+has had a second attempt.
 
 The `fs_derot` row is from the design before its fix. The setup miss is a
 combinational path from the input `iss_slot_q` through an adder to the
@@ -524,7 +533,10 @@ no test of `make test` reaches. In short:
   attempt, clock pin placed alone) have met every check (`make pnr-<run>`,
   Layout). `fs_derot` missed setup by 4.5 ps at WC on a path from an input
   through an adder to an output; its store address is now registered, and
-  its second layout had not finished when this was written. The other runs
+  its second layout had not finished when this was written. `tim_gain`
+  misses setup by 157 ps at WC on a path from an input to an output, which
+  needs a register in `sir_timing_gain`, and `mix_top` ended with two router
+  violations at its clock pin before the clock-pin rule. The other runs
   have not finished. `fs_corr` (51,805 cells) is still one module past the
   size of one run.
 - The whole netlist is too large for gate-level simulation here, so
