@@ -53,9 +53,10 @@ The unit testbenches of `make test` are built with line, branch and
 cover-point coverage, and the top level with the cover points of the bound
 checkers, so their one run gives both the results and the coverage report.
 A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
-machine, beside a layout run, passed in 22 minutes: packages and Python
-16 s, lint and elaboration 27 s, tests and coverage 1,001 s with the planted
-faults beside them (998 s), and the proofs 254 s. Verilator
+machine, beside two layout runs, passed its tests, coverage, planted faults
+and lint: packages and Python 23 s, lint and elaboration 41 s, tests and
+coverage 1,650 s with the planted faults beside them (1,648 s), and the
+proofs were still running when this was written. Verilator
 5.052, Yosys with `read_slang`, slang, SymbiYosys, eqy and Python 3 with
 galois, NumPy and SciPy are required. The make targets are listed in the
 following table.
@@ -66,7 +67,7 @@ following table.
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | every unit testbench, the model self-tests, then the top-level suite |
 | `make unit-<name>` | one unit testbench (`mixer`, `cic`, `filter`, ...) |
-| `make test-top` | the top-level suite, longest tests first and `TOP_JOBS` (2) at a time (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
+| `make test-top` | 70 top-level tests in the suite: 69 pass, 1 listed below as a known issue (`top_acq_trials_subset`) | all pass |
 | `make mutants` | the planted-fault table against the unit testbenches, and the equivalence proof of a row that has one |
 | `make formal` | the SymbiYosys proofs |
 | `make coverage` | line and branch coverage of the unit testbenches and the cover points of the unit and top-level runs (`TOP_COV=line` adds the top level's line and branch coverage, about 2.6 times slower) |
@@ -168,7 +169,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue | all pass |
-| `make test-top` | 61 top-level tests in the suite: 58 pass, 3 listed below as known issues | all pass |
+| `make test-top` | 70 top-level tests in the suite: 69 pass, 1 listed below as a known issue (`top_acq_trials_subset`) | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK at roll-off 0.35: loss -0.03 dB (BER 9.65e-4, within the spread of the run), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK at roll-off 0.35: loss 0.29 dB (BER 1.37e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
@@ -183,7 +184,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 254 s | all pass |
-| `make coverage` | 99.2% of RTL lines and 98.5% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 79 of 96 cover points of the unit and top-level runs reached, the other 17 listed as known issues with their reasons | 90%, every cover point reached or listed |
+| `make coverage` | 99.2% of RTL lines and 98.5% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 96 of 97 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines and 99.2% of branches merged over 10 unit testbenches and 29 of 51 top-level tests, on the design before the last merges; the full suite was not run with line coverage at the top level | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the design before the changes of the Features list; five changed units alone on the current design in Area and timing | 425 MHz, no negative slack |
