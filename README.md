@@ -67,7 +67,7 @@ following table.
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | every unit testbench, the model self-tests, then the top-level suite |
 | `make unit-<name>` | one unit testbench (`mixer`, `cic`, `filter`, ...) |
-| `make test-top` | 70 top-level tests in the suite: 69 pass, 1 listed below as a known issue (`top_acq_trials_subset`) | all pass |
+| `make test-top` | the top-level suite, longest tests first and `TOP_JOBS` (2) at a time (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
 | `make mutants` | the planted-fault table against the unit testbenches, and the equivalence proof of a row that has one |
 | `make formal` | the SymbiYosys proofs |
 | `make coverage` | line and branch coverage of the unit testbenches and the cover points of the unit and top-level runs (`TOP_COV=line` adds the top level's line and branch coverage, about 2.6 times slower) |
