@@ -314,8 +314,6 @@ module sir_acq_fsm (
   wire found_n = (state_n != SIR_ACQ_SEARCH);
   wire [SIR_MODE_W-1:0] mode_n = {found_n, cr_track_n, track_n, wide_n};
 
-  // The receivers return to mode 0 at a restart by themselves, so a restart
-  // sends no event.
   // Track needs both the header count and the PLL lock, so its change is
   // stamped with whichever of the two came later in the carrier's stream,
   // never with the clock in which the controller saw them meet. At a header
@@ -330,6 +328,9 @@ module sir_acq_fsm (
   wire [SIR_SEQ_W-1:0] track_seq = track_by_hdr ? evt_seq : cr_lock_seq;
   wire [SIR_SEQ_W-1:0] cause_seq = (by_last_d || !enable) ? last_seq_q :
        by_track_d ? track_seq : by_evt_d ? evt_seq : sym_seq;
+
+  // The receivers return to mode 0 at a restart by themselves, so a restart
+  // sends no event.
   wire mode_valid_n = !clear && (mode_n != mode_q);
   wire [SIR_SEQ_W-1:0] mode_seq_n = clear ? {SIR_SEQ_W{1'b0}} : cause_seq + MODE_DELAY;
 
