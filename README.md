@@ -188,7 +188,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines and 99.2% of branches merged over 10 unit testbenches and 29 of 51 top-level tests, on the design before the last merges; the full suite was not run with line coverage at the top level | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the design before the changes of the Features list; five changed units alone on the current design in Area and timing | 425 MHz, no negative slack |
-| `make pnr` | no layout run has finished with every check met (Layout) | every run clean |
+| `make pnr-<run>` | 4 of the 48 runs have met every check (`header_dec`, `tim_mu`, `fe_sched`, `fs_derot`), 2 missed, the others not finished (Layout) | every run clean |
 
 ## Area and timing
 
@@ -419,7 +419,7 @@ layout without fill and tap cells).
 | `header_dec` | 5,992 | +1,109.9 | +62.1 | +1,261.4 | +41.5 | 0 | met |
 | `tim_mu` | 9,110 | +808.5 | +104.8 | +1,169.3 | +42.0 | 0 | met |
 | `fe_sched` | 8,176 | +49.7 | +85.3 | +296.9 | +37.0 | 0 | met |
-| `fs_derot` | 18,307 | -4.5 | +81.4 | +251.3 | +37.1 | 0 | missed |
+| `fs_derot` | 18,522 | +150.9 | +66.5 | +341.4 | +38.9 | 0 | met |
 | `mix_top` | 6,312 | +253.3 | +83.0 | +390.6 | +32.1 | 2 | missed |
 | `tim_gain` | 7,931 | -157.0 | +80.5 | +199.5 | +39.1 | 0 | missed |
 
@@ -434,12 +434,12 @@ through the gain selection to the output `gain_i_s13`, which needs a
 register in `sir_timing_gain` like the one added to the derotator. Neither
 has had a second attempt.
 
-The `fs_derot` row is from the design before its fix. The setup miss is a
-combinational path from the input `iss_slot_q` through an adder to the
+The first layout of `fs_derot` (18,307 cells) missed setup by 4.5 ps at WC
+on a combinational path from the input `iss_slot_q` through an adder to the
 output `st_rd_addr`, which gets only the 503 ps left by the 900 ps input and
 output delays and the 50 ps uncertainty. The derotator now sums each slot's
 store address one clock ahead, from the slot registers, so the address
-leaves through a multiplexer only. Its second layout has not finished.
+leaves through a multiplexer only, and the second layout met.
 
 `make pnr-fe_ctx_hb` now has 1,498 port bits and 5,041 cells after synthesis
 (20,733 before the feedthrough rule). Its global route has no overflow and
@@ -532,9 +532,8 @@ no test of `make test` reaches. In short:
   and the run has not been repeated.
 - Of the layout runs, `header_dec`, `tim_mu` and `fe_sched` (second
   attempt, clock pin placed alone) have met every check (`make pnr-<run>`,
-  Layout). `fs_derot` missed setup by 4.5 ps at WC on a path from an input
-  through an adder to an output; its store address is now registered, and
-  its second layout had not finished when this was written. `tim_gain`
+  Layout), and `fs_derot` met on its second attempt with its store address
+  registered. `tim_gain`
   misses setup by 157 ps at WC on a path from an input to an output, which
   needs a register in `sir_timing_gain`, and `mix_top` ended with two router
   violations at its clock pin before the clock-pin rule. The other runs
