@@ -9,15 +9,9 @@ module sir_carrier_rec_sva (
     rf_restart_valid,
     rf_restart_car,
     rf_steer_en,
-    acq_mode_valid,
-    acq_mode_car,
-    acq_mode_gen,
-    acq_mode_seq,
-    acq_mode,
     fs_valid,
     fs_tag,
     in_accept,
-    mode_apply,
     valid_s1,
     car_s1,
     apply_s1,
@@ -45,15 +39,9 @@ module sir_carrier_rec_sva (
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire rf_steer_en;
-  input wire acq_mode_valid;
-  input wire [SIR_CAR_W-1:0] acq_mode_car;
-  input wire [SIR_GEN_W-1:0] acq_mode_gen;
-  input wire [SIR_SEQ_W-1:0] acq_mode_seq;
-  input wire [SIR_MODE_W-1:0] acq_mode;
   input wire fs_valid;
   input wire [SIR_TAG_W-1:0] fs_tag;
   input wire in_accept;
-  input wire mode_apply;
   input wire valid_s1;
   input wire [SIR_CAR_W-1:0] car_s1;
   input wire apply_s1;
@@ -130,60 +118,6 @@ module sir_carrier_rec_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && apply_s1) |-> !block_busy[car_s1]);
 
   // --------------------------------------------------------------------------
-  // Mode events, applied at the symbol index
-  // --------------------------------------------------------------------------
-  // Shadow of the pending event of every carrier, taken from the ports. An
-  // event that leaves the gear and found bits as they will be is not taken.
-  localparam integer HALF = 1 << (SIR_SEQ_W - 1);
-
-  reg [NC-1:0] sh_pend_q;
-  reg [SIR_SEQ_W-1:0] sh_index_q[0:NC-1];
-  reg [1:0] sh_bits_q[0:NC-1];
-  reg [1:0] sh_applied_q[0:NC-1];
-
-  wire [SIR_SEQ_W-1:0] in_seq = fs_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
-  wire [SIR_SEQ_W-1:0] in_past = in_seq - sh_index_q[in_car];
-  wire sh_due = sh_pend_q[in_car] && (in_past < HALF);
-  wire [1:0] ev_bits = {acq_mode[SIR_MODE_FOUND], acq_mode[SIR_MODE_CR_TRACK]};
-  wire [1:0] ev_latest = sh_pend_q[acq_mode_car] ? sh_bits_q[acq_mode_car] : sh_applied_q[acq_mode_car];
-  wire ev_take = acq_mode_valid && (acq_mode_gen == rf_gen[acq_mode_car*SIR_GEN_W+:SIR_GEN_W]) &&
-       !(rf_restart_valid && (rf_restart_car == acq_mode_car)) && (ev_bits != ev_latest);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_pend_q <= {NC{1'b0}};
-      for (c = 0; c < NC; c = c + 1) begin
-        sh_index_q[c]   <= {SIR_SEQ_W{1'b0}};
-        sh_bits_q[c]    <= 2'b00;
-        sh_applied_q[c] <= 2'b00;
-      end
-    end else begin
-      if (in_accept && sh_due) begin
-        sh_pend_q[in_car]    <= 1'b0;
-        sh_applied_q[in_car] <= sh_bits_q[in_car];
-      end
-      if (ev_take) begin
-        sh_pend_q[acq_mode_car]  <= 1'b1;
-        sh_index_q[acq_mode_car] <= acq_mode_seq;
-        sh_bits_q[acq_mode_car]  <= ev_bits;
-      end
-      if (rf_restart_valid) begin
-        sh_pend_q[rf_restart_car]    <= 1'b0;
-        sh_applied_q[rf_restart_car] <= 2'b00;
-      end
-    end
-  end
-
-  // applied at the first symbol at or past its index
-  a_mode_at_index :
-  assert property (@(posedge clk) disable iff (!rst_n) in_accept |-> (mode_apply == sh_due));
-
-  // an applied event's index is never more than half the range behind
-  a_mode_behind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (in_accept && mode_apply) |-> (sh_pend_q[in_car] && (in_past < HALF)));
-
-  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   a_fb_with_symbol :
@@ -218,15 +152,9 @@ bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car(rf_restart_car),
     .rf_steer_en(rf_steer_en),
-    .acq_mode_valid(acq_mode_valid),
-    .acq_mode_car(acq_mode_car),
-    .acq_mode_gen(acq_mode_gen),
-    .acq_mode_seq(acq_mode_seq),
-    .acq_mode(acq_mode),
     .fs_valid(fs_valid),
     .fs_tag(fs_tag),
     .in_accept(in_accept),
-    .mode_apply(u_mode.in_apply),
     .valid_s1(valid_s1),
     .car_s1(car_s1),
     .apply_s1(u_blend.apply_s1),

@@ -33,6 +33,11 @@ module sir_timing_mode (
   localparam integer QW = SIR_SEQ_W;
   localparam integer BW = SIR_BURST_CNT_W;
 
+  // the two mode bits of this unit, in this order
+  localparam integer BIT_WIDE = 0;
+  localparam integer BIT_TRACK = 1;
+  localparam integer BITS_W = 2;
+
   input wire clk;
   input wire rst_n;
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
@@ -57,76 +62,70 @@ module sir_timing_mode (
   output reg tim_mode_wide;
 
   // ==========================================================================
-  // Per-carrier state
+  // Per-carrier counts
   // ==========================================================================
-  reg  [        NC*QW-1:0] count_q;
-  reg  [           NC-1:0] pend_valid_q;
-  reg  [        NC*QW-1:0] pend_seq_q;
-  reg  [NC*SIR_MODE_W-1:0] pend_mode_q;
-  reg  [           NC-1:0] track_q;
-  reg  [           NC-1:0] wide_q;
-  reg  [        NC*BW-1:0] burst_q;
+  reg  [ NC*QW-1:0] count_q;
+  reg  [ NC*BW-1:0] burst_q;
 
   // ==========================================================================
-  // Event due at this on-time sample
+  // Pending event, due at this on-time sample
   // ==========================================================================
-  // An index up to half the count range behind the count is due, so an
-  // event that arrives late applies at the carrier's next on-time sample.
-  wire                     ontime_s13 = out_valid_s13 && out_ontime_s13;
-  wire [           QW-1:0] count_s13 = count_q[out_car_s13*QW+:QW];
-  wire [           QW-1:0] ahead_s13 = count_s13 - pend_seq_q[out_car_s13*QW+:QW];
-  wire                     due_s13 = pend_valid_q[out_car_s13] && !ahead_s13[QW-1];
-  wire                     apply_s13 = ontime_s13 && due_s13;
-  wire [   SIR_MODE_W-1:0] mode_s13 = pend_mode_q[out_car_s13*SIR_MODE_W+:SIR_MODE_W];
-  wire                     wide_s13 = mode_s13[SIR_MODE_WIDE];
-  wire                     relay_s13 = apply_s13 && (wide_s13 != wide_q[out_car_s13]);
+  // The on-time count since the restart is the seq the issue logic gives.
+  wire              ontime_s13 = out_valid_s13 && out_ontime_s13;
+  wire [    QW-1:0] count_s13 = count_q[out_car_s13*QW+:QW];
+  wire              due_s13;
+  wire [BITS_W-1:0] next_s13;
+  wire [BITS_W-1:0] bits_s13;
 
-  assign track_s13 = apply_s13 ? mode_s13[SIR_MODE_TRACK] : track_q[out_car_s13];
+  sir_mode_pending #(
+      .BITS_W   (BITS_W),
+      .INDEX_W  (QW),
+      .DROP_SAME(0)
+  ) u_pending (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .event_valid     (acq_mode_valid),
+      .event_car       (acq_mode_car),
+      .event_gen       (acq_mode_gen),
+      .event_index     (acq_mode_seq),
+      .event_bits      ({acq_mode[SIR_MODE_TRACK], acq_mode[SIR_MODE_WIDE]}),
+      .sym_accept      (ontime_s13),
+      .sym_car         (out_car_s13),
+      .sym_index       (count_s13),
+      .sym_due         (due_s13),
+      .sym_next_bits   (next_s13),
+      .sym_bits        (bits_s13)
+  );
+
+  wire apply_s13 = ontime_s13 && due_s13;
+  wire wide_s13 = next_s13[BIT_WIDE];
+  wire relay_s13 = apply_s13 && (wide_s13 != bits_s13[BIT_WIDE]);
+
+  assign track_s13 = apply_s13 ? next_s13[BIT_TRACK] : bits_s13[BIT_TRACK];
 
   // ==========================================================================
-  // Incoming events and burst ends
+  // Symbol count and burst ends
   // ==========================================================================
-  wire event_live = acq_mode_valid &&
-                    (rf_gen[acq_mode_car*SIR_GEN_W+:SIR_GEN_W] == acq_mode_gen) &&
-                    !(rf_restart_valid && rf_restart_car == acq_mode_car);
   wire bend_live = bend_valid_s13 &&
                    (rf_gen[bend_car_s13*SIR_GEN_W+:SIR_GEN_W] == bend_gen_s13) &&
                    !(rf_restart_valid && rf_restart_car == bend_car_s13);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q      <= {NC * QW{1'b0}};
-      pend_valid_q <= {NC{1'b0}};
-      pend_seq_q   <= {NC * QW{1'b0}};
-      pend_mode_q  <= {NC * SIR_MODE_W{1'b0}};
-      track_q      <= {NC{1'b0}};
-      wide_q       <= {NC{1'b0}};
-      burst_q      <= {NC * BW{1'b0}};
+      count_q <= {NC * QW{1'b0}};
+      burst_q <= {NC * BW{1'b0}};
     end else begin
       if (ontime_s13) begin
         count_q[out_car_s13*QW+:QW] <= count_s13 + 1'b1;
       end
-      if (apply_s13) begin
-        pend_valid_q[out_car_s13] <= 1'b0;
-        track_q[out_car_s13]      <= mode_s13[SIR_MODE_TRACK];
-        wide_q[out_car_s13]       <= wide_s13;
-      end
       if (bend_live) begin
         burst_q[bend_car_s13*BW+:BW] <= burst_q[bend_car_s13*BW+:BW] + 1'b1;
       end
-
-      // a newer event replaces the pending one
-      if (event_live) begin
-        pend_valid_q[acq_mode_car]                       <= 1'b1;
-        pend_seq_q[acq_mode_car*QW+:QW]                  <= acq_mode_seq;
-        pend_mode_q[acq_mode_car*SIR_MODE_W+:SIR_MODE_W] <= acq_mode;
-      end
-
       if (rf_restart_valid) begin
         count_q[rf_restart_car*QW+:QW] <= {QW{1'b0}};
-        pend_valid_q[rf_restart_car]   <= 1'b0;
-        track_q[rf_restart_car]        <= 1'b0;
-        wide_q[rf_restart_car]         <= 1'b0;
         burst_q[rf_restart_car*BW+:BW] <= {BW{1'b0}};
       end
     end
