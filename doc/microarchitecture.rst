@@ -235,6 +235,24 @@ receiver's next symbol or burst of that carrier, and a restart clears a
 pending event and returns the carrier to its restart mode (acquisition
 gear, matched filter).
 
+The timing unit and carrier recovery receive their events through one module,
+``sir_mode_pending``, which holds a pending event (index and mode bits) and
+the applied mode bits of every carrier. It takes an event only for the
+carrier's current generation and never in the clock of that carrier's
+restart. A newer event replaces the pending one. If it arrives in the clock
+in which the pending one applies, the pending one is applied and the newer
+one is kept pending. Its parameters are ``BITS_W``, the number of mode bits
+the unit keeps (``WIDE`` and ``TRACK`` in the timing unit, ``CR_TRACK`` and
+``FOUND`` in carrier recovery), ``INDEX_W``, the width of the index
+(``SIR_SEQ_W`` in both), and ``DROP_SAME``. With ``DROP_SAME`` set, as in
+carrier recovery, an event that leaves the kept bits as they will be
+(pending, or else applied) is dropped, so that an event changing only another
+unit's bits cannot push back a pending change. The symbol index is the
+on-time count in the timing unit and the tag ``seq`` in carrier recovery. The
+filter engine keeps its own receiver (``sir_fe_mode``), because it presents
+the filter choice of every carrier at once and checks the generation of a
+pending event again when the event is due.
+
 7 Saturation
 ============
 
