@@ -592,6 +592,45 @@ Test                                           Feature and check
                                                every later frame are delivered
 =============================================  ============================================================
 
+2.4 Replaced Detections
+-----------------------
+
+The tests of the following table place a replacing detection or header at
+the symbol that the frame synchronizer specification (sections 7 and 8)
+makes critical. Each runs QPSK at 50 Msym/s and roll-off 0.35 with frames of
+1,024 data symbols and steering on. Symbol positions are counted from the
+first symbol that the channel generator sends, and each test fails when a
+frame was not sent where it was placed.
+
+=============================================  ============================================================
+Test                                           Feature and check
+=============================================  ============================================================
+``top_replace_in_header_window``               two runs at 20 dB, with ``THRESH`` = 8 and 12. A lone SOF at
+                                               +3% of the symbol rate takes symbols 256 to 287 and is
+                                               followed by one header symbol. A frame stream at +0.1% then
+                                               takes the slot, its first SOF at symbols 289 to 320, so it is
+                                               detected inside the lone header window (288 to 323) and the
+                                               lone header ends three symbols after that detection. Frame
+                                               lock is entered after the SOF of frame 1, frame 2 is the
+                                               first delivered, every finished frame after it is delivered
+                                               without a bit error, no frame carries the lone header and no
+                                               checker fires
+``top_replace_late_edge``                      13 dB, ``THRESH`` of section 1.3. The header of frame 0 (SOF
+                                               at symbol 256) is found in search and stays pending, so its
+                                               window is symbols 1378 to 1380. Frame 0 is sent without its
+                                               last 36 data symbols, so frame 1's SOF takes symbols 1312 to
+                                               1343 and its first data symbol is 1380, the late edge, where
+                                               its header replaces the pending one. ``CSTATUS.ACQ`` reads
+                                               acquire every 16 clocks from 200 symbols before frame 1's
+                                               SOF to 400 symbols after the window, ``irq`` stays low with
+                                               ``SOF_MISS`` and ``LOL`` enabled, and ``SOF_MISS``,
+                                               ``STICKY`` and ``INT_STATUS`` then show neither event.
+                                               Frame lock is entered after the SOF of frame 2, frame 3 is
+                                               the first delivered, and every finished frame after it is
+                                               delivered and matches the model at the link allowance of
+                                               section 4
+=============================================  ============================================================
+
 3 Cover Points
 ==============
 
