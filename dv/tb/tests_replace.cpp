@@ -65,9 +65,6 @@ CarrierParams stream_for(int frames, double offset, double phase, uint64_t seed)
   return c;
 }
 
-// last SOF symbol of frame n
-long sof_end(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen - 1; }
-
 // index of the last frame whose SOF started before a clock
 int frame_before(sir::CarrierSource &source, uint64_t clock) {
   int n = -1;
