@@ -292,6 +292,15 @@ symbol index, ramp phase, estimate (frequency, phase and reference symbol),
 the 36 header decisions and the saturation flag. The estimate left by one
 job seeds the next job of the carrier.
 
+The end of a header reaches the slots with the symbol count of its SOF
+symbol 0 (the count at the last header symbol less 67), and a slot takes it
+only when that count equals the one of its own detection. A detection can
+fall on the last header symbol of an earlier detection of the same carrier,
+for example when the confirming SOF is found in the window (section 8)
+during the header of a free detection in acquire. The earlier detection's
+header end then reaches the slot in the same clock as the new detection and
+is ignored, so the new HDR job waits for the end of its own header.
+
 The engine has two lanes (``sir_fs_lane``), one per store bank, so lane 0
 serves the even carriers and lane 1 the odd ones. Each lane takes one symbol
 operation per clock from any of its eight slots: a store read, the
@@ -649,6 +658,10 @@ pending      a header found in search confirmed by the next SOF with one
              lone header naming the longest frame replaced by a true stream,
              retuned by the true stream's estimate; a pending window that
              passes (SOF_MISS and LOCK_LOST, no retune); event stamps
+hdr_end      a free detection in acquire whose last header symbol is the
+             pending header's expected SOF, where the confirming SOF is
+             found: the confirming header decodes, with one retune and
+             frame lock, and its HDR job ignores the earlier header end
 window       the next SOF one symbol early, on time, one late and two late,
              as a confirming SOF and in track with MISS = 0
 level        no detection over eight 6 dB raises of noise and data at 4 dB,
@@ -698,7 +711,8 @@ and the retune rule (a decoded header of the same carrier and generation, at
 most one retune per header, steering enabled, and no held retune after a
 restart). The retune rule is bound to ``sir_fs_retune``, which holds the
 parked retunes. ``sir_fs_slot_sva`` checks every job slot: a header or noise
-request never finds the same request still queued, every request starts and
+request never finds the same request still queued, a header end that comes
+with a detection is not taken for it, every request starts and
 every job ends within 8192 clocks, grants and results reach a slot only in
 the state that waits for them, and each job is committed once.
 ``sir_fs_est_sva`` checks every lane: one CORDIC source per clock, a store

@@ -6,6 +6,7 @@ module sir_fs_slot_sva (
     clk,
     rst_n,
     restart,
+    det,
     hend,
     nvreq,
     start_job,
@@ -26,6 +27,7 @@ module sir_fs_slot_sva (
   input wire clk;
   input wire rst_n;
   input wire restart;
+  input wire det;
   input wire hend;
   input wire nvreq;
   input wire start_job;
@@ -79,6 +81,10 @@ module sir_fs_slot_sva (
   a_hdr_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) (hend && !restart) |-> !hend_seen_q);
 
+  // a header end that comes with a detection is the replaced detection's own
+  a_hdr_end_not_inherited :
+  assert property (@(posedge clk) disable iff (!rst_n) (det && hend && !restart) |=> !hend_seen_q);
+
   a_nv_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) (nvreq && !restart) |-> !nv_pend_q);
 
@@ -115,6 +121,7 @@ bind sir_fs_slot sir_fs_slot_sva u_sir_fs_slot_sva (
     .clk       (clk),
     .rst_n     (rst_n),
     .restart   (restart),
+    .det       (det),
     .hend      (hend),
     .nvreq     (nvreq),
     .start_job (start_job),

@@ -270,6 +270,7 @@ module sir_frame_sync (
   wire [        SIR_FREQ_W-1:0] det_cr_freq;
   wire                          hend_valid;
   wire [         SIR_CAR_W-1:0] hend_car;
+  wire [             CNT_W-1:0] hend_base;
   wire                          evt_req_valid;
   wire [         SIR_CAR_W-1:0] evt_req_car;
   wire [         SIR_FSE_W-1:0] evt_req;
@@ -353,6 +354,7 @@ module sir_frame_sync (
       .det_cr_freq     (det_cr_freq),
       .hend_valid      (hend_valid),
       .hend_car        (hend_car),
+      .hend_base       (hend_base),
       .nv_req_valid    (nv_req_valid),
       .nv_req_car      (nv_req_car),
       .nv_req_code     (nv_req_code),
@@ -444,6 +446,7 @@ module sir_frame_sync (
       .det_cr_freq     (det_cr_freq),
       .hend_valid      (hend_valid),
       .hend_car        (hend_car),
+      .hend_base       (hend_base),
       .evt_req_valid   (evt_req_valid),
       .evt_req_car     (evt_req_car),
       .evt_req         (evt_req),

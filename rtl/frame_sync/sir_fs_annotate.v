@@ -23,6 +23,7 @@ module sir_fs_annotate (
     o_base,
     o_bar_seq,
     o_hend,
+    o_hend_base,
     o_evt,
     o_confirm,
     n_crload,
@@ -43,6 +44,7 @@ module sir_fs_annotate (
     det_cr_freq,
     hend_valid,
     hend_car,
+    hend_base,
     evt_req_valid,
     evt_req_car,
     evt_req,
@@ -79,6 +81,7 @@ module sir_fs_annotate (
   input wire [CNT_W-1:0] o_base;
   input wire [SIR_SEQ_W-1:0] o_bar_seq;
   input wire o_hend;
+  input wire [CNT_W-1:0] o_hend_base;
   input wire [SIR_FSE_W-1:0] o_evt;
   input wire o_confirm;
   input wire n_crload;
@@ -99,6 +102,7 @@ module sir_fs_annotate (
   output reg [SIR_FREQ_W-1:0] det_cr_freq;
   output reg hend_valid;
   output reg [SIR_CAR_W-1:0] hend_car;
+  output reg [CNT_W-1:0] hend_base;
   output reg evt_req_valid;
   output reg [SIR_CAR_W-1:0] evt_req_car;
   output reg [SIR_FSE_W-1:0] evt_req;
@@ -135,6 +139,7 @@ module sir_fs_annotate (
       det_cr_freq    <= {SIR_FREQ_W{1'b0}};
       hend_valid     <= 1'b0;
       hend_car       <= {SIR_CAR_W{1'b0}};
+      hend_base      <= {CNT_W{1'b0}};
       evt_req_valid  <= 1'b0;
       evt_req_car    <= {SIR_CAR_W{1'b0}};
       evt_req        <= {SIR_FSE_W{1'b0}};
@@ -163,6 +168,7 @@ module sir_fs_annotate (
       det_cr_freq    <= cr_freq[c*SIR_FREQ_W+:SIR_FREQ_W];
       hend_valid     <= live && o_hend;
       hend_car       <= c;
+      hend_base      <= o_hend_base;
       evt_req_valid  <= live && (o_evt != {SIR_FSE_W{1'b0}});
       evt_req_car    <= c;
       evt_req        <= o_evt;

@@ -74,6 +74,7 @@ module sir_fs_cursor (
     o_base,
     o_bar_seq,
     o_hend,
+    o_hend_base,
     o_evt,
     o_confirm,
     settled,
@@ -156,6 +157,7 @@ module sir_fs_cursor (
   output reg [CNT_W-1:0] o_base;
   output reg [SIR_SEQ_W-1:0] o_bar_seq;
   output reg o_hend;
+  output reg [CNT_W-1:0] o_hend_base;
   output reg [SIR_FSE_W-1:0] o_evt;
   output reg o_confirm;
   output reg settled;
@@ -192,7 +194,9 @@ module sir_fs_cursor (
   localparam integer ANY_MISS = MAX_FRAME + SIR_SOF_LEN + 1;
   localparam integer BAR_HDR0 = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
   localparam integer BAR_SOF31 = SIR_HDR_LEN + 1 + SIR_EQ_LOOKAHEAD;
+  localparam integer HDR_LAST = SIR_SOF_LEN + SIR_HDR_LEN - 1;  // last header symbol after SOF symbol 0
   localparam [CNT_W-1:0] ANY_MISS_POS = ANY_MISS[CNT_W-1:0];
+  localparam [CNT_W-1:0] HEND_TO_BASE = HDR_LAST[CNT_W-1:0];
   localparam [CNT_W-1:0] EXP_AFTER_FIRST = 30;  // data length plus this is E after the first data symbol
   localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
   localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
@@ -260,6 +264,7 @@ module sir_fs_cursor (
     o_base    = sym_count - 16'd32;
     o_bar_seq = sym_seq + BAR_FROM_HDR0;
     o_hend    = 1'b0;
+    o_hend_base = sym_count - HEND_TO_BASE;
     o_evt     = {SIR_FSE_W{1'b0}};
     settle_to = 1'b0;
     miss_next = {1'b0, miss} + 5'd1;

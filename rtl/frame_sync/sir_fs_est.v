@@ -18,6 +18,7 @@ module sir_fs_est (
     det_cr_freq,
     hend_valid,
     hend_car,
+    hend_base,
     nv_req_valid,
     nv_req_car,
     nv_req_code,
@@ -70,6 +71,7 @@ module sir_fs_est (
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire hend_valid;
   input wire [SIR_CAR_W-1:0] hend_car;
+  input wire [CNT_W-1:0] hend_base;
   input wire nv_req_valid;
   input wire [SIR_CAR_W-1:0] nv_req_car;
   input wire [SIR_HDR_LEN-1:0] nv_req_code;
@@ -239,6 +241,7 @@ module sir_fs_est (
           .dl_horizon      (dl_horizon_q2),
           .hend_valid      (hend_valid),
           .hend_car        (hend_car),
+          .hend_base       (hend_base),
           .nv_req_valid    (nv_req_valid),
           .nv_req_car      (nv_req_car),
           .nv_req_code     (nv_req_code),

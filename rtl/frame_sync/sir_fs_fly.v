@@ -48,6 +48,7 @@ module sir_fs_fly (
     det_cr_freq,
     hend_valid,
     hend_car,
+    hend_base,
     evt_req_valid,
     evt_req_car,
     evt_req,
@@ -109,6 +110,7 @@ module sir_fs_fly (
   output wire [SIR_FREQ_W-1:0] det_cr_freq;
   output wire hend_valid;
   output wire [SIR_CAR_W-1:0] hend_car;
+  output wire [CNT_W-1:0] hend_base;
   output wire evt_req_valid;
   output wire [SIR_CAR_W-1:0] evt_req_car;
   output wire [SIR_FSE_W-1:0] evt_req;
@@ -304,6 +306,7 @@ module sir_fs_fly (
   wire [CNT_W-1:0] o_base;
   wire [SIR_SEQ_W-1:0] o_bar_seq;
   wire o_hend;
+  wire [CNT_W-1:0] o_hend_base;
   wire [SIR_FSE_W-1:0] o_evt;
   wire settled;
   wire settle_to;
@@ -398,6 +401,7 @@ module sir_fs_fly (
       .o_base      (o_base),
       .o_bar_seq   (o_bar_seq),
       .o_hend      (cur_o_hend),
+      .o_hend_base (o_hend_base),
       .o_evt       (cur_o_evt),
       .o_confirm   (o_confirm),
       .settled     (settled),
@@ -570,6 +574,7 @@ module sir_fs_fly (
       .o_base        (o_base),
       .o_bar_seq     (o_bar_seq),
       .o_hend        (o_hend),
+      .o_hend_base   (o_hend_base),
       .o_evt         (o_evt),
       .o_confirm     (o_confirm && !settle_to),
       .n_crload      (n_crload),
@@ -590,6 +595,7 @@ module sir_fs_fly (
       .det_cr_freq   (det_cr_freq),
       .hend_valid    (hend_valid),
       .hend_car      (hend_car),
+      .hend_base     (hend_base),
       .evt_req_valid (evt_req_valid),
       .evt_req_car   (evt_req_car),
       .evt_req       (evt_req),

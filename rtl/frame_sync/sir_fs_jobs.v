@@ -23,6 +23,7 @@ module sir_fs_jobs #(
     dl_horizon,
     hend_valid,
     hend_car,
+    hend_base,
     nv_req_valid,
     nv_req_car,
     nv_req_code,
@@ -117,6 +118,7 @@ module sir_fs_jobs #(
   input wire [HOR_W-1:0] dl_horizon;
   input wire hend_valid;
   input wire [CAR_W-1:0] hend_car;
+  input wire [CNT_W-1:0] hend_base;
   input wire nv_req_valid;
   input wire [CAR_W-1:0] nv_req_car;
   input wire [SIR_HDR_LEN-1:0] nv_req_code;
@@ -323,6 +325,7 @@ module sir_fs_jobs #(
           .det_search (det_search),
           .det_cr_freq(det_cr_freq),
           .hend       (hend_valid && (hend_car == car)),
+          .hend_base  (hend_base),
           .nvreq      (nv_req_valid && (nv_req_car == car)),
           .nvreq_code (nv_req_code),
           .count      (sym_count[car*CNT_W+:CNT_W]),

@@ -21,6 +21,7 @@ module sir_fs_lane #(
     dl_horizon,
     hend_valid,
     hend_car,
+    hend_base,
     nv_req_valid,
     nv_req_car,
     nv_req_code,
@@ -81,6 +82,7 @@ module sir_fs_lane #(
   input wire [17:0] dl_horizon;
   input wire hend_valid;
   input wire [SIR_CAR_W-1:0] hend_car;
+  input wire [CNT_W-1:0] hend_base;
   input wire nv_req_valid;
   input wire [SIR_CAR_W-1:0] nv_req_car;
   input wire [SIR_HDR_LEN-1:0] nv_req_code;
@@ -234,6 +236,7 @@ module sir_fs_lane #(
       .dl_horizon      (dl_horizon),
       .hend_valid      (hend_valid),
       .hend_car        (hend_car),
+      .hend_base       (hend_base),
       .nv_req_valid    (nv_req_valid),
       .nv_req_car      (nv_req_car),
       .nv_req_code     (nv_req_code),

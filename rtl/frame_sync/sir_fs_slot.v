@@ -13,6 +13,7 @@ module sir_fs_slot (
     det_search,
     det_cr_freq,
     hend,
+    hend_base,
     nvreq,
     nvreq_code,
     count,
@@ -111,6 +112,7 @@ module sir_fs_slot (
   input wire det_search;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire hend;
+  input wire [CNT_W-1:0] hend_base;
   input wire nvreq;
   input wire [SIR_HDR_LEN-1:0] nvreq_code;
   input wire [CNT_W-1:0] count;
@@ -182,6 +184,11 @@ module sir_fs_slot (
   reg [4:0] drain_q;
   reg [CNT_W-1:0] base_job_q;
 
+  // A detection on the last header symbol of an earlier one comes with that
+  // one's header end, so a header end is taken only with its own SOF index.
+  wire [CNT_W-1:0] own_base = det ? det_base : base_r;
+  wire hend_own = hend && (hend_base == own_base);
+
   wire start_job = (state_q == S_IDLE) && (nv_pend_q || est_pend_q || hdr_pend_q);
   wire [1:0] pick_job = nv_pend_q ? JOB_NV : (est_pend_q ? JOB_EST : JOB_HDR);
   wire est_end = fin_gnt && fin_kind[FIN_EST] && live;
@@ -225,7 +232,7 @@ module sir_fs_slot (
         base_r      <= det_base;
         cr_freq_r   <= det_cr_freq;
       end
-      if (hend) begin
+      if (hend_own) begin
         hend_seen_q <= 1'b1;
       end
       if (nvreq) begin

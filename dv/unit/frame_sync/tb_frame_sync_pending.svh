@@ -247,9 +247,64 @@ task automatic test_window();
   window_case(2, 1'b0, 1'b0, 64'h7777_1111_0000_0007);
 endtask
 
+// --------------------------------------------------------------------------
+// Replacement on the last header symbol of a detection in acquire
+// --------------------------------------------------------------------------
+// A free detection in acquire (a lone SOF) puts its last header symbol on the
+// pending header's expected SOF, where the confirming SOF is found. That
+// detection comes with the replaced one's header end, which the confirming
+// header's job must not take as its own.
+task automatic test_hend_replace();
+  fexp_t a;
+  fexp_t conf;
+  sym_t  s;
+  real   f0;
+  do_reset(64'h7777_2222_0000_0001);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  f0 = 0.03;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.2;
+  add_noise_syms(0, 100, 1);
+  a = fx(0, 1);
+  a.search = 1;
+  add_frame(0, 0, 0, a);
+
+  // lone SOF and 4 symbols in place of the last 36 data symbols, the SOF
+  // positions kept for the barrier check
+  repeat (SIR_SOF_LEN + 4) void'(txq[0].pop_back());
+  for (int n = 0; n < SIR_SOF_LEN; n++) begin
+    s = bpsk(SIR_SOF_WORD[31-n], n);
+    s.part_pos = n;
+    s.frame = frame_count[0];
+    txq[0].push_back(s);
+  end
+  add_noise_syms(0, 4, 0);
+
+  conf = fx(1, 1);
+  conf.search = 1;
+  conf.chk = 0;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 3, 0, 0, 0, "hend replace");
+  check(cnt_ret[0] == 1 && ret_count(0, 1) == 1, $sformatf(
+        "hend replace: one retune, for the confirming frame (%0d)", cnt_ret[0]));
+  check(delta_near(last_ret_delta[0], f0, 16384.0), $sformatf(
+        "hend replace: retune delta %0d for the confirming frame's offset", last_ret_delta[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "hend replace: frame lock");
+  check(cnt_first[0] == 1, $sformatf("hend replace: one delivered first data symbol (%0d)",
+        cnt_first[0]));
+  check(stamp_bad == 0, "hend replace: event stamps");
+  fsm_emul = 0;
+endtask
+
 task automatic run_pending_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
   if (name == "all" || name == "pending") test_pending();
   if (name == "all" || name == "window") test_window();
+  if (name == "all" || name == "hdr_end") test_hend_replace();
 endtask
