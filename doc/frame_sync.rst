@@ -505,8 +505,10 @@ MISS is set to. While ``acq_state`` reads acquire, the correlator keeps
 searching and free detections are accepted anywhere, except at a symbol of
 the window that gives a hit. Their SOF is not reported, because in acquire
 SOF means the confirming SOF. A free detection whose header decodes sets
-the expectation anew, so it replaces the pending header. One whose header
-fails leaves the expectation as it was. While ``acq_state`` reads search, a
+the expectation anew, so it replaces the pending header. This holds also
+when its first data symbol is E + 1 of the pending header's window, where
+the new expectation is kept and no miss is decided for the old window. One
+whose header fails leaves the expectation as it was. While ``acq_state`` reads search, a
 hit in the window is an ordinary detection at the threshold, a miss ends the
 frame without an event, and a free detection is accepted anywhere and clears
 the expectation.
@@ -662,6 +664,9 @@ hdr_end      a free detection in acquire whose last header symbol is the
              pending header's expected SOF, where the confirming SOF is
              found: the confirming header decodes, with one retune and
              frame lock, and its HDR job ignores the earlier header end
+late_edge    a replacing header whose first data symbol is E + 1 of the
+             pending window: no SOF_MISS or LOCK_LOST, and the new
+             expectation is confirmed by the next SOF with one retune
 window       the next SOF one symbol early, on time, one late and two late,
              as a confirming SOF and in track with MISS = 0
 level        no detection over eight 6 dB raises of noise and data at 4 dB,

@@ -218,6 +218,7 @@ module sir_fs_cursor (
   wire confirming = (acq == SIR_ACQ_ACQUIRE);
   wire search = (acq == SIR_ACQ_SEARCH);
   reg [4:0] miss_next;
+  reg exp_renew;
 
   // confirmation window around the expected last SOF symbol E
   wire win_early = (sn_exp_left == {{(CNT_W - 1) {1'b0}}, 1'b1});
@@ -268,6 +269,7 @@ module sir_fs_cursor (
     o_evt     = {SIR_FSE_W{1'b0}};
     settle_to = 1'b0;
     miss_next = {1'b0, miss} + 5'd1;
+    exp_renew = 1'b0;
 
     // settle after a retune
     settled   = (sn_settle == ST_IDLE);
@@ -347,6 +349,7 @@ module sir_fs_cursor (
               n_exp_act  = 1'b1;
               n_exp_own  = 1'b1;
               n_exp_left = exp_data + EXP_AFTER_FIRST;
+              exp_renew  = 1'b1;
             end else begin
               n_part    = P_LOST;
               n_fw      = (fw == FW_OFF) ? FW_OFF : FW_ANY;
@@ -398,7 +401,9 @@ module sir_fs_cursor (
     // is the last SOF symbol. The SOF that confirms a header found in search
     // is tested at half the threshold and is never coasted. A miss is decided
     // at E + 1, which is then the first header symbol of a coasted frame. In
-    // search a hit is an ordinary detection and a miss ends the frame.
+    // search a hit is an ordinary detection and a miss ends the frame. A
+    // header that decodes on the late edge replaces the expectation, so the
+    // window it leaves is not missed.
     if (sn_exp_act && (win_early || win_on || win_late) && win_pass) begin
       o_kind             = SIR_KIND_SOF;
       o_index            = 6'd31;
@@ -420,7 +425,7 @@ module sir_fs_cursor (
       n_fsearch          = confirming || search;
       n_exp_act          = 1'b0;
       n_exp_own          = 1'b0;
-    end else if (sn_exp_act && win_late) begin
+    end else if (sn_exp_act && win_late && !exp_renew) begin
       n_exp_act = 1'b0;
       n_exp_own = 1'b0;
       if (search) begin

@@ -301,10 +301,54 @@ task automatic test_hend_replace();
   fsm_emul = 0;
 endtask
 
+// --------------------------------------------------------------------------
+// Replacing header whose first data symbol is the window's late edge
+// --------------------------------------------------------------------------
+// The replacing frame starts 36 symbols before the pending header's expected
+// SOF, so its first data symbol is E + 1. Its decoded header sets the new
+// expectation there, and the pending window must not be counted as missed.
+task automatic test_late_replace();
+  fexp_t a;
+  fexp_t r;
+  fexp_t conf;
+  real   f0;
+  do_reset(64'h7777_2222_0000_0002);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  f0 = -0.02;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.7;
+  add_noise_syms(0, 100, 1);
+  a = fx(0, 1);
+  a.search = 1;
+  add_frame(0, 0, 0, a);
+  repeat (SIR_SOF_LEN + 4) void'(txq[0].pop_back());
+  r = fx(0, 1);
+  r.search = 1;
+  r.chk = 0;
+  add_frame(0, 0, 0, r);
+  conf = fx(1, 1);
+  conf.search = 1;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 4, 0, 0, 0, "late replace");
+  check(cnt_ret[0] == 1 && ret_count(0, 2) == 1, $sformatf(
+        "late replace: one retune, for the confirming frame (%0d)", cnt_ret[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "late replace: frame lock");
+  check(cnt_first[0] == 1, $sformatf("late replace: one delivered first data symbol (%0d)",
+        cnt_first[0]));
+  check(stamp_bad == 0, "late replace: event stamps");
+  fsm_emul = 0;
+endtask
+
 task automatic run_pending_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
   if (name == "all" || name == "pending") test_pending();
   if (name == "all" || name == "window") test_window();
   if (name == "all" || name == "hdr_end") test_hend_replace();
+  if (name == "all" || name == "late_edge") test_late_replace();
 endtask
