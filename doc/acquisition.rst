@@ -364,7 +364,9 @@ synchronizer specification, section 8). While it is pending the carrier
 keeps its steering and the filter that found it, the dwell timer stops, and
 the correlator keeps searching. A later detection whose header decodes
 replaces the pending header, and the flywheel then expects the SOF that the
-new header names. A later detection whose header fails leaves the pending
+new header names. This holds also when the new frame's first data symbol is
+the late edge of the pending header's window, which then raises no
+``LOCK_LOST``. A later detection whose header fails leaves the pending
 header as it was. The flywheel raises ``SOF`` in acquire only for the
 confirming SOF, so a free detection in acquire is seen by the controller
 only through its header result.
@@ -437,38 +439,46 @@ about one settled SOF in four (frame synchronizer specification, section
 4), and the first SOF after a restart, which arrives while the loops still
 settle, is missed more often, so a header found by the second frame needs a
 lower threshold. With ``THRESH`` = 8, 168 of 200 acquisition trials passed
-(``make acq-trials``), against 129 at 12 on an earlier design, and its false
-detections cost little, because a failed header returns the carrier to
-search at once and a decoded one stays pending until its confirming SOF.
-It is not the test plan's setting yet, because the full 16-carrier plan
-then stopped on the header-job checker: a detection that replaces an
-earlier one within its header window can receive the earlier one's header
-end, so its header job may start before its own header has arrived. The
-figures below are given for both thresholds.
+(``make acq-trials``) on an earlier design, against 129 at 12 on a still
+earlier one, and its false detections on noise cost little, because a
+failed header returns the carrier to search at once and a decoded one stays
+pending until its confirming SOF. It is not the test plan's setting,
+because it detects often on π/2-BPSK data at a high Es/N0. With
+``THRESH`` = 8 in
+``make test-top TOP_TESTS="top_multi_full_plan +sir_probe"``, the
+correlator of carrier 5 (π/2-BPSK with pilots at 7.09 Msym/s) found 83 local peaks in 11,619 armed symbols of the shared
+run, against 104 in 58,644 for the QPSK carrier 0, which includes its 51
+true SOFs. Carrier 5 failed 22 headers and delivered frame 5 as its first
+frame, where the test allows frame 3 at the latest, in the shared run and
+alone. At 8, ``top_cover_confirming_header_fail`` and
+``top_cover_reacquire_timeout_in_header`` also fail, each on a further
+failed header in a sequence of states that the test checks, and both pass
+at 12. The figures below are given for both thresholds.
 
 ``make test-top TOP_TESTS="top_noise_only_search +sir_probe"`` (10^5 symbol
-periods at 50 Msym/s, ``THRESH`` = 8) counted 99,846 armed symbols, 28
-detections and 2,084 symbols above half the threshold, so r = 2.8e-4 and
-p_c = 2.1e-2, against e^-4 = 1.8e-2 for an exponential metric. With
-``+sir_probe`` the correlator's checker ``sir_fs_corr_sva`` counts the armed
-symbols, those above the threshold and above half of it, and the local
-peaks. Of the 28 headers, 25 failed, and the decoded ones corrected 6 bits
-in all, so between 2 and 6 decoded. One pending window passed with SOF_MISS
-and LOCK_LOST, and the carrier never entered frame lock. With p_h = 0.0223
-this gives L = 8.7e-9 and F = 1.9e-10 per symbol period, about 35 false
-frames per hour of noise at 50 Msym/s and 0.7 per hour at 1 Msym/s. The
-same test at ``THRESH`` = 12 gave r = 9.0e-5 and p_c = 6.4e-3 (9
-detections, 627 of 98,177 armed symbols), L = 8.6e-10 and F = 1.9e-11, so
-the lower threshold raises the false-frame rate about tenfold. The window of
-three symbols (frame synchronizer specification, section 8) triples L
-against a test at one symbol. Delivering only from the frame after the
+periods at 50 Msym/s) was run with ``THRESH`` = 8 on the current design.
+It counted 99,849 armed symbols, 32 local peaks above the threshold and
+2,056 symbols above half the threshold, so r = 3.2e-4 and p_c = 2.1e-2,
+against e^-4 = 1.8e-2 for an exponential metric. With ``+sir_probe`` the
+correlator's checker ``sir_fs_corr_sva`` counts the armed symbols, those
+above the threshold and above half of it, and the local peaks. Of the
+headers, 29 failed, and the decoded ones corrected 6 bits in all, so 2 or 3
+decoded. One pending window passed with SOF_MISS and LOCK_LOST, no retune
+was made and the carrier never entered frame lock. With p_h = 0.0223 this gives
+L = 9.8e-9 and F = 2.2e-10 per symbol period, about 40 false frames per
+hour of noise at 50 Msym/s and 0.8 per hour at 1 Msym/s. The same test at
+``THRESH`` = 12, on the design before the energy-scaled threshold, gave
+r = 9.0e-5 and p_c = 6.4e-3 (9 detections, 627 of 98,177 armed symbols),
+L = 8.6e-10 and F = 1.9e-11, so the lower threshold raises the false-frame
+rate about elevenfold. The window of three symbols (frame synchronizer
+specification, section 8) triples L against a test at one symbol. Delivering only from the frame after the
 confirming one divides F by 45 (1/p_h). With the test at one symbol and the
-confirming frame delivered, F would be r x p_h x p_c x p_h = 2.9e-9. A
+confirming frame delivered, F would be r x p_h x p_c x p_h = 3.3e-9. A
 false lock lasts until the flywheel counts ``MISS`` + 1 misses in a row,
 and each frame that it processes meanwhile is delivered when its header
-decodes. The measured r comes from one run of 28 detections and holds to
-about 20%. The share of headers that decoded after a detection on noise (2
-to 6 of 28) lies above p_h, so F may be higher than computed.
+decodes. The measured r comes from one run of 32 peaks and holds to about
+20%. The share of headers that decoded after a detection on noise (2 or 3
+of at most 32) lies above p_h, so F may be higher than computed.
 
 5.4 Search Filter and Mode Events
 ---------------------------------
