@@ -292,6 +292,15 @@ symbol index, ramp phase, estimate (frequency, phase and reference symbol),
 the 36 header decisions and the saturation flag. The estimate left by one
 job seeds the next job of the carrier.
 
+The end of a header reaches the slots with the symbol count of its SOF
+symbol 0 (the count at the last header symbol less 67), and a slot takes it
+only when that count equals the one of its own detection. A detection can
+fall on the last header symbol of an earlier detection of the same carrier,
+for example when the confirming SOF is found in the window (section 8)
+during the header of a free detection in acquire. The earlier detection's
+header end then reaches the slot in the same clock as the new detection and
+is ignored, so the new HDR job waits for the end of its own header.
+
 The engine has two lanes (``sir_fs_lane``), one per store bank, so lane 0
 serves the even carriers and lane 1 the odd ones. Each lane takes one symbol
 operation per clock from any of its eight slots: a store read, the
@@ -496,8 +505,10 @@ MISS is set to. While ``acq_state`` reads acquire, the correlator keeps
 searching and free detections are accepted anywhere, except at a symbol of
 the window that gives a hit. Their SOF is not reported, because in acquire
 SOF means the confirming SOF. A free detection whose header decodes sets
-the expectation anew, so it replaces the pending header. One whose header
-fails leaves the expectation as it was. While ``acq_state`` reads search, a
+the expectation anew, so it replaces the pending header. This holds also
+when its first data symbol is E + 1 of the pending header's window, where
+the new expectation is kept and no miss is decided for the old window. One
+whose header fails leaves the expectation as it was. While ``acq_state`` reads search, a
 hit in the window is an ordinary detection at the threshold, a miss ends the
 frame without an event, and a free detection is accepted anywhere and clears
 the expectation.
@@ -649,6 +660,13 @@ pending      a header found in search confirmed by the next SOF with one
              lone header naming the longest frame replaced by a true stream,
              retuned by the true stream's estimate; a pending window that
              passes (SOF_MISS and LOCK_LOST, no retune); event stamps
+hdr_end      a free detection in acquire whose last header symbol is the
+             pending header's expected SOF, where the confirming SOF is
+             found: the confirming header decodes, with one retune and
+             frame lock, and its HDR job ignores the earlier header end
+late_edge    a replacing header whose first data symbol is E + 1 of the
+             pending window: no SOF_MISS or LOCK_LOST, and the new
+             expectation is confirmed by the next SOF with one retune
 window       the next SOF one symbol early, on time, one late and two late,
              as a confirming SOF and in track with MISS = 0
 level        no detection over eight 6 dB raises of noise and data at 4 dB,
@@ -698,7 +716,8 @@ and the retune rule (a decoded header of the same carrier and generation, at
 most one retune per header, steering enabled, and no held retune after a
 restart). The retune rule is bound to ``sir_fs_retune``, which holds the
 parked retunes. ``sir_fs_slot_sva`` checks every job slot: a header or noise
-request never finds the same request still queued, every request starts and
+request never finds the same request still queued, a header end that comes
+with a detection is not taken for it, every request starts and
 every job ends within 8192 clocks, grants and results reach a slot only in
 the state that waits for them, and each job is committed once.
 ``sir_fs_est_sva`` checks every lane: one CORDIC source per clock, a store

@@ -74,6 +74,7 @@ module sir_fs_cursor (
     o_base,
     o_bar_seq,
     o_hend,
+    o_hend_base,
     o_evt,
     o_confirm,
     settled,
@@ -156,6 +157,7 @@ module sir_fs_cursor (
   output reg [CNT_W-1:0] o_base;
   output reg [SIR_SEQ_W-1:0] o_bar_seq;
   output reg o_hend;
+  output reg [CNT_W-1:0] o_hend_base;
   output reg [SIR_FSE_W-1:0] o_evt;
   output reg o_confirm;
   output reg settled;
@@ -192,7 +194,9 @@ module sir_fs_cursor (
   localparam integer ANY_MISS = MAX_FRAME + SIR_SOF_LEN + 1;
   localparam integer BAR_HDR0 = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
   localparam integer BAR_SOF31 = SIR_HDR_LEN + 1 + SIR_EQ_LOOKAHEAD;
+  localparam integer HDR_LAST = SIR_SOF_LEN + SIR_HDR_LEN - 1;  // last header symbol after SOF symbol 0
   localparam [CNT_W-1:0] ANY_MISS_POS = ANY_MISS[CNT_W-1:0];
+  localparam [CNT_W-1:0] HEND_TO_BASE = HDR_LAST[CNT_W-1:0];
   localparam [CNT_W-1:0] EXP_AFTER_FIRST = 30;  // data length plus this is E after the first data symbol
   localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
   localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
@@ -214,6 +218,7 @@ module sir_fs_cursor (
   wire confirming = (acq == SIR_ACQ_ACQUIRE);
   wire search = (acq == SIR_ACQ_SEARCH);
   reg [4:0] miss_next;
+  reg exp_renew;
 
   // confirmation window around the expected last SOF symbol E
   wire win_early = (sn_exp_left == {{(CNT_W - 1) {1'b0}}, 1'b1});
@@ -260,9 +265,11 @@ module sir_fs_cursor (
     o_base    = sym_count - 16'd32;
     o_bar_seq = sym_seq + BAR_FROM_HDR0;
     o_hend    = 1'b0;
+    o_hend_base = sym_count - HEND_TO_BASE;
     o_evt     = {SIR_FSE_W{1'b0}};
     settle_to = 1'b0;
     miss_next = {1'b0, miss} + 5'd1;
+    exp_renew = 1'b0;
 
     // settle after a retune
     settled   = (sn_settle == ST_IDLE);
@@ -342,6 +349,7 @@ module sir_fs_cursor (
               n_exp_act  = 1'b1;
               n_exp_own  = 1'b1;
               n_exp_left = exp_data + EXP_AFTER_FIRST;
+              exp_renew  = 1'b1;
             end else begin
               n_part    = P_LOST;
               n_fw      = (fw == FW_OFF) ? FW_OFF : FW_ANY;
@@ -393,7 +401,9 @@ module sir_fs_cursor (
     // is the last SOF symbol. The SOF that confirms a header found in search
     // is tested at half the threshold and is never coasted. A miss is decided
     // at E + 1, which is then the first header symbol of a coasted frame. In
-    // search a hit is an ordinary detection and a miss ends the frame.
+    // search a hit is an ordinary detection and a miss ends the frame. A
+    // header that decodes on the late edge replaces the expectation, so the
+    // window it leaves is not missed.
     if (sn_exp_act && (win_early || win_on || win_late) && win_pass) begin
       o_kind             = SIR_KIND_SOF;
       o_index            = 6'd31;
@@ -415,7 +425,7 @@ module sir_fs_cursor (
       n_fsearch          = confirming || search;
       n_exp_act          = 1'b0;
       n_exp_own          = 1'b0;
-    end else if (sn_exp_act && win_late) begin
+    end else if (sn_exp_act && win_late && !exp_renew) begin
       n_exp_act = 1'b0;
       n_exp_own = 1'b0;
       if (search) begin
