@@ -418,21 +418,49 @@ module sir_timing (
   );
 
   // ==========================================================================
-  // Output
+  // Output, stage s14
   // ==========================================================================
   wire live_s13 = valid_s13 && out_s13 && (rf_gen[car_s13*SIR_GEN_W+:SIR_GEN_W] == gen_s13) &&
                   !(rf_restart_valid && rf_restart_car == car_s13);
+  wire bend_s13 = valid_s13 && last_s13;
 
-  wire [SW-1:0] gain_i_s13;
-  wire [SW-1:0] gain_q_s13;
+  reg                  live_s14;
+  reg                  bend_s14;
+  reg  [SIR_CAR_W-1:0] car_s14;
+  reg  [SIR_GEN_W-1:0] gen_s14;
+  reg                  ontime_s14;
+  reg                  retune_s14;
+  reg                  sat_s14;
+  wire [       SW-1:0] gain_i_s14;
+  wire [       SW-1:0] gain_q_s14;
 
-  assign tim_valid = live_s13;
-  assign tim_i = gain_i_s13;
-  assign tim_q = gain_q_s13;
-  assign tim_tag = {{SIR_SEQ_W{1'b0}}, 1'b0, ontime_s13, retune_s13, sat_s13, gen_s13, car_s13};
-  assign tim_bend_valid = valid_s13 && last_s13;
-  assign tim_bend_car = car_s13;
-  assign tim_bend_gen = gen_s13;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s14 <= 1'b0;
+      bend_s14 <= 1'b0;
+    end else begin
+      live_s14 <= live_s13;
+      bend_s14 <= bend_s13;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_s14    <= car_s13;
+    gen_s14    <= gen_s13;
+    ontime_s14 <= ontime_s13;
+    retune_s14 <= retune_s13;
+    sat_s14    <= sat_s13;
+  end
+
+  // A restart in this clock drops the sample, as it would have at s13.
+  assign tim_valid = live_s14 && (rf_gen[car_s14*SIR_GEN_W+:SIR_GEN_W] == gen_s14) &&
+                     !(rf_restart_valid && rf_restart_car == car_s14);
+  assign tim_i = gain_i_s14;
+  assign tim_q = gain_q_s14;
+  assign tim_tag = {{SIR_SEQ_W{1'b0}}, 1'b0, ontime_s14, retune_s14, sat_s14, gen_s14, car_s14};
+  assign tim_bend_valid = bend_s14;
+  assign tim_bend_car = car_s14;
+  assign tim_bend_gen = gen_s14;
 
   // ==========================================================================
   // Gardner loop, stages s13 to s18
@@ -492,8 +520,8 @@ module sir_timing (
       .out_sym_s13     (sym_s13),
       .out_i_s13       (y_i_s13),
       .out_q_s13       (y_q_s13),
-      .gain_i_s13      (gain_i_s13),
-      .gain_q_s13      (gain_q_s13)
+      .gain_i_s14      (gain_i_s14),
+      .gain_q_s14      (gain_q_s14)
   );
 
   // ==========================================================================
@@ -513,7 +541,7 @@ module sir_timing (
       .out_valid_s13   (live_s13),
       .out_car_s13     (car_s13),
       .out_ontime_s13  (ontime_s13),
-      .bend_valid_s13  (tim_bend_valid),
+      .bend_valid_s13  (bend_s13),
       .bend_car_s13    (car_s13),
       .bend_gen_s13    (gen_s13),
       .track_s13       (track_s13),

@@ -18,8 +18,8 @@ module sir_timing_gain (
     out_sym_s13,
     out_i_s13,
     out_q_s13,
-    gain_i_s13,
-    gain_q_s13
+    gain_i_s14,
+    gain_q_s14
 );
 
   `include "sir_defs.vh"
@@ -55,8 +55,8 @@ module sir_timing_gain (
   input wire [TIM_SYM_W-1:0] out_sym_s13;
   input wire [SW-1:0] out_i_s13;
   input wire [SW-1:0] out_q_s13;
-  output wire [SW-1:0] gain_i_s13;
-  output wire [SW-1:0] gain_q_s13;
+  output reg [SW-1:0] gain_i_s14;
+  output reg [SW-1:0] gain_q_s14;
 
   // ==========================================================================
   // Level average, stage s16
@@ -159,7 +159,7 @@ module sir_timing_gain (
   end
 
   // ==========================================================================
-  // Scaled output, stage s13
+  // Scaled output, stages s13 and s14
   // ==========================================================================
   localparam integer WIDE_W = SW + 3;
   localparam signed [WIDE_W-1:0] OUT_MAX = (1 <<< (SW - 1)) - 1;
@@ -181,7 +181,9 @@ module sir_timing_gain (
     end
   endfunction
 
-  assign gain_i_s13 = scale(out_i_s13, out_shift_s13);
-  assign gain_q_s13 = scale(out_q_s13, out_shift_s13);
+  always @(posedge clk) begin
+    gain_i_s14 <= scale(out_i_s13, out_shift_s13);
+    gain_q_s14 <= scale(out_q_s13, out_shift_s13);
+  end
 
 endmodule
