@@ -188,7 +188,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines and 99.2% of branches merged over 10 unit testbenches and 29 of 51 top-level tests, on the design before the last merges; the full suite was not run with line coverage at the top level | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the design before the changes of the Features list; five changed units alone on the current design in Area and timing | 425 MHz, no negative slack |
-| `make pnr-<run>` | 4 of the 48 runs have met every check (`header_dec`, `tim_mu`, `fe_sched`, `fs_derot`), 2 missed, the others not finished (Layout) | every run clean |
+| `make pnr-<run>` | 7 of the 48 runs have met every check, the others not finished (Layout) | every run clean |
 
 ## Area and timing
 
@@ -420,19 +420,21 @@ layout without fill and tap cells).
 | `tim_mu` | 9,110 | +808.5 | +104.8 | +1,169.3 | +42.0 | 0 | met |
 | `fe_sched` | 8,176 | +49.7 | +85.3 | +296.9 | +37.0 | 0 | met |
 | `fs_derot` | 18,522 | +150.9 | +66.5 | +341.4 | +38.9 | 0 | met |
-| `mix_top` | 6,312 | +253.3 | +83.0 | +390.6 | +32.1 | 2 | missed |
-| `tim_gain` | 7,931 | -157.0 | +80.5 | +199.5 | +39.1 | 0 | missed |
+| `mix_top` | 6,229 | +258.8 | +53.8 | +395.4 | +41.2 | 0 | met |
+| `tim_gain` | 7,912 | +295.2 | +61.6 | +888.0 | +41.9 | 0 | met |
+| `tim_farrow` | 20,622 | +469.2 | +79.1 | +998.8 | +38.4 | 0 | met |
 
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
 the 5,120-bit settings bus, and it met with the clock pin placed alone.
 
-The `mix_top` row is from the flow before the clock-pin rule, and its two
-violations are of the same kind as in the first run of `fe_sched`. The
-`tim_gain` miss is a combinational path from the input `out_car_s13`
-through the gain selection to the output `gain_i_s13`, which needs a
-register in `sir_timing_gain` like the one added to the derotator. Neither
-has had a second attempt.
+The first layout of `mix_top` (6,312 cells), before the clock-pin rule, had
+two router violations of the same kind as the first run of `fe_sched`, and it
+met with the clock pin placed alone. The first layout of `tim_gain` (7,931
+cells) missed setup by 157 ps at WC on a combinational path from the input
+`out_car_s13` through the gain selection to the output `gain_i_s13`. The
+level-step output is now registered, so the timing unit's output leaves one
+clock later, and the second layout met.
 
 The first layout of `fs_derot` (18,307 cells) missed setup by 4.5 ps at WC
 on a combinational path from the input `iss_slot_q` through an adder to the
@@ -483,34 +485,32 @@ no test of `make test` reaches. In short:
 - Acquisition confirms a header by the second frame in 168 of 200 trials
   against 190 (`make acq-trials` with the SOF threshold `THRESH` at 8 times
   the noise estimate: 75 of 100 at roll-off 0.05, 93 of 100 at 0.35). The
-  test plan keeps `THRESH` at 12, because at 8 the full plan stopped on the
-  header-job checker (next item), and the trials were not run at 12 on this
-  design. The CI subset (`top_acq_trials_subset`) fails, see its reason. Of the 32
+  test plan keeps `THRESH` at 12, because at 8 three tests that pass at 12
+  fail (next item), and the trials were not run at 12 on this design. The CI
+  subset (`top_acq_trials_subset`) fails, see its reason. Of the 32
   failures, 31 confirm a header only from the third frame on: the first SOF,
   256 symbols after the signal appears, is missed or its header fails,
   because the loops have not settled by then (its correlator peak was 5 to
   11 times the noise estimate in the traced trials, where later SOFs reach
   about 15). The other one is confirmed on the second frame, and the third
-  frame's header fails. A false detection up to about 36 symbols before a
-  true SOF can also hide it, because the true SOF then falls in the false
-  one's header wait.
-- A detection that replaces an earlier one of the same carrier within the
-  earlier one's header window can receive the earlier detection's header
-  end, so its header job may start before its own header symbols have
-  arrived. With `THRESH` at 8, `top_multi_full_plan` stopped on the
-  checker's `a_hdr_no_overflow` (`sir_fs_slot_sva`) in the alone run of
-  carrier 11. At the test plan's 12 such replacements are rarer, and no
-  test of `make test` shows one. The header end is to carry the detection it
-  belongs to.
+  frame's header fails.
+- A detection that replaces an earlier one of the same carrier while the
+  earlier one's header is still arriving does not get its own header
+  decoded (`top_replace_in_header_window`, listed): with the stream's SOF
+  ending three symbols before the earlier header's last symbol the header
+  fails and the carrier returns to search, while a detection on or after
+  that last symbol decodes. False detections in data shortly before a true
+  SOF are more frequent at `THRESH` 8, and at 8 `top_multi_full_plan`
+  (carrier 5, pi/2-BPSK at 7.093 Msym/s, 22 failed headers, frame 5
+  delivered first), `top_cover_confirming_header_fail` and
+  `top_cover_reacquire_timeout_in_header` fail, each with failed headers
+  where a true header was due.
 - The equalizer shifts its taps one symbol when the centre of its energy
   moves more than 1.125 taps. In lock a leakage on the outer taps holds a
   drift of about 0.6 symbol short of that (`make unit-equalizer`, held
   cases), and a larger drift still shifts. Such a shift drops or repeats one
   output symbol, so the rest of its frame is one symbol off until the next
   SOF re-centres it.
-- In acquire, a replacing header whose first data symbol falls on the late
-  edge of the pending header's window loses to the window's miss, which
-  raises SOF_MISS and LOCK_LOST instead of keeping the new expectation.
 - The timing detector's scale comes from a table on the power average, so
   its gain varies by at most 1.11 times over 24 dB of level (`make
   unit-timing`), against 2.8 (modulus-weighted) and 1.7 (Gardner) with the
@@ -530,15 +530,12 @@ no test of `make test` reaches. In short:
   the flow's memory limit, which the 256-kbit grid table of the 127-tap
   filter exceeded. The limit in `syn/config.mk` is now raised to admit it,
   and the run has not been repeated.
-- Of the layout runs, `header_dec`, `tim_mu` and `fe_sched` (second
-  attempt, clock pin placed alone) have met every check (`make pnr-<run>`,
-  Layout), and `fs_derot` met on its second attempt with its store address
-  registered. `tim_gain`
-  misses setup by 157 ps at WC on a path from an input to an output, which
-  needs a register in `sir_timing_gain`, and `mix_top` ended with two router
-  violations at its clock pin before the clock-pin rule. The other runs
-  have not finished. `fs_corr` (51,805 cells) is still one module past the
-  size of one run.
+- Of the 48 layout runs, 7 have met every check (`make pnr-<run>`,
+  Layout): `header_dec`, `tim_mu`, `tim_farrow`, and on their second attempts
+  `fe_sched`, `mix_top` (clock pin placed alone), `fs_derot` and `tim_gain`
+  (a register on the path from an input to an output). The other runs have
+  not finished. `fs_corr` (51,805 cells) is still one module past the size of
+  one run.
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists, and the output
   buffer's netlist has not been checked again since TLAST was held low
