@@ -148,7 +148,7 @@ acq_room               Registered. It reflects a burst start two clocks after
                        ``fe_start`` and a burst end three clocks after ``tim_bend``. The
                        engine needs it by the fourth clock after ``fe_start``.
 tim_bend               Pulses when the last input of a burst reaches the timing output,
-                       13 clocks after the input was accepted (14 if it doubled).
+                       14 clocks after the input was accepted (15 if it doubled).
 fe_ready               A register output of timing recovery. It is low for exactly one
                        clock after a doubled input and low in reset.
 fs_bar                 Takes effect at issue from the second clock after the pulse. The
