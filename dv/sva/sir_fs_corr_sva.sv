@@ -114,17 +114,19 @@ module sir_fs_corr_sva (
 endmodule
 
 bind sir_fs_corr sir_fs_corr_sva u_sir_fs_corr_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .gain    ({gain_r[15], gain_r[14], gain_r[13], gain_r[12], gain_r[11], gain_r[10], gain_r[9],
-               gain_r[8], gain_r[7], gain_r[6], gain_r[5], gain_r[4], gain_r[3], gain_r[2],
-               gain_r[1], gain_r[0]}),
-    .c7_valid(c7_write),
-    .c7_car  (c7_car),
-    .c7_armed(c7_armed),
-    .c7_above(c7_above),
-    .c7_near (c7_near),
-    .c7_peak (c7_peak),
-    .c7_energy(c7_energy),
-    .c7_ref  (c7_ref)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .gain     ({u_window.gain_r[15], u_window.gain_r[14], u_window.gain_r[13],
+                u_window.gain_r[12], u_window.gain_r[11], u_window.gain_r[10],
+                u_window.gain_r[9], u_window.gain_r[8], u_window.gain_r[7], u_window.gain_r[6],
+                u_window.gain_r[5], u_window.gain_r[4], u_window.gain_r[3], u_window.gain_r[2],
+                u_window.gain_r[1], u_window.gain_r[0]}),
+    .c7_valid (u_detect.c7_write),
+    .c7_car   (u_detect.c7_car),
+    .c7_armed (u_detect.c7_armed),
+    .c7_above (u_detect.c7_above),
+    .c7_near  (u_detect.c7_near),
+    .c7_peak  (u_detect.c7_peak),
+    .c7_energy(u_detect.c7_energy),
+    .c7_ref   (u_detect.c7_ref)
 );

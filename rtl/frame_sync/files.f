@@ -1,4 +1,6 @@
 rtl/frame_sync/sir_cordic.v
+rtl/frame_sync/sir_fs_corr_window.v
+rtl/frame_sync/sir_fs_corr_detect.v
 rtl/frame_sync/sir_fs_corr.v
 rtl/frame_sync/sir_fs_mac.v
 rtl/frame_sync/sir_fs_norm.v
