@@ -18,27 +18,29 @@ flywheel (``sir_fs_fly``) and the job engine (``sir_fs_est``) are each split
 into the steps of one symbol or one job, and the rows under them name these
 steps.
 
-================  =============================================================
-Module            Function
-================  =============================================================
-sir_fs_corr       differential SOF correlator, noise estimate, threshold, peak
-sir_fs_fly        per-carrier flywheel context, its snapshot and update
-sir_fs_cursor     frame cursor, settle wait, legal frame ends, miss counting
-sir_fs_lock       free detection, settle timeout and loss of lock
-sir_fs_annotate   symbol annotation, job requests, events and barrier set
-sir_fs_est        job engine: store banks, two lanes, result merge, load values
-sir_fs_lane       one lane, the jobs of the eight carriers of one store bank
-sir_fs_jobs       job slots of a lane, deadlines and grants
-sir_fs_slot       one carrier's requests, pass program and job state
-sir_fs_derot      symbol store read, ramp derotation, CORDIC input
-sir_fs_lag        per-slot block means, lag products, slicer
-sir_fs_mac        complex multiply and per-slot accumulators
-sir_fs_norm       scaling of the two vectors of a pass for the CORDIC
-sir_fs_seq        pass ends, estimate update, ramp start and job commit
-sir_fs_retune     retune and noise scaling, parked search retunes
-sir_fs_hdr        header wait timers, results, release and event arbitration
-sir_cordic        pipelined CORDIC (16 iterations, rotation and vectoring)
-================  =============================================================
+==================  =============================================================
+Module              Function
+==================  =============================================================
+sir_fs_corr         previous-symbol store and differential product
+sir_fs_corr_window  product gain, lag history, lag group sums
+sir_fs_corr_detect  correlation metric, noise estimate, threshold, peak
+sir_fs_fly          per-carrier flywheel context, its snapshot and update
+sir_fs_cursor       frame cursor, settle wait, legal frame ends, miss counting
+sir_fs_lock         free detection, settle timeout and loss of lock
+sir_fs_annotate     symbol annotation, job requests, events and barrier set
+sir_fs_est          job engine: store banks, two lanes, result merge, load values
+sir_fs_lane         one lane, the jobs of the eight carriers of one store bank
+sir_fs_jobs         job slots of a lane, deadlines and grants
+sir_fs_slot         one carrier's requests, pass program and job state
+sir_fs_derot        symbol store read, ramp derotation, CORDIC input
+sir_fs_lag          per-slot block means, lag products, slicer
+sir_fs_mac          complex multiply and per-slot accumulators
+sir_fs_norm         scaling of the two vectors of a pass for the CORDIC
+sir_fs_seq          pass ends, estimate update, ramp start and job commit
+sir_fs_retune       retune and noise scaling, parked search retunes
+sir_fs_hdr          header wait timers, results, release and event arbitration
+sir_cordic          pipelined CORDIC (16 iterations, rotation and vectoring)
+==================  =============================================================
 
 The inputs are rated for at most one symbol every two clocks and at most one
 symbol of a carrier every 8 clocks. Every per-carrier recursion of the symbol

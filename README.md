@@ -188,7 +188,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines and 99.2% of branches merged over 10 unit testbenches and 29 of 51 top-level tests, on the design before the last merges; the full suite was not run with line coverage at the top level | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the design before the changes of the Features list; five changed units alone on the current design in Area and timing | 425 MHz, no negative slack |
-| `make pnr-<run>` | 7 of the 48 runs have met every check, the others not finished (Layout) | every run clean |
+| `make pnr-<run>` | 7 of the 50 runs have met every check, the others not finished (Layout) | every run clean |
 
 ## Area and timing
 
@@ -363,7 +363,9 @@ design, the others on the design before the 127-tap filter.
 |---|---|---|---|---:|
 | `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,041 * |
 | `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * |
-| `fs_corr` | `frame_sync` | `sir_fs_corr` |  | 51,805 |
+| `fs_corr` | `frame_sync` | `sir_fs_corr` | `u_window`, `u_detect` | 16,921 * |
+| `fs_corr_window` | `frame_sync` | `sir_fs_corr_window` |  | 30,720 * |
+| `fs_corr_detect` | `frame_sync` | `sir_fs_corr_detect` |  | 17,391 * |
 | `acq_ctrl` | `acq_ctrl` | `sir_acq_ctrl` |  | 49,422 |
 | `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 |
 | `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error`, `u_centre` | 44,957 * |
@@ -454,9 +456,10 @@ With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 design. Before their split, the RRC filter's fold had 60,963 cells and
 the equalizer tap update 70,511. The fold is now split into its delay line
 (`sir_fe_fold_window`) and one pre-add per lane (`sir_fe_fold_pre`), and the
-tap update into its four slots (`sir_eq_tapupd_slot`). `fs_corr` (51,805
-cells) is still one module past the limit, so it is not laid out until its
-RTL is split into submodules. A run needs up to about 15 GB and up to several hours on 2 cores,
+tap update into its four slots (`sir_eq_tapupd_slot`). The correlator
+(`fs_corr`, 51,805 cells) is split into its front, its lag window
+(`sir_fs_corr_window`) and its detector (`sir_fs_corr_detect`), which sum
+to about 65,000 cells because logic is no longer optimised across the cuts. A run needs up to about 15 GB and up to several hours on 2 cores,
 so `make pnr` is not run in CI.
 
 ### Gate level
@@ -473,8 +476,9 @@ release, the header decoder passed its 19,032 checks and carrier recovery
 its 36, and from unknown state the register file had PREADY, PSLVERR and irq
 known from the second clock. The output buffer's TLAST was unknown from
 reset until the first read of its data RAM. TLAST is now held low while
-TVALID is low, and the output buffer has not been synthesized and checked
-again since.
+TVALID is low, and on the current design (`make synth-unit-out_buf
+ABC_AREA=1`, 41,703 cells) `make gate-x-out_buf` printed TVALID and TLAST
+known from the first clock to the end of its 79 clocks.
 
 ## Known issues
 
@@ -530,16 +534,13 @@ no test of `make test` reaches. In short:
   the flow's memory limit, which the 256-kbit grid table of the 127-tap
   filter exceeded. The limit in `syn/config.mk` is now raised to admit it,
   and the run has not been repeated.
-- Of the 48 layout runs, 7 have met every check (`make pnr-<run>`,
+- Of the 50 layout runs, 7 have met every check (`make pnr-<run>`,
   Layout): `header_dec`, `tim_mu`, `tim_farrow`, and on their second attempts
   `fe_sched`, `mix_top` (clock pin placed alone), `fs_derot` and `tim_gain`
   (a register on the path from an input to an output). The other runs have
-  not finished. `fs_corr` (51,805 cells) is still one module past the size of
-  one run.
+  not finished.
 - The whole netlist is too large for gate-level simulation here, so
-  `make gate-sim` and `make gate-x-units` run on unit netlists, and the output
-  buffer's netlist has not been checked again since TLAST was held low
-  without TVALID.
+  `make gate-sim` and `make gate-x-units` run on unit netlists.
 - The top level's line and branch coverage was merged with the units' only
   on a subset of the tests and on an earlier design (`make coverage
   TOP_COV=line`). A run over the whole suite on this design was started and
