@@ -210,7 +210,10 @@ RRC          126 samples                       4032    4          64 x 1008
 
 Every store and load carries the generation. A store whose generation is no
 longer current, or that meets a restart of its carrier in the same clock, is
-not written. Each store has a valid bit per carrier, set by the last word of
+not written. The generation test is registered one clock ahead of each store
+word and the restart in the store clock is tested directly, which gives the
+same result because a generation changes only in the clock of its restart or
+the next one. Each store has a valid bit per carrier, set by the last word of
 a current store and cleared by a restart (the clear wins). A load of a
 carrier whose bit is clear returns the zero context, so a restart takes
 effect in one clock without a RAM walk. With the burst schedule above the RRC
@@ -305,7 +308,9 @@ set and the search set are both formed and kept in a coefficient store
 (``sir_ram_1r1w`` of 32 words of 1024 bits). Forming one carrier takes 26
 clocks with eight small interpolation multipliers. Restarts are queued,
 lowest carrier first, and a carrier is not scheduled before its sets are
-stored. The set used by a burst is loaded into a shadow register and
+stored. The store of a set is tested for a current generation in the same
+way as a context store (section 4), so a restart in the clock of the last
+write or in the clock before it leaves the carrier unscheduled. The set used by a burst is loaded into a shadow register and
 switched in the multiply stage of the first sample of the burst.
 
 The grid is the coarsest power-of-two grid whose interpolation mismatch

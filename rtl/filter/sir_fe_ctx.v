@@ -65,6 +65,7 @@ module sir_fe_ctx #(
   reg [CNT_W-1:0] cnt_q;
   reg [SIR_CAR_W-1:0] key_car_q;
   reg [SIR_GEN_W-1:0] key_gen_q;
+  reg store_cur_q;
   reg zero_q;
   reg ret_valid_q;
   reg [CNT_W-1:0] ret_word_q;
@@ -82,8 +83,7 @@ module sir_fe_ctx #(
   wire key_restart = rf_restart_valid && (rf_restart_car == key_car_q);
   wire want_restart = rf_restart_valid && (rf_restart_car == want_car);
   wire want_match = want_valid && (want_car == key_car_q) && (want_gen == key_gen_q);
-  wire key_current = (rf_gen[key_car_q*SIR_GEN_W+:SIR_GEN_W] == key_gen_q) && !key_restart;
-  wire store_ok = (state_q == ST_STORE) && key_current;
+  wire store_ok = (state_q == ST_STORE) && store_cur_q && !key_restart;
   wire word_last = (cnt_q == LAST_WORD);
   wire loading = (state_q == ST_LOAD) || (state_q == ST_FULL);
 
@@ -174,10 +174,22 @@ module sir_fe_ctx #(
   // ==========================================================================
   // Valid bits
   // ==========================================================================
+  wire [SIR_CAR_W-1:0] store_car = swap ? old_car : key_car_q;
+  wire [SIR_GEN_W-1:0] store_gen = swap ? old_gen : key_gen_q;
+  wire store_cur_next = (rf_gen[store_car*SIR_GEN_W+:SIR_GEN_W] == store_gen) &&
+      !(rf_restart_valid && (rf_restart_car == store_car));
+
+  // The carrier test of a store is registered one clock ahead from the key it
+  // will hold, because a store is entered only by a swap. It agrees with the
+  // direct test because a generation changes only in the clock of its restart
+  // or the next one, and a key that met a restart one clock earlier is stale.
+  // A restart in the store clock is checked directly.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_ok_q <= {SIR_NCAR{1'b0}};
+      store_cur_q <= 1'b0;
+      ctx_ok_q    <= {SIR_NCAR{1'b0}};
     end else begin
+      store_cur_q <= store_cur_next;
       if (store_ok && word_last) begin
         ctx_ok_q[key_car_q] <= 1'b1;
       end
