@@ -66,6 +66,7 @@ module sir_fe_ctx #(
   reg [SIR_CAR_W-1:0] key_car_q;
   reg [SIR_GEN_W-1:0] key_gen_q;
   reg store_cur_q;
+  reg [SIR_NCAR-1:0] store_sel_q;
   reg zero_q;
   reg ret_valid_q;
   reg [CNT_W-1:0] ret_word_q;
@@ -174,24 +175,28 @@ module sir_fe_ctx #(
   // ==========================================================================
   // Valid bits
   // ==========================================================================
-  wire [SIR_CAR_W-1:0] store_car = swap ? old_car : key_car_q;
-  wire [SIR_GEN_W-1:0] store_gen = swap ? old_gen : key_gen_q;
-  wire store_cur_next = (rf_gen[store_car*SIR_GEN_W+:SIR_GEN_W] == store_gen) &&
-      !(rf_restart_valid && (rf_restart_car == store_car));
+  wire store_cur_swap = (rf_gen[old_car*SIR_GEN_W+:SIR_GEN_W] == old_gen) &&
+      !(rf_restart_valid && (rf_restart_car == old_car));
 
-  // The carrier test of a store is registered one clock ahead from the key it
-  // will hold, because a store is entered only by a swap. It agrees with the
-  // direct test because a generation changes only in the clock of its restart
-  // or the next one, and a key that met a restart one clock earlier is stale.
-  // A restart in the store clock is checked directly.
+  // The carrier test of a store is taken at the swap that enters it and then
+  // cleared by a restart of the carrier, because a generation changes only
+  // with a restart. The key's one-hot select sets the ok bit, so the write
+  // needs no decode of the key. A restart in the store clock is checked
+  // directly, and the restart clear below overrides the set.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_cur_q <= 1'b0;
+      store_sel_q <= {SIR_NCAR{1'b0}};
       ctx_ok_q    <= {SIR_NCAR{1'b0}};
     end else begin
-      store_cur_q <= store_cur_next;
-      if (store_ok && word_last) begin
-        ctx_ok_q[key_car_q] <= 1'b1;
+      if (swap) begin
+        store_cur_q <= store_cur_swap;
+        store_sel_q <= {{(SIR_NCAR - 1) {1'b0}}, 1'b1} << old_car;
+      end else if (key_restart) begin
+        store_cur_q <= 1'b0;
+      end
+      if ((state_q == ST_STORE) && store_cur_q && word_last) begin
+        ctx_ok_q <= ctx_ok_q | store_sel_q;
       end
       if (rf_restart_valid) begin
         ctx_ok_q[rf_restart_car] <= 1'b0;
