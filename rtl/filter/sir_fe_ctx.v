@@ -65,6 +65,8 @@ module sir_fe_ctx #(
   reg [CNT_W-1:0] cnt_q;
   reg [SIR_CAR_W-1:0] key_car_q;
   reg [SIR_GEN_W-1:0] key_gen_q;
+  reg store_cur_q;
+  reg [SIR_NCAR-1:0] store_sel_q;
   reg zero_q;
   reg ret_valid_q;
   reg [CNT_W-1:0] ret_word_q;
@@ -82,8 +84,7 @@ module sir_fe_ctx #(
   wire key_restart = rf_restart_valid && (rf_restart_car == key_car_q);
   wire want_restart = rf_restart_valid && (rf_restart_car == want_car);
   wire want_match = want_valid && (want_car == key_car_q) && (want_gen == key_gen_q);
-  wire key_current = (rf_gen[key_car_q*SIR_GEN_W+:SIR_GEN_W] == key_gen_q) && !key_restart;
-  wire store_ok = (state_q == ST_STORE) && key_current;
+  wire store_ok = (state_q == ST_STORE) && store_cur_q && !key_restart;
   wire word_last = (cnt_q == LAST_WORD);
   wire loading = (state_q == ST_LOAD) || (state_q == ST_FULL);
 
@@ -174,12 +175,28 @@ module sir_fe_ctx #(
   // ==========================================================================
   // Valid bits
   // ==========================================================================
+  wire store_cur_swap = (rf_gen[old_car*SIR_GEN_W+:SIR_GEN_W] == old_gen) &&
+      !(rf_restart_valid && (rf_restart_car == old_car));
+
+  // The carrier test of a store is taken at the swap that enters it and then
+  // cleared by a restart of the carrier, because a generation changes only
+  // with a restart. The key's one-hot select sets the ok bit, so the write
+  // needs no decode of the key. A restart in the store clock is checked
+  // directly, and the restart clear below overrides the set.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_ok_q <= {SIR_NCAR{1'b0}};
+      store_cur_q <= 1'b0;
+      store_sel_q <= {SIR_NCAR{1'b0}};
+      ctx_ok_q    <= {SIR_NCAR{1'b0}};
     end else begin
-      if (store_ok && word_last) begin
-        ctx_ok_q[key_car_q] <= 1'b1;
+      if (swap) begin
+        store_cur_q <= store_cur_swap;
+        store_sel_q <= {{(SIR_NCAR - 1) {1'b0}}, 1'b1} << old_car;
+      end else if (key_restart) begin
+        store_cur_q <= 1'b0;
+      end
+      if ((state_q == ST_STORE) && store_cur_q && word_last) begin
+        ctx_ok_q <= ctx_ok_q | store_sel_q;
       end
       if (rf_restart_valid) begin
         ctx_ok_q[rf_restart_car] <= 1'b0;
