@@ -210,10 +210,10 @@ RRC          126 samples                       4032    4          64 x 1008
 
 Every store and load carries the generation. A store whose generation is no
 longer current, or that meets a restart of its carrier in the same clock, is
-not written. The generation test is registered one clock ahead of each store
-word and the restart in the store clock is tested directly, which gives the
-same result because a generation changes only in the clock of its restart or
-the next one. Each store has a valid bit per carrier, set by the last word of
+not written. The generation test of a store is taken at the swap that starts
+it and cleared by a restart of the carrier, and a restart in the store clock
+is tested directly. This gives the result of a test at each word, because a
+generation changes only with a restart, in its clock or the next one. Each store has a valid bit per carrier, set by the last word of
 a current store and cleared by a restart (the clear wins). A load of a
 carrier whose bit is clear returns the zero context, so a restart takes
 effect in one clock without a RAM walk. With the burst schedule above the RRC
