@@ -367,7 +367,10 @@ replaces the pending header, and the flywheel then expects the SOF that the
 new header names. This holds also when the new frame's first data symbol is
 the late edge of the pending header's window, which then raises no
 ``LOCK_LOST``. A later detection whose header fails leaves the pending
-header as it was. The flywheel raises ``SOF`` in acquire only for the
+header as it was. A free detection whose SOF does not overlap that of an
+earlier free detection also replaces the earlier header while it is still
+being decoded, so a true SOF that falls inside a false header is not lost
+(frame synchronizer specification, section 8). The flywheel raises ``SOF`` in acquire only for the
 confirming SOF, so a free detection in acquire is seen by the controller
 only through its header result.
 

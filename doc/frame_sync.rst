@@ -513,6 +513,16 @@ hit in the window is an ordinary detection at the threshold, a miss ends the
 frame without an event, and a free detection is accepted anywhere and clears
 the expectation.
 
+In search and acquire a free detection is also accepted on a header symbol
+of an earlier free detection whose result is still awaited, provided that
+its SOF does not overlap the earlier SOF, that is, at least 32 symbols after
+the earlier detection. It ends the earlier header's job without a result, so only the
+later header is decoded and only its result is raised. A peak closer to the
+earlier detection is ignored, because the correlation of an SOF with its own
+header can pass the test at ``THRESH`` = 8 and a high Es/N0. The header of a window hit is never replaced in this way,
+because in acquire it is the confirming header. In the other states no
+detection is accepted while a header is in flight.
+
 After a lost header (failed, timed out or skipped) in frame lock, track or
 hold the expectation is cleared, the flywheel stays locked and accepts a
 detection only where a frame of any legal length would end, which is
@@ -667,6 +677,10 @@ hdr_end      a free detection in acquire whose last header symbol is the
 late_edge    a replacing header whose first data symbol is E + 1 of the
              pending window: no SOF_MISS or LOCK_LOST, and the new
              expectation is confirmed by the next SOF with one retune
+hdr_window   a free detection in search replaced by a stream whose SOF
+             starts at its header symbol 1, 33 symbols after it: no
+             HDR_FAIL, the stream's header decodes and the next SOF
+             confirms it with one retune
 window       the next SOF one symbol early, on time, one late and two late,
              as a confirming SOF and in track with MISS = 0
 level        no detection over eight 6 dB raises of noise and data at 4 dB,

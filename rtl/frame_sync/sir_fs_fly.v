@@ -147,6 +147,7 @@ module sir_fs_fly (
   reg  [   NC-1:0] crload_r;
   reg  [      3:0] miss_r                                      [0:NC-1];
   reg  [   NC-1:0] anyfree_r;
+  reg  [   NC-1:0] free_r;
   reg  [   NC-1:0] started_r;
   reg  [      9:0] r1024_r                                     [0:NC-1];
   reg  [      5:0] q1024_r                                     [0:NC-1];
@@ -177,6 +178,7 @@ module sir_fs_fly (
   reg              sn_fsearch;
   reg              sn_crload;
   reg              sn_anyfree;
+  reg              sn_free;
   reg              sn_started;
   reg  [      9:0] sn_r1024;
   reg  [      5:0] sn_q1024;
@@ -211,6 +213,7 @@ module sir_fs_fly (
       sn_fsearch <= 1'b0;
       sn_crload  <= 1'b0;
       sn_anyfree <= 1'b0;
+      sn_free    <= 1'b0;
       sn_started <= 1'b0;
       sn_r1024   <= 10'd0;
       sn_q1024   <= 6'd0;
@@ -237,6 +240,7 @@ module sir_fs_fly (
       sn_fsearch <= fsearch_r[pre_car];
       sn_crload  <= crload_r[pre_car];
       sn_anyfree <= anyfree_r[pre_car];
+      sn_free    <= free_r[pre_car];
       sn_started <= started_r[pre_car];
       sn_r1024   <= r1024_r[pre_car];
       sn_q1024   <= q1024_r[pre_car];
@@ -277,6 +281,7 @@ module sir_fs_fly (
   wire n_crload;
   wire [3:0] n_miss;
   wire n_anyfree;
+  wire n_free;
   wire n_started;
   wire [9:0] n_r1024;
   wire [5:0] n_q1024;
@@ -418,6 +423,7 @@ module sir_fs_fly (
       .sn_act       (sn_act),
       .sn_part      (sn_part),
       .sn_anyfree   (sn_anyfree),
+      .sn_free      (sn_free),
       .sn_started   (sn_started),
       .sn_r1024     (sn_r1024),
       .sn_q1024     (sn_q1024),
@@ -464,7 +470,8 @@ module sir_fs_fly (
       .o_hend       (o_hend),
       .o_evt        (o_evt),
       .n_exp_act    (n_exp_act),
-      .n_exp_own    (n_exp_own)
+      .n_exp_own    (n_exp_own),
+      .n_free       (n_free)
   );
 
   // ==========================================================================
@@ -499,6 +506,7 @@ module sir_fs_fly (
       fsearch_r <= {NC{1'b0}};
       crload_r  <= {NC{1'b0}};
       anyfree_r <= {NC{1'b0}};
+      free_r    <= {NC{1'b0}};
       started_r <= {NC{1'b0}};
     end else begin
       for (k = 0; k < NC; k = k + 1) begin
@@ -509,6 +517,7 @@ module sir_fs_fly (
           miss_r[k]    <= 4'd0;
           settle_r[k]  <= ST_IDLE;
           anyfree_r[k] <= 1'b0;
+          free_r[k]    <= 1'b0;
           started_r[k] <= 1'b0;
           crload_r[k]  <= 1'b0;
           exp_act_r[k] <= 1'b0;
@@ -528,6 +537,7 @@ module sir_fs_fly (
             crload_r[k]  <= n_crload;
             miss_r[k]    <= n_miss;
             anyfree_r[k] <= n_anyfree;
+            free_r[k]    <= n_free;
             started_r[k] <= n_started;
             r1024_r[k]   <= n_r1024;
             q1024_r[k]   <= n_q1024;

@@ -12,6 +12,7 @@ module sir_fs_lock (
     sn_act,
     sn_part,
     sn_anyfree,
+    sn_free,
     sn_started,
     sn_r1024,
     sn_q1024,
@@ -58,7 +59,8 @@ module sir_fs_lock (
     o_hend,
     o_evt,
     n_exp_act,
-    n_exp_own
+    n_exp_own,
+    n_free
 );
 
   `include "sir_defs.vh"
@@ -74,6 +76,7 @@ module sir_fs_lock (
   input wire sn_act;
   input wire [2:0] sn_part;
   input wire sn_anyfree;
+  input wire sn_free;
   input wire sn_started;
   input wire [9:0] sn_r1024;
   input wire [5:0] sn_q1024;
@@ -121,6 +124,7 @@ module sir_fs_lock (
   output reg [SIR_FSE_W-1:0] o_evt;
   output reg n_exp_act;
   output reg n_exp_own;
+  output reg n_free;
 
   // ==========================================================================
   // Constants
@@ -135,6 +139,10 @@ module sir_fs_lock (
 
   localparam [1:0] HST_WAIT = 2'd1;
 
+  // position after the first symbol whose SOF window lies wholly in the header
+  localparam integer CLEAR_POS = 2 * SIR_SOF_LEN + 1;
+  localparam [CNT_W-1:0] REPLACE_POS = CLEAR_POS[CNT_W-1:0];
+
   // ==========================================================================
   // Detection and lock
   // ==========================================================================
@@ -146,6 +154,7 @@ module sir_fs_lock (
   wire legal = sn_started && (((sn_r1024 == 10'd0) && !sn_q1024[5]) ||
                                 ((sn_r1056 == 11'd0) && !sn_q1056[5]));
   reg free_ok;
+  reg replace_ok;
 
   wire unused_bits = &{1'b0, sn_q1024[4:0], sn_q1056[4:0]};
 
@@ -168,13 +177,20 @@ module sir_fs_lock (
     o_evt = cur_o_evt;
     n_exp_act = cur_exp_act;
     n_exp_own = cur_exp_own;
+    n_free = sn_free && !cur_o_det;
 
     // Free detection, confirmed one symbol after the correlation peak. A
     // carrier in search is searched anywhere, also when the flywheel still
     // waits for a legal frame end after a lost header. In acquire the search
     // goes on beside a pending header, and its SOF is not reported because
-    // SOF there means the confirming SOF.
-    free_ok = corr_peak && settled && (hst != HST_WAIT) && !cur_o_det &&
+    // SOF there means the confirming SOF. In search and acquire a free
+    // detection inside the header of an earlier free detection replaces it
+    // once its SOF window no longer overlaps the earlier SOF. A peak closer
+    // than that is taken as a sidelobe of the earlier SOF and its header. The
+    // header of a window hit is never replaced, because in acquire it is the
+    // confirming header.
+    replace_ok = sn_free && (search || acquire) && (part == P_HDR) && (cur_pos >= REPLACE_POS);
+    free_ok = corr_peak && settled && !cur_o_det && ((hst != HST_WAIT) || replace_ok) &&
         (((fw == FW_OFF) && (!act || (part == P_LOST))) ||
          ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal || search)) ||
          search || acquire);
@@ -194,6 +210,7 @@ module sir_fs_lock (
       n_started          = 1'b0;
       n_exp_act          = cur_exp_act && acquire;
       n_exp_own          = 1'b0;
+      n_free             = 1'b1;
       if ((fw == FW_OFF) || search || acquire) begin
         n_fw     = FW_OFF;
         n_crload = 1'b0;
@@ -213,6 +230,7 @@ module sir_fs_lock (
       n_settle                 = ST_IDLE;
       n_exp_act                = 1'b0;
       n_exp_own                = 1'b0;
+      n_free                   = 1'b0;
     end
 
     if (!n_act) begin

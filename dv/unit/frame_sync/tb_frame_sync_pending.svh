@@ -344,6 +344,54 @@ task automatic test_late_replace();
   fsm_emul = 0;
 endtask
 
+// --------------------------------------------------------------------------
+// Replacing detection inside the header of a free detection
+// --------------------------------------------------------------------------
+// The stream's SOF starts at the lone header's symbol 1, so its detection
+// comes three symbols before the lone header ends, while that header is in
+// flight. The stream's own header must decode and its next SOF confirm it.
+task automatic test_hdr_window_replace();
+  fexp_t a;
+  fexp_t r;
+  fexp_t conf;
+  real   f0;
+  do_reset(64'h7777_2222_0000_0003);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  f0 = 0.03;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.4;
+  add_noise_syms(0, 100, 1);
+  a = fx(0, 1);
+  a.search = 1;
+  add_frame(0, 0, 0, a);
+
+  // lone SOF and the first header symbol
+  repeat (SIR_HDR_LEN - 1 + SIR_BLOCK_LEN) void'(txq[0].pop_back());
+  r = fx(0, 1);
+  r.search = 1;
+  r.chk = 0;
+  add_frame(0, 0, 0, r);
+  conf = fx(1, 1);
+  conf.search = 1;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 3, 0, 0, 0, "header window replace");
+  check(cnt_ret[0] == 1 && ret_count(0, 2) == 1, $sformatf(
+        "header window replace: one retune, for the confirming frame (%0d)", cnt_ret[0]));
+  check(delta_near(last_ret_delta[0], f0, 16384.0), $sformatf(
+        "header window replace: retune delta %0d for the confirming frame's offset",
+        last_ret_delta[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "header window replace: frame lock");
+  check(cnt_first[0] == 1, $sformatf(
+        "header window replace: one delivered first data symbol (%0d)", cnt_first[0]));
+  check(stamp_bad == 0, "header window replace: event stamps");
+  fsm_emul = 0;
+endtask
+
 task automatic run_pending_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
@@ -351,4 +399,5 @@ task automatic run_pending_tests();
   if (name == "all" || name == "window") test_window();
   if (name == "all" || name == "hdr_end") test_hend_replace();
   if (name == "all" || name == "late_edge") test_late_replace();
+  if (name == "all" || name == "hdr_window") test_hdr_window_replace();
 endtask
