@@ -490,7 +490,7 @@ no test of `make test` reaches. In short:
   against 190 (`make acq-trials` with the SOF threshold `THRESH` at 8 times
   the noise estimate: 75 of 100 at roll-off 0.05, 93 of 100 at 0.35). The
   test plan keeps `THRESH` at 12, because at 8 three tests that pass at 12
-  fail (next item), and the trials were not run at 12 on this design. The CI
+  failed (next item), and the trials were not run at 12 on this design. The CI
   subset (`top_acq_trials_subset`) fails, see its reason. Of the 32
   failures, 31 confirm a header only from the third frame on: the first SOF,
   256 symbols after the signal appears, is missed or its header fails,
@@ -498,17 +498,16 @@ no test of `make test` reaches. In short:
   11 times the noise estimate in the traced trials, where later SOFs reach
   about 15). The other one is confirmed on the second frame, and the third
   frame's header fails.
-- A detection that replaces an earlier one of the same carrier while the
-  earlier one's header is still arriving does not get its own header
-  decoded (`top_replace_in_header_window`, listed): with the stream's SOF
-  ending three symbols before the earlier header's last symbol the header
-  fails and the carrier returns to search, while a detection on or after
-  that last symbol decodes. False detections in data shortly before a true
-  SOF are more frequent at `THRESH` 8, and at 8 `top_multi_full_plan`
-  (carrier 5, pi/2-BPSK at 7.093 Msym/s, 22 failed headers, frame 5
-  delivered first), `top_cover_confirming_header_fail` and
-  `top_cover_reacquire_timeout_in_header` fail, each with failed headers
-  where a true header was due.
+- The test plan keeps `THRESH` at 12. At 8, on the design before the rule
+  that a free detection replaces an earlier free detection's header while
+  its result is outstanding (`top_replace_in_header_window`),
+  `top_multi_full_plan` (carrier 5, pi/2-BPSK at 7.093 Msym/s, 22 failed
+  headers, frame 5 delivered first), `top_cover_confirming_header_fail` and
+  `top_cover_reacquire_timeout_in_header` failed, each with failed headers
+  where a true header was due, and `make noise-search-long` stopped on the
+  checker `a_barrier` of `sir_acq_issue` at clock 9,632,078. These were not
+  run at 8 on the current design. A true SOF that overlaps an earlier false
+  SOF of the same carrier is still not taken.
 - The equalizer shifts its taps one symbol when the centre of its energy
   moves more than 1.125 taps. In lock a leakage on the outer taps holds a
   drift of about 0.6 symbol short of that (`make unit-equalizer`, held
