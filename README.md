@@ -175,8 +175,11 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk_rolloff_0p05` | 8PSK at roll-off 0.05, 50 Msym/s: loss 0.39 dB (BER 1.52e-3), 1% offset, 100 ppm; 0.43 dB with the 63-tap filter | at most 0.4 dB |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on the design before the last merges | at most 1% |
-| `make acq-trials` | with `THRESH` at 8 (the test plan keeps 12), a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35). Of the 32 failures, 31 confirm a header only from the third frame on, and 1 is confirmed on the second frame but the third frame's header fails. Measured before the change to track was stamped by the PLL lock's symbol, which acts only after the confirmation that a trial measures | at least 190, missed |
+| `make acq-trials` | with `THRESH` at 8 (the test plan keeps 12), a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35). Of the 32 failures, 31 confirm a header only from the third frame on, and 1 is confirmed on the second frame with the frame after it not delivered. Measured on the design before the frame-sync rules for header ends and replacing detections of this release | at least 190, missed |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s on the pending-header design: 9 SOF detections, 627 of 98,177 symbols above half the threshold, 1 decoded false header whose window passed with no retune, about 3.5 false frames per hour at 50 Msym/s by `doc/acquisition.rst`, section 5.3. The energy-scaled threshold was not yet in that design; with it `top_noise_only_search` saw no detection in the run | no frame in the run |
+| `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB (124 frames): no frame flagged with a slip, no rotated run, slip counter 0, 45,418 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design before the level-step register | no uncorrected slip |
+| `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no decoded false header, no frame lock, no frame. Measured on the design before the frame-sync rules of this release | no frame |
+| `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
 | `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol | bounds of the test plan |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
@@ -520,10 +523,11 @@ no test of `make test` reaches. In short:
   former fixed scales at the same levels. The Gardner column sits 6% below
   the former gain at the nominal level to keep the model's excursion bound
   at roll-off 0.35.
-- `make acq-trials`, `make header-error-rate` and the noise-only figures
-  were measured on the design before the last merges, and `make cycle-slips`,
-  `make noise-search-long` and `make probe-full-plan` were not run on this
-  design.
+- `make header-error-rate` and `make test-top TOP_TESTS="top_noise_only_search
+  +sir_probe"` were measured on an earlier design, and `make acq-trials`,
+  `make cycle-slips`, `make noise-search-long` and `make probe-full-plan` on
+  the design before the frame-sync rules of this release. None of them has
+  run on the current design.
 - The whole block was not synthesized again after the changes of the
   Features list, so 425 MHz is shown for the linked block only on the earlier
   design, and for five changed units alone. The units summed to 1.40 million
