@@ -509,7 +509,7 @@ no test of `make test` reaches. In short:
   headers, frame 5 delivered first), `top_cover_confirming_header_fail` and
   `top_cover_reacquire_timeout_in_header` failed, each with failed headers
   where a true header was due, and `make noise-search-long` stopped on the
-  checker `a_barrier` of `sir_acq_issue` at clock 9,632,078. These were not
+  checker `a_barrier` of `sir_acq_issue` at cycle 4,816,040. These were not
   run at 8 on the current design. A true SOF that overlaps an earlier false
   SOF of the same carrier is still not taken.
 - The equalizer shifts its taps one symbol when the centre of its energy
