@@ -190,12 +190,12 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage` | 99.2% of RTL lines and 98.5% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 96 of 97 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: worst slack +223 ps, no negative slack, 1,403,307 cells, on the design before the changes of the Features list; five changed units alone on the current design in Area and timing | 425 MHz, no negative slack |
+| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,675,735 cells, worst slack -293.3 ps on 32 endpoints of the filter engine's valid bits, +555 ps from ports and +791 ps to ports, on the design before the frame-sync rules, correlator split, level-step register and registered valid bits of this release (Area and timing); not rerun on the current design | 425 MHz, no negative slack, missed |
 | `make pnr-<run>` | 9 of the 50 runs have met every check, the others not finished (Layout) | every run clean |
 
 ## Area and timing
 
-Every unit was synthesized on its own with `make synth-unit-<unit>`, the unit
+Every unit is synthesized on its own with `make synth-unit-<unit>`, the unit
 as the top and flattened, from `syn/config.mk` and `syn/sir_demod.sdc`
 (425 MHz, 2,353 ps, 50 ps uncertainty, 900 ps maximum port delays). `make
 synth-units` then maps the top level around the units (`syn/top.tcl`, which
@@ -205,25 +205,15 @@ timed as in the full design. Timing is the slow corner (SS, RVT) before
 placement with ideal clocks. Recovery and removal checks on the asynchronous
 reset pins are not timed here, because before placement the synchronized
 reset is one unbuffered net with the fanout of the block. They are left to
-the layout flow. The tables below were taken with `make synth-units
-ABC_AREA=1`, which `make synth` runs, on the design before the timing,
-acquisition, filter and job-engine changes of the Features list. The whole
-block has not been synthesized again since. The area script of ABC is used
-because the flow's speed script took over 30 minutes per unit.
+the layout flow. The area script of ABC is used (`ABC_AREA=1`), because the
+flow's speed script took over 30 minutes per unit.
 
-Five changed units were synthesized alone on the current design with `make
-synth-unit-<unit> ABC_AREA=1`. Their figures are listed in the following
-table. Each meets 425 MHz between registers in its own run, and the paths
-that miss start at a port with the SDC's 900 ps input delay, as before the
-changes.
-
-| Unit | Cells | Flip-flops | Worst slack, register to register (ps) | Worst slack from a port (ps) |
-|---|---:|---:|---:|---:|
-| `timing` | 107,357 | 13,162 | +809.8 | -307.5 (port to port), -8.4 (port to register) |
-| `regfile` | 87,587 | 12,001 | +1,141.3 | +890.3 |
-| `acq_ctrl` | 56,048 | 7,366 | +662.7 | -150.1 |
-| `equalizer` | 203,413 | 13,455 | +934.1 | -158.8 |
-| `carrier_rec` | 54,268 | 6,524 | +960.3 | +616.8 |
+The figures below are from `make synth ABC_AREA=1` on the design before the
+frame-sync rules, the correlator split, the level-step register and the
+filter engine's registered valid bits of this release. A rerun on the
+current design was stopped when the machine ran out of memory (ABC was
+killed at about 8.5 GB while layout and test runs shared the machine), so
+the current design has not been synthesized as a whole.
 
 ### Area per unit
 
@@ -232,37 +222,36 @@ following table. The area includes the macros.
 
 | Unit | Cells | Flip-flops | Macros | Area (um^2) |
 |---|---:|---:|---:|---:|
-| `regfile` | 81,244 | 11,262 | 7 | 11,123 |
-| `mixer_bank` | 193,958 | 7,090 | 0 | 22,646 |
+| `regfile` | 87,587 | 12,001 | 7 | 11,867 |
+| `mixer_bank` | 204,044 | 7,094 | 0 | 23,644 |
 | `cic_bank` | 212,442 | 31,177 | 0 | 28,982 |
-| `filter_engine` | 260,683 | 23,342 | 66 | 46,609 |
-| `timing` | 94,769 | 11,412 | 0 | 12,629 |
-| `acq_ctrl` | 49,404 | 6,481 | 16 | 10,807 |
-| `equalizer` | 182,567 | 12,237 | 22 | 23,536 |
-| `frame_sync` | 204,015 | 23,712 | 16 | 30,959 |
-| `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
-| `carrier_rec` | 50,861 | 5,852 | 0 | 6,599 |
+| `filter_engine` | 452,969 | 36,799 | 86 | 73,488 |
+| `timing` | 109,805 | 13,089 | 0 | 14,569 |
+| `acq_ctrl` | 58,408 | 7,432 | 16 | 11,899 |
+| `equalizer` | 203,559 | 13,484 | 22 | 26,002 |
+| `frame_sync` | 218,682 | 25,442 | 16 | 32,926 |
+| `header_dec` | 3,666 | 632 | 0 | 630 |
+| `carrier_rec` | 55,028 | 7,141 | 0 | 7,397 |
 | `demapper` | 27,842 | 3,134 | 0 | 3,653 |
-| `out_buf` | 41,856 | 6,162 | 16 | 9,958 |
-| total | 1,403,307 | 142,493 | 143 | 208,131 |
+| `out_buf` | 41,703 | 6,162 | 16 | 9,939 |
+| total | 1,675,735 | 163,587 | 163 | 244,994 |
 
-The block's area budget is 250,000 to 400,000 cells. The sum is 3.5 to 5.6
-times that, a miss. The count depends on the mapping script: with the speed
-script the mixer bank came to 154,948 cells and 19,226 um^2 (before its
-frequency register, 512 flip-flops fewer) and the output buffer to 42,341
-cells. The largest contributions are the multipliers of the mixer bank (96
-of them, 32 for the NCO's first-order correction), of the filter engine and
-of the equalizer, the frame synchronizer's two-lane job engine (111,284
-cells and 14,769 flip-flops with one lane), and the flip-flops of the
-sixteen CIC lanes (four 40-bit integrators and combs per rail, and an
-8-pair FIFO per lane).
+The units sum to 1.68 million cells, against the plan's early estimate of
+250,000 to 400,000 (no area target is set). The count depends on the mapping
+script: with the speed script the mixer bank came to 154,948 cells and
+19,226 um^2 (before its frequency register, 512 flip-flops fewer) and the
+output buffer to 42,341 cells. The largest contributions are the filter
+engine with its 127-tap RRC filter, the multipliers of the mixer bank (96 of
+them, 32 for the NCO's first-order correction) and of the equalizer, the
+frame synchronizer's two-lane job engine, and the flip-flops of the sixteen
+CIC lanes (four 40-bit integrators and combs per rail, and an 8-pair FIFO
+per lane).
 
 The constant tables and the per-carrier state held in flip-flops of the
 register file, mixer bank, CIC bank, header decoder and output buffer were
 reviewed. The register file's shadow settings (16 x 320 bits) sit in a RAM
-behind `sir_ram_1r1w`, one row per carrier, which took the unit from
-120,156 cells and 16,095 flip-flops to the figures above. The following stay
-in flip-flops:
+behind `sir_ram_1r1w`, one row per carrier. The following stay in
+flip-flops:
 
 - the active settings, because every unit reads its carriers' fields in the
   same clock;
@@ -277,38 +266,41 @@ in flip-flops:
 
 ### Timing
 
-The linked block has no negative slack at 425 MHz. Its worst path, +223 ps,
-is in the filter engine. Ports of the block have +572 ps (port to register)
-and +814 ps (register to port). The worst path ending in each unit is listed
-in the following table. `make synth-units` writes the ten worst endpoints of
+The linked block missed 425 MHz by 293.3 ps on 32 endpoints, all in the
+filter engine: the valid bits of the coefficient store (`u_coef.coef_ok`,
+-293.3 ps) and of the RRC context store (`u_ctx_rrc.ctx_ok_q`, -80.6 ps).
+Each was written through a 16-way select of the carrier's generation and a
+decode of the carrier number, whose nets are unbuffered before placement (an
+inverter with a fanout of 26 and a 1.65 ns slew). Both stores now register
+their carrier test ahead of the write and set the valid bit from a one-hot
+select (`sir_fe_coef.v`, `sir_fe_ctx.v`), which has not yet been timed in a
+whole-block run. Ports of the block had +555 ps (port to register) and
++791 ps (register to port). The worst path ending in each unit is listed in
+the following table. `make synth-units` writes the ten worst endpoints of
 every unit to `synth-top/timing.rpt` in the build folder.
 
 | Unit | Worst slack (ps) | Start point | End point |
 |---|---:|---|---|
-| `regfile` | +1,038 | port `paddr[7]` | `shadow_car_q[0]` |
+| `regfile` | +890 | port `penable` | `shadow_car_q[0]` |
 | `mixer_bank` | +1,353 | port `smp_valid` | `sat_s0` |
-| `cic_bank` | +1,342 | `u_regfile/rf_restart_car[1]` | `order_q[376]` |
-| `filter_engine` | +223 | `u_ctx_hb.key_car_q[2]` | `u_ctx_hb.ctx_ok_q[0]` |
-| `timing` | +834 | `u_filter_engine/fe_tag[3]` | `step_q[212]` |
-| `acq_ctrl` | +500 | `u_regfile/rf_restart_car[0]` | `u_queue.u_ram_flags.rd_data[0]` |
-| `equalizer` | +608 | `u_acq_ctrl/u_issue.car_i1[1]` | `emit_s1` |
-| `frame_sync` | +912 | `u_corr.c1_car[0]` | `u_corr.c2_iq[30]` |
-| `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
-| `carrier_rec` | +1,016 | `u_blend.u_block.acc_q_s2[4]` | `u_blend.u_block.rot_i_s3[12]` |
-| `demapper` | +1,056 | `u_regfile/rf_gen[0]` | `nv_q[136]` |
-| `out_buf` | +572 | port `m_axis_tready` | `nllr_q[2]` |
+| `cic_bank` | +1,315 | `u_regfile/rf_restart_car[1]` | `order_q[376]` |
+| `filter_engine` | -293 | `u_coef.fm_car_q[3]` | `u_coef.coef_ok[11]` |
+| `timing` | +824 | `u_filter_engine/fe_tag[1]` | `step_q[317]` |
+| `acq_ctrl` | +471 | `u_regfile/rf_restart_car[1]` | `u_queue.u_ram_flags.rd_data[0]` |
+| `equalizer` | +741 | `u_acq_ctrl/u_issue.car_i1[1]` | `emit_s1` |
+| `frame_sync` | +776 | `u_corr.c1_car[0]` | `u_corr.c2_qq[30]` |
+| `header_dec` | +1,390 | `u_chien.roots[1]` | `hd_out_bits[16]` |
+| `carrier_rec` | +970 | `cr_i[6]` | `u_loop.err_s7[10]` |
+| `demapper` | +1,076 | `u_regfile/rf_restart_car[3]` | `nv_q[136]` |
+| `out_buf` | +555 | port `m_axis_tready` | `nllr_q[2]` |
 
-Two paths were pipelined to reach this. The filter engine's input-buffer
-write address was formed in logic and drove the write-address pins of 33
-macros unbuffered (-81.6 ps), and it is now registered in front of the RAM
-with the enable and data. Each NCO registers its frequency word, which
-missed by 225 ps from `rf_cfg` to the phase accumulator. In a unit's own
-run the ports carry the SDC's 900 ps delays, so some units fail there on
-paths that start or end at a port: acq_ctrl (-139 ps from
-`rf_restart_car`), the equalizer (-143 ps from `iss_tag`) and the timing
-unit (-276 ps from `rf_gen` to its output `tim_q`, a path through the
-unit's output stage with no register). In the linked block these paths
-start at flip-flops of the neighbouring units and meet.
+In a unit's own run the ports carry the SDC's 900 ps delays, so some units
+fail there on paths that start or end at a port: the timing unit (-302 ps
+from `rf_gen` to its output `tim_q`, a path through its output stage, which
+now leaves a register), acq_ctrl (-147 ps into a register), the equalizer
+(-112 ps into a register) and the filter engine (-20.8 ps from `rf_gen` to
+`coef_ok`, +242.9 ps with the registered carrier test). In the linked block
+these paths start at flip-flops of the neighbouring units and meet.
 
 ## Layout
 
@@ -530,15 +522,12 @@ no test of `make test` reaches. In short:
   `make cycle-slips`, `make noise-search-long` and `make probe-full-plan` on
   the design before the frame-sync rules of this release. None of them has
   run on the current design.
-- The whole block was not synthesized again after the changes of the
-  Features list, so 425 MHz is shown for the linked block only on the earlier
-  design, and for five changed units alone. The units summed to 1.40 million
-  cells, against the plan's early estimate of 250,000 to 400,000 (no area
-  target is set), and the 127-tap filter adds to the filter engine. A `make
-  synth ABC_AREA=1` started on this design stopped in the filter engine at
-  the flow's memory limit, which the 256-kbit grid table of the 127-tap
-  filter exceeded. The limit in `syn/config.mk` is now raised to admit it,
-  and the run has not been repeated.
+- `make synth ABC_AREA=1` on the design before the last changes of this
+  release missed 425 MHz by 293.3 ps on the filter engine's coefficient and
+  context valid bits before placement (Area and timing). Both are now
+  written from registered carrier tests, and the whole block has not been
+  synthesized again since, because the rerun was stopped when the machine
+  ran out of memory beside the layout and test runs.
 - Of the 50 layout runs, 9 have met every check (`make pnr-<run>`,
   Layout): `header_dec`, `tim_mu`, `tim_farrow`, `fe_halfband`, `fe_rrc_pre`, and on their second attempts
   `fe_sched`, `mix_top` (clock pin placed alone), `fs_derot` and `tim_gain`
