@@ -442,6 +442,10 @@ output delays and the 50 ps uncertainty. The derotator now sums each slot's
 store address one clock ahead, from the slot registers, so the address
 leaves through a multiplexer only, and the second layout met.
 
+`make pnr-fs_jobs` had no setup violation after global routing and was
+stopped in detailed routing when the machine ran out of memory (the router
+at about 7 GB beside other runs), so it has no result.
+
 `make pnr-fe_ctx_hb` now has 1,498 port bits and 5,041 cells after synthesis
 (20,733 before the feedthrough rule). Its global route has no overflow and
 needed no extra iteration, and its clock-tree step ended with no setup
