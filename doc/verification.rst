@@ -221,52 +221,39 @@ Top-level runs read 24 of the 127 entries of the rate table and 21 of the
 -----------
 
 The figures of the last run are listed in the following table, with the
-exclusions applied. They were taken with ``make coverage TOP_JOBS=2
-COV_UNITS="acq carrier cic demapper equalizer filter frame_sync header mixer
-outbuf" TOP_TESTS="<29 tests>"`` over ten unit testbenches and 29 of the 51
-top-level tests (the header, backpressure, reset, register, clipping,
-vanish, strobe, ``top_link_1m_*``, four ``top_link_50m_*``,
-``top_link_10m_qpsk_pilots``, restart, plan, queue, stall, isolation,
-retune, review s2 and s3, noise and acquisition-subset tests). The unit
-testbenches of the register file and of timing recovery did not pass on
-the design measured (the register file testbench does not yet know
-settings word 9, and the timing testbench does not build), so those two
-units are measured by the top level alone. ``top_multi_full_plan``,
-``top_multi_fast_same_lane``, the link tests at roll-off 0.05, the loss,
-multipath, drift and loop-status tests were not run with coverage.
+exclusions applied. They were taken with ``make coverage TOP_COV=line`` over
+the 12 unit testbenches and all 70 top-level tests of ``make test`` (69
+passed, ``top_acq_trials_subset`` failed as listed), on the design before the
+frame-sync rules for header ends and replacing detections, the correlator
+split, the shared mode-event receiver and the level-step register.
 
-============  ===========  ===========  ===============================
-Unit          Lines        Branches     Measured by
-============  ===========  ===========  ===============================
-acq           100.0%       100.0%       unit and top level
-carrier       99.8%        99.7%        unit and top level
-cic           100.0%       100.0%       unit
-common        100.0%       100.0%       unit and top level
-demapper      100.0%       100.0%       unit and top level
-equalizer     100.0%       100.0%       unit and top level
-filter        97.4%        95.1%        unit
-frame_sync    99.4%        99.1%        unit and top level
-header        100.0%       100.0%       unit and top level
-mixer         99.5%        96.8%        unit
-outbuf        100.0%       99.8%        unit and top level
-regfile       98.7%        98.6%        top level
-timing        99.7%        100.0%       top level
-total         99.4%        99.2%        4,869 of 4,898 lines, 4,495 of
-                                        4,532 branches
-============  ===========  ===========  ===============================
+============  =============  =======  =============  =======
+Unit          Lines          Share    Branches       Share
+============  =============  =======  =============  =======
+acq           366 / 369      99.2%    431 / 434      99.3%
+carrier       648 / 649      99.8%    733 / 735      99.7%
+cic           181 / 181      100.0%   71 / 71        100.0%
+common        51 / 51        100.0%   54 / 54        100.0%
+demapper      334 / 334      100.0%   378 / 378      100.0%
+equalizer     288 / 288      100.0%   362 / 362      100.0%
+filter        566 / 580      97.6%    330 / 346      95.4%
+frame_sync    1,487 / 1,499  99.2%    1,697 / 1,716  98.9%
+header        135 / 135      100.0%   152 / 152      100.0%
+mixer         194 / 195      99.5%    63 / 65        96.9%
+outbuf        335 / 335      100.0%   421 / 422      99.8%
+regfile       328 / 328      100.0%   399 / 399      100.0%
+timing        543 / 544      99.8%    632 / 633      99.8%
+total         5,456 / 5,488  99.4%    5,723 / 5,767  99.2%
+============  =============  =======  =============  =======
 
-The top level adds lines that the unit testbenches leave: the equalizer
-went from 98.9% of lines in its unit run to 100.0%, and carrier recovery
-from 99.5% to 99.8%. The unit builds and the top-level build name the arms
-of some branches differently (``if`` and ``elsif`` against ``block``), so a
-merged branch count is the union of both namings and is larger than that
-of the unit runs alone.
+The top level adds lines that the unit testbenches leave. The unit builds
+and the top-level build name the arms of some branches differently (``if``
+and ``elsif`` against ``block``), so a merged branch count is the union of
+both namings and is larger than that of the unit runs alone.
 
-Of the 95 cover points, 78 were reached. The 16 that no test of
-``make test`` reaches are listed in ``dv/tests/known_issues.txt`` with
-their reasons. The one point missed, ``c_fs_fast_pair_one_lane``, belongs to
-``top_multi_fast_same_lane``, which was not in the run, so the run failed
-the target on it.
+Of the 97 cover points, 96 were reached. The other one,
+``c_acq_overflow_to_search``, is listed in ``dv/tests/known_issues.txt``
+with its reason.
 
 3.3 Cost
 --------
