@@ -191,7 +191,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,675,735 cells, worst slack -293.3 ps on 32 endpoints of the filter engine's valid bits, +555 ps from ports and +791 ps to ports, on the design before the frame-sync rules, correlator split, level-step register and registered valid bits of this release (Area and timing); not rerun on the current design | 425 MHz, no negative slack, missed |
-| `make pnr-<run>` | 9 of the 50 runs have met every check, the others not finished (Layout) | every run clean |
+| `make pnr-<run>` | 10 of the 50 runs have met every check, the others not finished (Layout) | every run clean |
 
 ## Area and timing
 
@@ -422,6 +422,7 @@ layout without fill and tap cells).
 | `tim_farrow` | 20,622 | +469.2 | +79.1 | +998.8 | +38.4 | 0 | met |
 | `fe_halfband` | 23,900 | +88.3 | +87.3 | +266.9 | +40.1 | 0 | met |
 | `fe_rrc_pre` | 22,142 | +689.4 | +107.0 | +1,068.3 | +45.4 | 0 | met |
+| `cr_derotate` | 15,517 | +949.6 | +79.4 | +1,194.9 | +39.3 | 0 | met |
 
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
@@ -532,8 +533,9 @@ no test of `make test` reaches. In short:
   written from registered carrier tests, and the whole block has not been
   synthesized again since, because the rerun was stopped when the machine
   ran out of memory beside the layout and test runs.
-- Of the 50 layout runs, 9 have met every check (`make pnr-<run>`,
-  Layout): `header_dec`, `tim_mu`, `tim_farrow`, `fe_halfband`, `fe_rrc_pre`, and on their second attempts
+- Of the 50 layout runs, 10 have met every check (`make pnr-<run>`,
+  Layout): `header_dec`, `tim_mu`, `tim_farrow`, `fe_halfband`, `fe_rrc_pre`,
+  `cr_derotate`, and on their second attempts
   `fe_sched`, `mix_top` (clock pin placed alone), `fs_derot` and `tim_gain`
   (a register on the path from an input to an output). The other runs have
   not finished.
