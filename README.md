@@ -53,10 +53,10 @@ The unit testbenches of `make test` are built with line, branch and
 cover-point coverage, and the top level with the cover points of the bound
 checkers, so their one run gives both the results and the coverage report.
 A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
-machine, beside two layout runs, passed its tests, coverage, planted faults
-and lint: packages and Python 23 s, lint and elaboration 41 s, tests and
-coverage 1,650 s with the planted faults beside them (1,648 s), and the
-proofs were still running when this was written. Verilator
+machine, beside a layout run, a synthesis run and other tests, passed every
+stage: packages and Python 18 s, lint and elaboration 30 s, tests and
+coverage 1,986 s with the planted faults beside them (1,983 s), and the
+proofs 216 s. Verilator
 5.052, Yosys with `read_slang`, slang, SymbiYosys, eqy and Python 3 with
 galois, NumPy and SciPy are required. The make targets are listed in the
 following table.
@@ -169,7 +169,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue | all pass |
-| `make test-top` | 70 top-level tests in the suite: 69 pass, 1 listed below as a known issue (`top_acq_trials_subset`) | all pass |
+| `make test-top` | 72 top-level tests in the suite: 71 pass, 1 listed below as a known issue (`top_acq_trials_subset`) | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK at roll-off 0.35: loss -0.03 dB (BER 9.65e-4, within the spread of the run), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK at roll-off 0.35: loss 0.29 dB (BER 1.37e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
@@ -186,8 +186,8 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters | no switch bubble |
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 254 s | all pass |
-| `make coverage` | 99.2% of RTL lines and 98.5% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 96 of 97 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason | 90%, every cover point reached or listed |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 216 s in the last `.ci/run` | all pass |
+| `make coverage` | 99.2% of RTL lines and 98.6% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 96 of 97 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,675,735 cells, worst slack -293.3 ps on 32 endpoints of the filter engine's valid bits, +555 ps from ports and +791 ps to ports, on the design before the frame-sync rules, correlator split, level-step register and registered valid bits of this release (Area and timing); not rerun on the current design | 425 MHz, no negative slack, missed |
