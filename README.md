@@ -118,13 +118,18 @@ The following work and are tested (see Results):
   for the carrier's own burst four bursts later, and carrier recovery
   applies its two bits at the symbol whose tag carries that index, so no
   unit reads a per-carrier state whose timing depends on other carriers.
+  Both units receive the events through one per-carrier pending-event
+  module (`sir_mode_pending`).
 - Symbol queue with a header wait bounded by a per-carrier budget, issue at
   one symbol every two clocks and one per carrier every 8 clocks, header
   barrier, and the per-carrier acquisition state machine. A header found in
   search stays pending, with no retune, until the next SOF confirms it
   within one symbol of where its length puts it. A later decoded header
   replaces it, and the carrier is retuned by the confirming frame's own
-  estimate.
+  estimate. A free detection at least 32 symbols after an earlier one
+  replaces it while the earlier header is still arriving, and each header
+  end carries the symbol count of its own detection, so a replacing
+  detection never takes the replaced one's header.
 - 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage) that holds
   its centre of energy at the centre tap by a leakage on its outer taps in
   lock and, past 1.125 taps, by shifting its taps one symbol,
