@@ -5,7 +5,7 @@
 module sir_cic_bank_formal_sva #(
     parameter integer NC = 16,
     parameter integer PAIR_DATA_W = 64,
-    parameter integer TAG_W = 22,
+    parameter integer TAG_W = 24,
     parameter integer GEN_W = 2
 ) (
     input wire                      clk,

@@ -4,7 +4,7 @@
 
 module sir_cic_bank_sva #(
     parameter integer NC = 16,
-    parameter integer TAG_W = 22,
+    parameter integer TAG_W = 24,
     parameter integer GEN_W = 2,
     parameter integer COUNT_W = 4,
     parameter integer ORDER_DEPTH = 32,

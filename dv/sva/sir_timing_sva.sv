@@ -14,7 +14,7 @@ module sir_timing_sva (
     input wire        hold_s1,
     input wire        second_s1,
     input wire        tim_valid,
-    input wire [21:0] tim_tag,
+    input wire [23:0] tim_tag,
     input wire [63:0] sym_q,
     input wire        live_s0,
     input wire        has_ontime_s0,
@@ -43,7 +43,7 @@ module sir_timing_sva (
 
   // seq and first are left to the issue stage
   a_tag_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) tim_valid |-> (tim_tag[21:9] == 13'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) tim_valid |-> (tim_tag[23:9] == 15'd0));
 
   // symbol counters stay below the loop delay
   genvar g;

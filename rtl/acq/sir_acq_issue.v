@@ -301,7 +301,7 @@ module sir_acq_issue (
                  !(rf_restart_valid && rf_restart_car == car_i1);
 
   assign iss_valid = live_i1;
-  assign iss_tag   = {seq_i1, 1'b0, 1'b0, rd_data[0], rd_data[1], gen_i1, car_i1};
+  assign iss_tag   = {2'b00, seq_i1, 1'b0, 1'b0, rd_data[0], rd_data[1], gen_i1, car_i1};
   assign iss_mid_i = rd_data[4*SW+1-:SW];
   assign iss_mid_q = rd_data[3*SW+1-:SW];
   assign iss_on_i  = rd_data[2*SW+1-:SW];

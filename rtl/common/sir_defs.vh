@@ -42,7 +42,9 @@ localparam integer SIR_TAG_RETUNE  = 7;   // first item after a frame-sync retun
 localparam integer SIR_TAG_ONTIME  = 8;   // T/2 stream: 1 on-time, 0 midpoint
 localparam integer SIR_TAG_FIRST   = 9;   // first data symbol of a frame
 localparam integer SIR_TAG_SEQ_LSB = 10;  // symbol sequence, set at issue
-localparam integer SIR_TAG_W       = 22;
+localparam integer SIR_TAG_EQLAT   = 22;  // equalizer output at its longer latency
+localparam integer SIR_TAG_EQRANGE = 23;  // equalizer shift past its window range
+localparam integer SIR_TAG_W       = 24;
 
 // ----------------------------------------------------------------------------
 // Frame format
@@ -153,6 +155,7 @@ localparam integer SIR_TUSER_SLIP       = 22;
 localparam integer SIR_TUSER_LOCKLOST   = 23;
 localparam integer SIR_TUSER_TRUNC      = 24;
 localparam integer SIR_TUSER_NLLR_LSB   = 25;  // 4 bits, valid LLRs in this beat
+localparam integer SIR_TUSER_EQRANGE    = 29;  // equalizer shift past its window range
 
 // ----------------------------------------------------------------------------
 // Per-carrier settings, ten 32-bit words in register order

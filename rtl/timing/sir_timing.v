@@ -457,7 +457,7 @@ module sir_timing (
                      !(rf_restart_valid && rf_restart_car == car_s14);
   assign tim_i = gain_i_s14;
   assign tim_q = gain_q_s14;
-  assign tim_tag = {{SIR_SEQ_W{1'b0}}, 1'b0, ontime_s14, retune_s14, sat_s14, gen_s14, car_s14};
+  assign tim_tag = {2'b00, {SIR_SEQ_W{1'b0}}, 1'b0, ontime_s14, retune_s14, sat_s14, gen_s14, car_s14};
   assign tim_bend_valid = bend_s14;
   assign tim_bend_car = car_s14;
   assign tim_bend_gen = gen_s14;

@@ -8,6 +8,7 @@ module tb_demapper;
 
   localparam int NC = 16;
   localparam int CFG_W = 320;
+  localparam int TAG_W = 24;
   localparam int DGAIN_LSB = 136;
   localparam int STEP_AT = 11;
   localparam int OUT_AT = 19;
@@ -127,7 +128,7 @@ module tb_demapper;
   // Model state and queues
   // --------------------------------------------------------------------------
   typedef struct {
-    logic [21:0] tag;
+    logic [TAG_W-1:0] tag;
     int          i;
     int          q;
     int          kind;
@@ -145,7 +146,7 @@ module tb_demapper;
 
   typedef struct {
     longint      due;
-    logic [21:0] tag;
+    logic [TAG_W-1:0] tag;
     logic [17:0] llr;
     logic [1:0]  nllr;
     bit          last;
@@ -195,7 +196,7 @@ module tb_demapper;
     skip_q.delete();
   endfunction
 
-  function automatic bit live(logic [21:0] tag);
+  function automatic bit live(logic [TAG_W-1:0] tag);
     int car;
     car = int'(tag[3:0]);
     return (int'(tag[5:4]) == gen_of(car)) && !(rf_restart_valid && rf_restart_car == tag[3:0]);
@@ -441,7 +442,7 @@ module tb_demapper;
     real xr, yr, ang;
     int b[3], known, r, pi, pq, kind, index;
     bit first, last;
-    logic [21:0] tag;
+    logic [TAG_W-1:0] tag;
     car_t s;
     s     = car_st[c];
     first = 0;
