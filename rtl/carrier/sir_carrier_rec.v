@@ -56,6 +56,7 @@ module sir_carrier_rec (
 );
 
   `include "sir_defs.vh"
+  `include "sir_functions.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam integer THETA_W = 32;  // unsigned, 2^32 is one cycle
@@ -150,20 +151,13 @@ module sir_carrier_rec (
   output wire cr_skip_valid;
   output wire [SIR_CAR_W-1:0] cr_skip_car;
 
-
-  function automatic kill;
-    input [SIR_CAR_W-1:0] car;
-    begin
-      kill = rf_restart_valid && (rf_restart_car == car);
-    end
-  endfunction
-
   // ==========================================================================
   // Input acceptance
   // ==========================================================================
   wire [SIR_CAR_W-1:0] in_car = fs_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_GEN_W-1:0] in_gen = fs_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
-  wire in_accept = fs_valid && (in_gen == rf_gen[in_car*SIR_GEN_W+:SIR_GEN_W]) && !kill(in_car);
+  wire in_restart = restarted(rf_restart_valid, rf_restart_car, in_car);
+  wire in_accept = fs_valid && (in_gen == rf_gen[in_car*SIR_GEN_W+:SIR_GEN_W]) && !in_restart;
 
   // --------------------------------------------------------------------------
   // Mode bits at the symbol index
@@ -330,7 +324,7 @@ module sir_carrier_rec (
   wire [SIR_INDEX_W-1:0] order_next_s1 = in_order_s1 ? index_s1 : ORDER_NONE;
   wire block_end_s1 = in_order_s1 && (index_s1 == BLOCK_LAST);
   wire sof_moved_s1 = known_s1 && kind_sof && (index_s1 == BLOCK_LAST) && !in_order_s1;
-  wire kill_s1 = kill(car_s1);
+  wire kill_s1 = restarted(rf_restart_valid, rf_restart_car, car_s1);
 
   // modulation and pi/2-BPSK parity of this symbol, the parity is the
   // index parity in every part of the frame as in the demapper
@@ -615,7 +609,9 @@ module sir_carrier_rec (
 
   generate
     for (g = 2; g <= 6; g = g + 1) begin : g_live
-      assign live_d[g] = valid_d[g] && !kill(ann_d[g][A_TAG+SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+      wire [SIR_CAR_W-1:0] car = ann_d[g][A_TAG+SIR_TAG_CAR_LSB+:SIR_CAR_W];
+
+      assign live_d[g] = valid_d[g] && !restarted(rf_restart_valid, rf_restart_car, car);
     end
   endgenerate
 
@@ -723,7 +719,7 @@ module sir_carrier_rec (
   // ==========================================================================
   wire [A_W-1:0] ann_s7 = ann_d[7];
 
-  assign ctx_we = valid_d[7] && !kill(car_d[7]);
+  assign ctx_we = valid_d[7] && !restarted(rf_restart_valid, rf_restart_car, car_d[7]);
   assign ctx_wr_car = car_d[7];
   assign freq_wr = freq_d[7][FRQ_W-1-:SIR_FREQ_W];
   assign lock_wr = lock_d[7];

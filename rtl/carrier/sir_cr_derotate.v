@@ -13,6 +13,9 @@ module sir_cr_derotate (
     output reg  [15:0] out_q
 );
 
+  `include "sir_defs.vh"
+  `include "sir_functions.vh"
+
   // out = in * exp(-j*phase) four clocks after the input, cos_q and sin_q
   // two clocks after it
   localparam integer SMP_W = 16;
@@ -69,18 +72,5 @@ module sir_cr_derotate (
     out_i <= sat16(z_i);
     out_q <= sat16(z_q);
   end
-
-  function automatic [SMP_W-1:0] sat16;
-    input signed [Z_W-1:0] value;
-    begin
-      if (value > 32767) begin
-        sat16 = 16'h7fff;
-      end else if (value < -32768) begin
-        sat16 = 16'h8000;
-      end else begin
-        sat16 = value[SMP_W-1:0];
-      end
-    end
-  endfunction
 
 endmodule

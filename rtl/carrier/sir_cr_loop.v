@@ -29,6 +29,7 @@ module sir_cr_loop (
 );
 
   `include "sir_defs.vh"
+  `include "sir_functions.vh"
 
   localparam integer THETA_W = 32;  // unsigned, 2^32 is one cycle
   localparam integer FRQ_W = 32;  // signed, 2^-32 cycles per symbol
@@ -124,8 +125,8 @@ module sir_cr_loop (
   // ==========================================================================
   // Stage 6, phase detector
   // ==========================================================================
-  wire [ROT_W-1:0] rot_i_s6;
-  wire [ROT_W-1:0] rot_q_s6;
+  wire signed [ROT_W-1:0] rot_i_s6;
+  wire signed [ROT_W-1:0] rot_q_s6;
 
   sir_cr_rotate #(
       .DATA_W(SIR_SMP_W)
@@ -143,21 +144,5 @@ module sir_cr_loop (
     err_s7   <= pd_s6 ? sat16(rot_q_s6) : {ERR_W{1'b0}};
     level_s7 <= (pd_s6 && !rot_i_s6[ROT_W-1]) ? sat16(rot_i_s6) : {ERR_W{1'b0}};
   end
-
-  // --------------------------------------------------------------------------
-  // Saturation to 16 bits
-  // --------------------------------------------------------------------------
-  function automatic [ERR_W-1:0] sat16;
-    input signed [ROT_W-1:0] value;
-    begin
-      if (value > 32767) begin
-        sat16 = 16'h7fff;
-      end else if (value < -32768) begin
-        sat16 = 16'h8000;
-      end else begin
-        sat16 = value[ERR_W-1:0];
-      end
-    end
-  endfunction
 
 endmodule

@@ -26,6 +26,7 @@ module sir_cr_offload (
 );
 
   `include "sir_defs.vh"
+  `include "sir_functions.vh"
 
   localparam integer OFF_CNT_W = 10;  // offload every 1024 symbols
   localparam integer SCALE_W = 24;
@@ -52,13 +53,6 @@ module sir_cr_offload (
   output reg [SIR_CAR_W-1:0] cr_off_car;
   output reg [SIR_GEN_W-1:0] cr_off_gen;
   output reg [SIR_NCO_W-1:0] cr_off_delta;
-
-  function automatic kill;
-    input [SIR_CAR_W-1:0] car;
-    begin
-      kill = rf_restart_valid && (rf_restart_car == car);
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Symbol count, one offload every 1024 running symbols
@@ -99,6 +93,9 @@ module sir_cr_offload (
   reg [SIR_GEN_W-1:0] off_gen_s4;
   reg signed [OFF_PROD_W-1:0] off_prod_s4;
 
+  wire restart_s3 = restarted(rf_restart_valid, rf_restart_car, car_s3);
+  wire restart_s4 = restarted(rf_restart_valid, rf_restart_car, off_car_s4);
+
   always @(posedge clk) begin
     off_car_s4  <= car_s3;
     off_gen_s4  <= gen_d[3];
@@ -110,8 +107,8 @@ module sir_cr_offload (
       off_valid_s4 <= 1'b0;
       cr_off_valid <= 1'b0;
     end else begin
-      off_valid_s4 <= valid_s3 && offload_s3 && !kill(car_s3);
-      cr_off_valid <= off_valid_s4 && !kill(off_car_s4);
+      off_valid_s4 <= valid_s3 && offload_s3 && !restart_s3;
+      cr_off_valid <= off_valid_s4 && !restart_s4;
     end
   end
 

@@ -32,7 +32,7 @@ The repository is laid out as listed in the following table.
 | Path | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, file lists `rtl/sir_demod.f` and `rtl/*/files.f` |
-| `rtl/common/` | `sir_defs.vh`, RAM wrappers, FIFO, reset synchronizer, GF(2^6) functions |
+| `rtl/common/` | `sir_defs.vh`, RAM wrappers, FIFO, reset synchronizer, GF(2^6) functions, saturation and restart functions (`sir_functions.vh`) |
 | `sw/sir_demod_regs.h` | register header, generated from `rtl/regfile/sir_regmap.vh` by `tools/gen_regs_h.py` |
 | `doc/` | specification (`interface.rst` first), unit documents, test plan, design review |
 | `dv/unit/` | unit testbenches, `dv/sva/` bound checkers |
