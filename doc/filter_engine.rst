@@ -308,10 +308,14 @@ set and the search set are both formed and kept in a coefficient store
 (``sir_ram_1r1w`` of 32 words of 1024 bits). Forming one carrier takes 26
 clocks with eight small interpolation multipliers. Restarts are queued,
 lowest carrier first, and a carrier is not scheduled before its sets are
-stored. The store of a set is tested for a current generation in the same
-way as a context store (section 4), so a restart in the clock of the last
-write or in the clock before it leaves the carrier unscheduled. The set used by a burst is loaded into a shadow register and
-switched in the multiply stage of the first sample of the burst.
+stored. The store of a set is tested for a current generation by the same
+rule as a context store (section 4). The test is taken in the clock that
+latches the settings, one clock after the pick, and a restart of the carrier
+from the pick to the last write leaves it unscheduled until it is formed
+again. The former keeps no generation, because a restart after the pick
+marks the carrier pending again. The set used by a burst is loaded into a
+shadow register and switched in the multiply stage of the first sample of
+the burst.
 
 The grid is the coarsest power-of-two grid whose interpolation mismatch
 costs at most half of the 0.05 dB allowance. The mismatch loss is the

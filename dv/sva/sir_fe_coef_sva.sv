@@ -18,7 +18,7 @@ module sir_fe_coef_sva (
     input wire [ 3:0] rf_restart_car,
     input wire [15:0] pend_q,
     input wire [ 3:0] fm_car_q,
-    input wire [ 1:0] fm_gen_q,
+    input wire [ 1:0] fm_state_q,
     input wire        fm_write,
     input wire        fm_current
 );
@@ -39,8 +39,14 @@ module sir_fe_coef_sva (
   a_want_formed :
   assert property (want_valid && !$past(want_valid) |-> coef_ok[want_car]);
 
+  // generation of the carrier, read when the former latches its settings
+  reg [1:0] latched_gen;
+  always_ff @(posedge clk) begin
+    if (fm_state_q == 2'd1) latched_gen <= rf_gen[fm_car_q*2+:2];
+  end
+
   // the registered carrier test matches the direct one at every write
-  wire direct_current = (rf_gen[fm_car_q*2+:2] == fm_gen_q) && !pend_q[fm_car_q] &&
+  wire direct_current = (rf_gen[fm_car_q*2+:2] == latched_gen) && !pend_q[fm_car_q] &&
       !(rf_restart_valid && (rf_restart_car == fm_car_q));
 
   a_current_direct :
@@ -64,7 +70,7 @@ bind sir_fe_coef sir_fe_coef_sva u_sir_fe_coef_sva (
     .rf_restart_car  (rf_restart_car),
     .pend_q          (pend_q),
     .fm_car_q        (fm_car_q),
-    .fm_gen_q        (fm_gen_q),
+    .fm_state_q      (fm_state_q),
     .fm_write        (fm_write),
     .fm_current      (fm_current)
 );

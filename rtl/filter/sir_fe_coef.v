@@ -79,7 +79,6 @@ module sir_fe_coef (
   reg     [       SIR_CAR_W-1:0] fm_car_q;
   reg     [        SIR_NCAR-1:0] fm_sel_q;
   reg                            fm_cur_q;
-  reg     [       SIR_GEN_W-1:0] fm_gen_q;
   reg     [                 1:0] fm_roll_q;
   reg     [SIR_FE_GRID_LOG2-1:0] fm_point_q;
   reg     [              FB-1:0] fm_frac_q;
@@ -97,37 +96,19 @@ module sir_fe_coef (
     end
   end
 
-  wire    [          1:0] fm_rolloff = rf_cfg[fm_car_q*SIR_CFG_W+SIR_CFG_ROLLOFF_LSB+:2];
-  wire    [          7:0] fm_spsfrac = rf_cfg[fm_car_q*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8];
+  wire [1:0] fm_rolloff = rf_cfg[fm_car_q*SIR_CFG_W+SIR_CFG_ROLLOFF_LSB+:2];
+  wire [7:0] fm_spsfrac = rf_cfg[fm_car_q*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8];
 
-  // one-hot select of the latched carrier
-  reg     [SIR_GEN_W-1:0] fm_gen_now;
-  reg                     fm_pend_now;
-  integer                 c;
-  always @(*) begin
-    fm_gen_now  = {SIR_GEN_W{1'b0}};
-    fm_pend_now = 1'b0;
-    for (c = 0; c < SIR_NCAR; c = c + 1) begin
-      fm_gen_now  = fm_gen_now | (rf_gen[c*SIR_GEN_W+:SIR_GEN_W] & {SIR_GEN_W{fm_sel_q[c]}});
-      fm_pend_now = fm_pend_now | (pend_q[c] & fm_sel_q[c]);
-    end
-  end
-
-  wire fm_restart = rf_restart_valid && (rf_restart_car == fm_car_q);
-  wire fm_current_next = (fm_gen_now == fm_gen_q) && !fm_pend_now && !fm_restart;
-  wire fm_current = fm_cur_q && !fm_restart;
-  wire fm_write = (fm_state_q == FM_RUN) && (fm_step_q == STEP_WRITE);
-  wire fm_done = fm_write && fm_set_q;
+  wire       fm_restart = rf_restart_valid && (rf_restart_car == fm_car_q);
+  wire       fm_current = fm_cur_q && !fm_restart;
+  wire       fm_write = (fm_state_q == FM_RUN) && (fm_step_q == STEP_WRITE);
+  wire       fm_done = fm_write && fm_set_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q     <= {SIR_NCAR{1'b0}};
-      ok_q       <= {SIR_NCAR{1'b0}};
       fm_state_q <= FM_IDLE;
       fm_car_q   <= {SIR_CAR_W{1'b0}};
-      fm_sel_q   <= {SIR_NCAR{1'b0}};
-      fm_cur_q   <= 1'b0;
-      fm_gen_q   <= {SIR_GEN_W{1'b0}};
       fm_roll_q  <= 2'd0;
       fm_point_q <= {SIR_FE_GRID_LOG2{1'b0}};
       fm_frac_q  <= {FB{1'b0}};
@@ -145,8 +126,6 @@ module sir_fe_coef (
         // settings are taken one clock after the pick
         FM_LATCH: begin
           fm_state_q <= FM_RUN;
-          fm_sel_q   <= {{(SIR_NCAR - 1) {1'b0}}, 1'b1} << fm_car_q;
-          fm_gen_q   <= rf_gen[fm_car_q*SIR_GEN_W+:SIR_GEN_W];
           fm_roll_q  <= fm_rolloff;
           fm_point_q <= fm_spsfrac[7:FB];
           fm_frac_q  <= fm_spsfrac[FB-1:0];
@@ -167,19 +146,38 @@ module sir_fe_coef (
         default: fm_state_q <= FM_IDLE;
       endcase
 
-      // The carrier test is registered one clock ahead, so the write decodes
-      // only registers. This is exact because a generation changes only in the
-      // clock of its restart or the next one, a restart one clock earlier has
-      // already failed the registered test, and the carrier is held for
-      // several clocks before a write. A restart in the write clock clears the
-      // bit below and blocks the RAM write.
-      fm_cur_q <= fm_current_next;
+      if (rf_restart_valid) begin
+        pend_q[rf_restart_car] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Valid bits
+  // ==========================================================================
+  // The carrier test of a set is taken in the latch clock and then cleared
+  // by a restart of the carrier. The former keeps no generation, because a
+  // generation changes only with a restart, and a restart since the pick has
+  // set the pending bit again. The one-hot select sets the ok bit, so the
+  // write needs no decode of the carrier. A restart in the write clock is
+  // checked directly, and the restart clear below overrides the set.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fm_cur_q <= 1'b0;
+      fm_sel_q <= {SIR_NCAR{1'b0}};
+      ok_q     <= {SIR_NCAR{1'b0}};
+    end else begin
+      if (fm_state_q == FM_LATCH) begin
+        fm_cur_q <= !pend_q[fm_car_q] && !fm_restart;
+        fm_sel_q <= {{(SIR_NCAR - 1) {1'b0}}, 1'b1} << fm_car_q;
+      end else if (fm_restart) begin
+        fm_cur_q <= 1'b0;
+      end
       if (fm_done && fm_cur_q) begin
         ok_q <= ok_q | fm_sel_q;
       end
       if (rf_restart_valid) begin
-        pend_q[rf_restart_car] <= 1'b1;
-        ok_q[rf_restart_car]   <= 1'b0;
+        ok_q[rf_restart_car] <= 1'b0;
       end
     end
   end

@@ -276,10 +276,11 @@ filter engine: the valid bits of the coefficient store (`u_coef.coef_ok`,
 -293.3 ps) and of the RRC context store (`u_ctx_rrc.ctx_ok_q`, -80.6 ps).
 Each was written through a 16-way select of the carrier's generation and a
 decode of the carrier number, whose nets are unbuffered before placement (an
-inverter with a fanout of 26 and a 1.65 ns slew). Both stores now register
-their carrier test ahead of the write and set the valid bit from a one-hot
-select (`sir_fe_coef.v`, `sir_fe_ctx.v`), which has not yet been timed in a
-whole-block run. Ports of the block had +555 ps (port to register) and
+inverter with a fanout of 26 and a 1.65 ns slew). Both stores now hold
+their carrier test in a register ahead of the write, taken when the store's
+carrier is latched and cleared by a restart, and set the valid bit from a
+one-hot select (`sir_fe_coef.v`, `sir_fe_ctx.v`), which has not yet been
+timed in a whole-block run. Ports of the block had +555 ps (port to register) and
 +791 ps (register to port). The worst path ending in each unit is listed in
 the following table. `make synth-units` writes the ten worst endpoints of
 every unit to `synth-top/timing.rpt` in the build folder.
