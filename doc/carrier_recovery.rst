@@ -29,14 +29,17 @@ All arithmetic is integer. ``>>`` is an arithmetic shift right (floor
 division by a power of two) and ``sat16`` limits a value to -32768 to 32767.
 
 The unit is split into the modules listed in the following table. The top
-module holds the context store, the symbol classes and the annotation
-pipeline, and connects the others by name.
+module holds the context store and the symbol classes of stage 1, and
+connects the others by name. The layouts of the context word and of the
+annotations that follow a symbol through stages 2 to 7 are shared by the top
+and the pipeline through ``sir_cr_defs.vh``.
 
 ======================  ==========================================================
 Module                  Contents
 ======================  ==========================================================
-``sir_carrier_rec``     input acceptance, context RAM, symbol classes, pipeline,
-                        derotation, output and feedback record, write-back
+``sir_carrier_rec``     input acceptance, context RAM, symbol classes, derotation
+``sir_cr_pipeline``     annotations of stages 2 to 7, decision, output and
+                        feedback record, write-back
 ``sir_cr_loop``         loop state, proportional and integral terms, phase
                         detector (sections 3.2 and 3.3)
 ``sir_cr_blend``        block sums, pending corrections and slip flags, block

@@ -30,6 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mixer/sir_mixer_bank.v" -match "*'rf_cfg
 // the derotator's table outputs serve the equalizer, carrier recovery leaves them open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/carrier/sir_carrier_rec.v" -match "*'cos_q'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/carrier/sir_carrier_rec.v" -match "*'sin_q'*"
+// the layout include serves the top module and its pipeline, each uses a subset
+lint_off -rule UNUSEDPARAM -file "*rtl/carrier/sir_cr_defs.vh" -match "*"
 // sat16 of the shared functions takes its widest argument and sign-extends the others
 lint_off -rule WIDTHEXPAND -file "*rtl/carrier/sir_cr_*.v" -match "*FUNCREF 'sat16'*"
 // fraction bits dropped by the lock detector's normalization and smoothing shifts

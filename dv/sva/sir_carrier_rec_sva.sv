@@ -158,8 +158,10 @@ bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
     .valid_s1(valid_s1),
     .car_s1(car_s1),
     .apply_s1(u_blend.apply_s1),
-    .valid_d(valid_d),
-    .car_stages({car_d[7], car_d[6], car_d[5], car_d[4], car_s3, car_s2}),
+    .valid_d(u_pipeline.valid_d),
+    .car_stages({
+      u_pipeline.car_d[7], u_pipeline.car_d[6], u_pipeline.car_d[5], u_pipeline.car_d[4], car_s3, car_s2
+    }),
     .block_busy      (
         ({{(SIR_NCAR - 1) {1'b0}}, u_blend.u_block.valid_s2} << u_blend.u_block.car_s2) |
         ({{(SIR_NCAR - 1) {1'b0}}, u_blend.u_block.valid_s3} << u_blend.u_block.car_s3) |

@@ -1,3 +1,4 @@
++incdir+rtl/carrier
 rtl/carrier/sir_cr_sincos_rom.v
 rtl/carrier/sir_cr_sincos.v
 rtl/carrier/sir_cr_derotate.v
@@ -9,4 +10,5 @@ rtl/carrier/sir_cr_lock.v
 rtl/carrier/sir_cr_blend.v
 rtl/carrier/sir_cr_offload.v
 rtl/carrier/sir_cr_mode.v
+rtl/carrier/sir_cr_pipeline.v
 rtl/carrier/sir_carrier_rec.v

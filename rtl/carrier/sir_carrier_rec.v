@@ -57,43 +57,15 @@ module sir_carrier_rec (
 
   `include "sir_defs.vh"
   `include "sir_functions.vh"
+  `include "sir_cr_defs.vh"
 
   localparam integer NC = SIR_NCAR;
-  localparam integer THETA_W = 32;  // unsigned, 2^32 is one cycle
-  localparam integer FRQ_W = 32;  // signed, 2^-32 cycles per symbol
-  localparam integer ERR_W = 16;  // signed, 4096 is one radian
-  localparam integer ACC_W = 24;
-  localparam integer MET_W = 16;
-  localparam integer OFF_CNT_W = 10;
   localparam integer SCALE_W = 24;
   localparam integer TABLE_W = 10;
 
-  // context word
-  localparam integer CX_THETA = 0;
-  localparam integer CX_FREQ = CX_THETA + THETA_W;
-  localparam integer CX_ERR = CX_FREQ + FRQ_W;
-  localparam integer CX_LEVEL = CX_ERR + ERR_W;
-  localparam integer CX_ERR_DD = CX_LEVEL + ERR_W;
-  localparam integer CX_ERR_MOD = CX_ERR_DD + 1;
-  localparam integer CX_ACTIVE = CX_ERR_MOD + 2;
-  localparam integer CX_HOLD = CX_ACTIVE + 1;
-  localparam integer CX_MOD = CX_HOLD + 1;
-  localparam integer CX_ACC_I = CX_MOD + 2;
-  localparam integer CX_ACC_Q = CX_ACC_I + ACC_W;
-  localparam integer CX_BSAT = CX_ACC_Q + ACC_W;
-  localparam integer CX_DUE = CX_BSAT + 1;
-  localparam integer CX_METRIC = CX_DUE + 2;
-  localparam integer CX_AMP = CX_METRIC + MET_W;
-  localparam integer CX_LOCK = CX_AMP + MET_W;
-  localparam integer CX_LOST = CX_LOCK + 1;
-  localparam integer CX_SLIP = CX_LOST + 1;
-  localparam integer CX_OFF = CX_SLIP + 1;
-  localparam integer CX_ORDER = CX_OFF + OFF_CNT_W;
-  localparam integer CX_W = CX_ORDER + SIR_INDEX_W;
-
   // lock detector starts at the metric of random decisions at unit level
-  localparam [MET_W-1:0] METRIC_INIT = 16'd4096;
-  localparam [MET_W-1:0] AMP_INIT = 16'd4096;
+  localparam [SIR_CR_MET_W-1:0] METRIC_INIT = 16'd4096;
+  localparam [SIR_CR_MET_W-1:0] AMP_INIT = 16'd4096;
 
   localparam integer BLOCK_LEN = SIR_SOF_LEN;
   localparam [SIR_INDEX_W-1:0] BLOCK_LAST = BLOCK_LEN[SIR_INDEX_W-1:0] - 1'b1;
@@ -123,22 +95,22 @@ module sir_carrier_rec (
   input wire fs_discard;
   input wire [SIR_PHASE_W-1:0] fs_load_phase;
   input wire [SIR_FREQ_W-1:0] fs_load_freq;
-  output reg cr_valid;
-  output reg [SIR_TAG_W-1:0] cr_tag;
-  output reg [SIR_SMP_W-1:0] cr_i;
-  output reg [SIR_SMP_W-1:0] cr_q;
-  output reg [SIR_KIND_W-1:0] cr_kind;
-  output reg [SIR_INDEX_W-1:0] cr_index;
-  output reg [1:0] cr_mod;
-  output reg cr_last;
-  output reg cr_discard;
-  output reg cr_slip;
-  output reg cr_lost;
+  output wire cr_valid;
+  output wire [SIR_TAG_W-1:0] cr_tag;
+  output wire [SIR_SMP_W-1:0] cr_i;
+  output wire [SIR_SMP_W-1:0] cr_q;
+  output wire [SIR_KIND_W-1:0] cr_kind;
+  output wire [SIR_INDEX_W-1:0] cr_index;
+  output wire [1:0] cr_mod;
+  output wire cr_last;
+  output wire cr_discard;
+  output wire cr_slip;
+  output wire cr_lost;
   output wire cr_fb_valid;
   output wire [SIR_TAG_W-1:0] cr_fb_tag;
-  output reg [SIR_PHASE_W-1:0] cr_fb_phase;
-  output reg cr_fb_dd;
-  output reg [1:0] cr_fb_mod;
+  output wire [SIR_PHASE_W-1:0] cr_fb_phase;
+  output wire cr_fb_dd;
+  output wire [1:0] cr_fb_mod;
   output wire [NC*SIR_FREQ_W-1:0] cr_freq;
   output wire [NC-1:0] cr_lock;
   output wire [NC*SIR_SEQ_W-1:0] cr_lock_seq;
@@ -193,7 +165,7 @@ module sir_carrier_rec (
 
   wire ctx_we;
   wire [SIR_CAR_W-1:0] ctx_wr_car;
-  wire [CX_W-1:0] ctx_wr;
+  wire [SIR_CR_CX_W-1:0] ctx_wr;
   wire [SIR_FREQ_W-1:0] freq_wr;
   wire lock_wr;
   wire [SIR_SEQ_W-1:0] seq_wr;
@@ -232,10 +204,10 @@ module sir_carrier_rec (
   // --------------------------------------------------------------------------
   // Context store
   // --------------------------------------------------------------------------
-  wire [CX_W-1:0] ctx_rd;
+  wire [SIR_CR_CX_W-1:0] ctx_rd;
 
   sir_ram_1r1w #(
-      .DATA_W(CX_W),
+      .DATA_W(SIR_CR_CX_W),
       .ADDR_W(SIR_CAR_W)
   ) u_ctx_ram (
       .clk    (clk),
@@ -291,10 +263,14 @@ module sir_carrier_rec (
     search_s1     <= !mode_found;
   end
 
-  wire [CX_W-1:0] ctx_default = {
-    ORDER_NONE, {(CX_ORDER - CX_AMP - MET_W) {1'b0}}, AMP_INIT, METRIC_INIT, {CX_METRIC{1'b0}}
+  wire [SIR_CR_CX_W-1:0] ctx_default = {
+    ORDER_NONE,
+    {(SIR_CR_CX_ORDER - SIR_CR_CX_AMP - SIR_CR_MET_W) {1'b0}},
+    AMP_INIT,
+    METRIC_INIT,
+    {SIR_CR_CX_METRIC{1'b0}}
   };
-  wire [CX_W-1:0] ctx = fresh_s1 ? ctx_default : ctx_rd;
+  wire [SIR_CR_CX_W-1:0] ctx = fresh_s1 ? ctx_default : ctx_rd;
 
   wire kind_sof = (kind_s1 == SIR_KIND_SOF);
   wire kind_pilot = (kind_s1 == SIR_KIND_PILOT);
@@ -307,8 +283,8 @@ module sir_carrier_rec (
   // A carrier in search has lost its signal, so it stays inactive until its
   // next load. Its first SOF after the return is then not read against the
   // phase it held before.
-  wire active_s1 = (ctx[CX_ACTIVE] && !search_s1) || load_s1;
-  wire hold_s1 = (ctx[CX_HOLD] && !sof_start_s1 && !load_s1) || discard_s1;
+  wire active_s1 = (ctx[SIR_CR_CX_ACTIVE] && !search_s1) || load_s1;
+  wire hold_s1 = (ctx[SIR_CR_CX_HOLD] && !sof_start_s1 && !load_s1) || discard_s1;
   wire run_s1 = active_s1 && !hold_s1;
   wire known_s1 = run_s1 && (kind_sof || kind_pilot);
   wire decide_s1 = run_s1 && (kind_hdr || kind_data);
@@ -318,7 +294,7 @@ module sir_carrier_rec (
   // symbols with index 0 to 31. The flywheel can move an SOF by one symbol
   // after its first symbols have left with the predicted index, which shows
   // as index 30 skipped (early) or index 31 twice (late).
-  wire [SIR_INDEX_W-1:0] order_s1 = ctx[CX_ORDER+:SIR_INDEX_W];
+  wire [SIR_INDEX_W-1:0] order_s1 = ctx[SIR_CR_CX_ORDER+:SIR_INDEX_W];
   wire in_order_s1 = known_s1 &&
        (block_start_s1 || ((order_s1 != ORDER_NONE) && (index_s1 == order_s1 + 1'b1)));
   wire [SIR_INDEX_W-1:0] order_next_s1 = in_order_s1 ? index_s1 : ORDER_NONE;
@@ -347,7 +323,7 @@ module sir_carrier_rec (
   // ==========================================================================
   // Loop, lock detector, blocks and offload
   // ==========================================================================
-  reg valid_s3;
+  wire valid_s3;
   reg [SIR_CAR_W-1:0] car_s2;
   reg [SIR_CAR_W-1:0] car_s3;
 
@@ -358,41 +334,41 @@ module sir_carrier_rec (
 
   wire [3:0] kp_s1;
   wire [3:0] ki_s1;
-  wire [THETA_W-1:0] corr_s1;
+  wire [SIR_CR_THETA_W-1:0] corr_s1;
   wire [TABLE_W-1:0] derotate_phase_s1;
   wire [SIR_PHASE_W-1:0] phase_use_s1;
   wire [SIR_FREQ_W-1:0] freq_coarse_s2;
   wire [SIR_FREQ_W-1:0] off_s3;
-  wire [THETA_W-1:0] theta_next_s3;
-  wire [FRQ_W-1:0] freq_next_s3;
-  wire [MET_W-1:0] metric_next_s3;
-  wire [MET_W-1:0] amp_next_s3;
+  wire [SIR_CR_THETA_W-1:0] theta_next_s3;
+  wire [SIR_CR_FRQ_W-1:0] freq_next_s3;
+  wire [SIR_CR_MET_W-1:0] metric_next_s3;
+  wire [SIR_CR_MET_W-1:0] amp_next_s3;
   wire lock_next_s3;
   wire lost_next_s3;
-  wire [ACC_W-1:0] acc_i_next_s1;
-  wire [ACC_W-1:0] acc_q_next_s1;
+  wire [SIR_CR_ACC_W-1:0] acc_i_next_s1;
+  wire [SIR_CR_ACC_W-1:0] acc_q_next_s1;
   wire bsat_next_s1;
   wire [1:0] due_next_s1;
   wire slip_next_s1;
-  wire [OFF_CNT_W-1:0] off_next_s1;
+  wire [SIR_CR_OFF_CNT_W-1:0] off_next_s1;
   wire [SIR_SMP_W-1:0] z_i_s5;
   wire [SIR_SMP_W-1:0] z_q_s5;
-  reg [2:0] point_s6;
-  reg [SIR_SMP_W-1:0] z_i_s6;
-  reg [SIR_SMP_W-1:0] z_q_s6;
-  wire [ERR_W-1:0] err_s7;
-  wire [ERR_W-1:0] level_s7;
-  wire [ACC_W-1:0] acc_i_s7;
-  wire [ACC_W-1:0] acc_q_s7;
+  wire [2:0] point_s6;
+  wire [SIR_SMP_W-1:0] z_i_s6;
+  wire [SIR_SMP_W-1:0] z_q_s6;
+  wire [SIR_CR_ERR_W-1:0] err_s7;
+  wire [SIR_CR_ERR_W-1:0] level_s7;
+  wire [SIR_CR_ACC_W-1:0] acc_i_s7;
+  wire [SIR_CR_ACC_W-1:0] acc_q_s7;
 
-  // annotation fields, defined with the pipeline below
+  // annotation fields from the pipeline
   wire ann3_lost;
   wire ann3_sof_start;
   wire [2:0] ann5_point;
   wire ann6_pd;
   wire ann6_known;
-  wire [ACC_W-1:0] ann6_acc_i;
-  wire [ACC_W-1:0] ann6_acc_q;
+  wire [SIR_CR_ACC_W-1:0] ann6_acc_i;
+  wire [SIR_CR_ACC_W-1:0] ann6_acc_q;
   wire block_valid_s7;
   wire [SIR_CAR_W-1:0] car_s7;
   wire [1:0] ann7_mod_next;
@@ -403,9 +379,9 @@ module sir_carrier_rec (
       .load_s1          (load_s1),
       .load_phase_s1    (load_phase_s1),
       .load_freq_s1     (load_freq_s1),
-      .theta_s1         (ctx[CX_THETA+:THETA_W]),
-      .freq_s1          (ctx[CX_FREQ+:FRQ_W]),
-      .err_s1           (ctx[CX_ERR+:ERR_W]),
+      .theta_s1         (ctx[SIR_CR_CX_THETA+:SIR_CR_THETA_W]),
+      .freq_s1          (ctx[SIR_CR_CX_FREQ+:SIR_CR_FRQ_W]),
+      .err_s1           (ctx[SIR_CR_CX_ERR+:SIR_CR_ERR_W]),
       .sat_s1           (sat_s1),
       .kp_s1            (kp_s1),
       .ki_s1            (ki_s1),
@@ -433,14 +409,14 @@ module sir_carrier_rec (
       .kit_s1        (kit_s1),
       .kp_s1         (kp_s1),
       .ki_s1         (ki_s1),
-      .err_s1        (ctx[CX_ERR+:ERR_W]),
-      .err_dd_s1     (ctx[CX_ERR_DD]),
-      .err_mod_s1    (ctx[CX_ERR_MOD+:2]),
-      .level_s1      (ctx[CX_LEVEL+:ERR_W]),
+      .err_s1        (ctx[SIR_CR_CX_ERR+:SIR_CR_ERR_W]),
+      .err_dd_s1     (ctx[SIR_CR_CX_ERR_DD]),
+      .err_mod_s1    (ctx[SIR_CR_CX_ERR_MOD+:2]),
+      .level_s1      (ctx[SIR_CR_CX_LEVEL+:SIR_CR_ERR_W]),
       .sat_s1        (sat_s1),
-      .metric_s1     (ctx[CX_METRIC+:MET_W]),
-      .amp_s1        (ctx[CX_AMP+:MET_W]),
-      .lock_s1       (ctx[CX_LOCK]),
+      .metric_s1     (ctx[SIR_CR_CX_METRIC+:SIR_CR_MET_W]),
+      .amp_s1        (ctx[SIR_CR_CX_AMP+:SIR_CR_MET_W]),
+      .lock_s1       (ctx[SIR_CR_CX_LOCK]),
       .lost_s3       (ann3_lost),
       .sof_start_s3  (ann3_sof_start),
       .metric_next_s3(metric_next_s3),
@@ -462,11 +438,11 @@ module sir_carrier_rec (
       .block_end_s1    (block_end_s1),
       .sof_moved_s1    (sof_moved_s1),
       .sat_s1          (sat_s1),
-      .acc_i_s1        (ctx[CX_ACC_I+:ACC_W]),
-      .acc_q_s1        (ctx[CX_ACC_Q+:ACC_W]),
-      .bsat_s1         (ctx[CX_BSAT]),
-      .due_s1          (ctx[CX_DUE+:2]),
-      .slip_s1         (ctx[CX_SLIP]),
+      .acc_i_s1        (ctx[SIR_CR_CX_ACC_I+:SIR_CR_ACC_W]),
+      .acc_q_s1        (ctx[SIR_CR_CX_ACC_Q+:SIR_CR_ACC_W]),
+      .bsat_s1         (ctx[SIR_CR_CX_BSAT]),
+      .due_s1          (ctx[SIR_CR_CX_DUE+:2]),
+      .slip_s1         (ctx[SIR_CR_CX_SLIP]),
       .acc_i_next_s1   (acc_i_next_s1),
       .acc_q_next_s1   (acc_q_next_s1),
       .bsat_next_s1    (bsat_next_s1),
@@ -500,7 +476,7 @@ module sir_carrier_rec (
       .run_s1          (run_s1),
       .sat_s1          (sat_s1),
       .gen_s1          (tag_s1[SIR_TAG_GEN_LSB+:SIR_GEN_W]),
-      .count_s1        (ctx[CX_OFF+:OFF_CNT_W]),
+      .count_s1        (ctx[SIR_CR_CX_OFF+:SIR_CR_OFF_CNT_W]),
       .foff_s1         (foff_s1),
       .scale_s1        (scale_s1),
       .count_next_s1   (off_next_s1),
@@ -530,52 +506,24 @@ module sir_carrier_rec (
   );
 
   // ==========================================================================
-  // Pipeline of the symbol annotations, stages 2 to 7
+  // Annotations, output and write-back, stages 2 to 7
   // ==========================================================================
-  // fields that are final at stage 1
-  localparam integer A_TAG = 0;
-  localparam integer A_KIND = A_TAG + SIR_TAG_W;
-  localparam integer A_INDEX = A_KIND + SIR_KIND_W;
-  localparam integer A_MOD = A_INDEX + SIR_INDEX_W;
-  localparam integer A_LAST = A_MOD + 2;
-  localparam integer A_DISCARD = A_LAST + 1;
-  localparam integer A_SYM_MOD = A_DISCARD + 1;
-  localparam integer A_PARITY = A_SYM_MOD + 2;
-  localparam integer A_KNOWN = A_PARITY + 1;
-  localparam integer A_DECIDE = A_KNOWN + 1;
-  localparam integer A_PD = A_DECIDE + 1;
-  localparam integer A_POINT = A_PD + 1;
-  localparam integer A_FB_PHASE = A_POINT + 3;
-  localparam integer A_ACTIVE = A_FB_PHASE + SIR_PHASE_W;
-  localparam integer A_HOLD = A_ACTIVE + 1;
-  localparam integer A_MOD_NEXT = A_HOLD + 1;
-  localparam integer A_ACC_I = A_MOD_NEXT + 2;
-  localparam integer A_ACC_Q = A_ACC_I + ACC_W;
-  localparam integer A_BSAT = A_ACC_Q + ACC_W;
-  localparam integer A_DUE = A_BSAT + 1;
-  localparam integer A_LOST = A_DUE + 2;
-  localparam integer A_SLIP = A_LOST + 1;
-  localparam integer A_OFF = A_SLIP + 1;
-  localparam integer A_BLOCK_END = A_OFF + OFF_CNT_W;
-  localparam integer A_SOF_START = A_BLOCK_END + 1;
-  localparam integer A_ORDER = A_SOF_START + 1;
-  localparam integer A_W = A_ORDER + SIR_INDEX_W;
-
   wire [SIR_PHASE_W-1:0] fb_phase_s1 = phase_use_s1 +
       (((sym_mod_s1 == SIR_MOD_BPSK) && sym_parity_s1) ? QUARTER : {SIR_PHASE_W{1'b0}});
 
-  wire [A_W-1:0] ann_s1 = {
+  // packed highest field first, in the order of sir_cr_defs.vh
+  wire [SIR_CR_ANN_W-1:0] ann_s1 = {
     order_next_s1,
     sof_start_s1,
     block_end_s1,
     off_next_s1,
     slip_next_s1,
-    ctx[CX_LOST],
+    ctx[SIR_CR_CX_LOST],
     due_next_s1,
     bsat_next_s1,
     acc_q_next_s1,
     acc_i_next_s1,
-    load_s1 ? mod_s1 : ctx[CX_MOD+:2],
+    load_s1 ? mod_s1 : ctx[SIR_CR_CX_MOD+:2],
     hold_s1,
     active_s1,
     fb_phase_s1,
@@ -593,163 +541,64 @@ module sir_carrier_rec (
     tag_s1
   };
 
-  reg [7:2] valid_d;
-  reg [A_W-1:0] ann_d[2:7];
-  reg [SIR_CAR_W-1:0] car_d[4:7];
-  reg [THETA_W-1:0] theta_d[4:7];
-  reg [FRQ_W-1:0] freq_d[4:7];
-  reg [MET_W-1:0] metric_d[4:7];
-  reg [MET_W-1:0] amp_d[4:7];
-  reg lock_d[4:7];
-  reg lost_d[4:7];
-
-  wire [6:2] live_d;
-
-  genvar g;
-
-  generate
-    for (g = 2; g <= 6; g = g + 1) begin : g_live
-      wire [SIR_CAR_W-1:0] car = ann_d[g][A_TAG+SIR_TAG_CAR_LSB+:SIR_CAR_W];
-
-      assign live_d[g] = valid_d[g] && !restarted(rf_restart_valid, rf_restart_car, car);
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_d <= 6'd0;
-    end else begin
-      valid_d <= {live_d, valid_s1 && !kill_s1};
-    end
-  end
-
-  integer j;
-
-  always @(posedge clk) begin
-    ann_d[2] <= ann_s1;
-    for (j = 3; j <= 7; j = j + 1) begin
-      ann_d[j] <= ann_d[j-1];
-    end
-    car_d[4]    <= car_s3;
-    theta_d[4]  <= theta_next_s3;
-    freq_d[4]   <= freq_next_s3;
-    metric_d[4] <= metric_next_s3;
-    amp_d[4]    <= amp_next_s3;
-    lock_d[4]   <= lock_next_s3;
-    lost_d[4]   <= lost_next_s3;
-    for (j = 5; j <= 7; j = j + 1) begin
-      car_d[j]    <= car_d[j-1];
-      theta_d[j]  <= theta_d[j-1];
-      freq_d[j]   <= freq_d[j-1];
-      metric_d[j] <= metric_d[j-1];
-      amp_d[j]    <= amp_d[j-1];
-      lock_d[j]   <= lock_d[j-1];
-      lost_d[j]   <= lost_d[j-1];
-    end
-  end
-
-  always @(*) begin
-    valid_s3 = valid_d[3];
-  end
-
-  assign ann3_lost = ann_d[3][A_LOST];
-  assign ann3_sof_start = ann_d[3][A_SOF_START];
-
-  // ==========================================================================
-  // Stage 5, decision and output
-  // ==========================================================================
-  wire [A_W-1:0] ann_s5 = ann_d[5];
-  wire [2:0] point_dd_s5;
-
-  assign ann5_point = ann_s5[A_POINT+:3];
-
-  sir_cr_slicer u_slicer (
-      .z_i   (z_i_s5),
-      .z_q   (z_q_s5),
-      .mode  (ann_s5[A_SYM_MOD+:2]),
-      .parity(ann_s5[A_PARITY]),
-      .point (point_dd_s5)
+  sir_cr_pipeline u_pipeline (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .valid_s1        (valid_s1 && !kill_s1),
+      .ann_s1          (ann_s1),
+      .car_s3          (car_s3),
+      .theta_next_s3   (theta_next_s3),
+      .freq_next_s3    (freq_next_s3),
+      .metric_next_s3  (metric_next_s3),
+      .amp_next_s3     (amp_next_s3),
+      .lock_next_s3    (lock_next_s3),
+      .lost_next_s3    (lost_next_s3),
+      .valid_s3        (valid_s3),
+      .lost_s3         (ann3_lost),
+      .sof_start_s3    (ann3_sof_start),
+      .z_i_s5          (z_i_s5),
+      .z_q_s5          (z_q_s5),
+      .known_point_s5  (ann5_point),
+      .z_i_s6          (z_i_s6),
+      .z_q_s6          (z_q_s6),
+      .point_s6        (point_s6),
+      .pd_s6           (ann6_pd),
+      .known_s6        (ann6_known),
+      .acc_i_s6        (ann6_acc_i),
+      .acc_q_s6        (ann6_acc_q),
+      .err_s7          (err_s7),
+      .level_s7        (level_s7),
+      .acc_i_s7        (acc_i_s7),
+      .acc_q_s7        (acc_q_s7),
+      .block_valid_s7  (block_valid_s7),
+      .car_s7          (car_s7),
+      .mod_next_s7     (ann7_mod_next),
+      .bsat_s7         (ann7_bsat),
+      .ctx_we          (ctx_we),
+      .ctx_wr_car      (ctx_wr_car),
+      .ctx_wr          (ctx_wr),
+      .freq_wr         (freq_wr),
+      .lock_wr         (lock_wr),
+      .seq_wr          (seq_wr),
+      .cr_valid        (cr_valid),
+      .cr_tag          (cr_tag),
+      .cr_i            (cr_i),
+      .cr_q            (cr_q),
+      .cr_kind         (cr_kind),
+      .cr_index        (cr_index),
+      .cr_mod          (cr_mod),
+      .cr_last         (cr_last),
+      .cr_discard      (cr_discard),
+      .cr_slip         (cr_slip),
+      .cr_lost         (cr_lost),
+      .cr_fb_phase     (cr_fb_phase),
+      .cr_fb_dd        (cr_fb_dd),
+      .cr_fb_mod       (cr_fb_mod)
   );
-
-  always @(posedge clk) begin
-    point_s6 <= point_dd_s5;
-    z_i_s6   <= z_i_s5;
-    z_q_s6   <= z_q_s5;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cr_valid <= 1'b0;
-    end else begin
-      cr_valid <= live_d[5];
-    end
-  end
-
-  always @(posedge clk) begin
-    cr_tag      <= ann_s5[A_TAG+:SIR_TAG_W];
-    cr_i        <= z_i_s5;
-    cr_q        <= z_q_s5;
-    cr_kind     <= ann_s5[A_KIND+:SIR_KIND_W];
-    cr_index    <= ann_s5[A_INDEX+:SIR_INDEX_W];
-    cr_mod      <= ann_s5[A_MOD+:2];
-    cr_last     <= ann_s5[A_LAST];
-    cr_discard  <= ann_s5[A_DISCARD];
-    cr_slip     <= ann_s5[A_SLIP];
-    cr_lost     <= lost_d[5];
-    cr_fb_phase <= ann_s5[A_FB_PHASE+:SIR_PHASE_W];
-    cr_fb_dd    <= ann_s5[A_KNOWN] || ann_s5[A_DECIDE];
-    cr_fb_mod   <= ann_s5[A_SYM_MOD+:2];
-  end
 
   assign cr_fb_valid = cr_valid;
   assign cr_fb_tag   = cr_tag;
-
-  // ==========================================================================
-  // Stage 6, phase detector and block sum
-  // ==========================================================================
-  wire [A_W-1:0] ann_s6 = ann_d[6];
-
-  assign ann6_pd    = ann_s6[A_PD];
-  assign ann6_known = ann_s6[A_KNOWN];
-  assign ann6_acc_i = ann_s6[A_ACC_I+:ACC_W];
-  assign ann6_acc_q = ann_s6[A_ACC_Q+:ACC_W];
-
-  // ==========================================================================
-  // Stage 7, write-back
-  // ==========================================================================
-  wire [A_W-1:0] ann_s7 = ann_d[7];
-
-  assign ctx_we = valid_d[7] && !restarted(rf_restart_valid, rf_restart_car, car_d[7]);
-  assign ctx_wr_car = car_d[7];
-  assign freq_wr = freq_d[7][FRQ_W-1-:SIR_FREQ_W];
-  assign lock_wr = lock_d[7];
-  assign seq_wr = ann_s7[A_TAG+SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
-  assign ctx_wr = {
-    ann_s7[A_ORDER+:SIR_INDEX_W],
-    ann_s7[A_OFF+:OFF_CNT_W],
-    ann_s7[A_SLIP],
-    lost_d[7],
-    lock_d[7],
-    amp_d[7],
-    metric_d[7],
-    ann_s7[A_DUE+:2],
-    ann_s7[A_BSAT],
-    acc_q_s7,
-    acc_i_s7,
-    ann_s7[A_MOD_NEXT+:2],
-    ann_s7[A_HOLD],
-    ann_s7[A_ACTIVE],
-    ann_s7[A_SYM_MOD+:2],
-    ann_s7[A_PD],
-    level_s7,
-    err_s7,
-    freq_d[7],
-    theta_d[7]
-  };
-
-  assign block_valid_s7 = ctx_we && ann_s7[A_BLOCK_END];
-  assign car_s7 = car_d[7];
-  assign ann7_mod_next = ann_s7[A_MOD_NEXT+:2];
-  assign ann7_bsat = ann_s7[A_BSAT];
 
 endmodule
