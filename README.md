@@ -305,8 +305,10 @@ fail there on paths that start or end at a port: the timing unit (-302 ps
 from `rf_gen` to its output `tim_q`, a path through its output stage, which
 now leaves a register), acq_ctrl (-147 ps into a register), the equalizer
 (-112 ps into a register) and the filter engine (-20.8 ps from `rf_gen` to
-`coef_ok`, +242.9 ps with the registered carrier test). In the linked block
-these paths start at flip-flops of the neighbouring units and meet.
+`coef_ok`, +242.9 ps with the carrier test registered every clock). The
+coefficient store now reads no generation and has not been timed since. In
+the linked block these paths start at flip-flops of the neighbouring units
+and meet.
 
 ## Layout
 
