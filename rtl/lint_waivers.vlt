@@ -15,6 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cic/sir_cic.v" -match "*'pair_full'*"
 // localparam include files of the filter engine, each module uses a subset
 lint_off -rule UNUSEDPARAM -file "*rtl/filter/sir_fe_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*rtl/filter/sir_fe_tables.vh" -match "*"
+// the coefficient store tests restarts only, the generation bus serves its checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/filter/sir_fe_coef.v" -match "*'rf_gen'*"
 // rounding and flooring drop the fraction bits below the kept result
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mixer/sir_nco.v" -match "*'resid_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mixer/sir_nco.v" -match "*_prod_s2'*"
@@ -28,6 +30,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mixer/sir_mixer_bank.v" -match "*'rf_cfg
 // the derotator's table outputs serve the equalizer, carrier recovery leaves them open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/carrier/sir_carrier_rec.v" -match "*'cos_q'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/carrier/sir_carrier_rec.v" -match "*'sin_q'*"
+// the layout include serves the top module and its pipeline, each uses a subset
+lint_off -rule UNUSEDPARAM -file "*rtl/carrier/sir_cr_defs.vh" -match "*"
+// sat16 of the shared functions takes its widest argument and sign-extends the others
+lint_off -rule WIDTHEXPAND -file "*rtl/carrier/sir_cr_*.v" -match "*FUNCREF 'sat16'*"
 // fraction bits dropped by the lock detector's normalization and smoothing shifts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_lock.v" -match "*'metric_in_s2'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_lock.v" -match "*'metric_diff'*"

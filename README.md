@@ -32,7 +32,7 @@ The repository is laid out as listed in the following table.
 | Path | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, file lists `rtl/sir_demod.f` and `rtl/*/files.f` |
-| `rtl/common/` | `sir_defs.vh`, RAM wrappers, FIFO, reset synchronizer, GF(2^6) functions |
+| `rtl/common/` | `sir_defs.vh`, RAM wrappers, FIFO, reset synchronizer, GF(2^6) functions, saturation and restart functions (`sir_functions.vh`) |
 | `sw/sir_demod_regs.h` | register header, generated from `rtl/regfile/sir_regmap.vh` by `tools/gen_regs_h.py` |
 | `doc/` | specification (`interface.rst` first), unit documents, test plan, design review |
 | `dv/unit/` | unit testbenches, `dv/sva/` bound checkers |
@@ -276,10 +276,11 @@ filter engine: the valid bits of the coefficient store (`u_coef.coef_ok`,
 -293.3 ps) and of the RRC context store (`u_ctx_rrc.ctx_ok_q`, -80.6 ps).
 Each was written through a 16-way select of the carrier's generation and a
 decode of the carrier number, whose nets are unbuffered before placement (an
-inverter with a fanout of 26 and a 1.65 ns slew). Both stores now register
-their carrier test ahead of the write and set the valid bit from a one-hot
-select (`sir_fe_coef.v`, `sir_fe_ctx.v`), which has not yet been timed in a
-whole-block run. Ports of the block had +555 ps (port to register) and
+inverter with a fanout of 26 and a 1.65 ns slew). Both stores now hold
+their carrier test in a register ahead of the write, taken when the store's
+carrier is latched and cleared by a restart, and set the valid bit from a
+one-hot select (`sir_fe_coef.v`, `sir_fe_ctx.v`), which has not yet been
+timed in a whole-block run. Ports of the block had +555 ps (port to register) and
 +791 ps (register to port). The worst path ending in each unit is listed in
 the following table. `make synth-units` writes the ten worst endpoints of
 every unit to `synth-top/timing.rpt` in the build folder.
@@ -304,8 +305,10 @@ fail there on paths that start or end at a port: the timing unit (-302 ps
 from `rf_gen` to its output `tim_q`, a path through its output stage, which
 now leaves a register), acq_ctrl (-147 ps into a register), the equalizer
 (-112 ps into a register) and the filter engine (-20.8 ps from `rf_gen` to
-`coef_ok`, +242.9 ps with the registered carrier test). In the linked block
-these paths start at flip-flops of the neighbouring units and meet.
+`coef_ok`, +242.9 ps with the carrier test registered every clock). The
+coefficient store now reads no generation and has not been timed since. In
+the linked block these paths start at flip-flops of the neighbouring units
+and meet.
 
 ## Layout
 
