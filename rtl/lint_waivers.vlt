@@ -43,6 +43,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_rotate.v" -match "*'diff_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'acq_state'*"
 // the record store needs the carrier, generation and sequence of the tag, not its flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'cr_fb_tag'*"
+// the equalizer writes its own latency and range bits over those of the issued tag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'hist_s1'*"
 // fraction bits dropped by rounding the filter sum and the record phase
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_eq_fir.v" -match "*'re_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_eq_fir.v" -match "*'im_sum'*"

@@ -27,7 +27,9 @@ module sir_equalizer_sva (
     tap_car,
     tap_shift,
     lms_update,
-    centre_past
+    centre_past,
+    offset_wr,
+    eq_range_valid
 );
 
   `include "sir_defs.vh"
@@ -36,6 +38,8 @@ module sir_equalizer_sva (
   localparam integer CNT_W = 2;
   localparam integer GAP_W = 4;
   localparam integer CAR_SPACING = 8;
+  localparam integer OFFSET_W = 3;
+  localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
 
   input wire clk;
   input wire rst_n;
@@ -62,6 +66,8 @@ module sir_equalizer_sva (
   input wire tap_shift;
   input wire lms_update;
   input wire centre_past;
+  input wire [OFFSET_W-1:0] offset_wr;
+  input wire eq_range_valid;
 
   wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -137,7 +143,7 @@ module sir_equalizer_sva (
     genvar g;
     for (g = 0; g < NC; g = g + 1) begin : g_car
       a_count_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) count_q[g*CNT_W+:CNT_W] <= 2'd2);
+      assert property (@(posedge clk) disable iff (!rst_n) count_q[g*CNT_W+:CNT_W] <= 2'd3);
     end
   endgenerate
 
@@ -146,10 +152,10 @@ module sir_equalizer_sva (
       (eq_valid && !(rf_restart_valid && (rf_restart_car == out_car))) |->
       (eq_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] == rf_gen[out_car*SIR_GEN_W+:SIR_GEN_W]));
 
-  // a record must be stored before the input that reads it, six symbols later
+  // a record must be stored before the input that reads it, FB_BACK symbols later
   wire [SIR_CAR_W-1:0] fb_car = fb_car_w;
   wire [SIR_SEQ_W-1:0] fb_age = in_seq_q[fb_car] - fb_seq;
-  wire fb_late = in_seen_q[fb_car] && (fb_age >= 12'd6) && (fb_age < 12'd2048);
+  wire fb_late = in_seen_q[fb_car] && (fb_age >= FB_BACK[SIR_SEQ_W-1:0]) && (fb_age < 12'd2048);
 
   a_record_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) fb_write |-> !fb_late);
@@ -192,6 +198,20 @@ module sir_equalizer_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (taps_we && tap_shift && lms_seen_q[tap_car]) |-> centre_past);
 
+  // --------------------------------------------------------------------------
+  // Latency and window offset
+  // --------------------------------------------------------------------------
+  a_out_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_valid |-> eq_tag[SIR_TAG_EQLAT]);
+
+  // offsets -3 to +1
+  a_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taps_we |-> ($signed(offset_wr) >= -3 && $signed(offset_wr) <= 1));
+
+  a_range_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_range_valid |=> !eq_range_valid);
+
   a_out_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (eq_valid && seen_q[out_car]) |-> (out_seq == last_seq_q[out_car] + 1'b1));
@@ -223,5 +243,7 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .tap_car         (car_d[6]),
     .tap_shift       (shift_late_s6 || shift_early_s6),
     .lms_update      (update_d[6] && lms_d[6]),
-    .centre_past     (pull_q[car_d[6]] && (late_q[car_d[6]] || early_q[car_d[6]]))
+    .centre_past     (pull_q[car_d[6]] && (late_q[car_d[6]] || early_q[car_d[6]])),
+    .offset_wr       (offset_out_s6),
+    .eq_range_valid  (eq_range_valid)
 );

@@ -26,29 +26,38 @@ module sir_equalizer (
     eq_valid,
     eq_tag,
     eq_i,
-    eq_q
+    eq_q,
+    eq_range_valid,
+    eq_range_car
 );
 
   `include "sir_defs.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam integer NTAP = 8;
-  localparam integer NPAIR = 8;  // pairs of symbols s-6 to s+1 kept per carrier
+  localparam integer NPAIR = 12;  // pairs n-12 to n-1 kept per carrier, n the input
   localparam integer NOUT = 4;  // past outputs s-4 to s-1
   localparam integer TAP_W = 24;  // signed, unit 2^20
   localparam integer COEF_W = 18;
   localparam integer SMP2_W = 2 * SIR_SMP_W;
   localparam integer PAIR_W = 4 * SIR_SMP_W;
   localparam integer CNT_W = 2;
+  localparam integer NTAG = 3;  // tags of pairs n-3 to n-1
 
-  // history word: pairs, tags of symbols s and s+1, sat flags of the pairs
+  // history word: pairs, tags of pairs n-3 to n-1, sat flags of the pairs
   localparam integer HIST_TAG_LSB = NPAIR * PAIR_W;
-  localparam integer HIST_SAT_LSB = HIST_TAG_LSB + 2 * SIR_TAG_W;
+  localparam integer HIST_SAT_LSB = HIST_TAG_LSB + NTAG * SIR_TAG_W;
   localparam integer HIST_W = HIST_SAT_LSB + NPAIR;
-  // tap word: taps, then the count of updates still held after a shift
+  // tap word: taps, count of updates still held after a shift, window
+  // offset, count of outputs still flagged after a shift past the range
   localparam integer TAPS_W = NTAP * 2 * TAP_W;
   localparam integer SETTLE_W = 3;
-  localparam integer TAPR_W = TAPS_W + SETTLE_W;
+  localparam integer OFFSET_W = 3;
+  localparam integer FLAG_W = 7;
+  localparam integer TAPR_SETTLE_LSB = TAPS_W;
+  localparam integer TAPR_OFFSET_LSB = TAPR_SETTLE_LSB + SETTLE_W;
+  localparam integer TAPR_FLAG_LSB = TAPR_OFFSET_LSB + OFFSET_W;
+  localparam integer TAPR_W = TAPR_FLAG_LSB + FLAG_W;
   // error word: past outputs, pending error, its mode
   localparam integer ERRW_ERR_LSB = NOUT * SMP2_W;
   localparam integer ERRW_DD = ERRW_ERR_LSB + SMP2_W;
@@ -62,7 +71,7 @@ module sir_equalizer (
   localparam integer FB_MOD_LSB = FB_DD + 1;
   localparam integer FB_W = FB_MOD_LSB + 2;
 
-  localparam [CNT_W-1:0] CNT_STEADY = 2'd2;
+  localparam [CNT_W-1:0] CNT_STEADY = 2'd3;
   localparam [TAP_W-1:0] TAP_ONE = 24'h10_0000;
   localparam integer CENTRE = 3;
   localparam [SIR_EQ_TAP_W-1:0] MAIN_RESET = CENTRE[SIR_EQ_TAP_W-1:0];
@@ -74,7 +83,17 @@ module sir_equalizer (
   localparam integer PULL_DIST = 2;
   localparam integer PULL_SHIFT = 11;
   localparam integer SHIFT_W = SHIFT_TAPS * 2 * TAP_W;
-  // the record of output s-4 is read with input s+2
+  // window offset range in symbols, signed
+  localparam [OFFSET_W-1:0] OFFSET_MAX = 3'sd1;
+  localparam [OFFSET_W-1:0] OFFSET_MIN = -3'sd3;
+  localparam integer WINDOW_BASE = NPAIR - 4;  // pair index of the oldest window pair at offset 0
+  localparam integer REGRESSOR_BASE = NPAIR - 9;
+  // A shift past the range flags 69 outputs, so that at least one data
+  // symbol of the frame carries the flag whatever part of the frame the
+  // shift lands in (an SOF and header are 68 symbols), while the data of
+  // two frames is never reached.
+  localparam [FLAG_W-1:0] FLAG_LEN = 7'd69;
+  // the record of output s-4 is read with input s+3
   localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
   localparam [SIR_SEQ_W-1:0] FB_DELAY = FB_BACK[SIR_SEQ_W-1:0];
 
@@ -102,6 +121,8 @@ module sir_equalizer (
   output wire [SIR_TAG_W-1:0] eq_tag;
   output wire [SIR_SMP_W-1:0] eq_i;
   output wire [SIR_SMP_W-1:0] eq_q;
+  output reg eq_range_valid;
+  output reg [SIR_CAR_W-1:0] eq_range_car;
 
   integer j;
 
@@ -269,8 +290,12 @@ module sir_equalizer (
   };
   wire [HIST_W-1:0] hist_s1 = fresh_s1 ? {HIST_W{1'b0}} : hist_rd;
   wire [TAPS_W-1:0] taps_s1 = fresh_s1 ? taps_default : taps_rd[TAPS_W-1:0];
-  wire [SETTLE_W-1:0] settle_s1 = fresh_s1 ? {SETTLE_W{1'b0}} : taps_rd[TAPS_W+:SETTLE_W];
+  wire [SETTLE_W-1:0] settle_s1 = fresh_s1 ? {SETTLE_W{1'b0}} : taps_rd[TAPR_SETTLE_LSB+:SETTLE_W];
   wire [SETTLE_W-1:0] settle_next_s1 = (settle_s1 == {SETTLE_W{1'b0}}) ? settle_s1 : settle_s1 - 1'b1;
+  wire [OFFSET_W-1:0] offset_s1 = fresh_s1 ? {OFFSET_W{1'b0}} : taps_rd[TAPR_OFFSET_LSB+:OFFSET_W];
+  wire [FLAG_W-1:0] flag_s1 = fresh_s1 ? {FLAG_W{1'b0}} : taps_rd[TAPR_FLAG_LSB+:FLAG_W];
+  wire flag_on_s1 = (flag_s1 != {FLAG_W{1'b0}});
+  wire [FLAG_W-1:0] flag_next_s1 = flag_on_s1 ? flag_s1 - 1'b1 : flag_s1;
   wire [ERRW_W-1:0] errw_s1 = fresh_s1 ? {ERRW_W{1'b0}} : errw_rd;
 
   wire [NPAIR-1:0] sat_hist_s1 = hist_s1[HIST_SAT_LSB+:NPAIR];
@@ -285,14 +310,53 @@ module sir_equalizer (
     in_sat_s1,
     sat_hist_s1[NPAIR-1:1],
     tag_s1,
-    hist_s1[HIST_TAG_LSB+SIR_TAG_W+:SIR_TAG_W],
+    hist_s1[HIST_TAG_LSB+SIR_TAG_W+:(NTAG-1)*SIR_TAG_W],
     pair_s1,
     hist_s1[HIST_TAG_LSB-1:PAIR_W]
   };
 
-  // window of pairs s-1 to s+2, regressor of pairs s-6 to s-3
-  wire [4*PAIR_W-1:0] window_s1 = {pair_s1, hist_s1[HIST_TAG_LSB-1:5*PAIR_W]};
-  wire [4*PAIR_W-1:0] regressor_s1 = hist_s1[4*PAIR_W-1:0];
+  // --------------------------------------------------------------------------
+  // Window and regressor at the carrier's offset
+  // --------------------------------------------------------------------------
+  // Output s = n - 3 is filtered from pairs s-1+o to s+2+o and the update
+  // uses the pairs of output s-5, s-6+o to s-3+o. Pair n sits at index
+  // NPAIR, the oldest kept pair at index 0.
+  wire [(NPAIR+1)*PAIR_W-1:0] pairs_s1 = {pair_s1, hist_s1[HIST_TAG_LSB-1:0]};
+  wire [OFFSET_W-1:0] offset_index_s1 = offset_s1 - OFFSET_MIN;
+
+  reg [4*PAIR_W-1:0] window_s1;
+  reg [4*PAIR_W-1:0] regressor_s1;
+  reg [NPAIR:0] sat_span_s1;
+
+  always @(*) begin
+    case (offset_index_s1)
+      3'd0: begin
+        window_s1    = pairs_s1[(WINDOW_BASE-3)*PAIR_W+:4*PAIR_W];
+        regressor_s1 = pairs_s1[(REGRESSOR_BASE-3)*PAIR_W+:4*PAIR_W];
+        sat_span_s1  = {in_sat_s1, sat_hist_s1};
+      end
+      3'd1: begin
+        window_s1    = pairs_s1[(WINDOW_BASE-2)*PAIR_W+:4*PAIR_W];
+        regressor_s1 = pairs_s1[(REGRESSOR_BASE-2)*PAIR_W+:4*PAIR_W];
+        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:1], 1'b0};
+      end
+      3'd2: begin
+        window_s1    = pairs_s1[(WINDOW_BASE-1)*PAIR_W+:4*PAIR_W];
+        regressor_s1 = pairs_s1[(REGRESSOR_BASE-1)*PAIR_W+:4*PAIR_W];
+        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:2], 2'b00};
+      end
+      3'd4: begin
+        window_s1    = pairs_s1[(WINDOW_BASE+1)*PAIR_W+:4*PAIR_W];
+        regressor_s1 = pairs_s1[(REGRESSOR_BASE+1)*PAIR_W+:4*PAIR_W];
+        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:4], 4'b0000};
+      end
+      default: begin
+        window_s1    = pairs_s1[WINDOW_BASE*PAIR_W+:4*PAIR_W];
+        regressor_s1 = pairs_s1[REGRESSOR_BASE*PAIR_W+:4*PAIR_W];
+        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:3], 3'b000};
+      end
+    endcase
+  end
 
   wire [NTAP*2*COEF_W-1:0] coefs_s1;
 
@@ -320,7 +384,7 @@ module sir_equalizer (
   wire [3:0] cma_step_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4];
   wire [3:0] step_s1 = pending_dd_s1 ? lms_step_s1 : cma_step_s1;
   wire [3:0] leak_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4];
-  wire update_s1 = emit_s1 && (sat_hist_s1 == {NPAIR{1'b0}}) && !in_sat_s1 &&
+  wire update_s1 = emit_s1 && (sat_span_s1 == {(NPAIR + 1) {1'b0}}) &&
       (settle_s1 == {SETTLE_W{1'b0}});
 
   // ==========================================================================
@@ -372,6 +436,8 @@ module sir_equalizer (
   reg update_d[2:6];
   reg lms_d[2:6];
   reg [SETTLE_W-1:0] settle_d[2:6];
+  reg [OFFSET_W-1:0] offset_d[2:6];
+  reg [FLAG_W-1:0] flag_d[2:6];
   reg [SIR_TAG_W-1:0] tag_d[2:6];
   reg [(NOUT-1)*SMP2_W-1:0] outs_d[2:7];
   reg [SMP2_W-1:0] y_s7;
@@ -398,12 +464,21 @@ module sir_equalizer (
     update_d[2] <= update_s1;
     lms_d[2] <= pending_dd_s1;
     settle_d[2] <= settle_next_s1;
+    offset_d[2] <= offset_s1;
+    flag_d[2] <= flag_next_s1;
     for (j = 3; j <= 6; j = j + 1) begin
       update_d[j] <= update_d[j-1];
       lms_d[j] <= lms_d[j-1];
       settle_d[j] <= settle_d[j-1];
+      offset_d[j] <= offset_d[j-1];
+      flag_d[j] <= flag_d[j-1];
     end
-    tag_d[2]  <= hist_s1[HIST_TAG_LSB+:SIR_TAG_W];
+    // every output leaves at the longer latency
+    tag_d[2] <= {
+      flag_on_s1,
+      1'b1,
+      hist_s1[HIST_TAG_LSB+:SIR_TAG_EQLAT]
+    };
     outs_d[2] <= errw_s1[NOUT*SMP2_W-1:SMP2_W];
     for (j = 3; j <= 7; j = j + 1) begin
       car_d[j]  <= car_d[j-1];
@@ -475,7 +550,25 @@ module sir_equalizer (
       shift_early_s6 ? taps_early_s6 : taps_pulled_s6;
   wire [SETTLE_W-1:0] settle_out_s6 = (shift_late_s6 || shift_early_s6) ? SETTLE_LEN : settle_d[6];
 
-  assign taps_wr = {settle_out_s6, taps_out_s6};
+  // window follows the taps, within the offset range
+  wire late_room_s6 = (offset_d[6] != OFFSET_MAX);
+  wire early_room_s6 = (offset_d[6] != OFFSET_MIN);
+  wire past_range_s6 = (shift_late_s6 && !late_room_s6) || (shift_early_s6 && !early_room_s6);
+  wire [OFFSET_W-1:0] offset_out_s6 = (shift_late_s6 && late_room_s6) ? offset_d[6] + 1'b1 :
+      (shift_early_s6 && early_room_s6) ? offset_d[6] - 1'b1 : offset_d[6];
+  wire [FLAG_W-1:0] flag_out_s6 = past_range_s6 ? FLAG_LEN : flag_d[6];
+
+  assign taps_wr = {flag_out_s6, offset_out_s6, settle_out_s6, taps_out_s6};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_range_valid <= 1'b0;
+      eq_range_car   <= {SIR_CAR_W{1'b0}};
+    end else begin
+      eq_range_valid <= live_d[6] && past_range_s6;
+      eq_range_car   <= car_d[6];
+    end
+  end
 
   wire [SIR_EQ_TAP_W-1:0] main_s12;
   wire late_s12;

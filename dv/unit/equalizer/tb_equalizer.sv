@@ -43,6 +43,8 @@ module tb_equalizer;
   wire  [   SIR_TAG_W-1:0] eq_tag;
   wire  [   SIR_SMP_W-1:0] eq_i;
   wire  [   SIR_SMP_W-1:0] eq_q;
+  wire                     eq_range_valid;
+  wire  [   SIR_CAR_W-1:0] eq_range_car;
 
   sir_equalizer u_dut (
       .clk             (clk),
@@ -68,7 +70,9 @@ module tb_equalizer;
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),
-      .eq_q            (eq_q)
+      .eq_q            (eq_q),
+      .eq_range_valid  (eq_range_valid),
+      .eq_range_car    (eq_range_car)
   );
 
   // ==========================================================================
@@ -294,6 +298,31 @@ module tb_equalizer;
     end
   endtask
 
+  // Symbols on the axes at exactly SIR_SYM_ONE, so the CMA error of a unit
+  // tap is zero and the taps never move, and midpoints drawn at random, so
+  // a window off by one sample shows at once
+  task automatic make_axis_stream(input int car, input int count, input int unsigned seed);
+    int unsigned state = seed;
+    stim_mid_i[car].delete();
+    stim_mid_q[car].delete();
+    stim_on_i[car].delete();
+    stim_on_q[car].delete();
+    stim_sat[car].delete();
+    sym_re[car].delete();
+    sym_im[car].delete();
+    for (int n = 0; n < count; n++) begin
+      int unsigned bits = xorshift(state);
+      int value = bits[0] ? -SIR_SYM_ONE : SIR_SYM_ONE;
+      stim_on_i[car].push_back(bits[1] ? value : 0);
+      stim_on_q[car].push_back(bits[1] ? 0 : value);
+      stim_mid_i[car].push_back(int'(bits[15:4]) - 2048);
+      stim_mid_q[car].push_back(int'(bits[27:16]) - 2048);
+      stim_sat[car].push_back(1'b0);
+      sym_re[car].push_back(real'(stim_on_i[car][n]) / ONE);
+      sym_im[car].push_back(real'(stim_on_q[car][n]) / ONE);
+    end
+  endtask
+
   // ==========================================================================
   // Settings and restart
   // ==========================================================================
@@ -426,7 +455,7 @@ module tb_equalizer;
   localparam int CENTRE_TAP = 3;
 
   int watch_car = -1;
-  int idle_car = 12;
+  int idle_car = 15;
   longint write_at[$];
   real write_energy[$];  // eight per write-back
   real centre_max;
@@ -535,6 +564,46 @@ module tb_equalizer;
   end
 
   // ==========================================================================
+  // Scripted shifts and range pulses
+  // ==========================================================================
+  // While a carrier is scripted, its shift decisions are overwritten after
+  // every centre write with the script's entry for that write, so only the
+  // scripted shifts are made. The centre write of pair m comes before the
+  // write-back of pair m + 1, which makes the shift.
+  int script_car = -1;
+  int script_writes;
+  int script_pair[$];
+  int script_dir[$];  // +1 taps one symbol earlier (later signal), -1 later
+  int range_pulses[NC];
+  bit script_due;
+
+  always @(posedge clk) begin
+    script_due <= 1'b0;
+    if (script_car >= 0 && u_dut.centre_live[12] && int'(u_dut.centre_car_d[12]) == script_car) begin
+      script_due <= 1'b1;
+      script_writes <= script_writes + 1;
+    end
+    if (eq_range_valid) range_pulses[eq_range_car]++;
+  end
+
+  always @(negedge clk) begin : scripter
+    if (script_due) begin
+      bit late;
+      bit early;
+      late  = 1'b0;
+      early = 1'b0;
+      foreach (script_pair[k]) begin
+        if (script_pair[k] == script_writes - 1) begin
+          late  = (script_dir[k] > 0);
+          early = (script_dir[k] < 0);
+        end
+      end
+      u_dut.late_q[script_car] = late;
+      u_dut.early_q[script_car] = early;
+    end
+  end
+
+  // ==========================================================================
   // Measurements
   // ==========================================================================
   // rms of |y| - 1 over outputs [first, last)
@@ -569,6 +638,162 @@ module tb_equalizer;
   int keep_tag[$];
   int keep2_i [$];
   int keep2_q [$];
+
+  // --------------------------------------------------------------------------
+  // Drift of the delay in DD-LMS, shifts expected
+  // --------------------------------------------------------------------------
+  // Every output must carry its own symbol, so a shift that drops or repeats
+  // one shows as symbol errors for the rest of the run.
+  task automatic drift_case(input string name, input int car, input int count,
+                            input int unsigned seed, input int span, input real ramp,
+                            input int unsigned sched_seed, input int expect_shifts,
+                            input real centre_bound);
+    int  outs;
+    int  errors = 0;
+    int  flagged = 0;
+    real worst_rms = 0.0;
+    set_steps(car, 9, 9, 12);
+    make_drift_stream(car, count, seed, 0.05, 1000, span, ramp, 0.022);
+    resp_on[car] = 1'b1;
+    resp_phase[car] = 0;
+    resp_mod[car] = SIR_MOD_QPSK;
+    resp_start[car] = 0;
+    range_pulses[car] = 0;
+    restart(car);
+    watch_start(car);
+    run(16'h0001 << car, sched_seed, 20);
+    watch_car = -1;
+    resp_on[car] = 1'b0;
+    outs = out_i[car].size();
+    // decision error in windows of 250 outputs after the first 250
+    for (int first = 250; first + 250 <= outs; first += 250) begin
+      real acc = 0.0;
+      for (int n = first; n < first + 250; n++) begin
+        real y_re = real'(out_i[car][n]) / ONE;
+        real y_im = real'(out_q[car][n]) / ONE;
+        real d_re = (y_re < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+        real d_im = (y_im < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
+        acc += (y_re - d_re) ** 2 + (y_im - d_im) ** 2;
+      end
+      if ($sqrt(acc / 250.0) > worst_rms) worst_rms = $sqrt(acc / 250.0);
+    end
+    for (int n = 0; n < outs; n++) begin
+      if ((out_i[car][n] < 0) != (sym_re[car][n] < 0.0) ||
+          (out_q[car][n] < 0) != (sym_im[car][n] < 0.0)) begin
+        errors++;
+      end
+      if (out_tag[car][n][SIR_TAG_EQRANGE]) flagged++;
+    end
+    $display("  %s: %0d shifts, %0d symbol errors in %0d outputs, error rms %.4f worst of 250",
+             name, shifts, errors, outs, worst_rms);
+    $display("  %s: centre at most %.2f taps off, main tap read %0d times:", name, centre_max,
+             main_reads);
+    $display("    w0 %0d, w1 %0d, w2 %0d, w3 %0d, w4 %0d, w5 %0d, w6 %0d, w7 %0d", main_seen[0],
+             main_seen[1], main_seen[2], main_seen[3], main_seen[4], main_seen[5], main_seen[6],
+             main_seen[7]);
+    check(outs == count - 3 && shifts == expect_shifts && errors == 0,
+          $sformatf("%s: %0d shift, every output on its own symbol", name, expect_shifts));
+    check(flagged == 0 && range_pulses[car] == 0, $sformatf("%s: no shift past the range", name));
+    check(main_reads > 1000 && main_bad == 0 && idle_bad == 0,
+          $sformatf("%s: main tap readout follows the taps, idle carrier reads 3", name));
+    check(main_seen[0] + main_seen[1] + main_seen[5] + main_seen[6] + main_seen[7] == 0 &&
+          (expect_shifts == 0 || (main_seen[2] > 0 && main_seen[4] > 0)) &&
+          centre_max < centre_bound,
+          $sformatf("%s: main tap within one position of w3, centre below %.3f taps", name,
+                    centre_bound));
+    check(worst_rms < 0.15, $sformatf("%s: decision error below 0.15 rms", name));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scripted shifts against the testbench's window model
+  // --------------------------------------------------------------------------
+  task automatic shift_case();
+    localparam int CAR = 14;
+    localparam int COUNT = 400;
+    localparam int OFFSET_MIN = -3;
+    localparam int OFFSET_MAX = 1;
+    int pairs[$] = '{40, 80, 120, 130, 170, 180, 220, 260};
+    int dirs[$] = '{1, -1, -1, -1, 1, 1, 1, 1};
+    int tap = 3;
+    int offset = 0;
+    int model_i;
+    int model_q;
+    int mismatches = 0;
+    int off_symbol = 0;
+    int bad_tags = 0;
+    int flag_first = -1;
+    int flag_last = -1;
+    int flagged = 0;
+    int range_at = -1;
+    int offset_seen[int];
+    set_steps(CAR, 6, 6, 0);
+    make_axis_stream(CAR, COUNT, 32'h5eed_0030);
+    range_pulses[CAR] = 0;
+    script_pair = pairs;
+    script_dir = dirs;
+    script_writes = 0;
+    restart(CAR);
+    script_car = CAR;
+    watch_start(CAR);
+    run(16'h0001 << CAR, 32'h0000_1010, 30);
+    watch_car = -1;
+    script_car = -1;
+    // A shift decided after pair m is made at pair m + 1 and applies from
+    // the output of pair m + 2, output m - 1.
+    for (int s = 0; s < out_i[CAR].size(); s++) begin
+      int pair;
+      foreach (pairs[k]) begin
+        if (s == pairs[k] - 1) begin
+          if (dirs[k] > 0) begin
+            tap -= 2;
+            if (offset < OFFSET_MAX) offset++;
+            else range_at = s;
+          end else begin
+            tap += 2;
+            if (offset > OFFSET_MIN) offset--;
+            else range_at = s;
+          end
+          offset_seen[offset] = 1;
+        end
+      end
+      // tap k sits on sample k of pairs s-1+offset to s+2+offset
+      pair = s - 1 + offset + tap / 2;
+      if (tap < 0 || tap > 7) begin
+        model_i = 0;
+        model_q = 0;
+      end else if (tap % 2 == 1) begin
+        model_i = stim_on_i[CAR][pair];
+        model_q = stim_on_q[CAR][pair];
+      end else begin
+        model_i = stim_mid_i[CAR][pair];
+        model_q = stim_mid_q[CAR][pair];
+      end
+      if (out_i[CAR][s] != model_i || out_q[CAR][s] != model_q) mismatches++;
+      if (range_at < 0 && (out_i[CAR][s] != stim_on_i[CAR][s] || out_q[CAR][s] != stim_on_q[CAR][s])) begin
+        off_symbol++;
+      end
+      if (out_tag[CAR][s][SIR_TAG_SEQ_LSB+:SIR_SEQ_W] != s[SIR_SEQ_W-1:0] ||
+          !out_tag[CAR][s][SIR_TAG_EQLAT]) begin
+        bad_tags++;
+      end
+      if (out_tag[CAR][s][SIR_TAG_EQRANGE]) begin
+        flagged++;
+        if (flag_first < 0) flag_first = s;
+        flag_last = s;
+      end
+    end
+    $display("  shifts: %0d made, %0d outputs, %0d off the model, %0d off their symbol before the range ran out",
+             shifts, out_i[CAR].size(), mismatches, off_symbol);
+    $display("  shifts: past the range at output %0d, flagged outputs %0d to %0d, %0d range pulses",
+             range_at, flag_first, flag_last, range_pulses[CAR]);
+    check(shifts == pairs.size() && out_i[CAR].size() == COUNT - 3 && mismatches == 0 &&
+          bad_tags == 0, "shifts: every output equals the window model, sequence continuous");
+    check(off_symbol == 0 && offset_seen.exists(OFFSET_MAX) && offset_seen.exists(-2),
+          "shifts: each way and twice in a row, every output keeps its symbol");
+    check(range_at == pairs[pairs.size()-1] - 1 && flag_first == range_at &&
+          flag_last == range_at + 68 && flagged == 69 && range_pulses[CAR] == 1,
+          "shifts: a shift past the range flags 69 outputs and pulses once");
+  endtask
 
   task automatic run_tests();
     load_known();
@@ -605,15 +830,19 @@ module tb_equalizer;
       restart(0);
       make_stream(0, 40, 32'h1234_5678, 1.0, 0.0, 0.0, 0.0);
       run(16'h0001, 32'h0000_0101, 0);
-      check(out_i[0].size() == 38, "restart: first two inputs give no output");
+      check(out_i[0].size() == 37, "restart: first three inputs give no output");
       for (int n = 0; n < out_i[0].size(); n++) begin
-        if (out_tag[0][n] != issued_tag[0][n]) ok_tags = 1'b0;
         if (n < 20 && ((out_i[0][n] - stim_on_i[0][n]) > 1 || (stim_on_i[0][n] - out_i[0][n]) > 1 ||
                        (out_q[0][n] - stim_on_q[0][n]) > 1 || (stim_on_q[0][n] - out_q[0][n]) > 1)) begin
           ok_pass = 1'b0;
         end
       end
-      check(ok_tags, "restart: output s carries the tag of input s");
+      foreach (out_tag[0][n]) begin
+        if (!out_tag[0][n][SIR_TAG_EQLAT] || out_tag[0][n][SIR_TAG_EQRANGE]) ok_tags = 1'b0;
+        out_tag[0][n][SIR_TAG_EQLAT] = 1'b0;
+        if (out_tag[0][n] != issued_tag[0][n]) ok_tags = 1'b0;
+      end
+      check(ok_tags, "restart: output s carries the tag of input s, at the longer latency");
       check(ok_pass, "restart: centre tap is one, output equals the on-time sample");
     end
 
@@ -628,7 +857,7 @@ module tb_equalizer;
       make_stream(1, 2500, 32'h0bad_cafe, 0.5, 0.0, 0.0, 0.7);
       run(16'h0002, 32'h0000_0202, 20);
       rms_before = modulus_rms(1, 0, 20);
-      rms_after  = modulus_rms(1, 2000, 2498);
+      rms_after  = modulus_rms(1, 2000, 2497);
       $display("  cma gain: modulus rms %.4f before, %.4f after", rms_before, rms_after);
       check(rms_before > 0.4 && rms_after < 0.02, "cma: gain 0.5 normalized to unit modulus");
     end
@@ -644,7 +873,7 @@ module tb_equalizer;
       make_stream(2, 6000, 32'h5eed_0003, 1.0, 0.4, 1.1, 0.0);
       run(16'h0004, 32'h0000_0303, 20);
       rms_before = modulus_rms(2, 0, 200);
-      rms_after  = modulus_rms(2, 5000, 5998);
+      rms_after  = modulus_rms(2, 5000, 5997);
       $display("  cma two-ray: modulus rms %.4f before, %.4f after", rms_before, rms_after);
       check(rms_before > 0.05 && rms_after < 0.01, "cma: two-ray echo 0.4 at T/2 equalized");
     end
@@ -662,14 +891,14 @@ module tb_equalizer;
       make_stream(4, 3000, 32'h5eed_0004, 0.8, 0.3, 2.0, phase);
       resp_on[4] = 1'b0;
       run(16'h0010, 32'h0000_0404, 20);
-      without_fb = symbol_rms(4, 2500, 2998, phase);
+      without_fb = symbol_rms(4, 2500, 2997, phase);
       restart(4);
       resp_on[4] = 1'b1;
       resp_phase[4] = int'(phase / TWO_PI * 65536.0);
       resp_mod[4] = SIR_MOD_QPSK;
       run(16'h0010, 32'h0000_0404, 20);
-      with_fb = symbol_rms(4, 2500, 2998, phase);
-      for (int n = 2500; n < 2998; n++) begin
+      with_fb = symbol_rms(4, 2500, 2997, phase);
+      for (int n = 2500; n < 2997; n++) begin
         real y_re;
         real y_im;
         real z_re;
@@ -697,10 +926,10 @@ module tb_equalizer;
       int expect_i;
       set_steps(5, 15, 15, 4);
       restart(5);
-      make_stream(5, probe + 3, 32'h1, 0.0, 0.0, 0.0, 0.0);
+      make_stream(5, probe + 4, 32'h1, 0.0, 0.0, 0.0, 0.0);
       stim_on_i[5][probe] = 8192;
       run(16'h0020, 32'h0000_0505, 0);
-      // updates happen from the third visit on, so the probe sees probe leaks
+      // updates happen from the fourth visit on, so the probe sees probe leaks
       for (int n = 0; n < probe; n++) w = w - (w >>> 4);
       expect_i = int'(((w >>> 6) * 8192 + 8192) >>> 14);
       $display("  leak: output %0d, expected %0d", out_i[5][probe], expect_i);
@@ -724,7 +953,7 @@ module tb_equalizer;
         if (out_i[6][n] != stim_on_i[6][n] || out_q[6][n] != stim_on_q[6][n]) exact = 1'b0;
         if (!out_tag[6][n][SIR_TAG_SAT]) sat_tag = 1'b0;
       end
-      rms_after = modulus_rms(6, 2500, 2998);
+      rms_after = modulus_rms(6, 2500, 2997);
       $display("  sat: modulus rms %.4f after the burst", rms_after);
       check(exact, "sat: no update and no leak while sat is set");
       check(sat_tag, "sat: sat tag passed to the output");
@@ -764,7 +993,7 @@ module tb_equalizer;
         // the generation differs between the runs
         if ((out_tag[3][n] & ~32'h30) != (keep_tag[n] & ~32'h30)) same3 = 1'b0;
       end
-      same9 = (out_i[9] == keep2_i) && (out_q[9] == keep2_q) && (out_i[9].size() == 1498);
+      same9 = (out_i[9] == keep2_i) && (out_q[9] == keep2_q) && (out_i[9].size() == 1497);
       check(same3, "isolation: carrier 3 bit-identical alone and interleaved");
       check(same9, "isolation: carrier 9 with DD records bit-identical alone and interleaved");
       resp_on[9] = 1'b0;
@@ -800,147 +1029,41 @@ module tb_equalizer;
     // ------------------------------------------------------------------------
     // Roll-off 0.05, Es/N0 30 dB, the steps and leakage of the test plan and
     // DD-LMS from the first output. The delay is constant for 1000 symbols,
-    // ramps by one symbol over 20000 (50 ppm) and then stays.
-    for (int dir = 0; dir < 2; dir++) begin
-      int  car = 10 + dir;
-      int  count = 23000;
-      int  outs;
-      int  slip_at = 0;
-      int  slip_errors;
-      int  errors_0;
-      int  prefix_0 [$];
-      int  prefix_1 [$];
-      real worst_rms = 0.0;
-      string name = (dir == 0) ? "later" : "earlier";
-      set_steps(car, 9, 9, 12);
-      make_drift_stream(car, count, 32'h5eed_0010 + dir, 0.05, 1000, 20000,
-                        (dir == 0) ? 1.0 : -1.0, 0.022);
-      resp_on[car] = 1'b1;
-      resp_phase[car] = 0;
-      resp_mod[car] = SIR_MOD_QPSK;
-      resp_start[car] = 0;
-      restart(car);
-      watch_start(car);
-      run(16'h0001 << car, 32'h0000_0c0c + dir, 20);
-      watch_car = -1;
-      resp_on[car] = 1'b0;
-      outs = out_i[car].size();
-      // decision error in windows of 250 outputs after the first 250
-      for (int first = 250; first + 250 <= outs; first += 250) begin
-        real acc = 0.0;
-        for (int n = first; n < first + 250; n++) begin
-          real y_re = real'(out_i[car][n]) / ONE;
-          real y_im = real'(out_q[car][n]) / ONE;
-          real d_re = (y_re < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
-          real d_im = (y_im < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
-          acc += (y_re - d_re) ** 2 + (y_im - d_im) ** 2;
-        end
-        if ($sqrt(acc / 250.0) > worst_rms) worst_rms = $sqrt(acc / 250.0);
-      end
-      // one slip: symbol n before it, n - 1 (later) or n + 1 (earlier) after
-      prefix_0.push_back(0);
-      prefix_1.push_back(0);
-      for (int n = 0; n < outs; n++) begin
-        int  m = (dir == 0) ? n - 1 : n + 1;
-        bit  d_re = out_i[car][n] < 0;
-        bit  d_im = out_q[car][n] < 0;
-        bit  bad_0 = (d_re != (sym_re[car][n] < 0.0)) || (d_im != (sym_im[car][n] < 0.0));
-        bit  bad_1 = 1'b1;
-        if (m >= 0 && m < count) begin
-          bad_1 = (d_re != (sym_re[car][m] < 0.0)) || (d_im != (sym_im[car][m] < 0.0));
-        end
-        prefix_0.push_back(prefix_0[n] + int'(bad_0));
-        prefix_1.push_back(prefix_1[n] + int'(bad_1));
-      end
-      errors_0 = prefix_0[outs];
-      slip_errors = errors_0;
-      for (int m = 0; m <= outs; m++) begin
-        int total = prefix_0[m] + prefix_1[outs] - prefix_1[m];
-        if (total < slip_errors) begin
-          slip_errors = total;
-          slip_at = m;
-        end
-      end
-      $display("  drift %s: error rms %.4f worst of 250, slip at output %0d, %0d symbol errors",
-               name, worst_rms, slip_at, slip_errors);
-      $display("  drift %s: centre at most %.2f taps off, main tap read %0d times:", name,
-               centre_max, main_reads);
-      $display("    w0 %0d, w1 %0d, w2 %0d, w3 %0d, w4 %0d, w5 %0d, w6 %0d, w7 %0d", main_seen[0],
-               main_seen[1], main_seen[2], main_seen[3], main_seen[4], main_seen[5],
-               main_seen[6], main_seen[7]);
-      check(main_reads > 1000 && main_bad == 0 && idle_bad == 0,
-            $sformatf("drift %s: main tap readout follows the taps, idle carrier reads 3", name));
-      check(main_seen[0] + main_seen[1] + main_seen[5] + main_seen[6] + main_seen[7] == 0 &&
-            main_seen[2] > 0 && main_seen[4] > 0 && centre_max < 1.5,
-            $sformatf("drift %s: main tap within one position of w3", name));
-      check(worst_rms < 0.15, $sformatf("drift %s: decision error below 0.15 rms", name));
-      check(slip_at > 1000 && slip_at < 21000 && slip_errors <= 1 && errors_0 > 100,
-            $sformatf("drift %s: one symbol slip inside the ramp, no other error", name));
-      // the shift lands on the same symbol beside another carrier
-      if (dir == 0) begin
-        keep_i = out_i[car];
-        keep_q = out_q[car];
-        resp_on[car] = 1'b1;
-        restart(car);
-        restart(3);
-        run((16'h0001 << car) | 16'h0008, 32'h0000_0d0d, 40);
-        resp_on[car] = 1'b0;
-        check(out_i[car] == keep_i && out_q[car] == keep_q,
-              "drift later: bit-identical outputs alone and beside carrier 3");
-      end
+    // ramps by one symbol over 20000 (50 ppm) and then stays. The one shift
+    // moves the window with the taps, so no symbol is lost or repeated.
+    drift_case("drift later", 10, 23000, 32'h5eed_0010, 20000, 1.0, 32'h0000_0c0c, 1, 1.5);
+    drift_case("drift earlier", 11, 23000, 32'h5eed_0011, 20000, -1.0, 32'h0000_0c0d, 1, 1.5);
+
+    // the shift lands on the same symbol beside another carrier
+    begin
+      keep_i = out_i[10];
+      keep_q = out_q[10];
+      make_drift_stream(10, 23000, 32'h5eed_0010, 0.05, 1000, 20000, 1.0, 0.022);
+      resp_on[10] = 1'b1;
+      restart(10);
+      restart(3);
+      run(16'h0400 | 16'h0008, 32'h0000_0d0d, 40);
+      resp_on[10] = 1'b0;
+      check(out_i[10] == keep_i && out_q[10] == keep_q,
+            "drift later: bit-identical outputs alone and beside carrier 3");
     end
 
     // ------------------------------------------------------------------------
-    // 10. Timing offset drifting by 0.6 symbol in DD-LMS
+    // 10. Timing offset drifting by 0.6 symbol, held by the outer leakage
     // ------------------------------------------------------------------------
-    // As case 9, with the delay ramped by 0.6 symbol over 10000 symbols and
-    // then held. Following the delay would put the centre near 1.2 taps,
-    // past the 1.125 of a shift. In DD-LMS the outer-tap leakage holds it
-    // below that, so there must be no shift and no symbol slip.
-    for (int dir = 0; dir < 2; dir++) begin
-      int  car = 12 + dir;
-      int  count = 16000;
-      int  outs;
-      int  errors = 0;
-      real worst_rms = 0.0;
-      string name = (dir == 0) ? "later" : "earlier";
-      set_steps(car, 9, 9, 12);
-      make_drift_stream(car, count, 32'h5eed_0020 + dir, 0.05, 1000, 10000,
-                        (dir == 0) ? 0.6 : -0.6, 0.022);
-      resp_on[car] = 1'b1;
-      resp_phase[car] = 0;
-      resp_mod[car] = SIR_MOD_QPSK;
-      resp_start[car] = 0;
-      restart(car);
-      watch_start(car);
-      run(16'h0001 << car, 32'h0000_0e0e + dir, 20);
-      watch_car = -1;
-      resp_on[car] = 1'b0;
-      outs = out_i[car].size();
-      for (int first = 250; first + 250 <= outs; first += 250) begin
-        real acc = 0.0;
-        for (int n = first; n < first + 250; n++) begin
-          real y_re = real'(out_i[car][n]) / ONE;
-          real y_im = real'(out_q[car][n]) / ONE;
-          real d_re = (y_re < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
-          real d_im = (y_im < 0.0) ? -0.7071067811865476 : 0.7071067811865476;
-          acc += (y_re - d_re) ** 2 + (y_im - d_im) ** 2;
-        end
-        if ($sqrt(acc / 250.0) > worst_rms) worst_rms = $sqrt(acc / 250.0);
-      end
-      for (int n = 0; n < outs; n++) begin
-        if ((out_i[car][n] < 0) != (sym_re[car][n] < 0.0) ||
-            (out_q[car][n] < 0) != (sym_im[car][n] < 0.0)) begin
-          errors++;
-        end
-      end
-      $display("  held %s: %0d shifts, %0d symbol errors in %0d outputs, error rms %.4f worst of 250",
-               name, shifts, errors, outs, worst_rms);
-      $display("  held %s: centre at most %.2f taps off", name, centre_max);
-      check(shifts == 0 && errors == 0, $sformatf("held %s: no shift and no symbol error", name));
-      check(centre_max < 1.125, $sformatf("held %s: centre below 1.125 taps", name));
-      check(worst_rms < 0.15, $sformatf("held %s: decision error below 0.15 rms", name));
-    end
+    // Following the delay would put the centre near 1.2 taps, past the
+    // 1.125 of a shift. In DD-LMS the outer-tap leakage holds it below that.
+    drift_case("held later", 12, 16000, 32'h5eed_0020, 10000, 0.6, 32'h0000_0e0e, 0, 1.125);
+    drift_case("held earlier", 13, 16000, 32'h5eed_0021, 10000, -0.6, 32'h0000_0e0f, 0, 1.125);
+
+    // ------------------------------------------------------------------------
+    // 11. Scripted shifts with a unit tap
+    // ------------------------------------------------------------------------
+    // The taps stay a unit tap, so the testbench's model of every output is
+    // the sample under the tap at the model's window offset. Shifts are made
+    // each way, twice in a row towards older samples, and finally once past
+    // the range towards newer samples, which moves the tap off the span.
+    shift_case();
 
     $display("%0d passed, %0d failed, %0d known issues", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "equalizer tests failed");
