@@ -7,8 +7,8 @@ Sirsa-DEMOD Design Review
 
 Each fault found in the design is listed below with its fix and the test or
 run that covers it. Section 2 lists the first findings, section 3 the
-cases added later and section 4 the review of the timing, acquisition and
-budget changes. "Not yet covered" means that no test of the project
+cases added later, section 4 the review of the timing, acquisition and
+budget changes and section 6 the review of the first release candidate. "Not yet covered" means that no test of the project
 exercises the case yet. A test marked as a known issue runs in the suite and
 fails, as listed in the README. A run marked as missed has been made and
 does not reach its target.
@@ -290,3 +290,44 @@ budgets of the design. Their finding is listed in the following table.
        sector of the nearest multiple.
      - ``make test-model`` (``loop_carrier_slips``), ``make cycle-slips``, ``unit-carrier`` (slips under phase noise)
 
+6 Review of the First Release Candidate
+=======================================
+
+A review of the RTL, the known issues and the figures of the first release
+candidate, and a second reading of the revised design, found the cases
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R23
+     - The centre of the equalizer's energy drifts past 1.125 taps in lock.
+       The taps shift one symbol and the output drops or repeats a symbol,
+       so every LLR after it in the frame sits one position off until the
+       next SOF.
+     - Serious
+     - The window of input samples moves with the taps, so every output
+       keeps its symbol. A per-carrier window offset of -3 to +1 symbols
+       has 12 pairs of history, and the carrier runs at the longer
+       latency of 3 symbols from restart. A shift past the range is
+       flagged on the frame in TUSER and pulsed for the ``EQ_RANGE``
+       counter.
+     - ``top_eq_shift_drift``, ``unit-equalizer`` (drift, held and
+       scripted shifts)
+   * - R26
+     - A barrier placed at the largest equalizer latency lets the first
+       data symbol of a carrier at its smaller latency leave before its
+       header result.
+     - Serious
+     - The latency is the same on every output and carried in the tag
+       (``SIR_TAG_EQLAT``), and the barrier is placed at it
+       (``SIR_EQ_LOOKAHEAD`` = 3). A shift inside a header changes neither
+       the latency nor any header symbol, so no shift is deferred.
+     - ``top_eq_shift_in_header``, ``top_header_back_to_back``,
+       ``top_header_wait_timeout``, ``unit-equalizer`` (scripted shifts)

@@ -12,7 +12,9 @@ operation and by decision-directed LMS afterwards. Leakage is applied on every
 update, and updates stop while saturation is flagged. The taps are kept
 centred on the centre tap w3 (section 4.5). They are moved one symbol back
 towards it when the centre of their in-band energy leaves w3 by more than
-1.125 taps. In decision-directed operation a leakage on the outer taps holds
+1.125 taps, and the window of input samples moves with them by one symbol,
+so every output keeps its symbol and the output sequence neither drops nor
+repeats one. In decision-directed operation a leakage on the outer taps holds
 a small drift short of that limit, so a shift in lock is made only for a
 drift that the leakage cannot hold. The tap with the most energy is reported
 for the loop status register ``EQ_MAIN``.
@@ -45,7 +47,7 @@ Port                    Dir     Meaning
 ``rf_cfg``              in      settings, ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK`` used
 ``rf_gen``              in      current generation of every carrier
 ``rf_restart_valid``    in      restart pulse, carrier in ``rf_restart_car``
-``acq_state``           in      not used (section 4.6)
+``acq_state``           in      not used (section 4.7)
 ``iss_valid``           in      one symbol pair
 ``iss_tag``             in      tag of the pair, ``seq`` set
 ``iss_mid_i/q``         in      midpoint sample, between symbols s-1 and s
@@ -58,8 +60,11 @@ Port                    Dir     Meaning
 ``rf_stat_car``         in      carrier of the main tap readout
 ``eq_stat_main``        out     main tap of that carrier, ``SIR_STAT_LAT`` clocks later
 ``eq_valid``            out     one output symbol
-``eq_tag``              out     tag of the input pair of symbol s, unchanged
+``eq_tag``              out     tag of the input pair of symbol s, with ``SIR_TAG_EQLAT``
+                                set and ``SIR_TAG_EQRANGE`` as in section 4.6
 ``eq_i``, ``eq_q``      out     output symbol, Q3.12
+``eq_range_valid``      out     one-clock pulse per shift past the window range
+``eq_range_car``        out     carrier of that shift, for the ``EQ_RANGE`` counter
 ======================  ======  ========================================================
 
 3 Filter
@@ -67,21 +72,83 @@ Port                    Dir     Meaning
 
 Each carrier has eight taps w0 to w7. A tap is a signed 24-bit complex value
 with 2^20 as unity. The filter for symbol s uses the eight samples of the
-input pairs s-1 to s+2 in time order:
+input pairs s-1+o to s+2+o in time order, o being the carrier's window
+offset (section 3.1):
 
 ::
 
-  x0 = mid(s-1)  x1 = on(s-1)  x2 = mid(s)    x3 = on(s)
-  x4 = mid(s+1)  x5 = on(s+1)  x6 = mid(s+2)  x7 = on(s+2)
+  x0 = mid(s-1+o)  x1 = on(s-1+o)  x2 = mid(s+o)    x3 = on(s+o)
+  x4 = mid(s+1+o)  x5 = on(s+1+o)  x6 = mid(s+2+o)  x7 = on(s+2+o)
 
   y(s) = sat16((sum over k of (w_k >> 6) * x_k + 2^13) >> 14)
 
-The centre tap is w3, on the on-time sample of symbol s. The output y(s) is
-computed when the pair with ``seq`` s + 2 (``SIR_EQ_LOOKAHEAD``) arrives and
-leaves 6 clocks after that pair is accepted, with the tag of pair s. The
-first two pairs after a restart produce no output. A restart sets w3 to one
-and every other tap to zero. The first output of a carrier then equals the
-on-time sample of its first pair.
+The centre tap is w3, on the on-time sample of symbol s + o. The output y(s)
+is computed when the pair with ``seq`` s + 3 (``SIR_EQ_LOOKAHEAD``) arrives
+and leaves 6 clocks after that pair is accepted, with the tag of pair s. The
+first three pairs after a restart produce no output. A restart sets w3 to
+one, every other tap to zero and the offset to zero. The first output of a
+carrier then equals the on-time sample of its first pair.
+
+3.1 Window Offset and Latency
+-----------------------------
+
+A tap shift (section 4.5) moves the taps by one symbol and the window by one
+symbol the other way, so the filter response stays on the same input
+samples. The per-carrier offset o counts these moves. A shift towards later
+taps reads older samples (o falls), which the history of 12 pairs holds for
+the window and for the regressor of the update. A shift towards earlier taps
+reads newer samples (o rises). The offset range and the latency are listed
+in the following table.
+
+=====================================  =================================================
+Quantity                               Value
+=====================================  =================================================
+window offset o                        -3 to +1 symbols, 0 after a restart
+latency, input pair to output symbol   3 symbols (output s when pair s + 3 arrives),
+                                       plus 6 clocks, at every offset
+latency in the tag                     ``SIR_TAG_EQLAT`` set on every output
+look-ahead for the header barrier      ``SIR_EQ_LOOKAHEAD`` = 3 symbols
+shifts within the range                3 towards older and 1 towards newer samples
+                                       from a restart, any number back and forth
+=====================================  =================================================
+
+The offset +1 needs the pair s + 3, so the carrier waits one symbol slot for
+it. That slot is taken once, at restart, and every carrier runs at the
+longer latency from its first output on. A design that starts at a latency
+of 2 and waits its slot at the first shift towards newer samples was
+considered and not chosen, for the following reasons:
+
+* Its latency can only grow. Returning to 2 would need two outputs from one
+  input pair, and the filter is busy for the two clocks of every pair, so
+  after its first such shift a carrier runs at 3 anyway.
+* While its latency can change, the barrier must be placed at the latency of
+  the detecting symbol and no shift may take effect between a detection and
+  the release of its barrier. The equalizer cannot see a detection of one of
+  its last two outputs in time (the barrier leaves 10 clocks after the
+  detecting output, and the next pair of the carrier can be processed 8
+  clocks after it), so a deferral taken from the barrier would depend on
+  the traffic of other carriers, against the isolation of section 1.
+* With one latency, a shift inside a header moves neither the barrier nor
+  any header symbol, so no shift needs to be deferred and the first data
+  symbol never leaves the equalizer before its header result (section 3.2).
+
+The price is one symbol of latency and one more symbol in the symbol queue
+during a header wait.
+
+3.2 Header Barrier
+------------------
+
+The frame synchronizer sets the barrier at the first data symbol plus
+``SIR_EQ_LOOKAHEAD``, so issue stops before the pair with ``seq`` FD + 3,
+FD being the first data symbol. The last header symbol FD - 1 needs the pair
+FD + 2, which is issued, and FD needs FD + 3, which is held until the header
+result or the header-wait timeout. Every output carries ``SIR_TAG_EQLAT``,
+and the bound checker requires it, so the latency of the detecting symbol is
+always the one the barrier was placed at. A shift changes neither the
+latency nor the count of outputs, so the flywheel, the symbol store and the
+header slicing of the frame synchronizer see every symbol exactly once and
+in order, whatever shifts within the range are made inside a frame. A shift
+past the range is described in section 4.6.
 
 4 Adaptation
 ============
@@ -89,14 +156,14 @@ on-time sample of its first pair.
 4.1 Schedule
 ------------
 
-Every input pair n = s + 2 that produces an output also does the following
+Every input pair n = s + 3 that produces an output also does the following
 two steps for its carrier:
 
 * The error of the earlier output y(s-4) is formed and stored. It uses the
   feedback record of symbol s-4 (``SIR_FB_DELAY`` before s).
 * The taps are updated with the error stored at the previous pair, which is
-  the error of y(s-5), and with the samples that produced y(s-5), pairs s-6 to
-  s-3.
+  the error of y(s-5), and with the samples that produced y(s-5), pairs
+  s-6+o to s-3+o.
 
 The taps used for y(s) include the updates made at all earlier pairs of the
 carrier. The update loop thus has a delay of five symbols.
@@ -155,17 +222,17 @@ dominates the 8PSK implementation loss at large steps. The tests therefore
 use ``EQ_LMS`` 9 (Carrier Recovery, section 11).
 
 An input pair makes no update when it produces no output, or when the sat
-tag is set on any pair from s-6 to s+2. These are the pairs of the regressor,
-the pairs between it and the current input, and the current input. A carrier
-under saturation keeps its taps and its leakage stops.
+tag is set on any pair from s-6+o to s+3. These are the pairs of the
+regressor, the pairs between it and the current input, and the current
+input. A carrier under saturation keeps its taps and its leakage stops.
 
 4.4 Feedback timing
 -------------------
 
-The record of output s-4 is read when the pair s+2 is accepted. Records must
+The record of output s-4 is read when the pair s+3 is accepted. Records must
 therefore arrive at least one clock before that pair. Because a carrier's
 pairs are at least 8 clocks apart and its output s-4 leaves 6 clocks after
-pair s-2, the path from ``eq_valid`` through the frame synchronizer and
+pair s-1, the path from ``eq_valid`` through the frame synchronizer and
 carrier recovery to ``cr_fb_valid`` must take at most 25 clocks. A later
 record is treated as absent, and which records are late would then depend on
 the traffic of other carriers.
@@ -181,9 +248,10 @@ The eight taps span four symbols, and the updates can move their energy
 along them by any amount. When the timing loop ahead of the queue drifts, LMS and
 CMA follow it, and the energy would reach the end of the taps after a drift
 of about one symbol. The centre is therefore held near w3 by a tap shift of
-one symbol, and in decision-directed operation a leakage on the outer taps
-keeps a small drift from reaching the shift. The timing loop is not told,
-because it sits ahead of the symbol queue.
+one symbol with a window move (section 3.1), and in decision-directed
+operation a leakage on the outer taps keeps a small drift from reaching the
+shift. The timing loop is not told, because it sits ahead of the symbol
+queue.
 
 After every write-back the centre of the taps is measured on the taps
 smoothed by [1 2 1]:
@@ -205,23 +273,21 @@ compared with 1.125 as 8 M against 9 S, M and S being the two sums, and
 |c| with 1.0625 as 16 |M| against 17 S.
 
 When c > 1.125, the next update of the carrier writes its new taps one
-symbol earlier, w_k = w_(k+2) for k up to 5 and w6 = w7 = 0. When
-c < -1.125 they are written one symbol later, w_k = w_(k-2) for k from 2
-and w0 = w1 = 0. A shift by one T/2 tap would
-place the output between two symbols, so the shift is always two taps. The
-output of a carrier then repeats one symbol (c > 1.125) or skips one
-(c < -1.125). Afterwards c is near -0.875 or 0.875, so a shift back needs a
-further drift of a quarter of a symbol in the opposite direction. Such a
-slip is harmless in search, where most shifts happen while CMA settles on
-its first delay.
+symbol earlier, w_k = w_(k+2) for k up to 5 and w6 = w7 = 0, and raises the
+offset by one. When c < -1.125 they are written one symbol later,
+w_k = w_(k-2) for k from 2 and w0 = w1 = 0, and the offset falls by one. A
+shift by one T/2 tap would place the output between two symbols, so the
+shift is always two taps. Each output keeps its symbol, because the taps
+and the window have moved by the same symbol. Afterwards c is near -0.875
+or 0.875, so a shift back needs a further drift of a quarter of a symbol in
+the opposite direction.
 
-In lock a slip costs the rest of the frame, whose symbols are delivered one
-position off until the next SOF re-centres it. That SOF is still found,
-because the flywheel tests one symbol either side of where it expects it
-(Frame Synchronizer, section 8). An LMS update (an update whose error is the LMS error of section 4.2)
-therefore also leaks the taps two or more positions from w3 on the side of
-the centre (w5 to w7 for c > 0, w0 and w1 for c < 0) when |c| is past
-1.0625 taps. The leakage follows the update of section 4.3:
+A shift still costs the five updates after it (below) and leaves the taps a
+quarter of a symbol from the other shift limit. An LMS update (an update
+whose error is the LMS error of section 4.2) therefore also leaks the taps
+two or more positions from w3 on the side of the centre (w5 to w7 for
+c > 0, w0 and w1 for c < 0) when |c| is past 1.0625 taps. The leakage
+follows the update of section 4.3:
 
 ::
 
@@ -232,8 +298,8 @@ centre below the shift limit, at the price of some residual ISI while the
 delay has really moved. A drift that the leakage can hold never shifts. In
 the unit test a drift of 0.6 symbol, which would take the centre to about
 1.2 taps, leaves it at 1.09 taps with no shift and no symbol error
-(section 8). A larger drift overcomes the leakage and still shifts, so a
-drift of one symbol makes exactly one shift. The leakage starts near the
+(section 8). A larger drift overcomes the leakage and shifts, so a drift of
+one symbol makes exactly one shift, with no symbol error either. The leakage starts near the
 limit and has a single weak level because its residual ISI adds to the
 decision error wherever it acts, and most of all just before a shift. CMA
 updates make no outer leakage, and the shift rule is the same for CMA and
@@ -249,7 +315,33 @@ flops 6 clocks after that write-back, before the next pair of the carrier
 reaches its write-back. The shift thus happens at a fixed symbol of the carrier's own
 stream.
 
-4.6 CMA, LMS and the Acquisition State
+4.6 Shift Past the Range
+------------------------
+
+A shift towards newer samples at offset +1, or towards older samples at
+offset -3, moves the taps and leaves the window where it is. The output then
+repeats one symbol (c > 1.125) or skips one (c < -1.125), as every shift did
+before the window moved. Such a shift is never silent:
+
+* ``eq_range_valid`` pulses for one clock with the carrier on
+  ``eq_range_car``, one clock after the write-back of the shift, for the
+  ``EQ_RANGE`` counter of the register file.
+* ``SIR_TAG_EQRANGE`` is set on the first output made with the shifted taps
+  and on the 68 outputs after it. An SOF and a header take 68 symbols, so at
+  least one data symbol of the frame in which the slip lands carries the
+  flag, and the data of the next frame is never reached. The output buffer
+  sets TUSER bit ``SIR_TUSER_EQRANGE`` on the beat that holds the first
+  flagged symbol of a frame and on the rest of that frame (Interface,
+  section 3.3). When a second flagged frame of the same carrier is stored
+  before the first has been read, every beat of that carrier read up to the
+  second carries the flag, so frames between the two are flagged as well.
+
+The count of outputs is unchanged, so the flywheel's symbol count stays
+exact. The rest of the frame is delivered one symbol off until the next SOF
+re-centres it, and that SOF is still found, because the flywheel tests one
+symbol either side of where it expects it (Frame Synchronizer, section 8).
+
+4.7 CMA, LMS and the Acquisition State
 --------------------------------------
 
 The equalizer does not read ``acq_state``. The choice between CMA and LMS is
@@ -282,7 +374,7 @@ count of its inputs and the valid bits of its record slots. A clear wins over
 an update in the same clock. Items of k that are in the pipeline are dropped
 at every stage and write nothing back. The next pair of k reads the default
 context: unit centre tap, zero history, zero past outputs, no pending
-error and no skipped updates. The shift decision and leakage flag of k are
+error, no skipped updates, window offset 0 and no range flag. The shift decision and leakage flag of k are
 cleared and its main tap is set to 3 in the same clock. Pairs whose generation differs from
 ``rf_gen`` are dropped.
 
@@ -295,10 +387,13 @@ the input. They are listed in the following table.
 ===============  ==============  ====================================  ==========
 Store            Size            Contents                              Written
 ===============  ==============  ====================================  ==========
-history          16 x 564 bits   pairs s-6 to s+1, tags of s and s+1,  stage 1
+history          16 x 852 bits   pairs s-9 to s+2, tags of s to s+2,   stage 1
                                  sat flags of the pairs
-taps             16 x 387 bits   eight complex 24-bit taps, count of   stage 6
-                                 updates still skipped after a shift
+taps             16 x 397 bits   eight complex 24-bit taps, count of   stage 6
+                                 updates still skipped after a shift,
+                                 window offset, count of outputs
+                                 still flagged after a shift past
+                                 the range
 error            16 x 161 bits   outputs s-4 to s-1, pending error,    stage 7
                                  its mode
 records          128 x 31 bits   seq, phase, dd, modulation            on arrival
@@ -322,8 +417,9 @@ Modulus error is the rms of ``|y| - 1``, symbol error the rms of
 =====================  ==============================================  ===============================
 Test                   Condition                                       Result (bound)
 =====================  ==============================================  ===============================
-restart                40 pairs, steps 2^-15                           38 outputs, tags of pair s,
-                                                                       output within 1 LSB of on(s)
+restart                40 pairs, steps 2^-15                           37 outputs, tags of pair s with
+                                                                       ``SIR_TAG_EQLAT``, output within
+                                                                       1 LSB of on(s)
 CMA gain               gain 0.5, CMA 2^-6, 2500 symbols                modulus error 0.485 to 0.0043
                                                                        (below 0.02)
 CMA two-ray            echo 0.4 at 1.1 rad, CMA 2^-7, 6000 symbols     modulus error 0.080 to 0.0022
@@ -339,31 +435,51 @@ saturation             gain 0.5, sat on the first 1000 pairs           output eq
 isolation              two carriers (CMA, DD-LMS), alone and           bit-identical outputs
                        interleaved at random spacing
 restart in traffic     restart with a new generation after 600 clocks  no output of the old generation
-drift, later and       roll-off 0.05 raised-cosine pulse, Es/N0 30     main tap read on w2 to w4 only
-earlier                dB, LMS 2^-9, CMA 2^-9, leak 2^-12, records     (w2 and w4 both seen), every
-                       from the first output, delay constant for 1000  read within 10% of the largest
-                       symbols, then ramped by +1 or -1 symbol over    |re| + |im| of the taps written
-                       20000 (50 ppm), 23000 symbols                   before it, idle carrier reads 3,
-                                                                       centre at most 1.11 and 1.12
-                                                                       taps off (below 1.5), decision
-                                                                       error at most 0.142 and 0.144
-                                                                       per 250 outputs (below 0.15),
-                                                                       one slip at output 13579 and
-                                                                       13647, no other symbol error,
-                                                                       the later case bit-identical
-                                                                       when run again beside carrier 3
-                                                                       at another spacing
-held, later and        as drift, ramped by +0.6 or -0.6 symbol over    no shift, no symbol error,
-earlier                10000 symbols, 16000 symbols                    centre at most 1.09 and 1.08
-                                                                       taps off (below 1.125),
+drift, later and       roll-off 0.05 raised-cosine pulse, Es/N0 30     one shift each, every output on
+earlier                dB, LMS 2^-9, CMA 2^-9, leak 2^-12, records     its own symbol (no symbol error
+                       from the first output, delay constant for 1000  in 22,997 outputs), main tap
+                       symbols, then ramped by +1 or -1 symbol over    read on w2 to w4 only (w2 and w4
+                       20000 (50 ppm), 23000 symbols                   both seen), every read within
+                                                                       10% of the largest |re| + |im|
+                                                                       of the taps written before it,
+                                                                       idle carrier reads 3, centre at
+                                                                       most 1.11 and 1.12 taps off
+                                                                       (below 1.5), decision error at
+                                                                       most 0.143 and 0.144 per 250
+                                                                       outputs (below 0.15), the later
+                                                                       case bit-identical when run
+                                                                       again beside carrier 3 at
+                                                                       another spacing
+held, later and        as drift, ramped by +0.6 or -0.6 symbol over    no shift, no symbol error in
+earlier                10000 symbols, 16000 symbols                    15,997 outputs, readout as for
+                                                                       drift, centre at most 1.09 and
+                                                                       1.08 taps off (below 1.125),
                                                                        decision error at most 0.133
                                                                        and 0.123 (below 0.15)
+scripted shifts        unit tap, symbols on the axes at exactly        8 shifts, all 397 outputs equal
+                       4096 (zero CMA error), random midpoints,        to the model, sequence numbers
+                       CMA 2^-6, shift decisions set by the            continuous, every output before
+                       testbench after pairs 40 (towards newer         the last shift equal to its own
+                       samples), 80, 120 and 130 (towards older,       on-time sample, offsets +1 and
+                       twice in a row), 170, 180 and 220 (newer),      -2 reached, the last shift flags
+                       260 (newer, past the range), 400 pairs          outputs 259 to 327 and gives one
+                                                                       range pulse
 =====================  ==============================================  ===============================
 
 The drift and held cases run in DD-LMS from the first output, so every
-shift they see is made in lock. In the drift case the leakage holds the
-centre below 1.125 taps until the delay has moved by about 0.63 symbol,
-and the single shift follows (the slips at outputs 13579 and 13647).
+shift they see is made in lock. They are one parameterized task of the
+testbench. In the drift case the leakage holds the centre below 1.125 taps
+until the delay has moved by about 0.63 symbol, and the single shift
+follows, with the window moved so that no output leaves its symbol.
+
+The scripted case checks the window move without adaptation. The testbench
+overwrites the shift decisions of the carrier after every centre write, so
+only the scripted shifts are made, and its model takes each output as the
+sample under the unit tap at the model's offset, the tap and the offset
+moving as sections 3.1 and 4.6 state. A shift past the range at offset +1
+moves the unit tap off the span, so the outputs after it are zero in the
+model and in the block. The shift past the range at offset -3 is not
+exercised, because a unit tap reaches the end of the span at offset -2.
 
 The decision error of the drift and held cases is the rms of y minus its
 own QPSK decision. Most of it is the gain deficit of about 12% that a leakage of
@@ -399,6 +515,8 @@ that every feedback record arrives before the pair that reads it. It also
 checks that the shift decision of a carrier is stored before the next
 write-back of that carrier, and that after the first LMS update of a carrier
 a shift is written only from a centre past both the leakage limit and the
-shift limit. The unit testbench also binds
+shift limit, that every output carries ``SIR_TAG_EQLAT``, that the window
+offset written back stays within -3 to +1 and that ``eq_range_valid`` is a
+one-clock pulse. The unit testbench also binds
 ``sir_eq_context_sva``, which requires the history, tap and error stores to be
 written only for a live item.

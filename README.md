@@ -132,7 +132,10 @@ The following work and are tested (see Results):
   detection never takes the replaced one's header.
 - 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage) that holds
   its centre of energy at the centre tap by a leakage on its outer taps in
-  lock and, past 1.125 taps, by shifting its taps one symbol,
+  lock and, past 1.125 taps, by shifting its taps and its window of input
+  samples one symbol, so every output keeps its symbol (window offset -3 to
+  +1 symbols at a constant look-ahead of 3 symbols, a shift past that range
+  flagged in TUSER),
   differential SOF correlator whose threshold scales with the energy of its
   window, flywheel and data-aided estimates, an estimator job engine
   scheduled by deadline, pipelined BCH (36,18) header decoder with
@@ -515,12 +518,15 @@ no test of `make test` reaches. In short:
   checker `a_barrier` of `sir_acq_issue` at cycle 4,816,040. These were not
   run at 8 on the current design. A true SOF that overlaps an earlier false
   SOF of the same carrier is still not taken.
-- The equalizer shifts its taps one symbol when the centre of its energy
-  moves more than 1.125 taps. In lock a leakage on the outer taps holds a
-  drift of about 0.6 symbol short of that (`make unit-equalizer`, held
-  cases), and a larger drift still shifts. Such a shift drops or repeats one
-  output symbol, so the rest of its frame is one symbol off until the next
-  SOF re-centres it.
+- A tap shift of the equalizer past its window range (offset -3 to +1
+  symbols) still drops or repeats one symbol. It pulses `eq_range_valid`
+  and sets TUSER bit 29 on the frame. `eq_range_valid` and `eq_range_car`
+  are not yet connected to the `EQ_RANGE` counter of the register file in
+  `rtl/sir_demod.v`, so the pulse is not yet counted. The TUSER flag was
+  checked only by a scratch testbench of the output buffer outside the
+  suite, which also showed that two flagged frames of one carrier held in
+  the buffer at once flag the frames between them too. The shift past the
+  range at offset -3 is not exercised by `make unit-equalizer`.
 - The timing detector's scale comes from a table on the power average, so
   its gain varies by at most 1.11 times over 24 dB of level (`make
   unit-timing`), against 2.8 (modulus-weighted) and 1.7 (Gardner) with the
