@@ -318,8 +318,8 @@ listed in the following table.
        latency of 3 symbols from restart. A shift past the range is
        flagged on the frame in TUSER and pulsed for the ``EQ_RANGE``
        counter.
-     - ``top_eq_shift_drift``, ``unit-equalizer`` (drift, held and
-       scripted shifts)
+     - ``top_eq_shift_drift``, ``unit-equalizer`` (drift, held, scripted
+       shifts and range drift)
    * - R26
      - A barrier placed at the largest equalizer latency lets the first
        data symbol of a carrier at its smaller latency leave before its

@@ -464,6 +464,12 @@ scripted shifts        unit tap, symbols on the axes at exactly        8 shifts,
                        twice in a row), 170, 180 and 220 (newer),      -2 reached, the last shift flags
                        260 (newer, past the range), 400 pairs          outputs 259 to 327 and gives one
                                                                        range pulse
+range drift            as drift, ramped by +2 symbols over 40000       two shifts, the second past the
+                       symbols, 43000 symbols                          range: one range pulse, outputs
+                                                                       33588 to 33656 flagged, output
+                                                                       n on symbol n before the flag
+                                                                       and on n - 1 from it on, no
+                                                                       other symbol error (at most 1)
 =====================  ==============================================  ===============================
 
 The drift and held cases run in DD-LMS from the first output, so every
@@ -478,8 +484,11 @@ only the scripted shifts are made, and its model takes each output as the
 sample under the unit tap at the model's offset, the tap and the offset
 moving as sections 3.1 and 4.6 state. A shift past the range at offset +1
 moves the unit tap off the span, so the outputs after it are zero in the
-model and in the block. The shift past the range at offset -3 is not
-exercised, because a unit tap reaches the end of the span at offset -2.
+model and in the block. The range drift case makes the same shift past the
+range with adapting taps, so the slip and its flag are seen in lock. The
+shift past the range at offset -3 is not exercised, because a unit tap
+reaches the end of the span at offset -2 and a drift of four symbols would
+take over 80,000 symbols at the ramp of these cases.
 
 The decision error of the drift and held cases is the rms of y minus its
 own QPSK decision. Most of it is the gain deficit of about 12% that a leakage of
@@ -491,22 +500,26 @@ centring rule removes. While the readout is checked, the index
 ``rf_stat_car`` alternates every clock between the watched carrier and an
 idle one, which checks the latency of 2 clocks as well.
 
-At the top level the centring is seen in the runs listed in the following
-table, each a ``make test-top TOP_TESTS=<test>`` target.
+The top-level tests that depend on the latency and the header barrier were
+run on this design in one ``make test-top TOP_TESTS="<tests>" TOP_JOBS=2``.
+Their results are listed in the following table.
 
 ========================================  ===========================================  ==========
 Test                                      Result                                       Bound
 ========================================  ===========================================  ==========
-``top_link_50m_qpsk_rolloff_0p05``        7 frames, 0 bit errors in 14,336 bits        7 errors
+``top_link_50m_qpsk_pilots``              4 frames, 0 bit errors in 16,384 bits        7 errors
+``top_link_10m_8psk_pilots``              2 frames, 1 bit error in 12,288 bits         7 errors
+``top_header_back_to_back``               12 frames, 1 bit error in 31,744 bits        7 errors
+``top_header_wait_timeout``               pass                                         pass
 ``top_link_50m_long_frame_rolloff_0p05``  8 frames, 0 bit errors in 79,872 bits        13 errors
-``top_link_50m_8psk_pilots``              5 frames, 1 bit error in 30,720 bits         9 errors
-``top_impair_multipath_1p5_6db``          14 frames, 55 bit errors in 28,672 bits      125 errors
+``top_impair_multipath_1p5_6db``          14 frames, 56 bit errors in 28,672 bits      125 errors
+``top_impair_leo_drift``                  4 frames, 116 bit errors in 65,536 bits      252 errors
 ``top_multi_isolation``                   every alone run a prefix of the shared run   bit-exact
 ========================================  ===========================================  ==========
 
-A timing drift in lock that the outer leakage can hold makes no shift
-(section 4.5). A larger drift shifts the taps, and the frame in which the
-shift lands is re-centred at its next SOF.
+The top-level tests of a drift that forces a shift in track
+(``top_eq_shift_drift``) and of a shift requested inside a header
+(``top_eq_shift_in_header``) are not part of this run.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the

@@ -705,6 +705,52 @@ module tb_equalizer;
   endtask
 
   // --------------------------------------------------------------------------
+  // Drift of two symbols towards newer samples, past the window range
+  // --------------------------------------------------------------------------
+  // The first shift takes the offset to +1 and the second cannot move the
+  // window, so the outputs from the flagged one on repeat one symbol.
+  task automatic range_drift_case();
+    localparam int CAR = 8;
+    localparam int COUNT = 43000;
+    int outs;
+    int flag_first = -1;
+    int flagged = 0;
+    int errors = 0;
+    set_steps(CAR, 9, 9, 12);
+    make_drift_stream(CAR, COUNT, 32'h5eed_0040, 0.05, 1000, 40000, 2.0, 0.022);
+    resp_on[CAR] = 1'b1;
+    resp_phase[CAR] = 0;
+    resp_mod[CAR] = SIR_MOD_QPSK;
+    resp_start[CAR] = 0;
+    range_pulses[CAR] = 0;
+    restart(CAR);
+    watch_start(CAR);
+    run(16'h0001 << CAR, 32'h0000_1111, 20);
+    watch_car = -1;
+    resp_on[CAR] = 1'b0;
+    outs = out_i[CAR].size();
+    for (int n = 0; n < outs; n++) begin
+      if (out_tag[CAR][n][SIR_TAG_EQRANGE]) begin
+        flagged++;
+        if (flag_first < 0) flag_first = n;
+      end
+    end
+    // symbol n before the flag, n - 1 from the flag on
+    for (int n = 1; n < outs; n++) begin
+      int m = (flag_first >= 0 && n >= flag_first) ? n - 1 : n;
+      if ((out_i[CAR][n] < 0) != (sym_re[CAR][m] < 0.0) ||
+          (out_q[CAR][n] < 0) != (sym_im[CAR][m] < 0.0)) begin
+        errors++;
+      end
+    end
+    $display("  range drift: %0d shifts, %0d range pulses, %0d outputs flagged from %0d, %0d symbol errors",
+             shifts, range_pulses[CAR], flagged, flag_first, errors);
+    check(outs == COUNT - 3 && shifts == 2 && range_pulses[CAR] == 1 && flagged == 69 &&
+          flag_first > 1000 && errors <= 1,
+          "range drift: the second shift repeats one symbol, flags 69 outputs and pulses once");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Scripted shifts against the testbench's window model
   // --------------------------------------------------------------------------
   task automatic shift_case();
@@ -1064,6 +1110,11 @@ module tb_equalizer;
     // each way, twice in a row towards older samples, and finally once past
     // the range towards newer samples, which moves the tap off the span.
     shift_case();
+
+    // ------------------------------------------------------------------------
+    // 12. Drift of two symbols, the second shift past the range
+    // ------------------------------------------------------------------------
+    range_drift_case();
 
     $display("%0d passed, %0d failed, %0d known issues", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "equalizer tests failed");
