@@ -320,8 +320,8 @@ stream.
 
 A shift towards newer samples at offset +1, or towards older samples at
 offset -3, moves the taps and leaves the window where it is. The output then
-repeats one symbol (c > 1.125) or skips one (c < -1.125), as every shift did
-before the window moved. Such a shift is never silent:
+repeats one symbol (c > 1.125) or skips one (c < -1.125). Such a shift is
+never silent:
 
 * ``eq_range_valid`` pulses for one clock with the carrier on
   ``eq_range_car``, one clock after the write-back of the shift, for the
