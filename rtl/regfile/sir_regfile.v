@@ -472,50 +472,27 @@ module sir_regfile (
   // ==========================================================================
   // Loop status snapshot
   // ==========================================================================
-  // The units sample the requested carrier SIR_STAT_LAT clocks after the
-  // index changes, all at one edge, and the snapshot is taken one clock later.
-  // The frequency offset goes straight to the read data, so only the other
-  // two values are held.
-  localparam integer SNAP_WAIT_W = $clog2(SIR_STAT_LAT + 1);
-  localparam [SNAP_WAIT_W-1:0] SNAP_TAKE = SIR_STAT_LAT[SNAP_WAIT_W-1:0];
+  wire snap_take;
+  wire [SIR_TIM_CORR_W-1:0] snap_corr;
+  wire [SIR_NV_W-1:0] snap_nv;
+  wire [SIR_EQ_TAP_W-1:0] snap_main;
 
-  reg [SIR_CAR_W-1:0] stat_car_q;
-  reg [SNAP_WAIT_W-1:0] snap_wait_q;
-  reg [SIR_TIM_CORR_W-1:0] snap_corr_q[0:NC-1];
-  reg [SIR_NV_W-1:0] snap_nv_q[0:NC-1];
-  reg [SIR_EQ_TAP_W-1:0] snap_main_q[0:NC-1];
-
-  wire snap_take = (state_q == ST_SNAP) && (snap_wait_q == SNAP_TAKE);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stat_car_q  <= {SIR_CAR_W{1'b0}};
-      snap_wait_q <= {SNAP_WAIT_W{1'b0}};
-    end else begin
-      if (snap_start) begin
-        stat_car_q  <= loop_car;
-        snap_wait_q <= {SNAP_WAIT_W{1'b0}};
-      end else if (state_q == ST_SNAP) begin
-        snap_wait_q <= snap_wait_q + 1'b1;
-      end
-    end
-  end
-
-  integer s;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (s = 0; s < NC; s = s + 1) begin
-        snap_corr_q[s] <= {SIR_TIM_CORR_W{1'b0}};
-        snap_nv_q[s]   <= SIR_RF_NOISE_VAR_RESET[SIR_NV_W-1:0];
-        snap_main_q[s] <= SIR_RF_EQ_MAIN_RESET[SIR_EQ_TAP_W-1:0];
-      end
-    end else if (snap_take) begin
-      snap_corr_q[stat_car_q] <= tim_stat_corr;
-      snap_nv_q[stat_car_q]   <= dm_stat_nv;
-      snap_main_q[stat_car_q] <= eq_stat_main;
-    end
-  end
+  sir_rf_loop u_loop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snap_start   (snap_start),
+      .snap_car     (loop_car),
+      .snap_busy    (state_q == ST_SNAP),
+      .snap_take    (snap_take),
+      .stat_car     (rf_stat_car),
+      .tim_stat_corr(tim_stat_corr),
+      .dm_stat_nv   (dm_stat_nv),
+      .eq_stat_main (eq_stat_main),
+      .read_car     (loop_car),
+      .read_corr    (snap_corr),
+      .read_nv      (snap_nv),
+      .read_main    (snap_main)
+  );
 
   // ==========================================================================
   // Read data
@@ -569,15 +546,13 @@ module sir_regfile (
       read_value = cnt_flat[{dec_car, cnt_index}*32+:32];
     end
     if (hit_rate_corr) begin
-      read_value = {
-        {(32 - SIR_TIM_CORR_W) {snap_corr_q[loop_car][SIR_TIM_CORR_W-1]}}, snap_corr_q[loop_car]
-      };
+      read_value = {{(32 - SIR_TIM_CORR_W) {snap_corr[SIR_TIM_CORR_W-1]}}, snap_corr};
     end
     if (hit_noise_var) begin
-      read_value[SIR_NV_W-1:0] = snap_nv_q[loop_car];
+      read_value[SIR_NV_W-1:0] = snap_nv;
     end
     if (hit_eq_main) begin
-      read_value[SIR_EQ_TAP_W-1:0] = snap_main_q[loop_car];
+      read_value[SIR_EQ_TAP_W-1:0] = snap_main;
     end
   end
 
@@ -644,7 +619,6 @@ module sir_regfile (
   assign rf_restart_valid = restart_valid_q;
   assign rf_restart_car   = restart_out_car_q;
   assign rf_steer_en      = steer_en_q;
-  assign rf_stat_car      = stat_car_q;
   assign irq              = irq_q;
 
 endmodule

@@ -4,4 +4,4 @@
 include $(SIR_ROOT)/syn/config.mk
 
 export DESIGN_NAME   = sir_regfile
-export SIR_PNR_EVERT = u_plan u_stats
+export SIR_PNR_EVERT = u_plan u_stats u_loop

@@ -7,6 +7,6 @@ PNR_RUNS := fe_ctx_hb tim_top fs_corr fs_corr_window fs_corr_detect acq_ctrl out
             fs_top fs_lane fs_jobs fs_derot fs_est \
             eq_fir eq_fir_tap eq_tapupd eq_tapupd_slot eq_error eq_centre \
             cr_top cr_blend cr_derotate \
-            rf_top rf_stats rf_plan \
+            rf_top rf_stats rf_plan rf_loop \
             demapper cic_top cic_lane mix_top mix_nco mix_cmul \
             header_dec reset_sync
