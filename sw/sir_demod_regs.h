@@ -14,7 +14,7 @@
 #define SIR_RF_CAR_BASE                    0x00000800u
 #define SIR_RF_CAR_STRIDE                  128u
 #define SIR_RF_LOOP_BASE                   0x00000100u
-#define SIR_RF_LOOP_STRIDE                 16u
+#define SIR_RF_LOOP_STRIDE                 32u
 #define SIR_RF_ID                          0x000u  /* RO */
 #define SIR_RF_CTRL                        0x004u  /* RW */
 #define SIR_RF_STATUS                      0x008u  /* RO */
@@ -65,17 +65,37 @@
 #define SIR_RF_RATE_CORR                   0x004u  /* RO */
 #define SIR_RF_NOISE_VAR                   0x008u  /* RO */
 #define SIR_RF_EQ_MAIN                     0x00Cu  /* RO */
+#define SIR_RF_HDR_STATUS                  0x010u  /* RO */
 #define SIR_RF_FREQ_OFFSET_W               32u
 #define SIR_RF_RATE_CORR_W                 21u
 #define SIR_RF_NOISE_VAR_W                 16u
 #define SIR_RF_NOISE_VAR_RESET             0x00004000u
 #define SIR_RF_EQ_MAIN_W                   3u
 #define SIR_RF_EQ_MAIN_RESET               3u
+#define SIR_RF_HDR_STATUS_HDR_LSB          0u
+#define SIR_RF_HDR_STATUS_HDR_MASK         0x0003FFFFu
+#define SIR_RF_HDR_STATUS_HDR_W            18u
+#define SIR_RF_HDR_STATUS_NCORR_LSB        18u
+#define SIR_RF_HDR_STATUS_NCORR_MASK       0x000C0000u
+#define SIR_RF_HDR_STATUS_NCORR_W          2u
+#define SIR_RF_HDR_STATUS_RESULT_LSB       20u
+#define SIR_RF_HDR_STATUS_RESULT_MASK      0x00300000u
+#define SIR_RF_HDR_STATUS_RESULT_W         2u
+#define SIR_RF_HDR_STATUS_PENDING          22u
+#define SIR_RF_HDR_STATUS_PENDING_MASK     0x00400000u
+#define SIR_RF_HDR_STATUS_CONFIRMED        23u
+#define SIR_RF_HDR_STATUS_CONFIRMED_MASK   0x00800000u
+#define SIR_RF_HDR_STATUS_W                24u
+#define SIR_RF_HDR_RESULT_NONE             0u
+#define SIR_RF_HDR_RESULT_DECODED          1u
+#define SIR_RF_HDR_RESULT_FAILED           2u
+#define SIR_RF_HDR_RESULT_RESERVED         3u
 #define SIR_RF_CFG                         0x000u  /* RW, ten shadow words */
 #define SIR_RF_ACT                         0x028u  /* RO, ten active words */
 #define SIR_RF_CSTATUS                     0x050u  /* RO */
 #define SIR_RF_STICKY                      0x054u  /* W1C */
 #define SIR_RF_CNT_CLR                     0x058u  /* WO, reads 0 */
+#define SIR_RF_EQ_RANGE                    0x05Cu  /* RO, counter SIR_RF_CNT_EQ_RANGE */
 #define SIR_RF_CNT                         0x060u  /* RO, eight counters */
 #define SIR_RF_CSTATUS_ACQ_LSB             0u
 #define SIR_RF_CSTATUS_ACQ_MASK            0x00000007u
@@ -104,6 +124,9 @@
 #define SIR_RF_CNT_SKIP                    7u
 #define SIR_RF_CNT_SKIP_MASK               0x00000080u
 #define SIR_RF_CNT_NUM                     8u
+#define SIR_RF_CNT_EQ_RANGE                8u
+#define SIR_RF_CNT_EQ_RANGE_MASK           0x00000100u
+#define SIR_RF_CNT_ALL_NUM                 9u
 #define SIR_RF_CFG_MASK0                   0xFFFFFFFFu
 #define SIR_RF_CFG_MASK1                   0xFFFFFFFFu
 #define SIR_RF_CFG_MASK2                   0x03FFFFFFu
@@ -176,6 +199,7 @@
 #define SIR_RF_CFG_THRESH_MASK             0x00FF0000u
 #define SIR_RF_CFG_THRESH_WORD             4u
 #define SIR_RF_CFG_THRESH_W                8u
+#define SIR_RF_THRESH_RESET                192u
 #define SIR_RF_CFG_MISS_LSB                24u
 #define SIR_RF_CFG_MISS_MASK               0x0F000000u
 #define SIR_RF_CFG_MISS_WORD               4u

@@ -22,7 +22,7 @@ OUT = ROOT / "sw" / "sir_demod_regs.h"
 PARAM_RE = re.compile(
     r"^\s*localparam\s+(?:integer\s+|\[[^\]]*\]\s+)?(\w+)\s*=\s*([^;]+);\s*(?://\s*(.*))?$")
 ACCESS_RE = re.compile(r"^(RO|RW|WO|W1C)\b")
-BIT_FIELD_RE = re.compile(r"^SIR_RF_(CTRL|STATUS|RESTART|EVT|CSTATUS|CFG|CNT)_\w+$")
+BIT_FIELD_RE = re.compile(r"^SIR_RF_(CTRL|STATUS|RESTART|EVT|CSTATUS|CFG|CNT|HDR_STATUS)_\w+$")
 NOT_BIT_SUFFIXES = ("_LSB", "_W", "_RESET", "_VALUE", "_NUM", "_BASE", "_STRIDE")
 
 

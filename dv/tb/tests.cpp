@@ -648,13 +648,23 @@ Register register_map("top_register_map", [] {
     expect_value(bench, ("FREQ_OFFSET" + name).c_str(), loop.freq_offset, 0);
     expect_value(bench, ("RATE_CORR" + name).c_str(), loop.rate_corr, 0);
     expect_value(bench, ("NOISE_VAR" + name).c_str(), loop.noise_var, SIR_RF_NOISE_VAR_RESET);
+    expect_value(bench, ("HDR_STATUS" + name).c_str(),
+                 bench.read(SIR_RF_LOOP_ADDR(uint32_t(k), SIR_RF_HDR_STATUS)), 0);
   }
 
   // unmapped addresses and read-only registers
   ApbResult r = bench.access(false, 0x080, 0);
   if (!r.slverr || r.data != 0) bench.error("read of unmapped 0x080 without PSLVERR or with data");
-  r = bench.access(false, SIR_RF_CAR_ADDR(2u, 0x05Cu), 0);
-  if (!r.slverr) bench.error("read of the reserved carrier offset 0x05C without PSLVERR");
+  r = bench.access(false, SIR_RF_LOOP_ADDR(2u, 0x014u), 0);
+  if (!r.slverr || r.data != 0) bench.error("read of the unmapped loop status offset 0x014 without PSLVERR or with data");
+  r = bench.access(false, SIR_RF_LOOP_ADDR(16u, 0u), 0);
+  if (!r.slverr || r.data != 0) bench.error("read of unmapped 0x300 without PSLVERR or with data");
+  r = bench.access(false, SIR_RF_CAR_ADDR(2u, SIR_RF_EQ_RANGE), 0);
+  if (r.slverr || r.data != 0) bench.error("EQ_RANGE of carrier 2 after reset");
+  r = bench.access(true, SIR_RF_CAR_ADDR(2u, SIR_RF_EQ_RANGE), 1);
+  if (!r.slverr) bench.error("write to EQ_RANGE without PSLVERR");
+  r = bench.access(true, SIR_RF_LOOP_ADDR(4u, SIR_RF_HDR_STATUS), 0);
+  if (!r.slverr) bench.error("write to HDR_STATUS without PSLVERR");
   r = bench.access(true, SIR_RF_ID, 0x12345678);
   if (!r.slverr) bench.error("write to ID without PSLVERR");
   r = bench.access(false, SIR_RF_LOOP_ADDR(4u, SIR_RF_EQ_MAIN), 0);
@@ -806,9 +816,12 @@ Register reset_idle("top_reset_idle", [] {
   for (int k : used) {
     const std::string of = " of carrier " + std::to_string(k);
     for (int w = 0; w < kCfgWords; ++w) {
-      expect_value(bench, ("CFG" + std::to_string(w) + of).c_str(), bench.read(carrier_word_addr(k, w)), 0);
+      // THRESH is the only settings field that does not reset to 0
+      const uint32_t reset =
+          w == int(SIR_RF_CFG_THRESH_WORD) ? uint32_t(SIR_RF_THRESH_RESET) << SIR_RF_CFG_THRESH_LSB : 0;
+      expect_value(bench, ("CFG" + std::to_string(w) + of).c_str(), bench.read(carrier_word_addr(k, w)), reset);
       expect_value(bench, ("ACT" + std::to_string(w) + of).c_str(),
-                   bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT + 4u * w)), 0);
+                   bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_ACT + 4u * w)), reset);
     }
     expect_value(bench, ("CSTATUS" + of).c_str(), bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_CSTATUS)), 0);
     expect_value(bench, ("STICKY" + of).c_str(), bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_STICKY)), 0);
@@ -821,6 +834,9 @@ Register reset_idle("top_reset_idle", [] {
                  SIR_RF_NOISE_VAR_RESET);
     expect_value(bench, ("EQ_MAIN" + of).c_str(), bench.read(SIR_RF_LOOP_ADDR(uint32_t(k), SIR_RF_EQ_MAIN)),
                  SIR_RF_EQ_MAIN_RESET);
+    expect_value(bench, ("HDR_STATUS" + of).c_str(), bench.read(SIR_RF_LOOP_ADDR(uint32_t(k), SIR_RF_HDR_STATUS)),
+                 0);
+    expect_value(bench, ("EQ_RANGE" + of).c_str(), bench.read(SIR_RF_CAR_ADDR(uint32_t(k), SIR_RF_EQ_RANGE)), 0);
   }
   if (bench.irq()) bench.error("irq high after reset");
   if (!beats.empty()) bench.error(std::to_string(beats.size()) + " beats left an idle block");

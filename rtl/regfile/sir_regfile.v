@@ -24,10 +24,13 @@ module sir_regfile (
     cr_lock,
     fs_evt_valid,
     fs_evt_car,
+    fs_evt_gen,
     fs_evt,
     hd_out_valid,
     hd_out_car,
+    hd_out_gen,
     hd_out_ok,
+    hd_out_bits,
     hd_out_ncorr,
     ob_frame_valid,
     ob_frame_car,
@@ -47,6 +50,8 @@ module sir_regfile (
     cr_skip_car,
     dm_skip_valid,
     dm_skip_car,
+    eq_range_valid,
+    eq_range_car,
     rf_stat_car,
     mix_stat_offset,
     tim_stat_corr,
@@ -60,7 +65,7 @@ module sir_regfile (
 
   localparam integer NC = SIR_NCAR;
   localparam integer NEVT = SIR_RF_EVT_W;
-  localparam integer NCNT = SIR_RF_CNT_NUM;
+  localparam integer NCNT = SIR_RF_CNT_ALL_NUM;
   localparam integer GUARD_W = $clog2(SIR_RESTART_GUARD);
 
   input wire clk;
@@ -90,10 +95,13 @@ module sir_regfile (
   input wire [NC-1:0] cr_lock;
   input wire fs_evt_valid;
   input wire [SIR_CAR_W-1:0] fs_evt_car;
+  input wire [SIR_GEN_W-1:0] fs_evt_gen;
   input wire [SIR_FSE_W-1:0] fs_evt;
   input wire hd_out_valid;
   input wire [SIR_CAR_W-1:0] hd_out_car;
+  input wire [SIR_GEN_W-1:0] hd_out_gen;
   input wire hd_out_ok;
+  input wire [SIR_HDR_K-1:0] hd_out_bits;
   input wire [1:0] hd_out_ncorr;
   input wire ob_frame_valid;
   input wire [SIR_CAR_W-1:0] ob_frame_car;
@@ -113,6 +121,8 @@ module sir_regfile (
   input wire [SIR_CAR_W-1:0] cr_skip_car;
   input wire dm_skip_valid;
   input wire [SIR_CAR_W-1:0] dm_skip_car;
+  input wire eq_range_valid;
+  input wire [SIR_CAR_W-1:0] eq_range_car;
 
   // loop status readout
   output wire [SIR_CAR_W-1:0] rf_stat_car;
@@ -158,6 +168,7 @@ module sir_regfile (
   localparam integer WI_CSTATUS = SIR_RF_CSTATUS / 4;
   localparam integer WI_STICKY = SIR_RF_STICKY / 4;
   localparam integer WI_CNT_CLR = SIR_RF_CNT_CLR / 4;
+  localparam integer WI_EQ_RANGE = SIR_RF_EQ_RANGE / 4;
   localparam integer WI_CNT = SIR_RF_CNT / 4;
   localparam integer GI_ID = SIR_RF_ID / 4;
   localparam integer GI_CTRL = SIR_RF_CTRL / 4;
@@ -172,6 +183,8 @@ module sir_regfile (
   localparam integer LI_RATE_CORR = SIR_RF_RATE_CORR / 4;
   localparam integer LI_NOISE_VAR = SIR_RF_NOISE_VAR / 4;
   localparam integer LI_EQ_MAIN = SIR_RF_EQ_MAIN / 4;
+  localparam integer LI_HDR_STATUS = SIR_RF_HDR_STATUS / 4;
+  localparam integer LOOP_WORD_W = $clog2(SIR_RF_LOOP_STRIDE / 4);
 
   wire hit_id = !page_car && (dec_gword == GI_ID[9:0]);
   wire hit_ctrl = !page_car && (dec_gword == GI_CTRL[9:0]);
@@ -181,24 +194,30 @@ module sir_regfile (
   wire hit_int_enable = !page_car && (dec_gword == GI_INT_ENABLE[9:0]);
   wire hit_restart = !page_car && (dec_gword == GI_RESTART[9:0]);
 
-  // loop status block, four words per carrier
-  wire [SIR_CAR_W-1:0] loop_car = addr_q[7:4];
-  wire [1:0] loop_word = addr_q[3:2];
+  // loop status block, eight words per carrier
+  // The block base is not aligned to the block size, so the offset is taken first.
+  localparam integer LOOP_OFFSET_W = LOOP_WORD_W + SIR_CAR_W;
+  wire [LOOP_OFFSET_W-1:0] loop_offset = dec_gword[LOOP_OFFSET_W-1:0] - GI_LOOP[LOOP_OFFSET_W-1:0];
+  wire [SIR_CAR_W-1:0] loop_car = loop_offset[LOOP_WORD_W+:SIR_CAR_W];
+  wire [LOOP_WORD_W-1:0] loop_word = loop_offset[LOOP_WORD_W-1:0];
   wire hit_loop = !page_car && (dec_gword >= GI_LOOP[9:0]) && (dec_gword < GI_LOOP_END[9:0]);
-  wire hit_freq_offset = hit_loop && (loop_word == LI_FREQ_OFFSET[1:0]);
-  wire hit_rate_corr = hit_loop && (loop_word == LI_RATE_CORR[1:0]);
-  wire hit_noise_var = hit_loop && (loop_word == LI_NOISE_VAR[1:0]);
-  wire hit_eq_main = hit_loop && (loop_word == LI_EQ_MAIN[1:0]);
+  wire hit_freq_offset = hit_loop && (loop_word == LI_FREQ_OFFSET[LOOP_WORD_W-1:0]);
+  wire hit_rate_corr = hit_loop && (loop_word == LI_RATE_CORR[LOOP_WORD_W-1:0]);
+  wire hit_noise_var = hit_loop && (loop_word == LI_NOISE_VAR[LOOP_WORD_W-1:0]);
+  wire hit_eq_main = hit_loop && (loop_word == LI_EQ_MAIN[LOOP_WORD_W-1:0]);
+  wire hit_hdr_status = hit_loop && (loop_word == LI_HDR_STATUS[LOOP_WORD_W-1:0]);
 
   wire hit_cfg = page_car && (dec_word < SIR_CFG_WORDS[4:0]);
   wire hit_act = page_car && (dec_word >= WI_ACT[4:0]) && (dec_word < WI_ACT_END[4:0]);
   wire hit_cstatus = page_car && (dec_word == WI_CSTATUS[4:0]);
   wire hit_sticky = page_car && (dec_word == WI_STICKY[4:0]);
   wire hit_cnt_clr = page_car && (dec_word == WI_CNT_CLR[4:0]);
+  wire hit_eq_range = page_car && (dec_word == WI_EQ_RANGE[4:0]);
   wire hit_cnt = page_car && (dec_word >= WI_CNT[4:0]);
 
   wire hit_ro = hit_id || hit_status || hit_gen || hit_act || hit_cstatus || hit_cnt ||
-      hit_freq_offset || hit_rate_corr || hit_noise_var || hit_eq_main;
+      hit_eq_range || hit_freq_offset || hit_rate_corr || hit_noise_var || hit_eq_main ||
+      hit_hdr_status;
   wire hit_rw = hit_ctrl || hit_int_status || hit_int_enable || hit_restart || hit_cfg ||
       hit_sticky || hit_cnt_clr;
   wire dec_error = !(hit_ro || hit_rw) || (write_q && hit_ro);
@@ -206,7 +225,7 @@ module sir_regfile (
   wire snap_start = (state_q == ST_DECODE) && !write_q && hit_freq_offset;
 
   wire [3:0] act_index = dec_word[3:0] - WI_ACT[3:0];
-  wire [2:0] cnt_index = dec_word[2:0];
+  wire [3:0] cnt_index = hit_eq_range ? SIR_RF_CNT_EQ_RANGE[3:0] : {1'b0, dec_word[2:0]};
 
   // ==========================================================================
   // Control registers
@@ -258,6 +277,10 @@ module sir_regfile (
     SIR_RF_CFG_MASK0
   };
 
+  // THRESH is the only settings field with a reset value other than 0
+  localparam [SIR_CFG_W-1:0] CFG_RESET = {{(SIR_CFG_W - 8) {1'b0}}, SIR_RF_THRESH_RESET} <<
+      SIR_CFG_THRESH_LSB;
+
   reg  [NC*SIR_CFG_W-1:0] active_q;
   wire [            31:0] cfg_wmask = byte_mask & CFG_MASK[dec_word[3:0]*32+:32];
 
@@ -270,10 +293,11 @@ module sir_regfile (
   reg  [   SIR_CAR_W-1:0] shadow_car_q;
   wire [   SIR_CFG_W-1:0] shadow_rd_row;
 
-  // A row never written since reset reads as zero, because RAMs have no reset.
+  // A row never written since reset reads as the reset value, because RAMs
+  // have no reset. Its first write merges into that value.
   reg  [          NC-1:0] shadow_valid_q;
   wire [   SIR_CFG_W-1:0] shadow_row = shadow_valid_q[shadow_car_q] ?
-      (shadow_rd_row & CFG_MASK) : {SIR_CFG_W{1'b0}};
+      (shadow_rd_row & CFG_MASK) : CFG_RESET;
 
   wire                    shadow_wr_en = dec_write && hit_cfg;
   reg  [   SIR_CFG_W-1:0] shadow_wr_row;
@@ -357,7 +381,7 @@ module sir_regfile (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q          <= {(NC * SIR_CFG_W) {1'b0}};
+      active_q          <= {NC{CFG_RESET}};
       gen_q             <= {(NC * SIR_GEN_W) {1'b0}};
       restart_valid_q   <= 1'b0;
       restart_out_car_q <= {SIR_CAR_W{1'b0}};
@@ -414,7 +438,8 @@ module sir_regfile (
   wire [NEVT-1:0] int_status;
   reg irq_q;
 
-  wire cnt_clr_valid = dec_write && hit_cnt_clr && strb_q[0];
+  wire cnt_clr_valid = dec_write && hit_cnt_clr;
+  wire [NCNT-1:0] cnt_clr_mask = wdata_q[NCNT-1:0] & byte_mask[NCNT-1:0];
   wire sticky_clr_valid = dec_write && hit_sticky && strb_q[0];
   wire [      NEVT-1:0] int_clr_mask = (dec_write && hit_int_status && strb_q[0]) ?
       wdata_q[NEVT-1:0] : {NEVT{1'b0}};
@@ -447,11 +472,13 @@ module sir_regfile (
       .cr_skip_car     (cr_skip_car),
       .dm_skip_valid   (dm_skip_valid),
       .dm_skip_car     (dm_skip_car),
+      .eq_range_valid  (eq_range_valid),
+      .eq_range_car    (eq_range_car),
       .refused_valid   (refuse),
       .refused_car     (chk_car_q),
       .cnt_clr_valid   (cnt_clr_valid),
       .cnt_clr_car     (dec_car),
-      .cnt_clr_mask    (wdata_q[NCNT-1:0]),
+      .cnt_clr_mask    (cnt_clr_mask),
       .sticky_clr_valid(sticky_clr_valid),
       .sticky_clr_car  (dec_car),
       .sticky_clr_mask (wdata_q[NEVT-1:0]),
@@ -476,22 +503,38 @@ module sir_regfile (
   wire [SIR_TIM_CORR_W-1:0] snap_corr;
   wire [SIR_NV_W-1:0] snap_nv;
   wire [SIR_EQ_TAP_W-1:0] snap_main;
+  wire [SIR_RF_HDR_STATUS_W-1:0] snap_hdr;
 
   sir_rf_loop u_loop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .snap_start   (snap_start),
-      .snap_car     (loop_car),
-      .snap_busy    (state_q == ST_SNAP),
-      .snap_take    (snap_take),
-      .stat_car     (rf_stat_car),
-      .tim_stat_corr(tim_stat_corr),
-      .dm_stat_nv   (dm_stat_nv),
-      .eq_stat_main (eq_stat_main),
-      .read_car     (loop_car),
-      .read_corr    (snap_corr),
-      .read_nv      (snap_nv),
-      .read_main    (snap_main)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (gen_q),
+      .rf_restart_valid(restart_valid_q),
+      .rf_restart_car  (restart_out_car_q),
+      .acq_state       (acq_state),
+      .fs_evt_valid    (fs_evt_valid),
+      .fs_evt_car      (fs_evt_car),
+      .fs_evt_gen      (fs_evt_gen),
+      .fs_evt          (fs_evt),
+      .hd_out_valid    (hd_out_valid),
+      .hd_out_car      (hd_out_car),
+      .hd_out_gen      (hd_out_gen),
+      .hd_out_ok       (hd_out_ok),
+      .hd_out_bits     (hd_out_bits),
+      .hd_out_ncorr    (hd_out_ncorr),
+      .snap_start      (snap_start),
+      .snap_car        (loop_car),
+      .snap_busy       (state_q == ST_SNAP),
+      .snap_take       (snap_take),
+      .stat_car        (rf_stat_car),
+      .tim_stat_corr   (tim_stat_corr),
+      .dm_stat_nv      (dm_stat_nv),
+      .eq_stat_main    (eq_stat_main),
+      .read_car        (loop_car),
+      .read_corr       (snap_corr),
+      .read_nv         (snap_nv),
+      .read_main       (snap_main),
+      .read_hdr        (snap_hdr)
   );
 
   // ==========================================================================
@@ -542,8 +585,8 @@ module sir_regfile (
     if (hit_sticky) begin
       read_value[NEVT-1:0] = sticky_flat[dec_car*NEVT+:NEVT];
     end
-    if (hit_cnt) begin
-      read_value = cnt_flat[{dec_car, cnt_index}*32+:32];
+    if (hit_cnt || hit_eq_range) begin
+      read_value = cnt_flat[(dec_car*NCNT+{28'd0, cnt_index})*32+:32];
     end
     if (hit_rate_corr) begin
       read_value = {{(32 - SIR_TIM_CORR_W) {snap_corr[SIR_TIM_CORR_W-1]}}, snap_corr};
@@ -553,6 +596,9 @@ module sir_regfile (
     end
     if (hit_eq_main) begin
       read_value[SIR_EQ_TAP_W-1:0] = snap_main;
+    end
+    if (hit_hdr_status) begin
+      read_value[SIR_RF_HDR_STATUS_W-1:0] = snap_hdr;
     end
   end
 

@@ -11,7 +11,7 @@
 localparam integer SIR_RF_CAR_BASE    = 'h800;  // carrier page k at base + k * stride
 localparam integer SIR_RF_CAR_STRIDE  = 'h080;
 localparam integer SIR_RF_LOOP_BASE   = 'h100;  // loop status of carrier k at base + k * stride
-localparam integer SIR_RF_LOOP_STRIDE = 'h010;
+localparam integer SIR_RF_LOOP_STRIDE = 'h020;
 
 // ----------------------------------------------------------------------------
 // Global page
@@ -61,11 +61,12 @@ localparam integer SIR_RF_EVT_W        = 7;
 // ----------------------------------------------------------------------------
 // Loop status block, offsets within the block of one carrier
 // ----------------------------------------------------------------------------
-// A read of FREQ_OFFSET takes the snapshot of all four values.
+// A read of FREQ_OFFSET takes the snapshot of all five values.
 localparam integer SIR_RF_FREQ_OFFSET = 'h000;  // RO, snapshot
 localparam integer SIR_RF_RATE_CORR   = 'h004;  // RO
 localparam integer SIR_RF_NOISE_VAR   = 'h008;  // RO
 localparam integer SIR_RF_EQ_MAIN     = 'h00C;  // RO
+localparam integer SIR_RF_HDR_STATUS  = 'h010;  // RO
 
 localparam integer SIR_RF_FREQ_OFFSET_W     = SIR_NCO_W;
 localparam integer SIR_RF_RATE_CORR_W       = SIR_TIM_CORR_W;
@@ -73,6 +74,22 @@ localparam integer SIR_RF_NOISE_VAR_W       = SIR_NV_W;
 localparam [31:0]  SIR_RF_NOISE_VAR_RESET   = 32'h0000_4000;
 localparam integer SIR_RF_EQ_MAIN_W         = SIR_EQ_TAP_W;
 localparam [31:0]  SIR_RF_EQ_MAIN_RESET     = 32'h0000_0003;
+
+// HDR_STATUS
+localparam integer SIR_RF_HDR_STATUS_HDR_LSB    = 0;   // decoded header bits h17 to h0
+localparam integer SIR_RF_HDR_STATUS_HDR_W      = 18;
+localparam integer SIR_RF_HDR_STATUS_NCORR_LSB  = 18;  // corrected bits
+localparam integer SIR_RF_HDR_STATUS_NCORR_W    = 2;
+localparam integer SIR_RF_HDR_STATUS_RESULT_LSB = 20;  // SIR_RF_HDR_RESULT_*
+localparam integer SIR_RF_HDR_STATUS_RESULT_W   = 2;
+localparam integer SIR_RF_HDR_STATUS_PENDING    = 22;  // found in search, awaits its SOF
+localparam integer SIR_RF_HDR_STATUS_CONFIRMED  = 23;  // header of a confirmed frame
+localparam integer SIR_RF_HDR_STATUS_W          = 24;
+
+localparam integer SIR_RF_HDR_RESULT_NONE     = 0;
+localparam integer SIR_RF_HDR_RESULT_DECODED  = 1;
+localparam integer SIR_RF_HDR_RESULT_FAILED   = 2;
+localparam integer SIR_RF_HDR_RESULT_RESERVED = 3;
 
 // ----------------------------------------------------------------------------
 // Carrier page, offsets within the page
@@ -82,6 +99,7 @@ localparam integer SIR_RF_ACT      = 'h028;  // RO, ten active words
 localparam integer SIR_RF_CSTATUS  = 'h050;  // RO
 localparam integer SIR_RF_STICKY   = 'h054;  // W1C
 localparam integer SIR_RF_CNT_CLR  = 'h058;  // WO, reads 0
+localparam integer SIR_RF_EQ_RANGE = 'h05C;  // RO, counter SIR_RF_CNT_EQ_RANGE
 localparam integer SIR_RF_CNT      = 'h060;  // RO, eight counters
 
 // CSTATUS
@@ -101,7 +119,9 @@ localparam integer SIR_RF_CNT_SLIP     = 4;
 localparam integer SIR_RF_CNT_SOF_MISS = 5;
 localparam integer SIR_RF_CNT_OVF      = 6;
 localparam integer SIR_RF_CNT_SKIP     = 7;
-localparam integer SIR_RF_CNT_NUM      = 8;
+localparam integer SIR_RF_CNT_NUM      = 8;  // counters at SIR_RF_CNT
+localparam integer SIR_RF_CNT_EQ_RANGE = 8;  // at SIR_RF_EQ_RANGE, CNT_CLR bit 8
+localparam integer SIR_RF_CNT_ALL_NUM  = 9;
 
 // ----------------------------------------------------------------------------
 // Settings words, fields within each word
@@ -154,6 +174,7 @@ localparam integer SIR_RF_CFG_DGAIN_LSB   = SIR_CFG_DGAIN_LSB - 128;
 localparam integer SIR_RF_CFG_DGAIN_W     = 8;
 localparam integer SIR_RF_CFG_THRESH_LSB  = SIR_CFG_THRESH_LSB - 128;
 localparam integer SIR_RF_CFG_THRESH_W    = 8;
+localparam [7:0]   SIR_RF_THRESH_RESET    = 8'hC0;  // 12.0, every other settings bit resets to 0
 localparam integer SIR_RF_CFG_MISS_LSB    = SIR_CFG_MISS_LSB - 128;
 localparam integer SIR_RF_CFG_MISS_W      = 4;
 localparam integer SIR_RF_CFG_TRKHDR_LSB  = SIR_CFG_TRKHDR_LSB - 128;

@@ -30,6 +30,8 @@ module sir_rf_stats (
     cr_skip_car,
     dm_skip_valid,
     dm_skip_car,
+    eq_range_valid,
+    eq_range_car,
     refused_valid,
     refused_car,
     cnt_clr_valid,
@@ -74,21 +76,23 @@ module sir_rf_stats (
   input wire [SIR_CAR_W-1:0] cr_skip_car;
   input wire dm_skip_valid;
   input wire [SIR_CAR_W-1:0] dm_skip_car;
+  input wire eq_range_valid;
+  input wire [SIR_CAR_W-1:0] eq_range_car;
   input wire refused_valid;
   input wire [SIR_CAR_W-1:0] refused_car;
   input wire cnt_clr_valid;
   input wire [SIR_CAR_W-1:0] cnt_clr_car;
-  input wire [7:0] cnt_clr_mask;
+  input wire [SIR_RF_CNT_ALL_NUM-1:0] cnt_clr_mask;
   input wire sticky_clr_valid;
   input wire [SIR_CAR_W-1:0] sticky_clr_car;
   input wire [6:0] sticky_clr_mask;
   input wire [6:0] int_clr_mask;
-  output wire [SIR_NCAR * 8 * 32-1:0] cnt_flat;
+  output wire [SIR_NCAR*SIR_RF_CNT_ALL_NUM*32-1:0] cnt_flat;
   output wire [SIR_NCAR * 7-1:0] sticky_flat;
   output wire [6:0] int_status;
 
   localparam integer NC = SIR_NCAR;
-  localparam integer NCNT = SIR_RF_CNT_NUM;
+  localparam integer NCNT = SIR_RF_CNT_ALL_NUM;
   localparam integer NEVT = SIR_RF_EVT_W;
   localparam integer CNT_W = 32;
 
@@ -119,6 +123,8 @@ module sir_rf_stats (
   reg [SIR_CAR_W-1:0] cr_skip_car_e1;
   reg                 dm_skip_e1;
   reg [SIR_CAR_W-1:0] dm_skip_car_e1;
+  reg                 eq_range_e1;
+  reg [SIR_CAR_W-1:0] eq_range_car_e1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +140,7 @@ module sir_rf_stats (
       fs_skip_e1  <= 1'b0;
       cr_skip_e1  <= 1'b0;
       dm_skip_e1  <= 1'b0;
+      eq_range_e1 <= 1'b0;
     end else begin
       hdr_fail_e1 <= fs_evt_valid && fs_evt[SIR_FSE_HDR_FAIL];
       sof_miss_e1 <= fs_evt_valid && fs_evt[SIR_FSE_SOF_MISS];
@@ -147,22 +154,24 @@ module sir_rf_stats (
       fs_skip_e1  <= fs_skip_valid;
       cr_skip_e1  <= cr_skip_valid;
       dm_skip_e1  <= dm_skip_valid;
+      eq_range_e1 <= eq_range_valid;
     end
   end
 
   always @(posedge clk) begin
-    fs_evt_car_e1  <= fs_evt_car;
-    ncorr_e1       <= hd_out_ncorr;
-    hd_car_e1      <= hd_out_car;
-    frame_car_e1   <= ob_frame_car;
-    trunc_car_e1   <= ob_trunc_car;
-    slip_car_e1    <= cr_slip_car;
-    fe_ovf_car_e1  <= fe_ovf_car;
-    acq_ovf_car_e1 <= acq_ovf_car;
-    lol_car_e1     <= acq_lol_car;
-    fs_skip_car_e1 <= fs_skip_car;
-    cr_skip_car_e1 <= cr_skip_car;
-    dm_skip_car_e1 <= dm_skip_car;
+    fs_evt_car_e1   <= fs_evt_car;
+    ncorr_e1        <= hd_out_ncorr;
+    hd_car_e1       <= hd_out_car;
+    frame_car_e1    <= ob_frame_car;
+    trunc_car_e1    <= ob_trunc_car;
+    slip_car_e1     <= cr_slip_car;
+    fe_ovf_car_e1   <= fe_ovf_car;
+    acq_ovf_car_e1  <= acq_ovf_car;
+    lol_car_e1      <= acq_lol_car;
+    fs_skip_car_e1  <= fs_skip_car;
+    cr_skip_car_e1  <= cr_skip_car;
+    dm_skip_car_e1  <= dm_skip_car;
+    eq_range_car_e1 <= eq_range_car;
   end
 
   // --------------------------------------------------------------------------
@@ -192,6 +201,7 @@ module sir_rf_stats (
       inc[k][2*SIR_RF_CNT_SKIP+:2] = {1'b0, fs_skip_e1 && (fs_skip_car_e1 == kc)} +
           {1'b0, cr_skip_e1 && (cr_skip_car_e1 == kc)} +
           {1'b0, dm_skip_e1 && (dm_skip_car_e1 == kc)};
+      inc[k][2*SIR_RF_CNT_EQ_RANGE+:2] = {1'b0, eq_range_e1 && (eq_range_car_e1 == kc)};
 
       set[k][SIR_RF_EVT_REFUSED] = refused_valid && (refused_car == kc);
       set[k][SIR_RF_EVT_OVF] = inc[k][2*SIR_RF_CNT_OVF+:2] != 2'd0;

@@ -22,12 +22,15 @@ module tb_regfile;
   localparam int C_CSTATUS = 'h050;
   localparam int C_STICKY = 'h054;
   localparam int C_CNT_CLR = 'h058;
+  localparam int C_EQ_RANGE = 'h05C;
   localparam int C_CNT = 'h060;
   localparam int L_FREQ_OFFSET = 'h000;
   localparam int L_RATE_CORR = 'h004;
   localparam int L_NOISE_VAR = 'h008;
   localparam int L_EQ_MAIN = 'h00C;
+  localparam int L_HDR_STATUS = 'h010;
   localparam int NOISE_VAR_RESET = 'h4000;
+  localparam bit [31:0] CFG4_RESET = 32'h00C0_0000;  // THRESH 12.0
   localparam int SNAP_WAITS = 5;
   localparam bit [31:0] CFG_MASK[10] = '{
       32'hFFFF_FFFF,
@@ -56,13 +59,29 @@ module tb_regfile;
   localparam int N_SOF_MISS = 5;
   localparam int N_OVF = 6;
   localparam int N_SKIP = 7;
+  localparam int N_EQ_RANGE = 8;
+  localparam int NCNT = 9;
+  // acquisition states and header results
+  localparam bit [2:0] S_SEARCH = 3'd0;
+  localparam bit [2:0] S_ACQUIRE = 3'd1;
+  localparam bit [2:0] S_FRAMELOCK = 3'd2;
+  localparam bit [2:0] S_TRACK = 3'd3;
+  localparam bit [2:0] S_HOLD = 3'd4;
+  localparam bit [2:0] S_REACQ = 3'd5;
+  localparam bit [5:0] F_SOF = 6'b000001;
+  localparam bit [5:0] F_HDR_OK = 6'b000010;
+  localparam bit [5:0] F_HDR_FAIL = 6'b000100;
+  localparam int R_NONE = 0;
+  localparam int R_DECODED = 1;
+  localparam int R_FAILED = 2;
+  localparam int R_RESERVED = 3;
 
   function automatic int car_addr(int car, int off);
     return 'h800 + 'h80 * car + off;
   endfunction
 
   function automatic int loop_addr(int car, int off);
-    return 'h100 + 'h10 * car + off;
+    return 'h100 + 'h20 * car + off;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -89,10 +108,13 @@ module tb_regfile;
   logic [      NC-1:0] cr_lock = '0;
   logic                fs_evt_valid = 1'b0;
   logic [         3:0] fs_evt_car = '0;
+  logic [         1:0] fs_evt_gen = '0;
   logic [         5:0] fs_evt = '0;
   logic                hd_out_valid = 1'b0;
   logic [         3:0] hd_out_car = '0;
+  logic [         1:0] hd_out_gen = '0;
   logic                hd_out_ok = 1'b0;
+  logic [        17:0] hd_out_bits = '0;
   logic [         1:0] hd_out_ncorr = '0;
   logic                ob_frame_valid = 1'b0;
   logic [         3:0] ob_frame_car = '0;
@@ -112,6 +134,8 @@ module tb_regfile;
   logic [         3:0] cr_skip_car = '0;
   logic                dm_skip_valid = 1'b0;
   logic [         3:0] dm_skip_car = '0;
+  logic                eq_range_valid = 1'b0;
+  logic [         3:0] eq_range_car = '0;
   logic [         3:0] rf_stat_car;
   logic [        31:0] mix_stat_offset;
   logic [        20:0] tim_stat_corr;
@@ -140,10 +164,13 @@ module tb_regfile;
       .cr_lock         (cr_lock),
       .fs_evt_valid    (fs_evt_valid),
       .fs_evt_car      (fs_evt_car),
+      .fs_evt_gen      (fs_evt_gen),
       .fs_evt          (fs_evt),
       .hd_out_valid    (hd_out_valid),
       .hd_out_car      (hd_out_car),
+      .hd_out_gen      (hd_out_gen),
       .hd_out_ok       (hd_out_ok),
+      .hd_out_bits     (hd_out_bits),
       .hd_out_ncorr    (hd_out_ncorr),
       .ob_frame_valid  (ob_frame_valid),
       .ob_frame_car    (ob_frame_car),
@@ -163,6 +190,8 @@ module tb_regfile;
       .cr_skip_car     (cr_skip_car),
       .dm_skip_valid   (dm_skip_valid),
       .dm_skip_car     (dm_skip_car),
+      .eq_range_valid  (eq_range_valid),
+      .eq_range_car    (eq_range_car),
       .rf_stat_car     (rf_stat_car),
       .mix_stat_offset (mix_stat_offset),
       .tim_stat_corr   (tim_stat_corr),
@@ -252,12 +281,15 @@ module tb_regfile;
     ob_frame_car   <= car[3:0];
     fe_ovf_valid   <= 1'b1;
     fe_ovf_car     <= car[3:0];
+    eq_range_valid <= 1'b1;
+    eq_range_car   <= car[3:0];
   endtask
 
   task automatic clear_events();
     fs_evt_valid   <= 1'b0;
     ob_frame_valid <= 1'b0;
     fe_ovf_valid   <= 1'b0;
+    eq_range_valid <= 1'b0;
   endtask
 
   task automatic apb(bit write, int addr, logic [31:0] wdata, logic [3:0] strb,
@@ -429,7 +461,7 @@ module tb_regfile;
   // --------------------------------------------------------------------------
   // Counter and sticky model
   // --------------------------------------------------------------------------
-  longint cnt[NC][8];
+  longint cnt[NC][NCNT];
   logic [6:0] sticky[NC];
   logic [6:0] int_status;
 
@@ -461,6 +493,9 @@ module tb_regfile;
       cr_skip_car    <= $urandom_range(0, 3);
       dm_skip_valid  <= $urandom_range(0, 2) == 0;
       dm_skip_car    <= $urandom_range(0, 3);
+      eq_range_valid <= $urandom_range(0, 2) == 0;
+      eq_range_car   <= $urandom_range(0, 3);
+      hd_out_bits    <= $urandom();
     end
     @(negedge clk);
     fs_evt_valid   <= 1'b0;
@@ -474,6 +509,7 @@ module tb_regfile;
     fs_skip_valid  <= 1'b0;
     cr_skip_valid  <= 1'b0;
     dm_skip_valid  <= 1'b0;
+    eq_range_valid <= 1'b0;
   endtask
 
   // model update from the port values of each clock
@@ -518,6 +554,7 @@ module tb_regfile;
       if (fs_skip_valid) cnt[fs_skip_car][N_SKIP]++;
       if (cr_skip_valid) cnt[cr_skip_car][N_SKIP]++;
       if (dm_skip_valid) cnt[dm_skip_car][N_SKIP]++;
+      if (eq_range_valid) cnt[eq_range_car][N_EQ_RANGE]++;
     end
   end
 
@@ -528,6 +565,8 @@ module tb_regfile;
                   cnt[c][i] > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : cnt[c][i][31:0], $sformatf(
                   "%s car %0d counter %0d", what, c, i));
       end
+      expect_rd(car_addr(c, C_EQ_RANGE), cnt[c][N_EQ_RANGE] > 64'hFFFF_FFFF ? 32'hFFFF_FFFF :
+                cnt[c][N_EQ_RANGE][31:0], $sformatf("%s car %0d EQ_RANGE", what, c));
       expect_rd(car_addr(c, C_STICKY), {25'd0, sticky[c]}, $sformatf("%s car %0d sticky", what, c));
     end
     expect_rd(A_INT_STATUS, {25'd0, int_status}, $sformatf("%s interrupt status", what));
@@ -536,11 +575,11 @@ module tb_regfile;
   task automatic model_reset();
     for (int c = 0; c < NC; c++) begin
       for (int w = 0; w < 10; w++) begin
-        shadow[c][w] = '0;
-        active[c][w] = '0;
+        shadow[c][w] = (w == 4) ? CFG4_RESET : '0;
+        active[c][w] = (w == 4) ? CFG4_RESET : '0;
       end
       gen[c] = 0;
-      for (int i = 0; i < 8; i++) cnt[c][i] = 0;
+      for (int i = 0; i < NCNT; i++) cnt[c][i] = 0;
       sticky[c] = '0;
       pulse_cycle[c] = -GUARD;
     end
@@ -558,16 +597,21 @@ module tb_regfile;
     expect_rd(A_RESTART, 32'h0, {what, " RESTART"});
     for (int c = 0; c < NC; c++) begin
       for (int w = 0; w < 10; w++) begin
-        expect_rd(car_addr(c, C_CFG + 4 * w), 32'h0, {what, " CFG"});
-        expect_rd(car_addr(c, C_ACT + 4 * w), 32'h0, {what, " ACT"});
+        expect_rd(car_addr(c, C_CFG + 4 * w), (w == 4) ? CFG4_RESET : 32'h0, {what, " CFG"});
+        expect_rd(car_addr(c, C_ACT + 4 * w), (w == 4) ? CFG4_RESET : 32'h0, {what, " ACT"});
       end
       expect_rd(car_addr(c, C_CSTATUS), 32'h0, {what, " CSTATUS"});
       expect_rd(car_addr(c, C_STICKY), 32'h0, {what, " STICKY"});
       for (int i = 0; i < 8; i++) expect_rd(car_addr(c, C_CNT + 4 * i), 32'h0, {what, " CNT"});
+      expect_rd(car_addr(c, C_EQ_RANGE), 32'h0, {what, " EQ_RANGE"});
       expect_rd(loop_addr(c, L_RATE_CORR), 32'h0, {what, " RATE_CORR"});
       expect_rd(loop_addr(c, L_NOISE_VAR), NOISE_VAR_RESET, {what, " NOISE_VAR"});
+      expect_rd(loop_addr(c, L_HDR_STATUS), 32'h0, {what, " HDR_STATUS"});
     end
-    check(rf_cfg == '0 && rf_gen == '0 && rf_steer_en && !irq, {what, " outputs"});
+    for (int c = 0; c < NC; c++) begin
+      check(rf_cfg[c*CFG_W+:CFG_W] == {192'd0, CFG4_RESET, 128'd0}, {what, " rf_cfg"});
+    end
+    check(rf_gen == '0 && rf_steer_en && !irq, {what, " outputs"});
   endtask
 
   // --------------------------------------------------------------------------
@@ -607,6 +651,49 @@ module tb_regfile;
       expect_rd(loop_addr(c, L_NOISE_VAR), {16'd0, snap_nv[c]}, $sformatf(
                 "%s: NOISE_VAR car %0d", what, c));
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Header status
+  // --------------------------------------------------------------------------
+  // Expected words follow the field layout of the interface specification.
+  function automatic logic [31:0] hdr_word(bit confirmed, bit pending, int result, int ncorr,
+                                           logic [17:0] bits);
+    return {8'd0, confirmed, pending, result[1:0], ncorr[1:0], bits};
+  endfunction
+
+  task automatic hd_result(int car, int g, bit ok, logic [17:0] bits, int ncorr);
+    @(negedge clk);
+    hd_out_valid <= 1'b1;
+    hd_out_car   <= car[3:0];
+    hd_out_gen   <= g[1:0];
+    hd_out_ok    <= ok;
+    hd_out_bits  <= bits;
+    hd_out_ncorr <= ncorr[1:0];
+    @(negedge clk);
+    hd_out_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // The state machine shows the state that an event leads to in the next clock.
+  task automatic header_event(int car, int g, logic [5:0] flags, logic [2:0] state_from,
+                              logic [2:0] state_to);
+    @(negedge clk);
+    acq_state[3*car+:3] = state_from;
+    fs_evt_valid <= 1'b1;
+    fs_evt_car   <= car[3:0];
+    fs_evt_gen   <= g[1:0];
+    fs_evt       <= flags;
+    @(negedge clk);
+    fs_evt_valid <= 1'b0;
+    acq_state[3*car+:3] = state_to;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // a snapshot, then HDR_STATUS of that snapshot
+  task automatic expect_hdr(int car, logic [31:0] want, string what);
+    take_snapshot(car, what);
+    expect_rd(loop_addr(car, L_HDR_STATUS), want, {what, ": HDR_STATUS"});
   endtask
 
   // --------------------------------------------------------------------------
@@ -669,7 +756,7 @@ module tb_regfile;
       for (int w = 0; w < 10; w++) begin
         expect_rd(car_addr(c, C_CFG + 4 * w), shadow[c][w], $sformatf(
                   "shadow car %0d word %0d", c, w));
-        expect_rd(car_addr(c, C_ACT + 4 * w), 32'h0, "active untouched by shadow writes");
+        expect_rd(car_addr(c, C_ACT + 4 * w), active[c][w], "active untouched by shadow writes");
       end
     end
 
@@ -687,9 +774,8 @@ module tb_regfile;
       check(err, $sformatf("unmapped read 0x%03x", unmapped[i]));
       expect_wr(unmapped[i], 32'h1, 1'b1, "unmapped write");
     end
-    rd(car_addr(7, 'h05C), data, err);
-    check(err, "unmapped carrier word");
-    expect_wr(car_addr(7, 'h05C), 32'h1, 1'b1, "unmapped carrier write");
+    expect_wr(car_addr(7, C_EQ_RANGE), 32'h1, 1'b1, "EQ_RANGE is read-only");
+    expect_rd(car_addr(7, C_EQ_RANGE), 32'h0, "EQ_RANGE after write attempt");
     // byte address bits are ignored
     expect_rd(A_ID + 2, 32'h5344_0100, "PADDR[1:0] ignored");
     expect_rd(car_addr(7, C_CNT_CLR), 32'h0, "CNT_CLR reads zero");
@@ -713,9 +799,10 @@ module tb_regfile;
     expect_wr(loop_addr(2, L_FREQ_OFFSET), 32'hFFFF_FFFF, 1'b1, "FREQ_OFFSET is read-only");
     expect_wr(loop_addr(2, L_RATE_CORR), 32'hFFFF_FFFF, 1'b1, "RATE_CORR is read-only");
     expect_wr(loop_addr(2, L_NOISE_VAR), 32'hFFFF_FFFF, 1'b1, "NOISE_VAR is read-only");
+    expect_wr(loop_addr(2, L_HDR_STATUS), 32'hFFFF_FFFF, 1'b1, "HDR_STATUS is read-only");
     check_snapshots("after writes to the loop block");
     begin
-      int loop_unmapped[3] = '{'h0FC, 'h200, 'h204};
+      int loop_unmapped[7] = '{'h0FC, 'h114, 'h118, 'h11C, 'h2FC, 'h300, 'h304};
       foreach (loop_unmapped[i]) begin
         rd(loop_unmapped[i], data, err);
         check(err && data == 32'h0, $sformatf("unmapped read 0x%03x", loop_unmapped[i]));
@@ -856,6 +943,143 @@ module tb_regfile;
     end
     expect_rd(A_STATUS, last_refusal | {16'd0, cr_lock}, "STATUS lock field");
 
+    // ---- header status of one carrier, the others untouched
+    begin
+      int k;
+      int g;
+      logic [17:0] b_search;
+      logic [17:0] b_confirm;
+      logic [17:0] b_track;
+      logic [17:0] b_reserved;
+      logic [31:0] held;
+      k = 10;
+      g = gen[k];
+      b_search = 18'h1_2A5C;  // QPSK
+      b_confirm = 18'h1_2A5D;
+      b_track = 18'h2_0F0F;  // 8PSK
+      b_reserved = 18'h3_1234;
+      acq_state[3*k+:3] = S_SEARCH;
+      for (int c = 0; c < NC; c++) expect_hdr(c, 32'h0, "no header since reset");
+
+      // decoded in search: pending until the confirming SOF
+      hd_result(k, g, 1'b1, b_search, 2);
+      expect_hdr(k, 32'h0, "decoder result before its event");
+      header_event(k, g, F_HDR_OK, S_SEARCH, S_ACQUIRE);
+      expect_hdr(k, hdr_word(0, 1, R_DECODED, 2, b_search), "header found in search");
+      header_event(k, g, F_SOF, S_ACQUIRE, S_ACQUIRE);
+      expect_hdr(k, hdr_word(0, 0, R_DECODED, 2, b_search), "after the confirming SOF");
+      hd_result(k, g, 1'b1, b_confirm, 1);
+      header_event(k, g, F_HDR_OK, S_ACQUIRE, S_FRAMELOCK);
+      expect_hdr(k, hdr_word(1, 0, R_DECODED, 1, b_confirm), "header of the confirming frame");
+
+      // confirmed in track, hold and reacquire
+      hd_result(k, g, 1'b1, b_track, 0);
+      header_event(k, g, F_HDR_OK, S_TRACK, S_TRACK);
+      expect_hdr(k, hdr_word(1, 0, R_DECODED, 0, b_track), "header in track");
+      hd_result(k, g, 1'b1, b_search, 3);
+      header_event(k, g, F_HDR_OK, S_TRACK, S_HOLD);
+      expect_hdr(k, hdr_word(1, 0, R_DECODED, 3, b_search), "header into hold");
+      hd_result(k, g, 1'b1, b_confirm, 2);
+      header_event(k, g, F_HDR_OK, S_REACQ, S_FRAMELOCK);
+      expect_hdr(k, hdr_word(1, 0, R_DECODED, 2, b_confirm), "header in reacquire");
+
+      // decoder failure, reserved modulation, header-wait timeout
+      hd_result(k, g, 1'b0, b_track, 3);
+      header_event(k, g, F_HDR_FAIL, S_FRAMELOCK, S_FRAMELOCK);
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "failed header");
+      hd_result(k, g, 1'b1, b_reserved, 1);
+      header_event(k, g, F_HDR_FAIL, S_FRAMELOCK, S_FRAMELOCK);
+      expect_hdr(k, hdr_word(0, 0, R_RESERVED, 1, b_reserved), "reserved modulation");
+      repeat (40) @(posedge clk);
+      header_event(k, g, F_HDR_FAIL, S_FRAMELOCK, S_FRAMELOCK);
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "header-wait timeout");
+
+      // stale generation: neither a result nor an event is taken
+      hd_result(k, (g + 3) % 4, 1'b1, b_track, 1);
+      header_event(k, (g + 3) % 4, F_HDR_OK, S_FRAMELOCK, S_FRAMELOCK);
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "stale result and event dropped");
+      hd_result(k, (g + 1) % 4, 1'b1, b_track, 1);
+      hd_result(k, g, 1'b1, b_search, 2);
+      hd_result(k, (g + 2) % 4, 1'b1, b_track, 1);
+      header_event(k, (g + 1) % 4, F_HDR_FAIL, S_FRAMELOCK, S_FRAMELOCK);
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "stale failure dropped");
+      header_event(k, g, F_HDR_OK, S_FRAMELOCK, S_TRACK);
+      expect_hdr(k, hdr_word(1, 0, R_DECODED, 2, b_search), "live result between stale ones");
+
+      // pending header whose window passes, then a replacement
+      hd_result(k, g, 1'b1, b_search, 0);
+      header_event(k, g, F_HDR_OK, S_SEARCH, S_ACQUIRE);
+      expect_hdr(k, hdr_word(0, 1, R_DECODED, 0, b_search), "pending again");
+      hd_result(k, g, 1'b1, b_confirm, 3);
+      header_event(k, g, F_HDR_OK, S_ACQUIRE, S_ACQUIRE);
+      expect_hdr(k, hdr_word(0, 1, R_DECODED, 3, b_confirm), "replacement stays pending");
+      hd_result(k, g, 1'b0, b_track, 0);
+      header_event(k, g, F_HDR_FAIL, S_ACQUIRE, S_ACQUIRE);
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "failed later detection");
+      hd_result(k, g, 1'b1, b_search, 1);
+      header_event(k, g, F_HDR_OK, S_ACQUIRE, S_ACQUIRE);
+      header_event(k, g, 6'b010000, S_ACQUIRE, S_SEARCH);
+      expect_hdr(k, hdr_word(0, 0, R_DECODED, 1, b_search), "window passed, back in search");
+
+      // an SOF merged with a header result in acquire confirms the pending header
+      hd_result(k, g, 1'b1, b_track, 2);
+      header_event(k, g, F_HDR_OK | F_SOF, S_SEARCH, S_ACQUIRE);
+      expect_hdr(k, hdr_word(0, 1, R_DECODED, 2, b_track), "SOF and header in search");
+      hd_result(k, g, 1'b1, b_confirm, 0);
+      header_event(k, g, F_HDR_OK | F_SOF, S_ACQUIRE, S_ACQUIRE);
+      expect_hdr(k, hdr_word(0, 0, R_DECODED, 0, b_confirm), "SOF and header in acquire");
+      // a header whose event also returns the carrier to search
+      hd_result(k, g, 1'b1, b_search, 1);
+      header_event(k, g, F_HDR_OK, S_ACQUIRE, S_SEARCH);
+      expect_hdr(k, hdr_word(0, 0, R_DECODED, 1, b_search), "header meeting a fall to search");
+
+      // a result waits for its own event while another carrier's passes
+      hd_result(k, g, 1'b1, b_track, 3);
+      hd_result(11, gen[11], 1'b1, b_reserved, 2);
+      header_event(11, gen[11], F_HDR_FAIL, S_TRACK, S_TRACK);
+      header_event(k, g, F_HDR_OK, S_TRACK, S_TRACK);
+      expect_hdr(k, hdr_word(1, 0, R_DECODED, 3, b_track), "interleaved results, carrier 10");
+      expect_hdr(11, hdr_word(0, 0, R_RESERVED, 2, b_reserved), "interleaved results, carrier 11");
+
+      // the snapshot holds until the next FREQ_OFFSET read
+      held = hdr_word(1, 0, R_DECODED, 3, b_track);
+      hd_result(k, g, 1'b0, b_search, 0);
+      header_event(k, g, F_HDR_FAIL, S_TRACK, S_TRACK);
+      expect_rd(loop_addr(k, L_HDR_STATUS), held, "HDR_STATUS holds its snapshot");
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "new snapshot");
+
+      // a restart clears the status and the result latch, not the snapshot
+      hd_result(k, g, 1'b1, b_confirm, 1);
+      header_event(k, g, F_HDR_OK, S_TRACK, S_TRACK);
+      expect_hdr(k, hdr_word(1, 0, R_DECODED, 1, b_confirm), "before the restart");
+      set_cfg(k, 0, active[k][0]);
+      wait_guard(k);
+      hd_result(k, g, 1'b1, b_reserved, 2);
+      restart(k, err, waits);
+      check(!err, "restart of carrier 10");
+      acq_state[3*k+:3] = S_SEARCH;
+      header_event(k, gen[k], F_HDR_FAIL, S_SEARCH, S_SEARCH);
+      expect_rd(loop_addr(k, L_HDR_STATUS), hdr_word(1, 0, R_DECODED, 1, b_confirm),
+                "snapshot kept by the restart");
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "result latch cleared by the restart");
+      hd_result(k, gen[k], 1'b1, b_search, 2);
+      wait_guard(k);
+      restart(k, err, waits);
+      check(!err, "second restart of carrier 10");
+      header_event(k, g, F_HDR_OK, S_SEARCH, S_ACQUIRE);
+      expect_hdr(k, 32'h0, "status cleared by the restart, old generation dropped");
+      g = gen[k];
+
+      // a failure long after a result that saw no event of its own
+      hd_result(k, g, 1'b1, b_reserved, 1);
+      repeat (40) @(posedge clk);
+      header_event(k, g, F_HDR_FAIL, S_SEARCH, S_SEARCH);
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "failure without a result of its own");
+      for (int c = 0; c < NC; c++) begin
+        if (c != 10 && c != 11) expect_hdr(c, 32'h0, "other carriers untouched");
+      end
+    end
+
     // ---- counters, sticky bits and interrupt under random events
     expect_wr(A_INT_ENABLE, 32'h7F, 1'b0, "enable all interrupts");
     random_events(3000);
@@ -867,16 +1091,17 @@ module tb_regfile;
     // first access clock on they count after the clear
     for (int c = 0; c < 3; c++) begin
       event_at = 0;
-      expect_wr(car_addr(c, C_CNT_CLR), 32'hFF, 1'b0, "counter clear, event in setup clock", 4'hF,
-                c);
+      expect_wr(car_addr(c, C_CNT_CLR), 32'h1FF, 1'b0, "counter clear, event in setup clock",
+                4'hF, c);
       event_at = -1;
-      for (int i = 0; i < 8; i++) cnt[c][i] = 0;
+      for (int i = 0; i < NCNT; i++) cnt[c][i] = 0;
       check_counters("clear after setup-clock event");
       event_at = 1;
-      expect_wr(car_addr(c, C_CNT_CLR), 32'hFF, 1'b0, "counter clear, event in access clock", 4'hF,
-                c);
+      expect_wr(car_addr(c, C_CNT_CLR), 32'h1FF, 1'b0, "counter clear, event in access clock",
+                4'hF, c);
       event_at = -1;
-      for (int i = 0; i < 8; i++) cnt[c][i] = 0;
+      for (int i = 0; i < NCNT; i++) cnt[c][i] = 0;
+      cnt[c][N_EQ_RANGE] = 1;
       cnt[c][N_HDR_FAIL] = 1;
       cnt[c][N_SOF_MISS] = 1;
       cnt[c][N_FRAMES] = 1;
@@ -889,6 +1114,11 @@ module tb_regfile;
     cnt[5][0] = 0;
     cnt[5][6] = 0;
     expect_wr(car_addr(6, C_CNT_CLR), 32'hFF, 1'b0, "clear without strobe", 4'hE);
+    // EQ_RANGE has its clear bit in byte 1
+    expect_wr(car_addr(7, C_CNT_CLR), 32'h1FF, 1'b0, "clear of byte 0 only", 4'h1);
+    for (int i = 0; i < 8; i++) cnt[7][i] = 0;
+    expect_wr(car_addr(8, C_CNT_CLR), 32'h1FF, 1'b0, "clear of EQ_RANGE only", 4'h2);
+    cnt[8][N_EQ_RANGE] = 0;
     check_counters("partial clear");
 
     // W1C vs set: a new set wins
@@ -934,6 +1164,17 @@ module tb_regfile;
     dm_skip_valid <= 1'b0;
     repeat (3) @(posedge clk);
     expect_rd(car_addr(2, C_CNT + 28), 32'hFFFF_FFFF, "counter saturates");
+    u_dut.u_stats.g_car[3].g_cnt[N_EQ_RANGE].count_q = 32'hFFFF_FFFE;
+    repeat (2) begin
+      @(negedge clk);
+      eq_range_valid <= 1'b1;
+      eq_range_car   <= 4'd3;
+      @(negedge clk);
+      eq_range_valid <= 1'b0;
+    end
+    repeat (3) @(posedge clk);
+    expect_rd(car_addr(3, C_EQ_RANGE), 32'hFFFF_FFFF, "EQ_RANGE saturates");
+    cnt[3][N_EQ_RANGE] = 64'h1_0000_0000;
 
     // ---- random plans: one carrier moved at random, then another set to the
     // heaviest accepted and the lightest refused symbol-rate weight
@@ -1025,6 +1266,16 @@ module tb_regfile;
     model_reset();
     snap_model_reset();
     check_reset_values("second reset");
+
+    // ---- THRESH reset: a first write to a row merges into the reset value
+    expect_wr(car_addr(2, C_CFG + 16), 32'hFFFF_FFFF, 1'b0, "word 4 without byte 2", 4'hB);
+    expect_rd(car_addr(2, C_CFG + 16), 32'hFFC0_FFFF, "THRESH kept at reset by the strobe");
+    set_cfg(5, 0, word0(1, 8, 2));
+    expect_rd(car_addr(5, C_CFG + 16), CFG4_RESET, "word 4 after a write of word 0");
+    restart(5, err, waits);
+    check(!err, "restart with the reset THRESH");
+    expect_rd(car_addr(5, C_ACT + 16), CFG4_RESET, "active THRESH after the restart");
+    check(rf_cfg[5*CFG_W+144+:8] == 8'hC0, "rf_cfg THRESH of carrier 5");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_regfile failed");
