@@ -156,8 +156,8 @@ response, and its write has no effect unless it took effect before the reset.
 ---------
 
 The address space holds a global page at 0x000 to 0x07F, a loop status block
-of 0x10 bytes per carrier at 0x100 + 0x10 x k, and one page of 0x80 bytes per
-carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x080 to 0x0FF, 0x200 to
+of 0x20 bytes per carrier at 0x100 + 0x20 x k, and one page of 0x80 bytes per
+carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x080 to 0x0FF, 0x300 to
 0x7FF and the gaps listed below are unmapped. Access types are RO (read-only),
 RW, W1C (write one to clear) and WO (write-only, reads zero).
 
@@ -181,17 +181,24 @@ Offsets are relative to the page.
 =============  ==============  ======  ===========  ========================================
 Offset         Name            Access  Reset        Description
 =============  ==============  ======  ===========  ========================================
-0x000 - 0x024  ``CFG0-9``      RW      0            shadow settings, word w at 4w
-0x028 - 0x04C  ``ACT0-9``      RO      0            active settings, word w at 0x28 + 4w
+0x000 - 0x024  ``CFG0-9``      RW      see below    shadow settings, word w at 4w
+0x028 - 0x04C  ``ACT0-9``      RO      see below    active settings, word w at 0x28 + 4w
 0x050          ``CSTATUS``     RO      0            carrier state
 0x054          ``STICKY``      W1C     0            sticky event bits of this carrier
 0x058          ``CNT_CLR``     WO      0            counter clear, bit i clears counter i
-0x05C          reserved        none                 unmapped
+0x05C          ``EQ_RANGE``    RO      0            counter 8, equalizer shifts past the range
 0x060 - 0x07C  ``CNT0-7``      RO      0            event counters, counter i at 0x60 + 4i
 =============  ==============  ======  ===========  ========================================
 
+Every settings bit of the shadow and the active set resets to 0 except the
+``THRESH`` field (word 4, bits 23:16), which resets to 0xC0 (12.0), so
+``CFG4`` and ``ACT4`` read 0x00C0_0000 after reset. A carrier's shadow word
+that has not been written since reset reads its reset value, and a write with
+some byte strobes low keeps the reset value in those bytes.
+
 The loop status registers of carrier k are listed in the following table.
-Offsets are relative to 0x100 + 0x10 x k.
+Offsets are relative to 0x100 + 0x20 x k, and offsets 0x14 to 0x1C are
+unmapped.
 
 ======  =================  ======  ===========  ==============================================
 Offset  Name               Access  Reset        Description
@@ -200,6 +207,7 @@ Offset  Name               Access  Reset        Description
 0x4     ``RATE_CORR``      RO      0x0000_0000  timing loop integrator from the snapshot
 0x8     ``NOISE_VAR``      RO      0x0000_4000  noise variance from the snapshot
 0xC     ``EQ_MAIN``        RO      0x0000_0003  equalizer main tap from the snapshot
+0x10    ``HDR_STATUS``     RO      0x0000_0000  last header result from the snapshot
 ======  =================  ======  ===========  ==============================================
 
 5.2 Global Fields
@@ -255,7 +263,9 @@ Bits   Field       Meaning
 
 The counters are listed in the following table. Every counter is 32 bits,
 saturates at 0xFFFF_FFFF and is cleared by writing 1 to its bit of
-``CNT_CLR``.
+``CNT_CLR``. Counters 0 to 7 are at 0x60 + 4i and counter 8 at 0x05C. Bit 8
+of ``CNT_CLR`` is in byte 1, so its clear needs ``pstrb[1]``, while bits 0 to
+7 need ``pstrb[0]``.
 
 =====  ==============  =====================================================================
 Index  Name            Counts
@@ -269,6 +279,7 @@ Index  Name            Counts
 6      ``OVF``         input-buffer and symbol-queue overflows, both count in one clock
 7      ``SKIP``        skipped data-aided updates of frame sync, carrier recovery and
                        demapper, up to three in one clock
+8      ``EQ_RANGE``    equalizer tap shifts past the equalizer's window range
 =====  ==============  =====================================================================
 
 5.4 Settings
@@ -293,7 +304,7 @@ Word   Bits     Field         Meaning
                               PLL_KPA, PLL_KIA, PLL_KPT from bit 0 up
 4      7:0      gains         4-bit shifts: PLL_KIT, FOFF
 4      15:8     ``DGAIN``     demapper gain, U4.4
-4      23:16    ``THRESH``    SOF threshold, U4.4
+4      23:16    ``THRESH``    SOF threshold, U4.4, resets to 0xC0 (12.0)
 4      27:24    ``MISS``      flywheel miss limit
 4      31:28    ``TRKHDR``    good headers to enter track
 5      15:0     ``HDRTO``     header wait timeout, clocks
@@ -398,8 +409,8 @@ Restarts of other carriers are not held.
 5.6 Loop Status
 ---------------
 
-Each carrier reports the state of its three tracking loops and of its
-equalizer. The fields are listed in the following table.
+Each carrier reports the state of its three tracking loops, of its equalizer
+and of its last header. The fields are listed in the following table.
 
 =================  =====  ==================================================================
 Register           Bits   Field
@@ -418,20 +429,59 @@ Register           Bits   Field
                           Bits 31:16 read as zero
 ``EQ_MAIN``        2:0    index (0 to 7) of the equalizer tap with the most energy, 3 for the
                           centre tap that a restart sets to one. Bits 31:3 read as zero
+``HDR_STATUS``     17:0   ``HDR``: the 18 decoded bits h17 to h0 of the last header result,
+                          0 when ``RESULT`` is 0 or 2
+``HDR_STATUS``     19:18  ``NCORR``: corrected bits of that result, 0 when ``RESULT`` is 0
+                          or 2
+``HDR_STATUS``     21:20  ``RESULT``: 0 no header since the restart, 1 decoded, 2 failed
+                          (decoder failure, header-wait timeout or a header that could not
+                          be sliced), 3 decoded to the reserved modulation (counted as a
+                          failure)
+``HDR_STATUS``     22     ``PENDING``: the result is a header found in search that waits for
+                          its confirming SOF
+``HDR_STATUS``     23     ``CONFIRMED``: the result is the header of a confirmed frame.
+                          Bits 31:24 read as zero
 =================  =====  ==================================================================
 
-The four values of one carrier are read as one snapshot. A read of
-``FREQ_OFFSET`` of carrier k samples all four values of carrier k at one
-clock edge (section 6) and returns the sampled offset. Reads of ``RATE_CORR``,
-``NOISE_VAR`` and ``EQ_MAIN`` of carrier k return the values of that snapshot until the
-next read of k's ``FREQ_OFFSET``, so software reads ``FREQ_OFFSET`` first.
-Each carrier has its own snapshot. Until the first snapshot after reset,
-``RATE_CORR``, ``NOISE_VAR`` and ``EQ_MAIN`` read their reset values. A restart does not
-change a snapshot, and a new snapshot shows the cleared values.
+The header status follows the header results that the acquisition controller
+acts on, which are the ``HDR_OK`` and ``HDR_FAIL`` events of the frame
+synchronizer. A decoder result that the frame synchronizer drops (a result
+for a header that a later detection has replaced, or one that arrives after
+the header-wait timeout) is not shown, and neither is a result or an event
+of an earlier generation of the carrier. ``PENDING`` and ``CONFIRMED`` are
+set only with ``RESULT`` = 1, and they follow the acquisition state that the
+header leads to (acquisition controller specification, section 5):
 
-A restart of the carrier clears the steering offset and the integrator and
-sets the noise variance to 0x4000 (Es/N0 of 6 dB). The steering offset changes
-only while ``STEER_EN`` is set.
+* ``PENDING`` is set when the header leaves the carrier in acquire, that is a
+  header found in search or its replacement. It is cleared when the
+  confirming SOF is found, and when the carrier leaves acquire without a
+  confirmation, for example when the window of the pending header passes.
+* ``CONFIRMED`` is set when the header leaves the carrier in frame lock,
+  track, hold or reacquire. This is the confirming frame's header and every
+  header decoded after the confirmation while the carrier stays locked. It
+  stays set until the next result.
+
+A header whose event also returns the carrier to search sets neither bit. A
+header result merged into one event with the confirming SOF is shown with
+neither bit, because the acquisition controller takes the SOF and ignores the
+header. A failure reads ``RESULT`` = 3, with the decoded bits and their
+correction count, when the carrier's last decoder result came at most 31
+clocks before it and decoded to the reserved modulation. Every other failure
+reads ``RESULT`` = 2.
+
+The five values of one carrier are read as one snapshot. A read of
+``FREQ_OFFSET`` of carrier k samples all five values of carrier k at one
+clock edge (section 6) and returns the sampled offset. Reads of ``RATE_CORR``,
+``NOISE_VAR``, ``EQ_MAIN`` and ``HDR_STATUS`` of carrier k return the values
+of that snapshot until the next read of k's ``FREQ_OFFSET``, so software reads
+``FREQ_OFFSET`` first. Each carrier has its own snapshot. Until the first
+snapshot after reset, ``RATE_CORR``, ``NOISE_VAR``, ``EQ_MAIN`` and
+``HDR_STATUS`` read their reset values. A restart does not change a snapshot,
+and a new snapshot shows the cleared values.
+
+A restart of the carrier clears the steering offset, the integrator and the
+header status, and sets the noise variance to 0x4000 (Es/N0 of 6 dB). The
+steering offset changes only while ``STEER_EN`` is set.
 
 6 Concurrent Updates
 ====================
@@ -452,10 +502,12 @@ Case                                   Outcome
                                        leaves its bit set
 ``INT_STATUS`` W1C and a new event     the set wins, as for ``STICKY``
 Read of a counter or event register    returns every event pulsed up to and including the setup clock
-Snapshot and a loop update             all three values are sampled at the edge that ends the third access
+Snapshot and a loop update             all five values are sampled at the edge that ends the third access
                                        clock of the ``FREQ_OFFSET`` read. An update that takes effect at that
                                        edge or earlier is in the snapshot, and a later one is left to the
                                        next snapshot
+Restart and a header result            the clear of ``HDR_STATUS`` wins, and a header result or event of
+                                       the old generation is dropped
 Counter at 0xFFFF_FFFF and an event    the counter stays at 0xFFFF_FFFF
 Write to ``CFG`` during a restart      cannot occur, the restart holds the bus until it has finished
 Restart and a unit's context write     the clear wins, and an item of the old generation is dropped
