@@ -465,9 +465,9 @@ A header whose event also returns the carrier to search sets neither bit. A
 header result merged into one event with the confirming SOF is shown with
 neither bit, because the acquisition controller takes the SOF and ignores the
 header. A failure reads ``RESULT`` = 3, with the decoded bits and their
-correction count, when the carrier's last decoder result came at most 31
-clocks before it and decoded to the reserved modulation. Every other failure
-reads ``RESULT`` = 2.
+correction count, when the carrier's last decoder result of the current
+generation, dropped or not, came at most 31 clocks before it and decoded to
+the reserved modulation. Every other failure reads ``RESULT`` = 2.
 
 The five values of one carrier are read as one snapshot. A read of
 ``FREQ_OFFSET`` of carrier k samples all five values of carrier k at one
