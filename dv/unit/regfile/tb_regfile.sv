@@ -1075,6 +1075,31 @@ module tb_regfile;
       repeat (40) @(posedge clk);
       header_event(k, g, F_HDR_FAIL, S_SEARCH, S_SEARCH);
       expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "failure without a result of its own");
+      // A header update that takes effect at the edge ending the third access
+      // clock is in the snapshot, one at the next edge is not. The status
+      // follows an event at the second edge after it is presented.
+      for (int late = 0; late < 2; late++) begin
+        hd_result(k, g, 1'b1, b_track, 1);
+        header_event(k, g, F_HDR_OK, S_TRACK, S_TRACK);
+        fork
+          take_snapshot(k, "snapshot meeting a header event");
+          begin
+            @(posedge penable);
+            repeat (1 + late) @(negedge clk);
+            fs_evt_valid <= 1'b1;
+            fs_evt_car   <= k[3:0];
+            fs_evt_gen   <= g[1:0];
+            fs_evt       <= F_HDR_FAIL;
+            @(negedge clk);
+            fs_evt_valid <= 1'b0;
+          end
+        join
+        expect_rd(loop_addr(k, L_HDR_STATUS), late ? hdr_word(1, 0, R_DECODED, 1, b_track) :
+                  hdr_word(0, 0, R_FAILED, 0, 18'd0), $sformatf(
+                  "event in access clock %0d against the snapshot", 2 + late));
+      end
+      expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "late event in the next snapshot");
+
       for (int c = 0; c < NC; c++) begin
         if (c != 10 && c != 11) expect_hdr(c, 32'h0, "other carriers untouched");
       end
