@@ -51,8 +51,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'acq
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'cr_fb_tag'*"
 // the equalizer writes its own latency and range bits over those of the issued tag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_equalizer.v" -match "*'hist_s1'*"
-// the range pulse goes to the register file's EQ_RANGE counter, which is wired at integration
-lint_off -rule PINMISSING -file "*rtl/sir_demod.v" -match "*'eq_range_*'*"
 // fraction bits dropped by rounding the filter sum and the record phase
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_eq_fir.v" -match "*'re_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/sir_eq_fir.v" -match "*'im_sum'*"

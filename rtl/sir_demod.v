@@ -230,6 +230,8 @@ module sir_demod (
   wire [SIR_TIM_CORR_W-1:0] tim_stat_corr;
   wire [      SIR_NV_W-1:0] dm_stat_nv;
   wire [  SIR_EQ_TAP_W-1:0] eq_stat_main;
+  wire                    eq_range_valid;
+  wire [     SIR_CAR_W-1:0] eq_range_car;
 
   // ==========================================================================
   // Register file and channel plan
@@ -282,8 +284,8 @@ module sir_demod (
       .cr_skip_car     (cr_skip_car),
       .dm_skip_valid   (dm_skip_valid),
       .dm_skip_car     (dm_skip_car),
-      .eq_range_valid  (1'b0),
-      .eq_range_car    ({SIR_CAR_W{1'b0}}),
+      .eq_range_valid  (eq_range_valid),
+      .eq_range_car    (eq_range_car),
       .rf_stat_car     (rf_stat_car),
       .mix_stat_offset (mix_stat_offset),
       .tim_stat_corr   (tim_stat_corr),
@@ -510,6 +512,8 @@ module sir_demod (
       .cr_fb_mod       (cr_fb_mod),
       .rf_stat_car     (rf_stat_car),
       .eq_stat_main    (eq_stat_main),
+      .eq_range_valid  (eq_range_valid),
+      .eq_range_car    (eq_range_car),
       .eq_valid        (eq_valid),
       .eq_tag          (eq_tag),
       .eq_i            (eq_i),
