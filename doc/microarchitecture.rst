@@ -345,5 +345,5 @@ other read is made until the transfer ends, so the row stays on the RAM
 output for the decode, the plan check and the commit into the active
 settings, which are flops. A write merges its word into that row and writes
 the row back. The RAM has no reset, so a valid flag per carrier makes a row
-that has not been written since reset read as zero. Reserved bits are masked
-on every read.
+that has not been written since reset read as its reset value, which is zero
+except for the ``THRESH`` field. Reserved bits are masked on every read.
