@@ -5,14 +5,51 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
+#include <string>
 
+#include "bench.h"
 #include "sir_channel.h"
 
 namespace tb {
 
 namespace {
 uint32_t field(long value, int width) { return uint32_t(value) & ((width >= 32) ? 0xFFFFFFFFu : ((1u << width) - 1)); }
+
+// threshold option
+constexpr int kNoScope = -1;
+int scoped_threshold = kNoScope;
+
+int threshold_code(double times, const std::string &what) {
+  if (!(times >= 0) || std::lround(times * 16) > 255)
+    throw TestFailure(what + " is no THRESH value (0 to 15.9375)");
+  return int(std::lround(times * 16));
+}
+
+int threshold_code(const std::string &text, const char *source) {
+  char *end = nullptr;
+  const double times = std::strtod(text.c_str(), &end);
+  if (end == text.c_str() || *end != 0) throw TestFailure(std::string(source) + " " + text + " is no number");
+  return threshold_code(times, std::string(source) + " " + text);
+}
+
+int run_threshold() {
+  static const std::string kPlusarg = "+sir_thresh=";
+  for (const std::string &arg : runner_settings().plusargs)
+    if (arg.rfind(kPlusarg, 0) == 0) return threshold_code(arg.substr(kPlusarg.size()), "+sir_thresh");
+  const char *variable = std::getenv("SIR_THRESH");
+  if (variable && *variable) return threshold_code(variable, "SIR_THRESH");
+  return kDefaultThreshold;
+}
 }  // namespace
+
+int sof_threshold() { return scoped_threshold != kNoScope ? scoped_threshold : run_threshold(); }
+
+ThresholdScope::ThresholdScope(double times) : saved_(scoped_threshold) {
+  scoped_threshold = threshold_code(times, "ThresholdScope " + std::to_string(times));
+}
+
+ThresholdScope::~ThresholdScope() { scoped_threshold = saved_; }
 
 std::array<uint32_t, kCfgWords> CarrierSettings::words() const {
   std::array<uint32_t, kCfgWords> w{};
@@ -70,7 +107,7 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   s.pll_kit = 11;
   s.offload = 4;
   s.demap_gain = 16;
-  s.sof_threshold = 12 * 16;
+  s.sof_threshold = sof_threshold();
   s.miss_limit = 3;
   s.track_headers = 2;
   s.header_timeout = plan.header_timeout ? plan.header_timeout : 256;

@@ -51,4 +51,24 @@ struct CarrierSettings {
 
 CarrierSettings compute_settings(const CarrierPlan &plan);
 
+// ----------------------------------------------------------------------------
+// SOF threshold of compute_settings
+// ----------------------------------------------------------------------------
+// THRESH in U4.4, times the noise estimate. The default is 12.0, changed for
+// a whole run by +sir_thresh=<value> or SIR_THRESH=<value> (the plusarg wins)
+// and for one test body by a ThresholdScope.
+constexpr int kDefaultThreshold = 12 * 16;
+int sof_threshold();
+
+class ThresholdScope {
+ public:
+  explicit ThresholdScope(double times);
+  ~ThresholdScope();
+  ThresholdScope(const ThresholdScope &) = delete;
+  ThresholdScope &operator=(const ThresholdScope &) = delete;
+
+ private:
+  int saved_;
+};
+
 }  // namespace tb
