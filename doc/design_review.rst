@@ -7,8 +7,9 @@ Sirsa-DEMOD Design Review
 
 Each fault found in the design is listed below with its fix and the test or
 run that covers it. Section 2 lists the first findings, section 3 the
-cases added later and section 4 the review of the timing, acquisition and
-budget changes. "Not yet covered" means that no test of the project
+cases added later, section 4 the review of the timing, acquisition and
+budget changes, section 5 the loop budgets and section 6 the review of the
+first release candidate. "Not yet covered" means that no test of the project
 exercises the case yet. A test marked as a known issue runs in the suite and
 fails, as listed in the README. A run marked as missed has been made and
 does not reach its target.
@@ -290,3 +291,76 @@ budgets of the design. Their finding is listed in the following table.
        sector of the nearest multiple.
      - ``make test-model`` (``loop_carrier_slips``), ``make cycle-slips``, ``unit-carrier`` (slips under phase noise)
 
+
+6 Review of the First Release Candidate
+=======================================
+
+The first release candidate was reviewed from its RTL, its known issues
+and its figures, with every unit in place. The findings are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R21
+     - ``THRESH`` at 8, a value that the register accepts.
+       ``make noise-search-long`` stopped on the barrier checker of symbol
+       issue, and in the full plan a pi/2-BPSK carrier at 7.093 Msym/s
+       failed 22 headers where true headers were due.
+     - Serious
+     - Every threshold keeps the invariants, and false detections cost
+       acquisition time only.
+     - ``top_r21_low_thresh_sixteen``, ``top_cover_confirming_header_fail_thresh8``, ``top_cover_reacquire_timeout_in_header_thresh8``, ``top_multi_full_plan_thresh8`` (long), ``SIR_THRESH=8 make noise-search-long``
+   * - R22
+     - A false detection a few symbols ahead of the true SOF of the same
+       carrier. Its window overlaps the true SOF, which is never taken, so
+       the carrier waits for the false header and misses the frame.
+     - Serious
+     - A detection with the larger metric inside the window of a pending or
+       in-header detection of the same carrier replaces it.
+     - ``top_r22_decoy_before_sof``
+   * - R24
+     - The first SOF, 256 symbols after the signal appears, is missed and
+       the header of the second frame decodes. The requirement counts the
+       trial, and the rule of confirmation by the second frame failed it.
+     - Serious
+     - A trial passes when the header of the first or the second frame
+       decodes to the sent word, seen at the ports through the header
+       status or ``TUSER``, and the share confirmed by the second frame is
+       reported beside it.
+     - ``top_acq_trials_subset``, ``make acq-trials``, ``top_header_status``
+   * - R27
+     - Carriers 0 and 2 at 50 Msym/s on one job lane, carrier 0 on noise at
+       a threshold near zero, so it detects about every 32 symbols and
+       starts an estimator job each time, while carrier 2 waits for its
+       header past 48 symbol periods. Carrier 2's stream then depends on
+       carrier 0's register.
+     - Serious
+     - Each carrier's detections take a bounded share of the job engine,
+       and the deadline analysis of the worst plan assumes every carrier
+       detects as often as the rules allow.
+     - ``top_r27_noise_carrier_share``
+   * - R28
+     - QPSK with frames of 32 blocks at a threshold near zero. About 2% of
+       the false detections decode, so some two dozen replace the pending
+       true header before its confirming SOF, and the carrier is never
+       confirmed.
+     - Serious
+     - A carrier keeps more than one pending expectation until one is
+       confirmed.
+     - ``top_r28_long_frames_low_thresh``, ``top_review_r17_false_header_near``, ``top_review_r18_false_header_far``
+   * - R29
+     - A noise peak detected at 8 times the noise estimate, then a 6 dB level
+       step down. The true SOF inside the false header has a raw metric of
+       one sixteenth of its normalized size and never replaces the false
+       one.
+     - Serious
+     - Replacement compares the metric normalized as the threshold tests
+       it.
+     - ``top_r29_decoy_level_step``

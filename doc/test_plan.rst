@@ -106,7 +106,8 @@ Field          Rule
 gains          TIM_KPA 7, TIM_KIA 14, TIM_KPT 6, TIM_KIT 14, EQ_CMA 7, EQ_LMS 9,
                EQ_LEAK 12, PLL_KPA 7, PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4,
                DGAIN 16 (unity)
-``THRESH``     192 (a metric 12 times the noise estimate)
+``THRESH``     192 (a metric 12 times the noise estimate), or the run's threshold
+               option (section 7)
 ``MISS``       3
 ``TRKHDR``     2
 ``HDRTO``      256 clocks, far above the 8-clock decoder latency
@@ -441,25 +442,34 @@ An acquisition trial is one carrier of QPSK at Es/N0 = 4 dB with the rate,
 offset, initial phase, timing offset and roll-off of its line in the list.
 Trials 0 to 3 hold the extremes (+10% and -10% at 50 Msym/s and at
 1 Msym/s), the others are drawn uniformly, and even trials use roll-off 0.05
-and odd ones 0.35. A trial passes when a header of the stream decodes
-correctly and is confirmed by the second frame. A header found in search
-stays pending until the SOF where its length puts the next frame, and the
-data of that confirming frame is discarded, so the first frame on the stream
-is the third one. The testbench therefore passes a trial when all of the
-following hold:
+and odd ones 0.35. A trial passes when the header of the first or the
+second frame of the stream (frame 0 or 1) decodes to the sent word, seen at
+the ports, and no wrong header is shown or delivered. The ports show a
+header in two ways: ``HDR_STATUS`` with ``RESULT`` decoded, read from a new
+snapshot with ``CSTATUS`` every 500 clocks, and the ``TUSER`` header of a
+delivered frame. A wrong header is a decoded ``HDR_STATUS`` or a delivered
+frame whose 18 bits no sent frame carries. The testbench finds the header
+status by a read of 0x200, which is carrier 8's ``FREQ_OFFSET`` in the
+layout with ``HDR_STATUS`` and unmapped in the layout before it. A header
+found in search stays pending until its confirming SOF and the data of the
+confirming frame is discarded, so frames 0 and 1 reach ``TUSER`` only when
+one of them is delivered, and without the header status a trial cannot pass.
 
-* ``CSTATUS.ACQ``, read every 500 clocks, is first read in frame lock or
-  track between the SOFs of the second and the third frame on the sample bus,
-* the first frame on the stream carries the header of the third frame,
-* the carrier is not read in search or reacquire after frame lock, and its
-  ``LOL`` event is clear.
+Beside the verdict each trial reports whether it was confirmed by the
+second frame (``CSTATUS.ACQ`` first read in frame lock or track between the
+SOFs of frames 1 and 2 on the sample bus) and which frame it delivered
+first. The run prints the number of trials confirmed by the second frame
+and the number of trials for each first delivered frame.
 
-A failed trial is given a class in the log: a wrong header delivered, a
-frame delivered before the third, a header confirmed only from the third
-frame on, frame lock before the second SOF, lost after lock, the third frame
-not delivered after a confirmation by the second, frame lock without a
-delivered frame, a confirming SOF missed, every header failed, a header still
-unconfirmed at the end, or never detected.
+A failed trial is given one of the following classes: a wrong header
+delivered, a wrong header shown in ``HDR_STATUS``, or no header of frames 0
+and 1 seen, with ``HDR_STATUS`` not mapped, with failed headers or
+otherwise. The log adds its course of acquisition: confirmed by frame 1
+with frame 2 delivered, a frame delivered before frame 2, confirmed from
+frame 2 on, frame lock before the second SOF, lost after lock, confirmed by
+frame 1 with frame 2 not delivered, frame lock without a delivered frame,
+a confirming SOF missed, every header failed, a header still unconfirmed at
+the end, or never detected.
 
 A header of the error-rate runs counts when its frame's SOF is on the sample
 bus after the carrier was first read in track. It fails when no frame with
@@ -630,6 +640,88 @@ Test                                           Feature and check
                                                delivered and matches the model at the link allowance of
                                                section 4
 =============================================  ============================================================
+
+2.5 Thresholds, False Detections and Header Status
+--------------------------------------------------
+
+The tests of the following table check that every value of ``THRESH``
+keeps the invariants, that a false detection does not hide a true SOF or
+another carrier's stream, and that the header status shows each header
+result. Unless stated, a carrier is QPSK at 50 Msym/s and roll-off 0.35
+with frames of 1,024 data symbols and steering on, a state is read every
+500 clocks, and the delivered frames are checked against the model as in
+section 2.4. A near-zero threshold is ``THRESH`` = 1 (1/16 of the noise
+estimate), the least value above zero. An alone run is the same feed and
+APB traffic with every other carrier disabled, and its beats must be a
+prefix of the carrier's beats in the shared run.
+
+=================================================  ============================================================
+Test                                               Feature and check
+=================================================  ============================================================
+``top_cover_confirming_header_fail_thresh8``       ``top_cover_confirming_header_fail`` with ``THRESH`` = 8
+``top_cover_reacquire_timeout_in_header_thresh8``  ``top_cover_reacquire_timeout_in_header`` with ``THRESH`` = 8
+``top_multi_full_plan_thresh8`` (long)             ``top_multi_full_plan`` with ``THRESH`` = 8
+``top_r21_low_thresh_sixteen``                     sixteen carriers, steering off, ``THRESH`` = 6, which gives a
+                                                   false detection every few hundred symbols on noise. Carriers 0,
+                                                   5, 10 and 15 send frames at 20 Msym/s (R = 5) in pi/2-BPSK,
+                                                   QPSK and 8PSK at 16 dB, and the twelve others noise alone at
+                                                   3.9 Msym/s (R = 27), so each job lane holds both kinds
+                                                   (126.75 Msym/s, 264.4 MS/s). No checker fires, no watchdog
+                                                   expires, every carrier with frames delivers frames that match
+                                                   the model from frame 3 at the latest, and no carrier
+                                                   overflows. Each carrier with frames also runs alone, and the
+                                                   twelve noise carriers run together without them. In each of
+                                                   these runs every enabled carrier's beats are a prefix of its
+                                                   shared beats
+``top_r22_decoy_before_sof``                       three runs at 20 dB. A decoy SOF 2 dB below the stream starts
+                                                   at symbol 256 and is cut where the stream's first SOF starts,
+                                                   26, 28 and 30 symbols later, so the two SOFs overlap and the
+                                                   true SOF ends inside the decoy's window. The decoy holds only
+                                                   its first spacing - 1 correlation products, so its metric over
+                                                   the window energy (about 16, 20 and 25 without noise) is below
+                                                   that of the true SOF (31) and above ``THRESH`` = 12. Frame lock
+                                                   is read after the SOF of frame 1, frame 2 is the first
+                                                   delivered, every finished frame after it is delivered and no
+                                                   frame carries the decoy header
+``top_r29_decoy_level_step``                       the same at spacing 26 with the decoy 6 dB above the stream,
+                                                   so the level steps down by 6 dB between the two SOFs. The
+                                                   decoy's raw metric is many times that of the true SOF, and its
+                                                   metric over the window energy (about 25) is below it
+``top_r27_noise_carrier_share``                    carriers 0 and 2 at 50 Msym/s on lane 0 of the job engine
+                                                   (even carriers), carrier 1 disabled, steering off. Carrier 0
+                                                   searches noise alone at the near-zero threshold and must fail
+                                                   at least 10 headers, the sign that it detects. Carrier 2
+                                                   streams QPSK at 13 dB and ``THRESH`` = 12, delivers frames that
+                                                   match the model, and its alone run (carrier 0 disabled) is a
+                                                   prefix of its shared beats
+``top_r28_long_frames_low_thresh``                 frames of 32 blocks (length field 31, 32,836 symbols) at 13 dB
+                                                   and the near-zero threshold, so false detections come every few
+                                                   tens of symbols and some of their headers decode while the
+                                                   true header is pending. Frame lock is read after the SOF of
+                                                   frame 1 or 2, and the frame after the confirming one is the
+                                                   first to start on the stream. The run ends soon after that
+                                                   frame's first beat, so no long frame is checked to its end
+``top_header_status``                              13 dB, the header of frame 4 sent with four errors that the
+                                                   model refuses. After reset ``HDR_STATUS`` reads 0, and block
+                                                   offsets 0x14 to 0x1C of carriers 0 and 15 and addresses
+                                                   0x300, 0x4F0 and 0x7FC end with PSLVERR. ``HDR_STATUS`` is read
+                                                   after a ``FREQ_OFFSET`` read every 64 clocks. Every decoded
+                                                   result names a sent frame with the model's correction count,
+                                                   bits 31:24 read zero, ``PENDING`` and ``CONFIRMED`` are never
+                                                   set together, a result that is not decoded has ``HDR`` and
+                                                   ``NCORR`` zero, and a failed one has neither flag. A pending
+                                                   header is shown, the first confirmed header is that of the
+                                                   frame after the last pending one, and the failed header of
+                                                   frame 4 is shown. A snapshot taken at frame 3 reads the same
+                                                   one frame later without a ``FREQ_OFFSET`` read. A restart
+                                                   leaves the snapshot as it was, and the next snapshot reads 0
+=================================================  ============================================================
+
+The decoy's metric is estimated without noise from the correlation of its
+first spacing - 1 products at amplitude a against the last 32 - spacing
+products of the true SOF at unit amplitude, which give the window energy
+but no coherent sum, as ((spacing - 1) a^2)^2 / ((spacing - 1) a^4 + 32 -
+spacing).
 
 3 Cover Points
 ==============
@@ -973,6 +1065,18 @@ tail of its log. With ``SIR_TRACE_BEATS`` set in the environment, every
 accepted beat is written to the log. With ``SIR_ACQ_TRIALS`` set to trial
 indices separated by commas, ``top_acq_trials`` runs only those trials, and
 each of them must pass.
+
+Any test or target runs at another SOF threshold without an edit. With
+``+sir_thresh=<value>`` among the test names (for example
+``make test-top TOP_TESTS="top_multi_full_plan +sir_thresh=8"``) or
+``SIR_THRESH=<value>`` in the environment (for example
+``SIR_THRESH=8 make noise-search-long``), every carrier setting that the
+testbench computes by the rules of section 1.3 takes ``THRESH`` = 16 x value,
+the value being the threshold in times the noise estimate, from 0 to
+15.9375. The plusarg takes precedence over the environment, and a value
+outside the field fails the test. A test that sets ``THRESH`` itself
+(``top_replace_in_header_window`` and the tests of section 2.5) keeps its
+own value, and the tests ending in ``_thresh8`` run a registered test at 8.
 
 8 Results
 =========

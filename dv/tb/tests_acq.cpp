@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "header_status.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -582,11 +583,14 @@ Register retune_others("top_retune_others_bit_exact", [] {
 // Acquisition trials
 // ----------------------------------------------------------------------------
 // QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A trial passes
-// when a header of the stream decodes correctly and is confirmed by the SOF
-// of the second frame (frame 1). The carrier then enters frame lock between
-// the SOFs of frames 1 and 2 on the sample bus, the confirming frame's data
-// is discarded, and the first frame on the stream is frame 2 with its own
-// header.
+// when the header of frame 0 or frame 1 decodes to the sent word, seen at the
+// ports, and no wrong header is shown or delivered. The ports show a header
+// through HDR_STATUS, polled with the state, and through TUSER of a delivered
+// frame. A header found in search is confirmed by the next SOF and the
+// confirming frame is discarded, so TUSER shows frame 0 or 1 only when one
+// of them is delivered, and a block without HDR_STATUS passes no trial on
+// that path. The confirmation by frame 1 and the first delivered frame are
+// reported beside the verdict.
 struct Trial {
   int index = 0;
   uint64_t seed = 0;
@@ -622,27 +626,33 @@ const char *rolloff_name(int code) {
   return names[code & 3];
 }
 
-// Failure classes, read from CSTATUS.ACQ, the counters and the stream alone.
-// A detection ends in a failed header, a decoded header whose confirming SOF
-// is missed, or frame lock on the confirming SOF of frame lock_frame.
+// What the ports showed of one trial
 struct TrialSeen {
+  bool status = false;      // HDR_STATUS is mapped
+  int shown_frame = -1;     // frame 0 or 1 whose header HDR_STATUS showed decoded
+  uint64_t shown_clock = 0;
+  int tuser_frame = -1;     // frame 0 or 1 delivered with its header
+  bool wrong_shown = false;
+  uint32_t wrong_header = 0;
+  bool wrong_delivered = false;
   bool detected = false;
   bool locked = false;
   int lock_frame = -1;
   bool lost = false;
   bool delivered = false;
-  int sent_index = -1;
+  int sent_index = -1;      // frame of the first delivered one
   uint32_t failed = 0;
   uint32_t missed = 0;
 };
 
-const char *trial_class(const TrialSeen &t) {
-  if (t.delivered && t.sent_index < 0) return "wrong header delivered";
-  if (t.delivered && t.sent_index < 2) return "frame delivered before the third frame";
-  if (t.lock_frame > 1) return "header confirmed only from frame 2 on";
+// Course of acquisition, from CSTATUS.ACQ, the counters and the stream
+const char *trial_course(const TrialSeen &t) {
+  if (t.locked && t.lock_frame == 1 && t.sent_index == 2 && !t.lost) return "confirmed by frame 1, frame 2 delivered";
+  if (t.delivered && t.sent_index < 2) return "frame delivered before frame 2";
+  if (t.lock_frame > 1) return "confirmed from frame 2 on";
   if (t.locked && t.lock_frame < 1) return "frame lock before the second SOF";
   if (t.lost || (t.delivered && !t.locked)) return "lost after lock";
-  if (t.sent_index > 2) return "confirmed on frame 1, frame 2 not delivered";
+  if (t.sent_index > 2) return "confirmed by frame 1, frame 2 not delivered";
   if (t.locked) return "frame lock without a delivered frame";
   if (t.missed) return "header decoded, confirming SOF missed";
   if (t.failed) return "detected but header failed";
@@ -650,7 +660,22 @@ const char *trial_class(const TrialSeen &t) {
   return "never detected";
 }
 
-// Returns "pass" or "fail", the class and the reason
+const char *trial_class(const TrialSeen &t) {
+  if (t.wrong_delivered) return "wrong header delivered";
+  if (t.wrong_shown) return "wrong header shown in HDR_STATUS";
+  if (t.shown_frame >= 0 || t.tuser_frame >= 0) return "header of frame 0 or 1 seen";
+  if (!t.status) return "header of frames 0 and 1 not seen, no HDR_STATUS";
+  if (t.failed) return "header of frames 0 and 1 not seen, headers failed";
+  return "header of frames 0 and 1 not seen";
+}
+
+int sent_frame_of(sir::CarrierSource &source, uint32_t header) {
+  for (const FrameRecord &r : source.frames())
+    if (r.header == header) return r.index;
+  return -1;
+}
+
+// Returns "<pass|fail> <confirmed by frame 1> <first delivered frame>\t<class and details>"
 std::string run_trial(const Trial &t) {
   Source s;
   s.rate = t.rate;
@@ -665,6 +690,7 @@ std::string run_trial(const Trial &t) {
   params.esn0_db = kAcqEsn0;
   params.seed = t.seed ^ 0x5A5A;
   sir::Channel channel(params);
+  sir::CarrierSource &source = channel.carrier(0);
 
   const uint64_t deadline = symbol_clock(s.rate, kLeadIn + 3 * kPlainFrame + 200) + 40000;
   Bench bench("trial " + std::to_string(t.index), kRandSeed, deadline + 20000);
@@ -674,6 +700,7 @@ std::string run_trial(const Trial &t) {
 
   // A detection whose header fails can pass between two reads, so HDR_FAIL counts too
   TrialSeen seen;
+  seen.status = header_status_mapped(bench);
   uint64_t locked = 0;
   uint32_t fails_at_lock = 0;
   uint32_t previous = kSearch;
@@ -689,6 +716,20 @@ std::string run_trial(const Trial &t) {
     }
     if (state != previous) trace += format(" %.0f@%.0f", state, double(bench.cycle()));
     previous = state;
+    if (seen.status) {
+      const HeaderStatus h = read_header_status(bench, 0);
+      if (h.result == kResultDecoded) {
+        const int frame = sent_frame_of(source, h.header);
+        if (frame < 0 && !seen.wrong_shown) {
+          seen.wrong_shown = true;
+          seen.wrong_header = h.header;
+        }
+        if (frame >= 0 && frame < 2 && seen.shown_frame < 0) {
+          seen.shown_frame = frame;
+          seen.shown_clock = bench.cycle();
+        }
+      }
+    }
     bool closed = false;
     for (const OutFrame &f : board.frames(0)) closed |= f.closed;
     if (closed && locked) break;
@@ -697,17 +738,21 @@ std::string run_trial(const Trial &t) {
   uint32_t first_header = 0;
   uint64_t first_clock = 0;
   size_t open_beats = 0;
-  for (const OutFrame &f : board.frames(0))
+  for (const OutFrame &f : board.frames(0)) {
     if (!f.closed) {
       open_beats += f.beats.size();
-    } else if (!seen.delivered) {
+      continue;
+    }
+    const int frame = sent_frame_of(source, f.first.header);
+    if (frame < 0) seen.wrong_delivered = true;
+    if (frame >= 0 && frame < 2 && seen.tuser_frame < 0) seen.tuser_frame = frame;
+    if (!seen.delivered) {
       first_header = f.first.header;
       first_clock = f.first_cycle;
       seen.delivered = true;
+      seen.sent_index = frame;
     }
-  // frames from 3 on carry the default header, so the first match is frame 3
-  for (const FrameRecord &r : channel.carrier(0).frames())
-    if (seen.delivered && seen.sent_index < 0 && r.header == first_header) seen.sent_index = r.index;
+  }
   // the confirming SOF is the last one on the sample bus before frame lock
   std::vector<uint64_t> sofs;
   for (int k = 0; k < 8; ++k) sofs.push_back(symbol_clock(s.rate, kLeadIn + k * kPlainFrame));
@@ -720,22 +765,28 @@ std::string run_trial(const Trial &t) {
   const double steering = steering_share(bench, 0, s.rate);
   seen.lost |= (sticky & SIR_RF_EVT_LOL_MASK) != 0;
   seen.detected |= seen.failed > 0;
-  const bool passed = seen.delivered && seen.sent_index == 2 && seen.locked && seen.lock_frame == 1 && !seen.lost;
-  const char *verdict = passed ? "pass" : "fail";
-  const char *kind = passed ? "header confirmed by the second frame" : trial_class(seen);
-  const std::string first_frame = seen.sent_index < 0   ? std::string("none")
-                                  : seen.sent_index > 2 ? std::string("3 or later")
-                                                        : std::to_string(seen.sent_index);
+  const bool passed =
+      (seen.shown_frame >= 0 || seen.tuser_frame >= 0) && !seen.wrong_shown && !seen.wrong_delivered;
+  const bool confirmed = seen.locked && seen.lock_frame == 1;
+  // frames from 3 on carry the default header, so "3" stands for 3 or later
+  const std::string first_frame = !seen.delivered ? std::string("none") : std::to_string(seen.sent_index);
 
-  char text[768];
+  char text[1024];
   std::snprintf(text, sizeof text,
-                "%s: %s (trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off %s, SOFs at clocks %llu %llu %llu, "
-                "frame lock at clock %llu after SOF %d, first frame %s at clock %llu, %zu beats in open frames, "
-                "HDR_FAIL %u (%u before lock), HDR_CORR %u, SOF_MISS %u, STICKY 0x%02x, FREQ_OFFSET %+.4f, states",
-                verdict, kind, t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset, rolloff_name(t.rolloff),
-                (unsigned long long)sofs[0], (unsigned long long)sofs[1], (unsigned long long)sofs[2],
-                (unsigned long long)locked, seen.lock_frame, first_frame.c_str(), (unsigned long long)first_clock,
-                open_beats, seen.failed, locked ? fails_at_lock : seen.failed, corrected, seen.missed, sticky, steering);
+                "%s %d %d\t%s (course: %s; trial %d seed %llu, %.3f Msym/s, offset %+.4f, roll-off %s, "
+                "HDR_STATUS %s, frame %d shown at clock %llu, frame %d delivered first of frames 0 and 1, "
+                "wrong header 0x%05x shown %d delivered %d, SOFs at clocks %llu %llu %llu, "
+                "frame lock at clock %llu after SOF %d, first frame %s (header 0x%05x) at clock %llu, "
+                "%zu beats in open frames, HDR_FAIL %u (%u before lock), HDR_CORR %u, SOF_MISS %u, STICKY 0x%02x, "
+                "FREQ_OFFSET %+.4f, states",
+                passed ? "pass" : "fail", confirmed ? 1 : 0, seen.delivered ? seen.sent_index : -2, trial_class(seen),
+                trial_course(seen), t.index, (unsigned long long)t.seed, t.rate / 1e6, t.offset,
+                rolloff_name(t.rolloff), seen.status ? "polled" : "not mapped", seen.shown_frame,
+                (unsigned long long)seen.shown_clock, seen.tuser_frame, seen.wrong_header, int(seen.wrong_shown),
+                int(seen.wrong_delivered), (unsigned long long)sofs[0], (unsigned long long)sofs[1],
+                (unsigned long long)sofs[2], (unsigned long long)locked, seen.lock_frame, first_frame.c_str(),
+                first_header, (unsigned long long)first_clock, open_beats, seen.failed,
+                locked ? fails_at_lock : seen.failed, corrected, seen.missed, sticky, steering);
   return text + trace + ")";
 }
 
@@ -763,28 +814,40 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
   std::printf("  %zu trials, %d at a time\n", count, runner_settings().jobs);
   std::fflush(stdout);
   const std::vector<ChildResult> children = run_children(jobs);
-  size_t passed = 0;
+
+  size_t passed = 0, confirmed = 0;
   std::string failing;
-  std::vector<std::pair<std::string, size_t>> classes;
+  std::vector<std::pair<std::string, size_t>> classes, firsts;
+  auto tally = [](std::vector<std::pair<std::string, size_t>> &list, const std::string &key) {
+    auto known = std::find_if(list.begin(), list.end(), [&](const auto &c) { return c.first == key; });
+    if (known == list.end()) list.emplace_back(key, 1);
+    else ++known->second;
+  };
   for (size_t n = 0; n < children.size(); ++n) {
     const std::string &result = children[n].result;
-    std::printf("  %s\n", result.c_str());
-    if (result.rfind("pass", 0) == 0) {
+    char verdict[8] = "";
+    int by_frame_1 = 0, first = -2;
+    const size_t tab = result.find('\t');
+    const bool parsed = tab != std::string::npos && std::sscanf(result.c_str(), "%7s %d %d", verdict, &by_frame_1, &first) == 3;
+    const std::string detail = parsed ? result.substr(tab + 1) : result;
+    std::printf("  %s: %s\n", parsed ? verdict : "fail", detail.c_str());
+    confirmed += parsed && by_frame_1;
+    tally(firsts, !parsed ? "no result" : first == -2 ? "none" : first < 0 ? "wrong header" : first >= 3 ? "3 or later"
+                                                                                            : std::to_string(first));
+    if (parsed && std::string(verdict) == "pass") {
       ++passed;
       continue;
     }
     failing += " " + std::to_string(trials[n].seed);
     std::printf("%s", children[n].log.c_str());
-    const size_t colon = result.find(": ");
-    const std::string kind = colon == std::string::npos ? result : result.substr(colon + 2, result.find(" (") - colon - 2);
-    auto known = std::find_if(classes.begin(), classes.end(), [&](const auto &c) { return c.first == kind; });
-    if (known == classes.end())
-      classes.emplace_back(kind, 1);
-    else
-      ++known->second;
+    tally(classes, parsed ? detail.substr(0, detail.find(" (")) : std::string("trial run failed"));
   }
-  std::printf("  result: %s: %zu of %zu trials confirmed a header by the second frame (pass at %zu)\n", name.c_str(),
-              passed, count, needed);
+  std::printf("  result: %s: %zu of %zu trials show the sent header of frame 0 or 1 at the ports with no wrong "
+              "header (pass at %zu)\n",
+              name.c_str(), passed, count, needed);
+  std::printf("  result: %zu of %zu trials confirmed by the second frame (frame lock after the SOF of frame 1)\n",
+              confirmed, count);
+  for (const auto &f : firsts) std::printf("  result: first delivered frame %s in %zu trials\n", f.first.c_str(), f.second);
   std::printf("  result: failing seeds:%s\n", failing.empty() ? " none" : failing.c_str());
   for (const auto &c : classes) std::printf("  result: %zu failed, %s\n", c.second, c.first.c_str());
   if (passed < needed)
