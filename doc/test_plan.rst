@@ -650,8 +650,11 @@ another carrier's stream, and that the header status shows each header
 result. Unless stated, a carrier is QPSK at 50 Msym/s and roll-off 0.35
 with frames of 1,024 data symbols and steering on, a state is read every
 500 clocks, and the delivered frames are checked against the model as in
-section 2.4. A near-zero threshold is ``THRESH`` = 1 (1/16 of the noise
-estimate), the least value above zero. An alone run is the same feed and
+section 2.4. The near-zero threshold is ``THRESH`` = 0, at which every local
+peak of the metric is a detection. At ``THRESH`` = 1 the noise estimate
+creeps up while the metric stays above the threshold, and carrier 0 of
+``top_r27_noise_carrier_share`` failed only 7 headers in 9,000 symbol
+periods. An alone run is the same feed and
 APB traffic with every other carrier disabled, and its beats must be a
 prefix of the carrier's beats in the shared run.
 
@@ -689,8 +692,11 @@ Test                                               Feature and check
                                                    metric over the window energy (about 25) is below it
 ``top_r27_noise_carrier_share``                    carriers 0 and 2 at 50 Msym/s on lane 0 of the job engine
                                                    (even carriers), carrier 1 disabled, steering off. Carrier 0
-                                                   searches noise alone at the near-zero threshold and must fail
-                                                   at least 10 headers, the sign that it detects. Carrier 2
+                                                   searches noise alone at the near-zero threshold and must be
+                                                   read out of search in at least half of the
+                                                   reads every 2,000 clocks, the sign that it
+                                                   detects, because each detection replaces the
+                                                   header of the one before. Carrier 2
                                                    streams QPSK at 13 dB and ``THRESH`` = 12, delivers frames that
                                                    match the model, and its alone run (carrier 0 disabled) is a
                                                    prefix of its shared beats

@@ -32,7 +32,10 @@ constexpr double kFrequency = 31.25e6;
 constexpr int kHeaderEnd = sir::kSofLen + sir::kHdrLen;
 constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
 constexpr uint64_t kDrainClocks = 20000;
-constexpr double kNearZero = 1.0 / 16;  // the least THRESH above zero
+// At THRESH 1/16 the creep of the noise estimate while the metric stays
+// above the threshold keeps detections on noise rare, so the near-zero
+// threshold is 0, where every local peak of the metric is a detection.
+constexpr double kNearZero = 0;
 constexpr int kDecoyStream = 99;
 
 std::string text(const char *pattern, ...) {
@@ -400,7 +403,7 @@ Register r29("top_r29_decoy_level_step", [] {
 // R27: a carrier on noise at a threshold near zero shares a job lane
 // ----------------------------------------------------------------------------
 // Carriers 0 and 2 at 50 Msym/s on lane 0 (even carriers), carrier 1
-// disabled. Carrier 0 searches noise at THRESH 1/16, so it detects about
+// disabled. Carrier 0 searches noise at THRESH 0, so it detects about
 // every 32 symbols and starts an estimator job each time. Carrier 2 streams
 // QPSK at the threshold of section 1.3 of the test plan and must give the
 // same beats as in its run with carrier 0 disabled.
@@ -439,15 +442,26 @@ std::string share_run(bool with_noise, uint64_t clocks) {
   };
   bench.set_channel(&channel);
   bring_up(bench, settings, false);
-  bench.run(clocks - bench.cycle());
+
+  // At THRESH 0 each detection replaces the header of the one before, so
+  // carrier 0 stays in acquire and HDR_FAIL hardly counts. Both runs read
+  // its state alike, so the APB traffic is the same.
+  int polls = 0, found = 0;
+  while (bench.cycle() < clocks) {
+    bench.run(std::min<uint64_t>(2000, clocks - bench.cycle()));
+    ++polls;
+    found += state_of(bench, 0) != kSearch;
+  }
 
   std::vector<std::string> problems;
   for (int k : {0, 2}) print_carrier_status(bench, k);
   const uint32_t noise_fails = read_counter(bench, 0, Counter::kHeaderFail);
-  std::printf("  carrier 0 THRESH field %d, carrier 2 THRESH field %d, carrier 0 HDR_FAIL %u\n", settings[0].sof_threshold,
-              settings[2].sof_threshold, noise_fails);
-  if (with_noise && noise_fails < 10)
-    problems.push_back(text("carrier 0 failed only %u headers, the near-zero threshold case was not reached", noise_fails));
+  std::printf("  carrier 0 THRESH field %d, carrier 2 THRESH field %d, carrier 0 HDR_FAIL %u, out of search in %d of "
+              "%d reads\n",
+              settings[0].sof_threshold, settings[2].sof_threshold, noise_fails, found, polls);
+  if (with_noise && found < polls / 2)
+    problems.push_back(text("carrier 0 was out of search in only %d of %d reads, the near-zero threshold case was not "
+                            "reached", found, polls));
   if (!beats[1].empty()) problems.push_back("beats on disabled carrier 1");
   if (!with_noise && !beats[0].empty()) problems.push_back("beats on disabled carrier 0");
   const std::vector<FrameRecord> sent = channel.carrier(1).frames();
@@ -485,7 +499,7 @@ Register r27("top_r27_noise_carrier_share", [] {
 // R28: long frames at a threshold near zero
 // ----------------------------------------------------------------------------
 // QPSK frames of 32 blocks (length field 31, 32,836 symbols) at 13 dB and
-// THRESH 1/16, so false detections come every few tens of symbols and some
+// THRESH 0, so false detections come every few tens of symbols and some
 // of their headers decode while the true header of frame 0 is pending. The
 // stream must be confirmed within two frames of its first SOF: frame lock
 // after the SOF of frame 1 or 2, and the frame after the confirming one
@@ -536,7 +550,7 @@ Register r28("top_r28_long_frames_low_thresh", [] {
   if (!locked) bench.error("never read in frame lock or track");
   else if (lock_frame < 1 || lock_frame > 2)
     bench.error(text("frame lock entered after the SOF of frame %d, frame 1 or 2 expected", lock_frame));
-  if (first < 0 || first != lock_frame + 1)
+  if (locked && first != lock_frame + 1)
     bench.error(text("first frame on the stream is %d, frame %d expected after confirmation by frame %d", first,
                      lock_frame + 1, lock_frame));
   print_frames(board, 0, sent);
