@@ -316,7 +316,7 @@ following table.
      - Serious
      - Every threshold keeps the invariants, and false detections cost
        acquisition time only.
-     - ``top_r21_low_thresh_sixteen``, ``top_cover_confirming_header_fail_thresh8``, ``top_cover_reacquire_timeout_in_header_thresh8``, ``top_multi_full_plan_thresh8`` (long), ``SIR_THRESH=8 make noise-search-long``
+     - ``top_r21_low_thresh_sixteen``, ``top_cover_confirming_header_fail_thresh8`` (known issue), ``top_cover_reacquire_timeout_in_header_thresh8`` (known issue), ``top_multi_full_plan_thresh8`` (long, known issue), ``SIR_THRESH=8 make noise-search-long`` (missed, a checker fires)
    * - R22
      - A false detection a few symbols ahead of the true SOF of the same
        carrier. Its window overlaps the true SOF, which is never taken, so
@@ -324,7 +324,7 @@ following table.
      - Serious
      - A detection with the larger metric inside the window of a pending or
        in-header detection of the same carrier replaces it.
-     - ``top_r22_decoy_before_sof``
+     - ``top_r22_decoy_before_sof`` (known issue)
    * - R24
      - The first SOF, 256 symbols after the signal appears, is missed and
        the header of the second frame decodes. The requirement counts the
@@ -334,7 +334,7 @@ following table.
        decodes to the sent word, seen at the ports through the header
        status or ``TUSER``, and the share confirmed by the second frame is
        reported beside it.
-     - ``top_acq_trials_subset``, ``make acq-trials``, ``top_header_status``
+     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (not run with this rule), ``top_header_status`` (known issue)
    * - R27
      - Carriers 0 and 2 at 50 Msym/s on one job lane, carrier 0 on noise at
        a threshold near zero, so it detects about every 32 symbols and
@@ -354,7 +354,7 @@ following table.
      - Serious
      - A carrier keeps more than one pending expectation until one is
        confirmed.
-     - ``top_r28_long_frames_low_thresh``, ``top_review_r17_false_header_near``, ``top_review_r18_false_header_far``
+     - ``top_r28_long_frames_low_thresh`` (known issue), ``top_review_r17_false_header_near``, ``top_review_r18_false_header_far``
    * - R29
      - A noise peak detected at 8 times the noise estimate, then a 6 dB level
        step down. The true SOF inside the false header has a raw metric of
@@ -363,4 +363,4 @@ following table.
      - Serious
      - Replacement compares the metric normalized as the threshold tests
        it.
-     - ``top_r29_decoy_level_step``
+     - ``top_r29_decoy_level_step`` (known issue)

@@ -1281,3 +1281,53 @@ Test                                Result
                                     delivered, 0 bit errors in 18,432
                                     (bound 7)
 ==================================  ===========================================
+
+8.4 Thresholds, False Detections and Header Status
+--------------------------------------------------
+
+The tests of section 2.5 and the trial subset were run by name with the
+threshold option of section 7, one test at a time beside other runs on a
+loaded machine, so the times are wall times of about a third of the usual
+speed. The results are listed in the following table. The header status
+is not in the register file of this design, so ``top_header_status`` and
+the trial rule could not pass here.
+
+=================================================  ==================================================
+Test or target                                     Result
+=================================================  ==================================================
+``SIR_THRESH=8 make noise-search-long``            fail, the checker ``a_barrier`` of symbol issue
+                                                   fired at clock 2,403,130 (about 282,700 symbol
+                                                   periods)
+``top_cover_confirming_header_fail_thresh8``       fail, a further failed header in frame 1 (HDR_FAIL
+                                                   +2 where +1 is expected), listed
+``top_cover_reacquire_timeout_in_header_thresh8``  fail, two failed headers where frame 6's header
+                                                   must decode, listed
+``top_multi_full_plan_thresh8`` (long)             fail, carrier 5 fails 22 headers and delivers
+                                                   frame 5 first, in the shared run and alone, every
+                                                   other carrier passes and every alone run is a
+                                                   prefix of the shared run, listed (2,972 s)
+``top_r21_low_thresh_sixteen``                     pass, the noise carriers failed 0 to 6 headers
+                                                   each and the carriers with frames up to 11, every
+                                                   carrier with frames delivered frame 2 first, every
+                                                   run a prefix of the shared run (219 s)
+``top_r22_decoy_before_sof``                       fail at every spacing, the decoy's header fails,
+                                                   frame lock after the SOF of frame 2 and frame 3
+                                                   delivered first, listed
+``top_r29_decoy_level_step``                       fail as ``top_r22_decoy_before_sof``, listed
+``top_r27_noise_carrier_share``                    pass, carrier 0 out of search in 58 of 58 reads,
+                                                   carrier 2's 1,647 alone beats a prefix of its
+                                                   2,092 shared beats
+``top_r28_long_frames_low_thresh``                 fail, acquire from clock 1,605 to the end of the
+                                                   run (861,609) with 26 failed headers and no
+                                                   frame, listed
+``top_header_status``                              fail, 0x200 unmapped (no ``HDR_STATUS``), listed
+``top_review_r17_*``, ``top_review_r18_*``        pass, both
+``top_acq_trials_subset``                          fail, 0 of 3 by the rule of section 2.1, with
+                                                   trials 0 and 1 confirmed by the second frame and
+                                                   frame 2 delivered first, and trial 2 locked after
+                                                   the SOF of frame 3 with no frame delivered, listed
+=================================================  ==================================================
+
+``make acq-trials`` was not run with the rule of section 2.1. Its figure in
+section 8.2 was measured with the earlier rule of confirmation by the
+second frame.
