@@ -1321,7 +1321,7 @@ Test or target                                     Result
                                                    run (861,609) with 26 failed headers and no
                                                    frame, listed
 ``top_header_status``                              fail, 0x200 unmapped (no ``HDR_STATUS``), listed
-``top_review_r17_*``, ``top_review_r18_*``        pass, both
+``top_review_r17_*``, ``top_review_r18_*``         pass, both
 ``top_acq_trials_subset``                          fail, 0 of 3 by the rule of section 2.1, with
                                                    trials 0 and 1 confirmed by the second frame and
                                                    frame 2 delivered first, and trial 2 locked after
