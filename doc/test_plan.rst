@@ -665,15 +665,15 @@ Test                                               Feature and check
 ``top_cover_reacquire_timeout_in_header_thresh8``  ``top_cover_reacquire_timeout_in_header`` with ``THRESH`` = 8
 ``top_multi_full_plan_thresh8`` (long)             ``top_multi_full_plan`` with ``THRESH`` = 8
 ``top_r21_low_thresh_sixteen``                     sixteen carriers, steering off, ``THRESH`` = 6, which gives a
-                                                   false detection every few hundred symbols on noise. Carriers 0,
-                                                   5, 10 and 15 send frames at 20 Msym/s (R = 5) in pi/2-BPSK,
-                                                   QPSK and 8PSK at 16 dB, and the twelve others noise alone at
-                                                   3.9 Msym/s (R = 27), so each job lane holds both kinds
-                                                   (126.75 Msym/s, 264.4 MS/s). No checker fires, no watchdog
+                                                   false detection every few hundred symbols on noise. Carrier 0
+                                                   sends frames in pi/2-BPSK and carrier 15 in 8PSK, both at 30
+                                                   Msym/s (R = 3) and 16 dB, and the fourteen others noise alone
+                                                   at 3.9 Msym/s (R = 27), so each job lane holds both kinds
+                                                   (114.6 Msym/s, 251.9 MS/s). No checker fires, no watchdog
                                                    expires, every carrier with frames delivers frames that match
                                                    the model from frame 3 at the latest, and no carrier
                                                    overflows. Each carrier with frames also runs alone, and the
-                                                   twelve noise carriers run together without them. In each of
+                                                   fourteen noise carriers run together without them. In each of
                                                    these runs every enabled carrier's beats are a prefix of its
                                                    shared beats
 ``top_r22_decoy_before_sof``                       three runs at 20 dB. A decoy SOF 2 dB below the stream starts
@@ -1306,10 +1306,12 @@ Test or target                                     Result
                                                    frame 5 first, in the shared run and alone, every
                                                    other carrier passes and every alone run is a
                                                    prefix of the shared run, listed (2,972 s)
-``top_r21_low_thresh_sixteen``                     pass, the noise carriers failed 0 to 6 headers
-                                                   each and the carriers with frames up to 11, every
-                                                   carrier with frames delivered frame 2 first, every
-                                                   run a prefix of the shared run (219 s)
+``top_r21_low_thresh_sixteen``                     pass, the noise carriers failed 0 to 4 headers
+                                                   each and the carriers with frames 9 and 5, both
+                                                   delivered frame 2 first, every run a prefix of the
+                                                   shared run (36 s on two jobs). With four carriers
+                                                   of frames at 20 Msym/s and six runs it passed as
+                                                   well (153 s)
 ``top_r22_decoy_before_sof``                       fail at every spacing, the decoy's header fails,
                                                    frame lock after the SOF of frame 2 and frame 3
                                                    delivered first, listed

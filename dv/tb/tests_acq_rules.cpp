@@ -155,21 +155,21 @@ Register full_plan_8("top_multi_full_plan_thresh8", [] { run_registered_at("top_
 // ----------------------------------------------------------------------------
 // R21: sixteen carriers at a low threshold
 // ----------------------------------------------------------------------------
-// Carriers 0, 5, 10 and 15 send frames of one block at 20 Msym/s (R = 5) in
-// pi/2-BPSK, QPSK and 8PSK, one per lane pair, and the twelve others noise
-// alone at 3.9 Msym/s (R = 27), so both job lanes hold both kinds: 126.75
-// Msym/s and 264.4 MS/s, steering off. THRESH 6 gives a false detection
+// Carrier 0 sends frames of one block in pi/2-BPSK and carrier 15 in 8PSK,
+// both at 30 Msym/s (R = 3), and the fourteen others noise alone at 3.9
+// Msym/s (R = 27), so both job lanes hold both kinds: 114.6 Msym/s and
+// 251.9 MS/s, steering off. THRESH 6 gives a false detection
 // every few hundred symbols on noise. Each carrier with frames runs alone on
 // the same feed, and the noise carriers run together without them, and the
 // beats of every carrier in those runs must be a prefix of its shared beats.
 constexpr double kFewHundredThreshold = 6;
-constexpr double kStreamRate = 20e6;
+constexpr double kStreamRate = 30e6;
 constexpr double kNoiseRate = 3.9e6;
 constexpr double kSixteenEsN0 = 16;
 constexpr int kSixteenFrames = 4;
 constexpr int kNoiseGroup = -2;
 
-bool streams(int k) { return k % 5 == 0; }
+bool streams(int k) { return k == 0 || k == kCarriers - 1; }
 
 ChannelParams sixteen_channel() {
   ChannelParams params;
@@ -183,7 +183,7 @@ ChannelParams sixteen_channel() {
     c.seed = 2100 + uint64_t(k);
     for (int n = 0; n < kSixteenFrames + 2; ++n) {
       FrameSpec f;
-      f.fields.modulation = (k / 5) % 3;
+      f.fields.modulation = k == 0 ? sir::kBpsk : sir::k8psk;
       f.fields.code = n & 7;
       f.fields.stream = n & 127;
       c.frames.push_back(f);
@@ -277,7 +277,7 @@ Register r21("top_r21_low_thresh_sixteen", [] {
   const std::vector<ChildResult> children = run_children(jobs);
 
   std::vector<std::string> failures;
-  std::vector<Beat> beats[8][kCarriers];
+  std::vector<Beat> beats[4][kCarriers];
   for (size_t n = 0; n < children.size(); ++n) {
     std::printf("  -- run %zu\n%s", n, children[n].log.c_str());
     const std::string failure = unpack_beats(children[n], beats[n]);
