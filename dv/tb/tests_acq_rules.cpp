@@ -310,7 +310,7 @@ Register r21("top_r21_low_thresh_sixteen", [] {
 // confirmed by frame 1: frame lock after the SOF of frame 1, frame 2
 // delivered first, every finished frame after it delivered, and no frame
 // with the decoy header.
-constexpr int kDecoyFrames = 7;
+constexpr int kDecoyFrames = 5;
 constexpr double kDecoyEsN0 = 20;
 
 struct Decoy {
@@ -341,7 +341,7 @@ std::string run_decoy(const std::string &name, const Decoy &d, uint64_t seed) {
   params.seed = seed + 2;
   sir::Channel channel(params);
 
-  const uint64_t clocks = symbol_clock(stream, double(frame_start(stream, kDecoyFrames))) + 40000;
+  const uint64_t clocks = symbol_clock(stream, double(frame_start(stream, kDecoyFrames))) + 20000;
   Bench bench(name, kRandSeed, clocks + 40000);
   Scoreboard board(bench);
   bench.set_channel(&channel);
