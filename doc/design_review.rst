@@ -8,7 +8,8 @@ Sirsa-DEMOD Design Review
 Each fault found in the design is listed below with its fix and the test or
 run that covers it. Section 2 lists the first findings, section 3 the
 cases added later, section 4 the review of the timing, acquisition and
-budget changes and section 6 the review of the first release candidate. "Not yet covered" means that no test of the project
+budget changes, section 5 the loop budgets and section 6 the review of the
+first release candidate. "Not yet covered" means that no test of the project
 exercises the case yet. A test marked as a known issue runs in the suite and
 fails, as listed in the README. A run marked as missed has been made and
 does not reach its target.
@@ -306,6 +307,23 @@ listed in the following table.
      - Severity
      - Fix
      - Test or run
+   * - R21
+     - ``THRESH`` at 8, a value that the register accepts.
+       ``make noise-search-long`` stopped on the barrier checker of symbol
+       issue, and in the full plan a pi/2-BPSK carrier at 7.093 Msym/s
+       failed 22 headers where true headers were due.
+     - Serious
+     - Every threshold keeps the invariants, and false detections cost
+       acquisition time only.
+     - ``top_r21_low_thresh_sixteen``, ``top_cover_confirming_header_fail_thresh8`` (known issue), ``top_cover_reacquire_timeout_in_header_thresh8`` (known issue), ``top_multi_full_plan_thresh8`` (long, known issue), ``SIR_THRESH=8 make noise-search-long`` (missed, a checker fires)
+   * - R22
+     - A false detection a few symbols ahead of the true SOF of the same
+       carrier. Its window overlaps the true SOF, which is never taken, so
+       the carrier waits for the false header and misses the frame.
+     - Serious
+     - A detection with the larger metric inside the window of a pending or
+       in-header detection of the same carrier replaces it.
+     - ``top_r22_decoy_before_sof`` (known issue)
    * - R23
      - The centre of the equalizer's energy drifts past 1.125 taps in lock.
        The taps shift one symbol and the output drops or repeats a symbol,
@@ -320,6 +338,16 @@ listed in the following table.
        counter.
      - ``top_eq_shift_drift``, ``unit-equalizer`` (drift, held, scripted
        shifts and range drift)
+   * - R24
+     - The first SOF, 256 symbols after the signal appears, is missed and
+       the header of the second frame decodes. The requirement counts the
+       trial, and the rule of confirmation by the second frame failed it.
+     - Serious
+     - A trial passes when the header of the first or the second frame
+       decodes to the sent word, seen at the ports through the header
+       status or ``TUSER``, and the share confirmed by the second frame is
+       reported beside it.
+     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (not run with this rule), ``top_header_status`` (known issue)
    * - R26
      - A barrier placed at the largest equalizer latency lets the first
        data symbol of a carrier at its smaller latency leave before its
@@ -331,3 +359,32 @@ listed in the following table.
        the latency nor any header symbol, so no shift is deferred.
      - ``top_eq_shift_in_header``, ``top_header_back_to_back``,
        ``top_header_wait_timeout``, ``unit-equalizer`` (scripted shifts)
+   * - R27
+     - Carriers 0 and 2 at 50 Msym/s on one job lane, carrier 0 on noise at
+       a threshold near zero, so it detects about every 32 symbols and
+       starts an estimator job each time, while carrier 2 waits for its
+       header past 48 symbol periods. Carrier 2's stream then depends on
+       carrier 0's register.
+     - Serious
+     - Each carrier's detections take a bounded share of the job engine,
+       and the deadline analysis of the worst plan assumes every carrier
+       detects as often as the rules allow.
+     - ``top_r27_noise_carrier_share``
+   * - R28
+     - QPSK with frames of 32 blocks at a threshold near zero. About 2% of
+       the false detections decode, so some two dozen replace the pending
+       true header before its confirming SOF, and the carrier is never
+       confirmed.
+     - Serious
+     - A carrier keeps more than one pending expectation until one is
+       confirmed.
+     - ``top_r28_long_frames_low_thresh`` (known issue), ``top_review_r17_false_header_near``, ``top_review_r18_false_header_far``
+   * - R29
+     - A noise peak detected at 8 times the noise estimate, then a 6 dB level
+       step down. The true SOF inside the false header has a raw metric of
+       one sixteenth of its normalized size and never replaces the false
+       one.
+     - Serious
+     - Replacement compares the metric normalized as the threshold tests
+       it.
+     - ``top_r29_decoy_level_step`` (known issue)
