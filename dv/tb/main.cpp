@@ -1,6 +1,7 @@
 // ============================================================================
 // main.cpp : top-level test runner
 // ============================================================================
+#include <sys/resource.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -61,33 +62,54 @@ std::map<std::string, std::string> read_list(const std::string &path, const char
   return entries;
 }
 
-// durations in seconds, an entry without a number fails the run
-std::map<std::string, double> read_durations(const std::string &path) {
-  std::map<std::string, double> durations;
+// Wall-clock and processor seconds of one test. The processor time is that
+// of the test's process and of every child run it waited for.
+struct Duration {
+  double wall = 0;
+  double cpu = -1;  // not measured
+};
+
+// wall seconds and optional processor seconds, an entry without a number
+// fails the run
+std::map<std::string, Duration> read_durations(const std::string &path) {
+  std::map<std::string, Duration> durations;
   for (const auto &entry : read_list(path, "duration")) {
+    const char *text = entry.second.c_str();
     char *end = nullptr;
-    durations[entry.first] = std::strtod(entry.second.c_str(), &end);
-    if (end == entry.second.c_str()) {
+    Duration &d = durations[entry.first];
+    d.wall = std::strtod(text, &end);
+    if (end == text) {
       std::printf("FAIL duration list %s: no seconds for %s\n", path.c_str(), entry.first.c_str());
       std::exit(1);
     }
+    char *cpu_end = nullptr;
+    const double cpu = std::strtod(end, &cpu_end);
+    if (cpu_end != end) d.cpu = cpu;
   }
   return durations;
 }
 
 // The list is written back with this run's times, so that it can replace
 // the one that was read.
-void write_durations(const std::string &path, const std::map<std::string, double> &durations) {
+void write_durations(const std::string &path, const std::map<std::string, Duration> &durations) {
   std::ofstream file(path);
-  file << "# Seconds of wall-clock time per top-level test, written by the test runner\n"
+  file << "# Seconds of wall-clock time and of processor time (user and system, child\n"
+          "# runs included) per top-level test, written by the test runner\n"
           "# (dv/tb/main.cpp) into build/top/logs/durations.txt. The runner starts the\n"
-          "# longest tests first, and those not listed ahead of all others.\n";
+          "# longest tests by wall-clock time first, and those not listed ahead of all\n"
+          "# others.\n";
   char line[160];
   for (const auto &entry : durations) {
-    std::snprintf(line, sizeof line, "%s\t%.0f\n", entry.first.c_str(), entry.second);
+    if (entry.second.cpu < 0)
+      std::snprintf(line, sizeof line, "%s\t%.0f\n", entry.first.c_str(), entry.second.wall);
+    else
+      std::snprintf(line, sizeof line, "%s\t%.0f\t%.0f\n", entry.first.c_str(), entry.second.wall,
+                    entry.second.cpu);
     file << line;
   }
 }
+
+double seconds_of(const timeval &t) { return double(t.tv_sec) + 1e-6 * double(t.tv_usec); }
 
 }  // namespace
 
@@ -152,10 +174,10 @@ int main(int argc, char **argv) {
     }
 
   // longest first, those without a time ahead of all
-  std::map<std::string, double> durations = read_durations(durations_path);
+  std::map<std::string, Duration> durations = read_durations(durations_path);
   auto expected = [&durations](const tb::TestCase *t) {
     auto it = durations.find(t->name);
-    return it == durations.end() ? 1e30 : it->second;
+    return it == durations.end() ? 1e30 : it->second.wall;
   };
   std::stable_sort(selected.begin(), selected.end(),
                    [&expected](const tb::TestCase *a, const tb::TestCase *b) { return expected(a) > expected(b); });
@@ -171,6 +193,7 @@ int main(int argc, char **argv) {
   // one child per test, each with its own log, while slots are free and no
   // running test waits for one
   int passed = 0, failed = unknown, known_failed = 0;
+  double total_wall = 0, total_user = 0, total_system = 0;
   struct Running {
     const tb::TestCase *test;
     int owner;
@@ -197,7 +220,8 @@ int main(int argc, char **argv) {
       running[pid] = {test, owner, std::chrono::steady_clock::now()};
     }
     int status = 0;
-    pid_t pid = waitpid(-1, &status, WNOHANG);
+    rusage usage{};
+    pid_t pid = wait4(-1, &status, WNOHANG, &usage);
     if (pid == 0) {
       usleep(50000);
       continue;
@@ -207,9 +231,14 @@ int main(int argc, char **argv) {
     if (it == running.end()) continue;
     const tb::TestCase *test = it->second.test;
     double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - it->second.start).count();
+    const double user = seconds_of(usage.ru_utime), system = seconds_of(usage.ru_stime);
+    const double cpu = user + system;
+    total_wall += seconds;
+    total_user += user;
+    total_system += system;
     tb::reclaim_slots(slots, it->second.owner);
     running.erase(it);
-    durations[test->name] = seconds;
+    durations[test->name] = {seconds, cpu};
     bool ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
     std::string path = logs + "/" + test->name + ".log";
     std::ifstream log(path);
@@ -219,16 +248,17 @@ int main(int argc, char **argv) {
     auto listed = known.find(test->name);
     if (ok) {
       ++passed;
-      std::printf("PASS %-40s %6.1f s%s\n", test->name.c_str(), seconds,
+      std::printf("PASS %-40s %6.1f s, cpu %6.1f s%s\n", test->name.c_str(), seconds, cpu,
                   listed != known.end() ? "  (listed as a known issue)" : "");
     } else if (listed != known.end()) {
       // a listed failure is reported with its reason and does not fail the run
       ++known_failed;
-      std::printf("KNOWN %-39s %6.1f s  (log %s)\n     %s\n", test->name.c_str(), seconds,
-                  path.c_str(), listed->second.c_str());
+      std::printf("KNOWN %-39s %6.1f s, cpu %6.1f s  (log %s)\n     %s\n", test->name.c_str(), seconds,
+                  cpu, path.c_str(), listed->second.c_str());
     } else {
       ++failed;
-      std::printf("FAIL %-40s %6.1f s  (log %s)\n", test->name.c_str(), seconds, path.c_str());
+      std::printf("FAIL %-40s %6.1f s, cpu %6.1f s  (log %s)\n", test->name.c_str(), seconds, cpu,
+                  path.c_str());
       if (WIFSIGNALED(status)) std::printf("     killed by signal %d\n", WTERMSIG(status));
       size_t from = lines.size() > 12 ? lines.size() - 12 : 0;
       for (size_t k = from; k < lines.size(); ++k) std::printf("     %s\n", lines[k].c_str());
@@ -236,6 +266,8 @@ int main(int argc, char **argv) {
     std::fflush(stdout);
   }
   write_durations(logs + "/durations.txt", durations);
+  std::printf("tests took %.0f s of wall-clock time in all, cpu %.0f s user and %.0f s system\n", total_wall,
+              total_user, total_system);
   if (known_failed) std::printf("%d known issues failed as listed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
