@@ -60,16 +60,21 @@ UNIT_OPT ?= -O1
 # build without it.
 UNIT_COV ?= 1
 
+# UNIT_VFLAGS adds Verilator options to a unit build
+UNIT_VFLAGS ?=
+
 $(addprefix unit-build-,$(UNITS)): unit-build-%:
 	mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(SIM_FLAGS) $(if $(UNIT_COV),--coverage-line --coverage-user) \
+	$(VERILATOR) $(SIM_FLAGS) $(if $(UNIT_COV),--coverage-line --coverage-user) $(UNIT_VFLAGS) \
 	  -f dv/unit/$*/files.f --top-module tb_$* \
 	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
 	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 
-# unit-run-<name> runs an existing build, so a planted fault is built once
-UNIT_RUN = cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS) \
+# unit-run-<name> runs an existing build, so a planted fault is built once.
+# UNIT_ARGS adds plusargs, such as +test=<case> of the frame-sync testbench.
+UNIT_ARGS ?=
+UNIT_RUN = cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS) $(UNIT_ARGS) \
   $(if $(UNIT_COV),+verilator+coverage+file+$(abspath $(BUILD))/unit-$*/coverage.dat)
 
 $(addprefix unit-,$(UNITS)): unit-%: unit-build-%

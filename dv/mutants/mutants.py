@@ -8,11 +8,13 @@ draw: picks lines once with shuf across the units, half in control logic, and
       gives each the first operator of a fixed list that applies to it. Later
       draws only add rows.
 run:  applies each joined fault to a copy of the tree and runs the unit's
-      test there, longest units first. A failing test (or its cycle watchdog)
-      kills the mutant. A build error, a line that is gone or a run past the
-      wall-clock limit is no kill and fails the run. A row whose test is
-      eqy:<script> is an equivalence proof instead: the script plants the
-      fault in its own copy, and eqy must prove that copy equal to the tree.
+      test there, longest units first. A test of unit-<name>:<case>,<case>
+      runs only those cases of the testbench (+test=<case>), one run each.
+      A failing test (or its cycle watchdog) kills the mutant. A build error,
+      a line that is gone or a run past the wall-clock limit is no kill and
+      fails the run. A row whose test is eqy:<script> is an equivalence proof
+      instead: the script plants the fault in its own copy, and eqy must
+      prove that copy equal to the tree.
 relocate: moves each row to where its old text now stands, after edits or a
       split of a file within the same unit. The fault itself never changes.
 """
@@ -25,6 +27,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -58,7 +61,7 @@ UNIT_ORDER = ["frame_sync", "cic", "carrier", "mixer", "timing", "regfile",
 # C++ optimization of the fault copies. Most unit testbenches build for
 # minutes and run for seconds, so they build unoptimized. The frame-sync
 # testbench runs for minutes unoptimized and builds for minutes optimized.
-UNIT_OPT = {"frame_sync": "-O1"}
+UNIT_OPT = {}
 
 # fixed operator list, first match wins
 OPERATORS = [
@@ -169,26 +172,79 @@ def draw(args):
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
 
 
-def run_group(command, work, timeout=None):
+# Every copy of a unit builds the same C++ but for the lines of its fault,
+# so the copies share one compiler cache. Paths are taken relative to the
+# copy, and the precompiled headers need the pch sloppiness.
+def cache_env(jobs_root):
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache",
+                   CCACHE_DIR=os.path.join(jobs_root, "ccache"),
+                   CCACHE_BASEDIR=jobs_root,
+                   CCACHE_NOHASHDIR="1",
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,"
+                                     "include_file_mtime,include_file_ctime",
+                   CCACHE_MAXSIZE="5G")
+    return env
+
+
+def run_group(command, work, timeout=None, env=None):
+    """Return the exit status (None after a time-out), the output and the
+    processor seconds of the command and everything it waited for."""
     # own process group, so that a time-out also ends the tools below
     proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True,
-                            start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
-        return None, ""
-    return proc.returncode, output
+                            start_new_session=True, env=env)
+    chunks = []
+    reader = threading.Thread(target=lambda: chunks.append(proc.stdout.read()))
+    reader.start()
+    deadline = None if timeout is None else time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline is not None and time.monotonic() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(proc.pid, 0)
+            timed_out = True
+            break
+        time.sleep(0.2)
+    # the wait is done here, so Popen must not wait again
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    reader.join()
+    proc.stdout.close()
+    cpu = usage.ru_utime + usage.ru_stime
+    if timed_out:
+        return None, "", cpu
+    return proc.returncode, "".join(chunks), cpu
 
 
-def run_make(work, target, unit, timeout=None):
+def run_make(work, target, unit, timeout=None, env=None, args=""):
+    # Ungrouped C++ files, so that a fault changes few of them
     return run_group(["make", "-s", target + unit, "UNIT_COV=",
-                      "UNIT_OPT=" + UNIT_OPT.get(unit, "-O0")], work, timeout)
+                      "UNIT_OPT=" + UNIT_OPT.get(unit, "-O0"),
+                      "UNIT_VFLAGS=--output-groups 0 -fno-dfg",
+                      "UNIT_ARGS=" + args], work, timeout, env)
 
 
-def run_one(row, jobs_root, timeout):
+def split_test(test):
+    """unit-<name>[:<case>,...] -> unit name and the cases, [] for all"""
+    target, _, cases = test.partition(":")
+    return target[len("unit-"):], [c for c in cases.split(",") if c]
+
+
+def run_one(row, jobs_root, timeout, primed):
+    unit = split_test(row["test"])[0] if row["test"].startswith("unit-") else None
+    try:
+        return run_copy(row, jobs_root, timeout, primed)
+    finally:
+        # a leader that stops early must not hold up the other copies
+        if unit in primed and primed[unit][0] == row["id"]:
+            primed[unit][1].set()
+
+
+def run_copy(row, jobs_root, timeout, primed):
     start = time.monotonic()
     work = os.path.join(jobs_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -200,40 +256,59 @@ def run_one(row, jobs_root, timeout):
     number = int(row["line"])
     if number > len(lines) or row["old"] not in lines[number - 1]:
         shutil.rmtree(work, ignore_errors=True)
-        return row, "line gone", 0
+        return row, "line gone", 0, (0, 0)
     if row["test"].startswith("eqy:"):
         return prove_equivalent(row, work, timeout, start)
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
-    unit = row["test"][len("unit-"):]
+    unit, cases = split_test(row["test"])
+    env = cache_env(jobs_root)
+    # The first copy of a unit fills the cache for the others, so they wait
+    # for its build.
+    leader, event = primed[unit]
+    if leader != row["id"]:
+        event.wait()
     # a copy that fails stays in place for its logs
-    status, _ = run_make(work, "unit-build-", unit)
+    status, _, build_cpu = run_make(work, "unit-build-", unit, env=env)
+    if leader == row["id"]:
+        event.set()
     if status != 0:
-        return row, "no build", time.monotonic() - start
-    status, output = run_make(work, "unit-run-", unit, timeout)
+        return row, "no build", time.monotonic() - start, (build_cpu, 0)
+    # one run per case, stopping at the first that fails
+    run_cpu = 0
+    for case in cases or [""]:
+        status, output, cpu = run_make(work, "unit-run-", unit, timeout, env,
+                                       "+test=" + case if case else "")
+        run_cpu += cpu
+        if status != 0:
+            break
     seconds = time.monotonic() - start
     if status is None:
-        return row, "not killed, timed out after %d s" % timeout, seconds
+        return row, "not killed, timed out after %d s" % timeout, seconds, (build_cpu, run_cpu)
     shutil.rmtree(work, ignore_errors=True)
     if status == 0:
-        return row, "survived", seconds
-    return row, "killed" + (" by the watchdog" if "watchdog" in output else ""), seconds
+        return row, "survived", seconds, (build_cpu, run_cpu)
+    # the frame-sync testbench names its watchdog in its closing line too
+    watchdog = any("watchdog" in line and not line.startswith("longest case")
+                   for line in output.splitlines())
+    verdict = "killed" + (" by the watchdog" if watchdog else "")
+    return row, verdict, seconds, (build_cpu, run_cpu)
 
 
 def prove_equivalent(row, work, timeout, start):
     # The proof script plants the fault in its own copy of the file, so the
     # tree stays unchanged and serves as the gold side.
     script = row["test"][len("eqy:"):]
-    status, output = run_group(["eqy", "-f", "-d", "build/eqy-" + row["id"], script],
-                               work, timeout)
+    status, output, cpu = run_group(["eqy", "-f", "-d", "build/eqy-" + row["id"], script],
+                                    work, timeout)
     if status is None:
-        return row, "not proved, timed out after %d s" % timeout, time.monotonic() - start
+        return row, "not proved, timed out after %d s" % timeout, time.monotonic() - start, (0, cpu)
     seconds = time.monotonic() - start
     if status == 0 and "PASS" in output:
         shutil.rmtree(work, ignore_errors=True)
-        return row, "proved equivalent", seconds
-    return row, "not proved equivalent", seconds
+        return row, "proved equivalent", seconds, (0, cpu)
+    return row, "not proved equivalent", seconds, (0, cpu)
 
 
 def run(args):
@@ -252,15 +327,25 @@ def run(args):
     others = [row["id"] for row in table if row["joined"] != "yes"]
     if others and not args.ids:
         print("not joined, so not run: " + " ".join(others))
+    # the first row of every unit, longest unit first, then the others
     rows.sort(key=lambda row: UNIT_ORDER.index(row["unit"]))
+    primed = {}
+    for row in rows:
+        if not row["test"].startswith("eqy:"):
+            primed.setdefault(split_test(row["test"])[0], (row["id"], threading.Event()))
+    leaders = {leader for leader, _ in primed.values()}
+    rows.sort(key=lambda row: row["id"] not in leaders)
     jobs_root = os.path.join(ROOT, "build", "mutants")
     os.makedirs(jobs_root, exist_ok=True)
     killed = proved = listed = failed = 0
+    build_total = run_total = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_one, row, jobs_root, args.timeout)
+        futures = [pool.submit(run_one, row, jobs_root, args.timeout, primed)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, seconds = future.result()
+            row, verdict, seconds, (build_cpu, run_cpu) = future.result()
+            build_total += build_cpu
+            run_total += run_cpu
             if verdict.startswith("killed"):
                 killed += 1
             elif verdict == "proved equivalent":
@@ -271,8 +356,10 @@ def run(args):
             else:
                 # no build, a gone line or a time-out is never a kill
                 failed += 1
-            print("%s %-10s %-40s %4.0f s" % (row["id"], row["unit"], verdict,
-                                              seconds), flush=True)
+            print("%s %-10s %-40s %4.0f s, cpu %4.0f s build, %4.0f s run" %
+                  (row["id"], row["unit"], verdict, seconds, build_cpu, run_cpu),
+                  flush=True)
+    print("cpu %.0f s in builds, %.0f s in runs and proofs" % (build_total, run_total))
     print("%d killed, %d proved equivalent, %d survivors waived, %d failed" %
           (killed, proved, listed, failed))
     return 0 if failed == 0 else 1
