@@ -50,12 +50,15 @@ cycle-slips:
 TOP_LOG    = $(TOP_DIR)/logs/$(1).log
 TOP_RESULT = grep '^  result:' $(call TOP_LOG,$(1))
 
+# LONG_JOBS is the job count of the long runs with many trials or child runs
+LONG_JOBS ?= 3
+
 .PHONY: probe-full-plan noise-search-long acq-trials header-error-rate
 
 # The bound checkers print the probe lines at the end of the shared run, which
 # the test logs between its "-- shared run" and first "-- alone run" markers.
 probe-full-plan:
-	$(MAKE) --no-print-directory test-top TOP_TESTS="top_multi_full_plan +sir_probe"
+	$(MAKE) --no-print-directory test-top TOP_TESTS="top_multi_full_plan +sir_probe" TOP_JOBS=$(LONG_JOBS)
 	awk '/^  -- shared run$$/ {on = 1; next} /^  -- alone run/ {on = 0} on && /SIR_PROBE/' \
 	  $(call TOP_LOG,top_multi_full_plan) | sed 's/^.*SIR_PROBE/SIR_PROBE/' > $(TOP_DIR)/probe-full-plan.txt
 	cat $(TOP_DIR)/probe-full-plan.txt
@@ -70,9 +73,9 @@ noise-search-long:
 	  rc=$$?; $(call TOP_RESULT,top_noise_only_search_long); exit $$rc
 
 acq-trials:
-	$(MAKE) --no-print-directory test-top TOP_TESTS=top_acq_trials TOP_JOBS=3; \
+	$(MAKE) --no-print-directory test-top TOP_TESTS=top_acq_trials TOP_JOBS=$(LONG_JOBS); \
 	  rc=$$?; $(call TOP_RESULT,top_acq_trials); exit $$rc
 
 header-error-rate:
-	$(MAKE) --no-print-directory test-top TOP_TESTS=top_header_error_rate TOP_JOBS=3; \
+	$(MAKE) --no-print-directory test-top TOP_TESTS=top_header_error_rate TOP_JOBS=$(LONG_JOBS); \
 	  rc=$$?; $(call TOP_RESULT,top_header_error_rate); exit $$rc
