@@ -49,25 +49,37 @@ elab:
 # ----------------------------------------------------------------------------
 unit: $(addprefix unit-,$(UNITS))
 
-# UNIT_OPT sets the C++ optimization of the unit testbenches. Their C++ is
-# mostly the testbench's own tasks inlined into one process, which builds
-# far faster at -O1 than at -O2. The planted faults pick their own level
-# per unit (dv/mutants/mutants.py).
-UNIT_OPT ?= -O1
+# UNIT_OPT sets the C++ optimization of the unit testbenches, and
+# UNIT_OPT_<name> that of one of them. Most of them build for minutes and run
+# for seconds, so they build unoptimized. The frame-sync testbench runs for
+# minutes and builds at -O1.
+UNIT_OPT           ?= -O0
+UNIT_OPT_frame_sync ?= -O1
+unit_opt = $(if $(UNIT_OPT_$*),$(UNIT_OPT_$*),$(UNIT_OPT))
 
 # UNIT_COV instruments the unit testbenches for line and branch coverage, so
-# that the unit runs of make test also feed make coverage. The planted faults
-# build without it.
+# that the unit runs of make test also feed make coverage.
 UNIT_COV ?= 1
 
-# UNIT_VFLAGS adds Verilator options to a unit build
-UNIT_VFLAGS ?=
+# UNIT_VFLAGS holds Verilator options of every unit build. A planted fault
+# builds a copy of its unit with the same options and reuses the unit's own
+# objects from ccache, where it is installed. The DFG pass renumbers its
+# temporaries and the grouping of the C++ files regroups them after a
+# one-line change, so both are off to keep the other files unchanged.
+UNIT_VFLAGS ?= --output-groups 0 -fno-dfg
+UNIT_CCACHE := $(if $(shell command -v ccache),ccache)
+CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR    ?= $(CURDIR)
+CCACHE_NOHASHDIR  ?= 1
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
 
 $(addprefix unit-build-,$(UNITS)): unit-build-%:
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(SIM_FLAGS) $(if $(UNIT_COV),--coverage-line --coverage-user) $(UNIT_VFLAGS) \
 	  -f dv/unit/$*/files.f --top-module tb_$* \
-	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
+	  -MAKEFLAGS "$(if $(unit_opt),OPT_FAST=$(unit_opt) OPT_SLOW=$(unit_opt) OPT_GLOBAL=$(unit_opt)) \
+	    $(if $(UNIT_CCACHE),OBJCACHE=$(UNIT_CCACHE))" \
 	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 

@@ -58,10 +58,11 @@ UNIT_TESTS = {
 UNIT_ORDER = ["frame_sync", "cic", "carrier", "mixer", "timing", "regfile",
               "filter", "acq", "outbuf", "equalizer", "demapper", "header"]
 
-# C++ optimization of the fault copies. Most unit testbenches build for
-# minutes and run for seconds, so they build unoptimized. The frame-sync
-# testbench runs for minutes unoptimized and builds for minutes optimized.
-UNIT_OPT = {}
+# Make settings of the fault copies. A copy builds as make test builds its
+# unit, so that it reuses the objects of that build from the compiler cache.
+# The frame-sync rows run single cases that take seconds, so their copies
+# build unoptimized and without coverage, and share a cache among themselves.
+UNIT_SETTINGS = {"frame_sync": ["UNIT_OPT_frame_sync=-O0", "UNIT_COV="]}
 
 # fixed operator list, first match wins
 OPERATORS = [
@@ -172,19 +173,14 @@ def draw(args):
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
 
 
-# Every copy of a unit builds the same C++ but for the lines of its fault,
-# so the copies share one compiler cache. Paths are taken relative to the
-# copy, and the precompiled headers need the pch sloppiness.
-def cache_env(jobs_root):
+# Every copy of a unit builds the same C++ as the unit's own build but for
+# the lines of its fault, so all of them use the cache of the tree. Paths
+# below the tree are taken relative to the build folder, which makes those
+# of a copy equal to those of the tree.
+def cache_env():
     env = dict(os.environ)
-    if shutil.which("ccache"):
-        env.update(OBJCACHE="ccache",
-                   CCACHE_DIR=os.path.join(jobs_root, "ccache"),
-                   CCACHE_BASEDIR=jobs_root,
-                   CCACHE_NOHASHDIR="1",
-                   CCACHE_SLOPPINESS="pch_defines,time_macros,"
-                                     "include_file_mtime,include_file_ctime",
-                   CCACHE_MAXSIZE="5G")
+    env.update(CCACHE_DIR=os.path.join(ROOT, "build", "ccache"),
+               CCACHE_BASEDIR=ROOT)
     return env
 
 
@@ -221,11 +217,8 @@ def run_group(command, work, timeout=None, env=None):
 
 
 def run_make(work, target, unit, timeout=None, env=None, args=""):
-    # Ungrouped C++ files, so that a fault changes few of them
-    return run_group(["make", "-s", target + unit, "UNIT_COV=",
-                      "UNIT_OPT=" + UNIT_OPT.get(unit, "-O0"),
-                      "UNIT_VFLAGS=--output-groups 0 -fno-dfg",
-                      "UNIT_ARGS=" + args], work, timeout, env)
+    return run_group(["make", "-s", target + unit, "UNIT_ARGS=" + args] +
+                     UNIT_SETTINGS.get(unit, []), work, timeout, env)
 
 
 def split_test(test):
@@ -263,7 +256,7 @@ def run_copy(row, jobs_root, timeout, primed):
     with open(path, "w") as handle:
         handle.writelines(lines)
     unit, cases = split_test(row["test"])
-    env = cache_env(jobs_root)
+    env = cache_env()
     # The first copy of a unit fills the cache for the others, so they wait
     # for its build.
     leader, event = primed[unit]
