@@ -184,11 +184,11 @@ struct MultipathRegistrar {
 constexpr double kLeoFreqDrift = 7100;   // Hz per second
 constexpr double kLeoClockDrift = 0.35;  // ppm per second
 
-Register leo_drift("top_impair_leo_drift", [] {
+void run_leo_drift(const std::string &name, int length) {
   Link link;
   link.rate = 10e6;
   link.pilots = true;
-  link.length = 7;
+  link.length = length;
   link.offset = 0.01;
   link.clock_ppm = 100;
   link.frames = 6;
@@ -199,8 +199,13 @@ Register leo_drift("top_impair_leo_drift", [] {
   params.carriers[0].clock_drift = kLeoClockDrift;
   params.esn0_db = kQpskAt1e3;
   params.seed = 912;
-  run_and_check("top_impair_leo_drift", params, kQpskAt1e3);
-});
+  run_and_check(name, params, kQpskAt1e3);
+}
+
+// Frames of 8 blocks, and of 4 blocks in make test. The ramps are the same,
+// so the short run checks the same tracking on half the bits.
+Register leo_drift("top_impair_leo_drift", [] { run_leo_drift("top_impair_leo_drift", 7); }, true);
+Register leo_drift_short("top_impair_leo_drift_short", [] { run_leo_drift("top_impair_leo_drift_short", 3); });
 
 // ----------------------------------------------------------------------------
 // Symbol-rate ratio that wraps the interpolator every few symbols

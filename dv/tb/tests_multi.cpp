@@ -890,8 +890,12 @@ void compare_alone(const ChildResult &child, int k, const Streams &shared, std::
   if (!diff.empty()) failures.push_back("carrier " + std::to_string(k) + " alone against shared: " + diff);
 }
 
-// Shared run and one alone run per carrier, each alone run a prefix of the shared stream
-void run_aligned(const std::string &test, const std::vector<PlanLane> &lanes, uint64_t seed) {
+// Shared run and one alone run per carrier of alone (every carrier when empty),
+// each alone run a prefix of the shared stream
+void run_aligned(const std::string &test, const std::vector<PlanLane> &lanes, uint64_t seed,
+                 std::vector<int> alone = {}) {
+  if (alone.empty())
+    for (int k = 0; k < kCarriers; ++k) alone.push_back(k);
   double slowest = lanes[0].rate;
   for (const PlanLane &l : lanes) slowest = std::min(slowest, l.rate);
 
@@ -911,13 +915,13 @@ void run_aligned(const std::string &test, const std::vector<PlanLane> &lanes, ui
   std::vector<std::function<std::string()>> jobs;
   jobs.push_back([&a, &all, shared_clocks, test] { return full_plan_shared(a, all, shared_clocks, test); });
   uint64_t total = shared_clocks;
-  for (int k = 0; k < kCarriers; ++k) {
+  for (int k : alone) {
     const uint64_t clocks = a.header_clock + 20000 + uint64_t(100 * sir::kSampleRate / lanes[k].rate);
     total += clocks;
     jobs.push_back([&a, &all, k, clocks, test] { return full_plan_alone(a, all, k, clocks, test); });
   }
-  std::printf("  %llu clocks in all: shared run %llu, 16 alone runs, %d at a time\n", (unsigned long long)total,
-              (unsigned long long)shared_clocks, runner_settings().jobs);
+  std::printf("  %llu clocks in all: shared run %llu, %zu alone runs, %d at a time\n", (unsigned long long)total,
+              (unsigned long long)shared_clocks, alone.size(), runner_settings().jobs);
   std::fflush(stdout);
   const std::vector<ChildResult> children = run_children(jobs);
 
@@ -926,11 +930,18 @@ void run_aligned(const std::string &test, const std::vector<PlanLane> &lanes, ui
   std::printf("  -- shared run\n%s", children[0].log.c_str());
   std::string failure = unpack_beats(children[0], shared.beats);
   if (!failure.empty()) failures.push_back("shared run: " + failure);
-  for (int k = 0; k < kCarriers; ++k) compare_alone(children[k + 1], k, shared, failures);
+  for (size_t j = 0; j < alone.size(); ++j) compare_alone(children[j + 1], alone[j], shared, failures);
   fail_on(failures);
 }
 
-Register full_plan_test("top_multi_full_plan", [] { run_aligned("top_multi_full_plan", full_plan(), 741); });
+Register full_plan_test(
+    "top_multi_full_plan", [] { run_aligned("top_multi_full_plan", full_plan(), 741); }, true);
+
+// The same shared run with the alone runs of the two fastest carriers and
+// of the slowest one with pilots. The comparison of every carrier is the
+// long top_multi_full_plan.
+Register full_plan_short("top_multi_full_plan_subset",
+                         [] { run_aligned("top_multi_full_plan_subset", full_plan(), 741, {0, 1, 15}); });
 
 // ----------------------------------------------------------------------------
 // Worst plan of the two rules

@@ -53,7 +53,7 @@ TOP_RESULT = grep '^  result:' $(call TOP_LOG,$(1))
 # LONG_JOBS is the job count of the long runs with many trials or child runs
 LONG_JOBS ?= 3
 
-.PHONY: probe-full-plan noise-search-long acq-trials header-error-rate
+.PHONY: probe-full-plan full-plan leo-drift noise-search-long acq-trials header-error-rate
 
 # The bound checkers print the probe lines at the end of the shared run, which
 # the test logs between its "-- shared run" and first "-- alone run" markers.
@@ -67,6 +67,14 @@ probe-full-plan:
 	for unit in inbuf squeue; do for k in $$(seq 0 15); do \
 	  grep -Eq "^SIR_PROBE $$unit carrier=$$k deepest=[0-9]+ size=[0-9]+" $(TOP_DIR)/probe-full-plan.txt \
 	    || { echo "FAIL probe-full-plan: no $$unit line for carrier $$k"; exit 1; }; done; done
+
+# make test runs the subsets top_multi_full_plan_subset and
+# top_impair_leo_drift_short of these two
+full-plan:
+	$(MAKE) --no-print-directory test-top TOP_TESTS=top_multi_full_plan TOP_JOBS=$(LONG_JOBS)
+
+leo-drift:
+	$(MAKE) --no-print-directory test-top TOP_TESTS=top_impair_leo_drift
 
 noise-search-long:
 	$(MAKE) --no-print-directory test-top TOP_TESTS=top_noise_only_search_long; \
