@@ -203,7 +203,8 @@ Test                                        Feature and check
                                             10 dB down, equalizer in CMA until decision-directed and in
                                             DD-LMS with leakage after, loss bound of section 5.1
 ``top_impair_leo_drift``                    frequency and symbol-clock drift of a low-orbit pass, loss
-                                            bound of section 5.1 (long run)
+                                            bound of section 5.1, six frames of 8 blocks (long run)
+``top_impair_leo_drift_short``              the same drift and bound on six frames of 4 blocks
 ``top_impair_clip_in_track``                5 us full-scale burst over a pilot block in track. The
                                             carrier never leaves frame lock, track or hold, no ``LOL``
                                             event, no slip counted, skips counted, the frame under the
@@ -288,7 +289,10 @@ first when one header fails before. Steering is off. The clock counts of the
 runs are printed at the start of the test log. The shared run and the 16
 alone runs are child processes of the test, as many at a time as the
 runner's ``--jobs``. Each alone run lasts until its carrier's aligned frame
-has started on the stream.
+has started on the stream. The 17 runs take too long for CI, so
+``top_multi_full_plan`` is a long test (``make full-plan``), and
+``make test`` runs ``top_multi_full_plan_subset``, the same shared run with
+the alone runs of carriers 0, 1 and 15 only.
 
 The worst plan that the plan check accepts for the frame synchronizer's
 header jobs holds two carriers at 50 Msym/s and fourteen at the highest
@@ -314,12 +318,16 @@ name or from their make target.
 =========================================  ==============================================================
 Test                                       Feature and check
 =========================================  ==============================================================
-``top_multi_full_plan``                    the full plan with TREADY high with probability 0.5. Every
+``top_multi_full_plan`` (long)             the full plan with TREADY high with probability 0.5. Every
                                            carrier's frames match the model in the shared run and in its
                                            alone run, the first delivered frame of every carrier is one
                                            of its first four, every alone run is a bit-exact prefix of
                                            its carrier's shared stream and reaches its aligned frame, and
                                            ``OVF``, ``SKIP`` and ``TRUNC`` read zero on every carrier
+``top_multi_full_plan_subset``             the shared run of ``top_multi_full_plan`` with all its checks,
+                                           and the alone runs of carriers 0 and 1 (35.46 and 23.64
+                                           Msym/s) and 15 (2.955 Msym/s, 8PSK with pilots), each a
+                                           bit-exact prefix of its shared stream
 ``top_multi_worst_plan_aligned`` (long)    the worst plan with the alignment and every check of
                                            ``top_multi_full_plan``
 ``top_multi_worst_plan_fast_pair``         the worst plan with the two 50 Msym/s carriers on different
@@ -671,7 +679,7 @@ and ``make coverage`` merges its counts with those of the top level.
 Cover point                                    Collected by                                     Reached by
 =============================================  ===============================================  ==================================================================
 each modulation with and without pilots        ``c_ob_<mod>_pilots``, ``c_ob_<mod>_no_pilots``  ``top_link_*``
-every modulation at every roll-off             ``c_ob_<mod>_rolloff_<r>``                       ``top_multi_output_stall``, ``top_multi_full_plan``
+every modulation at every roll-off             ``c_ob_<mod>_rolloff_<r>``                       ``top_multi_output_stall``, ``top_multi_full_plan_subset``
 symbol rates 1, 10, 25 and 50 Msym/s           ``c_ob_rate_1m``, ``_10m``, ``_25m``, ``_50m``   ``top_link_*``, ``top_multi_isolation``
 modulation change between adjacent frames      ``c_ob_mod_change``                              ``top_header_back_to_back``
 header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``                  ``top_header_three_and_four_errors`` (3), ``top_acq_trials_subset`` (1, 2)
@@ -699,7 +707,7 @@ strobe skipped                                 ``c_tim_strobe_skipped``         
 strobe doubled                                 ``c_tim_strobe_doubled``                         ``top_link_1m_all_mods_mixed_pilots``, ``top_multi_hol_full_queue``
 equalizer on a two-ray channel                 test only                                        ``top_impair_multipath_*``
 roll-off 0.05 next to a stronger carrier       test only                                        ``top_impair_weak_band_edge``
-16 carriers with a header in flight at once    ``c_fs_all_headers_waiting``                     ``top_multi_full_plan``, ``top_multi_output_stall``
+16 carriers with a header in flight at once    ``c_fs_all_headers_waiting``                     ``top_multi_full_plan_subset``, ``top_multi_output_stall``
 two 50 Msym/s headers at once on one lane      ``c_fs_fast_pair_one_lane``                      ``top_multi_fast_same_lane``
 plan at 128 Msym/s within the tolerance        ``c_rf_plan_at_limit``                           ``top_multi_plan_refused``
 plan just past the tolerance                   ``c_rf_plan_just_over``                          ``top_multi_plan_refused``
@@ -955,17 +963,37 @@ Command                                  Action
 ``make test-top TOP_TESTS="a b"``        runs the named tests
 ``make test-top TOP_TESTS=long``         runs the long tests
 ``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 13 minutes)
+``make full-plan``                       runs ``top_multi_full_plan``, 17 runs ``LONG_JOBS`` (3)
+                                         at a time
+``make leo-drift``                       runs ``top_impair_leo_drift``
 ``make probe-full-plan``                 runs ``top_multi_full_plan`` with ``+sir_probe`` and
                                          prints the bound checkers' ``SIR_PROBE`` lines of the
                                          shared run. It fails when the engine line or the
                                          input-buffer or symbol-queue line of any carrier is
                                          missing
 ``make noise-search-long``               runs ``top_noise_only_search_long``
-``make acq-trials``                      runs ``top_acq_trials`` three trials at a time and
-                                         prints the pass count and the failing seeds
-``make header-error-rate``               runs ``top_header_error_rate`` three runs at a time
-                                         and prints the failure count and its upper bound
+``make acq-trials``                      runs ``top_acq_trials`` ``LONG_JOBS`` (3) trials at a
+                                         time and prints the pass count and the failing seeds
+``make header-error-rate``               runs ``top_header_error_rate`` ``LONG_JOBS`` (3) runs at
+                                         a time and prints the failure count and its upper
+                                         bound
 =======================================  =====================================================
+
+``make test`` runs every test except the long ones, so that CI stays within
+its processor-time budget (``doc/verification.rst``, section 4.1). The
+long runs moved out of ``make test`` for that budget are listed in the
+following table with the subset that ``make test`` keeps of each.
+
+==================================  ====================  ==================================
+Long run                            Target                Kept in ``make test``
+==================================  ====================  ==================================
+``top_multi_full_plan``             ``make full-plan``    ``top_multi_full_plan_subset``
+``top_impair_leo_drift``            ``make leo-drift``    ``top_impair_leo_drift_short``
+==================================  ====================  ==================================
+
+The runner prints the wall time and the processor time of every test (the
+test's process and its child runs) and their totals. ``LONG_JOBS`` sets
+how many runs the long targets start at a time.
 
 Each test writes its log to ``build/top/logs/<test>.log``, which ends with
 the state and counters of every checked carrier. A failing test prints the

@@ -299,8 +299,10 @@ take well over an hour, which leaves little margin to the two hours.
 ========================
 
 ``.ci/run`` installs the Debian and Python packages and then runs the
-stages listed in the following table, with N the number of cores. It prints
-one line with the wall time of each stage, also for a stage that fails.
+stages listed in the following table, with N the number of cores. Each
+stage prints its wall time and the processor time (user and system) of the
+processes it waited for, also when it fails, and the run ends with a line
+of the same totals for the whole run.
 
 =============  ====================================================  ==========================================
 Stage          Command                                               Runs
@@ -311,21 +313,24 @@ Stage          Command                                               Runs
                                                                      model self-tests, and the coverage
                                                                      report of the unit and top-level runs
 ``formal``     ``make -jN formal``                                   the nine proofs, after the test stage
-``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N/2``           the planted-fault table, N/2 rows at a
+``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N``             the planted-fault table, N rows at a
                                                                      time, beside the test and formal stages
 =============  ====================================================  ==========================================
 
 The planted faults start once lint and elaboration have passed and run at
 the lowest priority, so they take only the cores that the tests and proofs
-leave idle. The proofs run after the tests and not beside them, because
-their time-outs are wall-clock limits. The test stage names the top-level suite
-and the frame-sync unit testbench first, because they are its two longest
-chains of build and run, and ``make -j`` starts them ahead of the other
-unit testbenches.
+leave idle. On two cores they wait for most of the test stage, so the
+wall-clock limit of one fault's run (``MUTANT_TIMEOUT``) is set to what
+remains of the two hours of a CI run when the stage starts. The proofs run
+after the tests and not beside them, because their time-outs are
+wall-clock limits. The test stage names the top-level suite and the
+frame-sync unit testbench first, because they are its two longest chains
+of build and run, and ``make -j`` starts them ahead of the other unit
+testbenches.
 
 A run of ``.ci/run`` on a clean clone with an empty ``HOME`` on the 8-core
-machine, with nothing else running, took 20 minutes. The stage times are
-listed in the following table.
+machine, with nothing else running, took 20 minutes, on an earlier suite
+of 51 top-level tests. The stage times are listed in the following table.
 
 =============  ==========  ===============================================
 Stage          Seconds     Note
@@ -344,39 +349,108 @@ child runs (``top_multi_full_plan`` runs its shared run and 16 alone runs
 so) borrows a free slot for each further run, and a test waiting for a slot
 goes ahead of the tests not yet started. Tests start longest first, by the
 seconds listed in ``dv/tests/durations.txt``, and a test missing from that
-list starts ahead of all. Every run writes the list again with the times
-it measured to ``build/top/logs/durations.txt``, which can replace the
-committed one.
+list starts ahead of all. The runner prints the wall time and the processor
+time of every test, the latter taken from ``wait4`` so that it includes the
+test's child runs, and closes with the totals. Every run writes the list
+again with both times to ``build/top/logs/durations.txt``, which can
+replace the committed one.
 
-Each planted fault is built into its own copy of the unit testbench,
-without coverage, and the rows start longest unit first. Most unit
-testbenches build for minutes and run for seconds, so their copies are
-built without C++ optimization (``-O0``). The frame-sync testbench runs for
-minutes, so its copies are built at ``-O1``. The following table lists one
-build and run of an unmodified copy (``make unit-build-<unit>
-unit-run-<unit> UNIT_COV=``), in seconds of CPU time, measured on the
-loaded shared machine.
+4.1 Processor Time
+------------------
 
-==========  =========  =========  =======
-Unit        ``-O``     Build      Run
-==========  =========  =========  =======
-cic         0          111        23
-cic         1          182        4
-frame_sync  1          389        134
-==========  =========  =========  =======
+CI must also pass on a machine of two cores within its limit of two hours,
+so the processor time of a whole run, planted faults included, must stay
+under about 120 minutes, and two cores must finish it in about an hour.
+The last ``.ci/run`` on 8 cores took 26 minutes of wall time and 172
+minutes of processor time (165 user, 7 system), which two cores could not
+finish in less than about 90 minutes. The following changes were made,
+and no check was left out of the suite for them.
 
-At ``-O2`` the frame-sync copy ran in 109 s, but its build took 793 s of
-wall-clock time against 313 s at ``-O1`` on the same machine. Fault M06
-(a detection valid held high) was killed by the frame-sync testbench's
-cycle watchdog after 909 s of wall-clock time for its build and run
-(``python3 dv/mutants/mutants.py run M06``).
+==========================================  ===================================================================
+Change                                      Where it runs now
+==========================================  ===================================================================
+``top_multi_full_plan`` (shared run and     long test, ``make full-plan``. ``make test`` runs
+16 alone runs)                              ``top_multi_full_plan_subset``, the same shared run with every check
+                                            and the alone runs of carriers 0, 1 and 15
+``top_impair_leo_drift`` (six frames of     long test, ``make leo-drift``. ``make test`` runs
+8 blocks)                                   ``top_impair_leo_drift_short``, the same ramps on six frames of 4
+                                            blocks
+unit testbenches at ``-O1``                 ``-O0`` except ``frame_sync`` (``UNIT_OPT``, ``UNIT_OPT_<name>``),
+                                            because they build for minutes and run for seconds
+planted faults, one full unit build         a copy builds as ``make test`` builds its unit and takes the
+each                                        unchanged objects from ccache (section 4.2)
+frame-sync faults, whole testbench          the case of the testbench that kills each fault (``mutants.tsv``)
+==========================================  ===================================================================
+
+The parts of a CI run after these changes are listed in the following
+table in seconds of processor time. They were measured one by one on the
+shared 8-core machine under a load of about 40, with ``/usr/bin/time``, the
+runner's figures and ``make mutants``, and the rest is estimated as the
+last column says. ``.ci/run`` was not run on the changed suite. The
+unchanged top-level tests are taken at the wall times of the last run in
+``dv/tests/durations.txt``, because the two that were timed again used
+within 11% of them (``top_impair_leo_drift`` 252 s against 252 s,
+``top_review_r16_gear_isolation`` 89 s against 100 s).
+
+=========================================  ===========  ============================================================
+Part                                       Seconds      Basis
+=========================================  ===========  ============================================================
+packages, lint, elaboration, model tests   about 120    wall times of the earlier run above
+top-level build                            691          measured, ``make test-top`` (678 user, 13 system)
+top-level tests, unchanged                 2,371        ``dv/tests/durations.txt``
+``top_multi_full_plan_subset``             about 235    the shared run and 3 alone runs at about 10,000 clocks per
+                                                        second, as the 17 runs of ``top_multi_full_plan`` used
+                                                        about 65 s each
+``top_impair_leo_drift_short``             about 126    half of ``top_impair_leo_drift`` (252 s measured)
+unit testbenches                           about 1,730  measured build and run: ``acq`` 47, ``equalizer`` 77,
+                                                        ``mixer`` 95, ``outbuf`` 107, ``cic`` 150, ``timing`` 190.
+                                                        Estimated: the other five 450, ``frame_sync`` at ``-O1``
+                                                        610
+proofs                                     about 300    six of the nine measured at 117 s
+planted faults                             about 2,090  measured: the seven frame-sync rows 695 (builds 25 to 123,
+                                                        runs 0 to 146), outbuf M11 to M13 125. Estimated: cic rows
+                                                        110 each, the 17 others 60 each, M34 60
+total                                      about 7,660  128 minutes
+=========================================  ===========  ============================================================
+
+Before these changes the same parts took about 172 minutes, of which the
+17 runs of ``top_multi_full_plan`` took about 1,000 s, every frame-sync
+fault copy took 300 to 400 s to build at ``-O1`` and every other fault
+copy a full build of its unit. The estimate is still above the budget of
+120 minutes, and two cores would need about 65 minutes at best. The
+largest remaining parts are the top-level tests, the unit builds with
+coverage and the fault copies of units whose generated C++ a one-line
+fault changes throughout (``cic``). A profile of ``top_link_50m_qpsk_nopilots``
+(``perf``) puts 11% of the top-level model's time in
+``VerilatedContext::assertCtlGet``, the run-time assertion control that
+Verilator calls for every assertion.
+
+4.2 Planted Faults
+------------------
+
+Each planted fault is built into its own copy of the unit testbench, and
+the first row of every unit starts ahead of the others. A copy is built
+with the options of ``make test`` (``UNIT_VFLAGS``, coverage on), through
+ccache where it is installed, so that it compiles only the C++ files that
+its fault changes. Verilator's DFG pass renumbers its temporaries and its
+grouping of the C++ files regroups them after a one-line change, so both
+are off in every unit build (``--output-groups 0 -fno-dfg``). The other
+rows of a unit wait for the build of its first row, which fills the cache
+when ``make test`` has not. The frame-sync rows differ: their copies are
+built at ``-O0`` without coverage and run only the cases named in the test
+column of ``dv/mutants/mutants.tsv`` (``unit-frame_sync:<case>``, one run
+with ``+test=<case>`` each). Each was chosen from trial runs of the fault
+on single cases as the cheapest case that killed it. The waived row M07
+runs the two cases that check the load values of first data symbols.
+``make mutants`` prints the processor time of each row's build and run and
+the totals.
 
 A fault is killed by a failing check of its unit testbench or by the
-testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (1,800 s
-of wall-clock time, the length of a whole CI run, because the faults wait
-at the lowest priority while the tests take every core) is reported as not
-killed and timed out. A time-out, a copy
-that does not build and a row whose line is gone fail ``make mutants``. A
-row whose line was rewritten in the design is retired rather than removed:
-its ``joined`` field is set to ``no`` and its note gives the reason. A new
-row is drawn in its place and joined once a trial run has killed it.
+testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (1,800
+s of wall-clock time by default) is reported as not killed and timed out.
+A time-out, a copy that does not build and a row whose line is gone fail
+``make mutants``. A row whose line was rewritten in the design is retired
+rather than removed: its ``joined`` field is set to ``no`` and its note
+gives the reason. A new row is drawn in its place and joined once a trial
+run has killed it.
+
