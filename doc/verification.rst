@@ -402,22 +402,21 @@ top-level tests, unchanged                 2,371        ``dv/tests/durations.txt
                                                         second, as the 17 runs of ``top_multi_full_plan`` used
                                                         about 65 s each
 ``top_impair_leo_drift_short``             about 126    half of ``top_impair_leo_drift`` (252 s measured)
-unit testbenches                           about 1,730  measured build and run: ``acq`` 47, ``equalizer`` 77,
-                                                        ``mixer`` 95, ``outbuf`` 107, ``cic`` 150, ``timing`` 190.
-                                                        Estimated: the other five 450, ``frame_sync`` at ``-O1``
-                                                        610
+unit testbenches                           about 1,590  measured build and run of the other eleven, 979 in all
+                                                        (``header`` 7 to ``timing`` 191). Estimated: ``frame_sync``
+                                                        at ``-O1`` with coverage 610
 proofs                                     about 300    six of the nine measured at 117 s
 planted faults                             about 2,090  measured: the seven frame-sync rows 695 (builds 25 to 123,
                                                         runs 0 to 146), outbuf M11 to M13 125. Estimated: cic rows
                                                         110 each, the 17 others 60 each, M34 60
-total                                      about 7,660  128 minutes
+total                                      about 7,530  125 minutes
 =========================================  ===========  ============================================================
 
 Before these changes the same parts took about 172 minutes, of which the
 17 runs of ``top_multi_full_plan`` took about 1,000 s, every frame-sync
 fault copy took 300 to 400 s to build at ``-O1`` and every other fault
 copy a full build of its unit. The estimate is still above the budget of
-120 minutes, and two cores would need about 65 minutes at best. The
+120 minutes, and two cores would need about 63 minutes at best. The
 largest remaining parts are the top-level tests, the unit builds with
 coverage and the fault copies of units whose generated C++ a one-line
 fault changes throughout (``cic``). A profile of ``top_link_50m_qpsk_nopilots``
