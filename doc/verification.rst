@@ -405,18 +405,19 @@ top-level tests, unchanged                 2,371        ``dv/tests/durations.txt
 unit testbenches                           about 1,590  measured build and run of the other eleven, 979 in all
                                                         (``header`` 7 to ``timing`` 191). Estimated: ``frame_sync``
                                                         at ``-O1`` with coverage 610
-proofs                                     about 300    six of the nine measured at 117 s
+proofs                                     686          measured, ``make -j2 formal`` (682 user, 4 system), of which
+                                                        ``acq_issue`` about 410
 planted faults                             about 2,090  measured: the seven frame-sync rows 695 (builds 25 to 123,
                                                         runs 0 to 146), outbuf M11 to M13 125. Estimated: cic rows
                                                         110 each, the 17 others 60 each, M34 60
-total                                      about 7,530  125 minutes
+total                                      about 7,910  132 minutes
 =========================================  ===========  ============================================================
 
 Before these changes the same parts took about 172 minutes, of which the
 17 runs of ``top_multi_full_plan`` took about 1,000 s, every frame-sync
 fault copy took 300 to 400 s to build at ``-O1`` and every other fault
 copy a full build of its unit. The estimate is still above the budget of
-120 minutes, and two cores would need about 63 minutes at best. The
+120 minutes, and two cores would need about 66 minutes at best. The
 largest remaining parts are the top-level tests, the unit builds with
 coverage and the fault copies of units whose generated C++ a one-line
 fault changes throughout (``cic``). A profile of ``top_link_50m_qpsk_nopilots``
