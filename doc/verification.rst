@@ -398,10 +398,9 @@ Part                                       Seconds      Basis
 packages, lint, elaboration, model tests   about 120    wall times of the earlier run above
 top-level build                            691          measured, ``make test-top`` (678 user, 13 system)
 top-level tests, unchanged                 2,371        ``dv/tests/durations.txt``
-``top_multi_full_plan_subset``             about 235    the shared run and 3 alone runs at about 10,000 clocks per
-                                                        second, as the 17 runs of ``top_multi_full_plan`` used
-                                                        about 65 s each
-``top_impair_leo_drift_short``             about 126    half of ``top_impair_leo_drift`` (252 s measured)
+``top_multi_full_plan_subset``             335          measured, 2,334,168 clocks in the shared run and 3 alone
+                                                        runs, pass
+``top_impair_leo_drift_short``             150          measured, pass, 61 bit errors in 32,768 (bound 139)
 unit testbenches                           about 1,590  measured build and run of the other eleven, 979 in all
                                                         (``header`` 7 to ``timing`` 191). Estimated: ``frame_sync``
                                                         at ``-O1`` with coverage 610
@@ -410,20 +409,20 @@ proofs                                     686          measured, ``make -j2 for
 planted faults                             about 2,090  measured: the seven frame-sync rows 695 (builds 25 to 123,
                                                         runs 0 to 146), outbuf M11 to M13 125. Estimated: cic rows
                                                         110 each, the 17 others 60 each, M34 60
-total                                      about 7,910  132 minutes
+total                                      about 8,030  134 minutes
 =========================================  ===========  ============================================================
 
-Before these changes the same parts took about 172 minutes, of which the
-17 runs of ``top_multi_full_plan`` took about 1,000 s, every frame-sync
-fault copy took 300 to 400 s to build at ``-O1`` and every other fault
-copy a full build of its unit. The estimate is still above the budget of
-120 minutes, and two cores would need about 66 minutes at best. The
-largest remaining parts are the top-level tests, the unit builds with
-coverage and the fault copies of units whose generated C++ a one-line
-fault changes throughout (``cic``). A profile of ``top_link_50m_qpsk_nopilots``
-(``perf``) puts 11% of the top-level model's time in
-``VerilatedContext::assertCtlGet``, the run-time assertion control that
-Verilator calls for every assertion.
+Before these changes the same parts took about 172 minutes. Of these, the
+17 runs of ``top_multi_full_plan`` (9,457,614 clocks) took about 1,360 s
+at the same speed, every frame-sync fault copy took 300 to 400 s to build
+at ``-O1``, and every other fault copy a full build of its unit. The
+estimate is still above the budget of 120 minutes, and two cores would
+need about 67 minutes at best. The largest remaining parts are the
+top-level tests, the unit builds with coverage and the fault copies of
+units whose generated C++ a one-line fault changes throughout (``cic``).
+A profile of ``top_link_50m_qpsk_nopilots`` (``perf``) puts 11% of the
+top-level model's time in ``VerilatedContext::assertCtlGet``, the run-time
+assertion control that Verilator calls for every assertion.
 
 4.2 Planted Faults
 ------------------
