@@ -1102,6 +1102,7 @@ Test                                Result
 ``top_impair_multipath_1p5_6db``    pass, 19 in 28,672 (bound 125)
 ``top_impair_multipath_1p5_10db``   pass, 32 in 28,672 (bound 125)
 ``top_impair_leo_drift``            pass, 115 in 81,920 (bound 307)
+``top_impair_leo_drift_short``      pass, 61 in 32,768 (bound 139)
 ``top_impair_strobe_wrap``          pass, 75 in 61,440 (bound 223), a strobe
                                     dropped every 6.54 inputs
 ``top_impair_clip_in_track``        pass, hold and back to track, 0 slips,
@@ -1157,6 +1158,10 @@ Test or target                              Result
                                             frame, alone too. Every other carrier is within
                                             its bound and equals its alone run, no overflow,
                                             truncation or skip, cover point reached
+``top_multi_full_plan_subset``              pass, the 16 carriers' headers in flight together
+                                            from clock 517,725 to 518,431, the alone runs of
+                                            carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
+                                            prefixes of the shared run
 ``make acq-trials``                         143 of 200 trials, against 190, on the design
                                             before the settle wait on steering clears. The
                                             failure classes are given in the README
