@@ -51,28 +51,12 @@ const char *state_name(uint32_t state) {
   return names[state & 7];
 }
 
-HeaderStatus header_status(uint32_t word) {
-  HeaderStatus status;
-  status.word = word;
-  status.header = (word & SIR_RF_HDR_STATUS_HDR_MASK) >> SIR_RF_HDR_STATUS_HDR_LSB;
-  status.ncorr = (word & SIR_RF_HDR_STATUS_NCORR_MASK) >> SIR_RF_HDR_STATUS_NCORR_LSB;
-  status.result = (word & SIR_RF_HDR_STATUS_RESULT_MASK) >> SIR_RF_HDR_STATUS_RESULT_LSB;
-  status.pending = (word & SIR_RF_HDR_STATUS_PENDING_MASK) != 0;
-  status.confirmed = (word & SIR_RF_HDR_STATUS_CONFIRMED_MASK) != 0;
-  return status;
-}
-
 LoopStatus read_loop_status(Bench &bench, int carrier) {
   LoopStatus status;
   status.freq_offset = bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_FREQ_OFFSET));
   status.rate_corr = bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_RATE_CORR));
   status.noise_var = bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_NOISE_VAR));
   return status;
-}
-
-HeaderStatus read_header_status(Bench &bench, int carrier) {
-  bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_FREQ_OFFSET));
-  return header_status(bench.read(SIR_RF_LOOP_ADDR(uint32_t(carrier), SIR_RF_HDR_STATUS)));
 }
 
 void print_carrier_status(Bench &bench, int carrier) {

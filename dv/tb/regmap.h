@@ -14,8 +14,6 @@ enum AcqState { kSearch = 0, kAcquire = 1, kFrameLock = 2, kTrack = 3, kHold = 4
 
 enum class Counter { kFrames, kHeaderFail, kHeaderCorr, kTrunc, kSlip, kSofMiss, kOverflow, kSkip, kEqRange };
 
-enum HeaderResult { kHeaderNone = 0, kHeaderDecoded = 1, kHeaderFailed = 2, kHeaderReserved = 3 };
-
 uint32_t carrier_word_addr(int carrier, int word);
 uint32_t counter_addr(int carrier, Counter counter);
 uint32_t id_addr();
@@ -28,17 +26,6 @@ uint32_t read_counter(Bench &bench, int carrier, Counter counter);
 uint32_t state_of(Bench &bench, int carrier);
 const char *state_name(uint32_t state);
 
-// fields of HDR_STATUS
-struct HeaderStatus {
-  uint32_t word = 0;
-  uint32_t header = 0;
-  uint32_t ncorr = 0;
-  uint32_t result = kHeaderNone;
-  bool pending = false;
-  bool confirmed = false;
-};
-HeaderStatus header_status(uint32_t word);
-
 // one snapshot of a carrier's loop status, FREQ_OFFSET read first
 struct LoopStatus {
   uint32_t freq_offset = 0;
@@ -46,8 +33,6 @@ struct LoopStatus {
   uint32_t noise_var = 0;
 };
 LoopStatus read_loop_status(Bench &bench, int carrier);
-// a new snapshot and the header status from it
-HeaderStatus read_header_status(Bench &bench, int carrier);
 // prints the carrier's state and counters into the test log
 void print_carrier_status(Bench &bench, int carrier);
 

@@ -9,6 +9,7 @@
 #include <memory>
 
 #include "bench.h"
+#include "header_status.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -765,14 +766,14 @@ Register register_map("top_register_map", [] {
   // The running carrier's last header is one that was sent, decoded in a
   // confirmed frame. The idle carriers have seen no header.
   const HeaderStatus header = read_header_status(bench, 0);
-  std::printf("  carrier 0: HDR_STATUS 0x%08x\n", header.word);
+  std::printf("  carrier 0: HDR_STATUS 0x%08x\n", header.raw);
   bool sent = false;
   for (const FrameRecord &f : channel.carrier(0).frames()) sent = sent || f.header == header.header;
-  if (header.result != kHeaderDecoded || !header.confirmed || header.pending || !sent)
+  if (header.result != kResultDecoded || !header.confirmed || header.pending || !sent)
     bench.error("HDR_STATUS of the running carrier is not a sent header of a confirmed frame");
   for (int k = 1; k < kCarriers; ++k)
     expect_value(bench, ("HDR_STATUS of idle carrier " + std::to_string(k)).c_str(),
-                 read_header_status(bench, k).word, 0);
+                 read_header_status(bench, k).raw, 0);
   bench.expect_no_errors();
 });
 
