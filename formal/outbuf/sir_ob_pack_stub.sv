@@ -25,7 +25,8 @@ module sir_ob_pack (
     beat_car,
     beat_data,
     beat_nllr,
-    beat_side
+    beat_side,
+    beat_range
 );
 
   `include "sir_defs.vh"
@@ -60,6 +61,7 @@ module sir_ob_pack (
   output wire [LLR_BITS-1:0] beat_data;
   output wire [NLLR_W-1:0] beat_nllr;
   output wire [SIDE_W-1:0] beat_side;
+  output wire beat_range;
 
   // Left undriven, so the proof treats them as free inputs. Only the frame
   // flags and the beat number are free, the other fields do not steer the
@@ -97,5 +99,6 @@ module sir_ob_pack (
   assign beat_data  = {{(LLR_BITS - SEQ_W) {1'b0}}, seq_q[free_car]};
   assign beat_nllr  = {NLLR_W{1'b0}};
   assign beat_side  = {free_last, {(SIDE_W - 2) {1'b0}}, free_sof};
+  assign beat_range = 1'b0;
 
 endmodule

@@ -11,14 +11,19 @@ module sir_ob_desc (
     end_valid,
     end_car,
     end_nllr,
+    mark_valid,
+    mark_car,
+    mark_addr,
     free_any,
     release_valid,
     release_car,
     restart_valid,
     restart_car,
     look_car,
+    look_addr,
     look_hdr,
-    look_nllr
+    look_nllr,
+    look_mark
 );
 
   `include "sir_defs.vh"
@@ -29,6 +34,7 @@ module sir_ob_desc (
   localparam integer DESCS = SIR_OB_PAGES;
   localparam integer DESC_W = $clog2(DESCS);
   localparam integer CNT_W = DESC_W + 1;
+  localparam integer ADDR_W = $clog2(SIR_OB_PAGES) + $clog2(SIR_OB_PAGE);
 
   input wire clk;
   input wire rst_n;
@@ -38,14 +44,19 @@ module sir_ob_desc (
   input wire end_valid;
   input wire [SIR_CAR_W-1:0] end_car;
   input wire [NLLR_W-1:0] end_nllr;
+  input wire mark_valid;
+  input wire [SIR_CAR_W-1:0] mark_car;
+  input wire [ADDR_W-1:0] mark_addr;
   output reg free_any;
   input wire release_valid;
   input wire [SIR_CAR_W-1:0] release_car;
   input wire restart_valid;
   input wire [SIR_CAR_W-1:0] restart_car;
   input wire [SIR_CAR_W-1:0] look_car;
+  input wire [ADDR_W-1:0] look_addr;
   output wire [HDR_W-1:0] look_hdr;
   output wire [NLLR_W-1:0] look_nllr;
+  output wire look_mark;
 
   // ==========================================================================
   // Pool state
@@ -55,11 +66,14 @@ module sir_ob_desc (
   reg     [   DESC_W-1:0] next_q   [0:DESCS-1];
   reg     [    HDR_W-1:0] hdr_q    [0:DESCS-1];
   reg     [   NLLR_W-1:0] nllr_q   [0:DESCS-1];
+  reg     [    DESCS-1:0] mark_q;
+  reg     [   ADDR_W-1:0] mark_addr_q[0:DESCS-1];
 
   // carrier chains, oldest frame at the head
   reg     [   DESC_W-1:0] head_q   [   0:NC-1];
   reg     [   DESC_W-1:0] tail_q   [   0:NC-1];
   reg     [    CNT_W-1:0] cnt_q    [   0:NC-1];
+  reg     [       NC-1:0] marked_q;
 
   // ==========================================================================
   // Lowest free descriptor
@@ -83,6 +97,10 @@ module sir_ob_desc (
   wire rel_alloc_same = release_valid && alloc_valid && (release_car == alloc_car);
   wire one_left = (cnt_q[alloc_car] == {{(CNT_W - 1) {1'b0}}, 1'b1});
 
+  // only the first flagged beat of a frame is kept
+  wire [DESC_W-1:0] mark_idx = alloc_valid ? free_idx : tail_q[mark_car];
+  wire mark_first = mark_valid && (alloc_valid || !marked_q[mark_car]);
+
   // ==========================================================================
   // Chains and pool
   // ==========================================================================
@@ -91,7 +109,9 @@ module sir_ob_desc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= {DESCS{1'b0}};
+      used_q   <= {DESCS{1'b0}};
+      mark_q   <= {DESCS{1'b0}};
+      marked_q <= {NC{1'b0}};
       for (c = 0; c < NC; c = c + 1) begin
         head_q[c] <= {DESC_W{1'b0}};
         tail_q[c] <= {DESC_W{1'b0}};
@@ -120,6 +140,18 @@ module sir_ob_desc (
         end
       end
 
+      // range flag of the frame being written
+      if (alloc_valid) begin
+        mark_q[free_idx]    <= mark_valid;
+        marked_q[alloc_car] <= mark_valid;
+      end else if (mark_first) begin
+        mark_q[mark_idx]   <= 1'b1;
+        marked_q[mark_car] <= 1'b1;
+      end
+      if (restart_valid) begin
+        marked_q[restart_car] <= 1'b0;
+      end
+
       for (c = 0; c < NC; c = c + 1) begin
         if (restart_valid && (restart_car == c[SIR_CAR_W-1:0])) begin
           cnt_q[c] <= {CNT_W{1'b0}};
@@ -146,6 +178,9 @@ module sir_ob_desc (
     if (end_valid) begin
       nllr_q[end_idx] <= end_nllr;
     end
+    if (mark_first) begin
+      mark_addr_q[mark_idx] <= mark_addr;
+    end
   end
 
   // ==========================================================================
@@ -159,5 +194,6 @@ module sir_ob_desc (
 
   assign look_hdr  = hdr_q[look_idx];
   assign look_nllr = nllr_q[look_idx];
+  assign look_mark = mark_q[look_idx] && (mark_addr_q[look_idx] == look_addr);
 
 endmodule

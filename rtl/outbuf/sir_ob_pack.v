@@ -25,7 +25,8 @@ module sir_ob_pack (
     beat_car,
     beat_data,
     beat_nllr,
-    beat_side
+    beat_side,
+    beat_range
 );
 
   `include "sir_defs.vh"
@@ -61,6 +62,7 @@ module sir_ob_pack (
   output reg [LLR_BITS-1:0] beat_data;
   output reg [NLLR_W-1:0] beat_nllr;
   output reg [SIDE_W-1:0] beat_side;
+  output reg beat_range;
 
   // ==========================================================================
   // Input stage
@@ -74,6 +76,7 @@ module sir_ob_pack (
   reg [SIR_CAR_W-1:0] in_car_s1;
   reg in_first_s1;
   reg in_sat_s1;
+  reg in_range_s1;
   reg [3*SIR_LLR_W-1:0] in_llr_s1;
   reg [1:0] in_nllr_s1;
   reg in_last_s1;
@@ -93,6 +96,7 @@ module sir_ob_pack (
     in_car_s1 <= dm_car;
     in_first_s1 <= dm_tag[SIR_TAG_FIRST];
     in_sat_s1 <= dm_tag[SIR_TAG_SAT];
+    in_range_s1 <= dm_tag[SIR_TAG_EQRANGE];
     in_llr_s1   <= dm_llr & {{SIR_LLR_W{dm_nllr > 2'd2}}, {SIR_LLR_W{dm_nllr > 2'd1}},
                              {SIR_LLR_W{dm_nllr > 2'd0}}};
     in_nllr_s1 <= dm_nllr;
@@ -111,6 +115,7 @@ module sir_ob_pack (
   reg [NC-1:0] sat_q;
   reg [NC-1:0] slip_q;
   reg [NC-1:0] lost_q;
+  reg [NC-1:0] range_q;
   reg [HDR_W-1:0] hdr_next_q[0:NC-1];
   reg [HDR_W-1:0] hdr_frame_q[0:NC-1];
 
@@ -147,6 +152,9 @@ module sir_ob_pack (
   wire [HDR_W-1:0] hdr_now = in_first_s1 ? hdr_next_q[in_car_s1] : hdr_frame_q[in_car_s1];
   wire sof_now = in_first_s1 || sof_pend_q[in_car_s1];
 
+  // a flagged symbol marks the beat that takes its first LLR
+  wire range_now = (!in_first_s1 && range_q[in_car_s1]) || in_range_s1;
+
   wire [SIDE_W-1:0] side_a = {in_last_s1 && !emit_b, lost_now, slip_now, sat_now, hdr_now, sof_now};
   wire [SIDE_W-1:0] side_b = {1'b1, lost_now, slip_now, sat_now, hdr_now, 1'b0};
 
@@ -159,6 +167,7 @@ module sir_ob_pack (
       sat_q      <= {NC{1'b0}};
       slip_q     <= {NC{1'b0}};
       lost_q     <= {NC{1'b0}};
+      range_q    <= {NC{1'b0}};
       for (k = 0; k < NC; k = k + 1) begin
         asm_cnt_q[k] <= {NLLR_W{1'b0}};
       end
@@ -169,6 +178,7 @@ module sir_ob_pack (
         sat_q[in_car_s1]      <= sat_now;
         slip_q[in_car_s1]     <= slip_now;
         lost_q[in_car_s1]     <= lost_now;
+        range_q[in_car_s1]    <= range_now && !emit_a;
         if (in_last_s1) begin
           asm_cnt_q[in_car_s1] <= {NLLR_W{1'b0}};
         end else if (full) begin
@@ -181,6 +191,7 @@ module sir_ob_pack (
         in_frame_q[rf_restart_car] <= 1'b0;
         sof_pend_q[rf_restart_car] <= 1'b0;
         asm_cnt_q[rf_restart_car]  <= {NLLR_W{1'b0}};
+        range_q[rf_restart_car]    <= 1'b0;
       end
     end
   end
@@ -222,11 +233,13 @@ module sir_ob_pack (
       beat_data <= comb[LLR_BITS-1:0];
       beat_nllr <= full ? SIR_LLR_PER_BEAT[NLLR_W-1:0] : total;
       beat_side <= side_a;
+      beat_range <= range_now;
     end else begin
       beat_car  <= b_car_q;
       beat_data <= {{(LLR_BITS - 2 * SIR_LLR_W) {1'b0}}, b_data_q};
       beat_nllr <= b_nllr_q;
       beat_side <= b_side_q;
+      beat_range <= 1'b0;
     end
     b_car_q  <= in_car_s1;
     b_data_q <= comb[COMB_W-1:LLR_BITS];

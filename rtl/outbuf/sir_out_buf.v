@@ -94,6 +94,7 @@ module sir_out_buf (
   wire [ LLR_BITS-1:0] beat_data;
   wire [   NLLR_W-1:0] beat_nllr;
   wire [   SIDE_W-1:0] beat_side;
+  wire                 beat_range;
 
   sir_ob_pack u_pack (
       .clk             (clk),
@@ -118,7 +119,8 @@ module sir_out_buf (
       .beat_car        (beat_car),
       .beat_data       (beat_data),
       .beat_nllr       (beat_nllr),
-      .beat_side       (beat_side)
+      .beat_side       (beat_side),
+      .beat_range      (beat_range)
   );
 
   // ==========================================================================
@@ -495,6 +497,7 @@ module sir_out_buf (
   wire desc_release = accept && out_last && !old_q && !(rf_restart_valid && (rs_car == tdest_q));
   wire [HDR_W-1:0] desc_hdr;
   wire [NLLR_W-1:0] desc_nllr;
+  wire desc_mark;
 
   sir_ob_desc u_desc (
       .clk          (clk),
@@ -505,14 +508,19 @@ module sir_out_buf (
       .end_valid    (desc_end),
       .end_car      (beat_car),
       .end_nllr     (beat_nllr),
+      .mark_valid   (wr_store && beat_range),
+      .mark_car     (beat_car),
+      .mark_addr    (wr_addr),
       .free_any     (desc_any),
       .release_valid(desc_release),
       .release_car  (tdest_q),
       .restart_valid(rf_restart_valid),
       .restart_car  (rs_car),
       .look_car     (rd_car_s1),
+      .look_addr    (rd_addr_s1),
       .look_hdr     (desc_hdr),
-      .look_nllr    (desc_nllr)
+      .look_nllr    (desc_nllr),
+      .look_mark    (desc_mark)
   );
 
   // ==========================================================================
@@ -645,83 +653,26 @@ module sir_out_buf (
   // ==========================================================================
   // Equalizer range flag
   // ==========================================================================
-  // The first beat of a frame that holds a symbol flagged by the equalizer
-  // is kept as its distance in the carrier's queue, and it leaves with the
-  // flag, as does the rest of its frame. A second flagged frame stored before
-  // the first has been read makes every beat read up to it carry the flag.
-  // The next beat of a carrier after a flagged symbol is the one holding it.
-  wire [SIR_CAR_W-1:0] dm_car = dm_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
-  wire dm_range = dm_valid && dm_tag[SIR_TAG_EQRANGE] &&
-      (dm_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] == rf_gen[dm_car*SIR_GEN_W+:SIR_GEN_W]);
+  // A beat carries the flag from the first flagged beat of its frame, which
+  // the descriptor keeps by address, to the end of the frame.
+  reg [NC-1:0] range_hold_q;
+  reg range_q;
 
-  reg [NC-1:0] rng_wait_q;
-  reg [NC-1:0] rng_done_q;
-  reg [NC-1:0] rng_span_q;
-  reg [NC-1:0] rng_hold_q;
-  reg [NBEAT_W-1:0] rng_left_q[0:NC-1];
-  reg rd_rng_s1;
-  reg rng_q;
-
-  wire rng_beat = wr_store && rng_wait_q[beat_car] && (beat_sof || !rng_done_q[beat_car]);
-  wire [NBEAT_W-1:0] rng_dist = nbeats_q[beat_car] + 1'b1 -
-      {{(NBEAT_W - 1) {1'b0}}, rd_data && (grant == beat_car)};
-  wire [NBEAT_W-1:0] rd_left = rng_left_q[grant];
-  wire rd_rng = (rd_left == {{(NBEAT_W - 1) {1'b0}}, 1'b1}) ||
-      (rng_span_q[grant] && (rd_left != {NBEAT_W{1'b0}}));
-  wire range_out = !term_q && (rng_q || rng_hold_q[tdest_q]);
-
-  integer h;
+  wire next_range = desc_mark || (ahead_same ? (range_q && !out_last) : range_hold_q[rd_car_s1]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rng_wait_q <= {NC{1'b0}};
-      rng_done_q <= {NC{1'b0}};
-      rng_span_q <= {NC{1'b0}};
-      rng_hold_q <= {NC{1'b0}};
-      rd_rng_s1  <= 1'b0;
-      rng_q      <= 1'b0;
-      for (h = 0; h < NC; h = h + 1) begin
-        rng_left_q[h] <= {NBEAT_W{1'b0}};
-      end
+      range_hold_q <= {NC{1'b0}};
+      range_q      <= 1'b0;
     end else begin
-      for (h = 0; h < NC; h = h + 1) begin
-        if (rd_data && (grant == h[SIR_CAR_W-1:0]) && (rng_left_q[h] != {NBEAT_W{1'b0}})) begin
-          rng_left_q[h] <= rng_left_q[h] - 1'b1;
-          if (rng_left_q[h] == {{(NBEAT_W - 1) {1'b0}}, 1'b1}) begin
-            rng_span_q[h] <= 1'b0;
-          end
-        end
-      end
-      if (rng_beat) begin
-        rng_left_q[beat_car] <= rng_dist;
-        rng_span_q[beat_car] <= (rng_left_q[beat_car] > {{(NBEAT_W - 1) {1'b0}}, 1'b1}) ||
-            ((rng_left_q[beat_car] == {{(NBEAT_W - 1) {1'b0}}, 1'b1}) && !(rd_data && (grant == beat_car)));
-      end
-      if (beat_in) begin
-        rng_wait_q[beat_car] <= 1'b0;
-      end
-      if (wr_store) begin
-        rng_done_q[beat_car] <= rng_beat || (!beat_sof && rng_done_q[beat_car]);
-      end
-      if (dm_range) begin
-        rng_wait_q[dm_car] <= 1'b1;
-      end
-      if (can_issue && issue) begin
-        rd_rng_s1 <= rd_data && rd_rng;
-      end
       if (rd_move_s1) begin
-        rng_q <= rd_rng_s1 && !rd_term_s1;
+        range_q <= next_range && !rd_term_s1;
       end
       if (accept && !old_q) begin
-        rng_hold_q[tdest_q] <= range_out && !out_last;
+        range_hold_q[tdest_q] <= range_q && !out_last;
       end
-      // restart wins
       if (rf_restart_valid) begin
-        rng_wait_q[rs_car]    <= 1'b0;
-        rng_done_q[rs_car]    <= 1'b0;
-        rng_span_q[rs_car]    <= 1'b0;
-        rng_hold_q[rs_car]    <= 1'b0;
-        rng_left_q[rs_car]    <= {NBEAT_W{1'b0}};
+        range_hold_q[rs_car] <= 1'b0;
       end
     end
   end
@@ -734,7 +685,7 @@ module sir_out_buf (
 
   assign tuser_data = {
     {(SIR_TUSER_W - SIR_TUSER_EQRANGE - 1) {1'b0}},
-    range_out,
+    range_q,
     ram_last ? nllr_q : FULL_NLLR,
     1'b0,
     ram_rdata[WORD_LOST],
