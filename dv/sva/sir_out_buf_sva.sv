@@ -53,7 +53,9 @@ module sir_out_buf_sva #(
   a_terminator_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && m_axis_tuser[24] |-> m_axis_tlast && (m_axis_tuser[28:25] == 4'd0) &&
-      (m_axis_tdata == 64'd0));
+      !m_axis_tuser[29] && (m_axis_tdata == 64'd0));
+  a_tuser_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser[31:30] == 2'd0);
   a_nllr_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid |-> (m_axis_tuser[28:25] <= 4'd10) && (m_axis_tdata[63:60] == 4'd0));
@@ -62,6 +64,29 @@ module sir_out_buf_sva #(
       m_axis_tvalid && !m_axis_tlast |-> m_axis_tuser[28:25] == 4'd10);
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
+  // --------------------------------------------------------------------------
+  // Range flag, once set, stays up to the end of the frame
+  // --------------------------------------------------------------------------
+  logic [NC-1:0] range_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_open_q <= '0;
+    end else begin
+      if (m_axis_tvalid && m_axis_tready) begin
+        range_open_q[m_axis_tdest] <= m_axis_tuser[29] && !m_axis_tlast;
+      end
+      if (rf_restart_valid) begin
+        range_open_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  a_range_to_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tuser[24] && !m_axis_tuser[0] && range_open_q[m_axis_tdest] |->
+      m_axis_tuser[29]);
 
   // --------------------------------------------------------------------------
   // Input contract

@@ -20,7 +20,7 @@ module tb_outbuf;
   logic                rf_restart_valid;
   logic [         3:0] rf_restart_car;
   logic                dm_valid;
-  logic [        21:0] dm_tag;
+  logic [        23:0] dm_tag;
   logic [        17:0] dm_llr;
   logic [         1:0] dm_nllr;
   logic                dm_last;
@@ -111,6 +111,10 @@ module tb_outbuf;
     bit sat[$];
     bit slip[$];
     bit lost[$];
+    // equalizer range flags, and the first LLR of the first flagged symbol
+    bit rng[$];
+    int rng_llr;
+    int rng_beats;
     // outcome: 0 none seen, 1 complete, 2 terminated
     int outcome;
   endclass
@@ -123,6 +127,16 @@ module tb_outbuf;
   int restart_id[NC];
   int chk_gen[NC];
   bit restarting[NC];
+  int rng_plan[NC][$];  // start symbol of the flagged run of the next frames, -1 none
+
+  function automatic void set_flags(Frame f, int start);
+    f.rng_llr = 1 << 30;
+    foreach (f.rng[n]) f.rng[n] = 1'b0;
+    if (start < 0 || start >= f.nsym) return;
+    // a run as long as the equalizer's, cut at the frame end
+    for (int n = start; n < f.nsym && n < start + 69; n++) f.rng[n] = 1'b1;
+    f.rng_llr = start * f.per_sym;
+  endfunction
 
   function automatic Frame make_frame(int car, int longest);
     Frame f = new();
@@ -138,6 +152,7 @@ module tb_outbuf;
       f.sat.push_back($urandom_range(0, 60) == 0);
       f.slip.push_back($urandom_range(0, 200) == 0);
       f.lost.push_back($urandom_range(0, 200) == 0);
+      f.rng.push_back(1'b0);
       s  = s | f.sat[n];
       sl = sl | f.slip[n];
       lo = lo | f.lost[n];
@@ -151,6 +166,9 @@ module tb_outbuf;
         f.sym_of_llr.push_back(n);
       end
     end
+    if (rng_plan[car].size() != 0) set_flags(f, rng_plan[car].pop_front());
+    else set_flags(f, ($urandom_range(0, 3) == 0) ? $urandom_range(0, f.nsym - 1) : -1);
+    f.rng_beats = 0;
     f.outcome = 0;
     frames[car][f.id] = f;
     return f;
@@ -210,12 +228,14 @@ module tb_outbuf;
     int   nllr = m_axis_tuser[28:25];
     Frame f;
     beats_of[car]++;
-    check(m_axis_tuser[31:29] == 0 && m_axis_tdata[63:60] == 0, "spare bits zero");
+    check(m_axis_tuser[31:30] == 0 && m_axis_tdata[63:60] == 0, "spare bits zero");
 
     if (trunc) begin
       if (out_must_term[car]) cov_term_restart++;
       else cov_term_cut++;
-      check(m_axis_tlast && nllr == 0 && m_axis_tdata == 0 && !sof, "terminator shape");
+      check(m_axis_tlast && nllr == 0 && m_axis_tdata == 0 && !sof && !m_axis_tuser[29],
+            "terminator shape");
+      rng_prev_car = -1;
       check(out_in_frame[car], $sformatf("terminator of car %0d closes an open frame", car));
       if (out_in_frame[car]) begin
         out_frame[car].outcome = 2;
@@ -276,6 +296,27 @@ module tb_outbuf;
             lost == f.lost_upto[lastsym],
           $sformatf("car %0d frame %0d: quality flags", car, f.id));
       check(sof == (out_pos[car] == 0), "sof on the first beat only");
+      // range flag from the beat with the first flagged symbol to the frame end
+      begin
+        bit want_rng = f.rng_llr < out_pos[car] + want;
+        check(m_axis_tuser[29] == want_rng, $sformatf(
+              "car %0d frame %0d llr %0d: range flag %0b want %0b",
+              car,
+              f.id,
+              out_pos[car],
+              m_axis_tuser[29],
+              want_rng
+              ));
+        if (m_axis_tuser[29]) begin
+          f.rng_beats++;
+          cov_rng_beat++;
+          if (rng_prev_car >= 0 && rng_prev_car != car) cov_rng_mix++;
+          if (out_pos[car] > 0 && f.rng_llr >= out_pos[car]) cov_rng_late++;
+          rng_prev_car = car;
+        end else begin
+          rng_prev_car = -1;
+        end
+      end
       out_pos[car] += want;
       if (m_axis_tlast) begin
         out_in_frame[car] = 1'b0;
@@ -302,6 +343,10 @@ module tb_outbuf;
   int cov_stale = 0;
   int cov_desc_ahead = 0;
   int cov_desc_empty = 0;
+  int cov_rng_beat = 0;
+  int cov_rng_late = 0;
+  int cov_rng_mix = 0;
+  int rng_prev_car = -1;
 
   // a beat leaves while a later frame of its carrier already holds a descriptor
   always @(posedge clk) begin
@@ -419,7 +464,7 @@ module tb_outbuf;
           // stale generation symbol, must vanish
           stale_left[car]--;
           dm_valid <= 1'b1;
-          dm_tag   <= {12'd0, 1'b1, 3'd0, tb_gen[car][1:0] - 2'd1, car[3:0]};
+          dm_tag   <= {2'b10, 12'd0, 1'b1, 3'd0, tb_gen[car][1:0] - 2'd1, car[3:0]};
           dm_llr   <= 18'h3FFFF;
           dm_nllr  <= 2'd3;
           dm_last  <= 1'b1;
@@ -448,7 +493,7 @@ module tb_outbuf;
             // garbage above the count must be ignored
             for (int j = f.per_sym; j < 3; j++) llrs[6*j+:6] = 6'h2A;
             dm_valid <= 1'b1;
-            dm_tag   <= {12'd0, n == 0, 2'd0, f.sat[n], tb_gen[car][1:0], car[3:0]};
+            dm_tag   <= {f.rng[n], 13'd0, n == 0, 2'd0, f.sat[n], tb_gen[car][1:0], car[3:0]};
             dm_llr   <= llrs;
             dm_nllr  <= f.per_sym[1:0];
             dm_last  <= (n == f.nsym - 1);
@@ -499,6 +544,20 @@ module tb_outbuf;
     rf_restart_valid <= 1'b0;
     restarting[car] = 1'b0;
   endtask
+
+  // the next frames of an idle carrier get the planned flags, returns the first id
+  function automatic int plan_flags(int car, int plan[$]);
+    rng_plan[car] = plan;
+    // the frame made for the carrier has not started, so it is made again
+    if (gen_cur[car] != null) begin
+      check(gen_pos[car] == 0, "planned carrier idle");
+      frames[car].delete(gen_cur[car].id);
+    end
+    gen_cur[car] = make_frame(car, longest);
+    gen_pos[car] = 0;
+    gen_hd_sent[car] = 1'b0;
+    return gen_cur[car].id;
+  endfunction
 
   task automatic run(int clocks);
     repeat (clocks) @(posedge clk);
@@ -893,6 +952,58 @@ module tb_outbuf;
     end
     drain();
     account("restart in a stall", 1'b0);
+
+    // 8d: range flags in two frames of one carrier with an unflagged frame
+    // between them, all three stored behind a stall, and the flagged frames
+    // of a second carrier read interleaved with them
+    begin
+      int ka = 2;
+      int kb = 7;
+      int first_a;
+      int first_b;
+      int guard;
+      int mark_a;
+      int mark_b;
+      set_credit(ka, 8);
+      set_credit(kb, 8);
+      ready_mode = 2;
+      run(10);
+      first_a = plan_flags(ka, '{20, -1, 5});
+      first_b = plan_flags(kb, '{8, 33, -1});
+      mark_a = beats_of[ka];
+      mark_b = beats_of[kb];
+      car_on[ka] = 1'b1;
+      car_on[kb] = 1'b1;
+      guard = 0;
+      while (!(u_dut.u_desc.cnt_q[ka] >= 4 && u_dut.u_desc.cnt_q[kb] >= 4) && guard < 40000) begin
+        @(posedge clk);
+        guard++;
+      end
+      stop_car(ka);
+      stop_car(kb);
+      run(100);
+      check(beats_of[ka] == mark_a && beats_of[kb] == mark_b,
+            "flagged frames stored before any is read");
+      check(u_dut.u_desc.cnt_q[ka] >= 4 && u_dut.u_desc.cnt_q[kb] >= 4,
+            "four frames of each carrier stored behind the stall");
+      ready_mode = 0;
+      run(3000);
+      for (int i = 0; i < 3; i++) begin
+        check(frames[ka][first_a+i].outcome == 1 && frames[kb][first_b+i].outcome == 1, $sformatf(
+              "planned frame %0d delivered", i));
+      end
+      check(frames[ka][first_a].rng_beats == 6, $sformatf(
+            "first flagged frame: %0d flagged beats, want 6", frames[ka][first_a].rng_beats));
+      check(frames[ka][first_a+1].rng_beats == 0, "frame between two flagged frames unflagged");
+      check(frames[ka][first_a+2].rng_beats == 11, $sformatf(
+            "second flagged frame: %0d flagged beats, want 11", frames[ka][first_a+2].rng_beats));
+      check(frames[kb][first_b].rng_beats == 10 && frames[kb][first_b+1].rng_beats == 3 &&
+              frames[kb][first_b+2].rng_beats == 0, "flagged frames of the second carrier");
+      set_credit(ka, 4);
+      set_credit(kb, 4);
+    end
+    drain();
+    account("range flags", 1'b0);
     longest = 120;
     force_long = 1'b0;
 
@@ -948,6 +1059,9 @@ module tb_outbuf;
     check(cov_free_empty > 0 && cov_close_old > 0 && cov_free_while_term > 0, "cover pages");
     check(cov_merge > 0 && cov_stale > 0, "cover restarts");
     check(cov_desc_ahead > 0 && cov_desc_empty > 0, "cover descriptors");
+    $display("cover: range flagged beats %0d, flag after the first beat %0d, carriers mixed %0d",
+             cov_rng_beat, cov_rng_late, cov_rng_mix);
+    check(cov_rng_beat > 0 && cov_rng_late > 0 && cov_rng_mix > 0, "cover range flags");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_outbuf failed");
     $finish;
