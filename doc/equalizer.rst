@@ -330,11 +330,11 @@ never silent:
   and on the 68 outputs after it. An SOF and a header take 68 symbols, so at
   least one data symbol of the frame in which the slip lands carries the
   flag, and the data of the next frame is never reached. The output buffer
-  sets TUSER bit ``SIR_TUSER_EQRANGE`` on the beat that holds the first
-  flagged symbol of a frame and on the rest of that frame (Interface,
-  section 3.3). When a second flagged frame of the same carrier is stored
-  before the first has been read, every beat of that carrier read up to the
-  second carries the flag, so frames between the two are flagged as well.
+  keeps the flag in the frame's descriptor and sets TUSER bit
+  ``SIR_TUSER_EQRANGE`` from the beat that holds the first LLR of the first
+  flagged symbol of a frame to the end of that frame (Interface, section
+  3.3). Other frames of the carrier are never flagged, however many are
+  stored at once.
 
 The count of outputs is unchanged, so the flywheel's symbol count stays
 exact. The rest of the frame is delivered one symbol off until the next SOF

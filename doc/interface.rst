@@ -119,8 +119,17 @@ slip        22      a cycle slip was found in this frame up to this beat, or car
 lostlock    23      carrier recovery lost lock in this frame up to this beat
 trunc       24      terminator beat of a truncated frame
 nllr        28:25   valid LLRs in this beat, 0 to 10
-reserved    31:29   zero
+eqrange     29      equalizer shift past its range in this frame, up to this beat
+reserved    31:30   zero
 ==========  ======  ===================================================================
+
+A symbol is flagged when it carries the equalizer's range tag (Equalizer,
+section 4.6) and belongs to the carrier's current generation. ``eqrange`` is
+set on the beat that holds the first LLR of the first flagged symbol of a
+frame and on every later beat of that frame. It is clear on every other beat,
+so a frame without a flagged symbol never carries it, whatever frames of the
+same carrier are stored before or after it. A frame cut after its first
+flagged symbol keeps the flag on its stored beats.
 
 A terminator beat has ``trunc`` and ``tlast`` set, ``nllr`` zero and all other
 ``tuser`` and ``tdata`` bits zero. The data path latency from the demapper

@@ -525,10 +525,8 @@ no test of `make test` reaches. In short:
   symbols) still drops or repeats one symbol. It pulses `eq_range_valid`
   and sets TUSER bit 29 on the frame. `eq_range_valid` and `eq_range_car`
   are not yet connected to the `EQ_RANGE` counter of the register file in
-  `rtl/sir_demod.v`, so the pulse is not yet counted. The TUSER flag was
-  checked only by a scratch testbench of the output buffer outside the
-  suite, which also showed that two flagged frames of one carrier held in
-  the buffer at once flag the frames between them too. The shift past the
+  `rtl/sir_demod.v`, so the pulse is not yet counted. The TUSER flag is
+  checked beat by beat by `make unit-outbuf`. The shift past the
   range at offset -3 is not exercised by `make unit-equalizer`.
 - The timing detector's scale comes from a table on the power average, so
   its gain varies by at most 1.11 times over 24 dB of level (`make
