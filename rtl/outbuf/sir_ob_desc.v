@@ -62,17 +62,17 @@ module sir_ob_desc (
   // Pool state
   // ==========================================================================
   reg     [    DESCS-1:0] used_q;
-  reg     [SIR_CAR_W-1:0] owner_q  [0:DESCS-1];
-  reg     [   DESC_W-1:0] next_q   [0:DESCS-1];
-  reg     [    HDR_W-1:0] hdr_q    [0:DESCS-1];
-  reg     [   NLLR_W-1:0] nllr_q   [0:DESCS-1];
+  reg     [SIR_CAR_W-1:0] owner_q    [0:DESCS-1];
+  reg     [   DESC_W-1:0] next_q     [0:DESCS-1];
+  reg     [    HDR_W-1:0] hdr_q      [0:DESCS-1];
+  reg     [   NLLR_W-1:0] nllr_q     [0:DESCS-1];
   reg     [    DESCS-1:0] mark_q;
   reg     [   ADDR_W-1:0] mark_addr_q[0:DESCS-1];
 
   // carrier chains, oldest frame at the head
-  reg     [   DESC_W-1:0] head_q   [   0:NC-1];
-  reg     [   DESC_W-1:0] tail_q   [   0:NC-1];
-  reg     [    CNT_W-1:0] cnt_q    [   0:NC-1];
+  reg     [   DESC_W-1:0] head_q     [   0:NC-1];
+  reg     [   DESC_W-1:0] tail_q     [   0:NC-1];
+  reg     [    CNT_W-1:0] cnt_q      [   0:NC-1];
   reg     [       NC-1:0] marked_q;
 
   // ==========================================================================
@@ -194,6 +194,9 @@ module sir_ob_desc (
 
   assign look_hdr  = hdr_q[look_idx];
   assign look_nllr = nllr_q[look_idx];
+
+  // Earlier beats of a flagged frame may still be stored, so the flag is
+  // matched to its first beat by address.
   assign look_mark = mark_q[look_idx] && (mark_addr_q[look_idx] == look_addr);
 
 endmodule

@@ -229,16 +229,16 @@ module sir_ob_pack (
 
   always @(posedge clk) begin
     if (act_s1 && emit_a) begin
-      beat_car  <= in_car_s1;
-      beat_data <= comb[LLR_BITS-1:0];
-      beat_nllr <= full ? SIR_LLR_PER_BEAT[NLLR_W-1:0] : total;
-      beat_side <= side_a;
+      beat_car   <= in_car_s1;
+      beat_data  <= comb[LLR_BITS-1:0];
+      beat_nllr  <= full ? SIR_LLR_PER_BEAT[NLLR_W-1:0] : total;
+      beat_side  <= side_a;
       beat_range <= range_now;
     end else begin
-      beat_car  <= b_car_q;
-      beat_data <= {{(LLR_BITS - 2 * SIR_LLR_W) {1'b0}}, b_data_q};
-      beat_nllr <= b_nllr_q;
-      beat_side <= b_side_q;
+      beat_car   <= b_car_q;
+      beat_data  <= {{(LLR_BITS - 2 * SIR_LLR_W) {1'b0}}, b_data_q};
+      beat_nllr  <= b_nllr_q;
+      beat_side  <= b_side_q;
       beat_range <= 1'b0;
     end
     b_car_q  <= in_car_s1;

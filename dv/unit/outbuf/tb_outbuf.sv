@@ -938,7 +938,7 @@ module tb_outbuf;
       stop_car(k);
       run(100);
       check(m_axis_tvalid && m_axis_tdest == k, "beat of the carrier held on the bus");
-      pages  = u_dut.npages_q[k];
+      pages = u_dut.npages_q[k];
       free_before = u_dut.free_cnt_q;
       check(pages >= 3, $sformatf("carrier holds three pages (%0d, waited %0d)", pages, guard));
       restart(k);
@@ -997,8 +997,10 @@ module tb_outbuf;
       check(frames[ka][first_a+1].rng_beats == 0, "frame between two flagged frames unflagged");
       check(frames[ka][first_a+2].rng_beats == 11, $sformatf(
             "second flagged frame: %0d flagged beats, want 11", frames[ka][first_a+2].rng_beats));
-      check(frames[kb][first_b].rng_beats == 10 && frames[kb][first_b+1].rng_beats == 3 &&
-              frames[kb][first_b+2].rng_beats == 0, "flagged frames of the second carrier");
+      check(
+          frames[kb][first_b].rng_beats == 10 && frames[kb][first_b+1].rng_beats == 3 &&
+              frames[kb][first_b+2].rng_beats == 0,
+          "flagged frames of the second carrier");
       set_credit(ka, 4);
       set_credit(kb, 4);
     end
