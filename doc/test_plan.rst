@@ -799,8 +799,9 @@ The reference model holds floating-point models of the loops, written from
 the unit specifications: the SOF frequency estimator (coarse, fine 1 and
 fine 2, and the refinement over the header), the timing loop (cubic
 interpolator, Gardner and modulus detectors with the scale per roll-off, PI
-filter with the power normalization, the two gears, the integrator bound
-and the 10-symbol correction delay), the carrier loop (second-order
+filter with the power normalization, the two gears and the pull-in gear,
+the integrator bound, the 10-symbol correction delay and the output level
+steps), the carrier loop (second-order
 decision-directed PLL, block estimate with slip repair, lock detector) and
 the SNR estimator (data-aided and decision-directed variance recursion with
 the header value). ``make test-model`` holds them to the bounds in the
@@ -836,6 +837,17 @@ Timing loop noise per roll-off  QPSK, raised-cosine symbols with AWGN through th
                                 0.07 UI in the tracking gear. On a clean signal the integrator
                                 stays below 0.75 of its bound (STEP / 2^11). The unit test
                                 holds the RTL to the same bounds in the acquisition gear
+Timing loop pull-in             QPSK at 4 dB from a restart, 48 timing offsets spread over one
+                                symbol at 2, 2.5 and 3 samples per symbol, no clock error: rms
+                                of the on-time strobe error over on-time samples 192 to 255 at
+                                most 0.15 UI at every roll-off, about half that of an offset
+                                left uncorrected (0.29 UI). The unit test holds the RTL to the
+                                same bound at roll-offs 0.05 and 0.35 with 24 offsets at 2.5
+                                samples per symbol
+Output level steps              QPSK at 4 dB at an on-time rms of 5500, 1400, 700 and 350 from
+                                a restart: 0, 1, 2 and 3 steps, the last by on-time sample 128
+                                (half of the lead-in before a first SOF), and no step after it
+                                in 4,000 samples
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset

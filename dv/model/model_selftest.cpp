@@ -775,6 +775,79 @@ void test_timing_rolloffs() {
   }
 }
 
+// Pull-in from a restart: QPSK at 4 dB, 48 timing offsets spread over one
+// symbol at sps 2, 2.5 and 3. The rms strobe error over on-time samples 192
+// to 255, the last quarter of the lead-in before a first SOF, with the
+// pull-in gear and with the acquisition gear alone.
+double timing_pull_in_error(int rolloff, bool pull) {
+  const double betas[4] = {0.05, 0.10, 0.20, 0.35};
+  const int offsets = 48;
+  double sum = 0;
+  long count = 0;
+  for (int n = 0; n < offsets; ++n) {
+    const double sps = 2.0 + (n % 3) * 0.5 + 0.01, offset = (n + 0.5) / offsets;
+    const TimingSource source(400, betas[rolloff], 4, unsigned(700 + 10 * rolloff + n));
+    const double step = std::round(2 / sps * 16777216) / 16777216;
+    TimingLoopModel loop(step, 7, 14, rolloff, 6, 14);
+    if (!pull) loop.set_pull_in(0, 0);
+    std::vector<TimingOutput> out;
+    for (long m = 0; m < long(300 * sps); ++m) loop.push(source.at(double(m) / sps + offset), false, &out);
+    long ontime = 0;
+    for (const TimingOutput &o : out) {
+      if (!o.ontime) continue;
+      const double t = o.when / sps + offset, e = t - std::round(t);
+      if (ontime >= 192 && ontime < 256) {
+        sum += e * e;
+        ++count;
+      }
+      ++ontime;
+    }
+  }
+  return std::sqrt(sum / double(count));
+}
+
+void test_timing_pull_in() {
+  const char *names[4] = {"0p05", "0p10", "0p20", "0p35"};
+  for (int r = 0; r < 4; ++r) {
+    const double bound = 0.15;
+    const double with = timing_pull_in_error(r, true), without = timing_pull_in_error(r, false);
+    char name[40];
+    std::snprintf(name, sizeof name, "loop_timing_pull_in_a%s", names[r]);
+    check(with <= bound, name, fmt("%.3f UI rms at on-time samples 192-255 (bound %.2f), %.3f without the gear", with,
+                                   bound, without));
+  }
+}
+
+// Level steps from a restart: QPSK at 4 dB at on-time rms values that need
+// zero to three steps. The step must reach its value by on-time sample 128,
+// half of the lead-in before a first SOF, and keep it for 4000 samples.
+void test_timing_level() {
+  const double levels[4] = {5500, 1400, 700, 350};
+  const double share = std::sqrt(std::pow(10.0, 0.4) / (1 + std::pow(10.0, 0.4)));
+  for (int k = 0; k < 4; ++k) {
+    long settled[2] = {0, 0};
+    int steps[2] = {0, 0};
+    for (int fast = 0; fast < 2; ++fast) {
+      std::mt19937_64 rng(unsigned(900 + k));
+      std::normal_distribution<double> gauss(0, std::sqrt((1 - share * share) / 2));
+      TimingLevelModel level(fast == 1);
+      int previous = 0;
+      for (long n = 0; n < 4000; ++n) {
+        const cplx a = map_qpsk(int(rng() & 1), int(rng() & 1)) * share + cplx(gauss(rng), gauss(rng));
+        level.push(levels[k] * a, false);
+        if (level.step() != previous) settled[fast] = n;
+        previous = level.step();
+      }
+      steps[fast] = level.step();
+    }
+    char name[40];
+    std::snprintf(name, sizeof name, "loop_timing_level_%d", k);
+    check(steps[1] == k && settled[1] <= 128, name,
+          fmt("%.0f steps, last at on-time sample %.0f (bound 128), %.0f without the fast weight",
+              double(steps[1]), double(settled[1]), double(settled[0])));
+  }
+}
+
 // noise bandwidth of the carrier loop at shifts kp and ki, section 3.2 of the
 // carrier recovery specification
 double carrier_bn_t(int kp, int ki) {
@@ -965,6 +1038,8 @@ int main() {
   test_timing_loop(2.125, false);
   test_timing_loop(2.5, false);
   test_timing_rolloffs();
+  test_timing_pull_in();
+  test_timing_level();
   test_carrier_loop();
   test_carrier_slip_window();
   test_carrier_slips();

@@ -125,10 +125,17 @@ TimingLoopModel::TimingLoopModel(double step, int kp, int ki, int rolloff, int k
       kpt_(kpt),
       kit_(kit),
       rolloff_(timing_rolloff(rolloff)),
-      rolloff_index_(std::clamp(rolloff, 0, 3)) {}
+      rolloff_index_(std::clamp(rolloff, 0, 3)) {
+  pull_symbols_ = kTimingPullSymbols;
+  pull_kp_less_ = rolloff_.modulus ? kTimingPullModulus : kTimingPullGardner;
+}
 
 // STEP / 2^11, about 488 ppm of the nominal step
 double TimingLoopModel::bound() const { return std::floor(std::round(nominal_ * 16777216.0) / 2048.0); }
+
+bool TimingLoopModel::pulling() const {
+  return !track_ && ontime_count_ >= kTimingWarm && ontime_count_ < kTimingWarm + pull_symbols_;
+}
 
 void TimingLoopModel::push(cplx x, bool sat, std::vector<TimingOutput> *out) {
   for (int k = 0; k < 3; ++k) history_[k] = history_[k + 1];
@@ -168,7 +175,7 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
     gear_index_ = -1;
   }
 
-  const bool frozen = sat || previous_sat_ || midpoint_sat_ || (rolloff_.modulus && older_sat_) || ontime_count_ < 64;
+  const bool frozen = sat || previous_sat_ || midpoint_sat_ || (rolloff_.modulus && older_sat_) || ontime_count_ < kTimingWarm;
   double correction = integrator_;
   if (!frozen) {
     const int lead = power_ >= 1 ? int(std::floor(std::log2(power_))) : 0;
@@ -187,10 +194,13 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
     } else {
       norm = std::real((y - previous_on_) * std::conj(midpoint_)) * timing_scale(3, power_) / shift;
     }
-    // the tracking-gear shifts count from a base four times lower
+    // The tracking-gear shifts count from a base four times lower. The
+    // pull-in gear lowers the proportional shift, down to zero.
     const int kp = track_ ? kpt_ : kp_, ki = track_ ? kit_ : ki_, base = track_ ? 2 : 0;
-    const double prop = kp == 15 ? 0 : std::clamp(norm / std::ldexp(1.0, kp + base), -1048576.0, 1048576.0);
-    const double inc = ki == 15 ? 0 : std::clamp(norm / std::ldexp(1.0, ki + base), -1048576.0, 1048576.0);
+    const int kp_shift = pulling() ? std::max(kp - pull_kp_less_, 0) : kp + base;
+    const int ki_shift = ki + base;
+    const double prop = kp == 15 ? 0 : std::clamp(norm / std::ldexp(1.0, kp_shift), -1048576.0, 1048576.0);
+    const double inc = ki == 15 ? 0 : std::clamp(norm / std::ldexp(1.0, ki_shift), -1048576.0, 1048576.0);
     const double limit = bounded_ ? bound() : 524288.0;
     correction = std::clamp(integrator_ + inc + prop, -524288.0, 524288.0);
     integrator_ = std::clamp(integrator_ + inc, -limit, limit);
@@ -206,6 +216,24 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
   previous_sat_ = sat;
   previous_power_ = std::norm(y) / 2;
   ++ontime_count_;
+}
+
+// A decision at every tenth on-time sample takes effect ten samples later.
+// The window between a raise and a lower is 12 dB wide.
+cplx TimingLevelModel::push(cplx y, bool sat) {
+  const bool decide = count_ % 10 == 0;
+  const bool warm = fast_ && count_ < kTimingWarm;
+  if (decide) {
+    step_ += pending_;
+    pending_ = 0;
+  }
+  if (!sat) level_ += (std::norm(y) / 2 - level_) / (warm ? 8.0 : 128.0);
+  if (decide && !warm) {
+    const int lead = level_ >= 1 ? int(std::floor(std::log2(level_))) + 2 * step_ : 0;
+    pending_ = lead <= 20 && step_ < 3 ? 1 : lead >= 25 && step_ > 0 ? -1 : 0;
+  }
+  ++count_;
+  return y * std::ldexp(1.0, step_);
 }
 
 // ----------------------------------------------------------------------------

@@ -53,6 +53,13 @@ TimingRolloff timing_rolloff(int rolloff);
 // detector scale of a roll-off at a normalizing average
 double timing_scale(int rolloff, double average);
 
+// warm-up and pull-in gear after a restart, in on-time samples, and how
+// far the pull-in gear lowers the proportional shift of each detector
+constexpr long kTimingWarm = 64;
+constexpr long kTimingPullSymbols = 160;
+constexpr int kTimingPullModulus = 4;
+constexpr int kTimingPullGardner = 2;
+
 class TimingLoopModel {
  public:
   // step is 2 / sps, the gains are the shifts of the acquisition gear
@@ -66,6 +73,13 @@ class TimingLoopModel {
     gear_index_ = index;
   }
   void set_bounded(bool bounded) { bounded_ = bounded; }
+  // pull-in gear: on-time samples after the warm-up, and how much lower its
+  // proportional shift is than that of the acquisition gear
+  void set_pull_in(long symbols, int kp_less) {
+    pull_symbols_ = symbols;
+    pull_kp_less_ = kp_less;
+  }
+  bool pulling() const;
   double integrator() const { return integrator_; }  // 2^-24 of the step
   double step() const { return step_; }
   double bound() const;  // integrator bound, 2^-24 of the step
@@ -85,6 +99,8 @@ class TimingLoopModel {
   bool track_ = false;
   bool gear_track_ = false;
   long gear_index_ = -1;
+  long pull_symbols_;
+  int pull_kp_less_;
   double residue_ = 0;
   long inputs_ = 0;
   cplx history_[4];
@@ -96,6 +112,24 @@ class TimingLoopModel {
   double power_ = 0;
   double integrator_ = 0;
   std::deque<double> ring_;  // corrections of the last 10 symbols
+};
+
+// Output level steps: level average of the on-time samples and the step G
+// that it sets, with the fast weight over the warm-up
+class TimingLevelModel {
+ public:
+  explicit TimingLevelModel(bool fast = true) : fast_(fast) {}
+  // one on-time sample before the step, returns it scaled by 2^G
+  cplx push(cplx y, bool sat);
+  int step() const { return step_; }
+  double level() const { return level_; }
+
+ private:
+  bool fast_;
+  double level_ = 8388608;  // 2^23, an on-time rms of 4096
+  int step_ = 0;
+  int pending_ = 0;
+  long count_ = 0;
 };
 
 // ----------------------------------------------------------------------------

@@ -5,6 +5,7 @@
 module sir_timing_sva (
     input wire        clk,
     input wire        rst_n,
+    input wire [31:0] rf_gen,
     input wire        rf_restart_valid,
     input wire [ 3:0] rf_restart_car,
     input wire        fe_valid,
@@ -41,6 +42,17 @@ module sir_timing_sva (
   a_second_after_hold :
   assert property (@(posedge clk) disable iff (!rst_n) second_s1 |-> $past(hold_s1));
 
+  // The output stage drops a sample by the restart test alone, which holds
+  // only while a generation changes in the clock of its restart pulse.
+  reg [31:0] gen_prev_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_prev_q <= 32'd0;
+    end else begin
+      gen_prev_q <= rf_gen;
+    end
+  end
+
   // seq and first are left to the issue stage
   a_tag_clean :
   assert property (@(posedge clk) disable iff (!rst_n) tim_valid |-> (tim_tag[23:9] == 15'd0));
@@ -51,6 +63,10 @@ module sir_timing_sva (
     for (g = 0; g < 16; g = g + 1) begin : g_car
       a_sym_range :
       assert property (@(posedge clk) disable iff (!rst_n) sym_q[g*4+:4] < 4'd10);
+
+      a_gen_with_restart :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) &&
+        rf_gen[g*2+:2] != gen_prev_q[g*2+:2] |-> rf_restart_valid && rf_restart_car == g);
     end
   endgenerate
 
@@ -124,6 +140,7 @@ endmodule
 bind sir_timing sir_timing_sva u_sir_timing_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .rf_gen          (rf_gen),
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
     .fe_valid        (fe_valid),

@@ -452,9 +452,9 @@ module sir_timing (
     sat_s14    <= sat_s13;
   end
 
-  // A restart in this clock drops the sample, as it would have at s13.
-  assign tim_valid = live_s14 && (rf_gen[car_s14*SIR_GEN_W+:SIR_GEN_W] == gen_s14) &&
-                     !(rf_restart_valid && rf_restart_car == car_s14);
+  // A generation changes only in the clock of its restart pulse, so the
+  // restart test alone repeats the generation check of s13.
+  assign tim_valid = live_s14 && !(rf_restart_valid && rf_restart_car == car_s14);
   assign tim_i = gain_i_s14;
   assign tim_q = gain_q_s14;
   assign tim_tag = {2'b00, {SIR_SEQ_W{1'b0}}, 1'b0, ontime_s14, retune_s14, sat_s14, gen_s14, car_s14};
@@ -469,6 +469,7 @@ module sir_timing (
   wire [SIR_CAR_W-1:0] lvl_car_s16;
   wire [TIM_SYM_W-1:0] lvl_sym_s16;
   wire                 lvl_clip_s16;
+  wire                 lvl_fast_s16;
   wire [         31:0] lvl_pwr_s16;
 
   sir_timing_loop u_loop (
@@ -496,6 +497,7 @@ module sir_timing (
       .lvl_car_s16     (lvl_car_s16),
       .lvl_sym_s16     (lvl_sym_s16),
       .lvl_clip_s16    (lvl_clip_s16),
+      .lvl_fast_s16    (lvl_fast_s16),
       .lvl_pwr_s16     (lvl_pwr_s16),
       .stat_car        (rf_stat_car),
       .stat_corr       (tim_stat_corr)
@@ -513,6 +515,7 @@ module sir_timing (
       .lvl_car_s16     (lvl_car_s16),
       .lvl_sym_s16     (lvl_sym_s16),
       .lvl_clip_s16    (lvl_clip_s16),
+      .lvl_fast_s16    (lvl_fast_s16),
       .lvl_pwr_s16     (lvl_pwr_s16),
       .out_valid_s13   (live_s13),
       .out_car_s13     (car_s13),

@@ -11,6 +11,7 @@ module sir_timing_gain (
     lvl_car_s16,
     lvl_sym_s16,
     lvl_clip_s16,
+    lvl_fast_s16,
     lvl_pwr_s16,
     out_valid_s13,
     out_car_s13,
@@ -31,6 +32,7 @@ module sir_timing_gain (
   localparam integer LEAD_W = 5;
   localparam integer SHIFT_W = 2;
   localparam integer LEVEL_SHIFT = 7;
+  localparam integer LEVEL_SHIFT_FAST = 3;
 
   // The level of an on-time sample is (i^2 + q^2) / 2. The average starts at
   // the level of a 4096 rms output, so a carrier near that level keeps the
@@ -48,6 +50,7 @@ module sir_timing_gain (
   input wire [SIR_CAR_W-1:0] lvl_car_s16;
   input wire [TIM_SYM_W-1:0] lvl_sym_s16;
   input wire lvl_clip_s16;
+  input wire lvl_fast_s16;
   input wire [PW-1:0] lvl_pwr_s16;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
@@ -63,10 +66,14 @@ module sir_timing_gain (
   // ==========================================================================
   reg [NC*PW-1:0] level_q;
 
+  // The warm-up of the loop weighs every sample by 1/8 instead of 1/128,
+  // so that a carrier far from the initial level settles within it.
   wire [PW-1:0] level_s16 = level_q[lvl_car_s16*PW+:PW];
+  wire [PW-1:0] level_slow_s16 = level_s16 - (level_s16 >> LEVEL_SHIFT) + (lvl_pwr_s16 >> LEVEL_SHIFT);
+  wire [   PW-1:0] level_fast_s16 = level_s16 - (level_s16 >> LEVEL_SHIFT_FAST) +
+                                    (lvl_pwr_s16 >> LEVEL_SHIFT_FAST);
   wire [   PW-1:0] level_next_s16 = lvl_clip_s16 ? level_s16 :
-                                    level_s16 - (level_s16 >> LEVEL_SHIFT) +
-                                    (lvl_pwr_s16 >> LEVEL_SHIFT);
+                                    lvl_fast_s16 ? level_fast_s16 : level_slow_s16;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,7 +96,7 @@ module sir_timing_gain (
     if (!rst_n) begin
       decide_s17 <= 1'b0;
     end else begin
-      decide_s17 <= lvl_valid_s16 && (lvl_sym_s16 == {TIM_SYM_W{1'b0}}) &&
+      decide_s17 <= lvl_valid_s16 && !lvl_fast_s16 && (lvl_sym_s16 == {TIM_SYM_W{1'b0}}) &&
                     !(rf_restart_valid && rf_restart_car == lvl_car_s16);
     end
   end

@@ -27,6 +27,7 @@ module sir_timing_loop (
     lvl_car_s16,
     lvl_sym_s16,
     lvl_clip_s16,
+    lvl_fast_s16,
     lvl_pwr_s16,
     stat_car,
     stat_corr
@@ -49,8 +50,11 @@ module sir_timing_loop (
   localparam integer TIM_MANT_W = 4;  // average bits below the leading one
   localparam integer TIM_SHIFT_W = 6;
   localparam [3:0] TIM_GAIN_OFF = 4'd15;
-  localparam integer TIM_WARM_W = 7;
-  localparam [TIM_WARM_W-1:0] TIM_WARM = 7'd64;  // on-time samples before the loop runs
+  localparam integer TIM_WARM_W = 8;
+  localparam [TIM_WARM_W-1:0] TIM_WARM = 8'd64;  // on-time samples before the loop runs
+  localparam [TIM_WARM_W-1:0] TIM_PULL_END = 8'd224;  // end of the pull-in gear
+  localparam [3:0] TIM_PULL_MOD = 4'd4;  // pull-in KP below the acquisition gear
+  localparam [3:0] TIM_PULL_GARDNER = 4'd2;
 
   input wire clk;
   input wire rst_n;
@@ -76,6 +80,7 @@ module sir_timing_loop (
   output wire [SIR_CAR_W-1:0] lvl_car_s16;
   output wire [TIM_SYM_W-1:0] lvl_sym_s16;
   output wire lvl_clip_s16;
+  output wire lvl_fast_s16;
   output wire [TIM_PWR_W-1:0] lvl_pwr_s16;
   input wire [SIR_CAR_W-1:0] stat_car;
   output wire [TIM_CORR_W-1:0] stat_corr;
@@ -243,7 +248,8 @@ module sir_timing_loop (
   wire signed [SW-1:0] other_i_s13 = modulus_s13 ? prev_i_s13 : mid_i_s13;
   wire signed [SW-1:0] other_q_s13 = modulus_s13 ? prev_q_s13 : mid_q_s13;
   wire [TIM_WARM_W-1:0] warm_s13 = warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
-  wire warmed_s13 = (warm_s13 == TIM_WARM);
+  wire warmed_s13 = (warm_s13 >= TIM_WARM);
+  wire pull_s13 = warmed_s13 && (warm_s13 != TIM_PULL_END);
   wire               frozen_s13 = out_sat_s13 || prev_sat_q[out_car_s13] ||
                                   mid_sat_q[out_car_s13] ||
                                   (modulus_s13 && older_sat_q[out_car_s13]) || !warmed_s13;
@@ -265,7 +271,7 @@ module sir_timing_loop (
         prev_i_q[out_car_s13*SW+:SW] <= out_i_s13;
         prev_q_q[out_car_s13*SW+:SW] <= out_q_s13;
         prev_sat_q[out_car_s13]      <= out_sat_s13;
-        if (!warmed_s13) begin
+        if (warm_s13 != TIM_PULL_END) begin
           warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W] <= warm_s13 + 1'b1;
         end
       end
@@ -299,6 +305,8 @@ module sir_timing_loop (
   reg                        frozen_s14;
   reg                        modulus_s14;
   reg                        track_s14;
+  reg                        pull_s14;
+  reg                        fast_s14;
   reg                        clip_s14;
   reg signed [         SW:0] diff_i_s14;
   reg signed [         SW:0] diff_q_s14;
@@ -322,6 +330,8 @@ module sir_timing_loop (
     frozen_s14 <= frozen_s13;
     modulus_s14 <= modulus_s13;
     track_s14  <= out_track_s13;
+    pull_s14   <= pull_s13;
+    fast_s14   <= !warmed_s13;
     clip_s14   <= out_sat_s13;
     diff_i_s14 <= diff_i_s13;
     diff_q_s14 <= diff_q_s13;
@@ -341,6 +351,8 @@ module sir_timing_loop (
   reg                         frozen_s15;
   reg                         modulus_s15;
   reg                         track_s15;
+  reg                         pull_s15;
+  reg                         fast_s15;
   reg                         clip_s15;
   reg signed  [       2*SW:0] ted_i_s15;
   reg signed  [       2*SW:0] ted_q_s15;
@@ -365,6 +377,8 @@ module sir_timing_loop (
     frozen_s15 <= frozen_s14;
     modulus_s15 <= modulus_s14;
     track_s15  <= track_s14;
+    pull_s15   <= pull_s14;
+    fast_s15   <= fast_s14;
     clip_s15   <= clip_s14;
     ted_i_s15  <= diff_i_s14 * mid_i_s14;
     ted_q_s15  <= diff_q_s14 * mid_q_s14;
@@ -382,6 +396,8 @@ module sir_timing_loop (
   reg frozen_s16;
   reg modulus_s16;
   reg track_s16;
+  reg pull_s16;
+  reg fast_s16;
   reg clip_s16;
   reg signed [2*SW+1:0] ted_s16;
   reg [PW-1:0] pwr_s16;
@@ -455,6 +471,8 @@ module sir_timing_loop (
     frozen_s16 <= frozen_s15;
     modulus_s16 <= modulus_s15;
     track_s16  <= track_s15;
+    pull_s16   <= pull_s15;
+    fast_s16   <= fast_s15;
     clip_s16   <= clip_s15;
     ted_s16    <= ted_sum_s15;
     pwr_s16    <= pwr_sum_s15[2*SW:1];
@@ -474,7 +492,12 @@ module sir_timing_loop (
   wire [3:0] ki_field_s16 = track_s16 ? cfg_s16[SIR_CFG_TIM_KIT_LSB+:4] :
                                         cfg_s16[SIR_CFG_TIM_KIA_LSB+:4];
   wire [4:0] base_s16 = track_s16 ? TIM_TRACK_BASE[4:0] : 5'd0;
-  wire [4:0] kp_s16 = {1'b0, kp_field_s16} + base_s16;
+
+  // pull-in gear after the warm-up, a lower KP down to zero
+  wire [3:0] kp_less_s16 = modulus_s16 ? TIM_PULL_MOD : TIM_PULL_GARDNER;
+  wire [3:0] kp_pull_s16 = (kp_field_s16 > kp_less_s16) ? kp_field_s16 - kp_less_s16 : 4'd0;
+  wire [4:0] kp_s16 = (pull_s16 && !track_s16) ? {1'b0, kp_pull_s16} :
+                                                 {1'b0, kp_field_s16} + base_s16;
   wire [4:0] ki_s16 = {1'b0, ki_field_s16} + base_s16;
 
   // Gardner normalization by the average with this sample, the modulus form
@@ -516,6 +539,7 @@ module sir_timing_loop (
   assign lvl_car_s16   = car_s16;
   assign lvl_sym_s16   = sym_s16;
   assign lvl_clip_s16  = clip_s16;
+  assign lvl_fast_s16  = fast_s16;
   assign lvl_pwr_s16   = pwr_s16;
 
   reg                          valid_s17;

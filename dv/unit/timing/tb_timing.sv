@@ -131,6 +131,7 @@ module automatic tb_timing;
     int prev_q;
     bit prev_sat;
     int warm;
+    bit fast;
     int mid_i;
     int mid_q;
     bit mid_sat;
@@ -151,6 +152,8 @@ module automatic tb_timing;
     longint level;
     int gain;
     int gain_step;
+    int ontimes;
+    int gain_last;
   } ref_t;
 
   ref_t ref_state[NC];
@@ -188,6 +191,7 @@ module automatic tb_timing;
     blank.prev_q = 0;
     blank.prev_sat = 0;
     blank.warm = 0;
+    blank.fast = 1;
     blank.mid_i = 0;
     blank.mid_q = 0;
     blank.mid_sat = 0;
@@ -196,6 +200,8 @@ module automatic tb_timing;
     blank.level = 64'h80_0000;
     blank.gain = 0;
     blank.gain_step = 0;
+    blank.ontimes = 0;
+    blank.gain_last = 0;
     blank.older_i = 0;
     blank.older_q = 0;
     blank.older_sat = 0;
@@ -295,6 +301,7 @@ module automatic tb_timing;
           longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
       longint pwr = (longint'(o.i) * o.i + longint'(o.q) * o.q) >> 1;
       bit frozen = o.sat || s.prev_sat || s.mid_sat || (modulus && s.older_sat) || s.warm < 64;
+      bit pull;
       longint wide;
       longint avg_before = s.avg;
       longint bound = clamp_step(ref_cfg_step[car]) >> 11;
@@ -324,6 +331,9 @@ module automatic tb_timing;
       kp = s.track ? ref_cfg_kpt[car] : ref_cfg_kp[car];
       ki = s.track ? ref_cfg_kit[car] : ref_cfg_ki[car];
 
+      // pull-in gear over the 160 on-time samples after the warm-up, a lower KP
+      pull = !s.track && s.warm >= 64 && s.warm < 224;
+
       // the normalization uses the average that includes this symbol
       if (!o.sat) s.avg = (s.avg == 0) ? pwr : s.avg - (s.avg >> 3) + (pwr >> 3);
       if (modulus) begin
@@ -341,7 +351,8 @@ module automatic tb_timing;
         wide  = ted * gardner_scale(mant_of(s.avg));
         shift = ((lead > 12) ? lead - 12 : 0) + (s.track ? 2 : 0);
       end
-      prop = (frozen || kp == 15) ? 0 : clamp(wide >>> (shift + kp), -1048576, 1048576);
+      prop = (frozen || kp == 15) ? 0 : clamp(wide >>> (shift + (pull ? pull_shift(kp, modulus ? 4 : 2) : kp)),
+                                              -1048576, 1048576);
       inc  = (frozen || ki == 15) ? 0 : clamp(wide >>> (shift + ki), -1048576, 1048576);
       s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
       s.integ = clamp(s.integ + inc, -bound, bound);
@@ -350,9 +361,14 @@ module automatic tb_timing;
       s.prev_q   = o.q;
       s.prev_sat = o.sat;
       s.prev_pwr = pwr;
-      if (s.warm < 64) s.warm++;
+      s.fast = s.warm < 64;
+      if (s.warm < 224) s.warm++;
     end
     ref_state[car] = s;
+  endfunction
+
+  function automatic int pull_shift(int field, int less);
+    return (field > less) ? field - less : 0;
   endfunction
 
   // output level steps: a decision at the on-time sample of symbol 0 of the
@@ -361,15 +377,18 @@ module automatic tb_timing;
     ref_t s = ref_state[car];
     out_t raw = o;
     if (o.ontime && o.sym == 0) begin
+      if (s.gain_step != 0) s.gain_last = s.ontimes;
       s.gain += s.gain_step;
       s.gain_step = 0;
     end
+    if (o.ontime) s.ontimes++;
     o.i = int'(clamp(longint'(o.i) <<< s.gain, -32768, 32767));
     o.q = int'(clamp(longint'(o.q) <<< s.gain, -32768, 32767));
     if (raw.ontime) begin
       longint pwr = (longint'(raw.i) * raw.i + longint'(raw.q) * raw.q) >> 1;
-      if (!raw.sat) s.level = s.level - (s.level >> 7) + (pwr >> 7);
-      if (raw.sym == 0) begin
+      int weight = s.fast ? 3 : 7;
+      if (!raw.sat) s.level = s.level - (s.level >> weight) + (pwr >> weight);
+      if (raw.sym == 0 && !s.fast) begin
         int lead = lead_one(s.level) + 2 * s.gain;
         s.gain_step = (lead <= 20 && s.gain < 3) ? 1 : (lead >= 25 && s.gain > 0) ? -1 : 0;
       end
@@ -1056,6 +1075,8 @@ module automatic tb_timing;
       end
     end
     gear_case();
+    pull_in_restart(0);
+    pull_in_restart(3);
 
     // ------------------------------------------------------------------------
     // Detector gain over the level range
@@ -1280,6 +1301,39 @@ module automatic tb_timing;
     end
   endtask
 
+  // Pull-in gear after a restart: QPSK at 4 dB at 24 timing offsets spread
+  // over one symbol, sps 2.5. The rms strobe error over on-time samples 192
+  // to 255 must meet the bound of the loop model.
+  task automatic pull_in_restart(input int rolloff);
+    real betas[4] = '{0.05, 0.10, 0.20, 0.35};
+    real sum = 0.0;
+    int count = 0;
+    real rms;
+    string name;
+    name = $sformatf("pull-in from a restart, roll-off %0.2f", betas[rolloff]);
+    for (int n = 0; n < 24; n++) begin
+      real tau = (n + 0.5) / 24.0;
+      restart_all();
+      set_cfg(4, step_of(2.5), 7, 14, rolloff);
+      make_psk(4, 750, 2.5, tau, 3900.0, 71 + n + 30 * rolloff, xa_i, xa_q, betas[rolloff], 4.0);
+      stim = {};
+      for (int m = 0; m < 750; m += 32) push_burst(4, xa_i, xa_q, m, 32, 0);
+      restart_marks = {};
+      when_log[4] = {};
+      run_case($sformatf("%s, offset %0.3f", name, tau), 0);
+      for (int k = 192; k < 256 && k < when_log[4].size(); k++) begin
+        real t = when_log[4][k] / 2.5 - tau;
+        real e = t - $floor(t + 0.5);
+        sum += e * e;
+        count++;
+      end
+    end
+    rms = $sqrt(sum / count);
+    $display("%s: %0.3f UI rms at on-time samples 192-255 (bound 0.15)", name, rms);
+    check(count == 24 * 64, {name, ": 64 on-time samples measured per offset"});
+    check(rms <= 0.15, {name, ": strobe error within the model bound"});
+  endtask
+
   // restart case: expectations before and after the restart
   task automatic run_restart_case();
     int mark = -1;
@@ -1335,8 +1389,11 @@ module automatic tb_timing;
       sum += $itor(ontime_log_i[n]) * ontime_log_i[n] + $itor(ontime_log_q[n]) * ontime_log_q[n];
     end
     rms = $sqrt(sum / 2000.0);
-    $display("level steps amp %0.0f: gain %0d, on-time rms %0.0f", amp, ref_state[5].gain, rms);
+    $display("level steps amp %0.0f: gain %0d from on-time sample %0d, on-time rms %0.0f", amp,
+             ref_state[5].gain, ref_state[5].gain_last, rms);
     check(ref_state[5].gain == steps, $sformatf("level steps amp %0.0f: %0d steps", amp, steps));
+    check(ref_state[5].gain_last <= 128, $sformatf(
+          "level steps amp %0.0f: last step by on-time sample 128", amp));
     check(rms >= 2048.0 && rms < 8192.0, $sformatf("level steps amp %0.0f: rms in the window", amp));
   endtask
 
