@@ -1057,10 +1057,17 @@ SOF frequency                   rms 1.61e-3 (2.04e-3), max 5.71e-3 (0.031)
                                 cycle per symbol, worst of the five offsets
 Refined frequency               rms 6.13e-4 (6.58e-4) cycle per symbol
 SOF phase                       rms 0.082 rad (0.118)
-Timing loop integrator          1575 (ideal 1579) at sps 2.125, 1345 (1342)
+Timing loop integrator          1573 (ideal 1579) at sps 2.125, 1365 (1342)
                                 at sps 2.5
-Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
+Timing loop eye error           -31.1 dB at sps 2.125, -35.9 dB at sps 2.5
                                 (-25 dB)
+Timing loop pull-in             0.126, 0.132, 0.105 and 0.094 UI rms at
+                                roll-offs 0.05, 0.10, 0.20 and 0.35 (0.15),
+                                against 0.254, 0.257, 0.253 and 0.189 UI
+                                without the pull-in gear
+Output level steps              last step at on-time sample 80, 90 and 100
+                                for 1, 2 and 3 steps (128), against 250, 440
+                                and 620 with the weight of 1/128 alone
 Carrier loop tracking           phase rms 0.0257 rad (0.0257 +- 25%),
                                 frequency error -1.1e-7 cycle per symbol
 Carrier loop slip window        1 repair in each of 8PSK, QPSK and

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_timing_loop.v : Gardner detector and PI loop filter
+// sir_timing_loop.v : timing detector, normalization and gears
 // ============================================================================
 
 module sir_timing_loop (
@@ -37,9 +37,7 @@ module sir_timing_loop (
 
   localparam integer TIM_SYM_W = 4;
   localparam integer TIM_CORR_W = 21;
-  localparam integer TIM_CORR_MAX = 524288;  // 2^-5 of the step, in 2^-24
   localparam integer TIM_STEP_W = SIR_TIM_STEP_W;
-  localparam integer TIM_BOUND_SHIFT = 11;  // integrator bound, STEP / 2^11
   localparam integer TIM_TRACK_BASE = 2;  // tracking-gear shifts count from 2^-2
   localparam integer TIM_MOD_W = 18;  // modulus operands after normalization
   localparam integer TIM_MOD_SHIFT = 12;
@@ -88,7 +86,6 @@ module sir_timing_loop (
   localparam integer NC = SIR_NCAR;
   localparam integer SW = SIR_SMP_W;
   localparam integer PW = TIM_PWR_W;
-  localparam integer CW = TIM_CORR_W;
 
   // --------------------------------------------------------------------------
   // Generation checks
@@ -574,117 +571,36 @@ module sir_timing_loop (
   end
 
   // ==========================================================================
-  // Stage s17: proportional and integral terms
+  // Stages s17 and s18: PI terms and integrator
   // ==========================================================================
-  localparam integer TW = CW + 1;
-  localparam integer WW = XW + 12;
-  localparam signed [31:0] TERM_MAX_INT = 2 * TIM_CORR_MAX;
-  localparam signed [31:0] TERM_MIN_INT = -2 * TIM_CORR_MAX;
-  localparam signed [WW-1:0] TERM_HI = {{(WW - 32) {1'b0}}, TERM_MAX_INT};
-  localparam signed [WW-1:0] TERM_LO = {{(WW - 32) {1'b1}}, TERM_MIN_INT};
-
-  function automatic signed [TW-1:0] clamp_term;
-    input signed [WW-1:0] value;
-    begin
-      if (value > TERM_HI) begin
-        clamp_term = TERM_HI[TW-1:0];
-      end else if (value < TERM_LO) begin
-        clamp_term = TERM_LO[TW-1:0];
-      end else begin
-        clamp_term = value[TW-1:0];
-      end
-    end
-  endfunction
-
-  // scale from the table, then one shift by the gain and the normalization
-  wire [3:0] high_s17 = code_s17[CODE_W-1-:4];
-  wire [3:0] low_s17 = code_s17[2+:4];
-  wire low_used_s17 = code_s17[1];
-  wire low_sub_s17 = code_s17[0];
-  wire signed [WW-1:0] detect_w_s17 = {{(WW - XW) {detect_s17[XW-1]}}, detect_s17};
-  wire signed [WW-1:0] term_high_s17 = detect_w_s17 <<< high_s17;
-  wire signed [WW-1:0] term_low_s17 = low_used_s17 ? (detect_w_s17 <<< low_s17) : {WW{1'b0}};
-  wire signed [WW-1:0] scaled_s17 = low_sub_s17 ? term_high_s17 - term_low_s17 :
-                                                  term_high_s17 + term_low_s17;
-  wire signed [WW-1:0] prop_term_s17 = scaled_s17 >>> prop_shift_s17;
-  wire signed [WW-1:0] inc_term_s17 = scaled_s17 >>> inc_shift_s17;
-
-  reg valid_s18;
-  reg [SIR_CAR_W-1:0] car_s18;
-  reg [SIR_GEN_W-1:0] gen_s18;
-  reg [TIM_SYM_W-1:0] sym_s18;
-  reg signed [TW-1:0] prop_s18;
-  reg signed [TW-1:0] inc_s18;
-  reg [TIM_STEP_W-TIM_BOUND_SHIFT-1:0] bound_s18;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s18 <= 1'b0;
-    end else begin
-      valid_s18 <= valid_s17;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_s18   <= car_s17;
-    gen_s18   <= gen_s17;
-    sym_s18   <= sym_s17;
-    prop_s18  <= off_p_s17 ? {TW{1'b0}} : clamp_term(prop_term_s17);
-    inc_s18   <= off_i_s17 ? {TW{1'b0}} : clamp_term(inc_term_s17);
-    bound_s18 <= nominal[car_s17*TIM_STEP_W+TIM_BOUND_SHIFT+:TIM_STEP_W-TIM_BOUND_SHIFT];
-  end
-
-  // ==========================================================================
-  // Stage s18: integrator and step correction
-  // ==========================================================================
-  // Both sums are formed from the old integrator so that one adder level
-  // closes the recursion. They differ only while the integrator saturates.
-  localparam integer AW = CW + 3;
-  localparam signed [31:0] CORR_HI_INT = TIM_CORR_MAX;
-  localparam signed [31:0] CORR_LO_INT = -TIM_CORR_MAX;
-  localparam signed [AW-1:0] CORR_HI = CORR_HI_INT[AW-1:0];
-  localparam signed [AW-1:0] CORR_LO = CORR_LO_INT[AW-1:0];
-
-  function automatic signed [CW-1:0] clamp;
-    input signed [AW-1:0] value;
-    begin
-      if (value > CORR_HI) begin
-        clamp = CORR_HI[CW-1:0];
-      end else if (value < CORR_LO) begin
-        clamp = CORR_LO[CW-1:0];
-      end else begin
-        clamp = value[CW-1:0];
-      end
-    end
-  endfunction
-
-  reg [NC*CW-1:0] integ_q;
-
-  wire live_s18 = valid_s18 && live(car_s18, gen_s18, rf_gen, rf_restart_valid, rf_restart_car);
-  wire signed [CW-1:0] integ_s18 = integ_q[car_s18*CW+:CW];
-  wire signed [AW-1:0] integ_sum_s18 = {{(AW - CW) {integ_s18[CW-1]}}, integ_s18} +
-                                       {{(AW - TW) {inc_s18[TW-1]}}, inc_s18};
-  wire signed [AW-1:0] step_sum_s18 = integ_sum_s18 + {{(AW - TW) {prop_s18[TW-1]}}, prop_s18};
-
-  // anti-windup bound, a fixed fraction of the carrier's nominal step
-  wire signed [AW-1:0] bound_hi_s18 = {{(AW - TIM_STEP_W + TIM_BOUND_SHIFT) {1'b0}}, bound_s18};
-  wire signed [AW-1:0] bound_lo_s18 = -bound_hi_s18;
-  wire signed [AW-1:0] integ_next_s18 = (integ_sum_s18 > bound_hi_s18) ? bound_hi_s18 :
-                                        (integ_sum_s18 < bound_lo_s18) ? bound_lo_s18 :
-                                        integ_sum_s18;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      integ_q <= {NC * CW{1'b0}};
-    end else begin
-      if (live_s18) begin
-        integ_q[car_s18*CW+:CW] <= integ_next_s18[CW-1:0];
-      end
-      if (rf_restart_valid) begin
-        integ_q[rf_restart_car*CW+:CW] <= {CW{1'b0}};
-      end
-    end
-  end
+  sir_timing_pi #(
+      .DETECT_W(XW),
+      .CODE_W  (CODE_W),
+      .SHIFT_W (TIM_SHIFT_W)
+  ) u_pi (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .nominal         (nominal),
+      .valid_s17       (valid_s17),
+      .car_s17         (car_s17),
+      .gen_s17         (gen_s17),
+      .sym_s17         (sym_s17),
+      .detect_s17      (detect_s17),
+      .code_s17        (code_s17),
+      .prop_shift_s17  (prop_shift_s17),
+      .inc_shift_s17   (inc_shift_s17),
+      .off_p_s17       (off_p_s17),
+      .off_i_s17       (off_i_s17),
+      .upd_valid_s18   (upd_valid_s18),
+      .upd_car_s18     (upd_car_s18),
+      .upd_sym_s18     (upd_sym_s18),
+      .upd_step_s18    (upd_step_s18),
+      .stat_car        (stat_car),
+      .stat_corr       (stat_corr)
+  );
 
   wire unused_bits = ^{
     pwr_sum_s15[0],
@@ -693,27 +609,7 @@ module sir_timing_loop (
     aligned_s15[PW-TIM_MANT_W-2:0],
     aligned_s16[PW-1],
     aligned_s16[PW-TIM_MANT_W-2:0],
-    cfg_s16,
-    nominal,
-    integ_next_s18[AW-1:CW]
+    cfg_s16
   };
-
-  assign upd_valid_s18 = live_s18;
-  assign upd_car_s18   = car_s18;
-  assign upd_sym_s18   = sym_s18;
-  assign upd_step_s18  = clamp(step_sum_s18);
-
-  // ==========================================================================
-  // Integrator readout
-  // ==========================================================================
-  reg [SIR_CAR_W-1:0] stat_car_q;
-  reg [CW-1:0] stat_corr_q;
-
-  always @(posedge clk) begin
-    stat_car_q  <= stat_car;
-    stat_corr_q <= integ_q[stat_car_q*CW+:CW];
-  end
-
-  assign stat_corr = stat_corr_q;
 
 endmodule

@@ -1,5 +1,5 @@
 # ============================================================================
-# tim_loop.mk : timing-loop filter and NCO
+# tim_loop.mk : timing detector, normalization and PI filter
 # ============================================================================
 include $(SIR_ROOT)/syn/config.mk
 

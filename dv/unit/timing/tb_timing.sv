@@ -1102,7 +1102,7 @@ module automatic tb_timing;
   always @(posedge clk) begin
     if (probe_on && u_dut.u_loop.valid_s17 && u_dut.u_loop.car_s17 == 4) begin
       longint detect = u_dut.u_loop.detect_s17;
-      longint scaled = u_dut.u_loop.scaled_s17;
+      longint scaled = u_dut.u_loop.u_pi.scaled_s17;
       int norm = int'(u_dut.u_loop.prop_shift_s17) - 15;
       longint fixed = (ref_cfg_rolloff[4] == 3) ? 1024 : (ref_cfg_rolloff[4] == 1) ? 136 :
                       (ref_cfg_rolloff[4] == 2) ? 160 : 128;
