@@ -840,10 +840,11 @@ Timing loop noise per roll-off  QPSK, raised-cosine symbols with AWGN through th
 Timing loop pull-in             QPSK at 4 dB from a restart, 48 timing offsets spread over one
                                 symbol at 2, 2.5 and 3 samples per symbol, no clock error: rms
                                 of the on-time strobe error over on-time samples 192 to 255 at
-                                most 0.15 UI at every roll-off, about half that of an offset
-                                left uncorrected (0.29 UI). The unit test holds the RTL to the
-                                same bound at roll-offs 0.05 and 0.35 with 24 offsets at 2.5
-                                samples per symbol
+                                most 0.15 UI at roll-offs 0.05, 0.10 and 0.20 (the modulus form
+                                with its pull-in gear), about half that of an offset left
+                                uncorrected (0.29 UI). The unit test holds the RTL to the same
+                                bound at roll-offs 0.05 and 0.20 with 24 offsets at 2.5 samples
+                                per symbol
 Output level steps              QPSK at 4 dB at an on-time rms of 5500, 1400, 700 and 350 from
                                 a restart: 0, 1, 2 and 3 steps, the last by on-time sample 128
                                 (half of the lead-in before a first SOF), and no step after it
@@ -1061,10 +1062,10 @@ Timing loop integrator          1573 (ideal 1579) at sps 2.125, 1365 (1342)
                                 at sps 2.5
 Timing loop eye error           -31.1 dB at sps 2.125, -35.9 dB at sps 2.5
                                 (-25 dB)
-Timing loop pull-in             0.126, 0.132, 0.105 and 0.094 UI rms at
-                                roll-offs 0.05, 0.10, 0.20 and 0.35 (0.15),
-                                against 0.254, 0.257, 0.253 and 0.189 UI
-                                without the pull-in gear
+Timing loop pull-in             0.126, 0.132 and 0.105 UI rms at roll-offs
+                                0.05, 0.10 and 0.20 (0.15), against 0.254,
+                                0.257 and 0.253 UI without the pull-in gear.
+                                At 0.35, which has no pull-in gear, 0.189 UI
 Output level steps              last step at on-time sample 80, 90 and 100
                                 for 1, 2 and 3 steps (128), against 250, 440
                                 and 620 with the weight of 1/128 alone

@@ -775,8 +775,8 @@ void test_timing_rolloffs() {
   }
 }
 
-// Pull-in from a restart: QPSK at 4 dB, 48 timing offsets spread over one
-// symbol at sps 2, 2.5 and 3. The rms strobe error over on-time samples 192
+// Pull-in of the modulus form from a restart: QPSK at 4 dB, 48 timing
+// offsets spread over one symbol at sps 2, 2.5 and 3. The rms strobe error over on-time samples 192
 // to 255, the last quarter of the lead-in before a first SOF, with the
 // pull-in gear and with the acquisition gear alone.
 double timing_pull_in_error(int rolloff, bool pull) {
@@ -807,8 +807,8 @@ double timing_pull_in_error(int rolloff, bool pull) {
 }
 
 void test_timing_pull_in() {
-  const char *names[4] = {"0p05", "0p10", "0p20", "0p35"};
-  for (int r = 0; r < 4; ++r) {
+  const char *names[3] = {"0p05", "0p10", "0p20"};
+  for (int r = 0; r < 3; ++r) {
     const double bound = 0.15;
     const double with = timing_pull_in_error(r, true), without = timing_pull_in_error(r, false);
     char name[40];

@@ -126,8 +126,8 @@ TimingLoopModel::TimingLoopModel(double step, int kp, int ki, int rolloff, int k
       kit_(kit),
       rolloff_(timing_rolloff(rolloff)),
       rolloff_index_(std::clamp(rolloff, 0, 3)) {
-  pull_symbols_ = kTimingPullSymbols;
-  pull_kp_less_ = rolloff_.modulus ? kTimingPullModulus : kTimingPullGardner;
+  pull_symbols_ = rolloff_.modulus ? kTimingPullSymbols : 0;
+  pull_kp_less_ = kTimingPullModulus;
 }
 
 // STEP / 2^11, about 488 ppm of the nominal step

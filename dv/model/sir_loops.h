@@ -54,11 +54,10 @@ TimingRolloff timing_rolloff(int rolloff);
 double timing_scale(int rolloff, double average);
 
 // warm-up and pull-in gear after a restart, in on-time samples, and how
-// far the pull-in gear lowers the proportional shift of each detector
+// far the pull-in gear lowers the proportional shift of the modulus form
 constexpr long kTimingWarm = 64;
 constexpr long kTimingPullSymbols = 160;
 constexpr int kTimingPullModulus = 4;
-constexpr int kTimingPullGardner = 2;
 
 class TimingLoopModel {
  public:

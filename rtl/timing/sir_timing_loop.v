@@ -51,8 +51,7 @@ module sir_timing_loop (
   localparam integer TIM_WARM_W = 8;
   localparam [TIM_WARM_W-1:0] TIM_WARM = 8'd64;  // on-time samples before the loop runs
   localparam [TIM_WARM_W-1:0] TIM_PULL_END = 8'd224;  // end of the pull-in gear
-  localparam [3:0] TIM_PULL_MOD = 4'd4;  // pull-in KP below the acquisition gear
-  localparam [3:0] TIM_PULL_GARDNER = 4'd2;
+  localparam [3:0] TIM_PULL_KP = 4'd4;  // pull-in KP below the acquisition gear
 
   input wire clk;
   input wire rst_n;
@@ -246,7 +245,7 @@ module sir_timing_loop (
   wire signed [SW-1:0] other_q_s13 = modulus_s13 ? prev_q_s13 : mid_q_s13;
   wire [TIM_WARM_W-1:0] warm_s13 = warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
   wire warmed_s13 = (warm_s13 >= TIM_WARM);
-  wire pull_s13 = warmed_s13 && (warm_s13 != TIM_PULL_END);
+  wire pull_s13 = warmed_s13 && (warm_s13 != TIM_PULL_END) && modulus_s13;
   wire               frozen_s13 = out_sat_s13 || prev_sat_q[out_car_s13] ||
                                   mid_sat_q[out_car_s13] ||
                                   (modulus_s13 && older_sat_q[out_car_s13]) || !warmed_s13;
@@ -490,9 +489,8 @@ module sir_timing_loop (
                                         cfg_s16[SIR_CFG_TIM_KIA_LSB+:4];
   wire [4:0] base_s16 = track_s16 ? TIM_TRACK_BASE[4:0] : 5'd0;
 
-  // pull-in gear after the warm-up, a lower KP down to zero
-  wire [3:0] kp_less_s16 = modulus_s16 ? TIM_PULL_MOD : TIM_PULL_GARDNER;
-  wire [3:0] kp_pull_s16 = (kp_field_s16 > kp_less_s16) ? kp_field_s16 - kp_less_s16 : 4'd0;
+  // pull-in gear of the modulus form after the warm-up, a lower KP down to zero
+  wire [3:0] kp_pull_s16 = (kp_field_s16 > TIM_PULL_KP) ? kp_field_s16 - TIM_PULL_KP : 4'd0;
   wire [4:0] kp_s16 = (pull_s16 && !track_s16) ? {1'b0, kp_pull_s16} :
                                                  {1'b0, kp_field_s16} + base_s16;
   wire [4:0] ki_s16 = {1'b0, ki_field_s16} + base_s16;

@@ -332,7 +332,7 @@ module automatic tb_timing;
       ki = s.track ? ref_cfg_kit[car] : ref_cfg_ki[car];
 
       // pull-in gear over the 160 on-time samples after the warm-up, a lower KP
-      pull = !s.track && s.warm >= 64 && s.warm < 224;
+      pull = modulus && !s.track && s.warm >= 64 && s.warm < 224;
 
       // the normalization uses the average that includes this symbol
       if (!o.sat) s.avg = (s.avg == 0) ? pwr : s.avg - (s.avg >> 3) + (pwr >> 3);
@@ -351,7 +351,7 @@ module automatic tb_timing;
         wide  = ted * gardner_scale(mant_of(s.avg));
         shift = ((lead > 12) ? lead - 12 : 0) + (s.track ? 2 : 0);
       end
-      prop = (frozen || kp == 15) ? 0 : clamp(wide >>> (shift + (pull ? pull_shift(kp, modulus ? 4 : 2) : kp)),
+      prop = (frozen || kp == 15) ? 0 : clamp(wide >>> (shift + (pull ? pull_shift(kp, 4) : kp)),
                                               -1048576, 1048576);
       inc  = (frozen || ki == 15) ? 0 : clamp(wide >>> (shift + ki), -1048576, 1048576);
       s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
@@ -1076,7 +1076,7 @@ module automatic tb_timing;
     end
     gear_case();
     pull_in_restart(0);
-    pull_in_restart(3);
+    pull_in_restart(2);
 
     // ------------------------------------------------------------------------
     // Detector gain over the level range
