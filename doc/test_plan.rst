@@ -905,8 +905,9 @@ The reference model holds floating-point models of the loops, written from
 the unit specifications: the SOF frequency estimator (coarse, fine 1 and
 fine 2, and the refinement over the header), the timing loop (cubic
 interpolator, Gardner and modulus detectors with the scale per roll-off, PI
-filter with the power normalization, the two gears, the integrator bound
-and the 10-symbol correction delay), the carrier loop (second-order
+filter with the power normalization, the two gears and the pull-in gear,
+the integrator bound, the 10-symbol correction delay and the output level
+steps), the carrier loop (second-order
 decision-directed PLL, block estimate with slip repair, lock detector) and
 the SNR estimator (data-aided and decision-directed variance recursion with
 the header value). ``make test-model`` holds them to the bounds in the
@@ -942,6 +943,18 @@ Timing loop noise per roll-off  QPSK, raised-cosine symbols with AWGN through th
                                 0.07 UI in the tracking gear. On a clean signal the integrator
                                 stays below 0.75 of its bound (STEP / 2^11). The unit test
                                 holds the RTL to the same bounds in the acquisition gear
+Timing loop pull-in             QPSK at 4 dB from a restart, 48 timing offsets spread over one
+                                symbol at 2, 2.5 and 3 samples per symbol, no clock error: rms
+                                of the on-time strobe error over on-time samples 192 to 255 at
+                                most 0.15 UI at roll-offs 0.05, 0.10 and 0.20 (the modulus form
+                                with its pull-in gear), about half that of an offset left
+                                uncorrected (0.29 UI). The unit test holds the RTL to the same
+                                bound at roll-offs 0.05 and 0.20 with 24 offsets at 2.5 samples
+                                per symbol
+Output level steps              QPSK at 4 dB at an on-time rms of 5500, 1400, 700 and 350 from
+                                a restart: 0, 1, 2 and 3 steps, the last by on-time sample 128
+                                (half of the lead-in before a first SOF), and no step after it
+                                in 4,000 samples
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset
@@ -1183,10 +1196,17 @@ SOF frequency                   rms 1.61e-3 (2.04e-3), max 5.71e-3 (0.031)
                                 cycle per symbol, worst of the five offsets
 Refined frequency               rms 6.13e-4 (6.58e-4) cycle per symbol
 SOF phase                       rms 0.082 rad (0.118)
-Timing loop integrator          1575 (ideal 1579) at sps 2.125, 1345 (1342)
+Timing loop integrator          1573 (ideal 1579) at sps 2.125, 1365 (1342)
                                 at sps 2.5
-Timing loop eye error           -31.1 dB at sps 2.125, -35.6 dB at sps 2.5
+Timing loop eye error           -31.1 dB at sps 2.125, -35.9 dB at sps 2.5
                                 (-25 dB)
+Timing loop pull-in             0.126, 0.132 and 0.105 UI rms at roll-offs
+                                0.05, 0.10 and 0.20 (0.15), against 0.254,
+                                0.257 and 0.253 UI without the pull-in gear.
+                                At 0.35, which has no pull-in gear, 0.189 UI
+Output level steps              last step at on-time sample 80, 90 and 100
+                                for 1, 2 and 3 steps (128), against 250, 440
+                                and 620 with the weight of 1/128 alone
 Carrier loop tracking           phase rms 0.0257 rad (0.0257 +- 25%),
                                 frequency error -1.1e-7 cycle per symbol
 Carrier loop slip window        1 repair in each of 8PSK, QPSK and
