@@ -12,12 +12,6 @@
 
 namespace tb {
 
-std::string format(const char *pattern, double a, double b, double c, double d) {
-  char text[256];
-  std::snprintf(text, sizeof text, pattern, a, b, c, d);
-  return text;
-}
-
 // ----------------------------------------------------------------------------
 // Plans and bring-up
 // ----------------------------------------------------------------------------

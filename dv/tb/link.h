@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "helpers.h"
 #include "scoreboard.h"
 #include "settings.h"
 #include "sir_channel.h"
@@ -19,8 +20,6 @@ constexpr uint64_t kRandSeed = 2;      // model seed of every bench
 constexpr uint64_t kPollClocks = 500;  // state polling period
 constexpr int kLeadIn = 256;           // filler symbols ahead of the first SOF
 constexpr double kLinkLoss = 1.0;      // dB, section 4 of the test plan
-
-std::string format(const char *pattern, double a = 0, double b = 0, double c = 0, double d = 0);
 
 // ----------------------------------------------------------------------------
 // Plans and bring-up

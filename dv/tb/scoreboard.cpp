@@ -7,15 +7,9 @@
 #include <cstdio>
 #include <cstdlib>
 
-namespace tb {
+#include "helpers.h"
 
-namespace {
-std::string text(const char *format, long a = 0, long b = 0, long c = 0, long d = 0) {
-  char buffer[256];
-  std::snprintf(buffer, sizeof buffer, format, a, b, c, d);
-  return buffer;
-}
-}  // namespace
+namespace tb {
 
 Scoreboard::Scoreboard(Bench &bench) : bench_(bench) {
   bench_.sink().on_beat = [this](const Beat &beat) { on_beat(beat); };
@@ -39,7 +33,7 @@ void Scoreboard::on_beat(const Beat &beat) {
     std::printf("  beat @%llu dest %d user %08x last %d data %016llx\n", (unsigned long long)beat.cycle, k, beat.user,
                 beat.last, (unsigned long long)beat.data);
   if (user.sof) {
-    if (open_[k]) bench_.error(text("carrier %ld: frame start while its previous frame is open (frames mixed)", k));
+    if (open_[k]) bench_.error(format("carrier %ld: frame start while its previous frame is open (frames mixed)", k));
     OutFrame frame;
     frame.dest = k;
     frame.first_cycle = beat.cycle;
@@ -47,7 +41,7 @@ void Scoreboard::on_beat(const Beat &beat) {
     frames_[k].push_back(frame);
     open_[k] = true;
   } else if (!open_[k]) {
-    bench_.error(text("carrier %ld: beat outside a frame", k));
+    bench_.error(format("carrier %ld: beat outside a frame", k));
     return;
   }
 
@@ -57,37 +51,37 @@ void Scoreboard::on_beat(const Beat &beat) {
   frame.slip |= user.slip;
   frame.sat |= user.sat;
   frame.lock_lost |= user.lock_lost;
-  if (beat.user >> 29) bench_.error(text("carrier %ld: reserved TUSER bits set (0x%08lx)", k, long(beat.user)));
+  if (beat.user >> 29) bench_.error(format("carrier %ld: reserved TUSER bits set (0x%08lx)", k, long(beat.user)));
 
   // a terminator carries TLAST, the truncation flag and nothing else
   if (user.trunc) {
     if (!beat.last || user.nllr != 0 || beat.data != 0 || (beat.user & ~(1u << 24)) != 0)
-      bench_.error(text("carrier %ld: truncation flag on a beat that is not a clean terminator (tuser 0x%08lx)", k,
+      bench_.error(format("carrier %ld: truncation flag on a beat that is not a clean terminator (tuser 0x%08lx)", k,
                         long(beat.user)));
   } else {
     // header and correction count ride on every data beat, flags only accumulate
     if (user.header != frame.first.header || user.corrections != frame.first.corrections)
-      bench_.error(text("carrier %ld: beat %ld carries header 0x%05lx, frame started with 0x%05lx", k,
+      bench_.error(format("carrier %ld: beat %ld carries header 0x%05lx, frame started with 0x%05lx", k,
                         long(frame.beats.size() - 1), long(user.header), long(frame.first.header)));
     if (frame.beats.size() > 1) {
       const sir::Tuser previous = sir::unpack_tuser(frame.beats[frame.beats.size() - 2].user);
       if ((previous.sat && !user.sat) || (previous.slip && !user.slip) || (previous.lock_lost && !user.lock_lost))
-        bench_.error(text("carrier %ld: quality flag cleared within a frame at beat %ld", k, long(frame.beats.size() - 1)));
+        bench_.error(format("carrier %ld: quality flag cleared within a frame at beat %ld", k, long(frame.beats.size() - 1)));
     }
     if (user.nllr < 1 || user.nllr > sir::kLlrPerBeat)
-      bench_.error(text("carrier %ld: beat with %ld valid LLRs", k, user.nllr));
+      bench_.error(format("carrier %ld: beat with %ld valid LLRs", k, user.nllr));
     if (!beat.last && user.nllr != sir::kLlrPerBeat)
-      bench_.error(text("carrier %ld: beat %ld of a frame has %ld LLRs before TLAST", k, long(frame.beats.size()), user.nllr));
-    if (beat.data >> 60) bench_.error(text("carrier %ld: TDATA bits 63:60 set", k));
+      bench_.error(format("carrier %ld: beat %ld of a frame has %ld LLRs before TLAST", k, long(frame.beats.size()), user.nllr));
+    if (beat.data >> 60) bench_.error(format("carrier %ld: TDATA bits 63:60 set", k));
     for (int n = 0; n < sir::kLlrPerBeat; ++n) {
       int value = int((beat.data >> (6 * n)) & 63);
       int llr = value >= 32 ? value - 64 : value;
       if (n >= user.nllr) {
-        if (llr != 0) bench_.error(text("carrier %ld: LLR slot %ld past the count is not zero", k, n));
+        if (llr != 0) bench_.error(format("carrier %ld: LLR slot %ld past the count is not zero", k, n));
         continue;
       }
-      if (llr == 0) bench_.error(text("carrier %ld: zero LLR in slot %ld", k, n));
-      if (llr == -32) bench_.error(text("carrier %ld: LLR -32 in slot %ld, outside -31..31", k, n));
+      if (llr == 0) bench_.error(format("carrier %ld: zero LLR in slot %ld", k, n));
+      if (llr == -32) bench_.error(format("carrier %ld: LLR -32 in slot %ld, outside -31..31", k, n));
       frame.llrs.push_back(llr);
     }
   }
@@ -120,40 +114,40 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
     while (match < expected.size() && !(expected[match].delivered && expected[match].header == out.first.header))
       ++match;
     if (match == expected.size()) {
-      bench_.error(text("carrier %ld: output frame %ld has header 0x%05lx, sent by no frame in order", carrier,
+      bench_.error(format("carrier %ld: output frame %ld has header 0x%05lx, sent by no frame in order", carrier,
                         long(&out - &frames_[carrier][0]), long(out.first.header)));
       continue;
     }
     if (!first && !allow_truncation)
       for (size_t skipped = next; skipped < match; ++skipped)
         if (expected[skipped].delivered && skipped < options.required)
-          bench_.error(text("carrier %ld: frame %ld was sent with a good header and never delivered", carrier,
+          bench_.error(format("carrier %ld: frame %ld was sent with a good header and never delivered", carrier,
                             expected[skipped].index));
     first = false;
     next = match + 1;
 
     const sir::ExpectedFrame &e = expected[match];
     if (out.first.corrections != e.corrections)
-      bench_.error(text("carrier %ld frame %ld: %ld corrections reported, model %ld", carrier, e.index,
+      bench_.error(format("carrier %ld frame %ld: %ld corrections reported, model %ld", carrier, e.index,
                         out.first.corrections, e.corrections));
     for (size_t b = 1; b < out.beats.size(); ++b)
       if (sir::unpack_tuser(out.beats[b].user).sof)
-        bench_.error(text("carrier %ld frame %ld: frame-start flag on beat %ld", carrier, e.index, long(b)));
+        bench_.error(format("carrier %ld frame %ld: frame-start flag on beat %ld", carrier, e.index, long(b)));
     for (size_t b = 0; b + 1 < out.beats.size(); ++b)
-      if (out.beats[b].last) bench_.error(text("carrier %ld frame %ld: TLAST on beat %ld", carrier, e.index, long(b)));
+      if (out.beats[b].last) bench_.error(format("carrier %ld frame %ld: TLAST on beat %ld", carrier, e.index, long(b)));
 
     if (options.clean_flags && (out.sat || out.slip || out.lock_lost))
-      bench_.error(text("carrier %ld frame %ld: quality flags set, sat %ld slip %ld", carrier, e.index, out.sat, out.slip) +
+      bench_.error(format("carrier %ld frame %ld: quality flags set, sat %ld slip %ld", carrier, e.index, out.sat, out.slip) +
                    (out.lock_lost ? " lock-lost" : ""));
     if (out.truncated) {
       if (!allow_truncation)
-        bench_.error(text("carrier %ld frame %ld: truncated after %ld beats", carrier, e.index, long(out.beats.size())));
+        bench_.error(format("carrier %ld frame %ld: truncated after %ld beats", carrier, e.index, long(out.beats.size())));
     } else {
       if (long(out.beats.size()) != e.beats)
-        bench_.error(text("carrier %ld frame %ld: %ld beats, model %ld", carrier, e.index, long(out.beats.size()), e.beats));
+        bench_.error(format("carrier %ld frame %ld: %ld beats, model %ld", carrier, e.index, long(out.beats.size()), e.beats));
       int last_nllr = sir::unpack_tuser(out.beats.back().user).nllr;
       if (last_nllr != e.last_beat_llrs)
-        bench_.error(text("carrier %ld frame %ld: last beat has %ld LLRs, model %ld", carrier, e.index, last_nllr,
+        bench_.error(format("carrier %ld frame %ld: last beat has %ld LLRs, model %ld", carrier, e.index, last_nllr,
                           e.last_beat_llrs));
     }
 
@@ -166,7 +160,7 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
       result.bit_errors += errors;
       mean_errors += double(n) * sir::ber_table().ber(e.fields.modulation, options.esn0_db - options.loss_db);
       if (n > 1000 && errors * 4 > n)
-        bench_.error(text("carrier %ld frame %ld: %ld of %ld hard decisions wrong (ambiguity or lost lock)", carrier,
+        bench_.error(format("carrier %ld frame %ld: %ld of %ld hard decisions wrong (ambiguity or lost lock)", carrier,
                           e.index, errors, n));
     }
     ++result.frames_checked;
@@ -175,16 +169,16 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
   // frames past the required ones may still be in flight
   for (size_t later = next; later < expected.size() && later < options.required; ++later)
     if (!first && !allow_truncation && expected[later].delivered)
-      bench_.error(text("carrier %ld: frame %ld was sent with a good header and never delivered", carrier,
+      bench_.error(format("carrier %ld: frame %ld was sent with a good header and never delivered", carrier,
                         expected[later].index));
 
   if (result.frames_checked < options.min_frames)
-    bench_.error(text("carrier %ld: %ld frames delivered, at least %ld expected", carrier, result.frames_checked,
+    bench_.error(format("carrier %ld: %ld frames delivered, at least %ld expected", carrier, result.frames_checked,
                       options.min_frames));
   if (result.bits > 0) {
     result.bound = sir::error_bound(mean_errors);
     if (result.bit_errors > result.bound)
-      bench_.error(text("carrier %ld: %ld bit errors in %ld bits, bound %ld", carrier, result.bit_errors, result.bits,
+      bench_.error(format("carrier %ld: %ld bit errors in %ld bits, bound %ld", carrier, result.bit_errors, result.bits,
                         result.bound));
   }
   return result;

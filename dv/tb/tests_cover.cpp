@@ -3,12 +3,12 @@
 // ============================================================================
 #include <algorithm>
 #include <cmath>
-#include <cstdarg>
 #include <cstdio>
 #include <string>
 #include <vector>
 
 #include "bench.h"
+#include "helpers.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -31,37 +31,11 @@ constexpr double kRate = 50e6;
 constexpr double kEsN0 = 13;
 constexpr uint64_t kFinePoll = 16;   // clocks between state reads near a short state
 
-std::string text(const char *pattern, ...) {
-  char buffer[320];
-  va_list args;
-  va_start(args, pattern);
-  std::vsnprintf(buffer, sizeof buffer, pattern, args);
-  va_end(args);
-  return buffer;
-}
-
 // ----------------------------------------------------------------------------
 // One QPSK carrier at 50 Msym/s
 // ----------------------------------------------------------------------------
 CarrierParams carrier_for(int frames, uint64_t seed) {
-  CarrierParams c;
-  c.symbol_rate = kRate;
-  c.frequency = 31.25e6;
-  c.rolloff = 3;
-  c.freq_offset = 0.001 * kRate;
-  c.phase = 0.5 + 0.17 * double(seed % 19);
-  c.seed = seed;
-  for (int n = 0; n < frames; ++n) {
-    FrameSpec f;
-    f.fields.modulation = sir::kQpsk;
-    f.fields.code = n & 7;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
-  return c;
+  return qpsk_stream(frames, kRate, 31.25e6, 0.001, 0.5 + 0.17 * double(seed % 19), seed);
 }
 
 long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
@@ -103,7 +77,7 @@ struct StateLog {
   std::string describe(uint64_t from = 0) const {
     std::string line;
     for (size_t n = 0; n < states.size(); ++n)
-      if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from) line += text(" %s@%llu", state_name(states[n]), (unsigned long long)clocks[n]);
+      if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from) line += format(" %s@%llu", state_name(states[n]), (unsigned long long)clocks[n]);
     return line;
   }
 };
@@ -176,14 +150,14 @@ CarrierResult check_part(Bench &bench, const Scoreboard &all, const SentFrames &
   o.clean_flags = clean_flags;
   CarrierResult r = board.check_carrier(0, part.frames, o);
   if (first_required && !part.frames.empty() && part.finished && !delivered(all, part.frames.front()))
-    bench.error(text("frame %d, the first that must be delivered, never left the block", part.frames.front().index));
+    bench.error(format("frame %d, the first that must be delivered, never left the block", part.frames.front().index));
   return r;
 }
 
 void expect_undelivered(Bench &bench, const Scoreboard &board, sir::CarrierSource &source, int below) {
   for (const FrameRecord &r : source.frames())
     if (r.index < below && delivered(board, r))
-      bench.error(text("frame %d was delivered, its data must be discarded", r.index));
+      bench.error(format("frame %d was delivered, its data must be discarded", r.index));
 }
 
 void print_delivered(const Scoreboard &board, sir::CarrierSource &source) {
@@ -192,7 +166,7 @@ void print_delivered(const Scoreboard &board, sir::CarrierSource &source) {
     int index = -1;
     for (const FrameRecord &r : source.frames())
       if (r.header == f.first.header) index = r.index;
-    line += text(" %d@%llu(%zu beats%s%s%s%s)", index, (unsigned long long)f.first_cycle, f.beats.size(),
+    line += format(" %d@%llu(%zu beats%s%s%s%s)", index, (unsigned long long)f.first_cycle, f.beats.size(),
                  f.closed ? "" : ", open", f.truncated ? ", truncated" : "", f.sat ? ", sat" : "",
                  f.lock_lost ? ", lostlock" : "");
   }
@@ -245,7 +219,7 @@ Register disable_in_track("top_cover_disable_in_track", [] {
   const uint32_t active = bench.read(SIR_RF_CAR_ADDR(0u, SIR_RF_ACT));
   if (status & SIR_RF_CSTATUS_ACQ_MASK) bench.error(std::string("carrier in ") + state_name(status) + " after the restart");
   if (((status & SIR_RF_CSTATUS_GEN_MASK) >> SIR_RF_CSTATUS_GEN_LSB) != ((gen_before + 1) & 3))
-    bench.error(text("generation %u after the restart, %u before", (status & SIR_RF_CSTATUS_GEN_MASK) >> 4, gen_before));
+    bench.error(format("generation %u after the restart, %u before", (status & SIR_RF_CSTATUS_GEN_MASK) >> 4, gen_before));
   if (active & 1) bench.error("ACT0.ENABLE still set after the restart");
   if (steering_share(bench) != 0) bench.error("FREQ_OFFSET not cleared by the restart");
   const uint64_t quiet_from = bench.cycle();
@@ -263,11 +237,11 @@ Register disable_in_track("top_cover_disable_in_track", [] {
       if (u.sof) ++starts;
       if (!(u.trunc && b.last) || b.cycle > quiet_from + 2000) ++late;
     }
-  if (starts || late) bench.error(text("%ld frame starts and %ld other beats after the disabling restart", starts, late));
+  if (starts || late) bench.error(format("%ld frame starts and %ld other beats after the disabling restart", starts, late));
   for (const OutFrame &f : board.frames(0))
-    if (!f.closed) bench.error(text("a frame started at clock %llu was left open", (unsigned long long)f.first_cycle));
+    if (!f.closed) bench.error(format("a frame started at clock %llu was left open", (unsigned long long)f.first_cycle));
   const uint32_t truncated = read_counter(bench, 0, Counter::kTrunc);
-  if (truncated) bench.error(text("TRUNC %u, the terminator after a restart is not counted", truncated));
+  if (truncated) bench.error(format("TRUNC %u, the terminator after a restart is not counted", truncated));
   std::printf("  states:%s\n", log.describe().c_str());
   print_delivered(board, channel.carrier(0));
   print_carrier_status(bench, 0);
@@ -331,7 +305,7 @@ Register clip_in_frame_lock("top_cover_clip_in_frame_lock", [] {
       const sir::ExpectedFrame e = sir::predict(r);
       if (!f) bench.error("the frame under the burst was not delivered");
       else if (f->truncated || long(f->beats.size()) != e.beats || !f->sat)
-        bench.error(text("frame under the burst: %zu beats (model %d), truncated %d, sat %d", f->beats.size(), e.beats,
+        bench.error(format("frame under the burst: %zu beats (model %d), truncated %d, sat %d", f->beats.size(), e.beats,
                          int(f->truncated), int(f->sat)));
       continue;
     }
@@ -394,15 +368,15 @@ Register vanish_in_frame_lock("top_cover_vanish_in_frame_lock", [] {
     bench.error("states after the carrier vanished: " + names(log.since(gone)) +
                 ", expected reacquire and back to frame lock");
   if (reacquired && (reacquired < missed || reacquired > missed + symbol_clock(c, 300)))
-    bench.error(text("reacquire entered at clock %llu, the missed SOF was due at clock %llu",
+    bench.error(format("reacquire entered at clock %llu, the missed SOF was due at clock %llu",
                      (unsigned long long)reacquired, (unsigned long long)missed));
-  if (misses != 1) bench.error(text("%u SOF_MISS counted, MISS = 0 allows one", misses));
+  if (misses != 1) bench.error(format("%u SOF_MISS counted, MISS = 0 allows one", misses));
   if (!(sticky(bench) & SIR_RF_EVT_LOL_MASK)) bench.error("LOL sticky bit not set by the loss of lock");
   const double steering_after = steering_share(bench);
   std::printf("  FREQ_OFFSET %+.5f of the symbol rate before, %+.5f after, channel %+.5f\n", steering_before,
               steering_after, c.freq_offset / kRate);
   if (std::fabs(steering_after - c.freq_offset / kRate) > 0.002)
-    bench.error(text("FREQ_OFFSET %+.5f of the symbol rate after reacquiring, channel at %+.5f", steering_after,
+    bench.error(format("FREQ_OFFSET %+.5f of the symbol rate after reacquiring, channel at %+.5f", steering_after,
                      c.freq_offset / kRate));
   watch(bench, log, clocks);
   if (log.last() != kFrameLock) bench.error(std::string("carrier in ") + state_name(log.last()) + " at the end");
@@ -466,7 +440,7 @@ Register hold_timeout("top_cover_hold_timeout", [] {
     const uint64_t slack = 2 * (kFinePoll + 8);
     std::printf("  hold lasted %llu clocks, HOLD %d\n", (unsigned long long)(expired - held), s.hold_timer);
     if (expired - held + slack < uint64_t(8 * s.hold_timer) || expired - held > uint64_t(8.5 * s.hold_timer) + slack)
-      bench.error(text("hold lasted %llu clocks, HOLD %d symbols allow %d to %.0f", (unsigned long long)(expired - held),
+      bench.error(format("hold lasted %llu clocks, HOLD %d symbols allow %d to %.0f", (unsigned long long)(expired - held),
                        s.hold_timer, 8 * s.hold_timer, 8.5 * s.hold_timer));
   }
   if (!(sticky(bench) & SIR_RF_EVT_LOL_MASK)) bench.error("LOL sticky bit not set by the hold timer");
@@ -537,9 +511,9 @@ Register confirming_fail("top_cover_confirming_header_fail", [] {
     const bool found = seen == std::vector<uint32_t>{kSearch, kAcquire, kSearch};
     confirming += confirmed;
     if (!confirmed && !found && !(n == 1 && seen == std::vector<uint32_t>{kSearch}))
-      bench.error(text("frame %d: states %s, expected acquire then search", n, names(seen).c_str()));
-    if ((confirmed || found) && counted != 1) bench.error(text("frame %d: HDR_FAIL +%u, 1 expected", n, counted));
-    if (steering != 0) bench.error(text("frame %d: FREQ_OFFSET %+.5f of the symbol rate, no retune was made", n, steering));
+      bench.error(format("frame %d: states %s, expected acquire then search", n, names(seen).c_str()));
+    if ((confirmed || found) && counted != 1) bench.error(format("frame %d: HDR_FAIL +%u, 1 expected", n, counted));
+    if (steering != 0) bench.error(format("frame %d: FREQ_OFFSET %+.5f of the symbol rate, no retune was made", n, steering));
   }
   if (!confirming) bench.error("neither refused header belonged to a confirming frame, the case was not reached");
   if (!(sticky(bench) & SIR_RF_EVT_HDR_FAIL_MASK)) bench.error("HDR_FAIL sticky bit not set");
@@ -583,7 +557,7 @@ Register window_passed("top_cover_pending_window_passed", [] {
   StateLog log;
   watch(bench, log, symbol_clock(c, double(gone_symbol)));
   if (log.last() != kAcquire || read_counter(bench, 0, Counter::kHeaderFail))
-    bench.error(text("after the lone header: %s with HDR_FAIL %u, acquire with none expected", state_name(log.last()),
+    bench.error(format("after the lone header: %s with HDR_FAIL %u, acquire with none expected", state_name(log.last()),
                      read_counter(bench, 0, Counter::kHeaderFail)));
   const uint64_t pending = bench.cycle();
   watch(bench, log, clocks);
@@ -593,14 +567,14 @@ Register window_passed("top_cover_pending_window_passed", [] {
   if (log.since(pending) != std::vector<uint32_t>{kAcquire, kSearch})
     bench.error("states after the lone header: " + names(log.since(pending)) + ", expected acquire then search");
   if (back && (back < due || back > due + symbol_clock(c, 300)))
-    bench.error(text("back in search at clock %llu, the window passed at clock %llu", (unsigned long long)back,
+    bench.error(format("back in search at clock %llu, the window passed at clock %llu", (unsigned long long)back,
                      (unsigned long long)due));
   const uint32_t misses = read_counter(bench, 0, Counter::kSofMiss);
-  if (misses != 1) bench.error(text("%u SOF_MISS counted, one expected for the passed window", misses));
+  if (misses != 1) bench.error(format("%u SOF_MISS counted, one expected for the passed window", misses));
   if (read_counter(bench, 0, Counter::kHeaderFail)) bench.error("a header failure was counted");
   if (sticky(bench) & SIR_RF_EVT_LOL_MASK) bench.error("LOL sticky bit set, reacquire was entered");
   if (steering_share(bench) != 0) bench.error("FREQ_OFFSET not zero, a retune was made for the pending header");
-  if (!board.frames(0).empty()) bench.error(text("%zu frames delivered", board.frames(0).size()));
+  if (!board.frames(0).empty()) bench.error(format("%zu frames delivered", board.frames(0).size()));
   print_carrier_status(bench, 0);
   bench.expect_no_errors();
 });
@@ -665,7 +639,7 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   if (log.since(gone) != std::vector<uint32_t>{kTrack, kReacquire})
     bench.error("states while the carrier was away: " + names(log.since(gone)) + ", expected track then reacquire");
   if (lost && (lost < missed || lost > missed + symbol_clock(c, 300)))
-    bench.error(text("reacquire entered at clock %llu, the missed SOF was due at clock %llu", (unsigned long long)lost,
+    bench.error(format("reacquire entered at clock %llu, the missed SOF was due at clock %llu", (unsigned long long)lost,
                      (unsigned long long)missed));
   if (read_counter(bench, 0, Counter::kSofMiss) - misses_before != 1) bench.error("not exactly one SOF_MISS counted");
   if (!(sticky(bench) & SIR_RF_EVT_LOL_MASK)) bench.error("LOL sticky bit not set by the loss of lock");
@@ -683,8 +657,8 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   if (log.since(from) != wanted)
     bench.error("states over frame 6: " + names(log.since(from)) + ", expected reacquire, search, acquire, search");
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail) - failed_before;
-  if (failed) bench.error(text("%u header failures counted, frame 6's header must decode", failed));
-  if (steering != 0) bench.error(text("FREQ_OFFSET %+.5f of the symbol rate, the clears must leave 0", steering));
+  if (failed) bench.error(format("%u header failures counted, frame 6's header must decode", failed));
+  if (steering != 0) bench.error(format("FREQ_OFFSET %+.5f of the symbol rate, the clears must leave 0", steering));
 
   // locked again from frame 7
   const uint64_t again = bench.cycle();
@@ -696,12 +670,12 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   for (const FrameRecord &r : channel.carrier(0).frames()) {
     if (r.index == 6) cut = &r;
     if (r.index >= 7 && r.index <= 9 && delivered(board, r))
-      bench.error(text("frame %d was delivered, it must be discarded or dropped", r.index));
+      bench.error(format("frame %d was delivered, it must be discarded or dropped", r.index));
   }
   const OutFrame *open = cut ? delivered(board, *cut) : nullptr;
   if (!open || !open->truncated) bench.error("frame 6 was not started and closed with a terminator");
   const uint32_t truncated = read_counter(bench, 0, Counter::kTrunc);
-  if (truncated != 2) bench.error(text("TRUNC %u, the terminator of frame 6 and the dropped frame 9 give 2", truncated));
+  if (truncated != 2) bench.error(format("TRUNC %u, the terminator of frame 6 and the dropped frame 9 give 2", truncated));
   check_part(bench, board, sent_from(channel.carrier(0), 10), true);
   print_delivered(board, channel.carrier(0));
   print_carrier_status(bench, 0);

@@ -40,12 +40,6 @@ constexpr uint32_t kStickyTrunc = SIR_RF_EVT_TRUNC_MASK;
 constexpr double kPlanRate = 400e6;    // filtered samples per second of every enabled carrier
 constexpr double kSymbolLimit = 128e6;  // symbols per second of every enabled carrier
 
-std::string format(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0, long e = 0) {
-  char text[256];
-  std::snprintf(text, sizeof text, pattern, a, b, c, d, e);
-  return text;
-}
-
 // ----------------------------------------------------------------------------
 // Channel plans
 // ----------------------------------------------------------------------------

@@ -2,12 +2,12 @@
 // tests_replace.cpp : replaced detections and replaced pending headers
 // ============================================================================
 #include <algorithm>
-#include <cstdarg>
 #include <cstdio>
 #include <string>
 #include <vector>
 
 #include "bench.h"
+#include "helpers.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -31,39 +31,6 @@ constexpr int kHeaderEnd = sir::kSofLen + sir::kHdrLen;
 constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
 constexpr uint64_t kFinePoll = 16;
 constexpr uint32_t kMissEvents = SIR_RF_EVT_SOF_MISS_MASK | SIR_RF_EVT_LOL_MASK;
-
-std::string text(const char *pattern, ...) {
-  char buffer[320];
-  va_list args;
-  va_start(args, pattern);
-  std::vsnprintf(buffer, sizeof buffer, pattern, args);
-  va_end(args);
-  return buffer;
-}
-
-// ----------------------------------------------------------------------------
-// QPSK frames of one block at 50 Msym/s
-// ----------------------------------------------------------------------------
-CarrierParams stream_for(int frames, double offset, double phase, uint64_t seed) {
-  CarrierParams c;
-  c.symbol_rate = kRate;
-  c.frequency = kFrequency;
-  c.rolloff = 3;
-  c.freq_offset = offset * kRate;
-  c.phase = phase;
-  c.seed = seed;
-  for (int n = 0; n < frames; ++n) {
-    FrameSpec f;
-    f.fields.modulation = sir::kQpsk;
-    f.fields.code = n & 7;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
-  return c;
-}
 
 // index of the last frame whose SOF started before a clock
 int frame_before(sir::CarrierSource &source, uint64_t clock) {
@@ -112,7 +79,7 @@ void print_frames(const Scoreboard &board, const std::vector<FrameRecord> &sent)
     int index = -1;
     for (const FrameRecord &r : sent)
       if (r.header == f.first.header) index = r.index;
-    line += text(" %d@%llu(%zu beats%s)", index, (unsigned long long)f.first_cycle, f.beats.size(),
+    line += format(" %d@%llu(%zu beats%s)", index, (unsigned long long)f.first_cycle, f.beats.size(),
                  f.closed ? "" : ", open");
   }
   std::printf("  frames on the stream:%s\n", line.empty() ? " none" : line.c_str());
@@ -145,8 +112,8 @@ constexpr int kLoneStream = 99;
 
 std::string run_in_header_window(int threshold, uint64_t seed) {
   ChannelParams params;
-  params.carriers.push_back(stream_for(1, 0.03, 1.1, seed));
-  params.carriers.push_back(stream_for(kWindowFrames, 0.001, 0.4, seed + 1));
+  params.carriers.push_back(qpsk_stream(1, kRate, kFrequency, 0.03, 1.1, seed));
+  params.carriers.push_back(qpsk_stream(kWindowFrames, kRate, kFrequency, 0.001, 0.4, seed + 1));
   CarrierParams &lone = params.carriers[0];
   CarrierParams &stream = params.carriers[1];
   lone.frames[0].fields.stream = kLoneStream;
@@ -162,7 +129,7 @@ std::string run_in_header_window(int threshold, uint64_t seed) {
   params.seed = seed + 2;
   sir::Channel channel(params);
 
-  const std::string name = text("top_replace_in_header_window THRESH %d", threshold);
+  const std::string name = format("top_replace_in_header_window THRESH %d", threshold);
   const uint64_t clocks = symbol_clock(stream, double(frame_start(stream, kWindowFrames))) + 40000;
   Bench bench(name, kRandSeed, clocks + 40000);
   Scoreboard board(bench);
@@ -186,7 +153,7 @@ std::string run_in_header_window(int threshold, uint64_t seed) {
   const uint32_t lone_header = channel.carrier(0).frames().front().header;
   for (const OutFrame &f : board.frames(0))
     if (f.first.header == lone_header)
-      bench.error(text("a frame with the lone header 0x%05x left at clock %llu", lone_header,
+      bench.error(format("a frame with the lone header 0x%05x left at clock %llu", lone_header,
                        (unsigned long long)f.first_cycle));
 
   size_t required = 0;
@@ -196,18 +163,18 @@ std::string run_in_header_window(int threshold, uint64_t seed) {
   o.min_frames = std::max(1, int(required) - 2);
   o.required = required;
   const CarrierResult r = board.check_carrier(0, sent, o);
-  if (r.bit_errors) bench.error(text("%ld bit errors in %ld bits at %.0f dB", r.bit_errors, r.bits, kCleanEsN0));
+  if (r.bit_errors) bench.error(format("%ld bit errors in %ld bits at %.0f dB", r.bit_errors, r.bits, kCleanEsN0));
 
   const int lock_frame = frame_before(channel.carrier(1), locked);
   const int first = first_delivered(board, sent);
   std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame delivered %d\n",
               (unsigned long long)locked, lock_frame, first);
   if (!locked) bench.error("never read in frame lock or track");
-  else if (lock_frame != 1) bench.error(text("frame lock entered after the SOF of frame %d, not frame 1", lock_frame));
-  if (first != 2) bench.error(text("first frame delivered is %d, frame 2 expected", first));
+  else if (lock_frame != 1) bench.error(format("frame lock entered after the SOF of frame %d, not frame 1", lock_frame));
+  if (first != 2) bench.error(format("first frame delivered is %d, frame 2 expected", first));
   print_frames(board, sent);
   report(bench, name, r);
-  return bench.errors() ? text("THRESH %d: %d errors, first: ", threshold, bench.errors()) + bench.first_error() : "";
+  return bench.errors() ? format("THRESH %d: %d errors, first: ", threshold, bench.errors()) + bench.first_error() : "";
 }
 
 Register in_header_window("top_replace_in_header_window", [] {
@@ -240,7 +207,7 @@ constexpr double kEdgeEsN0 = 13;
 
 Register late_edge("top_replace_late_edge", [] {
   ChannelParams params;
-  params.carriers.push_back(stream_for(kEdgeFrames, 0.001, 0.9, 2201));
+  params.carriers.push_back(qpsk_stream(kEdgeFrames, kRate, kFrequency, 0.001, 0.9, 2201));
   CarrierParams &c = params.carriers[0];
   const long pending_sof = frame_start(c, 0);
   const long expected = pending_sof + kPlainFrame + sir::kSofLen - 1;
@@ -273,7 +240,7 @@ Register late_edge("top_replace_late_edge", [] {
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
   std::printf("  before the replacing SOF: %s, HDR_FAIL %u\n", state_name(previous), failed);
   if (previous != kAcquire)
-    bench.error(text("before the replacing SOF: %s, acquire expected (case not reached)", state_name(previous)));
+    bench.error(format("before the replacing SOF: %s, acquire expected (case not reached)", state_name(previous)));
 
   // acquire throughout the replacement and the window
   const uint64_t after_window = symbol_clock(c, double(late + 400));
@@ -297,15 +264,15 @@ Register late_edge("top_replace_late_edge", [] {
   std::printf("  %ld symbols after the window: CSTATUS 0x%02x, STICKY 0x%02x, INT_STATUS 0x%02x, SOF_MISS %u\n", 400L,
               status, sticky, cause, misses);
   if (away)
-    bench.error(text("left acquire around the window: %s read at clock %llu, the late edge was on the air at clock %llu",
+    bench.error(format("left acquire around the window: %s read at clock %llu, the late edge was on the air at clock %llu",
                      state_name(away_state), (unsigned long long)away_at,
                      (unsigned long long)symbol_clock(c, double(late))));
-  if (irq_at) bench.error(text("irq raised at clock %llu with SOF_MISS and LOL enabled", (unsigned long long)irq_at));
+  if (irq_at) bench.error(format("irq raised at clock %llu with SOF_MISS and LOL enabled", (unsigned long long)irq_at));
   if ((status & SIR_RF_CSTATUS_ACQ_MASK) != kAcquire)
-    bench.error(text("CSTATUS.ACQ reads %s after the window, acquire expected", state_name(status)));
-  if (sticky & kMissEvents) bench.error(text("STICKY 0x%02x after the window, no SOF_MISS or LOL expected", sticky));
-  if (cause & kMissEvents) bench.error(text("INT_STATUS 0x%02x after the window, no SOF_MISS or LOL expected", cause));
-  if (misses) bench.error(text("SOF_MISS counted %u after the window", misses));
+    bench.error(format("CSTATUS.ACQ reads %s after the window, acquire expected", state_name(status)));
+  if (sticky & kMissEvents) bench.error(format("STICKY 0x%02x after the window, no SOF_MISS or LOL expected", sticky));
+  if (cause & kMissEvents) bench.error(format("INT_STATUS 0x%02x after the window, no SOF_MISS or LOL expected", cause));
+  if (misses) bench.error(format("SOF_MISS counted %u after the window", misses));
 
   run_polled(bench, clocks - bench.cycle(), trace);
   expect_frame_at(channel.carrier(0), 1, replacing_sof);
@@ -323,8 +290,8 @@ Register late_edge("top_replace_late_edge", [] {
   std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame delivered %d\n",
               (unsigned long long)locked, lock_frame, first);
   if (!locked) bench.error("never read in frame lock or track");
-  else if (lock_frame != 2) bench.error(text("frame lock entered after the SOF of frame %d, not frame 2", lock_frame));
-  if (first != 3) bench.error(text("first frame delivered is %d, frame 3 expected", first));
+  else if (lock_frame != 2) bench.error(format("frame lock entered after the SOF of frame %d, not frame 2", lock_frame));
+  if (first != 3) bench.error(format("first frame delivered is %d, frame 3 expected", first));
   print_frames(board, sent);
   report(bench, "top_replace_late_edge", r);
   bench.expect_no_errors();

@@ -27,12 +27,6 @@ using sir::ChannelParams;
 using sir::FrameRecord;
 using sir::FrameSpec;
 
-std::string format(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0) {
-  char text[256];
-  std::snprintf(text, sizeof text, pattern, a, b, c, d);
-  return text;
-}
-
 // ----------------------------------------------------------------------------
 // One carrier
 // ----------------------------------------------------------------------------

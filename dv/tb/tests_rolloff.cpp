@@ -29,12 +29,6 @@ using sir::FrameSpec;
 
 constexpr int kNarrow = 0;  // roll-off code of 0.05
 
-std::string text(const char *pattern, long a = 0, long b = 0, long c = 0, long d = 0) {
-  char buffer[256];
-  std::snprintf(buffer, sizeof buffer, pattern, a, b, c, d);
-  return buffer;
-}
-
 // ----------------------------------------------------------------------------
 // One carrier
 // ----------------------------------------------------------------------------
@@ -166,7 +160,7 @@ std::string gear_run(bool shared, uint64_t clocks) {
   for (const OutFrame &f : board.frames(0)) after += f.closed && f.first_cycle > locked;
   std::printf("  frame lock read at clock %llu, %ld frames started after it\n", (unsigned long long)locked, after);
   if (locked && after < kGearLockedFrames)
-    problems.push_back(text("%ld frames of carrier 0 after its entry to frame lock, %ld needed", after,
+    problems.push_back(format("%ld frames of carrier 0 after its entry to frame lock, %ld needed", after,
                             kGearLockedFrames));
   if (!shared)
     for (int k = 1; k < kCarriers; ++k)
@@ -219,7 +213,7 @@ Register gear_isolation(kGearTest, [] {
   std::printf("  carrier 0: %zu beats alone, %zu shared, %zu equal\n", mine.size(), theirs.size(), same);
   if (mine.empty()) failures.push_back("alone run delivered no beat, so nothing was compared");
   else if (same == mine.size() && theirs.size() < mine.size())
-    failures.push_back(text("shared run delivered %ld beats of carrier 0, fewer than the %ld of the alone run",
+    failures.push_back(format("shared run delivered %ld beats of carrier 0, fewer than the %ld of the alone run",
                             long(theirs.size()), long(mine.size())));
   if (!failures.empty()) {
     for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
@@ -277,14 +271,14 @@ Register long_frame("top_link_50m_long_frame_rolloff_0p05", [] {
   bool delivered = false;
   for (const OutFrame &f : board.frames(0))
     delivered |= f.closed && !f.truncated && f.first.header == long_header;
-  if (!delivered) bench.error(text("the frame of length field %ld (frame %ld) was not delivered whole", kLongLength, kLongIndex));
+  if (!delivered) bench.error(format("the frame of length field %ld (frame %ld) was not delivered whole", kLongLength, kLongIndex));
   if (o.required <= size_t(kLongIndex)) bench.error("test setup: the long frame had not finished when the run ended");
 
   bench.read(SIR_RF_LOOP_ADDR(0u, SIR_RF_FREQ_OFFSET));
   const uint32_t main_tap = bench.read(SIR_RF_LOOP_ADDR(0u, SIR_RF_EQ_MAIN));
   std::printf("  end of the run in %s: EQ_MAIN %u\n", state_name(state), main_tap);
   if (state != kFrameLock && state != kTrack) bench.error(std::string("carrier in ") + state_name(state) + " at the end");
-  if (main_tap != 3) bench.error(text("EQ_MAIN reads %ld at the end, the centre tap is 3", main_tap));
+  if (main_tap != 3) bench.error(format("EQ_MAIN reads %ld at the end, the centre tap is 3", main_tap));
   bench.expect_no_errors();
 });
 

@@ -1,0 +1,194 @@
+// ============================================================================
+// helpers.cpp : message formatter and QPSK stream builder of the tests
+// ============================================================================
+#include "helpers.h"
+
+#include <cctype>
+#include <climits>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+
+#include "link.h"
+
+namespace tb {
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Argument conversions
+// ----------------------------------------------------------------------------
+// A real passed to an integer conversion is truncated, as the conversion to
+// long of the old fixed-argument formatters did.
+long long as_signed(const FormatArg &arg) {
+  switch (arg.kind) {
+    case FormatArg::kSigned: return arg.integer;
+    case FormatArg::kUnsigned: return static_cast<long long>(arg.natural);
+    case FormatArg::kReal:
+      if (!std::isfinite(arg.real)) return 0;
+      if (arg.real >= double(LLONG_MAX)) return LLONG_MAX;
+      if (arg.real <= double(LLONG_MIN)) return LLONG_MIN;
+      return static_cast<long long>(arg.real);
+    default: return 0;
+  }
+}
+
+unsigned long long as_unsigned(const FormatArg &arg) {
+  if (arg.kind == FormatArg::kUnsigned) return arg.natural;
+  return static_cast<unsigned long long>(as_signed(arg));
+}
+
+double as_real(const FormatArg &arg) {
+  switch (arg.kind) {
+    case FormatArg::kReal: return arg.real;
+    case FormatArg::kSigned: return double(arg.integer);
+    case FormatArg::kUnsigned: return double(arg.natural);
+    default: return 0;
+  }
+}
+
+// the value as the length modifier of the conversion reads it
+long long signed_width(long long value, const std::string &length) {
+  if (length == "hh") return static_cast<signed char>(value);
+  if (length == "h") return static_cast<short>(value);
+  if (length.empty()) return static_cast<int>(value);
+  return value;
+}
+
+unsigned long long unsigned_width(unsigned long long value, const std::string &length) {
+  if (length == "hh") return static_cast<unsigned char>(value);
+  if (length == "h") return static_cast<unsigned short>(value);
+  if (length.empty()) return static_cast<unsigned int>(value);
+  return value;
+}
+
+std::string print(const std::string &spec, long long value) {
+  const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
+  std::string out(size_t(size > 0 ? size : 0), '\0');
+  std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
+  return out;
+}
+
+std::string print(const std::string &spec, unsigned long long value) {
+  const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
+  std::string out(size_t(size > 0 ? size : 0), '\0');
+  std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
+  return out;
+}
+
+std::string print(const std::string &spec, double value) {
+  const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
+  std::string out(size_t(size > 0 ? size : 0), '\0');
+  std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
+  return out;
+}
+
+std::string print(const std::string &spec, const char *value) {
+  const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
+  std::string out(size_t(size > 0 ? size : 0), '\0');
+  std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
+  return out;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Messages
+// ----------------------------------------------------------------------------
+std::string format_list(const char *pattern, const std::vector<FormatArg> &args) {
+  std::string out;
+  size_t next = 0;
+  const FormatArg zero;
+  auto take = [&]() -> const FormatArg & { return next < args.size() ? args[next++] : zero; };
+
+  for (const char *p = pattern; *p; ++p) {
+    if (*p != '%') {
+      out += *p;
+      continue;
+    }
+    if (p[1] == '%') {
+      out += '%';
+      ++p;
+      continue;
+    }
+
+    // flags, width and precision are kept, the length is applied here
+    std::string spec = "%";
+    const char *q = p + 1;
+    while (*q && std::strchr("-+ #0", *q)) spec += *q++;
+    auto field = [&]() {
+      if (*q == '*') {
+        spec += std::to_string(static_cast<int>(as_signed(take())));
+        ++q;
+      }
+      while (std::isdigit(static_cast<unsigned char>(*q))) spec += *q++;
+    };
+    field();
+    if (*q == '.') {
+      spec += *q++;
+      field();
+    }
+    std::string length;
+    while (*q && std::strchr("hlLzjtq", *q)) length += *q++;
+    const char conversion = *q;
+    if (!conversion) {
+      out += p;
+      break;
+    }
+    p = q;
+
+    switch (conversion) {
+      case 'd':
+      case 'i': out += print(spec + "ll" + conversion, signed_width(as_signed(take()), length)); break;
+      case 'u':
+      case 'o':
+      case 'x':
+      case 'X': out += print(spec + "ll" + conversion, unsigned_width(as_unsigned(take()), length)); break;
+      case 'c': out += print(spec + "c", static_cast<long long>(static_cast<int>(as_signed(take())))); break;
+      case 'f':
+      case 'F':
+      case 'e':
+      case 'E':
+      case 'g':
+      case 'G':
+      case 'a':
+      case 'A': out += print(spec + conversion, as_real(take())); break;
+      case 's': {
+        const FormatArg &arg = take();
+        out += print(spec + "s", arg.kind == FormatArg::kText && arg.text ? arg.text : "(not text)");
+        break;
+      }
+      default:
+        take();
+        out += spec + length + conversion;
+        break;
+    }
+  }
+  return out;
+}
+
+// ----------------------------------------------------------------------------
+// Streams
+// ----------------------------------------------------------------------------
+sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed) {
+  sir::CarrierParams c;
+  c.symbol_rate = rate;
+  c.frequency = frequency;
+  c.rolloff = 3;
+  c.freq_offset = offset * rate;
+  c.phase = phase;
+  c.seed = seed;
+  for (int n = 0; n < frames; ++n) {
+    sir::FrameSpec f;
+    f.fields.modulation = sir::kQpsk;
+    f.fields.code = n & 7;
+    f.fields.stream = n & 127;
+    c.frames.push_back(f);
+  }
+  c.default_frame = c.frames.back();
+  c.number_streams = true;
+  c.frames.front().gap_before = kLeadIn;
+  return c;
+}
+
+}  // namespace tb
