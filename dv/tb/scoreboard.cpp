@@ -3,6 +3,7 @@
 // ============================================================================
 #include "scoreboard.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -10,6 +11,46 @@
 #include "helpers.h"
 
 namespace tb {
+
+namespace {
+
+constexpr int kAlignWindow = 64;  // data symbols per alignment window
+constexpr int kAlignShift = 2;    // symbols of offset tried either side
+
+long window_errors(const std::vector<int> &llrs, const std::vector<uint8_t> &bits, long first, long last, long shift) {
+  long errors = 0;
+  for (long i = first; i < last; ++i) {
+    const long sent = i + shift;
+    errors += sent < 0 || sent >= long(bits.size()) || sir::llr_bit(llrs[i]) != bits[sent];
+  }
+  return errors;
+}
+
+// Every window of delivered LLRs is compared with the sent bits at its own
+// position and one or two symbols either side. Random data gives half the
+// bits wrong off its position, so a window that matches an offset far better
+// than its own position was delivered there, and a symbol was dropped or
+// repeated ahead of it.
+long misaligned_symbol(const std::vector<int> &llrs, const std::vector<uint8_t> &bits, int modulation, long *shift) {
+  const long per_symbol = sir::bits_per_symbol(modulation);
+  const long symbols = long(std::min(llrs.size(), bits.size())) / per_symbol;
+  for (long start = 0; start + kAlignWindow / 4 <= symbols; start += kAlignWindow) {
+    const long first = start * per_symbol;
+    const long last = std::min(start + kAlignWindow, symbols) * per_symbol;
+    const long own = window_errors(llrs, bits, first, last, 0);
+    if (own * 5 < last - first) continue;
+    for (long s = -kAlignShift; s <= kAlignShift; ++s) {
+      if (s == 0) continue;
+      if (window_errors(llrs, bits, first, last, s * per_symbol) * 2 < own) {
+        *shift = s;
+        return start;
+      }
+    }
+  }
+  return -1;
+}
+
+}  // namespace
 
 Scoreboard::Scoreboard(Bench &bench) : bench_(bench) {
   bench_.sink().on_beat = [this](const Beat &beat) { on_beat(beat); };
@@ -159,6 +200,13 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
       result.bits += n;
       result.bit_errors += errors;
       mean_errors += double(n) * sir::ber_table().ber(e.fields.modulation, options.esn0_db - options.loss_db);
+      long shift = 0;
+      const long symbol = misaligned_symbol(out.llrs, *e.bits, e.fields.modulation, &shift);
+      if (symbol >= 0) {
+        ++result.misaligned;
+        bench_.error(format("carrier %ld frame %ld: the LLRs of data symbol %ld on carry sent symbol n%+ld at position n (%s)",
+                            carrier, e.index, symbol, shift, shift > 0 ? "symbols dropped" : "symbols repeated"));
+      }
       if (n > 1000 && errors * 4 > n)
         bench_.error(format("carrier %ld frame %ld: %ld of %ld hard decisions wrong (ambiguity or lost lock)", carrier,
                           e.index, errors, n));

@@ -34,6 +34,7 @@ struct CarrierResult {
   long bits = 0;
   long bit_errors = 0;
   long bound = 0;
+  int misaligned = 0;  // frames with LLRs one or two symbols off their sent position
 };
 
 struct CheckOptions {
