@@ -92,7 +92,9 @@ void Scoreboard::on_beat(const Beat &beat) {
   frame.slip |= user.slip;
   frame.sat |= user.sat;
   frame.lock_lost |= user.lock_lost;
-  if (beat.user >> 29) bench_.error(format("carrier %ld: reserved TUSER bits set (0x%08lx)", k, long(beat.user)));
+  frame.eq_range |= (beat.user >> kTuserEqRange) & 1;
+  if (beat.user >> (kTuserEqRange + 1))
+    bench_.error(format("carrier %ld: reserved TUSER bits set (0x%08lx)", k, long(beat.user)));
 
   // a terminator carries TLAST, the truncation flag and nothing else
   if (user.trunc) {
@@ -177,9 +179,9 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
     for (size_t b = 0; b + 1 < out.beats.size(); ++b)
       if (out.beats[b].last) bench_.error(format("carrier %ld frame %ld: TLAST on beat %ld", carrier, e.index, long(b)));
 
-    if (options.clean_flags && (out.sat || out.slip || out.lock_lost))
+    if (options.clean_flags && (out.sat || out.slip || out.lock_lost || out.eq_range))
       bench_.error(format("carrier %ld frame %ld: quality flags set, sat %ld slip %ld", carrier, e.index, out.sat, out.slip) +
-                   (out.lock_lost ? " lock-lost" : ""));
+                   (out.lock_lost ? " lock-lost" : "") + (out.eq_range ? " equalizer-range" : ""));
     if (out.truncated) {
       if (!allow_truncation)
         bench_.error(format("carrier %ld frame %ld: truncated after %ld beats", carrier, e.index, long(out.beats.size())));

@@ -14,6 +14,7 @@
 namespace tb {
 
 constexpr int kCarriers = 16;
+constexpr int kTuserEqRange = 29;
 
 struct OutFrame {
   int dest = 0;
@@ -27,6 +28,7 @@ struct OutFrame {
   bool slip = false;
   bool sat = false;
   bool lock_lost = false;
+  bool eq_range = false;  // TUSER bit 29, equalizer shift past its window range
 };
 
 struct CarrierResult {
