@@ -260,6 +260,24 @@ of a header found in search, not at its first decode.
      - Layout runs keep 16 carriers. A unit past about 50,000 cells is laid
        out as its submodules, and a replicated lane once.
      - ``make pnr``
+   * - R23
+     - The centre of the equalizer's taps passes 1.125 taps in lock, the
+       taps shift one symbol and the output drops or repeats a symbol, so
+       every later LLR of that frame is delivered one position off.
+     - Serious
+     - The window of input samples moves with the taps, so every output
+       keeps its symbol. A shift past the window's range is flagged on its
+       frame and counted in ``EQ_RANGE``.
+     - ``top_eq_shift_drift`` (known issue)
+   * - R26
+     - With the barrier at the largest equalizer latency, a carrier at its
+       smaller latency emits the first data symbol before its header result
+       and the frame is lost.
+     - Serious
+     - The output tag carries the equalizer's current latency, the barrier
+       is placed at that latency, and no shift takes effect between a
+       detection and the release of its barrier.
+     - ``top_eq_shift_in_header`` (known issue)
 
 5 Loop Budgets
 ==============

@@ -631,6 +631,54 @@ Test                                           Feature and check
                                                section 4
 =============================================  ============================================================
 
+2.5 Equalizer Shifts
+--------------------
+
+The equalizer shifts its taps by one symbol when the delay of the channel
+moves by about a symbol in track (Equalizer, section 4.5). In these tests
+the delay of the only ray moves one symbol later and, later in the run, one
+symbol back. The channel generator has a static echo only, so the ray is
+made of sources with the same seed, which send the same symbols, at delays
+a quarter symbol apart. A move takes four segments of 100 symbols. In each
+segment four sources at the next delay come on and the four at the last
+delay go off, one every 12.5 symbols. Neighbouring delays are in phase, so
+the ray has no spectral null at any step.
+
+Both tests run QPSK at 50 Msym/s, roll-off 0.35 and an offset of 0.1% of the
+symbol rate, with frames of 1,024 data symbols, pilots off and steering on.
+The ray is sent at Es/N0 = 16 dB, and the bound of section 4 is taken at
+9.80 dB, as in the multipath tests of section 5.1. ``EQ_LMS`` is 7 rather
+than 9, so that the equalizer follows a move of 400 symbols well ahead of
+the timing loop, which keeps its phase.
+
+``EQ_MAIN`` is read from a loop status snapshot every 64 clocks. Once the
+taps have shifted, the ray sits on the centre tap (3) again. Without a
+shift it sits two taps off (5 after the move later, 1 after the move back),
+so the reads after each move show the shift at the ports. The tests are
+listed in the following table.
+
+=============================================  ============================================================
+Test                                           Feature and check
+=============================================  ============================================================
+``top_eq_shift_drift``                         moves from data symbol 100 of frames 3 and 5. The carrier is
+                                               in track at the start of both moves, ``EQ_MAIN`` reads 3
+                                               before the first move, after it and after the second,
+                                               ``SLIP`` and ``EQ_RANGE`` read 0, and every frame from the
+                                               third on is delivered, aligned (section 4), without a quality
+                                               or range flag and within the bound
+``top_eq_shift_in_header``                     the same checks, with the moves started 445 symbols before
+                                               symbol 50 of frame 3 and 420 symbols before symbol 50 of
+                                               frame 5, so that each shift is requested inside that frame's
+                                               header. Frames 3 and 5 are delivered with their headers and
+                                               correction counts, and aligned from their first data symbol
+=============================================  ============================================================
+
+The placement of the second test comes from runs on a design whose shift
+repeats or drops a symbol. There, moves started 430 to 460 symbols (later)
+and 410 symbols (back) ahead of symbol 50 of a frame made that frame's
+header fail, and moves started 400 and 390 symbols ahead put the symbol at
+the end of the header or at the first data symbol.
+
 3 Cover Points
 ==============
 
@@ -773,6 +821,10 @@ Hard-decision errors            at most m + 4 sqrt(m) + 3 over all checked bits 
                                 Es/N0 minus the allowed loss (1.0 dB in link tests, 0.4 dB for
                                 the implementation-loss target)
 Phase ambiguity and slips       no frame of more than 1000 bits with over 25% wrong decisions
+Alignment                       every window of 64 data symbols with 20% or more wrong decisions
+                                at its own position has more than half as many wrong decisions
+                                at one and two symbols either side, so no LLR is delivered one
+                                or two symbols off its sent position
 Acquisition                     frames are delivered from the third frame at the latest, and
                                 after the first delivered frame every frame with a good header
                                 is delivered in order
