@@ -100,12 +100,12 @@ void Scoreboard::on_beat(const Beat &beat) {
   if (user.trunc) {
     if (!beat.last || user.nllr != 0 || beat.data != 0 || (beat.user & ~(1u << 24)) != 0)
       bench_.error(format("carrier %ld: truncation flag on a beat that is not a clean terminator (tuser 0x%08lx)", k,
-                        long(beat.user)));
+                          long(beat.user)));
   } else {
     // header and correction count ride on every data beat, flags only accumulate
     if (user.header != frame.first.header || user.corrections != frame.first.corrections)
       bench_.error(format("carrier %ld: beat %ld carries header 0x%05lx, frame started with 0x%05lx", k,
-                        long(frame.beats.size() - 1), long(user.header), long(frame.first.header)));
+                          long(frame.beats.size() - 1), long(user.header), long(frame.first.header)));
     if (frame.beats.size() > 1) {
       const sir::Tuser previous = sir::unpack_tuser(frame.beats[frame.beats.size() - 2].user);
       if ((previous.sat && !user.sat) || (previous.slip && !user.slip) || (previous.lock_lost && !user.lock_lost))
@@ -158,21 +158,21 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
       ++match;
     if (match == expected.size()) {
       bench_.error(format("carrier %ld: output frame %ld has header 0x%05lx, sent by no frame in order", carrier,
-                        long(&out - &frames_[carrier][0]), long(out.first.header)));
+                          long(&out - &frames_[carrier][0]), long(out.first.header)));
       continue;
     }
     if (!first && !allow_truncation)
       for (size_t skipped = next; skipped < match; ++skipped)
         if (expected[skipped].delivered && skipped < options.required)
           bench_.error(format("carrier %ld: frame %ld was sent with a good header and never delivered", carrier,
-                            expected[skipped].index));
+                              expected[skipped].index));
     first = false;
     next = match + 1;
 
     const sir::ExpectedFrame &e = expected[match];
     if (out.first.corrections != e.corrections)
       bench_.error(format("carrier %ld frame %ld: %ld corrections reported, model %ld", carrier, e.index,
-                        out.first.corrections, e.corrections));
+                          out.first.corrections, e.corrections));
     for (size_t b = 1; b < out.beats.size(); ++b)
       if (sir::unpack_tuser(out.beats[b].user).sof)
         bench_.error(format("carrier %ld frame %ld: frame-start flag on beat %ld", carrier, e.index, long(b)));
@@ -191,7 +191,7 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
       int last_nllr = sir::unpack_tuser(out.beats.back().user).nllr;
       if (last_nllr != e.last_beat_llrs)
         bench_.error(format("carrier %ld frame %ld: last beat has %ld LLRs, model %ld", carrier, e.index, last_nllr,
-                          e.last_beat_llrs));
+                            e.last_beat_llrs));
     }
 
     // hard decisions against the sent bits
@@ -211,7 +211,7 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
       }
       if (n > 1000 && errors * 4 > n)
         bench_.error(format("carrier %ld frame %ld: %ld of %ld hard decisions wrong (ambiguity or lost lock)", carrier,
-                          e.index, errors, n));
+                            e.index, errors, n));
     }
     ++result.frames_checked;
   }
@@ -220,16 +220,16 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
   for (size_t later = next; later < expected.size() && later < options.required; ++later)
     if (!first && !allow_truncation && expected[later].delivered)
       bench_.error(format("carrier %ld: frame %ld was sent with a good header and never delivered", carrier,
-                        expected[later].index));
+                          expected[later].index));
 
   if (result.frames_checked < options.min_frames)
     bench_.error(format("carrier %ld: %ld frames delivered, at least %ld expected", carrier, result.frames_checked,
-                      options.min_frames));
+                        options.min_frames));
   if (result.bits > 0) {
     result.bound = sir::error_bound(mean_errors);
     if (result.bit_errors > result.bound)
       bench_.error(format("carrier %ld: %ld bit errors in %ld bits, bound %ld", carrier, result.bit_errors, result.bits,
-                        result.bound));
+                          result.bound));
   }
   return result;
 }

@@ -167,8 +167,8 @@ void print_delivered(const Scoreboard &board, sir::CarrierSource &source) {
     for (const FrameRecord &r : source.frames())
       if (r.header == f.first.header) index = r.index;
     line += format(" %d@%llu(%zu beats%s%s%s%s)", index, (unsigned long long)f.first_cycle, f.beats.size(),
-                 f.closed ? "" : ", open", f.truncated ? ", truncated" : "", f.sat ? ", sat" : "",
-                 f.lock_lost ? ", lostlock" : "");
+                   f.closed ? "" : ", open", f.truncated ? ", truncated" : "", f.sat ? ", sat" : "",
+                   f.lock_lost ? ", lostlock" : "");
   }
   std::printf("  frames on the stream:%s\n", line.empty() ? " none" : line.c_str());
 }
@@ -306,7 +306,7 @@ Register clip_in_frame_lock("top_cover_clip_in_frame_lock", [] {
       if (!f) bench.error("the frame under the burst was not delivered");
       else if (f->truncated || long(f->beats.size()) != e.beats || !f->sat)
         bench.error(format("frame under the burst: %zu beats (model %d), truncated %d, sat %d", f->beats.size(), e.beats,
-                         int(f->truncated), int(f->sat)));
+                           int(f->truncated), int(f->sat)));
       continue;
     }
     clean.frames.push_back(r);
@@ -369,7 +369,7 @@ Register vanish_in_frame_lock("top_cover_vanish_in_frame_lock", [] {
                 ", expected reacquire and back to frame lock");
   if (reacquired && (reacquired < missed || reacquired > missed + symbol_clock(c, 300)))
     bench.error(format("reacquire entered at clock %llu, the missed SOF was due at clock %llu",
-                     (unsigned long long)reacquired, (unsigned long long)missed));
+                       (unsigned long long)reacquired, (unsigned long long)missed));
   if (misses != 1) bench.error(format("%u SOF_MISS counted, MISS = 0 allows one", misses));
   if (!(sticky(bench) & SIR_RF_EVT_LOL_MASK)) bench.error("LOL sticky bit not set by the loss of lock");
   const double steering_after = steering_share(bench);
@@ -377,7 +377,7 @@ Register vanish_in_frame_lock("top_cover_vanish_in_frame_lock", [] {
               steering_after, c.freq_offset / kRate);
   if (std::fabs(steering_after - c.freq_offset / kRate) > 0.002)
     bench.error(format("FREQ_OFFSET %+.5f of the symbol rate after reacquiring, channel at %+.5f", steering_after,
-                     c.freq_offset / kRate));
+                       c.freq_offset / kRate));
   watch(bench, log, clocks);
   if (log.last() != kFrameLock) bench.error(std::string("carrier in ") + state_name(log.last()) + " at the end");
 
@@ -441,7 +441,7 @@ Register hold_timeout("top_cover_hold_timeout", [] {
     std::printf("  hold lasted %llu clocks, HOLD %d\n", (unsigned long long)(expired - held), s.hold_timer);
     if (expired - held + slack < uint64_t(8 * s.hold_timer) || expired - held > uint64_t(8.5 * s.hold_timer) + slack)
       bench.error(format("hold lasted %llu clocks, HOLD %d symbols allow %d to %.0f", (unsigned long long)(expired - held),
-                       s.hold_timer, 8 * s.hold_timer, 8.5 * s.hold_timer));
+                         s.hold_timer, 8 * s.hold_timer, 8.5 * s.hold_timer));
   }
   if (!(sticky(bench) & SIR_RF_EVT_LOL_MASK)) bench.error("LOL sticky bit not set by the hold timer");
   watch(bench, log, clocks);
@@ -558,7 +558,7 @@ Register window_passed("top_cover_pending_window_passed", [] {
   watch(bench, log, symbol_clock(c, double(gone_symbol)));
   if (log.last() != kAcquire || read_counter(bench, 0, Counter::kHeaderFail))
     bench.error(format("after the lone header: %s with HDR_FAIL %u, acquire with none expected", state_name(log.last()),
-                     read_counter(bench, 0, Counter::kHeaderFail)));
+                       read_counter(bench, 0, Counter::kHeaderFail)));
   const uint64_t pending = bench.cycle();
   watch(bench, log, clocks);
   const uint64_t back = log.first(kSearch, pending);
@@ -568,7 +568,7 @@ Register window_passed("top_cover_pending_window_passed", [] {
     bench.error("states after the lone header: " + names(log.since(pending)) + ", expected acquire then search");
   if (back && (back < due || back > due + symbol_clock(c, 300)))
     bench.error(format("back in search at clock %llu, the window passed at clock %llu", (unsigned long long)back,
-                     (unsigned long long)due));
+                       (unsigned long long)due));
   const uint32_t misses = read_counter(bench, 0, Counter::kSofMiss);
   if (misses != 1) bench.error(format("%u SOF_MISS counted, one expected for the passed window", misses));
   if (read_counter(bench, 0, Counter::kHeaderFail)) bench.error("a header failure was counted");
@@ -640,7 +640,7 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
     bench.error("states while the carrier was away: " + names(log.since(gone)) + ", expected track then reacquire");
   if (lost && (lost < missed || lost > missed + symbol_clock(c, 300)))
     bench.error(format("reacquire entered at clock %llu, the missed SOF was due at clock %llu", (unsigned long long)lost,
-                     (unsigned long long)missed));
+                       (unsigned long long)missed));
   if (read_counter(bench, 0, Counter::kSofMiss) - misses_before != 1) bench.error("not exactly one SOF_MISS counted");
   if (!(sticky(bench) & SIR_RF_EVT_LOL_MASK)) bench.error("LOL sticky bit not set by the loss of lock");
 

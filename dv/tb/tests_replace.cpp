@@ -80,7 +80,7 @@ void print_frames(const Scoreboard &board, const std::vector<FrameRecord> &sent)
     for (const FrameRecord &r : sent)
       if (r.header == f.first.header) index = r.index;
     line += format(" %d@%llu(%zu beats%s)", index, (unsigned long long)f.first_cycle, f.beats.size(),
-                 f.closed ? "" : ", open");
+                   f.closed ? "" : ", open");
   }
   std::printf("  frames on the stream:%s\n", line.empty() ? " none" : line.c_str());
 }
@@ -154,7 +154,7 @@ std::string run_in_header_window(int threshold, uint64_t seed) {
   for (const OutFrame &f : board.frames(0))
     if (f.first.header == lone_header)
       bench.error(format("a frame with the lone header 0x%05x left at clock %llu", lone_header,
-                       (unsigned long long)f.first_cycle));
+                         (unsigned long long)f.first_cycle));
 
   size_t required = 0;
   const std::vector<FrameRecord> sent = finished_frames(channel.carrier(1), &required);
@@ -265,8 +265,8 @@ Register late_edge("top_replace_late_edge", [] {
               status, sticky, cause, misses);
   if (away)
     bench.error(format("left acquire around the window: %s read at clock %llu, the late edge was on the air at clock %llu",
-                     state_name(away_state), (unsigned long long)away_at,
-                     (unsigned long long)symbol_clock(c, double(late))));
+                       state_name(away_state), (unsigned long long)away_at,
+                       (unsigned long long)symbol_clock(c, double(late))));
   if (irq_at) bench.error(format("irq raised at clock %llu with SOF_MISS and LOL enabled", (unsigned long long)irq_at));
   if ((status & SIR_RF_CSTATUS_ACQ_MASK) != kAcquire)
     bench.error(format("CSTATUS.ACQ reads %s after the window, acquire expected", state_name(status)));

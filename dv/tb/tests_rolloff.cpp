@@ -161,7 +161,7 @@ std::string gear_run(bool shared, uint64_t clocks) {
   std::printf("  frame lock read at clock %llu, %ld frames started after it\n", (unsigned long long)locked, after);
   if (locked && after < kGearLockedFrames)
     problems.push_back(format("%ld frames of carrier 0 after its entry to frame lock, %ld needed", after,
-                            kGearLockedFrames));
+                              kGearLockedFrames));
   if (!shared)
     for (int k = 1; k < kCarriers; ++k)
       if (!beats[k].empty()) problems.push_back("beats on disabled carrier " + std::to_string(k));
@@ -214,7 +214,7 @@ Register gear_isolation(kGearTest, [] {
   if (mine.empty()) failures.push_back("alone run delivered no beat, so nothing was compared");
   else if (same == mine.size() && theirs.size() < mine.size())
     failures.push_back(format("shared run delivered %ld beats of carrier 0, fewer than the %ld of the alone run",
-                            long(theirs.size()), long(mine.size())));
+                              long(theirs.size()), long(mine.size())));
   if (!failures.empty()) {
     for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
     throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
