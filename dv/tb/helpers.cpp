@@ -62,28 +62,8 @@ unsigned long long unsigned_width(unsigned long long value, const std::string &l
   return value;
 }
 
-std::string print(const std::string &spec, long long value) {
-  const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
-  std::string out(size_t(size > 0 ? size : 0), '\0');
-  std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
-  return out;
-}
-
-std::string print(const std::string &spec, unsigned long long value) {
-  const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
-  std::string out(size_t(size > 0 ? size : 0), '\0');
-  std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
-  return out;
-}
-
-std::string print(const std::string &spec, double value) {
-  const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
-  std::string out(size_t(size > 0 ? size : 0), '\0');
-  std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
-  return out;
-}
-
-std::string print(const std::string &spec, const char *value) {
+template <typename T>
+std::string print(const std::string &spec, T value) {
   const int size = std::snprintf(nullptr, 0, spec.c_str(), value);
   std::string out(size_t(size > 0 ? size : 0), '\0');
   std::snprintf(&out[0], out.size() + 1, spec.c_str(), value);
