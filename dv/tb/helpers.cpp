@@ -124,7 +124,7 @@ std::string format_list(const char *pattern, const std::vector<FormatArg> &args)
       case 'o':
       case 'x':
       case 'X': out += print(spec + "ll" + conversion, unsigned_width(as_unsigned(take()), length)); break;
-      case 'c': out += print(spec + "c", static_cast<long long>(static_cast<int>(as_signed(take())))); break;
+      case 'c': out += print(spec + "c", static_cast<int>(as_signed(take()))); break;
       case 'f':
       case 'F':
       case 'e':
