@@ -680,9 +680,9 @@ header fail, and moves started 400 and 390 symbols ahead put the symbol at
 the end of the header or at the first data symbol.
 
 Both tests fail on the current design, whose shift repeats or drops a
-symbol, and are listed in ``dv/tests/known_issues.txt``. They were run by
-the runner of ``make test-top`` with the suite's seeds, in about 12 s of
-processor time each. The results are listed in the following table.
+symbol, and are listed in ``dv/tests/known_issues.txt``. They were run with
+``make test-top TOP_TESTS="top_eq_shift_drift top_eq_shift_in_header"`` and
+took 15 s and 14 s. The results are listed in the following table.
 
 ============================  ==============================================================
 Test                          Result
