@@ -649,7 +649,7 @@ symbol rate, with frames of 1,024 data symbols, pilots off and steering on.
 The ray is sent at Es/N0 = 16 dB, and the bound of section 4 is taken at
 9.80 dB, as in the multipath tests of section 5.1. ``EQ_LMS`` is 7 rather
 than 9, so that the equalizer follows a move of 400 symbols well ahead of
-the timing loop, which keeps its phase.
+the timing loop and takes up the symbol of delay itself.
 
 ``EQ_MAIN`` is read from a loop status snapshot every 64 clocks. Once the
 taps have shifted, the ray sits on the centre tap (3) again. Without a

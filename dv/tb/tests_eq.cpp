@@ -53,8 +53,7 @@ constexpr uint32_t kEqRangeOffset = 0x05C;  // carrier page, RO
 // of the next delay come on and those of the last one go off, one every half
 // step. Neighbouring delays are in phase, so the ray never has a spectral
 // null. The LMS step is raised to 2^-7 so that the equalizer follows a move
-// well ahead of the timing loop, which keeps its phase, and the equalizer
-// alone takes up the symbol of delay.
+// well ahead of the timing loop and takes up the symbol of delay itself.
 struct Move {
   long start = 0;  // symbol of the carrier at the first step
   long step = 0;   // symbols between two sources of one delay
