@@ -87,13 +87,14 @@ module sir_frame_sync_sva (
     end else begin
       for (int k = 0; k < NC; k++) begin
         unlocked_q[k] <= (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH) ||
-                         (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_ACQUIRE);
+                         (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_ACQUIRE) ||
+                         (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_REACQ);
       end
     end
   end
 
-  // A barrier set in search or acquire replaces an open barrier of its
-  // carrier, because a later detection takes over the header wait.
+  // A barrier set in search, acquire or reacquire replaces an open barrier
+  // of its carrier, because a later detection takes over the header wait.
   wire bar_replace = fs_bar_valid && unlocked_q[fs_bar_car];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,6 +172,28 @@ module sir_frame_sync_sva (
                    !(rf_restart_valid && (rf_restart_car == fs_bar_car)) &&
                    !(fs_rel_valid && (fs_rel_car == fs_bar_car))
                    |-> !bar_open[fs_bar_car]);
+  // Every barrier is released or replaced. The longest wait is the header
+  // of the slowest carrier (39 periods of 767 clocks), the job and HDRTO at
+  // its largest value, well below 2^17 clocks.
+  localparam integer BAR_OPEN_MAX = 131072;
+  int bar_clocks[NC];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NC; k++) bar_clocks[k] <= 0;
+    end else begin
+      for (int k = 0; k < NC; k++) begin
+        if (!bar_open[k] || (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0]))) bar_clocks[k] <= 0;
+        else bar_clocks[k] <= bar_clocks[k] + 1;
+      end
+    end
+  end
+  generate
+    for (genvar k = 0; k < NC; k++) begin : g_bar_open
+      a_bar_released :
+      assert property (@(posedge clk) disable iff (!rst_n) bar_clocks[k] < BAR_OPEN_MAX);
+    end
+  endgenerate
+
   a_rel_after_bar :
   assert property (@(posedge clk) disable iff (!rst_n) fs_rel_valid |-> bar_open[fs_rel_car]);
   a_hd_in_in_barrier :

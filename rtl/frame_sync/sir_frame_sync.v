@@ -134,6 +134,7 @@ module sir_frame_sync (
   localparam integer CNT_W = 16;
   localparam integer SLOT_W = 7;  // 128 stored symbols per carrier
   localparam integer DELAY = 9;  // equalizer input register to fs output
+  localparam integer SCORE_W = 11;  // S6.4, log2 of the normalized metric
 
   // ==========================================================================
   // s0: input register and symbol count
@@ -196,6 +197,8 @@ module sir_frame_sync (
   wire                 corr_above;
   wire                 corr_near;
   wire                 corr_peak;
+  wire [  SCORE_W-1:0] corr_score;
+  wire [  SCORE_W-1:0] corr_peak_score;
 
   sir_fs_corr u_corr (
       .clk             (clk),
@@ -214,7 +217,9 @@ module sir_frame_sync (
       .corr_full       (corr_full),
       .corr_above      (corr_above),
       .corr_near       (corr_near),
-      .corr_peak       (corr_peak)
+      .corr_peak       (corr_peak),
+      .corr_score      (corr_score),
+      .corr_peak_score (corr_peak_score)
   );
 
   // ==========================================================================
@@ -419,6 +424,8 @@ module sir_frame_sync (
       .corr_above      (corr_above),
       .corr_near       (corr_near),
       .corr_peak       (corr_peak),
+      .corr_score      (corr_score),
+      .corr_peak_score (corr_peak_score),
       .hdr_state       (hdr_state),
       .hdr_mod         (hdr_mod),
       .hdr_length      (hdr_length),

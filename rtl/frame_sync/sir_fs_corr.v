@@ -19,10 +19,14 @@ module sir_fs_corr (
     corr_full,
     corr_above,
     corr_near,
-    corr_peak
+    corr_peak,
+    corr_score,
+    corr_peak_score
 );
 
   `include "sir_defs.vh"
+
+  localparam integer SCORE_W = 11;  // S6.4, log2 of the normalized metric
 
   input wire clk;
   input wire rst_n;
@@ -41,6 +45,8 @@ module sir_fs_corr (
   output wire corr_above;
   output wire corr_near;
   output wire corr_peak;
+  output wire [SCORE_W-1:0] corr_score;
+  output wire [SCORE_W-1:0] corr_peak_score;
 
   // --------------------------------------------------------------------------
   // Constants
@@ -189,7 +195,9 @@ module sir_fs_corr (
       .corr_full       (corr_full),
       .corr_above      (corr_above),
       .corr_near       (corr_near),
-      .corr_peak       (corr_peak)
+      .corr_peak       (corr_peak),
+      .corr_score      (corr_score),
+      .corr_peak_score (corr_peak_score)
   );
 
 endmodule

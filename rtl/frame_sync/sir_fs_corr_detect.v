@@ -23,7 +23,9 @@ module sir_fs_corr_detect (
     corr_full,
     corr_above,
     corr_near,
-    corr_peak
+    corr_peak,
+    corr_score,
+    corr_peak_score
 );
 
   `include "sir_defs.vh"
@@ -50,6 +52,8 @@ module sir_fs_corr_detect (
   localparam [CNT_W-1:0] CNT_ARMED = 7'd127;
   localparam integer NOISE_SHIFT = 5;
   localparam integer CREEP_SHIFT = 7;
+  localparam integer LOG_W = 9;  // U5.4
+  localparam integer SCORE_W = 11;  // S6.4, log2 of M R / (N E)
 
   input wire clk;
   input wire rst_n;
@@ -72,9 +76,25 @@ module sir_fs_corr_detect (
   output reg corr_above;
   output reg corr_near;
   output reg corr_peak;
+  output reg [SCORE_W-1:0] corr_score;
+  output reg [SCORE_W-1:0] corr_peak_score;
 
   function automatic [SIR_GEN_W-1:0] gen_of(input [SIR_CAR_W-1:0] car);
     gen_of = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+  endfunction
+
+  // Base-2 logarithm by Mitchell's approximation, the leading one's position
+  // and the next four bits. Zero gives zero.
+  function automatic [LOG_W-1:0] log2_approx(input [31:0] value);
+    integer b;
+    reg [35:0] ext;
+    begin
+      ext = {value, 4'd0};
+      log2_approx = {LOG_W{1'b0}};
+      for (b = 0; b < 32; b = b + 1) begin
+        if (ext[b+4]) log2_approx = {b[4:0], ext[b+3-:4]};
+      end
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -85,6 +105,7 @@ module sir_fs_corr_detect (
   reg [ EREF_W-1:0] energy_r     [0:NC-1];
   reg [  MET_W-1:0] prev_metric_r[0:NC-1];
   reg [     NC-1:0] prev_above_r;
+  reg [SCORE_W-1:0] prev_score_r [0:NC-1];
 
   // no product before the first symbol after a restart
   genvar f;
@@ -210,6 +231,10 @@ module sir_fs_corr_detect (
   reg [MET_W-1:0] c7_metric;
   reg [WEIGHT_W-1:0] c7_weighted;
   reg [LIMIT_W-1:0] c7_limit;
+  reg [LOG_W-1:0] c7_log_metric;
+  reg [LOG_W-1:0] c7_log_ref;
+  reg [LOG_W-1:0] c7_log_noise;
+  reg [LOG_W-1:0] c7_log_energy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,6 +253,10 @@ module sir_fs_corr_detect (
     c7_metric   <= c6_metric;
     c7_weighted <= c6_metric * c6_ref;
     c7_limit    <= c6_noise * c6_thr_energy;
+    c7_log_metric <= log2_approx({{(32 - MET_W) {1'b0}}, c6_metric});
+    c7_log_ref    <= log2_approx({{(32 - EREF_W) {1'b0}}, c6_ref});
+    c7_log_noise  <= log2_approx({{(32 - NOISE_W) {1'b0}}, c6_noise});
+    c7_log_energy <= log2_approx({{(32 - ENERGY_W) {1'b0}}, c6_energy});
   end
 
   // --------------------------------------------------------------------------
@@ -259,6 +288,10 @@ module sir_fs_corr_detect (
   wire [NOISE_W:0] c7_creep = {1'b0, c7_noise} +
        {{(CREEP_SHIFT + 1) {1'b0}}, c7_noise[NOISE_W-1:CREEP_SHIFT]} + {{NOISE_W{1'b0}}, 1'b1};
   wire c7_write = c7_valid && (c7_gen == gen_of(c7_car));
+
+  // normalized metric for replacement, the fractional bits of N and R cancel
+  wire [SCORE_W-1:0] c7_score = {2'b00, c7_log_metric} + {2'b00, c7_log_ref} -
+       {2'b00, c7_log_noise} - {2'b00, c7_log_energy};
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
@@ -268,6 +301,7 @@ module sir_fs_corr_detect (
         noise_r[c]       <= {NOISE_W{1'b0}};
         energy_r[c]      <= {EREF_W{1'b0}};
         prev_metric_r[c] <= {MET_W{1'b0}};
+        prev_score_r[c]  <= {SCORE_W{1'b0}};
       end
       prev_above_r <= {NC{1'b0}};
     end else begin
@@ -277,6 +311,7 @@ module sir_fs_corr_detect (
           noise_r[c]       <= {NOISE_W{1'b0}};
           energy_r[c]      <= {EREF_W{1'b0}};
           prev_metric_r[c] <= {MET_W{1'b0}};
+          prev_score_r[c]  <= {SCORE_W{1'b0}};
           prev_above_r[c]  <= 1'b0;
         end else if (c7_write && (c7_car == c[SIR_CAR_W-1:0])) begin
           if (!c7_armed) begin
@@ -297,6 +332,7 @@ module sir_fs_corr_detect (
             energy_r[c] <= c7_ref;
           end
           prev_metric_r[c] <= c7_metric;
+          prev_score_r[c]  <= c7_score;
           prev_above_r[c]  <= c7_above;
         end
       end
@@ -311,6 +347,8 @@ module sir_fs_corr_detect (
       corr_above <= 1'b0;
       corr_near  <= 1'b0;
       corr_peak  <= 1'b0;
+      corr_score <= {SCORE_W{1'b0}};
+      corr_peak_score <= {SCORE_W{1'b0}};
     end else begin
       corr_valid <= c7_valid;
       corr_car   <= c7_car;
@@ -318,6 +356,8 @@ module sir_fs_corr_detect (
       corr_above <= c7_above;
       corr_near  <= c7_near;
       corr_peak  <= c7_peak;
+      corr_score <= c7_score;
+      corr_peak_score <= prev_score_r[c7_car];
     end
   end
 

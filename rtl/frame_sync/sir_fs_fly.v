@@ -21,6 +21,8 @@ module sir_fs_fly (
     corr_above,
     corr_near,
     corr_peak,
+    corr_score,
+    corr_peak_score,
     hdr_state,
     hdr_mod,
     hdr_length,
@@ -64,6 +66,7 @@ module sir_fs_fly (
 
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 16;
+  localparam integer SCORE_W = 11;  // S6.4, log2 of the normalized metric
 
   input wire clk;
   input wire rst_n;
@@ -83,6 +86,8 @@ module sir_fs_fly (
   input wire corr_above;
   input wire corr_near;
   input wire corr_peak;
+  input wire [SCORE_W-1:0] corr_score;
+  input wire [SCORE_W-1:0] corr_peak_score;
   input wire [NC*2-1:0] hdr_state;
   input wire [NC*2-1:0] hdr_mod;
   input wire [NC*SIR_LEN_FIELD_W-1:0] hdr_length;
@@ -159,6 +164,7 @@ module sir_fs_fly (
   reg  [   NC-1:0] exp_act_r;
   reg  [   NC-1:0] exp_own_r;
   reg  [CNT_W-1:0] exp_left_r                                  [0:NC-1];
+  reg  [SCORE_W-1:0] score_r                                   [0:NC-1];
 
   // ==========================================================================
   // Context read, one clock ahead of the symbol step
@@ -190,6 +196,7 @@ module sir_fs_fly (
   reg              sn_exp_act;
   reg              sn_exp_own;
   reg  [CNT_W-1:0] sn_exp_left;
+  reg  [SCORE_W-1:0] sn_score;
   reg              sn_kill;
 
   // A taken steering clear moves the mixer like a retune and waits the same
@@ -225,6 +232,7 @@ module sir_fs_fly (
       sn_exp_act <= 1'b0;
       sn_exp_own <= 1'b0;
       sn_exp_left <= {CNT_W{1'b0}};
+      sn_score   <= {SCORE_W{1'b0}};
       sn_kill    <= 1'b0;
     end else begin
       sn_fw      <= fw_r[pre_car];
@@ -252,6 +260,7 @@ module sir_fs_fly (
       sn_exp_act <= exp_act_r[pre_car];
       sn_exp_own <= exp_own_r[pre_car];
       sn_exp_left <= exp_left_r[pre_car];
+      sn_score   <= score_r[pre_car];
       sn_kill    <= rf_restart_valid && (rf_restart_car == pre_car);
     end
   end
@@ -296,6 +305,7 @@ module sir_fs_fly (
   wire cur_exp_act;
   wire cur_exp_own;
   wire o_confirm;
+  wire lock_confirm;
 
   // step outputs
   wire [SIR_KIND_W-1:0] o_kind;
@@ -415,6 +425,8 @@ module sir_fs_fly (
 
   sir_fs_lock u_lock (
       .corr_peak    (corr_peak),
+      .corr_peak_score(corr_peak_score),
+      .sn_score     (sn_score),
       .settled      (settled),
       .settle_to    (settle_to),
       .hst          (hst),
@@ -471,8 +483,12 @@ module sir_fs_fly (
       .o_evt        (o_evt),
       .n_exp_act    (n_exp_act),
       .n_exp_own    (n_exp_own),
-      .n_free       (n_free)
+      .n_free       (n_free),
+      .o_confirm    (lock_confirm)
   );
+
+  // normalized metric of the carrier's latest detection, a peak or a window hit
+  wire [SCORE_W-1:0] n_score = !o_det ? sn_score : (cur_o_det ? corr_score : corr_peak_score);
 
   // ==========================================================================
   // Context update
@@ -498,6 +514,7 @@ module sir_fs_fly (
         scount_r[k] <= 16'd0;
         srun_r[k]   <= 7'd0;
         exp_left_r[k] <= {CNT_W{1'b0}};
+        score_r[k]  <= {SCORE_W{1'b0}};
       end
       act_r     <= {NC{1'b0}};
       exp_act_r <= {NC{1'b0}};
@@ -549,6 +566,7 @@ module sir_fs_fly (
             exp_act_r[k] <= n_exp_act;
             exp_own_r[k] <= n_exp_own;
             exp_left_r[k] <= n_exp_left;
+            score_r[k]   <= n_score;
           end
           // a retune or a steering clear restarts the settle wait
           if (steer_hit[k]) begin
@@ -586,7 +604,7 @@ module sir_fs_fly (
       .o_hend        (o_hend),
       .o_hend_base   (o_hend_base),
       .o_evt         (o_evt),
-      .o_confirm     (o_confirm && !settle_to),
+      .o_confirm     ((o_confirm || lock_confirm) && !settle_to),
       .n_crload      (n_crload),
       .ann_valid     (ann_valid),
       .ann_kind      (ann_kind),

@@ -4,6 +4,8 @@
 
 module sir_fs_lock (
     corr_peak,
+    corr_peak_score,
+    sn_score,
     settled,
     settle_to,
     hst,
@@ -60,14 +62,18 @@ module sir_fs_lock (
     o_evt,
     n_exp_act,
     n_exp_own,
-    n_free
+    n_free,
+    o_confirm
 );
 
   `include "sir_defs.vh"
 
   localparam integer CNT_W = 16;
+  localparam integer SCORE_W = 11;  // S6.4, log2 of the normalized metric
 
   input wire corr_peak;
+  input wire [SCORE_W-1:0] corr_peak_score;
+  input wire [SCORE_W-1:0] sn_score;
   input wire settled;
   input wire settle_to;
   input wire [1:0] hst;
@@ -125,6 +131,7 @@ module sir_fs_lock (
   output reg n_exp_act;
   output reg n_exp_own;
   output reg n_free;
+  output reg o_confirm;
 
   // ==========================================================================
   // Constants
@@ -142,6 +149,9 @@ module sir_fs_lock (
   // position after the first symbol whose SOF window lies wholly in the header
   localparam integer CLEAR_POS = 2 * SIR_SOF_LEN + 1;
   localparam [CNT_W-1:0] REPLACE_POS = CLEAR_POS[CNT_W-1:0];
+  // position of a detection on the symbol after E + 1 of a window hit at E - 1
+  localparam integer HIT_LAST = SIR_SOF_LEN + 3;
+  localparam [CNT_W-1:0] HIT_LAST_POS = HIT_LAST[CNT_W-1:0];
 
   // ==========================================================================
   // Detection and lock
@@ -151,10 +161,14 @@ module sir_fs_lock (
   wire [2:0] part = sn_part;
   wire search = (acq == SIR_ACQ_SEARCH);
   wire acquire = (acq == SIR_ACQ_ACQUIRE);
+  wire reacquire = (acq == SIR_ACQ_REACQ);
+  wire unlocked = search || acquire || reacquire;
   wire legal = sn_started && (((sn_r1024 == 10'd0) && !sn_q1024[5]) ||
                                 ((sn_r1056 == 11'd0) && !sn_q1056[5]));
   reg free_ok;
   reg replace_ok;
+  reg hit_replace;
+  wire stronger = $signed(corr_peak_score) > $signed(sn_score);
 
   wire unused_bits = &{1'b0, sn_q1024[4:0], sn_q1056[4:0]};
 
@@ -178,6 +192,7 @@ module sir_fs_lock (
     n_exp_act = cur_exp_act;
     n_exp_own = cur_exp_own;
     n_free = sn_free && !cur_o_det;
+    o_confirm = 1'b0;
 
     // Free detection, confirmed one symbol after the correlation peak. A
     // carrier in search is searched anywhere, also when the flywheel still
@@ -188,12 +203,19 @@ module sir_fs_lock (
     // once its SOF window no longer overlaps the earlier SOF. A peak closer
     // than that is taken as a sidelobe of the earlier SOF and its header. The
     // header of a window hit is never replaced, because in acquire it is the
-    // confirming header.
-    replace_ok = sn_free && (search || acquire) && (part == P_HDR) && (cur_pos >= REPLACE_POS);
+    // confirming header. In search, acquire and reacquire a peak with a
+    // larger normalized metric replaces a detection in its header at any
+    // spacing, and a window hit up to the last symbol of the window, whose
+    // confirmation it then takes over.
+    hit_replace = !sn_free && unlocked && (part == P_HDR) && stronger &&
+        (cur_pos <= HIT_LAST_POS);
+    replace_ok = (sn_free && (part == P_HDR) &&
+                  (((search || acquire) && (cur_pos >= REPLACE_POS)) || (unlocked && stronger))) ||
+        hit_replace;
     free_ok = corr_peak && settled && !cur_o_det && ((hst != HST_WAIT) || replace_ok) &&
         (((fw == FW_OFF) && (!act || (part == P_LOST))) ||
          ((fw == FW_ANY) && act && (part == P_LOST) && (sn_anyfree || legal || search)) ||
-         search || acquire);
+         search || acquire || (reacquire && replace_ok));
     if (free_ok && (n_act == act)) begin
       o_kind             = SIR_KIND_HDR;
       o_index            = {SIR_INDEX_W{1'b0}};
@@ -210,7 +232,8 @@ module sir_fs_lock (
       n_started          = 1'b0;
       n_exp_act          = cur_exp_act && acquire;
       n_exp_own          = 1'b0;
-      n_free             = 1'b1;
+      n_free             = !hit_replace;
+      o_confirm          = hit_replace && acquire;
       if ((fw == FW_OFF) || search || acquire) begin
         n_fw     = FW_OFF;
         n_crload = 1'b0;

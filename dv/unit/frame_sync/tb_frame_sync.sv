@@ -201,6 +201,7 @@ module tb_frame_sync;
     bit                     sat;
     bit                     chk;
     bit                     chk_disc;
+    bit                     hdr0_mark;  // a decoy's detection follows this symbol
     logic [2:0]             kind;
     int                     index;
     bit                     first;
@@ -226,6 +227,7 @@ module tb_frame_sync;
   logic [SIR_SEQ_W-1:0] bar_seq[NC];
   int bar_expire[NC];  // clocks after which the issue passes a barrier once, 0 never
   int bar_held[NC];
+  bit bar_seq_chk[NC];  // barrier seq checked against the sent frames
   bit bar_passed[NC];
   logic [SIR_SEQ_W-1:0] hdr0_seq[NC];
   logic [SIR_HDR_LEN-1:0] code_now[NC];
@@ -291,6 +293,7 @@ module tb_frame_sync;
       bar_seq[k] = '0;
       bar_expire[k] = 0;
       bar_held[k] = 0;
+      bar_seq_chk[k] = 1;
       bar_passed[k] = 0;
       hdr0_seq[k] = '0;
       code_now[k] = '0;
@@ -541,7 +544,7 @@ module tb_frame_sync;
     if (vi < -32768) vi = -32768;
     if (vq > 32767) vq = 32767;
     if (vq < -32768) vq = -32768;
-    if ((s.part_pos == SIR_SOF_LEN - 1) && (s.frame >= 0)) begin
+    if (((s.part_pos == SIR_SOF_LEN - 1) && (s.frame >= 0)) || s.hdr0_mark) begin
       hdr0_seq[k] = seq_next[k] + 1'b1;
     end
     if ((s.part_pos == SIR_SOF_LEN) && (s.frame >= 0)) begin
@@ -739,15 +742,16 @@ module tb_frame_sync;
       if (fs_bar_valid) begin
         k = fs_bar_car;
         cnt_bar[k]++;
-        check(fs_bar_seq == hdr0_seq[k] + 12'(SIR_HDR_LEN + SIR_EQ_LOOKAHEAD), $sformatf(
+        check(!bar_seq_chk[k] || (fs_bar_seq == hdr0_seq[k] + 12'(SIR_HDR_LEN + SIR_EQ_LOOKAHEAD)), $sformatf(
               "car %0d barrier seq %0d expected %0d",
               k,
               fs_bar_seq,
               hdr0_seq[k] + 12'(SIR_HDR_LEN + SIR_EQ_LOOKAHEAD)
               ));
-        // a detection in search or acquire replaces an open barrier
+        // a detection in search, acquire or reacquire replaces an open barrier
         check(!bar_on[k] || (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_SEARCH) ||
-              (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_ACQUIRE), "barrier set twice");
+              (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_ACQUIRE) ||
+              (acq_state[k*SIR_ACQ_W+:SIR_ACQ_W] == SIR_ACQ_REACQ), "barrier set twice");
         bar_on[k]  = 1;
         bar_seq[k] = fs_bar_seq;
         bar_passed[k] = 0;

@@ -392,6 +392,73 @@ task automatic test_hdr_window_replace();
   fsm_emul = 0;
 endtask
 
+// --------------------------------------------------------------------------
+// Decoy peak ahead of a true SOF, replaced by the larger normalized metric
+// --------------------------------------------------------------------------
+// The decoy is the first symbols of the SOF word, ending where the true SOF
+// starts, so its correlation peaks "lead" symbols ahead of the true peak on
+// a partial match. With a step the true stream is 6 dB below the decoy, so
+// its raw metric is the smaller one and only the normalized metric is larger.
+task automatic run_decoy(input int lead, input bit step, input longint unsigned seed);
+  fexp_t x;
+  fexp_t conf;
+  sym_t s;
+  int first;
+  string tag;
+  tag = $sformatf("decoy lead %0d%s", lead, step ? " after a 6 dB step" : "");
+  do_reset(seed);
+  fsm_emul = 1;
+  set_acq(0, SIR_ACQ_SEARCH);
+  set_cfg(0, 8'hC0, 3, 4000, 4000, 16384);
+  ch_freq[0] = 0.02;
+  ch_phase[0] = 0.3;
+  add_noise_syms(0, 200, 1);
+  for (int n = 0; n < lead; n++) begin
+    s = bpsk(SIR_SOF_WORD[31-n], n);
+    s.kind = SIR_KIND_NONE;
+    s.frame = -1;
+    txq[0].push_back(s);
+  end
+  first = txq[0].size();
+  // the discarded frames are not checked, because a chance peak on their
+  // data may start a detection in acquire
+  x = fx(0, 1);
+  x.search = 1;
+  x.chk = 0;
+  add_frame(0, 0, 0, x);
+  conf = fx(1, 1);
+  conf.search = 1;
+  conf.chk = 0;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  // the decoy is detected on the symbol after its peak
+  s = txq[0][first+SIR_SOF_LEN-1-lead];
+  s.hdr0_mark = 1;
+  txq[0][first+SIR_SOF_LEN-1-lead] = s;
+  if (step) begin
+    for (int i = first; i < txq[0].size(); i++) begin
+      s = txq[0][i];
+      s.re = 0.5 * s.re;
+      s.im = 0.5 * s.im;
+      txq[0][i] = s;
+    end
+  end
+  run_until_idle(300000);
+  // the decoy raises SOF in search, its header ends without a result
+  expect_counts(0, 3, 3, 0, 0, 0, tag);
+  check(cnt_ret[0] == 1, $sformatf("%s: one retune (%0d)", tag, cnt_ret[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, {tag, ": frame lock"});
+  check(cnt_first[0] == 1, $sformatf("%s: one delivered first data symbol (%0d)", tag, cnt_first[0]));
+  fsm_emul = 0;
+endtask
+
+task automatic test_decoy();
+  int leads[3] = '{24, 26, 28};
+  foreach (leads[i]) run_decoy(leads[i], 0, 64'h7777_3333_0000_0101 + longint'(i));
+  foreach (leads[i]) run_decoy(leads[i], 1, 64'h7777_3333_0000_0111 + longint'(i));
+endtask
+
 task automatic run_pending_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
@@ -400,4 +467,5 @@ task automatic run_pending_tests();
   if (name == "all" || name == "hdr_end") test_hend_replace();
   if (name == "all" || name == "late_edge") test_late_replace();
   if (name == "all" || name == "hdr_window") test_hdr_window_replace();
+  if (name == "all" || name == "decoy") test_decoy();
 endtask
