@@ -289,7 +289,9 @@ first, then EST, then HDR, and an HDR job waits while an EST of the same
 carrier is queued. The HDR job therefore starts before the header is
 complete, reads each header symbol once it is in the store, and hands its
 results to the decoder only after the end of the header. A detection during
-an HDR job ends that job without results. The slot holds the job's pass program,
+an EST or HDR job of its carrier ends that job without results. The job
+issues no further reads, waits for its reads in flight and leaves its slot,
+and the new detection's EST job follows. The slot holds the job's pass program,
 symbol index, ramp phase, estimate (frequency, phase and reference symbol),
 the 36 header decisions and the saturation flag. The estimate left by one
 job seeds the next job of the carrier.
@@ -417,6 +419,23 @@ the second carrier: 347 clocks, 43.4 periods of 8 clocks and 40.8 periods
 at 50 Msym/s, against 48. Lanes are not chosen by
 load, because the pair meets the bound on one lane.
 
+The bound also holds when every carrier detects as often as the
+replacement rules of section 8 allow, at any threshold. Grants go by
+deadline, and each detection moves its carrier's deadline to its own clock.
+A detection also ends the EST or HDR job of its carrier (section 6.1). Of
+the work that is due before the deadline of a header, each other carrier
+therefore owes the lane at most the jobs of its latest detection ahead of
+that header (EST, refined HDR and noise, 240 issue clocks) and one noise job
+of an earlier decoded header, whatever number of detections it has made.
+Later detections of another carrier are due after that header. This is the
+load of the aligned case above, where the other fast carrier's jobs are due
+first, with one noise job more (36 clocks) for a carrier whose header decoded
+just before, so the sum above grows to at most 383 clocks, 47.9 periods of 8
+clocks, against 48. At 50 Msym/s it is 45.1 periods. A carrier with many
+detections therefore delays only its own jobs beyond that share. The ``deadline`` test measures the worst accepted plan with fifteen
+carriers searching noise at ``THRESH`` = 1/16, carrier 0 among them on lane 0,
+beside carrier 2 with aligned frames (following table).
+
 Aligned frames of several plans were measured with the ``deadline`` test of
 ``make unit-frame_sync`` (section 13), which holds the first data symbol at
 the barrier and times the wait to the release. The stub decoder takes 10
@@ -453,7 +472,7 @@ lane in the block (test plan, section 2.1).
 The 36 header decisions go out on ``hd_in`` with bit i equal to c_i, so
 header symbol n sets bit 35 - n. The barrier is sent at detection with
 ``fs_bar_seq`` = ``seq`` of the first data symbol + ``SIR_EQ_LOOKAHEAD``.
-In search and acquire a later detection can replace an open barrier of its
+In search, acquire and reacquire a later detection can replace an open barrier of its
 carrier, and any release still queued for the earlier header is then
 dropped, so only the later header's result releases the carrier.
 
@@ -515,15 +534,45 @@ hit in the window is an ordinary detection at the threshold, a miss ends the
 frame without an event, and a free detection is accepted anywhere and clears
 the expectation.
 
-In search and acquire a free detection is also accepted on a header symbol
-of an earlier free detection whose result is still awaited, provided that
-its SOF does not overlap the earlier SOF, that is, at least 32 symbols after
-the earlier detection. It ends the earlier header's job without a result, so only the
-later header is decoded and only its result is raised. A peak closer to the
-earlier detection is ignored, because the correlation of an SOF with its own
-header can pass the test at ``THRESH`` = 8 and a high Es/N0. The header of a window hit is never replaced in this way,
-because in acquire it is the confirming header. In the other states no
-detection is accepted while a header is in flight.
+In search, acquire and reacquire a free detection is also accepted on a
+header symbol of an earlier detection whose result is still awaited, when
+one of the conditions in the following table holds. It ends the earlier header's job
+without a result, so only the later header is decoded and only its result is
+raised. Its barrier replaces the earlier one (section 7).
+
+=====================  ==================================================
+Earlier detection      The later peak replaces it
+=====================  ==================================================
+free detection         when its normalized metric is larger, at any
+                       spacing, or in search and acquire when its SOF does
+                       not overlap the earlier SOF (at least 32 symbols
+                       after the earlier detection)
+window hit             when its normalized metric is larger and the peak
+                       lies in the window, that is, the detection comes
+                       at most two symbols after a hit at E - 1
+=====================  ==================================================
+
+The normalized metric is the quantity that the threshold tests,
+M x R / (N x E), so a replacement is decided as the detection is, also across
+a level step (section 4). It is formed in the correlator as the sum of
+base-2 logarithms of M, R, N and E, each taken by Mitchell's approximation
+(the position of the leading one and the next four bits), so it is held in
+steps of 1/16 of an octave and its error is below 0.09 of an octave. Each
+carrier keeps the value of its latest detection, a peak or a window hit. The
+peak of an SOF exceeds every sidelobe that its own header gives, so a true
+SOF is not replaced by its header, and a false peak a few symbols ahead of
+a true SOF is replaced by it. A hit replaced in the window in acquire passes
+its confirmation to the replacing detection, which then keeps the retune of
+section 9, so an early hit on noise at E - 1 no longer costs the confirming
+header. In frame lock, track and hold no detection is accepted while a
+header is in flight.
+
+An EST job of the earlier detection that is still running completes, and
+the replacing detection queues its own EST job behind it, so each
+replacement adds one EST job (102 issue clocks) to the lane of the carrier.
+The false-frame rate of the acquisition controller specification, section
+5.3, is not raised by the rule, because a replacing detection is itself a
+detection counted in r, and its header must still decode and be confirmed.
 
 After a lost header (failed, timed out or skipped) in frame lock, track or
 hold the expectation is cleared, the flywheel stays locked and accepts a
@@ -536,6 +585,15 @@ locked searches anywhere after a lost header, and so does every carrier
 while ``acq_state`` reads search. A detection in search starts afresh, with
 the flywheel off and carrier recovery not loaded. Free detections are
 ignored while the flywheel knows the frame length, except in acquire.
+
+A carrier keeps one pending expectation, the latest decoded header found in
+search. At a low threshold a run of false detections whose headers decode
+can therefore replace the expectation of a true stream with long frames
+before its confirming SOF (about one false header in 45 decodes, so a frame
+of 32 blocks meets some two dozen at a detection every 32 symbols), and the
+carrier is confirmed only once a true header is the latest at its window. A
+second expectation per carrier (the strongest beside the latest) is not
+implemented.
 
 The window adds two symbols in which noise can pass the test, so it
 triples the chance that a false pending header is confirmed (acquisition
@@ -683,6 +741,10 @@ hdr_window   a free detection in search replaced by a stream whose SOF
              starts at its header symbol 1, 33 symbols after it: no
              HDR_FAIL, the stream's header decodes and the next SOF
              confirms it with one retune
+decoy        a partial SOF whose peak is 24, 26 or 28 symbols ahead of a true
+             SOF at ``THRESH`` = 12, alone and with the true stream 6 dB
+             below the decoy: the true SOF replaces the decoy, no HDR_FAIL,
+             one retune and frame lock
 window       the next SOF one symbol early, on time, one late and two late,
              as a confirming SOF and in track with MISS = 0
 level        no detection over eight 6 dB raises of noise and data at 4 dB,

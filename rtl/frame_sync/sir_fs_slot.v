@@ -293,7 +293,7 @@ module sir_fs_slot (
 
   assign live     = !kill_q && (gen_q == gen) && !restart;
   assign busy     = (state_q != S_IDLE);
-  assign iss_req  = (state_q == S_RUN) && (arrived || kill_q) && !(iss_now && last_op);
+  assign iss_req  = (state_q == S_RUN) && arrived && !kill_q && !(iss_now && last_op);
   assign ramp_req = (state_q == S_RAMP);
   assign tail_req = (state_q == S_TAIL);
   assign fin_req  = (state_q == S_FIN) && !hdr_wait;
@@ -324,7 +324,10 @@ module sir_fs_slot (
       hbits_q    <= {SIR_HDR_LEN{1'b0}};
       fin_kind   <= {FIN_W{1'b0}};
     end else begin
-      if ((restart || (det && (job_q == JOB_HDR))) && busy) begin
+      // A detection ends the carrier's EST or HDR job, whose results would be
+      // stale, so a carrier never owes its lane more than the jobs of its
+      // latest detection and the noise job of a decoded header.
+      if ((restart || (det && (job_q != JOB_NV))) && busy) begin
         kill_q <= 1'b1;
       end
       if (p1_sat) begin
@@ -341,7 +344,7 @@ module sir_fs_slot (
             job_q   <= pick_job;
             step_q  <= 2'd0;
             gen_q   <= gen;
-            kill_q  <= det && (pick_job == JOB_HDR);
+            kill_q  <= det && (pick_job != JOB_NV);
           end
         end
 
@@ -394,7 +397,10 @@ module sir_fs_slot (
         end
 
         S_RUN: begin
-          if (iss_now) begin
+          if (kill_q) begin
+            drain_q <= DRAIN;
+            state_q <= S_DRAIN;
+          end else if (iss_now) begin
             ramp_q <= ramp_q + {freq_q, 1'b0};
             if (last_op) begin
               drain_q <= DRAIN;
@@ -408,6 +414,8 @@ module sir_fs_slot (
         S_DRAIN: begin
           if (drain_q != 5'd0) begin
             drain_q <= drain_q - 5'd1;
+          end else if (kill_q) begin
+            state_q <= S_FIN;
           end else if ((pass_q == PASS_FREQ) || ((pass_q == PASS_FOLD) && !sat_q)) begin
             state_q <= S_TAIL;
           end else begin
@@ -432,31 +440,33 @@ module sir_fs_slot (
 
         S_NEXT: begin
           state_q <= S_FIN;
-          case (job_q)
-            JOB_EST: begin
-              fin_kind[FIN_EST] <= 1'b1;
-              if ((step_q == 2'd0) && sat_q) begin
-                fin_kind[FIN_SKIP] <= 1'b1;
-              end else if (step_q != 2'd2) begin
-                fin_kind[FIN_EST] <= 1'b0;
-                step_q            <= step_q + 2'd1;
-                state_q           <= S_SETUP;
+          if (!kill_q) begin
+            case (job_q)
+              JOB_EST: begin
+                fin_kind[FIN_EST] <= 1'b1;
+                if ((step_q == 2'd0) && sat_q) begin
+                  fin_kind[FIN_SKIP] <= 1'b1;
+                end else if (step_q != 2'd2) begin
+                  fin_kind[FIN_EST] <= 1'b0;
+                  step_q            <= step_q + 2'd1;
+                  state_q           <= S_SETUP;
+                end
               end
-            end
-            JOB_HDR: begin
-              if (refine_q && (step_q == 2'd0) && !sat_q) begin
-                step_q  <= 2'd1;
-                state_q <= S_SETUP;
-              end else begin
-                fin_kind[FIN_HDR]  <= 1'b1;
-                fin_kind[FIN_SKIP] <= refine_q && (step_q == 2'd0);
+              JOB_HDR: begin
+                if (refine_q && (step_q == 2'd0) && !sat_q) begin
+                  step_q  <= 2'd1;
+                  state_q <= S_SETUP;
+                end else begin
+                  fin_kind[FIN_HDR]  <= 1'b1;
+                  fin_kind[FIN_SKIP] <= refine_q && (step_q == 2'd0);
+                end
               end
-            end
-            default: begin
-              fin_kind[FIN_NV]   <= !sat_q;
-              fin_kind[FIN_SKIP] <= sat_q;
-            end
-          endcase
+              default: begin
+                fin_kind[FIN_NV]   <= !sat_q;
+                fin_kind[FIN_SKIP] <= sat_q;
+              end
+            endcase
+          end
         end
 
         S_FIN: begin

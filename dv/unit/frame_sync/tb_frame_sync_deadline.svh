@@ -181,6 +181,58 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
            SIR_SQ_HOLD_MAX, known ? ", listed as a known issue" : "");
 endtask
 
+// The worst accepted plan with every carrier but carrier 2 searching noise
+// at the lowest threshold, so that each detects on nearly every local peak.
+// Carrier 2 shares lane 0 with carrier 0 and must still see every header
+// within the bound.
+task automatic deadline_noise_plan(input string name);
+  fexp_t x;
+  int gaps[NC];
+  int frames[NC];
+  real pairs;
+  do_reset(64'h6464_0000_0000_0101);
+  // the noise carriers' headers are sliced from noise
+  hd_in_bits_chk = 0;
+  for (int k = 0; k < NC; k++) begin
+    gaps[k] = (k == 0 || k == 2) ? 8 : 212;
+    frames[k] = (k == 2) ? 2 : 0;
+    dl_wait_t0[k]  = -1;
+    dl_wait_max[k] = 0;
+    issue_gap[k] = gaps[k];
+    set_period(k, gaps[k]);
+    ch_freq[k]  = real'(k - 8) * 0.005;
+    ch_phase[k] = urand();
+    ch_sigma[k] = 0.1;
+    set_crf(k, ch_freq[k]);
+    if (k == 2) begin
+      set_acq(k, SIR_ACQ_REACQ);
+      set_cfg(k, 8'hF0, 3, 20000, 4000, 16384);
+      add_noise_syms(k, 4000, 0);
+      x = fx(0, 1);
+      x.chk = 0;
+      add_frame(k, 0, 0, x);
+      x = fx(1, 1);
+      x.chk = 0;
+      add_frame(k, 0, 0, x);
+      add_noise_syms(k, 10, 0);
+    end else begin
+      set_acq(k, SIR_ACQ_SEARCH);
+      set_cfg(k, 8'h01, 3, 20000, 4000, 16384);
+      bar_seq_chk[k] = 0;
+      add_noise_syms(k, (4000 + 2 * 1100) * 8 / gaps[k], 0);
+    end
+  end
+  deadline_run(frames, 400000);
+  pairs = real'(dl_wait_max[2]) / real'(gaps[2]);
+  check(cnt_rel[2] >= 2 && cnt_evt[2][SIR_FSE_HDR_OK] == 2, $sformatf(
+        "deadline %s car 2 releases %0d, HDR_OK %0d", name, cnt_rel[2], cnt_evt[2][SIR_FSE_HDR_OK]));
+  check(cnt_bar[0] > 20, $sformatf("deadline %s car 0 detections %0d", name, cnt_bar[0]));
+  check(pairs < real'(SIR_SQ_HOLD_MAX), $sformatf(
+        "deadline %s car 2 header wait %0d clocks, %0.1f symbol periods", name, dl_wait_max[2], pairs));
+  $display("deadline %s: car 0 %0d detections, car 2 longest header wait %0d clocks, %0.1f periods",
+           name, cnt_bar[0], dl_wait_max[2], pairs);
+endtask
+
 // The acquire plans run in reacquire, which gives the same jobs (estimate and
 // refined header) without the free detections that acquire accepts.
 task automatic test_deadline();
@@ -208,4 +260,5 @@ task automatic test_deadline();
   // the plan's own rate.
   for (int k = 0; k < NC; k++) gaps[k] = (k == 0 || k == 2) ? 8 : 212;
   deadline_plan("worst 2x50 lane 0+14x2 acquire", gaps, SIR_ACQ_REACQ, 1);
+  deadline_noise_plan("worst 2x50 lane 0+14x2, 15 searching noise at THRESH 1/16");
 endtask
