@@ -33,9 +33,10 @@ formal-reduced:
 	  -e 's/\(SIR_TAG_GEN_LSB *= *\)4;/\12;/' -e 's/\(SIR_TAG_SAT *= *\)6;/\14;/' \
 	  -e 's/\(SIR_TAG_RETUNE *= *\)7;/\15;/' -e 's/\(SIR_TAG_ONTIME *= *\)8;/\16;/' \
 	  -e 's/\(SIR_TAG_FIRST *= *\)9;/\17;/' -e 's/\(SIR_TAG_SEQ_LSB *= *\)10;/\18;/' \
-	  -e 's/\(SIR_TAG_W *= *\)22;/\120;/' $(FORMAL_DEFS) > $(FORMAL_REDUCED)/nc4/sir_defs.vh
+	  -e 's/\(SIR_TAG_EQLAT *= *\)22;/\120;/' -e 's/\(SIR_TAG_EQRANGE *= *\)23;/\121;/' \
+	  -e 's/\(SIR_TAG_W *= *\)24;/\122;/' $(FORMAL_DEFS) > $(FORMAL_REDUCED)/nc4/sir_defs.vh
 	@for check in "ob4 SIR_NCAR *= 2;" "ob4 SIR_OB_PAGES *= 4;" "ob4 SIR_OB_PAGE *= 2;" \
-	    "nc4 SIR_CAR_W *= 2;" "nc4 SIR_TAG_SEQ_LSB = 8;" "nc4 SIR_TAG_W *= 20;"; do \
+	    "nc4 SIR_CAR_W *= 2;" "nc4 SIR_TAG_SEQ_LSB = 8;" "nc4 SIR_TAG_EQRANGE = 21;" "nc4 SIR_TAG_W *= 22;"; do \
 	  grep -q "$${check#* }" $(FORMAL_REDUCED)/$${check%% *}/sir_defs.vh || \
 	    { echo "formal: reduction $${check%% *} no longer applies to $(FORMAL_DEFS)"; exit 1; }; \
 	done

@@ -112,6 +112,28 @@ module sir_acq_ctrl_sva (
     end
   endgenerate
 
+  // Every header wait ends within HOLD_MAX pairs written while held, and one
+  // more in flight to the grant, the backlog that the region size allows for.
+  int wait_q[16];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 16; k++) wait_q[k] <= 0;
+    end else begin
+      for (int k = 0; k < 16; k++) begin
+        automatic bit held = bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12];
+        automatic bit wrote = wr_ptr[k*8+:8] != wr_last_q[k*8+:8];
+        if (!held || (rf_restart_valid && rf_restart_car == k)) wait_q[k] <= 0;
+        else if (wrote) wait_q[k] <= wait_q[k] + 1;
+      end
+    end
+  end
+  generate
+    for (genvar k = 0; k < 16; k++) begin : g_wait
+      a_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_q[k] <= HOLD_MAX + 1);
+    end
+  endgenerate
+
   a_issue_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_en && !(bar_live_q && bar_car_q == grant_car) && !expired_q[grant_car] |->

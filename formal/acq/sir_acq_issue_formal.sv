@@ -211,6 +211,10 @@ module sir_acq_issue_formal (
             bar_seq_q[k] <= fs_bar_seq;
           end else if (rel_live && fs_rel_car == k) begin
             bar_q[k] <= 1'b0;
+          end else if (iss_valid && iss_car == k && iss_seq == bar_seq_q[k]) begin
+            // A barrier passed at the end of its budget is spent, as in the issue
+            // logic. Kept, it would be met again when the seq wraps.
+            bar_q[k] <= 1'b0;
           end
         end
       end

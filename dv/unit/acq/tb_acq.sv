@@ -742,6 +742,19 @@ module automatic tb_acq;
             "false SOFs: backlog of later waits stays within one wait (deepest %0d)", deepest));
       check(ovf_seen[13] == 0 && bad_data == 0 && bad_gap == 0 && acq_room[13],
             "false SOFs: no loss, room kept");
+
+      // The last barrier was passed at the end of its budget and is never
+      // released. The seq wraps onto it after 4096 symbols, where it must
+      // neither hold the carrier nor count as a barrier.
+      begin
+        int issued_at_wrap = issued[13];
+        traffic(4400 * 17 / 2);
+        wait_drained(13);
+        check(issued[13] - issued_at_wrap >= 4300, $sformatf(
+              "false SOFs: a spent barrier holds nothing after the seq wraps (%0d issued)",
+              issued[13] - issued_at_wrap));
+        check(ovf_seen[13] == 0 && bad_data == 0 && bad_gap == 0, "false SOFs: no loss past the wrap");
+      end
       release_barrier(13);
       burst_end(13, 1'b0);
       burst_end(13, 1'b0);
