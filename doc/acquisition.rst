@@ -483,6 +483,21 @@ decodes. The measured r comes from one run of 32 peaks and holds to about
 20%. The share of headers that decoded after a detection on noise (2 or 3
 of at most 32) lies above p_h, so F may be higher than computed.
 
+The reset value of ``THRESH`` is 8 (0x80 in U4.4). The requirement that
+counts here is the share of trials whose header decodes by the second frame,
+and every figure above favours the lower threshold for it: at 12 one settled
+SOF in four is missed, so two missed SOFs in a row alone fail about one
+trial in sixteen, and on the earlier designs named above ``make acq-trials``
+passed 129 of 200 trials at 12 and 168 of 200 at 8. The
+price is the false-frame rate on a carrier that holds noise alone,
+F = 2.2e-10 per symbol period at 8 against 1.9e-11 at 12. Because a replacing
+detection must have the larger normalized metric (frame synchronizer
+specification, section 8), a false peak no longer hides the true SOF that
+follows it, so the cost of the extra false detections at 8 is acquisition
+time only. The figures of this section were measured at 12 and at 8 as
+stated with each, and the test plan's setting of 12 is kept until the suite
+has been rerun at the reset value.
+
 5.4 Search Filter and Mode Events
 ---------------------------------
 
@@ -612,7 +627,10 @@ checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the barrier and its
 bound, the wait budget against its own model of the rule of section 3.3,
 reads of filled regions only, the count bound, no overflow of a carrier
 within the plan outside its restart window, bursts in flight and legal
-states.
+states. The copy of the issue proof (``sir_acq_issue_formal_sva``) takes a
+barrier as spent once the issue has passed it at the end of its budget, as
+the issue logic does, so a barrier that is never released is not met again
+when the 12-bit seq wraps 4096 symbols later.
 
 With the plusarg ``+sir_probe`` the checker keeps the deepest fill of every
 region over the whole simulation, resets included, and prints one line per
@@ -644,7 +662,9 @@ Released header wait                             released before the bound, back
 Run of false SOFs                                50 Msym/s, two bursts in flight, a barrier
                                                  40 symbols after each of 12 waits, none
                                                  released: the first wait ends at 48, no
-                                                 later one deeper, queue at most 49
+                                                 later one deeper, queue at most 49, then
+                                                 4400 symbols past the seq wrap with the
+                                                 last barrier spent, none held
 Every carrier waiting at once                    plan of section 3.3 from a restart, none
                                                  released: no overflow, room kept, depth
                                                  at most 74, every backlog gone
