@@ -148,7 +148,8 @@ Thresholds are evaluated from the 128th symbol after a restart. A detection
 is the local peak: the symbol whose metric was above the threshold and is not
 exceeded by the metric of the next symbol of the carrier. That next symbol is
 the first header symbol, and it leaves already annotated as header symbol 0.
-THRESH values between 10 and 16 are practical.
+THRESH values between 8 and 16 are practical, and the reset value is 8
+(acquisition controller specification, section 5.3).
 
 The timing unit raises or lowers a weak carrier by 6 dB at one symbol
 (timing recovery specification, section 7). Every product after the step is
@@ -457,13 +458,16 @@ worst accepted plan, above (acquire)            8 clocks    261 clocks, 32.6    
 4 at 32 Msym/s (acquire)                        13 clocks   227 clocks, 17.5       64%
 16 at 8 Msym/s (acquire)                        53 clocks   586 clocks, 11.1       77%
 16 at 8 Msym/s (track)                          53 clocks   289 clocks, 5.5        89%
+worst accepted plan, 15 searching noise         8 clocks    249 clocks, 31.1       35%
 ==============================================  ==========  =====================  =========
 
 The longest wait is that of carrier 2 in the second plan, whose first frame
 is detected 4 clocks after that of carrier 0, so that carrier 0's passes are
 due first throughout. In the worst accepted plan the shared symbol issue of
 the testbench lets the pair's detections drift 62 clocks apart, and the
-second carrier waits less. The top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
+second carrier waits less. In the last plan carrier 0 made 379 detections,
+and the wait is that of carrier 2, the only carrier with frames. The
+top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
 lane in the block (test plan, section 2.1).
 
 7 Header, Barrier and Header Wait
@@ -724,7 +728,9 @@ range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
 mac          the estimator's normalization keeps the sign of negative sums
 deadline     header waits of frames aligned on every carrier of seven plans
              in acquire and track, the worst plan that the plan check accepts
-             among them, each below 48 symbol periods (section 6.2)
+             among them, each below 48 symbol periods, and the worst plan
+             with fifteen carriers searching noise at ``THRESH`` = 1/16
+             beside carrier 2's frames (section 6.2)
 pending      a header found in search confirmed by the next SOF with one
              retune, for the confirming frame, whose data is discarded; a
              lone header naming the longest frame replaced by a true stream,
