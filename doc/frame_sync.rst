@@ -795,7 +795,8 @@ by 16, expects 1.6e-3 cycle per symbol at 4 dB.
 
 The checkers ``sir_frame_sync_sva``, ``sir_fs_retune_sva`` and
 ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
-invariants, barrier pairing, one header per barrier, the header wait states
+invariants, barrier pairing, one header per barrier, the release or
+replacement of every barrier within 2^17 clocks, the header wait states
 and the retune rule (a decoded header of the same carrier and generation, at
 most one retune per header, steering enabled, and no held retune after a
 restart). The retune rule is bound to ``sir_fs_retune``, which holds the
