@@ -456,7 +456,13 @@ frame, where the test allows frame 3 at the latest, in the shared run and
 alone. At 8, ``top_cover_confirming_header_fail`` and
 ``top_cover_reacquire_timeout_in_header`` also fail, each on a further
 failed header in a sequence of states that the test checks, and both pass
-at 12. The figures below are given for both thresholds.
+at 12. Both were rerun at 8 on the design with the replacement by the larger
+normalized metric and still fail the same way. In the first a false
+detection inside frame 1 adds a failed header in acquire, and the carrier
+still locks on frame 5 and delivers frame 6 first, as the test requires. In
+the second the header of frame 6, detected in reacquire, fails twice around
+the reacquire timeout, so a true header is lost there. The figures below are
+given for both thresholds.
 
 ``make test-top TOP_TESTS="top_noise_only_search +sir_probe"`` (10^5 symbol
 periods at 50 Msym/s) was run with ``THRESH`` = 8 on the current design.
