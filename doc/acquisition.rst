@@ -459,7 +459,7 @@ failed header in a sequence of states that the test checks, and both pass
 at 12. Both were rerun at 8 on the design with the replacement by the larger
 normalized metric and still fail the same way. In the first a false
 detection inside frame 1 adds a failed header in acquire, and the carrier
-still locks on frame 5 and delivers frame 6 first, as the test requires. In
+still enters frame lock (clock 50,097) and delivers frame 6 first. In
 the second the header of frame 6, detected in reacquire, fails twice around
 the reacquire timeout, so a true header is lost there. The figures below are
 given for both thresholds.
