@@ -540,9 +540,9 @@ the expectation.
 
 In search, acquire and reacquire a free detection is also accepted on a
 header symbol of an earlier detection whose result is still awaited, when
-one of the conditions in the following table holds. It ends the earlier header's job
-without a result, so only the later header is decoded and only its result is
-raised. Its barrier replaces the earlier one (section 7).
+one of the conditions in the following table holds. It ends the earlier
+header's job without a result, so only the later header is decoded and only
+its result is raised. Its barrier replaces the earlier one (section 7).
 
 =====================  ==================================================
 Earlier detection      The later peak replaces it
@@ -551,9 +551,10 @@ free detection         when its normalized metric is larger, at any
                        spacing, or in search and acquire when its SOF does
                        not overlap the earlier SOF (at least 32 symbols
                        after the earlier detection)
-window hit             when its normalized metric is larger and the peak
-                       lies in the window, that is, the detection comes
-                       at most two symbols after a hit at E - 1
+window hit             when its normalized metric is larger and the
+                       detection comes at most three symbols after the
+                       hit, so the peak lies at E + 1 at the latest for a
+                       hit at E - 1
 =====================  ==================================================
 
 The normalized metric is the quantity that the threshold tests,
@@ -571,9 +572,9 @@ section 9, so an early hit on noise at E - 1 no longer costs the confirming
 header. In frame lock, track and hold no detection is accepted while a
 header is in flight.
 
-An EST job of the earlier detection that is still running completes, and
-the replacing detection queues its own EST job behind it, so each
-replacement adds one EST job (102 issue clocks) to the lane of the carrier.
+The replacing detection ends the EST or HDR job of the earlier one (section
+6.1), so a run of replacements never owes the lane more than the jobs of
+the latest detection.
 The false-frame rate of the acquisition controller specification, section
 5.3, is not raised by the rule, because a replacing detection is itself a
 detection counted in r, and its header must still decode and be confirmed.
