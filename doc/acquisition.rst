@@ -631,7 +631,8 @@ every issued pair against the pairs sent, with its sequence number and flags,
 the spacing rules on every issue, and the cases in the following table. The
 checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the barrier and its
 bound, the wait budget against its own model of the rule of section 3.3,
-every header wait within 48 pairs written while held and one in flight,
+every header wait within 48 pairs written while held and the 4 that a
+50 Msym/s carrier can write while it waits for its grant,
 reads of filled regions only, the count bound, no overflow of a carrier
 within the plan outside its restart window, bursts in flight and legal
 states. The copy of the issue proof (``sir_acq_issue_formal_sva``) takes a

@@ -112,8 +112,9 @@ module sir_acq_ctrl_sva (
     end
   endgenerate
 
-  // Every header wait ends within HOLD_MAX pairs written while held, and one
-  // more in flight to the grant, the backlog that the region size allows for.
+  // Every header wait ends within HOLD_MAX pairs written while held. The
+  // expired carrier then waits for its grant among up to 16 requesters, two
+  // clocks each, in which a 50 Msym/s carrier writes up to 4 more pairs.
   int wait_q[16];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,7 +131,7 @@ module sir_acq_ctrl_sva (
   generate
     for (genvar k = 0; k < 16; k++) begin : g_wait
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_q[k] <= HOLD_MAX + 1);
+      assert property (@(posedge clk) disable iff (!rst_n) wait_q[k] <= HOLD_MAX + 4);
     end
   endgenerate
 
