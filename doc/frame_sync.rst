@@ -148,7 +148,8 @@ Thresholds are evaluated from the 128th symbol after a restart. A detection
 is the local peak: the symbol whose metric was above the threshold and is not
 exceeded by the metric of the next symbol of the carrier. That next symbol is
 the first header symbol, and it leaves already annotated as header symbol 0.
-THRESH values between 10 and 16 are practical.
+THRESH values between 8 and 16 are practical, and the reset value is 8
+(acquisition controller specification, section 5.3).
 
 The timing unit raises or lowers a weak carrier by 6 dB at one symbol
 (timing recovery specification, section 7). Every product after the step is
@@ -289,7 +290,9 @@ first, then EST, then HDR, and an HDR job waits while an EST of the same
 carrier is queued. The HDR job therefore starts before the header is
 complete, reads each header symbol once it is in the store, and hands its
 results to the decoder only after the end of the header. A detection during
-an HDR job ends that job without results. The slot holds the job's pass program,
+an EST or HDR job of its carrier ends that job without results. The job
+issues no further reads, waits for its reads in flight and leaves its slot,
+and the new detection's EST job follows. The slot holds the job's pass program,
 symbol index, ramp phase, estimate (frequency, phase and reference symbol),
 the 36 header decisions and the saturation flag. The estimate left by one
 job seeds the next job of the carrier.
@@ -417,6 +420,23 @@ the second carrier: 347 clocks, 43.4 periods of 8 clocks and 40.8 periods
 at 50 Msym/s, against 48. Lanes are not chosen by
 load, because the pair meets the bound on one lane.
 
+The bound also holds when every carrier detects as often as the
+replacement rules of section 8 allow, at any threshold. Grants go by
+deadline, and each detection moves its carrier's deadline to its own clock.
+A detection also ends the EST or HDR job of its carrier (section 6.1). Of
+the work that is due before the deadline of a header, each other carrier
+therefore owes the lane at most the jobs of its latest detection ahead of
+that header (EST, refined HDR and noise, 240 issue clocks) and one noise job
+of an earlier decoded header, whatever number of detections it has made.
+Later detections of another carrier are due after that header. This is the
+load of the aligned case above, where the other fast carrier's jobs are due
+first, with one noise job more (36 clocks) for a carrier whose header decoded
+just before, so the sum above grows to at most 383 clocks, 47.9 periods of 8
+clocks, against 48. At 50 Msym/s it is 45.1 periods. A carrier with many
+detections therefore delays only its own jobs beyond that share. The ``deadline`` test measures the worst accepted plan with fifteen
+carriers searching noise at ``THRESH`` = 1/16, carrier 0 among them on lane 0,
+beside carrier 2 with aligned frames (following table).
+
 Aligned frames of several plans were measured with the ``deadline`` test of
 ``make unit-frame_sync`` (section 13), which holds the first data symbol at
 the barrier and times the wait to the release. The stub decoder takes 10
@@ -438,13 +458,16 @@ worst accepted plan, above (acquire)            8 clocks    261 clocks, 32.6    
 4 at 32 Msym/s (acquire)                        13 clocks   227 clocks, 17.5       64%
 16 at 8 Msym/s (acquire)                        53 clocks   586 clocks, 11.1       77%
 16 at 8 Msym/s (track)                          53 clocks   289 clocks, 5.5        89%
+worst accepted plan, 15 searching noise         8 clocks    249 clocks, 31.1       35%
 ==============================================  ==========  =====================  =========
 
 The longest wait is that of carrier 2 in the second plan, whose first frame
 is detected 4 clocks after that of carrier 0, so that carrier 0's passes are
 due first throughout. In the worst accepted plan the shared symbol issue of
 the testbench lets the pair's detections drift 62 clocks apart, and the
-second carrier waits less. The top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
+second carrier waits less. In the last plan carrier 0 made 379 detections,
+and the wait is that of carrier 2, the only carrier with frames. The
+top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
 lane in the block (test plan, section 2.1).
 
 7 Header, Barrier and Header Wait
@@ -453,7 +476,7 @@ lane in the block (test plan, section 2.1).
 The 36 header decisions go out on ``hd_in`` with bit i equal to c_i, so
 header symbol n sets bit 35 - n. The barrier is sent at detection with
 ``fs_bar_seq`` = ``seq`` of the first data symbol + ``SIR_EQ_LOOKAHEAD``.
-In search and acquire a later detection can replace an open barrier of its
+In search, acquire and reacquire a later detection can replace an open barrier of its
 carrier, and any release still queued for the earlier header is then
 dropped, so only the later header's result releases the carrier.
 
@@ -515,15 +538,46 @@ hit in the window is an ordinary detection at the threshold, a miss ends the
 frame without an event, and a free detection is accepted anywhere and clears
 the expectation.
 
-In search and acquire a free detection is also accepted on a header symbol
-of an earlier free detection whose result is still awaited, provided that
-its SOF does not overlap the earlier SOF, that is, at least 32 symbols after
-the earlier detection. It ends the earlier header's job without a result, so only the
-later header is decoded and only its result is raised. A peak closer to the
-earlier detection is ignored, because the correlation of an SOF with its own
-header can pass the test at ``THRESH`` = 8 and a high Es/N0. The header of a window hit is never replaced in this way,
-because in acquire it is the confirming header. In the other states no
-detection is accepted while a header is in flight.
+In search, acquire and reacquire a free detection is also accepted on a
+header symbol of an earlier detection whose result is still awaited, when
+one of the conditions in the following table holds. It ends the earlier
+header's job without a result, so only the later header is decoded and only
+its result is raised. Its barrier replaces the earlier one (section 7).
+
+=====================  ==================================================
+Earlier detection      The later peak replaces it
+=====================  ==================================================
+free detection         when its normalized metric is larger, at any
+                       spacing, or in search and acquire when its SOF does
+                       not overlap the earlier SOF (at least 32 symbols
+                       after the earlier detection)
+window hit             when its normalized metric is larger and the
+                       detection comes at most three symbols after the
+                       hit, so the peak lies at E + 1 at the latest for a
+                       hit at E - 1
+=====================  ==================================================
+
+The normalized metric is the quantity that the threshold tests,
+M x R / (N x E), so a replacement is decided as the detection is, also across
+a level step (section 4). It is formed in the correlator as the sum of
+base-2 logarithms of M, R, N and E, each taken by Mitchell's approximation
+(the position of the leading one and the next four bits), so it is held in
+steps of 1/16 of an octave and its error is below 0.09 of an octave. Each
+carrier keeps the value of its latest detection, a peak or a window hit. The
+peak of an SOF exceeds every sidelobe that its own header gives, so a true
+SOF is not replaced by its header, and a false peak a few symbols ahead of
+a true SOF is replaced by it. A hit replaced in the window in acquire passes
+its confirmation to the replacing detection, which then keeps the retune of
+section 9, so an early hit on noise at E - 1 no longer costs the confirming
+header. In frame lock, track and hold no detection is accepted while a
+header is in flight.
+
+The replacing detection ends the EST or HDR job of the earlier one (section
+6.1), so a run of replacements never owes the lane more than the jobs of
+the latest detection.
+The false-frame rate of the acquisition controller specification, section
+5.3, is not raised by the rule, because a replacing detection is itself a
+detection counted in r, and its header must still decode and be confirmed.
 
 After a lost header (failed, timed out or skipped) in frame lock, track or
 hold the expectation is cleared, the flywheel stays locked and accepts a
@@ -536,6 +590,15 @@ locked searches anywhere after a lost header, and so does every carrier
 while ``acq_state`` reads search. A detection in search starts afresh, with
 the flywheel off and carrier recovery not loaded. Free detections are
 ignored while the flywheel knows the frame length, except in acquire.
+
+A carrier keeps one pending expectation, the latest decoded header found in
+search. At a low threshold a run of false detections whose headers decode
+can therefore replace the expectation of a true stream with long frames
+before its confirming SOF (about one false header in 45 decodes, so a frame
+of 32 blocks meets some two dozen at a detection every 32 symbols), and the
+carrier is confirmed only once a true header is the latest at its window. A
+second expectation per carrier (the strongest beside the latest) is not
+implemented.
 
 The window adds two symbols in which noise can pass the test, so it
 triples the chance that a false pending header is confirmed (acquisition
@@ -666,7 +729,9 @@ range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
 mac          the estimator's normalization keeps the sign of negative sums
 deadline     header waits of frames aligned on every carrier of seven plans
              in acquire and track, the worst plan that the plan check accepts
-             among them, each below 48 symbol periods (section 6.2)
+             among them, each below 48 symbol periods, and the worst plan
+             with fifteen carriers searching noise at ``THRESH`` = 1/16
+             beside carrier 2's frames (section 6.2)
 pending      a header found in search confirmed by the next SOF with one
              retune, for the confirming frame, whose data is discarded; a
              lone header naming the longest frame replaced by a true stream,
@@ -683,6 +748,10 @@ hdr_window   a free detection in search replaced by a stream whose SOF
              starts at its header symbol 1, 33 symbols after it: no
              HDR_FAIL, the stream's header decodes and the next SOF
              confirms it with one retune
+decoy        a partial SOF whose peak is 24, 26 or 28 symbols ahead of a true
+             SOF at ``THRESH`` = 12, alone and with the true stream 6 dB
+             below the decoy: the true SOF replaces the decoy, no HDR_FAIL,
+             one retune and frame lock
 window       the next SOF one symbol early, on time, one late and two late,
              as a confirming SOF and in track with MISS = 0
 level        no detection over eight 6 dB raises of noise and data at 4 dB,
@@ -727,7 +796,8 @@ by 16, expects 1.6e-3 cycle per symbol at 4 dB.
 
 The checkers ``sir_frame_sync_sva``, ``sir_fs_retune_sva`` and
 ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
-invariants, barrier pairing, one header per barrier, the header wait states
+invariants, barrier pairing, one header per barrier, the release or
+replacement of every barrier within 2^17 clocks, the header wait states
 and the retune rule (a decoded header of the same carrier and generation, at
 most one retune per header, steering enabled, and no held retune after a
 restart). The retune rule is bound to ``sir_fs_retune``, which holds the
