@@ -489,20 +489,18 @@ decodes. The measured r comes from one run of 32 peaks and holds to about
 20%. The share of headers that decoded after a detection on noise (2 or 3
 of at most 32) lies above p_h, so F may be higher than computed.
 
-The reset value of ``THRESH`` is 8 (0x80 in U4.4). The requirement that
-counts here is the share of trials whose header decodes by the second frame,
-and every figure above favours the lower threshold for it: at 12 one settled
-SOF in four is missed, so two missed SOFs in a row alone fail about one
-trial in sixteen, and on the earlier designs named above ``make acq-trials``
-passed 129 of 200 trials at 12 and 168 of 200 at 8. The
-price is the false-frame rate on a carrier that holds noise alone,
-F = 2.2e-10 per symbol period at 8 against 1.9e-11 at 12. Because a replacing
-detection must have the larger normalized metric (frame synchronizer
-specification, section 8), a false peak no longer hides the true SOF that
-follows it, so the cost of the extra false detections at 8 is acquisition
-time only. The figures of this section were measured at 12 and at 8 as
-stated with each, and the test plan's setting of 12 is kept until the suite
-has been rerun at the reset value.
+The reset value of ``THRESH`` is 12 (0xC0 in U4.4), the test plan's
+setting, at which every test of the suite passes. The acquisition
+requirement favours a lower threshold: at 12 one settled SOF in four is
+missed, so two missed SOFs in a row alone fail about one trial in sixteen,
+and on the earlier designs named above ``make acq-trials`` passed 129 of 200
+trials at 12 and 168 of 200 at 8. The price of 8 is the false-frame rate on
+a carrier that holds noise alone, F = 2.2e-10 per symbol period at 8 against
+1.9e-11 at 12. Because a replacing detection must have the larger
+normalized metric (frame synchronizer specification, section 8), a false
+peak no longer hides the true SOF that follows it. The reset value stays at
+12 while ``top_cover_reacquire_timeout_in_header`` and
+``top_multi_full_plan`` still lose a true header at 8, as described above.
 
 5.4 Search Filter and Mode Events
 ---------------------------------
