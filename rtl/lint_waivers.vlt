@@ -34,6 +34,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/carrier/sir_carrier_rec.v" -match "*'
 lint_off -rule UNUSEDPARAM -file "*rtl/carrier/sir_cr_defs.vh" -match "*"
 // sat16 of the shared functions takes its widest argument and sign-extends the others
 lint_off -rule WIDTHEXPAND -file "*rtl/carrier/sir_cr_*.v" -match "*FUNCREF 'sat16'*"
+lint_off -rule WIDTHEXPAND -file "*rtl/equalizer/sir_eq_error.v" -match "*FUNCREF 'sat16'*"
 // fraction bits dropped by the lock detector's normalization and smoothing shifts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_lock.v" -match "*'metric_in_s2'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/carrier/sir_cr_lock.v" -match "*'metric_diff'*"

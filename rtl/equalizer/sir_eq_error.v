@@ -12,6 +12,9 @@ module sir_eq_error (
     output wire        err_dd
 );
 
+  `include "sir_defs.vh"
+  `include "sir_functions.vh"
+
   localparam integer SMP_W = 16;
   localparam integer SQ_W = 2 * SMP_W;
   localparam integer RAD_W = 17;
@@ -164,26 +167,10 @@ module sir_eq_error (
   wire signed [CS_W+1:0] lms_q_wide = (ref_q_s7 >>> 2) - $signed(
       {{2{y_q_d[7][SMP_W-1]}}, y_q_d[7]}
   );
-  wire [SMP_W-1:0] lms_i = sat16({{(CMA_W - CS_W - 2) {lms_i_wide[CS_W+1]}}, lms_i_wide});
-  wire [SMP_W-1:0] lms_q = sat16({{(CMA_W - CS_W - 2) {lms_q_wide[CS_W+1]}}, lms_q_wide});
+  wire [SMP_W-1:0] lms_i = sat16($signed({{(CMA_W - CS_W - 2) {lms_i_wide[CS_W+1]}}, lms_i_wide}));
+  wire [SMP_W-1:0] lms_q = sat16($signed({{(CMA_W - CS_W - 2) {lms_q_wide[CS_W+1]}}, lms_q_wide}));
 
   assign err = dd_d[7] ? {lms_q, lms_i} : {cma_q_s7, cma_i_s7};
   assign err_dd = dd_d[7];
-
-  // --------------------------------------------------------------------------
-  // Saturation to 16 bits
-  // --------------------------------------------------------------------------
-  function automatic [SMP_W-1:0] sat16;
-    input signed [CMA_W-1:0] value;
-    begin
-      if (value > 32767) begin
-        sat16 = 16'h7fff;
-      end else if (value < -32768) begin
-        sat16 = 16'h8000;
-      end else begin
-        sat16 = value[SMP_W-1:0];
-      end
-    end
-  endfunction
 
 endmodule

@@ -32,6 +32,7 @@ module sir_equalizer (
 );
 
   `include "sir_defs.vh"
+  `include "sir_functions.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam integer NTAP = 8;
@@ -126,12 +127,6 @@ module sir_equalizer (
 
   integer j;
 
-  function automatic kill;
-    input [SIR_CAR_W-1:0] car;
-    begin
-      kill = rf_restart_valid && (rf_restart_car == car);
-    end
-  endfunction
 
   // ==========================================================================
   // Input acceptance
@@ -141,7 +136,7 @@ module sir_equalizer (
   wire [SIR_SEQ_W-1:0] in_seq = iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   wire [SIR_SEQ_W-1:0] in_seq_fb = in_seq - FB_DELAY;
   wire in_gen_ok = (in_gen == rf_gen[in_car*SIR_GEN_W+:SIR_GEN_W]);
-  wire in_accept = iss_valid && in_gen_ok && !kill(in_car);
+  wire in_accept = iss_valid && in_gen_ok && !restarted(rf_restart_valid, rf_restart_car, in_car);
   wire [FB_ADDR_W-1:0] in_fb_addr = {in_car, in_seq_fb[FB_SLOTS_LOG2-1:0]};
 
   // inputs since restart, saturating at two
@@ -153,9 +148,7 @@ module sir_equalizer (
   wire fb_write = cr_fb_valid &&
       (cr_fb_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] ==
        rf_gen[cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]*SIR_GEN_W+:SIR_GEN_W]) &&
-      !kill(
-      cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]
-  );
+      !restarted(rf_restart_valid, rf_restart_car, cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
   wire [SIR_SEQ_W-1:0] fb_seq = cr_fb_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   wire [FB_ADDR_W-1:0] fb_addr = {cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W], fb_seq[FB_SLOTS_LOG2-1:0]};
 
@@ -300,7 +293,7 @@ module sir_equalizer (
 
   wire [NPAIR-1:0] sat_hist_s1 = hist_s1[HIST_SAT_LSB+:NPAIR];
   wire in_sat_s1 = tag_s1[SIR_TAG_SAT];
-  wire kill_s1 = kill(car_s1);
+  wire kill_s1 = restarted(rf_restart_valid, rf_restart_car, car_s1);
 
   // --------------------------------------------------------------------------
   // History shift, written back at once
@@ -446,7 +439,7 @@ module sir_equalizer (
 
   generate
     for (g = 2; g <= 6; g = g + 1) begin : g_live
-      assign live_d[g] = valid_d[g] && !kill(car_d[g]);
+      assign live_d[g] = valid_d[g] && !restarted(rf_restart_valid, rf_restart_car, car_d[g]);
     end
   endgenerate
 
@@ -500,7 +493,7 @@ module sir_equalizer (
   // Write-back and output
   // ==========================================================================
   assign taps_we = live_d[6];
-  assign errw_we = valid_d[7] && !kill(car_d[7]);
+  assign errw_we = valid_d[7] && !restarted(rf_restart_valid, rf_restart_car, car_d[7]);
   assign errw_wr = {err_dd_s7, err_s7, y_s7, outs_d[7]};
 
   assign eq_valid = valid_d[6] && emit_d[6];
@@ -592,11 +585,11 @@ module sir_equalizer (
 
   wire [12:7] centre_live;
 
-  assign centre_live[7] = valid_d[7] && !kill(car_d[7]);
+  assign centre_live[7] = valid_d[7] && !restarted(rf_restart_valid, rf_restart_car, car_d[7]);
 
   generate
     for (g = 8; g <= 12; g = g + 1) begin : g_centre_live
-      assign centre_live[g] = centre_valid_d[g] && !kill(centre_car_d[g]);
+      assign centre_live[g] = centre_valid_d[g] && !restarted(rf_restart_valid, rf_restart_car, centre_car_d[g]);
     end
   endgenerate
 
