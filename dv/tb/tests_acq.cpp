@@ -569,7 +569,13 @@ Register retune_others("top_retune_others_bit_exact", [] {
            mine[same].user == theirs[same].user && mine[same].last == theirs[same].last)
       ++same;
     std::printf("  carrier %d: %zu beats alone, %zu shared, %zu equal\n", k, mine.size(), theirs.size(), same);
-    if (same != mine.size() || mine.size() != theirs.size())
+    // Both runs stop at the same clock, and the queue and bus latency of the
+    // shared run depends on the other carriers, so the last beat of one run
+    // can fall past the end of the other. Every beat that both runs hold must
+    // be equal, and their counts may differ by that one beat only.
+    const size_t shorter = std::min(mine.size(), theirs.size());
+    const size_t longer = std::max(mine.size(), theirs.size());
+    if (same != shorter || longer > shorter + 1)
       failures.push_back(format("carrier %.0f differs from its alone run at beat %.0f (alone %.0f, shared %.0f beats)", k,
                                 double(same), double(mine.size()), double(theirs.size())));
   }

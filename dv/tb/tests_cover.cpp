@@ -660,9 +660,10 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   if (failed) bench.error(format("%u header failures counted, frame 6's header must decode", failed));
   if (steering != 0) bench.error(format("FREQ_OFFSET %+.5f of the symbol rate, the clears must leave 0", steering));
 
-  // locked again from frame 7
+  // locked again from frame 7, read finely because frame lock can last less
+  // than one coarse poll before the second good header moves it to track
   const uint64_t again = bench.cycle();
-  watch(bench, log, clocks);
+  watch(bench, log, clocks, kFinePoll);
   std::printf("  states after:%s\n", log.describe(again).c_str());
   if (!in_order(log.since(again), {kAcquire, kFrameLock}))
     bench.error("no acquire and frame lock after the settle timeout: " + names(log.since(again)));
