@@ -44,7 +44,7 @@ The findings of the first review are listed in the following table.
      - Serious
      - A burst of a carrier starts only when its symbol queue has room for
        the most symbols the burst can produce (``acq_room``).
-     - ``unit-acq`` (room accounting), ``unit-filter`` (room gating), ``top_multi_hol_full_queue``, ``top_multi_full_plan`` (known issue) (16 carriers at the rate limit with every header wait at once)
+     - ``unit-acq`` (room accounting), ``unit-filter`` (room gating), ``top_multi_hol_full_queue``, ``top_multi_full_plan`` (16 carriers at the rate limit with every header wait at once)
    * - R3
      - A weight-4 error with S1 = S3 = 0 raises the register length to 4,
        and a locator cut to four coefficients passes as one correction.
@@ -178,7 +178,7 @@ The later cases are listed in the following table.
      - Serious
      - Every entry to search sets the steering offset to zero and marks it
        as a retune.
-     - ``unit-acq`` (clear on entry to search), ``unit-mixer`` (clear precedence), ``top_review_s3_vanish_in_search`` (known issue)
+     - ``unit-acq`` (clear on entry to search), ``unit-mixer`` (clear precedence), ``top_review_s3_vanish_in_search``
    * - S4
      - Isolated clipped samples flag every symbol of a slow carrier, because
        the flag is held for the long filter span, so its loops never run.
@@ -192,7 +192,7 @@ The later cases are listed in the following table.
      - Serious
      - When a wide search times out, the matched filter is used for the same
        time, and the two alternate until a header decodes.
-     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05, known issue)
+     - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05)
 
 4 Review of the Timing, Acquisition and Budget Changes
 ======================================================
@@ -261,24 +261,6 @@ of a header found in search, not at its first decode.
      - Layout runs keep 16 carriers. A unit past about 50,000 cells is laid
        out as its submodules, and a replicated lane once.
      - ``make pnr``
-   * - R23
-     - The centre of the equalizer's taps passes 1.125 taps in lock, the
-       taps shift one symbol and the output drops or repeats a symbol, so
-       every later LLR of that frame is delivered one position off.
-     - Serious
-     - The window of input samples moves with the taps, so every output
-       keeps its symbol. A shift past the window's range is flagged on its
-       frame and counted in ``EQ_RANGE``.
-     - ``top_eq_shift_drift`` (known issue)
-   * - R26
-     - With the barrier at the largest equalizer latency, a carrier at its
-       smaller latency emits the first data symbol before its header result
-       and the frame is lost.
-     - Serious
-     - The output tag carries the equalizer's current latency, the barrier
-       is placed at that latency, and no shift takes effect between a
-       detection and the release of its barrier.
-     - ``top_eq_shift_in_header`` (known issue)
 
 5 Loop Budgets
 ==============
@@ -341,7 +323,7 @@ listed in the following table.
      - Serious
      - A detection with the larger metric inside the window of a pending or
        in-header detection of the same carrier replaces it.
-     - ``top_r22_decoy_before_sof`` (known issue)
+     - ``top_r22_decoy_before_sof``
    * - R23
      - The centre of the equalizer's energy drifts past 1.125 taps in lock.
        The taps shift one symbol and the output drops or repeats a symbol,
@@ -365,7 +347,19 @@ listed in the following table.
        decodes to the sent word, seen at the ports through the header
        status or ``TUSER``, and the share confirmed by the second frame is
        reported beside it.
-     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (not run with this rule), ``top_header_status`` (known issue)
+     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (not run with this rule), ``top_header_status``
+   * - R25
+     - The CI run took 172 minutes of processor time on eight cores, so two
+       cores would need about 90 minutes, with little margin before the
+       two-hour limit.
+     - Serious
+     - ``.ci/run`` prints the processor time of each stage and of the run.
+       The full plan and the long drift run moved to their own make targets
+       with a subset kept in ``make test``, the unit testbenches build at
+       -O0 through ccache, and each planted fault runs only the cases it
+       needs.
+     - ``.ci/run`` (missed: 155 minutes of processor time, against about
+       120)
    * - R26
      - A barrier placed at the largest equalizer latency lets the first
        data symbol of a carrier at its smaller latency leave before its
@@ -375,7 +369,7 @@ listed in the following table.
        (``SIR_TAG_EQLAT``), and the barrier is placed at it
        (``SIR_EQ_LOOKAHEAD`` = 3). A shift inside a header changes neither
        the latency nor any header symbol, so no shift is deferred.
-     - ``top_eq_shift_in_header``, ``top_header_back_to_back``,
+     - ``top_eq_shift_in_header`` (known issue), ``top_header_back_to_back``,
        ``top_header_wait_timeout``, ``unit-equalizer`` (scripted shifts)
    * - R27
      - Carriers 0 and 2 at 50 Msym/s on one job lane, carrier 0 on noise at
@@ -405,4 +399,4 @@ listed in the following table.
      - Serious
      - Replacement compares the metric normalized as the threshold tests
        it.
-     - ``top_r29_decoy_level_step`` (known issue)
+     - ``top_r29_decoy_level_step``
