@@ -46,20 +46,23 @@ The repository is laid out as listed in the following table.
 ## Build and test
 
 The test command is `make lint elab test`. `.ci/run` installs the Debian and
-Python packages it needs and runs `make lint elab`. It then starts
-`make mutants` at the lowest priority, runs `make test coverage` on every
-core beside it, then `make formal`, and prints the wall time of each stage.
-The unit testbenches of `make test` are built with line, branch and
-cover-point coverage, and the top level with the cover points of the bound
-checkers, so their one run gives both the results and the coverage report.
-A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
-machine, beside a layout run, a synthesis run and other tests, passed every
-stage: packages and Python 18 s, lint and elaboration 30 s, tests and
-coverage 1,986 s with the planted faults beside them (1,983 s), and the
-proofs 216 s. Verilator
-5.052, Yosys with `read_slang`, slang, SymbiYosys, eqy and Python 3 with
-galois, NumPy and SciPy are required. The make targets are listed in the
-following table.
+Python packages it needs, ccache among them, and runs `make lint elab`. It
+then starts `make mutants` at the lowest priority, runs `make test coverage`
+on every core beside it, then `make formal`. It prints the wall time and the
+processor time of each stage and of the whole run, and the top-level runner
+prints both for every test. The unit testbenches of `make test` are built with
+line, branch and cover-point coverage, and the top level with the cover
+points of the bound checkers, so their one run gives both the results and
+the coverage report. Each planted fault's copy reuses its unit's objects
+through ccache. A run of `.ci/run` on a clean clone with an empty HOME on
+this 8-core machine, beside a synthesis run, took 1,767 s of wall time and
+155 minutes of processor time (8,810 s user, 508 s system): packages and
+Python 37 s, lint and elaboration 53 s, tests and coverage 1,377 s (5,378 s
+of processor time), the planted faults 1,431 s beside them (3,342 s) and the
+proofs 300 s. That run had two failing tests, whose checks were then
+corrected (Known issues). Verilator 5.052, Yosys with `read_slang`, slang,
+SymbiYosys, eqy, ccache and Python 3 with galois, NumPy and SciPy are
+required. The make targets are listed in the following table.
 
 | Target | What it runs |
 |---|---|
@@ -89,6 +92,12 @@ symbols and run outside CI. `make test` keeps a short subset of each.
 | `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB under the test plan's phase noise |
 | `make noise-search-long` | 10^6 symbol periods of noise alone in search |
 | `make probe-full-plan` | the 16-carrier full plan with the engine and queue probes |
+| `make full-plan` | the 16-carrier full plan with every carrier's alone run (`make test` keeps `top_multi_full_plan_subset`, three alone runs) |
+| `make leo-drift` | the whole low-orbit drift run (`make test` keeps `top_impair_leo_drift_short`) |
+
+These targets run `LONG_JOBS` (3) tests at a time. A test runs at another
+SOF threshold with `+sir_thresh=<value>` among the test names or
+`SIR_THRESH=<value>` in the environment.
 
 ## Features
 
@@ -110,7 +119,9 @@ The following work and are tested (see Results):
   0.35 and a modulus-weighted detector at 0.05 to 0.20, which has no
   self-noise on a clean signal, with a loop gain set per roll-off so that
   the noise bandwidth is the same at every roll-off, two gears, and an
-  integrator bounded at 488 ppm of the step.
+  integrator bounded at 488 ppm of the step. After a restart the level
+  average weighs its first 64 samples by 1/8, and at roll-offs 0.05 to 0.20
+  a pull-in gear runs for the next 160 on-time samples.
 - Mode events: the acquisition controller, behind the symbol queue, sends
   each mode change (search filter, timing gear, carrier-recovery gear, out
   of search) with the carrier's own symbol index plus 256. The timing unit
@@ -129,13 +140,18 @@ The following work and are tested (see Results):
   estimate. A free detection at least 32 symbols after an earlier one
   replaces it while the earlier header is still arriving, and each header
   end carries the symbol count of its own detection, so a replacing
-  detection never takes the replaced one's header.
+  detection never takes the replaced one's header. A detection whose
+  normalized metric (the quantity the threshold tests) is larger replaces a
+  detection of the same carrier in its header or its confirmation window,
+  so a weaker false SOF does not hide the true one, also across a level
+  step. A new detection ends its carrier's running estimator job, so a
+  carrier that detects often delays only its own jobs.
 - 8-tap T/2 equalizer (CMA, decision-directed LMS with leakage) that holds
   its centre of energy at the centre tap by a leakage on its outer taps in
   lock and, past 1.125 taps, by shifting its taps and its window of input
   samples one symbol, so every output keeps its symbol (window offset -3 to
   +1 symbols at a constant look-ahead of 3 symbols, a shift past that range
-  flagged in TUSER),
+  flagged in TUSER bit 29 on its frame and counted in `EQ_RANGE`),
   differential SOF correlator whose threshold scales with the energy of its
   window, flywheel and data-aided estimates, an estimator job engine
   scheduled by deadline, pipelined BCH (36,18) header decoder with
@@ -147,8 +163,10 @@ The following work and are tested (see Results):
 - APB4 register file with shadow and active settings, restart with the plan
   check (400 MS/s of filtered samples and 128 Msym/s of symbols), counters,
   a level interrupt, and per-carrier loop status (frequency offset,
-  symbol-rate correction, noise variance, equalizer main tap) read as one
-  snapshot. `sw/sir_demod_regs.h` gives the register map to software.
+  symbol-rate correction, noise variance, equalizer main tap, and the last
+  header result with its correction count and whether it is pending or
+  confirmed) read as one snapshot. The `THRESH` field resets to 12.
+  `sw/sir_demod_regs.h` gives the register map to software.
 
 One carrier runs end to end from the sample bus to the AXI4-Stream at 1, 10
 and 50 Msym/s in pi/2-BPSK, QPSK and 8PSK with and without pilots, at every
@@ -159,8 +177,9 @@ carrier next to one 20 dB stronger are handled. Sixteen carriers run at once
 with every carrier's stream identical to its stream alone
 (`top_multi_isolation`), under restarts, output stalls and a carrier held
 outside the plan, and in the full 16-carrier plan near 400 MS/s
-(`top_multi_full_plan`). Acquisition misses its target, as listed under
-Known issues.
+(`top_multi_full_plan`). Acquisition misses its target, and a tap shift
+requested inside a header can take the equalizer past its window range, as
+listed under Known issues.
 
 ## Results
 
@@ -176,30 +195,31 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
-| `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue | all pass |
-| `make test-top` | 72 top-level tests in the suite: 71 pass, 1 listed below as a known issue (`top_acq_trials_subset`) | all pass |
+| `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (last `.ci/run`) | all pass |
+| `make test-top` | 82 top-level tests in the suite. In the last `.ci/run` 75 passed, 5 failed as listed known issues, and `top_retune_others_bit_exact` and `top_cover_reacquire_timeout_in_header` failed on checks that were then corrected (Known issues) | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK at roll-off 0.35: loss -0.03 dB (BER 9.65e-4, within the spread of the run), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK at roll-off 0.35: loss 0.29 dB (BER 1.37e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk_rolloff_0p05` | 8PSK at roll-off 0.05, 50 Msym/s: loss 0.39 dB (BER 1.52e-3), 1% offset, 100 ppm; 0.43 dB with the 63-tap filter | at most 0.4 dB |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on the design before the last merges | at most 1% |
-| `make acq-trials` | with `THRESH` at 8 (the test plan keeps 12), a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35). Of the 32 failures, 31 confirm a header only from the third frame on, and 1 is confirmed on the second frame with the frame after it not delivered. Measured on the design before the frame-sync rules for header ends and replacing detections of this release | at least 190, missed |
+| `make acq-trials` | with `THRESH` at 8, a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35), measured on the design before the frame-sync rules for header ends and replacing detections and by the former rule of confirmation by the second frame. Trials 0 to 39 at `THRESH` 12 by that rule: 27 of 40 before the fast start of the timing unit, 29 of 39 with it, on the timing design of this release before the other merges (`doc/timing.rst`, section 11). Not run by the rule of the requirement (header of frame 0 or 1 seen at the ports) | at least 190, missed |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s on the pending-header design: 9 SOF detections, 627 of 98,177 symbols above half the threshold, 1 decoded false header whose window passed with no retune, about 3.5 false frames per hour at 50 Msym/s by `doc/acquisition.rst`, section 5.3. The energy-scaled threshold was not yet in that design; with it `top_noise_only_search` saw no detection in the run | no frame in the run |
 | `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB (124 frames): no frame flagged with a slip, no rotated run, slip counter 0, 45,418 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design before the level-step register | no uncorrected slip |
-| `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no decoded false header, no frame lock, no frame. Measured on the design before the frame-sync rules of this release | no frame |
+| `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on the design before the frame-sync rules of the last release. At `THRESH` 8 on the frame-sync design of this release before the other merges: 275 failed headers, no frame, no checker fired | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
-| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol | bounds of the test plan |
+| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80 | bounds of the test plan |
+| `make unit-equalizer` | scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once | no slipped symbol within the range |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters | no switch bubble |
-| `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s | below 48 |
+| `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s; with fifteen carriers searching noise at `THRESH` 0 beside one streaming carrier, 31.1 for the streaming carrier (379 detections on carrier 0) | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 216 s in the last `.ci/run` | all pass |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 300 s in the last `.ci/run` | all pass |
 | `make coverage` | 99.2% of RTL lines and 98.6% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 96 of 97 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed (M32 by the frame-sync testbench's cycle watchdog), M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,675,735 cells, worst slack -293.3 ps on 32 endpoints of the filter engine's valid bits, +555 ps from ports and +791 ps to ports, on the design before the frame-sync rules, correlator split, level-step register and registered valid bits of this release (Area and timing); not rerun on the current design | 425 MHz, no negative slack, missed |
-| `make pnr-<run>` | 10 of the 50 runs have met every check, the others not finished (Layout) | every run clean |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
+| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,672,726 cells, no negative slack, worst slack +386.5 ps between registers, +555.2 ps from ports and +790.6 ps to ports, on the design at the start of this release's work, before its merges (Area and timing) | 425 MHz, no negative slack |
+| `make pnr-<run>` | 14 of the 51 runs have met every check, the others not finished (Layout) | every run clean |
 
 ## Area and timing
 
@@ -216,12 +236,14 @@ reset is one unbuffered net with the fanout of the block. They are left to
 the layout flow. The area script of ABC is used (`ABC_AREA=1`), because the
 flow's speed script took over 30 minutes per unit.
 
-The figures below are from `make synth ABC_AREA=1` on the design before the
-frame-sync rules, the correlator split, the level-step register and the
-filter engine's registered valid bits of this release. A rerun on the
-current design was stopped when the machine ran out of memory (ABC was
-killed at about 8.5 GB while layout and test runs shared the machine), so
-the current design has not been synthesized as a whole.
+The figures below are from `make synth ABC_AREA=1` on the design at the
+start of this release's work, which has the filter engine's registered
+valid bits but none of the merges listed under Features for this release
+(equalizer window, header status, frame-sync replacement by the normalized
+metric, fast start, carrier-recovery split). The units were synthesized
+one after another, two at a time for the last eight, alone on the machine
+apart from test runs. The current design has not been synthesized as a
+whole.
 
 ### Area per unit
 
@@ -233,18 +255,18 @@ following table. The area includes the macros.
 | `regfile` | 87,587 | 12,001 | 7 | 11,867 |
 | `mixer_bank` | 204,044 | 7,094 | 0 | 23,644 |
 | `cic_bank` | 212,442 | 31,177 | 0 | 28,982 |
-| `filter_engine` | 452,969 | 36,799 | 86 | 73,488 |
-| `timing` | 109,805 | 13,089 | 0 | 14,569 |
+| `filter_engine` | 447,055 | 36,867 | 86 | 72,959 |
+| `timing` | 110,950 | 13,125 | 0 | 14,681 |
 | `acq_ctrl` | 58,408 | 7,432 | 16 | 11,899 |
 | `equalizer` | 203,559 | 13,484 | 22 | 26,002 |
-| `frame_sync` | 218,682 | 25,442 | 16 | 32,926 |
+| `frame_sync` | 220,270 | 25,416 | 16 | 33,224 |
 | `header_dec` | 3,666 | 632 | 0 | 630 |
-| `carrier_rec` | 55,028 | 7,141 | 0 | 7,397 |
+| `carrier_rec` | 55,200 | 7,141 | 0 | 7,405 |
 | `demapper` | 27,842 | 3,134 | 0 | 3,653 |
 | `out_buf` | 41,703 | 6,162 | 16 | 9,939 |
-| total | 1,675,735 | 163,587 | 163 | 244,994 |
+| total | 1,672,726 | 163,665 | 163 | 244,883 |
 
-The units sum to 1.68 million cells, against the plan's early estimate of
+The units sum to 1.67 million cells, against the plan's early estimate of
 250,000 to 400,000 (no area target is set). The count depends on the mapping
 script: with the speed script the mixer bank came to 154,948 cells and
 19,226 um^2 (before its frequency register, 512 flip-flops fewer) and the
@@ -274,44 +296,54 @@ flip-flops:
 
 ### Timing
 
-The linked block missed 425 MHz by 293.3 ps on 32 endpoints, all in the
-filter engine: the valid bits of the coefficient store (`u_coef.coef_ok`,
--293.3 ps) and of the RRC context store (`u_ctx_rrc.ctx_ok_q`, -80.6 ps).
-Each was written through a 16-way select of the carrier's generation and a
-decode of the carrier number, whose nets are unbuffered before placement (an
-inverter with a fanout of 26 and a 1.65 ns slew). Both stores now hold
-their carrier test in a register ahead of the write, taken when the store's
-carrier is latched and cleared by a restart, and set the valid bit from a
-one-hot select (`sir_fe_coef.v`, `sir_fe_ctx.v`), which has not yet been
-timed in a whole-block run. Ports of the block had +555 ps (port to register) and
-+791 ps (register to port). The worst path ending in each unit is listed in
-the following table. `make synth-units` writes the ten worst endpoints of
-every unit to `synth-top/timing.rpt` in the build folder.
+The linked block meets 425 MHz before placement with no negative slack on
+its 186,865 data endpoints. The worst path between registers has +386.5 ps,
+from the carrier key of the filter engine's half-band context store
+(`u_ctx_hb.key_car_q`) to the count of the RRC context store
+(`u_ctx_rrc.cnt_q`). Ports have +555.2 ps (port to register, `m_axis_tready`
+to the output buffer's `nllr_q`) and +790.6 ps (register to port, the output
+RAM's bank select to `m_axis_tdata`). The filter engine's valid bits, which
+missed by 293.3 ps in the run before, are now written from registered
+carrier tests and no longer appear among the worst paths. The ten worst
+endpoints of the block are listed in the following table.
+
+| Endpoint | Slack (ps) | Start point |
+|---|---:|---|
+| `u_filter_engine/u_ctx_rrc.cnt_q[2]` | +386.5 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
+| `u_filter_engine/u_ctx_rrc.cnt_q[1]` | +396.5 | `u_filter_engine/u_ctx_rrc.key_car_q[0]` |
+| `u_filter_engine/u_ctx_rrc.cnt_q[0]` | +415.0 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
+| `u_filter_engine/u_ctx_comp.state_q[4]` | +430.6 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
+| `u_filter_engine/u_ctx_comp.state_q[0]` | +431.6 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
+| `u_filter_engine/u_ctx_comp.state_q[2]` | +436.6 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
+| `u_filter_engine/u_ctx_rrc.state_q[0]` | +444.1 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
+| `u_filter_engine/u_ctx_comp.pending` | +445.5 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
+| `u_filter_engine/u_coef.hi_q[563]` | +484.9 | `u_filter_engine/u_coef.fm_set_q` |
+| `u_filter_engine/u_coef.lo_q[563]` | +484.9 | `u_filter_engine/u_coef.fm_set_q` |
+
+The worst path ending in each unit is listed in the following table. `make
+synth-units` writes the ten worst endpoints of every unit to
+`synth-top/timing.rpt` in the build folder.
 
 | Unit | Worst slack (ps) | Start point | End point |
 |---|---:|---|---|
 | `regfile` | +890 | port `penable` | `shadow_car_q[0]` |
 | `mixer_bank` | +1,353 | port `smp_valid` | `sat_s0` |
-| `cic_bank` | +1,315 | `u_regfile/rf_restart_car[1]` | `order_q[376]` |
-| `filter_engine` | -293 | `u_coef.fm_car_q[3]` | `u_coef.coef_ok[11]` |
-| `timing` | +824 | `u_filter_engine/fe_tag[1]` | `step_q[317]` |
-| `acq_ctrl` | +471 | `u_regfile/rf_restart_car[1]` | `u_queue.u_ram_flags.rd_data[0]` |
+| `cic_bank` | +1,335 | `u_regfile/rf_restart_car[0]` | `order_q[376]` |
+| `filter_engine` | +386 | `u_ctx_hb.key_car_q[2]` | `u_ctx_rrc.cnt_q[2]` |
+| `timing` | +812 | `u_filter_engine/fe_tag[0]` | `step_q[102]` |
+| `acq_ctrl` | +487 | `u_queue.tag_w1[1]` | `u_queue.wr_ptr[89]` |
 | `equalizer` | +741 | `u_acq_ctrl/u_issue.car_i1[1]` | `emit_s1` |
-| `frame_sync` | +776 | `u_corr.c1_car[0]` | `u_corr.c2_qq[30]` |
+| `frame_sync` | +839 | `u_corr.u_detect.c6_car[1]` | `u_corr.u_detect.c7_limit[36]` |
 | `header_dec` | +1,390 | `u_chien.roots[1]` | `hd_out_bits[16]` |
-| `carrier_rec` | +970 | `cr_i[6]` | `u_loop.err_s7[10]` |
-| `demapper` | +1,076 | `u_regfile/rf_restart_car[3]` | `nv_q[136]` |
+| `carrier_rec` | +988 | `cr_i[5]` | `u_loop.err_s7[5]` |
+| `demapper` | +1,070 | `u_regfile/rf_gen[16]` | `nv_q[136]` |
 | `out_buf` | +555 | port `m_axis_tready` | `nllr_q[2]` |
 
-In a unit's own run the ports carry the SDC's 900 ps delays, so some units
-fail there on paths that start or end at a port: the timing unit (-302 ps
-from `rf_gen` to its output `tim_q`, a path through its output stage, which
-now leaves a register), acq_ctrl (-147 ps into a register), the equalizer
-(-112 ps into a register) and the filter engine (-20.8 ps from `rf_gen` to
-`coef_ok`, +242.9 ps with the carrier test registered every clock). The
-coefficient store now reads no generation and has not been timed since. In
-the linked block these paths start at flip-flops of the neighbouring units
-and meet.
+In a unit's own run the ports carry the SDC's 900 ps delays, so two units
+fail there on paths that start at a port and end in a register: acq_ctrl
+(-147.1 ps) and the equalizer (-111.9 ps). The filter engine meets in its
+own run. In the linked block these paths start at flip-flops of the
+neighbouring units and meet.
 
 ## Layout
 
@@ -406,7 +438,8 @@ design, the others on the design before the 127-tap filter.
 | `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 33,747 * |
 | `cr_blend` | `carrier_rec` | `sir_cr_blend` |  | 12,630 |
 | `cr_derotate` | `carrier_rec` | `sir_cr_derotate` |  | 15,390 |
-| `rf_top` | `regfile` | `sir_regfile` | `u_plan`, `u_stats` | 48,878 * |
+| `rf_top` | `regfile` | `sir_regfile` | `u_plan`, `u_stats`, `u_loop` | 48,878 (before `u_loop` was cut out) |
+| `rf_loop` | `regfile` | `sir_rf_loop` |  | not sized |
 | `rf_stats` | `regfile` | `sir_rf_stats` |  | 30,527 |
 | `rf_plan` | `regfile` | `sir_rf_plan` |  | 5,800 |
 | `demapper` | `demapper` | `sir_demapper` |  | 27,842 |
@@ -434,6 +467,16 @@ layout without fill and tap cells).
 | `fe_halfband` | 23,900 | +88.3 | +87.3 | +266.9 | +40.1 | 0 | met |
 | `fe_rrc_pre` | 22,142 | +689.4 | +107.0 | +1,068.3 | +45.4 | 0 | met |
 | `cr_derotate` | 15,517 | +949.6 | +79.4 | +1,194.9 | +39.3 | 0 | met |
+| `fe_rrc_fold` | 319 | +268.3 | +120.9 | +396.5 | +41.3 | 0 | met |
+| `eq_tapupd` | 2,586 | +134.2 | +69.0 | +307.7 | +46.9 | 0 | met |
+| `eq_fir` | 4,957 | +1,003.1 | +112.8 | +1,224.3 | +41.3 | 0 | met |
+| `reset_sync` | 18 | +1,195.9 | +165.6 | +1,306.1 | +50.7 | 0 | met |
+
+The last four runs of the table above were laid out from the design at
+the start of this release's work, and the top modules of those runs are
+unchanged since. The first run of `reset_sync` stopped at the floorplan,
+because its config sets the die by size while the shared config also sets
+a utilization, and it met once the utilization was cleared in its config.
 
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
@@ -499,57 +542,70 @@ The failing tests run in every `make test` and are listed with their
 reasons in `dv/tests/known_issues.txt`, together with the cover points that
 no test of `make test` reaches. In short:
 
-- Acquisition confirms a header by the second frame in 168 of 200 trials
-  against 190 (`make acq-trials` with the SOF threshold `THRESH` at 8 times
-  the noise estimate: 75 of 100 at roll-off 0.05, 93 of 100 at 0.35). The
-  test plan keeps `THRESH` at 12, because at 8 three tests that pass at 12
-  failed (next item), and the trials were not run at 12 on this design. The CI
-  subset (`top_acq_trials_subset`) fails, see its reason. Of the 32
-  failures, 31 confirm a header only from the third frame on: the first SOF,
-  256 symbols after the signal appears, is missed or its header fails,
-  because the loops have not settled by then (its correlator peak was 5 to
-  11 times the noise estimate in the traced trials, where later SOFs reach
-  about 15). The other one is confirmed on the second frame, and the third
-  frame's header fails.
-- The test plan keeps `THRESH` at 12. At 8, on the design before the rule
-  that a free detection replaces an earlier free detection's header while
-  its result is outstanding (`top_replace_in_header_window`),
-  `top_multi_full_plan` (carrier 5, pi/2-BPSK at 7.093 Msym/s, 22 failed
-  headers, frame 5 delivered first), `top_cover_confirming_header_fail` and
-  `top_cover_reacquire_timeout_in_header` failed, each with failed headers
-  where a true header was due, and `make noise-search-long` stopped on the
-  checker `a_barrier` of `sir_acq_issue` at cycle 4,816,040. These were not
-  run at 8 on the current design. A true SOF that overlaps an earlier false
-  SOF of the same carrier is still not taken.
-- A tap shift of the equalizer past its window range (offset -3 to +1
-  symbols) still drops or repeats one symbol. It pulses `eq_range_valid`
-  and sets TUSER bit 29 on the frame. `eq_range_valid` and `eq_range_car`
-  are not yet connected to the `EQ_RANGE` counter of the register file in
-  `rtl/sir_demod.v`, so the pulse is not yet counted. The TUSER flag is
-  checked beat by beat by `make unit-outbuf`. The shift past the
-  range at offset -3 is not exercised by `make unit-equalizer`.
+- Acquisition misses its target. The last 200-trial run (`make acq-trials`,
+  168 of 200 with `THRESH` at 8) was made on an earlier design and by the
+  former rule of confirmation by the second frame. By the requirement's
+  rule (the header of frame 0 or 1 seen at the ports, `HDR_STATUS` polled),
+  the CI subset `top_acq_trials_subset` passes 2 of its 3 trials: in trial
+  0 the first SOF is missed and the carrier is confirmed from frame 2 on.
+  The fast start of the timing unit raised trials 0 to 39 at `THRESH` 12
+  from 27 of 40 to 29 of 39 (former rule), and almost every remaining
+  failure misses the first SOF. The fast start is not repeated when a
+  carrier returns to search.
+- `THRESH` resets to 12, the test plan's setting. At 8, which favours
+  acquisition, `top_cover_reacquire_timeout_in_header_thresh8` loses the
+  true header of frame 6 around the reacquire timeout and
+  `top_cover_confirming_header_fail_thresh8` reads one more failed header
+  in acquire than the test's sequence allows. `top_multi_full_plan_thresh8`
+  (long) has not been run on this design; on the design before this
+  release carrier 5 failed 22 headers at 8. `make noise-search-long` at 8
+  delivered no frame and no checker fired.
+- A carrier keeps one pending expectation, so a run of false decoded
+  headers at a very low threshold can replace a true pending header before
+  its confirming SOF (`top_r28_long_frames_low_thresh` fails at
+  `THRESH` 0).
+- A delay move requested inside a header can take the equalizer's window
+  past its range of -3 to +1 symbols (`top_eq_shift_in_header`: `EQ_RANGE`
+  reads 3 and frames 3 to 6 are lost). A shift past the range still drops
+  or repeats one symbol, flagged in TUSER bit 29 and counted in `EQ_RANGE`.
+  The same moves outside a header (`top_eq_shift_drift`) stay in range and
+  every frame is delivered aligned. The shift past the range at offset -3
+  is not exercised by `make unit-equalizer`.
+- The last `.ci/run` failed `top_retune_others_bit_exact`, where carrier 3's
+  last beat fell past the end of the shared run but not of its alone run
+  (all 74 beats both runs held were equal), and
+  `top_cover_reacquire_timeout_in_header`, whose 500-clock state reads
+  missed a short frame lock. The first now compares the beats both runs
+  hold and allows the one beat that the shared run's latency can push past
+  the end; the second reads the states every 16 clocks there.
+- `.ci/run` took 155 minutes of processor time on eight cores, against
+  about 120 minutes that keep a two-core run near an hour (about 80 minutes
+  of wall time expected there). No run limited to two cores has been made.
+- `HDR_STATUS` tells a reserved-modulation failure from other failures by
+  the age of the carrier's last decoder result, so a failure without a
+  result of its own within 31 clocks of a dropped reserved-modulation
+  result reads `RESULT` 3 instead of 2. No test produces this case.
 - The timing detector's scale comes from a table on the power average, so
   its gain varies by at most 1.11 times over 24 dB of level (`make
   unit-timing`), against 2.8 (modulus-weighted) and 1.7 (Gardner) with the
   former fixed scales at the same levels. The Gardner column sits 6% below
   the former gain at the nominal level to keep the model's excursion bound
   at roll-off 0.35.
-- `make header-error-rate` and `make test-top TOP_TESTS="top_noise_only_search
-  +sir_probe"` were measured on an earlier design, and `make acq-trials`,
-  `make cycle-slips`, `make noise-search-long` and `make probe-full-plan` on
-  the design before the frame-sync rules of this release. None of them has
-  run on the current design.
-- `make synth ABC_AREA=1` on the design before the last changes of this
-  release missed 425 MHz by 293.3 ps on the filter engine's coefficient and
-  context valid bits before placement (Area and timing). Both are now
-  written from registered carrier tests, and the whole block has not been
-  synthesized again since, because the rerun was stopped when the machine
-  ran out of memory beside the layout and test runs.
-- Of the 50 layout runs, 10 have met every check (`make pnr-<run>`,
-  Layout): `header_dec`, `tim_mu`, `tim_farrow`, `fe_halfband`, `fe_rrc_pre`,
-  `cr_derotate`, and on their second attempts
-  `fe_sched`, `mix_top` (clock pin placed alone), `fs_derot` and `tim_gain`
-  (a register on the path from an input to an output). The other runs have
-  not finished.
+- `make header-error-rate`, the noise-only probe, `make acq-trials`, `make
+  cycle-slips`, `make probe-full-plan` and `make coverage TOP_COV=line`
+  were measured on earlier designs, as their rows say, and none has run on
+  the current design. The last `.ci/run` stopped before its coverage report,
+  because two tests failed, so the coverage rows are those of the last
+  release.
+- `make synth ABC_AREA=1` meets 425 MHz before placement on the design at
+  the start of this release's work. The current design, with its merges,
+  has not been synthesized as a whole.
+- Of the 51 layout runs, 14 have met every check (`make pnr-<run>`,
+  Layout): `header_dec`, `tim_mu`, `tim_farrow`, `fe_halfband`,
+  `fe_rrc_pre`, `cr_derotate`, `fe_rrc_fold`, `eq_tapupd`, `eq_fir`, and on
+  their second attempts `fe_sched`, `mix_top` (clock pin placed alone),
+  `fs_derot`, `tim_gain` (a register on the path from an input to an
+  output) and `reset_sync` (utilization cleared). The other runs have not
+  finished, and the new `rf_loop` has not been laid out.
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists.
