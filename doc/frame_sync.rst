@@ -325,8 +325,8 @@ alternate clocks.
 
 Grants go by deadline. A header wait is bounded in the carrier's own
 symbols, so at detection the engine turns the bound into a clock: the slot's
-deadline is the detection clock plus 86 symbol periods (36 header symbols,
-the equalizer look-ahead of 2 and the 48 symbols of the wait). The period
+deadline is the detection clock plus 87 symbol periods (36 header symbols,
+the equalizer look-ahead of 3 and the 48 symbols of the wait). The period
 follows from the carrier's active settings as R (512 + SPSFRAC) / 128
 clocks, one multiply per detection, so the deadline does not depend on the
 other carriers. A pass is due at the deadline less the work that still
