@@ -420,7 +420,9 @@ Test                                       Feature and check
 ``top_retune_others_bit_exact``            carrier 0 is moved by a new ``FREQ`` and a restart to another
                                            signal while three carriers run, steering off. Carrier 0
                                            delivers the new signal's frames, and each of the three
-                                           others gives the same beats as its alone run
+                                           others gives the same beats as its alone run. Both runs
+                                           stop at one clock, so the counts may differ by the one
+                                           beat that the shared run's latency pushes past the end
 ``top_acq_confirm_early_late``             QPSK at 50 Msym/s and 13 dB, steering on, two runs. In the
                                            first, frame 0 is sent one data symbol short, so the SOF that
                                            confirms its header comes one symbol early, and frame 5
@@ -603,7 +605,9 @@ Test                                           Feature and check
                                                search, acquire (the header decoded in search) and search
                                                (the settle wait of the steering clear times out), with
                                                no ``HDR_FAIL`` and ``FREQ_OFFSET`` 0. With steering off
-                                               again the carrier locks on frames 7 and 8. Frame 6, left
+                                               again the carrier locks on frames 7 and 8 (acquire, then
+                                               frame lock or track, since frame lock can last one
+                                               clock and track is entered only from it). Frame 6, left
                                                open by the settle timeout, is closed by a terminator when
                                                frame 9 starts and frame 9 is dropped whole (``TRUNC`` 2,
                                                interface specification, section 7.2), so frame 10 and

@@ -660,12 +660,14 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   if (failed) bench.error(format("%u header failures counted, frame 6's header must decode", failed));
   if (steering != 0) bench.error(format("FREQ_OFFSET %+.5f of the symbol rate, the clears must leave 0", steering));
 
-  // locked again from frame 7, read finely because frame lock can last less
-  // than one coarse poll before the second good header moves it to track
+  // Locked again from frame 7. Frame lock can last a single clock, when the
+  // pending and the confirming header make the run of good headers and
+  // carrier recovery is already locked, and track is entered only from
+  // frame lock, so track read after acquire also shows the frame lock.
   const uint64_t again = bench.cycle();
-  watch(bench, log, clocks, kFinePoll);
+  watch(bench, log, clocks);
   std::printf("  states after:%s\n", log.describe(again).c_str());
-  if (!in_order(log.since(again), {kAcquire, kFrameLock}))
+  if (!in_order(log.since(again), {kAcquire, kFrameLock}) && !in_order(log.since(again), {kAcquire, kTrack}))
     bench.error("no acquire and frame lock after the settle timeout: " + names(log.since(again)));
   const FrameRecord *cut = nullptr;
   for (const FrameRecord &r : channel.carrier(0).frames()) {
