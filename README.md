@@ -574,10 +574,14 @@ no test of `make test` reaches. In short:
 - The last `.ci/run` failed `top_retune_others_bit_exact`, where carrier 3's
   last beat fell past the end of the shared run but not of its alone run
   (all 74 beats both runs held were equal), and
-  `top_cover_reacquire_timeout_in_header`, whose 500-clock state reads
-  missed a short frame lock. The first now compares the beats both runs
-  hold and allows the one beat that the shared run's latency can push past
-  the end; the second reads the states every 16 clocks there.
+  `top_cover_reacquire_timeout_in_header`, where frame lock lasted one
+  clock, because the pending and the confirming header made the run of
+  good headers while carrier recovery stayed locked, so no state read saw
+  it. The first now compares the beats both runs hold and allows the one
+  beat that the shared run's latency can push past the end. The second
+  accepts track read after acquire, because track is entered only from
+  frame lock. Both pass with `make test-top TOP_TESTS=<name>` on the
+  current design.
 - `.ci/run` took 155 minutes of processor time on eight cores, against
   about 120 minutes that keep a two-core run near an hour (about 80 minutes
   of wall time expected there). No run limited to two cores has been made.
