@@ -60,7 +60,11 @@ this 8-core machine, beside a synthesis run, took 1,767 s of wall time and
 Python 37 s, lint and elaboration 53 s, tests and coverage 1,377 s (5,378 s
 of processor time), the planted faults 1,431 s beside them (3,342 s) and the
 proofs 300 s. That run had two failing tests, whose checks were then
-corrected (Known issues). Verilator 5.052, Yosys with `read_slang`, slang,
+corrected (Known issues). A second run on the design with the first
+correction took 1,225 s for tests and coverage (5,196 s of processor time)
+and 1,244 s for the planted faults (3,285 s), with 76 top-level tests
+passing, 5 failing as listed and `top_cover_reacquire_timeout_in_header`
+failing on the check corrected after it. Verilator 5.052, Yosys with `read_slang`, slang,
 SymbiYosys, eqy, ccache and Python 3 with galois, NumPy and SciPy are
 required. The make targets are listed in the following table.
 
