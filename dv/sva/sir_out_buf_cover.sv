@@ -11,6 +11,8 @@ module sir_out_buf_cover (
     wr_fail,
     need_page,
     free_cnt_q,
+    desc_alloc,
+    desc_mark,
     m_axis_tvalid,
     m_axis_tready,
     m_axis_tdest,
@@ -31,6 +33,8 @@ module sir_out_buf_cover (
   input wire wr_fail;
   input wire need_page;
   input wire [NPG_W-1:0] free_cnt_q;
+  input wire desc_alloc;
+  input wire desc_mark;
   input wire m_axis_tvalid;
   input wire m_axis_tready;
   input wire [SIR_CAR_W-1:0] m_axis_tdest;
@@ -238,6 +242,8 @@ module sir_out_buf_cover (
   c_ob_restart_while_others_stream :
   cover property (@(posedge clk) disable iff (!rst_n)
       rf_restart_valid && (open_q & ~(NC'(1) << rf_restart_car)) != '0);
+  c_ob_range_with_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_alloc && desc_mark);
   c_ob_restart_frame_open :
   cover property (@(posedge clk) disable iff (!rst_n)
       rf_restart_valid && open_q[rf_restart_car]);
@@ -253,6 +259,8 @@ bind sir_out_buf sir_out_buf_cover u_sir_out_buf_cover (
     .wr_fail         (wr_fail),
     .need_page       (need_page),
     .free_cnt_q      (free_cnt_q),
+    .desc_alloc      (desc_alloc),
+    .desc_mark       (wr_store && beat_range),
     .m_axis_tvalid   (m_axis_tvalid),
     .m_axis_tready   (m_axis_tready),
     .m_axis_tdest    (m_axis_tdest),

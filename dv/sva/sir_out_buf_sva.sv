@@ -29,6 +29,10 @@ module sir_out_buf_sva #(
     input wire [   3:0] beat_nllr,
     input wire [  63:0] desc_used,
     input wire [   6:0] desc_cnt        [NC],
+    input wire          desc_alloc,
+    input wire [   3:0] desc_alloc_car,
+    input wire          desc_mark,
+    input wire [   3:0] desc_mark_car,
     input wire          trunc_now,
     input wire          trunc_extra_q,
     input wire          pack_b_pend,
@@ -139,6 +143,12 @@ module sir_out_buf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_store && !beat_last |-> beat_nllr == 4'd10);
 
+  // The descriptor writes a range flag raised with an allocation into the
+  // new descriptor, which is only right when both are for one carrier.
+  a_desc_mark_alloc_one_car :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_alloc && desc_mark |-> desc_mark_car == desc_alloc_car);
+
 endmodule
 
 bind sir_out_buf sir_out_buf_sva u_sir_out_buf_sva (
@@ -164,6 +174,10 @@ bind sir_out_buf sir_out_buf_sva u_sir_out_buf_sva (
     .beat_nllr       (beat_nllr),
     .desc_used       (u_desc.used_q),
     .desc_cnt        (u_desc.cnt_q),
+    .desc_alloc      (u_desc.alloc_valid),
+    .desc_alloc_car  (u_desc.alloc_car),
+    .desc_mark       (u_desc.mark_valid),
+    .desc_mark_car   (u_desc.mark_car),
     .trunc_now       (trunc_now),
     .trunc_extra_q   (trunc_extra_q),
     .pack_b_pend     (u_pack.b_pend_q),

@@ -346,6 +346,7 @@ module tb_outbuf;
   int cov_rng_beat = 0;
   int cov_rng_late = 0;
   int cov_rng_mix = 0;
+  int cov_rng_alloc = 0;
   int rng_prev_car = -1;
 
   // a beat leaves while a later frame of its carrier already holds a descriptor
@@ -355,6 +356,7 @@ module tb_outbuf;
           u_dut.u_desc.cnt_q[m_axis_tdest] >= 2)
         cov_desc_ahead++;
       if (u_dut.beat_in && u_dut.beat_sof && !u_dut.desc_any) cov_desc_empty++;
+      if (u_dut.u_desc.alloc_valid && u_dut.u_desc.mark_valid) cov_rng_alloc++;
     end
   end
 
@@ -1064,6 +1066,8 @@ module tb_outbuf;
     $display("cover: range flagged beats %0d, flag after the first beat %0d, carriers mixed %0d",
              cov_rng_beat, cov_rng_late, cov_rng_mix);
     check(cov_rng_beat > 0 && cov_rng_late > 0 && cov_rng_mix > 0, "cover range flags");
+    $display("cover: range flag stored with its frame's descriptor %0d", cov_rng_alloc);
+    check(cov_rng_alloc > 0, "cover range flag on the first stored beat");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_outbuf failed");
     $finish;
