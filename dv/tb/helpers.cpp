@@ -150,7 +150,8 @@ std::string format_list(const char *pattern, const std::vector<FormatArg> &args)
 // ----------------------------------------------------------------------------
 // Streams
 // ----------------------------------------------------------------------------
-sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed) {
+sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed,
+                               int length) {
   sir::CarrierParams c;
   c.symbol_rate = rate;
   c.frequency = frequency;
@@ -162,6 +163,7 @@ sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double
     sir::FrameSpec f;
     f.fields.modulation = sir::kQpsk;
     f.fields.code = n & 7;
+    f.fields.length = length;
     f.fields.stream = n & 127;
     c.frames.push_back(f);
   }

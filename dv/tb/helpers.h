@@ -61,9 +61,10 @@ std::string format(const char *pattern, const Args &...args) {
 // ----------------------------------------------------------------------------
 // Streams
 // ----------------------------------------------------------------------------
-// QPSK frames of one block at roll-off 0.35, the frame number in the code and
-// stream fields, the first frame after the lead-in. The offset is a fraction
-// of the symbol rate.
-sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed);
+// QPSK frames at roll-off 0.35, the frame number in the code and stream
+// fields, the first frame after the lead-in. The offset is a fraction of the
+// symbol rate, and the length field gives (length + 1) blocks a frame.
+sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed,
+                               int length = 0);
 
 }  // namespace tb

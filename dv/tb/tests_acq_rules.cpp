@@ -2,7 +2,6 @@
 // tests_acq_rules.cpp : threshold, false-detection and header status tests
 // ============================================================================
 #include <algorithm>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <string>
@@ -38,15 +37,6 @@ constexpr uint64_t kDrainClocks = 20000;
 constexpr double kNearZero = 0;
 constexpr int kDecoyStream = 99;
 
-std::string text(const char *pattern, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, pattern);
-  std::vsnprintf(buffer, sizeof buffer, pattern, args);
-  va_end(args);
-  return buffer;
-}
-
 void fail_on(const std::vector<std::string> &failures) {
   if (failures.empty()) return;
   for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
@@ -56,27 +46,9 @@ void fail_on(const std::vector<std::string> &failures) {
 // ----------------------------------------------------------------------------
 // Streams and frame positions
 // ----------------------------------------------------------------------------
-// QPSK at 50 Msym/s, roll-off 0.35, frames of length field L
+// QPSK at 50 Msym/s
 CarrierParams stream_for(int frames, double offset, double phase, uint64_t seed, int length = 0) {
-  CarrierParams c;
-  c.symbol_rate = kRate;
-  c.frequency = kFrequency;
-  c.rolloff = 3;
-  c.freq_offset = offset * kRate;
-  c.phase = phase;
-  c.seed = seed;
-  for (int n = 0; n < frames; ++n) {
-    FrameSpec f;
-    f.fields.modulation = sir::kQpsk;
-    f.fields.code = n & 7;
-    f.fields.length = length;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
-  return c;
+  return qpsk_stream(frames, kRate, kFrequency, offset, phase, seed, length);
 }
 
 // last frame whose SOF started on the air at or before a clock
@@ -102,8 +74,8 @@ int first_delivered(const Scoreboard &board, int carrier, const std::vector<Fram
 void print_frames(const Scoreboard &board, int carrier, const std::vector<FrameRecord> &sent) {
   std::string line;
   for (const OutFrame &f : board.frames(carrier))
-    line += text(" %d@%llu(%zu beats%s)", frame_of(sent, f.first.header), (unsigned long long)f.first_cycle,
-                 f.beats.size(), f.closed ? "" : ", open");
+    line += format(" %d@%llu(%zu beats%s)", frame_of(sent, f.first.header), (unsigned long long)f.first_cycle,
+                   f.beats.size(), f.closed ? "" : ", open");
   std::printf("  carrier %d frames on the stream:%s\n", carrier, line.empty() ? " none" : line.c_str());
 }
 
@@ -118,18 +90,26 @@ CarrierResult check_stream(Scoreboard &board, int carrier, sir::CarrierSource &s
   return board.check_carrier(carrier, source.frames(), o);
 }
 
+// every beat to the scoreboard and to the list of its carrier
+void keep_beats(Bench &bench, Scoreboard &board, std::vector<Beat> *beats) {
+  bench.sink().on_beat = [&board, beats](const Beat &beat) {
+    beats[beat.dest & 15].push_back(beat);
+    board.on_beat(beat);
+  };
+}
+
 // Empty when the alone beats are a prefix of the shared beats
 std::string compare_prefix(const std::vector<Beat> &alone, const std::vector<Beat> &shared) {
   const size_t n = std::min(alone.size(), shared.size());
   for (size_t i = 0; i < n; ++i)
     if (alone[i].data != shared[i].data || alone[i].user != shared[i].user || alone[i].last != shared[i].last)
-      return text("beat %zu differs: data %016llx/%016llx tuser %08x/%08x tlast %d/%d at clocks %llu/%llu (alone/shared)",
-                  i, (unsigned long long)alone[i].data, (unsigned long long)shared[i].data, alone[i].user,
-                  shared[i].user, int(alone[i].last), int(shared[i].last), (unsigned long long)alone[i].cycle,
-                  (unsigned long long)shared[i].cycle);
+      return format("beat %zu differs: data %016llx/%016llx tuser %08x/%08x tlast %d/%d at clocks %llu/%llu (alone/shared)",
+                    i, (unsigned long long)alone[i].data, (unsigned long long)shared[i].data, alone[i].user,
+                    shared[i].user, int(alone[i].last), int(shared[i].last), (unsigned long long)alone[i].cycle,
+                    (unsigned long long)shared[i].cycle);
   if (shared.size() < alone.size())
-    return text("shared run delivered %zu beats, alone run %zu, first missing beat at clock %llu of the alone run",
-                shared.size(), alone.size(), (unsigned long long)alone[n].cycle);
+    return format("shared run delivered %zu beats, alone run %zu, first missing beat at clock %llu of the alone run",
+                  shared.size(), alone.size(), (unsigned long long)alone[n].cycle);
   return "";
 }
 
@@ -222,14 +202,11 @@ std::string sixteen_run(const ChannelParams &params, const std::vector<CarrierSe
   sir::Channel channel(params);
   const std::string name = alone == -1          ? std::string("top_r21_low_thresh_sixteen shared")
                            : alone == kNoiseGroup ? std::string("top_r21_low_thresh_sixteen noise carriers")
-                                                  : text("top_r21_low_thresh_sixteen alone %d", alone);
+                                                  : format("top_r21_low_thresh_sixteen alone %d", alone);
   Bench bench(name, kRandSeed, clocks + 30000);
   Scoreboard board(bench);
   std::vector<Beat> beats[kCarriers];
-  bench.sink().on_beat = [&](const Beat &beat) {
-    beats[beat.dest & 15].push_back(beat);
-    board.on_beat(beat);
-  };
+  keep_beats(bench, board, beats);
   bench.set_channel(&channel);
   bring_up(bench, settings, false);
   bench.run(clocks - bench.cycle());
@@ -238,20 +215,20 @@ std::string sixteen_run(const ChannelParams &params, const std::vector<CarrierSe
   std::vector<int> carriers;
   for (int k = 0; k < kCarriers; ++k) {
     if (!enabled_in(alone, k)) {
-      if (!beats[k].empty()) problems.push_back(text("beats on disabled carrier %d", k));
+      if (!beats[k].empty()) problems.push_back(format("beats on disabled carrier %d", k));
       continue;
     }
     carriers.push_back(k);
     print_carrier_status(bench, k);
-    if (read_counter(bench, k, Counter::kOverflow)) problems.push_back(text("carrier %d: OVF counted", k));
+    if (read_counter(bench, k, Counter::kOverflow)) problems.push_back(format("carrier %d: OVF counted", k));
     if (!streams(k)) continue;
     const std::vector<FrameRecord> sent = channel.carrier(k).frames();
     const CarrierResult r = check_stream(board, k, channel.carrier(k), kStreamRate, kSixteenEsN0, kSixteenFrames);
     const int first = first_delivered(board, k, sent);
     std::printf("  carrier %d: %d frames checked, %ld bit errors in %ld bits (bound %ld), first delivered frame %d\n",
                 k, r.frames_checked, r.bit_errors, r.bits, r.bound, first);
-    if (r.frames_checked == 0) problems.push_back(text("carrier %d delivered no frame, never acquired", k));
-    else if (first < 0 || first > 3) problems.push_back(text("carrier %d delivered frame %d first, frame 3 at the latest", k, first));
+    if (r.frames_checked == 0) problems.push_back(format("carrier %d delivered no frame, never acquired", k));
+    else if (first < 0 || first > 3) problems.push_back(format("carrier %d delivered frame %d first, frame 3 at the latest", k, first));
   }
   return pack_beats(bench, problems, beats, carriers);
 }
@@ -281,7 +258,7 @@ Register r21("top_r21_low_thresh_sixteen", [] {
   for (size_t n = 0; n < children.size(); ++n) {
     std::printf("  -- run %zu\n%s", n, children[n].log.c_str());
     const std::string failure = unpack_beats(children[n], beats[n]);
-    if (!failure.empty()) failures.push_back(text("run %zu: ", n) + failure);
+    if (!failure.empty()) failures.push_back(format("run %zu: ", n) + failure);
   }
   for (size_t n = 1; n < runs.size(); ++n)
     for (int k = 0; k < kCarriers; ++k) {
@@ -289,7 +266,7 @@ Register r21("top_r21_low_thresh_sixteen", [] {
       const std::string diff = compare_prefix(beats[n][k], beats[0][k]);
       std::printf("  carrier %d (%s): %zu beats in run %zu, %zu shared%s\n", k, streams(k) ? "frames" : "noise",
                   beats[n][k].size(), n, beats[0][k].size(), diff.empty() ? ", a prefix of the shared run" : "");
-      if (!diff.empty()) failures.push_back(text("carrier %d, run %zu against shared: ", k, n) + diff);
+      if (!diff.empty()) failures.push_back(format("carrier %d, run %zu against shared: ", k, n) + diff);
     }
   fail_on(failures);
 });
@@ -363,8 +340,8 @@ std::string run_decoy(const std::string &name, const Decoy &d, uint64_t seed) {
   const uint32_t decoy_header = channel.carrier(0).frames().front().header;
   for (const OutFrame &f : board.frames(0))
     if (f.first.header == decoy_header)
-      bench.error(text("a frame with the decoy header 0x%05x left at clock %llu", decoy_header,
-                       (unsigned long long)f.first_cycle));
+      bench.error(format("a frame with the decoy header 0x%05x left at clock %llu", decoy_header,
+                         (unsigned long long)f.first_cycle));
   const std::vector<FrameRecord> sent = channel.carrier(1).frames();
   const CarrierResult r = check_stream(board, 0, channel.carrier(1), kRate, kDecoyEsN0, 2);
   const int lock_frame = frame_before(channel.carrier(1), locked);
@@ -372,11 +349,11 @@ std::string run_decoy(const std::string &name, const Decoy &d, uint64_t seed) {
   std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame delivered %d\n",
               (unsigned long long)locked, lock_frame, first);
   if (!locked) bench.error("never read in frame lock or track");
-  else if (lock_frame != 1) bench.error(text("frame lock entered after the SOF of frame %d, not frame 1", lock_frame));
-  if (first != 2) bench.error(text("first frame delivered is %d, frame 2 expected", first));
+  else if (lock_frame != 1) bench.error(format("frame lock entered after the SOF of frame %d, not frame 1", lock_frame));
+  if (first != 2) bench.error(format("first frame delivered is %d, frame 2 expected", first));
   print_frames(board, 0, sent);
   report(bench, name, r);
-  return bench.errors() ? text("spacing %d: %d errors, first: ", d.spacing, bench.errors()) + bench.first_error() : "";
+  return bench.errors() ? format("spacing %d: %d errors, first: ", d.spacing, bench.errors()) + bench.first_error() : "";
 }
 
 Register r22("top_r22_decoy_before_sof", [] {
@@ -384,7 +361,7 @@ Register r22("top_r22_decoy_before_sof", [] {
   for (int spacing : {26, 28, 30}) {
     Decoy d;
     d.spacing = spacing;
-    const std::string failure = run_decoy(text("top_r22_decoy_before_sof spacing %d", spacing), d, 2200 + uint64_t(spacing));
+    const std::string failure = run_decoy(format("top_r22_decoy_before_sof spacing %d", spacing), d, 2200 + uint64_t(spacing));
     if (!failure.empty()) failures.push_back(failure);
   }
   fail_on(failures);
@@ -436,10 +413,7 @@ std::string share_run(bool with_noise, uint64_t clocks) {
               clocks + 30000);
   Scoreboard board(bench);
   std::vector<Beat> beats[kCarriers];
-  bench.sink().on_beat = [&](const Beat &beat) {
-    beats[beat.dest & 15].push_back(beat);
-    board.on_beat(beat);
-  };
+  keep_beats(bench, board, beats);
   bench.set_channel(&channel);
   bring_up(bench, settings, false);
 
@@ -460,8 +434,8 @@ std::string share_run(bool with_noise, uint64_t clocks) {
               "%d reads\n",
               settings[0].sof_threshold, settings[2].sof_threshold, noise_fails, found, polls);
   if (with_noise && found < polls / 2)
-    problems.push_back(text("carrier 0 was out of search in only %d of %d reads, the near-zero threshold case was not "
-                            "reached", found, polls));
+    problems.push_back(format("carrier 0 was out of search in only %d of %d reads, the near-zero threshold case was not "
+                              "reached", found, polls));
   if (!beats[1].empty()) problems.push_back("beats on disabled carrier 1");
   if (!with_noise && !beats[0].empty()) problems.push_back("beats on disabled carrier 0");
   const std::vector<FrameRecord> sent = channel.carrier(1).frames();
@@ -549,10 +523,10 @@ Register r28("top_r28_long_frames_low_thresh", [] {
               read_counter(bench, 0, Counter::kHeaderCorr));
   if (!locked) bench.error("never read in frame lock or track");
   else if (lock_frame < 1 || lock_frame > 2)
-    bench.error(text("frame lock entered after the SOF of frame %d, frame 1 or 2 expected", lock_frame));
+    bench.error(format("frame lock entered after the SOF of frame %d, frame 1 or 2 expected", lock_frame));
   if (locked && first != lock_frame + 1)
-    bench.error(text("first frame on the stream is %d, frame %d expected after confirmation by frame %d", first,
-                     lock_frame + 1, lock_frame));
+    bench.error(format("first frame on the stream is %d, frame %d expected after confirmation by frame %d", first,
+                       lock_frame + 1, lock_frame));
   print_frames(board, 0, sent);
   print_carrier_status(bench, 0);
   bench.expect_no_errors();
@@ -613,9 +587,9 @@ Register header_status("top_header_status", [] {
   for (int k : {0, 15})
     for (uint32_t offset : {0x14u, 0x18u, 0x1Cu})
       if (!bench.access(false, status_addr(k, offset), 0).slverr)
-        bench.error(text("read of carrier %d block offset 0x%02x (0x%03x) gave no PSLVERR", k, offset, status_addr(k, offset)));
+        bench.error(format("read of carrier %d block offset 0x%02x (0x%03x) gave no PSLVERR", k, offset, status_addr(k, offset)));
   for (uint32_t addr : {0x300u, 0x4F0u, 0x7FCu})
-    if (!bench.access(false, addr, 0).slverr) bench.error(text("read of 0x%03x gave no PSLVERR", addr));
+    if (!bench.access(false, addr, 0).slverr) bench.error(format("read of 0x%03x gave no PSLVERR", addr));
   set_steering(bench, true);
   if (!configure_carrier(bench, 0, s)) bench.error("carrier plan refused");
 
@@ -655,23 +629,23 @@ Register header_status("top_header_status", [] {
   for (const StatusSeen &o : seen) {
     const HeaderStatus &h = o.status;
     if (!lock_clock && (o.state == kFrameLock || o.state == kTrack)) lock_clock = o.clock;
-    if (h.raw >> 24) bench.error(text("clock %llu: HDR_STATUS bits 31:24 set, ", (unsigned long long)o.clock) + describe(h));
-    if (h.pending && h.confirmed) bench.error(text("clock %llu: PENDING and CONFIRMED together", (unsigned long long)o.clock));
+    if (h.raw >> 24) bench.error(format("clock %llu: HDR_STATUS bits 31:24 set, ", (unsigned long long)o.clock) + describe(h));
+    if (h.pending && h.confirmed) bench.error(format("clock %llu: PENDING and CONFIRMED together", (unsigned long long)o.clock));
     if (h.result != kResultDecoded && (h.header || h.corrections) && h.result != kResultReserved)
-      bench.error(text("clock %llu: HDR or NCORR set without a decoded result, ", (unsigned long long)o.clock) + describe(h));
+      bench.error(format("clock %llu: HDR or NCORR set without a decoded result, ", (unsigned long long)o.clock) + describe(h));
     if (h.result == kResultFailed && (h.pending || h.confirmed))
-      bench.error(text("clock %llu: a failed result marked pending or confirmed, ", (unsigned long long)o.clock) + describe(h));
+      bench.error(format("clock %llu: a failed result marked pending or confirmed, ", (unsigned long long)o.clock) + describe(h));
     if (h.result == kResultFailed) failed_seen |= o.clock > symbol_clock(c, double(refused_sof));
     if (h.result != kResultDecoded) continue;
     const int frame = frame_of(sent, h.header);
     if (frame < 0) {
-      bench.error(text("clock %llu: HDR_STATUS shows a header sent by no frame, ", (unsigned long long)o.clock) + describe(h));
+      bench.error(format("clock %llu: HDR_STATUS shows a header sent by no frame, ", (unsigned long long)o.clock) + describe(h));
       continue;
     }
     const sir::ExpectedFrame e = sir::predict(sent[size_t(frame)]);
     if (h.corrections != e.corrections)
-      bench.error(text("clock %llu: frame %d NCORR %d, model %d", (unsigned long long)o.clock, frame, h.corrections,
-                       e.corrections));
+      bench.error(format("clock %llu: frame %d NCORR %d, model %d", (unsigned long long)o.clock, frame, h.corrections,
+                         e.corrections));
     if (h.pending && confirmed_frame < 0) pending_frame = frame;
     if (h.confirmed && confirmed_frame < 0) confirmed_frame = frame;
   }
@@ -680,9 +654,9 @@ Register header_status("top_header_status", [] {
   if (pending_frame < 0) bench.error("no pending header was shown");
   if (confirmed_frame < 0) bench.error("no confirmed header was shown");
   else if (pending_frame >= 0 && confirmed_frame != pending_frame + 1)
-    bench.error(text("first confirmed header is frame %d, the confirming frame %d expected", confirmed_frame,
-                     pending_frame + 1));
-  if (!failed_seen) bench.error(text("the refused header of frame %d was never shown as failed", kRefusedFrame));
+    bench.error(format("first confirmed header is frame %d, the confirming frame %d expected", confirmed_frame,
+                       pending_frame + 1));
+  if (!failed_seen) bench.error(format("the refused header of frame %d was never shown as failed", kRefusedFrame));
 
   // restart: the snapshot keeps its value, a new one shows the cleared status
   const HeaderStatus before = read_header_status(bench, 0);
