@@ -23,7 +23,7 @@ STA_LIBS  := $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit synth mutants clean \
+.PHONY: all lint elab test unit unit-build synth mutants clean \
         $(addprefix unit-,$(UNITS)) $(addprefix unit-build-,$(UNITS)) \
         $(addprefix unit-run-,$(UNITS))
 
@@ -48,6 +48,8 @@ elab:
 # Unit tests
 # ----------------------------------------------------------------------------
 unit: $(addprefix unit-,$(UNITS))
+
+unit-build: $(addprefix unit-build-,$(UNITS))
 
 # UNIT_OPT sets the C++ optimization of the unit testbenches, and
 # UNIT_OPT_<name> that of one of them. Most of them build for minutes and run
@@ -74,14 +76,29 @@ CCACHE_NOHASHDIR  ?= 1
 CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
 
+# UNIT_PCH_FROM is the tree's build folder of the unit, for the build of a
+# fault copy. GCC writes a different precompiled header on every build, and
+# ccache keys each object on it, so a copy whose generated headers equal the
+# tree's takes the tree's precompiled headers before it compiles.
+UNIT_PCH_FROM ?=
+unit_dir   = $(BUILD)/unit-$*
+unit_make  = $(if $(unit_opt),OPT_FAST=$(unit_opt) OPT_SLOW=$(unit_opt) OPT_GLOBAL=$(unit_opt)) \
+             $(if $(UNIT_CCACHE),OBJCACHE=$(UNIT_CCACHE))
+unit_pch   = same=1; for h in $(unit_dir)/*.h; do \
+               cmp -s $$h $(UNIT_PCH_FROM)/$${h\#\#*/} || same=; done; \
+             if [ -n "$$same" ]; then for g in $(UNIT_PCH_FROM)/*.gch; do \
+               [ ! -e "$$g" ] || cp "$$g" $(unit_dir)/; done; fi
+
+# Verilator writes the C++ and make builds it, so that the precompiled
+# headers can be taken in between. --binary is --cc --exe --main --build.
 $(addprefix unit-build-,$(UNITS)): unit-build-%:
-	mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(SIM_FLAGS) $(if $(UNIT_COV),--coverage-line --coverage-user) $(UNIT_VFLAGS) \
-	  -f dv/unit/$*/files.f --top-module tb_$* \
-	  -MAKEFLAGS "$(if $(unit_opt),OPT_FAST=$(unit_opt) OPT_SLOW=$(unit_opt) OPT_GLOBAL=$(unit_opt)) \
-	    $(if $(UNIT_CCACHE),OBJCACHE=$(UNIT_CCACHE))" \
-	  --Mdir $(BUILD)/unit-$* -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
+	mkdir -p $(unit_dir)
+	( $(VERILATOR) $(filter-out --binary,$(SIM_FLAGS)) --cc --exe --main \
+	    $(if $(UNIT_COV),--coverage-line --coverage-user) $(UNIT_VFLAGS) \
+	    -f dv/unit/$*/files.f --top-module tb_$* --Mdir $(unit_dir) -o sim \
+	  && $(if $(UNIT_PCH_FROM),{ $(unit_pch); } &&) \
+	  $(MAKE) -C $(unit_dir) -f Vtb_$*.mk -j 2 $(unit_make) ) > $(unit_dir)/build.log 2>&1 \
+	  || (tail -40 $(unit_dir)/build.log; exit 1)
 
 # unit-run-<name> runs an existing build, so a planted fault is built once.
 # UNIT_ARGS adds plusargs, such as +test=<case> of the frame-sync testbench.
@@ -89,7 +106,11 @@ UNIT_ARGS ?=
 UNIT_RUN = cd dv/unit/$* && $(abspath $(BUILD))/unit-$*/sim $(RUN_FLAGS) $(UNIT_ARGS) \
   $(if $(UNIT_COV),+verilator+coverage+file+$(abspath $(BUILD))/unit-$*/coverage.dat)
 
-$(addprefix unit-,$(UNITS)): unit-%: unit-build-%
+# UNIT_BUILT runs the unit testbenches as built, for a run that has built
+# them beforehand and starts fault copies from them while it tests.
+UNIT_BUILT ?=
+
+$(addprefix unit-,$(UNITS)): unit-%: $(if $(UNIT_BUILT),,unit-build-%)
 	$(UNIT_RUN)
 
 $(addprefix unit-run-,$(UNITS)): unit-run-%:

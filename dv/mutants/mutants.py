@@ -58,12 +58,6 @@ UNIT_TESTS = {
 UNIT_ORDER = ["frame_sync", "cic", "carrier", "mixer", "timing", "regfile",
               "filter", "acq", "outbuf", "equalizer", "demapper", "header"]
 
-# Make settings of the fault copies. A copy builds as make test builds its
-# unit, so that it reuses the objects of that build from the compiler cache.
-# The frame-sync rows run single cases that take seconds, so their copies
-# build unoptimized and without coverage, and share a cache among themselves.
-UNIT_SETTINGS = {"frame_sync": ["UNIT_OPT_frame_sync=-O0", "UNIT_COV="]}
-
 # fixed operator list, first match wins
 OPERATORS = [
     (r"==", "!="),
@@ -173,10 +167,10 @@ def draw(args):
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
 
 
-# Every copy of a unit builds the same C++ as the unit's own build but for
-# the lines of its fault, so all of them use the cache of the tree. Paths
-# below the tree are taken relative to the build folder, which makes those
-# of a copy equal to those of the tree.
+# Every copy of a unit builds the same C++ as the unit's own build in the
+# tree but for the files of its fault, so all of them use the cache of the
+# tree. Paths below the tree are taken relative to the build folder, which
+# makes those of a copy equal to those of the tree.
 def cache_env():
     env = dict(os.environ)
     env.update(CCACHE_DIR=os.path.join(ROOT, "build", "ccache"),
@@ -184,15 +178,54 @@ def cache_env():
     return env
 
 
-def run_group(command, work, timeout=None, env=None):
+# A unit testbench prints FAIL for every failed check and ends with a
+# failure when it has printed one, so a fault copy is killed at its first.
+FAILED_CHECK = re.compile(r"^FAIL\b")
+
+
+def end_simulations(session):
+    """Kill the simulators of a session, so that the shell and make above
+    them see the failure and wait for them, which keeps their processor
+    time in the totals."""
+    for name in os.listdir("/proc"):
+        if not name.isdigit():
+            continue
+        try:
+            with open("/proc/%s/stat" % name) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+            if int(fields[3]) != session:
+                continue
+            with open("/proc/%s/cmdline" % name, "rb") as handle:
+                program = handle.read().split(b"\0")[0]
+            if program.endswith(b"/sim"):
+                os.kill(int(name), signal.SIGKILL)
+        except (OSError, IndexError, ValueError):
+            continue
+
+
+def run_group(command, work, timeout=None, env=None, stop_at=None):
     """Return the exit status (None after a time-out), the output and the
-    processor seconds of the command and everything it waited for."""
+    processor seconds of the command and everything it waited for. A line
+    that matches stop_at ends the simulators of the command."""
+    # The simulator's output goes to a pipe, where it would be written in
+    # blocks, so it is written by lines to catch the first failed check.
+    if stop_at:
+        command = ["stdbuf", "-oL"] + command
     # own process group, so that a time-out also ends the tools below
     proc = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True,
                             start_new_session=True, env=env)
     chunks = []
-    reader = threading.Thread(target=lambda: chunks.append(proc.stdout.read()))
+    stopped = []
+
+    def read():
+        for line in proc.stdout:
+            chunks.append(line)
+            if stop_at and not stopped and stop_at.match(line):
+                stopped.append(line)
+                end_simulations(proc.pid)
+
+    reader = threading.Thread(target=read)
     reader.start()
     deadline = None if timeout is None else time.monotonic() + timeout
     timed_out = False
@@ -213,12 +246,14 @@ def run_group(command, work, timeout=None, env=None):
     cpu = usage.ru_utime + usage.ru_stime
     if timed_out:
         return None, "", cpu
-    return proc.returncode, "".join(chunks), cpu
+    # a stopped run fails, whatever the tools above the simulator return
+    return proc.returncode or (1 if stopped else 0), "".join(chunks), cpu
 
 
-def run_make(work, target, unit, timeout=None, env=None, args=""):
-    return run_group(["make", "-s", target + unit, "UNIT_ARGS=" + args] +
-                     UNIT_SETTINGS.get(unit, []), work, timeout, env)
+def run_make(work, target, unit, timeout=None, env=None, args="", pch_from="",
+             stop_at=None):
+    return run_group(["make", "-s", target + unit, "UNIT_ARGS=" + args,
+                      "UNIT_PCH_FROM=" + pch_from], work, timeout, env, stop_at)
 
 
 def split_test(test):
@@ -227,17 +262,7 @@ def split_test(test):
     return target[len("unit-"):], [c for c in cases.split(",") if c]
 
 
-def run_one(row, jobs_root, timeout, primed):
-    unit = split_test(row["test"])[0] if row["test"].startswith("unit-") else None
-    try:
-        return run_copy(row, jobs_root, timeout, primed)
-    finally:
-        # a leader that stops early must not hold up the other copies
-        if unit in primed and primed[unit][0] == row["id"]:
-            primed[unit][1].set()
-
-
-def run_copy(row, jobs_root, timeout, primed):
+def run_copy(row, jobs_root, timeout):
     start = time.monotonic()
     work = os.path.join(jobs_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -257,22 +282,17 @@ def run_copy(row, jobs_root, timeout, primed):
         handle.writelines(lines)
     unit, cases = split_test(row["test"])
     env = cache_env()
-    # The first copy of a unit fills the cache for the others, so they wait
-    # for its build.
-    leader, event = primed[unit]
-    if leader != row["id"]:
-        event.wait()
     # a copy that fails stays in place for its logs
-    status, _, build_cpu = run_make(work, "unit-build-", unit, env=env)
-    if leader == row["id"]:
-        event.set()
+    status, _, build_cpu = run_make(work, "unit-build-", unit, env=env,
+                                    pch_from=os.path.join(ROOT, "build", "unit-" + unit))
     if status != 0:
         return row, "no build", time.monotonic() - start, (build_cpu, 0)
     # one run per case, stopping at the first that fails
     run_cpu = 0
     for case in cases or [""]:
         status, output, cpu = run_make(work, "unit-run-", unit, timeout, env,
-                                       "+test=" + case if case else "")
+                                       "+test=" + case if case else "",
+                                       stop_at=FAILED_CHECK)
         run_cpu += cpu
         if status != 0:
             break
@@ -320,20 +340,36 @@ def run(args):
     others = [row["id"] for row in table if row["joined"] != "yes"]
     if others and not args.ids:
         print("not joined, so not run: " + " ".join(others))
-    # the first row of every unit, longest unit first, then the others
     rows.sort(key=lambda row: UNIT_ORDER.index(row["unit"]))
-    primed = {}
+    units = []
     for row in rows:
-        if not row["test"].startswith("eqy:"):
-            primed.setdefault(split_test(row["test"])[0], (row["id"], threading.Event()))
-    leaders = {leader for leader, _ in primed.values()}
-    rows.sort(key=lambda row: row["id"] not in leaders)
-    jobs_root = os.path.join(ROOT, "build", "mutants")
-    os.makedirs(jobs_root, exist_ok=True)
+        unit = split_test(row["test"])[0] if row["test"].startswith("unit-") else None
+        if unit and unit not in units:
+            units.append(unit)
     killed = proved = listed = failed = 0
     build_total = run_total = 0
+
+    # Tree builds
+    # The copies take every object that their fault leaves unchanged from
+    # the cache that these builds fill. Verilator skips a build whose
+    # sources are unchanged, so a tree that make test has built costs little.
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_one, row, jobs_root, args.timeout, primed)
+        builds = pool.map(lambda unit: (unit, run_make(ROOT, "unit-build-", unit, env=cache_env())), units)
+        for unit, (status, output, cpu) in builds:
+            build_total += cpu
+            print("tree %-10s %-40s cpu %4.0f s build" %
+                  (unit, "built" if status == 0 else "no build", cpu), flush=True)
+            if status != 0:
+                print(output[-4000:])
+                failed += 1
+    if failed:
+        print("%d unit builds of the tree failed" % failed)
+        return 1
+
+    jobs_root = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(jobs_root, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run_copy, row, jobs_root, args.timeout)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, seconds, (build_cpu, run_cpu) = future.result()
