@@ -1146,6 +1146,9 @@ Command                                  Action
                                          long ones, two at a time
 ``make test-top TOP_TESTS="a b"``        runs the named tests
 ``make test-top TOP_TESTS=long``         runs the long tests
+``make unit-build``                      builds every unit testbench without running it.
+                                         ``.ci/run`` builds them in a stage of their own, and
+                                         its test stage runs them as built (``UNIT_BUILT=1``)
 ``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 13 minutes)
 ``make full-plan``                       runs ``top_multi_full_plan``, 17 runs ``LONG_JOBS`` (3)
                                          at a time
@@ -1166,7 +1169,9 @@ Command                                  Action
 ``make test`` runs every test except the long ones, so that CI stays within
 its processor-time budget (``doc/verification.rst``, section 4.1). The
 long runs moved out of ``make test`` for that budget are listed in the
-following table with the subset that ``make test`` keeps of each.
+following table with the subset that ``make test`` keeps of each. No test
+was shortened or moved for the later cut of that budget, which came from
+the builds and runs of the planted faults.
 
 ==================================  ====================  ==================================
 Long run                            Target                Kept in ``make test``

@@ -308,40 +308,29 @@ of the same totals for the whole run.
 Stage          Command                                               Runs
 =============  ====================================================  ==========================================
 ``lint-elab``  ``make lint elab``                                    lint and elaboration of the whole design
-``test``       ``make -jN test-top unit-frame_sync test coverage``   top-level suite (``TOP_JOBS=N``) and unit
-                                                                     testbenches, both built with coverage,
-                                                                     model self-tests, and the coverage
-                                                                     report of the unit and top-level runs
+``units``      ``make -jN unit-build``                               builds of the unit testbenches, with
+                                                                     coverage
+``test``       ``make -jN test-top unit-frame_sync test coverage``   top-level suite (``TOP_JOBS=N``), unit
+               with ``UNIT_BUILT=1``                                 testbenches as built, model self-tests,
+                                                                     and the coverage report of the unit and
+                                                                     top-level runs
 ``formal``     ``make -jN formal``                                   the nine proofs, after the test stage
 ``mutants``    ``nice -n 19 make mutants MUTANT_JOBS=N``             the planted-fault table, N rows at a
                                                                      time, beside the test and formal stages
 =============  ====================================================  ==========================================
 
-The planted faults start once lint and elaboration have passed and run at
-the lowest priority, so they take only the cores that the tests and proofs
-leave idle. On two cores they wait for most of the test stage, so the
-wall-clock limit of one fault's run (``MUTANT_TIMEOUT``) is set to what
+The unit testbenches are built once, in their own stage, because the
+planted faults build on them (section 4.2). The test stage then runs them
+as built (``UNIT_BUILT=1``), so that it never rebuilds a testbench that a
+fault copy is reading. The planted faults start after the unit builds and
+run at the lowest priority, so they take only the cores that the tests and
+proofs leave idle. On two cores they wait for most of the test stage, so
+the wall-clock limit of one fault's run (``MUTANT_TIMEOUT``) is set to what
 remains of the two hours of a CI run when the stage starts. The proofs run
 after the tests and not beside them, because their time-outs are
 wall-clock limits. The test stage names the top-level suite and the
-frame-sync unit testbench first, because they are its two longest chains
-of build and run, and ``make -j`` starts them ahead of the other unit
-testbenches.
-
-A run of ``.ci/run`` on a clean clone with an empty ``HOME`` on the 8-core
-machine, with nothing else running, took 20 minutes, on an earlier suite
-of 51 top-level tests. The stage times are listed in the following table.
-
-=============  ==========  ===============================================
-Stage          Seconds     Note
-=============  ==========  ===============================================
-packages       4
-python         24
-``lint-elab``  37
-``test``       922         51 top-level tests, 45 pass and 6 listed
-``mutants``    543         beside ``test``, 28 killed and 2 waived
-``formal``     214         after ``test``, longest proof ``acq_issue``
-=============  ==========  ===============================================
+frame-sync unit testbench first, because they take longest, and ``make -j``
+starts them ahead of the other unit testbenches.
 
 The top-level runner shares ``TOP_JOBS`` job slots between its tests and
 their child runs. A test holds one slot. A test that splits its work into
@@ -361,10 +350,34 @@ replace the committed one.
 CI must also pass on a machine of two cores within its limit of two hours,
 so the processor time of a whole run, planted faults included, must stay
 under about 120 minutes, and two cores must finish it in about an hour.
-The last ``.ci/run`` on 8 cores took 26 minutes of wall time and 172
-minutes of processor time (165 user, 7 system), which two cores could not
-finish in less than about 90 minutes. The following changes were made,
-and no check was left out of the suite for them.
+The run must therefore stay under about 110 minutes, which leaves room for
+new tests.
+
+The last ``.ci/run`` on a clean clone before the changes below ran on the
+shared 8-core machine beside a whole-block synthesis. It took 1,767 s of
+wall time and 155 minutes of processor time (8,810 s user, 508 s system).
+The parts are listed in the following table in seconds of processor time,
+user and system together, from the stage lines, the top-level runner and
+``make mutants``. The planted faults are reaped during the formal stage, so
+their time is taken out of that stage's line.
+
+======================================  =======  ==============================================
+Part                                    Seconds  Note
+======================================  =======  ==============================================
+packages, Python, lint, elaboration     96
+top-level tests                         3,031    runner total, longest
+                                                 ``top_link_1m_all_mods_mixed_pilots`` 347
+top-level build, unit builds and runs,  2,347    of which the frame-sync unit run 372
+coverage report, model self-tests
+planted-fault builds                    1,761    40 to 160 each, 30 rows
+planted-fault runs and proof            1,566    of which the proof of M34 859
+planted faults, rest                    15
+proofs                                  502      longest ``acq_issue``, 300 s of wall time
+total                                   9,318    155 minutes
+======================================  =======  ==============================================
+
+The changes made for the budget are listed in the following table. No
+check was left out of the suite for them.
 
 ==========================================  ===================================================================
 Change                                      Where it runs now
@@ -377,79 +390,96 @@ Change                                      Where it runs now
                                             blocks
 unit testbenches at ``-O1``                 ``-O0`` except ``frame_sync`` (``UNIT_OPT``, ``UNIT_OPT_<name>``),
                                             because they build for minutes and run for seconds
-planted faults, one full unit build         a copy builds as ``make test`` builds its unit and takes the
-each                                        unchanged objects from ccache (section 4.2)
-frame-sync faults, whole testbench          the case of the testbench that kills each fault (``mutants.tsv``)
+unit builds, once in ``make test`` and      once, in the ``units`` stage. ``make mutants`` finds them built
+once more for each unit's first fault
+planted faults, a full unit build each      a copy compiles only the C++ files that its fault changes and takes
+                                            the others from ccache (section 4.2)
+frame-sync faults, ``-O0`` copies without   copies built as ``make test`` builds the unit (``-O1``, coverage),
+coverage, built from scratch                running the case of the testbench that kills each fault
+planted faults, whole testbench run         the run ends at the first ``FAIL`` line of the testbench
 ==========================================  ===================================================================
 
 The parts of a CI run after these changes are listed in the following
-table in seconds of processor time. They were measured one by one on the
-shared 8-core machine under a load of about 40, with ``/usr/bin/time``, the
-runner's figures and ``make mutants``, and the rest is estimated as the
-last column says. ``.ci/run`` was not run on the changed suite. The
-unchanged top-level tests are taken at the wall times of the last run in
-``dv/tests/durations.txt``, because the two that were timed again used
-within 11% of them (``top_impair_leo_drift`` 252 s against 252 s,
-``top_review_r16_gear_isolation`` 89 s against 100 s).
+table in seconds of processor time. The planted faults were measured with
+``python3 dv/mutants/mutants.py run`` on every row but M34, in three sets
+with their unit builds, on the shared 8-core machine under a load of about
+35, and the other parts are taken from the last run as the last column
+says. ``.ci/run`` was not run on the changed suite. The 29 rows gave the
+same verdicts as the last run: 27 killed and the 2 waived survivors.
 
-=========================================  ===========  ============================================================
-Part                                       Seconds      Basis
-=========================================  ===========  ============================================================
-packages, lint, elaboration, model tests   about 120    wall times of the earlier run above
-top-level build                            691          measured, ``make test-top`` (678 user, 13 system)
-top-level tests, unchanged                 2,371        ``dv/tests/durations.txt``
-``top_multi_full_plan_subset``             335          measured, 2,334,168 clocks in the shared run and 3 alone
-                                                        runs, pass
-``top_impair_leo_drift_short``             150          measured, pass, 61 bit errors in 32,768 (bound 139)
-unit testbenches                           about 1,590  measured build and run of the other eleven, 979 in all
-                                                        (``header`` 7 to ``timing`` 191). Estimated: ``frame_sync``
-                                                        at ``-O1`` with coverage 610
-proofs                                     686          measured, ``make -j2 formal`` (682 user, 4 system), of which
-                                                        ``acq_issue`` about 410
-planted faults                             about 2,090  measured: the seven frame-sync rows 695 (builds 25 to 123,
-                                                        runs 0 to 146), outbuf M11 to M13 125. Estimated: cic rows
-                                                        110 each, the 17 others 60 each, M34 60
-total                                      about 8,030  134 minutes
-=========================================  ===========  ============================================================
+===========================================  ===========  ======================================================
+Part                                         Seconds      Basis
+===========================================  ===========  ======================================================
+packages, Python, lint, elaboration          96           last run
+unit builds, ``units`` stage                 about 880    last run, where ``make test`` built them. Measured
+                                                          here: 1,135 for eleven, of which ``frame_sync`` 406
+top-level build                              691          measured earlier, unchanged
+top-level tests                              3,031        last run, unchanged
+unit runs, coverage report, model tests      about 780    last run, unit runs 716
+proofs                                       502          last run, unchanged
+planted faults, 29 copies                    852          measured: builds 722 (``frame_sync`` 56 to 74 each,
+                                                          of which Verilator about 50, ``cic`` 17 to 30, the
+                                                          others 2 to 16), runs 130 (M07 76, the others 0 to 9)
+planted fault M34, proof                     859          last run, unchanged
+total                                        about 7,690  128 minutes
+===========================================  ===========  ======================================================
 
-Before these changes the same parts took about 172 minutes. Of these, the
-17 runs of ``top_multi_full_plan`` (9,457,614 clocks) took about 1,360 s
-at the same speed, every frame-sync fault copy took 300 to 400 s to build
-at ``-O1``, and every other fault copy a full build of its unit. The
-estimate is still above the budget of 120 minutes, and two cores would
-need about 67 minutes at best. The largest remaining parts are the
-top-level tests, the unit builds with coverage and the fault copies of
-units whose generated C++ a one-line fault changes throughout (``cic``).
-A profile of ``top_link_50m_qpsk_nopilots`` (``perf``) puts 11% of the
-top-level model's time in ``VerilatedContext::assertCtlGet``, the run-time
-assertion control that Verilator calls for every assertion.
+The planted faults took 3,342 s in the last run and take about 1,710 s
+now. The estimate is still above the 110 minutes, and two cores would
+need about 64 minutes at best. The largest remaining parts are the
+top-level tests, where a profile of ``top_link_50m_qpsk_pilots`` (``perf``)
+puts 98% of the time in the Verilated model and 11% in
+``VerilatedContext::assertCtlGet``, the run-time assertion control that
+Verilator calls twice for every assertion in every clock, then the proof
+of M34 and the builds and runs of the unit testbenches.
 
 4.2 Planted Faults
 ------------------
 
-Each planted fault is built into its own copy of the unit testbench, and
-the first row of every unit starts ahead of the others. A copy is built
-with the options of ``make test`` (``UNIT_VFLAGS``, coverage on), through
-ccache where it is installed, so that it compiles only the C++ files that
-its fault changes. Verilator's DFG pass renumbers its temporaries and its
-grouping of the C++ files regroups them after a one-line change, so both
-are off in every unit build (``--output-groups 0 -fno-dfg``). The other
-rows of a unit wait for the build of its first row, which fills the cache
-when ``make test`` has not. The frame-sync rows differ: their copies are
-built at ``-O0`` without coverage and run only the cases named in the test
-column of ``dv/mutants/mutants.tsv`` (``unit-frame_sync:<case>``, one run
-with ``+test=<case>`` each). Each was chosen from trial runs of the fault
-on single cases as the cheapest case that killed it. The waived row M07
-runs the two cases that check the load values of first data symbols.
-``make mutants`` prints the processor time of each row's build and run and
-the totals.
+Each planted fault is built into its own copy of the unit testbench.
+``make mutants`` first builds the unit testbenches of the tree, which costs
+nothing when they are up to date, because Verilator skips a build whose
+sources are unchanged. Every copy is then built with the options of
+``make test`` (``UNIT_OPT``, ``UNIT_VFLAGS``, coverage on) through ccache,
+so that it compiles only the C++ files that its fault changes and takes
+the others from the cache that the tree's build filled. All rows then run
+side by side. Three settings keep the unchanged files of a copy equal to
+those of the tree. They are listed in the following table, and a copy
+compiles every file when one of them is missing.
+
+=======================================  =================================================================
+Setting                                  Reason
+=======================================  =================================================================
+``--output-groups 0`` (``UNIT_VFLAGS``)  the grouping of the C++ files regroups them after a one-line
+                                         change
+``-fno-dfg`` (``UNIT_VFLAGS``)           the DFG pass renumbers its temporaries after a one-line change
+``UNIT_PCH_FROM``                        GCC writes a different precompiled header on every build, and
+                                         ccache keys every object on it. A copy whose generated headers
+                                         equal the tree's takes the tree's precompiled headers before it
+                                         compiles. A fault that changes a generated header compiles the
+                                         whole copy
+=======================================  =================================================================
+
+Verilator is therefore run without ``--build``, and make builds its C++
+after the precompiled headers are taken. ccache keeps its files in
+``build/ccache``, so it works with an empty ``HOME``.
+
+A copy runs its unit testbench, or only the cases named in the test column
+of ``dv/mutants/mutants.tsv`` (``unit-frame_sync:<case>``, one run with
+``+test=<case>`` each). Each frame-sync case was chosen from trial runs of
+the fault on single cases as the cheapest case that killed it. The waived
+row M07 runs the two cases that check the load values of first data
+symbols. Every unit testbench prints a line starting with ``FAIL`` for each
+failed check and ends with a failure once it has printed one, so the run
+of a copy is stopped at its first such line and the fault counts as
+killed. ``make mutants`` prints the processor time of each row's build and
+run and the totals.
 
 A fault is killed by a failing check of its unit testbench or by the
 testbench's cycle watchdog. A run that goes past ``MUTANT_TIMEOUT`` (1,800
 s of wall-clock time by default) is reported as not killed and timed out.
-A time-out, a copy that does not build and a row whose line is gone fail
-``make mutants``. A row whose line was rewritten in the design is retired
-rather than removed: its ``joined`` field is set to ``no`` and its note
-gives the reason. A new row is drawn in its place and joined once a trial
-run has killed it.
-
+A time-out, a copy that does not build, a tree build that fails and a row
+whose line is gone fail ``make mutants``. A row whose line was rewritten in
+the design is retired rather than removed: its ``joined`` field is set to
+``no`` and its note gives the reason. A new row is drawn in its place and
+joined once a trial run has killed it.
