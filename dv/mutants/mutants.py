@@ -7,10 +7,12 @@
 draw: picks lines once with shuf across the units, half in control logic, and
       gives each the first operator of a fixed list that applies to it. Later
       draws only add rows.
-run:  applies each joined fault to a copy of the tree and runs the unit's
-      test there, longest units first. A test of unit-<name>:<case>,<case>
-      runs only those cases of the testbench (+test=<case>), one run each.
-      A failing test (or its cycle watchdog) kills the mutant. A build error,
+run:  builds the unit testbenches of the tree, then applies each joined
+      fault to a copy of the tree and runs the unit's test there, longest
+      units first. A test of unit-<name>:<case>,<case> runs only those cases
+      of the testbench (+test=<case>), one run each. A failing test (or its
+      cycle watchdog) kills the mutant, and the run stops at the first FAIL
+      line. A build error,
       a line that is gone or a run past the wall-clock limit is no kill and
       fails the run. A row whose test is eqy:<script> is an equivalence proof
       instead: the script plants the fault in its own copy, and eqy must
