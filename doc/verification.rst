@@ -435,8 +435,8 @@ of M34 and the builds and runs of the unit testbenches.
 
 Link-time optimization lets GCC inline that call. A top-level build with
 ``-flto=2`` added to ``-CFLAGS`` and ``-LDFLAGS`` took 901 s of processor
-time under a load of about 30, and ``top_link_50m_qpsk_pilots`` took 14.7 s
-on it against 19.2 s on the default build, each the mean of four runs
+time under a load of about 30, and ``top_link_50m_qpsk_pilots`` used 14.7 s
+of processor time on it against 19.2 s on the default build, each the mean of four runs
 taken in turn on the loaded machine. The build was timed on that one test
 only, not on the suite, and it is not the default.
 
