@@ -848,6 +848,84 @@ void test_timing_level() {
   }
 }
 
+// Return to search: the fast start runs again from the on-time sample that
+// applies the mode event. The level case drops the carrier by 18 dB at that
+// sample and needs both steps by 128 samples later. The pull-in case moves
+// the timing of a settled loop by one of 48 offsets over one symbol at that
+// sample and holds the strobe error over the samples 192 to 255 after it to
+// the pull-in bound. It also reports the strobe error of a loop whose timing
+// did not move, over the 160 samples of the repeated pull-in gear.
+void test_timing_search_return() {
+  const long event = 1000;
+  const double share = std::sqrt(std::pow(10.0, 0.4) / (1 + std::pow(10.0, 0.4)));
+  long settled[2] = {0, 0};
+  int steps[2] = {0, 0};
+  for (int again = 0; again < 2; ++again) {
+    std::mt19937_64 rng(unsigned(950));
+    std::normal_distribution<double> gauss(0, std::sqrt((1 - share * share) / 2));
+    TimingLevelModel level;
+    int previous = 0;
+    for (long n = 0; n < event + 4000; ++n) {
+      const cplx a = map_qpsk(int(rng() & 1), int(rng() & 1)) * share + cplx(gauss(rng), gauss(rng));
+      if (again && n == event) level.restart_fast();
+      level.push((n < event ? 5500.0 : 700.0) * a, false);
+      if (level.step() != previous) settled[again] = n - event;
+      previous = level.step();
+    }
+    steps[again] = level.step();
+  }
+  check(steps[1] == 2 && settled[1] <= 128, "loop_timing_search_level",
+        fmt("%.0f steps, last %.0f on-time samples after the return (bound 128), %.0f without the fast start",
+            double(steps[1]), double(settled[1]), double(settled[0])));
+
+  const double betas[3] = {0.05, 0.10, 0.20};
+  for (int r = 0; r < 3; ++r) {
+    double moved[2] = {0, 0}, still[2] = {0, 0};
+    for (int again = 0; again < 2; ++again) {
+      double sum_moved = 0, sum_still = 0;
+      long count_moved = 0, count_still = 0;
+      for (int n = 0; n < 48; ++n) {
+        const double sps = 2.0 + (n % 3) * 0.5 + 0.01, jump = (n + 0.5) / 48;
+        const TimingSource source(event + 400, betas[r], 4, unsigned(1700 + 10 * r + n));
+        const double step = std::round(2 / sps * 16777216) / 16777216;
+        for (int move = 0; move < 2; ++move) {
+          TimingLoopModel loop(step, 7, 14, r, 6, 14);
+          if (again) loop.set_search(event);
+          std::vector<TimingOutput> out;
+          long ontime = 0;
+          for (long m = 0; m < long((event + 300) * sps); ++m) {
+            const double offset = move && loop.ontime_count() >= event ? jump : 0;
+            loop.push(source.at(double(m) / sps + offset), false, &out);
+          }
+          // every measured sample lies well after the move
+          for (const TimingOutput &o : out) {
+            if (!o.ontime) continue;
+            const double t = o.when / sps + (move ? jump : 0), e = t - std::round(t);
+            const long after = ontime - event;
+            if (move && after >= 192 && after < 256) {
+              sum_moved += e * e;
+              ++count_moved;
+            }
+            if (!move && after >= 64 && after < 224) {
+              sum_still += e * e;
+              ++count_still;
+            }
+            ++ontime;
+          }
+        }
+      }
+      moved[again] = std::sqrt(sum_moved / double(count_moved));
+      still[again] = std::sqrt(sum_still / double(count_still));
+    }
+    char name[48];
+    std::snprintf(name, sizeof name, "loop_timing_search_pull_in_a%s", r == 0 ? "0p05" : r == 1 ? "0p10" : "0p20");
+    check(moved[1] <= 0.15, name,
+          fmt("%.3f UI rms at on-time samples 192-255 after the return (bound 0.15), %.3f without the fast start",
+              moved[1], moved[0]) +
+              fmt(", %.3f UI over samples 64-223 of an unmoved timing, %.3f without", still[1], still[0]));
+  }
+}
+
 // noise bandwidth of the carrier loop at shifts kp and ki, section 3.2 of the
 // carrier recovery specification
 double carrier_bn_t(int kp, int ki) {
@@ -1040,6 +1118,7 @@ int main() {
   test_timing_rolloffs();
   test_timing_pull_in();
   test_timing_level();
+  test_timing_search_return();
   test_carrier_loop();
   test_carrier_slip_window();
   test_carrier_slips();

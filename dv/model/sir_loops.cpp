@@ -134,7 +134,8 @@ TimingLoopModel::TimingLoopModel(double step, int kp, int ki, int rolloff, int k
 double TimingLoopModel::bound() const { return std::floor(std::round(nominal_ * 16777216.0) / 2048.0); }
 
 bool TimingLoopModel::pulling() const {
-  return !track_ && ontime_count_ >= kTimingWarm && ontime_count_ < kTimingWarm + pull_symbols_;
+  const long warm = ontime_count_ - warm_start_;
+  return !track_ && warm >= kTimingWarm && warm < kTimingWarm + pull_symbols_;
 }
 
 void TimingLoopModel::push(cplx x, bool sat, std::vector<TimingOutput> *out) {
@@ -174,8 +175,13 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
     track_ = gear_track_;
     gear_index_ = -1;
   }
+  if (search_index_ >= 0 && ontime_count_ >= search_index_) {
+    warm_start_ = ontime_count_;
+    search_index_ = -1;
+  }
 
-  const bool frozen = sat || previous_sat_ || midpoint_sat_ || (rolloff_.modulus && older_sat_) || ontime_count_ < kTimingWarm;
+  const bool frozen = sat || previous_sat_ || midpoint_sat_ || (rolloff_.modulus && older_sat_) ||
+                      ontime_count_ - warm_start_ < kTimingWarm;
   double correction = integrator_;
   if (!frozen) {
     const int lead = power_ >= 1 ? int(std::floor(std::log2(power_))) : 0;
@@ -222,7 +228,7 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
 // The window between a raise and a lower is 12 dB wide.
 cplx TimingLevelModel::push(cplx y, bool sat) {
   const bool decide = count_ % 10 == 0;
-  const bool warm = fast_ && count_ < kTimingWarm;
+  const bool warm = fast_ && count_ - warm_start_ < kTimingWarm;
   if (decide) {
     step_ += pending_;
     pending_ = 0;

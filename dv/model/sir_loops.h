@@ -71,6 +71,9 @@ class TimingLoopModel {
     gear_track_ = track;
     gear_index_ = index;
   }
+  // return to search from on-time sample index on, which repeats the warm-up
+  // and the pull-in gear
+  void set_search(long index) { search_index_ = index; }
   void set_bounded(bool bounded) { bounded_ = bounded; }
   // pull-in gear: on-time samples after the warm-up, and how much lower its
   // proportional shift is than that of the acquisition gear
@@ -108,6 +111,8 @@ class TimingLoopModel {
   bool previous_sat_ = true, midpoint_sat_ = true, older_sat_ = true;
   double previous_power_ = 0;
   long ontime_count_ = 0;
+  long warm_start_ = 0;
+  long search_index_ = -1;
   double power_ = 0;
   double integrator_ = 0;
   std::deque<double> ring_;  // corrections of the last 10 symbols
@@ -120,6 +125,8 @@ class TimingLevelModel {
   explicit TimingLevelModel(bool fast = true) : fast_(fast) {}
   // one on-time sample before the step, returns it scaled by 2^G
   cplx push(cplx y, bool sat);
+  // return to search: the next sample starts another fast warm-up
+  void restart_fast() { warm_start_ = count_; }
   int step() const { return step_; }
   double level() const { return level_; }
 
@@ -129,6 +136,7 @@ class TimingLevelModel {
   int step_ = 0;
   int pending_ = 0;
   long count_ = 0;
+  long warm_start_ = 0;
 };
 
 // ----------------------------------------------------------------------------
