@@ -1028,6 +1028,12 @@ Output level steps              QPSK at 4 dB at an on-time rms of 5500, 1400, 70
                                 a restart: 0, 1, 2 and 3 steps, the last by on-time sample 128
                                 (half of the lead-in before a first SOF), and no step after it
                                 in 4,000 samples
+Return to search                QPSK at 4 dB, a mode event that returns the carrier to search at
+                                on-time sample 1000: after a drop from an on-time rms of 5500
+                                to 700 at that sample, 2 steps, the last by 128 samples after
+                                it. After a timing move by one of 48 offsets over one symbol at
+                                that sample, at roll-offs 0.05, 0.10 and 0.20, the strobe error
+                                of the pull-in bound over the samples 192 to 255 after it
 Carrier loop                    QPSK at 10 dB, offset 2e-4 cycle per symbol, tracking gains:
                                 phase rms within 25% of sqrt(Bn T / (Es/N0)), mean loop
                                 frequency within 2e-6 cycle per symbol of the offset
@@ -1280,6 +1286,10 @@ Timing loop pull-in             0.126, 0.132 and 0.105 UI rms at roll-offs
 Output level steps              last step at on-time sample 80, 90 and 100
                                 for 1, 2 and 3 steps (128), against 250, 440
                                 and 620 with the weight of 1/128 alone
+Return to search                last step 90 samples after the return (128),
+                                against 520 without the repeated fast start.
+                                Strobe error 0.121, 0.107 and 0.120 UI rms
+                                (0.15), against 0.235, 0.227 and 0.231 UI
 Carrier loop tracking           phase rms 0.0257 rad (0.0257 +- 25%),
                                 frequency error -1.1e-7 cycle per symbol
 Carrier loop slip window        1 repair in each of 8PSK, QPSK and

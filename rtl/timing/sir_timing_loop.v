@@ -16,6 +16,7 @@ module sir_timing_loop (
     out_ontime_s13,
     out_sym_s13,
     out_track_s13,
+    out_search_s13,
     out_sat_s13,
     out_i_s13,
     out_q_s13,
@@ -34,6 +35,7 @@ module sir_timing_loop (
 );
 
   `include "sir_defs.vh"
+  `include "sir_functions.vh"
 
   localparam integer TIM_SYM_W = 4;
   localparam integer TIM_CORR_W = 21;
@@ -66,6 +68,7 @@ module sir_timing_loop (
   input wire out_ontime_s13;
   input wire [TIM_SYM_W-1:0] out_sym_s13;
   input wire out_track_s13;
+  input wire out_search_s13;
   input wire out_sat_s13;
   input wire [SIR_SMP_W-1:0] out_i_s13;
   input wire [SIR_SMP_W-1:0] out_q_s13;
@@ -96,7 +99,7 @@ module sir_timing_loop (
     input restart_valid;
     input [SIR_CAR_W-1:0] restart_car;
     begin
-      live = (gens[car*SIR_GEN_W+:SIR_GEN_W] == gen) && !(restart_valid && restart_car == car);
+      live = (gens[car*SIR_GEN_W+:SIR_GEN_W] == gen) && !restarted(restart_valid, restart_car, car);
     end
   endfunction
 
@@ -243,7 +246,10 @@ module sir_timing_loop (
   wire signed [SW:0] diff_q_s13 = modulus_s13 ? mid_q_s13 - older_q_s13 : y_q_s13 - prev_q_s13;
   wire signed [SW-1:0] other_i_s13 = modulus_s13 ? prev_i_s13 : mid_i_s13;
   wire signed [SW-1:0] other_q_s13 = modulus_s13 ? prev_q_s13 : mid_q_s13;
-  wire [TIM_WARM_W-1:0] warm_s13 = warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
+  // A return to search runs the warm-up and the pull-in gear again from this
+  // sample, because the carrier may come back at another level and timing.
+  wire [TIM_WARM_W-1:0] warm_s13 = out_search_s13 ? {TIM_WARM_W{1'b0}} :
+                                                    warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
   wire warmed_s13 = (warm_s13 >= TIM_WARM);
   wire pull_s13 = warmed_s13 && (warm_s13 != TIM_PULL_END) && modulus_s13;
   wire               frozen_s13 = out_sat_s13 || prev_sat_q[out_car_s13] ||
@@ -574,7 +580,9 @@ module sir_timing_loop (
   sir_timing_pi #(
       .DETECT_W(XW),
       .CODE_W  (CODE_W),
-      .SHIFT_W (TIM_SHIFT_W)
+      .SHIFT_W (TIM_SHIFT_W),
+      .SYM_W   (TIM_SYM_W),
+      .CORR_W  (TIM_CORR_W)
   ) u_pi (
       .clk             (clk),
       .rst_n           (rst_n),

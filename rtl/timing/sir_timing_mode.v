@@ -20,6 +20,7 @@ module sir_timing_mode (
     bend_car_s13,
     bend_gen_s13,
     track_s13,
+    search_s13,
     tim_mode_valid,
     tim_mode_car,
     tim_mode_gen,
@@ -33,10 +34,11 @@ module sir_timing_mode (
   localparam integer QW = SIR_SEQ_W;
   localparam integer BW = SIR_BURST_CNT_W;
 
-  // the two mode bits of this unit, in this order
+  // the mode bits of this unit, in this order
   localparam integer BIT_WIDE = 0;
   localparam integer BIT_TRACK = 1;
-  localparam integer BITS_W = 2;
+  localparam integer BIT_FOUND = 2;
+  localparam integer BITS_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -55,6 +57,7 @@ module sir_timing_mode (
   input wire [SIR_CAR_W-1:0] bend_car_s13;
   input wire [SIR_GEN_W-1:0] bend_gen_s13;
   output wire track_s13;
+  output wire search_s13;
   output reg tim_mode_valid;
   output reg [SIR_CAR_W-1:0] tim_mode_car;
   output reg [SIR_GEN_W-1:0] tim_mode_gen;
@@ -91,7 +94,7 @@ module sir_timing_mode (
       .event_car       (acq_mode_car),
       .event_gen       (acq_mode_gen),
       .event_index     (acq_mode_seq),
-      .event_bits      ({acq_mode[SIR_MODE_TRACK], acq_mode[SIR_MODE_WIDE]}),
+      .event_bits      ({acq_mode[SIR_MODE_FOUND], acq_mode[SIR_MODE_TRACK], acq_mode[SIR_MODE_WIDE]}),
       .sym_accept      (ontime_s13),
       .sym_car         (out_car_s13),
       .sym_index       (count_s13),
@@ -105,6 +108,9 @@ module sir_timing_mode (
   wire relay_s13 = apply_s13 && (wide_s13 != bits_s13[BIT_WIDE]);
 
   assign track_s13 = apply_s13 ? next_s13[BIT_TRACK] : bits_s13[BIT_TRACK];
+
+  // return to search, which starts the fast start of the loop again
+  assign search_s13 = apply_s13 && bits_s13[BIT_FOUND] && !next_s13[BIT_FOUND];
 
   // ==========================================================================
   // Symbol count and burst ends

@@ -5,7 +5,9 @@
 module sir_timing_pi #(
     parameter integer DETECT_W = 36,
     parameter integer CODE_W   = 10,
-    parameter integer SHIFT_W  = 6
+    parameter integer SHIFT_W  = 6,
+    parameter integer SYM_W    = 4,
+    parameter integer CORR_W   = 21
 ) (
     clk,
     rst_n,
@@ -32,9 +34,10 @@ module sir_timing_pi #(
 );
 
   `include "sir_defs.vh"
+  `include "sir_functions.vh"
 
-  localparam integer TIM_SYM_W = 4;
-  localparam integer TIM_CORR_W = 21;
+  localparam integer TIM_SYM_W = SYM_W;
+  localparam integer TIM_CORR_W = CORR_W;
   localparam integer TIM_CORR_MAX = 524288;  // 2^-5 of the step, in 2^-24
   localparam integer TIM_STEP_W = SIR_TIM_STEP_W;
   localparam integer TIM_BOUND_SHIFT = 11;  // integrator bound, STEP / 2^11
@@ -154,7 +157,7 @@ module sir_timing_pi #(
   reg [NC*CW-1:0] integ_q;
 
   wire live_s18 = valid_s18 && (rf_gen[car_s18*SIR_GEN_W+:SIR_GEN_W] == gen_s18) &&
-                  !(rf_restart_valid && rf_restart_car == car_s18);
+                  !restarted(rf_restart_valid, rf_restart_car, car_s18);
   wire signed [CW-1:0] integ_s18 = integ_q[car_s18*CW+:CW];
   wire signed [AW-1:0] integ_sum_s18 = {{(AW - CW) {integ_s18[CW-1]}}, integ_s18} +
                                        {{(AW - TW) {inc_s18[TW-1]}}, inc_s18};

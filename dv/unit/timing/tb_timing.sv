@@ -147,6 +147,7 @@ module automatic tb_timing;
     int pend_mode;
     bit track;
     bit wide;
+    bit found;
     int bends;
     longint inputs;
     longint level;
@@ -212,6 +213,7 @@ module automatic tb_timing;
     blank.pend_mode = 0;
     blank.track = 0;
     blank.wide = 0;
+    blank.found = 0;
     blank.bends = 0;
     blank.inputs = 0;
     ref_state[car] = blank;
@@ -300,7 +302,7 @@ module automatic tb_timing;
           longint'(s.prev_i) * (s.mid_i - s.older_i) + longint'(s.prev_q) * (s.mid_q - s.older_q) :
           longint'(o.i - s.prev_i) * s.mid_i + longint'(o.q - s.prev_q) * s.mid_q;
       longint pwr = (longint'(o.i) * o.i + longint'(o.q) * o.q) >> 1;
-      bit frozen = o.sat || s.prev_sat || s.mid_sat || (modulus && s.older_sat) || s.warm < 64;
+      bit frozen;
       bit pull;
       longint wide;
       longint avg_before = s.avg;
@@ -318,6 +320,9 @@ module automatic tb_timing;
       if (due) begin
         s.track = s.pend_mode[SIR_MODE_TRACK];
         s.pend_valid = 0;
+        // return to search: warm-up and pull-in gear again from this symbol
+        if (s.found && !s.pend_mode[SIR_MODE_FOUND]) s.warm = 0;
+        s.found = s.pend_mode[SIR_MODE_FOUND];
         if (s.pend_mode[SIR_MODE_WIDE] != s.wide) begin
           relay_t r;
           r.car = car;
@@ -328,6 +333,7 @@ module automatic tb_timing;
         end
       end
       s.count = (s.count + 1) & 4095;
+      frozen = o.sat || s.prev_sat || s.mid_sat || (modulus && s.older_sat) || s.warm < 64;
       kp = s.track ? ref_cfg_kpt[car] : ref_cfg_kp[car];
       ki = s.track ? ref_cfg_kit[car] : ref_cfg_ki[car];
 
@@ -1077,6 +1083,7 @@ module automatic tb_timing;
     gear_case();
     pull_in_restart(0);
     pull_in_restart(2);
+    search_return_case();
 
     // ------------------------------------------------------------------------
     // Detector gain over the level range
@@ -1332,6 +1339,48 @@ module automatic tb_timing;
     $display("%s: %0.3f UI rms at on-time samples 192-255 (bound 0.15)", name, rms);
     check(count == 24 * 64, {name, ": 64 on-time samples measured per offset"});
     check(rms <= 0.15, {name, ": strobe error within the model bound"});
+  endtask
+
+  // Return to search: a carrier found at symbol 200 drops by 18 dB at
+  // on-time sample 1000, where a mode event returns it to search. The
+  // reference without that event sets the last level step later than 128
+  // samples after the drop, and the unit must match the reference with it
+  // bit-exactly and take its last step within 128 samples.
+  task automatic search_return_case();
+    int drop = 1000;
+    int mode_found = 1 << SIR_MODE_FOUND;
+    int late_step = 0;
+    int late_gain = 0;
+    restart_all();
+    set_cfg(7, step_of(2.125), 7, 14, 0);
+    make_psk(7, 6400, 2.125, 0.3, 3900.0, 83, xa_i, xa_q, 0.05, 99.0);
+    for (int n = int'(drop * 2.125); n < xa_i.size(); n++) begin
+      xa_i[n] = xa_i[n] / 8;
+      xa_q[n] = xa_q[n] / 8;
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      stim = {};
+      for (int n = 0; n < 6400; n += 32) begin
+        push_burst(7, xa_i, xa_q, n, 32, 0);
+        if (n == 256) add_event(7, 200, mode_found, 0, 0);
+        if (pass == 1 && n == 1024) add_event(7, drop, 0, 0, 0);
+      end
+      restart_marks = {};
+      if (pass == 0) begin
+        prepare_split();
+        late_step = ref_state[7].gain_last;
+        late_gain = ref_state[7].gain;
+      end else begin
+        run_case("return to search", 0);
+      end
+    end
+    $display("return to search: gain %0d, last step %0d on-time samples after the drop (%0d without the event)",
+             ref_state[7].gain, ref_state[7].gain_last - drop, late_step - drop);
+    check(ref_state[7].gain == late_gain && ref_state[7].gain > 0,
+          "return to search: same final step as without the event");
+    check(ref_state[7].gain_last - drop <= 128,
+          "return to search: last step within 128 on-time samples");
+    check(late_step - drop > 128, "return to search: the reference without the event steps later");
   endtask
 
   // restart case: expectations before and after the restart
