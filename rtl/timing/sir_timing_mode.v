@@ -67,16 +67,19 @@ module sir_timing_mode (
   // ==========================================================================
   // Per-carrier counts
   // ==========================================================================
-  reg  [ NC*QW-1:0] count_q;
-  reg  [ NC*BW-1:0] burst_q;
+  reg [NC*QW-1:0] count_q;
+  reg [NC*BW-1:0] burst_q;
 
   // ==========================================================================
   // Pending event, due at this on-time sample
   // ==========================================================================
   // The on-time count since the restart is the seq the issue logic gives.
-  wire              ontime_s13 = out_valid_s13 && out_ontime_s13;
-  wire [    QW-1:0] count_s13 = count_q[out_car_s13*QW+:QW];
-  wire              due_s13;
+  wire ontime_s13 = out_valid_s13 && out_ontime_s13;
+  wire [QW-1:0] count_s13 = count_q[out_car_s13*QW+:QW];
+  wire [BITS_W-1:0] event_bits = {
+    acq_mode[SIR_MODE_FOUND], acq_mode[SIR_MODE_TRACK], acq_mode[SIR_MODE_WIDE]
+  };
+  wire due_s13;
   wire [BITS_W-1:0] next_s13;
   wire [BITS_W-1:0] bits_s13;
 
@@ -94,7 +97,7 @@ module sir_timing_mode (
       .event_car       (acq_mode_car),
       .event_gen       (acq_mode_gen),
       .event_index     (acq_mode_seq),
-      .event_bits      ({acq_mode[SIR_MODE_FOUND], acq_mode[SIR_MODE_TRACK], acq_mode[SIR_MODE_WIDE]}),
+      .event_bits      (event_bits),
       .sym_accept      (ontime_s13),
       .sym_car         (out_car_s13),
       .sym_index       (count_s13),
@@ -107,7 +110,7 @@ module sir_timing_mode (
   wire wide_s13 = next_s13[BIT_WIDE];
   wire relay_s13 = apply_s13 && (wide_s13 != bits_s13[BIT_WIDE]);
 
-  assign track_s13 = apply_s13 ? next_s13[BIT_TRACK] : bits_s13[BIT_TRACK];
+  assign track_s13  = apply_s13 ? next_s13[BIT_TRACK] : bits_s13[BIT_TRACK];
 
   // return to search, which starts the fast start of the loop again
   assign search_s13 = apply_s13 && bits_s13[BIT_FOUND] && !next_s13[BIT_FOUND];
