@@ -29,7 +29,14 @@ module sir_equalizer_sva (
     lms_update,
     centre_past,
     offset_wr,
-    eq_range_valid
+    eq_range_valid,
+    bar_live,
+    bar_car,
+    bar_seq,
+    eval_valid,
+    eval_car,
+    eval_seq,
+    defer_wb
 );
 
   `include "sir_defs.vh"
@@ -40,6 +47,7 @@ module sir_equalizer_sva (
   localparam integer CAR_SPACING = 8;
   localparam integer OFFSET_W = 3;
   localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
+  localparam integer DEFER_LEAD = 34;
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +76,13 @@ module sir_equalizer_sva (
   input wire centre_past;
   input wire [OFFSET_W-1:0] offset_wr;
   input wire eq_range_valid;
+  input wire bar_live;
+  input wire [SIR_CAR_W-1:0] bar_car;
+  input wire [SIR_SEQ_W-1:0] bar_seq;
+  input wire eval_valid;
+  input wire [SIR_CAR_W-1:0] eval_car;
+  input wire [SIR_SEQ_W-1:0] eval_seq;
+  input wire defer_wb;
 
   wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -212,6 +227,40 @@ module sir_equalizer_sva (
   a_range_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) eq_range_valid |=> !eq_range_valid);
 
+  // --------------------------------------------------------------------------
+  // Barrier deferral
+  // --------------------------------------------------------------------------
+  // The deferral of a carrier is independent of other carriers only if its
+  // barrier arrives before the first deferred pair, B - 34, is checked.
+  reg [SIR_SEQ_W-1:0] eval_last_q[0:NC-1];
+  reg [NC-1:0] eval_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NC; c = c + 1) begin
+        eval_last_q[c] <= {SIR_SEQ_W{1'b0}};
+      end
+      eval_seen_q <= {NC{1'b0}};
+    end else begin
+      if (eval_valid) begin
+        eval_last_q[eval_car] <= eval_seq;
+        eval_seen_q[eval_car] <= 1'b1;
+      end
+      if (rf_restart_valid) begin
+        eval_seen_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  wire [SIR_SEQ_W-1:0] bar_age = eval_last_q[bar_car] - (bar_seq - DEFER_LEAD[SIR_SEQ_W-1:0]);
+
+  a_defer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bar_live && eval_seen_q[bar_car]) |-> (bar_age >= DEFER_LEAD[SIR_SEQ_W-1:0]));
+
+  a_no_deferred_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) (taps_we && defer_wb) |-> !tap_shift);
+
   a_out_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (eq_valid && seen_q[out_car]) |-> (out_seq == last_seq_q[out_car] + 1'b1));
@@ -245,5 +294,12 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .lms_update      (update_d[6] && lms_d[6]),
     .centre_past     (pull_q[car_d[6]] && (late_q[car_d[6]] || early_q[car_d[6]])),
     .offset_wr       (offset_out_s6),
-    .eq_range_valid  (eq_range_valid)
+    .eq_range_valid  (eq_range_valid),
+    .bar_live        (bar_live),
+    .bar_car         (fs_bar_car),
+    .bar_seq         (fs_bar_seq),
+    .eval_valid      (live_d[4]),
+    .eval_car        (car_d[4]),
+    .eval_seq        (seq_d[4]),
+    .defer_wb        (defer_d[6])
 );

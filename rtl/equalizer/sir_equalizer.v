@@ -21,6 +21,10 @@ module sir_equalizer (
     cr_fb_phase,
     cr_fb_dd,
     cr_fb_mod,
+    fs_bar_valid,
+    fs_bar_car,
+    fs_bar_gen,
+    fs_bar_seq,
     rf_stat_car,
     eq_stat_main,
     eq_valid,
@@ -97,6 +101,13 @@ module sir_equalizer (
   // the record of output s-4 is read with input s+3
   localparam integer FB_BACK = SIR_FB_DELAY + SIR_EQ_LOOKAHEAD;
   localparam [SIR_SEQ_W-1:0] FB_DELAY = FB_BACK[SIR_SEQ_W-1:0];
+  // Shifts are deferred from pair B - 34 to pair B - 1, B the barrier pair.
+  // The barrier arrives 10 clocks after the first header symbol, the output
+  // of pair B - 36, so pair B - 35 can reach its write-back before it and is
+  // never deferred, which keeps the rule independent of other carriers.
+  localparam integer DEFER_LEAD = 34;
+  localparam [SIR_SEQ_W-1:0] DEFER_FIRST = DEFER_LEAD[SIR_SEQ_W-1:0];
+  localparam [SIR_SEQ_W-1:0] DEFER_EARLY = DEFER_FIRST + 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -118,6 +129,10 @@ module sir_equalizer (
   input wire [SIR_PHASE_W-1:0] cr_fb_phase;
   input wire cr_fb_dd;
   input wire [1:0] cr_fb_mod;
+  input wire fs_bar_valid;
+  input wire [SIR_CAR_W-1:0] fs_bar_car;
+  input wire [SIR_GEN_W-1:0] fs_bar_gen;
+  input wire [SIR_SEQ_W-1:0] fs_bar_seq;
   output wire eq_valid;
   output wire [SIR_TAG_W-1:0] eq_tag;
   output wire [SIR_SMP_W-1:0] eq_i;
@@ -434,6 +449,9 @@ module sir_equalizer (
   reg [SIR_TAG_W-1:0] tag_d[2:6];
   reg [(NOUT-1)*SMP2_W-1:0] outs_d[2:7];
   reg [SMP2_W-1:0] y_s7;
+  reg [SIR_SEQ_W-1:0] seq_d[2:4];
+  reg defer_d[5:6];
+  wire defer_s4;
 
   wire [6:2] live_d;
 
@@ -459,6 +477,11 @@ module sir_equalizer (
     settle_d[2] <= settle_next_s1;
     offset_d[2] <= offset_s1;
     flag_d[2] <= flag_next_s1;
+    seq_d[2] <= tag_s1[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+    seq_d[3] <= seq_d[2];
+    seq_d[4] <= seq_d[3];
+    defer_d[5] <= defer_s4;
+    defer_d[6] <= defer_d[5];
     for (j = 3; j <= 6; j = j + 1) begin
       update_d[j] <= update_d[j-1];
       lms_d[j] <= lms_d[j-1];
@@ -490,6 +513,53 @@ module sir_equalizer (
   end
 
   // ==========================================================================
+  // Barrier deferral
+  // ==========================================================================
+  // Each carrier keeps one window of pairs whose shift is deferred. A
+  // barrier that comes while the window still holds its pair B - 35 extends
+  // that window, so the pair is deferred whichever comes first.
+  reg [NC-1:0] defer_on_q;
+  reg [NC*SIR_SEQ_W-1:0] defer_start_q;
+  reg [NC*SIR_SEQ_W-1:0] defer_end_q;
+
+  wire bar_live = fs_bar_valid &&
+      (fs_bar_gen == rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W]) &&
+      !restarted(rf_restart_valid, rf_restart_car, fs_bar_car);
+  wire [SIR_SEQ_W-1:0] bar_start = defer_start_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W];
+  wire [SIR_SEQ_W-1:0] bar_end = defer_end_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W];
+  wire [SIR_SEQ_W-1:0] bar_early = fs_bar_seq - DEFER_EARLY;
+  wire bar_extend = defer_on_q[fs_bar_car] && ((bar_early - bar_start) <= (bar_end - bar_start));
+
+  // stage 4, the pair against the window of its carrier
+  wire [SIR_SEQ_W-1:0] defer_start_s4 = defer_start_q[car_d[4]*SIR_SEQ_W+:SIR_SEQ_W];
+  wire [SIR_SEQ_W-1:0] defer_end_s4 = defer_end_q[car_d[4]*SIR_SEQ_W+:SIR_SEQ_W];
+  assign defer_s4 = defer_on_q[car_d[4]] &&
+      ((seq_d[4] - defer_start_s4) <= (defer_end_s4 - defer_start_s4));
+  wire defer_close_s4 = live_d[4] && defer_on_q[car_d[4]] && (seq_d[4] == defer_end_s4 + 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_on_q    <= {NC{1'b0}};
+      defer_start_q <= {(NC * SIR_SEQ_W) {1'b0}};
+      defer_end_q   <= {(NC * SIR_SEQ_W) {1'b0}};
+    end else begin
+      if (defer_close_s4) begin
+        defer_on_q[car_d[4]] <= 1'b0;
+      end
+      if (bar_live) begin
+        defer_on_q[fs_bar_car] <= 1'b1;
+        defer_end_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq - 1'b1;
+        if (!bar_extend) begin
+          defer_start_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq - DEFER_FIRST;
+        end
+      end
+      if (rf_restart_valid) begin
+        defer_on_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Write-back and output
   // ==========================================================================
   assign taps_we = live_d[6];
@@ -514,8 +584,8 @@ module sir_equalizer (
   reg [NC-1:0] pull_late_q;
   reg [SIR_EQ_TAP_W*NC-1:0] main_q;
 
-  wire shift_late_s6 = update_d[6] && late_q[car_d[6]];
-  wire shift_early_s6 = update_d[6] && early_q[car_d[6]];
+  wire shift_late_s6 = update_d[6] && !defer_d[6] && late_q[car_d[6]];
+  wire shift_early_s6 = update_d[6] && !defer_d[6] && early_q[car_d[6]];
   wire pull_s6 = update_d[6] && lms_d[6] && pull_q[car_d[6]];
   wire pull_late_s6 = pull_late_q[car_d[6]];
 
