@@ -37,6 +37,10 @@ module tb_equalizer;
   logic [ SIR_PHASE_W-1:0] cr_fb_phase;
   logic                    cr_fb_dd;
   logic [             1:0] cr_fb_mod;
+  logic                    fs_bar_valid;
+  logic [   SIR_CAR_W-1:0] fs_bar_car;
+  logic [   SIR_GEN_W-1:0] fs_bar_gen;
+  logic [   SIR_SEQ_W-1:0] fs_bar_seq;
   logic [   SIR_CAR_W-1:0] rf_stat_car;
   wire  [SIR_EQ_TAP_W-1:0] eq_stat_main;
   wire                     eq_valid;
@@ -65,6 +69,10 @@ module tb_equalizer;
       .cr_fb_phase     (cr_fb_phase),
       .cr_fb_dd        (cr_fb_dd),
       .cr_fb_mod       (cr_fb_mod),
+      .fs_bar_valid    (fs_bar_valid),
+      .fs_bar_car      (fs_bar_car),
+      .fs_bar_gen      (fs_bar_gen),
+      .fs_bar_seq      (fs_bar_seq),
       .rf_stat_car     (rf_stat_car),
       .eq_stat_main    (eq_stat_main),
       .eq_valid        (eq_valid),
@@ -564,18 +572,29 @@ module tb_equalizer;
   end
 
   // ==========================================================================
-  // Scripted shifts and range pulses
+  // Scripted shifts, barrier and range pulses
   // ==========================================================================
   // While a carrier is scripted, its shift decisions are overwritten after
-  // every centre write with the script's entry for that write, so only the
-  // scripted shifts are made. The centre write of pair m comes before the
-  // write-back of pair m + 1, which makes the shift.
+  // every centre write, so only the scripted shifts are made. A script entry
+  // for the centre write of pair m sets the decision, which stays set until
+  // the shift is made. Without a deferral that is the write-back of pair
+  // m + 1.
+  localparam int BAR_LATENCY = 10;  // first header symbol out to the barrier
+
   int script_car = -1;
   int script_writes;
   int script_pair[$];
   int script_dir[$];  // +1 taps one symbol earlier (later signal), -1 later
+  int script_pending;
+  int script_made[$];  // pairs whose write-back made a shift
   int range_pulses[NC];
   bit script_due;
+
+  // The barrier of pair bar_seq is sent BAR_LATENCY clocks after the output
+  // of the first header symbol, bar_seq - 39, as the frame synchronizer does.
+  int bar_car = -1;
+  int bar_seq;
+  longint bar_due = -1;
 
   always @(posedge clk) begin
     script_due <= 1'b0;
@@ -583,23 +602,35 @@ module tb_equalizer;
       script_due <= 1'b1;
       script_writes <= script_writes + 1;
     end
+    if (script_car >= 0 && u_dut.taps_we && int'(u_dut.car_d[6]) == script_car &&
+        (u_dut.shift_late_s6 || u_dut.shift_early_s6)) begin
+      script_pending = 0;
+      script_made.push_back(int'(u_dut.tag_d[6][SIR_TAG_SEQ_LSB+:SIR_SEQ_W]) + SIR_EQ_LOOKAHEAD);
+    end
     if (eq_range_valid) range_pulses[eq_range_car]++;
+    if (bar_car >= 0 && eq_valid && int'(eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]) == bar_car &&
+        int'(eq_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W]) == bar_seq - SIR_HDR_LEN - SIR_EQ_LOOKAHEAD) begin
+      bar_due <= cycle + BAR_LATENCY;
+    end
+  end
+
+  always @(negedge clk) begin : barrier
+    fs_bar_valid = 1'b0;
+    if (bar_car >= 0 && cycle == bar_due) begin
+      fs_bar_valid = 1'b1;
+      fs_bar_car = bar_car[SIR_CAR_W-1:0];
+      fs_bar_gen = rf_gen[bar_car*SIR_GEN_W+:SIR_GEN_W];
+      fs_bar_seq = bar_seq[SIR_SEQ_W-1:0];
+    end
   end
 
   always @(negedge clk) begin : scripter
     if (script_due) begin
-      bit late;
-      bit early;
-      late  = 1'b0;
-      early = 1'b0;
       foreach (script_pair[k]) begin
-        if (script_pair[k] == script_writes - 1) begin
-          late  = (script_dir[k] > 0);
-          early = (script_dir[k] < 0);
-        end
+        if (script_pair[k] == script_writes - 1) script_pending = script_dir[k];
       end
-      u_dut.late_q[script_car] = late;
-      u_dut.early_q[script_car] = early;
+      u_dut.late_q[script_car] = (script_pending > 0);
+      u_dut.early_q[script_car] = (script_pending < 0);
     end
   end
 
@@ -753,92 +784,169 @@ module tb_equalizer;
   // --------------------------------------------------------------------------
   // Scripted shifts against the testbench's window model
   // --------------------------------------------------------------------------
-  task automatic shift_case();
-    localparam int CAR = 14;
-    localparam int COUNT = 400;
+  // A shift decided after pair m is made at the write-back of pair m + 1, or
+  // at the barrier pair when m + 1 lies from barrier - 34 to barrier - 1, and
+  // applies from the output of the pair after it, two outputs back.
+  localparam int DEFER_LEAD = 34;
+
+  int script_mismatches;
+  int script_off_symbol;
+  int script_bad_tags;
+  int script_flag_first;
+  int script_flag_last;
+  int script_flagged;
+  int script_range_at;
+  int script_offsets[int];
+  int script_expect_made[$];
+
+  task automatic script_case(input int car, input int count, input int unsigned seed,
+                             input int pairs[$], input int dirs[$], input int barrier);
     localparam int OFFSET_MIN = -3;
     localparam int OFFSET_MAX = 1;
-    int pairs[$] = '{40, 80, 120, 130, 170, 180, 220, 260};
-    int dirs[$] = '{1, -1, -1, -1, 1, 1, 1, 1};
     int tap = 3;
     int offset = 0;
+    bit lost = 1'b0;
     int model_i;
     int model_q;
-    int mismatches = 0;
-    int off_symbol = 0;
-    int bad_tags = 0;
-    int flag_first = -1;
-    int flag_last = -1;
-    int flagged = 0;
-    int range_at = -1;
-    int offset_seen[int];
-    set_steps(CAR, 6, 6, 0);
-    make_axis_stream(CAR, COUNT, 32'h5eed_0030);
-    range_pulses[CAR] = 0;
+    int apply_at[$];
+    script_mismatches = 0;
+    script_off_symbol = 0;
+    script_bad_tags = 0;
+    script_flag_first = -1;
+    script_flag_last = -1;
+    script_flagged = 0;
+    script_range_at = -1;
+    script_offsets.delete();
+    script_expect_made.delete();
+    script_made.delete();
+    foreach (pairs[k]) begin
+      int made = pairs[k] + 1;
+      if (barrier >= 0 && made >= barrier - DEFER_LEAD && made < barrier) made = barrier;
+      script_expect_made.push_back(made);
+      apply_at.push_back(made - 2);
+    end
+    set_steps(car, 6, 6, 0);
+    make_axis_stream(car, count, seed);
+    range_pulses[car] = 0;
     script_pair = pairs;
     script_dir = dirs;
     script_writes = 0;
-    restart(CAR);
-    script_car = CAR;
-    watch_start(CAR);
-    run(16'h0001 << CAR, 32'h0000_1010, 30);
+    script_pending = 0;
+    restart(car);
+    script_car = car;
+    bar_car = (barrier >= 0) ? car : -1;
+    bar_seq = barrier;
+    watch_start(car);
+    run(16'h0001 << car, seed ^ 32'h0000_1010, 30);
     watch_car = -1;
     script_car = -1;
-    // A shift decided after pair m is made at pair m + 1 and applies from
-    // the output of pair m + 2, output m - 1.
-    for (int s = 0; s < out_i[CAR].size(); s++) begin
+    bar_car = -1;
+    for (int s = 0; s < out_i[car].size(); s++) begin
       int pair;
-      foreach (pairs[k]) begin
-        if (s == pairs[k] - 1) begin
+      foreach (apply_at[k]) begin
+        if (s == apply_at[k]) begin
           if (dirs[k] > 0) begin
             tap -= 2;
             if (offset < OFFSET_MAX) offset++;
-            else range_at = s;
+            else script_range_at = s;
           end else begin
             tap += 2;
             if (offset > OFFSET_MIN) offset--;
-            else range_at = s;
+            else script_range_at = s;
           end
-          offset_seen[offset] = 1;
+          script_offsets[offset] = 1;
+          // a tap moved off the span is dropped
+          if (tap < 0 || tap > 7) lost = 1'b1;
         end
       end
       // tap k sits on sample k of pairs s-1+offset to s+2+offset
       pair = s - 1 + offset + tap / 2;
-      if (tap < 0 || tap > 7) begin
+      if (lost) begin
         model_i = 0;
         model_q = 0;
       end else if (tap % 2 == 1) begin
-        model_i = stim_on_i[CAR][pair];
-        model_q = stim_on_q[CAR][pair];
+        model_i = stim_on_i[car][pair];
+        model_q = stim_on_q[car][pair];
       end else begin
-        model_i = stim_mid_i[CAR][pair];
-        model_q = stim_mid_q[CAR][pair];
+        model_i = stim_mid_i[car][pair];
+        model_q = stim_mid_q[car][pair];
       end
-      if (out_i[CAR][s] != model_i || out_q[CAR][s] != model_q) mismatches++;
-      if (range_at < 0 && (out_i[CAR][s] != stim_on_i[CAR][s] || out_q[CAR][s] != stim_on_q[CAR][s])) begin
-        off_symbol++;
+      if (out_i[car][s] != model_i || out_q[car][s] != model_q) script_mismatches++;
+      if (script_range_at < 0 && (out_i[car][s] != stim_on_i[car][s] || out_q[car][s] != stim_on_q[car][s])) begin
+        script_off_symbol++;
       end
-      if (out_tag[CAR][s][SIR_TAG_SEQ_LSB+:SIR_SEQ_W] != s[SIR_SEQ_W-1:0] ||
-          !out_tag[CAR][s][SIR_TAG_EQLAT]) begin
-        bad_tags++;
+      if (out_tag[car][s][SIR_TAG_SEQ_LSB+:SIR_SEQ_W] != s[SIR_SEQ_W-1:0] ||
+          !out_tag[car][s][SIR_TAG_EQLAT]) begin
+        script_bad_tags++;
       end
-      if (out_tag[CAR][s][SIR_TAG_EQRANGE]) begin
-        flagged++;
-        if (flag_first < 0) flag_first = s;
-        flag_last = s;
+      if (out_tag[car][s][SIR_TAG_EQRANGE]) begin
+        script_flagged++;
+        if (script_flag_first < 0) script_flag_first = s;
+        script_flag_last = s;
       end
     end
-    $display("  shifts: %0d made, %0d outputs, %0d off the model, %0d off their symbol before the range ran out",
-             shifts, out_i[CAR].size(), mismatches, off_symbol);
-    $display("  shifts: past the range at output %0d, flagged outputs %0d to %0d, %0d range pulses",
-             range_at, flag_first, flag_last, range_pulses[CAR]);
-    check(shifts == pairs.size() && out_i[CAR].size() == COUNT - 3 && mismatches == 0 &&
-          bad_tags == 0, "shifts: every output equals the window model, sequence continuous");
-    check(off_symbol == 0 && offset_seen.exists(OFFSET_MAX) && offset_seen.exists(-2),
+    $display("  %0d shifts made at pairs%s (model%s), %0d outputs, %0d off the model", shifts,
+             pair_list(script_made), pair_list(script_expect_made), out_i[car].size(), script_mismatches);
+    $display("  past the range at output %0d, flagged outputs %0d to %0d, %0d range pulses",
+             script_range_at, script_flag_first, script_flag_last, range_pulses[car]);
+  endtask
+
+  function automatic string pair_list(input int pairs[$]);
+    pair_list = "";
+    foreach (pairs[k]) pair_list = {pair_list, $sformatf(" %0d", pairs[k])};
+  endfunction
+
+  // every output equals the model, the sequence is continuous and the shifts
+  // are made where the model makes them
+  function automatic bit script_exact(input int car, input int count);
+    script_exact = script_made == script_expect_made && out_i[car].size() == count - 3 &&
+        script_mismatches == 0 && script_bad_tags == 0;
+  endfunction
+
+  // one range pulse and 69 outputs flagged from the output of the slip
+  function automatic bit script_flag_once(input int car, input int range_output);
+    script_flag_once = script_range_at == range_output && script_flag_first == range_output &&
+        script_flag_last == range_output + 68 && script_flagged == 69 && range_pulses[car] == 1;
+  endfunction
+
+  task automatic shift_case();
+    localparam int CAR = 14;
+    localparam int COUNT = 400;
+    int pairs[$] = '{40, 80, 120, 130, 170, 180, 220, 260};
+    int dirs[$] = '{1, -1, -1, -1, 1, 1, 1, 1};
+    script_case(CAR, COUNT, 32'h5eed_0030, pairs, dirs, -1);
+    check(script_exact(CAR, COUNT), "shifts: every output equals the window model, sequence continuous");
+    check(script_off_symbol == 0 && script_offsets.exists(1) && script_offsets.exists(-2),
           "shifts: each way and twice in a row, every output keeps its symbol");
-    check(range_at == pairs[pairs.size()-1] - 1 && flag_first == range_at &&
-          flag_last == range_at + 68 && flagged == 69 && range_pulses[CAR] == 1,
-          "shifts: a shift past the range flags 69 outputs and pulses once");
+    check(script_flag_once(CAR, 259), "shifts: a shift past the range flags 69 outputs and pulses once");
+  endtask
+
+  // Three shifts towards older samples take the offset to -3 and the unit
+  // tap off the span, so the outputs from then on are zero, and the fourth
+  // shift passes the range.
+  task automatic range_older_case();
+    localparam int CAR = 6;
+    localparam int COUNT = 240;
+    int pairs[$] = '{40, 60, 80, 120};
+    int dirs[$] = '{-1, -1, -1, -1};
+    script_case(CAR, COUNT, 32'h5eed_0050, pairs, dirs, -1);
+    check(script_exact(CAR, COUNT) && script_offsets.exists(-3) && script_off_symbol == 40,
+          "range at -3: every output equals the window model, sequence continuous");
+    check(script_flag_once(CAR, 119), "range at -3: the shift past the range flags 69 outputs and pulses once");
+  endtask
+
+  // The barrier pair is 200, so shifts are deferred from pair 166 to 199.
+  // The decision after pair 164 is made at pair 165, the first pair that a
+  // barrier can miss, and the one after pair 180 waits for pair 200.
+  task automatic defer_case();
+    localparam int CAR = 9;
+    localparam int COUNT = 300;
+    localparam int BARRIER = 200;
+    int pairs[$] = '{100, 164, 180};
+    int dirs[$] = '{1, -1, 1};
+    script_case(CAR, COUNT, 32'h5eed_0060, pairs, dirs, BARRIER);
+    check(script_exact(CAR, COUNT) && script_off_symbol == 0 && script_range_at < 0,
+          "defer: a shift inside the header window waits for the barrier pair, every output on the model");
   endtask
 
   task automatic run_tests();
@@ -850,6 +958,10 @@ module tb_equalizer;
     rf_restart_car = '0;
     acq_state = '0;
     rf_stat_car = '0;
+    fs_bar_valid = 1'b0;
+    fs_bar_car = '0;
+    fs_bar_gen = '0;
+    fs_bar_seq = '0;
     iss_valid = 1'b0;
     iss_tag = '0;
     iss_mid_i = '0;
@@ -1115,6 +1227,16 @@ module tb_equalizer;
     // 12. Drift of two symbols, the second shift past the range
     // ------------------------------------------------------------------------
     range_drift_case();
+
+    // ------------------------------------------------------------------------
+    // 13. Scripted shift past the range at offset -3
+    // ------------------------------------------------------------------------
+    range_older_case();
+
+    // ------------------------------------------------------------------------
+    // 14. Scripted shift inside a header, deferred to the barrier pair
+    // ------------------------------------------------------------------------
+    defer_case();
 
     $display("%0d passed, %0d failed, %0d known issues", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "equalizer tests failed");
