@@ -592,9 +592,12 @@ module tb_equalizer;
 
   // The barrier of pair bar_seq is sent BAR_LATENCY clocks after the output
   // of the first header symbol, bar_seq - 39, as the frame synchronizer does.
+  // A second barrier, bar_next, can replace it in the same way.
   int bar_car = -1;
   int bar_seq;
+  int bar_next;
   longint bar_due = -1;
+  longint bar_next_due = -1;
 
   always @(posedge clk) begin
     script_due <= 1'b0;
@@ -612,6 +615,10 @@ module tb_equalizer;
         int'(eq_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W]) == bar_seq - SIR_HDR_LEN - SIR_EQ_LOOKAHEAD) begin
       bar_due <= cycle + BAR_LATENCY;
     end
+    if (bar_car >= 0 && eq_valid && int'(eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]) == bar_car &&
+        int'(eq_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W]) == bar_next - SIR_HDR_LEN - SIR_EQ_LOOKAHEAD) begin
+      bar_next_due <= cycle + BAR_LATENCY;
+    end
   end
 
   always @(negedge clk) begin : barrier
@@ -621,6 +628,12 @@ module tb_equalizer;
       fs_bar_car = bar_car[SIR_CAR_W-1:0];
       fs_bar_gen = rf_gen[bar_car*SIR_GEN_W+:SIR_GEN_W];
       fs_bar_seq = bar_seq[SIR_SEQ_W-1:0];
+    end
+    if (bar_car >= 0 && cycle == bar_next_due) begin
+      fs_bar_valid = 1'b1;
+      fs_bar_car = bar_car[SIR_CAR_W-1:0];
+      fs_bar_gen = rf_gen[bar_car*SIR_GEN_W+:SIR_GEN_W];
+      fs_bar_seq = bar_next[SIR_SEQ_W-1:0];
     end
   end
 
@@ -786,7 +799,8 @@ module tb_equalizer;
   // --------------------------------------------------------------------------
   // A shift decided after pair m is made at the write-back of pair m + 1, or
   // at the barrier pair when m + 1 lies from barrier - 34 to barrier - 1, and
-  // applies from the output of the pair after it, two outputs back.
+  // applies from the output of the pair after it, two outputs back. A second
+  // barrier whose pair - 35 lies in that window extends it to its own pair.
   localparam int DEFER_LEAD = 34;
 
   int script_mismatches;
@@ -800,7 +814,8 @@ module tb_equalizer;
   int script_expect_made[$];
 
   task automatic script_case(input int car, input int count, input int unsigned seed,
-                             input int pairs[$], input int dirs[$], input int barrier);
+                             input int pairs[$], input int dirs[$], input int barrier,
+                             input int barrier_next);
     localparam int OFFSET_MIN = -3;
     localparam int OFFSET_MAX = 1;
     int tap = 3;
@@ -809,6 +824,8 @@ module tb_equalizer;
     int model_i;
     int model_q;
     int apply_at[$];
+    int window_start = barrier - DEFER_LEAD;
+    int window_end = barrier - 1;
     script_mismatches = 0;
     script_off_symbol = 0;
     script_bad_tags = 0;
@@ -819,9 +836,13 @@ module tb_equalizer;
     script_offsets.delete();
     script_expect_made.delete();
     script_made.delete();
+    if (barrier_next >= 0 && barrier_next - DEFER_LEAD - 1 >= window_start &&
+        barrier_next - DEFER_LEAD - 1 <= window_end) begin
+      window_end = barrier_next - 1;
+    end
     foreach (pairs[k]) begin
       int made = pairs[k] + 1;
-      if (barrier >= 0 && made >= barrier - DEFER_LEAD && made < barrier) made = barrier;
+      if (barrier >= 0 && made >= window_start && made <= window_end) made = window_end + 1;
       script_expect_made.push_back(made);
       apply_at.push_back(made - 2);
     end
@@ -836,6 +857,7 @@ module tb_equalizer;
     script_car = car;
     bar_car = (barrier >= 0) ? car : -1;
     bar_seq = barrier;
+    bar_next = barrier_next;
     watch_start(car);
     run(16'h0001 << car, seed ^ 32'h0000_1010, 30);
     watch_car = -1;
@@ -914,7 +936,7 @@ module tb_equalizer;
     localparam int COUNT = 400;
     int pairs[$] = '{40, 80, 120, 130, 170, 180, 220, 260};
     int dirs[$] = '{1, -1, -1, -1, 1, 1, 1, 1};
-    script_case(CAR, COUNT, 32'h5eed_0030, pairs, dirs, -1);
+    script_case(CAR, COUNT, 32'h5eed_0030, pairs, dirs, -1, -1);
     check(script_exact(CAR, COUNT), "shifts: every output equals the window model, sequence continuous");
     check(script_off_symbol == 0 && script_offsets.exists(1) && script_offsets.exists(-2),
           "shifts: each way and twice in a row, every output keeps its symbol");
@@ -929,7 +951,7 @@ module tb_equalizer;
     localparam int COUNT = 240;
     int pairs[$] = '{40, 60, 80, 120};
     int dirs[$] = '{-1, -1, -1, -1};
-    script_case(CAR, COUNT, 32'h5eed_0050, pairs, dirs, -1);
+    script_case(CAR, COUNT, 32'h5eed_0050, pairs, dirs, -1, -1);
     check(script_exact(CAR, COUNT) && script_offsets.exists(-3) && script_off_symbol == 40,
           "range at -3: every output equals the window model, sequence continuous");
     check(script_flag_once(CAR, 119), "range at -3: the shift past the range flags 69 outputs and pulses once");
@@ -944,9 +966,21 @@ module tb_equalizer;
     localparam int BARRIER = 200;
     int pairs[$] = '{100, 164, 180};
     int dirs[$] = '{1, -1, 1};
-    script_case(CAR, COUNT, 32'h5eed_0060, pairs, dirs, BARRIER);
+    script_case(CAR, COUNT, 32'h5eed_0060, pairs, dirs, BARRIER, -1);
     check(script_exact(CAR, COUNT) && script_off_symbol == 0 && script_range_at < 0,
           "defer: a shift inside the header window waits for the barrier pair, every output on the model");
+  endtask
+
+  // A second barrier at pair 215 arrives while the window of the first still
+  // holds its pair 180, so the window runs on to pair 214.
+  task automatic defer_replace_case();
+    localparam int CAR = 7;
+    localparam int COUNT = 300;
+    int pairs[$] = '{164, 178};
+    int dirs[$] = '{-1, 1};
+    script_case(CAR, COUNT, 32'h5eed_0070, pairs, dirs, 200, 215);
+    check(script_exact(CAR, COUNT) && script_off_symbol == 0 && script_range_at < 0,
+          "defer: a replacing barrier extends the window to its own pair, every output on the model");
   endtask
 
   task automatic run_tests();
@@ -1237,6 +1271,7 @@ module tb_equalizer;
     // 14. Scripted shift inside a header, deferred to the barrier pair
     // ------------------------------------------------------------------------
     defer_case();
+    defer_replace_case();
 
     $display("%0d passed, %0d failed, %0d known issues", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "equalizer tests failed");
