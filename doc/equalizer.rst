@@ -29,7 +29,7 @@ within seven clocks. Every per-carrier recursion therefore closes before the
 next input of that carrier. The LMS error needs the phase that carrier
 recovery used on an earlier output, and the taps are adapted with a fixed
 delay of five symbols for that reason. The output of a carrier is therefore a function of its own inputs,
-its own feedback records and its own settings only.
+its own feedback records, its own barriers and its own settings only.
 
 All arithmetic is integer. In this document ``>>`` is an arithmetic shift
 right (floor division by a power of two), ``sat16`` limits a value to -32768
@@ -57,6 +57,8 @@ Port                    Dir     Meaning
 ``cr_fb_phase``         in      phase used by carrier recovery, U16 cycles
 ``cr_fb_dd``            in      the symbol was processed decision-directed
 ``cr_fb_mod``           in      modulation in which it was decided
+``fs_bar_valid``        in      barrier set by the frame synchronizer (section 3.3)
+``fs_bar_car/gen/seq``  in      its carrier, generation and barrier pair B
 ``rf_stat_car``         in      carrier of the main tap readout
 ``eq_stat_main``        out     main tap of that carrier, ``SIR_STAT_LAT`` clocks later
 ``eq_valid``            out     one output symbol
@@ -116,30 +118,18 @@ The offset +1 needs the pair s + 3, so the carrier waits one symbol slot for
 it. That slot is taken once, at restart, and every carrier runs at the
 longer latency from its first output on. A design that starts at a latency
 of 2 and waits its slot at the first shift towards newer samples was
-considered and not chosen, for the following reasons:
-
-* Its latency can only grow. Returning to 2 would need two outputs from one
-  input pair, and the filter is busy for the two clocks of every pair, so
-  after its first such shift a carrier runs at 3 anyway.
-* While its latency can change, the barrier must be placed at the latency of
-  the detecting symbol and no shift may take effect between a detection and
-  the release of its barrier. The equalizer cannot see a detection of one of
-  its last two outputs in time (the barrier leaves 10 clocks after the
-  detecting output, and the next pair of the carrier can be processed 8
-  clocks after it), so a deferral taken from the barrier would depend on
-  the traffic of other carriers, against the isolation of section 1.
-* With one latency, a shift inside a header moves neither the barrier nor
-  any header symbol, so no shift needs to be deferred and the first data
-  symbol never leaves the equalizer before its header result (section 3.2).
-
-The price is one symbol of latency and one more symbol in the symbol queue
-during a header wait.
+considered and not chosen. Its latency can only grow, because returning to 2
+would need two outputs from one input pair while the filter is busy for the
+two clocks of every pair. While the latency can change, the barrier would
+also have to follow the latency of the detecting symbol. The price of the
+fixed latency is one symbol of latency and one more symbol in the symbol
+queue during a header wait.
 
 3.2 Header Barrier
 ------------------
 
 The frame synchronizer sets the barrier at the first data symbol plus
-``SIR_EQ_LOOKAHEAD``, so issue stops before the pair with ``seq`` FD + 3,
+``SIR_EQ_LOOKAHEAD``, so issue stops before the pair with ``seq`` B = FD + 3,
 FD being the first data symbol. The last header symbol FD - 1 needs the pair
 FD + 2, which is issued, and FD needs FD + 3, which is held until the header
 result or the header-wait timeout. Every output carries ``SIR_TAG_EQLAT``,
@@ -149,6 +139,48 @@ latency nor the count of outputs, so the flywheel, the symbol store and the
 header slicing of the frame synchronizer see every symbol exactly once and
 in order, whatever shifts within the range are made inside a frame. A shift
 past the range is described in section 4.6.
+
+3.3 Shift Deferral
+------------------
+
+A shift is not made between the detection of a header and the release of
+its barrier, so the header is equalized with one set of taps and the first
+data symbol leaves with its header result. The equalizer takes the barrier
+from ``fs_bar`` and keeps, per carrier, a window of pairs by ``seq``. The
+write-back of a pair inside the window makes no shift and no shift past the
+range. The decision stays pending, is formed again after every write-back
+from the unshifted taps, and is made by the first update from pair B on if
+the centre still calls for it. The barrier pair is issued only after the
+release (or after the wait budget has run out), so a deferred shift takes
+effect at the release and applies from output FD + 1. The window is listed
+in the following table.
+
+======================================  ==========================================
+Quantity                                Value
+======================================  ==========================================
+first deferred pair                     B - 34
+last deferred pair                      B - 1
+pair that makes a deferred shift        first update from pair B on
+window closed                           at pair B, and by a restart
+======================================  ==========================================
+
+The detection is completed by the first header symbol FD - 36, the output of
+pair B - 36, and ``fs_bar`` follows that output by the 10 clocks of the frame
+synchronizer. The next pair of the carrier can reach its write-back 8 clocks
+after pair B - 36, before the barrier, so the window starts one pair later,
+at B - 34, which always follows the barrier. Deferring pair B - 35 only when
+the barrier has already arrived would make the taps depend on the traffic of
+other carriers (section 1). A shift made at the write-back of pair B - 36 or
+B - 35 therefore stands, and header symbols 0 and 1 can be equalized with
+the taps before it and symbols 2 to 35 with the taps after it. The bound
+checker requires every barrier to arrive before pair B - 34 of its carrier
+reaches stage 4, where the window is checked.
+
+A barrier that replaces an open barrier of the carrier (Frame Synchronizer,
+section 7) moves the end of the window to its own B - 1. When the open
+window still holds the new pair B - 35, the window keeps its start, so that
+pair is deferred whether it is checked before or after the new barrier.
+Otherwise the window starts at the new B - 34.
 
 4 Adaptation
 ============
@@ -313,7 +345,7 @@ is formed from the taps written by the previous update of the carrier,
 together with the leakage flag and its side, and is stored in per-carrier
 flops 6 clocks after that write-back, before the next pair of the carrier
 reaches its write-back. The shift thus happens at a fixed symbol of the carrier's own
-stream.
+stream, or at the first update after the deferral window of section 3.3.
 
 4.6 Shift Past the Range
 ------------------------
@@ -375,7 +407,8 @@ an update in the same clock. Items of k that are in the pipeline are dropped
 at every stage and write nothing back. The next pair of k reads the default
 context: unit centre tap, zero history, zero past outputs, no pending
 error, no skipped updates, window offset 0 and no range flag. The shift decision and leakage flag of k are
-cleared and its main tap is set to 3 in the same clock. Pairs whose generation differs from
+cleared, its deferral window is closed and its main tap is set to 3 in the
+same clock. A barrier of another generation is ignored. Pairs whose generation differs from
 ``rf_gen`` are dropped.
 
 7 Storage
@@ -400,8 +433,9 @@ records          128 x 31 bits   seq, phase, dd, modulation            on arriva
 ===============  ==============  ====================================  ==========
 
 Flops hold the input count (2 bits), the 8 record valid bits, the shift
-decision (2 bits), the leakage flag and its side and the main tap (3 bits)
-of each carrier.
+decision (2 bits), the leakage flag and its side, the main tap (3 bits) and
+the deferral window (a valid bit and two 12-bit ``seq`` bounds) of each
+carrier.
 
 8 Verification
 ==============
@@ -470,6 +504,20 @@ range drift            as drift, ramped by +2 symbols over 40000       two shift
                                                                        n on symbol n before the flag
                                                                        and on n - 1 from it on, no
                                                                        other symbol error (at most 1)
+range at -3            as scripted shifts, decisions after pairs 40,   4 shifts, all 237 outputs equal
+                       60, 80 (towards older samples, offset -3) and   to the model, sequence numbers
+                       120 (past the range), 240 pairs                 continuous, the last shift flags
+                                                                       outputs 119 to 187 and gives one
+                                                                       range pulse
+deferred shift         as scripted shifts, barrier pair B = 200 sent   shifts made at pairs 101, 165
+                       10 clocks after output 161, decisions after     and 200, all 297 outputs equal
+                       pairs 100 (newer), 164 (older) and 180          to the model and on their own
+                       (newer, inside the window), 300 pairs           symbol, sequence numbers
+                                                                       continuous, no range pulse
+replacing barrier      as deferred shift, a second barrier at pair     shifts made at pairs 165 and
+                       215 sent 10 clocks after output 176,            215, all 297 outputs equal to
+                       decisions after pairs 164 (older) and 178       the model and on their own
+                       (newer), 300 pairs                              symbol, no range pulse
 =====================  ==============================================  ===============================
 
 The drift and held cases run in DD-LMS from the first output, so every
@@ -485,10 +533,18 @@ sample under the unit tap at the model's offset, the tap and the offset
 moving as sections 3.1 and 4.6 state. A shift past the range at offset +1
 moves the unit tap off the span, so the outputs after it are zero in the
 model and in the block. The range drift case makes the same shift past the
-range with adapting taps, so the slip and its flag are seen in lock. The
-shift past the range at offset -3 is not exercised, because a unit tap
-reaches the end of the span at offset -2 and a drift of four symbols would
-take over 80,000 symbols at the ramp of these cases.
+range with adapting taps, so the slip and its flag are seen in lock. A
+unit tap leaves the span at offset -3, so in the range case at -3 the model
+and the block give zero outputs from output 79 on. That case checks the
+flag, the pulse and the sequence of the shift past the range, not the
+skipped symbol. A drift of four symbols would take over 80,000 symbols at
+the ramp of the drift cases.
+
+In the deferred case the testbench sends ``fs_bar`` 10 clocks after the
+output of the first header symbol, as the frame synchronizer does, and keeps
+a scripted decision set until the shift is made. The decision after pair 164
+is made at pair 165 (B - 35), the last pair before the window, and the one
+after pair 180 waits for pair 200.
 
 The decision error of the drift and held cases is the rms of y minus its
 own QPSK decision. Most of it is the gain deficit of about 12% that a leakage of
@@ -501,8 +557,9 @@ centring rule removes. While the readout is checked, the index
 idle one, which checks the latency of 2 clocks as well.
 
 The top-level tests that depend on the latency and the header barrier were
-run on this design in one ``make test-top TOP_TESTS="<tests>" TOP_JOBS=2``.
-Their results are listed in the following table.
+run on the design before the shift deferral of section 3.3 in one
+``make test-top TOP_TESTS="<tests>" TOP_JOBS=2``, and were not run again on
+this design. Their results are listed in the following table.
 
 ========================================  ===========================================  ==========
 Test                                      Result                                       Bound
@@ -517,9 +574,35 @@ Test                                      Result                                
 ``top_multi_isolation``                   every alone run a prefix of the shared run   bit-exact
 ========================================  ===========================================  ==========
 
-The top-level tests of a drift that forces a shift in track
-(``top_eq_shift_drift``) and of a shift requested inside a header
-(``top_eq_shift_in_header``) are not part of this run.
+The tests of the shift deferral were run on this design in one
+``make test-top TOP_TESTS="<tests>" TOP_JOBS=2``. Their results are listed
+in the following table.
+
+=========================================  ==========================================================
+Test                                       Result
+=========================================  ==========================================================
+``top_eq_shift_drift``                     pass, 7 frames, 1 bit error in 14,336 bits (bound 72),
+                                           ``EQ_RANGE`` 0
+``top_eq_shift_in_header``                 fail (known issue), ``EQ_RANGE`` 5, frame 3 delivered
+                                           with its header and flagged, its data one symbol late
+                                           (1,042 of 2,048 decisions wrong), frame 4 not delivered
+``top_impair_multipath_1p5_6db``           pass, 14 frames, 56 bit errors in 28,672 bits (bound 125)
+``top_acq_confirm_early_late``             pass
+=========================================  ==========================================================
+
+``top_link_1m_all_mods_mixed_pilots`` was started in the same run and was
+not run to completion on this design.
+
+In ``top_eq_shift_in_header`` the deferral holds the shift of the first move
+until the barrier of frame 3 is released, so the header of frame 3 now
+decodes. The carrier reaches that move with its window offset already at
++1, the end of the range towards newer samples, so the deferred shift
+passes the range at the release and frame 3 repeats one symbol from its
+first data symbol on. ``EQ_MAIN`` reads a change from 4 to 2 in search,
+before the first header (clock 1,088), which is where a shift by a CMA
+update takes the offset to +1. A shift in search moves the window although
+no frame alignment exists yet, and so spends the single symbol of range
+towards newer samples before lock.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
@@ -530,6 +613,8 @@ write-back of that carrier, and that after the first LMS update of a carrier
 a shift is written only from a centre past both the leakage limit and the
 shift limit, that every output carries ``SIR_TAG_EQLAT``, that the window
 offset written back stays within -3 to +1 and that ``eq_range_valid`` is a
-one-clock pulse. The unit testbench also binds
+one-clock pulse. For the deferral it checks that no shift is written from a
+pair inside the window and that every barrier arrives before pair B - 34 of
+its carrier is checked at stage 4. The unit testbench also binds
 ``sir_eq_context_sva``, which requires the history, tap and error stores to be
 written only for a live item.
