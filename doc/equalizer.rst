@@ -588,10 +588,9 @@ Test                                       Result
                                            (1,042 of 2,048 decisions wrong), frame 4 not delivered
 ``top_impair_multipath_1p5_6db``           pass, 14 frames, 56 bit errors in 28,672 bits (bound 125)
 ``top_acq_confirm_early_late``             pass
+``top_link_1m_all_mods_mixed_pilots``      pass, 0, 0 and 2 bit errors in 3,072, 6,144 and
+                                           9,216 bits (bounds 5, 6 and 6)
 =========================================  ==========================================================
-
-``top_link_1m_all_mods_mixed_pilots`` was started in the same run and was
-not run to completion on this design.
 
 In ``top_eq_shift_in_header`` the deferral holds the shift of the first move
 until the barrier of frame 3 is released, so the header of frame 3 now
@@ -599,8 +598,8 @@ decodes. The carrier reaches that move with its window offset already at
 +1, the end of the range towards newer samples, so the deferred shift
 passes the range at the release and frame 3 repeats one symbol from its
 first data symbol on. ``EQ_MAIN`` reads a change from 4 to 2 in search,
-before the first header (clock 1,088), which is where a shift by a CMA
-update takes the offset to +1. A shift in search moves the window although
+before the first header (clock 1,088), which indicates a shift by a CMA
+update that takes the offset to +1. A shift in search moves the window although
 no frame alignment exists yet, and so spends the single symbol of range
 towards newer samples before lock.
 
