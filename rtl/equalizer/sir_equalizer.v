@@ -451,7 +451,9 @@ module sir_equalizer (
   reg [SMP2_W-1:0] y_s7;
   reg [SIR_SEQ_W-1:0] seq_d[2:4];
   reg defer_d[5:6];
+  reg framed_d[5:6];
   wire defer_s4;
+  wire framed_s4;
 
   wire [6:2] live_d;
 
@@ -482,6 +484,8 @@ module sir_equalizer (
     seq_d[4] <= seq_d[3];
     defer_d[5] <= defer_s4;
     defer_d[6] <= defer_d[5];
+    framed_d[5] <= framed_s4;
+    framed_d[6] <= framed_d[5];
     for (j = 3; j <= 6; j = j + 1) begin
       update_d[j] <= update_d[j-1];
       lms_d[j] <= lms_d[j-1];
@@ -519,6 +523,7 @@ module sir_equalizer (
   // barrier that comes while the window still holds its pair B - 35 extends
   // that window, so the pair is deferred whichever comes first.
   reg [NC-1:0] defer_on_q;
+  reg [NC-1:0] framed_q;
   reg [NC*SIR_SEQ_W-1:0] defer_start_q;
   reg [NC*SIR_SEQ_W-1:0] defer_end_q;
 
@@ -537,14 +542,23 @@ module sir_equalizer (
       ((seq_d[4] - defer_start_s4) <= (defer_end_s4 - defer_start_s4));
   wire defer_close_s4 = live_d[4] && defer_on_q[car_d[4]] && (seq_d[4] == defer_end_s4 + 1'b1);
 
+  // Until the first deferred pair since restart the outputs have no frame
+  // alignment, so a shift moves the taps and keeps the window. Offsets made
+  // by shifts in search would otherwise use up the range before lock.
+  assign framed_s4 = framed_q[car_d[4]] || defer_s4;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       defer_on_q    <= {NC{1'b0}};
+      framed_q      <= {NC{1'b0}};
       defer_start_q <= {(NC * SIR_SEQ_W) {1'b0}};
       defer_end_q   <= {(NC * SIR_SEQ_W) {1'b0}};
     end else begin
       if (defer_close_s4) begin
         defer_on_q[car_d[4]] <= 1'b0;
+      end
+      if (live_d[4] && defer_s4) begin
+        framed_q[car_d[4]] <= 1'b1;
       end
       if (bar_live) begin
         defer_on_q[fs_bar_car] <= 1'b1;
@@ -555,6 +569,7 @@ module sir_equalizer (
       end
       if (rf_restart_valid) begin
         defer_on_q[rf_restart_car] <= 1'b0;
+        framed_q[rf_restart_car]   <= 1'b0;
       end
     end
   end
@@ -616,9 +631,11 @@ module sir_equalizer (
   // window follows the taps, within the offset range
   wire late_room_s6 = (offset_d[6] != OFFSET_MAX);
   wire early_room_s6 = (offset_d[6] != OFFSET_MIN);
-  wire past_range_s6 = (shift_late_s6 && !late_room_s6) || (shift_early_s6 && !early_room_s6);
-  wire [OFFSET_W-1:0] offset_out_s6 = (shift_late_s6 && late_room_s6) ? offset_d[6] + 1'b1 :
-      (shift_early_s6 && early_room_s6) ? offset_d[6] - 1'b1 : offset_d[6];
+  wire move_late_s6 = shift_late_s6 && framed_d[6];
+  wire move_early_s6 = shift_early_s6 && framed_d[6];
+  wire past_range_s6 = (move_late_s6 && !late_room_s6) || (move_early_s6 && !early_room_s6);
+  wire [OFFSET_W-1:0] offset_out_s6 = (move_late_s6 && late_room_s6) ? offset_d[6] + 1'b1 :
+      (move_early_s6 && early_room_s6) ? offset_d[6] - 1'b1 : offset_d[6];
   wire [FLAG_W-1:0] flag_out_s6 = past_range_s6 ? FLAG_LEN : flag_d[6];
 
   assign taps_wr = {flag_out_s6, offset_out_s6, settle_out_s6, taps_out_s6};

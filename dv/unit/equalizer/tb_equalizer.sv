@@ -340,6 +340,10 @@ module tb_equalizer;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4] = leak[3:0];
   endtask
 
+  // Most cases model a carrier in lock, whose shifts move the window, so the
+  // carrier is marked as framed after its restart as if it had seen a barrier.
+  bit restart_framed = 1'b1;
+
   task automatic restart(input int car);
     @(negedge clk);
     rf_restart_valid = 1'b1;
@@ -347,6 +351,7 @@ module tb_equalizer;
     rf_gen[car*SIR_GEN_W+:SIR_GEN_W] = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
     @(negedge clk);
     rf_restart_valid = 1'b0;
+    if (restart_framed) u_dut.framed_q[car] = 1'b1;
     out_i[car].delete();
     out_q[car].delete();
     out_tag[car].delete();
@@ -867,14 +872,19 @@ module tb_equalizer;
       int pair;
       foreach (apply_at[k]) begin
         if (s == apply_at[k]) begin
+          // the window moves only on a framed carrier
           if (dirs[k] > 0) begin
             tap -= 2;
-            if (offset < OFFSET_MAX) offset++;
-            else script_range_at = s;
+            if (restart_framed) begin
+              if (offset < OFFSET_MAX) offset++;
+              else script_range_at = s;
+            end
           end else begin
             tap += 2;
-            if (offset > OFFSET_MIN) offset--;
-            else script_range_at = s;
+            if (restart_framed) begin
+              if (offset > OFFSET_MIN) offset--;
+              else script_range_at = s;
+            end
           end
           script_offsets[offset] = 1;
           // a tap moved off the span is dropped
@@ -969,6 +979,26 @@ module tb_equalizer;
     script_case(CAR, COUNT, 32'h5eed_0060, pairs, dirs, BARRIER, -1);
     check(script_exact(CAR, COUNT) && script_off_symbol == 0 && script_range_at < 0,
           "defer: a shift inside the header window waits for the barrier pair, every output on the model");
+  endtask
+
+  // Before its first barrier a carrier has no frame alignment, and a shift
+  // moves the taps but not the window, so the output repeats one symbol
+  // after the shift towards newer samples and skips it again after the
+  // shift back.
+  task automatic unframed_case();
+    localparam int CAR = 5;
+    localparam int COUNT = 200;
+    int pairs[$] = '{40, 80};
+    int dirs[$] = '{1, -1};
+    bit repeated = 1'b1;
+    restart_framed = 1'b0;
+    script_case(CAR, COUNT, 32'h5eed_0080, pairs, dirs, -1, -1);
+    restart_framed = 1'b1;
+    for (int s = 39; s < 79; s++) begin
+      if (out_i[CAR][s] != stim_on_i[CAR][s-1] || out_q[CAR][s] != stim_on_q[CAR][s-1]) repeated = 1'b0;
+    end
+    check(script_exact(CAR, COUNT) && repeated && script_flagged == 0 && range_pulses[CAR] == 0,
+          "unframed: a shift before the first barrier keeps the window, no flag and no range pulse");
   endtask
 
   // A second barrier at pair 215 arrives while the window of the first still
@@ -1272,6 +1302,11 @@ module tb_equalizer;
     // ------------------------------------------------------------------------
     defer_case();
     defer_replace_case();
+
+    // ------------------------------------------------------------------------
+    // 15. Shifts before the first barrier keep the window
+    // ------------------------------------------------------------------------
+    unframed_case();
 
     $display("%0d passed, %0d failed, %0d known issues", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "equalizer tests failed");
