@@ -114,6 +114,14 @@ shifts within the range                3 towards older and 1 towards newer sampl
                                        from a restart, any number back and forth
 =====================================  =================================================
 
+The window moves only once the carrier is framed, which it is from the
+first pair of its first deferral window (section 3.3) until its next restart.
+Before that its outputs have no frame alignment, so a shift moves the taps
+alone, the output repeats or skips one symbol and the offset stays at 0,
+with no range flag and no count. Shifts made by CMA in search would
+otherwise spend the single symbol of range towards newer samples before
+the carrier locks.
+
 The offset +1 needs the pair s + 3, so the carrier waits one symbol slot for
 it. That slot is taken once, at restart, and every carrier runs at the
 longer latency from its first output on. A design that starts at a latency
@@ -407,8 +415,8 @@ an update in the same clock. Items of k that are in the pipeline are dropped
 at every stage and write nothing back. The next pair of k reads the default
 context: unit centre tap, zero history, zero past outputs, no pending
 error, no skipped updates, window offset 0 and no range flag. The shift decision and leakage flag of k are
-cleared, its deferral window is closed and its main tap is set to 3 in the
-same clock. A barrier of another generation is ignored. Pairs whose generation differs from
+cleared, its deferral window is closed, it is no longer framed and its main
+tap is set to 3 in the same clock. A barrier of another generation is ignored. Pairs whose generation differs from
 ``rf_gen`` are dropped.
 
 7 Storage
@@ -434,8 +442,8 @@ records          128 x 31 bits   seq, phase, dd, modulation            on arriva
 
 Flops hold the input count (2 bits), the 8 record valid bits, the shift
 decision (2 bits), the leakage flag and its side, the main tap (3 bits) and
-the deferral window (a valid bit and two 12-bit ``seq`` bounds) of each
-carrier.
+the deferral window (a valid bit and two 12-bit ``seq`` bounds) and the
+framed bit of each carrier.
 
 8 Verification
 ==============
@@ -518,6 +526,10 @@ replacing barrier      as deferred shift, a second barrier at pair     shifts ma
                        215 sent 10 clocks after output 176,            215, all 297 outputs equal to
                        decisions after pairs 164 (older) and 178       the model and on their own
                        (newer), 300 pairs                              symbol, no range pulse
+unframed               as scripted shifts, carrier not framed,         2 shifts, all 197 outputs equal
+                       decisions after pairs 40 (newer) and 80         to the model, outputs 39 to 78
+                       (older), 200 pairs                              repeat the symbol before them,
+                                                                       no flag and no range pulse
 =====================  ==============================================  ===============================
 
 The drift and held cases run in DD-LMS from the first output, so every
@@ -539,6 +551,10 @@ and the block give zero outputs from output 79 on. That case checks the
 flag, the pulse and the sequence of the shift past the range, not the
 skipped symbol. A drift of four symbols would take over 80,000 symbols at
 the ramp of the drift cases.
+
+Every case except the unframed one marks its carrier as framed after the
+restart, as if it had seen a barrier, because those cases model a carrier in
+lock.
 
 In the deferred case the testbench sends ``fs_bar`` 10 clocks after the
 output of the first header symbol, as the frame synchronizer does, and keeps
@@ -583,25 +599,19 @@ Test                                       Result
 =========================================  ==========================================================
 ``top_eq_shift_drift``                     pass, 7 frames, 1 bit error in 14,336 bits (bound 72),
                                            ``EQ_RANGE`` 0
-``top_eq_shift_in_header``                 fail (known issue), ``EQ_RANGE`` 5, frame 3 delivered
-                                           with its header and flagged, its data one symbol late
-                                           (1,042 of 2,048 decisions wrong), frame 4 not delivered
+``top_eq_shift_in_header``                 pass, 7 frames, 1 bit error in 14,336 bits (bound 72),
+                                           frames 3 and 5 delivered, ``EQ_RANGE`` 0, no header
+                                           failure
 ``top_impair_multipath_1p5_6db``           pass, 14 frames, 56 bit errors in 28,672 bits (bound 125)
 ``top_acq_confirm_early_late``             pass
-``top_link_1m_all_mods_mixed_pilots``      pass, 0, 0 and 2 bit errors in 3,072, 6,144 and
-                                           9,216 bits (bounds 5, 6 and 6)
 =========================================  ==========================================================
 
-In ``top_eq_shift_in_header`` the deferral holds the shift of the first move
-until the barrier of frame 3 is released, so the header of frame 3 now
-decodes. The carrier reaches that move with its window offset already at
-+1, the end of the range towards newer samples, so the deferred shift
-passes the range at the release and frame 3 repeats one symbol from its
-first data symbol on. ``EQ_MAIN`` reads a change from 4 to 2 in search,
-before the first header (clock 1,088), which indicates a shift by a CMA
-update that takes the offset to +1. A shift in search moves the window although
-no frame alignment exists yet, and so spends the single symbol of range
-towards newer samples before lock.
+``top_link_1m_all_mods_mixed_pilots`` passed with the deferral before the
+framed rule of section 3.1 (0, 0 and 2 bit errors in 3,072, 6,144 and 9,216
+bits, bounds 5, 6 and 6) and was not run to completion with that rule.
+Without the framed rule, ``top_eq_shift_in_header`` failed with
+``EQ_RANGE`` 5 because its carrier left search with the offset at +1, so the
+deferred shift of the first move passed the range.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the

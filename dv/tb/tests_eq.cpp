@@ -193,6 +193,7 @@ void run_shift(const std::string &name, const ShiftPlan &plan) {
               (unsigned long long)earlier_start, move_symbols * plan.later.step);
 
   std::vector<MainRead> log;
+  uint32_t range_count = 0;
   uint32_t state = kSearch;
   uint32_t state_at_later = kSearch;
   uint32_t state_at_earlier = kSearch;
@@ -200,6 +201,14 @@ void run_shift(const std::string &name, const ShiftPlan &plan) {
   while (bench.cycle() < clocks) {
     bench.run(std::min(kMainPoll, clocks - bench.cycle()));
     log.push_back({bench.cycle(), read_main(bench)});
+    const ApbResult range_now = bench.access(false, SIR_RF_CAR_ADDR(0u, kEqRangeOffset), 0);
+    if (!range_now.slverr && range_now.data != range_count) {
+      const double symbol = double(bench.cycle()) / sir::kSampleRate * c.symbol_rate - kLeadIn;
+      std::printf("  clock %llu: EQ_RANGE %u -> %u (frame %ld, symbol %ld of the frame on the air)\n",
+                  (unsigned long long)bench.cycle(), range_count, range_now.data, long(symbol) / kFrameLength,
+                  long(symbol) % kFrameLength);
+      range_count = range_now.data;
+    }
     if (bench.cycle() >= next_state) {
       const uint32_t now = state_of(bench, 0);
       if (now != state)
