@@ -604,11 +604,10 @@ Test                                       Result
                                            failure
 ``top_impair_multipath_1p5_6db``           pass, 14 frames, 56 bit errors in 28,672 bits (bound 125)
 ``top_acq_confirm_early_late``             pass
+``top_link_1m_all_mods_mixed_pilots``      pass, 0, 0 and 2 bit errors in 3,072, 6,144 and
+                                           9,216 bits (bounds 5, 6 and 6)
 =========================================  ==========================================================
 
-``top_link_1m_all_mods_mixed_pilots`` passed with the deferral before the
-framed rule of section 3.1 (0, 0 and 2 bit errors in 3,072, 6,144 and 9,216
-bits, bounds 5, 6 and 6) and was not run to completion with that rule.
 Without the framed rule, ``top_eq_shift_in_header`` failed with
 ``EQ_RANGE`` 5 because its carrier left search with the offset at +1, so the
 deferred shift of the first move passed the range.
