@@ -40,6 +40,11 @@ module sir_fs_cursor (
     sn_exp_act,
     sn_exp_own,
     sn_exp_left,
+    sn_exp_score,
+    sn_held_act,
+    sn_held_left,
+    sn_held_score,
+    sn_score,
     n_fw,
     n_act,
     n_part,
@@ -64,6 +69,10 @@ module sir_fs_cursor (
     n_exp_act,
     n_exp_own,
     n_exp_left,
+    n_exp_score,
+    n_held_act,
+    n_held_left,
+    n_held_score,
     o_kind,
     o_index,
     o_mod,
@@ -85,6 +94,7 @@ module sir_fs_cursor (
 
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 16;
+  localparam integer SCORE_W = 11;  // S6.4, log2 of the normalized metric
 
   input wire [SIR_CAR_W-1:0] sym_car;
   input wire [SIR_SEQ_W-1:0] sym_seq;
@@ -123,6 +133,11 @@ module sir_fs_cursor (
   input wire sn_exp_act;
   input wire sn_exp_own;
   input wire [CNT_W-1:0] sn_exp_left;
+  input wire [SCORE_W-1:0] sn_exp_score;
+  input wire sn_held_act;
+  input wire [CNT_W-1:0] sn_held_left;
+  input wire [SCORE_W-1:0] sn_held_score;
+  input wire [SCORE_W-1:0] sn_score;
   output reg [1:0] n_fw;
   output reg n_act;
   output reg [2:0] n_part;
@@ -147,6 +162,10 @@ module sir_fs_cursor (
   output reg n_exp_act;
   output reg n_exp_own;
   output reg [CNT_W-1:0] n_exp_left;
+  output reg [SCORE_W-1:0] n_exp_score;
+  output reg n_held_act;
+  output reg [CNT_W-1:0] n_held_left;
+  output reg [SCORE_W-1:0] n_held_score;
   output reg [SIR_KIND_W-1:0] o_kind;
   output reg [SIR_INDEX_W-1:0] o_index;
   output reg [1:0] o_mod;
@@ -225,6 +244,16 @@ module sir_fs_cursor (
   wire win_on = (sn_exp_left == {CNT_W{1'b0}});
   wire win_late = (sn_exp_left == {CNT_W{1'b1}});
   wire win_pass = (confirming ? corr_near : corr_above) && settled;
+
+  // window of the held expectation
+  wire held_early = (sn_held_left == {{(CNT_W - 1) {1'b0}}, 1'b1});
+  wire held_on = (sn_held_left == {CNT_W{1'b0}});
+  wire held_late = (sn_held_left == {CNT_W{1'b1}});
+  wire exp_win = sn_exp_act && (win_early || win_on || win_late);
+  wire held_win = sn_held_act && (held_early || held_on || held_late);
+  wire win_hit = (exp_win || held_win) && win_pass;
+  wire held_stays = sn_held_act && !held_late;
+  wire latest_stronger = $signed(sn_exp_score) > $signed(sn_held_score);
   wire [5:0] exp_blocks = {1'b0, hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W]} + 6'd1;
   wire [CNT_W-1:0] exp_data = {exp_blocks, 10'd0} +
        (hdr_pilot[c] ? {6'd0, hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W], 5'd0} : {CNT_W{1'b0}});
@@ -254,6 +283,10 @@ module sir_fs_cursor (
     n_exp_act = sn_exp_act;
     n_exp_own = sn_exp_own;
     n_exp_left = sn_exp_left - 1'b1;
+    n_exp_score = sn_exp_score;
+    n_held_act = sn_held_act && confirming;
+    n_held_left = sn_held_left - 1'b1;
+    n_held_score = sn_held_score;
     o_confirm = 1'b0;
     o_kind    = SIR_KIND_NONE;
     o_index   = {SIR_INDEX_W{1'b0}};
@@ -349,6 +382,7 @@ module sir_fs_cursor (
               n_exp_act  = 1'b1;
               n_exp_own  = 1'b1;
               n_exp_left = exp_data + EXP_AFTER_FIRST;
+              n_exp_score = sn_score;
               exp_renew  = 1'b1;
             end else begin
               n_part    = P_LOST;
@@ -404,7 +438,7 @@ module sir_fs_cursor (
     // search a hit is an ordinary detection and a miss ends the frame. A
     // header that decodes on the late edge replaces the expectation, so the
     // window it leaves is not missed.
-    if (sn_exp_act && (win_early || win_on || win_late) && win_pass) begin
+    if (win_hit) begin
       o_kind             = SIR_KIND_SOF;
       o_index            = 6'd31;
       o_evt              = {SIR_FSE_W{1'b0}};
@@ -425,10 +459,17 @@ module sir_fs_cursor (
       n_fsearch          = confirming || search;
       n_exp_act          = 1'b0;
       n_exp_own          = 1'b0;
+      n_held_act         = 1'b0;
     end else if (sn_exp_act && win_late && !exp_renew) begin
       n_exp_act = 1'b0;
       n_exp_own = 1'b0;
-      if (search) begin
+      if (confirming && held_stays) begin
+        if (sn_exp_own) begin
+          n_fw   = FW_OFF;
+          n_act  = 1'b0;
+          o_kind = SIR_KIND_NONE;
+        end
+      end else if (search) begin
         if (sn_exp_own) begin
           n_fw   = FW_OFF;
           n_act  = 1'b0;
@@ -458,6 +499,26 @@ module sir_fs_cursor (
         n_started               = 1'b0;
         n_fsearch               = 1'b0;
       end
+    end
+
+    // A header that decodes in acquire becomes the latest expectation. The
+    // one it replaces is held instead when it is stronger than the held one,
+    // so a run of false headers cannot push out a strong pending header. A
+    // held window that passes with no hit is dropped, with the miss events
+    // only when no other expectation is left.
+    if (!win_hit && sn_held_act && held_late) begin
+      n_held_act = 1'b0;
+      if (!(sn_exp_act && !win_late) && !exp_renew) begin
+        o_evt                    = {SIR_FSE_W{1'b0}};
+        o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
+        o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
+      end
+    end
+    if (!win_hit && exp_renew && confirming && sn_exp_act && !win_late &&
+        (!held_stays || latest_stronger)) begin
+      n_held_act   = 1'b1;
+      n_held_left  = sn_exp_left - 1'b1;
+      n_held_score = sn_exp_score;
     end
 
     // coasting after a lost header: count a miss once the longest frame has passed

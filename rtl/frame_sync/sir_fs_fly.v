@@ -165,6 +165,10 @@ module sir_fs_fly (
   reg  [   NC-1:0] exp_own_r;
   reg  [CNT_W-1:0] exp_left_r                                  [0:NC-1];
   reg  [SCORE_W-1:0] score_r                                   [0:NC-1];
+  reg  [SCORE_W-1:0] exp_score_r                               [0:NC-1];
+  reg  [   NC-1:0] held_act_r;
+  reg  [CNT_W-1:0] held_left_r                                 [0:NC-1];
+  reg  [SCORE_W-1:0] held_score_r                              [0:NC-1];
 
   // ==========================================================================
   // Context read, one clock ahead of the symbol step
@@ -197,6 +201,10 @@ module sir_fs_fly (
   reg              sn_exp_own;
   reg  [CNT_W-1:0] sn_exp_left;
   reg  [SCORE_W-1:0] sn_score;
+  reg  [SCORE_W-1:0] sn_exp_score;
+  reg              sn_held_act;
+  reg  [CNT_W-1:0] sn_held_left;
+  reg  [SCORE_W-1:0] sn_held_score;
   reg              sn_kill;
 
   // A taken steering clear moves the mixer like a retune and waits the same
@@ -233,6 +241,10 @@ module sir_fs_fly (
       sn_exp_own <= 1'b0;
       sn_exp_left <= {CNT_W{1'b0}};
       sn_score   <= {SCORE_W{1'b0}};
+      sn_exp_score <= {SCORE_W{1'b0}};
+      sn_held_act <= 1'b0;
+      sn_held_left <= {CNT_W{1'b0}};
+      sn_held_score <= {SCORE_W{1'b0}};
       sn_kill    <= 1'b0;
     end else begin
       sn_fw      <= fw_r[pre_car];
@@ -261,6 +273,10 @@ module sir_fs_fly (
       sn_exp_own <= exp_own_r[pre_car];
       sn_exp_left <= exp_left_r[pre_car];
       sn_score   <= score_r[pre_car];
+      sn_exp_score <= exp_score_r[pre_car];
+      sn_held_act <= held_act_r[pre_car];
+      sn_held_left <= held_left_r[pre_car];
+      sn_held_score <= held_score_r[pre_car];
       sn_kill    <= rf_restart_valid && (rf_restart_car == pre_car);
     end
   end
@@ -302,6 +318,11 @@ module sir_fs_fly (
   wire n_exp_act;
   wire n_exp_own;
   wire [CNT_W-1:0] n_exp_left;
+  wire [SCORE_W-1:0] n_exp_score;
+  wire n_held_act;
+  wire [CNT_W-1:0] n_held_left;
+  wire [SCORE_W-1:0] n_held_score;
+  wire cur_held_act;
   wire cur_exp_act;
   wire cur_exp_own;
   wire o_confirm;
@@ -382,6 +403,11 @@ module sir_fs_fly (
       .sn_exp_act  (sn_exp_act),
       .sn_exp_own  (sn_exp_own),
       .sn_exp_left (sn_exp_left),
+      .sn_exp_score(sn_exp_score),
+      .sn_held_act (sn_held_act),
+      .sn_held_left(sn_held_left),
+      .sn_held_score(sn_held_score),
+      .sn_score    (sn_score),
       .n_fw        (cur_fw),
       .n_act       (cur_act),
       .n_part      (cur_part),
@@ -406,6 +432,10 @@ module sir_fs_fly (
       .n_exp_act   (cur_exp_act),
       .n_exp_own   (cur_exp_own),
       .n_exp_left  (n_exp_left),
+      .n_exp_score (n_exp_score),
+      .n_held_act  (cur_held_act),
+      .n_held_left (n_held_left),
+      .n_held_score(n_held_score),
       .o_kind      (cur_o_kind),
       .o_index     (cur_o_index),
       .o_mod       (cur_o_mod),
@@ -462,6 +492,7 @@ module sir_fs_fly (
       .cur_o_evt    (cur_o_evt),
       .cur_exp_act  (cur_exp_act),
       .cur_exp_own  (cur_exp_own),
+      .cur_held_act (cur_held_act),
       .n_fw         (n_fw),
       .n_act        (n_act),
       .n_part       (n_part),
@@ -483,6 +514,7 @@ module sir_fs_fly (
       .o_evt        (o_evt),
       .n_exp_act    (n_exp_act),
       .n_exp_own    (n_exp_own),
+      .n_held_act   (n_held_act),
       .n_free       (n_free),
       .o_confirm    (lock_confirm)
   );
@@ -515,10 +547,14 @@ module sir_fs_fly (
         srun_r[k]   <= 7'd0;
         exp_left_r[k] <= {CNT_W{1'b0}};
         score_r[k]  <= {SCORE_W{1'b0}};
+        exp_score_r[k] <= {SCORE_W{1'b0}};
+        held_left_r[k] <= {CNT_W{1'b0}};
+        held_score_r[k] <= {SCORE_W{1'b0}};
       end
       act_r     <= {NC{1'b0}};
       exp_act_r <= {NC{1'b0}};
       exp_own_r <= {NC{1'b0}};
+      held_act_r <= {NC{1'b0}};
       fpil_r    <= {NC{1'b0}};
       fsearch_r <= {NC{1'b0}};
       crload_r  <= {NC{1'b0}};
@@ -539,6 +575,7 @@ module sir_fs_fly (
           crload_r[k]  <= 1'b0;
           exp_act_r[k] <= 1'b0;
           exp_own_r[k] <= 1'b0;
+          held_act_r[k] <= 1'b0;
         end else begin
           if (live && (c == k[SIR_CAR_W-1:0])) begin
             fw_r[k]      <= n_fw;
@@ -567,6 +604,10 @@ module sir_fs_fly (
             exp_own_r[k] <= n_exp_own;
             exp_left_r[k] <= n_exp_left;
             score_r[k]   <= n_score;
+            exp_score_r[k] <= n_exp_score;
+            held_act_r[k] <= n_held_act;
+            held_left_r[k] <= n_held_left;
+            held_score_r[k] <= n_held_score;
           end
           // a retune or a steering clear restarts the settle wait
           if (steer_hit[k]) begin

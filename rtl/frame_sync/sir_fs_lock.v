@@ -41,6 +41,7 @@ module sir_fs_lock (
     cur_o_evt,
     cur_exp_act,
     cur_exp_own,
+    cur_held_act,
     n_fw,
     n_act,
     n_part,
@@ -62,6 +63,7 @@ module sir_fs_lock (
     o_evt,
     n_exp_act,
     n_exp_own,
+    n_held_act,
     n_free,
     o_confirm
 );
@@ -109,6 +111,7 @@ module sir_fs_lock (
   input wire [SIR_FSE_W-1:0] cur_o_evt;
   input wire cur_exp_act;
   input wire cur_exp_own;
+  input wire cur_held_act;
   output reg [1:0] n_fw;
   output reg n_act;
   output reg [2:0] n_part;
@@ -130,6 +133,7 @@ module sir_fs_lock (
   output reg [SIR_FSE_W-1:0] o_evt;
   output reg n_exp_act;
   output reg n_exp_own;
+  output reg n_held_act;
   output reg n_free;
   output reg o_confirm;
 
@@ -191,6 +195,7 @@ module sir_fs_lock (
     o_evt = cur_o_evt;
     n_exp_act = cur_exp_act;
     n_exp_own = cur_exp_own;
+    n_held_act = cur_held_act;
     n_free = sn_free && !cur_o_det;
     o_confirm = 1'b0;
 
@@ -232,6 +237,7 @@ module sir_fs_lock (
       n_started          = 1'b0;
       n_exp_act          = cur_exp_act && acquire;
       n_exp_own          = 1'b0;
+      n_held_act         = cur_held_act && acquire;
       n_free             = !hit_replace;
       o_confirm          = hit_replace && acquire;
       if ((fw == FW_OFF) || search || acquire) begin
@@ -253,6 +259,7 @@ module sir_fs_lock (
       n_settle                 = ST_IDLE;
       n_exp_act                = 1'b0;
       n_exp_own                = 1'b0;
+      n_held_act               = 1'b0;
       n_free                   = 1'b0;
     end
 

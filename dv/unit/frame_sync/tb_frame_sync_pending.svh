@@ -459,6 +459,89 @@ task automatic test_decoy();
   foreach (leads[i]) run_decoy(leads[i], 1, 64'h7777_3333_0000_0111 + longint'(i));
 endtask
 
+// --------------------------------------------------------------------------
+// False decoded headers while a true header is pending
+// --------------------------------------------------------------------------
+// Three false SOFs with decodable headers naming the longest frame are placed
+// in the data of a true frame found in search. Two flipped SOF symbols keep
+// their normalized metric near 17 against 31 of the true SOF. The latest of
+// them no longer pushes out the true header, whose SOF one frame later
+// confirms it with one retune, so the frame after it is delivered.
+// correlation of the last 32 header symbols with the SOF word
+function automatic int sof_tail(input logic [SIR_HDR_LEN-1:0] code);
+  int acc;
+  bit h1;
+  bit h0;
+  acc = 0;
+  for (int m = 1; m < SIR_SOF_LEN; m++) begin
+    h1 = code[35-(m+4)];
+    h0 = code[35-(m+3)];
+    acc += ((h1 ^ h0 ^ SIR_SOF_WORD[31-m] ^ SIR_SOF_WORD[32-m]) ? -1 : 1);
+  end
+  return (acc < 0) ? -acc : acc;
+endfunction
+
+task automatic test_false_headers();
+  fexp_t x;
+  fexp_t conf;
+  sym_t  s;
+  logic [SIR_HDR_LEN-1:0] code;
+  int    first;
+  int    at;
+  int    offsets[3] = '{300, 1100, 1900};
+  real   f0;
+  do_reset(64'h7777_4444_0000_0001);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  set_cfg(0, 8'hC0, 3, 4000, 4000, 16384);
+  f0 = 0.025;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.6;
+  add_noise_syms(0, 200, 1);
+  first = txq[0].size();
+  x = fx(0, 1);
+  x.search = 1;
+  x.chk = 0;
+  add_frame(0, 2, 0, x);
+
+  // false SOFs and headers over the data of the true frame
+  foreach (offsets[i]) begin
+    // a header that ends like an SOF would add a detection on its first data
+    // symbol, so such a draw is taken again
+    do code = make_code(31, 0); while (sof_tail(code) > 9);
+    at = first + SIR_SOF_LEN + SIR_HDR_LEN + offsets[i];
+    for (int n = 0; n < SIR_SOF_LEN + SIR_HDR_LEN; n++) begin
+      if (n < SIR_SOF_LEN) s = bpsk(SIR_SOF_WORD[31-n] ^ ((n == 8) || (n == 20)), n);
+      else s = bpsk(code[35-(n-SIR_SOF_LEN)], n - SIR_SOF_LEN);
+      s.kind = SIR_KIND_NONE;
+      s.part_pos = n;
+      s.frame = 100 + i;
+      s.code = code;
+      txq[0][at+n] = s;
+    end
+  end
+
+  conf = fx(1, 1);
+  conf.search = 1;
+  conf.chk = 0;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 6, 0, 0, 0, "false headers");
+  check(cnt_ret[0] == 1 && ret_count(0, 1) == 1, $sformatf(
+        "false headers: one retune, for the confirming frame (%0d, frame 1 %0d, frame 2 %0d)",
+        cnt_ret[0], ret_count(0, 1), ret_count(0, 2)));
+  check(delta_near(last_ret_delta[0], f0, 16384.0), $sformatf(
+        "false headers: retune delta %0d for the confirming frame's offset", last_ret_delta[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "false headers: frame lock");
+  check(cnt_first[0] == 1, $sformatf("false headers: one delivered first data symbol (%0d)",
+        cnt_first[0]));
+  check(stamp_bad == 0, "false headers: event stamps");
+  fsm_emul = 0;
+endtask
+
 task automatic run_pending_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
@@ -468,4 +551,5 @@ task automatic run_pending_tests();
   if (name == "all" || name == "late_edge") test_late_replace();
   if (name == "all" || name == "hdr_window") test_hdr_window_replace();
   if (name == "all" || name == "decoy") test_decoy();
+  if (name == "all" || name == "false_headers") test_false_headers();
 endtask
