@@ -391,14 +391,21 @@ the carrier to search without a steering clear, because no retune was made.
 
 A false header therefore never moves the carrier away from a true signal,
 and it costs at most the time to the next true SOF, not the length that it
-names. A true pending header can still be replaced by a false detection
-whose header decodes. With the detection rate r and the decode chance p_h of
-section 5.3, the chance that this happens before the confirming SOF of a
-frame of N symbols is 1 - exp(-r p_h N), which is 6.8e-3 for the shortest
-frame (1,092 symbols) and 0.19 for the longest (33,828 symbols). The true
-carrier is then usually found again at its next SOF by a free detection, so
-a replacement costs one frame. These figures take r from noise alone and
-assume the same rate between the SOFs of a carrier.
+names. A false detection whose header decodes can still replace a true
+pending header before its confirming SOF. With the detection rate r and the
+decode chance p_h of section 5.3, this happens before the confirming SOF of
+a frame of N symbols with probability 1 - exp(-r p_h N), which is 6.8e-3 for
+the shortest frame (1,092 symbols) and 0.19 for the longest (33,828
+symbols), and at a threshold near zero it happens in nearly every long
+frame. The flywheel therefore keeps a second, held expectation beside the
+latest one, the strongest by normalized metric of the headers replaced in
+acquire, and the first of the two windows that gives a hit confirms its
+header (frame synchronizer specification, section 8). A window that passes
+with no hit raises ``LOCK_LOST`` only when no other expectation is left, so
+the controller stays pending while one is, and its transitions are
+unchanged. A true header replaced by false ones is then confirmed by its
+own next SOF, unless a false expectation's window comes first and is
+confirmed by noise.
 
 The pending timer counts the carrier's symbols since the pending header
 decoded. Its limit, the longest frame, its SOF and the late symbol of the
@@ -488,6 +495,16 @@ and each frame that it processes meanwhile is delivered when its header
 decodes. The measured r comes from one run of 32 peaks and holds to about
 20%. The share of headers that decoded after a detection on noise (2 or 3
 of at most 32) lies above p_h, so F may be higher than computed.
+
+The held expectation of the frame synchronizer gives a false pending
+header a second chance to meet its window, because a later decoded header
+no longer always drops it. This at most doubles the chance that a false
+pending header is confirmed by a false SOF, so L and F above are bounded by
+twice their values. At ``THRESH`` = 12 this gives L = 1.7e-9 and
+F = 3.8e-11 per symbol period, about 7 false frames per hour of noise at
+50 Msym/s. At 8 it gives L = 2.0e-8 and F = 4.4e-10, about 80 per hour. These
+figures are computed from the probe counts above and were not measured on
+the design with the held expectation.
 
 The reset value of ``THRESH`` is 12 (0xC0 in U4.4), the test plan's
 setting, at which every test of the suite passes. The acquisition

@@ -530,7 +530,8 @@ MISS is set to. While ``acq_state`` reads acquire, the correlator keeps
 searching and free detections are accepted anywhere, except at a symbol of
 the window that gives a hit. Their SOF is not reported, because in acquire
 SOF means the confirming SOF. A free detection whose header decodes sets
-the expectation anew, so it replaces the pending header. This holds also
+the expectation anew, and the pending header is held or dropped as
+described below. This holds also
 when its first data symbol is E + 1 of the pending header's window, where
 the new expectation is kept and no miss is decided for the old window. One
 whose header fails leaves the expectation as it was. While ``acq_state`` reads search, a
@@ -591,14 +592,47 @@ while ``acq_state`` reads search. A detection in search starts afresh, with
 the flywheel off and carrier recovery not loaded. Free detections are
 ignored while the flywheel knows the frame length, except in acquire.
 
-A carrier keeps one pending expectation, the latest decoded header found in
-search. At a low threshold a run of false detections whose headers decode
-can therefore replace the expectation of a true stream with long frames
-before its confirming SOF (about one false header in 45 decodes, so a frame
-of 32 blocks meets some two dozen at a detection every 32 symbols), and the
-carrier is confirmed only once a true header is the latest at its window. A
-second expectation per carrier (the strongest beside the latest) is not
-implemented.
+A carrier in acquire keeps two pending expectations, the latest and the
+held one. A header that decodes in acquire becomes the latest. The
+expectation that it replaces becomes the held one when its detection's
+normalized metric is larger than that of the held expectation, or when none
+is held, and is dropped otherwise. A replaced expectation whose window has
+reached E + 1 at that symbol is dropped as before. Each expectation counts
+down to its own E and is tested in its own window in the same way. The
+first window that gives a hit confirms its header, and both expectations
+are dropped with it. A window that passes with no hit drops its
+expectation, and SOF_MISS and LOCK_LOST are raised only when no other
+expectation is left. The held expectation is dropped by a restart, a settle
+timeout, a free detection outside acquire and every symbol that reads
+another state than acquire. The state of both expectations is kept per
+carrier in the flywheel context (``sir_fs_fly``), as listed in the
+following table.
+
+================  ======  ==========================================
+Register          Bits    Content
+================  ======  ==========================================
+exp_left_r        16      symbols to E of the latest expectation
+exp_score_r       11      normalized metric of its detection
+held_act_r        1       a held expectation is pending
+held_left_r       16      symbols to E of the held expectation
+held_score_r      11      normalized metric of its detection
+================  ======  ==========================================
+
+The held expectation is the strongest of the headers replaced since the
+carrier entered acquire, so a run of false detections whose headers decode
+no longer hides a true stream with long frames. At a threshold near zero
+about one false header in 45 decodes, so a frame of 32 blocks meets some
+two dozen of them at a detection every 32 symbols, and the true header,
+whose SOF has by far the largest normalized metric, stays held until its
+confirming SOF. A false latest expectation whose window comes first can
+still be confirmed by noise there, and it then drops the held one. Its
+confirming header must then decode for a false frame lock, and the
+carrier returns to search when it fails.
+
+A second expectation adds a second confirmation window for a false pending
+header, so it roughly doubles the chance that one is confirmed by a false
+SOF. The effect on the false-frame rate is given in the acquisition
+controller specification, section 5.3.
 
 The window adds two symbols in which noise can pass the test, so it
 triples the chance that a false pending header is confirmed (acquisition
@@ -699,73 +733,78 @@ takes 308,072). A deadline plan listed in ``dv/tests/known_issues.txt``
 the bound without failing the run. The tests are listed in the following
 table.
 
-===========  ==================================================================
-Test         Checks
-===========  ==================================================================
-lock         five frames of lengths 0 to 2 with and without pilots, every
-             annotation, barrier, header bits, load values, header noise at
-             13.5 dB within 20%
-multi        16 interleaved carriers, three frames each, random spacing
-search       retune delta and sign, scale, discard, flywheel after the retune,
-             no retune with steering disabled, settle timeout
-retune       no retune after a failed header (behind a stale ok result) or
-             a timed-out header (with a late ok result), exactly one retune
-             two clocks after a decoded header with the scaled delta, and a
-             restart between slicing and the result, next to a carrier
-             that retunes
-miss         coasting over a miss, lock loss at MISS = 0, the longest-frame
-             rule after a lost header
-fail         failed header, header-wait timeout within HDRTO + 20 clocks,
-             reserved modulation, a result of a stale generation,
-             detection at a legal frame end
-sat          skips of the estimate, the refinement and the header noise
-restart      restart of one carrier under traffic, the other unaffected
-estimator    error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
-stages       coarse and fine SOF estimates at 4 dB against a float model of
-             the passes and against the true offset, section 13.1
-order        releases and HDR_FAIL events of all 16 carriers due in one
-             clock leave in round-robin order, each within 17 clocks
-range        estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
-mac          the estimator's normalization keeps the sign of negative sums
-deadline     header waits of frames aligned on every carrier of seven plans
-             in acquire and track, the worst plan that the plan check accepts
-             among them, each below 48 symbol periods, and the worst plan
-             with fifteen carriers searching noise at ``THRESH`` = 1/16
-             beside carrier 2's frames (section 6.2)
-pending      a header found in search confirmed by the next SOF with one
-             retune, for the confirming frame, whose data is discarded; a
-             lone header naming the longest frame replaced by a true stream,
-             retuned by the true stream's estimate; a pending window that
-             passes (SOF_MISS and LOCK_LOST, no retune); event stamps
-hdr_end      a free detection in acquire whose last header symbol is the
-             pending header's expected SOF, where the confirming SOF is
-             found: the confirming header decodes, with one retune and
-             frame lock, and its HDR job ignores the earlier header end
-late_edge    a replacing header whose first data symbol is E + 1 of the
-             pending window: no SOF_MISS or LOCK_LOST, and the new
-             expectation is confirmed by the next SOF with one retune
-hdr_window   a free detection in search replaced by a stream whose SOF
-             starts at its header symbol 1, 33 symbols after it: no
-             HDR_FAIL, the stream's header decodes and the next SOF
-             confirms it with one retune
-decoy        a partial SOF whose peak is 24, 26 or 28 symbols ahead of a true
-             SOF at ``THRESH`` = 12, alone and with the true stream 6 dB
-             below the decoy: the true SOF replaces the decoy, no HDR_FAIL,
-             one retune and frame lock
-window       the next SOF one symbol early, on time, one late and two late,
-             as a confirming SOF and in track with MISS = 0
-level        no detection over eight 6 dB raises of noise and data at 4 dB,
-             and an SOF found 40 symbols after a 6 dB lower (section 4)
-first_peak   a header whose last 32 symbols carry the SOF word, in search and
-             in acquire: the free detection on the first data symbol makes
-             it header symbol 0, with no ``fs_tag[first]``, ``fs_last`` or
-             ``fs_mod`` on any symbol other than data
-bar          two lone headers in acquire, the issue passing the first barrier
-             once, the first result delayed by 90 to 166 clocks and decoded
-             or failed: the second barrier holds the issue until the second
-             header's result, and at least one second detection finds the
-             first release queued
-===========  ==================================================================
+=============  ==================================================================
+Test           Checks
+=============  ==================================================================
+lock           five frames of lengths 0 to 2 with and without pilots, every
+               annotation, barrier, header bits, load values, header noise at
+               13.5 dB within 20%
+multi          16 interleaved carriers, three frames each, random spacing
+search         retune delta and sign, scale, discard, flywheel after the retune,
+               no retune with steering disabled, settle timeout
+retune         no retune after a failed header (behind a stale ok result) or
+               a timed-out header (with a late ok result), exactly one retune
+               two clocks after a decoded header with the scaled delta, and a
+               restart between slicing and the result, next to a carrier
+               that retunes
+miss           coasting over a miss, lock loss at MISS = 0, the longest-frame
+               rule after a lost header
+fail           failed header, header-wait timeout within HDRTO + 20 clocks,
+               reserved modulation, a result of a stale generation,
+               detection at a legal frame end
+sat            skips of the estimate, the refinement and the header noise
+restart        restart of one carrier under traffic, the other unaffected
+estimator      error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
+stages         coarse and fine SOF estimates at 4 dB against a float model of
+               the passes and against the true offset, section 13.1
+order          releases and HDR_FAIL events of all 16 carriers due in one
+               clock leave in round-robin order, each within 17 clocks
+range          estimates at ±0.3 and ±0.42 cycle per symbol and at full scale
+mac            the estimator's normalization keeps the sign of negative sums
+deadline       header waits of frames aligned on every carrier of seven plans
+               in acquire and track, the worst plan that the plan check accepts
+               among them, each below 48 symbol periods, and the worst plan
+               with fifteen carriers searching noise at ``THRESH`` = 1/16
+               beside carrier 2's frames (section 6.2)
+pending        a header found in search confirmed by the next SOF with one
+               retune, for the confirming frame, whose data is discarded; a
+               lone header naming the longest frame replaced by a true stream,
+               retuned by the true stream's estimate; a pending window that
+               passes (SOF_MISS and LOCK_LOST, no retune); event stamps
+hdr_end        a free detection in acquire whose last header symbol is the
+               pending header's expected SOF, where the confirming SOF is
+               found: the confirming header decodes, with one retune and
+               frame lock, and its HDR job ignores the earlier header end
+late_edge      a replacing header whose first data symbol is E + 1 of the
+               pending window: no SOF_MISS or LOCK_LOST, and the new
+               expectation is confirmed by the next SOF with one retune
+hdr_window     a free detection in search replaced by a stream whose SOF
+               starts at its header symbol 1, 33 symbols after it: no
+               HDR_FAIL, the stream's header decodes and the next SOF
+               confirms it with one retune
+decoy          a partial SOF whose peak is 24, 26 or 28 symbols ahead of a true
+               SOF at ``THRESH`` = 12, alone and with the true stream 6 dB
+               below the decoy: the true SOF replaces the decoy, no HDR_FAIL,
+               one retune and frame lock
+window         the next SOF one symbol early, on time, one late and two late,
+               as a confirming SOF and in track with MISS = 0
+level          no detection over eight 6 dB raises of noise and data at 4 dB,
+               and an SOF found 40 symbols after a 6 dB lower (section 4)
+first_peak     a header whose last 32 symbols carry the SOF word, in search and
+               in acquire: the free detection on the first data symbol makes
+               it header symbol 0, with no ``fs_tag[first]``, ``fs_last`` or
+               ``fs_mod`` on any symbol other than data
+false_headers  three false SOFs with decodable headers naming the longest
+               frame inside the data of a true frame found in search, their
+               normalized metric near 17 against 31: the true header is held,
+               the next SOF confirms it with one retune for that frame, and
+               the frame after it is delivered
+bar            two lone headers in acquire, the issue passing the first barrier
+               once, the first result delayed by 90 to 166 clocks and decoded
+               or failed: the second barrier holds the issue until the second
+               header's result, and at least one second detection finds the
+               first release queued
+=============  ==================================================================
 
 The ``search``, ``retune`` and ``pending`` tests drive ``acq_state`` from the
 events with a reduced copy of the acquisition state machine. The
