@@ -848,5 +848,9 @@ the state that waits for them, and each job is committed once.
 ``sir_fs_est_sva`` checks every lane: one CORDIC source per clock, a store
 read only for an issued symbol, no issue while vectoring inputs are on their
 way, tails at least two clocks apart, and load values only after a header.
+``sir_fs_fly_sva`` checks that an expectation is held only in acquire, that a
+confirmation leaves no expectation of its carrier and that a restart drops
+the held one, and its cover point ``c_held_confirm`` records a confirmation
+in the held window.
 The unit testbench also binds ``sir_fs_mac_norm_sva``, which checks that the
 scaling of each pass keeps the sign of both vectors.
