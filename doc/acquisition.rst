@@ -405,7 +405,9 @@ with no hit raises ``LOCK_LOST`` only when no other expectation is left, so
 the controller stays pending while one is, and its transitions are
 unchanged. A true header replaced by false ones is then confirmed by its
 own next SOF, unless a false expectation's window comes first and is
-confirmed by noise.
+confirmed by noise. This was shown by ``make unit-frame_sync`` only, and
+``top_r28_long_frames_low_thresh`` still fails as listed in
+``dv/tests/known_issues.txt``.
 
 The pending timer counts the carrier's symbols since the pending header
 decoded. Its limit, the longest frame, its SOF and the late symbol of the

@@ -620,7 +620,10 @@ held_score_r      11      normalized metric of its detection
 
 The held expectation is the strongest of the headers replaced since the
 carrier entered acquire, so a run of false detections whose headers decode
-no longer hides a true stream with long frames. At a threshold near zero
+no longer replaces a true pending header (``false_headers`` test, section
+13). ``top_r28_long_frames_low_thresh`` still fails at ``THRESH`` = 0 with
+the same counts as before the held expectation, so there the true header is
+lost before it becomes pending. At a threshold near zero
 about one false header in 45 decodes, so a frame of 32 blocks meets some
 two dozen of them at a detection every 32 symbols, and the true header,
 whose SOF has by far the largest normalized metric, stays held until its
