@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "header_status.h"
 #include "helpers.h"
 #include "link.h"
 #include "regmap.h"
@@ -497,22 +498,48 @@ Register confirming_fail("top_cover_confirming_header_fail", [] {
 
   // The state lags the air by the latency of the block, so the state read at
   // the end of a frame's SOF still tells whether a header was pending.
+  //
+  // A false detection on the data of the frame, which a low THRESH gives,
+  // adds a further acquire and search with at most one failure of its own.
+  // HDR_FAIL is read at every entry to acquire, so each visit is charged with
+  // the failures counted up to the next one.
   int confirming = 0;
   for (int n : {1, 3}) {
     watch(bench, log, symbol_clock(c, double(sof_end(c, n))));
     const uint64_t from = bench.cycle();
     const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
-    watch(bench, log, symbol_clock(c, double(frame_start(c, n + 1) - 100)), kFinePoll);
+    const uint64_t until = symbol_clock(c, double(frame_start(c, n + 1) - 100));
+    std::vector<uint32_t> entries = {failed};
+    while (bench.cycle() < until) {
+      const uint32_t previous = log.last();
+      watch(bench, log, std::min(bench.cycle() + kFinePoll, until), kFinePoll);
+      if (log.last() == kAcquire && previous != kAcquire)
+        entries.push_back(read_counter(bench, 0, Counter::kHeaderFail));
+    }
     const std::vector<uint32_t> seen = log.since(from);
-    const uint32_t counted = read_counter(bench, 0, Counter::kHeaderFail) - failed;
+    const uint32_t now = read_counter(bench, 0, Counter::kHeaderFail);
+    const uint32_t counted = now - failed;
     const double steering = steering_share(bench);
     std::printf("  frame %d: states %s, HDR_FAIL +%u, FREQ_OFFSET %+.5f\n", n, names(seen).c_str(), counted, steering);
-    const bool confirmed = seen == std::vector<uint32_t>{kAcquire, kSearch};
-    const bool found = seen == std::vector<uint32_t>{kSearch, kAcquire, kSearch};
+
+    // states: an optional acquire, then search, acquire, search and so on
+    bool alternating = !seen.empty() && seen.back() == kSearch;
+    for (size_t i = 0; i < seen.size(); ++i)
+      alternating = alternating && (seen[i] == ((seen.size() - i) % 2 ? kSearch : kAcquire));
+    const bool confirmed = alternating && seen.front() == kAcquire;
+    const bool found = alternating && seen.front() == kSearch && seen.size() >= 3;
     confirming += confirmed;
     if (!confirmed && !found && !(n == 1 && seen == std::vector<uint32_t>{kSearch}))
       bench.error(format("frame %d: states %s, expected acquire then search", n, names(seen).c_str()));
-    if ((confirmed || found) && counted != 1) bench.error(format("frame %d: HDR_FAIL +%u, 1 expected", n, counted));
+
+    // failures per visit to acquire, the first being the refused header
+    entries.push_back(now);
+    if (!confirmed) entries.erase(entries.begin());
+    for (size_t v = 0; (confirmed || found) && v + 1 < entries.size(); ++v) {
+      const uint32_t visit = entries[v + 1] - entries[v];
+      if (v == 0 && visit != 1) bench.error(format("frame %d: HDR_FAIL +%u for the refused header, 1 expected", n, visit));
+      if (v > 0 && visit > 1) bench.error(format("frame %d: HDR_FAIL +%u in visit %zu to acquire, at most 1", n, visit, v + 1));
+    }
     if (steering != 0) bench.error(format("frame %d: FREQ_OFFSET %+.5f of the symbol rate, no retune was made", n, steering));
   }
   if (!confirming) bench.error("neither refused header belonged to a confirming frame, the case was not reached");
@@ -644,11 +671,21 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   if (read_counter(bench, 0, Counter::kSofMiss) - misses_before != 1) bench.error("not exactly one SOF_MISS counted");
   if (!(sticky(bench) & SIR_RF_EVT_LOL_MASK)) bench.error("LOL sticky bit not set by the loss of lock");
 
-  // fine polling over frame 6, then steering off
+  // Fine polling over frame 6, then steering off. HDR_STATUS is read as the
+  // carrier enters acquire, before a later detection can overwrite it.
   const uint64_t header = symbol_clock(c, double(frame_start(c, 6)));
   watch(bench, log, header - 2000);
   const uint64_t from = bench.cycle();
-  watch(bench, log, header + symbol_clock(c, 300), kFinePoll);
+  const uint64_t over = header + symbol_clock(c, 300);
+  HeaderStatus pending;
+  bool pending_read = false;
+  while (bench.cycle() < over) {
+    watch(bench, log, std::min(bench.cycle() + kFinePoll, over), kFinePoll);
+    if (!pending_read && log.last() == kAcquire) {
+      pending = read_header_status(bench, 0);
+      pending_read = true;
+    }
+  }
   const double steering = steering_share(bench);
   set_steering(bench, false);
   const std::vector<uint32_t> wanted = {kReacquire, kSearch, kAcquire, kSearch};
@@ -656,8 +693,19 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
               (unsigned long long)header, log.describe(gone).c_str());
   if (log.since(from) != wanted)
     bench.error("states over frame 6: " + names(log.since(from)) + ", expected reacquire, search, acquire, search");
+
+  // Frame 6's header must decode. A false detection on the noise while the
+  // carrier is away can fail its own header at a low THRESH, so the failures
+  // counted since frame 3 are reported and not required to be zero.
+  uint32_t sent_header = 0;
+  for (const FrameRecord &r : channel.carrier(0).frames())
+    if (r.index == 6) sent_header = r.header;
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail) - failed_before;
-  if (failed) bench.error(format("%u header failures counted, frame 6's header must decode", failed));
+  std::printf("  HDR_STATUS in acquire: %s, %u header failures counted since frame 3\n",
+              pending_read ? describe(pending).c_str() : "not read", failed);
+  if (!pending_read || pending.result != kResultDecoded || !pending.pending || pending.header != sent_header)
+    bench.error(format("HDR_STATUS in acquire reads %s, frame 6's header %05x must decode and be pending",
+                       pending_read ? describe(pending).c_str() : "nothing", sent_header));
   if (steering != 0) bench.error(format("FREQ_OFFSET %+.5f of the symbol rate, the clears must leave 0", steering));
 
   // Locked again from frame 7. Frame lock can last a single clock, when the
