@@ -457,22 +457,22 @@ alone.
 
 At 8, ``top_cover_confirming_header_fail`` and
 ``top_cover_reacquire_timeout_in_header`` failed on header failures that
-their checks did not allow for. In the first, frame 1 reads search,
-acquire, search, acquire, search with two header failures. Frame 1 is found
-in search and its refused header returns the carrier to search, and a
-second detection inside the same frame takes the carrier through acquire
-once more and fails its own header. Both transitions are those of section
-5.2 for a detection in search, and the carrier still enters frame lock and
-delivers frame 6 first. In the second, the states over frame 6 are the ones
-the test requires (reacquire, search, acquire, search), and the one header
-failure was counted somewhere between frame 3 and the end of frame 6's
-header. The carrier is away for most of that time, so a false detection on
-the noise can fail its own header there. A false detection may add a visit
-to acquire with its own failure in every state that searches, so the two
-tests now check what the rules fix. The refused header must fail exactly
-once and each further visit to acquire at most once, and frame 6's header
-must read as decoded and pending in ``HDR_STATUS`` when the carrier enters
-acquire. The acquisition controller was not changed for either case.
+their checks did not allow for, and neither lost a true header. The trace
+of ``+sir_acq_trace=0`` shows the causes. In the first, frame 1 is found
+in search (SOF at seq 1403) and its refused header returns the carrier to
+search. A second detection 41 symbols later, on the refused header and the
+first data symbols, takes the carrier through acquire once more and fails
+its own header, so frame 1 reads search, acquire, search, acquire, search
+with two header failures. The carrier still enters frame lock and delivers
+frame 6 first. In the second, the one failure comes from a detection on
+the noise in reacquire (clock 41,745) while the carrier is away, and
+frame 6's header decodes as the test requires. A false detection may add a
+visit to acquire with its own failure in every state that searches, so the
+two tests now check what the rules fix. The refused header must fail
+exactly once and each further visit to acquire at most once, and frame 6's
+header must read as decoded and pending in ``HDR_STATUS`` when the carrier
+enters acquire. Both pass at 8 and at 12 with the acquisition controller
+unchanged.
 
 ``make test-top TOP_TESTS="top_noise_only_search +sir_probe"`` (10^5 symbol
 periods at 50 Msym/s) was run with ``THRESH`` = 8 on the current design.
