@@ -591,12 +591,19 @@ Register retune_others("top_retune_others_bit_exact", [] {
 // QPSK at Es/N0 = 4 dB, offsets to +-10% of the symbol rate. A trial passes
 // when the header of frame 0 or frame 1 decodes to the sent word, seen at the
 // ports, and no wrong header is shown or delivered. The ports show a header
-// through HDR_STATUS, polled with the state, and through TUSER of a delivered
-// frame. A header found in search is confirmed by the next SOF and the
-// confirming frame is discarded, so TUSER shows frame 0 or 1 only when one
-// of them is delivered, and a block without HDR_STATUS passes no trial on
-// that path. The confirmation by frame 1 and the first delivered frame are
-// reported beside the verdict.
+// through HDR_STATUS and through TUSER of a frame's first beat. A header found
+// in search is confirmed by the next SOF and the confirming frame is
+// discarded, so TUSER shows frame 0 or 1 only when one of them is delivered,
+// and a block without HDR_STATUS passes no trial on that path. The
+// confirmation by frame 1 and the first delivered frame are reported beside
+// the verdict.
+//
+// HDR_STATUS and the state are read every 64 clocks. Two header results
+// that the status shows lie at least an SOF apart (32 symbols, 272 clocks at
+// 50 Msym/s), so none is overwritten between two reads. A poll of 500 clocks
+// could miss a pending header followed by a failed false detection.
+constexpr uint64_t kStatusPollClocks = 64;
+
 struct Trial {
   int index = 0;
   uint64_t seed = 0;
@@ -641,6 +648,7 @@ struct TrialSeen {
   bool wrong_shown = false;
   uint32_t wrong_header = 0;
   bool wrong_delivered = false;
+  std::string port_error;   // a check of the bench or scoreboard failed
   bool detected = false;
   bool locked = false;
   int lock_frame = -1;
@@ -667,6 +675,7 @@ const char *trial_course(const TrialSeen &t) {
 }
 
 const char *trial_class(const TrialSeen &t) {
+  if (!t.port_error.empty()) return "port check failed";
   if (t.wrong_delivered) return "wrong header delivered";
   if (t.wrong_shown) return "wrong header shown in HDR_STATUS";
   if (t.shown_frame >= 0 || t.tuser_frame >= 0) return "header of frame 0 or 1 seen";
@@ -712,7 +721,7 @@ std::string run_trial(const Trial &t) {
   uint32_t previous = kSearch;
   std::string trace;
   while (bench.cycle() < deadline) {
-    bench.run(kPollClocks);
+    bench.run(kStatusPollClocks);
     const uint32_t state = state_of(bench, 0);
     seen.detected |= state != kSearch;
     if (locked && (state == kSearch || state == kReacquire)) seen.lost = true;
@@ -744,14 +753,15 @@ std::string run_trial(const Trial &t) {
   uint32_t first_header = 0;
   uint64_t first_clock = 0;
   size_t open_beats = 0;
+  // the first beat shows the header in TUSER, closed or not
   for (const OutFrame &f : board.frames(0)) {
+    const int frame = sent_frame_of(source, f.first.header);
+    if (frame < 0) seen.wrong_delivered = true;
+    if (frame >= 0 && frame < 2 && seen.tuser_frame < 0) seen.tuser_frame = frame;
     if (!f.closed) {
       open_beats += f.beats.size();
       continue;
     }
-    const int frame = sent_frame_of(source, f.first.header);
-    if (frame < 0) seen.wrong_delivered = true;
-    if (frame >= 0 && frame < 2 && seen.tuser_frame < 0) seen.tuser_frame = frame;
     if (!seen.delivered) {
       first_header = f.first.header;
       first_clock = f.first_cycle;
@@ -771,8 +781,9 @@ std::string run_trial(const Trial &t) {
   const double steering = steering_share(bench, 0, s.rate);
   seen.lost |= (sticky & SIR_RF_EVT_LOL_MASK) != 0;
   seen.detected |= seen.failed > 0;
-  const bool passed =
-      (seen.shown_frame >= 0 || seen.tuser_frame >= 0) && !seen.wrong_shown && !seen.wrong_delivered;
+  if (bench.errors()) seen.port_error = bench.first_error();
+  const bool passed = (seen.shown_frame >= 0 || seen.tuser_frame >= 0) && !seen.wrong_shown &&
+                      !seen.wrong_delivered && seen.port_error.empty();
   const bool confirmed = seen.locked && seen.lock_frame == 1;
   // frames from 3 on carry the default header, so "3" stands for 3 or later
   const std::string first_frame = !seen.delivered ? std::string("none") : std::to_string(seen.sent_index);
@@ -793,7 +804,8 @@ std::string run_trial(const Trial &t) {
                 (unsigned long long)sofs[2], (unsigned long long)locked, seen.lock_frame, first_frame.c_str(),
                 first_header, (unsigned long long)first_clock, open_beats, seen.failed,
                 locked ? fails_at_lock : seen.failed, corrected, seen.missed, sticky, steering);
-  return text + trace + ")";
+  const std::string error = seen.port_error.empty() ? "" : " first port check error: " + seen.port_error;
+  return text + trace + ")" + error;
 }
 
 // SIR_ACQ_TRIALS (trial indices, separated by commas) reruns a selection of
@@ -821,7 +833,7 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
   std::fflush(stdout);
   const std::vector<ChildResult> children = run_children(jobs);
 
-  size_t passed = 0, confirmed = 0;
+  size_t passed = 0, confirmed = 0, confirmed_first = 0;
   std::string failing;
   std::vector<std::pair<std::string, size_t>> classes, firsts;
   auto tally = [](std::vector<std::pair<std::string, size_t>> &list, const std::string &key) {
@@ -838,6 +850,7 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
     const std::string detail = parsed ? result.substr(tab + 1) : result;
     std::printf("  %s: %s\n", parsed ? verdict : "fail", detail.c_str());
     confirmed += parsed && by_frame_1;
+    confirmed_first += parsed && by_frame_1 && first == 2;
     tally(firsts, !parsed ? "no result" : first == -2 ? "none" : first < 0 ? "wrong header" : first >= 3 ? "3 or later"
                                                                                             : std::to_string(first));
     if (parsed && std::string(verdict) == "pass") {
@@ -853,6 +866,8 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
               name.c_str(), passed, count, needed);
   std::printf("  result: %zu of %zu trials confirmed by the second frame (frame lock after the SOF of frame 1)\n",
               confirmed, count);
+  std::printf("  result: %zu of %zu trials confirmed by the second frame with frame 2 delivered first\n",
+              confirmed_first, count);
   for (const auto &f : firsts) std::printf("  result: first delivered frame %s in %zu trials\n", f.first.c_str(), f.second);
   std::printf("  result: failing seeds:%s\n", failing.empty() ? " none" : failing.c_str());
   for (const auto &c : classes) std::printf("  result: %zu failed, %s\n", c.second, c.first.c_str());
