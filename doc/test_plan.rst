@@ -455,10 +455,15 @@ Trials 0 to 3 hold the extremes (+10% and -10% at 50 Msym/s and at
 and odd ones 0.35. A trial passes when the header of the first or the
 second frame of the stream (frame 0 or 1) decodes to the sent word, seen at
 the ports, and no wrong header is shown or delivered. The ports show a
-header in two ways: ``HDR_STATUS`` with ``RESULT`` decoded, read from a new
-snapshot with ``CSTATUS`` every 500 clocks, and the ``TUSER`` header of a
-delivered frame. A wrong header is a decoded ``HDR_STATUS`` or a delivered
-frame whose 18 bits no sent frame carries. The testbench finds the header
+header in two ways: ``HDR_STATUS`` with ``RESULT`` decoded, and the
+``TUSER`` header of a frame's first beat, whether or not the frame has ended
+when the trial stops. A new snapshot is read with ``CSTATUS`` every 64
+clocks. Two results that the header status shows lie at least an SOF apart
+(272 clocks at 50 Msym/s), so no result is overwritten between two reads. A
+wrong header is a decoded ``HDR_STATUS`` or a ``TUSER`` header whose 18
+bits no sent frame carries. A trial in which a check of the testbench fails
+(for example a frame that starts while the previous one is open, or an APB
+transfer with the wrong number of wait states) fails too. The testbench finds the header
 status by a read of 0x200, which is carrier 8's ``FREQ_OFFSET`` in the
 layout with ``HDR_STATUS`` and unmapped in the layout before it. A header
 found in search stays pending until its confirming SOF and the data of the
@@ -468,13 +473,14 @@ one of them is delivered, and without the header status a trial cannot pass.
 Beside the verdict each trial reports whether it was confirmed by the
 second frame (``CSTATUS.ACQ`` first read in frame lock or track between the
 SOFs of frames 1 and 2 on the sample bus) and which frame it delivered
-first. The run prints the number of trials confirmed by the second frame
-and the number of trials for each first delivered frame.
+first. The run prints the number of trials confirmed by the second frame,
+the number of those that delivered frame 2 first, and the number of trials
+for each first delivered frame.
 
-A failed trial is given one of the following classes: a wrong header
-delivered, a wrong header shown in ``HDR_STATUS``, or no header of frames 0
-and 1 seen, with ``HDR_STATUS`` not mapped, with failed headers or
-otherwise. The log adds its course of acquisition: confirmed by frame 1
+A failed trial is given one of the following classes: a failed check of
+the testbench, a wrong header delivered, a wrong header shown in
+``HDR_STATUS``, or no header of frames 0 and 1 seen, with ``HDR_STATUS`` not
+mapped, with failed headers or otherwise. The log adds its course of acquisition: confirmed by frame 1
 with frame 2 delivered, a frame delivered before frame 2, confirmed from
 frame 2 on, frame lock before the second SOF, lost after lock, confirmed by
 frame 1 with frame 2 not delivered, frame lock without a delivered frame,
@@ -546,7 +552,18 @@ Test                                       Feature and check
                                            the lone header, and ``FREQ_OFFSET`` reads +8% within 0.5%
                                            of the symbol rate at the end
 ``top_review_r17_false_header_near``       the same with the lone header at +5% and the stream at +2%
+``top_review_r18_pending_steering``        the placement and seeds of ``top_review_r18_false_header_far``
+                                           up to the SOF of the stream's frame 1, which confirms its
+                                           frame 0. ``FREQ_OFFSET`` is read every 500 clocks and must
+                                           read exactly 0 until that SOF, because no retune is made for a
+                                           pending header, and acquire must be read between the lone
+                                           header and the stream's first SOF
+``top_review_r17_pending_steering``        the same with the placement of
+                                           ``top_review_r17_false_header_near``
 =========================================  ============================================================
+
+The two ``_pending_steering`` tests end before a frame is delivered and
+check the steering only.
 
 2.3 Acquisition Transitions
 ---------------------------
@@ -676,6 +693,8 @@ Test                                               Feature and check
 ``top_cover_confirming_header_fail_thresh8``       ``top_cover_confirming_header_fail`` with ``THRESH`` = 8
 ``top_cover_reacquire_timeout_in_header_thresh8``  ``top_cover_reacquire_timeout_in_header`` with ``THRESH`` = 8
 ``top_multi_full_plan_thresh8`` (long)             ``top_multi_full_plan`` with ``THRESH`` = 8
+``top_multi_full_plan_thresh6`` (long)             ``top_multi_full_plan`` with ``THRESH`` = 6, the low value of
+                                                   ``top_r21_low_thresh_sixteen``
 ``top_r21_low_thresh_sixteen``                     sixteen carriers, steering off, ``THRESH`` = 6, which gives a
                                                    false detection every few hundred symbols on noise. Carrier 0
                                                    sends frames in pi/2-BPSK and carrier 15 in 8PSK, both at 30
@@ -688,6 +707,14 @@ Test                                               Feature and check
                                                    fourteen noise carriers run together without them. In each of
                                                    these runs every enabled carrier's beats are a prefix of its
                                                    shared beats
+``top_r21_noise_detection_rate``                   one noise carrier as in ``top_r21_low_thresh_sixteen`` (3.9
+                                                   Msym/s, roll-off 0.10) at ``THRESH`` = 6 for 5,000 symbol
+                                                   periods, with ``HDR_STATUS`` and ``CSTATUS`` read every 64
+                                                   clocks. The failed headers (``HDR_FAIL``) and the new decoded
+                                                   results, or the entries to acquire where they are more, must
+                                                   number at least 10, one per 500 symbol periods, so that the
+                                                   low value is shown to give a false detection every few
+                                                   hundred symbols. No beat leaves
 ``top_r22_decoy_before_sof``                       three runs at 20 dB. A decoy SOF 2 dB below the stream starts
                                                    at symbol 256 and is cut where the stream's first SOF starts,
                                                    26, 28 and 30 symbols later, so the two SOFs overlap and the
@@ -702,6 +729,14 @@ Test                                               Feature and check
                                                    so the level steps down by 6 dB between the two SOFs. The
                                                    decoy's raw metric is many times that of the true SOF, and its
                                                    metric over the window energy (about 25) is below it
+``top_r22_decoy_detected``                         the four decoys of the two tests above, with their levels,
+                                                   cuts and seeds, and the stream's first SOF 200 symbols later,
+                                                   so that the stream's filler follows the cut at its own level.
+                                                   Each decoy must be detected (acquire, ``HDR_FAIL`` or a header
+                                                   result, read every 64 clocks) after its SOF has ended on the
+                                                   sample bus and before the stream's SOF. A replaced detection
+                                                   leaves nothing at the ports, so this run shows that the two
+                                                   replacement tests have a decoy to replace
 ``top_r27_noise_carrier_share``                    carriers 0 and 2 at 50 Msym/s on lane 0 of the job engine
                                                    (even carriers), carrier 1 disabled, steering off. Carrier 0
                                                    searches noise alone at the near-zero threshold and must be
