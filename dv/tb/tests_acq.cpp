@@ -12,6 +12,8 @@
 #include <string>
 #include <vector>
 
+#include <unistd.h>
+
 #include "bench.h"
 #include "header_status.h"
 #include "link.h"
@@ -827,11 +829,22 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
     trials = selection;
     count = needed = trials.size();
   }
-  std::vector<std::function<std::string()>> jobs;
-  for (const Trial &t : trials) jobs.push_back([t] { return run_trial(t); });
+  // Each child writes its verdict line to the test log as it ends, through a
+  // copy of the log descriptor taken before the children redirect stdout.
   std::printf("  %zu trials, %d at a time\n", count, runner_settings().jobs);
   std::fflush(stdout);
+  const int progress = dup(fileno(stdout));
+  std::vector<std::function<std::string()>> jobs;
+  for (const Trial &t : trials)
+    jobs.push_back([t, progress] {
+      const std::string result = run_trial(t);
+      const std::string line = "  ended: " + result.substr(0, 4) + " trial " + std::to_string(t.index) + ": " +
+                               result.substr(result.find('\t') + 1) + "\n";
+      if (progress >= 0 && write(progress, line.data(), line.size()) < 0) std::perror("trial progress line");
+      return result;
+    });
   const std::vector<ChildResult> children = run_children(jobs);
+  if (progress >= 0) close(progress);
 
   size_t passed = 0, confirmed = 0, confirmed_first = 0;
   std::string failing;
