@@ -1192,7 +1192,9 @@ Command                                  Action
                                          missing
 ``make noise-search-long``               runs ``top_noise_only_search_long``
 ``make acq-trials``                      runs ``top_acq_trials`` ``LONG_JOBS`` (3) trials at a
-                                         time and prints the pass count and the failing seeds
+                                         time and prints the pass count and the failing seeds.
+                                         Each trial's verdict line is written to the test log
+                                         as the trial ends
 ``make header-error-rate``               runs ``top_header_error_rate`` ``LONG_JOBS`` (3) runs at
                                          a time and prints the failure count and its upper
                                          bound
@@ -1491,6 +1493,29 @@ Test or target                                     Result
                                                    the SOF of frame 3 with no frame delivered, listed
 =================================================  ==================================================
 
-``make acq-trials`` was not run with the rule of section 2.1. Its figure in
-section 8.2 was measured with the earlier rule of confirmation by the
-second frame.
+The tests added for the review items R17, R18, R21, R22 and R29 were run
+together with ``make test-top TOP_TESTS="<names> +sir_probe"`` on two jobs,
+on the current design, and all pass. Their results are listed in the
+following table. ``top_multi_full_plan_thresh6`` (long) has not been run.
+
+=====================================  ===========================================
+Test                                   Result
+=====================================  ===========================================
+``top_review_r17_pending_steering``    pass, acquire from clock 3,168, 28 reads
+                                       of ``FREQ_OFFSET`` all 0 up to the SOF of
+                                       the stream's frame 1 (clock 14,356),
+                                       ``HDR_FAIL`` 0
+``top_review_r18_pending_steering``    pass, the same reads and states
+``top_r22_decoy_detected``             pass, each of the four decoys read in
+                                       acquire at clock 3,048, 600 clocks after
+                                       its SOF ended on the sample bus, and the
+                                       correlator's checker counted one peak in
+                                       each run
+``top_r21_noise_detection_rate``       pass, 17 failed headers and 17 entries to
+                                       acquire in 5,000 symbol periods (one
+                                       detection per 294), none decoded (65 s of
+                                       processor time)
+=====================================  ===========================================
+
+The figure of ``make acq-trials`` in section 8.2 is the first measured by
+the rule of section 2.1.
