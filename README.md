@@ -125,7 +125,8 @@ The following work and are tested (see Results):
   the noise bandwidth is the same at every roll-off, two gears, and an
   integrator bounded at 488 ppm of the step. After a restart the level
   average weighs its first 64 samples by 1/8, and at roll-offs 0.05 to 0.20
-  a pull-in gear runs for the next 160 on-time samples.
+  a pull-in gear runs for the next 160 on-time samples. Both start again
+  when the carrier returns to search.
 - Mode events: the acquisition controller, behind the symbol queue, sends
   each mode change (search filter, timing gear, carrier-recovery gear, out
   of search) with the carrier's own symbol index plus 256. The timing unit
@@ -140,8 +141,9 @@ The following work and are tested (see Results):
   barrier, and the per-carrier acquisition state machine. A header found in
   search stays pending, with no retune, until the next SOF confirms it
   within one symbol of where its length puts it. A later decoded header
-  replaces it, and the carrier is retuned by the confirming frame's own
-  estimate. A free detection at least 32 symbols after an earlier one
+  replaces it, and the replaced one is held beside it when its normalized
+  metric is the larger, so either can be confirmed by its own SOF. The
+  carrier is retuned by the confirming frame's own estimate. A free detection at least 32 symbols after an earlier one
   replaces it while the earlier header is still arriving, and each header
   end carries the symbol count of its own detection, so a replacing
   detection never takes the replaced one's header. A detection whose
@@ -155,8 +157,11 @@ The following work and are tested (see Results):
   lock and, past 1.125 taps, by shifting its taps and its window of input
   samples one symbol, so every output keeps its symbol (window offset -3 to
   +1 symbols at a constant look-ahead of 3 symbols, a shift past that range
-  flagged in TUSER bit 29 on its frame and counted in `EQ_RANGE`),
-  differential SOF correlator whose threshold scales with the energy of its
+  flagged in TUSER bit 29 on its frame and counted in `EQ_RANGE`). A shift
+  that falls between a detection and the release of its header barrier
+  waits for the release, so a header is equalized with one set of taps.
+  Before the first barrier a shift moves the taps alone.
+- Differential SOF correlator whose threshold scales with the energy of its
   window, flywheel and data-aided estimates, an estimator job engine
   scheduled by deadline, pipelined BCH (36,18) header decoder with
   inversionless Berlekamp-Massey and Chien search, carrier recovery with
@@ -181,9 +186,9 @@ carrier next to one 20 dB stronger are handled. Sixteen carriers run at once
 with every carrier's stream identical to its stream alone
 (`top_multi_isolation`), under restarts, output stalls and a carrier held
 outside the plan, and in the full 16-carrier plan near 400 MS/s
-(`top_multi_full_plan`). Acquisition misses its target, and a tap shift
-requested inside a header can take the equalizer past its window range, as
-listed under Known issues.
+(`top_multi_full_plan`). Acquisition misses its target, and at `THRESH` 8
+a long run on noise stops on the symbol-issue barrier checker, as listed
+under Known issues.
 
 ## Results
 
