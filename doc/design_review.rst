@@ -315,7 +315,7 @@ listed in the following table.
      - Serious
      - Every threshold keeps the invariants, and false detections cost
        acquisition time only.
-     - ``top_r21_low_thresh_sixteen``, ``top_cover_confirming_header_fail_thresh8`` (known issue), ``top_cover_reacquire_timeout_in_header_thresh8`` (known issue), ``top_multi_full_plan_thresh8`` (long, known issue), ``SIR_THRESH=8 make noise-search-long`` (missed, a checker fires)
+     - ``top_r21_low_thresh_sixteen``, ``top_r21_noise_detection_rate``, ``top_cover_confirming_header_fail_thresh8``, ``top_cover_reacquire_timeout_in_header_thresh8``, ``top_multi_full_plan_thresh8`` (long, known issue), ``top_multi_full_plan_thresh6`` (long, not run), ``SIR_THRESH=8 make noise-search-long`` (missed, a checker fires)
    * - R22
      - A false detection a few symbols ahead of the true SOF of the same
        carrier. Its window overlaps the true SOF, which is never taken, so
@@ -323,7 +323,7 @@ listed in the following table.
      - Serious
      - A detection with the larger metric inside the window of a pending or
        in-header detection of the same carrier replaces it.
-     - ``top_r22_decoy_before_sof``
+     - ``top_r22_decoy_before_sof``, ``top_r22_decoy_detected``
    * - R23
      - The centre of the equalizer's energy drifts past 1.125 taps in lock.
        The taps shift one symbol and the output drops or repeats a symbol,
@@ -367,10 +367,13 @@ listed in the following table.
      - Serious
      - The latency is the same on every output and carried in the tag
        (``SIR_TAG_EQLAT``), and the barrier is placed at it
-       (``SIR_EQ_LOOKAHEAD`` = 3). A shift inside a header changes neither
-       the latency nor any header symbol, so no shift is deferred.
-     - ``top_eq_shift_in_header`` (known issue), ``top_header_back_to_back``,
-       ``top_header_wait_timeout``, ``unit-equalizer`` (scripted shifts)
+       (``SIR_EQ_LOOKAHEAD`` = 3). A shift that falls between a detection
+       and the release of its barrier waits for the release, and a shift
+       before the carrier's first barrier moves the taps alone, so the
+       window keeps its range for the frames.
+     - ``top_eq_shift_in_header``, ``top_header_back_to_back``,
+       ``top_header_wait_timeout``, ``unit-equalizer`` (scripted shifts,
+       deferred shift, replacing barrier, shift past the range at -3)
    * - R27
      - Carriers 0 and 2 at 50 Msym/s on one job lane, carrier 0 on noise at
        a threshold near zero, so it detects about every 32 symbols and
@@ -388,9 +391,9 @@ listed in the following table.
        true header before its confirming SOF, and the carrier is never
        confirmed.
      - Serious
-     - A carrier keeps more than one pending expectation until one is
-       confirmed.
-     - ``top_r28_long_frames_low_thresh`` (known issue), ``top_review_r17_false_header_near``, ``top_review_r18_false_header_far``
+     - A carrier keeps the strongest replaced header beside the latest one
+       until one is confirmed by its own SOF.
+     - ``top_r28_long_frames_low_thresh`` (known issue), ``unit-frame_sync`` (``false_headers``), ``top_review_r17_false_header_near``, ``top_review_r18_false_header_far``, ``top_review_r17_pending_steering``, ``top_review_r18_pending_steering``
    * - R29
      - A noise peak detected at 8 times the noise estimate, then a 6 dB level
        step down. The true SOF inside the false header has a raw metric of
@@ -399,4 +402,4 @@ listed in the following table.
      - Serious
      - Replacement compares the metric normalized as the threshold tests
        it.
-     - ``top_r29_decoy_level_step``
+     - ``top_r29_decoy_level_step``, ``top_r22_decoy_detected``
