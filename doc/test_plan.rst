@@ -1388,11 +1388,19 @@ Test or target                              Result
                                             symbol rate
 ``top_retune_others_bit_exact``             pass, 918, 490 and 77 beats equal to the alone
                                             runs
-``top_noise_only_search``                   pass, 10 SOF detections in 10^5 symbol periods,
-                                            all 10 headers failed, no decoded false header
+``top_noise_only_search``                   pass with ``+sir_probe``, no SOF detection in 10^5
+                                            symbol periods: 99,845 armed symbols, none above
+                                            the threshold, 256 above half of it, no local
+                                            peak, no header result and no frame. With no
+                                            detection in the run, the 95% bound r < 3.0e-5
+                                            per symbol period and p_c = 2.6e-3 give fewer
+                                            than 0.5 false frames per hour at 50 Msym/s by
+                                            the acquisition specification, section 5.3
 ``top_retune_settle_timeout``               pass
 ``top_retune_clears_steering``              pass
-``top_acq_trials_subset``                   fail, 1 of 3 trials
+``top_acq_trials_subset``                   fail, listed. Trials 0 to 2 of ``make acq-trials``
+                                            give its verdicts: trial 0 fails, trials 1 and 2
+                                            pass
 ``top_multi_full_plan``                     fail, carrier 0 (roll-off 0.05) delivers frame 1
                                             with 750 of 2048 hard decisions wrong and then no
                                             frame, alone too. Every other carrier is within
@@ -1402,16 +1410,30 @@ Test or target                              Result
                                             from clock 517,725 to 518,431, the alone runs of
                                             carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
                                             prefixes of the shared run
-``make acq-trials``                         143 of 200 trials, against 190, on the design
-                                            before the settle wait on steering clears. The
-                                            failure classes are given in the README
-``make header-error-rate``                  26 failures in 3,293 headers in track, 0.79%,
-                                            95% upper bound 1.09%, against 1%, on the same
-                                            design
+``make acq-trials``                         pass, 190 of 200 trials by the rule of section 2.1,
+                                            against at least 190, on the current design with
+                                            the test of this release (4,885 s of wall time,
+                                            3,505 s of processor time on two jobs). 157 were
+                                            confirmed by the second frame, 156 of them with
+                                            frame 2 delivered first. Every pass was seen in
+                                            ``HDR_STATUS``, none in ``TUSER``, and no trial
+                                            showed or delivered a wrong header. Each of the 10
+                                            failures was first detected after the SOF of
+                                            frame 2 or 3. At roll-off 0.05, 8 of the 26
+                                            trials above +5% of the symbol rate failed, 1 of
+                                            the 25 below -5% and none of the 49 within +-5%.
+                                            At 0.35 one trial failed (-9.1%). Trial 140
+                                            failed one header, the others none
+``make header-error-rate``                  not measured on the current design. Its run on
+                                            two jobs was started after the trials and had
+                                            not ended when this table was written. On the
+                                            design before the settle wait on steering
+                                            clears, 26 failures in 3,293 headers in track,
+                                            0.79%, 95% upper bound 1.09%, against 1%
 ``make probe-full-plan``                    0.975 engine outputs per busy clock, deepest
                                             input buffer 56 of 128 pairs, deepest symbol
-                                            queue 53 of 128 pairs, no overflow, on the same
-                                            design
+                                            queue 53 of 128 pairs, no overflow, on the
+                                            design before the settle wait on steering clears
 ``make noise-search-long``                  pass, 109 to 111 SOF detections in 10^6 symbol
                                             periods, 2 decoded false headers, no frame on
                                             the stream
