@@ -210,9 +210,9 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK at roll-off 0.35: loss 0.29 dB (BER 1.37e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk_rolloff_0p05` | 8PSK at roll-off 0.05, 50 Msym/s: loss 0.39 dB (BER 1.52e-3), 1% offset, 100 ppm; 0.43 dB with the 63-tap filter | at most 0.4 dB |
-| `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on the design before the last merges | at most 1% |
-| `make acq-trials` | with `THRESH` at 8, a header confirmed by the second frame in 168 of 200 trials (75 of 100 at roll-off 0.05, 93 of 100 at 0.35), measured on the design before the frame-sync rules for header ends and replacing detections and by the former rule of confirmation by the second frame. Trials 0 to 39 at `THRESH` 12 by that rule: 27 of 40 before the fast start of the timing unit, 29 of 39 with it, on the timing design of this release before the other merges (`doc/timing.rst`, section 11). Not run by the rule of the requirement (header of frame 0 or 1 seen at the ports) | at least 190, missed |
-| `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s on the pending-header design: 9 SOF detections, 627 of 98,177 symbols above half the threshold, 1 decoded false header whose window passed with no retune, about 3.5 false frames per hour at 50 Msym/s by `doc/acquisition.rst`, section 5.3. The energy-scaled threshold was not yet in that design; with it `top_noise_only_search` saw no detection in the run | no frame in the run |
+| `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on an earlier design (the test plan gives an older run, 26 in 3,293). A run on this release's design did not finish | at most 1% |
+| `make acq-trials` | 190 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), every pass seen in `HDR_STATUS`; 157 confirmed by the second frame, 156 of them with frame 2 delivered first. The 10 failures are first detected after the SOF of frame 2 or 3, 8 of them at roll-off 0.05 and offsets above +5% of the symbol rate. Measured at `THRESH` 12 with the trial test of this release on the design at its start, before its merges | at least 190 |
+| `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s and `THRESH` 12: no detection (99,845 periods armed, 256 above half the threshold), no frame, so fewer than 0.5 false frames per hour at 50 Msym/s at the 95% bound (`doc/acquisition.rst`, section 5.3). Measured on the design at the start of this release, before its merges | no frame in the run |
 | `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB (124 frames): no frame flagged with a slip, no rotated run, slip counter 0, 45,418 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design before the level-step register | no uncorrected slip |
 | `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on the design before the frame-sync rules of the last release. At `THRESH` 8 on the frame-sync design of this release before the other merges: 275 failed headers, no frame, no checker fired | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
