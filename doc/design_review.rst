@@ -347,7 +347,7 @@ listed in the following table.
        decodes to the sent word, seen at the ports through the header
        status or ``TUSER``, and the share confirmed by the second frame is
        reported beside it.
-     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (not run with this rule), ``top_header_status``
+     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (190 of 200 on the design before the merges of this release), ``top_header_status``
    * - R25
      - The CI run took 172 minutes of processor time on eight cores, so two
        cores would need about 90 minutes, with little margin before the
