@@ -1058,7 +1058,8 @@ module automatic tb_acq;
   // ==========================================================================
   // Short first dwell
   // ==========================================================================
-  // queue region per chunk, so a long feed never overflows
+  // Feed in chunks well below the queue region to avoid an overflow, because
+  // feed sends faster than the carrier issues.
   task automatic feed_long(input int car, input int n);
     for (int left = n; left > 0; left -= 64) feed(car, (left < 64) ? left : 64, 1'b0);
   endtask
@@ -1098,7 +1099,8 @@ module automatic tb_acq;
     feed_long(c, first - 401);
     check(!wide_of(c), "first dwell: matched until the resumed dwell ends");
     feed(c, 1, 1'b0);
-    expect_mode(c, M_WIDE, first - 1 + SIR_MODE_DELAY, "first dwell: resumed dwell ends at the short dwell");
+    expect_mode(c, M_WIDE, first - 1 + SIR_MODE_DELAY,
+                "first dwell: resumed dwell ends at the short dwell");
 
     // a settle time below the short dwell is kept
     rf_cfg[c*SIR_CFG_W+SIR_CFG_SETTLE_LSB+:16] = 16'd300;
