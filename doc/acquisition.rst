@@ -554,67 +554,31 @@ return to mode 0 (matched filter, acquisition gears).
 
 The wide flag toggles when the dwell timer expires and when a settle
 timeout returns the carrier from acquire. Search therefore alternates
-between the matched and the wide filter until a header decodes. It starts
-on the matched filter. The first dwell after a restart, a disable or a
-queue overflow ends after the smaller of ``SETTLE`` and
-``SIR_ACQ_FIRST_DWELL`` (804 symbols), and every later dwell lasts
-``SETTLE``. A failed header, a lost lock or a passed window in acquire keeps
-the dwell count, so a short dwell goes on where it stopped. The short dwell
-is given up at its toggle, at a settle timeout in acquire and at the
-``HDR_OK`` of a confirming header, so a search after a lock dwells
-``SETTLE`` from the start.
+between the matched and the wide filter, one settle time each, until a
+header decodes. It starts on the matched filter. At roll-off 0.05 and an
+offset near 10% of the symbol rate the search filter gives the SOF a
+higher metric, because the RRC cuts one band edge of the offset carrier,
+but it also passes up to 16% of the symbol rate of a neighbour whose band
+starts at the carrier's band edge. With a search that starts wide at
+roll-off 0.05, ``top_impair_weak_band_edge`` (neighbour 20 dB stronger)
+fails two headers in search and delivers 11 of its 12 frames. At offsets up
+to about 5% the matched filter detects better at every roll-off, so search
+starts matched at every roll-off. A pending header and its confirming frame
+are filtered as their SOFs were. The flag is cleared by a restart, by the
+``HDR_OK`` of a confirming header or in reacquire, by a settle timeout in
+frame lock and by the reacquire timeout, so every new search after a lock
+starts matched.
 
-The short dwell is the shortest frame (1,092 symbols) less
-``SIR_MODE_DELAY`` and 32 symbols. The wide filter then takes effect at
-symbol 1,059 after the restart, ahead of the SOF of frame 1 even for a
-frame train that starts with the restart (symbol 1,092). At roll-off 0.05
-and an offset of 5% to 10% of the symbol rate the matched filter leaves
-the carrier no energy in one band edge, so the timing loop has no timing
-information while search runs the matched filter (timing recovery
-specification, section 11) and search misses every SOF on it. A first
-dwell of ``SETTLE`` (2,440 symbols in the acquisition trials) would cover
-the SOFs of frames 0 and 1 of such a carrier. A carrier that the matched
-filter serves still finds the SOF of frame 0 in the short dwell.
-
-At roll-off 0.05 and an offset near 10% of the symbol rate the search
-filter gives the SOF a higher metric, because the RRC cuts one band edge of
-the offset carrier, but it also passes up to 16% of the symbol rate of a
-neighbour whose band starts at the carrier's band edge. With a search that
-starts wide at roll-off 0.05, ``top_impair_weak_band_edge`` (neighbour
-20 dB stronger) fails two headers in search and delivers 11 of its 12
-frames. At offsets up to about 5% the matched filter detects better at
-every roll-off, so search starts matched at every roll-off. A pending
-header and its confirming frame are filtered as their SOFs were. The flag
-is cleared by a restart, by the ``HDR_OK`` of a confirming header or in
-reacquire, by a settle timeout in frame lock and by the reacquire timeout,
-so every new search after a lock starts matched.
-
-The short first dwell was measured with the tests listed in the following
-table.
-
-=======================================  ======================================
-Test                                     Result
-=======================================  ======================================
-``make unit-acq``, short first dwell     first toggle stamped at symbol 803
-                                         + 256, the next one ``SETTLE``
-                                         symbols later, a resumed dwell and a
-                                         ``SETTLE`` below 804 kept
-``top_acq_trials_subset``                3 of 3 trials show the header of frame
-                                         0 or 1, trial 0 (+10% at roll-off
-                                         0.05) that of frame 1
-``top_impair_weak_band_edge``            passes, 14 frames checked, no
-                                         ``HDR_FAIL``
-``top_acq_confirm_early_late``           pass
-``top_noise_only_search``                pass
-``top_cover_pending_window_passed``      pass
-``top_review_r16_gear_isolation``        pass
-``make acq-trials``, roll-off 0.05       19 of 20 trials show the header of
-                                         frame 0 or 1 (``SIR_ACQ_TRIALS`` set
-                                         to the even trials 0 to 38)
-=======================================  ======================================
-
-Trial 36 (-8.3% at 22.8 Msym/s) detects the SOF of frame 1 on the wide
-filter, fails its header and locks from frame 3 on.
+A first dwell of 804 symbols after a restart (the shortest frame less
+``SIR_MODE_DELAY`` and 32 symbols), which makes the wide filter take effect
+before the SOF of frame 1, was measured on a copy of the tree and not
+adopted. Trial 0 of ``top_acq_trials_subset`` then shows the header of
+frame 1, and ``top_impair_weak_band_edge`` still passes. Trial 36 (-8.3% at
+22.8 Msym/s, roll-off 0.05) instead detects the SOF of frame 1 on the wide
+filter and fails its header, while this design shows that header from a
+matched search. Of the 20 trials at roll-off 0.05 among trials 0 to 39,
+19 pass with the short dwell (``make acq-trials`` with ``SIR_ACQ_TRIALS``
+set to the even trials 0 to 38).
 
 No unit ahead of the symbol queue reads the mode as a level. Every change
 of a carrier's mode is sent on ``acq_mode`` as the carrier's full mode with

@@ -70,7 +70,6 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] lol_q;
   reg [GOOD_W-1:0] good_q;
   reg wide_sel_q;
-  reg first_dwell_q;
   reg [1:0] phase_q;
   reg clr_q;
   reg lol_req_q;
@@ -91,16 +90,10 @@ module sir_acq_fsm (
   wire ev_lost = evt_valid && evt[SIR_FSE_LOCK_LOST];
   wire ev_settle = evt_valid && evt[SIR_FSE_SETTLE_TO];
 
-  // first dwell
-  localparam [TMR_W-1:0] FIRST_DWELL = SIR_ACQ_FIRST_DWELL[TMR_W-1:0];
-
-  wire first_short = first_dwell_q && (cfg_settle > FIRST_DWELL);
-  wire [TMR_W-1:0] dwell = first_short ? FIRST_DWELL : cfg_settle;
-
   // symbol timers
   wire [TMR_W-1:0] timer_inc = timer_q + 1'b1;
   wire [TMR_W-1:0] lol_inc = lol_q + 1'b1;
-  wire settle_hit = sym_valid && (cfg_settle != {TMR_W{1'b0}}) && (timer_inc >= dwell);
+  wire settle_hit = sym_valid && (cfg_settle != {TMR_W{1'b0}}) && (timer_inc >= cfg_settle);
   wire hold_hit = sym_valid && (cfg_hold != {TMR_W{1'b0}}) && (timer_inc >= cfg_hold);
   wire reacq_hit = sym_valid && (cfg_reacq != {TMR_W{1'b0}}) && (timer_inc >= cfg_reacq);
   wire lol_hit = sym_valid && (cfg_lol != {TMR_W{1'b0}}) && (lol_inc >= cfg_lol);
@@ -118,7 +111,6 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] lol_d;
   reg [GOOD_W-1:0] good_d;
   reg wide_sel_d;
-  reg first_dwell_d;
   reg [1:0] phase_d;
   reg clr_d;
   reg lol_req_d;
@@ -133,7 +125,6 @@ module sir_acq_fsm (
     lol_d          = lol_q;
     good_d         = good_q;
     wide_sel_d     = wide_sel_q;
-    first_dwell_d  = first_dwell_q;
     phase_d        = phase_q;
     clr_d          = 1'b0;
     lol_req_d      = 1'b0;
@@ -154,9 +145,8 @@ module sir_acq_fsm (
           phase_d  = PH_AWAIT;
           by_evt_d = 1'b1;
         end else if (settle_hit) begin
-          wide_sel_d    = !wide_sel_q;
-          first_dwell_d = 1'b0;
-          timer_d       = {TMR_W{1'b0}};
+          wide_sel_d = !wide_sel_q;
+          timer_d    = {TMR_W{1'b0}};
         end else if (sym_valid) begin
           timer_d = timer_inc;
         end
@@ -167,11 +157,10 @@ module sir_acq_fsm (
       SIR_ACQ_ACQUIRE: begin
         by_evt_d = 1'b1;
         if (ev_settle) begin
-          state_d       = SIR_ACQ_SEARCH;
-          timer_d       = {TMR_W{1'b0}};
-          wide_sel_d    = !wide_sel_q;
-          first_dwell_d = 1'b0;
-          clr_d         = 1'b1;
+          state_d    = SIR_ACQ_SEARCH;
+          timer_d    = {TMR_W{1'b0}};
+          wide_sel_d = !wide_sel_q;
+          clr_d      = 1'b1;
         end else if (phase_q == PH_AWAIT) begin
           if (ev_hdr_ok) begin
             phase_d = PH_PENDING;
@@ -197,10 +186,9 @@ module sir_acq_fsm (
           end
         end else begin
           if (ev_hdr_ok) begin
-            state_d       = SIR_ACQ_FRAMELOCK;
-            good_d        = good_inc;
-            wide_sel_d    = 1'b0;
-            first_dwell_d = 1'b0;
+            state_d    = SIR_ACQ_FRAMELOCK;
+            good_d     = good_inc;
+            wide_sel_d = 1'b0;
           end else if (ev_hdr_fail || ev_lost) begin
             state_d = SIR_ACQ_SEARCH;
           end
@@ -310,7 +298,6 @@ module sir_acq_fsm (
   wire [TMR_W-1:0] lol_n = restart_d ? {TMR_W{1'b0}} : lol_d;
   wire [GOOD_W-1:0] good_n = restart_d ? {GOOD_W{1'b0}} : good_d;
   wire wide_sel_n = !restart_d && wide_sel_d;
-  wire first_dwell_n = restart_d || ovf || first_dwell_d;
   wire [1:0] phase_n = (!restart_d && (state_d == SIR_ACQ_ACQUIRE)) ? phase_d : PH_AWAIT;
   wire clr_n = !restart_d && clr_d;
   wire lol_req_n = !restart_d && lol_req_d;
@@ -358,7 +345,6 @@ module sir_acq_fsm (
       lol_q          <= {TMR_W{1'b0}};
       good_q         <= {GOOD_W{1'b0}};
       wide_sel_q     <= 1'b0;
-      first_dwell_q  <= 1'b1;
       phase_q        <= PH_AWAIT;
       clr_q          <= 1'b0;
       lol_req_q      <= 1'b0;
@@ -373,7 +359,6 @@ module sir_acq_fsm (
       lol_q          <= lol_n;
       good_q         <= good_n;
       wide_sel_q     <= wide_sel_n;
-      first_dwell_q  <= first_dwell_n;
       phase_q        <= phase_n;
       clr_q          <= clr_n;
       lol_req_q      <= lol_req_n;

@@ -118,11 +118,6 @@ localparam integer SIR_MODE_FOUND    = 3;  // carrier recovery: carrier out of s
 localparam integer SIR_MODE_DELAY  = 256;  // symbols, above the worst decision latency
 localparam integer SIR_BURST_CNT_W = 8;    // per-carrier burst index, modulo 256
 localparam integer SIR_MODE_BURSTS = 4;    // bursts, above the engine's lead on timing
-// The first search dwell after a restart or a queue overflow ends 32 symbols
-// short of the shortest frame less the mode delay, so a carrier that the
-// matched filter cannot time is searched wide before the SOF of its frame 1.
-localparam integer SIR_ACQ_FIRST_DWELL = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN -
-    SIR_MODE_DELAY - 32;  // 804 symbols
 
 // ----------------------------------------------------------------------------
 // Filter engine and symbol queue budgets

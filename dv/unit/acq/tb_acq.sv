@@ -766,11 +766,6 @@ module automatic tb_acq;
     fsm_walk();
 
     // ------------------------------------------------------------------------
-    // Short first dwell, carrier 4
-    // ------------------------------------------------------------------------
-    first_dwell();
-
-    // ------------------------------------------------------------------------
     // Disabled carrier
     // ------------------------------------------------------------------------
     begin
@@ -1052,82 +1047,6 @@ module automatic tb_acq;
     check(clr_seen[c] == clr0, "restart sends no steering clear");
     check(mode_cnt[c] == cnt0, "restart sends no mode event");
     cr_lock[c] = 1'b0;
-    evt_seq_next = 0;
-  endtask
-
-  // ==========================================================================
-  // Short first dwell
-  // ==========================================================================
-  // Feed in chunks well below the queue region to avoid an overflow, because
-  // feed sends faster than the carrier issues.
-  task automatic feed_long(input int car, input int n);
-    for (int left = n; left > 0; left -= 64) feed(car, (left < 64) ? left : 64, 1'b0);
-  endtask
-
-  task automatic first_dwell();
-    int c = 4;
-    int cnt0;
-    int settle = 1000;
-    int first = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN - SIR_MODE_DELAY - 32;
-    localparam logic [SIR_MODE_W-1:0] M_WIDE = 4'b0001;
-    rf_cfg[c*SIR_CFG_W+SIR_CFG_SETTLE_LSB+:16] = 16'(settle);
-    restart(c);
-    repeat (2) @(posedge clk);
-    expect_state(c, SIR_ACQ_SEARCH, "first dwell: start");
-
-    // first toggle at the short dwell, the next one a settle time later
-    cnt0 = mode_cnt[c];
-    feed_long(c, first - 1);
-    check(mode_cnt[c] == cnt0, "first dwell: matched before the short dwell ends");
-    feed(c, 1, 1'b0);
-    expect_mode(c, M_WIDE, first - 1 + SIR_MODE_DELAY, "first dwell: wide after the short dwell");
-    cnt0 = mode_cnt[c];
-    feed_long(c, settle - 1);
-    check(mode_cnt[c] == cnt0, "first dwell: second dwell runs the settle time");
-    feed(c, 1, 1'b0);
-    expect_mode(c, 4'b0000, (first + settle - 1 + SIR_MODE_DELAY) % 4096,
-                "first dwell: matched after the settle time");
-
-    // a failed header in acquire resumes the short dwell where it stopped
-    restart(c);
-    repeat (2) @(posedge clk);
-    feed_long(c, 400);
-    event_pulse(c, SIR_FSE_SOF, 1'b0);
-    expect_state(c, SIR_ACQ_ACQUIRE, "first dwell: SOF in search");
-    event_pulse(c, SIR_FSE_HDR_FAIL, 1'b0);
-    expect_state(c, SIR_ACQ_SEARCH, "first dwell: failed header");
-    feed_long(c, first - 401);
-    check(!wide_of(c), "first dwell: matched until the resumed dwell ends");
-    feed(c, 1, 1'b0);
-    expect_mode(c, M_WIDE, first - 1 + SIR_MODE_DELAY,
-                "first dwell: resumed dwell ends at the short dwell");
-
-    // a settle time below the short dwell is kept
-    rf_cfg[c*SIR_CFG_W+SIR_CFG_SETTLE_LSB+:16] = 16'd300;
-    restart(c);
-    repeat (2) @(posedge clk);
-    feed_long(c, 299);
-    check(!wide_of(c), "first dwell: short settle time, matched before it");
-    feed(c, 1, 1'b0);
-    expect_mode(c, M_WIDE, 299 + SIR_MODE_DELAY, "first dwell: short settle time kept");
-
-    // a search after a lock dwells the settle time from the start
-    rf_cfg[c*SIR_CFG_W+SIR_CFG_SETTLE_LSB+:16] = 16'(settle);
-    restart(c);
-    repeat (2) @(posedge clk);
-    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
-    event_pulse(c, SIR_FSE_SOF, 1'b0);
-    event_pulse(c, SIR_FSE_HDR_OK, 1'b0);
-    expect_state(c, SIR_ACQ_FRAMELOCK, "first dwell: frame lock");
-    event_pulse(c, SIR_FSE_SETTLE_TO, 1'b0);
-    expect_state(c, SIR_ACQ_SEARCH, "first dwell: settle timeout in frame lock");
-    feed_long(c, settle - 1);
-    check(!wide_of(c), "first dwell: search after a lock stays matched a settle time");
-    feed(c, 1, 1'b0);
-    expect_mode(c, M_WIDE, settle - 1 + SIR_MODE_DELAY, "first dwell: wide after the settle time");
-
-    configure(c, 1'b1);
-    restart(c);
     evt_seq_next = 0;
   endtask
 
