@@ -569,6 +569,17 @@ are filtered as their SOFs were. The flag is cleared by a restart, by the
 frame lock and by the reacquire timeout, so every new search after a lock
 starts matched.
 
+A first dwell of 804 symbols after a restart (the shortest frame less
+``SIR_MODE_DELAY`` and 32 symbols), which makes the wide filter take effect
+before the SOF of frame 1, was measured on a copy of the tree and not
+adopted. Trial 0 of ``top_acq_trials_subset`` then shows the header of
+frame 1, and ``top_impair_weak_band_edge`` still passes. Trial 36 (-8.3% at
+22.8 Msym/s, roll-off 0.05) instead detects the SOF of frame 1 on the wide
+filter and fails its header, while this design shows that header from a
+matched search. Of the 20 trials at roll-off 0.05 among trials 0 to 39,
+19 pass with the short dwell (``make acq-trials`` with ``SIR_ACQ_TRIALS``
+set to the even trials 0 to 38).
+
 No unit ahead of the symbol queue reads the mode as a level. Every change
 of a carrier's mode is sent on ``acq_mode`` as the carrier's full mode with
 ``acq_mode_seq`` = n + ``SIR_MODE_DELAY`` (256), modulo 4096, where n is the
