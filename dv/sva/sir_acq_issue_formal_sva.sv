@@ -66,9 +66,12 @@ module sir_acq_issue_formal_sva (
   // Wait budget empty by the request clock, two clocks before the issue. The
   // budget starts at HOLD_MAX, loses a pair for every pair written while held
   // and gains one for every 20 written while not held. A carrier is held from
-  // the issue of the symbol before its barrier symbol.
+  // the issue of the symbol before its barrier symbol until the barrier symbol
+  // is issued. The issue logic clears the barrier at its grant, so a pair
+  // written in the issue clock is an unheld pair and counts towards a refill.
   logic [       NC-1:0] expired;
   logic [       NC-1:0] held;
+  logic [       NC-1:0] issuing;
   logic [       NC-1:0] expired_d1_q;
   logic [       NC-1:0] expired_d2_q;
   logic [    PTR_W-1:0] wr_last_q   [NC];
@@ -78,8 +81,8 @@ module sir_acq_issue_formal_sva (
 
   always_comb begin
     for (int k = 0; k < NC; k++) begin
-      held[k] = bar_q[k] && ((next_seq_q[k] == bar_seq_q[k]) ||
-                             (iss_valid && iss_car == k && SIR_SEQ_W'(iss_seq + 1) == bar_seq_q[k]));
+      issuing[k] = iss_valid && iss_car == k;
+      held[k] = bar_q[k] && ((issuing[k] ? SIR_SEQ_W'(iss_seq + 1) : next_seq_q[k]) == bar_seq_q[k]);
       wrote[k] = wr_ptr[k*PTR_W+:PTR_W] != wr_last_q[k];
       expired[k] = (budget_q[k] - int'(wrote[k] && held[k])) <= 0;
     end

@@ -761,6 +761,53 @@ module automatic tb_acq;
     end
 
     // ------------------------------------------------------------------------
+    // Barriers passed with the budget near empty
+    // ------------------------------------------------------------------------
+    // A pair written in the clock after the grant of the barrier symbol is
+    // written unheld. A pair every two clocks puts a write there for one of
+    // the two alignments against the even grant clocks, so both are run. The
+    // first wait empties the budget, 20 unheld pairs give one back, the second
+    // wait takes it, and the third barrier must then pass without a write.
+    for (int shift = 0; shift < 2; shift++) begin
+      int second;
+      int third;
+      int guard = 0;
+      restart(11);
+      pace_x2 = '{default: 0};
+      pace_x2[11] = 4;
+      barrier(11, 0);
+      repeat (shift) @(posedge clk);
+      traffic(2 * (SIR_SQ_HOLD_MAX + 20));
+
+      second = next_seq[11] + 3;
+      barrier(11, second);
+      while (next_seq[11] < second && guard < 200) begin
+        @(posedge clk);
+        guard++;
+      end
+      repeat (10) @(posedge clk);
+      traffic(2 * 4);
+
+      third = next_seq[11] + 3;
+      barrier(11, third);
+      guard = 0;
+      while (next_seq[11] <= third && guard < 100) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(next_seq[11] > second, $sformatf(
+            "budget near empty, alignment %0d: second barrier passed (%0d issued)", shift,
+            next_seq[11]));
+
+      // one held pair empties whatever the budget holds
+      traffic(2);
+      wait_drained(11);
+      check(expect_q[11].size() == 0 && ovf_seen[11] == 0 && bad_data == 0 && bad_gap == 0,
+            $sformatf("budget near empty, alignment %0d: every pair issued in order", shift));
+      release_barrier(11);
+    end
+
+    // ------------------------------------------------------------------------
     // State machine, carrier 0
     // ------------------------------------------------------------------------
     fsm_walk();
