@@ -271,13 +271,19 @@ and the checker flags it. A restart lifts the barrier. The header-wait
 timeout belongs to the frame synchronizer.
 
 A held carrier requests again once its wait budget (section 3.3) is empty,
-and the grant of the barrier symbol clears the barrier. The budget is
-counted from the write pointer and reaches zero in the clock of the write
-that empties it. A carrier counts as held from the first clock in which its
-next symbol is the barrier symbol. The frame
+and the grant of the barrier symbol clears the barrier. The frame
 synchronizer then sees the first data symbol before the header result and
 treats the frame as lost (frame synchronizer specification, section 5). Its
 release of that barrier comes later and has no effect.
+
+The budget is counted from the write pointer and reaches zero in the clock
+of the write that empties it. A carrier counts as held from the first clock
+in which its next symbol is the barrier symbol up to and including the clock
+in which the barrier symbol is granted. A pair written in the next clock,
+while the barrier symbol is presented on ``iss``, is written unheld and counts
+towards the refill of the budget. This matters when waits follow each other
+with the budget near empty, because the refill count then decides whether
+the next barrier holds for one more pair.
 
 5 State Machine
 ===============
@@ -666,7 +672,9 @@ within the plan outside its restart window, bursts in flight and legal
 states. The copy of the issue proof (``sir_acq_issue_formal_sva``) takes a
 barrier as spent once the issue has passed it at the end of its budget, as
 the issue logic does, so a barrier that is never released is not met again
-when the 12-bit seq wraps 4096 symbols later.
+when the 12-bit seq wraps 4096 symbols later. It also counts a pair written
+in the issue clock of the barrier symbol as unheld, by the rule of section
+4.2.
 
 With the plusarg ``+sir_probe`` the checker keeps the deepest fill of every
 region over the whole simulation, resets included, and prints one line per
@@ -701,6 +709,12 @@ Run of false SOFs                                50 Msym/s, two bursts in flight
                                                  later one deeper, queue at most 49, then
                                                  4400 symbols past the seq wrap with the
                                                  last barrier spent, none held
+Barriers passed with the budget near empty       a pair every two clocks, at both alignments
+                                                 against the even grant clocks: the first
+                                                 wait empties the budget, 20 unheld pairs
+                                                 give one back, the second wait takes it,
+                                                 and the third barrier passes with no pair
+                                                 written, every pair issued in order
 Every carrier waiting at once                    plan of section 3.3 from a restart, none
                                                  released: no overflow, room kept, depth
                                                  at most 74, every backlog gone
