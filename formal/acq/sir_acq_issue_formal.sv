@@ -145,7 +145,8 @@ module sir_acq_issue_formal (
 
   // HOLD_MAX pairs written during the wait by the request clock, two clocks
   // before the issue. A carrier is held from the issue of the symbol before
-  // its barrier symbol.
+  // its barrier symbol until the barrier symbol is issued, because the issue
+  // logic clears the barrier at its grant.
   reg [       NC-1:0] expired_d1_q;
   reg [       NC-1:0] expired_d2_q;
   reg [ NC*PTR_W-1:0] hold_base_q;
@@ -156,8 +157,9 @@ module sir_acq_issue_formal (
   generate
     for (g = 0; g < NC; g = g + 1) begin : g_expired
       wire [PTR_W-1:0] waited = wr_ptr[g*PTR_W+:PTR_W] - hold_base_q[g*PTR_W+:PTR_W];
-      assign held[g] = bar_q[g] && ((next_seq_q[g] == bar_seq_q[g]) ||
-                                    (iss_valid && iss_car == g && iss_seq + 1'b1 == bar_seq_q[g]));
+      wire issuing = iss_valid && (iss_car == g);
+      wire [SIR_SEQ_W-1:0] next_seq = issuing ? iss_seq + 1'b1 : next_seq_q[g];
+      assign held[g] = bar_q[g] && (next_seq == bar_seq_q[g]);
       assign expired[g] = (waited >= SIR_SQ_HOLD_MAX[PTR_W-1:0]);
       always @(posedge clk) begin
         if (!rst_n || !held[g]) begin
