@@ -8,5 +8,6 @@ dv/sva/sir_fs_slot_sva.sv
 dv/sva/sir_fs_hdr_sva.sv
 dv/sva/sir_fs_retune_sva.sv
 dv/sva/sir_fs_fly_sva.sv
+dv/sva/sir_fs_trace.sv
 dv/unit/frame_sync/sir_fs_mac_norm_sva.sv
 dv/unit/frame_sync/tb_frame_sync.sv
