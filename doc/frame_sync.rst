@@ -551,7 +551,8 @@ Earlier detection      The later peak replaces it
 free detection         when its normalized metric is larger, at any
                        spacing, or in search and acquire when its SOF does
                        not overlap the earlier SOF (at least 32 symbols
-                       after the earlier detection)
+                       after the earlier detection) and its normalized
+                       metric is less than one octave below the earlier one
 window hit             when its normalized metric is larger and the
                        detection comes at most three symbols after the
                        hit, so the peak lies at E + 1 at the latest for a
@@ -567,7 +568,10 @@ steps of 1/16 of an octave and its error is below 0.09 of an octave. Each
 carrier keeps the value of its latest detection, a peak or a window hit. The
 peak of an SOF exceeds every sidelobe that its own header gives, so a true
 SOF is not replaced by its header, and a false peak a few symbols ahead of
-a true SOF is replaced by it. A hit replaced in the window in acquire passes
+a true SOF is replaced by it. A peak more than one octave (16 steps) below
+the earlier detection does not replace it. At a threshold near zero nearly
+every true header holds a noise peak on its last four symbols, which would
+otherwise replace the true detection before its header is sliced. A hit replaced in the window in acquire passes
 its confirmation to the replacing detection, which then keeps the retune of
 section 9, so an early hit on noise at E - 1 no longer costs the confirming
 header. In frame lock, track and hold no detection is accepted while a
@@ -602,7 +606,12 @@ down to its own E and is tested in its own window in the same way. The
 first window that gives a hit confirms its header, and both expectations
 are dropped with it. A window that passes with no hit drops its
 expectation, and SOF_MISS and LOCK_LOST are raised only when no other
-expectation is left. The held expectation is dropped by a restart, a settle
+expectation is left. A hit in one window is not taken while the other
+expectation is pending and its detection's normalized metric exceeds that
+of the hit by more than one octave. At a threshold near zero every window
+passes on noise, and the window of a false latest expectation that comes
+first would otherwise confirm it and drop the true held one. The held
+expectation is dropped by a restart, a settle
 timeout, a free detection outside acquire and every symbol that reads
 another state than acquire. The state of both expectations is kept per
 carrier in the flywheel context (``sir_fs_fly``), as listed in the
@@ -802,6 +811,16 @@ false_headers  three false SOFs with decodable headers naming the longest
                normalized metric near 17 against 31: the true header is held,
                the next SOF confirms it with one retune for that frame, and
                the frame after it is delivered
+header_tail    a true header whose symbols 0 to 31 correlate with the SOF
+               word to 19 or 21 of 31 at ``THRESH`` = 10, a peak more than an
+               octave below the true SOF and detected on header symbol 32:
+               the true header is not replaced, and the next SOF confirms it
+               with one retune
+false_window   a false decodable header naming the shortest frame in the data
+               of a true frame found in search, and a weak SOF (metric near 7)
+               ending on its expected SOF at ``THRESH`` = 12: the hit is not
+               taken, no SOF_MISS or LOCK_LOST, and the next SOF confirms the
+               held true header with one retune
 bar            two lone headers in acquire, the issue passing the first barrier
                once, the first result delayed by 90 to 166 clocks and decoded
                or failed: the second barrier holds the issue until the second

@@ -9,6 +9,7 @@ module sir_fs_cursor (
     sym_count,
     corr_above,
     corr_near,
+    corr_score,
     acq,
     miss_limit,
     settle_limit,
@@ -102,6 +103,7 @@ module sir_fs_cursor (
   input wire [CNT_W-1:0] sym_count;
   input wire corr_above;
   input wire corr_near;
+  input wire [SCORE_W-1:0] corr_score;
   input wire [SIR_ACQ_W-1:0] acq;
   input wire [3:0] miss_limit;
   input wire [15:0] settle_limit;
@@ -217,6 +219,7 @@ module sir_fs_cursor (
   localparam [CNT_W-1:0] ANY_MISS_POS = ANY_MISS[CNT_W-1:0];
   localparam [CNT_W-1:0] HEND_TO_BASE = HDR_LAST[CNT_W-1:0];
   localparam [CNT_W-1:0] EXP_AFTER_FIRST = 30;  // data length plus this is E after the first data symbol
+  localparam [SCORE_W:0] HIT_MARGIN = 16;  // one octave in S6.4
   localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
   localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
 
@@ -251,7 +254,17 @@ module sir_fs_cursor (
   wire held_late = (sn_held_left == {CNT_W{1'b1}});
   wire exp_win = sn_exp_act && (win_early || win_on || win_late);
   wire held_win = sn_held_act && (held_early || held_on || held_late);
-  wire win_hit = (exp_win || held_win) && win_pass;
+
+  // A hit in one window is not taken while the other expectation's detection
+  // is more than an octave stronger than the hit. At a threshold near zero
+  // every window passes on noise, and a false expectation whose window comes
+  // first would otherwise drop the true one.
+  wire [SCORE_W:0] hit_raised = {corr_score[SCORE_W-1], corr_score} + HIT_MARGIN;
+  wire exp_outranks = sn_exp_act && ($signed({sn_exp_score[SCORE_W-1], sn_exp_score}) >
+                                     $signed(hit_raised));
+  wire held_outranks = sn_held_act && ($signed({sn_held_score[SCORE_W-1], sn_held_score}) >
+                                       $signed(hit_raised));
+  wire win_hit = ((exp_win && !held_outranks) || (held_win && !exp_outranks)) && win_pass;
   wire held_stays = sn_held_act && !held_late;
   wire latest_stronger = $signed(sn_exp_score) > $signed(sn_held_score);
   wire [5:0] exp_blocks = {1'b0, hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W]} + 6'd1;

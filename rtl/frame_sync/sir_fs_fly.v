@@ -372,6 +372,7 @@ module sir_fs_fly (
       .sym_count   (sym_count),
       .corr_above  (corr_above),
       .corr_near   (corr_near),
+      .corr_score  (corr_score),
       .acq         (acq),
       .miss_limit  (miss_limit),
       .settle_limit(settle_limit),

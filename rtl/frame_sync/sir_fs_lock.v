@@ -156,6 +156,8 @@ module sir_fs_lock (
   // position of a detection on the symbol after E + 1 of a window hit at E - 1
   localparam integer HIT_LAST = SIR_SOF_LEN + 3;
   localparam [CNT_W-1:0] HIT_LAST_POS = HIT_LAST[CNT_W-1:0];
+  // one octave of the normalized metric in S6.4
+  localparam [SCORE_W:0] REPLACE_MARGIN = 16;
 
   // ==========================================================================
   // Detection and lock
@@ -173,6 +175,8 @@ module sir_fs_lock (
   reg replace_ok;
   reg hit_replace;
   wire stronger = $signed(corr_peak_score) > $signed(sn_score);
+  wire [SCORE_W:0] peak_raised = {corr_peak_score[SCORE_W-1], corr_peak_score} + REPLACE_MARGIN;
+  wire comparable = $signed(peak_raised) > $signed({sn_score[SCORE_W-1], sn_score});
 
   wire unused_bits = &{1'b0, sn_q1024[4:0], sn_q1056[4:0]};
 
@@ -206,7 +210,10 @@ module sir_fs_lock (
     // SOF there means the confirming SOF. In search and acquire a free
     // detection inside the header of an earlier free detection replaces it
     // once its SOF window no longer overlaps the earlier SOF. A peak closer
-    // than that is taken as a sidelobe of the earlier SOF and its header. The
+    // than that is taken as a sidelobe of the earlier SOF and its header. A
+    // peak more than an octave below the earlier one does not replace it at
+    // any spacing, because at a low threshold the last symbols of a true
+    // header nearly always hold a noise peak. The
     // header of a window hit is never replaced, because in acquire it is the
     // confirming header. In search, acquire and reacquire a peak with a
     // larger normalized metric replaces a detection in its header at any
@@ -215,7 +222,8 @@ module sir_fs_lock (
     hit_replace = !sn_free && unlocked && (part == P_HDR) && stronger &&
         (cur_pos <= HIT_LAST_POS);
     replace_ok = (sn_free && (part == P_HDR) &&
-                  (((search || acquire) && (cur_pos >= REPLACE_POS)) || (unlocked && stronger))) ||
+                  (((search || acquire) && (cur_pos >= REPLACE_POS) && comparable) ||
+                   (unlocked && stronger))) ||
         hit_replace;
     free_ok = corr_peak && settled && !cur_o_det && ((hst != HST_WAIT) || replace_ok) &&
         (((fw == FW_OFF) && (!act || (part == P_LOST))) ||

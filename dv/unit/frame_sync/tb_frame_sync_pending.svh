@@ -542,6 +542,158 @@ task automatic test_false_headers();
   fsm_emul = 0;
 endtask
 
+// --------------------------------------------------------------------------
+// Weak peak on the last symbols of a true header
+// --------------------------------------------------------------------------
+// The true frame's header is drawn so that header symbols 0 to 31 correlate
+// with the SOF word to 19 or 21 of 31, which passes THRESH = 10 but lies more
+// than an octave below the true SOF. The peak is detected on header symbol
+// 32, where its SOF window no longer overlaps the true one. It must not
+// replace the true detection, whose header decodes, and the next SOF
+// confirms it. The later windows of the header stay low, so this is the only
+// peak in it.
+// correlation of header symbols a to a + 31 with the SOF word
+function automatic int hdr_corr(input logic [SIR_HDR_LEN-1:0] code, input int a);
+  int acc;
+  bit h1;
+  bit h0;
+  acc = 0;
+  for (int m = 1; m < SIR_SOF_LEN; m++) begin
+    h1 = code[35-(a+m)];
+    h0 = code[35-(a+m-1)];
+    acc += ((h1 ^ h0 ^ SIR_SOF_WORD[31-m] ^ SIR_SOF_WORD[32-m]) ? -1 : 1);
+  end
+  return (acc < 0) ? -acc : acc;
+endfunction
+
+task automatic test_header_tail();
+  fexp_t x;
+  fexp_t conf;
+  sym_t  s;
+  logic [SIR_HDR_LEN-1:0] code;
+  int    first;
+  int    peak;
+  real   f0;
+  do_reset(64'h7777_5555_0000_0001);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  set_cfg(0, 8'hA0, 3, 4000, 4000, 16384);
+  f0 = -0.015;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.9;
+  add_noise_syms(0, 200, 1);
+  first = txq[0].size();
+  x = fx(0, 1);
+  x.search = 1;
+  x.chk = 0;
+  add_frame(0, 0, 0, x);
+
+  // the peak is the window of header symbols 0 to 31 and falls on symbol 32
+  do begin
+    code = make_code(0, 0);
+    peak = hdr_corr(code, 0);
+  end while ((peak < 19) || (peak > 21) || (hdr_corr(code, 1) > 9) || (hdr_corr(code, 2) > 9) ||
+             (hdr_corr(code, 3) > 9) || (hdr_corr(code, 4) > 9));
+  for (int n = 0; n < SIR_HDR_LEN; n++) begin
+    s = txq[0][first+SIR_SOF_LEN+n];
+    s.re = bpsk(code[35-n], n).re;
+    s.im = bpsk(code[35-n], n).im;
+    s.code = code;
+    txq[0][first+SIR_SOF_LEN+n] = s;
+  end
+
+  conf = fx(1, 1);
+  conf.search = 1;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 3, 0, 0, 0, "header tail");
+  check(cnt_ret[0] == 1 && ret_count(0, 1) == 1, $sformatf(
+        "header tail: one retune, for the confirming frame (%0d)", cnt_ret[0]));
+  check(delta_near(last_ret_delta[0], f0, 16384.0), $sformatf(
+        "header tail: retune delta %0d for the confirming frame's offset", last_ret_delta[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "header tail: frame lock");
+  check(cnt_first[0] == 1, $sformatf("header tail: one delivered first data symbol (%0d)",
+        cnt_first[0]));
+  check(stamp_bad == 0, "header tail: event stamps");
+  fsm_emul = 0;
+endtask
+
+// --------------------------------------------------------------------------
+// Noise hit in a false window ahead of the held true window
+// --------------------------------------------------------------------------
+// A false SOF with a decodable header naming the shortest frame is placed in
+// the data of a true frame found in search, so the true header is held and
+// the false one is the latest. Four flipped symbols of a second SOF word end
+// on the false expectation's E, a metric near 7 that passes half of
+// THRESH = 12 but lies two octaves below the held detection. The hit must
+// not be taken, the false window passes without an event, and the next SOF
+// confirms the true header.
+task automatic test_false_window();
+  fexp_t x;
+  fexp_t conf;
+  sym_t  s;
+  logic [SIR_HDR_LEN-1:0] code;
+  int    first;
+  int    at;
+  int    hit;
+  real   f0;
+  do_reset(64'h7777_5555_0000_0002);
+  fsm_emul = 1;
+  stamp_bad = 0;
+  set_acq(0, SIR_ACQ_SEARCH);
+  set_cfg(0, 8'hC0, 3, 4000, 4000, 16384);
+  f0 = 0.02;
+  ch_freq[0] = f0;
+  ch_phase[0] = 0.2;
+  add_noise_syms(0, 200, 1);
+  first = txq[0].size();
+  x = fx(0, 1);
+  x.search = 1;
+  x.chk = 0;
+  add_frame(0, 2, 0, x);
+
+  // false SOF and header, then the weak SOF on its window
+  do code = make_code(0, 0); while (sof_tail(code) > 9);
+  at = first + SIR_SOF_LEN + SIR_HDR_LEN + 300;
+  for (int n = 0; n < SIR_SOF_LEN + SIR_HDR_LEN; n++) begin
+    if (n < SIR_SOF_LEN) s = bpsk(SIR_SOF_WORD[31-n] ^ ((n == 8) || (n == 20)), n);
+    else s = bpsk(code[35-(n-SIR_SOF_LEN)], n - SIR_SOF_LEN);
+    s.kind = SIR_KIND_NONE;
+    s.part_pos = n;
+    s.frame = 100;
+    s.code = code;
+    txq[0][at+n] = s;
+  end
+  hit = at + SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
+  for (int n = 0; n < SIR_SOF_LEN; n++) begin
+    s = bpsk(SIR_SOF_WORD[31-n] ^ ((n == 6) || (n == 13) || (n == 19) || (n == 26)), n);
+    s.kind = SIR_KIND_NONE;
+    s.frame = -1;
+    txq[0][hit+n] = s;
+  end
+
+  conf = fx(1, 1);
+  conf.search = 1;
+  conf.chk = 0;
+  add_frame(0, 0, 0, conf);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 10, 0);
+  run_until_idle(300000);
+  expect_counts(0, 3, 4, 0, 0, 0, "false window");
+  check(cnt_ret[0] == 1 && ret_count(0, 1) == 1, $sformatf(
+        "false window: one retune, for the confirming frame (%0d)", cnt_ret[0]));
+  check(delta_near(last_ret_delta[0], f0, 16384.0), $sformatf(
+        "false window: retune delta %0d for the confirming frame's offset", last_ret_delta[0]));
+  check(acq_state[0+:SIR_ACQ_W] == SIR_ACQ_FRAMELOCK, "false window: frame lock");
+  check(cnt_first[0] == 1, $sformatf("false window: one delivered first data symbol (%0d)",
+        cnt_first[0]));
+  check(stamp_bad == 0, "false window: event stamps");
+  fsm_emul = 0;
+endtask
+
 task automatic run_pending_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
@@ -552,4 +704,6 @@ task automatic run_pending_tests();
   if (name == "all" || name == "hdr_window") test_hdr_window_replace();
   if (name == "all" || name == "decoy") test_decoy();
   if (name == "all" || name == "false_headers") test_false_headers();
+  if (name == "all" || name == "header_tail") test_header_tail();
+  if (name == "all" || name == "false_window") test_false_window();
 endtask
