@@ -369,7 +369,8 @@ the late edge of the pending header's window, which then raises no
 ``LOCK_LOST``. A later detection whose header fails leaves the pending
 header as it was. A free detection whose SOF does not overlap that of an
 earlier free detection also replaces the earlier header while it is still
-being decoded, so a true SOF that falls inside a false header is not lost
+being decoded, unless its normalized metric is more than an octave below
+the earlier one, so a true SOF that falls inside a false header is not lost
 (frame synchronizer specification, section 8). The flywheel raises ``SOF`` in acquire only for the
 confirming SOF, so a free detection in acquire is seen by the controller
 only through its header result.
@@ -400,14 +401,18 @@ symbols), and at a threshold near zero it happens in nearly every long
 frame. The flywheel therefore keeps a second, held expectation beside the
 latest one, the strongest by normalized metric of the headers replaced in
 acquire, and the first of the two windows that gives a hit confirms its
-header (frame synchronizer specification, section 8). A window that passes
-with no hit raises ``LOCK_LOST`` only when no other expectation is left, so
-the controller stays pending while one is, and its transitions are
-unchanged. A true header replaced by false ones is then confirmed by its
-own next SOF, unless a false expectation's window comes first and is
-confirmed by noise. This was shown by ``make unit-frame_sync`` only, and
-``top_r28_long_frames_low_thresh`` still fails as listed in
-``dv/tests/known_issues.txt``.
+header. A hit is not taken while the other expectation's detection is more
+than an octave stronger than the hit, so a noise hit in the window of a
+false header does not drop a true held one (frame synchronizer
+specification, section 8). A window that passes with no hit raises
+``LOCK_LOST`` only when no other expectation is left, so the controller
+stays pending while one is, and its transitions are unchanged. At a
+threshold near zero a noise peak also falls on the last symbols of nearly
+every true header, where the SOF windows no longer overlap. Such a peak
+replaces the earlier detection only when its normalized metric is less
+than an octave below it, so the true header is decoded and becomes
+pending. ``top_r28_long_frames_low_thresh`` checks the stream at
+``THRESH`` = 0 and still fails, as listed in ``dv/tests/known_issues.txt``.
 
 The pending timer counts the carrier's symbols since the pending header
 decoded. Its limit, the longest frame, its SOF and the late symbol of the

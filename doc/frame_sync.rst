@@ -630,16 +630,13 @@ held_score_r      11      normalized metric of its detection
 The held expectation is the strongest of the headers replaced since the
 carrier entered acquire, so a run of false detections whose headers decode
 no longer replaces a true pending header (``false_headers`` test, section
-13). ``top_r28_long_frames_low_thresh`` still fails at ``THRESH`` = 0 with
-the same counts as before the held expectation, so there the true header is
-lost before it becomes pending. At a threshold near zero
-about one false header in 45 decodes, so a frame of 32 blocks meets some
-two dozen of them at a detection every 32 symbols, and the true header,
-whose SOF has by far the largest normalized metric, stays held until its
-confirming SOF. A false latest expectation whose window comes first can
-still be confirmed by noise there, and it then drops the held one. Its
-confirming header must then decode for a false frame lock, and the
-carrier returns to search when it fails.
+13). At a threshold near zero about one false header in 45 decodes, so a
+frame of 32 blocks meets some two dozen of them, and the true header, whose
+SOF has by far the largest normalized metric, stays held until its
+confirming SOF. A noise hit in the window of a false latest expectation is
+more than an octave below the held detection and is not taken
+(``false_window`` test). ``top_r28_long_frames_low_thresh`` still fails at
+``THRESH`` = 0, as listed in ``dv/tests/known_issues.txt``.
 
 A second expectation adds a second confirmation window for a false pending
 header, so it roughly doubles the chance that one is confirmed by a false
