@@ -13,7 +13,7 @@ asserts the rules of the unit's specification. Where a unit's own state has
 to be named (FIFO levels, the page table), the harness reads it by
 hierarchical name. ``make formal`` runs every proof, prints
 ``N passed, M failed`` and fails on any proof that fails, errors or runs
-past ``FORMAL_TIMEOUT`` (600 s). An undecided proof counts as failed.
+past ``FORMAL_TIMEOUT`` (1,500 s). An undecided proof counts as failed.
 
 Three methods are used. PDR (``abc pdr``) and k-induction (``smtbmc``)
 prove a property for traces of any length. Bounded model checking
@@ -48,8 +48,10 @@ Proof              Unit             Properties                       Method     
 
 A full run takes about 6 minutes on one core, and no proof takes more than
 about 90 s. The bounded proofs are set to the largest depth that stays well
-inside 180 s on one core. The limit of 600 s leaves room for proofs that
-run side by side. PDR did not close the issue, page and CIC proofs within
+inside 180 s on one core. The limit of 1,500 s leaves room for proofs that
+run side by side and beside other runs (``acq_issue`` took 754 s of wall
+time beside the tests and a layout run, after its checker learned that a
+pair written in the barrier symbol's issue clock is not held). PDR did not close the issue, page and CIC proofs within
 180 s, and the page and frame proofs of the output buffer become hard for
 the solver past 10 clocks because the beats pass through the linked page
 table.

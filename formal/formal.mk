@@ -4,7 +4,9 @@
 
 SBY            ?= sby
 FORMAL_DIR     = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+# A proof that runs out of time fails. acq_issue took 754 s beside other
+# runs, so the limit leaves it twice that.
+FORMAL_TIMEOUT ?= 1500
 
 # name, .sby file and task of every proof
 FORMAL_PROOFS := fifo_d2:formal/fifo/fifo.sby:prove_d2 \
