@@ -46,6 +46,14 @@ def number(section, key, where):
     return float(section[key])
 
 
+def last_stage(base, run):
+    """Names the newest flow log of an unfinished run, or says there is none."""
+    logs = sorted((base / "logs" / PLATFORM / run / "base").glob("[0-9]_*.log"))
+    if not logs:
+        return "not started"
+    return "unfinished, last stage %s" % logs[-1].name.split(".")[0]
+
+
 def check_run(home, run):
     """Returns the printed line and the list of misses of one run."""
     base = home / run
@@ -54,7 +62,7 @@ def check_run(home, run):
     drc_path = reports / "5_route_drc.rpt"
     for path in (summary_path, drc_path):
         if not path.is_file():
-            raise ValueError("%s: missing %s" % (run, path))
+            raise ValueError("%s: missing %s (%s)" % (run, path.name, last_stage(base, run)))
     sections = read_summary(summary_path)
     for name in ["design", "route"] + ["timing " + c for c in CORNERS]:
         if name not in sections:
