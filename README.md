@@ -223,7 +223,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,672,726 cells, no negative slack, worst slack +386.5 ps between registers, +555.2 ps from ports and +790.6 ps to ports, on the design at the start of this release's work, before its merges (Area and timing) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 14 of the 51 runs have met every check, the others not finished (Layout) | every run clean |
+| `make pnr-<run>` | 15 of the 51 runs have met every check and none has missed. 3 runs are in progress, 16 are not laid out and 17 are held for RTL changes (Layout) | every run clean |
 
 ## Area and timing
 
@@ -398,62 +398,71 @@ of the repair may insert (10,546 in its clock-tree step, 8,024 of them in the
 first call).
 
 The runs are listed in the following table with their size after the flow's
-synthesis (`make pnr-synth-<run>`). Sizes marked * were taken on the current
-design, the others on the design before the 127-tap filter.
+synthesis (`make pnr-synth-<run>`) and the state of their layout. Sizes
+marked * were taken on the current design, the others on the design before
+the 127-tap filter.
 
-| Run | Unit | Top module | Cut out | Cells |
-|---|---|---|---|---:|
-| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,041 * |
-| `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * |
-| `fs_corr` | `frame_sync` | `sir_fs_corr` | `u_window`, `u_detect` | 16,921 * |
-| `fs_corr_window` | `frame_sync` | `sir_fs_corr_window` |  | 30,720 * |
-| `fs_corr_detect` | `frame_sync` | `sir_fs_corr_detect` |  | 17,391 * |
-| `acq_ctrl` | `acq_ctrl` | `sir_acq_ctrl` |  | 49,422 |
-| `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 |
-| `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error`, `u_centre` | 44,957 * |
-| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 30,393 * |
-| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 24,898 * |
-| `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 |
-| `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 |
-| `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 |
-| `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_fold`, `u_mac` | 7,934 * |
-| `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) | `u_window`, `*.u_pre` | 132 * |
-| `fe_rrc_window` | `filter_engine` | `sir_fe_fold_window` (127 taps) |  | 22,088 * |
-| `fe_rrc_pre` | `filter_engine` | `sir_fe_fold_pre` (127 taps) |  | 15,140 * |
-| `fe_rrc_mac` | `filter_engine` | `sir_fe_mac` (RRC instance) | `*.u_part` | 9,389 * |
-| `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * |
-| `fe_coef` | `filter_engine` | `sir_fe_coef` |  | 20,777 |
-| `fe_inbuf` | `filter_engine` | `sir_fe_inbuf` |  | 6,263 |
-| `tim_loop` | `timing` | `sir_timing_loop` |  | 27,174 |
-| `tim_farrow` | `timing` | `sir_timing_farrow` |  | 19,351 |
-| `tim_gain` | `timing` | `sir_timing_gain` |  | 5,129 |
-| `tim_mu` | `timing` | `sir_timing_mu` |  | 8,955 |
-| `fs_top` | `frame_sync` | `sir_frame_sync` | `u_corr`, `u_est` | 25,945 * |
-| `fs_lane` | `frame_sync` | `sir_fs_lane` | `u_jobs`, `u_derot` | 39,884 * |
-| `fs_jobs` | `frame_sync` | `sir_fs_jobs` |  | 18,351 |
-| `fs_derot` | `frame_sync` | `sir_fs_derot` |  | 13,693 |
-| `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,986 * |
-| `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,443 * |
-| `eq_fir_tap` | `equalizer` | `sir_eq_fir_tap` |  | 16,321 * |
-| `eq_tapupd` | `equalizer` | `sir_eq_tapupd` | `*.u_slot` | 1,183 * |
-| `eq_tapupd_slot` | `equalizer` | `sir_eq_tapupd_slot` |  | 16,140 * |
-| `eq_error` | `equalizer` | `sir_eq_error` |  | 25,656 |
-| `eq_centre` | `equalizer` | `sir_eq_centre` |  | 25,116 * |
-| `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 33,747 * |
-| `cr_blend` | `carrier_rec` | `sir_cr_blend` |  | 12,630 |
-| `cr_derotate` | `carrier_rec` | `sir_cr_derotate` |  | 15,390 |
-| `rf_top` | `regfile` | `sir_regfile` | `u_plan`, `u_stats`, `u_loop` | 48,878 (before `u_loop` was cut out) |
-| `rf_loop` | `regfile` | `sir_rf_loop` |  | not sized |
-| `rf_stats` | `regfile` | `sir_rf_stats` |  | 30,527 |
-| `rf_plan` | `regfile` | `sir_rf_plan` |  | 5,800 |
-| `demapper` | `demapper` | `sir_demapper` |  | 27,842 |
-| `cic_top` | `cic_bank` | `sir_cic_bank` | `g_lane*` | 5,320 * |
-| `cic_lane` | `cic_bank` | `sir_cic` |  | 16,995 |
-| `mix_top` | `mixer_bank` | `sir_mixer_bank` | `g_lane*` | 3,553 * |
-| `mix_nco` | `mixer_bank` | `sir_nco` |  | 6,364 |
-| `mix_cmul` | `mixer_bank` | `sir_cmul` |  | 10,889 |
-| `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 |
-| `reset_sync` | `top level` | `sir_reset_sync` |  | 5 |
+| Run | Unit | Top module | Cut out | Cells | Layout |
+|---|---|---|---|---:|---|
+| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,041 * | running |
+| `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * | held |
+| `fs_corr` | `frame_sync` | `sir_fs_corr` | `u_window`, `u_detect` | 16,921 * | held |
+| `fs_corr_window` | `frame_sync` | `sir_fs_corr_window` |  | 30,720 * | held |
+| `fs_corr_detect` | `frame_sync` | `sir_fs_corr_detect` |  | 17,391 * | held |
+| `acq_ctrl` | `acq_ctrl` | `sir_acq_ctrl` |  | 49,422 | held |
+| `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 | not laid out |
+| `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error`, `u_centre` | 44,957 * | held |
+| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 30,393 * | running |
+| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 24,898 * | not laid out |
+| `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 | met |
+| `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 | not laid out |
+| `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 | met |
+| `fe_rrc` | `filter_engine` | `sir_fe_rrc` | `u_fold`, `u_mac` | 7,934 * | not laid out |
+| `fe_rrc_fold` | `filter_engine` | `sir_fe_fold` (127 taps) | `u_window`, `*.u_pre` | 132 * | met |
+| `fe_rrc_window` | `filter_engine` | `sir_fe_fold_window` (127 taps) |  | 22,088 * | not laid out |
+| `fe_rrc_pre` | `filter_engine` | `sir_fe_fold_pre` (127 taps) |  | 15,140 * | met |
+| `fe_rrc_mac` | `filter_engine` | `sir_fe_mac` (RRC instance) | `*.u_part` | 9,389 * | not laid out |
+| `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * | running |
+| `fe_coef` | `filter_engine` | `sir_fe_coef` |  | 20,777 | not laid out |
+| `fe_inbuf` | `filter_engine` | `sir_fe_inbuf` |  | 6,263 | not laid out |
+| `tim_loop` | `timing` | `sir_timing_loop` |  | 27,174 | held |
+| `tim_farrow` | `timing` | `sir_timing_farrow` |  | 19,351 | met |
+| `tim_gain` | `timing` | `sir_timing_gain` |  | 5,129 | met |
+| `tim_mu` | `timing` | `sir_timing_mu` |  | 8,955 | met |
+| `fs_top` | `frame_sync` | `sir_frame_sync` | `u_corr`, `u_est` | 25,945 * | held |
+| `fs_lane` | `frame_sync` | `sir_fs_lane` | `u_jobs`, `u_derot` | 39,884 * | held |
+| `fs_jobs` | `frame_sync` | `sir_fs_jobs` |  | 18,351 | held |
+| `fs_derot` | `frame_sync` | `sir_fs_derot` |  | 13,693 | met |
+| `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,986 * | held |
+| `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,443 * | met |
+| `eq_fir_tap` | `equalizer` | `sir_eq_fir_tap` |  | 16,321 * | held |
+| `eq_tapupd` | `equalizer` | `sir_eq_tapupd` | `*.u_slot` | 1,183 * | met |
+| `eq_tapupd_slot` | `equalizer` | `sir_eq_tapupd_slot` |  | 16,140 * | held |
+| `eq_error` | `equalizer` | `sir_eq_error` |  | 25,656 | held |
+| `eq_centre` | `equalizer` | `sir_eq_centre` |  | 25,116 * | held |
+| `cr_top` | `carrier_rec` | `sir_carrier_rec` | `u_blend`, `u_derotate` | 33,747 * | not laid out |
+| `cr_blend` | `carrier_rec` | `sir_cr_blend` |  | 12,630 | not laid out |
+| `cr_derotate` | `carrier_rec` | `sir_cr_derotate` |  | 15,390 | met |
+| `rf_top` | `regfile` | `sir_regfile` | `u_plan`, `u_stats`, `u_loop` | 48,878 (before `u_loop` was cut out) | held |
+| `rf_loop` | `regfile` | `sir_rf_loop` |  | not sized | held |
+| `rf_stats` | `regfile` | `sir_rf_stats` |  | 30,527 | not laid out |
+| `rf_plan` | `regfile` | `sir_rf_plan` |  | 13,397 * | met |
+| `demapper` | `demapper` | `sir_demapper` |  | 27,842 | not laid out |
+| `cic_top` | `cic_bank` | `sir_cic_bank` | `g_lane*` | 5,320 * | not laid out |
+| `cic_lane` | `cic_bank` | `sir_cic` |  | 16,995 | not laid out |
+| `mix_top` | `mixer_bank` | `sir_mixer_bank` | `g_lane*` | 3,553 * | met |
+| `mix_nco` | `mixer_bank` | `sir_nco` |  | 6,364 | not laid out |
+| `mix_cmul` | `mixer_bank` | `sir_cmul` |  | 10,889 | not laid out |
+| `header_dec` | `header_dec` | `sir_header_dec` |  | 3,666 | met |
+| `reset_sync` | `top level` | `sir_reset_sync` |  | 5 | met |
+
+A run marked held belongs to the acquisition controller, the frame
+synchronizer, the equalizer, the timing unit or the register file, whose RTL
+is being changed in this release, and it is laid out on the changed design.
+A run marked not laid out has not been started, because only two or three
+runs fit in the memory of the machine beside the other builds. Each run gets
+at most two attempts, and a run that misses gets one fix to its config, or
+a change to its RTL, before the second.
 
 The runs in the following table have finished on the current flow, each
 from `make pnr-<run>` with the hold margin of 45 ps (slack in ps, cells after
@@ -475,12 +484,15 @@ layout without fill and tap cells).
 | `eq_tapupd` | 2,586 | +134.2 | +69.0 | +307.7 | +46.9 | 0 | met |
 | `eq_fir` | 4,957 | +1,003.1 | +112.8 | +1,224.3 | +41.3 | 0 | met |
 | `reset_sync` | 18 | +1,195.9 | +165.6 | +1,306.1 | +50.7 | 0 | met |
+| `rf_plan` | 18,268 | +803.7 | +85.0 | +1,130.8 | +39.2 | 0 | met |
 
-The last four runs of the table above were laid out from the design at
-the start of this release's work, and the top modules of those runs are
-unchanged since. The first run of `reset_sync` stopped at the floorplan,
-because its config sets the die by size while the shared config also sets
-a utilization, and it met once the utilization was cleared in its config.
+The four runs from `fe_rrc_fold` to `reset_sync` in the table above were
+laid out from the design at the start of this release's work, and the top
+modules of those runs are unchanged since. `rf_plan` met on its first
+attempt, on the current design. The first run of `reset_sync` stopped at
+the floorplan, because its config sets the die by size while the shared
+config also sets a utilization, and it met once the utilization was cleared
+in its config.
 
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
@@ -503,24 +515,28 @@ leaves through a multiplexer only, and the second layout met.
 
 `make pnr-fs_jobs` had no setup violation after global routing and was
 stopped in detailed routing when the machine ran out of memory (the router
-at about 7 GB beside other runs), so it has no result.
+at about 7 GB beside other runs), so it has no result. An earlier run of
+`make pnr-cic_top` was stopped in detailed placement and has no result
+either.
 
-`make pnr-fe_ctx_hb` now has 1,498 port bits and 5,041 cells after synthesis
-(20,733 before the feedthrough rule). Its global route has no overflow and
-needed no extra iteration, and its clock-tree step ended with no setup
-violation and hold met at 45 ps. Detailed routing had 1,104 violations after
-its first iteration and has not finished.
+`make pnr-fe_ctx_hb` has 1,498 port bits and 5,041 cells after synthesis
+(20,733 before the feedthrough rule). In its first run the global route had
+no overflow and needed no extra iteration, and the clock-tree step ended
+with no setup violation and hold met at 45 ps. Detailed routing had 1,104
+violations after its first iteration, and the run did not finish. Its
+second run, with the same config, is running, and so are the first runs of
+`fe_ctx_rrc` and `fe_mac_part`.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
--2.9 ps hold at BC. The other runs have not been laid out on the current
-design. Before their split, the RRC filter's fold had 60,963 cells and
+-2.9 ps hold at BC. Before their split, the RRC filter's fold had 60,963 cells and
 the equalizer tap update 70,511. The fold is now split into its delay line
 (`sir_fe_fold_window`) and one pre-add per lane (`sir_fe_fold_pre`), and the
 tap update into its four slots (`sir_eq_tapupd_slot`). The correlator
 (`fs_corr`, 51,805 cells) is split into its front, its lag window
 (`sir_fs_corr_window`) and its detector (`sir_fs_corr_detect`), which sum
-to about 65,000 cells because logic is no longer optimised across the cuts. A run needs up to about 15 GB and up to several hours on 2 cores,
-so `make pnr` is not run in CI.
+to about 65,000 cells because logic is no longer optimised across the cuts.
+A run needs up to about 15 GB and up to several hours on 2 cores, so `make
+pnr` is not run in CI.
 
 ### Gate level
 
