@@ -11,3 +11,9 @@ export SIR_PNR_EVERT = u_sched u_comp u_rrc u_halfband u_inbuf u_coef u_ctx_comp
 # count passes the default limit of 60 % of the instances, and repair
 # allows at most 100 %.
 export SIR_MAX_BUFFER_PERCENT = 100
+
+# About 9,400 hold buffers are inserted in the clock-tree step, and at the
+# shared utilization of 40 % the macros with their halos leave too little
+# room, so detailed placement failed on the port buffers. The core is sized
+# at 30 %.
+export CORE_UTILIZATION = 30
