@@ -404,7 +404,7 @@ the 127-tap filter.
 
 | Run | Unit | Top module | Cut out | Cells | Layout |
 |---|---|---|---|---:|---|
-| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,041 * | running |
+| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,084 * | running |
 | `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * | held |
 | `fs_corr` | `frame_sync` | `sir_fs_corr` | `u_window`, `u_detect` | 16,921 * | held |
 | `fs_corr_window` | `frame_sync` | `sir_fs_corr_window` |  | 30,720 * | held |
@@ -412,7 +412,7 @@ the 127-tap filter.
 | `acq_ctrl` | `acq_ctrl` | `sir_acq_ctrl` |  | 49,422 | held |
 | `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 | not laid out |
 | `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error`, `u_centre` | 44,957 * | held |
-| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 30,393 * | running |
+| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 30,470 * | running |
 | `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 24,898 * | not laid out |
 | `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 | met |
 | `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 | not laid out |
@@ -519,12 +519,17 @@ at about 7 GB beside other runs), so it has no result. An earlier run of
 `make pnr-cic_top` was stopped in detailed placement and has no result
 either.
 
-`make pnr-fe_ctx_hb` has 1,498 port bits and 5,041 cells after synthesis
-(20,733 before the feedthrough rule). In its first run the global route had
-no overflow and needed no extra iteration, and the clock-tree step ended
-with no setup violation and hold met at 45 ps. Detailed routing had 1,104
-violations after its first iteration, and the run did not finish. Its
-second run, with the same config, is running, and so are the first runs of
+`make pnr-fe_ctx_hb` has 1,500 port bits and 5,084 cells after synthesis
+(20,733 before the feedthrough rule). A run on a slightly earlier design
+(1,498 port bits, 5,041 cells) had no overflow in global routing and met
+hold at 45 ps after the clock-tree step, but detailed routing had 1,104
+violations after its first iteration and the run did not finish. The first
+run on the current design stopped in the clock-tree step. Repair inserted
+9,356 hold buffers (8,130 in its first call), and detailed placement then
+failed on seven cells, six of them input buffers, because the 15 context
+macros with their halos take 3,145 of the 5,975 um^2 of core at 40%
+utilization. The second run has the core at 30% utilization
+(`syn/pnr/fe_ctx_hb.mk`). It is running, and so are the first runs of
 `fe_ctx_rrc` and `fe_mac_part`.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
