@@ -529,8 +529,22 @@ run on the current design stopped in the clock-tree step. Repair inserted
 failed on seven cells, six of them input buffers, because the 15 context
 macros with their halos take 3,145 of the 5,975 um^2 of core at 40%
 utilization. The second run has the core at 30% utilization
-(`syn/pnr/fe_ctx_hb.mk`). It is running, and so are the first runs of
-`fe_ctx_rrc` and `fe_mac_part`.
+(`syn/pnr/fe_ctx_hb.mk`, 7,958 um^2). Its clock-tree step inserted 8,513
+hold buffers and ended with hold met at 45 ps and +206.9 ps of setup slack
+at WC, and its global route has no overflow, 15,744 cells and +152.4 ps of
+setup slack. Detailed routing had 3,502 violations after its first
+iteration and 2,804 in the second, and it is still running.
+
+The first run of `make pnr-fe_ctx_rrc` has 8,238 port bits and 30,470
+cells after synthesis, in a core of 19,418 um^2 sized from its cells. The
+macros of the RRC context file need hold buffers on every data pin, as in
+`fe_ctx_hb`, and its clock-tree step inserted 34,612 of them (24,810 in its
+first call), which took the run to 74,089 cells, with hold met at 45 ps and
++325.9 ps of setup slack at WC. Its global route needed extra iterations to
+remove overflow, and the run is still in that step. At this size the
+detailed router can need more memory than the machine has beside other
+runs. `make pnr-fe_mac_part` (31,381 cells after synthesis) is in detailed
+routing.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. Before their split, the RRC filter's fold had 60,963 cells and
