@@ -540,11 +540,18 @@ cells after synthesis, in a core of 19,418 um^2 sized from its cells. The
 macros of the RRC context file need hold buffers on every data pin, as in
 `fe_ctx_hb`, and its clock-tree step inserted 34,612 of them (24,810 in its
 first call), which took the run to 74,089 cells, with hold met at 45 ps and
-+325.9 ps of setup slack at WC. Its global route needed extra iterations to
-remove overflow, and the run is still in that step. At this size the
-detailed router can need more memory than the machine has beside other
-runs. `make pnr-fe_mac_part` (31,381 cells after synthesis) is in detailed
-routing.
++325.9 ps of setup slack. Its global route did not converge. After 5, 10,
+15 and 20 extra iterations 1,956, 1,758, 1,781 and 1,862 routing cells
+still overflowed, mostly with the context buses between the RRC filter's
+ports and the macros, and the run was stopped in that step. The second run
+has the core at 25% utilization and places the cells at a density of 0.35
+(`syn/pnr/fe_ctx_rrc.mk`), to leave room for the hold buffers. It is
+running. At about 74,000 cells its detailed router can need more memory
+than the machine has beside other runs. `make pnr-fe_mac_part` (31,381
+cells after synthesis) is in detailed routing.
+
+The config of `fe_ctx_comp`, which has not been laid out, sets a core
+utilization of 30% for the same reason.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. Before their split, the RRC filter's fold had 60,963 cells and
