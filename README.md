@@ -223,7 +223,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,672,726 cells, no negative slack, worst slack +386.5 ps between registers, +555.2 ps from ports and +790.6 ps to ports, on the design at the start of this release's work, before its merges (Area and timing) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 15 of the 51 runs have met every check and none has missed. 3 runs are in progress, 16 are not laid out and 17 are held for RTL changes (Layout) | every run clean |
+| `make pnr-<run>` | 16 of the 51 runs have met every check. 3 are running (`fe_ctx_rrc` on its second attempt), 15 are not laid out and 17 are held for RTL changes (Layout) | every run clean |
 
 ## Area and timing
 
@@ -404,7 +404,7 @@ the 127-tap filter.
 
 | Run | Unit | Top module | Cut out | Cells | Layout |
 |---|---|---|---|---:|---|
-| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,084 * | running |
+| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,084 * | met |
 | `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * | held |
 | `fs_corr` | `frame_sync` | `sir_fs_corr` | `u_window`, `u_detect` | 16,921 * | held |
 | `fs_corr_window` | `frame_sync` | `sir_fs_corr_window` |  | 30,720 * | held |
@@ -413,7 +413,7 @@ the 127-tap filter.
 | `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 | not laid out |
 | `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error`, `u_centre` | 44,957 * | held |
 | `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 30,470 * | running |
-| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 24,898 * | not laid out |
+| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 24,898 * | running |
 | `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 | met |
 | `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 | not laid out |
 | `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 | met |
@@ -485,11 +485,12 @@ layout without fill and tap cells).
 | `eq_fir` | 4,957 | +1,003.1 | +112.8 | +1,224.3 | +41.3 | 0 | met |
 | `reset_sync` | 18 | +1,195.9 | +165.6 | +1,306.1 | +50.7 | 0 | met |
 | `rf_plan` | 18,268 | +803.7 | +85.0 | +1,130.8 | +39.2 | 0 | met |
+| `fe_ctx_hb` | 15,744 | +151.4 | +65.6 | +343.7 | +38.2 | 0 | met |
 
 The four runs from `fe_rrc_fold` to `reset_sync` in the table above were
 laid out from the design at the start of this release's work, and the top
 modules of those runs are unchanged since. `rf_plan` met on its first
-attempt, on the current design. The first run of `reset_sync` stopped at
+attempt and `fe_ctx_hb` on its second, both on the current design. The first run of `reset_sync` stopped at
 the floorplan, because its config sets the die by size while the shared
 config also sets a utilization, and it met once the utilization was cleared
 in its config.
@@ -529,11 +530,11 @@ run on the current design stopped in the clock-tree step. Repair inserted
 failed on seven cells, six of them input buffers, because the 15 context
 macros with their halos take 3,145 of the 5,975 um^2 of core at 40%
 utilization. The second run has the core at 30% utilization
-(`syn/pnr/fe_ctx_hb.mk`, 7,958 um^2). Its clock-tree step inserted 8,513
-hold buffers and ended with hold met at 45 ps and +206.9 ps of setup slack
-at WC, and its global route has no overflow, 15,744 cells and +152.4 ps of
-setup slack. Detailed routing had 3,502 violations after its first
-iteration and 2,804 in the second, and it is still running.
+(`syn/pnr/fe_ctx_hb.mk`, 7,958 um^2), and it met. Its clock-tree step
+inserted 8,513 hold buffers and ended with hold met at 45 ps, and its
+global route had no overflow. Detailed routing took 1 h 56 min on 2 cores
+at a peak of 5.4 GB, from 3,502 violations after its first iteration to 533,
+12 and none after its fifth.
 
 The first run of `make pnr-fe_ctx_rrc` has 8,238 port bits and 30,470
 cells after synthesis, in a core of 19,418 um^2 sized from its cells. The
@@ -541,8 +542,8 @@ macros of the RRC context file need hold buffers on every data pin, as in
 `fe_ctx_hb`, and its clock-tree step inserted 34,612 of them (24,810 in its
 first call), which took the run to 74,089 cells, with hold met at 45 ps and
 +325.9 ps of setup slack. Its global route did not converge. After 5, 10,
-15 and 20 extra iterations 1,956, 1,758, 1,781 and 1,862 routing cells
-still overflowed, mostly with the context buses between the RRC filter's
+15 and 20 extra iterations 1,956, 1,758, 1,781 and 1,862 global-routing
+cells still overflowed, mostly with the context buses between the RRC filter's
 ports and the macros, and the run was stopped in that step. The second run
 has the core at 25% utilization and places the cells at a density of 0.35
 (`syn/pnr/fe_ctx_rrc.mk`), to leave room for the hold buffers. It is
@@ -550,8 +551,8 @@ running. At about 74,000 cells its detailed router can need more memory
 than the machine has beside other runs. `make pnr-fe_mac_part` (31,381
 cells after synthesis) is in detailed routing.
 
-The config of `fe_ctx_comp`, which has not been laid out, sets a core
-utilization of 30% for the same reason.
+The config of `fe_ctx_comp` sets a core utilization of 30% for the same
+reason, and its first run is running.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. Before their split, the RRC filter's fold had 60,963 cells and
