@@ -533,8 +533,8 @@ utilization. The second run has the core at 30% utilization
 (`syn/pnr/fe_ctx_hb.mk`, 7,958 um^2), and it met. Its clock-tree step
 inserted 8,513 hold buffers and ended with hold met at 45 ps, and its
 global route had no overflow. Detailed routing took 1 h 56 min on 2 cores
-at a peak of 5.4 GB, from 3,502 violations after its first iteration to 533,
-12 and none after its fifth.
+at a peak of 5.4 GB, from 3,502 violations after its first iteration
+through 727, 533 and 12 to none after its fifth.
 
 The first run of `make pnr-fe_ctx_rrc` has 8,238 port bits and 30,470
 cells after synthesis, in a core of 19,418 um^2 sized from its cells. The
