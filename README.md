@@ -546,13 +546,13 @@ first call), which took the run to 74,089 cells, with hold met at 45 ps and
 cells still overflowed, mostly with the context buses between the RRC filter's
 ports and the macros, and the run was stopped in that step. The second run
 has the core at 25% utilization and places the cells at a density of 0.35
-(`syn/pnr/fe_ctx_rrc.mk`), to leave room for the hold buffers. It is
-running. At about 74,000 cells its detailed router can need more memory
-than the machine has beside other runs. `make pnr-fe_mac_part` (31,381
-cells after synthesis) is in detailed routing.
-
+(`syn/pnr/fe_ctx_rrc.mk`), to leave room for the hold buffers. At the
+last update of this table it was in the clock-tree step. At about 74,000
+cells its detailed router can need more memory than the machine has beside
+other runs. `make pnr-fe_mac_part` (31,381 cells after synthesis) was in
+detailed routing, and the first run of `fe_ctx_comp` in detailed placement.
 The config of `fe_ctx_comp` sets a core utilization of 30% for the same
-reason, and its first run is running.
+reason as in `fe_ctx_hb`.
 
 With the earlier hold margin of 20 ps, `make pnr-header_dec` ended at
 -2.9 ps hold at BC. Before their split, the RRC filter's fold had 60,963 cells and
