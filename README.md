@@ -547,7 +547,7 @@ cells still overflowed, mostly with the context buses between the RRC filter's
 ports and the macros, and the run was stopped in that step. The second run
 has the core at 25% utilization and places the cells at a density of 0.35
 (`syn/pnr/fe_ctx_rrc.mk`), to leave room for the hold buffers. At the
-last update of this table it was in the clock-tree step. At about 74,000
+last update of this section it was in the clock-tree step. At about 74,000
 cells its detailed router can need more memory than the machine has beside
 other runs. `make pnr-fe_mac_part` (31,381 cells after synthesis) was in
 detailed routing, and the first run of `fe_ctx_comp` in detailed placement.
