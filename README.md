@@ -45,28 +45,31 @@ The repository is laid out as listed in the following table.
 
 ## Build and test
 
-The test command is `make lint elab test`. `.ci/run` installs the Debian and
-Python packages it needs, ccache among them, and runs `make lint elab`. It
-then starts `make mutants` at the lowest priority, runs `make test coverage`
-on every core beside it, then `make formal`. It prints the wall time and the
-processor time of each stage and of the whole run, and the top-level runner
-prints both for every test. The unit testbenches of `make test` are built with
-line, branch and cover-point coverage, and the top level with the cover
-points of the bound checkers, so their one run gives both the results and
-the coverage report. Each planted fault's copy reuses its unit's objects
-through ccache. A run of `.ci/run` on a clean clone with an empty HOME on
-this 8-core machine, beside a synthesis run, took 1,767 s of wall time and
-155 minutes of processor time (8,810 s user, 508 s system): packages and
-Python 37 s, lint and elaboration 53 s, tests and coverage 1,377 s (5,378 s
-of processor time), the planted faults 1,431 s beside them (3,342 s) and the
-proofs 300 s. That run had two failing tests, whose checks were then
-corrected (Known issues). A second run on the design with the first
-correction took 1,225 s for tests and coverage (5,196 s of processor time)
-and 1,244 s for the planted faults (3,285 s), with 76 top-level tests
-passing, 5 failing as listed and `top_cover_reacquire_timeout_in_header`
-failing on the check corrected after it. Verilator 5.052, Yosys with `read_slang`, slang,
-SymbiYosys, eqy, ccache and Python 3 with galois, NumPy and SciPy are
-required. The make targets are listed in the following table.
+The test command is `make lint elab test`. `.ci/run` installs the Debian
+and Python packages it needs, ccache among them, and runs `make lint elab`.
+It then builds every unit testbench once (`make unit-build`), starts `make
+mutants` at the lowest priority, runs `make test coverage` on every core
+beside it with the unit testbenches as built, then `make formal`. It prints
+the wall time and the processor time of each stage and of the whole run,
+and the top-level runner prints both for every test. The unit testbenches
+are built with line, branch and cover-point coverage, and the top level
+with the cover points of the bound checkers, so their one run gives both
+the results and the coverage report. Each planted fault's copy takes the
+tree's precompiled headers and objects through ccache, so it compiles only
+the files its fault changes, and its run stops at the first failed check.
+
+A run of `.ci/run` on a clean clone with an empty HOME, limited to two
+cores (`taskset -c 0,1`) on this 8-core machine while other work used the
+other six, passed in 5,297 s (88 minutes) of wall time and 140 minutes of
+processor time (8,012 s user, 397 s system): packages and Python 45 s,
+lint and elaboration 82 s, unit builds 1,446 s (1,239 s of processor
+time), tests and coverage 3,367 s (6,496 s), the planted faults 3,058 s
+beside them (1,539 s) and the proofs 357 s (580 s). That run was made on
+the merged design before the issue checker's correction and the frame-sync
+octave rules. On that final design `make lint elab` and `make test-top`
+were run in full (82 tests, as listed in Results). Verilator 5.052, Yosys
+with `read_slang`, slang, SymbiYosys, eqy, ccache and Python 3 with galois,
+NumPy and SciPy are required. The make targets are listed in the following table.
 
 | Target | What it runs |
 |---|---|
@@ -204,8 +207,8 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
-| `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (last `.ci/run`) | all pass |
-| `make test-top` | 82 top-level tests in the suite. In the last `.ci/run` 75 passed, 5 failed as listed known issues, and `top_retune_others_bit_exact` and `top_cover_reacquire_timeout_in_header` failed on checks that were then corrected (Known issues) | all pass |
+| `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on two cores) | all pass |
+| `make test-top` | 82 top-level tests in the `.ci/run` on two cores: 80 passed, 2 failed as listed known issues (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`). The suite of the final merges, with the four review tests added after that run, was run with `make test-top` (Build and test) | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK at roll-off 0.35: loss -0.03 dB (BER 9.65e-4, within the spread of the run), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK at roll-off 0.35: loss 0.29 dB (BER 1.37e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
@@ -214,19 +217,19 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make acq-trials` | 190 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), every pass seen in `HDR_STATUS`; 157 confirmed by the second frame, 156 of them with frame 2 delivered first. The 10 failures are first detected after the SOF of frame 2 or 3, 8 of them at roll-off 0.05 and offsets above +5% of the symbol rate. Measured at `THRESH` 12 with the trial test of this release on the design at its start, before its merges | at least 190 |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s and `THRESH` 12: no detection (99,845 periods armed, 256 above half the threshold), no frame, so fewer than 0.5 false frames per hour at 50 Msym/s at the 95% bound (`doc/acquisition.rst`, section 5.3). Measured on the design at the start of this release, before its merges | no frame in the run |
 | `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB (124 frames): no frame flagged with a slip, no rotated run, slip counter 0, 45,418 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design before the level-step register | no uncorrected slip |
-| `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on the design before the frame-sync rules of the last release. At `THRESH` 8 on the frame-sync design of this release before the other merges: 275 failed headers, no frame, no checker fired | no frame |
+| `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on an earlier design. With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
-| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80 | bounds of the test plan |
-| `make unit-equalizer` | scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once | no slipped symbol within the range |
+| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; the fast start repeated on a return to search, bit-exact (7,268 checks) | bounds of the test plan |
+| `make unit-equalizer` | 44 cases: scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once; a shift past the range at offset -3 flagged once; a shift requested between a detection and its barrier release made at the barrier pair; a replacing barrier that extends the deferral | no slipped symbol within the range |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters | no switch bubble |
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s; with fifteen carriers searching noise at `THRESH` 0 beside one streaming carrier, 31.1 for the streaming carrier (379 detections on carrier 0) | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 300 s in the last `.ci/run` | all pass |
-| `make coverage` | 99.2% of RTL lines and 98.6% of branches of the unit testbenches, 706 lines of constant tables excluded with reasons; 96 of 97 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason | 90%, every cover point reached or listed |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 351 s in the `.ci/run` on two cores, and in 754 s beside other runs with the issue checker's correction | all pass |
+| `make coverage` | 99.2% of RTL lines (5,705 of 5,752) and 98.5% of branches (2,591 of 2,631) of the unit testbenches, 706 lines of constant tables excluded with reasons; 98 of 99 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on two cores) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the last `.ci/run`, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on two cores, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,672,726 cells, no negative slack, worst slack +386.5 ps between registers, +555.2 ps from ports and +790.6 ps to ports, on the design at the start of this release's work, before its merges (Area and timing) | 425 MHz, no negative slack |
 | `make pnr-<run>` | 16 of the 51 runs have met every check. 3 are running (`fe_ctx_rrc` on its second attempt), 15 are not laid out and 17 are held for RTL changes (Layout) | every run clean |
 
@@ -594,74 +597,74 @@ The failing tests run in every `make test` and are listed with their
 reasons in `dv/tests/known_issues.txt`, together with the cover points that
 no test of `make test` reaches. In short:
 
-- Acquisition misses its target. The last 200-trial run (`make acq-trials`,
-  168 of 200 with `THRESH` at 8) was made on an earlier design and by the
-  former rule of confirmation by the second frame. By the requirement's
-  rule (the header of frame 0 or 1 seen at the ports, `HDR_STATUS` polled),
-  the CI subset `top_acq_trials_subset` passes 2 of its 3 trials: in trial
-  0 the first SOF is missed and the carrier is confirmed from frame 2 on.
-  The fast start of the timing unit raised trials 0 to 39 at `THRESH` 12
-  from 27 of 40 to 29 of 39 (former rule), and almost every remaining
-  failure misses the first SOF. The fast start is not repeated when a
-  carrier returns to search.
-- `THRESH` resets to 12, the test plan's setting. At 8, which favours
-  acquisition, `top_cover_reacquire_timeout_in_header_thresh8` loses the
-  true header of frame 6 around the reacquire timeout and
-  `top_cover_confirming_header_fail_thresh8` reads one more failed header
-  in acquire than the test's sequence allows. `top_multi_full_plan_thresh8`
-  (long) has not been run on this design; on the design before this
-  release carrier 5 failed 22 headers at 8. `make noise-search-long` at 8
-  delivered no frame and no checker fired.
-- A carrier keeps one pending expectation, so a run of false decoded
-  headers at a very low threshold can replace a true pending header before
-  its confirming SOF (`top_r28_long_frames_low_thresh` fails at
-  `THRESH` 0).
-- A delay move requested inside a header can take the equalizer's window
-  past its range of -3 to +1 symbols (`top_eq_shift_in_header`: `EQ_RANGE`
-  reads 3 and frames 3 to 6 are lost). A shift past the range still drops
-  or repeats one symbol, flagged in TUSER bit 29 and counted in `EQ_RANGE`.
-  The same moves outside a header (`top_eq_shift_drift`) stay in range and
-  every frame is delivered aligned. The shift past the range at offset -3
-  is not exercised by `make unit-equalizer`.
-- The last `.ci/run` failed `top_retune_others_bit_exact`, where carrier 3's
-  last beat fell past the end of the shared run but not of its alone run
-  (all 74 beats both runs held were equal), and
-  `top_cover_reacquire_timeout_in_header`, where frame lock lasted one
-  clock, because the pending and the confirming header made the run of
-  good headers while carrier recovery stayed locked, so no state read saw
-  it. The first now compares the beats both runs hold and allows the one
-  beat that the shared run's latency can push past the end. The second
-  accepts track read after acquire, because track is entered only from
-  frame lock. Both pass with `make test-top TOP_TESTS=<name>` on the
-  current design.
-- `.ci/run` took 155 minutes of processor time on eight cores, against
-  about 120 minutes that keep a two-core run near an hour (about 80 minutes
-  of wall time expected there). No run limited to two cores has been made.
+- `make acq-trials` passed 190 of 200 trials by the requirement's rule,
+  with no margin, on the design at the start of this release. It has not
+  been rerun on the merged design, whose frame-sync rules for replacement
+  and pending expectations changed after it. The CI subset
+  `top_acq_trials_subset` passes 2 of its 3 trials. Trial 0 (+10% at
+  50 Msym/s, roll-off 0.05) detects no SOF before the wide search filter
+  takes over, because the matched filter leaves a carrier offset by 5% or
+  more no energy in one band edge and so no timing information. A short
+  first search dwell (804 symbols) passed trial 0 but failed trial 36,
+  which needs the matched filter at frame 1, so it was not adopted
+  (`doc/acquisition.rst`, section 5.4).
+- A carrier keeps the strongest replaced header beside the latest one, and
+  a later peak replaces a free detection inside its header only within an
+  octave of its normalized metric. At `THRESH` 0 the stream with long
+  frames is still never confirmed (`top_r28_long_frames_low_thresh`: 897
+  failed headers, never frame lock), and the cause is not traced.
+- `THRESH` resets to 12, the test plan's setting. At 8 the two cover tests
+  now pass, because their checks count only the headers the specification
+  fixes, and `SIR_THRESH=8 make noise-search-long` runs to its end with
+  243 failed headers, no frame and no checker firing. Its earlier stop on
+  `a_barrier` came from the checker, which counted a pair written in the
+  barrier symbol's issue clock as held. `top_multi_full_plan_thresh8` and
+  `top_multi_full_plan_thresh6` (long) have not been run on this design.
+- An equalizer tap shift made at the write-back of pair B - 35, B being the
+  barrier pair, is not deferred, because the barrier can reach the
+  equalizer up to 2 clocks later. Header symbols 0 and 1 of that frame can
+  then be equalized with the taps before the shift. Before a carrier's
+  first barrier a shift moves the taps alone, so an output symbol in
+  search can be dropped or repeated.
 - `HDR_STATUS` tells a reserved-modulation failure from other failures by
   the age of the carrier's last decoder result, so a failure without a
   result of its own within 31 clocks of a dropped reserved-modulation
   result reads `RESULT` 3 instead of 2. No test produces this case.
+- The issue proof (`make formal`, `acq_issue`) ends a header wait after 48
+  pairs written in it rather than by the wait budget. Neither bound is
+  reached within its depth of 40 clocks, so the budget is checked in
+  simulation only.
 - The timing detector's scale comes from a table on the power average, so
   its gain varies by at most 1.11 times over 24 dB of level (`make
   unit-timing`), against 2.8 (modulus-weighted) and 1.7 (Gardner) with the
   former fixed scales at the same levels. The Gardner column sits 6% below
   the former gain at the nominal level to keep the model's excursion bound
   at roll-off 0.35.
-- `make header-error-rate`, the noise-only probe, `make acq-trials`, `make
-  cycle-slips`, `make probe-full-plan` and `make coverage TOP_COV=line`
-  were measured on earlier designs, as their rows say, and none has run on
-  the current design. The last `.ci/run` stopped before its coverage report,
-  because two tests failed, so the coverage rows are those of the last
-  release.
-- `make synth ABC_AREA=1` meets 425 MHz before placement on the design at
-  the start of this release's work. The current design, with its merges,
-  has not been synthesized as a whole.
-- Of the 51 layout runs, 14 have met every check (`make pnr-<run>`,
-  Layout): `header_dec`, `tim_mu`, `tim_farrow`, `fe_halfband`,
-  `fe_rrc_pre`, `cr_derotate`, `fe_rrc_fold`, `eq_tapupd`, `eq_fir`, and on
-  their second attempts `fe_sched`, `mix_top` (clock pin placed alone),
-  `fs_derot`, `tim_gain` (a register on the path from an input to an
-  output) and `reset_sync` (utilization cleared). The other runs have not
-  finished, and the new `rf_loop` has not been laid out.
+- `make header-error-rate`, `make cycle-slips`, `make probe-full-plan` and
+  `make coverage TOP_COV=line` were measured on earlier designs, as their
+  rows say. A run of `make header-error-rate` on this release's first
+  design was stopped unfinished, and the other three have not run on it.
+- `.ci/run` limited to two cores took 88 minutes of wall time and 140
+  minutes of processor time, against about an hour and 120 minutes. The
+  planted faults now reuse the unit builds (from about 55 to 26 minutes of
+  processor time), and the top-level tests were not shortened, because the
+  longest are tied to figures or already at their smallest size.
+- `make synth ABC_AREA=1` meets 425 MHz before placement on an earlier
+  design (commit 2010367). A run on this release's first design was started beside the other work and had finished 3 of the
+  12 units (cic_bank, mixer_bank and regfile, each without negative slack)
+  when these figures were written, so the merged design has not been
+  synthesized as a whole. The timing of the frame synchronizer's new
+  metric compares (an octave test in the window-hit path) is unchecked.
+- The top level `sir_demod.v` has 646 lines that are neither blank nor
+  comments, past the house limit of about 600. They are the wire
+  declarations and port maps of its 13 instances, with three assigns and
+  no other logic, so the file was left whole.
+- Of the 51 layout runs, 16 have met every check (`make pnr-<run>`,
+  Layout), among them `fe_ctx_hb` on its second attempt with the core at
+  30% utilization for the hold buffers of its context macros. The first run
+  of `fe_ctx_rrc` did not converge in global routing, and its second run
+  and the first of `fe_ctx_comp` were still going at the end of this
+  release's work. 15 runs are not laid out, and 17 wait for the merged
+  acquisition, frame-sync, equalizer, timing and register-file RTL.
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists.
