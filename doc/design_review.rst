@@ -357,9 +357,10 @@ listed in the following table.
        The full plan and the long drift run moved to their own make targets
        with a subset kept in ``make test``, the unit testbenches build at
        -O0 through ccache, and each planted fault runs only the cases it
-       needs.
-     - ``.ci/run`` (missed: 155 minutes of processor time, against about
-       120)
+       needs, reuses its unit's build through ccache and stops at its
+       first failed check.
+     - ``.ci/run`` limited to two cores (missed: 88 minutes of wall time
+       and 140 minutes of processor time, against about an hour and 120)
    * - R26
      - A barrier placed at the largest equalizer latency lets the first
        data symbol of a carrier at its smaller latency leave before its

@@ -1298,10 +1298,10 @@ Test                                     Result
 ``top_multi_output_stall``               pass
 ``top_multi_fast_same_lane``             pass
 ``top_multi_worst_plan_fast_pair``       pass
-``top_multi_full_plan``                  fail, listed
+``top_multi_full_plan``                  long, ``make full-plan``, not run
 ``top_retune_*``                         pass, all 4
 ``top_noise_only_search``                pass
-``top_acq_confirm_early_late``           fail, listed
+``top_acq_confirm_early_late``           pass
 ``top_acq_trials_subset``                fail, listed
 =======================================  =====================================
 
@@ -1367,9 +1367,9 @@ Test                                Result
 ``top_impair_vanish_mid_frame``     pass, the open frame ends at its length
                                     with ``lostlock``, 0 bit errors in 28,672
                                     after the return (bound 8)
-``top_impair_weak_band_edge``       fail, frame 2 with 609 of 2048 hard
-                                    decisions wrong, frames 3 to 10 lost
-                                    (listed)
+``top_impair_weak_band_edge``       pass in the last ``.ci/run``; on an
+                                    earlier design it failed with frame 2
+                                    609 of 2048 hard decisions wrong
 ``top_loop_status``                 pass, ``FREQ_OFFSET`` 499,627 Hz for
                                     500,000 Hz, ``RATE_CORR`` 98.41 ppm for
                                     100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
@@ -1392,13 +1392,10 @@ Test or target                              Result
 ==========================================  ===================================================
 ``top_multi_plan_refused``                  pass, carrier 2 from R = 106 to 105 refused at
                                             weight 123367
-``top_multi_fast_same_lane``                fail. With carriers 1 and 3 every carrier matches
-                                            the model and no counter is set, but carrier 3
-                                            delivers its first frame with smaller LLRs than
-                                            in its alone run. With carriers 0 and 2, carrier
-                                            0 decodes a false header in its lead-in filler
-                                            and delivers no frame, alone too, while carrier 2
-                                            matches its alone run
+``top_multi_fast_same_lane``                pass in the last ``.ci/run``. On an earlier design
+                                            carrier 0 of the pair 0 and 2 decoded a false
+                                            header in its lead-in filler and delivered no
+                                            frame
 ``top_retune_two_carriers_same_clock``      pass, 7 frames of each carrier checked,
                                             ``FREQ_OFFSET`` +0.0700 and -0.0898 of the
                                             symbol rate
@@ -1417,11 +1414,11 @@ Test or target                              Result
 ``top_acq_trials_subset``                   fail, listed. Trials 0 to 2 of ``make acq-trials``
                                             give its verdicts: trial 0 fails, trials 1 and 2
                                             pass
-``top_multi_full_plan``                     fail, carrier 0 (roll-off 0.05) delivers frame 1
-                                            with 750 of 2048 hard decisions wrong and then no
-                                            frame, alone too. Every other carrier is within
-                                            its bound and equals its alone run, no overflow,
-                                            truncation or skip, cover point reached
+``top_multi_full_plan``                     not run on the current design (``make
+                                            full-plan``). On an earlier design carrier 0
+                                            (roll-off 0.05) delivered frame 1 with 750 of
+                                            2048 hard decisions wrong and then no frame,
+                                            alone too
 ``top_multi_full_plan_subset``              pass, the 16 carriers' headers in flight together
                                             from clock 517,725 to 518,431, the alone runs of
                                             carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
