@@ -442,6 +442,13 @@ of processor time on it against 19.2 s on the default build, each the mean of fo
 taken in turn on the loaded machine. The build was timed on that one test
 only, not on the suite, and it is not the default.
 
+The changed suite was then run by ``.ci/run`` on a clean clone limited to
+two cores (``taskset -c 0,1``) while other work used the other six cores.
+It passed in 5,297 s of wall time with 8,409 s of processor time (140
+minutes), above the estimate and the budget. Its stages took, in wall and
+processor seconds: units 1,446 and 1,239, tests and coverage 3,367 and
+6,496, planted faults 3,058 and 1,539 beside the tests, proofs 357 and 580.
+
 4.2 Planted Faults
 ------------------
 
