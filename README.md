@@ -231,7 +231,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on two cores, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,672,726 cells, no negative slack, worst slack +386.5 ps between registers, +555.2 ps from ports and +790.6 ps to ports, on the design at the start of this release's work, before its merges (Area and timing) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 16 of the 51 runs have met every check. 3 are running (`fe_ctx_rrc` on its second attempt), 15 are not laid out and 17 are held for RTL changes (Layout) | every run clean |
+| `make pnr-<run>` | 16 of the 51 runs have met every check. 2 were running at the end of this work (`fe_ctx_rrc` on its second attempt, `fe_ctx_comp`), `fe_mac_part` was stopped in detailed routing, 15 are not laid out and 17 are held for RTL changes (Layout) | every run clean |
 
 ## Area and timing
 
@@ -430,7 +430,7 @@ the 127-tap filter.
 | `fe_rrc_window` | `filter_engine` | `sir_fe_fold_window` (127 taps) |  | 22,088 * | not laid out |
 | `fe_rrc_pre` | `filter_engine` | `sir_fe_fold_pre` (127 taps) |  | 15,140 * | met |
 | `fe_rrc_mac` | `filter_engine` | `sir_fe_mac` (RRC instance) | `*.u_part` | 9,389 * | not laid out |
-| `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * | running |
+| `fe_mac_part` | `filter_engine` | `sir_fe_mac_part` |  | 31,381 * | stopped in detailed routing (first attempt) |
 | `fe_coef` | `filter_engine` | `sir_fe_coef` |  | 20,777 | not laid out |
 | `fe_inbuf` | `filter_engine` | `sir_fe_inbuf` |  | 6,263 | not laid out |
 | `tim_loop` | `timing` | `sir_timing_loop` |  | 27,174 | held |
@@ -557,8 +557,11 @@ has the core at 25% utilization and places the cells at a density of 0.35
 (`syn/pnr/fe_ctx_rrc.mk`), to leave room for the hold buffers. At the
 last update of this section it was in the clock-tree step. At about 74,000
 cells its detailed router can need more memory than the machine has beside
-other runs. `make pnr-fe_mac_part` (31,381 cells after synthesis) was in
-detailed routing, and the first run of `fe_ctx_comp` in detailed placement.
+other runs. The first run of `make pnr-fe_mac_part` (31,381 cells after
+synthesis) ended its global route with +298.0 ps of clock slack and was
+stopped in detailed routing after about an hour with no progress at the
+lowest priority, so it has no result. The first run of `fe_ctx_comp` was
+in the clock-tree step.
 The config of `fe_ctx_comp` sets a core utilization of 30% for the same
 reason as in `fe_ctx_hb`.
 
