@@ -67,7 +67,7 @@ time), tests and coverage 3,367 s (6,496 s), the planted faults 3,058 s
 beside them (1,539 s) and the proofs 357 s (580 s). That run was made on
 the merged design before the issue checker's correction and the frame-sync
 octave rules. On that final design `make lint elab` and `make test-top`
-were run in full (82 tests, as listed in Results). Verilator 5.052, Yosys
+were run in full (86 tests, as listed in Results). Verilator 5.052, Yosys
 with `read_slang`, slang, SymbiYosys, eqy, ccache and Python 3 with galois,
 NumPy and SciPy are required. The make targets are listed in the following table.
 
@@ -208,7 +208,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on two cores) | all pass |
-| `make test-top` | 82 top-level tests in the `.ci/run` on two cores: 80 passed, 2 failed as listed known issues (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`). The suite of the final merges, with the four review tests added after that run, was run with `make test-top` (Build and test) | all pass |
+| `make test-top` | 86 top-level tests on the final design: 84 passed, 2 failed as listed known issues (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`). In the `.ci/run` on two cores, made before the last merges and the four review tests added with them, 80 of 82 passed with the same 2 listed | all pass |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk` | QPSK at roll-off 0.35: loss -0.03 dB (BER 9.65e-4, within the spread of the run), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_8psk` | 8PSK at roll-off 0.35: loss 0.29 dB (BER 1.37e-3), 1% offset, 100 ppm | at most 0.4 dB |
 | `make test-top TOP_TESTS=top_impl_loss_qpsk_rolloff_0p05` | QPSK at roll-off 0.05, 50 Msym/s: loss 0.08 dB (BER 1.10e-3), 1% offset, 100 ppm | at most 0.4 dB |
