@@ -653,10 +653,12 @@ no test of `make test` reaches. In short:
   processor time), and the top-level tests were not shortened, because the
   longest are tied to figures or already at their smallest size.
 - `make synth ABC_AREA=1` meets 425 MHz before placement on an earlier
-  design (commit 2010367). A run on this release's first design was started beside the other work and had finished 3 of the
-  12 units (cic_bank, mixer_bank and regfile, each without negative slack)
-  when these figures were written, so the merged design has not been
-  synthesized as a whole. The timing of the frame synchronizer's new
+  design (commit 2010367). A run on this release's first design was started beside the other work and had finished 4 of the
+  12 units (`make synth-unit-<unit>` of cic_bank, mixer_bank, regfile and
+  timing, each without negative slack, the tightest +28.2 ps from the
+  timing unit's inputs to its registers) when it was stopped to leave the
+  machine to CI, so the merged design has not been synthesized as a
+  whole. The timing of the frame synchronizer's new
   metric compares (an octave test in the window-hit path) is unchecked.
 - The top level `sir_demod.v` has 646 lines that are neither blank nor
   comments, past the house limit of about 600. They are the wire
