@@ -9,6 +9,7 @@
 
 #include "bench.h"
 #include "header_status.h"
+#include "helpers.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -22,32 +23,17 @@ namespace {
 
 using sir::CarrierParams;
 using sir::ChannelParams;
-using sir::FrameSpec;
 
 constexpr double kRate = 50e6;
 constexpr double kFrequency = 31.25e6;
 constexpr uint64_t kFinePoll = 64;
 
-// QPSK at roll-off 0.35, frames of one block unless a length is given
+// QPSK at roll-off 0.35, frames of one block unless a length is given.
+// Frames past the list repeat the last one with stream ID 127.
 CarrierParams qpsk_frames(int frames, double offset, double phase, uint64_t seed, int length = 0) {
-  CarrierParams c;
-  c.symbol_rate = kRate;
-  c.frequency = kFrequency;
-  c.rolloff = 3;
-  c.freq_offset = offset * kRate;
-  c.phase = phase;
-  c.seed = seed;
-  for (int n = 0; n < frames; ++n) {
-    FrameSpec f;
-    f.fields.modulation = sir::kQpsk;
-    f.fields.code = n & 7;
-    f.fields.length = length;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
+  CarrierParams c = qpsk_stream(frames, kRate, kFrequency, offset, phase, seed, length);
+  c.number_streams = false;
   c.default_frame.fields.stream = 127;
-  c.frames.front().gap_before = kLeadIn;
   return c;
 }
 
