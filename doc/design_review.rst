@@ -183,8 +183,8 @@ The later cases are listed in the following table.
      - Isolated clipped samples flag every symbol of a slow carrier, because
        the flag is held for the long filter span, so its loops never run.
      - Serious
-     - The engine counts flagged samples over its span and sets the flag only
-       above a per-carrier share.
+     - The engine counts flagged CIC pairs over its span and sets the flag
+       only above a per-carrier share.
      - ``unit-filter`` (saturation share), ``top_review_s4_isolated_clips``
    * - S5
      - With a neighbour 20 dB stronger at the band edge, the wide search

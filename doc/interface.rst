@@ -58,8 +58,10 @@ Port                Bits   Dir  Description
 A sample is taken in every clock in which ``smp_valid`` is high. The bus has no
 backpressure and every valid sample is consumed. ``smp_i`` and ``smp_q`` are
 two's complement with full scale 2047. ``smp_sat`` marks a sample clipped by
-the ADC. It is ORed into the saturation flag of every carrier, which freezes
-the loops of that carrier while clipped samples exceed its ``SATTH`` share.
+the ADC. It is ORed into the saturation flag of every carrier. A CIC pair of a
+carrier is flagged when any sample of its two windows was clipped or saturated
+in the mixer, and the loops of that carrier freeze while the share of flagged
+pairs among the 80 pairs of the filter span exceeds its ``SATTH`` (U0.8).
 
 3.2 APB4
 --------
@@ -321,7 +323,8 @@ Word   Bits     Field         Meaning
 6      15:0     ``LOL``       loss-of-lock timer, symbols
 6      31:16    ``HOLD``      hold timer, symbols
 7      15:0     ``REACQ``     reacquire timer, symbols
-7      23:16    ``SATTH``     clipped share that freezes the loops, U0.8
+7      23:16    ``SATTH``     share of flagged CIC pairs in the filter span that freezes the
+                              loops, U0.8
 8      23:0     ``SCALE``     NCO units per 2^-20 cycle per symbol, U10.14
 9      7:0      gains         4-bit shifts: TIM_KPT, TIM_KIT from bit 0 up
 =====  =======  ============  ==================================================================

@@ -256,10 +256,11 @@ pending event again when the event is due.
 7 Saturation
 ============
 
-The ADC flag and mixer overflow are ORed over each CIC window. The filter
-engine counts flagged CIC samples over the span of its filters and sets the
-``sat`` tag bit while their share exceeds the carrier's ``SATTH`` setting, so
-an isolated clipped sample does not freeze a slow carrier. A symbol with
+The ADC flag and mixer overflow are ORed over each CIC window, and a CIC pair
+is flagged when either of its windows is. The filter engine counts the flagged
+pairs among the 80 pairs of its filter span and sets the ``sat`` tag bit while
+their share exceeds the carrier's ``SATTH`` setting (U0.8), so an isolated
+clipped sample does not freeze a slow carrier. A symbol with
 ``sat`` set freezes that carrier's loops and skips its data-aided updates.
 
 8 Output Buffer
