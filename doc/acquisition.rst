@@ -187,14 +187,11 @@ room rule still keeps the region from overflowing.
 When every carrier waits on a header at once, the waits end at the bound
 carrier by carrier, and the backlogs compete for issue at 212.5 Msym/s. Issue
 serves the fullest carriers first (section 4.1), so a fast carrier is not held
-back by slow carriers released in the same clocks. The accepted plan that
-leaves the least spare issue rate has three carriers at 50 Msym/s, twelve at
-3.1 Msym/s (R = 34, two samples per symbol) and one at R = 35, 399.82 MS/s
-and 190.5 Msym/s in total. ``make unit-acq`` drives the queue directly, past
-the plan check, with the slightly heavier plan of thirteen carriers at
-R = 34 (400.0 MS/s, 190.6 Msym/s, refused at the ports by one step), so its
-figures bound those of every accepted plan. It holds every carrier at once
-and never releases them. The results are listed in the following table.
+back by slow carriers released in the same clocks. ``make unit-acq`` drives
+the queue directly, past the plan check, with three carriers at 50 Msym/s and
+thirteen at 3.1 Msym/s (R = 34, two samples per symbol), 400.0 MS/s and
+190.6 Msym/s in total. It holds every carrier at once and never releases
+them. The results are listed in the following table.
 
 ==============================  ===================  =====================
 Carriers                        Deepest queue        Backlog gone, symbols

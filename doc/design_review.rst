@@ -122,7 +122,7 @@ The findings of the first review are listed in the following table.
        stays floor(65536 x 800 / 425) and the entries round up. A plan
        within 0.052 MS/s below 400 MS/s, such as this one, is refused too,
        and the interface specification says so.
-     - ``unit-regfile`` (3 x R = 2, 12 x R = 34 and 1 x R = 35, 399.82 MS/s, accepted, 400.01 MS/s refused), ``top_register_map``, ``top_multi_plan_refused`` (16-carrier plan closest below the limit accepted, one ratio step more refused)
+     - ``unit-regfile`` (3 x R = 2 and 13 x R = 34, exactly 400 MS/s, refused), ``top_register_map``, ``top_multi_plan_refused`` (16-carrier plan closest below the limit accepted, one ratio step more refused)
    * - R13
      - A full-scale input at 45 degrees needs a 13th bit in the mixer.
      - Minor

@@ -363,7 +363,8 @@ up, the sum of the entries is never below the exact sum, so every plan past
 16 entries' rounding, 0.052 MS/s (130 ppm), below the limit. For example,
 three carriers at R = 2 and thirteen at R = 34 sum to exactly 400 MS/s and
 weigh 123368, so they are refused, while three at R = 2, twelve at R = 34
-and one at R = 35 (399.82 MS/s) weigh 123313 and are accepted.
+and one at R = 35 (399.82 MS/s) weigh 123313 and pass this rule. The
+symbol-rate rule below refuses that plan at every ``SPSFRAC``.
 
 A carrier's symbol rate follows from its settings as
 Rs = 425 / (2R x sps) Msym/s with sps = 2 + F / 256, that is
