@@ -79,8 +79,8 @@ access phase.
 ===================================  ===========  ===================================
 Access                               Wait states  Effect
 ===================================  ===========  ===================================
-Read or write of any other register  2            a write takes effect at the end of
-                                                  the second access clock
+Any other access, an unmapped        2            a write takes effect at the end of
+address included                                  the second access clock
 Read of ``FREQ_OFFSET``              5            takes the loop status snapshot
                                                   (section 5.6)
 Restart, accepted or refused         8            plus the guard hold in section 5.5
@@ -144,7 +144,9 @@ least four clocks.
 ``irq`` is a level, high while any bit of ``INT_STATUS`` is set together with
 the same bit of ``INT_ENABLE``. It is registered, so it follows a change of
 either register by one clock. An event pulse inside the block raises ``irq``
-three clocks later when enabled.
+three clocks later when enabled. A refused restart sets ``REFUSED`` in
+``INT_STATUS`` at the edge that ends its last wait state, so ``irq``, when
+enabled, rises at the edge that completes the transfer.
 
 4 Reset
 =======
@@ -168,7 +170,7 @@ response, and its write has no effect unless it took effect before the reset.
 
 The address space holds a global page at 0x000 to 0x07F, a loop status block
 of 0x20 bytes per carrier at 0x100 + 0x20 x k, and one page of 0x80 bytes per
-carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x080 to 0x0FF, 0x300 to
+carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x01C to 0x0FF, 0x300 to
 0x7FF and the gaps listed below are unmapped. Access types are RO (read-only),
 RW, W1C (write one to clear) and WO (write-only, reads zero).
 
