@@ -416,10 +416,12 @@ that carrier disabled. A carrier within the plan never overflows, except in
 the 1024 clocks after its own restart.
 
 The restart pulses of one carrier are at least 1024 clocks apart, so a 2-bit
-generation can never alias with an item still in flight. A restart of carrier
-k within 1024 clocks of k's previous restart is held with ``pready`` low until
-the guard has run out, then checked. ``CSTATUS.GUARD`` shows a running guard.
-Restarts of other carriers are not held.
+generation can never alias with an item still in flight. The pulse of an
+accepted restart of carrier k starts k's guard, and a refused restart starts
+none. A restart of k within 1024 clocks of that pulse is held with ``pready``
+low and checked when the guard has run out, so its pulse, if it is accepted,
+comes exactly 1029 clocks after the previous one. ``CSTATUS.GUARD`` shows a
+running guard. Restarts of other carriers are not held.
 
 5.6 Loop Status
 ---------------
