@@ -278,14 +278,15 @@ The counters are listed in the following table. Every counter is 32 bits,
 saturates at 0xFFFF_FFFF and is cleared by writing 1 to its bit of
 ``CNT_CLR``. Counters 0 to 7 are at 0x60 + 4i and counter 8 at 0x05C. Bit 8
 of ``CNT_CLR`` is in byte 1, so its clear needs ``pstrb[1]``, while bits 0 to
-7 need ``pstrb[0]``.
+7 need ``pstrb[0]``. A restart clears no counter and no ``STICKY`` bit.
 
 =====  ==============  =====================================================================
 Index  Name            Counts
 =====  ==============  =====================================================================
 0      ``FRAMES``      frames whose last beat was accepted on the stream without truncation
 1      ``HDR_FAIL``    headers that failed or timed out
-2      ``HDR_CORR``    corrected header bits, summed over decoded headers
+2      ``HDR_CORR``    corrected header bits of every header decoded to modulation 0 to 2,
+                       none for a header decoded to the reserved modulation
 3      ``TRUNC``       truncated frames (section 7.2)
 4      ``SLIP``        cycle slips
 5      ``SOF_MISS``    missed SOFs
