@@ -461,9 +461,13 @@ Register           Bits   Field
                           Bits 31:24 read as zero
 =================  =====  ==================================================================
 
-The header status follows the header results that the acquisition controller
-acts on, which are the ``HDR_OK`` and ``HDR_FAIL`` events of the frame
-synchronizer. A decoder result that the frame synchronizer drops (a result
+The header status shows every ``HDR_OK`` and ``HDR_FAIL`` event of the
+frame synchronizer, also the failed header of a free detection that
+leaves a header pending, which the acquisition controller ignores
+(acquisition controller specification, section 5.2). Such a failure
+reads ``RESULT`` = 2, or 3 for a reserved-modulation header, as any
+other failure does, and ``PENDING`` then reads 0 until the next decoded
+header. A decoder result that the frame synchronizer drops (a result
 for a header that a later detection has replaced, or one that arrives after
 the header-wait timeout) is not shown, and neither is a result or an event
 of an earlier generation of the carrier. ``PENDING`` and ``CONFIRMED`` are
