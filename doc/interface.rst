@@ -58,8 +58,10 @@ Port                Bits   Dir  Description
 A sample is taken in every clock in which ``smp_valid`` is high. The bus has no
 backpressure and every valid sample is consumed. ``smp_i`` and ``smp_q`` are
 two's complement with full scale 2047. ``smp_sat`` marks a sample clipped by
-the ADC. It is ORed into the saturation flag of every carrier, which freezes
-the loops of that carrier while clipped samples exceed its ``SATTH`` share.
+the ADC. It is ORed into the saturation flag of every carrier. A CIC pair of a
+carrier is flagged when any sample of its two windows was clipped or saturated
+in the mixer, and the loops of that carrier freeze while the share of flagged
+pairs among the 80 pairs of the filter span exceeds its ``SATTH`` (U0.8).
 
 3.2 APB4
 --------
@@ -77,8 +79,8 @@ access phase.
 ===================================  ===========  ===================================
 Access                               Wait states  Effect
 ===================================  ===========  ===================================
-Read or write of any other register  2            a write takes effect at the end of
-                                                  the second access clock
+Any other access, an unmapped        2            a write takes effect at the end of
+address included                                  the second access clock
 Read of ``FREQ_OFFSET``              5            takes the loop status snapshot
                                                   (section 5.6)
 Restart, accepted or refused         8            plus the guard hold in section 5.5
@@ -142,7 +144,9 @@ least four clocks.
 ``irq`` is a level, high while any bit of ``INT_STATUS`` is set together with
 the same bit of ``INT_ENABLE``. It is registered, so it follows a change of
 either register by one clock. An event pulse inside the block raises ``irq``
-three clocks later when enabled.
+three clocks later when enabled. A refused restart sets ``REFUSED`` in
+``INT_STATUS`` at the edge that ends its last wait state, so ``irq``, when
+enabled, rises at the edge that completes the transfer.
 
 4 Reset
 =======
@@ -166,7 +170,7 @@ response, and its write has no effect unless it took effect before the reset.
 
 The address space holds a global page at 0x000 to 0x07F, a loop status block
 of 0x20 bytes per carrier at 0x100 + 0x20 x k, and one page of 0x80 bytes per
-carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x080 to 0x0FF, 0x300 to
+carrier at 0x800 + 0x80 x k for carrier k. Addresses 0x01C to 0x0FF, 0x300 to
 0x7FF and the gaps listed below are unmapped. Access types are RO (read-only),
 RW, W1C (write one to clear) and WO (write-only, reads zero).
 
@@ -274,14 +278,15 @@ The counters are listed in the following table. Every counter is 32 bits,
 saturates at 0xFFFF_FFFF and is cleared by writing 1 to its bit of
 ``CNT_CLR``. Counters 0 to 7 are at 0x60 + 4i and counter 8 at 0x05C. Bit 8
 of ``CNT_CLR`` is in byte 1, so its clear needs ``pstrb[1]``, while bits 0 to
-7 need ``pstrb[0]``.
+7 need ``pstrb[0]``. A restart clears no counter and no ``STICKY`` bit.
 
 =====  ==============  =====================================================================
 Index  Name            Counts
 =====  ==============  =====================================================================
 0      ``FRAMES``      frames whose last beat was accepted on the stream without truncation
 1      ``HDR_FAIL``    headers that failed or timed out
-2      ``HDR_CORR``    corrected header bits, summed over decoded headers
+2      ``HDR_CORR``    corrected header bits of every header decoded to modulation 0 to 2,
+                       none for a header decoded to the reserved modulation
 3      ``TRUNC``       truncated frames (section 7.2)
 4      ``SLIP``        cycle slips
 5      ``SOF_MISS``    missed SOFs
@@ -321,7 +326,8 @@ Word   Bits     Field         Meaning
 6      15:0     ``LOL``       loss-of-lock timer, symbols
 6      31:16    ``HOLD``      hold timer, symbols
 7      15:0     ``REACQ``     reacquire timer, symbols
-7      23:16    ``SATTH``     clipped share that freezes the loops, U0.8
+7      23:16    ``SATTH``     share of flagged CIC pairs in the filter span that freezes the
+                              loops, U0.8
 8      23:0     ``SCALE``     NCO units per 2^-20 cycle per symbol, U10.14
 9      7:0      gains         4-bit shifts: TIM_KPT, TIM_KIT from bit 0 up
 =====  =======  ============  ==================================================================
@@ -360,7 +366,8 @@ up, the sum of the entries is never below the exact sum, so every plan past
 16 entries' rounding, 0.052 MS/s (130 ppm), below the limit. For example,
 three carriers at R = 2 and thirteen at R = 34 sum to exactly 400 MS/s and
 weigh 123368, so they are refused, while three at R = 2, twelve at R = 34
-and one at R = 35 (399.82 MS/s) weigh 123313 and are accepted.
+and one at R = 35 (399.82 MS/s) weigh 123313 and pass this rule. The
+symbol-rate rule below refuses that plan at every ``SPSFRAC``.
 
 A carrier's symbol rate follows from its settings as
 Rs = 425 / (2R x sps) Msym/s with sps = 2 + F / 256, that is
@@ -410,10 +417,12 @@ that carrier disabled. A carrier within the plan never overflows, except in
 the 1024 clocks after its own restart.
 
 The restart pulses of one carrier are at least 1024 clocks apart, so a 2-bit
-generation can never alias with an item still in flight. A restart of carrier
-k within 1024 clocks of k's previous restart is held with ``pready`` low until
-the guard has run out, then checked. ``CSTATUS.GUARD`` shows a running guard.
-Restarts of other carriers are not held.
+generation can never alias with an item still in flight. The pulse of an
+accepted restart of carrier k starts k's guard, and a refused restart starts
+none. A restart of k within 1024 clocks of that pulse is held with ``pready``
+low and checked when the guard has run out, so its pulse, if it is accepted,
+comes exactly 1029 clocks after the previous one. ``CSTATUS.GUARD`` shows a
+running guard. Restarts of other carriers are not held.
 
 5.6 Loop Status
 ---------------
@@ -452,9 +461,13 @@ Register           Bits   Field
                           Bits 31:24 read as zero
 =================  =====  ==================================================================
 
-The header status follows the header results that the acquisition controller
-acts on, which are the ``HDR_OK`` and ``HDR_FAIL`` events of the frame
-synchronizer. A decoder result that the frame synchronizer drops (a result
+The header status shows every ``HDR_OK`` and ``HDR_FAIL`` event of the
+frame synchronizer, also the failed header of a free detection that
+leaves a header pending, which the acquisition controller ignores
+(acquisition controller specification, section 5.2). Such a failure
+reads ``RESULT`` = 2, or 3 for a reserved-modulation header, as any
+other failure does, and ``PENDING`` then reads 0 until the next decoded
+header. A decoder result that the frame synchronizer drops (a result
 for a header that a later detection has replaced, or one that arrives after
 the header-wait timeout) is not shown, and neither is a result or an event
 of an earlier generation of the carrier. ``PENDING`` and ``CONFIRMED`` are
