@@ -59,7 +59,7 @@ Field             Use
 ROLLOFF           RRC and search table set (0.05, 0.10, 0.20, 0.35)
 RATIO             compensator class: R = 2, 3, 4 to 7, 8 or more
 SPSFRAC           samples per symbol at the output, 2 + SPSFRAC/256
-SATTH             share of clipped pairs that sets ``sat``, U0.8
+SATTH             share of flagged pairs that sets ``sat``, U0.8
 ================  ==========================================================
 
 2 Input Buffer
