@@ -21,7 +21,10 @@ module sir_fs_slot_sva (
     ramp_gnt,
     tail_gnt,
     upd_ack,
-    fin_gnt
+    fin_gnt,
+    fin_kind,
+    lock_q,
+    sat_q
 );
 
   input wire clk;
@@ -43,6 +46,9 @@ module sir_fs_slot_sva (
   input wire tail_gnt;
   input wire upd_ack;
   input wire fin_gnt;
+  input wire [5:0] fin_kind;
+  input wire lock_q;
+  input wire sat_q;
 
   // slot states of sir_fs_slot
   localparam [3:0] S_IDLE = 4'd0;
@@ -52,6 +58,8 @@ module sir_fs_slot_sva (
   localparam [3:0] S_TAIL = 4'd7;
   localparam [3:0] S_VWAIT = 4'd8;
   localparam [3:0] S_FIN = 4'd10;
+
+  localparam integer FIN_HDR = 0;
 
   // A job of the slowest carrier waits behind the jobs of all faster carriers
   // of its lane, about 2,200 issue clocks in the worst plan. Clocks in which
@@ -115,6 +123,11 @@ module sir_fs_slot_sva (
   a_commit_once :
   assert property (@(posedge clk) disable iff (!rst_n) fin_gnt |-> state_q == S_FIN ##1 state_q == S_IDLE);
 
+  // in lock a header with a saturated symbol never reaches the decoder
+  a_lock_sat_header_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fin_gnt && fin_kind[FIN_HDR] && lock_q) |-> !sat_q);
+
 endmodule
 
 bind sir_fs_slot sir_fs_slot_sva u_sir_fs_slot_sva (
@@ -136,5 +149,8 @@ bind sir_fs_slot sir_fs_slot_sva u_sir_fs_slot_sva (
     .ramp_gnt  (ramp_gnt),
     .tail_gnt  (tail_gnt),
     .upd_ack   (upd_ack),
-    .fin_gnt   (fin_gnt)
+    .fin_gnt   (fin_gnt),
+    .fin_kind  (fin_kind),
+    .lock_q    (lock_q),
+    .sat_q     (sat_q)
 );
