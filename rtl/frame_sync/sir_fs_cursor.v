@@ -210,7 +210,7 @@ module sir_fs_cursor (
 
   localparam integer SETTLE_SYMS = 64;
   localparam integer MIN_FRAME = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
-  localparam integer LEGAL_FIRST = MIN_FRAME + SIR_SOF_LEN;  // position of the confirming symbol
+  localparam integer LEGAL_FIRST = MIN_FRAME + SIR_SOF_LEN - 1;  // detection of a peak at E - 1
   localparam integer MAX_FRAME = MIN_FRAME + 31 * (SIR_BLOCK_LEN + SIR_PILOT_LEN);
   localparam integer ANY_MISS = MAX_FRAME + SIR_SOF_LEN + 1;
   localparam integer BAR_HDR0 = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
@@ -267,9 +267,14 @@ module sir_fs_cursor (
   wire win_hit = ((exp_win && !held_outranks) || (held_win && !exp_outranks)) && win_pass;
   wire held_stays = sn_held_act && !held_late;
   wire latest_stronger = $signed(sn_exp_score) > $signed(sn_held_score);
-  wire [5:0] exp_blocks = {1'b0, hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W]} + 6'd1;
+
+  // length of the next frame, from the decoded header or the last decoded one
+  wire hdr_ok = (hst == HST_OK);
+  wire [4:0] exp_len = hdr_ok ? hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W] : flen;
+  wire exp_pilot = hdr_ok ? hdr_pilot[c] : sn_fpil;
+  wire [5:0] exp_blocks = {1'b0, exp_len} + 6'd1;
   wire [CNT_W-1:0] exp_data = {exp_blocks, 10'd0} +
-       (hdr_pilot[c] ? {6'd0, hdr_length[c*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W], 5'd0} : {CNT_W{1'b0}});
+       (exp_pilot ? {6'd0, exp_len, 5'd0} : {CNT_W{1'b0}});
 
   always @(*) begin
     n_fw      = fw;
@@ -335,19 +340,24 @@ module sir_fs_cursor (
       end
     end
 
-    // legal frame ends after a lost header
+    // Legal frame ends after a lost header, each three symbols wide. The
+    // counts stop after the longest frame.
     if (sn_started) begin
-      if (sn_r1024 == 10'd1023) begin
-        n_r1024 = 10'd0;
-        n_q1024 = sn_q1024 + 6'd1;
-      end else begin
-        n_r1024 = sn_r1024 + 10'd1;
+      if (!sn_q1024[5]) begin
+        if (sn_r1024 == 10'd1023) begin
+          n_r1024 = 10'd0;
+          n_q1024 = sn_q1024 + 6'd1;
+        end else begin
+          n_r1024 = sn_r1024 + 10'd1;
+        end
       end
-      if (sn_r1056 == 11'd1055) begin
-        n_r1056 = 11'd0;
-        n_q1056 = sn_q1056 + 6'd1;
-      end else begin
-        n_r1056 = sn_r1056 + 11'd1;
+      if (!sn_q1056[5]) begin
+        if (sn_r1056 == 11'd1055) begin
+          n_r1056 = 11'd0;
+          n_q1056 = sn_q1056 + 6'd1;
+        end else begin
+          n_r1056 = sn_r1056 + 11'd1;
+        end
       end
     end else if (pos + 1'b1 == LEGAL_FIRST[CNT_W-1:0]) begin
       n_started = 1'b1;
@@ -381,9 +391,10 @@ module sir_fs_cursor (
           end
         end
         default: begin
-          // header outcome is taken at the first data symbol
-          // A decoded header sets the expected SOF. A lost one clears it,
-          // except in acquire, where it leaves a pending header as it was.
+          // Header outcome, taken at the first data symbol. A decoded header
+          // sets the expected SOF. A lost one in lock coasts on the last
+          // decoded length. In search it clears the expectation, and in
+          // acquire it leaves a pending header as it was.
           if (part == P_FIRST) begin
             if (hst == HST_OK) begin
               n_part     = P_DATA;
@@ -404,6 +415,13 @@ module sir_fs_cursor (
               n_exp_own = 1'b0;
               if (!confirming) begin
                 n_exp_act = 1'b0;
+              end
+              if ((fw != FW_OFF) && !confirming && !search) begin
+                n_exp_act   = 1'b1;
+                n_exp_own   = 1'b1;
+                n_exp_left  = exp_data + EXP_AFTER_FIRST;
+                n_exp_score = sn_score;
+                exp_renew   = 1'b1;
               end
             end
           end
@@ -509,7 +527,7 @@ module sir_fs_cursor (
         n_part                  = P_HDR;
         n_idx                   = 10'd1;
         n_pos                   = 16'd33;
-        n_started               = 1'b0;
+        n_started               = (fw == FW_ANY) && sn_started;
         n_fsearch               = 1'b0;
       end
     end

@@ -169,8 +169,9 @@ module sir_fs_lock (
   wire acquire = (acq == SIR_ACQ_ACQUIRE);
   wire reacquire = (acq == SIR_ACQ_REACQ);
   wire unlocked = search || acquire || reacquire;
-  wire legal = sn_started && (((sn_r1024 == 10'd0) && !sn_q1024[5]) ||
-                                ((sn_r1056 == 11'd0) && !sn_q1056[5]));
+  // an SOF within one symbol of a legal frame end
+  wire legal = sn_started && (((sn_r1024 <= 10'd2) && !sn_q1024[5]) ||
+                                ((sn_r1056 <= 11'd2) && !sn_q1056[5]));
   reg free_ok;
   reg replace_ok;
   reg hit_replace;
