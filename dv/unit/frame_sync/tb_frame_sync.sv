@@ -383,6 +383,7 @@ module tb_frame_sync;
     bit chk_sof;
     bit bad_sof;    // SOF replaced by data
     int sat_pos;    // frame position carrying sat, -1 none
+    int sat_last;   // last position of a saturated run from sat_pos
   } fexp_t;
 
   function automatic logic [SIR_HDR_LEN-1:0] make_code(input int len, input bit pilot);
@@ -394,6 +395,11 @@ module tb_frame_sync;
     code[18+SIR_HDR_PILOT] = pilot;
     code[18+SIR_HDR_LENGTH_LSB+:SIR_LEN_FIELD_W] = len[4:0];
     return code;
+  endfunction
+
+  function automatic bit sat_at(input fexp_t x, input int pos);
+    /*verilator no_inline_task*/
+    return (pos == x.sat_pos) || ((x.sat_pos >= 0) && (pos > x.sat_pos) && (pos <= x.sat_last));
   endfunction
 
   task automatic add_frame(input int car, input int len, input bit pilot, input fexp_t x);
@@ -420,7 +426,7 @@ module tb_frame_sync;
       s.part_pos = pos;
       s.frame = fid;
       s.code = code;
-      s.sat = (x.sat_pos == pos);
+      s.sat = sat_at(x, pos);
       txq[car].push_back(s);
       pos++;
     end
@@ -433,7 +439,7 @@ module tb_frame_sync;
       s.part_pos = pos;
       s.frame = fid;
       s.code = code;
-      s.sat = (x.sat_pos == pos);
+      s.sat = sat_at(x, pos);
       txq[car].push_back(s);
       pos++;
     end
@@ -453,7 +459,7 @@ module tb_frame_sync;
         s.part_pos = pos;
         s.frame = fid;
         s.code = code;
-        s.sat = (x.sat_pos == pos);
+        s.sat = sat_at(x, pos);
         txq[car].push_back(s);
         pos++;
         d++;
@@ -487,6 +493,7 @@ module tb_frame_sync;
     x.chk_sof = 1;
     x.bad_sof = 0;
     x.sat_pos = -1;
+    x.sat_last = -1;
     return x;
   endfunction
 
@@ -865,6 +872,7 @@ module tb_frame_sync;
   `include "tb_frame_sync_corr.svh"
   `include "tb_frame_sync_fix.svh"
   `include "tb_frame_sync_bar.svh"
+  `include "tb_frame_sync_lost.svh"
 
   initial begin
     n_pass = 0;
@@ -889,6 +897,7 @@ module tb_frame_sync;
     run_corr_tests();
     run_fix_tests();
     run_bar_tests();
+    run_lost_tests();
     if (cycle - case_start > case_longest) case_longest = cycle - case_start;
     $display("longest case %0d clocks, watchdog %0d", case_longest, WATCHDOG);
     $display("%0d passed, %0d failed, %0d known issues", n_pass, n_fail, n_known);
