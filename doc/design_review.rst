@@ -169,9 +169,11 @@ The later cases are listed in the following table.
        leaves the flywheel coasting on the previous length, so every
        prediction misses and lock is lost.
      - Serious
-     - After a lost header the carrier stays locked and accepts an SOF at any
-       legal frame end. A miss counts only after the longest frame.
-     - ``unit-frame_sync`` (longest-frame rule), ``top_review_s2_clip_over_sof``
+     - After a lost header the carrier stays locked and accepts an SOF within
+       one symbol of any legal frame end, counted from the lost frame, beside
+       the window of the last decoded length, whose misses are coasted up to
+       MISS.
+     - ``unit-frame_sync`` (``miss``, ``lost_window``, ``faded``), ``top_review_s2_clip_over_sof``
    * - S3
      - False SOF detections in search add random retunes that accumulate in
        the steering offset and push the NCO outside the search range.

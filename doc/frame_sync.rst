@@ -584,17 +584,32 @@ The false-frame rate of the acquisition controller specification, section
 5.3, is not raised by the rule, because a replacing detection is itself a
 detection counted in r, and its header must still decode and be confirmed.
 
-After a lost header (failed, timed out or skipped) in frame lock, track or
-hold the expectation is cleared, the flywheel stays locked and accepts a
-detection only where a frame of any legal length would end, which is
-1092 + 1024 L or 1092 + 1056 L symbols after the lost frame's SOF (L from 0
-to 31). A miss is counted once the longest frame (33,828 symbols) has
-passed with no detection. From then on a detection is accepted anywhere and
-a further miss is counted every 33,829 symbols. A carrier that was not yet
-locked searches anywhere after a lost header, and so does every carrier
-while ``acq_state`` reads search. A detection in search starts afresh, with
-the flywheel off and carrier recovery not loaded. Free detections are
-ignored while the flywheel knows the frame length, except in acquire.
+After a lost header (failed, timed out or skipped, section 11) in frame
+lock, track, hold or reacquire the flywheel stays locked and keeps the frame
+grid in two ways. It expects the next SOF where a frame of the last decoded
+length ends and treats that window exactly as one set by a decoded header,
+so a miss raises SOF_MISS and a frame is coasted from E, and more than MISS
+misses in a row raise LOCK_LOST. It also accepts a detection wherever a
+frame of any legal length ends, with the tolerance of the window. The peak
+(the last SOF symbol) may lie one symbol before or after the last symbol of
+a frame of 1092 + 1024 L or 1092 + 1056 L symbols (L from 0 to 31) that
+starts at the lost frame's first SOF symbol. These legal ends are counted
+from the first lost frame of a run, across the frames coasted after it,
+until the longest frame (33,828 symbols) has passed. A lost frame that is
+longer than the last decoded one therefore costs one coasted frame inside
+its data, and its successor is still found. After a lost header the SOF
+symbols before a window leave with kind NONE, and a window hit annotates
+only its own symbol, as SOF symbol 31.
+
+A header lost while ``acq_state`` still read acquire sets no expectation.
+If the carrier then reads a lock state, the legal ends are accepted alone, a
+miss is counted once the longest frame has passed with no detection, and
+from then on a detection is accepted anywhere and a further miss is counted
+every 33,829 symbols. A carrier that was not yet locked searches anywhere
+after a lost header, and so does every carrier while ``acq_state`` reads
+search. A detection in search starts afresh, with the flywheel off and
+carrier recovery not loaded. Free detections are ignored while the flywheel
+knows the frame length, except in acquire.
 
 A carrier in acquire keeps two pending expectations, the latest and the
 held one. A header that decodes in acquire becomes the latest. The
@@ -715,8 +730,13 @@ header's barrier waits for this job (section 7).
 Every data-aided update is skipped when any symbol it uses has the ``sat``
 tag bit, and each skip gives one ``fs_skip_valid`` pulse. A saturated SOF
 symbol skips the estimate, no header is sent, and the frame ends as a failed
-header. A saturated header symbol skips the refinement in search and acquire
-(the header is sliced with the SOF estimate) and the header noise.
+header. A saturated header symbol of a frame detected in frame lock, track
+or hold ends the frame in the same way. The header is sliced but not sent,
+one skip is counted, and HDR_FAIL is raised, so the acquisition controller
+sees a lost header and the flywheel keeps the frame grid (section 8). In
+search, acquire and reacquire no frame grid is known, and a saturated header
+symbol skips only the refinement (the header is sliced with the SOF estimate)
+and the header noise, so the header is still decoded.
 
 12 Restart and Generations
 ==========================
@@ -756,12 +776,27 @@ retune         no retune after a failed header (behind a stale ok result) or
                two clocks after a decoded header with the scaled delta, and a
                restart between slicing and the result, next to a carrier
                that retunes
-miss           coasting over a miss, lock loss at MISS = 0, the longest-frame
-               rule after a lost header
+miss           coasting over a miss into a lost frame longer than the last
+               decoded one, lock loss at MISS = 0, a lost header followed by
+               no SOF, coasted up to MISS and then lock lost
 fail           failed header, header-wait timeout within HDRTO + 20 clocks,
                reserved modulation, a result of a stale generation,
-               detection at a legal frame end
-sat            skips of the estimate, the refinement and the header noise
+               detection at a legal frame end and in the window of the last
+               decoded length
+sat            skips of the estimate, the refinement and the header noise,
+               a saturated SOF and a saturated header lost in frame lock
+sat_header     a burst from header symbol 24 into the data in frame lock,
+               track and hold: no header sent, HDR_FAIL and one skip, the
+               next SOF a hit in its window; the same in frame lock before
+               carrier recovery is loaded; in search the header decoded
+lost_window    after a failed header the next SOF one symbol early or late,
+               for a lost frame of the last decoded length (window hit) and
+               a longer one (one coasted frame, then a detection at its legal
+               end)
+faded          the SOFs of three frames replaced by data and their headers
+               failed: at MISS = 3 three frames coasted and the next SOF a
+               hit, at MISS = 2 lock lost at the third and the next SOF found
+               anywhere, frames of L = 0 and of L = 1 with pilots
 restart        restart of one carrier under traffic, the other unaffected
 estimator      error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
 stages         coarse and fine SOF estimates at 4 dB against a float model of
