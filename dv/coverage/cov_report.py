@@ -73,15 +73,15 @@ def read_checker_labels(folder):
 
 
 def read_known(path):
-    # cover points listed as "cover <label><TAB>reason"
+    # cover points listed as "cover <label><TAB>not reached<TAB>reason"
     known = {}
     with open(path) as table:
         for text in table:
             if text.startswith("cover "):
-                name, _, reason = text[6:].rstrip("\n").partition("\t")
-                if not reason.strip():
-                    sys.exit(f"{path}: cover point {name} listed without a reason")
-                known[name.strip()] = reason.strip()
+                fields = text[6:].rstrip("\n").split("\t", 2)
+                if len(fields) < 3 or fields[1] != "not reached" or not fields[2].strip():
+                    sys.exit(f"{path}: cover point {fields[0]} not listed with the outcome not reached and a reason")
+                known[fields[0].strip()] = fields[2].strip()
     return known
 
 

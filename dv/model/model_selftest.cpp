@@ -25,23 +25,45 @@ const double kPi = 3.14159265358979323846;
 int g_failures = 0;
 int g_known = 0;
 
-// A check listed in the known-issue list is reported with its reason and is
-// not counted as a failure, as in the top-level runner.
-std::string known_reason(const std::string &name) {
+// A check listed in the known-issue list as "name<TAB>outcome<TAB>reason"
+// is reported with its reason and not counted as a failure when its detail
+// contains the outcome, as in the top-level runner. Any other failure of a
+// listed check counts.
+struct KnownCheck {
+  bool listed = false;
+  std::string outcome;
+  std::string reason;
+};
+
+KnownCheck known_check(const std::string &name) {
+  KnownCheck k;
   std::ifstream file("dv/tests/known_issues.txt");
+  if (!file) {
+    std::printf("FAIL  known-issue list dv/tests/known_issues.txt cannot be read\n");
+    ++g_failures;
+    return k;
+  }
   std::string line;
-  while (std::getline(file, line))
-    if (line.rfind(name + "\t", 0) == 0) return line.substr(name.size() + 1);
-  return "";
+  while (std::getline(file, line)) {
+    if (line.rfind(name + "\t", 0) != 0) continue;
+    const size_t tab = line.find('\t', name.size() + 1);
+    k.listed = true;
+    if (tab == std::string::npos) continue;
+    k.outcome = line.substr(name.size() + 1, tab - name.size() - 1);
+    k.reason = line.substr(tab + 1);
+  }
+  return k;
 }
 
 void check(bool ok, const char *name, const std::string &detail) {
-  const std::string reason = ok ? "" : known_reason(name);
-  std::printf("%-5s %-28s %s\n", ok ? "ok" : reason.empty() ? "FAIL" : "KNOWN", name, detail.c_str());
-  if (!reason.empty()) {
-    std::printf("      %s\n", reason.c_str());
+  const KnownCheck k = ok ? KnownCheck() : known_check(name);
+  const bool known = k.listed && !k.outcome.empty() && !k.reason.empty() && detail.find(k.outcome) != std::string::npos;
+  std::printf("%-5s %-28s %s\n", ok ? "ok" : known ? "KNOWN" : "FAIL", name, detail.c_str());
+  if (known) {
+    std::printf("      %s\n", k.reason.c_str());
     ++g_known;
   } else if (!ok) {
+    if (k.listed) std::printf("      listed outcome \"%s\" not in the detail\n", k.outcome.c_str());
     ++g_failures;
   }
 }

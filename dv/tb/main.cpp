@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "known_list.h"
 #include "tests.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -151,7 +152,12 @@ int main(int argc, char **argv) {
     else names.push_back(arg);
   }
 
-  const std::map<std::string, std::string> known = read_list(known_path, "known-issue");
+  std::map<std::string, tb::KnownIssue> known;
+  std::string problem;
+  if (!known_path.empty() && !tb::read_known_issues(known_path, &known, &problem)) {
+    std::printf("FAIL known-issue list %s: %s\n", known_path.c_str(), problem.c_str());
+    return 1;
+  }
   std::map<std::string, const tb::TestCase *> by_name;
   for (const tb::TestCase &t : tb::registry()) by_name[t.name] = &t;
   if (list) {
@@ -239,27 +245,28 @@ int main(int argc, char **argv) {
     tb::reclaim_slots(slots, it->second.owner);
     running.erase(it);
     durations[test->name] = {seconds, cpu};
-    bool ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
     std::string path = logs + "/" + test->name + ".log";
     std::ifstream log(path);
-    std::string line, verdict;
+    std::string line;
     std::vector<std::string> lines;
     while (std::getline(log, line)) lines.push_back(line);
     auto listed = known.find(test->name);
-    if (ok) {
+    const tb::KnownIssue *entry = listed == known.end() ? nullptr : &listed->second;
+    const tb::Judgement judged = tb::judge(status, lines, test->name, entry);
+    if (judged.verdict == tb::Verdict::kPass) {
       ++passed;
       std::printf("PASS %-40s %6.1f s, cpu %6.1f s%s\n", test->name.c_str(), seconds, cpu,
-                  listed != known.end() ? "  (listed as a known issue)" : "");
-    } else if (listed != known.end()) {
-      // a listed failure is reported with its reason and does not fail the run
+                  entry ? "  (listed as a known issue)" : "");
+    } else if (judged.verdict == tb::Verdict::kKnown) {
+      // failed with its listed outcome, so the run does not fail
       ++known_failed;
-      std::printf("KNOWN %-39s %6.1f s, cpu %6.1f s  (log %s)\n     %s\n", test->name.c_str(), seconds,
-                  cpu, path.c_str(), listed->second.c_str());
+      std::printf("KNOWN %-39s %6.1f s, cpu %6.1f s  (log %s)\n     %s\n     %s\n", test->name.c_str(), seconds,
+                  cpu, path.c_str(), judged.why.c_str(), entry->reason.c_str());
     } else {
       ++failed;
-      std::printf("FAIL %-40s %6.1f s, cpu %6.1f s  (log %s)\n", test->name.c_str(), seconds, cpu,
-                  path.c_str());
-      if (WIFSIGNALED(status)) std::printf("     killed by signal %d\n", WTERMSIG(status));
+      std::printf("FAIL %-40s %6.1f s, cpu %6.1f s  (log %s)\n     %s\n", test->name.c_str(), seconds, cpu,
+                  path.c_str(), judged.why.c_str());
+      if (entry) std::printf("     listed outcome: %s\n", entry->outcome.c_str());
       size_t from = lines.size() > 12 ? lines.size() - 12 : 0;
       for (size_t k = from; k < lines.size(); ++k) std::printf("     %s\n", lines[k].c_str());
     }

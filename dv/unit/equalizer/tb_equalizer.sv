@@ -99,23 +99,40 @@ module tb_equalizer;
     end
   end
 
-  // Checks listed in the known issues as "unit-equalizer <check>", a tab and
-  // the reason, are reported but not counted when they fail.
+  // Checks listed in the known issues as "unit-equalizer <check>", a tab, the
+  // outcome and the reason are reported but not counted when they fail and
+  // their text contains the outcome.
   string known[$];
+  string known_outcome[$];
   int known_failed = 0;
+
+  function automatic bit has_text(input string text, input string part);
+    if (part.len() == 0) return 0;
+    for (int k = 0; k + part.len() <= text.len(); k++) begin
+      if (text.substr(k, k + part.len() - 1) == part) return 1;
+    end
+    return 0;
+  endfunction
 
   task automatic load_known();
     string line;
+    int first;
+    int second;
     int fd = $fopen("../../tests/known_issues.txt", "r");
     if (fd == 0) $fatal(1, "known issues list not found");
     while ($fgets(line, fd) != 0) begin
       if (line.len() > 15 && line.substr(0, 14) == "unit-equalizer ") begin
+        first  = -1;
+        second = -1;
         for (int k = 15; k < line.len(); k++) begin
-          if (line[k] == "\t") begin
-            known.push_back(line.substr(15, k - 1));
-            break;
-          end
+          if (line[k] == "\t" && first < 0) first = k;
+          else if (line[k] == "\t" && second < 0) second = k;
         end
+        if (first < 0 || second < 0 || second == first + 1 || second + 2 >= line.len()) begin
+          $fatal(1, "known issues line without check, outcome and reason: %s", line);
+        end
+        known.push_back(line.substr(15, first - 1));
+        known_outcome.push_back(line.substr(first + 1, second - 1));
       end
     end
     $fclose(fd);
@@ -123,16 +140,22 @@ module tb_equalizer;
 
   task automatic check(input bit ok, input string what);
     bit listed = 0;
-    foreach (known[k]) if (known[k] == what) listed = 1;
+    bit matched = 0;
+    foreach (known[k]) begin
+      if (known[k] == what) begin
+        listed  = 1;
+        matched = has_text(what, known_outcome[k]);
+      end
+    end
     if (ok) begin
       passed++;
       $display("PASS %s%s", what, listed ? " (listed as a known issue)" : "");
-    end else if (listed) begin
+    end else if (matched) begin
       known_failed++;
       $display("KNOWN %s", what);
     end else begin
       failed++;
-      $display("FAIL %s", what);
+      $display("FAIL %s%s", what, listed ? " (listed outcome not in the check)" : "");
     end
   endtask
 

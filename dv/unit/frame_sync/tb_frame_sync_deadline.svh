@@ -22,22 +22,40 @@ always @(posedge clk) begin
   end
 end
 
-// A plan listed in the known-issue list as "unit-frame_sync deadline <plan>"
-// reports a wait past the bound without failing the run.
+// A plan listed in the known-issue list as "unit-frame_sync deadline <plan>",
+// a tab, the outcome and the reason reports a wait past the bound without
+// failing the run when the wait's message contains the outcome.
 localparam string KNOWN_LIST = "../../tests/known_issues.txt";
 
 int n_known;
 
-task automatic known_issue(input string key, output bit hit);
+function automatic bit dl_has_text(input string text, input string part);
+  if (part.len() == 0) return 0;
+  for (int k = 0; k + part.len() <= text.len(); k++) begin
+    if (text.substr(k, k + part.len() - 1) == part) return 1;
+  end
+  return 0;
+endfunction
+
+task automatic known_issue(input string key, output bit hit, output string outcome);
   int    fd;
+  int    second;
   string line;
-  fd  = $fopen(KNOWN_LIST, "r");
-  hit = 0;
+  fd      = $fopen(KNOWN_LIST, "r");
+  hit     = 0;
+  outcome = "";
   check(fd != 0, $sformatf("known-issue list %s cannot be read", KNOWN_LIST));
   while ($fgets(line, fd) > 0) begin
     if ((line.len() > key.len()) && (line.substr(0, key.len() - 1) == key) &&
         (line[key.len()] == 8'h09)) begin
-      hit = 1;
+      second = -1;
+      for (int k = key.len() + 1; k < line.len(); k++) begin
+        if ((line[k] == 8'h09) && (second < 0)) second = k;
+      end
+      check((second > key.len() + 1) && (second + 2 < line.len()), $sformatf(
+            "known-issue line without outcome and reason: %s", line));
+      hit     = 1;
+      outcome = line.substr(key.len() + 1, second - 1);
     end
   end
   $fclose(fd);
@@ -121,8 +139,10 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
   int  span;
   int  lead;
   int  frames[NC];
-  real worst;
-  bit  known;
+  real   worst;
+  bit    known;
+  string outcome;
+  string wait_text;
   do_reset(64'h6464_0000_0000_0001 + gaps[0] + 7 * gaps[NC-1] + st);
   span = 0;
   lead = 0;
@@ -157,7 +177,7 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
   if (end_aligned) @(posedge clk);
   deadline_run(frames, 400000);
   worst = 0.0;
-  known_issue({"unit-frame_sync deadline ", name}, known);
+  known_issue({"unit-frame_sync deadline ", name}, known, outcome);
   for (int k = 0; k < NC; k++) begin
     real pairs;
     if (gaps[k] == 0) continue;
@@ -165,14 +185,13 @@ task automatic deadline_plan(input string name, input int gaps[NC], input logic 
     if (pairs > worst) worst = pairs;
     check(cnt_rel[k] == cnt_bar[k] && cnt_bar[k] == frames[k], $sformatf(
           "deadline %s car %0d barrier %0d release %0d", name, k, cnt_bar[k], cnt_rel[k]));
-    if (known && (pairs >= real'(SIR_SQ_HOLD_MAX))) begin
+    wait_text = $sformatf("deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
+                          dl_wait_max[k], pairs);
+    if (known && (pairs >= real'(SIR_SQ_HOLD_MAX)) && dl_has_text(wait_text, outcome)) begin
       n_known++;
-      $display("KNOWN deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
-               dl_wait_max[k], pairs);
+      $display("KNOWN %s", wait_text);
     end else begin
-      check(pairs < real'(SIR_SQ_HOLD_MAX), $sformatf(
-            "deadline %s car %0d header wait %0d clocks, %0.1f symbol periods", name, k,
-            dl_wait_max[k], pairs));
+      check(pairs < real'(SIR_SQ_HOLD_MAX), wait_text);
     end
     $display("deadline %s car %2d period %3d clocks: longest header wait %5d clocks, %4.1f periods",
              name, k, gaps[k], dl_wait_max[k], pairs);
