@@ -152,6 +152,8 @@ cplx CarrierSource::next() {
   if (absent_ && !absent) phase_ += std::uniform_real_distribution<double>(0, 2 * kPi)(rng_);
   absent_ = absent;
   cplx out = absent ? cplx(0) : value * std::polar(1.0, phase_ + noise_phase_);
+  for (const Fade &fade : p_.fades)
+    if (t >= fade.start && t < fade.start + fade.length) out *= std::pow(10.0, fade.gain_db / 20);
 
   // advance time, phase and phase noise
   const double ppm = p_.clock_ppm + p_.clock_drift * t;
@@ -195,16 +197,19 @@ Sample Channel::next() {
   for (size_t k = 0; k < sources_.size(); ++k) sum += amplitude_[k] * sources_[k]->next();
   last_clean_ = sum;
   if (p_.noise) sum += cplx(sigma_ * gauss_(rng_), sigma_ * gauss_(rng_));
+  bool clipped = false;
   for (const Interval &clip : p_.clips)
-    if (t >= clip.start && t < clip.start + clip.length)
+    if (t >= clip.start && t < clip.start + clip.length) {
       sum += cplx(p_.clip_rms * gauss_(rng_), p_.clip_rms * gauss_(rng_));
+      clipped = true;
+    }
   ++count_;
 
   // 12-bit quantizer with the saturation flag
   Sample s;
   long i = std::lround(sum.real());
   long q = std::lround(sum.imag());
-  s.sat = std::labs(i) > kAdcMax || std::labs(q) > kAdcMax;
+  s.sat = std::labs(i) > kAdcMax || std::labs(q) > kAdcMax || (clipped && p_.clip_flag_all);
   s.i = int(std::clamp<long>(i, -kAdcMax, kAdcMax));
   s.q = int(std::clamp<long>(q, -kAdcMax, kAdcMax));
   return s;

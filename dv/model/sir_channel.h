@@ -32,6 +32,13 @@ struct Interval {
   double length = 0;
 };
 
+// carrier power lowered by gain_db (negative) over an interval, phase kept
+struct Fade {
+  double start = 0;  // seconds
+  double length = 0;
+  double gain_db = 0;
+};
+
 struct CarrierParams {
   double symbol_rate = 10e6;
   double frequency = 0;       // placement in the feed, Hz
@@ -47,6 +54,7 @@ struct CarrierParams {
   double echo_delay = 0;      // second ray, symbols
   cplx echo_gain = 0;
   std::vector<Interval> absent;  // carrier off, returns with a new phase
+  std::vector<Fade> fades;
   uint64_t seed = 1;
   // frames in order, then default_frame forever
   std::vector<FrameSpec> frames;
@@ -62,6 +70,7 @@ struct ChannelParams {
   double total_rms = 500;       // LSB, whole input, noise included
   std::vector<Interval> clips;  // full-scale bursts
   double clip_rms = 8 * kAdcMax;
+  bool clip_flag_all = false;   // saturation flag on every burst sample
   uint64_t seed = 1;
 };
 

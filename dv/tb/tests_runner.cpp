@@ -4,8 +4,10 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <csignal>
 #include <cstdio>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -50,7 +52,9 @@ Register runner_known("top_runner_known_outcomes", [] {
     std::map<std::string, KnownIssue> ignored;
     if (parse_known_issues(bad, &ignored, &problem))
       throw TestFailure(std::string("list line accepted: ") + bad);
-    std::printf("  refused %s: %s\n", std::string(bad, std::string(bad).size() - 1).c_str(), problem.c_str());
+    std::string shown = bad;
+    std::replace(shown.begin(), shown.end(), '\t', '|');
+    std::printf("  refused %s: %s\n", shown.substr(0, shown.size() - 1).c_str(), problem.c_str());
   }
 
   const int failed = child_status(1, 0), passed = child_status(0, 0);
