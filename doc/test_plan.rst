@@ -841,6 +841,103 @@ Test                          Result
                               frames 3 to 6 are not delivered, ``EQ_RANGE`` is unmapped
 ============================  ==============================================================
 
+2.7 Lost Headers, Outages and Header Status in Lock
+---------------------------------------------------
+
+The tests of the following table check that a carrier in lock keeps its
+frame grid through a saturated header, an outage and faded SOFs, that a
+frame found in reacquire is delivered right or not at all, and that the
+header status shows a header decoded to the reserved modulation. Unless
+stated, a carrier is QPSK at 50 Msym/s and roll-off 0.35 with frames of
+1,024 data symbols, steering is on, the state is read every 500 clocks,
+and the delivered frames are checked against the model at the link
+allowance of section 4. Each test reads its carrier in track when the
+disturbance starts, or fails.
+
+=============================================  ============================================================
+Test                                           Feature and check
+=============================================  ============================================================
+``top_impair_clip_in_header_lock``             carrier 0 at 30 Msym/s with ``HOLD`` = 0 beside two carriers
+                                               at 25 Msym/s, 13 dB. An 8 us full-scale burst with ``smp_sat``
+                                               on every sample starts at header symbol 24 of carrier 0's
+                                               frame 4, after a clean SOF, and falls into the data of
+                                               frame 3 of the others. ``HDR_STATUS`` of carrier 0, read every
+                                               64 clocks from frame 4 on, never shows a header that it did
+                                               not send, and no carrier delivers such a header. No carrier
+                                               is read in search, acquire or reacquire after the burst or
+                                               sets ``LOL``. Carrier 0 delivers frames 2 and 3 and every
+                                               finished frame from frame 5 on, the others every finished
+                                               frame from frame 2 on, the one under the burst whole with
+                                               ``sat`` and the others clean
+``top_impair_vanish_lost_header_window``       20 dB, ``MISS`` = 3. The carrier vanishes for 395 symbols from
+                                               data symbol 300 of frame 4 and returns with a new phase.
+                                               Frame 5's header carries four errors that the model refuses,
+                                               and frame 5 is sent one data symbol short, so frame 6's SOF
+                                               ends one symbol before a frame of legal length would. A
+                                               header failure is counted, the carrier is never read in
+                                               search, acquire or reacquire, ``LOL`` stays clear, and every
+                                               finished frame from frame 6 on is delivered clean
+``top_impair_faded_sofs_coast``                20 dB, ``MISS`` = 3. The SOFs of frames 5, 6 and 7 are 25 dB
+                                               down, and frame 5's header carries four errors that the
+                                               model refuses. ``SOF_MISS`` counts exactly 3, the carrier is never read
+                                               in search, acquire or reacquire, ``LOL`` stays clear, and every
+                                               finished frame from frame 8 on is delivered clean
+``top_impair_reacquire_short_outage``          QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
+                                               100. The carrier is absent from 100 symbols before the SOF of
+                                               frame 5 to 150 symbols after it and returns with a new phase.
+                                               ``SOF_MISS`` and reacquire must be seen, or the case was not
+                                               reached. Every frame delivered from frame 6 on, the one found
+                                               in reacquire first, has its hard decisions within the bound
+                                               at 20 dB, and at least one such frame is delivered
+``top_header_status_reserved``                 22 dB, code tag 0. Frame 4's header is 0x30004 (modulation 3,
+                                               stream 4), sent without a bit error. Between frame 4's SOF
+                                               and data symbol 400 of frame 4 ``HDR_FAIL`` counts 1 and
+                                               ``HDR_CORR`` 0, and ``HDR_STATUS`` read there after
+                                               ``FREQ_OFFSET`` is 0x00330004 (``RESULT`` 3, ``HDR`` 0x30004,
+                                               ``NCORR`` 0, interface specification, section 5.6)
+=============================================  ============================================================
+
+The lost headers of ``top_impair_vanish_lost_header_window`` and
+``top_impair_faded_sofs_coast`` are sent with four errors, so that the
+header after the disturbance fails whatever the loops do, and the short
+frame gives the drift of one symbol that the window of the frame
+synchronizer specification, section 8, allows. The burst of
+``top_impair_clip_in_header_lock`` uses the channel seed 3516, whose
+clipped header symbols decode to a word within distance 3 of a codeword
+that was not sent. With most seeds that header fails to decode, and with
+some it decodes to the sent word.
+
+The tests were run on the current design with ``make test-top TOP_JOBS=2
+TOP_TESTS="..."`` of the five names and the two listed acquisition tests.
+The results are listed in the following table with the wall-clock time
+that the runner printed. The failing ones are listed in
+``dv/tests/known_issues.txt`` with their outcomes.
+
+=============================================  ============================================================
+Test                                           Result
+=============================================  ============================================================
+``top_impair_clip_in_header_lock``             fail, 39 s. Carrier 0's frame 4 header decodes to 0x18000
+                                               with three corrections, a word never sent, which
+                                               ``HDR_STATUS`` shows ``CONFIRMED`` and the stream delivers
+                                               as a frame of 205 beats with ``sat``. The false header names
+                                               one block, so the grid is kept and frames 5 on are delivered,
+                                               and no carrier leaves lock
+``top_impair_vanish_lost_header_window``       fail, 28 s. Frame 5's header fails (``HDR_FAIL`` 1), frame 6's
+                                               SOF is not taken and no miss is counted (``SOF_MISS`` 0), and
+                                               the carrier goes to reacquire and then search, delivering
+                                               nothing after frame 4 in the run
+``top_impair_faded_sofs_coast``                fail, 28 s. The coasted header of frame 5 fails, ``SOF_MISS``
+                                               counts 1, frames 6 and 7 are not coasted, frame 8's SOF is
+                                               not taken, and the carrier goes to reacquire, search and
+                                               acquire
+``top_impair_reacquire_short_outage``          pass, 32 s. Frame 6 is found in reacquire and delivered with
+                                               no wrong sign and the slip flag, and every later frame is
+                                               right. The reported frame with 511 wrong signs was not seen,
+                                               also at 25 and 30 dB and at an input of 250 and 350 LSB rms
+``top_header_status_reserved``                 fail, 10 s. ``HDR_FAIL`` counts 1 and ``HDR_CORR`` 0, and
+                                               ``HDR_STATUS`` reads 0x00200000 (``RESULT`` 2, ``HDR`` 0)
+=============================================  ============================================================
+
 3 Cover Points
 ==============
 
@@ -1234,6 +1331,10 @@ tail of its log. With ``SIR_TRACE_BEATS`` set in the environment, every
 accepted beat is written to the log. With ``SIR_ACQ_TRIALS`` set to trial
 indices separated by commas, ``top_acq_trials`` runs only those trials, and
 each of them must pass.
+
+``top_runner_known_outcomes`` holds the runner's verdicts on listed and
+unlisted failures to the rule of ``doc/verification.rst``, section 4.3, on
+the exit statuses and signals of real child processes.
 
 Any test or target runs at another SOF threshold without an edit. With
 ``+sir_thresh=<value>`` among the test names (for example

@@ -499,3 +499,44 @@ whose line is gone fail ``make mutants``. A row whose line was rewritten in
 the design is retired rather than removed: its ``joined`` field is set to
 ``no`` and its note gives the reason. A new row is drawn in its place and
 joined once a trial run has killed it.
+
+4.3 Known-Issue List
+--------------------
+
+A test that fails on the current design stays in the suite and is listed in
+``dv/tests/known_issues.txt``. Each line holds three fields separated by
+tabs: the name, the expected outcome and the reason. A top-level test is
+named as the runner names it, a unit testbench check as
+``unit-<unit> <check>`` and a cover point as ``cover <label>``. The outcome
+is a text that the failure message must contain. For a top-level test this
+is the message of the test's own ``FAIL <test>: <message>`` line, the last
+line of its log. For a check of ``make test-model`` it is the check's
+detail, and for a unit check the text that its ``FAIL`` line would print. A
+cover point is listed with the outcome ``not reached``. A line without a
+name, an outcome or a reason fails every runner that reads the list.
+
+The verdicts of the top-level runner (``dv/tb/known_list.cpp``) on a
+finished test are listed in the following table. Only a ``KNOWN`` verdict
+leaves the run passing with a failed test.
+
+==========================================================  ===================================================
+Test                                                        Verdict
+==========================================================  ===================================================
+passed                                                      ``PASS``, noted when the test is listed
+exited through its own ``FAIL`` line with a message that    ``KNOWN``, with the message and the reason
+contains the listed outcome
+killed by a signal, exited with a status other than 0 or    ``FAIL``, listed or not
+1, or left no ``FAIL`` line of its own
+message names a watchdog, an assertion, a time-out, or a    ``FAIL``, unless the message is exactly the listed
+child run that was killed or returned no result             outcome
+any other failure                                           ``FAIL``, with the listed outcome when there is one
+==========================================================  ===================================================
+
+The model self-test, the equalizer testbench (``unit-equalizer <check>``),
+the frame-sync deadline plans (``unit-frame_sync deadline <plan>``) and the
+coverage report apply the same rule to their own lines. A unit testbench
+that stops on its watchdog or on an assertion fails whatever the list
+holds. ``top_runner_known_outcomes`` runs the top-level rule on the exit
+statuses and signals of real child processes, on logs of each kind and on
+list lines that lack a field, and fails on any verdict other than that of
+the table.
