@@ -953,7 +953,8 @@ of the channel plan check.
 
 ``make coverage`` prints every cover point with its hit count and the runs
 that reached it. A point that no run reached fails the target, unless
-``dv/tests/known_issues.txt`` lists it as ``cover <label>`` with its reason.
+``dv/tests/known_issues.txt`` lists it as ``cover <label>`` with the outcome
+``not reached`` and its reason.
 A point reached only by a test that is listed as a known issue still
 counts, because the point is a condition of the design, not a pass of the
 test.
