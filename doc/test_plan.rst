@@ -876,7 +876,8 @@ Test                                           Feature and check
                                                ends one symbol before a frame of legal length would. A
                                                header failure is counted, the carrier is never read in
                                                search, acquire or reacquire, ``LOL`` stays clear, and every
-                                               finished frame from frame 6 on is delivered clean
+                                               finished frame from frame 6 on is delivered, clean but for the
+                                               slip flag allowed on frame 6
 ``top_impair_faded_sofs_coast``                20 dB, ``MISS`` = 3. The SOFs of frames 5, 6 and 7 are 25 dB
                                                down, and frame 5's header carries four errors that the
                                                model refuses. ``SOF_MISS`` counts exactly 3, the carrier is never read
@@ -933,7 +934,8 @@ Test                                           Result
 ``top_impair_reacquire_short_outage``          pass, 32 s. Frame 6 is found in reacquire and delivered with
                                                no wrong sign and the slip flag, and every later frame is
                                                right. The reported frame with 511 wrong signs was not seen,
-                                               also at 25 and 30 dB and at an input of 250 and 350 LSB rms
+                                               also at 25 and 30 dB, at an input of 250 and 350 LSB rms, and
+                                               with five other seeds and phases at 250 and 500 LSB rms
 ``top_header_status_reserved``                 fail, 10 s. ``HDR_FAIL`` counts 1 and ``HDR_CORR`` 0, and
                                                ``HDR_STATUS`` reads 0x00200000 (``RESULT`` 2, ``HDR`` 0)
 =============================================  ============================================================

@@ -362,7 +362,16 @@ Register vanish_lost_header("top_impair_vanish_lost_header_window", [] {
 
   print_frames(board, channel, 0);
   expect_frame_at(channel.carrier(0), kVanishFrame, frame_start(c, kVanishFrame));
-  check_frames(bench, board, 0, frames_between(channel.carrier(0), kRate, kVanishFrame + 2, 1 << 20), kLostEsN0, true);
+  // The first frame delivered after the return can carry the slip that the
+  // new phase gives, and no other flag is allowed.
+  const SentFrames after = frames_between(channel.carrier(0), kRate, kVanishFrame + 2, 1 << 20);
+  check_frames(bench, board, 0, after, kLostEsN0, false);
+  for (const FrameRecord &r : after.frames) {
+    const OutFrame *f = delivered(board, 0, r);
+    if (f && (f->sat || f->lock_lost || f->eq_range || (f->slip && r.index != kVanishFrame + 2)))
+      bench.error(format("frame %d carries sat %d, slip %d, lost lock %d, equalizer range %d", r.index, int(f->sat),
+                         int(f->slip), int(f->lock_lost), int(f->eq_range)));
+  }
   print_carrier_status(bench, 0);
   bench.expect_no_errors();
 });
