@@ -903,7 +903,7 @@ The lost headers of ``top_impair_vanish_lost_header_window`` and
 header after the disturbance fails whatever the loops do, and the short
 frame gives the drift of one symbol that the window of the frame
 synchronizer specification, section 8, allows. The burst of
-``top_impair_clip_in_header_lock`` uses the channel seed 3516, whose
+``top_impair_clip_in_header_lock`` uses the channel seed 3559, whose
 clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
@@ -917,12 +917,12 @@ that the runner printed. The failing ones are listed in
 =============================================  ============================================================
 Test                                           Result
 =============================================  ============================================================
-``top_impair_clip_in_header_lock``             fail, 39 s. Carrier 0's frame 4 header decodes to 0x18000
-                                               with three corrections, a word never sent, which
-                                               ``HDR_STATUS`` shows ``CONFIRMED`` and the stream delivers
-                                               as a frame of 205 beats with ``sat``. The false header names
-                                               one block, so the grid is kept and frames 5 on are delivered,
-                                               and no carrier leaves lock
+``top_impair_clip_in_header_lock``             fail, 34 s. Carrier 0's frame 4 header decodes to 0x18104
+                                               with three corrections, a word never sent whose length field
+                                               is 2, which ``HDR_STATUS`` shows ``CONFIRMED``. A frame of 615
+                                               beats with ``sat`` is delivered, frames 5 to 10 are lost, and
+                                               carrier 0 goes to reacquire. The other carriers keep lock and
+                                               deliver every frame
 ``top_impair_vanish_lost_header_window``       fail, 28 s. Frame 5's header fails (``HDR_FAIL`` 1), frame 6's
                                                SOF is not taken and no miss is counted (``SOF_MISS`` 0), and
                                                the carrier goes to reacquire and then search, delivering

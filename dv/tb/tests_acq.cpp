@@ -847,7 +847,7 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
   if (progress >= 0) close(progress);
 
   size_t passed = 0, confirmed = 0, confirmed_first = 0;
-  std::string failing;
+  std::string failing, verdicts;
   std::vector<std::pair<std::string, size_t>> classes, firsts;
   auto tally = [](std::vector<std::pair<std::string, size_t>> &list, const std::string &key) {
     auto known = std::find_if(list.begin(), list.end(), [&](const auto &c) { return c.first == key; });
@@ -871,6 +871,9 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
       continue;
     }
     failing += " " + std::to_string(trials[n].seed);
+    // a trial that ended without its verdict line names how it ended
+    verdicts += ", trial " + std::to_string(trials[n].index) + ": " +
+                (parsed ? detail.substr(0, detail.find(" (")) : result.substr(0, result.find('\n')));
     std::printf("%s", children[n].log.c_str());
     tally(classes, parsed ? detail.substr(0, detail.find(" (")) : std::string("trial run failed"));
   }
@@ -886,7 +889,7 @@ void run_trials(const std::string &name, size_t count, size_t needed) {
   for (const auto &c : classes) std::printf("  result: %zu failed, %s\n", c.second, c.first.c_str());
   if (passed < needed)
     throw TestFailure(std::to_string(passed) + " of " + std::to_string(count) + " trials passed, " +
-                      std::to_string(needed) + " needed");
+                      std::to_string(needed) + " needed" + verdicts);
 }
 
 // the extremes of offset and rate: +10% and -10% at 50 Msym/s, -10% at 1 Msym/s

@@ -187,7 +187,7 @@ Register clip_in_header("top_impair_clip_in_header_lock", [] {
   params.clips.push_back({burst_start, kClipSeconds});
   params.clip_flag_all = true;
   params.esn0_db = 13;
-  params.seed = 3516;
+  params.seed = 3559;
   sir::Channel channel(params);
 
   // where the burst falls in the other carriers' frames
