@@ -187,6 +187,8 @@ Register clip_in_header("top_impair_clip_in_header_lock", [] {
   params.clips.push_back({burst_start, kClipSeconds});
   params.clip_flag_all = true;
   params.esn0_db = 13;
+  // With this seed the clipped header symbols lie within distance 3 of a
+  // word never sent. With most seeds the header fails to decode.
   params.seed = 3559;
   sir::Channel channel(params);
 
