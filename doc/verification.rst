@@ -512,8 +512,9 @@ is a text that the failure message must contain. For a top-level test this
 is the message of the test's own ``FAIL <test>: <message>`` line, the last
 line of its log. For a check of ``make test-model`` it is the check's
 detail, and for a unit check the text that its ``FAIL`` line would print. A
-cover point is listed with the outcome ``not reached``. A line without a
-name, an outcome or a reason fails every runner that reads the list.
+cover point is listed with the outcome ``not reached``. The top-level runner
+fails on any line without a name, an outcome or a reason, and each other
+reader fails on such a line among its own entries.
 
 The verdicts of the top-level runner (``dv/tb/known_list.cpp``) on a
 finished test are listed in the following table. Only a ``KNOWN`` verdict
