@@ -40,7 +40,11 @@ Port                Dir     Meaning
 ==================  ======  ======================================================
 
 On failure ``hd_out_code`` and ``hd_out_bits`` carry the received word
-unchanged.
+unchanged. A word decoded to the reserved modulation is returned as decoded,
+with its corrected bits and count. The consumers test the modulation field
+themselves. The frame synchronizer fails such a header, so no frame is
+delivered with it, ``HDR_STATUS`` shows it as ``RESULT`` 3 and ``HDR_CORR``
+leaves its corrections out.
 
 3 Code
 ======
@@ -116,7 +120,6 @@ A header is reported as decoded only when all of the following hold:
 1. L is 3 or less.
 2. The degree of the locator equals L.
 3. The number of roots among the 36 kept positions equals the degree.
-4. The modulation field of the corrected word is not 3 (reserved).
 
 Rule 3 also catches roots in the shortened positions, which are never
 evaluated. A locator whose degree differs from its number of roots is never
@@ -154,8 +157,8 @@ vectors written by ``dv/scripts/gen_header_vectors.py`` into
 galois, checks g(x) against the galois BCH code, encodes, and decodes every
 received word with the galois BCH decoder. That decoder fails a word whose
 locator has roots outside the kept positions. A word that decodes to the
-reserved modulation is expected to fail. The vector classes are listed in the
-following table.
+reserved modulation is expected as decoded. The vector classes are listed in
+the following table.
 
 ============  ======  ===============================================================
 Class         Count   Content

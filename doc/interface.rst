@@ -281,7 +281,7 @@ Index  Name            Counts
 =====  ==============  =====================================================================
 0      ``FRAMES``      frames whose last beat was accepted on the stream without truncation
 1      ``HDR_FAIL``    headers that failed or timed out
-2      ``HDR_CORR``    corrected header bits, summed over decoded headers
+2      ``HDR_CORR``    corrected header bits, summed over headers decoded to modulation 0 to 2
 3      ``TRUNC``       truncated frames (section 7.2)
 4      ``SLIP``        cycle slips
 5      ``SOF_MISS``    missed SOFs

@@ -10,8 +10,9 @@ Every line holds one received word and the expected decoder result:
 
 received and code are 36-bit words in hex, bit i the coefficient c_i. The
 expected result comes from the galois BCH decoder over the same field. A word
-that galois decodes to a header with the reserved modulation is expected to
-fail, and a failed word is expected back unchanged with a count of zero.
+that galois decodes is expected with its correction count whatever its
+modulation field, and a failed word is expected back unchanged with a count of
+zero.
 """
 
 import argparse
@@ -28,7 +29,6 @@ N = 36
 K = 18
 PARITY = N - K
 MOD_LSB = 16  # modulation field within the 18 header bits
-MOD_RSVD = 3
 SEED = 20260612
 
 GF = galois.GF(2**6, irreducible_poly="x^6 + x + 1")
@@ -85,9 +85,6 @@ def decode(received):
     code = [int(bit) for bit in reversed(word)]
     distance = sum(a ^ b for a, b in zip(code, received))
     assert distance == nerr <= 3
-    modulation = code[K + MOD_LSB] | (code[K + MOD_LSB + 1] << 1)
-    if modulation == MOD_RSVD:
-        return 0, 0, received
     return 1, nerr, code
 
 

@@ -55,9 +55,6 @@ module sir_header_dec_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) hd_out_valid && hd_out_ok |-> $countones(
       hd_out_code ^ $past(hd_in_bits, LATENCY)
   ) == hd_out_ncorr);
-  a_ok_not_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hd_out_valid && hd_out_ok |-> hd_out_bits[17:16] != 2'd3);
 
   // a correction always has as many roots as the locator degree
   a_roots_match :

@@ -21,6 +21,7 @@ module sir_rf_loop_sva #(
   localparam int RESULT_NONE = 0;
   localparam int RESULT_DECODED = 1;
   localparam int RESULT_FAILED = 2;
+  localparam int RESULT_RESERVED = 3;
 
   // --------------------------------------------------------------------------
   // Fields of every carrier's status
@@ -41,6 +42,9 @@ module sir_rf_loop_sva #(
       a_failed_is_empty :
       assert property (@(posedge clk) disable iff (!rst_n)
           result == RESULT_FAILED |-> hdr == '0 && ncorr == '0 && !pending && !confirmed);
+      a_reserved_mod :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          result == RESULT_RESERVED |-> hdr[17:16] == 2'd3 && !pending && !confirmed);
       a_pending_decoded :
       assert property (@(posedge clk) disable iff (!rst_n)
           pending |-> result == RESULT_DECODED && !confirmed);

@@ -41,7 +41,6 @@ module sir_header_dec (
   localparam integer DELAY = BM_STAGES + 1;  // syndrome register to Chien register
   localparam integer SIDE_W = SIR_CAR_W + SIR_GEN_W + SIR_HDR_LEN;
   localparam integer CNT_W = 6;
-  localparam integer MOD_POS = SIR_HDR_K + SIR_HDR_MOD_LSB;
 
   // ==========================================================================
   // Stage 1: syndromes S1, S3, S5
@@ -178,10 +177,10 @@ module sir_header_dec (
     end
   end
 
+  // The reserved modulation is left to the consumers, which report it with
+  // its decoded bits and count.
   wire [SIR_HDR_LEN-1:0] fixed_c = bits_s7 ^ roots_s7;
-  wire locator_ok_c = (len_s7 <= T_CORR[2:0]) && (deg_s7 == len_s7) && (nroots_c == {3'd0, deg_s7});
-  wire mod_ok_c = (fixed_c[MOD_POS+:2] != SIR_MOD_RSVD);
-  wire ok_c = locator_ok_c && mod_ok_c;
+  wire ok_c = (len_s7 <= T_CORR[2:0]) && (deg_s7 == len_s7) && (nroots_c == {3'd0, deg_s7});
   wire [SIR_HDR_LEN-1:0] code_c = ok_c ? fixed_c : bits_s7;
 
   always @(posedge clk or negedge rst_n) begin

@@ -453,6 +453,7 @@ module sir_regfile (
       .hd_out_valid    (hd_out_valid),
       .hd_out_car      (hd_out_car),
       .hd_out_ok       (hd_out_ok),
+      .hd_out_mod      (hd_out_bits[SIR_HDR_MOD_LSB+:2]),
       .hd_out_ncorr    (hd_out_ncorr),
       .ob_frame_valid  (ob_frame_valid),
       .ob_frame_car    (ob_frame_car),

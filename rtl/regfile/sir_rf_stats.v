@@ -11,6 +11,7 @@ module sir_rf_stats (
     hd_out_valid,
     hd_out_car,
     hd_out_ok,
+    hd_out_mod,
     hd_out_ncorr,
     ob_frame_valid,
     ob_frame_car,
@@ -57,6 +58,7 @@ module sir_rf_stats (
   input wire hd_out_valid;
   input wire [SIR_CAR_W-1:0] hd_out_car;
   input wire hd_out_ok;
+  input wire [1:0] hd_out_mod;
   input wire [1:0] hd_out_ncorr;
   input wire ob_frame_valid;
   input wire [SIR_CAR_W-1:0] ob_frame_car;
@@ -144,7 +146,7 @@ module sir_rf_stats (
     end else begin
       hdr_fail_e1 <= fs_evt_valid && fs_evt[SIR_FSE_HDR_FAIL];
       sof_miss_e1 <= fs_evt_valid && fs_evt[SIR_FSE_SOF_MISS];
-      corr_e1     <= hd_out_valid && hd_out_ok;
+      corr_e1     <= hd_out_valid && hd_out_ok && (hd_out_mod != SIR_MOD_RSVD);
       frame_e1    <= ob_frame_valid;
       trunc_e1    <= ob_trunc_valid;
       slip_e1     <= cr_slip_valid;

@@ -525,7 +525,8 @@ module tb_regfile;
         sticky[fs_evt_car][EV_SOF_MISS] = 1'b1;
         int_status[EV_SOF_MISS] = 1'b1;
       end
-      if (hd_out_valid && hd_out_ok) cnt[hd_out_car][N_HDR_CORR] += hd_out_ncorr;
+      if (hd_out_valid && hd_out_ok && hd_out_bits[17:16] != 2'd3)
+        cnt[hd_out_car][N_HDR_CORR] += hd_out_ncorr;
       if (ob_frame_valid) cnt[ob_frame_car][N_FRAMES]++;
       if (ob_trunc_valid) begin
         cnt[ob_trunc_car][N_TRUNC]++;
@@ -952,6 +953,7 @@ module tb_regfile;
       logic [17:0] b_track;
       logic [17:0] b_reserved;
       logic [31:0] held;
+      logic [31:0] corr_before;
       k = 10;
       g = gen[k];
       b_search = 18'h1_2A5C;  // QPSK
@@ -987,9 +989,12 @@ module tb_regfile;
       hd_result(k, g, 1'b0, b_track, 3);
       header_event(k, g, F_HDR_FAIL, S_FRAMELOCK, S_FRAMELOCK);
       expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "failed header");
+      rd(car_addr(k, C_CNT + 4 * N_HDR_CORR), corr_before, err);
       hd_result(k, g, 1'b1, b_reserved, 1);
       header_event(k, g, F_HDR_FAIL, S_FRAMELOCK, S_FRAMELOCK);
       expect_hdr(k, hdr_word(0, 0, R_RESERVED, 1, b_reserved), "reserved modulation");
+      expect_rd(car_addr(k, C_CNT + 4 * N_HDR_CORR), corr_before,
+                "reserved modulation adds nothing to HDR_CORR");
       repeat (40) @(posedge clk);
       header_event(k, g, F_HDR_FAIL, S_FRAMELOCK, S_FRAMELOCK);
       expect_hdr(k, hdr_word(0, 0, R_FAILED, 0, 18'd0), "header-wait timeout");
