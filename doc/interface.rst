@@ -563,6 +563,21 @@ terminator, and the new frame is dropped whole. Each terminator created by a
 cut, and each frame dropped whole, counts once in ``TRUNC`` and sets the
 ``TRUNC`` event.
 
+A frame whose last 8PSK symbol straddles two beats (section 3.3) hands its
+last beat to the buffer one clock after the beat before it. When the beat
+before it fills the last page that the carrier's credit allows, the stream
+cannot have taken that page yet. The last beat is then held in a register of
+the carrier instead of cutting the frame, and it is stored once the carrier
+can take a page again. Every other beat of a carrier comes at least 24 clocks
+after the one before it, because a carrier's symbols reach the buffer at most
+one in 8 clocks. While the stream takes every beat, a full page stops counting
+against the credit within 17 clocks of the store of its last beat. No frame is
+therefore truncated at any credit that the plan check accepts while the
+stream takes every beat. A held beat is dropped at a restart of its carrier
+(section 7.3). If the carrier's next frame starts before the held beat is
+stored, the held beat's frame is closed with a terminator and the new frame
+is dropped whole, as for a frame left open upstream.
+
 7.3 Restart
 -----------
 

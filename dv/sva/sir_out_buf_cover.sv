@@ -9,6 +9,8 @@ module sir_out_buf_cover (
     rf_restart_valid,
     rf_restart_car,
     wr_fail,
+    tail_wait,
+    tail_late,
     need_page,
     free_cnt_q,
     desc_alloc,
@@ -31,6 +33,8 @@ module sir_out_buf_cover (
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire wr_fail;
+  input wire tail_wait;
+  input wire tail_late;
   input wire need_page;
   input wire [NPG_W-1:0] free_cnt_q;
   input wire desc_alloc;
@@ -235,10 +239,14 @@ module sir_out_buf_cover (
   cover property (@(posedge clk) disable iff (!rst_n) accept && beat_term && m_axis_tlast);
   c_ob_trunc_credit :
   cover property (@(posedge clk) disable iff (!rst_n)
-      wr_fail && need_page && free_cnt_q != '0);
+      wr_fail && !tail_wait && need_page && free_cnt_q != '0);
   c_ob_trunc_free_empty :
   cover property (@(posedge clk) disable iff (!rst_n)
-      wr_fail && need_page && free_cnt_q == '0);
+      wr_fail && !tail_wait && need_page && free_cnt_q == '0);
+  c_ob_tail_held :
+  cover property (@(posedge clk) disable iff (!rst_n) tail_wait);
+  c_ob_tail_stored_late :
+  cover property (@(posedge clk) disable iff (!rst_n) tail_late);
   c_ob_restart_while_others_stream :
   cover property (@(posedge clk) disable iff (!rst_n)
       rf_restart_valid && (open_q & ~(NC'(1) << rf_restart_car)) != '0);
@@ -257,6 +265,8 @@ bind sir_out_buf sir_out_buf_cover u_sir_out_buf_cover (
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
     .wr_fail         (wr_fail),
+    .tail_wait       (tail_wait),
+    .tail_late       (retry_go && wr_store),
     .need_page       (need_page),
     .free_cnt_q      (free_cnt_q),
     .desc_alloc      (desc_alloc),

@@ -36,7 +36,17 @@ module sir_out_buf_sva #(
     input wire          trunc_now,
     input wire          trunc_extra_q,
     input wire          pack_b_pend,
-    input wire          pack_act
+    input wire          pack_act,
+    input wire          pack_valid,
+    input wire [   3:0] pack_car,
+    input wire [  59:0] pack_data,
+    input wire [   3:0] pack_nllr,
+    input wire          pack_sof,
+    input wire          pack_last,
+    input wire          pack_tail,
+    input wire [NC-1:0] hold_q,
+    input wire [NC-1:0] wr_open_q,
+    input wire [NC-1:0] wr_drop_q
 );
 
   // --------------------------------------------------------------------------
@@ -101,6 +111,21 @@ module sir_out_buf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(pack_b_pend && pack_act));
   a_trunc_one_per_clock :
   assert property (@(posedge clk) disable iff (!rst_n) !(trunc_now && trunc_extra_q));
+
+  // --------------------------------------------------------------------------
+  // Held tails: at most two LLRs, the last beat of an open frame, and the
+  // carrier's next beat starts a frame
+  // --------------------------------------------------------------------------
+  a_tail_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_valid && pack_tail |->
+      pack_last && !pack_sof && (pack_nllr <= 4'd2) && (pack_data[59:12] == '0));
+  a_hold_open_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hold_q & ~(wr_open_q & ~wr_drop_q)) == '0);
+  a_hold_then_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_valid && hold_q[pack_car] |-> pack_sof);
 
   // --------------------------------------------------------------------------
   // Pages are never lost or duplicated
@@ -181,5 +206,15 @@ bind sir_out_buf sir_out_buf_sva u_sir_out_buf_sva (
     .trunc_now       (trunc_now),
     .trunc_extra_q   (trunc_extra_q),
     .pack_b_pend     (u_pack.b_pend_q),
-    .pack_act        (u_pack.act_s1)
+    .pack_act        (u_pack.act_s1),
+    .pack_valid      (pack_valid),
+    .pack_car        (pack_car),
+    .pack_data       (pack_data),
+    .pack_nllr       (pack_nllr),
+    .pack_sof        (pack_side[0]),
+    .pack_last       (pack_side[24]),
+    .pack_tail       (pack_tail),
+    .hold_q          (hold_q),
+    .wr_open_q       (wr_open_q),
+    .wr_drop_q       (wr_drop_q)
 );

@@ -26,7 +26,8 @@ module sir_ob_pack (
     beat_data,
     beat_nllr,
     beat_side,
-    beat_range
+    beat_range,
+    beat_tail
 );
 
   `include "sir_defs.vh"
@@ -62,14 +63,16 @@ module sir_ob_pack (
   output wire [NLLR_W-1:0] beat_nllr;
   output wire [SIDE_W-1:0] beat_side;
   output wire beat_range;
+  output wire beat_tail;
 
   // Left undriven, so the proof treats them as free inputs. Only the frame
   // flags and the beat number are free, the other fields do not steer the
-  // buffer.
+  // buffer. A tail is a frame's last beat, as the assembly makes it.
   wire free_valid;
   wire [SIR_CAR_W-1:0] free_car;
   wire free_sof;
   wire free_last;
+  wire free_tail;
 
   // Every beat carries its number within its carrier, so the harness can
   // tell beats apart at the stream.
@@ -91,6 +94,7 @@ module sir_ob_pack (
     assume (free_car < USED_CARS);
     if (free_valid) begin
       assume (seq_q[free_car] != {SEQ_W{1'b1}});
+      assume (!free_tail || (free_last && !free_sof));
     end
   end
 
@@ -100,5 +104,6 @@ module sir_ob_pack (
   assign beat_nllr  = {NLLR_W{1'b0}};
   assign beat_side  = {free_last, {(SIDE_W - 2) {1'b0}}, free_sof};
   assign beat_range = 1'b0;
+  assign beat_tail  = free_tail;
 
 endmodule

@@ -26,7 +26,8 @@ module sir_ob_pack (
     beat_data,
     beat_nllr,
     beat_side,
-    beat_range
+    beat_range,
+    beat_tail
 );
 
   `include "sir_defs.vh"
@@ -63,6 +64,7 @@ module sir_ob_pack (
   output reg [NLLR_W-1:0] beat_nllr;
   output reg [SIDE_W-1:0] beat_side;
   output reg beat_range;
+  output reg beat_tail;
 
   // ==========================================================================
   // Input stage
@@ -234,12 +236,14 @@ module sir_ob_pack (
       beat_nllr  <= full ? SIR_LLR_PER_BEAT[NLLR_W-1:0] : total;
       beat_side  <= side_a;
       beat_range <= range_now;
+      beat_tail  <= 1'b0;
     end else begin
       beat_car   <= b_car_q;
       beat_data  <= {{(LLR_BITS - 2 * SIR_LLR_W) {1'b0}}, b_data_q};
       beat_nllr  <= b_nllr_q;
       beat_side  <= b_side_q;
       beat_range <= 1'b0;
+      beat_tail  <= 1'b1;
     end
     b_car_q  <= in_car_s1;
     b_data_q <= comb[COMB_W-1:LLR_BITS];

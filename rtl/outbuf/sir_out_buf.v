@@ -48,6 +48,7 @@ module sir_out_buf (
   localparam integer NBEAT_W = ADDR_W + 1;
   localparam integer CRED_W = 8;
   localparam integer HDR_W = SIR_HDR_K + 2;
+  localparam integer TAIL_W = 2 * SIR_LLR_W;
   localparam [NLLR_W-1:0] FULL_NLLR = SIR_LLR_PER_BEAT[NLLR_W-1:0];
 
   // beat word: LLRs, then the last and quality flags
@@ -89,12 +90,13 @@ module sir_out_buf (
   // ==========================================================================
   // Beat assembly
   // ==========================================================================
-  wire                 beat_valid;
-  wire [SIR_CAR_W-1:0] beat_car;
-  wire [ LLR_BITS-1:0] beat_data;
-  wire [   NLLR_W-1:0] beat_nllr;
-  wire [   SIDE_W-1:0] beat_side;
-  wire                 beat_range;
+  wire                 pack_valid;
+  wire [SIR_CAR_W-1:0] pack_car;
+  wire [ LLR_BITS-1:0] pack_data;
+  wire [   NLLR_W-1:0] pack_nllr;
+  wire [   SIDE_W-1:0] pack_side;
+  wire                 pack_range;
+  wire                 pack_tail;
 
   sir_ob_pack u_pack (
       .clk             (clk),
@@ -115,12 +117,13 @@ module sir_out_buf (
       .hd_out_ok       (hd_out_ok),
       .hd_out_bits     (hd_out_bits),
       .hd_out_ncorr    (hd_out_ncorr),
-      .beat_valid      (beat_valid),
-      .beat_car        (beat_car),
-      .beat_data       (beat_data),
-      .beat_nllr       (beat_nllr),
-      .beat_side       (beat_side),
-      .beat_range      (beat_range)
+      .beat_valid      (pack_valid),
+      .beat_car        (pack_car),
+      .beat_data       (pack_data),
+      .beat_nllr       (pack_nllr),
+      .beat_side       (pack_side),
+      .beat_range      (pack_range),
+      .beat_tail       (pack_tail)
   );
 
   // ==========================================================================
@@ -146,6 +149,16 @@ module sir_out_buf (
   reg [PAGE_W-1:0] ret_head_q[0:NC-1];
   reg [PAGE_W-1:0] ret_tail_q[0:NC-1];
   reg [NPG_W-1:0] ret_cnt_q[0:NC-1];
+
+  // tail beats waiting for a page
+  reg [NC-1:0] hold_q;
+  reg [TAIL_W-1:0] hold_data_q[0:NC-1];
+  reg [NLLR_W-1:0] hold_nllr_q[0:NC-1];
+  reg [NC-1:0] hold_sat_q;
+  reg [NC-1:0] hold_slip_q;
+  reg [NC-1:0] hold_lost_q;
+  reg retry_q;
+  reg [SIR_CAR_W-1:0] retry_car_q;
 
   // frame state
   reg [NC-1:0] wr_open_q;
@@ -181,6 +194,29 @@ module sir_out_buf (
   wire out_adv = !tvalid_q || m_axis_tready;
 
   // ==========================================================================
+  // Write side: beat from the assembly or a held tail
+  // ==========================================================================
+  // A held tail is retried in a clock without a new beat, once its carrier
+  // can take a page.
+  wire retry_go = retry_q && hold_q[retry_car_q] && !pack_valid;
+
+  wire beat_valid = pack_valid || retry_go;
+  wire [SIR_CAR_W-1:0] beat_car = pack_valid ? pack_car : retry_car_q;
+  wire beat_range = pack_valid && pack_range;
+  wire beat_tail = !pack_valid || pack_tail;
+  wire [LLR_BITS-1:0] beat_data = pack_valid ? pack_data :
+      {{(LLR_BITS - TAIL_W) {1'b0}}, hold_data_q[retry_car_q]};
+  wire [NLLR_W-1:0] beat_nllr = pack_valid ? pack_nllr : hold_nllr_q[retry_car_q];
+  wire [SIDE_W-1:0] beat_side = pack_valid ? pack_side : {
+    1'b1,
+    hold_lost_q[retry_car_q],
+    hold_slip_q[retry_car_q],
+    hold_sat_q[retry_car_q],
+    {HDR_W{1'b0}},
+    1'b0
+  };
+
+  // ==========================================================================
   // Write side: frame policy and page allocation
   // ==========================================================================
   wire beat_kill = rf_restart_valid && (rf_restart_car == beat_car);
@@ -198,17 +234,27 @@ module sir_out_buf (
       (free_cnt_q != {NPG_W{1'b0}});
   wire desc_any;
   wire slot_ok = (!need_page || can_alloc) && (!beat_sof || desc_any);
-  wire in_frame = beat_sof ? !blocked : (wr_open_q[beat_car] && !wr_drop_q[beat_car]);
+
+  // A new beat of a carrier whose tail is held follows the frame's last beat,
+  // so only a frame start is taken, and it closes the held frame.
+  wire hold_hit = pack_valid && hold_q[beat_car];
+  wire in_frame = beat_sof ? !blocked : (wr_open_q[beat_car] && !wr_drop_q[beat_car] && !hold_hit);
 
   wire wr_store = beat_in && in_frame && slot_ok;
   wire wr_alloc = wr_store && need_page;
   wire wr_fail = beat_in && in_frame && !slot_ok;
+
+  // The tail of a frame ending in a straddled symbol comes one clock after
+  // the beat before it, which may have filled the last page of the credit.
+  // Such a tail is held until a page can be taken, not cut.
+  wire tail_wait = wr_fail && beat_tail && !beat_sof;
+
   wire [PAGE_W-1:0] wr_page = need_page ? free_head_q : tail_q[beat_car];
   wire [ADDR_W-1:0] wr_addr = {wr_page, wr_off_q[beat_car]};
 
   // a frame dropped whole counts once, a frame cut after stored beats needs a terminator
   wire drop_whole = beat_in && beat_sof && (blocked || !slot_ok);
-  wire cut = wr_fail && !beat_sof;
+  wire cut = wr_fail && !beat_sof && !tail_wait;
   wire trunc_now = drop_whole || cut || (beat_in && close_old);
   reg trunc_extra_q;
   reg [SIR_CAR_W-1:0] trunc_extra_car_q;
@@ -446,7 +492,7 @@ module sir_out_buf (
         if (beat_sof) begin
           wr_open_q[beat_car] <= wr_store && !beat_last;
           wr_drop_q[beat_car] <= !wr_store && !beat_last;
-        end else if (wr_open_q[beat_car] && !wr_drop_q[beat_car]) begin
+        end else if (wr_open_q[beat_car] && !wr_drop_q[beat_car] && !hold_hit && !tail_wait) begin
           wr_open_q[beat_car] <= wr_store && !beat_last;
           wr_drop_q[beat_car] <= !wr_store && !beat_last;
         end else if (beat_last) begin
@@ -483,6 +529,59 @@ module sir_out_buf (
         out_open_q[rs_car]  <= rs_open;
         rd_sof_q[rs_car]    <= 1'b1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Held tails
+  // ==========================================================================
+  // A held tail is dropped with its frame when the carrier's next frame
+  // starts first, or at a restart.
+  reg     [       NC-1:0] hold_ready;
+  reg     [SIR_CAR_W-1:0] hold_pick;
+  reg                     hold_pick_any;
+  integer                 h;
+
+  always @(*) begin
+    hold_pick     = {SIR_CAR_W{1'b0}};
+    hold_pick_any = 1'b0;
+    for (h = NC - 1; h >= 0; h = h - 1) begin
+      hold_ready[h] = hold_q[h] &&
+          ({{(CRED_W - NPG_W) {1'b0}}, npages_q[h]} < rf_cfg[h*SIR_CFG_W+SIR_CFG_CREDIT_LSB+:CRED_W]) &&
+          !(rf_restart_valid && (rf_restart_car == h[SIR_CAR_W-1:0]));
+      if (hold_ready[h]) begin
+        hold_pick     = h[SIR_CAR_W-1:0];
+        hold_pick_any = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q      <= {NC{1'b0}};
+      retry_q     <= 1'b0;
+      retry_car_q <= {SIR_CAR_W{1'b0}};
+    end else begin
+      if (tail_wait) begin
+        hold_q[beat_car] <= 1'b1;
+      end else if ((retry_go && wr_store) || (hold_hit && beat_in && beat_sof)) begin
+        hold_q[beat_car] <= 1'b0;
+      end
+      if (rf_restart_valid) begin
+        hold_q[rs_car] <= 1'b0;
+      end
+      retry_q     <= hold_pick_any && !free_none;
+      retry_car_q <= hold_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tail_wait && pack_valid) begin
+      hold_data_q[beat_car] <= beat_data[TAIL_W-1:0];
+      hold_nllr_q[beat_car] <= beat_nllr;
+      hold_sat_q[beat_car]  <= beat_side[SIR_TUSER_SAT];
+      hold_slip_q[beat_car] <= beat_side[SIR_TUSER_SLIP];
+      hold_lost_q[beat_car] <= beat_side[SIR_TUSER_LOCKLOST];
     end
   end
 

@@ -191,6 +191,8 @@ module tb_outbuf;
   bit last_sent = 1'b0;
   bit abandon_on = 1'b0;
   bit abandoned[NC];
+  int sym_gap = 0;  // clocks from one symbol of a carrier to its next, at least
+  longint sym_time[NC];
 
   // --------------------------------------------------------------------------
   // Output model state
@@ -347,6 +349,9 @@ module tb_outbuf;
   int cov_rng_late = 0;
   int cov_rng_mix = 0;
   int cov_rng_alloc = 0;
+  int cov_tail_held = 0;
+  int cov_tail_stored = 0;
+  int cov_tail_closed = 0;
   int rng_prev_car = -1;
 
   // a beat leaves while a later frame of its carrier already holds a descriptor
@@ -367,6 +372,9 @@ module tb_outbuf;
       if (u_dut.rd_free && u_dut.term_pend_q[u_dut.grant]) cov_free_while_term++;
       if (u_dut.rs_merge) cov_merge++;
       if (dm_valid && !u_dut.u_pack.dm_fresh) cov_stale++;
+      if (u_dut.tail_wait && u_dut.pack_valid) cov_tail_held++;
+      if (u_dut.retry_go && u_dut.wr_store) cov_tail_stored++;
+      if (u_dut.hold_hit && u_dut.beat_in && u_dut.beat_sof) cov_tail_closed++;
     end
   end
 
@@ -474,7 +482,7 @@ module tb_outbuf;
           dm_lost  <= 1'b1;
           last_sent = 1'b1;
         end else if (car_on[car] && gen_cur[car] != null && gen_hd_sent[car] &&
-                     gen_hd_time[car] < cycle) begin
+                     gen_hd_time[car] < cycle && cycle >= sym_time[car] + sym_gap) begin
           Frame f;
           int n;
           logic [17:0] llrs;
@@ -501,6 +509,7 @@ module tb_outbuf;
             dm_last  <= (n == f.nsym - 1);
             dm_slip  <= f.slip[n];
             dm_lost  <= f.lost[n];
+            sym_time[car] = cycle;
             gen_pos[car]++;
             if (gen_pos[car] == f.nsym) begin
               gen_cur[car] = make_frame(car, longest);
@@ -1011,7 +1020,57 @@ module tb_outbuf;
     longest = 120;
     force_long = 1'b0;
 
-    // 9: reset in mid-traffic, then a clean run from the reset state
+    // 9: credit 1 with TREADY high. Frames of 14 symbols of three LLRs end in
+    // a symbol that straddles two beats, and with five beats a frame the
+    // first of the two fills the page once in every 32 frames.
+    // the accounting starts afresh, so that it can expect no truncation
+    for (int c = 0; c < NC; c++) begin
+      set_credit(c, 1);
+      car_on[c] = 1'b0;
+      frames[c].delete();
+      gen_cur[c] = null;
+      restarts[c] = 0;
+      cnt_trunc[c] = 0;
+      cnt_frame[c] = 0;
+      seen_complete[c] = 0;
+      seen_term[c] = 0;
+    end
+    longest = 14;
+    force_long = 1'b1;
+    ready_mode = 0;
+    feed_pct = 60;
+    sym_gap = 8;
+
+    // 9a: one carrier
+    begin
+      int k = 4;
+      int mark;
+      mark = cov_tail_held;
+      gen_cur[k] = make_frame(k, longest);
+      gen_pos[k] = 0;
+      gen_hd_sent[k] = 1'b0;
+      car_on[k] = 1'b1;
+      run(30000);
+      check(cov_tail_held > mark, "credit 1: a tail beat waits for its page");
+    end
+    drain();
+    account("credit 1, one carrier", 1'b1);
+
+    // 9b: sixteen carriers, each at most one symbol in 8 clocks
+    all_on();
+    run(40000);
+    drain();
+    account("credit 1, sixteen carriers", 1'b1);
+    check(cov_tail_stored > 0, "credit 1: a held tail stored after its page returned");
+    sym_gap = 0;
+    longest = 120;
+    force_long = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      if (gen_cur[c] != null && gen_pos[c] == 0) frames[c].delete(gen_cur[c].id);
+      gen_cur[c] = null;
+    end
+
+    // 10: reset in mid-traffic, then a clean run from the reset state
     all_on();
     ready_mode = 1;
     ready_pct  = 30;
@@ -1066,6 +1125,8 @@ module tb_outbuf;
     $display("cover: range flagged beats %0d, flag after the first beat %0d, carriers mixed %0d",
              cov_rng_beat, cov_rng_late, cov_rng_mix);
     check(cov_rng_beat > 0 && cov_rng_late > 0 && cov_rng_mix > 0, "cover range flags");
+    $display("cover: tails held %0d, stored late %0d, closed by the next frame %0d",
+             cov_tail_held, cov_tail_stored, cov_tail_closed);
     $display("cover: range flag stored with its frame's descriptor %0d", cov_rng_alloc);
     check(cov_rng_alloc > 0, "cover range flag on the first stored beat");
     $display("%0d passed, %0d failed", passed, failed);
