@@ -121,11 +121,9 @@ module sir_out_buf_sva #(
       pack_valid && pack_tail |->
       pack_last && !pack_sof && (pack_nllr <= 4'd2) && (pack_data[59:12] == '0));
   a_hold_open_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (hold_q & ~(wr_open_q & ~wr_drop_q)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_q & ~(wr_open_q & ~wr_drop_q)) == '0);
   a_hold_then_frame_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pack_valid && hold_q[pack_car] |-> pack_sof);
+  assert property (@(posedge clk) disable iff (!rst_n) pack_valid && hold_q[pack_car] |-> pack_sof);
 
   // --------------------------------------------------------------------------
   // Pages are never lost or duplicated

@@ -1062,6 +1062,38 @@ module tb_outbuf;
     drain();
     account("credit 1, sixteen carriers", 1'b1);
     check(cov_tail_stored > 0, "credit 1: a held tail stored after its page returned");
+
+    // 9c: a stalled stream keeps the tail held until the next frame starts.
+    // After a restart the page starts empty, and a frame of 107 symbols fills
+    // it with 32 beats before its one-LLR tail.
+    longest = 107;
+    begin
+      int k = 9;
+      int mark;
+      int guard;
+      mark = cov_tail_closed;
+      ready_mode = 2;
+      restart(k);
+      car_on[k] = 1'b1;
+      guard = 0;
+      while (!u_dut.hold_q[k] && guard < 40000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(u_dut.hold_q[k] && u_dut.npages_q[k] == 1,
+            "stalled credit 1: tail held behind a full page");
+      guard = 0;
+      while (cov_tail_closed == mark && guard < 40000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(cov_tail_closed > mark && u_dut.term_pend_q[k],
+            "next frame start closes the held tail's frame");
+      stop_car(k);
+      ready_mode = 0;
+    end
+    drain();
+    account("credit 1, held tail closed", 1'b0);
     sym_gap = 0;
     longest = 120;
     force_long = 1'b0;
@@ -1125,8 +1157,8 @@ module tb_outbuf;
     $display("cover: range flagged beats %0d, flag after the first beat %0d, carriers mixed %0d",
              cov_rng_beat, cov_rng_late, cov_rng_mix);
     check(cov_rng_beat > 0 && cov_rng_late > 0 && cov_rng_mix > 0, "cover range flags");
-    $display("cover: tails held %0d, stored late %0d, closed by the next frame %0d",
-             cov_tail_held, cov_tail_stored, cov_tail_closed);
+    $display("cover: tails held %0d, stored late %0d, closed by the next frame %0d", cov_tail_held,
+             cov_tail_stored, cov_tail_closed);
     $display("cover: range flag stored with its frame's descriptor %0d", cov_rng_alloc);
     check(cov_rng_alloc > 0, "cover range flag on the first stored beat");
     $display("%0d passed, %0d failed", passed, failed);
