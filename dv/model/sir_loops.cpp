@@ -236,7 +236,7 @@ cplx TimingLevelModel::push(cplx y, bool sat) {
   if (!sat) level_ += (std::norm(y) / 2 - level_) / (warm ? 8.0 : 128.0);
   if (decide && !warm) {
     const int lead = level_ >= 1 ? int(std::floor(std::log2(level_))) + 2 * step_ : 0;
-    pending_ = lead <= 20 && step_ < 3 ? 1 : lead >= 25 && step_ > 0 ? -1 : 0;
+    pending_ = lead <= 20 && step_ < 3 ? 1 : lead >= 25 && step_ > -3 ? -1 : 0;
   }
   ++count_;
   return y * std::ldexp(1.0, step_);

@@ -9,7 +9,7 @@ module sir_timing_gain_sva (
     input wire [ 3:0] rf_restart_car,
     input wire        apply_s13,
     input wire [ 3:0] out_car_s13,
-    input wire [31:0] shift_q,
+    input wire [47:0] shift_q,
     input wire [15:0] raise_q,
     input wire [15:0] lower_q
 );
@@ -20,7 +20,7 @@ module sir_timing_gain_sva (
 
   // previous values held in flops, cleared by reset, so the clock after a
   // reset compares with the reset state
-  reg [31:0] shift_prev;
+  reg [47:0] shift_prev;
   reg        applied_prev;
   reg [ 3:0] applied_car_prev;
   reg        restart_prev;
@@ -28,7 +28,7 @@ module sir_timing_gain_sva (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_prev       <= 32'd0;
+      shift_prev       <= 48'd0;
       applied_prev     <= 1'b0;
       applied_car_prev <= 4'd0;
       restart_prev     <= 1'b0;
@@ -45,8 +45,8 @@ module sir_timing_gain_sva (
   genvar k;
   generate
     for (k = 0; k < 16; k = k + 1) begin : g_car
-      wire [1:0] shift = shift_q[2*k+:2];
-      wire [1:0] shift_old = shift_prev[2*k+:2];
+      wire [2:0] shift = shift_q[3*k+:3];
+      wire [2:0] shift_old = shift_prev[3*k+:3];
       wire       applied = applied_prev && (applied_car_prev == k);
       wire       restarted = restart_prev && (restart_car_prev == k);
 
@@ -60,11 +60,15 @@ module sir_timing_gain_sva (
 
       a_step_one :
       assert property (applied && !restarted |->
-        (shift == shift_old) || (shift == shift_old + 2'd1) || (shift == shift_old - 2'd1));
+        (shift == shift_old) || (shift == shift_old + 3'd1) || (shift == shift_old - 3'd1));
+
+      // the step stays within -3 to 3
+      a_step_range :
+      assert property (shift != 3'b100);
 
       // a restart sets the step to zero
       a_step_restart :
-      assert property (restarted |-> shift == 2'd0);
+      assert property (restarted |-> shift == 3'd0);
     end
   endgenerate
 

@@ -30,7 +30,7 @@ module sir_timing_gain (
   localparam integer PW = 32;
   localparam integer TIM_SYM_W = 4;
   localparam integer LEAD_W = 5;
-  localparam integer SHIFT_W = 2;
+  localparam integer SHIFT_W = 3;
   localparam integer LEVEL_SHIFT = 7;
   localparam integer LEVEL_SHIFT_FAST = 3;
 
@@ -38,9 +38,10 @@ module sir_timing_gain (
   // the level of a 4096 rms output, so a carrier near that level keeps the
   // unit gain from its first sample on.
   localparam [PW-1:0] LEVEL_INIT = 32'h0080_0000;
-  localparam [LEAD_W:0] RAISE_MAX = 6'd20;
-  localparam [LEAD_W:0] LOWER_MIN = 6'd25;
-  localparam [SHIFT_W-1:0] SHIFT_MAX = 2'd3;
+  localparam signed [LEAD_W+1:0] RAISE_MAX = 7'sd20;
+  localparam signed [LEAD_W+1:0] LOWER_MIN = 7'sd25;
+  localparam signed [SHIFT_W-1:0] SHIFT_MAX = 3'sd3;
+  localparam signed [SHIFT_W-1:0] SHIFT_MIN = -3'sd3;
 
   input wire clk;
   input wire rst_n;
@@ -128,10 +129,11 @@ module sir_timing_gain (
   reg [NC-1:0] raise_q;
   reg [NC-1:0] lower_q;
 
-  wire [SHIFT_W-1:0] shift_s17 = shift_q[car_s17*SHIFT_W+:SHIFT_W];
-  wire [LEAD_W:0] out_lead_s17 = {1'b0, lead_s17} + {{(LEAD_W - SHIFT_W) {1'b0}}, shift_s17, 1'b0};
+  wire signed [SHIFT_W-1:0] shift_s17 = shift_q[car_s17*SHIFT_W+:SHIFT_W];
+  wire signed [LEAD_W+1:0] out_lead_s17 = $signed({2'b00, lead_s17}) +
+                                          $signed({{(LEAD_W - SHIFT_W + 1) {shift_s17[SHIFT_W-1]}}, shift_s17, 1'b0});
   wire raise_s17 = (out_lead_s17 <= RAISE_MAX) && (shift_s17 != SHIFT_MAX);
-  wire lower_s17 = (out_lead_s17 >= LOWER_MIN) && (shift_s17 != {SHIFT_W{1'b0}});
+  wire lower_s17 = (out_lead_s17 >= LOWER_MIN) && (shift_s17 != SHIFT_MIN);
 
   // ==========================================================================
   // Step update, stage s13
@@ -168,6 +170,8 @@ module sir_timing_gain (
   // ==========================================================================
   // Scaled output, stages s13 and s14
   // ==========================================================================
+  // The sample is placed SHIFT_MAX bits up and shifted right by
+  // SHIFT_MAX - G, so one arithmetic shifter serves both signs of G.
   localparam integer WIDE_W = SW + 3;
   localparam signed [WIDE_W-1:0] OUT_MAX = (1 <<< (SW - 1)) - 1;
   localparam signed [WIDE_W-1:0] OUT_MIN = -(1 <<< (SW - 1));
@@ -176,8 +180,10 @@ module sir_timing_gain (
     input [SW-1:0] value;
     input [SHIFT_W-1:0] shift;
     reg signed [WIDE_W-1:0] wide;
+    reg [SHIFT_W-1:0] down;
     begin
-      wide = $signed({{3{value[SW-1]}}, value}) <<< shift;
+      down  = SHIFT_MAX - shift;
+      wide  = $signed({value, 3'b000}) >>> down;
       if (wide > OUT_MAX) begin
         scale = OUT_MAX[SW-1:0];
       end else if (wide < OUT_MIN) begin

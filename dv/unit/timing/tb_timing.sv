@@ -388,15 +388,20 @@ module automatic tb_timing;
       s.gain_step = 0;
     end
     if (o.ontime) s.ontimes++;
-    o.i = int'(clamp(longint'(o.i) <<< s.gain, -32768, 32767));
-    o.q = int'(clamp(longint'(o.q) <<< s.gain, -32768, 32767));
+    if (s.gain >= 0) begin
+      o.i = int'(clamp(longint'(o.i) <<< s.gain, -32768, 32767));
+      o.q = int'(clamp(longint'(o.q) <<< s.gain, -32768, 32767));
+    end else begin
+      o.i = o.i >>> -s.gain;
+      o.q = o.q >>> -s.gain;
+    end
     if (raw.ontime) begin
       longint pwr = (longint'(raw.i) * raw.i + longint'(raw.q) * raw.q) >> 1;
       int weight = s.fast ? 3 : 7;
       if (!raw.sat) s.level = s.level - (s.level >> weight) + (pwr >> weight);
       if (raw.sym == 0 && !s.fast) begin
         int lead = lead_one(s.level) + 2 * s.gain;
-        s.gain_step = (lead <= 20 && s.gain < 3) ? 1 : (lead >= 25 && s.gain > 0) ? -1 : 0;
+        s.gain_step = (lead <= 20 && s.gain < 3) ? 1 : (lead >= 25 && s.gain > -3) ? -1 : 0;
       end
     end
     ref_state[car] = s;
@@ -1070,6 +1075,8 @@ module automatic tb_timing;
     // ------------------------------------------------------------------------
     level_steps(300.0, 3);
     level_steps(1200.0, 1);
+    level_steps(9600.0, -1);
+    level_steps(16000.0, -2);
 
     // ------------------------------------------------------------------------
     // Loop noise per roll-off, gear change by mode events, filter relay
@@ -1416,7 +1423,7 @@ module automatic tb_timing;
     check(got_count[2] > 450, $sformatf("restart: new generation output (%0d)", got_count[2]));
   endtask
 
-  // weak carrier: outputs bit-exact with the level steps, and the on-time rms
+  // weak or strong carrier: outputs bit-exact with the level steps, and the on-time rms
   // of the last 2000 symbols inside the window of 2048 to 8192
   task automatic level_steps(input real amp, input int steps);
     real sum = 0.0;
@@ -1447,11 +1454,13 @@ module automatic tb_timing;
   endtask
 
   // long run with a clock error, eye measured in windows of 500 symbols
+  // against the input amplitude times the final level step
   task automatic pull_in(input real amp, input int kp, input int ki, input bit expect_lock);
     real sps_nom = 2.5;
     real worst_late = -100.0;
     real worst_any = -100.0;
     real integ_mean = 0.0;
+    real out_amp;
     longint ideal = step_of(sps_nom) / 10000;
     int total;
     int windows;
@@ -1469,15 +1478,16 @@ module automatic tb_timing;
     log_car = -1;
     total   = ontime_log_i.size();
     windows = total / 500;
+    out_amp = amp * (2.0 ** ref_state[4].gain);
     for (int w = 0; w < windows; w++) begin
       real err_sum = 0.0;
       real mse;
       for (int n = w * 500; n < (w + 1) * 500; n++) begin
-        real ei = $itor(ontime_log_i[n]) - (ontime_log_i[n] >= 0 ? amp : -amp);
-        real eq = $itor(ontime_log_q[n]) - (ontime_log_q[n] >= 0 ? amp : -amp);
+        real ei = $itor(ontime_log_i[n]) - (ontime_log_i[n] >= 0 ? out_amp : -out_amp);
+        real eq = $itor(ontime_log_q[n]) - (ontime_log_q[n] >= 0 ? out_amp : -out_amp);
         err_sum += ei * ei + eq * eq;
       end
-      mse = 10.0 * $log10(err_sum / (1000.0 * amp * amp));
+      mse = 10.0 * $log10(err_sum / (1000.0 * out_amp * out_amp));
       if (mse > worst_any) worst_any = mse;
       if (w >= windows / 2 && mse > worst_late) worst_late = mse;
     end
