@@ -366,7 +366,7 @@ module sir_timing (
   // ==========================================================================
   wire [         15:0] mu_s5;
   wire                 track_s13;
-  wire                 search_s13;
+  wire                 fresh_s13;
 
   sir_timing_mu u_mu (
       .clk    (clk),
@@ -487,7 +487,7 @@ module sir_timing (
       .out_ontime_s13  (ontime_s13),
       .out_sym_s13     (sym_s13),
       .out_track_s13   (track_s13),
-      .out_search_s13  (search_s13),
+      .out_fresh_s13  (fresh_s13),
       .out_sat_s13     (sat_s13),
       .out_i_s13       (y_i_s13),
       .out_q_s13       (y_q_s13),
@@ -550,7 +550,7 @@ module sir_timing (
       .bend_car_s13    (car_s13),
       .bend_gen_s13    (gen_s13),
       .track_s13       (track_s13),
-      .search_s13      (search_s13),
+      .fresh_s13      (fresh_s13),
       .tim_mode_valid  (tim_mode_valid),
       .tim_mode_car    (tim_mode_car),
       .tim_mode_gen    (tim_mode_gen),

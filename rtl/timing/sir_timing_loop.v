@@ -16,7 +16,7 @@ module sir_timing_loop (
     out_ontime_s13,
     out_sym_s13,
     out_track_s13,
-    out_search_s13,
+    out_fresh_s13,
     out_sat_s13,
     out_i_s13,
     out_q_s13,
@@ -68,7 +68,7 @@ module sir_timing_loop (
   input wire out_ontime_s13;
   input wire [TIM_SYM_W-1:0] out_sym_s13;
   input wire out_track_s13;
-  input wire out_search_s13;
+  input wire out_fresh_s13;
   input wire out_sat_s13;
   input wire [SIR_SMP_W-1:0] out_i_s13;
   input wire [SIR_SMP_W-1:0] out_q_s13;
@@ -246,9 +246,10 @@ module sir_timing_loop (
   wire signed [SW:0] diff_q_s13 = modulus_s13 ? mid_q_s13 - older_q_s13 : y_q_s13 - prev_q_s13;
   wire signed [SW-1:0] other_i_s13 = modulus_s13 ? prev_i_s13 : mid_i_s13;
   wire signed [SW-1:0] other_q_s13 = modulus_s13 ? prev_q_s13 : mid_q_s13;
-  // A return to search runs the warm-up and the pull-in gear again from this
-  // sample, because the carrier may come back at another level and timing.
-  wire [TIM_WARM_W-1:0] warm_s13 = out_search_s13 ? {TIM_WARM_W{1'b0}} :
+  // A return to search or an entry to reacquire runs the warm-up and the
+  // pull-in gear again from this sample, because the carrier may come back
+  // at another level and timing.
+  wire [TIM_WARM_W-1:0] warm_s13 = out_fresh_s13 ? {TIM_WARM_W{1'b0}} :
                                                     warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
   wire warmed_s13 = (warm_s13 >= TIM_WARM);
   wire pull_s13 = warmed_s13 && (warm_s13 != TIM_PULL_END) && modulus_s13;

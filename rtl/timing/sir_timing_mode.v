@@ -20,7 +20,7 @@ module sir_timing_mode (
     bend_car_s13,
     bend_gen_s13,
     track_s13,
-    search_s13,
+    fresh_s13,
     tim_mode_valid,
     tim_mode_car,
     tim_mode_gen,
@@ -57,7 +57,7 @@ module sir_timing_mode (
   input wire [SIR_CAR_W-1:0] bend_car_s13;
   input wire [SIR_GEN_W-1:0] bend_gen_s13;
   output wire track_s13;
-  output wire search_s13;
+  output wire fresh_s13;
   output reg tim_mode_valid;
   output reg [SIR_CAR_W-1:0] tim_mode_car;
   output reg [SIR_GEN_W-1:0] tim_mode_gen;
@@ -112,8 +112,11 @@ module sir_timing_mode (
 
   assign track_s13  = apply_s13 ? next_s13[BIT_TRACK] : bits_s13[BIT_TRACK];
 
-  // return to search, which starts the fast start of the loop again
-  assign search_s13 = apply_s13 && bits_s13[BIT_FOUND] && !next_s13[BIT_FOUND];
+  // Return to search or entry to reacquire, which starts the fast start of
+  // the loop again. Only reacquire leaves the tracking gear with the found
+  // bit kept.
+  assign fresh_s13  = apply_s13 && ((bits_s13[BIT_FOUND] && !next_s13[BIT_FOUND]) ||
+                                    (bits_s13[BIT_TRACK] && !next_s13[BIT_TRACK]));
 
   // ==========================================================================
   // Symbol count and burst ends

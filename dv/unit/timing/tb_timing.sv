@@ -318,10 +318,11 @@ module automatic tb_timing;
       // mode event due at this symbol
       due = s.pend_valid && (((s.count - s.pend_seq) & 4095) < 2048);
       if (due) begin
+        // return to search or entry to reacquire: warm-up and pull-in gear
+        // again from this symbol
+        if ((s.found && !s.pend_mode[SIR_MODE_FOUND]) || (s.track && !s.pend_mode[SIR_MODE_TRACK])) s.warm = 0;
         s.track = s.pend_mode[SIR_MODE_TRACK];
         s.pend_valid = 0;
-        // return to search: warm-up and pull-in gear again from this symbol
-        if (s.found && !s.pend_mode[SIR_MODE_FOUND]) s.warm = 0;
         s.found = s.pend_mode[SIR_MODE_FOUND];
         if (s.pend_mode[SIR_MODE_WIDE] != s.wide) begin
           relay_t r;
@@ -1090,7 +1091,8 @@ module automatic tb_timing;
     gear_case();
     pull_in_restart(0);
     pull_in_restart(2);
-    search_return_case();
+    fresh_start_case("return to search", 1 << SIR_MODE_FOUND, 0);
+    fresh_start_case("entry to reacquire", (1 << SIR_MODE_FOUND) | (1 << SIR_MODE_TRACK), 1 << SIR_MODE_FOUND);
 
     // ------------------------------------------------------------------------
     // Detector gain over the level range
@@ -1348,14 +1350,14 @@ module automatic tb_timing;
     check(rms <= 0.15, {name, ": strobe error within the model bound"});
   endtask
 
-  // Return to search: a carrier found at symbol 200 drops by 18 dB at
-  // on-time sample 1000, where a mode event returns it to search. The
+  // Return to search and entry to reacquire: a carrier found at symbol 200
+  // (in frame lock for the reacquire case) drops by 18 dB at on-time sample
+  // 1000, where a mode event takes it to search or to reacquire. The
   // reference without that event sets the last level step later than 128
   // samples after the drop, and the unit must match the reference with it
   // bit-exactly and take its last step within 128 samples.
-  task automatic search_return_case();
+  task automatic fresh_start_case(input string name, input int found_mode, input int drop_mode);
     int drop = 1000;
-    int mode_found = 1 << SIR_MODE_FOUND;
     int late_step = 0;
     int late_gain = 0;
     restart_all();
@@ -1369,8 +1371,8 @@ module automatic tb_timing;
       stim = {};
       for (int n = 0; n < 6400; n += 32) begin
         push_burst(7, xa_i, xa_q, n, 32, 0);
-        if (n == 256) add_event(7, 200, mode_found, 0, 0);
-        if (pass == 1 && n == 1024) add_event(7, drop, 0, 0, 0);
+        if (n == 256) add_event(7, 200, found_mode, 0, 0);
+        if (pass == 1 && n == 1024) add_event(7, drop, drop_mode, 0, 0);
       end
       restart_marks = {};
       if (pass == 0) begin
@@ -1378,16 +1380,15 @@ module automatic tb_timing;
         late_step = ref_state[7].gain_last;
         late_gain = ref_state[7].gain;
       end else begin
-        run_case("return to search", 0);
+        run_case(name, 0);
       end
     end
-    $display("return to search: gain %0d, last step %0d on-time samples after the drop (%0d without the event)",
+    $display("%s: gain %0d, last step %0d on-time samples after the drop (%0d without the event)", name,
              ref_state[7].gain, ref_state[7].gain_last - drop, late_step - drop);
     check(ref_state[7].gain == late_gain && ref_state[7].gain > 0,
-          "return to search: same final step as without the event");
-    check(ref_state[7].gain_last - drop <= 128,
-          "return to search: last step within 128 on-time samples");
-    check(late_step - drop > 128, "return to search: the reference without the event steps later");
+          {name, ": same final step as without the event"});
+    check(ref_state[7].gain_last - drop <= 128, {name, ": last step within 128 on-time samples"});
+    check(late_step - drop > 128, {name, ": the reference without the event steps later"});
   endtask
 
   // restart case: expectations before and after the restart
