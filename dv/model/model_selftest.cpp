@@ -432,6 +432,28 @@ void test_ber_table() {
         fmt("QPSK %.2f dB, 8PSK %.2f dB at BER 1e-3", q, p8));
 }
 
+// frames drawn at the BER of a known loss, and the same errors bunched in
+// pairs, which the spread between frames must show
+void test_loss_estimate() {
+  const double esn0 = ber_table().esn0_at(kQpsk, 1e-3);
+  const double ber = ber_table().ber(kQpsk, esn0 - 0.3);
+  std::mt19937_64 rng(37);
+  std::binomial_distribution<long> draw(2048, ber);
+  std::binomial_distribution<long> pairs(1024, ber);
+  std::vector<long> bits(500, 2048), errors, bunched;
+  for (size_t k = 0; k < bits.size(); ++k) {
+    errors.push_back(draw(rng));
+    bunched.push_back(2 * pairs(rng));
+  }
+  const LossEstimate e = estimate_loss(kQpsk, esn0, bits, errors, 1.96);
+  const LossEstimate b = estimate_loss(kQpsk, esn0, bits, bunched, 1.96);
+  check(e.loss_low_db < 0.3 && e.loss_high_db > 0.3 && e.sigma_db < 0.05, "loss_estimate",
+        fmt("0.30 dB sent, %.3f dB measured, interval %.3f", e.loss_db, e.loss_low_db) +
+            fmt(" to %.3f dB", e.loss_high_db));
+  check(b.ber_sigma > 1.25 * std::sqrt(double(b.errors)) / double(b.bits), "loss_estimate_bunched",
+        fmt("sigma %.3e against %.3e of the count", b.ber_sigma, std::sqrt(double(b.errors)) / double(b.bits)));
+}
+
 void test_prediction() {
   HeaderFields f;
   f.modulation = k8psk;
@@ -1098,6 +1120,7 @@ int main() {
   test_mapping();
   test_prediction();
   test_ber_table();
+  test_loss_estimate();
   test_clean();
   test_esn0(10e6, 3, 10);
   test_esn0(50e6, 0, 6);

@@ -228,4 +228,36 @@ long error_bound(int modulation, double esn0_db, double loss_db, long bits) {
   return error_bound(ber_table().ber(modulation, esn0_db - loss_db) * double(bits));
 }
 
+LossEstimate estimate_loss(int modulation, double esn0_db, const std::vector<long> &frame_bits,
+                           const std::vector<long> &frame_errors, double z) {
+  LossEstimate e;
+  const size_t n = std::min(frame_bits.size(), frame_errors.size());
+  for (size_t k = 0; k < n; ++k) {
+    e.bits += frame_bits[k];
+    e.errors += frame_errors[k];
+  }
+  e.frames = long(n);
+  if (e.bits == 0) return e;
+  const double bits = double(e.bits);
+  e.ber = double(e.errors) / bits;
+
+  // ratio estimator over frames
+  double spread = 0;
+  for (size_t k = 0; k < n; ++k) {
+    const double residual = double(frame_errors[k]) - e.ber * double(frame_bits[k]);
+    spread += residual * residual;
+  }
+  const double batch = n > 1 ? std::sqrt(spread * double(n) / double(n - 1)) / bits : 0;
+  const double poisson = std::sqrt(double(std::max(e.errors, 1L))) / bits;
+  e.ber_sigma = std::max(batch, poisson);
+
+  const BerTable &table = ber_table();
+  auto loss_at = [&](double ber) { return esn0_db - table.esn0_at(modulation, std::max(ber, 1e-12)); };
+  e.loss_db = loss_at(e.ber);
+  e.loss_low_db = loss_at(e.ber - z * e.ber_sigma);
+  e.loss_high_db = loss_at(e.ber + z * e.ber_sigma);
+  e.sigma_db = 0.5 * (loss_at(e.ber + e.ber_sigma) - loss_at(std::max(e.ber - e.ber_sigma, 1e-12)));
+  return e;
+}
+
 }  // namespace sir

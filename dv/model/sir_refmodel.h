@@ -127,4 +127,26 @@ const BerTable &ber_table();
 long error_bound(int modulation, double esn0_db, double loss_db, long bits);
 long error_bound(double mean_errors);
 
+// ----------------------------------------------------------------------------
+// Implementation loss
+// ----------------------------------------------------------------------------
+// The loss is the Es/N0 sent less the Es/N0 at which theory reaches the
+// measured BER. The spread of the BER is the larger of the Poisson spread of
+// the error count and the spread between frames (batch means, one batch a
+// frame), and the interval is the BER plus and minus z of it.
+struct LossEstimate {
+  long bits = 0;
+  long errors = 0;
+  long frames = 0;
+  double ber = 0;
+  double ber_sigma = 0;
+  double loss_db = 0;
+  double loss_low_db = 0;   // at the BER less z sigma
+  double loss_high_db = 0;  // at the BER plus z sigma
+  double sigma_db = 0;      // one sigma of the BER, converted at the measured point
+};
+
+LossEstimate estimate_loss(int modulation, double esn0_db, const std::vector<long> &frame_bits,
+                           const std::vector<long> &frame_errors, double z);
+
 }  // namespace sir

@@ -201,6 +201,8 @@ CarrierResult Scoreboard::check_carrier(int carrier, const std::vector<sir::Fram
       for (long i = 0; i < n; ++i) errors += sir::llr_bit(out.llrs[i]) != (*e.bits)[i];
       result.bits += n;
       result.bit_errors += errors;
+      result.frame_bits.push_back(n);
+      result.frame_errors.push_back(errors);
       mean_errors += double(n) * sir::ber_table().ber(e.fields.modulation, options.esn0_db - options.loss_db);
       long shift = 0;
       const long symbol = misaligned_symbol(out.llrs, *e.bits, e.fields.modulation, &shift);

@@ -37,6 +37,9 @@ struct CarrierResult {
   long bit_errors = 0;
   long bound = 0;
   int misaligned = 0;  // frames with LLRs one or two symbols off their sent position
+  // bits and bit errors of each checked frame with known bits
+  std::vector<long> frame_bits;
+  std::vector<long> frame_errors;
 };
 
 struct CheckOptions {

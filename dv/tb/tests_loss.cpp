@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_loss.cpp : 8PSK implementation loss with one loop widened
+// tests_loss.cpp : implementation-loss target and its sources
 // ============================================================================
 #include <algorithm>
 #include <cmath>
@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "helpers.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -136,6 +137,154 @@ Register loss_sources(
         std::printf("  %-28s %+.2f dB against the default\n", variants[k].name, loss[k] - loss[0]);
     },
     true);
+
+// ----------------------------------------------------------------------------
+// Implementation-loss target
+// ----------------------------------------------------------------------------
+// Each point runs kTargetSeeds seeds as child runs and pools their bits, so
+// that it holds about 10^6 bits. A point misses the target when its loss or
+// the upper end of its 95% interval exceeds 0.4 dB.
+constexpr int kTargetSeeds = 6;
+constexpr double kTargetLoss = 0.4;
+constexpr double kTargetZ = 1.96;
+constexpr int kTargetQpskFrames = 86;
+constexpr int kTarget8pskFrames = 58;
+
+struct LossPoint {
+  const char *name;
+  int modulation;
+  int rolloff;
+  double total_rms;
+  uint64_t seed;
+};
+
+const char *rolloff_text(int code) {
+  static const char *names[4] = {"0.05", "0.10", "0.20", "0.35"};
+  return names[code & 3];
+}
+
+sir::ChannelParams target_channel(const LossPoint &point, int run) {
+  const int frames = point.modulation == sir::k8psk ? kTarget8pskFrames : kTargetQpskFrames;
+  sir::CarrierParams c;
+  c.symbol_rate = kRate;
+  c.frequency = 31.25e6;
+  c.rolloff = point.rolloff;
+  c.freq_offset = 0.01 * kRate;
+  c.clock_ppm = 100;
+  c.seed = point.seed + uint64_t(run);
+  c.phase = 0.3 + 0.1 * double(c.seed % 17);
+  for (int n = 0; n < frames; ++n) {
+    sir::FrameSpec f;
+    f.fields.modulation = point.modulation;
+    f.fields.code = n & 7;
+    f.fields.stream = n & 127;
+    c.frames.push_back(f);
+  }
+  c.default_frame = c.frames.back();
+  c.number_streams = true;
+  c.frames.front().gap_before = kLeadIn;
+  sir::ChannelParams params;
+  params.carriers.push_back(c);
+  params.esn0_db = sir::ber_table().esn0_at(point.modulation, 1e-3);
+  params.total_rms = point.total_rms;
+  params.seed = c.seed * 31 + 7;
+  return params;
+}
+
+// One seed: returns "bits errors" of every checked frame, one frame a line
+std::string target_run(const LossPoint &point, int run) {
+  const sir::ChannelParams params = target_channel(point, run);
+  sir::Channel channel(params);
+  const sir::CarrierParams &c = params.carriers[0];
+  double symbols = 0;
+  for (const sir::FrameSpec &f : c.frames) symbols += f.gap_before + sir::frame_symbols(f.fields);
+  const uint64_t drain = 40000 + uint64_t(200 * sir::kSampleRate / kRate);
+  const uint64_t clocks = uint64_t(symbols * sir::kSampleRate / kRate) + drain;
+
+  Bench bench(format("%s seed %ld", point.name, run), kRandSeed, clocks + clocks / 4 + 20000);
+  Scoreboard board(bench);
+  bench.set_channel(&channel);
+  bring_up(bench, settings_for(c));
+  bench.run(clocks - bench.cycle());
+
+  // the link allowance here, the target on the pooled bits
+  CheckOptions o = link_options(params.esn0_db, int(c.frames.size()) - 3);
+  o.required = finished(channel.carrier(0), double(drain) / 2 * kRate / sir::kSampleRate).size();
+  const CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
+  report(bench, format("%s seed %ld", point.name, run), r);
+  bench.expect_no_errors();
+  std::string text;
+  for (size_t k = 0; k < r.frame_bits.size(); ++k) text += format("%ld %ld\n", r.frame_bits[k], r.frame_errors[k]);
+  return text;
+}
+
+void run_target(const LossPoint &point) {
+  std::vector<std::function<std::string()>> jobs;
+  for (int run = 0; run < kTargetSeeds; ++run) jobs.push_back([point, run] { return target_run(point, run); });
+  const std::vector<ChildResult> children = run_children(jobs);
+
+  const double esn0 = sir::ber_table().esn0_at(point.modulation, 1e-3);
+  std::vector<long> bits, errors;
+  std::vector<std::string> failures;
+  for (size_t run = 0; run < children.size(); ++run) {
+    std::printf("  -- seed %zu\n%s", run, children[run].log.c_str());
+    const std::string &text = children[run].result;
+    if (!children[run].ok || text.rfind("FAIL ", 0) == 0) {
+      failures.push_back(format("seed %ld: %s", long(run), text.rfind("FAIL ", 0) == 0 ? text.substr(5) : "child run failed"));
+      continue;
+    }
+    std::vector<long> seed_bits, seed_errors;
+    size_t at = 0;
+    while (at < text.size()) {
+      size_t end = text.find('\n', at);
+      if (end == std::string::npos) end = text.size();
+      long b = 0, e = 0;
+      if (std::sscanf(text.c_str() + at, "%ld %ld", &b, &e) != 2) {
+        failures.push_back(format("seed %ld: unparsed frame line", long(run)));
+        break;
+      }
+      seed_bits.push_back(b);
+      seed_errors.push_back(e);
+      at = end + 1;
+    }
+    const sir::LossEstimate seed = sir::estimate_loss(point.modulation, esn0, seed_bits, seed_errors, kTargetZ);
+    std::printf("  seed %zu: %ld frames, %ld errors in %ld bits, BER %.3e, loss %.2f dB\n", run, seed.frames,
+                seed.errors, seed.bits, seed.ber, seed.loss_db);
+    bits.insert(bits.end(), seed_bits.begin(), seed_bits.end());
+    errors.insert(errors.end(), seed_errors.begin(), seed_errors.end());
+  }
+  if (!failures.empty()) {
+    for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
+    throw TestFailure(format("%ld of %ld seeds failed, first: %s", long(failures.size()), long(kTargetSeeds),
+                             failures.front()));
+  }
+
+  const sir::LossEstimate e = sir::estimate_loss(point.modulation, esn0, bits, errors, kTargetZ);
+  if (e.errors == 0) throw TestFailure(format("no bit error in %ld bits, so no loss can be measured", e.bits));
+  const bool met = e.loss_db <= kTargetLoss && e.loss_high_db <= kTargetLoss;
+  std::printf("  result: %s, %s at roll-off %s, rms %.0f LSB: loss %.2f dB (95%% interval %.2f to %.2f dB, sigma "
+              "%.3f dB), BER %.3e at Es/N0 %.2f dB, %ld errors in %ld bits, %ld frames, %ld seeds, target %s\n",
+              point.name, point.modulation == sir::k8psk ? "8PSK" : "QPSK", rolloff_text(point.rolloff),
+              point.total_rms, e.loss_db, e.loss_low_db, e.loss_high_db, e.sigma_db, e.ber, esn0, e.errors, e.bits,
+              e.frames, long(kTargetSeeds), met ? "met" : "missed");
+  if (!met)
+    throw TestFailure(format("implementation loss %.2f dB, upper bound %.2f dB, target at most %.1f dB", e.loss_db,
+                             e.loss_high_db, kTargetLoss));
+}
+
+struct TargetRegistrar {
+  TargetRegistrar() {
+    const LossPoint points[] = {
+        {"top_impl_loss_target_qpsk", sir::kQpsk, 3, 500, 3700},
+        {"top_impl_loss_target_8psk", sir::k8psk, 3, 500, 3710},
+        {"top_impl_loss_target_qpsk_rolloff_0p05", sir::kQpsk, 0, 500, 3720},
+        {"top_impl_loss_target_8psk_rolloff_0p05", sir::k8psk, 0, 500, 3730},
+        {"top_impl_loss_target_8psk_rms125", sir::k8psk, 3, 125, 3740},
+        {"top_impl_loss_target_8psk_rms250", sir::k8psk, 3, 250, 3750},
+    };
+    for (const LossPoint &point : points) Register(point.name, [point] { run_target(point); }, true);
+  }
+} target_registrar;
 
 }  // namespace
 }  // namespace tb

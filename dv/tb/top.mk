@@ -53,7 +53,7 @@ TOP_RESULT = grep '^  result:' $(call TOP_LOG,$(1))
 # LONG_JOBS is the job count of the long runs with many trials or child runs
 LONG_JOBS ?= 3
 
-.PHONY: probe-full-plan full-plan leo-drift noise-search-long acq-trials header-error-rate
+.PHONY: probe-full-plan full-plan leo-drift noise-search-long acq-trials header-error-rate impl-loss
 
 # The bound checkers print the probe lines at the end of the shared run, which
 # the test logs between its "-- shared run" and first "-- alone run" markers.
@@ -87,3 +87,15 @@ acq-trials:
 header-error-rate:
 	$(MAKE) --no-print-directory test-top TOP_TESTS=top_header_error_rate TOP_JOBS=$(LONG_JOBS); \
 	  rc=$$?; $(call TOP_RESULT,top_header_error_rate); exit $$rc
+
+# Implementation-loss target, six seeds of about 10^6 bits a point. The
+# target fails on a missed point also when its test is listed as a known issue.
+IMPL_LOSS_TESTS := top_impl_loss_target_qpsk top_impl_loss_target_8psk \
+                   top_impl_loss_target_qpsk_rolloff_0p05 top_impl_loss_target_8psk_rolloff_0p05 \
+                   top_impl_loss_target_8psk_rms125 top_impl_loss_target_8psk_rms250
+
+impl-loss:
+	$(MAKE) --no-print-directory test-top TOP_TESTS="$(IMPL_LOSS_TESTS)" TOP_JOBS=$(LONG_JOBS); \
+	  rc=$$?; for t in $(IMPL_LOSS_TESTS); do \
+	    $(call TOP_RESULT,$$t) || { echo "FAIL impl-loss: $$t printed no result"; rc=1; }; \
+	    ! grep -q '^  result:.*target missed' $(call TOP_LOG,$$t) || rc=1; done; exit $$rc
