@@ -195,10 +195,12 @@ Test                                        Feature and check
                                             at 35, all at SPSFRAC 255) accepted, refusals for rate
                                             (402.23 MS/s), credit and range with STATUS, STICKY and the
                                             interrupt, generations, and the 1024-clock restart guard
-``top_impl_loss_qpsk``                      implementation-loss target, section 5
-``top_impl_loss_8psk``                      implementation-loss target, section 5
-``top_impl_loss_qpsk_rolloff_0p05``         implementation-loss target at roll-off 0.05, section 5
-``top_impl_loss_8psk_rolloff_0p05``         implementation-loss target at roll-off 0.05, section 5
+``top_impl_loss_qpsk``                      smoke check of the implementation loss on one seed, section 4
+``top_impl_loss_8psk``                      smoke check of the implementation loss on one seed, section 4
+``top_impl_loss_qpsk_rolloff_0p05``         the same smoke check at roll-off 0.05
+``top_impl_loss_8psk_rolloff_0p05``         the same smoke check at roll-off 0.05
+``top_impl_loss_target_*`` (long)           implementation-loss target, six seeds pooled per point,
+                                            section 4 (``make impl-loss``)
 ``top_cycle_slip_8psk``                     cycle-slip target, section 6 (long run)
 ``top_impair_multipath_*``                  two-ray channel, second ray 0.5 or 1.5 symbols late and 6 or
                                             10 dB down, equalizer in CMA until decision-directed and in
@@ -222,6 +224,33 @@ Test                                        Feature and check
 ``top_loop_status``                         the per-carrier status registers of frequency offset, timing
                                             correction and noise variance against the loop models and
                                             the channel, bounds of section 4.1
+``top_header_wait_sample_gaps``             one QPSK carrier at 50 Msym/s (R = 2, SPSFRAC 32), roll-off
+                                            0.10, 22 dB, steering off, restarted 256 symbols before its
+                                            first SOF. The data of frame 0 carries two more SOFs, each
+                                            with a header word that the decoder refuses, so that two
+                                            free detections fall in acquire before the confirming SOF.
+                                            The same samples are sent twice with a block reset between,
+                                            once on every clock and once with gaps (1 to 16 clocks after
+                                            every other sample on average, 1 to 6,000 clocks after about
+                                            one sample in 2,000). Every beat (TDATA, TUSER, TLAST, TDEST)
+                                            and the ``HDR_FAIL`` count are equal in the two runs, and
+                                            frames are delivered
+``top_header_wait_unconfigured_signal``     one QPSK carrier at 50 Msym/s, roll-off 0.35, 22 dB, frames of
+                                            length field 0 without pilots, beside an unconfigured 8PSK
+                                            signal of the same power (20 Msym/s, roll-off 0.10, 100 MHz
+                                            below). Frame 0 carries two more SOFs with refused headers,
+                                            as above. No bound checker fires, the carrier ends in frame
+                                            lock or track, its frames match the model within the link
+                                            bound and no other carrier delivers a beat
+``top_level_full_scale_shift0``             one QPSK carrier at 50 Msym/s (R = 2, ``SHIFT`` 0), roll-off
+                                            0.35, 20 dB, input at 850 LSB rms with no sample clipped
+                                            (counted on a copy of the channel). The carrier reaches track
+                                            and its frames match the model within the link bound at 20 dB
+``top_output_credit1_8psk``                 one carrier at 50 Msym/s with ``CREDIT`` 1 and TREADY high on
+                                            every clock, frames alternating QPSK (205 beats) and 8PSK
+                                            (308 beats). No frame is truncated, every frame has the
+                                            model's beat count, ``TRUNC`` reads 0 and at least two whole
+                                            8PSK frames leave
 ==========================================  ============================================================
 
 The block reset and the carrier restart are each tested alone, in
@@ -996,11 +1025,23 @@ LLR                             never zero, within -31 to +31, sign equal to the
                                 compared with the sent bit
 ==============================  ==============================================================
 
-The implementation-loss tests also convert the measured BER to a loss, the
-Es/N0 used less the Es/N0 at which theory reaches that BER. They fail when
-the loss computed from the BER two standard deviations below the measured
-one (relative deviation one over the square root of the error count)
-exceeds 0.4 dB.
+The implementation loss is the Es/N0 sent less the Es/N0 at which theory
+reaches the measured BER. The target is measured by ``make impl-loss``,
+which runs the points of section 5 as long tests. Each point runs six seeds
+as child runs, ``LONG_JOBS`` at a time, and pools their bits and errors,
+about 10^6 bits a point. The spread of the pooled BER is the larger of the
+Poisson spread of the error count and the spread between frames (batch
+means with one frame a batch, which also holds errors that come in
+bunches). A point misses the target when its loss, or the loss at the
+upper end of its 95% interval (BER plus 1.96 times the spread), exceeds
+0.4 dB. The make target also fails when a point prints no result. Every
+seed must also pass the scoreboard's checks at the link allowance.
+
+``make test`` keeps the four ``top_impl_loss_*`` tests of section 2 as a
+smoke check. Each runs one seed of 40 QPSK or 30 8PSK frames (about 80 to
+120 errors) and fails when the loss at the BER two standard deviations
+below the measured one (relative deviation one over the square root of the
+error count) exceeds 0.4 dB, so it does not measure the target.
 
 The theoretical BER is the hard-decision rate on AWGN from
 ``dv/tests/cases/top_ber_theory.txt``, generated by ``dv/scripts/ber_theory.py``.
@@ -1112,9 +1153,12 @@ Target                      Conditions
 ==========================  ==============================================================
 Implementation loss         50 Msym/s, Es/N0 at theoretical BER 1e-3 (9.80 dB QPSK,
                             14.78 dB 8PSK), offset 1% of the symbol rate, symbol clock
-                            +100 ppm, 40 QPSK or 30 8PSK frames of 1024 data symbols, at
-                            roll-off 0.35 and, in the ``_rolloff_0p05`` tests, 0.05. The
-                            DUT passes at up to 0.4 dB of loss
+                            +100 ppm, frames of 1024 data symbols, input at 500 LSB rms.
+                            Points: QPSK and 8PSK at roll-off 0.35 and 0.05, and 8PSK at
+                            roll-off 0.35 at 125 and 250 LSB rms (125 LSB is one of
+                            sixteen equal carriers at 500 LSB in all). Six seeds of 86
+                            QPSK or 58 8PSK frames a point. The DUT passes at up to 0.4 dB
+                            of loss (section 4)
 Cycle slips                 8PSK at 12 dB, 50 Msym/s, pilots on, frames of 8192 data
                             symbols, 10^6 data symbols, Wiener phase noise of section 6
 Header error rate           QPSK at 4 dB, 50 Msym/s, offset 1% of the symbol rate, symbol clock
@@ -1208,6 +1252,9 @@ Command                                  Action
 ``make header-error-rate``               runs ``top_header_error_rate`` ``LONG_JOBS`` (3) runs at
                                          a time and prints the failure count and its upper
                                          bound
+``make impl-loss``                       runs the six ``top_impl_loss_target_*`` points, their
+                                         seeds ``LONG_JOBS`` (3) at a time, prints one result
+                                         line a point and fails on a missed point
 =======================================  =====================================================
 
 ``make test`` runs every test except the long ones, so that CI stays within
@@ -1222,6 +1269,7 @@ Long run                            Target                Kept in ``make test``
 ==================================  ====================  ==================================
 ``top_multi_full_plan``             ``make full-plan``    ``top_multi_full_plan_subset``
 ``top_impair_leo_drift``            ``make leo-drift``    ``top_impair_leo_drift_short``
+``top_impl_loss_target_*``          ``make impl-loss``    ``top_impl_loss_*`` (smoke check)
 ==================================  ====================  ==================================
 
 The runner prints the wall time and the processor time of every test (the

@@ -228,6 +228,34 @@ void test_mapping() {
         fmt("%.0f symbols, expected %.0f", double(out.size()), double(expect)));
 }
 
+// SOF copies in QPSK data: the SOF symbols, a refused header word, and bits
+// that slice back from the symbols
+void test_sof_copies() {
+  FrameSpec spec;
+  spec.fields.modulation = kQpsk;
+  spec.sof_copies = {100, 500};
+  std::vector<cplx> out;
+  FrameBuilder builder(0, 3);
+  const FrameRecord rec = builder.build(spec, 0, out);
+  long wrong = 0;
+  for (int start : spec.sof_copies) {
+    uint64_t word = 0;
+    for (int n = 0; n < kSofLen + kHdrLen; ++n) {
+      const long index = kSofLen + kHdrLen + start + n;
+      const int bit = std::abs(out[size_t(index)] - map_pi2_bpsk(1, index)) < 1e-9;
+      if (n < kSofLen) wrong += bit != int((kSofWord >> (31 - n)) & 1);
+      else word = word << 1 | uint64_t(bit);
+    }
+    wrong += bch_decode(word).ok;
+  }
+  for (long d = 0; d < kBlockLen; ++d) {
+    int bits[3];
+    slice(kQpsk, out[size_t(kSofLen + kHdrLen + d)], kSofLen + kHdrLen + d, bits);
+    wrong += bits[0] != rec.bits[size_t(2 * d)] || bits[1] != rec.bits[size_t(2 * d + 1)];
+  }
+  check(wrong == 0, "sof_copies_in_data", fmt("%.0f faults", double(wrong)));
+}
+
 void test_esn0(double rate, int rolloff, double esn0_db) {
   ChannelParams p = one_carrier(rate, esn0_db, rolloff);
   Channel ch(p);
@@ -1121,6 +1149,7 @@ int main() {
   test_prediction();
   test_ber_table();
   test_loss_estimate();
+  test_sof_copies();
   test_clean();
   test_esn0(10e6, 3, 10);
   test_esn0(50e6, 0, 6);

@@ -3,6 +3,7 @@
 // ============================================================================
 #include "sir_frame.h"
 
+#include <algorithm>
 #include <cmath>
 
 #include "sir_bch.h"
@@ -105,6 +106,25 @@ FrameRecord FrameBuilder::build(const FrameSpec &spec, long position, std::vecto
   for (int n = 0; n < kHdrLen; ++n, ++index)
     push(map_pi2_bpsk((rec.codeword >> (kHdrLen - 1 - n)) & 1, index), kKindHdr);
 
+  // SOF copies in the data, each followed by a refused header word. A copy
+  // that starts in the header sends only its symbols that fall in the data,
+  // inverted where needed to follow the last header symbol as the SOF does.
+  std::vector<int> forced(kBlockLen, -1);
+  if (spec.fields.modulation == kQpsk && !spec.sof_copies.empty()) {
+    uint64_t refused = bch_encode(rec.header ^ 0x2A5A5);
+    for (int a = 0; a < kHdrLen && bch_decode(refused).ok; ++a) refused ^= 0xFULL << (a % 33);
+    for (int start : spec.sof_copies) {
+      int invert = 0;
+      if (start < 0 && start + kSofLen > 0)
+        invert = int(rec.codeword & 1) ^ int((kSofWord >> (31 - (-start - 1))) & 1);
+      for (int n = 0; n < kSofLen + kHdrLen; ++n) {
+        if (start + n < 0 || start + n >= kBlockLen) continue;
+        forced[size_t(start + n)] = n < kSofLen ? int((kSofWord >> (31 - n)) & 1) ^ invert
+                                                : int((refused >> (kHdrLen - 1 - (n - kSofLen))) & 1);
+      }
+    }
+  }
+
   // data and pilot blocks
   const int modulation = spec.fields.modulation;
   const int bps = bits_per_symbol(modulation);
@@ -114,10 +134,13 @@ FrameRecord FrameBuilder::build(const FrameSpec &spec, long position, std::vecto
     const int length = block + 1 < blocks ? kBlockLen : kBlockLen - spec.trim;
     for (int n = 0; n < length; ++n, ++index) {
       int b[3] = {0, 0, 0};
-      for (int k = 0; k < bps; ++k) {
-        b[k] = int(rng_() & 1);
-        rec.bits.push_back(uint8_t(b[k]));
+      for (int k = 0; k < bps; ++k) b[k] = int(rng_() & 1);
+      if (block == 0 && forced[size_t(n)] >= 0) {
+        const cplx point = map_pi2_bpsk(forced[size_t(n)], index);
+        b[0] = point.real() < 0;
+        b[1] = point.imag() < 0;
       }
+      for (int k = 0; k < bps; ++k) rec.bits.push_back(uint8_t(b[k]));
       cplx symbol = modulation == kBpsk   ? map_pi2_bpsk(b[0], index)
                     : modulation == k8psk ? map_8psk(b[0], b[1], b[2])
                                           : map_qpsk(b[0], b[1]);

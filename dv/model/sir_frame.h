@@ -61,6 +61,10 @@ struct FrameSpec {
   uint64_t header_flip = 0;  // codeword bits inverted on the air
   int gap_before = 0;        // filler symbols ahead of the SOF
   int trim = 0;              // last data symbols left off the air, so the next SOF comes early
+  // QPSK frames: data symbols of the first block at which the SOF and a
+  // header word that the decoder refuses are sent again, as data. A negative
+  // start places the copy's first symbols in the header, which keeps them.
+  std::vector<int> sof_copies;
 };
 
 struct FrameRecord {

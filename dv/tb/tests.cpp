@@ -563,8 +563,10 @@ Register backpressure_stalls("top_backpressure_long_stalls", [] {
 });
 
 // ----------------------------------------------------------------------------
-// Implementation loss at BER 1e-3
+// Implementation loss at BER 1e-3, smoke check
 // ----------------------------------------------------------------------------
+// One seed, so the spread is too wide for the target, which make impl-loss
+// measures (tests_loss.cpp).
 void run_loss(const std::string &name, int modulation, int frames) {
   Link link;
   link.modulation = modulation;
@@ -596,6 +598,8 @@ void run_loss(const std::string &name, int modulation, int frames) {
     double loss = link.esn0_db - sir::ber_table().esn0_at(modulation, ber);
     double least = link.esn0_db - sir::ber_table().esn0_at(modulation, std::max(low, 1e-9));
     std::printf("  BER %.3e at Es/N0 %.2f dB, loss %.2f dB, at least %.2f dB\n", ber, link.esn0_db, loss, least);
+    const sir::LossEstimate e = sir::estimate_loss(modulation, link.esn0_db, r.frame_bits, r.frame_errors, 1.96);
+    std::printf("  smoke check on one seed: %ld errors in %ld bits, sigma %.3f dB\n", e.errors, e.bits, e.sigma_db);
     if (least > 0.4) bench.error("implementation loss above 0.4 dB: " + std::to_string(loss) + " dB measured");
   }
   bench.expect_no_errors();

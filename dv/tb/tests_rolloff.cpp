@@ -285,7 +285,7 @@ Register long_frame("top_link_50m_long_frame_rolloff_0p05", [] {
 // ----------------------------------------------------------------------------
 // Implementation loss at roll-off 0.05
 // ----------------------------------------------------------------------------
-// The conditions of top_impl_loss_qpsk and top_impl_loss_8psk (50 Msym/s,
+// The smoke check of top_impl_loss_qpsk and top_impl_loss_8psk (50 Msym/s,
 // 1% offset, +100 ppm, Es/N0 at BER 1e-3), with the narrowest roll-off.
 void run_loss(const std::string &name, int modulation, int frames) {
   Narrow n;
@@ -320,6 +320,8 @@ void run_loss(const std::string &name, int modulation, int frames) {
     const double loss = esn0 - sir::ber_table().esn0_at(modulation, ber);
     const double least = esn0 - sir::ber_table().esn0_at(modulation, std::max(low, 1e-9));
     std::printf("  result: BER %.3e at Es/N0 %.2f dB, loss %.2f dB, at least %.2f dB\n", ber, esn0, loss, least);
+    const sir::LossEstimate e = sir::estimate_loss(modulation, esn0, r.frame_bits, r.frame_errors, 1.96);
+    std::printf("  smoke check on one seed: %ld errors in %ld bits, sigma %.3f dB\n", e.errors, e.bits, e.sigma_db);
     if (least > 0.4) bench.error(format("implementation loss above 0.4 dB: %.2f dB measured", loss));
   } else if (r.bits > 0) {
     bench.error("no bit error in " + std::to_string(r.bits) + " bits, so no loss can be measured");
