@@ -1332,9 +1332,10 @@ Test                                     Result
 ``top_backpressure_*``                   pass, both
 ``top_register_map``                     pass
 ``top_loop_status``                      pass
-``top_impl_loss_qpsk``, ``_8psk``        pass, -0.03 dB and 0.29 dB
-``top_impl_loss_*_rolloff_0p05``         pass, 0.08 dB (QPSK) and 0.39 dB
-                                         (8PSK)
+``top_impl_loss_qpsk``, ``_8psk``        pass (smoke check), -0.03 dB and
+                                         0.29 dB
+``top_impl_loss_*_rolloff_0p05``         pass (smoke check), 0.08 dB (QPSK)
+                                         and 0.39 dB (8PSK)
 ``top_impair_*``                         pass, all 9
 ``top_review_s2_*`` to ``s5_*``          pass, all 4
 ``top_review_r16_*``, ``r17_*``,         pass, all 3
