@@ -2,10 +2,8 @@
 // tests_defects_flow.cpp : header wait, input level and output credit
 // ============================================================================
 #include <algorithm>
-#include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <memory>
 #include <random>
 #include <string>
