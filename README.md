@@ -211,12 +211,12 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on two cores) | all pass |
 | `make test-top` | 86 top-level tests on the final design: 84 passed, 2 failed as listed known issues (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`). In the `.ci/run` on two cores, made before the last merges and the four review tests added with them, 80 of 82 passed with the same 2 listed | all pass |
-| `make impl-loss` (`top_impl_loss_target_qpsk`) | QPSK, roll-off 0.35, 500 LSB rms: not measured: the run of `make impl-loss` on this design did not reach this point | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: not measured: the run of `make impl-loss` on this design did not reach this point | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: not measured: the run of `make impl-loss` on this design did not reach this point | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk_rolloff_0p05`) | 8PSK, roll-off 0.05, 500 LSB rms: not measured: the run of `make impl-loss` on this design did not reach this point | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_qpsk`) | QPSK, roll-off 0.35, 500 LSB rms: loss 0.20 dB (95% interval 0.15 to 0.24 dB, one sigma 0.024 dB), BER 1.26e-3 at Es/N0 9.80 dB, 1,360 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: loss 0.33 dB (95% interval 0.29 to 0.38 dB, one sigma 0.024 dB), BER 1.43e-3 at Es/N0 14.78 dB, 1,578 errors in 1,102,848 bits (359 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: loss 0.21 dB (95% interval 0.16 to 0.26 dB, one sigma 0.024 dB), BER 1.28e-3 at Es/N0 9.80 dB, 1,385 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk_rolloff_0p05`) | 8PSK, roll-off 0.05, 500 LSB rms: loss 0.37 dB (95% interval 0.32 to 0.41 dB, one sigma 0.025 dB), BER 1.48e-3 at Es/N0 14.78 dB, 1,638 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed**, the upper end of the interval is above 0.4 dB | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_8psk_rms250`) | 8PSK, roll-off 0.35, 250 LSB rms: not measured: the run of `make impl-loss` on this design did not reach this point | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): not measured: the run of `make impl-loss` on this design did not reach this point | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): loss 0.65 dB (95% interval 0.60 to 0.69 dB, one sigma 0.022 dB), BER 1.96e-3 at Es/N0 14.78 dB, 2,165 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed** | at most 0.4 dB, upper end of the 95% interval included |
 | `make test-top TOP_TESTS="top_impl_loss_qpsk top_impl_loss_8psk top_impl_loss_qpsk_rolloff_0p05 top_impl_loss_8psk_rolloff_0p05"` | smoke check of `make test`, which does not measure the target: one seed each, failing only when the loss at the BER two standard deviations low exceeds 0.4 dB. QPSK at roll-off 0.35: loss -0.05 dB (79 errors in 83,968 bits, one sigma 0.09 dB); 8PSK at 0.35: 0.26 dB (130 errors in 98,304 bits, 0.10 dB); QPSK at 0.05: 0.12 dB (97 errors in 83,968 bits, 0.09 dB); 8PSK at 0.05: 0.38 dB (147 errors in 98,304 bits, 0.09 dB); all pass | no loss above 0.4 dB at two standard deviations low |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on an earlier design (the test plan gives an older run, 26 in 3,293). A run on this release's design did not finish | at most 1% |
 | `make acq-trials` | 190 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), every pass seen in `HDR_STATUS`; 157 confirmed by the second frame, 156 of them with frame 2 delivered first. The 10 failures are first detected after the SOF of frame 2 or 3, 8 of them at roll-off 0.05 and offsets above +5% of the symbol rate. Measured at `THRESH` 12 with the trial test of this release on the design at its start, before its merges | at least 190 |
