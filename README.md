@@ -101,7 +101,7 @@ symbols and run outside CI. `make test` keeps a short subset of each.
 | `make probe-full-plan` | the 16-carrier full plan with the engine and queue probes |
 | `make full-plan` | the 16-carrier full plan with every carrier's alone run (`make test` keeps `top_multi_full_plan_subset`, three alone runs) |
 | `make leo-drift` | the whole low-orbit drift run (`make test` keeps `top_impair_leo_drift_short`) |
-| `make impl-loss` | the implementation-loss target at six points (QPSK and 8PSK at roll-off 0.35 and 0.05, 8PSK at 125 and 250 LSB rms), six seeds and about 10^6 bits a point, pooled, failing when a point's loss or the upper end of its 95% interval exceeds 0.4 dB (`make test` keeps the four `top_impl_loss_*` tests as a smoke check) |
+| `make impl-loss` | the implementation-loss target at six points (QPSK and 8PSK at roll-off 0.35 and 0.05, 8PSK at 125 and 250 LSB rms), six seeds and about 10^6 bits a point, pooled, failing when a point's loss or the upper end of its 95% interval exceeds 0.4 dB, about 2,700 s of processor time (`make test` keeps the four `top_impl_loss_*` tests as a smoke check) |
 
 These targets run `LONG_JOBS` (3) tests at a time. A test runs at another
 SOF threshold with `+sir_thresh=<value>` among the test names or
@@ -215,7 +215,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: loss 0.33 dB (95% interval 0.29 to 0.38 dB, one sigma 0.024 dB), BER 1.43e-3 at Es/N0 14.78 dB, 1,578 errors in 1,102,848 bits (359 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: loss 0.21 dB (95% interval 0.16 to 0.26 dB, one sigma 0.024 dB), BER 1.28e-3 at Es/N0 9.80 dB, 1,385 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_8psk_rolloff_0p05`) | 8PSK, roll-off 0.05, 500 LSB rms: loss 0.37 dB (95% interval 0.32 to 0.41 dB, one sigma 0.025 dB), BER 1.48e-3 at Es/N0 14.78 dB, 1,638 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed**, the upper end of the interval is above 0.4 dB | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk_rms250`) | 8PSK, roll-off 0.35, 250 LSB rms: not measured: the run of `make impl-loss` on this design did not reach this point | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk_rms250`) | 8PSK, roll-off 0.35, 250 LSB rms: loss 0.66 dB (95% interval 0.62 to 0.70 dB, one sigma 0.022 dB), BER 1.99e-3 at Es/N0 14.78 dB, 2,198 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed** | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): loss 0.65 dB (95% interval 0.60 to 0.69 dB, one sigma 0.022 dB), BER 1.96e-3 at Es/N0 14.78 dB, 2,165 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed** | at most 0.4 dB, upper end of the 95% interval included |
 | `make test-top TOP_TESTS="top_impl_loss_qpsk top_impl_loss_8psk top_impl_loss_qpsk_rolloff_0p05 top_impl_loss_8psk_rolloff_0p05"` | smoke check of `make test`, which does not measure the target: one seed each, failing only when the loss at the BER two standard deviations low exceeds 0.4 dB. QPSK at roll-off 0.35: loss -0.05 dB (79 errors in 83,968 bits, one sigma 0.09 dB); 8PSK at 0.35: 0.26 dB (130 errors in 98,304 bits, 0.10 dB); QPSK at 0.05: 0.12 dB (97 errors in 83,968 bits, 0.09 dB); 8PSK at 0.05: 0.38 dB (147 errors in 98,304 bits, 0.09 dB); all pass | no loss above 0.4 dB at two standard deviations low |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on an earlier design (the test plan gives an older run, 26 in 3,293). A run on this release's design did not finish | at most 1% |
