@@ -250,6 +250,34 @@ void test_mapping() {
         fmt("%.0f symbols, expected %.0f", double(out.size()), double(expect)));
 }
 
+// SOF copies in QPSK data: the SOF symbols, a refused header word, and bits
+// that slice back from the symbols
+void test_sof_copies() {
+  FrameSpec spec;
+  spec.fields.modulation = kQpsk;
+  spec.sof_copies = {100, 500};
+  std::vector<cplx> out;
+  FrameBuilder builder(0, 3);
+  const FrameRecord rec = builder.build(spec, 0, out);
+  long wrong = 0;
+  for (int start : spec.sof_copies) {
+    uint64_t word = 0;
+    for (int n = 0; n < kSofLen + kHdrLen; ++n) {
+      const long index = kSofLen + kHdrLen + start + n;
+      const int bit = std::abs(out[size_t(index)] - map_pi2_bpsk(1, index)) < 1e-9;
+      if (n < kSofLen) wrong += bit != int((kSofWord >> (31 - n)) & 1);
+      else word = word << 1 | uint64_t(bit);
+    }
+    wrong += bch_decode(word).ok;
+  }
+  for (long d = 0; d < kBlockLen; ++d) {
+    int bits[3];
+    slice(kQpsk, out[size_t(kSofLen + kHdrLen + d)], kSofLen + kHdrLen + d, bits);
+    wrong += bits[0] != rec.bits[size_t(2 * d)] || bits[1] != rec.bits[size_t(2 * d + 1)];
+  }
+  check(wrong == 0, "sof_copies_in_data", fmt("%.0f faults", double(wrong)));
+}
+
 void test_esn0(double rate, int rolloff, double esn0_db) {
   ChannelParams p = one_carrier(rate, esn0_db, rolloff);
   Channel ch(p);
@@ -452,6 +480,28 @@ void test_ber_table() {
   double p8 = ber_table().esn0_at(k8psk, 1e-3);
   check(std::fabs(q - 9.80) < 0.02 && std::fabs(p8 - 14.78) < 0.03, "ber_theory_table",
         fmt("QPSK %.2f dB, 8PSK %.2f dB at BER 1e-3", q, p8));
+}
+
+// frames drawn at the BER of a known loss, and the same errors bunched in
+// pairs, which the spread between frames must show
+void test_loss_estimate() {
+  const double esn0 = ber_table().esn0_at(kQpsk, 1e-3);
+  const double ber = ber_table().ber(kQpsk, esn0 - 0.3);
+  std::mt19937_64 rng(37);
+  std::binomial_distribution<long> draw(2048, ber);
+  std::binomial_distribution<long> pairs(1024, ber);
+  std::vector<long> bits(500, 2048), errors, bunched;
+  for (size_t k = 0; k < bits.size(); ++k) {
+    errors.push_back(draw(rng));
+    bunched.push_back(2 * pairs(rng));
+  }
+  const LossEstimate e = estimate_loss(kQpsk, esn0, bits, errors, 1.96);
+  const LossEstimate b = estimate_loss(kQpsk, esn0, bits, bunched, 1.96);
+  check(e.loss_low_db < 0.3 && e.loss_high_db > 0.3 && e.sigma_db < 0.05, "loss_estimate",
+        fmt("0.30 dB sent, %.3f dB measured, interval %.3f", e.loss_db, e.loss_low_db) +
+            fmt(" to %.3f dB", e.loss_high_db));
+  check(b.ber_sigma > 1.25 * std::sqrt(double(b.errors)) / double(b.bits), "loss_estimate_bunched",
+        fmt("sigma %.3e against %.3e of the count", b.ber_sigma, std::sqrt(double(b.errors)) / double(b.bits)));
 }
 
 void test_prediction() {
@@ -1120,6 +1170,8 @@ int main() {
   test_mapping();
   test_prediction();
   test_ber_table();
+  test_loss_estimate();
+  test_sof_copies();
   test_clean();
   test_esn0(10e6, 3, 10);
   test_esn0(50e6, 0, 6);
