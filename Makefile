@@ -133,6 +133,11 @@ SIR_UNITS := regfile mixer_bank cic_bank filter_engine timing acq_ctrl equalizer
 
 synth: synth-units
 
+# sta_met fails unless the report holds exactly one result line of
+# syn/sta.tcl with no negative slack.
+sta_met = awk '/^sta: worst slack / { lines++; ok = ($$0 ~ /^sta: worst slack -?[0-9]+\.[0-9] ps, (met|missed)$$/); slack = $$4 } \
+  END { if (lines != 1 || !ok) { print "sta: no result line in $(1)"; exit 1 } if (slack < 0) { print "sta: negative slack"; exit 1 } }' $(1)
+
 # One unit as the top, flattened, with the same config and SDC.
 # synth-units then links the unit netlists under the top level's own netlist
 # and times the whole block, paths between units included.
@@ -150,8 +155,9 @@ synth-units: $(addprefix synth-unit-,$(SIR_UNITS))
 	  | tee $(BUILD)/synth-top/area.rpt
 	SIR_ROOT=$(CURDIR) SIR_NETLIST="$(UNIT_NETLISTS) $(BUILD)/synth-top/sir_demod.v" SIR_TOP=$(TOP) \
 	  SIR_UNITS="$(SIR_UNITS)" SIR_STA_LIBS="$(STA_LIBS)" \
-	  sta -exit syn/sta.tcl > $(BUILD)/synth-top/timing.rpt
+	  sta -exit syn/sta.tcl > $(BUILD)/synth-top/timing.rpt 2>&1 || (tail -20 $(BUILD)/synth-top/timing.rpt; exit 1)
 	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-top/timing.rpt
+	$(call sta_met,$(BUILD)/synth-top/timing.rpt)
 
 $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	mkdir -p $(BUILD)/synth-$*
@@ -163,8 +169,9 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	  $(BUILD)/synth-$*/orfs/reports/asap7/sir_$*/base/synth_stat.txt | tee $(BUILD)/synth-$*/area.rpt
 	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(BUILD)/synth-$*/orfs/results/asap7/sir_$*/base/1_2_yosys.v \
 	  SIR_TOP=sir_$* SIR_UNITS= SIR_STA_LIBS="$(STA_LIBS)" \
-	  sta -exit syn/sta.tcl > $(BUILD)/synth-$*/timing.rpt
+	  sta -exit syn/sta.tcl > $(BUILD)/synth-$*/timing.rpt 2>&1 || (tail -20 $(BUILD)/synth-$*/timing.rpt; exit 1)
 	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-$*/timing.rpt
+	$(call sta_met,$(BUILD)/synth-$*/timing.rpt)
 
 # ----------------------------------------------------------------------------
 # Layout, one run per unit or submodule

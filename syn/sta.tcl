@@ -13,10 +13,10 @@ read_sdc $::env(SIR_ROOT)/syn/sir_demod.sdc
 # ----------------------------------------------------------------------------
 # Reset recovery
 # ----------------------------------------------------------------------------
-# Recovery and removal checks end on the asynchronous set and reset pins of
-# the flops. Before placement the synchronized reset is one unbuffered net
-# with the fanout of the whole block, so these checks are left to the layout
-# flow and only data pins are timed here.
+# Before placement the synchronized reset is one unbuffered net with the
+# fanout of the whole block, so recovery and removal are left out here and
+# only data pins are timed. They are timed where the reset tree exists, in
+# each layout run and in make sta-block.
 set all_ends [sta::endpoints]
 set async_ends {}
 set data_ends {}
@@ -32,7 +32,7 @@ if {[llength $async_ends] == 0 || [llength $data_ends] == 0} {
   exit 1
 }
 set_false_path -to $async_ends
-puts "sta: [llength $data_ends] data endpoints timed, [llength $async_ends] reset endpoints left to layout"
+puts "sta: [llength $data_ends] data endpoints timed, [llength $async_ends] reset endpoints not timed before placement"
 
 # ----------------------------------------------------------------------------
 # Path groups
@@ -52,11 +52,20 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -forma
 report_wns
 report_tns
 # worst path of each group, named by where it starts and ends
+set worst ""
 foreach path [find_timing_paths -path_delay max -group_path_count 1] {
   set from_port [expr {[string first / [get_full_name [get_property $path startpoint]]] < 0}]
   set to_port [expr {[string first / [get_full_name [get_property $path endpoint]]] < 0}]
   set group [lindex {reg_to_reg reg_to_out in_to_reg in_to_out} [expr {2 * $from_port + $to_port}]]
-  puts [format "sta: group %-10s worst slack %8.1f ps" $group [get_property $path slack]]
+  set slack [get_property $path slack]
+  puts [format "sta: group %-10s worst slack %8.1f ps" $group $slack]
+  if {$worst eq "" || $slack < $worst} {
+    set worst $slack
+  }
+}
+if {$worst eq ""} {
+  puts "sta: no constrained path"
+  exit 1
 }
 
 # ----------------------------------------------------------------------------
@@ -77,3 +86,9 @@ foreach unit $::env(SIR_UNITS) {
   puts "sta: unit $unit, [llength $ends] endpoints"
   report_checks -path_delay max -to $ends -group_path_count 10 -endpoint_path_count 1 -format summary
 }
+
+# ----------------------------------------------------------------------------
+# Result
+# ----------------------------------------------------------------------------
+# The make targets read this line and fail without it.
+puts [format "sta: worst slack %.1f ps, %s" $worst [expr {$worst < 0 ? "missed" : "met"}]]
