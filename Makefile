@@ -216,6 +216,37 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	python3 tools/pnr_report.py $(PNR_HOME) $*
 
 # ----------------------------------------------------------------------------
+# Timing of the block assembled from the layout runs
+# ----------------------------------------------------------------------------
+# sta-block links the routed netlist and extraction of every run under the
+# top level's own netlist, wrappers for the runs that cut instances out
+# included (syn/block.py), and times the whole block at WC and BC for setup,
+# hold, recovery and removal. It fails while any run has no routed result.
+# BLOCK_TOP=<module> times one unit or run assembled from its runs.
+BLOCK_TOP ?= sir_demod
+BLOCK_DIR  = $(BUILD)/sta-block/$(BLOCK_TOP)
+MACRO_LIBS := $(foreach m,32x46 64x64 128x64,$(ASAP7_LIB)/fakeregfile_$(m).lib)
+asap7_libs  = $(foreach l,AO_RVT_$(1)_nldm_211120.lib.gz INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+                OA_RVT_$(1)_nldm_211120.lib.gz SIMPLE_RVT_$(1)_nldm_211120.lib.gz \
+                SEQ_RVT_$(1)_nldm_220123.lib,$(ASAP7_LIB)/asap7sc7p5t_$(l)) $(MACRO_LIBS)
+
+.PHONY: sta-block
+
+sta-block:
+	mkdir -p $(BLOCK_DIR)
+	ulimit -s $$(ulimit -H -s) && SIR_ROOT=$(CURDIR) SIR_PNR_HOME=$(abspath $(PNR_HOME)) \
+	  SIR_PNR_RUNS="$(PNR_RUNS)" SIR_BLOCK_TOP=$(BLOCK_TOP) SIR_BLOCK_DIR=$(abspath $(BLOCK_DIR)) \
+	  SIR_MACRO_LIBS="$(MACRO_LIBS)" SIR_RTL_FILES="$(RTL_FILES)" \
+	  $(YOSYS) -q -y syn/block.py > $(BLOCK_DIR)/block.out 2>&1 \
+	  || (grep "^block:" $(BLOCK_DIR)/block.out || tail -20 $(BLOCK_DIR)/block.out; exit 1)
+	grep "^block:" $(BLOCK_DIR)/block.out
+	SIR_ROOT=$(CURDIR) SIR_BLOCK_DIR=$(abspath $(BLOCK_DIR)) \
+	  SIR_WC_LIBS="$(call asap7_libs,SS)" SIR_BC_LIBS="$(call asap7_libs,FF)" \
+	  sta -exit syn/sta_block.tcl > $(BLOCK_DIR)/timing.rpt 2>&1 || (tail -20 $(BLOCK_DIR)/timing.rpt; exit 1)
+	grep -E "^(sta-block:|sta:)" $(BLOCK_DIR)/timing.rpt
+	$(call sta_met,$(BLOCK_DIR)/timing.rpt)
+
+# ----------------------------------------------------------------------------
 # Gate-level simulation of the synthesized netlists
 # ----------------------------------------------------------------------------
 # GATE_SYNTH is the build folder of a finished make synth. gate-x starts the
