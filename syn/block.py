@@ -97,7 +97,9 @@ class Assembly:
         run = self.run_of(module, path)
         if run is None:
             return
-        # a run laid out once must stand for identical instances
+        # A run laid out once must stand for identical instances. The frontend
+        # names and orders its cells differently in another elaboration, so
+        # the run's own top is not compared.
         digest = self.digest(module)
         first = self.types.setdefault(run, (digest, path))
         if first[0] != digest:
@@ -123,7 +125,8 @@ class Assembly:
         """Hash of a module's elaborated contents, child modules included."""
         key = module.name.str()
         if key not in self.digests:
-            text = re.sub(r"^module \S+$", "module", module.to_rtlil_str(), flags=re.M)
+            text = module.to_rtlil_str()
+            text = text[re.search(r"^module \S+$", text, re.M).end():]
             for name, cell in module.cells_.items():
                 child = self.design.module(cell.type)
                 if child is not None:
