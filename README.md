@@ -238,19 +238,29 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 
 Every unit is synthesized on its own with `make synth-unit-<unit>`, the unit
 as the top and flattened, from `syn/config.mk` and `syn/sir_demod.sdc`
-(425 MHz, 2,353 ps, 50 ps uncertainty, 900 ps maximum port delays). `make
-synth-units` then maps the top level around the units (`syn/top.tcl`, which
-adds only the reset synchronizer), links the twelve unit netlists under it
-and times the whole block with `syn/sta.tcl`, so the paths between units are
-timed as in the full design. Timing is the slow corner (SS, RVT) before
-placement with ideal clocks. Recovery and removal checks on the asynchronous
-reset pins are not timed here, because before placement the synchronized
-reset is one unbuffered net with the fanout of the block. They are left to
-the layout flow. The area script of ABC is used (`ABC_AREA=1`), because the
-flow's speed script took over 30 minutes per unit.
+(425 MHz, 2,353 ps, 50 ps uncertainty, and the port budgets given under
+Layout). `make synth-units` then maps the top level around the units
+(`syn/top.tcl`, which adds only the reset synchronizer), links the twelve
+unit netlists under it and times the whole block with `syn/sta.tcl`, so the
+paths between units are timed as in the full design. Timing is the slow
+corner (SS, RVT) before placement with ideal clocks. Both targets fail on
+negative slack, and on a timing report without its result line. Recovery
+and removal checks on the asynchronous reset pins are not timed here,
+because before placement the synchronized reset is one unbuffered net with
+the fanout of the block. They are timed where the reset tree exists, in
+each layout run and in `make sta-block` (Layout). The area script of ABC is
+used (`ABC_AREA=1`), because the flow's speed script took over 30 minutes
+per unit.
 
-The figures below are from `make synth ABC_AREA=1` on the design at the
-start of this release's work, which has the filter engine's registered
+With the port budgets of this release, `make synth-unit-regfile
+ABC_AREA=1` gave 100,677 cells (13,753 flip-flops, 7 macros, 13,488 um^2)
+and no negative slack: +1,140.3 ps from ports to registers, +410.9 ps from
+registers to ports and +1,116.4 ps between registers. The other units have
+not been synthesized with these budgets.
+
+The figures below are from `make synth ABC_AREA=1` with the earlier port
+delays (900 ps on every port) on the design at the start of this release's
+work, which has the filter engine's registered
 valid bits but none of the merges listed under Features for this release
 (equalizer window, header status, frame-sync replacement by the normalized
 metric, fast start, carrier-recovery split). The units were synthesized
@@ -352,11 +362,11 @@ synth-units` writes the ten worst endpoints of every unit to
 | `demapper` | +1,070 | `u_regfile/rf_gen[16]` | `nv_q[136]` |
 | `out_buf` | +555 | port `m_axis_tready` | `nllr_q[2]` |
 
-In a unit's own run the ports carry the SDC's 900 ps delays, so two units
-fail there on paths that start at a port and end in a register: acq_ctrl
-(-147.1 ps) and the equalizer (-111.9 ps). The filter engine meets in its
-own run. In the linked block these paths start at flip-flops of the
-neighbouring units and meet.
+In a unit's own run the ports carried the earlier 900 ps delays, so two
+units failed there on paths that start at a port and end in a register:
+acq_ctrl (-147.1 ps) and the equalizer (-111.9 ps). The filter engine met
+in its own run. In the linked block these paths start at flip-flops of the
+neighbouring units and meet. The current budgets give such paths 1,653 ps.
 
 ## Layout
 
@@ -389,12 +399,33 @@ the clock pin of `fe_sched` too close to its neighbours on M4 when all pins
 were one track apart.
 
 Every run is timed at 425 MHz with 50 ps of clock uncertainty for setup and
-hold, at the WC and BC corners. Inputs have 900 ps maximum and 250 ps
-minimum delay, outputs 900 ps and 60 ps. The minimum input delay stands for
-the clock latency and clock-to-output delay of the sending register, which
-sits on the same clock tree. In a unit run the reset input is the
-synchronized reset, so recovery and removal are timed, and at the top level
-the asynchronous reset is a false path. Hold is repaired to 45 ps on
+hold, at the WC and BC corners, with the port budgets of the following
+table. A path cut between two runs is timed in part by each, so the budgets
+are set by two rules. The maximum output delay of the sending run and the
+maximum input delay of the receiving run must sum to at least the period
+less the uncertainty (2,303 ps), and the minimum input delay of the
+receiving run must not exceed the uncertainty less the sending run's
+minimum output delay, which is the earliest change that the sender's hold
+check allows at its port. The budgets are stated once, in
+`syn/sir_demod.sdc`.
+
+| Budget | Value (ps) | Reason |
+|---|---:|---|
+| register to output port of the sending run | 600 | clock latency, clock to output and output buffers, with room for a multiplexer |
+| net between two runs | 50 | no run contains it |
+| maximum input delay | 650 | the two above |
+| maximum output delay | 1,703 | period less uncertainty less 600 |
+| minimum output delay | 0 | the port changes no earlier than 50 ps after the edge |
+| minimum input delay | 50 | uncertainty less the minimum output delay |
+
+A cut path therefore has 600 ps on the sending side and 1,653 ps on the
+receiving side, and the sums are 2,353 ps for setup, with 50 ps to spare,
+and exactly the uncertainty for hold. A path from an input to an output of
+one run gets no time at all and fails in its run, because it can be the
+middle of a chain of runs whose parts would each meet. The block's own
+ports get the same budgets. In a unit run the reset input is the
+synchronized reset, so recovery and removal are timed against these
+budgets, and at the top level the asynchronous reset is a false path. Hold is repaired to 45 ps on
 global-route parasitics, because the extraction after detailed routing lowers
 hold at BC by up to about 25 ps and the flow does not repair timing after
 detailed routing. The limit on buffers inserted by timing repair is raised to
@@ -473,9 +504,12 @@ runs fit in the memory of the machine beside the other builds. Each run gets
 at most two attempts, and a run that misses gets one fix to its config, or
 a change to its RTL, before the second.
 
-The runs in the following table have finished on the current flow, each
-from `make pnr-<run>` with the hold margin of 45 ps (slack in ps, cells after
-layout without fill and tap cells).
+The runs in the following table have finished, each from `make pnr-<run>`
+with the hold margin of 45 ps and the earlier port delays (900 ps maximum on
+every port, 250 ps minimum on inputs and 60 ps on outputs), which did not
+keep the sums of the two rules above (slack in ps, cells after layout
+without fill and tap cells). They must be laid out again with the current
+budgets before `make sta-block` can use them.
 
 | Run | Cells | WC setup | WC hold | BC setup | BC hold | Router violations | Result |
 |---|---:|---:|---:|---:|---:|---:|---|
@@ -518,7 +552,7 @@ clock later, and the second layout met.
 
 The first layout of `fs_derot` (18,307 cells) missed setup by 4.5 ps at WC
 on a combinational path from the input `iss_slot_q` through an adder to the
-output `st_rd_addr`, which gets only the 503 ps left by the 900 ps input and
+output `st_rd_addr`, which got only the 503 ps left by the earlier 900 ps input and
 output delays and the 50 ps uncertainty. The derotator now sums each slot's
 store address one clock ahead, from the slot registers, so the address
 leaves through a multiplexer only, and the second layout met.
@@ -576,6 +610,41 @@ tap update into its four slots (`sir_eq_tapupd_slot`). The correlator
 to about 65,000 cells because logic is no longer optimised across the cuts.
 A run needs up to about 15 GB and up to several hours on 2 cores, so `make
 pnr` is not run in CI.
+
+### Timing of the assembled block
+
+`make sta-block` times the block as a whole from the layout runs. The RTL
+is elaborated with its hierarchy (`syn/block.py`), and every instance that a
+run lays out takes that run's routed netlist. A run that cuts instances
+out becomes a wrapper around its own netlist, with the cut instances and the
+nets that the feedthrough rule left to the level above. The routed netlists
+are linked under the top level, each run's extraction is read under every
+instance that the run stands for, and `syn/sta_block.tcl` times the block
+with propagated clocks at WC and BC for setup, hold, recovery and removal.
+The reset tree is timed from the synchronizer's flip-flop through the nets
+of the top level to the buffered reset tree inside every run. The nets of
+the top level between the runs are not laid out, so they carry pin loads
+only and no buffers, and the clock reaches every run's clock pin at the
+same time. `make sta-block BLOCK_TOP=<module>` times one unit or run in the
+same way.
+
+The target fails on a missing routed netlist or extraction, on an instance
+laid out by no run or by several, on a run port that matches no pin, on
+instances of one run that elaborate differently, on a check without a
+constrained path, and on negative slack. It cannot pass until every run has
+been laid out again with the current budgets and has met. On the current
+runs it stops before timing for two reasons besides the missing results:
+
+- the filter engine's top module is laid out three times, once in each of
+  `fe_ctx_hb`, `fe_ctx_rrc` and `fe_ctx_comp`, which differ only in the
+  context file they keep, so the engine's own logic has no single run;
+- `fs_lane` is laid out for lane 0 of the frame-sync estimator, and lane 1
+  elaborates differently (its `LANE` parameter), so it has no run.
+
+The parameters that a run's top was laid out with are not compared with
+those of its instances, because the frontend names and orders cells
+differently in another elaboration. Only instances of one run are compared
+with each other.
 
 ### Gate level
 
