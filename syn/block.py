@@ -30,7 +30,8 @@ def read_runs(root, names):
         if "DESIGN_NAME" not in fields:
             fail("no DESIGN_NAME in syn/pnr/%s.mk" % run)
         runs[run] = {"design": fields["DESIGN_NAME"].strip(),
-                     "evert": fields.get("SIR_PNR_EVERT", "").split()}
+                     "evert": fields.get("SIR_PNR_EVERT", "").split(),
+                     "instance": fields.get("SIR_PNR_INSTANCE", "").split()}
     return runs
 
 
@@ -81,8 +82,12 @@ class Assembly:
         return re.sub(r"\$.*$", "", name.split(" ")[-1])
 
     def run_of(self, module, path):
+        """The run of a module, picked by instance path where several share it."""
         base = self.base_name(module)
         found = self.by_design.get(base, [])
+        if len(found) > 1:
+            found = [run for run in found if any(fnmatch.fnmatchcase(path, pattern)
+                                                 for pattern in self.runs[run]["instance"])]
         if len(found) != 1:
             self.errors.append("%s (%s) is laid out by %s" % (path, base, ", ".join(found) or "no run"))
             return None
@@ -116,6 +121,9 @@ class Assembly:
             cell.type = ys.IdString(self.wrapped[cell.type.str()])
             self.instances.append((path + "/u_pnr", run))
         else:
+            netlist = self.result(run, "6_final.v")
+            if os.path.isfile(netlist):
+                self.check_ports(cell, netlist, path, run)
             cell.type = ys.IdString("\\" + self.runs[run]["design"])
             self.instances.append((path, run))
         for key in list(cell.parameters.keys()):
@@ -136,6 +144,15 @@ class Assembly:
             text = re.sub(r"\$\S*\$\S*", lambda m: names.setdefault(m.group(0), "$%d" % len(names)), text)
             self.digests[key] = hashlib.sha1(text.encode()).hexdigest()
         return self.digests[key]
+
+    def check_ports(self, cell, netlist, path, run):
+        """Pins of an instance against the ports of its run's netlist."""
+        ports = netlist_ports(netlist)
+        pins = {plain(port): signal.size() for port, signal in cell.connections().items()}
+        for name in sorted(set(ports) | set(pins)):
+            if name not in ports or name not in pins or ports[name][1] != pins[name]:
+                self.errors.append("%s: pin %s has %s bits, port of run %s %s" % (
+                    path, name, pins.get(name, "no"), run, ports[name][1] if name in ports else "none"))
 
     def cut_cells(self, module, patterns):
         cells = []

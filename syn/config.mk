@@ -51,6 +51,8 @@ export PLACE_DENSITY        = 0.55
 # ----------------------------------------------------------------------------
 # A run config in syn/pnr includes this file and names its top module and the
 # child instances (SIR_PNR_EVERT) that are laid out in runs of their own.
+# Where several runs lay out one module with other parameters, each names
+# the instance paths it stands for (SIR_PNR_INSTANCE, for make sta-block).
 export SYNTH_CANONICALIZE_TCL = $(if $(SIR_PNR_EVERT),$(SIR_ROOT)/syn/pnr/evert.tcl)
 export POST_FINAL_REPORT_TCL  = $(SIR_ROOT)/syn/pnr/report.tcl
 export PRE_CTS_TCL            = $(SIR_ROOT)/syn/pnr/repair.tcl

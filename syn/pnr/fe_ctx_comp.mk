@@ -1,13 +1,14 @@
 # ============================================================================
-# fe_ctx_comp.mk : filter engine with its compensation context file
+# fe_ctx_comp.mk : compensation context file of the filter engine
 # ============================================================================
 include $(SIR_ROOT)/syn/config.mk
 
-export DESIGN_NAME   = sir_filter_engine
-export SIR_PNR_EVERT = u_sched u_comp u_rrc u_halfband u_inbuf u_coef u_ctx_hb u_ctx_rrc
+export DESIGN_NAME        = sir_fe_ctx
+export SIR_PNR_INSTANCE   = */u_ctx_comp
 
-# The engine's own logic is also in fe_ctx_hb. It is kept here so that the
-# context file gets the parameters of its instance.
+# The parameters of the instance. CTX_W is the width of its old_ctx pin,
+# which make sta-block compares with the port of this run.
+export VERILOG_TOP_PARAMS = CTX_W 256 WORD_LOG2 0
 
 # As in fe_ctx_hb and fe_ctx_rrc, the hold buffers on the data pins of the
 # context macros need room after placement.

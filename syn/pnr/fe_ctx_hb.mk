@@ -1,10 +1,14 @@
 # ============================================================================
-# fe_ctx_hb.mk : filter engine with its half-band context file
+# fe_ctx_hb.mk : half-band context file of the filter engine
 # ============================================================================
 include $(SIR_ROOT)/syn/config.mk
 
-export DESIGN_NAME   = sir_filter_engine
-export SIR_PNR_EVERT = u_sched u_comp u_rrc u_halfband u_inbuf u_coef u_ctx_comp u_ctx_rrc
+export DESIGN_NAME        = sir_fe_ctx
+export SIR_PNR_INSTANCE   = */u_ctx_hb
+
+# The parameters of the instance. CTX_W is the width of its old_ctx pin,
+# which make sta-block compares with the port of this run.
+export VERILOG_TOP_PARAMS = CTX_W 663 WORD_LOG2 0
 
 # Each data pin of the context macros holds 50 ps past the clock, on top of
 # the clock uncertainty, so it needs a chain of hold buffers at BC. Their

@@ -1,13 +1,14 @@
 # ============================================================================
-# fe_ctx_rrc.mk : filter engine with its RRC context file
+# fe_ctx_rrc.mk : RRC context file of the filter engine
 # ============================================================================
 include $(SIR_ROOT)/syn/config.mk
 
-export DESIGN_NAME   = sir_filter_engine
-export SIR_PNR_EVERT = u_sched u_comp u_rrc u_halfband u_inbuf u_coef u_ctx_hb u_ctx_comp
+export DESIGN_NAME        = sir_fe_ctx
+export SIR_PNR_INSTANCE   = */u_ctx_rrc
 
-# The engine's own logic is also in fe_ctx_hb. It is kept here so that the
-# context file gets the parameters of its instance.
+# The parameters of the instance. CTX_W is the width of its old_ctx pin,
+# which make sta-block compares with the port of this run.
+export VERILOG_TOP_PARAMS = CTX_W 4032 WORD_LOG2 2
 
 # The macros of the context file need a chain of hold buffers on every data
 # pin, about 35,000 in all, which nearly doubles the cell count after
