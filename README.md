@@ -374,11 +374,12 @@ The block is laid out unit by unit at the full count of 16 carriers, from
 `syn/config.mk` and `syn/sir_demod.sdc`, because the linked block of about
 1.4 million cells is far larger than a 24 GB layout machine takes. A unit
 past about 50,000 cells is laid out as its submodules, and a repeated block
-(one NCO, one complex multiplier, one CIC lane, lane 0 of the frame-sync
-estimator, one rail of the Farrow interpolator, one part of eight products
-of the RRC filter's MAC, one lane of the RRC filter's pre-add, one
-multiplier slot of the equalizer FIR, one slot of the equalizer tap update)
-is laid out once. The arbiters, schedulers, context files with forwarding and output
+(one NCO, one complex multiplier, one CIC lane, one rail of the Farrow
+interpolator, one part of eight products of the RRC filter's MAC, one lane
+of the RRC filter's pre-add, one multiplier slot of the equalizer FIR, one
+slot of the equalizer tap update) is laid out once. The two lanes of the
+frame-sync estimator differ in their `LANE` parameter, so each is laid
+out. The arbiters, schedulers, context files with forwarding and output
 muxes keep their full 16-carrier width. Each run has a config
 `syn/pnr/<run>.mk`, which includes `syn/config.mk`, names the top module of
 the run and cuts child instances out of it (`syn/pnr/evert.tcl`). A cut
@@ -444,7 +445,8 @@ the 127-tap filter.
 
 | Run | Unit | Top module | Cut out | Cells | Layout |
 |---|---|---|---|---:|---|
-| `fe_ctx_hb` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_comp`, `u_ctx_rrc` | 5,084 * | met |
+| `fe_ctx_hb` | `filter_engine` | `sir_fe_ctx` (`u_ctx_hb`) |  | 5,084 * (with the engine's own logic) | met (with the engine's own logic) |
+| `fe_top` | `filter_engine` | `sir_filter_engine` | all nine children | not sized | not laid out |
 | `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * | held |
 | `fs_corr` | `frame_sync` | `sir_fs_corr` | `u_window`, `u_detect` | 16,921 * | held |
 | `fs_corr_window` | `frame_sync` | `sir_fs_corr_window` |  | 30,720 * | held |
@@ -452,8 +454,8 @@ the 127-tap filter.
 | `acq_ctrl` | `acq_ctrl` | `sir_acq_ctrl` |  | 49,422 | held |
 | `out_buf` | `out_buf` | `sir_out_buf` |  | 41,856 | not laid out |
 | `eq_top` | `equalizer` | `sir_equalizer` | `u_fir`, `u_tapupd`, `u_error`, `u_centre` | 44,957 * | held |
-| `fe_ctx_rrc` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_comp` | 30,470 * | running |
-| `fe_ctx_comp` | `filter_engine` | `sir_filter_engine` | `u_sched`, `u_comp`, `u_rrc`, `u_halfband`, `u_inbuf`, `u_coef`, `u_ctx_hb`, `u_ctx_rrc` | 24,898 * | running |
+| `fe_ctx_rrc` | `filter_engine` | `sir_fe_ctx` (`u_ctx_rrc`) |  | 30,470 * (with the engine's own logic) | running (with the engine's own logic) |
+| `fe_ctx_comp` | `filter_engine` | `sir_fe_ctx` (`u_ctx_comp`) |  | 24,898 * (with the engine's own logic) | running (with the engine's own logic) |
 | `fe_sched` | `filter_engine` | `sir_fe_sched` |  | 2,465 | met |
 | `fe_comp` | `filter_engine` | `sir_fe_comp` |  | 27,040 | not laid out |
 | `fe_halfband` | `filter_engine` | `sir_fe_halfband` |  | 16,712 | met |
@@ -470,8 +472,10 @@ the 127-tap filter.
 | `tim_gain` | `timing` | `sir_timing_gain` |  | 5,129 | met |
 | `tim_mu` | `timing` | `sir_timing_mu` |  | 8,955 | met |
 | `fs_top` | `frame_sync` | `sir_frame_sync` | `u_corr`, `u_est` | 25,945 * | held |
-| `fs_lane` | `frame_sync` | `sir_fs_lane` | `u_jobs`, `u_derot` | 39,884 * | held |
-| `fs_jobs` | `frame_sync` | `sir_fs_jobs` |  | 18,351 | held |
+| `fs_lane` | `frame_sync` | `sir_fs_lane` (lane 0) | `u_jobs`, `u_derot` | 39,884 * | held |
+| `fs_lane1` | `frame_sync` | `sir_fs_lane` (lane 1) | `u_jobs`, `u_derot` | not sized | held |
+| `fs_jobs` | `frame_sync` | `sir_fs_jobs` (lane 0) |  | 18,351 | held |
+| `fs_jobs1` | `frame_sync` | `sir_fs_jobs` (lane 1) |  | not sized | held |
 | `fs_derot` | `frame_sync` | `sir_fs_derot` |  | 13,693 | met |
 | `fs_est` | `frame_sync` | `sir_fs_est` | `g_lane*` | 18,986 * | held |
 | `eq_fir` | `equalizer` | `sir_eq_fir` | `*.u_tap` | 4,443 * | met |
@@ -632,19 +636,17 @@ The target fails on a missing routed netlist or extraction, on an instance
 laid out by no run or by several, on a run port that matches no pin, on
 instances of one run that elaborate differently, on a check without a
 constrained path, and on negative slack. It cannot pass until every run has
-been laid out again with the current budgets and has met. On the current
-runs it stops before timing for two reasons besides the missing results:
-
-- the filter engine's top module is laid out three times, once in each of
-  `fe_ctx_hb`, `fe_ctx_rrc` and `fe_ctx_comp`, which differ only in the
-  context file they keep, so the engine's own logic has no single run;
-- `fs_lane` is laid out for lane 0 of the frame-sync estimator, and lane 1
-  elaborates differently (its `LANE` parameter), so it has no run.
-
-The parameters that a run's top was laid out with are not compared with
-those of its instances, because the frontend names and orders cells
-differently in another elaboration. Only instances of one run are compared
-with each other.
+been laid out again with the current budgets and has met, and on the
+current build folder it stops before timing with the results of the runs
+missing. Where several runs lay out one module with other parameters (the
+three context files of the filter engine, and the two lanes of the
+frame-sync estimator with their job slots), each run names the instance
+paths it stands for in its config (`SIR_PNR_INSTANCE`). The parameters that
+a run's top was laid out with are not compared with those of its
+instances, because the frontend names and orders cells differently in
+another elaboration. The pins of every instance of a run are compared with
+the ports of its netlist, and instances of one run are compared with each
+other.
 
 ### Gate level
 
