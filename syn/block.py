@@ -161,9 +161,9 @@ class Assembly:
                 cells.append(cell)
         return cells
 
-    def descend(self, module, path, patterns):
+    def descend(self, module, path, cells):
         """Renames and retypes the cut instances of one module."""
-        for cell in self.cut_cells(module, patterns):
+        for cell in cells:
             name = clean(plain(cell.name))
             if name != plain(cell.name):
                 module.rename(cell, ys.IdString("\\" + name))
@@ -228,7 +228,7 @@ class Assembly:
                                        % (path, port, run, width, signal.size()))
                     continue
                 own.setPort(ys.IdString("\\" + port), signal)
-        self.descend(module, path, config["evert"])
+        self.descend(module, path, cut)
         return "\\" + wrapper
 
 
@@ -256,11 +256,14 @@ def main():
         # a top laid out by one run is that run's netlist alone
         holder = design.addModule(ys.IdString("\\sir_block_holder"))
         cell = holder.addCell(ys.IdString("\\u_top"), top_module.name)
+        for name in top_module.ports:
+            port = top_module.wire(name)
+            cell.setPort(name, ys.SigSpec(holder.addWire(name, port.width)))
         assembly.child(cell, "")
         assembly.instances = [(p.lstrip("/"), r) for p, r in assembly.instances]
         top_name = plain(cell.type)
     else:
-        assembly.descend(top_module, "", None)
+        assembly.descend(top_module, "", assembly.cut_cells(top_module, None))
         assembly.instances = [(p.lstrip("/"), r) for p, r in assembly.instances]
         assembly.wrappers.append(top)
         top_name = top
@@ -290,7 +293,7 @@ def main():
             " ".join(assembly.result(r, "6_final.v") for r in assembly.used), wrappers))
         listing.write("set block_parasitics [list \\\n")
         for path, run in assembly.instances:
-            listing.write("  {%s %s} \\\n" % (path, assembly.result(run, "6_final.spef")))
+            listing.write("  {{%s} %s} \\\n" % (path, assembly.result(run, "6_final.spef")))
         listing.write("]\n")
     print("block: %s from %d runs, %d instances, %d wrappers"
           % (top_name, len(assembly.used), len(assembly.instances), len(assembly.wrappers)))
