@@ -7,6 +7,7 @@
 # the run's own netlist, the cut instances and the nets between them, as
 # syn/pnr/evert.tcl left them to the level above.
 import fnmatch
+import functools
 import hashlib
 import os
 import re
@@ -35,8 +36,9 @@ def read_runs(root, names):
     return runs
 
 
+@functools.lru_cache(maxsize=None)
 def netlist_ports(path):
-    """Ports of the first module of a netlist written by OpenROAD."""
+    """Ports of the first module of a netlist, read up to its first instance."""
     ports = {}
     with open(path) as netlist:
         for text in netlist:
@@ -44,7 +46,7 @@ def netlist_ports(path):
             if found:
                 width = abs(int(found.group(2)) - int(found.group(3))) + 1 if found.group(2) else 1
                 ports[found.group(4).lstrip("\\")] = (found.group(1), width)
-            elif re.match(r"^\s*(wire|[A-Za-z]\w*\s+[\\\w])", text) and ports:
+            elif text.startswith("endmodule") or (ports and re.match(r"^\s*[^\s(]+\s+[^\s(]+\s*\($", text)):
                 break
     return ports
 
