@@ -542,6 +542,21 @@ the floorplan, because its config sets the die by size while the shared
 config also sets a utilization, and it met once the utilization was cleared
 in its config.
 
+The runs in the following table were laid out again with the current
+budgets (`make pnr-<run>`, slack in ps). The setup slack of `header_dec` at
+WC is now set by its registered outputs, which have 600 ps.
+
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | Router violations | Result |
+|---|---:|---:|---:|---:|---:|---:|---|
+| `header_dec` | 6,414 | +292.4 | +124.0 | +453.9 | +40.7 | 0 | met |
+| `reset_sync` | 18 | +392.9 | +142.6 | +503.1 | +42.4 | 0 | met |
+
+`make sta-block BLOCK_TOP=sir_header_dec` timed that run alone from its
+routed netlist and extraction and gave the same setup and hold slack, with
+recovery +1,463.3 ps and removal +146.5 ps at WC, and +1,568.1 ps and
++66.4 ps at BC. Timed alone, `sir_reset_sync` fails in `make sta-block`,
+because its reset input is a false path and no recovery check is left.
+
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
 the 5,120-bit settings bus, and it met with the clock pin placed alone.
