@@ -420,14 +420,16 @@ check allows at its port. The budgets are stated once, in
 | minimum input delay | 50 | uncertainty less the minimum output delay |
 
 A cut path therefore has 600 ps on the sending side and 1,653 ps on the
-receiving side, and the sums are 2,353 ps for setup, with 50 ps to spare,
-and exactly the uncertainty for hold. A path from an input to an output of
-one run gets no time at all and fails in its run, because it can be the
-middle of a chain of runs whose parts would each meet. The block's own
-ports get the same budgets. In a unit run the reset input is the
-synchronized reset, so recovery and removal are timed against these
-budgets, and at the top level the asynchronous reset is a false path. Hold is repaired to 45 ps on
-global-route parasitics, because the extraction after detailed routing lowers
+receiving side. The maximum delays sum to 2,353 ps, 50 ps more than the
+rule needs, and the minimum input delay equals the earliest change that the
+sender allows. A path from an input to an output of one run gets no time at
+all and fails in its run, because it can be the middle of a chain of runs
+whose parts would each meet. The block's own ports get the same budgets. In
+a unit run the reset input is the synchronized reset, so recovery and
+removal are timed against these budgets, and at the top level the
+asynchronous reset is a false path.
+
+Hold is repaired to 45 ps on global-route parasitics, because the extraction after detailed routing lowers
 hold at BC by up to about 25 ps and the flow does not repair timing after
 detailed routing. The limit on buffers inserted by timing repair is raised to
 60% of the instances (`syn/pnr/repair.tcl`), because most
