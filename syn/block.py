@@ -1,11 +1,8 @@
 # ============================================================================
 # block.py : block netlist assembled from the layout runs
 # ============================================================================
-# Run by yosys -y. The RTL is elaborated with its hierarchy, and every
-# instance that a layout run lays out is retyped to that run's module. A run
-# that cuts instances out of its top becomes a wrapper module, which holds
-# the run's own netlist, the cut instances and the nets between them, as
-# syn/pnr/evert.tcl left them to the level above.
+# Run by yosys -y. A run that cuts instances out becomes a wrapper, which
+# restores the nets that syn/pnr/evert.tcl left to the level above.
 import fnmatch
 import functools
 import hashlib
