@@ -45,6 +45,16 @@ foreach pin [sta::endpoints] {
 }
 puts "sta-block: [llength [sta::endpoints]] endpoints, [llength $async_pins] reset pins"
 
+# A run may hold no flip-flop with a reset, but the block must.
+set reset_checks [expr {[llength $async_pins] > 0}]
+if {!$reset_checks} {
+  if {$block_top eq "sir_demod"} {
+    puts "sta-block: no reset pins in the block"
+    exit 1
+  }
+  puts "sta-block: no reset pins, so no recovery or removal check"
+}
+
 proc worst {delay corner args} {
   set slack ""
   foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 {*}$args] {
@@ -63,13 +73,12 @@ foreach corner {WC BC} {
   report_checks -path_delay max -corner $corner -format full_clock_expanded -fields {fanout cap slew}
   report_checks -path_delay min -corner $corner -format full_clock_expanded -fields {fanout cap slew}
   set line "sta-block: $corner"
-  foreach {check delay filter} [list setup max {} hold min {} \
-      recovery max [list -to $async_pins] removal min [list -to $async_pins]] {
-    if {$filter ne "" && [llength $async_pins] == 0} {
-      set slack ""
-    } else {
-      set slack [worst $delay $corner {*}$filter]
-    }
+  set checks [list setup max {} hold min {}]
+  if {$reset_checks} {
+    lappend checks recovery max [list -to $async_pins] removal min [list -to $async_pins]
+  }
+  foreach {check delay filter} $checks {
+    set slack [worst $delay $corner {*}$filter]
     if {$slack eq ""} {
       puts "sta-block: $corner $check has no constrained path"
       exit 1
