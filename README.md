@@ -447,8 +447,8 @@ the 127-tap filter.
 
 | Run | Unit | Top module | Cut out | Cells | Layout |
 |---|---|---|---|---:|---|
-| `fe_ctx_hb` | `filter_engine` | `sir_fe_ctx` (`u_ctx_hb`) |  | 5,084 * (with the engine's own logic) | met (with the engine's own logic) |
-| `fe_top` | `filter_engine` | `sir_filter_engine` | all nine children | not sized | not laid out |
+| `fe_ctx_hb` | `filter_engine` | `sir_fe_ctx` (`u_ctx_hb`) |  | 4,889 * | met (with the engine's own logic) |
+| `fe_top` | `filter_engine` | `sir_filter_engine` | all nine children | 284 * | not laid out |
 | `tim_top` | `timing` | `sir_timing` | `u_farrow_i`, `u_farrow_q`, `u_gain`, `u_loop`, `u_mu` | 46,274 * | held |
 | `fs_corr` | `frame_sync` | `sir_fs_corr` | `u_window`, `u_detect` | 16,921 * | held |
 | `fs_corr_window` | `frame_sync` | `sir_fs_corr_window` |  | 30,720 * | held |
@@ -552,12 +552,15 @@ WC is now set by its registered outputs, which have 600 ps.
 |---|---:|---:|---:|---:|---:|---:|---|
 | `header_dec` | 6,414 | +292.4 | +124.0 | +453.9 | +40.7 | 0 | met |
 | `reset_sync` | 18 | +392.9 | +142.6 | +503.1 | +42.4 | 0 | met |
+| `tim_mu` | 9,483 | +361.3 | +143.0 | +480.7 | +40.2 | 0 | met |
 
 `make sta-block BLOCK_TOP=sir_header_dec` timed that run alone from its
 routed netlist and extraction and gave the same setup and hold slack, with
 recovery +1,463.3 ps and removal +146.5 ps at WC, and +1,568.1 ps and
-+66.4 ps at BC. Timed alone, `sir_reset_sync` fails in `make sta-block`,
-because its reset input is a false path and no recovery check is left.
++66.4 ps at BC. `make sta-block BLOCK_TOP=sir_timing_mu` gave the same
+setup and hold slack as the run, which has no flip-flop with a reset.
+Timed alone, `sir_reset_sync` fails in `make sta-block`, because its reset
+input is a false path and no recovery check is left.
 
 The first run of `fe_sched` (8,196 cells) had two router violations, metal
 spacing on M4 at the die edge between the clock pin and its neighbours of
