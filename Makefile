@@ -133,6 +133,11 @@ SIR_UNITS := regfile mixer_bank cic_bank filter_engine timing acq_ctrl equalizer
 
 synth: synth-units
 
+# sta_met fails unless the report holds exactly one result line of
+# syn/sta.tcl with no negative slack.
+sta_met = awk '/^sta: worst slack / { lines++; ok = ($$0 ~ /^sta: worst slack -?[0-9]+\.[0-9] ps, (met|missed)$$/); slack = $$4 } \
+  END { if (lines != 1 || !ok) { print "sta: no result line in $(1)"; exit 1 } if (slack < 0) { print "sta: negative slack"; exit 1 } }' $(1)
+
 # One unit as the top, flattened, with the same config and SDC.
 # synth-units then links the unit netlists under the top level's own netlist
 # and times the whole block, paths between units included.
@@ -150,8 +155,9 @@ synth-units: $(addprefix synth-unit-,$(SIR_UNITS))
 	  | tee $(BUILD)/synth-top/area.rpt
 	SIR_ROOT=$(CURDIR) SIR_NETLIST="$(UNIT_NETLISTS) $(BUILD)/synth-top/sir_demod.v" SIR_TOP=$(TOP) \
 	  SIR_UNITS="$(SIR_UNITS)" SIR_STA_LIBS="$(STA_LIBS)" \
-	  sta -exit syn/sta.tcl > $(BUILD)/synth-top/timing.rpt
+	  sta -exit syn/sta.tcl > $(BUILD)/synth-top/timing.rpt 2>&1 || (tail -20 $(BUILD)/synth-top/timing.rpt; exit 1)
 	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-top/timing.rpt
+	$(call sta_met,$(BUILD)/synth-top/timing.rpt)
 
 $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	mkdir -p $(BUILD)/synth-$*
@@ -163,8 +169,9 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	  $(BUILD)/synth-$*/orfs/reports/asap7/sir_$*/base/synth_stat.txt | tee $(BUILD)/synth-$*/area.rpt
 	SIR_ROOT=$(CURDIR) SIR_NETLIST=$(BUILD)/synth-$*/orfs/results/asap7/sir_$*/base/1_2_yosys.v \
 	  SIR_TOP=sir_$* SIR_UNITS= SIR_STA_LIBS="$(STA_LIBS)" \
-	  sta -exit syn/sta.tcl > $(BUILD)/synth-$*/timing.rpt
+	  sta -exit syn/sta.tcl > $(BUILD)/synth-$*/timing.rpt 2>&1 || (tail -20 $(BUILD)/synth-$*/timing.rpt; exit 1)
 	grep -E "^(sta:|wns|tns)" $(BUILD)/synth-$*/timing.rpt
+	$(call sta_met,$(BUILD)/synth-$*/timing.rpt)
 
 # ----------------------------------------------------------------------------
 # Layout, one run per unit or submodule
@@ -207,6 +214,37 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	$(PNR_FLOW) SIR_DIE_MK=$(abspath $(PNR_HOME))/$*/die.mk finish >> $(PNR_HOME)/$*/flow.log 2>&1 \
 	  || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
 	python3 tools/pnr_report.py $(PNR_HOME) $*
+
+# ----------------------------------------------------------------------------
+# Timing of the block assembled from the layout runs
+# ----------------------------------------------------------------------------
+# sta-block links the routed netlist and extraction of every run under the
+# top level's own netlist, wrappers for the runs that cut instances out
+# included (syn/block.py), and times the whole block at WC and BC for setup,
+# hold, recovery and removal. It fails while any run has no routed result.
+# BLOCK_TOP=<module> times one unit or run assembled from its runs.
+BLOCK_TOP ?= sir_demod
+BLOCK_DIR  = $(BUILD)/sta-block/$(BLOCK_TOP)
+MACRO_LIBS := $(foreach m,32x46 64x64 128x64,$(ASAP7_LIB)/fakeregfile_$(m).lib)
+asap7_libs  = $(foreach l,AO_RVT_$(1)_nldm_211120.lib.gz INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+                OA_RVT_$(1)_nldm_211120.lib.gz SIMPLE_RVT_$(1)_nldm_211120.lib.gz \
+                SEQ_RVT_$(1)_nldm_220123.lib,$(ASAP7_LIB)/asap7sc7p5t_$(l)) $(MACRO_LIBS)
+
+.PHONY: sta-block
+
+sta-block:
+	mkdir -p $(BLOCK_DIR)
+	ulimit -s $$(ulimit -H -s) && SIR_ROOT=$(CURDIR) SIR_PNR_HOME=$(abspath $(PNR_HOME)) \
+	  SIR_PNR_RUNS="$(PNR_RUNS)" SIR_BLOCK_TOP=$(BLOCK_TOP) SIR_BLOCK_DIR=$(abspath $(BLOCK_DIR)) \
+	  SIR_MACRO_LIBS="$(MACRO_LIBS)" SIR_RTL_FILES="$(RTL_FILES)" \
+	  $(YOSYS) -q -y syn/block.py > $(BLOCK_DIR)/block.out 2>&1 \
+	  || (grep "^block:" $(BLOCK_DIR)/block.out || tail -20 $(BLOCK_DIR)/block.out; exit 1)
+	grep "^block:" $(BLOCK_DIR)/block.out
+	SIR_ROOT=$(CURDIR) SIR_BLOCK_DIR=$(abspath $(BLOCK_DIR)) \
+	  SIR_WC_LIBS="$(call asap7_libs,SS)" SIR_BC_LIBS="$(call asap7_libs,FF)" \
+	  sta -exit syn/sta_block.tcl > $(BLOCK_DIR)/timing.rpt 2>&1 || (tail -20 $(BLOCK_DIR)/timing.rpt; exit 1)
+	grep -E "^(sta-block:|sta:)" $(BLOCK_DIR)/timing.rpt
+	$(call sta_met,$(BLOCK_DIR)/timing.rpt)
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation of the synthesized netlists
