@@ -361,16 +361,39 @@ also writes the tables (it needs NumPy and SciPy).
 ===============
 
 The search filter replaces the RRC in the bursts for which the carrier's
-mode selects it (section 3). It is a Kaiser-windowed (beta 5.0) lowpass of
-63 taps, centred in the RRC delay line, with its passband edge
-at (0.5(1+a) + 0.1) symbol rates, that is the roll-off plus 10% of the symbol
-rate on each side, and its cutoff 0.06 symbol rates higher. The passband
-deviation is at most 0.02 dB at 2 samples per symbol and 0.28 dB at 3. Its
-taps are interpolated on the same grid as the RRC, which changes the
-passband response by at most 0.073 dB against exact taps. At roll-off 0.35
-and 2 samples per symbol the half-band filter attenuates the outer edge of
-the search band by 0.41 dB. The search filter uses the same delay line, so
-a switch between the two filters needs no context change.
+mode selects it (section 3). It has 63 taps, centred in the RRC delay line,
+and is interpolated on the same grid as the RRC. The search filter uses the
+same delay line, so a switch between the two filters needs no context
+change.
+
+At roll-offs 0.10 to 0.35 it is a Kaiser-windowed (beta 5.0) lowpass with
+its passband edge at (0.5(1+a) + 0.1) symbol rates, that is the roll-off
+plus 10% of the symbol rate on each side, and its cutoff 0.06 symbol rates
+higher. The passband deviation is at most 0.02 dB at 2 samples per symbol
+and 0.28 dB at 3. Interpolation changes the passband response by at most
+0.073 dB against exact taps. At roll-off 0.35 and 2 samples per symbol the
+half-band filter attenuates the outer edge of the search band by 0.41 dB.
+
+At roll-off 0.05 the search filter is the RRC of roll-off 0.35 (the taps of
+that roll-off's RRC set). Its passband still holds both band edges of a
+carrier offset by 10% of its symbol rate, attenuated, so the timing loop
+has a timing signal, and its noise bandwidth is one symbol rate, so a
+header sliced through it decodes nearly as well as through the matched
+filter. It passes less of a neighbour whose band starts at the carrier's
+band edge than a lowpass would. The generator gives the figures in the
+following table at 2 samples per symbol. At 2.5 and 3 samples per symbol
+the RRC's figures differ by at most 0.012 dB and the lowpass's by at most
+0.3 dB. The lowpass is the one the other roll-offs use. The gains are those at the upper band edge of a
+carrier offset by +10% (0.575 and 0.625 symbol rates), and the loss and
+the neighbour ISR are taken as in section 6.
+
+==================  =========  =========  ==========  ===========  ===========
+Filter at 0.05      Gain at    Gain at    Noise       ISI + noise  Neighbour
+                    0.575      0.625      bandwidth   loss         ISR
+==================  =========  =========  ==========  ===========  ===========
+RRC 0.35 (used)     -7.3 dB    -13.1 dB   0.998       0.580 dB     4.3 dB
+lowpass (0.625)     0.0 dB     0.0 dB     1.345       1.569 dB     13.9 dB
+==================  =========  =========  ==========  ===========  ===========
 
 8 Tags
 ======
@@ -546,6 +569,9 @@ mode events         the search filter from burst 5 to burst 8 by two events
                     generation back, and events of two carriers back to
                     back, one replacing its pending event, each checked
                     against the burst indices it names
+search response     the search set of roll-off 0.05 at every grid point,
+                    from DC to 0.8 symbol rates in steps of 0.025, within
+                    0.06 of the amplitude of an RRC of roll-off 0.35
 ==================  ==========================================================
 
 Every phase ends by draining and checking that each carrier has produced one

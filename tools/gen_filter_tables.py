@@ -30,6 +30,9 @@ ROLLOFFS = (0.05, 0.10, 0.20, 0.35)
 # outer taps; the search filter has WIDE_LEN taps at every roll-off
 ROLLOFF_LEN = (127, 63, 63, 63)
 WIDE_LEN = 63
+# Search filter that replaces the wide lowpass: an RRC of a wider roll-off,
+# which still times a carrier offset by WIDE_MARGIN at roll-off 0.05
+SEARCH_RRC = {0.05: 0.35}
 # representative ratio of every compensator class: 2, 3, 4 to 7, 8 or more
 COMP_CLASSES = ((2,), (3,), (4, 5, 6, 7), (8, 12, 16, 32, 64, 128))
 CIC_STAGES = 4
@@ -215,6 +218,14 @@ def wide_taps(sps, a):
     return pad(h / np.sum(h))
 
 
+def search_taps(sps, r, betas):
+    a = ROLLOFFS[r]
+    if a in SEARCH_RRC:
+        wider = ROLLOFFS.index(SEARCH_RRC[a])
+        return rrc_taps(sps, SEARCH_RRC[a], betas[wider], WIDE_LEN)
+    return wide_taps(sps, a)
+
+
 def pick_beta(a, length):
     best = None
     for beta in (0.0, 1.0, 2.0, 3.0, 4.0):
@@ -231,7 +242,7 @@ def grid_tables(points, betas):
         for g, s in enumerate(sps):
             table[r, 0, g] = quantize(rrc_taps(s, a, betas[r], ROLLOFF_LEN[r]),
                                       RRC_FRAC)[:RRC_TAPS // 2 + 1]
-            table[r, 1, g] = quantize(wide_taps(s, a), RRC_FRAC)[:RRC_TAPS // 2 + 1]
+            table[r, 1, g] = quantize(search_taps(s, r, betas), RRC_FRAC)[:RRC_TAPS // 2 + 1]
     return table
 
 
@@ -392,7 +403,9 @@ def main():
         isr = 10 ** (neighbour_isr(h, s, 0.05, 1.2) / 10)
         print('roll-off 0.05 sps %.1f with spacing 1.2: total %.3f dB' % (
             s, 10 * np.log10(10 ** (isi_loss(h, s, 0.05) / 10) + isr * ESN0)))
-    for a in ROLLOFFS:
+    for r, a in enumerate(ROLLOFFS):
+        if a in SEARCH_RRC:
+            continue
         for s in (2.0, 3.0):
             h = wide_taps(s, a)
             edge = (0.5 * (1 + a) + WIDE_MARGIN) / s
@@ -400,6 +413,19 @@ def main():
             dev = np.max(np.abs(20 * np.log10(np.abs(freq_resp(h, f)))))
             print('search roll-off %.2f sps %.1f: passband edge %.4f, deviation %.3f dB' % (
                 a, s, edge, dev))
+    for r, a in enumerate(ROLLOFFS):
+        if a not in SEARCH_RRC:
+            continue
+        edge = 0.5 * (1 + a) + WIDE_MARGIN
+        for s in (2.0, 2.5, 3.0):
+            for name, h in (('RRC %.2f' % SEARCH_RRC[a], search_taps(s, r, betas)),
+                            ('wide lowpass', wide_taps(s, a))):
+                h = full_taps(quantize(h, RRC_FRAC)[:RRC_TAPS // 2 + 1])
+                gain = 20 * np.log10(np.abs(freq_resp(h, [(edge - a) / s, edge / s])))
+                print('search roll-off %.2f sps %.1f, %s: gain %.1f and %.1f dB at %.3f and %.3f, '
+                      'noise bandwidth %.3f, ISI and noise loss %.3f dB, neighbour ISR %.1f dB' % (
+                          a, s, name, gain[0], gain[1], edge - a, edge, np.sum(h ** 2) * s,
+                          isi_loss(h, s, a), neighbour_isr(h, s, a)))
     fb = 8 - grid_log2
     worst = 0.0
     for r, a in enumerate(ROLLOFFS):
@@ -407,7 +433,7 @@ def main():
             frac = (g << fb) + (1 << (fb - 1))
             s = SPS_MIN + frac / 256
             ti = full_taps(interp(table, r, 1, frac, grid_log2))
-            te = full_taps(quantize(wide_taps(s, a), RRC_FRAC)[:RRC_TAPS // 2 + 1])
+            te = full_taps(quantize(search_taps(s, r, betas), RRC_FRAC)[:RRC_TAPS // 2 + 1])
             f = np.linspace(0, (0.5 * (1 + a) + WIDE_MARGIN) / s, 300)
             d = 20 * np.log10(np.abs(freq_resp(ti, f)) / np.abs(freq_resp(te, f)))
             worst = max(worst, np.max(np.abs(d)))

@@ -813,6 +813,47 @@ module tb_filter;
     src_on[k] = 1;
   endtask
 
+  // Search set of roll-off 0.05 against the spectrum of an RRC of roll-off
+  // 0.35, at every grid point from DC past the band edge. The limit covers
+  // the window of the 63 taps, largest where the root has its steep edge.
+  localparam real SEARCH_RRC = 0.35;
+  localparam real SEARCH_TOL = 0.06;
+
+  function automatic real rrc_amplitude(real f, real a);
+    real x;
+    x = (f < 0.0) ? -f : f;
+    if (x <= 0.5 * (1.0 - a)) return 1.0;
+    if (x >= 0.5 * (1.0 + a)) return 0.0;
+    return $sqrt(0.5 * (1.0 + $cos(3.141592653589793 / a * (x - 0.5 * (1.0 - a)))));
+  endfunction
+
+  task automatic search_response();
+    int  word;
+    real sps, f, gain, want, error, worst;
+    worst = 0.0;
+    for (int g = 0; g < SIR_FE_GRID_PTS; g++) begin
+      word = SIR_FE_GRID_PTS + g;
+      sps  = 2.0 + real'(g) / real'(SIR_FE_GRID_PTS - 1);
+      for (int n = 0; n <= 32; n++) begin
+        f = 0.025 * real'(n);
+        gain = real'(sir_fe_ref_pkg::rom_tap(word, SIR_FE_RRC_UNIQUE - 1));
+        for (int u = 0; u < SIR_FE_RRC_UNIQUE - 1; u++) begin
+          gain += 2.0 * real'(sir_fe_ref_pkg::rom_tap(word, u)) *
+              $cos(2.0 * 3.141592653589793 * f / sps * real'(SIR_FE_RRC_UNIQUE - 1 - u));
+        end
+        gain = gain / 32768.0;
+        want = rrc_amplitude(f, SEARCH_RRC);
+        error = (gain > want) ? gain - want : want - gain;
+        if (error > worst) worst = error;
+        check(error < SEARCH_TOL, $sformatf(
+              "search set of roll-off 0.05 at sps %.4f: gain %.3f at %.3f symbol rates, %.3f expected",
+              sps, gain, f, want));
+      end
+    end
+    $display("search response: roll-off 0.05 search set within %.3f of the RRC of roll-off %.2f",
+             worst, SEARCH_RRC);
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -1206,6 +1247,7 @@ module tb_filter;
       check_log("mode events on two carriers", 8, off8 + 3, on8, off8);
       check_log("mode events on two carriers", 9, off9 + 3, on9, off9);
     end
+    search_response();
     check(mode_late > 0 && mode_dropped > 0, $sformatf(
           "mode events: %0d late, %0d dropped", mode_late, mode_dropped));
 
