@@ -307,6 +307,8 @@ The timers are listed in the following table.
 Timer         Setting      Counts                                           Expiry
 ============  ===========  ===============================================  =========================
 Dwell         ``SETTLE``   symbols in search since entry or last toggle     toggles wide and matched
+                           (804 at most for the first dwell at roll-off
+                           0.05, section 5.4)
 Loss of lock  ``LOL``      symbols in track since the last good header       to reacquire
 Hold          ``HOLD``     symbols in hold                                  to reacquire
 Reacquire     ``REACQ``    symbols in reacquire                             to search
@@ -562,31 +564,28 @@ return to mode 0 (matched filter, acquisition gears).
 
 The wide flag toggles when the dwell timer expires and when a settle
 timeout returns the carrier from acquire. Search therefore alternates
-between the matched and the wide filter, one settle time each, until a
-header decodes. It starts on the matched filter. At roll-off 0.05 and an
-offset near 10% of the symbol rate the search filter gives the SOF a
-higher metric, because the RRC cuts one band edge of the offset carrier,
-but it also passes up to 16% of the symbol rate of a neighbour whose band
-starts at the carrier's band edge. With a search that starts wide at
-roll-off 0.05, ``top_impair_weak_band_edge`` (neighbour 20 dB stronger)
-fails two headers in search and delivers 11 of its 12 frames. At offsets up
-to about 5% the matched filter detects better at every roll-off, so search
-starts matched at every roll-off. A pending header and its confirming frame
-are filtered as their SOFs were. The flag is cleared by a restart, by the
-``HDR_OK`` of a confirming header or in reacquire, by a settle timeout in
-frame lock and by the reacquire timeout, so every new search after a lock
-starts matched.
+between the matched and the search filter until a header decodes. It
+starts on the matched filter. A dwell lasts ``SETTLE`` symbols, except the
+first one after a restart or a queue overflow at roll-off 0.05, which ends
+after 804 symbols (the shortest frame less ``SIR_MODE_DELAY`` and 32
+symbols) when ``SETTLE`` is longer. The search filter then takes effect
+before the SOF of the carrier's frame 1, if the restart came 256 symbols
+before an SOF as in the acquisition trials. At roll-off 0.05 the matched
+filter leaves a carrier offset by 5% of the symbol rate or more with no
+timing signal (timing specification, section 11), while the search filter
+of that roll-off, the RRC of roll-off 0.35, keeps both band edges of a
+carrier offset by up to 10% (filter engine specification, section 7).
 
-A first dwell of 804 symbols after a restart (the shortest frame less
-``SIR_MODE_DELAY`` and 32 symbols), which makes the wide filter take effect
-before the SOF of frame 1, was measured on a copy of the tree and not
-adopted. Trial 0 of ``top_acq_trials_subset`` then shows the header of
-frame 1, and ``top_impair_weak_band_edge`` still passes. Trial 36 (-8.3% at
-22.8 Msym/s, roll-off 0.05) instead detects the SOF of frame 1 on the wide
-filter and fails its header, while this design shows that header from a
-matched search. Of the 20 trials at roll-off 0.05 among trials 0 to 39,
-19 pass with the short dwell (``make acq-trials`` with ``SIR_ACQ_TRIALS``
-set to the even trials 0 to 38).
+The search filter passes a neighbour 20 dB stronger whose band starts at
+the carrier's band edge at an ISR of 4.3 dB at roll-off 0.05, and the
+matched filter at -35 dB or less, so search starts matched at every
+roll-off. At
+offsets up to about 5% the matched filter also detects better. A pending
+header and its confirming frame are filtered as their SOFs were. The flag
+is cleared by a restart, by the ``HDR_OK`` of a confirming header or in
+reacquire, by a settle timeout in frame lock and by the reacquire timeout,
+so every new search after a lock starts matched. The short first dwell is
+not taken again after a lock.
 
 No unit ahead of the symbol queue reads the mode as a level. Every change
 of a carrier's mode is sent on ``acq_mode`` as the carrier's full mode with

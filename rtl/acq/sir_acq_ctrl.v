@@ -212,6 +212,7 @@ module sir_acq_ctrl (
           .cr_lock_seq(cr_lock_seq[g*SIR_SEQ_W+:SIR_SEQ_W]),
           .ovf        (acq_ovf_valid && acq_ovf_car == g),
           .cfg_trkhdr (cfg[SIR_CFG_TRKHDR_LSB+:4]),
+          .cfg_rolloff(cfg[SIR_CFG_ROLLOFF_LSB+:2]),
           .cfg_settle (cfg[SIR_CFG_SETTLE_LSB+:16]),
           .cfg_lol    (cfg[SIR_CFG_LOL_LSB+:16]),
           .cfg_hold   (cfg[SIR_CFG_HOLD_LSB+:16]),

@@ -17,6 +17,7 @@ module sir_acq_fsm (
     cr_lock_seq,
     ovf,
     cfg_trkhdr,
+    cfg_rolloff,
     cfg_settle,
     cfg_lol,
     cfg_hold,
@@ -50,6 +51,7 @@ module sir_acq_fsm (
   input wire [SIR_SEQ_W-1:0] cr_lock_seq;
   input wire ovf;
   input wire [GOOD_W-1:0] cfg_trkhdr;
+  input wire [1:0] cfg_rolloff;
   input wire [TMR_W-1:0] cfg_settle;
   input wire [TMR_W-1:0] cfg_lol;
   input wire [TMR_W-1:0] cfg_hold;
@@ -70,6 +72,7 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] lol_q;
   reg [GOOD_W-1:0] good_q;
   reg wide_sel_q;
+  reg first_dwell_q;
   reg [1:0] phase_q;
   reg clr_q;
   reg lol_req_q;
@@ -90,10 +93,22 @@ module sir_acq_fsm (
   wire ev_lost = evt_valid && evt[SIR_FSE_LOCK_LOST];
   wire ev_settle = evt_valid && evt[SIR_FSE_SETTLE_TO];
 
+  // first dwell
+  // At roll-off 0.05 the matched filter cannot time a carrier offset by 5% of
+  // its symbol rate or more, so the first dwell after a restart or an
+  // overflow ends early enough for the search filter to take effect before
+  // the SOF of frame 1 (the shortest frame less the mode delay and 32).
+  localparam integer FIRST_DWELL_SYM = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN -
+      SIR_MODE_DELAY - 32;
+  localparam [TMR_W-1:0] FIRST_DWELL = FIRST_DWELL_SYM[TMR_W-1:0];
+
+  wire first_short = first_dwell_q && (cfg_rolloff == 2'd0) && (cfg_settle > FIRST_DWELL);
+  wire [TMR_W-1:0] dwell = first_short ? FIRST_DWELL : cfg_settle;
+
   // symbol timers
   wire [TMR_W-1:0] timer_inc = timer_q + 1'b1;
   wire [TMR_W-1:0] lol_inc = lol_q + 1'b1;
-  wire settle_hit = sym_valid && (cfg_settle != {TMR_W{1'b0}}) && (timer_inc >= cfg_settle);
+  wire settle_hit = sym_valid && (cfg_settle != {TMR_W{1'b0}}) && (timer_inc >= dwell);
   wire hold_hit = sym_valid && (cfg_hold != {TMR_W{1'b0}}) && (timer_inc >= cfg_hold);
   wire reacq_hit = sym_valid && (cfg_reacq != {TMR_W{1'b0}}) && (timer_inc >= cfg_reacq);
   wire lol_hit = sym_valid && (cfg_lol != {TMR_W{1'b0}}) && (lol_inc >= cfg_lol);
@@ -111,6 +126,7 @@ module sir_acq_fsm (
   reg [TMR_W-1:0] lol_d;
   reg [GOOD_W-1:0] good_d;
   reg wide_sel_d;
+  reg first_dwell_d;
   reg [1:0] phase_d;
   reg clr_d;
   reg lol_req_d;
@@ -125,6 +141,7 @@ module sir_acq_fsm (
     lol_d          = lol_q;
     good_d         = good_q;
     wide_sel_d     = wide_sel_q;
+    first_dwell_d  = first_dwell_q;
     phase_d        = phase_q;
     clr_d          = 1'b0;
     lol_req_d      = 1'b0;
@@ -145,8 +162,9 @@ module sir_acq_fsm (
           phase_d  = PH_AWAIT;
           by_evt_d = 1'b1;
         end else if (settle_hit) begin
-          wide_sel_d = !wide_sel_q;
-          timer_d    = {TMR_W{1'b0}};
+          wide_sel_d    = !wide_sel_q;
+          first_dwell_d = 1'b0;
+          timer_d       = {TMR_W{1'b0}};
         end else if (sym_valid) begin
           timer_d = timer_inc;
         end
@@ -157,10 +175,11 @@ module sir_acq_fsm (
       SIR_ACQ_ACQUIRE: begin
         by_evt_d = 1'b1;
         if (ev_settle) begin
-          state_d    = SIR_ACQ_SEARCH;
-          timer_d    = {TMR_W{1'b0}};
-          wide_sel_d = !wide_sel_q;
-          clr_d      = 1'b1;
+          state_d       = SIR_ACQ_SEARCH;
+          timer_d       = {TMR_W{1'b0}};
+          wide_sel_d    = !wide_sel_q;
+          first_dwell_d = 1'b0;
+          clr_d         = 1'b1;
         end else if (phase_q == PH_AWAIT) begin
           if (ev_hdr_ok) begin
             phase_d = PH_PENDING;
@@ -186,9 +205,10 @@ module sir_acq_fsm (
           end
         end else begin
           if (ev_hdr_ok) begin
-            state_d    = SIR_ACQ_FRAMELOCK;
-            good_d     = good_inc;
-            wide_sel_d = 1'b0;
+            state_d       = SIR_ACQ_FRAMELOCK;
+            good_d        = good_inc;
+            wide_sel_d    = 1'b0;
+            first_dwell_d = 1'b0;
           end else if (ev_hdr_fail || ev_lost) begin
             state_d = SIR_ACQ_SEARCH;
           end
@@ -298,6 +318,7 @@ module sir_acq_fsm (
   wire [TMR_W-1:0] lol_n = restart_d ? {TMR_W{1'b0}} : lol_d;
   wire [GOOD_W-1:0] good_n = restart_d ? {GOOD_W{1'b0}} : good_d;
   wire wide_sel_n = !restart_d && wide_sel_d;
+  wire first_dwell_n = restart_d || ovf || first_dwell_d;
   wire [1:0] phase_n = (!restart_d && (state_d == SIR_ACQ_ACQUIRE)) ? phase_d : PH_AWAIT;
   wire clr_n = !restart_d && clr_d;
   wire lol_req_n = !restart_d && lol_req_d;
@@ -345,6 +366,7 @@ module sir_acq_fsm (
       lol_q          <= {TMR_W{1'b0}};
       good_q         <= {GOOD_W{1'b0}};
       wide_sel_q     <= 1'b0;
+      first_dwell_q  <= 1'b1;
       phase_q        <= PH_AWAIT;
       clr_q          <= 1'b0;
       lol_req_q      <= 1'b0;
@@ -359,6 +381,7 @@ module sir_acq_fsm (
       lol_q          <= lol_n;
       good_q         <= good_n;
       wide_sel_q     <= wide_sel_n;
+      first_dwell_q  <= first_dwell_n;
       phase_q        <= phase_n;
       clr_q          <= clr_n;
       lol_req_q      <= lol_req_n;
