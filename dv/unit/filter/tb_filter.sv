@@ -828,10 +828,11 @@ module tb_filter;
   endfunction
 
   task automatic search_response();
-    int  word;
+    int word;
     real sps, f, gain, want, error, worst;
     worst = 0.0;
     for (int g = 0; g < SIR_FE_GRID_PTS; g++) begin
+      // roll-off code 0, search set
       word = SIR_FE_GRID_PTS + g;
       sps  = 2.0 + real'(g) / real'(SIR_FE_GRID_PTS - 1);
       for (int n = 0; n <= 32; n++) begin
@@ -841,13 +842,17 @@ module tb_filter;
           gain += 2.0 * real'(sir_fe_ref_pkg::rom_tap(word, u)) *
               $cos(2.0 * 3.141592653589793 * f / sps * real'(SIR_FE_RRC_UNIQUE - 1 - u));
         end
-        gain = gain / 32768.0;
-        want = rrc_amplitude(f, SEARCH_RRC);
+        gain  = gain / 32768.0;
+        want  = rrc_amplitude(f, SEARCH_RRC);
         error = (gain > want) ? gain - want : want - gain;
         if (error > worst) worst = error;
         check(error < SEARCH_TOL, $sformatf(
               "search set of roll-off 0.05 at sps %.4f: gain %.3f at %.3f symbol rates, %.3f expected",
-              sps, gain, f, want));
+              sps,
+              gain,
+              f,
+              want
+              ));
       end
     end
     $display("search response: roll-off 0.05 search set within %.3f of the RRC of roll-off %.2f",
