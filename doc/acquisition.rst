@@ -569,23 +569,23 @@ starts on the matched filter. A dwell lasts ``SETTLE`` symbols, except the
 first one after a restart or a queue overflow at roll-off 0.05, which ends
 after 804 symbols (the shortest frame less ``SIR_MODE_DELAY`` and 32
 symbols) when ``SETTLE`` is longer. The search filter then takes effect
-before the SOF of the carrier's frame 1, if the restart came 256 symbols
-before an SOF as in the acquisition trials. At roll-off 0.05 the matched
-filter leaves a carrier offset by 5% of the symbol rate or more with no
-timing signal (timing specification, section 11), while the search filter
-of that roll-off, the RRC of roll-off 0.35, keeps both band edges of a
-carrier offset by up to 10% (filter engine specification, section 7).
+1,060 symbols after the restart, which is before the SOF of frame 1 of a
+carrier restarted 256 symbols before an SOF (the acquisition trials of
+the test plan, section 2.1). At roll-off 0.05 the matched filter leaves a
+carrier offset by 5% of the symbol rate or more with no timing signal
+(timing specification, section 11), while the search filter of that
+roll-off, the RRC of roll-off 0.35, keeps both band edges of a carrier
+offset by up to 10% (filter engine specification, section 7).
 
 The search filter passes a neighbour 20 dB stronger whose band starts at
 the carrier's band edge at an ISR of 4.3 dB at roll-off 0.05, and the
 matched filter at -35 dB or less, so search starts matched at every
-roll-off. At
-offsets up to about 5% the matched filter also detects better. A pending
-header and its confirming frame are filtered as their SOFs were. The flag
-is cleared by a restart, by the ``HDR_OK`` of a confirming header or in
-reacquire, by a settle timeout in frame lock and by the reacquire timeout,
-so every new search after a lock starts matched. The short first dwell is
-not taken again after a lock.
+roll-off. At offsets up to about 5% the matched filter also detects
+better. A pending header and its confirming frame are filtered as their
+SOFs were. The flag is cleared by a restart, by the ``HDR_OK`` of a
+confirming header or in reacquire, by a settle timeout in frame lock and
+by the reacquire timeout, so every new search after a lock starts matched.
+The short first dwell is not taken again after a lock.
 
 No unit ahead of the symbol queue reads the mode as a level. Every change
 of a carrier's mode is sent on ``acq_mode`` as the carrier's full mode with

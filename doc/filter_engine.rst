@@ -377,15 +377,14 @@ half-band filter attenuates the outer edge of the search band by 0.41 dB.
 At roll-off 0.05 the search filter is the RRC of roll-off 0.35 (the taps of
 that roll-off's RRC set). Its passband still holds both band edges of a
 carrier offset by 10% of its symbol rate, attenuated, so the timing loop
-has a timing signal, and its noise bandwidth is one symbol rate, so a
-header sliced through it decodes nearly as well as through the matched
-filter. It passes less of a neighbour whose band starts at the carrier's
-band edge than a lowpass would. The generator gives the figures in the
-following table at 2 samples per symbol. At 2.5 and 3 samples per symbol
-the RRC's figures differ by at most 0.012 dB and the lowpass's by at most
-0.3 dB. The lowpass is the one the other roll-offs use. The gains are those at the upper band edge of a
-carrier offset by +10% (0.575 and 0.625 symbol rates), and the loss and
-the neighbour ISR are taken as in section 6.
+has a timing signal. Its noise bandwidth is one symbol rate, and it passes
+less of a neighbour whose band starts at the carrier's band edge than the
+lowpass of the other roll-offs would. The generator gives the figures of
+both in the following table at 2 samples per symbol. At 2.5 and 3 samples
+per symbol the RRC's figures differ by at most 0.012 dB and the lowpass's
+by at most 0.3 dB. The gains are those at the upper band edge of a carrier
+offset by +10% (0.575 and 0.625 symbol rates), and the loss and the
+neighbour ISR are taken as in section 6.
 
 ==================  =========  =========  ==========  ===========  ===========
 Filter at 0.05      Gain at    Gain at    Noise       ISI + noise  Neighbour
