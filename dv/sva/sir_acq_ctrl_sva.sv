@@ -16,7 +16,7 @@ module sir_acq_ctrl_sva (
     input wire [191:0] seq_q,
     input wire [191:0] bar_seq_q,
     input wire [ 15:0] bar_q,
-    input wire [ 95:0] budget,
+    input wire         bar_hold,
     input wire         bar_live,
     input wire [  3:0] fs_bar_car,
     input wire [ 11:0] fs_bar_seq,
@@ -37,11 +37,12 @@ module sir_acq_ctrl_sva (
 );
 
   localparam integer REGION = 128;
-  localparam integer HOLD_MAX = 48;
-  localparam integer REFILL = 20;
+  localparam integer HOLD_SPACING = 952;
+  localparam integer HDR_LEN = 36;
   localparam integer RESTART_WINDOW = 1024;
   localparam integer CFG_W = 320;
   localparam integer CFG_RATIO_LSB = 3;
+  localparam integer CFG_SPSFRAC_LSB = 16;
   localparam integer CFG_STEP_LSB = 64;
 
   // one symbol every two clocks
@@ -66,72 +67,72 @@ module sir_acq_ctrl_sva (
     end
   end
 
-  // Unless the wait budget was empty by the request clock. The budget holds
-  // HOLD_MAX pairs, loses one per pair written while held and gains one per
-  // REFILL pairs written while not held.
-  reg [127:0] wr_last_q;
+  // A barrier holds when it lies within the header of the carrier's last
+  // held barrier or at least HOLD_SPACING symbols after it, or when no
+  // barrier has held since the restart. Distances are taken on unwrapped
+  // symbol indices.
+  longint issued_q[16];
+  longint held_at_q[16];
+  bit     held_any_q[16];
+  bit     hold_ref;
+  always_comb begin
+    automatic longint at = issued_q[fs_bar_car] + longint'(12'(fs_bar_seq - seq_q[fs_bar_car*12+:12]));
+    automatic longint ahead = at - held_at_q[fs_bar_car];
+    hold_ref = !held_any_q[fs_bar_car] || ahead >= HOLD_SPACING || (ahead >= 0 && ahead <= HDR_LEN);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 16; k++) begin
+        issued_q[k]   <= 0;
+        held_at_q[k]  <= 0;
+        held_any_q[k] <= 1'b0;
+      end
+    end else begin
+      if (rd_en) issued_q[grant_car] <= issued_q[grant_car] + 1;
+      if (bar_live && hold_ref) begin
+        held_at_q[fs_bar_car]  <= issued_q[fs_bar_car] +
+                                  longint'(12'(fs_bar_seq - seq_q[fs_bar_car*12+:12]));
+        held_any_q[fs_bar_car] <= 1'b1;
+      end
+      if (rf_restart_valid) begin
+        issued_q[rf_restart_car]   <= 0;
+        held_any_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  a_hold_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) bar_live |-> bar_hold == hold_ref);
+
+  // A held wait ends at its release, or once the carrier has been held for 56
+  // of its symbol periods, 7 R (512 + SPSFRAC) / 16 clocks, by the request clock.
+  int         waited_q [16];
   reg [ 15:0] expired_q;
-  int         budget_q [16];
-  int         unheld_q [16];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_last_q <= '0;
       expired_q <= 16'd0;
-      for (int k = 0; k < 16; k++) begin
-        budget_q[k] <= HOLD_MAX;
-        unheld_q[k] <= 0;
-      end
+      for (int k = 0; k < 16; k++) waited_q[k] <= 0;
     end else begin
-      wr_last_q <= wr_ptr;
       for (int k = 0; k < 16; k++) begin
         automatic bit held = bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12];
-        automatic bit wrote = wr_ptr[k*8+:8] != wr_last_q[k*8+:8];
-        automatic int left = budget_q[k] - int'(wrote && held && budget_q[k] > 0);
-        expired_q[k] <= (left == 0);
-        if (rf_restart_valid && rf_restart_car == k) begin
-          budget_q[k]       <= HOLD_MAX;
-          unheld_q[k]       <= 0;
-          wr_last_q[k*8+:8] <= 8'd0;
-        end else if (wrote && held) begin
-          budget_q[k] <= left;
-        end else if (wrote) begin
-          unheld_q[k] <= (unheld_q[k] + 1) % REFILL;
-          if (unheld_q[k] == REFILL - 1 && budget_q[k] < HOLD_MAX) budget_q[k] <= budget_q[k] + 1;
-        end
+        automatic int limit = int'(rf_cfg[k*CFG_W+CFG_RATIO_LSB+:8]) *
+                              (512 + int'(rf_cfg[k*CFG_W+CFG_SPSFRAC_LSB+:8])) * 7 / 16;
+        expired_q[k] <= held && waited_q[k] >= limit;
+        if (!held || (rf_restart_valid && rf_restart_car == k)) waited_q[k] <= 0;
+        else waited_q[k] <= waited_q[k] + 1;
       end
     end
   end
 
-  // the controller's budget follows the rule, so waits close together never
-  // add more than HOLD_MAX pairs of backlog
-  generate
-    for (genvar k = 0; k < 16; k++) begin : g_budget
-      a_wait_budget :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        int'(budget[k*6+:6]) == budget_q[k] && budget_q[k] <= HOLD_MAX);
-    end
-  endgenerate
-
-  // Every header wait ends within HOLD_MAX pairs written while held. The
-  // expired carrier then waits for its grant among up to 16 requesters, two
-  // clocks each, in which a 50 Msym/s carrier writes up to 4 more pairs.
-  int wait_q[16];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < 16; k++) wait_q[k] <= 0;
-    end else begin
-      for (int k = 0; k < 16; k++) begin
-        automatic bit held = bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12];
-        automatic bit wrote = wr_ptr[k*8+:8] != wr_last_q[k*8+:8];
-        if (!held || (rf_restart_valid && rf_restart_car == k)) wait_q[k] <= 0;
-        else if (wrote) wait_q[k] <= wait_q[k] + 1;
-      end
-    end
-  end
+  // The expired carrier then waits for its grant among up to 16 requesters,
+  // two clocks each.
   generate
     for (genvar k = 0; k < 16; k++) begin : g_wait
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_q[k] <= HOLD_MAX + 4);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        waited_q[k] <= int'(rf_cfg[k*CFG_W+CFG_RATIO_LSB+:8]) *
+                       (512 + int'(rf_cfg[k*CFG_W+CFG_SPSFRAC_LSB+:8])) * 7 / 16 + 2 * 16 + 2);
     end
   endgenerate
 
@@ -250,7 +251,7 @@ bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .seq_q           (u_issue.seq_q),
     .bar_seq_q       (u_issue.bar_seq_q),
     .bar_q           (u_issue.bar_q),
-    .budget          (u_issue.budget_q),
+    .bar_hold        (u_issue.bar_hold),
     .bar_live        (u_issue.bar_live),
     .fs_bar_car      (fs_bar_car),
     .fs_bar_seq      (fs_bar_seq),

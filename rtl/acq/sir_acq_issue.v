@@ -41,10 +41,15 @@ module sir_acq_issue (
   // The registered request adds one clock to the count, so a load of 6 gives
   // exactly one symbol per carrier every 8 clocks.
   localparam [COOL_W-1:0] CAR_GAP = 3'd6;
-  localparam integer BUDGET_W = 6;
-  localparam integer REFILL_W = 5;
-  localparam [BUDGET_W-1:0] HOLD_MAX = SIR_SQ_HOLD_MAX[BUDGET_W-1:0];
-  localparam [REFILL_W-1:0] REFILL_LAST = 5'd19;  // one pair back per 20 written unheld
+  // A held wait expires after 56 symbol periods, which no release within the
+  // plan reaches. The wait adds at most 56 pairs, and 16 symbols written
+  // drain at least one, so a barrier holds only 17 x 56 symbols after the
+  // last held one.
+  localparam integer HOLD_PERIODS = 56;
+  localparam integer HOLD_SYMS = 17 * HOLD_PERIODS;
+  localparam [SIR_SEQ_W-1:0] HOLD_SPACING = HOLD_SYMS[SIR_SEQ_W-1:0];
+  localparam [SIR_SEQ_W-1:0] HOLD_REPLACE = SIR_HDR_LEN[SIR_SEQ_W-1:0];
+  localparam integer LIMIT_W = SIR_CFG_RATIO_W + 9;
   localparam integer LEVEL_W = 3;
 
   input wire clk;
@@ -83,18 +88,19 @@ module sir_acq_issue (
   reg  [   SIR_CAR_W-1:0] rr_q;
   reg                     slot_q;
 
+  // last held barrier, and whether issue is still within HOLD_SPACING of it
+  reg  [NC*SIR_SEQ_W-1:0] held_seq_q;
+  reg  [          NC-1:0] recent_q;
+
   // ==========================================================================
   // Requests
   // ==========================================================================
   wire [          NC-1:0] request;
   wire [  NC*LEVEL_W-1:0] level;
 
-  // Wait budget. A pair written while held takes one, and every 20 pairs
-  // written while not held give one back, so a run of waits close together
-  // leaves no more backlog than one wait of HOLD_MAX pairs.
-  reg  [   NC*PTR_W-1:0] wr_last_q;
-  reg  [NC*BUDGET_W-1:0] budget_q;
-  reg  [NC*REFILL_W-1:0] refill_q;
+  // Header-wait expiry, counted in clocks while held
+  reg  [ NC*LIMIT_W-1:0] limit_q;
+  reg  [ NC*LIMIT_W-1:0] waited_q;
   wire [         NC-1:0] held;
   wire [         NC-1:0] expired;
 
@@ -105,41 +111,21 @@ module sir_acq_issue (
       wire enabled = rf_cfg[g*SIR_CFG_W+SIR_CFG_ENABLE];
       wire [PTR_W-1:0] count = wr_ptr[g*PTR_W+:PTR_W] - rd_ptr_q[g*PTR_W+:PTR_W];
       wire filled = (count != {PTR_W{1'b0}});
-      wire written = (wr_ptr[g*PTR_W+:PTR_W] != wr_last_q[g*PTR_W+:PTR_W]);
-      wire [BUDGET_W-1:0] budget = budget_q[g*BUDGET_W+:BUDGET_W];
-      wire [REFILL_W-1:0] refill = refill_q[g*REFILL_W+:REFILL_W];
-      wire take = written && held[g] && (budget != {BUDGET_W{1'b0}});
-      wire [BUDGET_W-1:0] budget_left = budget - {{(BUDGET_W - 1) {1'b0}}, take};
+      wire [LIMIT_W-1:0] waited = waited_q[g*LIMIT_W+:LIMIT_W];
       assign held[g] = bar_q[g] &&
                        (seq_q[g*SIR_SEQ_W+:SIR_SEQ_W] == bar_seq_q[g*SIR_SEQ_W+:SIR_SEQ_W]);
-      assign expired[g] = (budget_left == {BUDGET_W{1'b0}});
+      assign expired[g] = held[g] && (waited >= limit_q[g*LIMIT_W+:LIMIT_W]);
       wire cooled = (cool_q[g*COOL_W+:COOL_W] == {COOL_W{1'b0}});
       wire clearing = rf_restart_valid && (rf_restart_car == g);
       assign request[g] = enabled && filled && (!held[g] || expired[g]) && cooled && !clearing;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wr_last_q[g*PTR_W+:PTR_W]       <= {PTR_W{1'b0}};
-          budget_q[g*BUDGET_W+:BUDGET_W]  <= HOLD_MAX;
-          refill_q[g*REFILL_W+:REFILL_W]  <= {REFILL_W{1'b0}};
-        end else if (clearing) begin
-          wr_last_q[g*PTR_W+:PTR_W]       <= {PTR_W{1'b0}};
-          budget_q[g*BUDGET_W+:BUDGET_W]  <= HOLD_MAX;
-          refill_q[g*REFILL_W+:REFILL_W]  <= {REFILL_W{1'b0}};
-        end else begin
-          wr_last_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
-          if (written && held[g]) begin
-            budget_q[g*BUDGET_W+:BUDGET_W] <= budget_left;
-          end else if (written) begin
-            if (refill == REFILL_LAST) begin
-              refill_q[g*REFILL_W+:REFILL_W] <= {REFILL_W{1'b0}};
-              if (budget != HOLD_MAX) begin
-                budget_q[g*BUDGET_W+:BUDGET_W] <= budget + 1'b1;
-              end
-            end else begin
-              refill_q[g*REFILL_W+:REFILL_W] <= refill + 1'b1;
-            end
-          end
+          waited_q[g*LIMIT_W+:LIMIT_W] <= {LIMIT_W{1'b0}};
+        end else if (!held[g] || clearing) begin
+          waited_q[g*LIMIT_W+:LIMIT_W] <= {LIMIT_W{1'b0}};
+        end else if (!expired[g]) begin
+          waited_q[g*LIMIT_W+:LIMIT_W] <= waited + 1'b1;
         end
       end
 
@@ -224,6 +210,37 @@ module sir_acq_issue (
   wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
   wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);
 
+  // ==========================================================================
+  // Barrier decision
+  // ==========================================================================
+  // Whether a barrier holds is decided from symbol indices alone, so it does
+  // not depend on when the carrier's pairs are written. A barrier within the
+  // header of the held one replaces it and holds, as does one at least
+  // HOLD_SPACING symbols after it. Any other barrier is passed. Away from a
+  // recent held barrier the index difference may have wrapped, so such a
+  // barrier holds without the compare.
+  wire [SIR_SEQ_W-1:0] bar_dist = fs_bar_seq - held_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W];
+  wire bar_hold = !recent_q[fs_bar_car] || (bar_dist >= HOLD_SPACING) ||
+                  (bar_dist <= HOLD_REPLACE);
+
+  // Expiry limit of the carrier, 56 periods of R (512 + SPSFRAC) / 128
+  // clocks, one multiply per held barrier. It is in place when the wait can
+  // first start.
+  wire [SIR_CFG_RATIO_W-1:0] bar_ratio =
+      rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
+  wire [9:0] bar_frac = {2'b10, rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8]};
+  wire [LIMIT_W:0] bar_period = bar_ratio * bar_frac;
+  wire [LIMIT_W+3:0] bar_product = {bar_period, 3'b000} - {3'b000, bar_period};
+  wire unused_product = &{1'b0, bar_product[3:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= {NC * LIMIT_W{1'b0}};
+    end else if (bar_live && bar_hold) begin
+      limit_q[fs_bar_car*LIMIT_W+:LIMIT_W] <= bar_product[LIMIT_W+3:4];
+    end
+  end
+
   // spacing counters run down to zero
   wire [NC*COOL_W-1:0] cool_next;
 
@@ -243,6 +260,8 @@ module sir_acq_issue (
       cool_q    <= {NC * COOL_W{1'b0}};
       rr_q      <= {SIR_CAR_W{1'b0}};
       slot_q    <= 1'b0;
+      held_seq_q <= {NC * SIR_SEQ_W{1'b0}};
+      recent_q  <= {NC{1'b0}};
     end else begin
       slot_q <= !slot_q;
       cool_q <= cool_next;
@@ -254,18 +273,26 @@ module sir_acq_issue (
         if (grant_seq == bar_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W]) begin
           bar_q[grant_car] <= 1'b0;
         end
+        if (grant_seq == held_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W] + HOLD_SPACING) begin
+          recent_q[grant_car] <= 1'b0;
+        end
       end
       if (rel_live) begin
         bar_q[fs_rel_car] <= 1'b0;
       end
       if (bar_live) begin
-        bar_q[fs_bar_car]                          <= 1'b1;
+        bar_q[fs_bar_car]                          <= bar_hold;
         bar_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq;
+        if (bar_hold) begin
+          held_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq;
+          recent_q[fs_bar_car]                        <= 1'b1;
+        end
       end
       if (rf_restart_valid) begin
         rd_ptr_q[rf_restart_car*PTR_W+:PTR_W]      <= {PTR_W{1'b0}};
         seq_q[rf_restart_car*SIR_SEQ_W+:SIR_SEQ_W] <= {SIR_SEQ_W{1'b0}};
         bar_q[rf_restart_car]                      <= 1'b0;
+        recent_q[rf_restart_car]                   <= 1'b0;
         cool_q[rf_restart_car*COOL_W+:COOL_W]      <= {COOL_W{1'b0}};
       end
     end
