@@ -375,11 +375,12 @@ slicing) and 36 for an HDR in lock and for noise.
 6.2 Worst Case
 --------------
 
-A header wait ends when the release arrives or when ``SIR_SQ_HOLD_MAX`` (48)
-symbols of the carrier have been written during the wait (acquisition
-controller specification, section 3.3). Each carrier's bound is therefore
-48 of its own symbol periods after the first data symbol, 408 clocks at
-50 Msym/s and 20,400 clocks at 1 Msym/s. The wait includes the header
+A held header wait ends at its release, and expires only after 56 of the
+carrier's symbol periods (acquisition controller specification, section
+3.3). The engine's bound is ``SIR_SQ_HOLD_MAX`` (48) of the carrier's own
+symbol periods after the first data symbol, 408 clocks at 50 Msym/s and
+20,400 clocks at 1 Msym/s, which leaves the pipeline to the issue within
+the expiry. The wait includes the header
 decoder and the noise job, which the release waits for (section 7).
 
 The plan check refuses plans whose symbol rates sum past 128 Msym/s
@@ -484,7 +485,12 @@ The result on ``hd_out`` is accepted only for a carrier with a header in
 flight and only with the current generation. Any other result is dropped. A
 result with ``ok`` and a modulation other than 3 is a success and raises
 HDR_OK. A failed result, a header that could not be sliced (section 11), and
-HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. A failure
+HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. So does a
+header that still has no result when its first data symbol reaches the
+flywheel, which treats that frame as lost (section 5), and a later result
+for it is dropped. A header wait that the acquisition controller did not
+hold, or that expired there, therefore reaches both units as a failed
+header. A failure
 releases the barrier at once. A success releases it once the header noise of
 the frame has been sent or dropped (section 10), because the demapper applies
 that value only if it arrives before the first data symbol. Releases and

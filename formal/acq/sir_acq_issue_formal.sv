@@ -116,6 +116,10 @@ module sir_acq_issue_formal (
       if (started_q && !(rf_restart_valid && rf_restart_car == k)) begin
         assume (rf_gen[k*SIR_GEN_W+:SIR_GEN_W] == gen_q[k*SIR_GEN_W+:SIR_GEN_W]);
         assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_ENABLE] == cfg_q[k*SIR_CFG_W+SIR_CFG_ENABLE]);
+        assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W] ==
+                cfg_q[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W]);
+        assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8] ==
+                cfg_q[k*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8]);
       end
       if (!rst_n || (restart_prev_q && restart_car_prev_q == k)) begin
         assume (wr_ptr[k*PTR_W+:PTR_W] == {PTR_W{1'b0}});
@@ -143,27 +147,43 @@ module sir_acq_issue_formal (
   reg [       NC-1:0] bar_d2_q;
   reg [SIR_SEQ_W-1:0] bar_seq_d2_q [0:NC-1];
 
-  // HOLD_MAX pairs written during the wait by the request clock, two clocks
-  // before the issue. A carrier is held from the issue of the symbol before
-  // its barrier symbol until the barrier symbol is issued, because the issue
-  // logic clears the barrier at its grant.
-  reg [       NC-1:0] expired_d1_q;
-  reg [       NC-1:0] expired_d2_q;
-  reg [ NC*PTR_W-1:0] hold_base_q;
-  wire [      NC-1:0] expired;
-  wire [      NC-1:0] held;
+  // Barrier decision. A barrier holds when no barrier has held since the
+  // restart, or when it lies within the header of the last held barrier or
+  // at least 17 x 56 symbols after it. The proof depth issues too few symbols
+  // for the seq distance to wrap.
+  localparam [SIR_SEQ_W-1:0] HOLD_SPACING = 17 * 56;
+  reg  [       NC-1:0] held_any_q;
+  reg  [SIR_SEQ_W-1:0] held_seq_q [0:NC-1];
+  wire [SIR_SEQ_W-1:0] bar_dist = fs_bar_seq - held_seq_q[fs_bar_car];
+  wire bar_hold = !held_any_q[fs_bar_car] || (bar_dist >= HOLD_SPACING) ||
+                  (bar_dist <= SIR_HDR_LEN[SIR_SEQ_W-1:0]);
+
+  // Wait expired by the request clock, two clocks before the issue: held for
+  // 56 symbol periods, 7 R (512 + SPSFRAC) / 16 clocks. A carrier is held
+  // from the issue of the symbol before its barrier symbol until the barrier
+  // symbol is issued, because the issue logic clears the barrier at its grant.
+  localparam integer WAIT_W = 18;
+  reg  [       NC-1:0] expired_d1_q;
+  reg  [       NC-1:0] expired_d2_q;
+  reg  [ NC*WAIT_W-1:0] waited_q;
+  wire [       NC-1:0] expired;
+  wire [       NC-1:0] held;
 
   genvar g;
   generate
     for (g = 0; g < NC; g = g + 1) begin : g_expired
-      wire [PTR_W-1:0] waited = wr_ptr[g*PTR_W+:PTR_W] - hold_base_q[g*PTR_W+:PTR_W];
       wire issuing = iss_valid && (iss_car == g);
       wire [SIR_SEQ_W-1:0] next_seq = issuing ? iss_seq + 1'b1 : next_seq_q[g];
+      wire [SIR_CFG_RATIO_W-1:0] ratio = rf_cfg[g*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
+      wire [7:0] spsfrac = rf_cfg[g*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8];
+      wire [WAIT_W+3:0] limit = (22'(ratio) * (22'd512 + 22'(spsfrac)) * 22'd7) >> 4;
       assign held[g] = bar_q[g] && (next_seq == bar_seq_q[g]);
-      assign expired[g] = (waited >= SIR_SQ_HOLD_MAX[PTR_W-1:0]);
+      assign expired[g] = held[g] && (22'(waited_q[g*WAIT_W+:WAIT_W]) >= limit);
       always @(posedge clk) begin
-        if (!rst_n || !held[g]) begin
-          hold_base_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
+        if (!rst_n || !held[g] || (rf_restart_valid && rf_restart_car == g)) begin
+          waited_q[g*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        end else if (!(&waited_q[g*WAIT_W+:WAIT_W])) begin
+          waited_q[g*WAIT_W+:WAIT_W] <= waited_q[g*WAIT_W+:WAIT_W] + 1'b1;
         end
       end
     end
@@ -180,7 +200,9 @@ module sir_acq_issue_formal (
       bar_q      <= {NC{1'b0}};
       bar_d1_q   <= {NC{1'b0}};
       bar_d2_q   <= {NC{1'b0}};
+      held_any_q <= {NC{1'b0}};
       for (k = 0; k < NC; k = k + 1) begin
+        held_seq_q[k]   <= {SIR_SEQ_W{1'b0}};
         since_q[k]      <= CAR_GAP[GAP_W-1:0];
         next_seq_q[k]   <= {SIR_SEQ_W{1'b0}};
         bar_seq_q[k]    <= {SIR_SEQ_W{1'b0}};
@@ -201,6 +223,7 @@ module sir_acq_issue_formal (
           since_q[k]    <= CAR_GAP[GAP_W-1:0];
           next_seq_q[k] <= {SIR_SEQ_W{1'b0}};
           bar_q[k]      <= 1'b0;
+          held_any_q[k] <= 1'b0;
         end else begin
           if (iss_valid && iss_car == k) begin
             since_q[k]    <= 1;
@@ -209,13 +232,17 @@ module sir_acq_issue_formal (
             since_q[k] <= since_q[k] + 1'b1;
           end
           if (bar_live && fs_bar_car == k) begin
-            bar_q[k]     <= 1'b1;
+            bar_q[k]     <= bar_hold;
             bar_seq_q[k] <= fs_bar_seq;
+            if (bar_hold) begin
+              held_any_q[k] <= 1'b1;
+              held_seq_q[k] <= fs_bar_seq;
+            end
           end else if (rel_live && fs_rel_car == k) begin
             bar_q[k] <= 1'b0;
           end else if (iss_valid && iss_car == k && iss_seq == bar_seq_q[k]) begin
-            // A barrier passed at the end of its budget is spent, as in the issue
-            // logic. Kept, it would be met again when the seq wraps.
+            // An expired barrier is spent, as in the issue logic. Kept, it
+            // would be met again when the seq wraps.
             bar_q[k] <= 1'b0;
           end
         end
