@@ -190,6 +190,17 @@ module sir_acq_issue_formal (
   endgenerate
 
   wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
+
+  // A barrier names a symbol not yet issued and less than half the seq range
+  // ahead, as the checker of the controller asserts for the frame
+  // synchronizer, so issue meets it before the symbol that forgets it.
+  wire [SIR_SEQ_W-1:0] bar_ahead = fs_bar_seq - next_seq_q[fs_bar_car];
+
+  always @(*) begin
+    if (started_q && bar_live) begin
+      assume (bar_ahead < 12'd2000);
+    end
+  end
   wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);
 
   always @(posedge clk or negedge rst_n) begin

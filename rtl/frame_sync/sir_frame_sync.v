@@ -297,6 +297,11 @@ module sir_frame_sync (
   wire [    NC*SIR_PHASE_W-1:0] load_phase;
   wire [     NC*SIR_FREQ_W-1:0] load_freq;
 
+  // A header that was lost at its first data symbol is no longer waited for,
+  // so it does not go to the decoder.
+  wire job_hd_in_valid;
+  assign hd_in_valid = job_hd_in_valid && (hdr_state[hd_in_car*2+:2] == 2'd1);
+
   sir_fs_hdr u_hdr (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -371,7 +376,7 @@ module sir_frame_sync (
       .st_wr_en        (s0_valid),
       .st_wr_addr      ({s0_car, s0_count[SLOT_W-1:0]}),
       .st_wr_data      ({s0_tag[SIR_TAG_SAT], s0_i, s0_q}),
-      .hd_in_valid     (hd_in_valid),
+      .hd_in_valid     (job_hd_in_valid),
       .hd_in_car       (hd_in_car),
       .hd_in_gen       (hd_in_gen),
       .hd_in_bits      (hd_in_bits),
