@@ -18,6 +18,7 @@ module sir_acq_issue (
     fs_bar_car,
     fs_bar_gen,
     fs_bar_seq,
+    fs_bar_free,
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen,
@@ -26,7 +27,11 @@ module sir_acq_issue (
     iss_mid_i,
     iss_mid_q,
     iss_on_i,
-    iss_on_q
+    iss_on_q,
+    pass_valid,
+    pass_car,
+    pass_gen,
+    pass_seq
 );
 
   `include "sir_defs.vh"
@@ -41,14 +46,14 @@ module sir_acq_issue (
   // The registered request adds one clock to the count, so a load of 6 gives
   // exactly one symbol per carrier every 8 clocks.
   localparam [COOL_W-1:0] CAR_GAP = 3'd6;
-  // A held wait expires after 56 symbol periods, which no release within the
-  // plan reaches. The wait adds at most 56 pairs, and 16 symbols written
-  // drain at least one, so a barrier holds only 17 x 56 symbols after the
-  // last held one.
-  localparam integer HOLD_PERIODS = 56;
-  localparam integer HOLD_SYMS = 17 * HOLD_PERIODS;
-  localparam [SIR_SEQ_W-1:0] HOLD_SPACING = HOLD_SYMS[SIR_SEQ_W-1:0];
+  // Wait budget in 1/1024 pair. A held wait is charged 49 pairs, and the
+  // budget caps the backlog at 110 pairs.
+  localparam integer FRAC_W = 10;
+  localparam integer DEBT_W = 7 + FRAC_W;
+  localparam [DEBT_W-1:0] CHARGE = 17'd50176;
+  localparam [DEBT_W-1:0] DEBT_CAP = 17'd112640;
   localparam [SIR_SEQ_W-1:0] HOLD_REPLACE = SIR_HDR_LEN[SIR_SEQ_W-1:0];
+  localparam [SIR_SEQ_W-1:0] HOLD_FORGET = 12'd2048;
   localparam integer LIMIT_W = SIR_CFG_RATIO_W + 9;
   localparam integer LEVEL_W = 3;
 
@@ -67,6 +72,7 @@ module sir_acq_issue (
   input wire [SIR_CAR_W-1:0] fs_bar_car;
   input wire [SIR_GEN_W-1:0] fs_bar_gen;
   input wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  input wire fs_bar_free;
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [SIR_GEN_W-1:0] fs_rel_gen;
@@ -76,6 +82,10 @@ module sir_acq_issue (
   output wire [SW-1:0] iss_mid_q;
   output wire [SW-1:0] iss_on_i;
   output wire [SW-1:0] iss_on_q;
+  output reg pass_valid;
+  output reg [SIR_CAR_W-1:0] pass_car;
+  output reg [SIR_GEN_W-1:0] pass_gen;
+  output reg [SIR_SEQ_W-1:0] pass_seq;
 
   // ==========================================================================
   // Per-carrier issue state
@@ -88,8 +98,10 @@ module sir_acq_issue (
   reg  [   SIR_CAR_W-1:0] rr_q;
   reg                     slot_q;
 
-  // last held barrier, and whether issue is still within HOLD_SPACING of it
+  // last held barrier, its backlog before the charge, and whether issue is
+  // still within HOLD_FORGET of it
   reg  [NC*SIR_SEQ_W-1:0] held_seq_q;
+  reg  [   NC*DEBT_W-1:0] held_debt_q;
   reg  [          NC-1:0] recent_q;
 
   // ==========================================================================
@@ -213,32 +225,172 @@ module sir_acq_issue (
   // ==========================================================================
   // Barrier decision
   // ==========================================================================
-  // Whether a barrier holds is decided from symbol indices alone, so it does
-  // not depend on when the carrier's pairs are written. A barrier within the
-  // header of the held one replaces it and holds, as does one at least
-  // HOLD_SPACING symbols after it. Any other barrier is passed. Away from a
-  // recent held barrier the index difference may have wrapped, so such a
-  // barrier holds without the compare.
+  // A barrier holds from its arrival while its decision is made over five
+  // clocks, far ahead of the barrier symbol. The decision uses only symbol
+  // indices and the carrier's own settings, so it does not depend on when
+  // the carrier's pairs are written. The backlog left by the last held wait
+  // drains by at least 1 - 8 / C pairs per symbol issued, C being the
+  // carrier's clocks per symbol. A barrier holds when its wait fits under
+  // the cap, and a free detection only while one more wait fits.
   wire [SIR_SEQ_W-1:0] bar_dist = fs_bar_seq - held_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W];
-  wire bar_hold = !recent_q[fs_bar_car] || (bar_dist >= HOLD_SPACING) ||
-                  (bar_dist <= HOLD_REPLACE);
+  wire [DEBT_W-1:0] bar_debt = held_debt_q[fs_bar_car*DEBT_W+:DEBT_W];
+  wire bar_recent = recent_q[fs_bar_car];
+  wire [7:0] bar_ratio = rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:8];
+  wire [7:0] bar_spsfrac = rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8];
+  wire [15:0] unused_entry;
+  wire [19:0] ratio_inverse;
+  wire [19:0] sps_inverse;
+
+  sir_rf_rate_rom u_rate_rom (
+      .ratio  (bar_ratio),
+      .entry  (unused_entry),
+      .inverse(ratio_inverse)
+  );
+
+  sir_rf_sps_rom u_sps_rom (
+      .spsfrac(bar_spsfrac),
+      .inverse(sps_inverse)
+  );
+
+  // stage d1: backlog at the last held barrier, table entries rounded up
+  reg                 valid_d1;
+  reg [SIR_CAR_W-1:0] car_d1;
+  reg [SIR_GEN_W-1:0] gen_d1;
+  reg [SIR_SEQ_W-1:0] seq_d1;
+  reg                 free_d1;
+  reg [SIR_SEQ_W-1:0] dist_d1;
+  reg [   DEBT_W-1:0] base_d1;
+  reg [         10:0] ratio_d1;
+  reg [         10:0] sps_d1;
+
+  // stage d2: 8 / C in 1/256, rounded up
+  reg                 valid_d2;
+  reg [SIR_CAR_W-1:0] car_d2;
+  reg [SIR_GEN_W-1:0] gen_d2;
+  reg [SIR_SEQ_W-1:0] seq_d2;
+  reg                 free_d2;
+  reg [SIR_SEQ_W-1:0] dist_d2;
+  reg [   DEBT_W-1:0] base_d2;
+  reg [         21:0] slope_d2;
+
+  // stage d3: drain per symbol in 1/1024 pair
+  reg                 valid_d3;
+  reg [SIR_CAR_W-1:0] car_d3;
+  reg [SIR_GEN_W-1:0] gen_d3;
+  reg [SIR_SEQ_W-1:0] seq_d3;
+  reg                 free_d3;
+  reg [SIR_SEQ_W-1:0] dist_d3;
+  reg [   DEBT_W-1:0] base_d3;
+  reg [   FRAC_W:0]   rate_d3;
+
+  // stage d4: drain since the last held barrier
+  reg                 valid_d4;
+  reg [SIR_CAR_W-1:0] car_d4;
+  reg [SIR_GEN_W-1:0] gen_d4;
+  reg [SIR_SEQ_W-1:0] seq_d4;
+  reg                 free_d4;
+  reg [   DEBT_W-1:0] base_d4;
+  reg [SIR_SEQ_W+FRAC_W:0] drain_d4;
+
+  // A barrier within the header of the held one replaces it before its wait
+  // began, so the held charge is returned.
+  wire bar_replace = (bar_dist <= HOLD_REPLACE);
+  wire [DEBT_W-1:0] bar_base = !bar_recent ? {DEBT_W{1'b0}} :
+                               bar_replace ? bar_debt : bar_debt + CHARGE;
+
+  wire [13:0] slope_up = slope_d2[21:8] + {13'd0, (slope_d2[7:0] != 8'd0)};
+  wire [FRAC_W:0] rate_c = (slope_up >= 14'd1024) ? {(FRAC_W + 1) {1'b0}} :
+                                                   11'd1024 - slope_up[FRAC_W:0];
+
+  wire [SIR_SEQ_W+FRAC_W:0] debt_wide = {{(SIR_SEQ_W + FRAC_W + 1 - DEBT_W) {1'b0}}, base_d4};
+  wire [DEBT_W-1:0] left_d4 = (debt_wide > drain_d4) ? base_d4 - drain_d4[DEBT_W-1:0] :
+                                                       {DEBT_W{1'b0}};
+  wire [DEBT_W+1:0] need_d4 = {2'b00, left_d4} + {2'b00, CHARGE} +
+                              (free_d4 ? {2'b00, CHARGE} : {(DEBT_W + 2) {1'b0}});
+  wire hold_d4 = (need_d4 <= {2'b00, DEBT_CAP});
+  wire live_d4 = valid_d4 && (rf_gen[car_d4*SIR_GEN_W+:SIR_GEN_W] == gen_d4) &&
+                 !(rf_restart_valid && (rf_restart_car == car_d4));
+  wire pass_d4 = live_d4 && !hold_d4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+      valid_d2 <= 1'b0;
+      valid_d3 <= 1'b0;
+      valid_d4 <= 1'b0;
+    end else begin
+      valid_d1 <= bar_live;
+      valid_d2 <= valid_d1;
+      valid_d3 <= valid_d2;
+      valid_d4 <= valid_d3;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_d1   <= fs_bar_car;
+    gen_d1   <= fs_bar_gen;
+    seq_d1   <= fs_bar_seq;
+    free_d1  <= fs_bar_free;
+    dist_d1  <= bar_dist;
+    base_d1  <= bar_base;
+    ratio_d1 <= {1'b0, ratio_inverse[19:10]} + 11'd1;
+    sps_d1   <= {1'b0, sps_inverse[19:10]} + 11'd1;
+
+    car_d2   <= car_d1;
+    gen_d2   <= gen_d1;
+    seq_d2   <= seq_d1;
+    free_d2  <= free_d1;
+    dist_d2  <= dist_d1;
+    base_d2  <= base_d1;
+    slope_d2 <= ratio_d1 * sps_d1;
+
+    car_d3   <= car_d2;
+    gen_d3   <= gen_d2;
+    seq_d3   <= seq_d2;
+    free_d3  <= free_d2;
+    dist_d3  <= dist_d2;
+    base_d3  <= base_d2;
+    rate_d3  <= rate_c;
+
+    car_d4   <= car_d3;
+    gen_d4   <= gen_d3;
+    seq_d4   <= seq_d3;
+    free_d4  <= free_d3;
+    base_d4  <= base_d3;
+    drain_d4 <= dist_d3 * rate_d3;
+  end
 
   // Expiry limit of the carrier, 56 periods of R (512 + SPSFRAC) / 128
-  // clocks, one multiply per held barrier. It is in place when the wait can
+  // clocks, one multiply per barrier. It is in place when the wait can
   // first start.
-  wire [SIR_CFG_RATIO_W-1:0] bar_ratio =
+  wire [SIR_CFG_RATIO_W-1:0] bar_ratio_cfg =
       rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
-  wire [9:0] bar_frac = {2'b10, rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8]};
-  wire [LIMIT_W:0] bar_period = bar_ratio * bar_frac;
+  wire [9:0] bar_frac = {2'b10, bar_spsfrac};
+  wire [LIMIT_W:0] bar_period = bar_ratio_cfg * bar_frac;
   wire [LIMIT_W+3:0] bar_product = {bar_period, 3'b000} - {3'b000, bar_period};
-  wire unused_product = &{1'b0, bar_product[3:0]};
+  wire unused_product = &{1'b0, bar_product[3:0], unused_entry, ratio_inverse[9:0], sps_inverse[9:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_q <= {NC * LIMIT_W{1'b0}};
-    end else if (bar_live && bar_hold) begin
+    end else if (bar_live) begin
       limit_q[fs_bar_car*LIMIT_W+:LIMIT_W] <= bar_product[LIMIT_W+3:4];
     end
+  end
+
+  // passed barrier to the frame synchronizer, which fails its header
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid <= 1'b0;
+    end else begin
+      pass_valid <= pass_d4;
+    end
+  end
+
+  always @(posedge clk) begin
+    pass_car <= car_d4;
+    pass_gen <= gen_d4;
+    pass_seq <= seq_d4;
   end
 
   // spacing counters run down to zero
@@ -261,6 +413,7 @@ module sir_acq_issue (
       rr_q      <= {SIR_CAR_W{1'b0}};
       slot_q    <= 1'b0;
       held_seq_q <= {NC * SIR_SEQ_W{1'b0}};
+      held_debt_q <= {NC * DEBT_W{1'b0}};
       recent_q  <= {NC{1'b0}};
     end else begin
       slot_q <= !slot_q;
@@ -273,20 +426,27 @@ module sir_acq_issue (
         if (grant_seq == bar_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W]) begin
           bar_q[grant_car] <= 1'b0;
         end
-        if (grant_seq == held_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W] + HOLD_SPACING) begin
+        if (grant_seq == held_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W] + HOLD_FORGET) begin
           recent_q[grant_car] <= 1'b0;
         end
       end
       if (rel_live) begin
         bar_q[fs_rel_car] <= 1'b0;
       end
+
+      // decided barrier, held or passed
+      if (live_d4 && hold_d4) begin
+        held_seq_q[car_d4*SIR_SEQ_W+:SIR_SEQ_W] <= seq_d4;
+        held_debt_q[car_d4*DEBT_W+:DEBT_W]      <= left_d4;
+        recent_q[car_d4]                        <= 1'b1;
+      end
+      if (pass_d4 && (bar_seq_q[car_d4*SIR_SEQ_W+:SIR_SEQ_W] == seq_d4)) begin
+        bar_q[car_d4] <= 1'b0;
+      end
+
       if (bar_live) begin
-        bar_q[fs_bar_car]                          <= bar_hold;
+        bar_q[fs_bar_car]                          <= 1'b1;
         bar_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq;
-        if (bar_hold) begin
-          held_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq;
-          recent_q[fs_bar_car]                        <= 1'b1;
-        end
       end
       if (rf_restart_valid) begin
         rd_ptr_q[rf_restart_car*PTR_W+:PTR_W]      <= {PTR_W{1'b0}};

@@ -44,9 +44,14 @@ module sir_frame_sync (
     fs_bar_car,
     fs_bar_gen,
     fs_bar_seq,
+    fs_bar_free,
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen,
+    acq_pass_valid,
+    acq_pass_car,
+    acq_pass_gen,
+    acq_pass_seq,
     fs_evt_valid,
     fs_evt_car,
     fs_evt_gen,
@@ -109,9 +114,14 @@ module sir_frame_sync (
   output wire [SIR_CAR_W-1:0] fs_bar_car;
   output wire [SIR_GEN_W-1:0] fs_bar_gen;
   output wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  output wire fs_bar_free;
   output wire fs_rel_valid;
   output wire [SIR_CAR_W-1:0] fs_rel_car;
   output wire [SIR_GEN_W-1:0] fs_rel_gen;
+  input wire acq_pass_valid;
+  input wire [SIR_CAR_W-1:0] acq_pass_car;
+  input wire [SIR_GEN_W-1:0] acq_pass_gen;
+  input wire [SIR_SEQ_W-1:0] acq_pass_seq;
   output wire fs_evt_valid;
   output wire [SIR_CAR_W-1:0] fs_evt_car;
   output wire [SIR_GEN_W-1:0] fs_evt_gen;
@@ -320,6 +330,10 @@ module sir_frame_sync (
       .hd_in_car       (hd_in_car),
       .hfail_valid     (hfail_valid),
       .hfail_car       (hfail_car),
+      .pass_valid      (acq_pass_valid),
+      .pass_car        (acq_pass_car),
+      .pass_gen        (acq_pass_gen),
+      .pass_seq        (acq_pass_seq),
       .nv_done_valid   (nv_done_valid),
       .nv_done_car     (nv_done_car),
       .hd_out_valid    (hd_out_valid),
@@ -471,7 +485,8 @@ module sir_frame_sync (
       .fs_bar_valid    (fs_bar_valid),
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
-      .fs_bar_seq      (fs_bar_seq)
+      .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free)
   );
 
   // ==========================================================================

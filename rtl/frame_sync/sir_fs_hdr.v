@@ -20,6 +20,10 @@ module sir_fs_hdr (
     hd_in_car,
     hfail_valid,
     hfail_car,
+    pass_valid,
+    pass_car,
+    pass_gen,
+    pass_seq,
     nv_done_valid,
     nv_done_car,
     hd_out_valid,
@@ -71,6 +75,10 @@ module sir_fs_hdr (
   input wire [SIR_CAR_W-1:0] hd_in_car;
   input wire hfail_valid;
   input wire [SIR_CAR_W-1:0] hfail_car;
+  input wire pass_valid;
+  input wire [SIR_CAR_W-1:0] pass_car;
+  input wire [SIR_GEN_W-1:0] pass_gen;
+  input wire [SIR_SEQ_W-1:0] pass_seq;
   input wire nv_done_valid;
   input wire [SIR_CAR_W-1:0] nv_done_car;
   input wire hd_out_valid;
@@ -163,8 +171,17 @@ module sir_fs_hdr (
       sym_car
   )) && !(rf_restart_valid && (rf_restart_car == sym_car));
 
+  // A barrier that the acquisition controller passed fails its header at
+  // once, long before any decoder result, so the outcome does not depend on
+  // when the first data symbol arrives.
+  wire [SIR_SEQ_W-1:0] pass_first = pass_seq - SIR_EQ_LOOKAHEAD[SIR_SEQ_W-1:0];
+  wire pass_live = pass_valid && (pass_gen == gen_of(
+      pass_car
+  ));
+
   // header outcome per carrier
   reg [NC-1:0] lost;
+  reg [NC-1:0] passed;
   reg [NC-1:0] done_ok;
   reg [NC-1:0] done_fail;
   reg [NC-1:0] expired;
@@ -181,11 +198,14 @@ module sir_fs_hdr (
       expired[ca] = sent_r[ca] && (timer_r[ca] <= {{(TO_W - 1) {1'b0}}, 1'b1});
       lost[ca] = (state_r[ca] == HST_WAIT) && sym_live && (sym_car == ca[SIR_CAR_W-1:0]) &&
           (sym_seq == hdr_seq_r[ca]);
+      passed[ca] = (state_r[ca] == HST_WAIT) && pass_live && (pass_car == ca[SIR_CAR_W-1:0]) &&
+          (pass_first == hdr_seq_r[ca]);
       done_ok[ca] = (state_r[ca] == HST_WAIT) && out_live && out_good &&
-          (hd_out_car == ca[SIR_CAR_W-1:0]) && !lost[ca];
+          (hd_out_car == ca[SIR_CAR_W-1:0]) && !lost[ca] && !passed[ca];
       done_fail[ca] = (state_r[ca] == HST_WAIT) && !done_ok[ca] &&
           ((out_live && (hd_out_car == ca[SIR_CAR_W-1:0])) ||
-           (hfail_valid && (hfail_car == ca[SIR_CAR_W-1:0])) || expired[ca] || lost[ca]);
+           (hfail_valid && (hfail_car == ca[SIR_CAR_W-1:0])) || expired[ca] || lost[ca] ||
+           passed[ca]);
       evt_any[ca] = (evt_pend_r[ca] != {SIR_FSE_W{1'b0}});
     end
   end
@@ -327,7 +347,7 @@ module sir_fs_hdr (
         rel_rr_q <= rel_pick[SIR_CAR_W-1:0] + 1'b1;
       end
 
-      nv_req_valid <= out_live && out_good && !lost[hd_out_car] &&
+      nv_req_valid <= out_live && out_good && !lost[hd_out_car] && !passed[hd_out_car] &&
           !(rf_restart_valid && (rf_restart_car == hd_out_car));
       nv_req_car <= hd_out_car;
       nv_req_code <= hd_out_code;
