@@ -16,8 +16,12 @@ module sir_acq_ctrl_sva (
     input wire [191:0] seq_q,
     input wire [191:0] bar_seq_q,
     input wire [ 15:0] bar_q,
-    input wire         bar_hold,
     input wire         bar_live,
+    input wire         dec_live,
+    input wire         dec_hold,
+    input wire         dec_free,
+    input wire [  3:0] dec_car,
+    input wire [ 11:0] dec_seq,
     input wire [  3:0] fs_bar_car,
     input wire [ 11:0] fs_bar_seq,
     input wire [ 63:0] flight_q,
@@ -37,7 +41,6 @@ module sir_acq_ctrl_sva (
 );
 
   localparam integer REGION = 128;
-  localparam integer HOLD_SPACING = 952;
   localparam integer HDR_LEN = 36;
   localparam integer RESTART_WINDOW = 1024;
   localparam integer CFG_W = 320;
@@ -67,18 +70,38 @@ module sir_acq_ctrl_sva (
     end
   end
 
-  // A barrier holds when it lies within the header of the carrier's last
-  // held barrier or at least HOLD_SPACING symbols after it, or when no
-  // barrier has held since the restart. Distances are taken on unwrapped
-  // symbol indices.
+  // A barrier holds from its arrival until its decision.
+  a_bar_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bar_live && !(rf_restart_valid && rf_restart_car == fs_bar_car) |=> bar_q[$past(fs_bar_car)]);
+
+  // Wait budget, reference in real numbers with the exact drain of
+  // 1 - 1024 / (R (512 + SPSFRAC)) pairs per symbol. The unit rounds the
+  // drain down, so a decision is checked only away from the cap, by 8 pairs
+  // on the holding side. Distances are taken on unwrapped symbol indices.
   longint issued_q[16];
   longint held_at_q[16];
+  real    left_q[16];
   bit     held_any_q[16];
-  bit     hold_ref;
+  real    need_ref;
+  real    est_ref;
+  longint dec_at;
+  bit     dec_near;
   always_comb begin
-    automatic longint at = issued_q[fs_bar_car] + longint'(12'(fs_bar_seq - seq_q[fs_bar_car*12+:12]));
-    automatic longint ahead = at - held_at_q[fs_bar_car];
-    hold_ref = !held_any_q[fs_bar_car] || ahead >= HOLD_SPACING || (ahead >= 0 && ahead <= HDR_LEN);
+    automatic int ratio = int'(rf_cfg[dec_car*CFG_W+CFG_RATIO_LSB+:8]);
+    automatic int frac = int'(rf_cfg[dec_car*CFG_W+CFG_SPSFRAC_LSB+:8]);
+    automatic real drain = 1.0 - 1024.0 / (real'(ratio) * real'(512 + frac));
+    automatic longint ahead;
+    automatic real base;
+    dec_at = issued_q[dec_car] + longint'(12'(dec_seq - seq_q[dec_car*12+:12]));
+    ahead = dec_at - held_at_q[dec_car];
+    if (drain < 0.0) drain = 0.0;
+    dec_near = !held_any_q[dec_car] || (ahead < 2000);
+    base = !held_any_q[dec_car] ? 0.0 : (ahead <= HDR_LEN) ? left_q[dec_car] :
+           left_q[dec_car] + 49.0;
+    est_ref = held_any_q[dec_car] ? base - real'(ahead) * drain : 0.0;
+    if (est_ref < 0.0) est_ref = 0.0;
+    need_ref = est_ref + 49.0 + (dec_free ? 49.0 : 0.0);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -86,14 +109,15 @@ module sir_acq_ctrl_sva (
       for (int k = 0; k < 16; k++) begin
         issued_q[k]   <= 0;
         held_at_q[k]  <= 0;
+        left_q[k]     <= 0.0;
         held_any_q[k] <= 1'b0;
       end
     end else begin
       if (rd_en) issued_q[grant_car] <= issued_q[grant_car] + 1;
-      if (bar_live && hold_ref) begin
-        held_at_q[fs_bar_car]  <= issued_q[fs_bar_car] +
-                                  longint'(12'(fs_bar_seq - seq_q[fs_bar_car*12+:12]));
-        held_any_q[fs_bar_car] <= 1'b1;
+      if (dec_live && dec_hold) begin
+        held_at_q[dec_car]  <= dec_at;
+        left_q[dec_car]     <= est_ref;
+        held_any_q[dec_car] <= 1'b1;
       end
       if (rf_restart_valid) begin
         issued_q[rf_restart_car]   <= 0;
@@ -102,8 +126,11 @@ module sir_acq_ctrl_sva (
     end
   end
 
-  a_hold_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) bar_live |-> bar_hold == hold_ref);
+  a_budget_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_live && dec_near && (need_ref <= 110.0 - 8.0) |-> dec_hold);
+  a_budget_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_live && dec_near && (need_ref > 110.0) |-> !dec_hold);
 
   // A held wait ends at its release, or once the carrier has been held for 56
   // of its symbol periods, 7 R (512 + SPSFRAC) / 16 clocks, by the request clock.
@@ -251,8 +278,12 @@ bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .seq_q           (u_issue.seq_q),
     .bar_seq_q       (u_issue.bar_seq_q),
     .bar_q           (u_issue.bar_q),
-    .bar_hold        (u_issue.bar_hold),
     .bar_live        (u_issue.bar_live),
+    .dec_live        (u_issue.live_d4),
+    .dec_hold        (u_issue.hold_d4),
+    .dec_free        (u_issue.free_d4),
+    .dec_car         (u_issue.car_d4),
+    .dec_seq         (u_issue.seq_d4),
     .fs_bar_car      (fs_bar_car),
     .fs_bar_seq      (fs_bar_seq),
     .flight_q        (u_queue.flight_q),

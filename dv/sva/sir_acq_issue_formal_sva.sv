@@ -17,6 +17,9 @@ module sir_acq_issue_formal_sva (
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen,
+    dec_pass,
+    dec_car,
+    dec_seq,
     iss_valid,
     iss_tag
 );
@@ -27,7 +30,6 @@ module sir_acq_issue_formal_sva (
   localparam integer CAR_GAP = 8;
   localparam integer GAP_W = 4;
   localparam integer PTR_W = 8;
-  localparam integer HOLD_SPACING = 17 * 56;
 
   input wire clk;
   input wire rst_n;
@@ -43,6 +45,9 @@ module sir_acq_issue_formal_sva (
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [SIR_GEN_W-1:0] fs_rel_gen;
+  input wire dec_pass;
+  input wire [SIR_CAR_W-1:0] dec_car;
+  input wire [SIR_SEQ_W-1:0] dec_seq;
   input wire iss_valid;
   input wire [SIR_TAG_W-1:0] iss_tag;
 
@@ -66,20 +71,9 @@ module sir_acq_issue_formal_sva (
   logic [SIR_SEQ_W-1:0] bar_seq_d1_q[NC];
   logic [SIR_SEQ_W-1:0] bar_seq_d2_q[NC];
 
-  // Barrier decision. A barrier holds when no barrier has held since the
-  // restart, or when it lies within the header of the last held barrier or
-  // at least HOLD_SPACING symbols after it. Issue past HOLD_SPACING symbols
-  // after the held barrier forgets it, so the seq distance never wraps.
-  logic [       NC-1:0] held_any_q;
-  logic [SIR_SEQ_W-1:0] held_seq_q  [NC];
-  logic [SIR_SEQ_W-1:0] bar_dist;
-  logic                 bar_hold;
-
-  always_comb begin
-    bar_dist = fs_bar_seq - held_seq_q[fs_bar_car];
-    bar_hold = !held_any_q[fs_bar_car] || bar_dist >= SIR_SEQ_W'(HOLD_SPACING) ||
-               bar_dist <= SIR_SEQ_W'(SIR_HDR_LEN);
-  end
+  // A barrier holds from its arrival. The budget decides a few clocks
+  // later, and a passed barrier is lifted if it is still the carrier's
+  // latest. The decision itself is taken from the unit.
 
   // Wait expired by the request clock, two clocks before the issue: held for
   // 56 symbol periods, 7 R (512 + SPSFRAC) / 16 clocks. A carrier is held from
@@ -121,9 +115,7 @@ module sir_acq_issue_formal_sva (
       bar_q      <= '0;
       bar_d1_q   <= '0;
       bar_d2_q   <= '0;
-      held_any_q <= '0;
       for (int k = 0; k < NC; k++) begin
-        held_seq_q[k]   <= '0;
         since_q[k]      <= GAP_W'(CAR_GAP);
         next_seq_q[k]   <= '0;
         bar_seq_q[k]    <= '0;
@@ -143,22 +135,18 @@ module sir_acq_issue_formal_sva (
           since_q[k]    <= GAP_W'(CAR_GAP);
           next_seq_q[k] <= '0;
           bar_q[k]      <= 1'b0;
-          held_any_q[k] <= 1'b0;
         end else begin
           if (iss_valid && iss_car == k) begin
             since_q[k]    <= 1;
             next_seq_q[k] <= iss_seq + 1'b1;
-            if (iss_seq == SIR_SEQ_W'(held_seq_q[k] + HOLD_SPACING)) held_any_q[k] <= 1'b0;
           end else if (since_q[k] != GAP_W'(CAR_GAP)) begin
             since_q[k] <= since_q[k] + 1'b1;
           end
           if (bar_live && fs_bar_car == k) begin
-            bar_q[k]     <= bar_hold;
+            bar_q[k]     <= 1'b1;
             bar_seq_q[k] <= fs_bar_seq;
-            if (bar_hold) begin
-              held_any_q[k] <= 1'b1;
-              held_seq_q[k] <= fs_bar_seq;
-            end
+          end else if (dec_pass && dec_car == k && dec_seq == bar_seq_q[k]) begin
+            bar_q[k] <= 1'b0;
           end else if (rel_live && fs_rel_car == k) begin
             bar_q[k] <= 1'b0;
           end else if (iss_valid && iss_car == k && iss_seq == bar_seq_q[k]) begin
@@ -206,6 +194,9 @@ bind sir_acq_issue sir_acq_issue_formal_sva u_sir_acq_issue_formal_sva (
     .fs_rel_valid    (fs_rel_valid),
     .fs_rel_car      (fs_rel_car),
     .fs_rel_gen      (fs_rel_gen),
+    .dec_pass        (pass_d4),
+    .dec_car         (car_d4),
+    .dec_seq         (seq_d4),
     .iss_valid       (iss_valid),
     .iss_tag         (iss_tag)
 );

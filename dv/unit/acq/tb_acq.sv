@@ -52,6 +52,11 @@ module automatic tb_acq;
   logic [   SIR_CAR_W-1:0] fs_bar_car = '0;
   logic [   SIR_GEN_W-1:0] fs_bar_gen = '0;
   logic [   SIR_SEQ_W-1:0] fs_bar_seq = '0;
+  logic                    fs_bar_free = 1'b1;
+  logic                    acq_pass_valid;
+  logic [   SIR_CAR_W-1:0] acq_pass_car;
+  logic [   SIR_GEN_W-1:0] acq_pass_gen;
+  logic [   SIR_SEQ_W-1:0] acq_pass_seq;
   logic                    fs_rel_valid = 1'b0;
   logic [   SIR_CAR_W-1:0] fs_rel_car = '0;
   logic [   SIR_GEN_W-1:0] fs_rel_gen = '0;
@@ -104,9 +109,14 @@ module automatic tb_acq;
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
       .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free),
       .fs_rel_valid    (fs_rel_valid),
       .fs_rel_car      (fs_rel_car),
       .fs_rel_gen      (fs_rel_gen),
+      .acq_pass_valid  (acq_pass_valid),
+      .acq_pass_car    (acq_pass_car),
+      .acq_pass_gen    (acq_pass_gen),
+      .acq_pass_seq    (acq_pass_seq),
       .fs_evt_valid    (fs_evt_valid),
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
@@ -475,20 +485,40 @@ module automatic tb_acq;
   // ==========================================================================
   // Header waits set and released by symbol index
   // ==========================================================================
-  // The rule of the acquisition controller specification: a barrier holds
-  // when no barrier has held since the restart, or when it lies within the
-  // 36 header symbols of the last held one or at least 952 symbols after
-  // it. A negative mark is a barrier that the next one replaces.
+  // Reference model of the wait budget of the acquisition controller
+  // specification, in real numbers, for a carrier of 8.5 clocks per symbol.
+  // A held wait is charged 49 pairs, the backlog drains by 1 - 8 / 8.5 pairs
+  // per symbol, a barrier within 36 symbols of the held one replaces it and
+  // gets its charge back, and a barrier holds when its wait fits under 110
+  // pairs, a free one only with a second wait in reserve. A mark of 10000 or
+  // more is a free detection, and a negative mark a barrier that the next
+  // one replaces.
+  function automatic int mark_at(int mark);
+    int at = (mark < 0) ? -mark : mark;
+    return at % 10000;
+  endfunction
+
+  function automatic bit mark_free(int mark);
+    return ((mark < 0) ? -mark : mark) >= 10000;
+  endfunction
+
   function automatic string hold_rule(int marks[$]);
     string held = "";
     bit any = 1'b0;
     int last = 0;
+    real left = 0.0;
+    real drain = 1.0 - 8.0 / 8.5;
     foreach (marks[i]) begin
-      int at = (marks[i] < 0) ? -marks[i] : marks[i];
-      bit hold = !any || (at - last >= 952) || (at - last <= SIR_HDR_LEN);
+      int at = mark_at(marks[i]);
+      real base = !any ? 0.0 : (at - last <= SIR_HDR_LEN) ? left : left + 49.0;
+      real est = base - (at - last) * drain;
+      bit hold;
+      if (!any || est < 0.0) est = 0.0;
+      hold = (est + 49.0 + (mark_free(marks[i]) ? 49.0 : 0.0)) <= 110.0;
       if (hold) begin
         any  = 1'b1;
         last = at;
+        left = est;
       end
       if (marks[i] >= 0) held = {held, hold ? "R" : "P"};
     end
@@ -539,15 +569,17 @@ module automatic tb_acq;
     restart(car);
     rate(car, 2, 32);
     bars_set[car] = 0;
-    foreach (marks[i]) if ((marks[i] < 0 ? -marks[i] : marks[i]) > last) last = (marks[i] < 0 ? -marks[i] : marks[i]);
+    foreach (marks[i]) if (mark_at(marks[i]) > last) last = mark_at(marks[i]);
     result = {};
     fork
       write_stream(car, last + 100, timing);
       begin
         foreach (marks[i]) begin
-          int at = (marks[i] < 0) ? -marks[i] : marks[i];
+          int at = mark_at(marks[i]);
           while (next_seq[car] < at - 39) @(posedge clk);
+          fs_bar_free = mark_free(marks[i]);
           barrier(car, at);
+          fs_bar_free = 1'b1;
           bars_set[car]++;
           if (marks[i] >= 0) begin
             int slot = result.size();
@@ -814,9 +846,10 @@ module automatic tb_acq;
     // Header waits of a run of false SOFs
     // ------------------------------------------------------------------------
     // A 50 Msym/s carrier gets a barrier 40 symbols after each wait and no
-    // release, as in acquire on noise. A barrier holds only 952 symbols after
-    // the last held one, when that wait's backlog has drained, so the queue
-    // never holds more than one wait's backlog.
+    // release, as in acquire on noise. Each barrier is a free detection and
+    // holds only with a second wait in reserve under the budget cap. A lost
+    // release costs 8 pairs more than the budget charges, and the queue must
+    // still leave room for a burst with one in flight.
     begin
       int deepest = 0;
       int ends[$];
@@ -849,16 +882,10 @@ module automatic tb_acq;
       join
       wait_drained(13);
       $display("  run of false SOFs: queue at the end of each wait %p, deepest %0d", ends, deepest);
-      begin
-        int later = 0;
-        for (int w = 1; w < ends.size(); w++) if (ends[w] > later) later = ends[w];
-        check(later <= ends[0], $sformatf(
-              "false SOFs: no later wait ends deeper than the first (%0d)", later));
-      end
       check(ends.size() == 12 && ends[0] >= 56 && ends[0] <= 58,
             $sformatf("false SOFs: the first wait ends after 56 periods (%0d)", ends[0]));
-      check(deepest <= 58, $sformatf(
-            "false SOFs: backlog of later waits stays within one wait (deepest %0d)", deepest));
+      check(deepest + SIR_BURST_SYMS <= 110, $sformatf(
+            "false SOFs: room for a burst with one in flight (deepest %0d)", deepest));
       check(ovf_seen[13] == 0 && bad_data == 0 && bad_gap == 0 && acq_room[13],
             "false SOFs: no loss, room kept");
 
@@ -891,7 +918,7 @@ module automatic tb_acq;
     // specification, a held one ends by its release, and the outcomes do
     // not depend on the timing.
     begin
-      int marks[$] = '{361, 888, 1358, 1453, 2545};
+      int marks[$] = '{10361, 10888, 11358, 1453, 2545};
       string outcome[3];
       for (int timing = 0; timing < 3; timing++) begin
         header_run(9, marks, 380, timing, outcome[timing]);
@@ -907,7 +934,7 @@ module automatic tb_acq;
     // Detections 63 symbols apart and the confirming frame 81 symbols later,
     // released at the latest time within the plan, with bursty writes.
     begin
-      int marks[$] = '{300, 1309, 1372, 1453, 2545};
+      int marks[$] = '{10300, 11309, 11372, 1453, 2545};
       string outcome[3];
       for (int timing = 0; timing < 3; timing++) begin
         header_run(9, marks, 400, timing, outcome[timing]);
@@ -919,15 +946,35 @@ module automatic tb_acq;
             "close detections: the same outcome with every write timing");
     end
 
-    // A barrier within the header of the held one replaces it and holds, and
-    // the spacing then counts from it. The replaced barrier is never
-    // released, as in the frame synchronizer.
+    // A barrier within the header of the held one replaces it and gets its
+    // charge back. The replaced barrier is never released, as in the frame
+    // synchronizer.
     begin
-      int marks[$] = '{-300, 320, 1260};
+      int marks[$] = '{-10300, 10320, 1260};
       string outcome;
       header_run(9, marks, 380, 1, outcome);
-      check(outcome == "RP" && outcome == hold_rule(marks), $sformatf(
-            "replacing barrier: %s (expected RP)", outcome));
+      check(outcome == hold_rule(marks), $sformatf(
+            "replacing barrier: %s (model %s)", outcome, hold_rule(marks)));
+    end
+
+    // The pattern of a confirming frame found in acquire: a pending header
+    // found in search, free detections 560 and 470 symbols apart, and the
+    // confirming SOF 95 symbols after the second. The confirming wait must
+    // hold and end by its release with every write timing.
+    begin
+      int marks[$] = '{10328, 10888, 11358, 1453, 2545};
+      string outcome[3];
+      for (int timing = 0; timing < 3; timing++) begin
+        header_run(9, marks, 400, timing, outcome[timing]);
+        $display("  confirming wait behind free detections, timing %0d: %s", timing,
+                 outcome[timing]);
+        check(outcome[timing].substr(3, 3) == "R", $sformatf(
+              "confirming wait, timing %0d: ends by its release (%s)", timing, outcome[timing]));
+      end
+      check(outcome[0] == hold_rule(marks), $sformatf(
+            "confirming wait: outcome %s by the model %s", outcome[0], hold_rule(marks)));
+      check(outcome[1] == outcome[0] && outcome[2] == outcome[0],
+            "confirming wait: the same outcome with every write timing");
     end
 
     // ------------------------------------------------------------------------
