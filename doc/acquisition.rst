@@ -47,6 +47,8 @@ Port                   Dir  Meaning
 ``iss_mid_*``          out  midpoint sample of the symbol
 ``iss_on_*``           out  on-time sample of the symbol
 ``fs_bar_*``           in   barrier set for a carrier at a sequence number
+``fs_bar_free``        in   the barrier's detection is free, not at an expected position
+``acq_pass_*``         out  barrier passed by the wait budget: carrier, generation, seq
 ``fs_rel_*``           in   barrier release
 ``fs_evt_*``           in   frame synchronizer events of one carrier, ``SIR_FSE_*``
 ``fs_evt_seq``         in   seq of the symbol that raised the event
@@ -116,66 +118,109 @@ two clocks after ``fe_start`` and a burst end three clocks after
 -------------------------------
 
 A carrier held at its barrier keeps filling its region while the engine
-serves it. Whether a barrier holds at all is decided when it arrives, from
-the carrier's symbol indices alone. It holds when no barrier of the carrier
-has held since its restart, when it lies at most 36 symbols after the last
-held barrier (a detection that replaces that one within its header, frame
-synchronizer specification, section 8), or when it lies at least 952
-symbols after it. Any other barrier is passed, and its header is lost. A
-held wait ends at its release, or when the carrier has been held for 56 of
-its symbol periods, 7 R (512 + ``SPSFRAC``) / 16 clocks (a symbol period is
-R (512 + ``SPSFRAC``) / 128 clocks). Within the plan the release always
-comes first, so whether a header wait ends by its release depends neither
-on when the carrier's pairs are written nor on the other carriers.
+serves it. Whether a barrier holds is decided from a per-carrier wait budget
+that is kept in the symbol domain. It is updated only at barrier decisions,
+from the barrier's symbol index and the carrier's own ``RATIO`` and
+``SPSFRAC``, so the decision depends neither on when the carrier's pairs are
+written nor on the other carriers. A held wait ends at its release, or when
+the carrier has been held for 56 of its symbol periods, 7 R (512 +
+``SPSFRAC``) / 16 clocks (a symbol period C is R (512 + ``SPSFRAC``) / 128
+clocks). Within the plan the release always comes first. A barrier that does
+not hold is passed. The controller then sends ``acq_pass`` for it, and the
+frame synchronizer fails that header at once (frame synchronizer
+specification, section 7), long before any decoder result, so both units
+see the same failed header whatever the timing.
+
+The budget keeps the backlog b that the last held wait can have left, in
+steps of 1/1024 pair. At a barrier s symbols after the last held one the
+backlog is estimated as
+
+::
+
+  e = max(0, b + 49 - s x d)
+
+where 49 pairs is the charge of the held wait and d is the drain per symbol
+issued. A barrier within the 36 header symbols of the held one replaces it
+before its wait has begun, so its charge is returned (e = max(0, b - s x d)).
+A barrier with no held barrier since the restart, or more than 2048 symbols
+after it, starts from e = 0. A barrier holds when
+
+::
+
+  e + 49 <= 110                 expected position
+  e + 2 x 49 <= 110             free detection
+
+and b then becomes e. Expected positions are the confirmation window of a
+pending header, the flywheel's window in frame lock, track and hold and a
+coasted frame. The frame synchronizer marks every other detection as free on
+``fs_bar_free``. A free detection therefore holds only while one more
+expected wait fits, so no run of free detections can cost the wait of a
+confirming frame.
+
+While the carrier issues one symbol every 8 clocks and receives one every C
+clocks, each symbol issued removes 1 - 8 / C pairs. The unit rounds this
+down without a divider, from the two tables of the plan check (interface
+specification, section 5.5): d = 1 - ceil((a' + 1)(b' + 1) / 256) / 1024, with
+a' and b' the upper ten bits of ceil(2^20 / R) and ceil(2^28 / (512 + F)). The
+decision takes five clocks, and the barrier holds meanwhile. It is far
+ahead of issue then, because it names a symbol 40 symbols after the
+detection.
 
 The figures below hold for each carrier within the plan as defined in the
 interface specification, section 5.5 (``STEP`` at most 2^24 and at most
 50 Msym/s). A carrier outside the plan can fill its region and overflow
 (section 3.4) without harm to the others. The worst case is a 50 Msym/s
-carrier (R = 2, ``SPSFRAC`` = 32, one symbol every 8.5 clocks). The frame
-synchronizer releases a header at most 383 clocks after it has seen the
-header's last symbol (frame synchronizer specification, section 6.2). That
-symbol reaches it 17 clocks after the issue of the symbol before the
-barrier, and the release lifts the hold 3 clocks after it leaves. Issue
-drains a backlog at 53.1 against at most 50 Msym/s, one pair per 16
-written. The arithmetic is listed in the following table.
+carrier (R = 2, ``SPSFRAC`` = 32, C = 8.5 clocks), for which the table gives
+d = 58/1024 = 0.057 against the exact 1/17 = 0.059. The frame synchronizer
+releases a header at most 383 clocks after it has seen the header's last
+symbol (frame synchronizer specification, section 6.2). That symbol reaches
+it 17 clocks after the issue of the symbol before the barrier, and the
+release lifts the hold 3 clocks after it leaves. The arithmetic is listed in
+the following table.
 
 =================================  ===============================  ============
 Quantity                           Value                            Limit
 =================================  ===============================  ============
 Release, from the start of the     17 + 383 + 3 = 403 clocks,       476 clocks,
 hold                               47.4 periods                     56 periods
-Backlog added by one held wait     48 pairs, 49 with the pair in    56 pairs at
+Charge of one held wait            48 pairs, 49 with the pair in    56 pairs at
                                    flight                           expiry
-Drain of the expiry backlog        56 x 16 = 896 symbols
-Spacing of held barriers           56 + 896 = 952 symbols           1091 symbols
-                                                                    (shortest
-                                                                    frame, one
-                                                                    symbol of
-                                                                    drift)
-Queue within the plan, three       49 + 3 x 18 = 103                110
-bursts in flight
-Queue at expiry, two bursts in     57 + 2 x 18 = 93                 110
-flight
-Input-buffer fill added by the     0 pairs, room is never           128 pairs
-wait                               withheld
+Budget cap                         110 pairs, the level of the      128 pairs
+                                   room rule
+Backlog after a held free          at most 12 + 49 = 61 pairs       61 pairs
+detection                                                           (one more
+                                                                    wait)
+Drain over the shortest frame      1092 x 0.057 = 61.9 pairs        49 pairs
+Backlog at a frame's barrier in    at most 110 - 61.9 = 48.1 pairs  61 pairs
+lock
+Free detection holds again         (61 - 12) / 0.057 = 866 symbols
+after a held one                   after it
 =================================  ===============================  ============
 
-A held wait therefore always starts with the backlog of the previous one
-drained, at any write timing, and consecutive frames hold their headers.
-The price of the rule is that a header whose barrier lies 37 to 951 symbols
-after a held one is lost. In acquire this happens to a confirming frame
-that follows a free detection closer than that. For carriers below
-50 Msym/s the backlog drains faster than the spacing assumes, and the
-release comes within 48 of their periods (frame synchronizer specification,
-section 6.2), so the same figures bound them.
+An expected wait therefore always holds. After a held free detection the
+next expected wait fits at once, and after an expected wait the next one a
+frame later finds at most 48.1 pairs. In acquire a confirming frame is held
+whatever free detections came before it. For the pattern of a pending header
+(barrier at symbol 328), free detections with barriers at 888 and 1358 and
+the confirming frame at 1453, the second barrier is passed (e = 19.2), the
+third holds (e = 0) and the confirming wait holds with e = 43.6. For carriers
+below 50 Msym/s d is larger, and the same figures bound them.
+
+A wait that expires, a lost release or a carrier outside the plan, adds up
+to 57 pairs, 8 more than its charge. A run of false SOFs with no release
+then leaves at most 76 pairs in the region (``make unit-acq``), so the room
+rule still lets a burst start with one in flight. The queue never exceeds
+the cap by more than the bursts that the room rule admits, so the region
+does not overflow. While the backlogs of two held waits overlap, the room
+rule can hold back a burst and the input buffer keeps the samples.
 
 ``make unit-acq`` runs a 50 Msym/s carrier with two bursts in flight whose
 header is never released. The wait expires with 56 pairs queued, room is
 never withheld, and the backlog is gone when the symbol 916 places after the
-barrier symbol is issued. A run of false SOFs that sets a barrier 40
-symbols after each wait holds only every barrier 952 symbols after the last
-held one, and the queue never exceeds 56 pairs.
+barrier symbol is issued. It also writes the same barrier marks with even,
+grouped and irregular write timings and checks that every mark holds or
+passes by the reference model of this section, and that the outcomes match
+at every timing.
 
 Symbols of a burst in flight that have already landed are counted twice by
 the room rule, so bursty arrival does not reduce the margins above. The
@@ -255,17 +300,17 @@ carrier is idle.
 4.2 Barrier
 -----------
 
-A live ``fs_bar`` for carrier k with sequence s is decided by the rule of
-section 3.3. A barrier that holds stops issue of k before the symbol with
-``seq = s``, from the second clock after ``fs_bar``. A passed barrier
-replaces any open one and stops nothing. A live ``fs_rel`` lifts the
+A live ``fs_bar`` for carrier k with sequence s stops issue of k before the
+symbol with ``seq = s``, from the second clock after ``fs_bar``, and replaces
+any open barrier. The budget of section 3.3 decides it five clocks later,
+and a passed barrier is lifted then if it is still the open one. A live ``fs_rel`` lifts the
 barrier. When both arrive for one carrier in one clock, the new barrier is
 kept. The frame synchronizer must name a symbol that has not been issued and
 is not issued in the ``fs_bar`` clock or the next. A barrier that breaks
 this rule does not hold until the sequence number wraps, and the checker
 flags it. A restart lifts the barrier and forgets the last held one. The
-rule compares sequence numbers modulo 4096, and issue forgets a held
-barrier once it reaches the symbol 952 places after it, so the comparison
+budget compares sequence numbers modulo 4096, and issue forgets a held
+barrier once it reaches the symbol 2048 places after it, so the comparison
 never wraps.
 
 A carrier counts as held from the first clock in which its next symbol is
@@ -671,15 +716,16 @@ issues nothing.
 The unit testbench ``dv/unit/acq`` runs with ``make unit-acq``. It checks
 every issued pair against the pairs sent, with its sequence number and flags,
 the spacing rules on every issue, and the cases in the following table. The
-checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the hold decision of
-every barrier against its own model of the rule of section 3.3 on unwrapped
-symbol indices, no issue of a held barrier symbol before its expiry, every
+checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the decision of
+every barrier against its own model of the budget of section 3.3 in real
+numbers with the exact drain on unwrapped symbol indices (a hold is required
+only 8 pairs below the cap, because the unit rounds the drain down), no issue of a held barrier symbol before its expiry, every
 held wait within its expiry and the 34 clocks of a grant among 16
 requesters, reads of filled regions only, the count bound, no overflow of a
 carrier within the plan outside its restart window, bursts in flight and
 legal states. The issue proof (``make formal``, proof ``acq_issue``) and its
-simulation copy (``sir_acq_issue_formal_sva``) model the same rule and the
-expiry in clocks, and take an expired barrier as spent, as the issue logic
+simulation copy (``sir_acq_issue_formal_sva``) hold every barrier from its
+arrival, take the unit's own pass decisions, model the expiry in clocks, and take an expired barrier as spent, as the issue logic
 does, so a barrier that is never released is not met again when the 12-bit
 seq wraps 4096 symbols later.
 
@@ -712,19 +758,24 @@ Released header wait                             released before the bound, back
                                                  before the next SOF
 Run of false SOFs                                50 Msym/s, two bursts in flight, a barrier
                                                  40 symbols after each of 12 waits, none
-                                                 released: a barrier holds only 952
-                                                 symbols after the last held one, queue
-                                                 at most 58, then 4400 symbols past the
+                                                 released, each a free detection: the
+                                                 queue leaves room for a burst with one
+                                                 in flight, then 4400 symbols past the
                                                  seq wrap with none held
-Header waits by symbol index                     barriers at symbols 361, 888, 1358, 1453
-                                                 and 2545, and at 300, 1309, 1372, 1453
-                                                 and 2545, released 380 or 400 clocks
-                                                 after the hold, pairs written evenly, in
-                                                 groups of 16 and with irregular gaps: the
-                                                 outcome follows the rule of section 3.3
-                                                 and is the same for every timing
+Header waits by symbol index                     free barriers at symbols 361, 888 and
+                                                 1358 and expected ones at 1453 and 2545,
+                                                 and free ones at 300, 1309 and 1372 with
+                                                 expected ones at 1453 and 2545, released
+                                                 380 or 400 clocks after the hold, pairs
+                                                 written evenly, in groups of 16 and with
+                                                 irregular gaps: the outcome follows the
+                                                 reference model of section 3.3 and is the
+                                                 same for every timing
 Replacing barrier                                a barrier 20 symbols after the held one
-                                                 holds, and the spacing counts from it
+                                                 gets its charge back, by the model
+Confirming wait behind free detections           free barriers at 328, 888 and 1358, the
+                                                 confirming one at 1453: it holds and ends
+                                                 by its release at every write timing
 Every carrier waiting at once                    plan of section 3.3 from a restart, none
                                                  released: no overflow, room kept, depth
                                                  at most 74, every backlog gone

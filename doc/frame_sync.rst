@@ -488,9 +488,13 @@ HDR_OK. A failed result, a header that could not be sliced (section 11), and
 HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. So does a
 header that still has no result when its first data symbol reaches the
 flywheel, which treats that frame as lost (section 5), and a later result
-for it is dropped. A header wait that the acquisition controller did not
-hold, or that expired there, therefore reaches both units as a failed
-header. A failure
+for it is dropped. A barrier that the acquisition controller passes comes
+back on ``acq_pass`` five clocks after ``fs_bar``, and its header fails at
+once if it is still awaited, so a later result for it is dropped as well. A
+header wait that the controller did not hold, or that expired there,
+therefore reaches both units as a failed header. ``fs_bar_free`` is set
+with a barrier whose detection is free, that is neither a window hit nor a
+coasted frame. A failure
 releases the barrier at once. A success releases it once the header noise of
 the frame has been sent or dropped (section 10), because the demapper applies
 that value only if it arrives before the first data symbol. Releases and

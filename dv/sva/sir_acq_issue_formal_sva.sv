@@ -194,9 +194,9 @@ bind sir_acq_issue sir_acq_issue_formal_sva u_sir_acq_issue_formal_sva (
     .fs_rel_valid    (fs_rel_valid),
     .fs_rel_car      (fs_rel_car),
     .fs_rel_gen      (fs_rel_gen),
-    .dec_pass        (pass_d4),
-    .dec_car         (car_d4),
-    .dec_seq         (seq_d4),
+    .dec_pass        (pass_valid),
+    .dec_car         (pass_car),
+    .dec_seq         (pass_seq),
     .iss_valid       (iss_valid),
     .iss_tag         (iss_tag)
 );

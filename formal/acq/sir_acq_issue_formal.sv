@@ -15,6 +15,7 @@ module sir_acq_issue_formal (
     fs_bar_car,
     fs_bar_gen,
     fs_bar_seq,
+    fs_bar_free,
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen
@@ -41,6 +42,7 @@ module sir_acq_issue_formal (
   input wire [SIR_CAR_W-1:0] fs_bar_car;
   input wire [SIR_GEN_W-1:0] fs_bar_gen;
   input wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  input wire fs_bar_free;
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [SIR_GEN_W-1:0] fs_rel_gen;
@@ -49,6 +51,9 @@ module sir_acq_issue_formal (
   wire rd_en;
   wire [ADDR_W-1:0] rd_addr;
   wire iss_valid;
+  wire pass_valid;
+  wire [SIR_CAR_W-1:0] pass_car;
+  wire [SIR_SEQ_W-1:0] pass_seq;
   wire [SIR_TAG_W-1:0] iss_tag;
 
   sir_acq_issue u_dut (
@@ -67,6 +72,7 @@ module sir_acq_issue_formal (
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
       .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free),
       .fs_rel_valid    (fs_rel_valid),
       .fs_rel_car      (fs_rel_car),
       .fs_rel_gen      (fs_rel_gen),
@@ -75,7 +81,11 @@ module sir_acq_issue_formal (
       .iss_mid_i       (),
       .iss_mid_q       (),
       .iss_on_i        (),
-      .iss_on_q        ()
+      .iss_on_q        (),
+      .pass_valid      (pass_valid),
+      .pass_car        (pass_car),
+      .pass_gen        (),
+      .pass_seq        (pass_seq)
   );
 
   wire [SIR_CAR_W-1:0] iss_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -147,16 +157,10 @@ module sir_acq_issue_formal (
   reg [       NC-1:0] bar_d2_q;
   reg [SIR_SEQ_W-1:0] bar_seq_d2_q [0:NC-1];
 
-  // Barrier decision. A barrier holds when no barrier has held since the
-  // restart, or when it lies within the header of the last held barrier or
-  // at least 17 x 56 symbols after it. The proof depth issues too few symbols
-  // for the seq distance to wrap.
-  localparam [SIR_SEQ_W-1:0] HOLD_SPACING = 17 * 56;
-  reg  [       NC-1:0] held_any_q;
-  reg  [SIR_SEQ_W-1:0] held_seq_q [0:NC-1];
-  wire [SIR_SEQ_W-1:0] bar_dist = fs_bar_seq - held_seq_q[fs_bar_car];
-  wire bar_hold = !held_any_q[fs_bar_car] || (bar_dist >= HOLD_SPACING) ||
-                  (bar_dist <= SIR_HDR_LEN[SIR_SEQ_W-1:0]);
+  // A barrier holds from its arrival. The wait budget decides a few clocks
+  // later, and a passed barrier is lifted when it is still the carrier's
+  // latest. The decision is taken from the unit, so the proof holds for
+  // every decision.
 
   // Wait expired by the request clock, two clocks before the issue: held for
   // 56 symbol periods, 7 R (512 + SPSFRAC) / 16 clocks. A carrier is held
@@ -211,9 +215,7 @@ module sir_acq_issue_formal (
       bar_q      <= {NC{1'b0}};
       bar_d1_q   <= {NC{1'b0}};
       bar_d2_q   <= {NC{1'b0}};
-      held_any_q <= {NC{1'b0}};
       for (k = 0; k < NC; k = k + 1) begin
-        held_seq_q[k]   <= {SIR_SEQ_W{1'b0}};
         since_q[k]      <= CAR_GAP[GAP_W-1:0];
         next_seq_q[k]   <= {SIR_SEQ_W{1'b0}};
         bar_seq_q[k]    <= {SIR_SEQ_W{1'b0}};
@@ -234,7 +236,6 @@ module sir_acq_issue_formal (
           since_q[k]    <= CAR_GAP[GAP_W-1:0];
           next_seq_q[k] <= {SIR_SEQ_W{1'b0}};
           bar_q[k]      <= 1'b0;
-          held_any_q[k] <= 1'b0;
         end else begin
           if (iss_valid && iss_car == k) begin
             since_q[k]    <= 1;
@@ -243,12 +244,10 @@ module sir_acq_issue_formal (
             since_q[k] <= since_q[k] + 1'b1;
           end
           if (bar_live && fs_bar_car == k) begin
-            bar_q[k]     <= bar_hold;
+            bar_q[k]     <= 1'b1;
             bar_seq_q[k] <= fs_bar_seq;
-            if (bar_hold) begin
-              held_any_q[k] <= 1'b1;
-              held_seq_q[k] <= fs_bar_seq;
-            end
+          end else if (pass_valid && pass_car == k && pass_seq == bar_seq_q[k]) begin
+            bar_q[k] <= 1'b0;
           end else if (rel_live && fs_rel_car == k) begin
             bar_q[k] <= 1'b0;
           end else if (iss_valid && iss_car == k && iss_seq == bar_seq_q[k]) begin

@@ -440,8 +440,8 @@ module sir_acq_issue (
         held_debt_q[car_d4*DEBT_W+:DEBT_W]      <= left_d4;
         recent_q[car_d4]                        <= 1'b1;
       end
-      if (pass_d4 && (bar_seq_q[car_d4*SIR_SEQ_W+:SIR_SEQ_W] == seq_d4)) begin
-        bar_q[car_d4] <= 1'b0;
+      if (pass_valid && (bar_seq_q[pass_car*SIR_SEQ_W+:SIR_SEQ_W] == pass_seq)) begin
+        bar_q[pass_car] <= 1'b0;
       end
 
       if (bar_live) begin
