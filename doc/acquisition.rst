@@ -193,7 +193,7 @@ detection                                                           (one more
 Drain over the shortest frame      1092 x 0.057 = 61.9 pairs        49 pairs
 Backlog at a frame's barrier in    at most 110 - 61.9 = 48.1 pairs  61 pairs
 lock
-Free detection holds again         (61 - 12) / 0.057 = 866 symbols
+Free detection holds again         (61 - 12) / 0.057 = 865 symbols
 after a held one                   after it
 =================================  ===============================  ============
 
@@ -202,7 +202,7 @@ next expected wait fits at once, and after an expected wait the next one a
 frame later finds at most 48.1 pairs. In acquire a confirming frame is held
 whatever free detections came before it. For the pattern of a pending header
 (barrier at symbol 328), free detections with barriers at 888 and 1358 and
-the confirming frame at 1453, the second barrier is passed (e = 19.2), the
+the confirming frame at 1453, the second barrier is passed (e = 17.3), the
 third holds (e = 0) and the confirming wait holds with e = 43.6. For carriers
 below 50 Msym/s d is larger, and the same figures bound them.
 

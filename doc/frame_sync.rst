@@ -72,6 +72,7 @@ fs_*                  out        annotated symbols to carrier recovery
 hd_in_*               out        36 hard header bits to the header decoder
 hd_out_*              in         header result, in order, fixed latency
 fs_bar_*, fs_rel_*    out        barrier set and release to the symbol issue
+acq_pass_*            in         barrier passed by the symbol issue
 fs_evt_*              out        events to the acquisition controller
 fs_evt_seq            out        seq of the symbol that raised the event
 fs_ret_*              out        frequency retune to the mixer bank

@@ -368,7 +368,9 @@ module sir_acq_issue (
   wire [9:0] bar_frac = {2'b10, bar_spsfrac};
   wire [LIMIT_W:0] bar_period = bar_ratio_cfg * bar_frac;
   wire [LIMIT_W+3:0] bar_product = {bar_period, 3'b000} - {3'b000, bar_period};
-  wire unused_product = &{1'b0, bar_product[3:0], unused_entry, ratio_inverse[9:0], sps_inverse[9:0]};
+  wire unused_product = &{
+      1'b0, bar_product[3:0], unused_entry, ratio_inverse[9:0], sps_inverse[9:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
