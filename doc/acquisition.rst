@@ -253,6 +253,12 @@ No region comes near overflow and room is never withheld. The slow carriers
 expire about 7,100 clocks after the fast ones, all in the same clocks, and
 their backlogs then share the 21.9 Msym/s of spare issue rate, so the fast
 backlogs are gone only 1797 symbols after the barrier.
+The budget assumes a drain of one symbol every 8 clocks, which the fast
+carriers of this plan get only once the slow backlogs are gone. A wait that
+followed within those 1797 symbols would find up to 24 pairs more than its
+estimate. The room rule still keeps the region from overflowing, and the
+input buffer then keeps the samples of the bursts it holds back. No test
+runs a second wait inside that interval.
 
 The region stays at 128 pairs, ``SIR_BURST_SYMS`` at 18 and the issue
 interval at 8 clocks.
