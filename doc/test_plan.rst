@@ -195,10 +195,12 @@ Test                                        Feature and check
                                             at 35, all at SPSFRAC 255) accepted, refusals for rate
                                             (402.23 MS/s), credit and range with STATUS, STICKY and the
                                             interrupt, generations, and the 1024-clock restart guard
-``top_impl_loss_qpsk``                      implementation-loss target, section 5
-``top_impl_loss_8psk``                      implementation-loss target, section 5
-``top_impl_loss_qpsk_rolloff_0p05``         implementation-loss target at roll-off 0.05, section 5
-``top_impl_loss_8psk_rolloff_0p05``         implementation-loss target at roll-off 0.05, section 5
+``top_impl_loss_qpsk``                      smoke check of the implementation loss on one seed, section 4
+``top_impl_loss_8psk``                      smoke check of the implementation loss on one seed, section 4
+``top_impl_loss_qpsk_rolloff_0p05``         the same smoke check at roll-off 0.05
+``top_impl_loss_8psk_rolloff_0p05``         the same smoke check at roll-off 0.05
+``top_impl_loss_target_*`` (long)           implementation-loss target, six seeds pooled per point,
+                                            section 4 (``make impl-loss``)
 ``top_cycle_slip_8psk``                     cycle-slip target, section 6 (long run)
 ``top_impair_multipath_*``                  two-ray channel, second ray 0.5 or 1.5 symbols late and 6 or
                                             10 dB down, equalizer in CMA until decision-directed and in
@@ -222,6 +224,33 @@ Test                                        Feature and check
 ``top_loop_status``                         the per-carrier status registers of frequency offset, timing
                                             correction and noise variance against the loop models and
                                             the channel, bounds of section 4.1
+``top_header_wait_sample_gaps``             one QPSK carrier at 50 Msym/s (R = 2, SPSFRAC 32), roll-off
+                                            0.10, 22 dB, steering off, restarted 256 symbols before its
+                                            first SOF. The data of frame 0 carries two more SOFs, each
+                                            with a header word that the decoder refuses, so that two
+                                            free detections fall in acquire before the confirming SOF.
+                                            The same samples are sent twice with a block reset between,
+                                            once on every clock and once with gaps (1 to 16 clocks after
+                                            every other sample on average, 1 to 6,000 clocks after about
+                                            one sample in 2,000). Every beat (TDATA, TUSER, TLAST, TDEST)
+                                            and the ``HDR_FAIL`` count are equal in the two runs, and
+                                            frames are delivered
+``top_header_wait_unconfigured_signal``     one QPSK carrier at 50 Msym/s, roll-off 0.35, 22 dB, frames of
+                                            length field 0 without pilots, beside an unconfigured 8PSK
+                                            signal of the same power (20 Msym/s, roll-off 0.10, 100 MHz
+                                            below). Frame 0 carries two more SOFs with refused headers,
+                                            as above. No bound checker fires, the carrier ends in frame
+                                            lock or track, its frames match the model within the link
+                                            bound and no other carrier delivers a beat
+``top_level_full_scale_shift0``             one QPSK carrier at 50 Msym/s (R = 2, ``SHIFT`` 0), roll-off
+                                            0.35, 20 dB, input at 850 LSB rms with no sample clipped
+                                            (counted on a copy of the channel). The carrier reaches track
+                                            and its frames match the model within the link bound at 20 dB
+``top_output_credit1_8psk``                 one carrier at 50 Msym/s with ``CREDIT`` 1 and TREADY high on
+                                            every clock, frames alternating QPSK (205 beats) and 8PSK
+                                            (308 beats). No frame is truncated, every frame has the
+                                            model's beat count, ``TRUNC`` reads 0 and at least two whole
+                                            8PSK frames leave
 ==========================================  ============================================================
 
 The block reset and the carrier restart are each tested alone, in
@@ -841,6 +870,105 @@ Test                          Result
                               frames 3 to 6 are not delivered, ``EQ_RANGE`` is unmapped
 ============================  ==============================================================
 
+2.7 Lost Headers, Outages and Header Status in Lock
+---------------------------------------------------
+
+The tests of the following table check that a carrier in lock keeps its
+frame grid through a saturated header, an outage and faded SOFs, that a
+frame found in reacquire is delivered right or not at all, and that the
+header status shows a header decoded to the reserved modulation. Unless
+stated, a carrier is QPSK at 50 Msym/s and roll-off 0.35 with frames of
+1,024 data symbols, steering is on, the state is read every 500 clocks,
+and the delivered frames are checked against the model at the link
+allowance of section 4. Each test reads its carrier in track when the
+disturbance starts, or fails.
+
+=============================================  ============================================================
+Test                                           Feature and check
+=============================================  ============================================================
+``top_impair_clip_in_header_lock``             carrier 0 at 30 Msym/s with ``HOLD`` = 0 beside two carriers
+                                               at 25 Msym/s, 13 dB. An 8 us full-scale burst with ``smp_sat``
+                                               on every sample starts at header symbol 24 of carrier 0's
+                                               frame 4, after a clean SOF, and falls into the data of
+                                               frame 3 of the others. ``HDR_STATUS`` of carrier 0, read every
+                                               64 clocks from frame 4 on, never shows a header that it did
+                                               not send, and no carrier delivers such a header. No carrier
+                                               is read in search, acquire or reacquire after the burst or
+                                               sets ``LOL``. Carrier 0 delivers frames 2 and 3 and every
+                                               finished frame from frame 5 on, the others every finished
+                                               frame from frame 2 on, the one under the burst whole with
+                                               ``sat`` and the others clean
+``top_impair_vanish_lost_header_window``       20 dB, ``MISS`` = 3. The carrier vanishes for 395 symbols from
+                                               data symbol 300 of frame 4 and returns with a new phase.
+                                               Frame 5's header carries four errors that the model refuses,
+                                               and frame 5 is sent one data symbol short, so frame 6's SOF
+                                               ends one symbol before a frame of legal length would. A
+                                               header failure is counted, the carrier is never read in
+                                               search, acquire or reacquire, ``LOL`` stays clear, and every
+                                               finished frame from frame 6 on is delivered, clean but for the
+                                               slip flag allowed on frame 6
+``top_impair_faded_sofs_coast``                20 dB, ``MISS`` = 3. The SOFs of frames 5, 6 and 7 are 25 dB
+                                               down, and frame 5's header carries four errors that the
+                                               model refuses. ``SOF_MISS`` counts exactly 3, the carrier is never read
+                                               in search, acquire or reacquire, ``LOL`` stays clear, and every
+                                               finished frame from frame 8 on is delivered clean
+``top_impair_reacquire_short_outage``          QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
+                                               100. The carrier is absent from 100 symbols before the SOF of
+                                               frame 5 to 150 symbols after it and returns with a new phase.
+                                               ``SOF_MISS`` and reacquire must be seen, or the case was not
+                                               reached. Every frame delivered from frame 6 on, the one found
+                                               in reacquire first, has its hard decisions within the bound
+                                               at 20 dB, and at least one such frame is delivered
+``top_header_status_reserved``                 22 dB, code tag 0. Frame 4's header is 0x30004 (modulation 3,
+                                               stream 4), sent without a bit error. Between frame 4's SOF
+                                               and data symbol 400 of frame 4 ``HDR_FAIL`` counts 1 and
+                                               ``HDR_CORR`` 0, and ``HDR_STATUS`` read there after
+                                               ``FREQ_OFFSET`` is 0x00330004 (``RESULT`` 3, ``HDR`` 0x30004,
+                                               ``NCORR`` 0, interface specification, section 5.6)
+=============================================  ============================================================
+
+The lost headers of ``top_impair_vanish_lost_header_window`` and
+``top_impair_faded_sofs_coast`` are sent with four errors, so that the
+header after the disturbance fails whatever the loops do, and the short
+frame gives the drift of one symbol that the window of the frame
+synchronizer specification, section 8, allows. The burst of
+``top_impair_clip_in_header_lock`` uses the channel seed 3559, whose
+clipped header symbols decode to a word within distance 3 of a codeword
+that was not sent. With most seeds that header fails to decode, and with
+some it decodes to the sent word.
+
+The tests were run on the current design with ``make test-top TOP_JOBS=2
+TOP_TESTS="..."`` of the five names and the two listed acquisition tests.
+The results are listed in the following table with the wall-clock time
+that the runner printed. The failing ones are listed in
+``dv/tests/known_issues.txt`` with their outcomes.
+
+=============================================  ============================================================
+Test                                           Result
+=============================================  ============================================================
+``top_impair_clip_in_header_lock``             fail, 34 s. Carrier 0's frame 4 header decodes to 0x18104
+                                               with three corrections, a word never sent whose length field
+                                               is 2, which ``HDR_STATUS`` shows ``CONFIRMED``. A frame of 615
+                                               beats with ``sat`` is delivered, frames 5 to 10 are lost, and
+                                               carrier 0 goes to reacquire. The other carriers keep lock and
+                                               deliver every frame
+``top_impair_vanish_lost_header_window``       fail, 28 s. Frame 5's header fails (``HDR_FAIL`` 1), frame 6's
+                                               SOF is not taken and no miss is counted (``SOF_MISS`` 0), and
+                                               the carrier goes to reacquire and then search, delivering
+                                               nothing after frame 4 in the run
+``top_impair_faded_sofs_coast``                fail, 28 s. The coasted header of frame 5 fails, ``SOF_MISS``
+                                               counts 1, frames 6 and 7 are not coasted, frame 8's SOF is
+                                               not taken, and the carrier goes to reacquire, search and
+                                               acquire
+``top_impair_reacquire_short_outage``          pass, 32 s. Frame 6 is found in reacquire and delivered with
+                                               no wrong sign and the slip flag, and every later frame is
+                                               right. The reported frame with 511 wrong signs was not seen,
+                                               also at 25 and 30 dB, at an input of 250 and 350 LSB rms, and
+                                               with five other seeds and phases at 250 and 500 LSB rms
+``top_header_status_reserved``                 fail, 10 s. ``HDR_FAIL`` counts 1 and ``HDR_CORR`` 0, and
+                                               ``HDR_STATUS`` reads 0x00200000 (``RESULT`` 2, ``HDR`` 0)
+=============================================  ============================================================
+
 3 Cover Points
 ==============
 
@@ -856,7 +984,8 @@ of the channel plan check.
 
 ``make coverage`` prints every cover point with its hit count and the runs
 that reached it. A point that no run reached fails the target, unless
-``dv/tests/known_issues.txt`` lists it as ``cover <label>`` with its reason.
+``dv/tests/known_issues.txt`` lists it as ``cover <label>`` with the outcome
+``not reached`` and its reason.
 A point reached only by a test that is listed as a known issue still
 counts, because the point is a condition of the design, not a pass of the
 test.
@@ -996,11 +1125,23 @@ LLR                             never zero, within -31 to +31, sign equal to the
                                 compared with the sent bit
 ==============================  ==============================================================
 
-The implementation-loss tests also convert the measured BER to a loss, the
-Es/N0 used less the Es/N0 at which theory reaches that BER. They fail when
-the loss computed from the BER two standard deviations below the measured
-one (relative deviation one over the square root of the error count)
-exceeds 0.4 dB.
+The implementation loss is the Es/N0 sent less the Es/N0 at which theory
+reaches the measured BER. The target is measured by ``make impl-loss``,
+which runs the points of section 5 as long tests. Each point runs six seeds
+as child runs, ``LONG_JOBS`` at a time, and pools their bits and errors,
+about 10^6 bits a point. The spread of the pooled BER is the larger of the
+Poisson spread of the error count and the spread between frames (batch
+means with one frame a batch, which also holds errors that come in
+bunches). A point misses the target when its loss, or the loss at the
+upper end of its 95% interval (BER plus 1.96 times the spread), exceeds
+0.4 dB. The make target also fails when a point prints no result. Every
+seed must also pass the scoreboard's checks at the link allowance.
+
+``make test`` keeps the four ``top_impl_loss_*`` tests of section 2 as a
+smoke check. Each runs one seed of 40 QPSK or 30 8PSK frames (about 80 to
+120 errors) and fails when the loss at the BER two standard deviations
+below the measured one (relative deviation one over the square root of the
+error count) exceeds 0.4 dB, so it does not measure the target.
 
 The theoretical BER is the hard-decision rate on AWGN from
 ``dv/tests/cases/top_ber_theory.txt``, generated by ``dv/scripts/ber_theory.py``.
@@ -1112,9 +1253,12 @@ Target                      Conditions
 ==========================  ==============================================================
 Implementation loss         50 Msym/s, Es/N0 at theoretical BER 1e-3 (9.80 dB QPSK,
                             14.78 dB 8PSK), offset 1% of the symbol rate, symbol clock
-                            +100 ppm, 40 QPSK or 30 8PSK frames of 1024 data symbols, at
-                            roll-off 0.35 and, in the ``_rolloff_0p05`` tests, 0.05. The
-                            DUT passes at up to 0.4 dB of loss
+                            +100 ppm, frames of 1024 data symbols, input at 500 LSB rms.
+                            Points: QPSK and 8PSK at roll-off 0.35 and 0.05, and 8PSK at
+                            roll-off 0.35 at 125 and 250 LSB rms (125 LSB is one of
+                            sixteen equal carriers at 500 LSB in all). Six seeds of 86
+                            QPSK or 58 8PSK frames a point. The DUT passes at up to 0.4 dB
+                            of loss (section 4)
 Cycle slips                 8PSK at 12 dB, 50 Msym/s, pilots on, frames of 8192 data
                             symbols, 10^6 data symbols, Wiener phase noise of section 6
 Header error rate           QPSK at 4 dB, 50 Msym/s, offset 1% of the symbol rate, symbol clock
@@ -1208,6 +1352,9 @@ Command                                  Action
 ``make header-error-rate``               runs ``top_header_error_rate`` ``LONG_JOBS`` (3) runs at
                                          a time and prints the failure count and its upper
                                          bound
+``make impl-loss``                       runs the six ``top_impl_loss_target_*`` points, their
+                                         seeds ``LONG_JOBS`` (3) at a time, prints one result
+                                         line a point and fails on a missed point
 =======================================  =====================================================
 
 ``make test`` runs every test except the long ones, so that CI stays within
@@ -1222,6 +1369,7 @@ Long run                            Target                Kept in ``make test``
 ==================================  ====================  ==================================
 ``top_multi_full_plan``             ``make full-plan``    ``top_multi_full_plan_subset``
 ``top_impair_leo_drift``            ``make leo-drift``    ``top_impair_leo_drift_short``
+``top_impl_loss_target_*``          ``make impl-loss``    ``top_impl_loss_*`` (smoke check)
 ==================================  ====================  ==================================
 
 The runner prints the wall time and the processor time of every test (the
@@ -1234,6 +1382,10 @@ tail of its log. With ``SIR_TRACE_BEATS`` set in the environment, every
 accepted beat is written to the log. With ``SIR_ACQ_TRIALS`` set to trial
 indices separated by commas, ``top_acq_trials`` runs only those trials, and
 each of them must pass.
+
+``top_runner_known_outcomes`` holds the runner's verdicts on listed and
+unlisted failures to the rule of ``doc/verification.rst``, section 4.3, on
+the exit statuses and signals of real child processes.
 
 Any test or target runs at another SOF threshold without an edit. With
 ``+sir_thresh=<value>`` among the test names (for example
@@ -1284,9 +1436,10 @@ Test                                     Result
 ``top_backpressure_*``                   pass, both
 ``top_register_map``                     pass
 ``top_loop_status``                      pass
-``top_impl_loss_qpsk``, ``_8psk``        pass, -0.03 dB and 0.29 dB
-``top_impl_loss_*_rolloff_0p05``         pass, 0.08 dB (QPSK) and 0.39 dB
-                                         (8PSK)
+``top_impl_loss_qpsk``, ``_8psk``        pass (smoke check), -0.03 dB and
+                                         0.29 dB
+``top_impl_loss_*_rolloff_0p05``         pass (smoke check), 0.08 dB (QPSK)
+                                         and 0.39 dB (8PSK)
 ``top_impair_*``                         pass, all 9
 ``top_review_s2_*`` to ``s5_*``          pass, all 4
 ``top_review_r16_*``, ``r17_*``,         pass, all 3

@@ -25,23 +25,45 @@ const double kPi = 3.14159265358979323846;
 int g_failures = 0;
 int g_known = 0;
 
-// A check listed in the known-issue list is reported with its reason and is
-// not counted as a failure, as in the top-level runner.
-std::string known_reason(const std::string &name) {
+// A check listed in the known-issue list as "name<TAB>outcome<TAB>reason"
+// is reported with its reason and not counted as a failure when its detail
+// contains the outcome, as in the top-level runner. Any other failure of a
+// listed check counts.
+struct KnownCheck {
+  bool listed = false;
+  std::string outcome;
+  std::string reason;
+};
+
+KnownCheck known_check(const std::string &name) {
+  KnownCheck k;
   std::ifstream file("dv/tests/known_issues.txt");
+  if (!file) {
+    std::printf("FAIL  known-issue list dv/tests/known_issues.txt cannot be read\n");
+    ++g_failures;
+    return k;
+  }
   std::string line;
-  while (std::getline(file, line))
-    if (line.rfind(name + "\t", 0) == 0) return line.substr(name.size() + 1);
-  return "";
+  while (std::getline(file, line)) {
+    if (line.rfind(name + "\t", 0) != 0) continue;
+    const size_t tab = line.find('\t', name.size() + 1);
+    k.listed = true;
+    if (tab == std::string::npos) continue;
+    k.outcome = line.substr(name.size() + 1, tab - name.size() - 1);
+    k.reason = line.substr(tab + 1);
+  }
+  return k;
 }
 
 void check(bool ok, const char *name, const std::string &detail) {
-  const std::string reason = ok ? "" : known_reason(name);
-  std::printf("%-5s %-28s %s\n", ok ? "ok" : reason.empty() ? "FAIL" : "KNOWN", name, detail.c_str());
-  if (!reason.empty()) {
-    std::printf("      %s\n", reason.c_str());
+  const KnownCheck k = ok ? KnownCheck() : known_check(name);
+  const bool known = k.listed && !k.outcome.empty() && !k.reason.empty() && detail.find(k.outcome) != std::string::npos;
+  std::printf("%-5s %-28s %s\n", ok ? "ok" : known ? "KNOWN" : "FAIL", name, detail.c_str());
+  if (known) {
+    std::printf("      %s\n", k.reason.c_str());
     ++g_known;
   } else if (!ok) {
+    if (k.listed) std::printf("      listed outcome \"%s\" not in the detail\n", k.outcome.c_str());
     ++g_failures;
   }
 }
@@ -226,6 +248,34 @@ void test_mapping() {
   long expect = 5 + 32 + 36 + 4 * 1024 + 3 * 32;
   check(long(out.size()) == expect && rec.bits.size() == 3 * 4096 && rec.first_symbol == 5, "frame_layout",
         fmt("%.0f symbols, expected %.0f", double(out.size()), double(expect)));
+}
+
+// SOF copies in QPSK data: the SOF symbols, a refused header word, and bits
+// that slice back from the symbols
+void test_sof_copies() {
+  FrameSpec spec;
+  spec.fields.modulation = kQpsk;
+  spec.sof_copies = {100, 500};
+  std::vector<cplx> out;
+  FrameBuilder builder(0, 3);
+  const FrameRecord rec = builder.build(spec, 0, out);
+  long wrong = 0;
+  for (int start : spec.sof_copies) {
+    uint64_t word = 0;
+    for (int n = 0; n < kSofLen + kHdrLen; ++n) {
+      const long index = kSofLen + kHdrLen + start + n;
+      const int bit = std::abs(out[size_t(index)] - map_pi2_bpsk(1, index)) < 1e-9;
+      if (n < kSofLen) wrong += bit != int((kSofWord >> (31 - n)) & 1);
+      else word = word << 1 | uint64_t(bit);
+    }
+    wrong += bch_decode(word).ok;
+  }
+  for (long d = 0; d < kBlockLen; ++d) {
+    int bits[3];
+    slice(kQpsk, out[size_t(kSofLen + kHdrLen + d)], kSofLen + kHdrLen + d, bits);
+    wrong += bits[0] != rec.bits[size_t(2 * d)] || bits[1] != rec.bits[size_t(2 * d + 1)];
+  }
+  check(wrong == 0, "sof_copies_in_data", fmt("%.0f faults", double(wrong)));
 }
 
 void test_esn0(double rate, int rolloff, double esn0_db) {
@@ -430,6 +480,28 @@ void test_ber_table() {
   double p8 = ber_table().esn0_at(k8psk, 1e-3);
   check(std::fabs(q - 9.80) < 0.02 && std::fabs(p8 - 14.78) < 0.03, "ber_theory_table",
         fmt("QPSK %.2f dB, 8PSK %.2f dB at BER 1e-3", q, p8));
+}
+
+// frames drawn at the BER of a known loss, and the same errors bunched in
+// pairs, which the spread between frames must show
+void test_loss_estimate() {
+  const double esn0 = ber_table().esn0_at(kQpsk, 1e-3);
+  const double ber = ber_table().ber(kQpsk, esn0 - 0.3);
+  std::mt19937_64 rng(37);
+  std::binomial_distribution<long> draw(2048, ber);
+  std::binomial_distribution<long> pairs(1024, ber);
+  std::vector<long> bits(500, 2048), errors, bunched;
+  for (size_t k = 0; k < bits.size(); ++k) {
+    errors.push_back(draw(rng));
+    bunched.push_back(2 * pairs(rng));
+  }
+  const LossEstimate e = estimate_loss(kQpsk, esn0, bits, errors, 1.96);
+  const LossEstimate b = estimate_loss(kQpsk, esn0, bits, bunched, 1.96);
+  check(e.loss_low_db < 0.3 && e.loss_high_db > 0.3 && e.sigma_db < 0.05, "loss_estimate",
+        fmt("0.30 dB sent, %.3f dB measured, interval %.3f", e.loss_db, e.loss_low_db) +
+            fmt(" to %.3f dB", e.loss_high_db));
+  check(b.ber_sigma > 1.25 * std::sqrt(double(b.errors)) / double(b.bits), "loss_estimate_bunched",
+        fmt("sigma %.3e against %.3e of the count", b.ber_sigma, std::sqrt(double(b.errors)) / double(b.bits)));
 }
 
 void test_prediction() {
@@ -1098,6 +1170,8 @@ int main() {
   test_mapping();
   test_prediction();
   test_ber_table();
+  test_loss_estimate();
+  test_sof_copies();
   test_clean();
   test_esn0(10e6, 3, 10);
   test_esn0(50e6, 0, 6);

@@ -318,10 +318,11 @@ module automatic tb_timing;
       // mode event due at this symbol
       due = s.pend_valid && (((s.count - s.pend_seq) & 4095) < 2048);
       if (due) begin
+        // return to search or entry to reacquire: warm-up and pull-in gear
+        // again from this symbol
+        if ((s.found && !s.pend_mode[SIR_MODE_FOUND]) || (s.track && !s.pend_mode[SIR_MODE_TRACK])) s.warm = 0;
         s.track = s.pend_mode[SIR_MODE_TRACK];
         s.pend_valid = 0;
-        // return to search: warm-up and pull-in gear again from this symbol
-        if (s.found && !s.pend_mode[SIR_MODE_FOUND]) s.warm = 0;
         s.found = s.pend_mode[SIR_MODE_FOUND];
         if (s.pend_mode[SIR_MODE_WIDE] != s.wide) begin
           relay_t r;
@@ -388,15 +389,20 @@ module automatic tb_timing;
       s.gain_step = 0;
     end
     if (o.ontime) s.ontimes++;
-    o.i = int'(clamp(longint'(o.i) <<< s.gain, -32768, 32767));
-    o.q = int'(clamp(longint'(o.q) <<< s.gain, -32768, 32767));
+    if (s.gain >= 0) begin
+      o.i = int'(clamp(longint'(o.i) <<< s.gain, -32768, 32767));
+      o.q = int'(clamp(longint'(o.q) <<< s.gain, -32768, 32767));
+    end else begin
+      o.i = o.i >>> -s.gain;
+      o.q = o.q >>> -s.gain;
+    end
     if (raw.ontime) begin
       longint pwr = (longint'(raw.i) * raw.i + longint'(raw.q) * raw.q) >> 1;
       int weight = s.fast ? 3 : 7;
       if (!raw.sat) s.level = s.level - (s.level >> weight) + (pwr >> weight);
       if (raw.sym == 0 && !s.fast) begin
         int lead = lead_one(s.level) + 2 * s.gain;
-        s.gain_step = (lead <= 20 && s.gain < 3) ? 1 : (lead >= 25 && s.gain > 0) ? -1 : 0;
+        s.gain_step = (lead <= 20 && s.gain < 3) ? 1 : (lead >= 25 && s.gain > -3) ? -1 : 0;
       end
     end
     ref_state[car] = s;
@@ -1070,6 +1076,8 @@ module automatic tb_timing;
     // ------------------------------------------------------------------------
     level_steps(300.0, 3);
     level_steps(1200.0, 1);
+    level_steps(9600.0, -1);
+    level_steps(16000.0, -2);
 
     // ------------------------------------------------------------------------
     // Loop noise per roll-off, gear change by mode events, filter relay
@@ -1083,7 +1091,8 @@ module automatic tb_timing;
     gear_case();
     pull_in_restart(0);
     pull_in_restart(2);
-    search_return_case();
+    fresh_start_case("return to search", 1 << SIR_MODE_FOUND, 0);
+    fresh_start_case("entry to reacquire", (1 << SIR_MODE_FOUND) | (1 << SIR_MODE_TRACK), 1 << SIR_MODE_FOUND);
 
     // ------------------------------------------------------------------------
     // Detector gain over the level range
@@ -1341,14 +1350,14 @@ module automatic tb_timing;
     check(rms <= 0.15, {name, ": strobe error within the model bound"});
   endtask
 
-  // Return to search: a carrier found at symbol 200 drops by 18 dB at
-  // on-time sample 1000, where a mode event returns it to search. The
+  // Return to search and entry to reacquire: a carrier found at symbol 200
+  // (in frame lock for the reacquire case) drops by 18 dB at on-time sample
+  // 1000, where a mode event takes it to search or to reacquire. The
   // reference without that event sets the last level step later than 128
   // samples after the drop, and the unit must match the reference with it
   // bit-exactly and take its last step within 128 samples.
-  task automatic search_return_case();
+  task automatic fresh_start_case(input string name, input int found_mode, input int drop_mode);
     int drop = 1000;
-    int mode_found = 1 << SIR_MODE_FOUND;
     int late_step = 0;
     int late_gain = 0;
     restart_all();
@@ -1362,8 +1371,8 @@ module automatic tb_timing;
       stim = {};
       for (int n = 0; n < 6400; n += 32) begin
         push_burst(7, xa_i, xa_q, n, 32, 0);
-        if (n == 256) add_event(7, 200, mode_found, 0, 0);
-        if (pass == 1 && n == 1024) add_event(7, drop, 0, 0, 0);
+        if (n == 256) add_event(7, 200, found_mode, 0, 0);
+        if (pass == 1 && n == 1024) add_event(7, drop, drop_mode, 0, 0);
       end
       restart_marks = {};
       if (pass == 0) begin
@@ -1371,16 +1380,15 @@ module automatic tb_timing;
         late_step = ref_state[7].gain_last;
         late_gain = ref_state[7].gain;
       end else begin
-        run_case("return to search", 0);
+        run_case(name, 0);
       end
     end
-    $display("return to search: gain %0d, last step %0d on-time samples after the drop (%0d without the event)",
+    $display("%s: gain %0d, last step %0d on-time samples after the drop (%0d without the event)", name,
              ref_state[7].gain, ref_state[7].gain_last - drop, late_step - drop);
     check(ref_state[7].gain == late_gain && ref_state[7].gain > 0,
-          "return to search: same final step as without the event");
-    check(ref_state[7].gain_last - drop <= 128,
-          "return to search: last step within 128 on-time samples");
-    check(late_step - drop > 128, "return to search: the reference without the event steps later");
+          {name, ": same final step as without the event"});
+    check(ref_state[7].gain_last - drop <= 128, {name, ": last step within 128 on-time samples"});
+    check(late_step - drop > 128, {name, ": the reference without the event steps later"});
   endtask
 
   // restart case: expectations before and after the restart
@@ -1416,7 +1424,7 @@ module automatic tb_timing;
     check(got_count[2] > 450, $sformatf("restart: new generation output (%0d)", got_count[2]));
   endtask
 
-  // weak carrier: outputs bit-exact with the level steps, and the on-time rms
+  // weak or strong carrier: outputs bit-exact with the level steps, and the on-time rms
   // of the last 2000 symbols inside the window of 2048 to 8192
   task automatic level_steps(input real amp, input int steps);
     real sum = 0.0;
@@ -1447,11 +1455,13 @@ module automatic tb_timing;
   endtask
 
   // long run with a clock error, eye measured in windows of 500 symbols
+  // against the input amplitude times the final level step
   task automatic pull_in(input real amp, input int kp, input int ki, input bit expect_lock);
     real sps_nom = 2.5;
     real worst_late = -100.0;
     real worst_any = -100.0;
     real integ_mean = 0.0;
+    real out_amp;
     longint ideal = step_of(sps_nom) / 10000;
     int total;
     int windows;
@@ -1469,15 +1479,16 @@ module automatic tb_timing;
     log_car = -1;
     total   = ontime_log_i.size();
     windows = total / 500;
+    out_amp = amp * (2.0 ** ref_state[4].gain);
     for (int w = 0; w < windows; w++) begin
       real err_sum = 0.0;
       real mse;
       for (int n = w * 500; n < (w + 1) * 500; n++) begin
-        real ei = $itor(ontime_log_i[n]) - (ontime_log_i[n] >= 0 ? amp : -amp);
-        real eq = $itor(ontime_log_q[n]) - (ontime_log_q[n] >= 0 ? amp : -amp);
+        real ei = $itor(ontime_log_i[n]) - (ontime_log_i[n] >= 0 ? out_amp : -out_amp);
+        real eq = $itor(ontime_log_q[n]) - (ontime_log_q[n] >= 0 ? out_amp : -out_amp);
         err_sum += ei * ei + eq * eq;
       end
-      mse = 10.0 * $log10(err_sum / (1000.0 * amp * amp));
+      mse = 10.0 * $log10(err_sum / (1000.0 * out_amp * out_amp));
       if (mse > worst_any) worst_any = mse;
       if (w >= windows / 2 && mse > worst_late) worst_late = mse;
     end
