@@ -864,10 +864,10 @@ false_window   a false decodable header naming the shortest frame in the data
                taken, no SOF_MISS or LOCK_LOST, and the next SOF confirms the
                held true header with one retune
 bar            two lone headers in acquire, the issue passing the first barrier
-               once, the first result delayed by 90 to 166 clocks and decoded
-               or failed: the second barrier holds the issue until the second
-               header's result, and at least one second detection finds the
-               first release queued
+               once: the first header fails at its first data symbol, the
+               second barrier holds the issue until the second header's
+               result, and at least one second detection finds the first
+               release queued (listed as a known issue, none does)
 =============  ==================================================================
 
 The ``search``, ``retune`` and ``pending`` tests drive ``acq_state`` from the
