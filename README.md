@@ -118,19 +118,21 @@ The following work and are tested (see Results):
   cannot overflow for an accepted plan.
 - Shared filter engine: half-band, CIC compensator per class of R, RRC of
   127 taps at roll-off 0.05 and 63 taps at 0.10 to 0.35 with taps
-  interpolated per carrier at restart, wide search filter, per-carrier
-  contexts in RAM, bursts of different carriers back to back without a
-  bubble.
+  interpolated per carrier at restart, a search filter (a wide lowpass at
+  roll-offs 0.10 to 0.35, the RRC of roll-off 0.35 at roll-off 0.05),
+  per-carrier contexts in RAM, bursts of different carriers back to back
+  without a bubble.
 - Timing recovery with a cubic Farrow interpolator and a PI loop, exactly two
-  samples per symbol, output level steps of up to 18 dB for a carrier far
-  below the level of the whole input. The detector is Gardner's at roll-off
+  samples per symbol, output level steps of -18 to +18 dB, so a carrier far
+  below the level of the whole input and one that fills it alone both reach
+  the equalizer near its unit. The detector is Gardner's at roll-off
   0.35 and a modulus-weighted detector at 0.05 to 0.20, which has no
   self-noise on a clean signal, with a loop gain set per roll-off so that
   the noise bandwidth is the same at every roll-off, two gears, and an
   integrator bounded at 488 ppm of the step. After a restart the level
   average weighs its first 64 samples by 1/8, and at roll-offs 0.05 to 0.20
   a pull-in gear runs for the next 160 on-time samples. Both start again
-  when the carrier returns to search.
+  when the carrier returns to search or enters reacquire.
 - Mode events: the acquisition controller, behind the symbol queue, sends
   each mode change (search filter, timing gear, carrier-recovery gear, out
   of search) with the carrier's own symbol index plus 256. The timing unit
@@ -170,15 +172,22 @@ The following work and are tested (see Results):
   scheduled by deadline, pipelined BCH (36,18) header decoder with
   inversionless Berlekamp-Massey and Chien search, carrier recovery with
   pilot blending, slip repair and a lock detector normalized by the signal
-  level, SNR estimator and max-log demapper to 6-bit LLRs.
+  level, SNR estimator and max-log demapper to 6-bit LLRs. In frame lock,
+  track and hold a header with saturated symbols is lost as a saturated SOF
+  is, and after a lost header the next SOF is taken at any legal frame end
+  within one symbol while misses are coasted up to `MISS`.
 - 16 KB output buffer with pages, per-frame descriptors, per-carrier credits
-  and terminator beats, AXI4-Stream with TDEST, TUSER and TLAST.
+  and terminator beats, AXI4-Stream with TDEST, TUSER and TLAST. The second
+  beat of an 8PSK symbol split across a frame's last two beats is held until
+  its carrier can take a page, so a credit of one page truncates no frame
+  while the stream takes every beat.
 - APB4 register file with shadow and active settings, restart with the plan
   check (400 MS/s of filtered samples and 128 Msym/s of symbols), counters,
   a level interrupt, and per-carrier loop status (frequency offset,
   symbol-rate correction, noise variance, equalizer main tap, and the last
   header result with its correction count and whether it is pending or
-  confirmed) read as one snapshot. The `THRESH` field resets to 12.
+  confirmed, a header decoded to the reserved modulation included) read as
+  one snapshot. The `THRESH` field resets to 12.
   `sw/sir_demod_regs.h` gives the register map to software.
 
 One carrier runs end to end from the sample bus to the AXI4-Stream at 1, 10
