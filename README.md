@@ -234,18 +234,18 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on an earlier design. With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
-| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; the fast start repeated on a return to search, bit-exact (7,268 checks) | bounds of the test plan |
+| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; level steps down to -2 for inputs of 9,600 and 16,000 per rail bring the output into its window; the fast start repeated on a return to search and on entry to reacquire, bit-exact (7,337 checks) | bounds of the test plan |
 | `make unit-equalizer` | 44 cases: scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once; a shift past the range at offset -3 flagged once; a shift requested between a detection and its barrier release made at the barrier pair; a replacing barrier that extends the deferral | no slipped symbol within the range |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
-| `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters | no switch bubble |
+| `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters; the search filter at roll-off 0.05 within 0.045 of the RRC of roll-off 0.35 (570,223 checks) | no switch bubble |
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s; with fifteen carriers searching noise at `THRESH` 0 beside one streaming carrier, 31.1 for the streaming carrier (379 detections on carrier 0) | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
 | `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 351 s in the `.ci/run` on two cores, and in 754 s beside other runs with the issue checker's correction | all pass |
 | `make coverage` | 99.2% of RTL lines (5,705 of 5,752) and 98.5% of branches (2,591 of 2,631) of the unit testbenches, 706 lines of constant tables excluded with reasons; 98 of 99 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on two cores) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on two cores, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement: 1,672,726 cells, no negative slack, worst slack +386.5 ps between registers, +555.2 ps from ports and +790.6 ps to ports, on the design at the start of this release's work, before its merges (Area and timing) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 16 of the 51 runs have met every check. 2 were running at the end of this work (`fe_ctx_rrc` on its second attempt, `fe_ctx_comp`), `fe_mac_part` was stopped in detailed routing, 15 are not laid out and 17 are held for RTL changes (Layout) | every run clean |
+| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement, with the earlier port delays of 900 ps: 1,704,309 cells, no negative slack, worst slack +276.2 ps between registers, +511.1 ps from ports and +786.4 ps to ports, on the design at the start of this release's latest work (commit a507732), before its merges (Area and timing) | 425 MHz, no negative slack |
+| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the new budgets `header_dec`, `reset_sync` and `tim_mu` have met every check; `mix_cmul` met with the earlier budgets on the design at commit a507732 (Layout) | every run clean |
 
 ## Area and timing
 
@@ -272,14 +272,11 @@ registers to ports and +1,116.4 ps between registers. The other units have
 not been synthesized with these budgets.
 
 The figures below are from `make synth ABC_AREA=1` with the earlier port
-delays (900 ps on every port) on the design at the start of this release's
-work, which has the filter engine's registered
-valid bits but none of the merges listed under Features for this release
-(equalizer window, header status, frame-sync replacement by the normalized
-metric, fast start, carrier-recovery split). The units were synthesized
-one after another, two at a time for the last eight, alone on the machine
-apart from test runs. The current design has not been synthesized as a
-whole.
+delays (900 ps on every port) on the design at commit a507732, before the
+merges of this release's latest work (saturated and lost headers, the
+header-wait budget, level steps both ways, the held 8PSK tail, the search
+filter at roll-off 0.05). The units were synthesized three at a time beside
+test runs. The current design has not been synthesized as a whole.
 
 ### Area per unit
 
@@ -288,21 +285,21 @@ following table. The area includes the macros.
 
 | Unit | Cells | Flip-flops | Macros | Area (um^2) |
 |---|---:|---:|---:|---:|
-| `regfile` | 87,587 | 12,001 | 7 | 11,867 |
+| `regfile` | 100,677 | 13,753 | 7 | 13,488 |
 | `mixer_bank` | 204,044 | 7,094 | 0 | 23,644 |
-| `cic_bank` | 212,442 | 31,177 | 0 | 28,982 |
-| `filter_engine` | 447,055 | 36,867 | 86 | 72,959 |
-| `timing` | 110,950 | 13,125 | 0 | 14,681 |
-| `acq_ctrl` | 58,408 | 7,432 | 16 | 11,899 |
-| `equalizer` | 203,559 | 13,484 | 22 | 26,002 |
-| `frame_sync` | 220,270 | 25,416 | 16 | 33,224 |
+| `cic_bank` | 212,444 | 31,177 | 0 | 28,982 |
+| `filter_engine` | 448,650 | 36,865 | 86 | 73,106 |
+| `timing` | 111,108 | 13,179 | 0 | 14,681 |
+| `acq_ctrl` | 58,410 | 7,432 | 16 | 11,899 |
+| `equalizer` | 215,779 | 14,299 | 28 | 27,886 |
+| `frame_sync` | 221,162 | 26,518 | 16 | 33,567 |
 | `header_dec` | 3,666 | 632 | 0 | 630 |
-| `carrier_rec` | 55,200 | 7,141 | 0 | 7,405 |
-| `demapper` | 27,842 | 3,134 | 0 | 3,653 |
-| `out_buf` | 41,703 | 6,162 | 16 | 9,939 |
-| total | 1,672,726 | 163,665 | 163 | 244,883 |
+| `carrier_rec` | 55,039 | 7,153 | 0 | 7,407 |
+| `demapper` | 27,882 | 3,174 | 0 | 3,668 |
+| `out_buf` | 45,448 | 6,981 | 16 | 10,572 |
+| total | 1,704,309 | 168,257 | 169 | 249,528 |
 
-The units sum to 1.67 million cells, against the plan's early estimate of
+The units sum to 1.70 million cells, against the plan's early estimate of
 250,000 to 400,000 (no area target is set). The count depends on the mapping
 script: with the speed script the mixer bank came to 154,948 cells and
 19,226 um^2 (before its frequency register, 512 flip-flops fewer) and the
@@ -333,28 +330,12 @@ flip-flops:
 ### Timing
 
 The linked block meets 425 MHz before placement with no negative slack on
-its 186,865 data endpoints. The worst path between registers has +386.5 ps,
+its 192,017 data endpoints. The worst path between registers has +276.2 ps,
 from the carrier key of the filter engine's half-band context store
 (`u_ctx_hb.key_car_q`) to the count of the RRC context store
-(`u_ctx_rrc.cnt_q`). Ports have +555.2 ps (port to register, `m_axis_tready`
-to the output buffer's `nllr_q`) and +790.6 ps (register to port, the output
-RAM's bank select to `m_axis_tdata`). The filter engine's valid bits, which
-missed by 293.3 ps in the run before, are now written from registered
-carrier tests and no longer appear among the worst paths. The ten worst
-endpoints of the block are listed in the following table.
-
-| Endpoint | Slack (ps) | Start point |
-|---|---:|---|
-| `u_filter_engine/u_ctx_rrc.cnt_q[2]` | +386.5 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
-| `u_filter_engine/u_ctx_rrc.cnt_q[1]` | +396.5 | `u_filter_engine/u_ctx_rrc.key_car_q[0]` |
-| `u_filter_engine/u_ctx_rrc.cnt_q[0]` | +415.0 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
-| `u_filter_engine/u_ctx_comp.state_q[4]` | +430.6 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
-| `u_filter_engine/u_ctx_comp.state_q[0]` | +431.6 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
-| `u_filter_engine/u_ctx_comp.state_q[2]` | +436.6 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
-| `u_filter_engine/u_ctx_rrc.state_q[0]` | +444.1 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
-| `u_filter_engine/u_ctx_comp.pending` | +445.5 | `u_filter_engine/u_ctx_hb.key_car_q[2]` |
-| `u_filter_engine/u_coef.hi_q[563]` | +484.9 | `u_filter_engine/u_coef.fm_set_q` |
-| `u_filter_engine/u_coef.lo_q[563]` | +484.9 | `u_filter_engine/u_coef.fm_set_q` |
+(`u_ctx_rrc.cnt_q`). Ports have +511.1 ps (port to register,
+`m_axis_tready` to the output buffer's `range_q`) and +786.4 ps (register
+to port, the output RAM's read data to `m_axis_tlast`).
 
 The worst path ending in each unit is listed in the following table. `make
 synth-units` writes the ten worst endpoints of every unit to
@@ -362,24 +343,27 @@ synth-units` writes the ten worst endpoints of every unit to
 
 | Unit | Worst slack (ps) | Start point | End point |
 |---|---:|---|---|
-| `regfile` | +890 | port `penable` | `shadow_car_q[0]` |
+| `regfile` | +890 | port `psel` | `shadow_car_q[0]` |
 | `mixer_bank` | +1,353 | port `smp_valid` | `sat_s0` |
-| `cic_bank` | +1,335 | `u_regfile/rf_restart_car[0]` | `order_q[376]` |
-| `filter_engine` | +386 | `u_ctx_hb.key_car_q[2]` | `u_ctx_rrc.cnt_q[2]` |
-| `timing` | +812 | `u_filter_engine/fe_tag[0]` | `step_q[102]` |
-| `acq_ctrl` | +487 | `u_queue.tag_w1[1]` | `u_queue.wr_ptr[89]` |
-| `equalizer` | +741 | `u_acq_ctrl/u_issue.car_i1[1]` | `emit_s1` |
-| `frame_sync` | +839 | `u_corr.u_detect.c6_car[1]` | `u_corr.u_detect.c7_limit[36]` |
+| `cic_bank` | +1,307 | `u_regfile/rf_restart_car[0]` | `order_q[376]` |
+| `filter_engine` | +276 | `u_ctx_hb.key_car_q[2]` | `u_ctx_rrc.cnt_q[1]` |
+| `timing` | +774 | `u_filter_engine/fe_tag[0]` | `step_q[239]` |
+| `acq_ctrl` | +466 | `u_regfile/rf_restart_car[0]` | `u_queue.u_ram_flags.rd_data[0]` |
+| `equalizer` | +536 | `u_acq_ctrl/u_issue.car_i1[1]` | `u_fb_ram.rd_data[5]` |
+| `frame_sync` | +781 | `u_corr.u_detect.c6_car[1]` | `u_corr.u_detect.c7_limit[38]` |
 | `header_dec` | +1,390 | `u_chien.roots[1]` | `hd_out_bits[16]` |
-| `carrier_rec` | +988 | `cr_i[5]` | `u_loop.err_s7[5]` |
-| `demapper` | +1,070 | `u_regfile/rf_gen[16]` | `nv_q[136]` |
-| `out_buf` | +555 | port `m_axis_tready` | `nllr_q[2]` |
+| `carrier_rec` | +985 | `u_pipeline.z_i_s6[10]` | `u_loop.err_s7[10]` |
+| `demapper` | +1,051 | `u_regfile/rf_restart_car[3]` | `nv_q[136]` |
+| `out_buf` | +511 | port `m_axis_tready` | `range_q` |
 
-In a unit's own run the ports carried the earlier 900 ps delays, so two
+In a unit's own run the ports carried the earlier 900 ps delays, so three
 units failed there on paths that start at a port and end in a register:
-acq_ctrl (-147.1 ps) and the equalizer (-111.9 ps). The filter engine met
-in its own run. In the linked block these paths start at flip-flops of the
-neighbouring units and meet. The current budgets give such paths 1,653 ps.
+acq_ctrl (-147.1 ps), the equalizer (-375.6 ps) and the timing unit
+(-2.6 ps). In the linked block these paths start at flip-flops of the
+neighbouring units and meet. The current budgets give such paths 250 ps
+more (1,653 ps), which covers acq_ctrl and the timing unit but would leave
+the equalizer's path about 126 ps short, by this arithmetic and not by a
+run.
 
 ## Layout
 
