@@ -199,10 +199,9 @@ carrier next to one 20 dB stronger are handled. Sixteen carriers run at once
 with every carrier's stream identical to its stream alone
 (`top_multi_isolation`), under restarts, output stalls and a carrier held
 outside the plan, and in the full 16-carrier plan near 400 MS/s
-(`top_multi_full_plan`). The acquisition trials met their target on the
-design at the start of this release with no margin and have not been
-rerun on the merged design, and a stream with long frames at `THRESH` 0 is
-not confirmed, as listed under Known issues.
+(`top_multi_full_plan`). The implementation-loss target is missed by 8PSK
+below the nominal input level, and a stream with long frames at `THRESH` 0
+is not confirmed, as listed under Known issues.
 
 ## Results
 
@@ -685,80 +684,83 @@ known from the first clock to the end of its 79 clocks.
 
 ## Known issues
 
-The failing tests run in every `make test` and are listed with their
-reasons in `dv/tests/known_issues.txt`, together with the cover points that
-no test of `make test` reaches. In short:
+The failing tests run in every `make test` and are listed in
+`dv/tests/known_issues.txt`, each with the outcome its failure must show
+and its reason, together with the cover points that no test of `make test`
+reaches and the weaknesses that no test shows. A listed test that fails in
+any other way fails the run. In short:
 
-- `make acq-trials` passed 190 of 200 trials by the requirement's rule,
-  with no margin, on the design at the start of this release. It has not
-  been rerun on the merged design, whose frame-sync rules for replacement
-  and pending expectations changed after it. The CI subset
-  `top_acq_trials_subset` passes 2 of its 3 trials. Trial 0 (+10% at
-  50 Msym/s, roll-off 0.05) detects no SOF before the wide search filter
-  takes over, because the matched filter leaves a carrier offset by 5% or
-  more no energy in one band edge and so no timing information. A short
-  first search dwell (804 symbols) passed trial 0 but failed trial 36,
-  which needs the matched filter at frame 1, so it was not adopted
-  (`doc/acquisition.rst`, section 5.4).
-- A carrier keeps the strongest replaced header beside the latest one, and
-  a later peak replaces a free detection inside its header only within an
-  octave of its normalized metric. At `THRESH` 0 the stream with long
-  frames is still never confirmed (`top_r28_long_frames_low_thresh`: 897
-  failed headers, never frame lock), and the cause is not traced.
-- `THRESH` resets to 12, the test plan's setting. At 8 the two cover tests
-  now pass, because their checks count only the headers the specification
-  fixes, and `SIR_THRESH=8 make noise-search-long` runs to its end with
-  243 failed headers, no frame and no checker firing. Its earlier stop on
-  `a_barrier` came from the checker, which counted a pair written in the
-  barrier symbol's issue clock as held. `top_multi_full_plan_thresh8` and
-  `top_multi_full_plan_thresh6` (long) have not been run on this design.
+- `top_acq_trials_subset` passes 2 of its 3 trials. Trial 0 (+10% at
+  50 Msym/s, roll-off 0.05) detects no SOF before that of frame 2, although
+  the search filter at roll-off 0.05 (the RRC of roll-off 0.35) takes over
+  288 symbols before the SOF of frame 1. `make acq-trials` passed 196 of
+  200 on the design before the header-wait budget, the reacquire warm-up
+  and the downward level steps (97 of 100 at roll-off 0.05, 99 of 100 at
+  0.35), ACQ_TRIALS_RESULT.
+- The implementation-loss target is missed by 8PSK at 125 and 250 LSB rms
+  (0.65 and 0.66 dB) and, by the upper end of its 95% interval, by 8PSK at
+  roll-off 0.05 (0.37 dB, up to 0.41 dB), in `make impl-loss` on the design
+  at commit a507732. The equalizer's leakage acts at a fixed rate while its
+  LMS step grows with the input power, so its gain falls short of its unit
+  at lower levels (0.82 of it at 150 LSB rms). With `EQ_LEAK` at 14 instead
+  of the test plan's 12, three seeds of 30 frames each gave 0.09 to 0.18 dB
+  at 250 LSB rms on a copy of the tree. The setting was not changed,
+  because the multipath and noise tests have not been run with it.
+- At `THRESH` 0 the stream with long frames is never confirmed
+  (`top_r28_long_frames_low_thresh`), and the cause is not traced.
+  `top_multi_full_plan_thresh8` and `top_multi_full_plan_thresh6` (long)
+  have not been run on this design.
+- The unit case `bar` of `make unit-frame_sync` no longer reaches a second
+  detection that finds the first header's release queued, because a
+  passed barrier's header is now lost at its first data symbol, so its
+  check of that count is listed.
+- The frame delivered in reacquire after a short outage with its data half
+  a symbol off was not reproduced (27 seeds at 150 to 500 LSB rms and 20 to
+  30 dB, and `top_impair_reacquire_short_outage`). The warm-up and pull-in
+  now restart on entry to reacquire, and no rule keeps a frame sampled off
+  its symbol timing from being delivered.
+- After a lost header in lock the flywheel coasts on the last decoded
+  length, so when the lost frame was longer, a coasted header lies in its
+  data and can decode by chance to a false frame length. In reacquire a
+  header with saturated symbols is still decoded, as in search and
+  acquire.
+- When every carrier waits on a header at once, the fast carriers drain
+  more slowly than the header-wait budget assumes, so a second wait within
+  about 1,800 symbols can find up to 24 pairs more than its estimate. The
+  room rule keeps the region from overflowing, and no test runs this case.
+  The issue proof (`acq_issue`) reaches a wait's expiry only at a CIC ratio
+  of 0, so the budget itself is checked in simulation only.
 - An equalizer tap shift made at the write-back of pair B - 35, B being the
-  barrier pair, is not deferred, because the barrier can reach the
-  equalizer up to 2 clocks later. Header symbols 0 and 1 of that frame can
-  then be equalized with the taps before the shift. Before a carrier's
-  first barrier a shift moves the taps alone, so an output symbol in
-  search can be dropped or repeated.
+  barrier pair, is not deferred, so header symbols 0 and 1 of that frame
+  can be equalized with the taps before the shift. Before a carrier's first
+  barrier a shift moves the taps alone, so an output symbol in search can
+  be dropped or repeated.
 - `HDR_STATUS` tells a reserved-modulation failure from other failures by
   the age of the carrier's last decoder result, so a failure without a
   result of its own within 31 clocks of a dropped reserved-modulation
   result reads `RESULT` 3 instead of 2. No test produces this case.
-- The issue proof (`make formal`, `acq_issue`) ends a header wait after 48
-  pairs written in it rather than by the wait budget. Neither bound is
-  reached within its depth of 40 clocks, so the budget is checked in
-  simulation only.
-- The timing detector's scale comes from a table on the power average, so
-  its gain varies by at most 1.11 times over 24 dB of level (`make
-  unit-timing`), against 2.8 (modulus-weighted) and 1.7 (Gardner) with the
-  former fixed scales at the same levels. The Gardner column sits 6% below
-  the former gain at the nominal level to keep the model's excursion bound
-  at roll-off 0.35.
-- `make header-error-rate`, `make cycle-slips`, `make probe-full-plan` and
-  `make coverage TOP_COV=line` were measured on earlier designs, as their
-  rows say. A run of `make header-error-rate` on this release's first
-  design was stopped unfinished, and the other three have not run on it.
+- The timing detector's gain varies by at most 1.11 times over 24 dB of
+  level (`make unit-timing`). The Gardner column sits 6% below the former
+  gain at the nominal level to keep the model's excursion bound at roll-off
+  0.35.
+- `make header-error-rate`, `make cycle-slips`, `make probe-full-plan`,
+  `make noise-search-long`, the noise-only probe and `make coverage
+  TOP_COV=line` were measured on earlier designs, as their rows say, and
+  `make impl-loss` on the design at commit a507732.
 - `.ci/run` limited to two cores took 88 minutes of wall time and 140
-  minutes of processor time, against about an hour and 120 minutes. The
-  planted faults now reuse the unit builds (from about 55 to 26 minutes of
-  processor time), and the top-level tests were not shortened, because the
-  longest are tied to figures or already at their smallest size.
-- `make synth ABC_AREA=1` meets 425 MHz before placement on an earlier
-  design (commit 2010367). A run on this release's first design was started beside the other work and had finished 4 of the
-  12 units (`make synth-unit-<unit>` of cic_bank, mixer_bank, regfile and
-  timing, each without negative slack, the tightest +28.2 ps from the
-  timing unit's inputs to its registers) when it was stopped to leave the
-  machine to CI, so the merged design has not been synthesized as a
-  whole. The timing of the frame synchronizer's new
-  metric compares (an octave test in the window-hit path) is unchecked.
-- The top level `sir_demod.v` has 646 lines that are neither blank nor
+  minutes of processor time on an earlier design, against about an hour and
+  120 minutes, and has not been run on two cores since.
+- The current design has not been synthesized as a whole. `make synth
+  ABC_AREA=1` met 425 MHz before placement on the design at commit a507732
+  with the earlier port delays. With the current budgets the equalizer's
+  worst path from its inputs (-375.6 ps in its own run with the earlier
+  delays) would be about 126 ps short, by arithmetic and not by a run.
+- The port budgets changed in this release, so every layout run must be
+  laid out again. `header_dec`, `reset_sync` and `tim_mu` have met with the
+  new budgets. `make sta-block` cannot pass until every run has met.
+- The top level `sir_demod.v` has 665 lines that are neither blank nor
   comments, past the house limit of about 600. They are the wire
   declarations and port maps of its 13 instances, with three assigns and
   no other logic, so the file was left whole.
-- Of the 51 layout runs, 16 have met every check (`make pnr-<run>`,
-  Layout), among them `fe_ctx_hb` on its second attempt with the core at
-  30% utilization for the hold buffers of its context macros. The first run
-  of `fe_ctx_rrc` did not converge in global routing, and its second run
-  and the first of `fe_ctx_comp` were still going at the end of this
-  release's work. 15 runs are not laid out, and 17 wait for the merged
-  acquisition, frame-sync, equalizer, timing and register-file RTL.
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists.
