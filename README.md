@@ -85,6 +85,7 @@ NumPy and SciPy are required. The make targets are listed in the following table
 | `make synth-unit-<unit>` | one unit (`regfile`, `mixer_bank`, `cic_bank`, ...) as the top, flattened, with the same config and SDC, its area and slow-corner timing |
 | `make pnr` | every layout run of `syn/pnr/runs.mk` through the OpenROAD flow, then `make pnr-report` (Layout) |
 | `make pnr-<run>`, `make pnr-report` | one layout run; the one-line summary of every run, which fails on a missing report, negative slack, a router violation or an unrouted net |
+| `make sta-block` | the block assembled from the routed netlists and extractions of the layout runs, timed at WC and BC for setup, hold, recovery and removal; fails on a missing run result (`BLOCK_TOP=<module>` for one unit or run) |
 | `make gate-x`, `make gate-x-units` | the synthesized netlist from unknown state in Icarus, control outputs known after reset; the same on the units that drive them |
 | `make gate-sim` | unit netlists of `make synth` under their unit testbenches in Verilator with the ASAP7 cell models |
 
