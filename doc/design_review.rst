@@ -73,8 +73,13 @@ The findings of the first review are listed in the following table.
      - Behind the matched filter at a 10% offset the Gardner detector and
        the SOF correlator lose the band edge, so the first SOF is missed.
      - Serious
-     - A wider search filter replaces the RRC in the search state.
-     - ``unit-filter`` (search filter sets), ``unit-acq`` (wide select), ``make acq-trials`` (200 trials, roll-off 0.05 and 0.35 alternating, missed)
+     - A search filter replaces the RRC in alternate search dwells. At
+       roll-offs 0.10 to 0.35 it is a lowpass wider than the band by 10% of
+       the symbol rate on each side, and at roll-off 0.05 it is the RRC of
+       roll-off 0.35. At roll-off 0.05 the first dwell after a restart ends
+       after 804 symbols, so the search filter takes effect before the SOF
+       of frame 1.
+     - ``unit-filter`` (search filter sets, the RRC 0.35 response at roll-off 0.05), ``unit-acq`` (wide select), ``make acq-trials`` (200 trials, roll-off 0.05 and 0.35 alternating, 196 of 200 on the design before the header-wait budget)
    * - R7
      - Nearest-bin RRC selection from 8 bins costs about 0.33 dB for 8PSK at
        roll-off 0.05.
@@ -189,11 +194,12 @@ The later cases are listed in the following table.
        only above a per-carrier share.
      - ``unit-filter`` (saturation share), ``top_review_s4_isolated_clips``
    * - S5
-     - With a neighbour 20 dB stronger at the band edge, the wide search
-       filter admits enough of it that no SOF threshold works.
+     - With a neighbour 20 dB stronger at the band edge, a search filter
+       wider than the band admits enough of it that no SOF threshold works.
      - Serious
-     - When a wide search times out, the matched filter is used for the same
-       time, and the two alternate until a header decodes.
+     - Search starts on the matched filter and alternates with the search
+       filter at every dwell until a header decodes. At roll-off 0.05 the
+       search filter passes such a neighbour at an ISR of 4.3 dB.
      - ``unit-acq`` (wide and matched alternation), ``top_review_s5_strong_neighbour``, ``top_impair_weak_band_edge`` (roll-off 0.05)
 
 4 Review of the Timing, Acquisition and Budget Changes
@@ -349,7 +355,7 @@ listed in the following table.
        decodes to the sent word, seen at the ports through the header
        status or ``TUSER``, and the share confirmed by the second frame is
        reported beside it.
-     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (190 of 200 on the design before the merges of this release), ``top_header_status``
+     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (196 of 200 on the design before the header-wait budget), ``top_header_status``
    * - R25
      - The CI run took 172 minutes of processor time on eight cores, so two
        cores would need about 90 minutes, with little margin before the

@@ -1576,20 +1576,12 @@ Test or target                              Result
                                             from clock 517,725 to 518,431, the alone runs of
                                             carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
                                             prefixes of the shared run
-``make acq-trials``                         pass, 190 of 200 trials by the rule of section 2.1,
-                                            against at least 190, on the current design with
-                                            the test of this release (4,885 s of wall time,
-                                            3,505 s of processor time on two jobs). 157 were
-                                            confirmed by the second frame, 156 of them with
-                                            frame 2 delivered first. Every pass was seen in
-                                            ``HDR_STATUS``, none in ``TUSER``, and no trial
-                                            showed or delivered a wrong header. Each of the 10
-                                            failures was first detected after the SOF of
-                                            frame 2 or 3. At roll-off 0.05, 8 of the 26
-                                            trials above +5% of the symbol rate failed, 1 of
-                                            the 25 below -5% and none of the 49 within +-5%.
-                                            At 0.35 one trial failed (-9.1%). Trial 140
-                                            failed one header, the others none
+``make acq-trials``                         not measured on the current design. On the
+                                            design before the header-wait budget, 196 of
+                                            200 trials passed by the rule of section 2.1,
+                                            against at least 190. At roll-off 0.05, 97 of
+                                            100 passed (trials 0, 46 and 112 failed), and at
+                                            0.35, 99 of 100 (trial 103, -9.1%, failed)
 ``make header-error-rate``                  not measured on the current design. Its run on
                                             two jobs was started after the trials and had
                                             not ended when this table was written. On the
@@ -1705,5 +1697,3 @@ Test                                   Result
                                        processor time)
 =====================================  ===========================================
 
-The figure of ``make acq-trials`` in section 8.2 is the first measured by
-the rule of section 2.1.
