@@ -79,8 +79,9 @@ the last beat, and the sent bits against which the LLR signs are compared.
 The header decoder model is bit-exact: syndromes, Berlekamp-Massey over all
 six syndromes with the locator kept to degree 6, Chien search over the 36 kept
 positions, and failure when the register length exceeds 3, when the locator
-degree differs from the register length, when the root count differs from
-the degree or when the corrected modulation field is the reserved value. The demapper model is bit-exact to its specification (metric
+degree differs from the register length or when the root count differs from
+the degree. A header decoded to the reserved modulation is returned as
+decoded, and the frame model delivers no frame for it. The demapper model is bit-exact to its specification (metric
 differences, noise-variance recursion, reciprocal table and Newton step, LLR
 scaling). The loops are represented by an ideal floating-point receiver,
 which is held to the bounds of section 4.
@@ -978,9 +979,8 @@ must outlive a reset is an immediate ``cover`` on state held in an
 associative array, because a flop of the checker would start at a random
 value. The checkers watch unit ports and the state encodings of
 ``sir_defs.vh``. Inside the units they read only the truncation cause of
-the output buffer, the stage before the header decoder's output register
-(to tell a failed locator from the reserved modulation) and the plan weight
-of the channel plan check.
+the output buffer and its held 8PSK tail, the stage before the header
+decoder's output register and the plan weight of the channel plan check.
 
 ``make coverage`` prints every cover point with its hit count and the runs
 that reached it. A point that no run reached fails the target, unless
@@ -1015,13 +1015,15 @@ symbol rates 1, 10, 25 and 50 Msym/s           ``c_ob_rate_1m``, ``_10m``, ``_25
 modulation change between adjacent frames      ``c_ob_mod_change``                              ``top_header_back_to_back``
 header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``                  ``top_header_three_and_four_errors`` (3), ``top_acq_trials_subset`` (1, 2)
 header refused with 4 errors                   ``c_hdr_failed``                                 ``top_header_three_and_four_errors``
-header refused for the reserved modulation     ``c_hdr_reserved_mod``                           ``top_header_three_and_four_errors``
+header decoded to the reserved modulation     ``c_hdr_reserved_mod``                           ``top_header_status_reserved``
 header-wait timeout                            ``c_fs_header_timeout``                          ``top_header_wait_timeout``
 last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``, ``top_link_50m_qpsk_five_blocks`` (10)
 TREADY low with TVALID high                    ``c_ob_stalled``                                 ``top_backpressure_*``
 truncation with terminator beat                ``c_ob_terminator``                              ``top_backpressure_long_stalls``
 truncation by the carrier's credit             ``c_ob_trunc_credit``                            ``top_backpressure_long_stalls``
 truncation by an empty free list               ``c_ob_trunc_free_empty``                        ``unit-outbuf``
+8PSK tail held for want of a page             ``c_ob_tail_held``                               ``unit-outbuf``
+held tail stored in a later clock             ``c_ob_tail_stored_late``                        ``unit-outbuf``
 range flag with a descriptor allocation        ``c_ob_range_with_alloc``                        ``unit-outbuf``
 beats of different TDEST interleaved           ``c_ob_tdest_interleaved``                       ``top_backpressure_*``
 reset with a frame open on the stream          ``c_ob_reset_frame_open``                        ``top_reset_mid_traffic``
