@@ -336,6 +336,25 @@ A beat of a restarted carrier in the read stage is dropped there, and its
 page returns. A terminator issued for a restart is marked, so its
 acceptance releases no descriptor of the new generation.
 
+8.3 Held Tail
+-------------
+
+``sir_ob_pack`` flags the last beat of a frame that ends in a straddled 8PSK
+symbol (``beat_tail``). When that beat needs a page that the carrier's credit
+or the free list cannot give, it is held instead of cutting the frame, by
+the rule of the interface specification, section 7.2. Each carrier has a
+hold flag and a register for the held beat's two LLRs, its LLR count and
+its ``sat``, ``slip`` and ``lostlock`` flags. The frame stays open on the
+write side while its tail is held.
+
+While the free list is not empty, the highest-numbered carrier whose tail
+is held and whose page count is below its credit is picked and registered
+each clock. The held beat of the registered carrier is written, as the
+frame's last beat, in a clock in which the assembly offers no beat, and its
+hold flag is then cleared. A restart of the carrier clears the flag. A new
+beat of a carrier with a held tail is taken only as a frame start. It
+closes the held frame with a terminator and is itself dropped whole.
+
 9 Register File Storage
 =======================
 

@@ -72,7 +72,8 @@ Proof            Reduction
                  free.
 ``outbuf_*``     2 carriers, 4 pages of 2 beats. ``sir_ob_pack`` is replaced by a free beat
                  source that numbers the beats of each carrier and sets the frame flags
-                 freely. Credits change only at a restart.
+                 freely, except that the tail flag is set only on a frame's last beat
+                 that does not start a frame. Credits change only at a restart.
 ``cic_*``        4 carriers, carrier field of 2 bits as above. Each ``sir_cic`` decimator is
                  replaced by a free pair source that pushes at most one pair every 4 clocks
                  (R = 2) into the unit's own ``sir_fifo``, so the plan load is at most 1.
