@@ -152,9 +152,12 @@ the first header symbol, and it leaves already annotated as header symbol 0.
 THRESH values between 8 and 16 are practical, and the reset value is 8
 (acquisition controller specification, section 5.3).
 
-The timing unit raises or lowers a weak carrier by 6 dB at one symbol
-(timing recovery specification, section 7). Every product after the step is
-4 times larger or smaller and the metric 16 times, while N still holds the
+The timing unit scales every carrier in steps of 6 dB, up for a weak
+carrier and down for a strong one, and a step takes effect at one symbol
+(timing recovery specification, section 7). A step can come in any state,
+and a restart, a return to search or an entry to reacquire is followed by
+a new warm-up and new step decisions. Every product after the step is 4
+times larger or smaller and the metric 16 times, while N still holds the
 old level and adapts only over some 100 symbols. E changes with the metric
 as the step moves through the 31 products of the window, so the test above
 is not moved by the step and needs no marker of it. A test against N alone
