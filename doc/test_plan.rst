@@ -938,8 +938,9 @@ clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
 
-The tests were run on the current design with ``make test-top TOP_JOBS=2
-TOP_TESTS="..."`` of the five names and the two listed acquisition tests.
+``top_header_status_reserved`` was run alone on the current design. The
+other tests were run on an earlier design with ``make test-top TOP_JOBS=2
+TOP_TESTS="..."`` of their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
 that the runner printed. The failing ones are listed in
 ``dv/tests/known_issues.txt`` with their outcomes.
@@ -966,8 +967,10 @@ Test                                           Result
                                                right. The reported frame with 511 wrong signs was not seen,
                                                also at 25 and 30 dB, at an input of 250 and 350 LSB rms, and
                                                with five other seeds and phases at 250 and 500 LSB rms
-``top_header_status_reserved``                 fail, 10 s. ``HDR_FAIL`` counts 1 and ``HDR_CORR`` 0, and
-                                               ``HDR_STATUS`` reads 0x00200000 (``RESULT`` 2, ``HDR`` 0)
+``top_header_status_reserved``                 pass, 5.5 s. ``HDR_STATUS`` reads 0x00330004 (``RESULT`` 3,
+                                               ``HDR`` 0x30004, ``NCORR`` 0) at data symbol 400 of frame 4,
+                                               with ``HDR_FAIL`` +1 and ``HDR_CORR`` +0, and
+                                               ``c_hdr_reserved_mod`` is reached once
 =============================================  ============================================================
 
 3 Cover Points
