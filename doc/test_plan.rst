@@ -1018,7 +1018,7 @@ symbol rates 1, 10, 25 and 50 Msym/s           ``c_ob_rate_1m``, ``_10m``, ``_25
 modulation change between adjacent frames      ``c_ob_mod_change``                              ``top_header_back_to_back``
 header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``                  ``top_header_three_and_four_errors`` (3), ``top_acq_trials_subset`` (1, 2)
 header refused with 4 errors                   ``c_hdr_failed``                                 ``top_header_three_and_four_errors``
-header decoded to the reserved modulation     ``c_hdr_reserved_mod``                           ``top_header_status_reserved``
+header decoded to the reserved modulation      ``c_hdr_reserved_mod``                           ``top_header_status_reserved``
 header-wait timeout                            ``c_fs_header_timeout``                          ``top_header_wait_timeout``
 last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``, ``top_link_50m_qpsk_five_blocks`` (10)
 TREADY low with TVALID high                    ``c_ob_stalled``                                 ``top_backpressure_*``
