@@ -1025,8 +1025,8 @@ TREADY low with TVALID high                    ``c_ob_stalled``                 
 truncation with terminator beat                ``c_ob_terminator``                              ``top_backpressure_long_stalls``
 truncation by the carrier's credit             ``c_ob_trunc_credit``                            ``top_backpressure_long_stalls``
 truncation by an empty free list               ``c_ob_trunc_free_empty``                        ``unit-outbuf``
-8PSK tail held for want of a page             ``c_ob_tail_held``                               ``unit-outbuf``
-held tail stored in a later clock             ``c_ob_tail_stored_late``                        ``unit-outbuf``
+8PSK tail held for want of a page              ``c_ob_tail_held``                               ``unit-outbuf``
+held tail stored in a later clock              ``c_ob_tail_stored_late``                        ``unit-outbuf``
 range flag with a descriptor allocation        ``c_ob_range_with_alloc``                        ``unit-outbuf``
 beats of different TDEST interleaved           ``c_ob_tdest_interleaved``                       ``top_backpressure_*``
 reset with a frame open on the stream          ``c_ob_reset_frame_open``                        ``top_reset_mid_traffic``
