@@ -79,8 +79,9 @@ the last beat, and the sent bits against which the LLR signs are compared.
 The header decoder model is bit-exact: syndromes, Berlekamp-Massey over all
 six syndromes with the locator kept to degree 6, Chien search over the 36 kept
 positions, and failure when the register length exceeds 3, when the locator
-degree differs from the register length, when the root count differs from
-the degree or when the corrected modulation field is the reserved value. The demapper model is bit-exact to its specification (metric
+degree differs from the register length or when the root count differs from
+the degree. A header decoded to the reserved modulation is returned as
+decoded, and the frame model delivers no frame for it. The demapper model is bit-exact to its specification (metric
 differences, noise-variance recursion, reciprocal table and Newton step, LLR
 scaling). The loops are represented by an ideal floating-point receiver,
 which is held to the bounds of section 4.
@@ -937,8 +938,9 @@ clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
 
-The tests were run on the current design with ``make test-top TOP_JOBS=2
-TOP_TESTS="..."`` of the five names and the two listed acquisition tests.
+``top_header_status_reserved`` was run alone on the current design. The
+other tests were run on an earlier design with ``make test-top TOP_JOBS=2
+TOP_TESTS="..."`` of their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
 that the runner printed. The failing ones are listed in
 ``dv/tests/known_issues.txt`` with their outcomes.
@@ -965,8 +967,10 @@ Test                                           Result
                                                right. The reported frame with 511 wrong signs was not seen,
                                                also at 25 and 30 dB, at an input of 250 and 350 LSB rms, and
                                                with five other seeds and phases at 250 and 500 LSB rms
-``top_header_status_reserved``                 fail, 10 s. ``HDR_FAIL`` counts 1 and ``HDR_CORR`` 0, and
-                                               ``HDR_STATUS`` reads 0x00200000 (``RESULT`` 2, ``HDR`` 0)
+``top_header_status_reserved``                 pass, 5.5 s. ``HDR_STATUS`` reads 0x00330004 (``RESULT`` 3,
+                                               ``HDR`` 0x30004, ``NCORR`` 0) at data symbol 400 of frame 4,
+                                               with ``HDR_FAIL`` +1 and ``HDR_CORR`` +0, and
+                                               ``c_hdr_reserved_mod`` is reached once
 =============================================  ============================================================
 
 3 Cover Points
@@ -978,9 +982,8 @@ must outlive a reset is an immediate ``cover`` on state held in an
 associative array, because a flop of the checker would start at a random
 value. The checkers watch unit ports and the state encodings of
 ``sir_defs.vh``. Inside the units they read only the truncation cause of
-the output buffer, the stage before the header decoder's output register
-(to tell a failed locator from the reserved modulation) and the plan weight
-of the channel plan check.
+the output buffer and its held 8PSK tail, the stage before the header
+decoder's output register and the plan weight of the channel plan check.
 
 ``make coverage`` prints every cover point with its hit count and the runs
 that reached it. A point that no run reached fails the target, unless
@@ -1015,13 +1018,15 @@ symbol rates 1, 10, 25 and 50 Msym/s           ``c_ob_rate_1m``, ``_10m``, ``_25
 modulation change between adjacent frames      ``c_ob_mod_change``                              ``top_header_back_to_back``
 header decoded with 0, 1, 2 and 3 corrections  ``c_hdr_corrected_0`` to ``_3``                  ``top_header_three_and_four_errors`` (3), ``top_acq_trials_subset`` (1, 2)
 header refused with 4 errors                   ``c_hdr_failed``                                 ``top_header_three_and_four_errors``
-header refused for the reserved modulation     ``c_hdr_reserved_mod``                           ``top_header_three_and_four_errors``
+header decoded to the reserved modulation      ``c_hdr_reserved_mod``                           ``top_header_status_reserved``
 header-wait timeout                            ``c_fs_header_timeout``                          ``top_header_wait_timeout``
 last beat with 2, 4, 6, 8 and 10 valid LLRs    ``c_ob_last_nllr_<n>``                           ``top_link_*``, ``top_header_back_to_back``, ``top_link_50m_qpsk_five_blocks`` (10)
 TREADY low with TVALID high                    ``c_ob_stalled``                                 ``top_backpressure_*``
 truncation with terminator beat                ``c_ob_terminator``                              ``top_backpressure_long_stalls``
 truncation by the carrier's credit             ``c_ob_trunc_credit``                            ``top_backpressure_long_stalls``
 truncation by an empty free list               ``c_ob_trunc_free_empty``                        ``unit-outbuf``
+8PSK tail held for want of a page              ``c_ob_tail_held``                               ``unit-outbuf``
+held tail stored in a later clock              ``c_ob_tail_stored_late``                        ``unit-outbuf``
 range flag with a descriptor allocation        ``c_ob_range_with_alloc``                        ``unit-outbuf``
 beats of different TDEST interleaved           ``c_ob_tdest_interleaved``                       ``top_backpressure_*``
 reset with a frame open on the stream          ``c_ob_reset_frame_open``                        ``top_reset_mid_traffic``
@@ -1576,20 +1581,12 @@ Test or target                              Result
                                             from clock 517,725 to 518,431, the alone runs of
                                             carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
                                             prefixes of the shared run
-``make acq-trials``                         pass, 190 of 200 trials by the rule of section 2.1,
-                                            against at least 190, on the current design with
-                                            the test of this release (4,885 s of wall time,
-                                            3,505 s of processor time on two jobs). 157 were
-                                            confirmed by the second frame, 156 of them with
-                                            frame 2 delivered first. Every pass was seen in
-                                            ``HDR_STATUS``, none in ``TUSER``, and no trial
-                                            showed or delivered a wrong header. Each of the 10
-                                            failures was first detected after the SOF of
-                                            frame 2 or 3. At roll-off 0.05, 8 of the 26
-                                            trials above +5% of the symbol rate failed, 1 of
-                                            the 25 below -5% and none of the 49 within +-5%.
-                                            At 0.35 one trial failed (-9.1%). Trial 140
-                                            failed one header, the others none
+``make acq-trials``                         not measured on the current design. On the
+                                            design before the header-wait budget, 196 of
+                                            200 trials passed by the rule of section 2.1,
+                                            against at least 190. At roll-off 0.05, 97 of
+                                            100 passed (trials 0, 46 and 112 failed), and at
+                                            0.35, 99 of 100 (trial 103, -9.1%, failed)
 ``make header-error-rate``                  not measured on the current design. Its run on
                                             two jobs was started after the trials and had
                                             not ended when this table was written. On the
@@ -1705,5 +1702,3 @@ Test                                   Result
                                        processor time)
 =====================================  ===========================================
 
-The figure of ``make acq-trials`` in section 8.2 is the first measured by
-the rule of section 2.1.
