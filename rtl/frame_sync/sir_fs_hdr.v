@@ -12,18 +12,10 @@ module sir_fs_hdr (
     det_valid,
     det_car,
     det_seq,
-    sym_valid,
-    sym_car,
-    sym_gen,
-    sym_seq,
     hd_in_valid,
     hd_in_car,
     hfail_valid,
     hfail_car,
-    pass_valid,
-    pass_car,
-    pass_gen,
-    pass_seq,
     nv_done_valid,
     nv_done_car,
     hd_out_valid,
@@ -67,18 +59,10 @@ module sir_fs_hdr (
   input wire det_valid;
   input wire [SIR_CAR_W-1:0] det_car;
   input wire [SIR_SEQ_W-1:0] det_seq;
-  input wire sym_valid;
-  input wire [SIR_CAR_W-1:0] sym_car;
-  input wire [SIR_GEN_W-1:0] sym_gen;
-  input wire [SIR_SEQ_W-1:0] sym_seq;
   input wire hd_in_valid;
   input wire [SIR_CAR_W-1:0] hd_in_car;
   input wire hfail_valid;
   input wire [SIR_CAR_W-1:0] hfail_car;
-  input wire pass_valid;
-  input wire [SIR_CAR_W-1:0] pass_car;
-  input wire [SIR_GEN_W-1:0] pass_gen;
-  input wire [SIR_SEQ_W-1:0] pass_seq;
   input wire nv_done_valid;
   input wire [SIR_CAR_W-1:0] nv_done_car;
   input wire hd_out_valid;
@@ -163,25 +147,7 @@ module sir_fs_hdr (
   )) && (state_r[hd_out_car] == HST_WAIT) && sent_r[hd_out_car];
   wire out_good = hd_out_ok && (out_mod != SIR_MOD_RSVD);
 
-  // The flywheel step takes the header outcome at the frame's first data
-  // symbol. A header still waiting there is lost, so it ends as a failure in
-  // that clock, and a later result is dropped. The acquisition controller
-  // then sees the same outcome as the flywheel, whichever way the wait ended.
-  wire sym_live = sym_valid && (sym_gen == gen_of(
-      sym_car
-  )) && !(rf_restart_valid && (rf_restart_car == sym_car));
-
-  // A barrier that the acquisition controller passed fails its header at
-  // once, long before any decoder result, so the outcome does not depend on
-  // when the first data symbol arrives.
-  wire [SIR_SEQ_W-1:0] pass_first = pass_seq - SIR_EQ_LOOKAHEAD[SIR_SEQ_W-1:0];
-  wire pass_live = pass_valid && (pass_gen == gen_of(
-      pass_car
-  ));
-
   // header outcome per carrier
-  reg [NC-1:0] lost;
-  reg [NC-1:0] passed;
   reg [NC-1:0] done_ok;
   reg [NC-1:0] done_fail;
   reg [NC-1:0] expired;
@@ -196,16 +162,11 @@ module sir_fs_hdr (
   always @(*) begin
     for (ca = 0; ca < NC; ca = ca + 1) begin
       expired[ca] = sent_r[ca] && (timer_r[ca] <= {{(TO_W - 1) {1'b0}}, 1'b1});
-      lost[ca] = (state_r[ca] == HST_WAIT) && sym_live && (sym_car == ca[SIR_CAR_W-1:0]) &&
-          (sym_seq == hdr_seq_r[ca]);
-      passed[ca] = (state_r[ca] == HST_WAIT) && pass_live && (pass_car == ca[SIR_CAR_W-1:0]) &&
-          (pass_first == hdr_seq_r[ca]);
       done_ok[ca] = (state_r[ca] == HST_WAIT) && out_live && out_good &&
-          (hd_out_car == ca[SIR_CAR_W-1:0]) && !lost[ca] && !passed[ca];
+          (hd_out_car == ca[SIR_CAR_W-1:0]);
       done_fail[ca] = (state_r[ca] == HST_WAIT) && !done_ok[ca] &&
           ((out_live && (hd_out_car == ca[SIR_CAR_W-1:0])) ||
-           (hfail_valid && (hfail_car == ca[SIR_CAR_W-1:0])) || expired[ca] || lost[ca] ||
-           passed[ca]);
+           (hfail_valid && (hfail_car == ca[SIR_CAR_W-1:0])) || expired[ca]);
       evt_any[ca] = (evt_pend_r[ca] != {SIR_FSE_W{1'b0}});
     end
   end
@@ -347,8 +308,7 @@ module sir_fs_hdr (
         rel_rr_q <= rel_pick[SIR_CAR_W-1:0] + 1'b1;
       end
 
-      nv_req_valid <= out_live && out_good && !lost[hd_out_car] && !passed[hd_out_car] &&
-          !(rf_restart_valid && (rf_restart_car == hd_out_car));
+      nv_req_valid <= out_live && out_good && !(rf_restart_valid && (rf_restart_car == hd_out_car));
       nv_req_car <= hd_out_car;
       nv_req_code <= hd_out_code;
     end
