@@ -1581,9 +1581,9 @@ Test or target                              Result
                                             from clock 517,725 to 518,431, the alone runs of
                                             carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
                                             prefixes of the shared run
-``make acq-trials``                         not measured on the current design. On the
-                                            design before the header-wait budget, 196 of
-                                            200 trials passed by the rule of section 2.1,
+``make acq-trials``                         not measured on the current design. On an
+                                            earlier design of this release, 196 of 200
+                                            trials passed by the rule of section 2.1,
                                             against at least 190. At roll-off 0.05, 97 of
                                             100 passed (trials 0, 46 and 112 failed), and at
                                             0.35, 99 of 100 (trial 103, -9.1%, failed)

@@ -225,7 +225,8 @@ void TimingLoopModel::detect(const cplx &y, bool sat) {
 }
 
 // A decision at every tenth on-time sample takes effect ten samples later.
-// The window between a raise and a lower is 12 dB wide.
+// The window between a raise and a lower is 12 dB wide with a boost and
+// 15 dB wide without one.
 cplx TimingLevelModel::push(cplx y, bool sat) {
   const bool decide = count_ % 10 == 0;
   const bool warm = fast_ && count_ - warm_start_ < kTimingWarm;
@@ -236,7 +237,9 @@ cplx TimingLevelModel::push(cplx y, bool sat) {
   if (!sat) level_ += (std::norm(y) / 2 - level_) / (warm ? 8.0 : 128.0);
   if (decide && !warm) {
     const int lead = level_ >= 1 ? int(std::floor(std::log2(level_))) + 2 * step_ : 0;
-    pending_ = lead <= 20 && step_ < 3 ? 1 : lead >= 25 && step_ > -3 ? -1 : 0;
+    const bool raise = step_ < 3 && (lead <= 20 || (step_ < 0 && lead <= 22));
+    const bool lower = step_ > -3 && (step_ > 0 ? lead >= 25 : lead >= 26);
+    pending_ = raise ? 1 : lower ? -1 : 0;
   }
   ++count_;
   return y * std::ldexp(1.0, step_);

@@ -38,8 +38,12 @@ module sir_timing_gain (
   // the level of a 4096 rms output, so a carrier near that level keeps the
   // unit gain from its first sample on.
   localparam [PW-1:0] LEVEL_INIT = 32'h0080_0000;
+  // A step down from G = 0 needs M 6.5 dB above the nominal level, so a
+  // carrier near the nominal level and its multipath keep G = 0.
   localparam signed [LEAD_W+1:0] RAISE_MAX = 7'sd20;
+  localparam signed [LEAD_W+1:0] RAISE_MAX_CUT = 7'sd22;
   localparam signed [LEAD_W+1:0] LOWER_MIN = 7'sd25;
+  localparam signed [LEAD_W+1:0] LOWER_MIN_CUT = 7'sd26;
   localparam signed [SHIFT_W-1:0] SHIFT_MAX = 3'sd3;
   localparam signed [SHIFT_W-1:0] SHIFT_MIN = -3'sd3;
 
@@ -132,8 +136,12 @@ module sir_timing_gain (
   wire signed [SHIFT_W-1:0] shift_s17 = shift_q[car_s17*SHIFT_W+:SHIFT_W];
   wire signed [LEAD_W+1:0] out_lead_s17 = $signed({2'b00, lead_s17}) +
                                           $signed({{(LEAD_W - SHIFT_W + 1) {shift_s17[SHIFT_W-1]}}, shift_s17, 1'b0});
-  wire raise_s17 = (out_lead_s17 <= RAISE_MAX) && (shift_s17 != SHIFT_MAX);
-  wire lower_s17 = (out_lead_s17 >= LOWER_MIN) && (shift_s17 != SHIFT_MIN);
+  wire cut_s17 = shift_s17[SHIFT_W-1];
+  wire boost_s17 = !cut_s17 && (shift_s17 != {SHIFT_W{1'b0}});
+  wire raise_s17 = (shift_s17 != SHIFT_MAX) &&
+                   ((out_lead_s17 <= RAISE_MAX) || (cut_s17 && (out_lead_s17 <= RAISE_MAX_CUT)));
+  wire lower_s17 = (shift_s17 != SHIFT_MIN) &&
+                   (boost_s17 ? (out_lead_s17 >= LOWER_MIN) : (out_lead_s17 >= LOWER_MIN_CUT));
 
   // ==========================================================================
   // Step update, stage s13

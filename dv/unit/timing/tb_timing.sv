@@ -402,7 +402,9 @@ module automatic tb_timing;
       if (!raw.sat) s.level = s.level - (s.level >> weight) + (pwr >> weight);
       if (raw.sym == 0 && !s.fast) begin
         int lead = lead_one(s.level) + 2 * s.gain;
-        s.gain_step = (lead <= 20 && s.gain < 3) ? 1 : (lead >= 25 && s.gain > -3) ? -1 : 0;
+        bit raise = s.gain < 3 && (lead <= 20 || (s.gain < 0 && lead <= 22));
+        bit lower = s.gain > -3 && (s.gain > 0 ? lead >= 25 : lead >= 26);
+        s.gain_step = raise ? 1 : lower ? -1 : 0;
       end
     end
     ref_state[car] = s;
@@ -1077,7 +1079,8 @@ module automatic tb_timing;
     level_steps(300.0, 3);
     level_steps(1200.0, 1);
     level_steps(9600.0, -1);
-    level_steps(16000.0, -2);
+    level_steps(16000.0, -1);
+    level_steps(20000.0, -2);
 
     // ------------------------------------------------------------------------
     // Loop noise per roll-off, gear change by mode events, filter relay
@@ -1451,7 +1454,13 @@ module automatic tb_timing;
     check(ref_state[5].gain == steps, $sformatf("level steps amp %0.0f: %0d steps", amp, steps));
     check(ref_state[5].gain_last <= 128, $sformatf(
           "level steps amp %0.0f: last step by on-time sample 128", amp));
-    check(rms >= 2048.0 && rms < 8192.0, $sformatf("level steps amp %0.0f: rms in the window", amp));
+    // output window of the step rule, M + 2G of 21 to 24 with a boost and
+    // 23 to 25 with a cut
+    if (steps < 0) begin
+      check(rms >= 4096.0 && rms < 11585.0, $sformatf("level steps amp %0.0f: rms in the window", amp));
+    end else begin
+      check(rms >= 2048.0 && rms < 8192.0, $sformatf("level steps amp %0.0f: rms in the window", amp));
+    end
   endtask
 
   // long run with a clock error, eye measured in windows of 500 symbols

@@ -234,7 +234,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on an earlier design. With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
-| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; level steps down to -2 for inputs of 9,600 and 16,000 per rail bring the output into its window; the fast start repeated on a return to search and on entry to reacquire, bit-exact (7,337 checks) | bounds of the test plan |
+| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; level steps of -1 for inputs of 9,600 and 16,000 per rail and -2 for 20,000 bring the output into its window; the fast start repeated on a return to search and on entry to reacquire, bit-exact (7,360 checks) | bounds of the test plan |
 | `make unit-equalizer` | 44 cases: scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once; a shift past the range at offset -3 flagged once; a shift requested between a detection and its barrier release made at the barrier pair; a replacing barrier that extends the deferral | no slipped symbol within the range |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters; the search filter at roll-off 0.05 within 0.045 of the RRC of roll-off 0.35 (570,223 checks) | no switch bubble |
@@ -273,8 +273,8 @@ not been synthesized with these budgets.
 
 The figures below are from `make synth ABC_AREA=1` with the earlier port
 delays (900 ps on every port) on the design at commit a507732, before the
-merges of this release's latest work (saturated and lost headers, the
-header-wait budget, level steps both ways, the held 8PSK tail, the search
+merges of this release's latest work (saturated and lost headers, level
+steps both ways, the held 8PSK tail, the reserved header result, the search
 filter at roll-off 0.05). The units were synthesized three at a time beside
 test runs. The current design has not been synthesized as a whole.
 
@@ -695,9 +695,9 @@ any other way fails the run. In short:
   50 Msym/s, roll-off 0.05) detects no SOF before that of frame 2, although
   the search filter at roll-off 0.05 (the RRC of roll-off 0.35) takes over
   288 symbols before the SOF of frame 1. `make acq-trials` passed 196 of
-  200 on the design before the header-wait budget, the reacquire warm-up
-  and the downward level steps (97 of 100 at roll-off 0.05, 99 of 100 at
-  0.35), ACQ_TRIALS_RESULT.
+  200 (97 of 100 at roll-off 0.05, 99 of 100 at 0.35) on an earlier design
+  of this release, before its frame-sync, header-decoder, output-buffer and
+  level-step changes, and has not been run on the current design.
 - The implementation-loss target is missed by 8PSK at 125 and 250 LSB rms
   (0.65 and 0.66 dB) and, by the upper end of its 95% interval, by 8PSK at
   roll-off 0.05 (0.37 dB, up to 0.41 dB), in `make impl-loss` on the design
@@ -711,10 +711,6 @@ any other way fails the run. In short:
   (`top_r28_long_frames_low_thresh`), and the cause is not traced.
   `top_multi_full_plan_thresh8` and `top_multi_full_plan_thresh6` (long)
   have not been run on this design.
-- The unit case `bar` of `make unit-frame_sync` no longer reaches a second
-  detection that finds the first header's release queued, because a
-  passed barrier's header is now lost at its first data symbol, so its
-  check of that count is listed.
 - The frame delivered in reacquire after a short outage with its data half
   a symbol off was not reproduced (27 seeds at 150 to 500 LSB rms and 20 to
   30 dB, and `top_impair_reacquire_short_outage`). The warm-up and pull-in
@@ -725,12 +721,12 @@ any other way fails the run. In short:
   data and can decode by chance to a false frame length. In reacquire a
   header with saturated symbols is still decoded, as in search and
   acquire.
-- When every carrier waits on a header at once, the fast carriers drain
-  more slowly than the header-wait budget assumes, so a second wait within
-  about 1,800 symbols can find up to 24 pairs more than its estimate. The
-  room rule keeps the region from overflowing, and no test runs this case.
-  The issue proof (`acq_issue`) reaches a wait's expiry only at a CIC ratio
-  of 0, so the budget itself is checked in simulation only.
+- The header-wait budget counts pairs written, so whether a wait ends by
+  its release can depend on the timing of the carrier's samples
+  (`top_header_wait_sample_gaps`), and the frame synchronizer and the
+  acquisition controller can then disagree on a confirming frame. The
+  issue proof (`acq_issue`) ends a wait after 48 pairs written, not by
+  the budget, so the budget is checked in simulation only.
 - An equalizer tap shift made at the write-back of pair B - 35, B being the
   barrier pair, is not deferred, so header symbols 0 and 1 of that frame
   can be equalized with the taps before the shift. Before a carrier's first
