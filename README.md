@@ -58,16 +58,13 @@ the results and the coverage report. Each planted fault's copy takes the
 tree's precompiled headers and objects through ccache, so it compiles only
 the files its fault changes, and its run stops at the first failed check.
 
-A run of `.ci/run` on a clean clone with an empty HOME, limited to two
-cores (`taskset -c 0,1`) on this 8-core machine while other work used the
-other six, passed in 5,297 s (88 minutes) of wall time and 140 minutes of
-processor time (8,012 s user, 397 s system): packages and Python 45 s,
-lint and elaboration 82 s, unit builds 1,446 s (1,239 s of processor
-time), tests and coverage 3,367 s (6,496 s), the planted faults 3,058 s
-beside them (1,539 s) and the proofs 357 s (580 s). That run was made on
-the merged design before the issue checker's correction and the frame-sync
-octave rules. On that final design `make lint elab` and `make test-top`
-were run in full (86 tests, as listed in Results). Verilator 5.052, Yosys
+A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
+machine passed in 1,303 s (22 minutes) of wall time and 135 minutes of
+processor time (7,659 s user, 443 s system): packages and Python 17 s,
+lint and elaboration 29 s, unit builds 157 s, tests and coverage 931 s,
+the planted faults 928 s beside them and the proofs 169 s. The run limited
+to two cores (`taskset -c 0,1`) took 88 minutes on an earlier design and
+has not been repeated. Verilator 5.052, Yosys
 with `read_slang`, slang, SymbiYosys, eqy, ccache and Python 3 with galois,
 NumPy and SciPy are required. The make targets are listed in the following table.
 
@@ -78,9 +75,9 @@ NumPy and SciPy are required. The make targets are listed in the following table
 | `make test` | every unit testbench, the model self-tests, then the top-level suite |
 | `make unit-<name>` | one unit testbench (`mixer`, `cic`, `filter`, ...) |
 | `make test-top` | the top-level suite, longest tests first and `TOP_JOBS` (2) at a time (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
-| `make mutants` | the planted-fault table against the unit testbenches, and the equivalence proof of a row that has one |
-| `make formal` | the SymbiYosys proofs |
-| `make coverage` | line and branch coverage of the unit testbenches and the cover points of the unit and top-level runs (`TOP_COV=line` adds the top level's line and branch coverage, about 2.6 times slower) |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 169 s in the `.ci/run` on a clean clone | all pass |
+| `make coverage` | 99.2% of RTL lines (5,774 of 5,823) and 98.3% of branches (2,618 of 2,662) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
 | `make synth` | every unit synthesized on its own, then the block linked from the unit netlists and a mapped top level, area per unit and slow-corner timing of the whole block (`make synth-units`) |
 | `make synth-unit-<unit>` | one unit (`regfile`, `mixer_bank`, `cic_bank`, ...) as the top, flattened, with the same config and SDC, its area and slow-corner timing |
 | `make pnr` | every layout run of `syn/pnr/runs.mk` through the OpenROAD flow, then `make pnr-report` (Layout) |
@@ -218,8 +215,8 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
-| `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on two cores) | all pass |
-| `make test-top` | 86 top-level tests on the final design: 84 passed, 2 failed as listed known issues (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`). In the `.ci/run` on two cores, made before the last merges and the four review tests added with them, 80 of 82 passed with the same 2 listed | all pass |
+| `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on a clean clone) | all pass |
+| `make test-top` | 96 top-level tests in the `.ci/run` on a clean clone: 93 passed, 3 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`, `top_header_wait_sample_gaps`) | all pass |
 | `make impl-loss` (`top_impl_loss_target_qpsk`) | QPSK, roll-off 0.35, 500 LSB rms: loss 0.20 dB (95% interval 0.15 to 0.24 dB, one sigma 0.024 dB), BER 1.26e-3 at Es/N0 9.80 dB, 1,360 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: loss 0.33 dB (95% interval 0.29 to 0.38 dB, one sigma 0.024 dB), BER 1.43e-3 at Es/N0 14.78 dB, 1,578 errors in 1,102,848 bits (359 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: loss 0.21 dB (95% interval 0.16 to 0.26 dB, one sigma 0.024 dB), BER 1.28e-3 at Es/N0 9.80 dB, 1,385 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
@@ -228,7 +225,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): loss 0.65 dB (95% interval 0.60 to 0.69 dB, one sigma 0.022 dB), BER 1.96e-3 at Es/N0 14.78 dB, 2,165 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed** | at most 0.4 dB, upper end of the 95% interval included |
 | `make test-top TOP_TESTS="top_impl_loss_qpsk top_impl_loss_8psk top_impl_loss_qpsk_rolloff_0p05 top_impl_loss_8psk_rolloff_0p05"` | smoke check of `make test`, which does not measure the target: one seed each, failing only when the loss at the BER two standard deviations low exceeds 0.4 dB. QPSK at roll-off 0.35: loss -0.05 dB (79 errors in 83,968 bits, one sigma 0.09 dB); 8PSK at 0.35: 0.26 dB (130 errors in 98,304 bits, 0.10 dB); QPSK at 0.05: 0.12 dB (97 errors in 83,968 bits, 0.09 dB); 8PSK at 0.05: 0.38 dB (147 errors in 98,304 bits, 0.09 dB); all pass | no loss above 0.4 dB at two standard deviations low |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on an earlier design (the test plan gives an older run, 26 in 3,293). A run on this release's design did not finish | at most 1% |
-| `make acq-trials` | 190 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), every pass seen in `HDR_STATUS`; 157 confirmed by the second frame, 156 of them with frame 2 delivered first. The 10 failures are first detected after the SOF of frame 2 or 3, 8 of them at roll-off 0.05 and offsets above +5% of the symbol rate. Measured at `THRESH` 12 with the trial test of this release on the design at its start, before its merges | at least 190 |
+| `make acq-trials` | 196 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header): 97 of 100 at roll-off 0.05 (trials 0, 46 and 112, offsets +7.3% to +10%, first detected at the SOF of frame 2) and 99 of 100 at 0.35 (trial 103, -9.1%). Measured at `THRESH` 12 on an earlier design of this release with the search filter and first dwell at roll-off 0.05, before its frame-sync, header-decoder, output-buffer and level-step changes; not run on the current design | at least 190 |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s and `THRESH` 12: no detection (99,845 periods armed, 256 above half the threshold), no frame, so fewer than 0.5 false frames per hour at 50 Msym/s at the 95% bound (`doc/acquisition.rst`, section 5.3). Measured on the design at the start of this release, before its merges | no frame in the run |
 | `make cycle-slips` | 10^6 data symbols of 8PSK at 12 dB (124 frames): no frame flagged with a slip, no rotated run, slip counter 0, 45,418 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design before the level-step register | no uncorrected slip |
 | `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on an earlier design. With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
