@@ -10,6 +10,7 @@
 #include <cstring>
 
 #include "link.h"
+#include "regmap.h"
 
 namespace tb {
 
@@ -171,6 +172,52 @@ sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double
   c.number_streams = true;
   c.frames.front().gap_before = kLeadIn;
   return c;
+}
+
+// ----------------------------------------------------------------------------
+// State changes
+// ----------------------------------------------------------------------------
+bool locked_state(uint32_t state) { return state == kFrameLock || state == kTrack || state == kHold; }
+
+void StateLog::add(uint64_t clock, uint32_t state) {
+  if (!states.empty() && states.back() == state) return;
+  clocks.push_back(clock);
+  states.push_back(state);
+}
+
+uint32_t StateLog::last() const { return states.empty() ? 8 : states.back(); }
+
+bool StateLog::visited(uint32_t state, uint64_t from) const {
+  for (size_t n = 0; n < states.size(); ++n)
+    if (states[n] == state && clocks[n] >= from) return true;
+  return false;
+}
+
+uint64_t StateLog::first(uint32_t state, uint64_t from) const {
+  for (size_t n = 0; n < states.size(); ++n)
+    if (states[n] == state && clocks[n] >= from) return clocks[n];
+  return 0;
+}
+
+uint32_t StateLog::left_lock(uint64_t from) const {
+  for (size_t n = 0; n < states.size(); ++n)
+    if (clocks[n] >= from && !locked_state(states[n])) return states[n];
+  return 8;
+}
+
+std::vector<uint32_t> StateLog::since(uint64_t from) const {
+  std::vector<uint32_t> seen;
+  for (size_t n = 0; n < states.size(); ++n)
+    if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from) seen.push_back(states[n]);
+  return seen;
+}
+
+std::string StateLog::describe(uint64_t from) const {
+  std::string line;
+  for (size_t n = 0; n < states.size(); ++n)
+    if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from)
+      line += format(" %s@%llu", state_name(states[n]), (unsigned long long)clocks[n]);
+  return line;
 }
 
 }  // namespace tb

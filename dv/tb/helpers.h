@@ -67,4 +67,27 @@ std::string format(const char *pattern, const Args &...args) {
 sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed,
                                int length = 0);
 
+// ----------------------------------------------------------------------------
+// State changes read from CSTATUS.ACQ
+// ----------------------------------------------------------------------------
+// A carrier's state at each poll, kept only where it changed. A query with
+// no state returns 8, which is no state of the machine.
+struct StateLog {
+  std::vector<uint64_t> clocks;
+  std::vector<uint32_t> states;
+
+  void add(uint64_t clock, uint32_t state);
+  uint32_t last() const;
+  bool visited(uint32_t state, uint64_t from = 0) const;
+  // clock of the first change to state at or after from, 0 if none
+  uint64_t first(uint32_t state, uint64_t from = 0) const;
+  // first state outside frame lock, track and hold read at or after from
+  uint32_t left_lock(uint64_t from) const;
+  // the state read last before a clock, then every change from that clock on
+  std::vector<uint32_t> since(uint64_t from) const;
+  std::string describe(uint64_t from = 0) const;
+};
+
+bool locked_state(uint32_t state);
+
 }  // namespace tb

@@ -44,45 +44,6 @@ long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir:
 // last SOF symbol of frame n
 long sof_end(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen - 1; }
 
-// ----------------------------------------------------------------------------
-// State changes read from CSTATUS.ACQ
-// ----------------------------------------------------------------------------
-struct StateLog {
-  std::vector<uint64_t> clocks;
-  std::vector<uint32_t> states;
-
-  void add(uint64_t clock, uint32_t state) {
-    if (!states.empty() && states.back() == state) return;
-    clocks.push_back(clock);
-    states.push_back(state);
-  }
-  uint32_t last() const { return states.empty() ? 8 : states.back(); }
-  bool visited(uint32_t state, uint64_t from = 0) const {
-    for (size_t n = 0; n < states.size(); ++n)
-      if (states[n] == state && clocks[n] >= from) return true;
-    return false;
-  }
-  // clock of the first change to state at or after from, 0 if none
-  uint64_t first(uint32_t state, uint64_t from = 0) const {
-    for (size_t n = 0; n < states.size(); ++n)
-      if (states[n] == state && clocks[n] >= from) return clocks[n];
-    return 0;
-  }
-  // the state read last before a clock, then every change from that clock on
-  std::vector<uint32_t> since(uint64_t from) const {
-    std::vector<uint32_t> seen;
-    for (size_t n = 0; n < states.size(); ++n)
-      if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from) seen.push_back(states[n]);
-    return seen;
-  }
-  std::string describe(uint64_t from = 0) const {
-    std::string line;
-    for (size_t n = 0; n < states.size(); ++n)
-      if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from) line += format(" %s@%llu", state_name(states[n]), (unsigned long long)clocks[n]);
-    return line;
-  }
-};
-
 void watch(Bench &bench, StateLog &log, uint64_t until, uint64_t period = kPollClocks) {
   while (bench.cycle() < until) {
     bench.run(std::min(period, until - bench.cycle()));

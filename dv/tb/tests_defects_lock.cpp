@@ -36,39 +36,6 @@ constexpr double kRate = 50e6;
 // ----------------------------------------------------------------------------
 long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
 
-bool locked_state(uint32_t state) { return state == kFrameLock || state == kTrack || state == kHold; }
-
-// state changes of one carrier, read every poll
-struct StateTrail {
-  std::vector<uint64_t> clocks;
-  std::vector<uint32_t> states;
-
-  void add(uint64_t clock, uint32_t state) {
-    if (!states.empty() && states.back() == state) return;
-    clocks.push_back(clock);
-    states.push_back(state);
-  }
-  uint32_t last() const { return states.empty() ? 8 : states.back(); }
-  // first state outside frame lock, track and hold read at or after from, 8 if none
-  uint32_t left_lock(uint64_t from) const {
-    for (size_t n = 0; n < states.size(); ++n)
-      if (clocks[n] >= from && !locked_state(states[n])) return states[n];
-    return 8;
-  }
-  bool visited(uint32_t state, uint64_t from) const {
-    for (size_t n = 0; n < states.size(); ++n)
-      if (states[n] == state && clocks[n] >= from) return true;
-    return false;
-  }
-  std::string describe(uint64_t from = 0) const {
-    std::string line;
-    for (size_t n = 0; n < states.size(); ++n)
-      if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from)
-        line += format(" %s@%llu", state_name(states[n]), (unsigned long long)clocks[n]);
-    return line;
-  }
-};
-
 int index_of(const sir::CarrierSource &source, uint32_t header) {
   for (const FrameRecord &r : source.frames())
     if (r.header == header) return r.index;
@@ -216,7 +183,7 @@ Register clip_in_header("top_impair_clip_in_header_lock", [] {
   bring_up(bench, settings, true);
 
   // states of all three, and carrier 0's header status from its frame 4 on
-  StateTrail trails[3];
+  StateLog trails[3];
   std::set<uint32_t> shown;
   HeaderStatus wrong;
   const uint64_t watch_from = symbol_clock(x, double(frame_start(x, kClipHit)));
@@ -292,7 +259,7 @@ constexpr double kLostEsN0 = 20;
 constexpr int kLostMiss = 3;
 
 struct LostRun {
-  StateTrail trail;
+  StateLog trail;
   uint32_t failed = 0;  // HDR_FAIL from the disturbance on
   uint32_t missed = 0;  // SOF_MISS from the disturbance on
   uint64_t from = 0;
@@ -447,7 +414,7 @@ Register reacquire_short_outage("top_impair_reacquire_short_outage", [] {
   Scoreboard board(bench);
   bench.set_channel(&channel);
   bring_up(bench, s);
-  StateTrail trail;
+  StateLog trail;
   const uint64_t from = symbol_clock(c, double(gone));
   while (bench.cycle() < from) {
     bench.run(std::min(kPollClocks, from - bench.cycle()));
