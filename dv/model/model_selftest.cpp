@@ -475,6 +475,21 @@ void test_absence() {
                                std::abs(fa.gain)) + fmt(", phase step %.2f rad", jump));
 }
 
+void test_absence_timing(double jump) {
+  ChannelParams p = one_carrier(10e6, 30);
+  p.carriers[0].absent.push_back({20e-6, 30e-6});
+  p.carriers[0].return_timing = jump;
+  Channel ch(p);
+  Capture c = capture(ch, long(100e-6 * kSampleRate));
+  const auto &a = ch.carrier(0).symbols();
+  const double before = timing_peak(c, p.carriers[0], a, 10, 150);
+  const double after = timing_peak(c, p.carriers[0], a, 550, 400);
+  // a timing moved ahead makes the symbols arrive early
+  const double moved = before - after;
+  check(std::fabs(moved - jump) < 0.03, jump > 0 ? "carrier_absence_timing_ahead" : "carrier_absence_timing_back",
+        fmt("set %.3f sym, measured %.3f sym", jump, moved));
+}
+
 void test_ber_table() {
   double q = ber_table().esn0_at(kQpsk, 1e-3);
   double p8 = ber_table().esn0_at(k8psk, 1e-3);
@@ -1184,6 +1199,8 @@ int main() {
   test_carriers();
   test_clipping_and_quantizer();
   test_absence();
+  test_absence_timing(0.5);
+  test_absence_timing(-0.25);
   test_sof_estimator();
   test_timing_loop(2.125, true);
   test_timing_loop(2.5, true);

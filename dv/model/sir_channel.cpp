@@ -140,17 +140,20 @@ cplx CarrierSource::next() {
   const double t = double(sample_) / kSampleRate;
   const int half = kInterpTaps / 2;
 
-  // keep enough shaped samples for both rays
-  refill(long(std::floor(tau_)) + half + 1);
-  cplx value = interpolate(tau_);
-  if (p_.echo_gain != 0.0) value += p_.echo_gain * interpolate(tau_ - p_.echo_delay * kShapeSps);
-
   // carrier on or off
   bool absent = false;
   for (const Interval &gap : p_.absent)
     if (t >= gap.start && t < gap.start + gap.length) absent = true;
-  if (absent_ && !absent) phase_ += std::uniform_real_distribution<double>(0, 2 * kPi)(rng_);
+  if (absent_ && !absent) {
+    phase_ += std::uniform_real_distribution<double>(0, 2 * kPi)(rng_);
+    tau_ += p_.return_timing * kShapeSps;
+  }
   absent_ = absent;
+
+  // keep enough shaped samples for both rays
+  refill(long(std::floor(tau_)) + half + 1);
+  cplx value = interpolate(tau_);
+  if (p_.echo_gain != 0.0) value += p_.echo_gain * interpolate(tau_ - p_.echo_delay * kShapeSps);
   cplx out = absent ? cplx(0) : value * std::polar(1.0, phase_ + noise_phase_);
   for (const Fade &fade : p_.fades)
     if (t >= fade.start && t < fade.start + fade.length) out *= std::pow(10.0, fade.gain_db / 20);
@@ -165,8 +168,9 @@ cplx CarrierSource::next() {
     noise_phase_ += p_.phase_noise * std::sqrt(p_.symbol_rate / kSampleRate) * gauss_(rng_);
   ++sample_;
 
-  // drop shaped samples that neither ray can reach again
-  long oldest = long(std::floor(tau_ - p_.echo_delay * kShapeSps)) - half - 2;
+  // drop shaped samples that neither ray can reach again, one symbol kept
+  // for a timing that moves back on a return
+  long oldest = long(std::floor(tau_ - p_.echo_delay * kShapeSps)) - half - 2 - kShapeSps;
   long drop = std::min<long>(oldest - shaped_base_, long(shaped_.size()));
   if (drop > 4096) {
     shaped_.erase(shaped_.begin(), shaped_.begin() + drop);

@@ -54,6 +54,7 @@ struct CarrierParams {
   double echo_delay = 0;      // second ray, symbols
   cplx echo_gain = 0;
   std::vector<Interval> absent;  // carrier off, returns with a new phase
+  double return_timing = 0;      // symbols ahead at each return, -1 to 1
   std::vector<Fade> fades;
   uint64_t seed = 1;
   // frames in order, then default_frame forever
