@@ -60,7 +60,8 @@ Frequency offset, drift    constant offset plus a linear ramp
 Phase noise                Wiener process, given as rad rms per symbol
 Symbol-clock error         ppm, with a linear drift in ppm per second
 Two-ray multipath          second ray with a complex gain at a delay in symbols
-Carrier absence            carrier off for an interval, returns with a random phase
+Carrier absence            carrier off for an interval, returns with a random phase and,
+                           if set, its symbol timing moved by a fraction of a symbol
 Clipping burst             added noise far above full scale for an interval
 Quantization               12 bits, clamped to plus or minus 2047, saturation flag set
                            on every clamped sample
@@ -920,6 +921,15 @@ Test                                           Feature and check
                                                reached. Every frame delivered from frame 6 on, the one found
                                                in reacquire first, has its hard decisions within the bound
                                                at 20 dB, and at least one such frame is delivered
+``top_impair_reacquire_timing_jump``           the outage of ``top_impair_reacquire_short_outage`` with the
+                                               symbol timing moved by 0.25, 0.5 and 0.75 symbol on the
+                                               return, two seeds each, in child runs. Each delivered frame
+                                               after the outage is checked alone, with the same rule
+``top_impair_reacquire_levels``                the same outage without a timing move at 150, 250, 500 and
+                                               1,000 LSB rms, two seeds each
+``top_impair_reacquire_sweep`` (long)          the same outage with timing moves of 0 to 0.75 symbol at the
+                                               four levels, at roll-off 0.35 with 20 and 30 dB and at
+                                               roll-off 0.05 with 20 dB, two seeds each (96 runs)
 ``top_header_status_reserved``                 22 dB, code tag 0. Frame 4's header is 0x30004 (modulation 3,
                                                stream 4), sent without a bit error. Between frame 4's SOF
                                                and data symbol 400 of frame 4 ``HDR_FAIL`` counts 1 and
@@ -938,7 +948,9 @@ clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
 
-``top_header_status_reserved`` was run alone on the current design. The
+``top_header_status_reserved`` was run alone on the current design, and so
+were the three reacquire outage tests, ``top_impair_reacquire_sweep`` by
+itself and the other two together. The
 other tests were run on an earlier design with ``make test-top TOP_JOBS=2
 TOP_TESTS="..."`` of their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
@@ -967,6 +979,14 @@ Test                                           Result
                                                right. The reported frame with 511 wrong signs was not seen,
                                                also at 25 and 30 dB, at an input of 250 and 350 LSB rms, and
                                                with five other seeds and phases at 250 and 500 LSB rms
+``top_impair_reacquire_timing_jump``           pass, 6 of 6 runs, 171 s. In every run frame 6 is found in
+                                               reacquire and delivered with no wrong sign, three times with
+                                               the slip flag, and every later frame is right
+``top_impair_reacquire_levels``                pass, 8 of 8 runs, 198 s. Frame 6 is delivered with no wrong
+                                               sign and the slip flag in every run, and every later frame is
+                                               right
+``top_impair_reacquire_sweep`` (long)          pass, 96 of 96 runs, 1,272 s on two jobs. Frame 6 is delivered
+                                               with no wrong sign in every run, and no later frame is wrong
 ``top_header_status_reserved``                 pass, 5.5 s. ``HDR_STATUS`` reads 0x00330004 (``RESULT`` 3,
                                                ``HDR`` 0x30004, ``NCORR`` 0) at data symbol 400 of frame 4,
                                                with ``HDR_FAIL`` +1 and ``HDR_CORR`` +0, and

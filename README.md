@@ -710,9 +710,12 @@ any other way fails the run. In short:
   have not been run on this design.
 - The frame delivered in reacquire after a short outage with its data half
   a symbol off was not reproduced (27 seeds at 150 to 500 LSB rms and 20 to
-  30 dB, and `top_impair_reacquire_short_outage`). The warm-up and pull-in
-  now restart on entry to reacquire, and no rule keeps a frame sampled off
-  its symbol timing from being delivered.
+  30 dB, `top_impair_reacquire_short_outage`, and the 110 runs of
+  `top_impair_reacquire_timing_jump`, `top_impair_reacquire_levels` and
+  `top_impair_reacquire_sweep`, with the timing moved by up to 0.75 symbol
+  on the return, 150 to 1,000 LSB rms and roll-offs 0.35 and 0.05). The
+  warm-up and pull-in now restart on entry to reacquire, and no rule keeps
+  a frame sampled off its symbol timing from being delivered.
 - After a lost header in lock the flywheel coasts on the last decoded
   length, so when the lost frame was longer, a coasted header lies in its
   data and can decode by chance to a false frame length. In reacquire a
