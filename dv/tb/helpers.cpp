@@ -1,5 +1,5 @@
 // ============================================================================
-// helpers.cpp : message formatter and QPSK stream builder of the tests
+// helpers.cpp : formatter, frame lists and run helpers of the tests
 // ============================================================================
 #include "helpers.h"
 
@@ -9,6 +9,7 @@
 #include <cstdio>
 #include <cstring>
 
+#include "bench.h"
 #include "link.h"
 #include "regmap.h"
 
@@ -151,6 +152,21 @@ std::string format_list(const char *pattern, const std::vector<FormatArg> &args)
 // ----------------------------------------------------------------------------
 // Streams
 // ----------------------------------------------------------------------------
+void number_frames(sir::CarrierParams &c, int frames, int modulation, int length, bool pilots) {
+  for (int n = 0; n < frames; ++n) {
+    sir::FrameSpec f;
+    f.fields.modulation = modulation;
+    f.fields.code = n & 7;
+    f.fields.pilots = pilots;
+    f.fields.length = length;
+    f.fields.stream = n & 127;
+    c.frames.push_back(f);
+  }
+  c.default_frame = c.frames.back();
+  c.number_streams = true;
+  c.frames.front().gap_before = kLeadIn;
+}
+
 sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed,
                                int length) {
   sir::CarrierParams c;
@@ -160,18 +176,44 @@ sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double
   c.freq_offset = offset * rate;
   c.phase = phase;
   c.seed = seed;
-  for (int n = 0; n < frames; ++n) {
-    sir::FrameSpec f;
-    f.fields.modulation = sir::kQpsk;
-    f.fields.code = n & 7;
-    f.fields.length = length;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
+  number_frames(c, frames, sir::kQpsk, length);
   return c;
+}
+
+// ----------------------------------------------------------------------------
+// Symbol positions and run lengths
+// ----------------------------------------------------------------------------
+long data_start(const sir::CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
+
+uint64_t frame_clocks(const sir::CarrierParams &c, int n) {
+  double symbols = 0;
+  for (int k = 0; k < n; ++k) {
+    const sir::FrameSpec &f = k < int(c.frames.size()) ? c.frames[k] : c.default_frame;
+    symbols += f.gap_before + sir::frame_symbols(f.fields);
+  }
+  return uint64_t(symbols * sir::kSampleRate / c.symbol_rate);
+}
+
+uint64_t drain_clocks(double rate) { return 40000 + uint64_t(200 * sir::kSampleRate / rate); }
+
+size_t finished_frames(sir::CarrierSource &source, double rate) {
+  return finished(source, double(drain_clocks(rate)) / 2 * rate / sir::kSampleRate).size();
+}
+
+int frame_before(sir::CarrierSource &source, double rate, uint64_t clock) {
+  int n = -1;
+  for (const sir::FrameRecord &r : source.frames())
+    if (symbol_clock(rate, double(r.first_symbol)) <= clock) n = r.index;
+  return n;
+}
+
+// ----------------------------------------------------------------------------
+// Failures
+// ----------------------------------------------------------------------------
+void fail_on(const std::vector<std::string> &failures) {
+  if (failures.empty()) return;
+  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
+  throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
 }
 
 // ----------------------------------------------------------------------------
@@ -218,6 +260,12 @@ std::string StateLog::describe(uint64_t from) const {
     if (clocks[n] >= from || n + 1 == states.size() || clocks[n + 1] > from)
       line += format(" %s@%llu", state_name(states[n]), (unsigned long long)clocks[n]);
   return line;
+}
+
+void StateTrace::operator()(uint32_t state) {
+  if (state != last) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
+  last = state;
+  if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
 }
 
 }  // namespace tb

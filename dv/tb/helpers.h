@@ -1,5 +1,5 @@
 // ============================================================================
-// helpers.h : message formatter and QPSK stream builder of the tests
+// helpers.h : formatter, frame lists and run helpers of the tests
 // ============================================================================
 #pragma once
 
@@ -11,6 +11,8 @@
 #include "sir_channel.h"
 
 namespace tb {
+
+class Bench;
 
 // ----------------------------------------------------------------------------
 // Messages
@@ -61,11 +63,35 @@ std::string format(const char *pattern, const Args &...args) {
 // ----------------------------------------------------------------------------
 // Streams
 // ----------------------------------------------------------------------------
-// QPSK frames at roll-off 0.35, the frame number in the code and stream
-// fields, the first frame after the lead-in. The offset is a fraction of the
+// Numbered frames: frame n carries code n & 7 and stream n & 127, and the
+// last frame repeats past the list with the stream ID numbered on. The first
+// frame follows the lead-in.
+void number_frames(sir::CarrierParams &c, int frames, int modulation, int length = 0, bool pilots = false);
+
+// Numbered QPSK frames at roll-off 0.35. The offset is a fraction of the
 // symbol rate, and the length field gives (length + 1) blocks a frame.
 sir::CarrierParams qpsk_stream(int frames, double rate, double frequency, double offset, double phase, uint64_t seed,
                                int length = 0);
+
+// ----------------------------------------------------------------------------
+// Symbol positions and run lengths
+// ----------------------------------------------------------------------------
+// first data symbol of frame n
+long data_start(const sir::CarrierParams &c, int n);
+// clocks to send the first n frames of a carrier
+uint64_t frame_clocks(const sir::CarrierParams &c, int n);
+// latency allowance after the last symbol of a frame
+uint64_t drain_clocks(double rate);
+// frames whose last symbol went on the air over half the drain allowance ago
+size_t finished_frames(sir::CarrierSource &source, double rate);
+// index of the last frame whose SOF started on the air at or before a clock
+int frame_before(sir::CarrierSource &source, double rate, uint64_t clock);
+
+// ----------------------------------------------------------------------------
+// Failures
+// ----------------------------------------------------------------------------
+// Prints every failure and throws with the count and the first one
+void fail_on(const std::vector<std::string> &failures);
 
 // ----------------------------------------------------------------------------
 // State changes read from CSTATUS.ACQ
@@ -89,5 +115,16 @@ struct StateLog {
 };
 
 bool locked_state(uint32_t state);
+
+// Prints each change of the state read, as a run_polled callback through
+// std::ref, and keeps the clock of the first read in frame lock or track.
+// The first read is printed unless it equals last.
+struct StateTrace {
+  Bench &bench;
+  uint32_t last = 8;
+  uint64_t locked = 0;
+
+  void operator()(uint32_t state);
+};
 
 }  // namespace tb

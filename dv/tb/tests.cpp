@@ -82,29 +82,6 @@ CarrierParams carrier_for(const Link &link) {
   return c;
 }
 
-// clocks to send the first n frames of a carrier
-uint64_t frame_clocks(const CarrierParams &c, int n) {
-  double symbols = 0;
-  for (int k = 0; k < n; ++k) {
-    const FrameSpec &f = k < int(c.frames.size()) ? c.frames[k] : c.default_frame;
-    symbols += f.gap_before + sir::frame_symbols(f.fields);
-  }
-  return uint64_t(symbols * sir::kSampleRate / c.symbol_rate);
-}
-
-// latency allowance after the last symbol of a frame
-uint64_t drain_clocks(double rate) { return 40000 + uint64_t(200 * sir::kSampleRate / rate); }
-
-// Number of leading frames of a carrier whose last symbol was sent long
-// enough ago to have left the block, which is half of the drain allowance.
-size_t finished_frames(sir::CarrierSource &source, double rate) {
-  const double margin = double(drain_clocks(rate)) / 2 * rate / sir::kSampleRate;
-  size_t done = 0;
-  for (const FrameRecord &r : source.frames())
-    if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin < source.symbol_time()) ++done;
-  return done;
-}
-
 void start(Bench &bench, sir::Channel &channel, const ChannelParams &params) {
   bench.set_channel(&channel);
   bring_up(bench, settings_for(params), true);

@@ -82,14 +82,13 @@ void run_pending_steering(const std::string &name, double lone_offset, double st
 
   bool pending_read = false;
   int polls = 0;
-  uint32_t previous = 8;
+  StateTrace trace{bench};
   while (bench.cycle() < confirming_sof) {
     bench.run(std::min(kPollClocks, confirming_sof - bench.cycle()));
     const uint32_t state = state_of(bench, 0);
     const int32_t steering = steering_raw(bench, 0);
     ++polls;
-    if (state != previous) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    previous = state;
+    trace(state);
     if (bench.cycle() >= lone_decoded && bench.cycle() < stream_sof && state == kAcquire) pending_read = true;
     if (steering != 0)
       bench.error(format("FREQ_OFFSET reads 0x%08lx at clock %ld in %s, before the confirming SOF at clock %ld",

@@ -37,26 +37,12 @@ constexpr uint64_t kDrainClocks = 20000;
 constexpr double kNearZero = 0;
 constexpr int kDecoyStream = 99;
 
-void fail_on(const std::vector<std::string> &failures) {
-  if (failures.empty()) return;
-  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
-  throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
-}
-
 // ----------------------------------------------------------------------------
 // Streams and frame positions
 // ----------------------------------------------------------------------------
 // QPSK at 50 Msym/s
 CarrierParams stream_for(int frames, double offset, double phase, uint64_t seed, int length = 0) {
   return qpsk_stream(frames, kRate, kFrequency, offset, phase, seed, length);
-}
-
-// last frame whose SOF started on the air at or before a clock
-int frame_before(sir::CarrierSource &source, uint64_t clock) {
-  int n = -1;
-  for (const FrameRecord &r : source.frames())
-    if (symbol_clock(kRate, double(r.first_symbol)) <= clock) n = r.index;
-  return n;
 }
 
 int frame_of(const std::vector<FrameRecord> &sent, uint32_t header) {
@@ -327,13 +313,9 @@ std::string run_decoy(const std::string &name, const Decoy &d, uint64_t seed) {
               name.c_str(), decoy_sof, true_sof - 1, d.decoy_db, true_sof, true_sof + sir::kSofLen - 1, d.stream_db,
               d.spacing);
 
-  uint64_t locked = 0;
-  uint32_t previous = 8;
-  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
-    if (state != previous) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    previous = state;
-    if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
-  });
+  StateTrace trace{bench};
+  run_polled(bench, clocks - bench.cycle(), std::ref(trace));
+  const uint64_t locked = trace.locked;
 
   expect_frame_at(channel.carrier(0), 0, decoy_sof);
   expect_frame_at(channel.carrier(1), 0, true_sof);
@@ -344,7 +326,7 @@ std::string run_decoy(const std::string &name, const Decoy &d, uint64_t seed) {
                          (unsigned long long)f.first_cycle));
   const std::vector<FrameRecord> sent = channel.carrier(1).frames();
   const CarrierResult r = check_stream(board, 0, channel.carrier(1), kRate, kDecoyEsN0, 2);
-  const int lock_frame = frame_before(channel.carrier(1), locked);
+  const int lock_frame = frame_before(channel.carrier(1), kRate, locked);
   const int first = first_delivered(board, 0, sent);
   std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame delivered %d\n",
               (unsigned long long)locked, lock_frame, first);
@@ -502,21 +484,18 @@ Register r28("top_r28_long_frames_low_thresh", [] {
   bring_up(bench, s);
   std::printf("  THRESH field %d, frames of %d symbols\n", s.sof_threshold, sir::frame_symbols(c.frames[0].fields));
 
-  uint64_t locked = 0;
-  uint32_t previous = 8;
+  StateTrace trace{bench};
   int first = -1;
   while (bench.cycle() < clocks && first < 0) {
     bench.run(std::min(kPollClocks, clocks - bench.cycle()));
-    const uint32_t state = state_of(bench, 0);
-    if (state != previous) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    previous = state;
-    if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+    trace(state_of(bench, 0));
     if (!board.frames(0).empty()) first = frame_of(channel.carrier(0).frames(), board.frames(0).front().first.header);
   }
   bench.run(2000);
+  const uint64_t locked = trace.locked;
 
   const std::vector<FrameRecord> sent = channel.carrier(0).frames();
-  const int lock_frame = frame_before(channel.carrier(0), locked);
+  const int lock_frame = frame_before(channel.carrier(0), kRate, locked);
   std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame started %d, HDR_FAIL %u, "
               "HDR_CORR %u\n",
               (unsigned long long)locked, lock_frame, first, read_counter(bench, 0, Counter::kHeaderFail),

@@ -39,8 +39,6 @@ CarrierParams carrier_for(int frames, uint64_t seed) {
   return qpsk_stream(frames, kRate, 31.25e6, 0.001, 0.5 + 0.17 * double(seed % 19), seed);
 }
 
-long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
-
 // last SOF symbol of frame n
 long sof_end(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen - 1; }
 

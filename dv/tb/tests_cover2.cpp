@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "helpers.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -24,7 +25,6 @@ namespace {
 using sir::CarrierParams;
 using sir::ChannelParams;
 using sir::FrameRecord;
-using sir::FrameSpec;
 
 constexpr uint64_t kDrainClocks = 20000;
 
@@ -44,27 +44,12 @@ CarrierParams carrier_for(const Lane &lane, int frames, uint64_t seed) {
   c.freq_offset = 0.001 * lane.rate;
   c.phase = 0.4 + 0.29 * double(seed % 11);
   c.seed = seed;
-  for (int n = 0; n < frames; ++n) {
-    FrameSpec f;
-    f.fields.modulation = lane.modulation;
-    f.fields.code = n & 7;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
+  number_frames(c, frames, lane.modulation);
   return c;
 }
 
 uint64_t sent_clocks(const CarrierParams &c, int frames) {
   return symbol_clock(c, double(frame_start(c, frames)));
-}
-
-void fail_on(const std::vector<std::string> &failures) {
-  if (failures.empty()) return;
-  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
-  throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
 }
 
 // ----------------------------------------------------------------------------
@@ -87,7 +72,7 @@ Register five_blocks("top_link_50m_qpsk_five_blocks", [] {
   params.seed = 452;
   sir::Channel channel(params);
 
-  const uint64_t clocks = sent_clocks(c, 5) + 40000 + uint64_t(200 * sir::kSampleRate / c.symbol_rate);
+  const uint64_t clocks = sent_clocks(c, 5) + drain_clocks(c.symbol_rate);
   Bench bench("top_link_50m_qpsk_five_blocks", kRandSeed, clocks + clocks / 4 + 20000);
   Scoreboard board(bench);
   bench.set_channel(&channel);

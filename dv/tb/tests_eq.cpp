@@ -281,9 +281,6 @@ void run_shift(const std::string &name, const ShiftPlan &plan) {
 // ----------------------------------------------------------------------------
 // Tests
 // ----------------------------------------------------------------------------
-// first data symbol of frame n
-long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
-
 CarrierParams plan_carrier(int frames) { return qpsk_stream(frames, kRate, kFrequency, kOffset, 0, 1); }
 
 Register drift("top_eq_shift_drift", [] {

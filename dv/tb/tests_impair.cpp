@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "helpers.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -26,7 +27,6 @@ namespace {
 using sir::CarrierParams;
 using sir::ChannelParams;
 using sir::FrameRecord;
-using sir::FrameSpec;
 
 constexpr double kQpskAt1e3 = 9.80;  // Es/N0 of BER 1e-3
 constexpr double k8pskAt1e3 = 14.78;
@@ -56,23 +56,9 @@ CarrierParams carrier_for(const Link &link) {
   c.clock_ppm = link.clock_ppm;
   c.phase = 0.2 + 0.31 * double(link.seed % 13);
   c.seed = link.seed;
-  for (int n = 0; n < link.frames; ++n) {
-    FrameSpec f;
-    f.fields.modulation = link.modulation;
-    f.fields.pilots = link.pilots;
-    f.fields.length = link.length;
-    f.fields.code = n & 7;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
+  number_frames(c, link.frames, link.modulation, link.length, link.pilots);
   return c;
 }
-
-// first data symbol of frame n
-long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
 
 // frames whose first symbol lies in [from_symbol, to_symbol)
 SentFrames frames_in(sir::CarrierSource &source, double rate, double from_symbol, double to_symbol) {

@@ -41,16 +41,7 @@ sir::CarrierParams loss_carrier() {
   c.clock_ppm = 100;
   c.seed = 500 + uint64_t(sir::k8psk);
   c.phase = 0.3 + 0.1 * double(c.seed % 17);
-  for (int n = 0; n < kFrames; ++n) {
-    sir::FrameSpec f;
-    f.fields.modulation = sir::k8psk;
-    f.fields.code = n & 7;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
+  number_frames(c, kFrames, sir::k8psk);
   return c;
 }
 
@@ -63,10 +54,7 @@ double run_variant(const Variant &variant) {
   sir::Channel channel(params);
   const sir::CarrierParams &c = params.carriers[0];
 
-  double symbols = 0;
-  for (const sir::FrameSpec &f : c.frames) symbols += f.gap_before + sir::frame_symbols(f.fields);
-  const uint64_t drain = 40000 + uint64_t(200 * sir::kSampleRate / kRate);
-  const uint64_t clocks = uint64_t(symbols * sir::kSampleRate / kRate) + drain;
+  const uint64_t clocks = frame_clocks(c, int(c.frames.size())) + drain_clocks(kRate);
 
   const std::string name = std::string("top_impl_loss_8psk_sources ") + variant.name;
   Bench bench(name, kRandSeed, clocks + clocks / 4 + 20000);
@@ -90,11 +78,7 @@ double run_variant(const Variant &variant) {
   o.loss_db = 1.0;
   o.min_frames = kFrames - 3;
   // frames still in flight at the end are not required
-  const double margin = double(drain) / 2 * kRate / sir::kSampleRate;
-  o.required = 0;
-  for (const sir::FrameRecord &f : channel.carrier(0).frames())
-    if (double(f.first_symbol + sir::frame_symbols(f.spec.fields)) + margin < channel.carrier(0).symbol_time())
-      ++o.required;
+  o.required = finished_frames(channel.carrier(0), kRate);
   CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
   bench.expect_no_errors();
   if (r.bit_errors == 0) throw TestFailure(name + ": no bit errors, loss not measurable");
@@ -173,16 +157,7 @@ sir::ChannelParams target_channel(const LossPoint &point, int run) {
   c.clock_ppm = 100;
   c.seed = point.seed + uint64_t(run);
   c.phase = 0.3 + 0.1 * double(c.seed % 17);
-  for (int n = 0; n < frames; ++n) {
-    sir::FrameSpec f;
-    f.fields.modulation = point.modulation;
-    f.fields.code = n & 7;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
+  number_frames(c, frames, point.modulation);
   sir::ChannelParams params;
   params.carriers.push_back(c);
   params.esn0_db = sir::ber_table().esn0_at(point.modulation, 1e-3);
@@ -196,10 +171,7 @@ std::string target_run(const LossPoint &point, int run) {
   const sir::ChannelParams params = target_channel(point, run);
   sir::Channel channel(params);
   const sir::CarrierParams &c = params.carriers[0];
-  double symbols = 0;
-  for (const sir::FrameSpec &f : c.frames) symbols += f.gap_before + sir::frame_symbols(f.fields);
-  const uint64_t drain = 40000 + uint64_t(200 * sir::kSampleRate / kRate);
-  const uint64_t clocks = uint64_t(symbols * sir::kSampleRate / kRate) + drain;
+  const uint64_t clocks = frame_clocks(c, int(c.frames.size())) + drain_clocks(kRate);
 
   Bench bench(format("%s seed %ld", point.name, run), kRandSeed, clocks + clocks / 4 + 20000);
   Scoreboard board(bench);
@@ -209,7 +181,7 @@ std::string target_run(const LossPoint &point, int run) {
 
   // the link allowance here, the target on the pooled bits
   CheckOptions o = link_options(params.esn0_db, int(c.frames.size()) - 3);
-  o.required = finished(channel.carrier(0), double(drain) / 2 * kRate / sir::kSampleRate).size();
+  o.required = finished_frames(channel.carrier(0), kRate);
   const CarrierResult r = board.check_carrier(0, channel.carrier(0).frames(), o);
   report(bench, format("%s seed %ld", point.name, run), r);
   bench.expect_no_errors();

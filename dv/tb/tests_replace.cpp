@@ -32,14 +32,6 @@ constexpr int kPlainFrame = kHeaderEnd + sir::kBlockLen;
 constexpr uint64_t kFinePoll = 16;
 constexpr uint32_t kMissEvents = SIR_RF_EVT_SOF_MISS_MASK | SIR_RF_EVT_LOL_MASK;
 
-// index of the last frame whose SOF started before a clock
-int frame_before(sir::CarrierSource &source, uint64_t clock) {
-  int n = -1;
-  for (const FrameRecord &r : source.frames())
-    if (symbol_clock(kRate, double(r.first_symbol)) <= clock) n = r.index;
-  return n;
-}
-
 int first_delivered(const Scoreboard &board, const std::vector<FrameRecord> &sent) {
   for (const OutFrame &f : board.frames(0))
     for (const FrameRecord &r : sent)
@@ -140,13 +132,9 @@ std::string run_in_header_window(int threshold, uint64_t seed) {
   std::printf("  -- THRESH %d: lone SOF %ld to %ld, header to %ld; stream SOF %ld to %ld\n", threshold, kLoneSof,
               kLoneDetect, kLoneHeaderLast, kStreamSof, kStreamDetect);
 
-  uint64_t locked = 0;
-  uint32_t previous = 8;
-  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
-    if (state != previous) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    previous = state;
-    if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
-  });
+  StateTrace trace{bench};
+  run_polled(bench, clocks - bench.cycle(), std::ref(trace));
+  const uint64_t locked = trace.locked;
 
   expect_frame_at(channel.carrier(0), 0, kLoneSof);
   expect_frame_at(channel.carrier(1), 0, kStreamSof);
@@ -165,7 +153,7 @@ std::string run_in_header_window(int threshold, uint64_t seed) {
   const CarrierResult r = board.check_carrier(0, sent, o);
   if (r.bit_errors) bench.error(format("%ld bit errors in %ld bits at %.0f dB", r.bit_errors, r.bits, kCleanEsN0));
 
-  const int lock_frame = frame_before(channel.carrier(1), locked);
+  const int lock_frame = frame_before(channel.carrier(1), kRate, locked);
   const int first = first_delivered(board, sent);
   std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame delivered %d\n",
               (unsigned long long)locked, lock_frame, first);
@@ -227,20 +215,14 @@ Register late_edge("top_replace_late_edge", [] {
   std::printf("  pending SOF at %ld, window %ld to %ld, replacing SOF at %ld, its first data symbol %ld, trim %d\n",
               pending_sof, expected - 1, late, replacing_sof, late, c.frames[0].trim);
 
-  uint32_t previous = 8;
-  uint64_t locked = 0;
-  auto trace = [&](uint32_t state) {
-    if (state != previous) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    previous = state;
-    if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
-  };
+  StateTrace trace{bench};
 
   // the pending header decoded well before the replacing SOF
-  run_polled(bench, symbol_clock(c, double(replacing_sof - 200)) - bench.cycle(), trace);
+  run_polled(bench, symbol_clock(c, double(replacing_sof - 200)) - bench.cycle(), std::ref(trace));
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
-  std::printf("  before the replacing SOF: %s, HDR_FAIL %u\n", state_name(previous), failed);
-  if (previous != kAcquire)
-    bench.error(format("before the replacing SOF: %s, acquire expected (case not reached)", state_name(previous)));
+  std::printf("  before the replacing SOF: %s, HDR_FAIL %u\n", state_name(trace.last), failed);
+  if (trace.last != kAcquire)
+    bench.error(format("before the replacing SOF: %s, acquire expected (case not reached)", state_name(trace.last)));
 
   // acquire throughout the replacement and the window
   const uint64_t after_window = symbol_clock(c, double(late + 400));
@@ -274,7 +256,7 @@ Register late_edge("top_replace_late_edge", [] {
   if (cause & kMissEvents) bench.error(format("INT_STATUS 0x%02x after the window, no SOF_MISS or LOL expected", cause));
   if (misses) bench.error(format("SOF_MISS counted %u after the window", misses));
 
-  run_polled(bench, clocks - bench.cycle(), trace);
+  run_polled(bench, clocks - bench.cycle(), std::ref(trace));
   expect_frame_at(channel.carrier(0), 1, replacing_sof);
   std::printf("  sent-symbol metric over energy at E - 1, E, E + 1: %.2f %.2f %.2f, replacing SOF %.2f\n",
               sent_metric_ratio(channel.carrier(0), expected - 1), sent_metric_ratio(channel.carrier(0), expected),
@@ -285,7 +267,8 @@ Register late_edge("top_replace_late_edge", [] {
   CheckOptions o = link_options(kEdgeEsN0, std::max(1, int(required) - 3));
   o.required = required;
   const CarrierResult r = board.check_carrier(0, sent, o);
-  const int lock_frame = frame_before(channel.carrier(0), locked);
+  const uint64_t locked = trace.locked;
+  const int lock_frame = frame_before(channel.carrier(0), kRate, locked);
   const int first = first_delivered(board, sent);
   std::printf("  frame lock read at clock %llu after the SOF of frame %d, first frame delivered %d\n",
               (unsigned long long)locked, lock_frame, first);

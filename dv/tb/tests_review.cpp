@@ -257,11 +257,10 @@ Register s3("top_review_s3_vanish_in_search", [] {
   const long polls = long(symbol_clock(c, away) / kPollClocks);
   std::printf("  away %.0f symbols, in search at %ld of %ld polls\n", away, searching, polls);
   if (searching * 4 < polls) bench.error(format("carrier in search at only %ld of %ld polls while away", searching, polls));
-  uint32_t last_state = 8;
+  StateTrace trace{bench};
   long polls_after = 0;
   run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
-    if (state != last_state) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    last_state = state;
+    trace(state);
     if (++polls_after % 20 == 0) print_loop("after the return");
   });
 
@@ -441,15 +440,11 @@ void run_false_header(const std::string &name, double lone_offset, double stream
   Scoreboard board(bench);
   bench.set_channel(&channel);
   bring_up(bench, settings_for(b));
-  uint32_t last_state = 8;
-  auto trace = [&](uint32_t state) {
-    if (state != last_state) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    last_state = state;
-  };
+  StateTrace trace{bench};
 
   // the lone header decoded: acquire and no failure before the stream's first SOF has passed
   const uint64_t decoded = symbol_clock(a, handover);
-  run_polled(bench, decoded - bench.cycle(), trace);
+  run_polled(bench, decoded - bench.cycle(), std::ref(trace));
   const uint32_t state = state_of(bench, 0);
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
   std::printf("  clock %llu, after the lone header: %s, HDR_FAIL %u\n", (unsigned long long)bench.cycle(),
@@ -457,7 +452,7 @@ void run_false_header(const std::string &name, double lone_offset, double stream
   if (state != kAcquire || failed)
     bench.error(format("the lone header was not held as decoded: state %ld, HDR_FAIL %ld at clock %ld", state, failed,
                        long(bench.cycle())));
-  run_polled(bench, clocks - bench.cycle(), trace);
+  run_polled(bench, clocks - bench.cycle(), std::ref(trace));
 
   const uint32_t lone_header = channel.carrier(0).frames().front().header;
   for (const OutFrame &f : board.frames(0))

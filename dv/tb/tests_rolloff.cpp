@@ -68,21 +68,6 @@ CarrierParams carrier_for(const Narrow &n) {
   return c;
 }
 
-uint64_t frame_clocks(const CarrierParams &c, int frames) {
-  double symbols = 0;
-  for (int k = 0; k < frames; ++k) {
-    const FrameSpec &f = k < int(c.frames.size()) ? c.frames[k] : c.default_frame;
-    symbols += f.gap_before + sir::frame_symbols(f.fields);
-  }
-  return uint64_t(symbols * sir::kSampleRate / c.symbol_rate);
-}
-
-uint64_t drain_clocks(double rate) { return 40000 + uint64_t(200 * sir::kSampleRate / rate); }
-
-size_t finished_frames(sir::CarrierSource &source, double rate) {
-  return finished(source, double(drain_clocks(rate)) / 2 * rate / sir::kSampleRate).size();
-}
-
 // ----------------------------------------------------------------------------
 // R16: gear shift of the timing loop, alone and beside a fast carrier
 // ----------------------------------------------------------------------------
@@ -142,13 +127,9 @@ std::string gear_run(bool shared, uint64_t clocks) {
   bench.set_channel(&channel);
   bring_up(bench, all, false);
 
-  uint64_t locked = 0;
-  uint32_t previous = kSearch;
-  run_polled(bench, clocks - bench.cycle(), [&](uint32_t state) {
-    if (state != previous) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
-    previous = state;
-    if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
-  });
+  StateTrace trace{bench, kSearch};
+  run_polled(bench, clocks - bench.cycle(), std::ref(trace));
+  const uint64_t locked = trace.locked;
 
   std::vector<std::string> problems;
   CheckOptions o = link_options(params.esn0_db, kGearLockedFrames);
@@ -215,10 +196,7 @@ Register gear_isolation(kGearTest, [] {
   else if (same == mine.size() && theirs.size() < mine.size())
     failures.push_back(format("shared run delivered %ld beats of carrier 0, fewer than the %ld of the alone run",
                               long(theirs.size()), long(mine.size())));
-  if (!failures.empty()) {
-    for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
-    throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
-  }
+  fail_on(failures);
 });
 
 // ----------------------------------------------------------------------------
