@@ -243,6 +243,22 @@ Test                                        Feature and check
                                             as above. No bound checker fires, the carrier ends in frame
                                             lock or track, its frames match the model within the link
                                             bound and no other carrier delivers a beat
+``top_isolation_restart_near_headers``      the carrier of ``top_header_wait_sample_gaps`` (carrier A,
+                                            ``CREDIT`` 32), steering off, in two feeds: alone on the
+                                            input with that test's samples, and beside a QPSK signal at
+                                            50 Msym/s and roll-off 0.35 placed 131 MHz below it. A second
+                                            slot (R = 2, SPSFRAC 32) is tuned there and is either
+                                            configured once or restarted at a fixed offset from the input
+                                            clock of every SOF of A that the guard allows (six offsets
+                                            from -200 to +800 clocks). In every run A's beats (TDATA,
+                                            TUSER, TLAST, TDEST) and ``HDR_FAIL`` equal those of the run
+                                            of the same feed with the second slot disabled
+``top_isolation_out_of_plan_overflow``      carrier A and the two feeds as above, beside a slot at R = 2
+                                            and SPSFRAC 32 whose ``STEP`` (2^26 - 1 with ``HDRTO`` 65535,
+                                            or 1.5 x 2^24) puts it outside the plan. That slot's ``OVF``
+                                            counter must count, or the case was not reached. A's ``OVF``
+                                            stays 0, and A's beats and ``HDR_FAIL`` equal those of the
+                                            run with the slot disabled
 ``top_level_full_scale_shift0``             one QPSK carrier at 50 Msym/s (R = 2, ``SHIFT`` 0), roll-off
                                             0.35, 20 dB, input at 850 LSB rms with no sample clipped
                                             (counted on a copy of the channel). The carrier reaches track
@@ -876,8 +892,9 @@ Test                          Result
 
 The tests of the following table check that a carrier in lock keeps its
 frame grid through a saturated header, an outage and faded SOFs, that a
-frame found in reacquire is delivered right or not at all, and that the
-header status shows a header decoded to the reserved modulation. Unless
+frame found in reacquire is delivered right or not at all, also with a
+clipping burst over its header, and that the header status shows a header
+decoded to the reserved modulation. Unless
 stated, a carrier is QPSK at 50 Msym/s and roll-off 0.35 with frames of
 1,024 data symbols, steering is on, the state is read every 500 clocks,
 and the delivered frames are checked against the model at the link
@@ -920,6 +937,19 @@ Test                                           Feature and check
                                                reached. Every frame delivered from frame 6 on, the one found
                                                in reacquire first, has its hard decisions within the bound
                                                at 20 dB, and at least one such frame is delivered
+``top_impair_clip_in_header_reacquire``        20 dB, ``MISS`` = 0, ``HOLD`` = 100, steering on. Frame 4's SOF
+                                               is lost to an outage from 100 symbols before it to 150 after
+                                               it, with a new phase, or to a fade of 25 dB, in turn, so that
+                                               frame 5's SOF is found in reacquire. A 5 us full-scale burst
+                                               with ``smp_sat`` on every sample starts at header symbol 0,
+                                               6, 12, 18, 24, 30 or 35 of frame 5, one trial each. The
+                                               carrier must be read in reacquire at the burst, or the case
+                                               was not reached. No frame with a header that was not sent is
+                                               delivered, frame 5, if delivered, is whole with ``sat``, every
+                                               other delivered frame matches the model, and a frame after
+                                               frame 5 is delivered
+``top_impair_clip_in_header_reacquire_sweep``  the same with the burst at every header symbol and four
+                                               seeds, 144 trials (long run)
 ``top_header_status_reserved``                 22 dB, code tag 0. Frame 4's header is 0x30004 (modulation 3,
                                                stream 4), sent without a bit error. Between frame 4's SOF
                                                and data symbol 400 of frame 4 ``HDR_FAIL`` counts 1 and
