@@ -968,8 +968,10 @@ clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
 
-``top_header_status_reserved`` was run alone on the current design. The
-other tests were run on an earlier design with ``make test-top TOP_JOBS=2
+``top_header_status_reserved`` was run alone on the current design, and the
+two tests of a clipped header in reacquire were run on it with
+``make test-top TOP_JOBS=2`` while other jobs shared the machine. The other
+tests were run on an earlier design with ``make test-top TOP_JOBS=2
 TOP_TESTS="..."`` of their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
 that the runner printed. The failing ones are listed in
@@ -1001,6 +1003,17 @@ Test                                           Result
                                                ``HDR`` 0x30004, ``NCORR`` 0) at data symbol 400 of frame 4,
                                                with ``HDR_FAIL`` +1 and ``HDR_CORR`` +0, and
                                                ``c_hdr_reserved_mod`` is reached once
+``top_impair_clip_in_header_reacquire``        pass, 116 s. Every trial reaches reacquire. The clipped header
+                                               fails in the five trials that start the burst at header
+                                               symbol 24 or earlier and decodes to the sent word at symbols
+                                               30 and 35
+``top_impair_clip_in_header_reacquire_sweep``  fail, 1,261 s. In 5 of 144 trials (25, 27, 94, 99 and 133,
+                                               bursts from header symbol 22 to 27) frame 5's clipped header
+                                               decodes to a word never sent (0x1a807, 0x0a085, 0x1e015,
+                                               0x1a205, 0x1a405) with no ``HDR_FAIL``, and a frame with
+                                               that header and ``sat`` is delivered. The header fails in
+                                               108 trials and decodes to the sent word in 31, and every
+                                               trial reaches reacquire
 =============================================  ============================================================
 
 3 Cover Points
