@@ -71,7 +71,11 @@ data are registered once more in front of the RAM, so the pair is written a
 clock later. It reaches the scheduler only through the registered count of
 stored pairs, after its write. A pair is dropped without a report when its
 generation differs from ``rf_gen`` of its carrier, or when a restart of its
-carrier is on ``rf_restart`` in that clock. Otherwise it is written to the
+carrier is on ``rf_restart`` in that clock. The CIC bank leaves a pair on the
+bus in the clock of its carrier's restart (Front End, section 2.4). That pair
+carries the previous generation, so it is dropped by the first rule in the
+following clock and no pair of an old generation is written after a restart.
+Otherwise it is written to the
 carrier's region unless the region already holds 128 pairs, in which case the
 newest pair is dropped and ``fe_ovf_valid`` pulses with the carrier one clock
 later. A retune marker on a dropped pair is carried to the next stored pair
@@ -519,7 +523,8 @@ with a set change inside it fails. The bound checkers assert the output
 handshake, the fullest-carrier rule, the shadow protocol, the start without
 a gap of a burst prepared in time (section 3), the buffer pointers and the
 absence of overflow of a carrier within the plan outside its restart window
-(section 2). For the filter choice they keep their own copy of the mode
+(section 2), and that a pair on the cic bus in its carrier's restart clock is
+not written. For the filter choice they keep their own copy of the mode
 rule and assert that every decision takes the choice it gives and comes at
 least 7 clocks after the carrier's last ``fe_start`` pulse, that a started
 burst keeps it, that all samples of a burst reach the RRC multiply stage
@@ -539,7 +544,8 @@ plan limit          3 carriers at R = 2 and 13 at R = 34 (0.941 pairs per
                     clock), all in phase, 2% fe_ready holds, throughput
                     measured over 10,000 clocks, then restarts of a
                     prepared carrier (3), in the clock of a burst's first
-                    issue (4) and in mid-burst (6), with the generation
+                    issue (4), in mid-burst (6) and in the clock of a pair
+                    of the carrier on the cic bus (6), with the generation
                     changing with the pulse or one clock after it
 overflow            one carrier held by acq_room inside its restart window,
                     148 pairs sent, exactly 20 overflows reported, then

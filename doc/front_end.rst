@@ -260,9 +260,15 @@ entry, the arbiter grants the lowest lane of the oldest entry, pops that
 lane's FIFO and registers the pair onto the bus. Pairs therefore leave in the
 order of their push clock, with ties by carrier index, at one pair per clock.
 
-A popped pair whose generation differs from ``rf_gen`` is dropped. A pair on
-the bus in a clock with a restart of its carrier is withdrawn, so a stale pair
-never leaves the bank.
+A popped pair whose generation differs from ``rf_gen`` is dropped, and a lane
+is not granted in the clock of its restart. The bus is driven from flops
+only, so no input of the bank reaches ``cic_valid``, ``cic_tag`` or
+``cic_data`` in the same clock. A pair granted in clock t is on the bus in
+clock t+1 even when its carrier restarts in clock t+1. Such a pair carries
+the generation before the restart, which then differs from ``rf_gen`` of its
+carrier, and the filter engine's input stage drops it (Filter Engine, section
+2). In every other clock a pair on the bus carries the current generation of
+its carrier.
 
 2.5 No Overflow
 ---------------
@@ -303,7 +309,8 @@ by ``make unit-mixer`` and ``make unit-cic``. Bound checkers
 (``dv/sva/sir_mixer_bank_sva.sv``, ``sir_nco_sva.sv``, ``sir_cic_bank_sva.sv``,
 ``sir_cic_sva.sv``) assert the latency of ``mix_valid``, the steering
 precedence, the restart clear, the one-hot grant, the order queue and FIFO
-limits (a FIFO never above 4), and that no stale or unrestarted pair leaves.
+limits (a FIFO never above 4), and that a pair of the previous generation is
+on the bus only in the clock of its carrier's restart.
 The tests and their results are listed in the following table.
 
 =======================================  ============================================
@@ -322,6 +329,10 @@ CIC bit-exact, R = 2, 3, 5, 7, 8, 10,    every pair equals the reference, restar
 128, shifts 0 to 31                      clamping, disabled carrier silent
 flag OR over windows, R = 4              sat and retune reach exactly their pair
 restart mid-window                       next pairs equal a fresh start
+restart with a pair of the carrier on    each of 14 pairs stays on the bus with
+the bus, 3 x R2 + 13 x R34               its previous generation and is the
+                                         carrier's next pair, the pairs after it
+                                         equal a fresh start
 limit plans, all windows aligned         no overflow, largest FIFO level 4 for
                                          3 x R2 + 13 x R34, 1 for the others
 reset in traffic, both units             pipelines empty, samples from the first

@@ -41,7 +41,7 @@ Proof              Unit             Properties                       Method     
 ``outbuf_pages``   output buffer    page owned once, none lost       BMC, depth 10           pass
 ``outbuf_frames``  output buffer    framing, order per TDEST         BMC, depth 11           pass
 ``cic_order``      CIC bank         one pop per clock, no loss or    BMC, depth 15           pass
-                                    duplicate, current generation
+                                    duplicate, generation on the bus
 ``cic_bounds``     CIC bank         wait bound, FIFO and order       BMC, depth 18           pass
                                     queue levels
 =================  ===============  ===============================  ======================  ======
@@ -119,7 +119,10 @@ Property                        Statement
 ``a_one_pop``                   at most one lane FIFO is popped per clock
 ``a_no_loss_no_dup``            the pairs of a lane leave in push order, none skipped or
                                 repeated, except those removed by a restart of the lane
-``a_current_gen``               no pair of an old generation leaves
+``a_current_gen``               a pair on the bus carries the current generation of its lane,
+                                except in the clock of the lane's restart
+``a_restart_gen``               a pair on the bus in the clock of its lane's restart carries
+                                the generation before that restart
 ``a_wait_bound``                a pair chosen by the solver is on the bus within 5 clocks of its
                                 push (NC + 1 in the reduced bank)
 ``a_fifo_bound``                no lane FIFO holds more than 1 pair (ceil(NC / 4))
@@ -150,7 +153,8 @@ Checker                            Bound to              Assertions (property of
                                                          ``a_frame_contiguous``, ``a_page_owned_once``,
                                                          ``a_page_none_lost``
 ``sir_cic_bank_formal_sva.sv``     ``sir_cic_bank``      ``a_one_pop``, ``a_no_loss_no_dup``,
-                                                         ``a_current_gen``, ``a_wait_bound``
+                                                         ``a_current_gen``, ``a_restart_gen``,
+                                                         ``a_wait_bound``
 ``sir_cic_bank_sva.sv``            ``sir_cic_bank``      ``a_pair_bound`` (``a_fifo_bound``),
                                                          ``a_order_no_overflow`` (``a_order_room``)
 =================================  ====================  ===================================================

@@ -31,11 +31,16 @@ module sir_cic_bank_formal_sva #(
   // Pairs pushed and not yet on the bus, per lane
   // --------------------------------------------------------------------------
   longint unsigned now_q;
+  logic [NC*GEN_W-1:0] gen_q;
   logic [PAIR_DATA_W-1:0] data_q[NC][$];
   longint unsigned time_q[NC][$];
   logic [NC-1:0] head_valid_q;
   logic [PAIR_DATA_W-1:0] head_data_q[NC];
   longint unsigned head_time_q[NC];
+
+  always @(posedge clk) begin
+    gen_q <= rf_gen;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,7 +58,7 @@ module sir_cic_bank_formal_sva #(
         void'(data_q[out_car].pop_front());
         void'(time_q[out_car].pop_front());
       end
-      // a restart flushes the lane and withdraws its pair from the bus
+      // a restart flushes the lane, and a pair on the bus in its clock is stale
       if (rf_restart_valid) begin
         data_q[rf_restart_car].delete();
         time_q[rf_restart_car].delete();
@@ -83,7 +88,12 @@ module sir_cic_bank_formal_sva #(
       cic_valid |-> head_valid_q[out_car] && cic_data == head_data_q[out_car]);
   a_current_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cic_valid |-> out_gen == rf_gen[out_car*GEN_W+:GEN_W]);
+      cic_valid && !(rf_restart_valid && rf_restart_car == out_car) |->
+      out_gen == rf_gen[out_car*GEN_W+:GEN_W]);
+  a_restart_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cic_valid && rf_restart_valid && rf_restart_car == out_car |->
+      out_gen == gen_q[out_car*GEN_W+:GEN_W]);
 
   for (genvar lane = 0; lane < NC; lane++) begin : g_wait
     a_wait_bound :

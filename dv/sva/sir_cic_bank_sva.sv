@@ -52,18 +52,29 @@ module sir_cic_bank_sva #(
     end
   endgenerate
 
-  // only car, gen, sat and retune are set, and a stale pair never leaves
+  // only car, gen, sat and retune are set
   a_tag_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       cic_valid |-> cic_tag[TAG_W-1:8] == {(TAG_W - 8) {1'b0}});
 
+  // A pair of the previous generation is on the bus only in the clock of its
+  // carrier's restart.
+  reg [NC*GEN_W-1:0] gen_q;
+
+  always @(posedge clk) begin
+    gen_q <= rf_gen;
+  end
+
+  wire bus_restart = rf_restart_valid && (cic_tag[3:0] == rf_restart_car);
+
   a_gen_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cic_valid |-> cic_tag[5:4] == rf_gen[cic_tag[3:0]*GEN_W+:GEN_W]);
+      cic_valid && !bus_restart |-> cic_tag[5:4] == rf_gen[cic_tag[3:0]*GEN_W+:GEN_W]);
 
-  a_restart_quiet :
+  a_gen_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cic_valid && rf_restart_valid |-> cic_tag[3:0] != rf_restart_car);
+      cic_valid && bus_restart |-> cic_tag[5:4] == gen_q[cic_tag[3:0]*GEN_W+:GEN_W] &&
+      cic_tag[5:4] != rf_gen[cic_tag[3:0]*GEN_W+:GEN_W]);
 
 endmodule
 

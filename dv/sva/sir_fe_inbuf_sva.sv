@@ -5,6 +5,10 @@
 module sir_fe_inbuf_sva (
     input wire       clk,
     input wire       rst_n,
+    input wire       cic_valid,
+    input wire [3:0] cic_car,
+    input wire       rf_restart_valid,
+    input wire [3:0] rf_restart_car,
     input wire       accept,
     input wire       rd_go,
     input wire [3:0] rd_car,
@@ -35,6 +39,11 @@ module sir_fe_inbuf_sva (
 
   a_no_overwrite :
   assert property (accept |-> in_fill < 8'd128);
+
+  // a pair on the bus in its carrier's restart clock is of the previous
+  // generation and is never written
+  a_restart_pair_dropped :
+  assert property (cic_valid && rf_restart_valid && cic_car == rf_restart_car |=> !accept);
 
   // a read never targets the pair still in the write register
   a_read_after_write :
@@ -76,6 +85,10 @@ endmodule
 bind sir_fe_inbuf sir_fe_inbuf_sva u_sir_fe_inbuf_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .cic_valid       (cic_valid),
+    .cic_car         (cic_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]),
+    .rf_restart_valid(rf_restart_valid),
+    .rf_restart_car  (rf_restart_car),
     .accept          (accept),
     .rd_go           (rd_go),
     .rd_car          (rd_car),

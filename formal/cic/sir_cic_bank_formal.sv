@@ -187,7 +187,13 @@ module sir_cic_bank_formal (
       a_one_pop : assert ((u_dut.pair_pop & (u_dut.pair_pop - 1'b1)) == {NC{1'b0}});
       if (cic_valid) begin
         a_no_loss_no_dup : assert (out_seq == expect_q[out_car]);
+      end
+      // a pair of the previous generation only in the clock of its restart
+      if (cic_valid && !(rf_restart_valid && rf_restart_car == out_car)) begin
         a_current_gen : assert (out_gen == rf_gen[out_car*SIR_GEN_W+:SIR_GEN_W]);
+      end
+      if (cic_valid && rf_restart_valid && rf_restart_car == out_car) begin
+        a_restart_gen : assert (out_gen == gen_q[out_car*SIR_GEN_W+:SIR_GEN_W]);
       end
 `endif
     end

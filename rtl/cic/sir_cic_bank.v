@@ -161,7 +161,6 @@ module sir_cic_bank (
   // ==========================================================================
   // Output
   // ==========================================================================
-  reg  [       NC-1:0] grant_q;
   reg  [SIR_CAR_W-1:0] out_car_q;
   reg  [   PAIR_W-1:0] out_pair_q;
   reg                  out_valid_q;
@@ -170,7 +169,6 @@ module sir_cic_bank (
   wire [SIR_GEN_W-1:0] grant_gen = grant_pair[PAIR_GEN_LSB+:SIR_GEN_W];
   reg  [SIR_GEN_W-1:0] grant_cur_gen;
   wire [SIR_GEN_W-1:0] out_gen = out_pair_q[PAIR_GEN_LSB+:SIR_GEN_W];
-  wire                 out_stale;
   reg  [SIR_TAG_W-1:0] out_tag;
 
   assign pair_pop = grant;
@@ -193,10 +191,8 @@ module sir_cic_bank (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-      grant_q     <= {NC{1'b0}};
     end else begin
       out_valid_q <= (|grant) && (grant_gen == grant_cur_gen);
-      grant_q     <= grant;
     end
   end
 
@@ -205,12 +201,11 @@ module sir_cic_bank (
     out_pair_q <= grant_pair;
   end
 
-  // A restart in the clock that a pair sits on the bus makes it stale, so it
-  // is withdrawn there rather than left to the engine.
-  assign out_stale = |(grant_q & restart_hit) ||
-      (out_gen != rf_gen[out_car_q*SIR_GEN_W+:SIR_GEN_W]);
-
-  assign cic_valid = out_valid_q && !out_stale;
+  // The bus is driven from flops only. A pair stays on the bus when its
+  // carrier restarts in that clock, and the engine drops it by its old
+  // generation, because withdrawing it here would put the register file's
+  // restart ports in front of an output port.
+  assign cic_valid = out_valid_q;
   assign cic_data = out_pair_q[PAIR_DATA_W-1:0];
 
   always @(*) begin

@@ -225,6 +225,11 @@ module tb_cic;
   bit [SIR_CIC_ACC_W-1:0] ref_sum_q  [NC][4];
   bit [SIR_CIC_ACC_W-1:0] ref_delay_q[NC][4];
 
+  // next pair of the restarted carrier, the only one that may be on the bus
+  // in the clock of its restart
+  bit                     restart_head_valid = 0;
+  pair_t                  restart_head;
+
   // Applies the inputs driven for the coming clock edge.
   task automatic ref_clock();
     // a reset empties every lane, FIFO and the order queue
@@ -240,6 +245,8 @@ module tb_cic;
     end
 
     if (rf_restart_valid) begin
+      restart_head_valid = expect_q[rf_restart_car].size() != 0;
+      if (restart_head_valid) restart_head = expect_q[rf_restart_car][0];
       ref_clear(rf_restart_car);
       for (int j = 0; j < 4; j++) begin
         ref_sum_q[rf_restart_car][j]   = 0;
@@ -264,6 +271,7 @@ module tb_cic;
   // Output monitor
   // ==========================================================================
   int received[NC];
+  int stale_on_bus = 0;
   longint pair_cycle[NC];
   longint first_pair_cycle = 0;
   bit flag_log[NC][$];
@@ -283,7 +291,15 @@ module tb_cic;
       flag_log[car].push_back(got.sat);
       flag_log[car].push_back(got.retune);
       check(cic_tag[SIR_TAG_W-1:SIR_TAG_RETUNE+1] == '0, "unused tag fields are zero");
-      if (expect_q[car].size() == 0) begin
+      if (rf_restart_valid && int'(rf_restart_car) == car) begin
+        // the pair stays on the bus with its old generation
+        stale_on_bus++;
+        check(restart_head_valid && got == restart_head, $sformatf(
+              "carrier %0d pair %h/%0d on the bus in its restart clock is not its next pair",
+              car, got.data, got.gen));
+        check(got.gen != rf_gen[car*SIR_GEN_W+:SIR_GEN_W], $sformatf(
+              "carrier %0d pair in its restart clock carries the new generation", car));
+      end else if (expect_q[car].size() == 0) begin
         check(0, $sformatf("unexpected pair of carrier %0d", car));
       end else begin
         automatic pair_t want = expect_q[car].pop_front();
@@ -533,6 +549,34 @@ module tb_cic;
     drain(200);
   endtask
 
+  // restart carriers in the clock in which one of their pairs is on the bus
+  task automatic test_restart_on_bus();
+    int ratios [NC];
+    int shifts [NC];
+    bit enables[NC];
+    int hits = 0;
+    int stale_start = stale_on_bus;
+    for (int k = 0; k < NC; k++) begin
+      ratios[k]  = (k < 3) ? 2 : 34;
+      shifts[k]  = safe_shift(ratios[k]);
+      enables[k] = 1'b1;
+    end
+    load_plan(ratios, shifts, enables);
+    for (int n = 0; n < 6000; n++) begin
+      drive_samples(1000, 10, 0);
+      if (n > 200 && (n % 400) == 0) hits++;
+      if (hits > 0 && cic_valid) begin
+        restart(int'(cic_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]));
+        hits--;
+      end
+      tick();
+    end
+    drain(200);
+    $display("restart on the bus: %0d pairs left with their old generation",
+             stale_on_bus - stale_start);
+    check(stale_on_bus - stale_start == 14, "restart on the bus: every aimed restart meets its pair");
+  endtask
+
   task automatic test_limit(string name, int ratios[NC], bit enables[NC], int clocks);
     int shifts[NC];
     for (int k = 0; k < NC; k++) begin
@@ -579,6 +623,7 @@ module tb_cic;
     test_ratios();
     test_flags();
     test_restart_midstream();
+    test_restart_on_bus();
     test_reset_in_traffic();
 
     // 3 x R2 + 13 x R34 is exactly 400 MS/s

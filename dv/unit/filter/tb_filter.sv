@@ -105,6 +105,7 @@ module tb_filter;
   bit        ovf_mode   [NC];
   longint    restart_cyc[NC];
   int        expect_ovf [ $];
+  int        bus_restarts = 0;  // pairs on the bus in their carrier's restart clock
 
   // Filter choice. A decided burst of carrier k has the index mode_starts[k],
   // the number of its bursts started since its restart. A due pending event
@@ -443,6 +444,7 @@ module tb_filter;
           end
         end
       end
+      if (cic_valid && rf_restart_valid && cic_tag[3:0] == rf_restart_car) bus_restarts++;
       mon_valid = cic_valid;
       mon_item.car = cic_tag[3:0];
       mon_item.gen = cic_tag[5:4];
@@ -650,7 +652,12 @@ module tb_filter;
   bit req_late;
   bit req_at_start;
   bit req_at_prep;
+  bit req_at_bus;
   int late_car = -1;
+
+  // carrier of the pair that goes on the bus at the next edge
+  int bus_next_car = -1;
+  always @(negedge clk) bus_next_car = (fifo.size() > 0) ? int'(fifo[0].car) : -1;
 
   always @(posedge clk) begin
     rf_restart_valid <= 1'b0;
@@ -659,7 +666,8 @@ module tb_filter;
       rf_gen[late_car*SIR_GEN_W+:SIR_GEN_W] <= rf_gen[late_car*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
       late_car = -1;
     end
-    if (req_pending && ((!req_at_start && !req_at_prep) ||
+    if (req_pending && ((!req_at_start && !req_at_prep && !req_at_bus) ||
+        (req_at_bus && bus_next_car == req_car) ||
         (req_at_start && u_dut.u_sched.start && int'(u_dut.u_sched.prep_car_q) == req_car) ||
         (req_at_prep && u_dut.u_sched.prep_valid_q && int'(u_dut.u_sched.prep_car_q) == req_car)))
         begin
@@ -672,12 +680,13 @@ module tb_filter;
   end
 
   task automatic restart(int k, int roll, int ratio, int spsfrac, int satth, bit at_start = 0,
-                         bit at_prep = 0);
+                         bit at_prep = 0, bit at_bus = 0);
     set_cfg(k, roll, ratio, spsfrac, satth);
     req_car = k;
     req_late = late_gen;
     req_at_start = at_start;
     req_at_prep = at_prep;
+    req_at_bus = at_bus;
     req_pending = 1;
     while (req_pending) tick(1);
     tick(3);
@@ -959,6 +968,17 @@ module tb_filter;
       restart(victim, rolls[victim], (victim < 3) ? 2 : 34, fracs[victim], satths[victim]);
       tick(1500);
     end
+    // restarts in the clock in which a pair of the carrier is on the bus
+    bus_restarts = 0;
+    for (int n = 0; n < 6; n++) begin
+      int victim;
+      victim = (n * 3 + 4) % NC;
+      late_gen = n[0];
+      restart(victim, rolls[victim], (victim < 3) ? 2 : 34, fracs[victim], satths[victim], 0, 0,
+              1);
+      tick(1500);
+    end
+    check(bus_restarts == 6, $sformatf("%0d of 6 restarts met a pair on the bus", bus_restarts));
     late_gen = 0;
     tick(6000);
     drain("plan limit");
