@@ -136,7 +136,7 @@ flagged symbol keeps the flag on its stored beats.
 A terminator beat has ``trunc`` and ``tlast`` set, ``nllr`` zero and all other
 ``tuser`` and ``tdata`` bits zero. The data path latency from the demapper
 output of the symbol that completes a beat to ``tvalid`` of that beat is at
-least four clocks.
+least five clocks.
 
 3.4 Interrupt
 -------------
@@ -533,8 +533,8 @@ Restart and a header result            the clear of ``HDR_STATUS`` wins, and a h
 Counter at 0xFFFF_FFFF and an event    the counter stays at 0xFFFF_FFFF
 Write to ``CFG`` during a restart      cannot occur, the restart holds the bus until it has finished
 Restart and a unit's context write     the clear wins, and an item of the old generation is dropped
-Restart and an output beat on the bus  the beat completes, then a terminator follows if its frame was
-                                       open (section 7.3)
+Restart and an output beat on the bus  the beat and one behind it complete, then a terminator follows
+                                       if its frame was open (section 7.3)
 =====================================  =================================================================
 
 7 Output Buffer
@@ -595,10 +595,11 @@ is dropped whole, as for a frame left open upstream.
 -----------
 
 A restart of carrier k empties k's queue and drops every later input of the
-old generation. A beat of k already on the stream completes. If k's frame was
-open on the stream, a terminator beat follows. It is not counted, because
-software caused it. k's pages return to the free list once the beat on the
-stream has been accepted. A new frame of k is accepted after the terminator
+old generation. A beat of k already on the stream completes, and so does a
+beat of k in the output register behind the stream port (Microarchitecture,
+section 8.2). If k's frame was open after those beats, a terminator beat
+follows. It is not counted, because software caused it. k's pages return to
+the free list once the beat in the output register has moved to the port. A new frame of k is accepted after the terminator
 has been taken. Pages waiting to return count against no credit, so while
 such a beat is stalled the free list can run dry before another carrier
 reaches its credit.

@@ -305,18 +305,22 @@ per-carrier flag that is set by a frame's last beat, its terminator, a
 restart or a reset, and the next beat of that carrier starts a frame.
 Descriptors are taken from the lowest free entry of a 64-bit free map. A
 restart frees every descriptor whose owner is the restarted carrier in the
-same clock, and the beat then on the stream keeps its registered fields.
+same clock, and a beat then in the output register keeps its registered
+fields.
 
 8.2 Pipeline
 ------------
 
 The write of a beat is registered once (``wr_*_s1``), so the RAM's address,
-enable and data come straight from flops. The read side is two stages. The
+enable and data come straight from flops. The read side is three stages. The
 round-robin grant and the carrier's page and offset are registered in the
 read stage (``rd_*_s1``), which drives the RAM. The RAM's registered output
-is the stream beat, and the descriptor fields and frame-start flag are
-registered beside it. The read stage advances when the stream register is
-empty or taken, so the stream still moves one beat per clock. A stored beat
+forms the output register together with the descriptor fields and the
+frame-start flag, which are registered beside it. The port register
+(``axis_*_q``) takes the beat from there, so every stream output comes from
+a flop. The RAM's read mux leaves too little of the cycle for the port
+budget of the layout runs. Each stage advances when the stage after it is
+empty or moves, so the stream still moves one beat per clock. A stored beat
 becomes visible to the read side while it sits in the write register, and
 the RAM takes it at the end of that clock. The read stage reads it one clock
 later at the earliest, so the read needs no bypass.
@@ -327,14 +331,20 @@ Two hazards of the extra read stage are handled as follows:
   beat leaves the read stage, so the page cannot be written again before the
   RAM has read it. Until then it is held by neither a carrier nor the free
   list, and the page checks count it separately.
-- When the beat on the stream ends a frame and the next beat of the same
-  carrier leaves the read stage in the same clock, the frame-start flag and
-  the descriptor are taken from the beat on the stream (the descriptor
-  chain's next entry) rather than from the per-carrier state.
+- When the beat in the output register ends a frame and the next beat of
+  the same carrier leaves the read stage in the same clock, the frame-start
+  flag and the descriptor are taken from the beat in the output register
+  (the descriptor chain's next entry) rather than from the per-carrier
+  state.
 
-A beat of a restarted carrier in the read stage is dropped there, and its
-page returns. A terminator issued for a restart is marked, so its
-acceptance releases no descriptor of the new generation.
+A beat that leaves the output register is committed. Frame state and
+descriptor release are updated at that move, one clock before the beat can
+be on the stream. ``FRAMES`` counts a frame when its last beat is accepted
+at the port. A beat of a restarted carrier in
+the read stage is dropped there, and its page returns. A beat in the output
+register and one in the port register complete. A terminator issued for a
+restart is marked, so its acceptance releases no descriptor of the new
+generation.
 
 8.3 Held Tail
 -------------

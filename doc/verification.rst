@@ -39,7 +39,7 @@ Proof              Unit             Properties                       Method     
                                     generation
 ``outbuf_stream``  output buffer    AXI4-Stream hold, terminator     PDR, unbounded          pass
 ``outbuf_pages``   output buffer    page owned once, none lost       BMC, depth 10           pass
-``outbuf_frames``  output buffer    framing, order per TDEST         BMC, depth 11           pass
+``outbuf_frames``  output buffer    framing, order per TDEST         BMC, depth 12           pass
 ``cic_order``      CIC bank         one pop per clock, no loss or    BMC, depth 15           pass
                                     duplicate, generation on the bus
 ``cic_bounds``     CIC bank         wait bound, FIFO and order       BMC, depth 18           pass

@@ -16,6 +16,9 @@ module sir_out_buf_formal_sva (
     m_axis_tdest,
     m_axis_tuser,
     m_axis_tlast,
+    out_valid,
+    out_dest,
+    out_term,
     beat_sof,
     free_head_q,
     free_cnt_q,
@@ -51,6 +54,9 @@ module sir_out_buf_formal_sva (
   input wire [SIR_CAR_W-1:0] m_axis_tdest;
   input wire [SIR_TUSER_W-1:0] m_axis_tuser;
   input wire m_axis_tlast;
+  input wire out_valid;
+  input wire [SIR_CAR_W-1:0] out_dest;
+  input wire out_term;
   input wire beat_sof;
   input wire [PAGE_W-1:0] free_head_q;
   input wire [NPG_W-1:0] free_cnt_q;
@@ -92,11 +98,16 @@ module sir_out_buf_formal_sva (
         end
       end
 
-      // A restart drops the stored beats, except one already on the bus.
+      // A restart drops the stored beats, except those already on the bus or
+      // in the output register behind it.
       if (rf_restart_valid) begin
-        if (m_axis_tvalid && !m_axis_tready && !beat_term && m_axis_tdest == rf_restart_car &&
-            stored_q[rf_restart_car].size() != 0) begin
-          stored_q[rf_restart_car] = stored_q[rf_restart_car][0:0];
+        int keep;
+        keep = int'(m_axis_tvalid && !m_axis_tready && !beat_term &&
+                    m_axis_tdest == rf_restart_car) +
+            int'(out_valid && !out_term && out_dest == rf_restart_car);
+        if (keep > stored_q[rf_restart_car].size()) keep = stored_q[rf_restart_car].size();
+        if (keep > 0) begin
+          stored_q[rf_restart_car] = stored_q[rf_restart_car][0:keep-1];
         end else begin
           stored_q[rf_restart_car].delete();
         end
@@ -254,6 +265,9 @@ bind sir_out_buf sir_out_buf_formal_sva u_sir_out_buf_formal_sva (
     .m_axis_tdest    (m_axis_tdest),
     .m_axis_tuser    (m_axis_tuser),
     .m_axis_tlast    (m_axis_tlast),
+    .out_valid       (tvalid_q),
+    .out_dest        (tdest_q),
+    .out_term        (term_q),
     .beat_sof        (beat_sof),
     .free_head_q     (free_head_q),
     .free_cnt_q      (free_cnt_q),

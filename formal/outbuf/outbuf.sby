@@ -15,7 +15,7 @@ stream: mode prove
 pages: mode bmc
 pages: depth 10
 frames: mode bmc
-frames: depth 11
+frames: depth 12
 
 [engines]
 stream: abc pdr

@@ -190,8 +190,18 @@ module sir_out_buf (
   wire [SIR_AXIS_W-1:0] ram_rdata;
   wire ram_last = ram_rdata[WORD_LAST];
   wire out_last = term_q || ram_last;
-  wire accept = tvalid_q && m_axis_tready;
-  wire out_adv = !tvalid_q || m_axis_tready;
+
+  // port register
+  reg                   axis_valid_q;
+  reg [ SIR_AXIS_W-1:0] axis_data_q;
+  reg [  SIR_CAR_W-1:0] axis_dest_q;
+  reg [SIR_TUSER_W-1:0] axis_user_q;
+  reg                   axis_last_q;
+  reg                   axis_frame_end_q;
+
+  wire out_ready = !axis_valid_q || m_axis_tready;
+  wire accept = tvalid_q && out_ready;
+  wire out_adv = !tvalid_q || out_ready;
 
   // ==========================================================================
   // Write side: beat from the assembly or a held tail
@@ -425,7 +435,7 @@ module sir_out_buf (
               ret_cnt_q[q]  <= npages_q[q];
             end
           end
-          ret_wait_q[q] <= ret_wait_q[q] || (rs_bus && !m_axis_tready);
+          ret_wait_q[q] <= ret_wait_q[q] || (rs_bus && !out_ready);
           head_q[q]     <= {PAGE_W{1'b0}};
           tail_q[q]     <= {PAGE_W{1'b0}};
           rd_off_q[q]   <= {OFF_W{1'b0}};
@@ -693,8 +703,8 @@ module sir_out_buf (
   // ==========================================================================
   // Output register
   // ==========================================================================
-  // The beat ahead of the read stage on the bus may be the end of the frame
-  // of the same carrier, so the frame start is taken from it.
+  // The beat ahead of the read stage in the output register may be the end
+  // of the frame of the same carrier, so the frame start is taken from it.
   wire ahead_same = tvalid_q && !old_q && (tdest_q == rd_car_s1);
   wire next_sof = ahead_same ? out_last : rd_sof_q[rd_car_s1];
 
@@ -742,8 +752,8 @@ module sir_out_buf (
       trunc_valid_q <= 1'b0;
       trunc_car_q   <= {SIR_CAR_W{1'b0}};
     end else begin
-      frame_valid_q <= accept && !term_q && ram_last;
-      frame_car_q   <= tdest_q;
+      frame_valid_q <= m_axis_tvalid && m_axis_tready && axis_frame_end_q;
+      frame_car_q   <= axis_dest_q;
       trunc_valid_q <= trunc_now || trunc_extra_q;
       trunc_car_q   <= trunc_now ? beat_car : trunc_extra_car_q;
     end
@@ -795,12 +805,44 @@ module sir_out_buf (
   };
   assign tuser_term = {{(SIR_TUSER_W - SIR_TUSER_TRUNC - 1) {1'b0}}, 1'b1, {SIR_TUSER_TRUNC{1'b0}}};
 
-  assign m_axis_tvalid = tvalid_q;
-  assign m_axis_tdest = tdest_q;
-  assign m_axis_tdata   = term_q ? {SIR_AXIS_W{1'b0}} :
+  wire [SIR_AXIS_W-1:0] stream_data = term_q ? {SIR_AXIS_W{1'b0}} :
       {{(SIR_AXIS_W - LLR_BITS) {1'b0}}, ram_rdata[LLR_BITS-1:0]};
-  assign m_axis_tuser = term_q ? tuser_term : tuser_data;
-  assign m_axis_tlast = tvalid_q && out_last;
+  wire [SIR_TUSER_W-1:0] stream_user = term_q ? tuser_term : tuser_data;
+
+  // ==========================================================================
+  // Stream port register
+  // ==========================================================================
+  // The RAM's read mux ends too close to the port budget, so every stream
+  // output comes from a flop. A beat taken from the output register is
+  // committed and leaves in order, whatever restart follows.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_valid_q     <= 1'b0;
+      axis_dest_q      <= {SIR_CAR_W{1'b0}};
+      axis_last_q      <= 1'b0;
+      axis_frame_end_q <= 1'b0;
+    end else if (out_ready) begin
+      axis_valid_q     <= tvalid_q;
+      axis_last_q      <= tvalid_q && out_last;
+      axis_frame_end_q <= tvalid_q && !term_q && ram_last;
+      if (tvalid_q) begin
+        axis_dest_q <= tdest_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_ready && tvalid_q) begin
+      axis_data_q <= stream_data;
+      axis_user_q <= stream_user;
+    end
+  end
+
+  assign m_axis_tvalid = axis_valid_q;
+  assign m_axis_tdest = axis_dest_q;
+  assign m_axis_tdata = axis_data_q;
+  assign m_axis_tuser = axis_user_q;
+  assign m_axis_tlast = axis_last_q;
   assign ob_frame_valid = frame_valid_q;
   assign ob_frame_car = frame_car_q;
   assign ob_trunc_valid = trunc_valid_q;

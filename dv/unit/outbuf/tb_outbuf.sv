@@ -201,7 +201,7 @@ module tb_outbuf;
   Frame out_frame[NC];
   int out_pos[NC];
   int out_last_id[NC];
-  bit out_bus_old[NC];
+  int out_bus_old[NC];
   bit out_must_term[NC];
   int cnt_trunc[NC];
   int cnt_frame[NC];
@@ -210,10 +210,12 @@ module tb_outbuf;
   int beats_of[NC];
 
   function automatic void frame_restart(int car);
-    // beat of car still on the bus is accepted later as part of its old frame
-    out_bus_old[car] = m_axis_tvalid && (m_axis_tdest == car) && !m_axis_tready;
-    if (out_bus_old[car]) cov_bus_old++;
-    if (!out_bus_old[car]) out_must_term[car] = out_in_frame[car];
+    // Beats of car still on the bus or in the output register behind it are
+    // accepted later as part of its old frame.
+    out_bus_old[car] = int'(m_axis_tvalid && (m_axis_tdest == car) && !m_axis_tready) +
+        int'(u_dut.tvalid_q && (u_dut.tdest_q == car));
+    if (out_bus_old[car] > 0) cov_bus_old++;
+    if (out_bus_old[car] == 0) out_must_term[car] = out_in_frame[car];
     out_last_id[car] = restart_id[car] - 1;
     chk_gen[car] = tb_gen[car];
   endfunction
@@ -245,7 +247,7 @@ module tb_outbuf;
       end
       out_in_frame[car]  = 1'b0;
       out_must_term[car] = 1'b0;
-      out_bus_old[car]   = 1'b0;
+      out_bus_old[car]   = 0;
       return;
     end
 
@@ -265,9 +267,9 @@ module tb_outbuf;
         return;
       end
       f = frames[car][id];
-      check(id > out_last_id[car] || out_bus_old[car], $sformatf(
+      check(id > out_last_id[car] || out_bus_old[car] > 0, $sformatf(
             "car %0d: frame %0d out of order", car, id));
-      check(f.gen == chk_gen[car] || out_bus_old[car], $sformatf("car %0d: stale frame %0d", car, id
+      check(f.gen == chk_gen[car] || out_bus_old[car] > 0, $sformatf("car %0d: stale frame %0d", car, id
             ));
       out_last_id[car]  = id;
       out_frame[car]    = f;
@@ -326,9 +328,9 @@ module tb_outbuf;
         seen_complete[car]++;
       end
     end
-    if (out_bus_old[car]) begin
-      out_bus_old[car]   = 1'b0;
-      out_must_term[car] = out_in_frame[car];
+    if (out_bus_old[car] > 0) begin
+      out_bus_old[car]--;
+      if (out_bus_old[car] == 0) out_must_term[car] = out_in_frame[car];
     end
   endfunction
 
@@ -781,10 +783,11 @@ module tb_outbuf;
         run($urandom_range(1, 50));
       end
       run(3000);
-      // restart with a beat of that carrier held on the bus, twice
-      if (m_axis_tvalid) begin
+      // restart with a beat of that carrier held in the output register
+      // behind the port, twice, so its pages wait for that beat
+      if (u_dut.tvalid_q) begin
         int k;
-        k = m_axis_tdest;
+        k = u_dut.tdest_q;
         restart(k);
         run(3000);
         restart(k);
@@ -794,8 +797,8 @@ module tb_outbuf;
       restart($urandom_range(0, NC - 1));
       restart($urandom_range(0, NC - 1));
     end
-    // two restarts while a last beat of that carrier waits on the bus, so the
-    // returned chains have to be joined
+    // two restarts while a last beat of that carrier waits in the output
+    // register behind the port, so the returned chains have to be joined
     for (int round = 0; round < 4; round++) begin
       int tries;
       tries = 0;
@@ -806,16 +809,16 @@ module tb_outbuf;
       run(500);
       // mode changes on the falling edge, so the TREADY driver never races them
       @(negedge clk);
-      while (!(m_axis_tvalid && m_axis_tlast && !m_axis_tuser[24]) && tries < 5000) begin
+      while (!(u_dut.tvalid_q && u_dut.out_last && !u_dut.term_q) && tries < 5000) begin
         ready_mode = 0;
         @(negedge clk);
         ready_mode = 2;
         @(negedge clk);
         tries++;
       end
-      if (m_axis_tvalid) begin
+      if (u_dut.tvalid_q) begin
         int k;
-        k = m_axis_tdest;
+        k = u_dut.tdest_q;
         restart(k);
         run(4000);
         restart(k);
@@ -918,7 +921,9 @@ module tb_outbuf;
       ready_mode = 0;
       @(negedge clk);
       guard = 0;
-      while (!(m_axis_tvalid && m_axis_tuser[24] && m_axis_tdest == k) && guard < 2000) begin
+      // the descriptor is released when the terminator leaves the output
+      // register for the port register
+      while (!(u_dut.tvalid_q && u_dut.term_q && u_dut.tdest_q == k) && guard < 2000) begin
         @(negedge clk);
         guard++;
       end
