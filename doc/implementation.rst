@@ -493,6 +493,6 @@ header decoder passed its 19,032 checks and carrier recovery its 36, and
 from unknown state the register file had PREADY, PSLVERR and irq known from
 the second clock. The output buffer's TLAST was unknown from reset until the
 first read of its data RAM. TLAST is now held low while TVALID is low, and
-on the current design (``make synth-unit-out_buf ABC_AREA=1``, 41,703 cells)
+on the current design (``make synth-unit-out_buf ABC_AREA=1``, 47,735 cells)
 ``make gate-x-out_buf`` printed TVALID and TLAST known from the first clock
 to the end of its 79 clocks.
