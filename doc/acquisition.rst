@@ -47,6 +47,8 @@ Port                   Dir  Meaning
 ``iss_mid_*``          out  midpoint sample of the symbol
 ``iss_on_*``           out  on-time sample of the symbol
 ``fs_bar_*``           in   barrier set for a carrier at a sequence number
+``fs_bar_free``        in   the barrier's detection is free, not at an expected position
+``acq_pass_*``         out  barrier passed by the wait budget: carrier, generation, seq
 ``fs_rel_*``           in   barrier release
 ``fs_evt_*``           in   frame synchronizer events of one carrier, ``SIR_FSE_*``
 ``fs_evt_seq``         in   seq of the symbol that raised the event
@@ -116,104 +118,158 @@ two clocks after ``fe_start`` and a burst end three clocks after
 -------------------------------
 
 A carrier held at its barrier keeps filling its region while the engine
-serves it. The wait ends when the frame synchronizer releases it or when the
-carrier's wait budget is empty, whichever comes first (section 4.2). The
-budget holds ``SIR_SQ_HOLD_MAX`` (48) pairs. Every pair written while the
-carrier is held takes one from it, and every 20 pairs written while the
-carrier is not held give one back, up to 48. A restart fills it. A shortest
-frame gives back at least 52 pairs, so one header per frame always finds
-the full budget, and the backlog of one wait is gone before the carrier's
-next SOF without withholding room from the engine.
+serves it. Whether a barrier holds is decided from a per-carrier wait budget
+that is kept in the symbol domain. It is updated only at barrier decisions,
+from the barrier's symbol index and the carrier's own ``RATIO`` and
+``SPSFRAC``, so the decision depends neither on when the carrier's pairs are
+written nor on the other carriers. A held wait ends at its release, or when
+the carrier has been held for 56 of its symbol periods, 7 R (512 +
+``SPSFRAC``) / 16 clocks (a symbol period C is R (512 + ``SPSFRAC``) / 128
+clocks). Within the plan the release always comes first. A barrier that does
+not hold is passed. The controller then sends ``acq_pass`` for it, and the
+frame synchronizer fails that header at its first data symbol and drops any
+decoder result for it (frame synchronizer specification, section 7). Both
+units therefore see the same failed header whatever the timing. A passed
+free detection still replaces the header of an earlier one as a held
+detection does, so a carrier searching noise stays in acquire over the
+headers of its detections whether they are held or passed.
 
-The budget also bounds the waits of a run of false SOFs. In acquire the
-correlator keeps searching (section 5.2), and every detection sets a
-barrier, so noise can start a wait every few dozen symbols. Without the
-budget each of these waits could add up to 48 pairs before the previous
-backlog had drained. With it, the pairs that waits add to the backlog never
-exceed 48 at an accepted plan. While the carrier is held, a written pair adds
-one pair of backlog and takes one from the budget. While it is not held, the
-backlog drains by at least one pair per 16 written (53.1 against at most
-50 Msym/s, when the carrier gets its own issue rate), and the budget grows
-by one per 20. The sum of backlog and budget therefore never grows past 48,
-and the figures of the following table hold for any pattern of waits. The
-case of every carrier waiting at once is treated at the end of this
-section.
+The budget keeps the backlog b that the last held wait can have left, in
+steps of 1/1024 pair. At a barrier s symbols after the last held one the
+backlog is estimated as
 
-The sizing holds for every plan the register file accepts, for each carrier
-within the plan as defined in the interface specification, section 5.5
-(``STEP`` at most 2^24 and at most 50 Msym/s). A carrier outside the plan can
-fill its region and overflow (section 3.4) without harm to the others.
+::
 
-The worst case for one carrier is a 50 Msym/s carrier (R = 2, 2.125 samples
-per symbol, one symbol every 8.5 clocks) whose header is never released.
-Issue drains it at 53.1 against 50 Msym/s, a net 3.1 Msym/s or one symbol per
-136 clocks. The shortest frame (1092 symbols, L = 0, no pilots) puts the next
-SOF 1022 symbols after the barrier symbol. The figures are listed in the
-following table, computed from these rates.
+  e = max(0, b + 49 - s x d)
 
-=================================  ========================  ============
-Quantity                           Value                     Limit
-=================================  ========================  ============
-Longest header wait                48 x 8.5 = 408 clocks     none
-Backlog at the end of the wait     48 pairs, 49 with the     128 pairs
-                                   pair in flight
-Drain time                         48 x 136 = 6528 clocks
-                                   (768 symbols)
-Wait and drain                     6936 clocks, 816 symbols  1022 symbols
-                                   after the barrier symbol
-Margin before the next SOF         206 symbols, 1751 clocks
-Queue with two bursts in flight    49 + 2 x 18 = 85          110
-Input-buffer fill added by the     0 pairs, room is never    128 pairs
-wait                               withheld
-Release after aligned headers on   at most 37.9 pairs        48 pairs
-every carrier (frame synchronizer
-specification, section 6.2)
-=================================  ========================  ============
+where 49 pairs is the charge of the held wait and d is the drain per symbol
+issued. A barrier within the 36 header symbols of the held one replaces it
+before its wait has begun, so its charge is returned (e = max(0, b - s x d)).
+A barrier with no held barrier since the restart, or more than 2048 symbols
+after it, starts from e = 0. A barrier holds when
 
-``make unit-acq`` runs this case with two bursts in flight throughout. The
-wait ends with 48 pairs queued, room is never withheld, and the backlog is
-gone when the symbol 777 places after the barrier symbol is issued.
+::
 
-The room limit of 110 is still met at 56 queued pairs with three bursts in
-flight (one running, one prepared, one being decided), 7 pairs above the
-end of the wait. Symbols of a burst in flight that have already landed are
-counted twice by the rule, so bursty arrival does not reduce this margin. The
+  e + 49 <= 110                 expected position
+  e + 2 x 49 <= 110             free detection
+
+and b then becomes e. Expected positions are the confirmation window of a
+pending header, the flywheel's window in frame lock, track and hold and a
+coasted frame. The frame synchronizer marks every other detection as free on
+``fs_bar_free``. A free detection therefore holds only while one more
+expected wait fits, so no run of free detections can cost the wait of a
+confirming frame.
+
+While the carrier issues one symbol every 8 clocks and receives one every C
+clocks, each symbol issued removes 1 - 8 / C pairs. The unit rounds this
+down without a divider, from the two tables of the plan check (interface
+specification, section 5.5), as
+
+::
+
+  d = max(0, 1024 - ceil((a' + 1)(b' + 1) / 256)) / 1024
+
+with a' and b' the upper ten bits of ceil(2^20 / R) and ceil(2^28 / (512 +
+F)), and a' = 0 for a ratio outside the table's 2 to 128. Because d is a
+whole number of 1/1024 pair, e, b and the products s x d are exact in that
+unit, and the rule above is evaluated without rounding. The rounding of d
+only makes the estimate larger than the backlog. The decision takes five
+clocks, and the barrier holds meanwhile. It is far ahead of issue then,
+because it names a symbol 40 symbols after the detection.
+
+The figures below hold for each carrier within the plan as defined in the
+interface specification, section 5.5 (``STEP`` at most 2^24 and at most
+50 Msym/s). A carrier outside the plan can fill its region and overflow
+(section 3.4) without harm to the others. The worst case is a 50 Msym/s
+carrier (R = 2, ``SPSFRAC`` = 32, C = 8.5 clocks), for which the table gives
+d = 58/1024 = 0.057 against the exact 1/17 = 0.059. The frame synchronizer
+releases a header at most 383 clocks after it has seen the header's last
+symbol (frame synchronizer specification, section 6.2). That symbol reaches
+it 17 clocks after the issue of the symbol before the barrier, and the
+release lifts the hold 3 clocks after it leaves. The arithmetic is listed in
+the following table.
+
+=================================  ===============================  ============
+Quantity                           Value                            Limit
+=================================  ===============================  ============
+Release, from the start of the     17 + 383 + 3 = 403 clocks,       476 clocks,
+hold                               47.4 periods                     56 periods
+Charge of one held wait            48 pairs, 49 with the pair in    56 pairs at
+                                   flight                           expiry
+Budget cap                         110 pairs, the level of the      128 pairs
+                                   room rule
+Backlog after a held free          at most 12 + 49 = 61 pairs       61 pairs
+detection                                                           (one more
+                                                                    wait)
+Drain over the shortest frame      1092 x 0.057 = 61.9 pairs        49 pairs
+Backlog at a frame's barrier in    at most 110 - 61.9 = 48.1 pairs  61 pairs
+lock
+Free detection holds again         (61 - 12) / 0.057 = 865 symbols
+after a held one                   after it
+=================================  ===============================  ============
+
+An expected wait therefore always holds. After a held free detection the
+next expected wait fits at once, and after an expected wait the next one a
+frame later finds at most 48.1 pairs. In acquire a confirming frame is held
+whatever free detections came before it. For the pattern of a pending header
+(barrier at symbol 328), free detections with barriers at 888 and 1358 and
+the confirming frame at 1453, the second barrier is passed (e = 17.3), the
+third holds (e = 0) and the confirming wait holds with e = 43.6. For carriers
+below 50 Msym/s d is larger, and the same figures bound them.
+
+A wait that expires, a lost release or a carrier outside the plan, adds up
+to 57 pairs, 8 more than its charge. A run of false SOFs with no release
+then leaves at most 76 pairs in the region (``make unit-acq``), so the room
+rule still lets a burst start with one in flight. The queue never exceeds
+the cap by more than the bursts that the room rule admits, so the region
+does not overflow. While the backlogs of two held waits overlap, the room
+rule can hold back a burst and the input buffer keeps the samples.
+
+``make unit-acq`` runs a 50 Msym/s carrier with two bursts in flight whose
+header is never released. The wait expires with 56 pairs queued, room is
+never withheld, and the backlog is gone when the symbol 916 places after the
+barrier symbol is issued. It also writes the same barrier marks with even,
+grouped and irregular write timings and checks that every mark holds or
+passes by the reference model of this section, and that the outcomes match
+at every timing.
+
+Symbols of a burst in flight that have already landed are counted twice by
+the room rule, so bursty arrival does not reduce the margins above. The
 input buffer then fills only as the engine's own schedule allows (filter
-engine specification, section 9). The bound counts pairs written during the
-wait rather than the whole queue, so a backlog left by a timing transient
-does not cut a header short. Such a backlog adds to the wait's own, and the
-room rule still keeps the region from overflowing.
+engine specification, section 9). A backlog left by a timing transient adds
+to the wait's own, and the room rule still keeps the region from
+overflowing.
 
-When every carrier waits on a header at once, the waits end at the bound
-carrier by carrier, and the backlogs compete for issue at 212.5 Msym/s. Issue
-serves the fullest carriers first (section 4.1), so a fast carrier is not held
-back by slow carriers released in the same clocks. ``make unit-acq`` drives
-the queue directly, past the plan check, with three carriers at 50 Msym/s and
-thirteen at 3.1 Msym/s (R = 34, two samples per symbol), 400.0 MS/s and
-190.6 Msym/s in total. It holds every carrier at once and never releases
-them. The results are listed in the following table.
+When every carrier waits on a header at once and none is released, the
+waits expire carrier by carrier, and the backlogs compete for issue at
+212.5 Msym/s. Issue serves the fullest carriers first (section 4.1), so a
+fast carrier is not held back by slow carriers released in the same clocks.
+``make unit-acq`` drives the queue directly, past the plan check, with three
+carriers at 50 Msym/s and thirteen at 3.1 Msym/s (R = 34, two samples per
+symbol), 400.0 MS/s and 190.6 Msym/s in total. The results are listed in the
+following table.
 
 ==============================  ===================  =====================
 Carriers                        Deepest queue        Backlog gone, symbols
                                                      after the barrier
 ==============================  ===================  =====================
-0 to 2, 50 Msym/s               65 pairs             1797
-3 to 15, 3.1 Msym/s             48 pairs             100 to 108
+0 to 2, 50 Msym/s               73 pairs             1797
+3 to 15, 3.1 Msym/s             56 pairs             108
 ==============================  ===================  =====================
 
-No region comes near overflow and room is never withheld. The fast carriers
-drain their own wait by 777 symbols after the barrier, but the slow carriers
-reach their bound about 6500 clocks later, all in the same clocks, and their
-624 pairs then share the 21.9 Msym/s of spare issue rate. The fast backlogs
-are therefore gone only 1797 symbols after the barrier, past the next SOF of
-a shortest frame. A header wait that starts on such a backlog can add at
-most 48 pairs to it, 113 in all, and the room rule keeps the region from
-overflowing.
+No region comes near overflow and room is never withheld. The slow carriers
+expire about 7,100 clocks after the fast ones, all in the same clocks, and
+their backlogs then share the 21.9 Msym/s of spare issue rate, so the fast
+backlogs are gone only 1797 symbols after the barrier.
+The budget assumes a drain of one symbol every 8 clocks, which the fast
+carriers of this plan get only once the slow backlogs are gone. A wait that
+followed within those 1797 symbols would find up to 24 pairs more than its
+estimate. The room rule still keeps the region from overflowing, and the
+input buffer then keeps the samples of the bursts it holds back. No test
+runs a second wait inside that interval.
 
 The region stays at 128 pairs, ``SIR_BURST_SYMS`` at 18 and the issue
-interval at 8 clocks. The header wait is bounded in pairs written, not in
-clocks, so a slow carrier can wait far longer for a busy frame synchronizer
-than a fast one (48 pairs are 6528 clocks at 3.1 Msym/s).
+interval at 8 clocks.
 
 3.4 Overflow
 ------------
@@ -258,29 +314,27 @@ carrier is idle.
 4.2 Barrier
 -----------
 
-A live ``fs_bar`` for carrier k with sequence s holds issue of k before the
-symbol with ``seq = s``, from the second clock after ``fs_bar``. A live
-``fs_rel`` lifts the barrier. When both arrive for one carrier in one clock,
-the new barrier is kept. The frame synchronizer must name a symbol that has
-not been issued and is not issued in the ``fs_bar`` clock or the next. A
-barrier that breaks this rule does not hold until the sequence number wraps,
-and the checker flags it. A restart lifts the barrier. The header-wait
-timeout belongs to the frame synchronizer.
+A live ``fs_bar`` for carrier k with sequence s stops issue of k before the
+symbol with ``seq = s``, from the second clock after ``fs_bar``, and replaces
+any open barrier. The budget of section 3.3 decides it five clocks later,
+and a passed barrier is lifted then if it is still the open one. A live ``fs_rel`` lifts the
+barrier. When both arrive for one carrier in one clock, the new barrier is
+kept. The frame synchronizer must name a symbol that has not been issued and
+is not issued in the ``fs_bar`` clock or the next. A barrier that breaks
+this rule does not hold until the sequence number wraps, and the checker
+flags it. A restart lifts the barrier and forgets the last held one. The
+budget compares sequence numbers modulo 4096, and issue forgets a held
+barrier once it reaches the symbol 2048 places after it, so the comparison
+never wraps.
 
-A held carrier requests again once its wait budget (section 3.3) is empty,
-and the grant of the barrier symbol clears the barrier. The frame
-synchronizer then sees the first data symbol before the header result and
-treats the frame as lost (frame synchronizer specification, section 5). Its
-release of that barrier comes later and has no effect.
-
-The budget is counted from the write pointer and reaches zero in the clock
-of the write that empties it. A carrier counts as held from the first clock
-in which its next symbol is the barrier symbol up to and including the clock
-in which the barrier symbol is granted. A pair written in the next clock,
-while the barrier symbol is presented on ``iss``, is written unheld and counts
-towards the refill of the budget. This matters when waits follow each other
-with the budget near empty, because the refill count then decides whether
-the next barrier holds for one more pair.
+A carrier counts as held from the first clock in which its next symbol is
+the barrier symbol up to the grant of that symbol. Once it has been held
+for its expiry limit (section 3.3) it requests again, and the grant of the
+barrier symbol clears the barrier. The frame synchronizer then sees the
+first data symbol before the header result, treats the frame as lost and
+raises HDR_FAIL for it (frame synchronizer specification, section 7), so
+the state machine sees a failed header, as it does for a passed barrier.
+The release of that header comes later and has no effect.
 
 5 State Machine
 ===============
@@ -675,18 +729,19 @@ issues nothing.
 The unit testbench ``dv/unit/acq`` runs with ``make unit-acq``. It checks
 every issued pair against the pairs sent, with its sequence number and flags,
 the spacing rules on every issue, and the cases in the following table. The
-checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the barrier and its
-bound, the wait budget against its own model of the rule of section 3.3,
-every header wait within 48 pairs written while held and the 4 that a
-50 Msym/s carrier can write while it waits for its grant,
-reads of filled regions only, the count bound, no overflow of a carrier
-within the plan outside its restart window, bursts in flight and legal
-states. The copy of the issue proof (``sir_acq_issue_formal_sva``) takes a
-barrier as spent once the issue has passed it at the end of its budget, as
-the issue logic does, so a barrier that is never released is not met again
-when the 12-bit seq wraps 4096 symbols later. It also counts a pair written
-in the issue clock of the barrier symbol as unheld, by the rule of section
-4.2.
+checker ``sir_acq_ctrl_sva`` asserts the spacing rules, the decision of
+every barrier against its own model of the budget of section 3.3 in 1/1024
+pair, with the rounded drain d as stated there and taken from its formula
+rather than from the tables, on unwrapped symbol indices, no issue of a
+held barrier symbol before its expiry, every held wait within its expiry
+and the 34 clocks of a grant among 16
+requesters, reads of filled regions only, the count bound, no overflow of a
+carrier within the plan outside its restart window, bursts in flight and
+legal states. The issue proof (``make formal``, proof ``acq_issue``) and its
+simulation copy (``sir_acq_issue_formal_sva``) hold every barrier from its
+arrival, take the unit's own pass decisions, model the expiry in clocks, and take an expired barrier as spent, as the issue logic
+does, so a barrier that is never released is not met again when the 12-bit
+seq wraps 4096 symbols later.
 
 With the plusarg ``+sir_probe`` the checker keeps the deepest fill of every
 region over the whole simulation, resets included, and prints one line per
@@ -711,22 +766,30 @@ Overflow                                         carrier outside the plan, 129th
                                                  dropped, pulse, search, clear, queued pairs
                                                  intact
 Long header wait                                 50 Msym/s, two bursts in flight, never
-                                                 released: wait ends at 48 written, room
-                                                 kept, backlog gone before the next SOF
+                                                 released: wait expires at 56 written,
+                                                 room kept, backlog drained
 Released header wait                             released before the bound, backlog gone
                                                  before the next SOF
 Run of false SOFs                                50 Msym/s, two bursts in flight, a barrier
                                                  40 symbols after each of 12 waits, none
-                                                 released: the first wait ends at 48, no
-                                                 later one deeper, queue at most 49, then
-                                                 4400 symbols past the seq wrap with the
-                                                 last barrier spent, none held
-Barriers passed with the budget near empty       a pair every two clocks, at both alignments
-                                                 against the even grant clocks: the first
-                                                 wait empties the budget, 20 unheld pairs
-                                                 give one back, the second wait takes it,
-                                                 and the third barrier passes with no pair
-                                                 written, every pair issued in order
+                                                 released, each a free detection: the
+                                                 queue leaves room for a burst with one
+                                                 in flight, then 4400 symbols past the
+                                                 seq wrap with none held
+Header waits by symbol index                     free barriers at symbols 361, 888 and
+                                                 1358 and expected ones at 1453 and 2545,
+                                                 and free ones at 300, 1309 and 1372 with
+                                                 expected ones at 1453 and 2545, released
+                                                 380 or 400 clocks after the hold, pairs
+                                                 written evenly, in groups of 16 and with
+                                                 irregular gaps: the outcome follows the
+                                                 reference model of section 3.3 and is the
+                                                 same for every timing
+Replacing barrier                                a barrier 20 symbols after the held one
+                                                 gets its charge back, by the model
+Confirming wait behind free detections           free barriers at 328, 888 and 1358, the
+                                                 confirming one at 1453: it holds and ends
+                                                 by its release at every write timing
 Every carrier waiting at once                    plan of section 3.3 from a restart, none
                                                  released: no overflow, room kept, depth
                                                  at most 74, every backlog gone

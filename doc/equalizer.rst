@@ -159,7 +159,7 @@ write-back of a pair inside the window makes no shift and no shift past the
 range. The decision stays pending, is formed again after every write-back
 from the unshifted taps, and is made by the first update from pair B on if
 the centre still calls for it. The barrier pair is issued only after the
-release (or after the wait budget has run out), so a deferred shift takes
+release (or after the wait has expired), so a deferred shift takes
 effect at the release and applies from output FD + 1. The window is listed
 in the following table.
 

@@ -72,6 +72,7 @@ fs_*                  out        annotated symbols to carrier recovery
 hd_in_*               out        36 hard header bits to the header decoder
 hd_out_*              in         header result, in order, fixed latency
 fs_bar_*, fs_rel_*    out        barrier set and release to the symbol issue
+acq_pass_*            in         barrier passed by the symbol issue
 fs_evt_*              out        events to the acquisition controller
 fs_evt_seq            out        seq of the symbol that raised the event
 fs_ret_*              out        frequency retune to the mixer bank
@@ -378,11 +379,12 @@ slicing) and 36 for an HDR in lock and for noise.
 6.2 Worst Case
 --------------
 
-A header wait ends when the release arrives or when ``SIR_SQ_HOLD_MAX`` (48)
-symbols of the carrier have been written during the wait (acquisition
-controller specification, section 3.3). Each carrier's bound is therefore
-48 of its own symbol periods after the first data symbol, 408 clocks at
-50 Msym/s and 20,400 clocks at 1 Msym/s. The wait includes the header
+A held header wait ends at its release, and expires only after 56 of the
+carrier's symbol periods (acquisition controller specification, section
+3.3). The engine's bound is ``SIR_SQ_HOLD_MAX`` (48) of the carrier's own
+symbol periods after the first data symbol, 408 clocks at 50 Msym/s and
+20,400 clocks at 1 Msym/s, which leaves the pipeline to the issue within
+the expiry. The wait includes the header
 decoder and the noise job, which the release waits for (section 7).
 
 The plan check refuses plans whose symbol rates sum past 128 Msym/s
@@ -487,7 +489,18 @@ The result on ``hd_out`` is accepted only for a carrier with a header in
 flight and only with the current generation. Any other result is dropped. A
 result with ``ok`` and a modulation other than 3 is a success and raises
 HDR_OK. A failed result, a header that could not be sliced (section 11), and
-HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. A failure
+HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. So does a
+header that still has no result when its first data symbol reaches the
+flywheel, which treats that frame as lost (section 5), and a later result
+for it is dropped. A barrier that the acquisition controller passes comes
+back on ``acq_pass`` five clocks after ``fs_bar``, while the header's own
+symbols are still to come. Any decoder result for that header is then
+dropped, so it fails at its first data symbol, or before it by the HDRTO
+timeout or as a header that could not be sliced. A header wait that the
+controller did not hold, or that expired there, therefore reaches both
+units as a failed header, whenever the carrier's samples arrive. ``fs_bar_free`` is set
+with a barrier whose detection is free, that is neither a window hit nor a
+coasted frame. A failure
 releases the barrier at once. A success releases it once the header noise of
 the frame has been sent or dropped (section 10), because the demapper applies
 that value only if it arrives before the first data symbol. Releases and
@@ -856,10 +869,10 @@ false_window   a false decodable header naming the shortest frame in the data
                taken, no SOF_MISS or LOCK_LOST, and the next SOF confirms the
                held true header with one retune
 bar            two lone headers in acquire, the issue passing the first barrier
-               once, the first result delayed by 90 to 166 clocks and decoded
-               or failed: the second barrier holds the issue until the second
-               header's result, and at least one second detection finds the
-               first release queued
+               once: the first header fails at its first data symbol, the
+               second barrier holds the issue until the second header's
+               result, and at least one second detection finds the first
+               release queued (listed as a known issue, none does)
 =============  ==================================================================
 
 The ``search``, ``retune`` and ``pending`` tests drive ``acq_state`` from the

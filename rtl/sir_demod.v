@@ -146,6 +146,11 @@ module sir_demod (
   wire [   SIR_CAR_W-1:0] fs_bar_car;
   wire [   SIR_GEN_W-1:0] fs_bar_gen;
   wire [   SIR_SEQ_W-1:0] fs_bar_seq;
+  wire                    fs_bar_free;
+  wire                    acq_pass_valid;
+  wire [   SIR_CAR_W-1:0] acq_pass_car;
+  wire [   SIR_GEN_W-1:0] acq_pass_gen;
+  wire [   SIR_SEQ_W-1:0] acq_pass_seq;
   wire                    fs_rel_valid;
   wire [   SIR_CAR_W-1:0] fs_rel_car;
   wire [   SIR_GEN_W-1:0] fs_rel_gen;
@@ -469,9 +474,14 @@ module sir_demod (
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
       .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free),
       .fs_rel_valid    (fs_rel_valid),
       .fs_rel_car      (fs_rel_car),
       .fs_rel_gen      (fs_rel_gen),
+      .acq_pass_valid  (acq_pass_valid),
+      .acq_pass_car    (acq_pass_car),
+      .acq_pass_gen    (acq_pass_gen),
+      .acq_pass_seq    (acq_pass_seq),
       .fs_evt_valid    (fs_evt_valid),
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
@@ -566,9 +576,14 @@ module sir_demod (
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
       .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free),
       .fs_rel_valid    (fs_rel_valid),
       .fs_rel_car      (fs_rel_car),
       .fs_rel_gen      (fs_rel_gen),
+      .acq_pass_valid  (acq_pass_valid),
+      .acq_pass_car    (acq_pass_car),
+      .acq_pass_gen    (acq_pass_gen),
+      .acq_pass_seq    (acq_pass_seq),
       .fs_evt_valid    (fs_evt_valid),
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),

@@ -16,8 +16,12 @@ module sir_acq_ctrl_sva (
     input wire [191:0] seq_q,
     input wire [191:0] bar_seq_q,
     input wire [ 15:0] bar_q,
-    input wire [ 95:0] budget,
     input wire         bar_live,
+    input wire         dec_live,
+    input wire         dec_hold,
+    input wire         dec_free,
+    input wire [  3:0] dec_car,
+    input wire [ 11:0] dec_seq,
     input wire [  3:0] fs_bar_car,
     input wire [ 11:0] fs_bar_seq,
     input wire [ 63:0] flight_q,
@@ -37,11 +41,11 @@ module sir_acq_ctrl_sva (
 );
 
   localparam integer REGION = 128;
-  localparam integer HOLD_MAX = 48;
-  localparam integer REFILL = 20;
+  localparam integer HDR_LEN = 36;
   localparam integer RESTART_WINDOW = 1024;
   localparam integer CFG_W = 320;
   localparam integer CFG_RATIO_LSB = 3;
+  localparam integer CFG_SPSFRAC_LSB = 16;
   localparam integer CFG_STEP_LSB = 64;
 
   // one symbol every two clocks
@@ -66,72 +70,104 @@ module sir_acq_ctrl_sva (
     end
   end
 
-  // Unless the wait budget was empty by the request clock. The budget holds
-  // HOLD_MAX pairs, loses one per pair written while held and gains one per
-  // REFILL pairs written while not held.
-  reg [127:0] wr_last_q;
+  // A barrier holds from its arrival until its decision.
+  a_bar_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bar_live && !(rf_restart_valid && rf_restart_car == fs_bar_car) |=> bar_q[$past(fs_bar_car)]);
+
+  // Wait budget, reference model of the stated rule in 1/1024 pair. The
+  // drain per symbol is 1 - ceil((a' + 1)(b' + 1) / 256) / 1024, with a' and
+  // b' the upper ten bits of ceil(2^20 / R) and ceil(2^28 / (512 + SPSFRAC)),
+  // and a = 0 for R outside 2 to 128. Distances are taken on unwrapped
+  // symbol indices.
+  localparam longint CHARGE_REF = 49 * 1024;
+  localparam longint CAP_REF = 110 * 1024;
+  longint issued_q   [16];
+  longint held_at_q  [16];
+  longint left_q     [16];
+  bit     held_any_q [16];
+  longint need_ref;
+  longint est_ref;
+  longint drain_ref;
+  longint dec_at;
+  bit     dec_near;
+  always_comb begin
+    automatic longint ratio = longint'(rf_cfg[dec_car*CFG_W+CFG_RATIO_LSB+:8]);
+    automatic longint frac = longint'(rf_cfg[dec_car*CFG_W+CFG_SPSFRAC_LSB+:8]);
+    automatic longint a_table = (ratio >= 2 && ratio <= 128) ? ((64'd1 << 20) + ratio - 1) / ratio : 0;
+    automatic longint b_table = ((64'd1 << 28) + 512 + frac - 1) / (512 + frac);
+    automatic longint product = ((a_table >> 10) + 1) * ((b_table >> 10) + 1);
+    automatic longint ahead;
+    automatic longint base;
+    drain_ref = 1024 - (product + 255) / 256;
+    if (drain_ref < 0) drain_ref = 0;
+    dec_at = issued_q[dec_car] + longint'(12'(dec_seq - seq_q[dec_car*12+:12]));
+    ahead = dec_at - held_at_q[dec_car];
+    dec_near = !held_any_q[dec_car] || (ahead < 2000);
+    base = !held_any_q[dec_car] ? 0 : (ahead <= HDR_LEN) ? left_q[dec_car] :
+           left_q[dec_car] + CHARGE_REF;
+    est_ref = held_any_q[dec_car] ? base - ahead * drain_ref : 0;
+    if (est_ref < 0) est_ref = 0;
+    need_ref = est_ref + CHARGE_REF + (dec_free ? CHARGE_REF : 0);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 16; k++) begin
+        issued_q[k]   <= 0;
+        held_at_q[k]  <= 0;
+        left_q[k]     <= 0;
+        held_any_q[k] <= 1'b0;
+      end
+    end else begin
+      if (rd_en) issued_q[grant_car] <= issued_q[grant_car] + 1;
+      if (dec_live && dec_hold) begin
+        held_at_q[dec_car]  <= dec_at;
+        left_q[dec_car]     <= est_ref;
+        held_any_q[dec_car] <= 1'b1;
+      end
+      if (rf_restart_valid) begin
+        issued_q[rf_restart_car]   <= 0;
+        held_any_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  a_budget_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_live && dec_near && (need_ref <= CAP_REF) |-> dec_hold);
+  a_budget_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_live && dec_near && (need_ref > CAP_REF) |-> !dec_hold);
+
+  // A held wait ends at its release, or once the carrier has been held for 56
+  // of its symbol periods, 7 R (512 + SPSFRAC) / 16 clocks, by the request clock.
+  int         waited_q [16];
   reg [ 15:0] expired_q;
-  int         budget_q [16];
-  int         unheld_q [16];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_last_q <= '0;
       expired_q <= 16'd0;
-      for (int k = 0; k < 16; k++) begin
-        budget_q[k] <= HOLD_MAX;
-        unheld_q[k] <= 0;
-      end
+      for (int k = 0; k < 16; k++) waited_q[k] <= 0;
     end else begin
-      wr_last_q <= wr_ptr;
       for (int k = 0; k < 16; k++) begin
         automatic bit held = bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12];
-        automatic bit wrote = wr_ptr[k*8+:8] != wr_last_q[k*8+:8];
-        automatic int left = budget_q[k] - int'(wrote && held && budget_q[k] > 0);
-        expired_q[k] <= (left == 0);
-        if (rf_restart_valid && rf_restart_car == k) begin
-          budget_q[k]       <= HOLD_MAX;
-          unheld_q[k]       <= 0;
-          wr_last_q[k*8+:8] <= 8'd0;
-        end else if (wrote && held) begin
-          budget_q[k] <= left;
-        end else if (wrote) begin
-          unheld_q[k] <= (unheld_q[k] + 1) % REFILL;
-          if (unheld_q[k] == REFILL - 1 && budget_q[k] < HOLD_MAX) budget_q[k] <= budget_q[k] + 1;
-        end
+        automatic int limit = int'(rf_cfg[k*CFG_W+CFG_RATIO_LSB+:8]) *
+                              (512 + int'(rf_cfg[k*CFG_W+CFG_SPSFRAC_LSB+:8])) * 7 / 16;
+        expired_q[k] <= held && waited_q[k] >= limit;
+        if (!held || (rf_restart_valid && rf_restart_car == k)) waited_q[k] <= 0;
+        else waited_q[k] <= waited_q[k] + 1;
       end
     end
   end
 
-  // the controller's budget follows the rule, so waits close together never
-  // add more than HOLD_MAX pairs of backlog
-  generate
-    for (genvar k = 0; k < 16; k++) begin : g_budget
-      a_wait_budget :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        int'(budget[k*6+:6]) == budget_q[k] && budget_q[k] <= HOLD_MAX);
-    end
-  endgenerate
-
-  // Every header wait ends within HOLD_MAX pairs written while held. The
-  // expired carrier then waits for its grant among up to 16 requesters, two
-  // clocks each, in which a 50 Msym/s carrier writes up to 4 more pairs.
-  int wait_q[16];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < 16; k++) wait_q[k] <= 0;
-    end else begin
-      for (int k = 0; k < 16; k++) begin
-        automatic bit held = bar_q[k] && seq_q[k*12+:12] == bar_seq_q[k*12+:12];
-        automatic bit wrote = wr_ptr[k*8+:8] != wr_last_q[k*8+:8];
-        if (!held || (rf_restart_valid && rf_restart_car == k)) wait_q[k] <= 0;
-        else if (wrote) wait_q[k] <= wait_q[k] + 1;
-      end
-    end
-  end
+  // The expired carrier then waits for its grant among up to 16 requesters,
+  // two clocks each.
   generate
     for (genvar k = 0; k < 16; k++) begin : g_wait
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_q[k] <= HOLD_MAX + 4);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        waited_q[k] <= int'(rf_cfg[k*CFG_W+CFG_RATIO_LSB+:8]) *
+                       (512 + int'(rf_cfg[k*CFG_W+CFG_SPSFRAC_LSB+:8])) * 7 / 16 + 2 * 16 + 2);
     end
   endgenerate
 
@@ -250,8 +286,12 @@ bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .seq_q           (u_issue.seq_q),
     .bar_seq_q       (u_issue.bar_seq_q),
     .bar_q           (u_issue.bar_q),
-    .budget          (u_issue.budget_q),
     .bar_live        (u_issue.bar_live),
+    .dec_live        (u_issue.live_d4),
+    .dec_hold        (u_issue.hold_d4),
+    .dec_free        (u_issue.free_d4),
+    .dec_car         (u_issue.car_d4),
+    .dec_seq         (u_issue.seq_d4),
     .fs_bar_car      (fs_bar_car),
     .fs_bar_seq      (fs_bar_seq),
     .flight_q        (u_queue.flight_q),

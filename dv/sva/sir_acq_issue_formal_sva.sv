@@ -5,6 +5,7 @@
 module sir_acq_issue_formal_sva (
     clk,
     rst_n,
+    rf_cfg,
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
@@ -16,6 +17,9 @@ module sir_acq_issue_formal_sva (
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen,
+    dec_pass,
+    dec_car,
+    dec_seq,
     iss_valid,
     iss_tag
 );
@@ -29,6 +33,7 @@ module sir_acq_issue_formal_sva (
 
   input wire clk;
   input wire rst_n;
+  input wire [NC*SIR_CFG_W-1:0] rf_cfg;
   input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
@@ -40,6 +45,9 @@ module sir_acq_issue_formal_sva (
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [SIR_GEN_W-1:0] fs_rel_gen;
+  input wire dec_pass;
+  input wire [SIR_CAR_W-1:0] dec_car;
+  input wire [SIR_SEQ_W-1:0] dec_seq;
   input wire iss_valid;
   input wire [SIR_TAG_W-1:0] iss_tag;
 
@@ -63,43 +71,38 @@ module sir_acq_issue_formal_sva (
   logic [SIR_SEQ_W-1:0] bar_seq_d1_q[NC];
   logic [SIR_SEQ_W-1:0] bar_seq_d2_q[NC];
 
-  // Wait budget empty by the request clock, two clocks before the issue. The
-  // budget starts at HOLD_MAX, loses a pair for every pair written while held
-  // and gains one for every 20 written while not held. A carrier is held from
-  // the issue of the symbol before its barrier symbol until the barrier symbol
-  // is issued. The issue logic clears the barrier at its grant, so a pair
-  // written in the issue clock is an unheld pair and counts towards a refill.
+  // A barrier holds from its arrival. The budget decides a few clocks
+  // later, and a passed barrier is lifted if it is still the carrier's
+  // latest. The decision itself is taken from the unit.
+
+  // Wait expired by the request clock, two clocks before the issue: held for
+  // 56 symbol periods, 7 R (512 + SPSFRAC) / 16 clocks. A carrier is held from
+  // the issue of the symbol before its barrier symbol until the barrier
+  // symbol is issued.
   logic [       NC-1:0] expired;
   logic [       NC-1:0] held;
   logic [       NC-1:0] issuing;
   logic [       NC-1:0] expired_d1_q;
   logic [       NC-1:0] expired_d2_q;
-  logic [    PTR_W-1:0] wr_last_q   [NC];
-  int                   budget_q    [NC];
-  int                   unheld_q    [NC];
-  logic [       NC-1:0] wrote;
+  int                   waited_q    [NC];
+  int                   limit       [NC];
 
   always_comb begin
     for (int k = 0; k < NC; k++) begin
       issuing[k] = iss_valid && iss_car == k;
       held[k] = bar_q[k] && ((issuing[k] ? SIR_SEQ_W'(iss_seq + 1) : next_seq_q[k]) == bar_seq_q[k]);
-      wrote[k] = wr_ptr[k*PTR_W+:PTR_W] != wr_last_q[k];
-      expired[k] = (budget_q[k] - int'(wrote[k] && held[k])) <= 0;
+      limit[k] = int'(rf_cfg[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W]) *
+                 (512 + int'(rf_cfg[k*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8])) * 7 / 16;
+      expired[k] = held[k] && waited_q[k] >= limit[k];
     end
   end
 
   always @(posedge clk) begin
     for (int k = 0; k < NC; k++) begin
-      wr_last_q[k] <= wr_ptr[k*PTR_W+:PTR_W];
-      if (!rst_n || (rf_restart_valid && rf_restart_car == k)) begin
-        wr_last_q[k] <= '0;
-        budget_q[k]  <= SIR_SQ_HOLD_MAX;
-        unheld_q[k]  <= 0;
-      end else if (wrote[k] && held[k]) begin
-        if (budget_q[k] > 0) budget_q[k] <= budget_q[k] - 1;
-      end else if (wrote[k]) begin
-        unheld_q[k] <= (unheld_q[k] + 1) % 20;
-        if (unheld_q[k] == 19 && budget_q[k] < SIR_SQ_HOLD_MAX) budget_q[k] <= budget_q[k] + 1;
+      if (!rst_n || !held[k] || (rf_restart_valid && rf_restart_car == k)) begin
+        waited_q[k] <= 0;
+      end else begin
+        waited_q[k] <= waited_q[k] + 1;
       end
     end
   end
@@ -142,11 +145,13 @@ module sir_acq_issue_formal_sva (
           if (bar_live && fs_bar_car == k) begin
             bar_q[k]     <= 1'b1;
             bar_seq_q[k] <= fs_bar_seq;
+          end else if (dec_pass && dec_car == k && dec_seq == bar_seq_q[k]) begin
+            bar_q[k] <= 1'b0;
           end else if (rel_live && fs_rel_car == k) begin
             bar_q[k] <= 1'b0;
           end else if (iss_valid && iss_car == k && iss_seq == bar_seq_q[k]) begin
-            // A barrier passed at the end of its budget is spent, as in the issue
-            // logic. Kept, it would be met again when the seq wraps.
+            // An expired barrier is spent, as in the issue logic. Kept, it
+            // would be met again when the seq wraps.
             bar_q[k] <= 1'b0;
           end
         end
@@ -177,6 +182,7 @@ endmodule
 bind sir_acq_issue sir_acq_issue_formal_sva u_sir_acq_issue_formal_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .rf_cfg          (rf_cfg),
     .rf_gen          (rf_gen),
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
@@ -188,6 +194,9 @@ bind sir_acq_issue sir_acq_issue_formal_sva u_sir_acq_issue_formal_sva (
     .fs_rel_valid    (fs_rel_valid),
     .fs_rel_car      (fs_rel_car),
     .fs_rel_gen      (fs_rel_gen),
+    .dec_pass        (pass_valid),
+    .dec_car         (pass_car),
+    .dec_seq         (pass_seq),
     .iss_valid       (iss_valid),
     .iss_tag         (iss_tag)
 );

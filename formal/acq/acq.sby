@@ -12,7 +12,7 @@ depth 40
 abc bmc3
 
 [script]
-read_slang -I . --top sir_acq_issue_formal sir_acq_issue.v sir_acq_issue_formal.sv
+read_slang -I . --top sir_acq_issue_formal sir_rf_rate_rom.v sir_rf_sps_rom.v sir_acq_issue.v sir_acq_issue_formal.sv
 prep -top sir_acq_issue_formal
 flatten
 techmap
@@ -21,5 +21,7 @@ opt -fast
 
 [files]
 sir_defs.vh $SIR_FORMAL_REDUCED/nc4/sir_defs.vh
+rtl/regfile/sir_rf_rate_rom.v
+rtl/regfile/sir_rf_sps_rom.v
 rtl/acq/sir_acq_issue.v
 formal/acq/sir_acq_issue_formal.sv

@@ -15,6 +15,7 @@ module sir_acq_issue_formal (
     fs_bar_car,
     fs_bar_gen,
     fs_bar_seq,
+    fs_bar_free,
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen
@@ -41,6 +42,7 @@ module sir_acq_issue_formal (
   input wire [SIR_CAR_W-1:0] fs_bar_car;
   input wire [SIR_GEN_W-1:0] fs_bar_gen;
   input wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  input wire fs_bar_free;
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [SIR_GEN_W-1:0] fs_rel_gen;
@@ -49,6 +51,9 @@ module sir_acq_issue_formal (
   wire rd_en;
   wire [ADDR_W-1:0] rd_addr;
   wire iss_valid;
+  wire pass_valid;
+  wire [SIR_CAR_W-1:0] pass_car;
+  wire [SIR_SEQ_W-1:0] pass_seq;
   wire [SIR_TAG_W-1:0] iss_tag;
 
   sir_acq_issue u_dut (
@@ -67,6 +72,7 @@ module sir_acq_issue_formal (
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
       .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free),
       .fs_rel_valid    (fs_rel_valid),
       .fs_rel_car      (fs_rel_car),
       .fs_rel_gen      (fs_rel_gen),
@@ -75,7 +81,11 @@ module sir_acq_issue_formal (
       .iss_mid_i       (),
       .iss_mid_q       (),
       .iss_on_i        (),
-      .iss_on_q        ()
+      .iss_on_q        (),
+      .pass_valid      (pass_valid),
+      .pass_car        (pass_car),
+      .pass_gen        (),
+      .pass_seq        (pass_seq)
   );
 
   wire [SIR_CAR_W-1:0] iss_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
@@ -116,6 +126,10 @@ module sir_acq_issue_formal (
       if (started_q && !(rf_restart_valid && rf_restart_car == k)) begin
         assume (rf_gen[k*SIR_GEN_W+:SIR_GEN_W] == gen_q[k*SIR_GEN_W+:SIR_GEN_W]);
         assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_ENABLE] == cfg_q[k*SIR_CFG_W+SIR_CFG_ENABLE]);
+        assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W] ==
+                cfg_q[k*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W]);
+        assume (rf_cfg[k*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8] ==
+                cfg_q[k*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8]);
       end
       if (!rst_n || (restart_prev_q && restart_car_prev_q == k)) begin
         assume (wr_ptr[k*PTR_W+:PTR_W] == {PTR_W{1'b0}});
@@ -143,33 +157,54 @@ module sir_acq_issue_formal (
   reg [       NC-1:0] bar_d2_q;
   reg [SIR_SEQ_W-1:0] bar_seq_d2_q [0:NC-1];
 
-  // HOLD_MAX pairs written during the wait by the request clock, two clocks
-  // before the issue. A carrier is held from the issue of the symbol before
-  // its barrier symbol until the barrier symbol is issued, because the issue
-  // logic clears the barrier at its grant.
-  reg [       NC-1:0] expired_d1_q;
-  reg [       NC-1:0] expired_d2_q;
-  reg [ NC*PTR_W-1:0] hold_base_q;
-  wire [      NC-1:0] expired;
-  wire [      NC-1:0] held;
+  // A barrier holds from its arrival. The wait budget decides a few clocks
+  // later, and a passed barrier is lifted when it is still the carrier's
+  // latest. The decision is taken from the unit, so the proof holds for
+  // every decision.
+
+  // Wait expired by the request clock, two clocks before the issue: held for
+  // 56 symbol periods, 7 R (512 + SPSFRAC) / 16 clocks. A carrier is held
+  // from the issue of the symbol before its barrier symbol until the barrier
+  // symbol is issued, because the issue logic clears the barrier at its grant.
+  localparam integer WAIT_W = 18;
+  reg  [       NC-1:0] expired_d1_q;
+  reg  [       NC-1:0] expired_d2_q;
+  reg  [ NC*WAIT_W-1:0] waited_q;
+  wire [       NC-1:0] expired;
+  wire [       NC-1:0] held;
 
   genvar g;
   generate
     for (g = 0; g < NC; g = g + 1) begin : g_expired
-      wire [PTR_W-1:0] waited = wr_ptr[g*PTR_W+:PTR_W] - hold_base_q[g*PTR_W+:PTR_W];
       wire issuing = iss_valid && (iss_car == g);
       wire [SIR_SEQ_W-1:0] next_seq = issuing ? iss_seq + 1'b1 : next_seq_q[g];
+      wire [SIR_CFG_RATIO_W-1:0] ratio = rf_cfg[g*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
+      wire [7:0] spsfrac = rf_cfg[g*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8];
+      wire [WAIT_W+3:0] limit = (22'(ratio) * (22'd512 + 22'(spsfrac)) * 22'd7) >> 4;
       assign held[g] = bar_q[g] && (next_seq == bar_seq_q[g]);
-      assign expired[g] = (waited >= SIR_SQ_HOLD_MAX[PTR_W-1:0]);
+      assign expired[g] = held[g] && (22'(waited_q[g*WAIT_W+:WAIT_W]) >= limit);
       always @(posedge clk) begin
-        if (!rst_n || !held[g]) begin
-          hold_base_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
+        if (!rst_n || !held[g] || (rf_restart_valid && rf_restart_car == g)) begin
+          waited_q[g*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        end else if (!(&waited_q[g*WAIT_W+:WAIT_W])) begin
+          waited_q[g*WAIT_W+:WAIT_W] <= waited_q[g*WAIT_W+:WAIT_W] + 1'b1;
         end
       end
     end
   endgenerate
 
   wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
+
+  // A barrier names a symbol not yet issued and less than half the seq range
+  // ahead, as the checker of the controller asserts for the frame
+  // synchronizer, so issue meets it before the symbol that forgets it.
+  wire [SIR_SEQ_W-1:0] bar_ahead = fs_bar_seq - next_seq_q[fs_bar_car];
+
+  always @(*) begin
+    if (started_q && bar_live) begin
+      assume (bar_ahead < 12'd2000);
+    end
+  end
   wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);
 
   always @(posedge clk or negedge rst_n) begin
@@ -211,11 +246,13 @@ module sir_acq_issue_formal (
           if (bar_live && fs_bar_car == k) begin
             bar_q[k]     <= 1'b1;
             bar_seq_q[k] <= fs_bar_seq;
+          end else if (pass_valid && pass_car == k && pass_seq == bar_seq_q[k]) begin
+            bar_q[k] <= 1'b0;
           end else if (rel_live && fs_rel_car == k) begin
             bar_q[k] <= 1'b0;
           end else if (iss_valid && iss_car == k && iss_seq == bar_seq_q[k]) begin
-            // A barrier passed at the end of its budget is spent, as in the issue
-            // logic. Kept, it would be met again when the seq wraps.
+            // An expired barrier is spent, as in the issue logic. Kept, it
+            // would be met again when the seq wraps.
             bar_q[k] <= 1'b0;
           end
         end

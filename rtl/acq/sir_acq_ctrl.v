@@ -36,9 +36,14 @@ module sir_acq_ctrl (
     fs_bar_car,
     fs_bar_gen,
     fs_bar_seq,
+    fs_bar_free,
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen,
+    acq_pass_valid,
+    acq_pass_car,
+    acq_pass_gen,
+    acq_pass_seq,
     fs_evt_valid,
     fs_evt_car,
     fs_evt_gen,
@@ -97,9 +102,14 @@ module sir_acq_ctrl (
   input wire [SIR_CAR_W-1:0] fs_bar_car;
   input wire [SIR_GEN_W-1:0] fs_bar_gen;
   input wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  input wire fs_bar_free;
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [SIR_GEN_W-1:0] fs_rel_gen;
+  output wire acq_pass_valid;
+  output wire [SIR_CAR_W-1:0] acq_pass_car;
+  output wire [SIR_GEN_W-1:0] acq_pass_gen;
+  output wire [SIR_SEQ_W-1:0] acq_pass_seq;
   input wire fs_evt_valid;
   input wire [SIR_CAR_W-1:0] fs_evt_car;
   input wire [SIR_GEN_W-1:0] fs_evt_gen;
@@ -169,6 +179,7 @@ module sir_acq_ctrl (
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
       .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free),
       .fs_rel_valid    (fs_rel_valid),
       .fs_rel_car      (fs_rel_car),
       .fs_rel_gen      (fs_rel_gen),
@@ -177,7 +188,11 @@ module sir_acq_ctrl (
       .iss_mid_i       (iss_mid_i),
       .iss_mid_q       (iss_mid_q),
       .iss_on_i        (iss_on_i),
-      .iss_on_q        (iss_on_q)
+      .iss_on_q        (iss_on_q),
+      .pass_valid      (acq_pass_valid),
+      .pass_car        (acq_pass_car),
+      .pass_gen        (acq_pass_gen),
+      .pass_seq        (acq_pass_seq)
   );
 
   // ==========================================================================

@@ -18,6 +18,7 @@ module sir_acq_issue (
     fs_bar_car,
     fs_bar_gen,
     fs_bar_seq,
+    fs_bar_free,
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen,
@@ -26,7 +27,11 @@ module sir_acq_issue (
     iss_mid_i,
     iss_mid_q,
     iss_on_i,
-    iss_on_q
+    iss_on_q,
+    pass_valid,
+    pass_car,
+    pass_gen,
+    pass_seq
 );
 
   `include "sir_defs.vh"
@@ -41,10 +46,15 @@ module sir_acq_issue (
   // The registered request adds one clock to the count, so a load of 6 gives
   // exactly one symbol per carrier every 8 clocks.
   localparam [COOL_W-1:0] CAR_GAP = 3'd6;
-  localparam integer BUDGET_W = 6;
-  localparam integer REFILL_W = 5;
-  localparam [BUDGET_W-1:0] HOLD_MAX = SIR_SQ_HOLD_MAX[BUDGET_W-1:0];
-  localparam [REFILL_W-1:0] REFILL_LAST = 5'd19;  // one pair back per 20 written unheld
+  // Wait budget in 1/1024 pair. A held wait is charged 49 pairs, and the
+  // budget caps the backlog at 110 pairs.
+  localparam integer FRAC_W = 10;
+  localparam integer DEBT_W = 7 + FRAC_W;
+  localparam [DEBT_W-1:0] CHARGE = 17'd50176;
+  localparam [DEBT_W-1:0] DEBT_CAP = 17'd112640;
+  localparam [SIR_SEQ_W-1:0] HOLD_REPLACE = SIR_HDR_LEN[SIR_SEQ_W-1:0];
+  localparam [SIR_SEQ_W-1:0] HOLD_FORGET = 12'd2048;
+  localparam integer LIMIT_W = SIR_CFG_RATIO_W + 9;
   localparam integer LEVEL_W = 3;
 
   input wire clk;
@@ -62,6 +72,7 @@ module sir_acq_issue (
   input wire [SIR_CAR_W-1:0] fs_bar_car;
   input wire [SIR_GEN_W-1:0] fs_bar_gen;
   input wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  input wire fs_bar_free;
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [SIR_GEN_W-1:0] fs_rel_gen;
@@ -71,6 +82,10 @@ module sir_acq_issue (
   output wire [SW-1:0] iss_mid_q;
   output wire [SW-1:0] iss_on_i;
   output wire [SW-1:0] iss_on_q;
+  output reg pass_valid;
+  output reg [SIR_CAR_W-1:0] pass_car;
+  output reg [SIR_GEN_W-1:0] pass_gen;
+  output reg [SIR_SEQ_W-1:0] pass_seq;
 
   // ==========================================================================
   // Per-carrier issue state
@@ -83,18 +98,21 @@ module sir_acq_issue (
   reg  [   SIR_CAR_W-1:0] rr_q;
   reg                     slot_q;
 
+  // last held barrier, its backlog before the charge, and whether issue is
+  // still within HOLD_FORGET of it
+  reg  [NC*SIR_SEQ_W-1:0] held_seq_q;
+  reg  [   NC*DEBT_W-1:0] held_debt_q;
+  reg  [          NC-1:0] recent_q;
+
   // ==========================================================================
   // Requests
   // ==========================================================================
   wire [          NC-1:0] request;
   wire [  NC*LEVEL_W-1:0] level;
 
-  // Wait budget. A pair written while held takes one, and every 20 pairs
-  // written while not held give one back, so a run of waits close together
-  // leaves no more backlog than one wait of HOLD_MAX pairs.
-  reg  [   NC*PTR_W-1:0] wr_last_q;
-  reg  [NC*BUDGET_W-1:0] budget_q;
-  reg  [NC*REFILL_W-1:0] refill_q;
+  // Header-wait expiry, counted in clocks while held
+  reg  [ NC*LIMIT_W-1:0] limit_q;
+  reg  [ NC*LIMIT_W-1:0] waited_q;
   wire [         NC-1:0] held;
   wire [         NC-1:0] expired;
 
@@ -105,41 +123,21 @@ module sir_acq_issue (
       wire enabled = rf_cfg[g*SIR_CFG_W+SIR_CFG_ENABLE];
       wire [PTR_W-1:0] count = wr_ptr[g*PTR_W+:PTR_W] - rd_ptr_q[g*PTR_W+:PTR_W];
       wire filled = (count != {PTR_W{1'b0}});
-      wire written = (wr_ptr[g*PTR_W+:PTR_W] != wr_last_q[g*PTR_W+:PTR_W]);
-      wire [BUDGET_W-1:0] budget = budget_q[g*BUDGET_W+:BUDGET_W];
-      wire [REFILL_W-1:0] refill = refill_q[g*REFILL_W+:REFILL_W];
-      wire take = written && held[g] && (budget != {BUDGET_W{1'b0}});
-      wire [BUDGET_W-1:0] budget_left = budget - {{(BUDGET_W - 1) {1'b0}}, take};
+      wire [LIMIT_W-1:0] waited = waited_q[g*LIMIT_W+:LIMIT_W];
       assign held[g] = bar_q[g] &&
                        (seq_q[g*SIR_SEQ_W+:SIR_SEQ_W] == bar_seq_q[g*SIR_SEQ_W+:SIR_SEQ_W]);
-      assign expired[g] = (budget_left == {BUDGET_W{1'b0}});
+      assign expired[g] = held[g] && (waited >= limit_q[g*LIMIT_W+:LIMIT_W]);
       wire cooled = (cool_q[g*COOL_W+:COOL_W] == {COOL_W{1'b0}});
       wire clearing = rf_restart_valid && (rf_restart_car == g);
       assign request[g] = enabled && filled && (!held[g] || expired[g]) && cooled && !clearing;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wr_last_q[g*PTR_W+:PTR_W]       <= {PTR_W{1'b0}};
-          budget_q[g*BUDGET_W+:BUDGET_W]  <= HOLD_MAX;
-          refill_q[g*REFILL_W+:REFILL_W]  <= {REFILL_W{1'b0}};
-        end else if (clearing) begin
-          wr_last_q[g*PTR_W+:PTR_W]       <= {PTR_W{1'b0}};
-          budget_q[g*BUDGET_W+:BUDGET_W]  <= HOLD_MAX;
-          refill_q[g*REFILL_W+:REFILL_W]  <= {REFILL_W{1'b0}};
-        end else begin
-          wr_last_q[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W];
-          if (written && held[g]) begin
-            budget_q[g*BUDGET_W+:BUDGET_W] <= budget_left;
-          end else if (written) begin
-            if (refill == REFILL_LAST) begin
-              refill_q[g*REFILL_W+:REFILL_W] <= {REFILL_W{1'b0}};
-              if (budget != HOLD_MAX) begin
-                budget_q[g*BUDGET_W+:BUDGET_W] <= budget + 1'b1;
-              end
-            end else begin
-              refill_q[g*REFILL_W+:REFILL_W] <= refill + 1'b1;
-            end
-          end
+          waited_q[g*LIMIT_W+:LIMIT_W] <= {LIMIT_W{1'b0}};
+        end else if (!held[g] || clearing) begin
+          waited_q[g*LIMIT_W+:LIMIT_W] <= {LIMIT_W{1'b0}};
+        end else if (!expired[g]) begin
+          waited_q[g*LIMIT_W+:LIMIT_W] <= waited + 1'b1;
         end
       end
 
@@ -224,6 +222,179 @@ module sir_acq_issue (
   wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
   wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);
 
+  // ==========================================================================
+  // Barrier decision
+  // ==========================================================================
+  // A barrier holds from its arrival while its decision is made over five
+  // clocks, far ahead of the barrier symbol. The decision uses only symbol
+  // indices and the carrier's own settings, so it does not depend on when
+  // the carrier's pairs are written. The backlog left by the last held wait
+  // drains by at least 1 - 8 / C pairs per symbol issued, C being the
+  // carrier's clocks per symbol. A barrier holds when its wait fits under
+  // the cap, and a free detection only while one more wait fits.
+  wire [SIR_SEQ_W-1:0] bar_dist = fs_bar_seq - held_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W];
+  wire [DEBT_W-1:0] bar_debt = held_debt_q[fs_bar_car*DEBT_W+:DEBT_W];
+  wire bar_recent = recent_q[fs_bar_car];
+  wire [7:0] bar_ratio = rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:8];
+  wire [7:0] bar_spsfrac = rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8];
+  wire [15:0] unused_entry;
+  wire [19:0] ratio_inverse;
+  wire [19:0] sps_inverse;
+
+  sir_rf_rate_rom u_rate_rom (
+      .ratio  (bar_ratio),
+      .entry  (unused_entry),
+      .inverse(ratio_inverse)
+  );
+
+  sir_rf_sps_rom u_sps_rom (
+      .spsfrac(bar_spsfrac),
+      .inverse(sps_inverse)
+  );
+
+  // stage d1: backlog at the last held barrier, table entries rounded up
+  reg                 valid_d1;
+  reg [SIR_CAR_W-1:0] car_d1;
+  reg [SIR_GEN_W-1:0] gen_d1;
+  reg [SIR_SEQ_W-1:0] seq_d1;
+  reg                 free_d1;
+  reg [SIR_SEQ_W-1:0] dist_d1;
+  reg [   DEBT_W-1:0] base_d1;
+  reg [         10:0] ratio_d1;
+  reg [         10:0] sps_d1;
+
+  // stage d2: 8 / C in 1/256, rounded up
+  reg                 valid_d2;
+  reg [SIR_CAR_W-1:0] car_d2;
+  reg [SIR_GEN_W-1:0] gen_d2;
+  reg [SIR_SEQ_W-1:0] seq_d2;
+  reg                 free_d2;
+  reg [SIR_SEQ_W-1:0] dist_d2;
+  reg [   DEBT_W-1:0] base_d2;
+  reg [         21:0] slope_d2;
+
+  // stage d3: drain per symbol in 1/1024 pair
+  reg                 valid_d3;
+  reg [SIR_CAR_W-1:0] car_d3;
+  reg [SIR_GEN_W-1:0] gen_d3;
+  reg [SIR_SEQ_W-1:0] seq_d3;
+  reg                 free_d3;
+  reg [SIR_SEQ_W-1:0] dist_d3;
+  reg [   DEBT_W-1:0] base_d3;
+  reg [   FRAC_W:0]   rate_d3;
+
+  // stage d4: drain since the last held barrier
+  reg                 valid_d4;
+  reg [SIR_CAR_W-1:0] car_d4;
+  reg [SIR_GEN_W-1:0] gen_d4;
+  reg [SIR_SEQ_W-1:0] seq_d4;
+  reg                 free_d4;
+  reg [   DEBT_W-1:0] base_d4;
+  reg [SIR_SEQ_W+FRAC_W:0] drain_d4;
+
+  // A barrier within the header of the held one replaces it before its wait
+  // began, so the held charge is returned.
+  wire bar_replace = (bar_dist <= HOLD_REPLACE);
+  wire [DEBT_W-1:0] bar_base = !bar_recent ? {DEBT_W{1'b0}} :
+                               bar_replace ? bar_debt : bar_debt + CHARGE;
+
+  wire [13:0] slope_up = slope_d2[21:8] + {13'd0, (slope_d2[7:0] != 8'd0)};
+  wire [FRAC_W:0] rate_c = (slope_up >= 14'd1024) ? {(FRAC_W + 1) {1'b0}} :
+                                                   11'd1024 - slope_up[FRAC_W:0];
+
+  wire [SIR_SEQ_W+FRAC_W:0] debt_wide = {{(SIR_SEQ_W + FRAC_W + 1 - DEBT_W) {1'b0}}, base_d4};
+  wire [DEBT_W-1:0] left_d4 = (debt_wide > drain_d4) ? base_d4 - drain_d4[DEBT_W-1:0] :
+                                                       {DEBT_W{1'b0}};
+  wire [DEBT_W+1:0] need_d4 = {2'b00, left_d4} + {2'b00, CHARGE} +
+                              (free_d4 ? {2'b00, CHARGE} : {(DEBT_W + 2) {1'b0}});
+  wire hold_d4 = (need_d4 <= {2'b00, DEBT_CAP});
+  wire live_d4 = valid_d4 && (rf_gen[car_d4*SIR_GEN_W+:SIR_GEN_W] == gen_d4) &&
+                 !(rf_restart_valid && (rf_restart_car == car_d4));
+  wire pass_d4 = live_d4 && !hold_d4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+      valid_d2 <= 1'b0;
+      valid_d3 <= 1'b0;
+      valid_d4 <= 1'b0;
+    end else begin
+      valid_d1 <= bar_live;
+      valid_d2 <= valid_d1;
+      valid_d3 <= valid_d2;
+      valid_d4 <= valid_d3;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_d1   <= fs_bar_car;
+    gen_d1   <= fs_bar_gen;
+    seq_d1   <= fs_bar_seq;
+    free_d1  <= fs_bar_free;
+    dist_d1  <= bar_dist;
+    base_d1  <= bar_base;
+    ratio_d1 <= {1'b0, ratio_inverse[19:10]} + 11'd1;
+    sps_d1   <= {1'b0, sps_inverse[19:10]} + 11'd1;
+
+    car_d2   <= car_d1;
+    gen_d2   <= gen_d1;
+    seq_d2   <= seq_d1;
+    free_d2  <= free_d1;
+    dist_d2  <= dist_d1;
+    base_d2  <= base_d1;
+    slope_d2 <= ratio_d1 * sps_d1;
+
+    car_d3   <= car_d2;
+    gen_d3   <= gen_d2;
+    seq_d3   <= seq_d2;
+    free_d3  <= free_d2;
+    dist_d3  <= dist_d2;
+    base_d3  <= base_d2;
+    rate_d3  <= rate_c;
+
+    car_d4   <= car_d3;
+    gen_d4   <= gen_d3;
+    seq_d4   <= seq_d3;
+    free_d4  <= free_d3;
+    base_d4  <= base_d3;
+    drain_d4 <= dist_d3 * rate_d3;
+  end
+
+  // Expiry limit of the carrier, 56 periods of R (512 + SPSFRAC) / 128
+  // clocks, one multiply per barrier. It is in place when the wait can
+  // first start.
+  wire [SIR_CFG_RATIO_W-1:0] bar_ratio_cfg =
+      rf_cfg[fs_bar_car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W];
+  wire [9:0] bar_frac = {2'b10, bar_spsfrac};
+  wire [LIMIT_W:0] bar_period = bar_ratio_cfg * bar_frac;
+  wire [LIMIT_W+3:0] bar_product = {bar_period, 3'b000} - {3'b000, bar_period};
+  wire unused_product = &{
+      1'b0, bar_product[3:0], unused_entry, ratio_inverse[9:0], sps_inverse[9:0]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= {NC * LIMIT_W{1'b0}};
+    end else if (bar_live) begin
+      limit_q[fs_bar_car*LIMIT_W+:LIMIT_W] <= bar_product[LIMIT_W+3:4];
+    end
+  end
+
+  // passed barrier to the frame synchronizer, which fails its header
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid <= 1'b0;
+    end else begin
+      pass_valid <= pass_d4;
+    end
+  end
+
+  always @(posedge clk) begin
+    pass_car <= car_d4;
+    pass_gen <= gen_d4;
+    pass_seq <= seq_d4;
+  end
+
   // spacing counters run down to zero
   wire [NC*COOL_W-1:0] cool_next;
 
@@ -243,6 +414,9 @@ module sir_acq_issue (
       cool_q    <= {NC * COOL_W{1'b0}};
       rr_q      <= {SIR_CAR_W{1'b0}};
       slot_q    <= 1'b0;
+      held_seq_q <= {NC * SIR_SEQ_W{1'b0}};
+      held_debt_q <= {NC * DEBT_W{1'b0}};
+      recent_q  <= {NC{1'b0}};
     end else begin
       slot_q <= !slot_q;
       cool_q <= cool_next;
@@ -254,10 +428,24 @@ module sir_acq_issue (
         if (grant_seq == bar_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W]) begin
           bar_q[grant_car] <= 1'b0;
         end
+        if (grant_seq == held_seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W] + HOLD_FORGET) begin
+          recent_q[grant_car] <= 1'b0;
+        end
       end
       if (rel_live) begin
         bar_q[fs_rel_car] <= 1'b0;
       end
+
+      // decided barrier, held or passed
+      if (live_d4 && hold_d4) begin
+        held_seq_q[car_d4*SIR_SEQ_W+:SIR_SEQ_W] <= seq_d4;
+        held_debt_q[car_d4*DEBT_W+:DEBT_W]      <= left_d4;
+        recent_q[car_d4]                        <= 1'b1;
+      end
+      if (pass_valid && (bar_seq_q[pass_car*SIR_SEQ_W+:SIR_SEQ_W] == pass_seq)) begin
+        bar_q[pass_car] <= 1'b0;
+      end
+
       if (bar_live) begin
         bar_q[fs_bar_car]                          <= 1'b1;
         bar_seq_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq;
@@ -266,6 +454,7 @@ module sir_acq_issue (
         rd_ptr_q[rf_restart_car*PTR_W+:PTR_W]      <= {PTR_W{1'b0}};
         seq_q[rf_restart_car*SIR_SEQ_W+:SIR_SEQ_W] <= {SIR_SEQ_W{1'b0}};
         bar_q[rf_restart_car]                      <= 1'b0;
+        recent_q[rf_restart_car]                   <= 1'b0;
         cool_q[rf_restart_car*COOL_W+:COOL_W]      <= {COOL_W{1'b0}};
       end
     end

@@ -126,7 +126,7 @@ localparam integer SIR_FE_BURST     = 32;  // engine outputs per burst
 localparam integer SIR_BURST_SYMS   = 18;  // most symbols one burst can produce
 localparam integer SIR_EQ_LOOKAHEAD = 3;   // equalizer look-ahead in symbols, the longer latency
 localparam integer SIR_FB_DELAY     = 4;   // carrier-recovery feedback delay in symbols
-localparam integer SIR_SQ_HOLD_MAX  = 48;  // symbols queued during a header wait that end it
+localparam integer SIR_SQ_HOLD_MAX  = 48;  // symbol periods to a header-wait release
 
 // ----------------------------------------------------------------------------
 // Loop status readout

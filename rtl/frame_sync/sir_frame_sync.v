@@ -44,9 +44,14 @@ module sir_frame_sync (
     fs_bar_car,
     fs_bar_gen,
     fs_bar_seq,
+    fs_bar_free,
     fs_rel_valid,
     fs_rel_car,
     fs_rel_gen,
+    acq_pass_valid,
+    acq_pass_car,
+    acq_pass_gen,
+    acq_pass_seq,
     fs_evt_valid,
     fs_evt_car,
     fs_evt_gen,
@@ -109,9 +114,14 @@ module sir_frame_sync (
   output wire [SIR_CAR_W-1:0] fs_bar_car;
   output wire [SIR_GEN_W-1:0] fs_bar_gen;
   output wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  output wire fs_bar_free;
   output wire fs_rel_valid;
   output wire [SIR_CAR_W-1:0] fs_rel_car;
   output wire [SIR_GEN_W-1:0] fs_rel_gen;
+  input wire acq_pass_valid;
+  input wire [SIR_CAR_W-1:0] acq_pass_car;
+  input wire [SIR_GEN_W-1:0] acq_pass_gen;
+  input wire [SIR_SEQ_W-1:0] acq_pass_seq;
   output wire fs_evt_valid;
   output wire [SIR_CAR_W-1:0] fs_evt_car;
   output wire [SIR_GEN_W-1:0] fs_evt_gen;
@@ -298,6 +308,11 @@ module sir_frame_sync (
   wire [    NC*SIR_PHASE_W-1:0] load_phase;
   wire [     NC*SIR_FREQ_W-1:0] load_freq;
 
+  // A header that was lost at its first data symbol is no longer waited for,
+  // so it does not go to the decoder.
+  wire job_hd_in_valid;
+  assign hd_in_valid = job_hd_in_valid && (hdr_state[hd_in_car*2+:2] == 2'd1);
+
   sir_fs_hdr u_hdr (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -308,10 +323,18 @@ module sir_frame_sync (
       .det_valid       (det_valid),
       .det_car         (det_car),
       .det_seq         (det_seq),
+      .sym_valid       (dl_valid[FLY]),
+      .sym_car         (fly_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]),
+      .sym_gen         (fly_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W]),
+      .sym_seq         (fly_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W]),
       .hd_in_valid     (hd_in_valid),
       .hd_in_car       (hd_in_car),
       .hfail_valid     (hfail_valid),
       .hfail_car       (hfail_car),
+      .pass_valid      (acq_pass_valid),
+      .pass_car        (acq_pass_car),
+      .pass_gen        (acq_pass_gen),
+      .pass_seq        (acq_pass_seq),
       .nv_done_valid   (nv_done_valid),
       .nv_done_car     (nv_done_car),
       .hd_out_valid    (hd_out_valid),
@@ -369,7 +392,7 @@ module sir_frame_sync (
       .st_wr_en        (s0_valid),
       .st_wr_addr      ({s0_car, s0_count[SLOT_W-1:0]}),
       .st_wr_data      ({s0_tag[SIR_TAG_SAT], s0_i, s0_q}),
-      .hd_in_valid     (hd_in_valid),
+      .hd_in_valid     (job_hd_in_valid),
       .hd_in_car       (hd_in_car),
       .hd_in_gen       (hd_in_gen),
       .hd_in_bits      (hd_in_bits),
@@ -465,7 +488,8 @@ module sir_frame_sync (
       .fs_bar_valid    (fs_bar_valid),
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
-      .fs_bar_seq      (fs_bar_seq)
+      .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free)
   );
 
   // ==========================================================================

@@ -60,7 +60,8 @@ module sir_fs_fly (
     fs_bar_valid,
     fs_bar_car,
     fs_bar_gen,
-    fs_bar_seq
+    fs_bar_seq,
+    fs_bar_free
 );
 
   `include "sir_defs.vh"
@@ -127,6 +128,7 @@ module sir_fs_fly (
   output wire [SIR_CAR_W-1:0] fs_bar_car;
   output wire [SIR_GEN_W-1:0] fs_bar_gen;
   output wire [SIR_SEQ_W-1:0] fs_bar_seq;
+  output wire fs_bar_free;
 
   // ==========================================================================
   // Constants
@@ -679,5 +681,9 @@ module sir_fs_fly (
       .fs_bar_gen    (fs_bar_gen),
       .fs_bar_seq    (fs_bar_seq)
   );
+
+  // A barrier leaves with the context write of its detection, so the
+  // carrier's free flag is already the detection's own.
+  assign fs_bar_free = free_r[fs_bar_car];
 
 endmodule

@@ -12,10 +12,18 @@ module sir_fs_hdr (
     det_valid,
     det_car,
     det_seq,
+    sym_valid,
+    sym_car,
+    sym_gen,
+    sym_seq,
     hd_in_valid,
     hd_in_car,
     hfail_valid,
     hfail_car,
+    pass_valid,
+    pass_car,
+    pass_gen,
+    pass_seq,
     nv_done_valid,
     nv_done_car,
     hd_out_valid,
@@ -59,10 +67,18 @@ module sir_fs_hdr (
   input wire det_valid;
   input wire [SIR_CAR_W-1:0] det_car;
   input wire [SIR_SEQ_W-1:0] det_seq;
+  input wire sym_valid;
+  input wire [SIR_CAR_W-1:0] sym_car;
+  input wire [SIR_GEN_W-1:0] sym_gen;
+  input wire [SIR_SEQ_W-1:0] sym_seq;
   input wire hd_in_valid;
   input wire [SIR_CAR_W-1:0] hd_in_car;
   input wire hfail_valid;
   input wire [SIR_CAR_W-1:0] hfail_car;
+  input wire pass_valid;
+  input wire [SIR_CAR_W-1:0] pass_car;
+  input wire [SIR_GEN_W-1:0] pass_gen;
+  input wire [SIR_SEQ_W-1:0] pass_seq;
   input wire nv_done_valid;
   input wire [SIR_CAR_W-1:0] nv_done_car;
   input wire hd_out_valid;
@@ -147,7 +163,28 @@ module sir_fs_hdr (
   )) && (state_r[hd_out_car] == HST_WAIT) && sent_r[hd_out_car];
   wire out_good = hd_out_ok && (out_mod != SIR_MOD_RSVD);
 
+  // The flywheel step takes the header outcome at the frame's first data
+  // symbol. A header still waiting there is lost, so it ends as a failure in
+  // that clock, and a later result is dropped. The acquisition controller
+  // then sees the same outcome as the flywheel, whichever way the wait ended.
+  wire sym_live = sym_valid && (sym_gen == gen_of(
+      sym_car
+  )) && !(rf_restart_valid && (rf_restart_car == sym_car));
+
+  // A header whose barrier the acquisition controller passed is failed at
+  // its first data symbol, and its decoder result is dropped. Without the
+  // hold that result can come before or after the first data symbol,
+  // depending on when the carrier's samples arrive.
+  wire [SIR_SEQ_W-1:0] pass_first = pass_seq - SIR_EQ_LOOKAHEAD[SIR_SEQ_W-1:0];
+  wire pass_live = pass_valid && (pass_gen == gen_of(
+      pass_car
+  ));
+  reg [NC-1:0] pass_r;
+
   // header outcome per carrier
+  reg [NC-1:0] lost;
+  reg [NC-1:0] passed;
+  reg [NC-1:0] unheld;
   reg [NC-1:0] done_ok;
   reg [NC-1:0] done_fail;
   reg [NC-1:0] expired;
@@ -162,11 +199,16 @@ module sir_fs_hdr (
   always @(*) begin
     for (ca = 0; ca < NC; ca = ca + 1) begin
       expired[ca] = sent_r[ca] && (timer_r[ca] <= {{(TO_W - 1) {1'b0}}, 1'b1});
+      lost[ca] = (state_r[ca] == HST_WAIT) && sym_live && (sym_car == ca[SIR_CAR_W-1:0]) &&
+          (sym_seq == hdr_seq_r[ca]);
+      passed[ca] = (state_r[ca] == HST_WAIT) && pass_live && (pass_car == ca[SIR_CAR_W-1:0]) &&
+          (pass_first == hdr_seq_r[ca]);
+      unheld[ca] = pass_r[ca] || passed[ca];
       done_ok[ca] = (state_r[ca] == HST_WAIT) && out_live && out_good &&
-          (hd_out_car == ca[SIR_CAR_W-1:0]);
+          (hd_out_car == ca[SIR_CAR_W-1:0]) && !lost[ca] && !unheld[ca];
       done_fail[ca] = (state_r[ca] == HST_WAIT) && !done_ok[ca] &&
-          ((out_live && (hd_out_car == ca[SIR_CAR_W-1:0])) ||
-           (hfail_valid && (hfail_car == ca[SIR_CAR_W-1:0])) || expired[ca]);
+          ((out_live && (hd_out_car == ca[SIR_CAR_W-1:0]) && !unheld[ca]) ||
+           (hfail_valid && (hfail_car == ca[SIR_CAR_W-1:0])) || expired[ca] || lost[ca]);
       evt_any[ca] = (evt_pend_r[ca] != {SIR_FSE_W{1'b0}});
     end
   end
@@ -215,6 +257,7 @@ module sir_fs_hdr (
       end
       pilot_r    <= {NC{1'b0}};
       sent_r     <= {NC{1'b0}};
+      pass_r     <= {NC{1'b0}};
       rel_pend_r <= {NC{1'b0}};
       nv_wait_r  <= {NC{1'b0}};
     end else begin
@@ -222,6 +265,7 @@ module sir_fs_hdr (
         if (rf_restart_valid && (rf_restart_car == c[SIR_CAR_W-1:0])) begin
           state_r[c]    <= HST_IDLE;
           sent_r[c]     <= 1'b0;
+          pass_r[c]     <= 1'b0;
           evt_pend_r[c] <= {SIR_FSE_W{1'b0}};
           rel_pend_r[c] <= 1'b0;
           nv_wait_r[c]  <= 1'b0;
@@ -246,12 +290,14 @@ module sir_fs_hdr (
           if (det_valid && (det_car == c[SIR_CAR_W-1:0])) begin
             state_r[c]    <= HST_WAIT;
             sent_r[c]     <= 1'b0;
+            pass_r[c]     <= 1'b0;
             hdr_seq_r[c]  <= det_seq;
             rel_pend_r[c] <= 1'b0;
             nv_wait_r[c]  <= 1'b0;
           end else if (done_ok[c] || done_fail[c]) begin
             state_r[c]    <= done_ok[c] ? HST_OK : HST_FAIL;
             sent_r[c]     <= 1'b0;
+            pass_r[c]     <= 1'b0;
             rel_pend_r[c] <= !done_ok[c];
             nv_wait_r[c]  <= done_ok[c];
             if (done_ok[c]) begin
@@ -259,11 +305,16 @@ module sir_fs_hdr (
               length_r[c] <= hd_out_bits[SIR_HDR_LENGTH_LSB+:SIR_LEN_FIELD_W];
               pilot_r[c]  <= hd_out_bits[SIR_HDR_PILOT];
             end
-          end else if ((state_r[c] == HST_WAIT) && hd_in_valid && (hd_in_car == c[SIR_CAR_W-1:0])) begin
-            sent_r[c]  <= 1'b1;
-            timer_r[c] <= rf_cfg[c*SIR_CFG_W+SIR_CFG_HDRTO_LSB+:TO_W];
-          end else if (sent_r[c]) begin
-            timer_r[c] <= timer_r[c] - 1'b1;
+          end else begin
+            if (passed[c]) begin
+              pass_r[c] <= 1'b1;
+            end
+            if ((state_r[c] == HST_WAIT) && hd_in_valid && (hd_in_car == c[SIR_CAR_W-1:0])) begin
+              sent_r[c]  <= 1'b1;
+              timer_r[c] <= rf_cfg[c*SIR_CFG_W+SIR_CFG_HDRTO_LSB+:TO_W];
+            end else if (sent_r[c]) begin
+              timer_r[c] <= timer_r[c] - 1'b1;
+            end
           end
         end
       end
@@ -308,7 +359,8 @@ module sir_fs_hdr (
         rel_rr_q <= rel_pick[SIR_CAR_W-1:0] + 1'b1;
       end
 
-      nv_req_valid <= out_live && out_good && !(rf_restart_valid && (rf_restart_car == hd_out_car));
+      nv_req_valid <= out_live && out_good && !lost[hd_out_car] && !unheld[hd_out_car] &&
+          !(rf_restart_valid && (rf_restart_car == hd_out_car));
       nv_req_car <= hd_out_car;
       nv_req_code <= hd_out_code;
     end

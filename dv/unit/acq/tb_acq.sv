@@ -10,7 +10,7 @@ module automatic tb_acq;
 
   localparam integer NC = SIR_NCAR;
   localparam integer REGION = 128;
-  localparam integer WATCHDOG = 400_000;
+  localparam integer WATCHDOG = 1_000_000;
   localparam integer FRAME_SYMS = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
   localparam integer BAR_FROM_SOF = SIR_SOF_LEN + SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
   // deepest queue that leaves room for a burst with two in flight
@@ -52,6 +52,11 @@ module automatic tb_acq;
   logic [   SIR_CAR_W-1:0] fs_bar_car = '0;
   logic [   SIR_GEN_W-1:0] fs_bar_gen = '0;
   logic [   SIR_SEQ_W-1:0] fs_bar_seq = '0;
+  logic                    fs_bar_free = 1'b1;
+  logic                    acq_pass_valid;
+  logic [   SIR_CAR_W-1:0] acq_pass_car;
+  logic [   SIR_GEN_W-1:0] acq_pass_gen;
+  logic [   SIR_SEQ_W-1:0] acq_pass_seq;
   logic                    fs_rel_valid = 1'b0;
   logic [   SIR_CAR_W-1:0] fs_rel_car = '0;
   logic [   SIR_GEN_W-1:0] fs_rel_gen = '0;
@@ -104,9 +109,14 @@ module automatic tb_acq;
       .fs_bar_car      (fs_bar_car),
       .fs_bar_gen      (fs_bar_gen),
       .fs_bar_seq      (fs_bar_seq),
+      .fs_bar_free     (fs_bar_free),
       .fs_rel_valid    (fs_rel_valid),
       .fs_rel_car      (fs_rel_car),
       .fs_rel_gen      (fs_rel_gen),
+      .acq_pass_valid  (acq_pass_valid),
+      .acq_pass_car    (acq_pass_car),
+      .acq_pass_gen    (acq_pass_gen),
+      .acq_pass_seq    (acq_pass_seq),
       .fs_evt_valid    (fs_evt_valid),
       .fs_evt_car      (fs_evt_car),
       .fs_evt_gen      (fs_evt_gen),
@@ -432,7 +442,19 @@ module automatic tb_acq;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_LOL_LSB+:16] = 16'd50;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_HOLD_LSB+:16] = 16'd10;
     rf_cfg[car*SIR_CFG_W+SIR_CFG_REACQ_LSB+:16] = 16'd30;
+    rate(car, 128, 0);
   endtask
+
+  // CIC ratio and SPSFRAC, which set a held wait's expiry of 56 symbol periods
+  task automatic rate(input int car, input int ratio, input int spsfrac);
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W] = ratio[SIR_CFG_RATIO_W-1:0];
+    rf_cfg[car*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8] = spsfrac[7:0];
+  endtask
+
+  function automatic int expiry_clocks(int car);
+    return int'(rf_cfg[car*SIR_CFG_W+SIR_CFG_RATIO_LSB+:SIR_CFG_RATIO_W]) *
+           (512 + int'(rf_cfg[car*SIR_CFG_W+SIR_CFG_SPSFRAC_LSB+:8])) * 7 / 16;
+  endfunction
 
   function automatic logic [2:0] state_of(int car);
     return acq_state[car*SIR_ACQ_W+:SIR_ACQ_W];
@@ -457,6 +479,132 @@ module automatic tb_acq;
     check(mode_rx[car] == mode && (index < 0 || mode_idx_rx[car] == index[SIR_SEQ_W-1:0]),
           $sformatf("%s: mode %0d index %0d (expected %0d index %0d)", what, mode_rx[car],
                     mode_idx_rx[car], mode, index));
+  endtask
+
+
+  // ==========================================================================
+  // Header waits set and released by symbol index
+  // ==========================================================================
+  // Reference model of the wait budget of the acquisition controller
+  // specification, in real numbers, for a carrier of 8.5 clocks per symbol.
+  // A held wait is charged 49 pairs, the backlog drains by 1 - 8 / 8.5 pairs
+  // per symbol, a barrier within 36 symbols of the held one replaces it and
+  // gets its charge back, and a barrier holds when its wait fits under 110
+  // pairs, a free one only with a second wait in reserve. A mark of 10000 or
+  // more is a free detection, and a negative mark a barrier that the next
+  // one replaces.
+  function automatic int mark_at(int mark);
+    int at = (mark < 0) ? -mark : mark;
+    return at % 10000;
+  endfunction
+
+  function automatic bit mark_free(int mark);
+    return ((mark < 0) ? -mark : mark) >= 10000;
+  endfunction
+
+  function automatic string hold_rule(int marks[$]);
+    string held = "";
+    bit any = 1'b0;
+    int last = 0;
+    real left = 0.0;
+    real drain = 1.0 - 8.0 / 8.5;
+    foreach (marks[i]) begin
+      int at = mark_at(marks[i]);
+      real base = !any ? 0.0 : (at - last <= SIR_HDR_LEN) ? left : left + 49.0;
+      real est = base - (at - last) * drain;
+      bit hold;
+      if (!any || est < 0.0) est = 0.0;
+      hold = (est + 49.0 + (mark_free(marks[i]) ? 49.0 : 0.0)) <= 110.0;
+      if (hold) begin
+        any  = 1'b1;
+        last = at;
+        left = est;
+      end
+      if (marks[i] >= 0) held = {held, hold ? "R" : "P"};
+    end
+    return held;
+  endfunction
+
+  // Writes pairs 0 to n - 1 of a carrier at 8.5 clocks per pair on average:
+  // evenly (timing 0), in groups of 16 back to back (1) or with irregular
+  // gaps (2).
+  task automatic write_stream(input int car, input int n, input int timing);
+    int unsigned lfsr = 32'h1d2c;
+    for (int k = 0; k < n; k++) begin
+      int idle;
+      pair_t p = make_pair(car, pair_index[car], 1'b0);
+      pair_index[car]++;
+      @(negedge clk);
+      drive_sample(car, 1'b0, p.mid_i, p.mid_q, p.retune);
+      @(negedge clk);
+      drive_sample(car, 1'b1, p.on_i, p.on_q, 1'b0);
+      expect_q[car].push_back(p);
+      case (timing)
+        0: idle = 6 + (k % 2);
+        1: idle = (k % 16 == 15) ? 16 * 17 / 2 - 32 : 0;
+        default: begin
+          lfsr = (lfsr >> 1) ^ ((lfsr & 1) ? 32'hb400 : 0);
+          idle = int'(lfsr % 14);
+        end
+      endcase
+      repeat (idle) begin
+        @(negedge clk);
+        tim_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    tim_valid = 1'b0;
+  endtask
+
+  // One run from a restart: each barrier is set once the symbol 40 before
+  // it has been issued and released rel_delay clocks after the symbol before
+  // it has been issued, unless a later barrier came first. Returns R for a
+  // barrier whose symbol was issued after its release and P for one passed.
+  int bars_set[NC];
+
+  task automatic header_run(input int car, input int marks[$], input int rel_delay,
+                            input int timing, output string held);
+    string result[$];
+    int last = 0;
+    restart(car);
+    rate(car, 2, 32);
+    bars_set[car] = 0;
+    foreach (marks[i]) if (mark_at(marks[i]) > last) last = mark_at(marks[i]);
+    result = {};
+    fork
+      write_stream(car, last + 100, timing);
+      begin
+        foreach (marks[i]) begin
+          int at = mark_at(marks[i]);
+          while (next_seq[car] < at - 39) @(posedge clk);
+          fs_bar_free = mark_free(marks[i]);
+          barrier(car, at);
+          fs_bar_free = 1'b1;
+          bars_set[car]++;
+          if (marks[i] >= 0) begin
+            int slot = result.size();
+            result.push_back("?");
+            fork
+              begin
+                int mine = bars_set[car];
+                while (next_seq[car] < at) @(posedge clk);
+                repeat (rel_delay) @(posedge clk);
+                if (bars_set[car] == mine) begin
+                  result[slot] = (next_seq[car] > at) ? "P" : "R";
+                  release_barrier(car);
+                end else begin
+                  result[slot] = "P";
+                end
+              end
+            join_none
+          end
+        end
+        wait fork;
+      end
+    join
+    wait_drained(car);
+    held = "";
+    foreach (result[i]) held = {held, result[i]};
   endtask
 
   // ==========================================================================
@@ -640,10 +788,10 @@ module automatic tb_acq;
     // Header wait of a 50 Msym/s carrier that is never released
     // ------------------------------------------------------------------------
     // The carrier sends a pair every 8.5 clocks and keeps two bursts in flight.
-    // The wait must end at HOLD_MAX queued pairs, the engine must never lose
-    // room, and the backlog must be gone before the next SOF, 1022 symbols
-    // after the barrier symbol.
+    // The wait must end after 56 symbol periods (476 clocks, 56 pairs), the
+    // engine must never lose room, and the backlog must drain.
     begin
+      rate(6, 2, 32);
       burst_start(6, 1'b0);
       burst_start(6, 1'b0);
       pace_x2 = '{default: 0};
@@ -659,9 +807,9 @@ module automatic tb_acq;
       wait_on[6] = 1'b0;
       $display("  long header wait: %0d queued at the end of the wait, deepest %0d, backlog gone %0d symbols after the barrier",
                depth_at_bar[6], depth_max[6], drained_seq[6]);
-      check(depth_at_bar[6] >= SIR_SQ_HOLD_MAX && depth_at_bar[6] <= SIR_SQ_HOLD_MAX + 1, $sformatf(
-            "long header wait: ends at %0d queued (%0d)", SIR_SQ_HOLD_MAX, depth_at_bar[6]));
-      check(drained_seq[6] >= 0 && drained_seq[6] < FRAME_SYMS - BAR_FROM_SOF, $sformatf(
+      check(depth_at_bar[6] >= 56 && depth_at_bar[6] <= 58, $sformatf(
+            "long header wait: ends after 56 periods, 56 queued (%0d)", depth_at_bar[6]));
+      check(drained_seq[6] >= 0 && drained_seq[6] < 17 * 56, $sformatf(
             "long header wait: backlog gone %0d symbols after the barrier", drained_seq[6]));
       check(room_lost[6] == 0 && depth_max[6] <= ROOM_DEPTH, $sformatf(
             "long header wait: room kept with two bursts (deepest %0d)", depth_max[6]));
@@ -673,6 +821,7 @@ module automatic tb_acq;
 
     // a release before the bound drains as well
     begin
+      restart(6);
       pace_x2 = '{default: 0};
       pace_x2[6] = 17;
       fork
@@ -697,12 +846,15 @@ module automatic tb_acq;
     // Header waits of a run of false SOFs
     // ------------------------------------------------------------------------
     // A 50 Msym/s carrier gets a barrier 40 symbols after each wait and no
-    // release, as in acquire on noise. Only the first wait may take the whole budget, so
-    // the queue never holds more than one wait's backlog.
+    // release, as in acquire on noise. Each barrier is a free detection and
+    // holds only with a second wait in reserve under the budget cap. A lost
+    // release costs 8 pairs more than the budget charges, and the queue must
+    // still leave room for a burst with one in flight.
     begin
       int deepest = 0;
       int ends[$];
       bit done = 1'b0;
+      rate(13, 2, 32);
       restart(13);
       burst_start(13, 1'b0);
       burst_start(13, 1'b0);
@@ -730,20 +882,14 @@ module automatic tb_acq;
       join
       wait_drained(13);
       $display("  run of false SOFs: queue at the end of each wait %p, deepest %0d", ends, deepest);
-      begin
-        int later = 0;
-        for (int w = 1; w < ends.size(); w++) if (ends[w] > later) later = ends[w];
-        check(later <= ends[0], $sformatf(
-              "false SOFs: no later wait ends deeper than the first (%0d)", later));
-      end
-      check(ends.size() == 12 && ends[0] >= SIR_SQ_HOLD_MAX && ends[0] <= SIR_SQ_HOLD_MAX + 1,
-            $sformatf("false SOFs: the first wait ends at the full budget (%0d)", ends[0]));
-      check(deepest <= SIR_SQ_HOLD_MAX + 1, $sformatf(
-            "false SOFs: backlog of later waits stays within one wait (deepest %0d)", deepest));
+      check(ends.size() == 12 && ends[0] >= 56 && ends[0] <= 58,
+            $sformatf("false SOFs: the first wait ends after 56 periods (%0d)", ends[0]));
+      check(deepest + SIR_BURST_SYMS <= 110, $sformatf(
+            "false SOFs: room for a burst with one in flight (deepest %0d)", deepest));
       check(ovf_seen[13] == 0 && bad_data == 0 && bad_gap == 0 && acq_room[13],
             "false SOFs: no loss, room kept");
 
-      // The last barrier was passed at the end of its budget and is never
+      // The held barriers expired and the others were passed, and none is
       // released. The seq wraps onto it after 4096 symbols, where it must
       // neither hold the carrier nor count as a barrier.
       begin
@@ -761,50 +907,74 @@ module automatic tb_acq;
     end
 
     // ------------------------------------------------------------------------
-    // Barriers passed with the budget near empty
+    // Header waits decided by symbol index
     // ------------------------------------------------------------------------
-    // A pair written in the clock after the grant of the barrier symbol is
-    // written unheld. A pair every two clocks puts a write there for one of
-    // the two alignments against the even grant clocks, so both are run. The
-    // first wait empties the budget, 20 unheld pairs give one back, the second
-    // wait takes it, and the third barrier must then pass without a write.
-    for (int shift = 0; shift < 2; shift++) begin
-      int second;
-      int third;
-      int guard = 0;
-      restart(11);
-      pace_x2 = '{default: 0};
-      pace_x2[11] = 4;
-      barrier(11, 0);
-      repeat (shift) @(posedge clk);
-      traffic(2 * (SIR_SQ_HOLD_MAX + 20));
-
-      second = next_seq[11] + 3;
-      barrier(11, second);
-      while (next_seq[11] < second && guard < 200) begin
-        @(posedge clk);
-        guard++;
+    // The barriers of a pending frame, two free detections and the
+    // confirming frame (symbols 361, 888, 1358 and 1453), then the next
+    // frame. Each is set when the detection symbol 40 before it has been
+    // issued and released a fixed time after the symbol before it, as the
+    // frame synchronizer does. The same symbols are written with three
+    // timings. A barrier holds by the rule of the acquisition controller
+    // specification, a held one ends by its release, and the outcomes do
+    // not depend on the timing.
+    begin
+      int marks[$] = '{10361, 10888, 11358, 1453, 2545};
+      string outcome[3];
+      for (int timing = 0; timing < 3; timing++) begin
+        header_run(9, marks, 380, timing, outcome[timing]);
+        $display("  header waits by symbol index, timing %0d: %s", timing, outcome[timing]);
       end
-      repeat (10) @(posedge clk);
-      traffic(2 * 4);
+      check(outcome[0] == hold_rule(marks), $sformatf(
+            "header waits: outcome %s by the hold rule %s", outcome[0], hold_rule(marks)));
+      check(outcome[1] == outcome[0] && outcome[2] == outcome[0],
+            "header waits: the same outcome with every write timing");
+      check(ovf_seen[9] == 0 && bad_data == 0 && bad_gap == 0, "header waits: no loss");
+    end
 
-      third = next_seq[11] + 3;
-      barrier(11, third);
-      guard = 0;
-      while (next_seq[11] <= third && guard < 100) begin
-        @(posedge clk);
-        guard++;
+    // Detections 63 symbols apart and the confirming frame 81 symbols later,
+    // released at the latest time within the plan, with bursty writes.
+    begin
+      int marks[$] = '{10300, 11309, 11372, 1453, 2545};
+      string outcome[3];
+      for (int timing = 0; timing < 3; timing++) begin
+        header_run(9, marks, 400, timing, outcome[timing]);
+        $display("  close detections, timing %0d: %s", timing, outcome[timing]);
       end
-      check(next_seq[11] > second, $sformatf(
-            "budget near empty, alignment %0d: second barrier passed (%0d issued)", shift,
-            next_seq[11]));
+      check(outcome[0] == hold_rule(marks), $sformatf(
+            "close detections: outcome %s by the hold rule %s", outcome[0], hold_rule(marks)));
+      check(outcome[1] == outcome[0] && outcome[2] == outcome[0],
+            "close detections: the same outcome with every write timing");
+    end
 
-      // one held pair empties whatever the budget holds
-      traffic(2);
-      wait_drained(11);
-      check(expect_q[11].size() == 0 && ovf_seen[11] == 0 && bad_data == 0 && bad_gap == 0,
-            $sformatf("budget near empty, alignment %0d: every pair issued in order", shift));
-      release_barrier(11);
+    // A barrier within the header of the held one replaces it and gets its
+    // charge back. The replaced barrier is never released, as in the frame
+    // synchronizer.
+    begin
+      int marks[$] = '{-10300, 10320, 1260};
+      string outcome;
+      header_run(9, marks, 380, 1, outcome);
+      check(outcome == hold_rule(marks), $sformatf(
+            "replacing barrier: %s (model %s)", outcome, hold_rule(marks)));
+    end
+
+    // The pattern of a confirming frame found in acquire: a pending header
+    // found in search, free detections 560 and 470 symbols apart, and the
+    // confirming SOF 95 symbols after the second. The confirming wait must
+    // hold and end by its release with every write timing.
+    begin
+      int marks[$] = '{10328, 10888, 11358, 1453, 2545};
+      string outcome[3];
+      for (int timing = 0; timing < 3; timing++) begin
+        header_run(9, marks, 400, timing, outcome[timing]);
+        $display("  confirming wait behind free detections, timing %0d: %s", timing,
+                 outcome[timing]);
+        check(outcome[timing].substr(3, 3) == "R", $sformatf(
+              "confirming wait, timing %0d: ends by its release (%s)", timing, outcome[timing]));
+      end
+      check(outcome[0] == hold_rule(marks), $sformatf(
+            "confirming wait: outcome %s by the model %s", outcome[0], hold_rule(marks)));
+      check(outcome[1] == outcome[0] && outcome[2] == outcome[0],
+            "confirming wait: the same outcome with every write timing");
     end
 
     // ------------------------------------------------------------------------
@@ -862,6 +1032,7 @@ module automatic tb_acq;
     begin
       for (int c = 0; c < NC; c++) restart(c);
       for (int c = 0; c < NC; c++) pace_x2[c] = (c < 3) ? 17 : 272;
+      for (int c = 0; c < NC; c++) rate(c, (c < 3) ? 2 : 34, (c < 3) ? 32 : 0);
       fork
         traffic(2000 * 17 / 2);
         begin
