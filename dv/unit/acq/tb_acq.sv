@@ -486,13 +486,15 @@ module automatic tb_acq;
   // Header waits set and released by symbol index
   // ==========================================================================
   // Reference model of the wait budget of the acquisition controller
-  // specification, in real numbers, for a carrier of 8.5 clocks per symbol.
-  // A held wait is charged 49 pairs, the backlog drains by 1 - 8 / 8.5 pairs
-  // per symbol, a barrier within 36 symbols of the held one replaces it and
-  // gets its charge back, and a barrier holds when its wait fits under 110
-  // pairs, a free one only with a second wait in reserve. A mark of 10000 or
-  // more is a free detection, and a negative mark a barrier that the next
-  // one replaces.
+  // specification, in 1/1024 pair, for a carrier of 8.5 clocks per symbol
+  // (R = 2, SPSFRAC = 32). A held wait is charged 49 pairs, the backlog
+  // drains by the stated rounded drain per symbol, 1 - ceil((a' + 1)(b' + 1)
+  // / 256) / 1024 with a' and b' the upper ten bits of ceil(2^20 / R) and
+  // ceil(2^28 / (512 + SPSFRAC)), a barrier within 36 symbols of the held
+  // one replaces it and gets its charge back, and a barrier holds when its
+  // wait fits under 110 pairs, a free one only with a second wait in
+  // reserve. A mark of 10000 or more is a free detection, and a negative
+  // mark a barrier that the next one replaces.
   function automatic int mark_at(int mark);
     int at = (mark < 0) ? -mark : mark;
     return at % 10000;
@@ -506,15 +508,17 @@ module automatic tb_acq;
     string held = "";
     bit any = 1'b0;
     int last = 0;
-    real left = 0.0;
-    real drain = 1.0 - 8.0 / 8.5;
+    longint left = 0;
+    longint a_table = ((64'd1 << 20) + 2 - 1) / 2;
+    longint b_table = ((64'd1 << 28) + 544 - 1) / 544;
+    longint drain = 1024 - (((a_table >> 10) + 1) * ((b_table >> 10) + 1) + 255) / 256;
     foreach (marks[i]) begin
       int at = mark_at(marks[i]);
-      real base = !any ? 0.0 : (at - last <= SIR_HDR_LEN) ? left : left + 49.0;
-      real est = base - (at - last) * drain;
+      longint base = !any ? 0 : (at - last <= SIR_HDR_LEN) ? left : left + 49 * 1024;
+      longint est = base - longint'(at - last) * drain;
       bit hold;
-      if (!any || est < 0.0) est = 0.0;
-      hold = (est + 49.0 + (mark_free(marks[i]) ? 49.0 : 0.0)) <= 110.0;
+      if (!any || est < 0) est = 0;
+      hold = (est + 49 * 1024 + (mark_free(marks[i]) ? 49 * 1024 : 0)) <= 110 * 1024;
       if (hold) begin
         any  = 1'b1;
         last = at;
