@@ -662,9 +662,12 @@ register, bursts in flight, sequence number, spacing counter, barrier, state
 machine, pending pulses and pending mode change to their reset values. No
 steering clear and no mode event is sent,
 because the mixer bank clears the steering and the receivers of the mode
-return to mode 0 at the restart itself. From the
-restart clock on, no pair of k's previous generation is presented on
-``iss``.
+return to mode 0 at the restart itself. A pair of k granted in the clock
+before the restart is presented on ``iss`` in the restart clock with the
+old generation, and the equalizer drops it. The state machine of k does not
+count it. From the next clock on, no pair of k's previous generation is
+presented on ``iss``. A timing sample of k on ``tim`` in the restart clock
+can likewise carry the old generation, and the queue input drops it.
 
 A carrier whose ``ENABLE`` setting is 0 stays in search, ignores events and
 issues nothing.
@@ -681,7 +684,9 @@ every header wait within 48 pairs written while held and the 4 that a
 50 Msym/s carrier can write while it waits for its grant,
 reads of filled regions only, the count bound, no overflow of a carrier
 within the plan outside its restart window, bursts in flight and legal
-states. The copy of the issue proof (``sir_acq_issue_formal_sva``) takes a
+states. It also asserts that the queue input and the symbol counts of the
+state machines take no item with an old generation or of a carrier
+restarted in that clock. The copy of the issue proof (``sir_acq_issue_formal_sva``) takes a
 barrier as spent once the issue has passed it at the end of its budget, as
 the issue logic does, so a barrier that is never released is not met again
 when the 12-bit seq wraps 4096 symbols later. It also counts a pair written
@@ -743,4 +748,8 @@ Mode events                                      mode and index of every change 
 Disabled carrier                                 no issue, stays in search
 Restart in mid traffic                           backlog dropped, seq from 0, other carrier
                                                  untouched
+Restart in the clock of an issue                 the granted pair is on ``iss`` once with
+                                                 the old generation, a midpoint with the old
+                                                 generation on ``tim`` is not paired, new
+                                                 pairs from seq 0
 ===============================================  ========================================

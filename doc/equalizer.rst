@@ -417,7 +417,8 @@ context: unit centre tap, zero history, zero past outputs, no pending
 error, no skipped updates, window offset 0 and no range flag. The shift decision and leakage flag of k are
 cleared, its deferral window is closed, it is no longer framed and its main
 tap is set to 3 in the same clock. A barrier of another generation is ignored. Pairs whose generation differs from
-``rf_gen`` are dropped.
+``rf_gen`` are dropped, as is a pair of k in the restart clock, which still
+carries the old generation.
 
 7 Storage
 =========
@@ -614,7 +615,9 @@ deferred shift of the first move passed the range.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
-input count bound, the output generation, the output order per carrier and
+input count bound, that no pair of an old generation or of a carrier
+restarted in that clock is accepted, the output generation, the output
+order per carrier and
 that every feedback record arrives before the pair that reads it. It also
 checks that the shift decision of a carrier is stored before the next
 write-back of that carrier, and that after the first LMS update of a carrier

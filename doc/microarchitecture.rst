@@ -143,7 +143,10 @@ can be.
 Point                  Rule
 =====================  ===================================================================
 Restart                ``rf_restart_valid``, the new ``rf_gen`` and the new ``rf_cfg`` of
-                       the carrier change on the same clock edge.
+                       the carrier change on the same clock edge. An item of the
+                       carrier on a bus between units in that clock can carry the old
+                       generation, because unit outputs are registers. Every receiver
+                       drops it at its input, before it is counted or used.
 acq_room               Registered. It reflects a burst start two clocks after
                        ``fe_start`` and a burst end three clocks after ``tim_bend``. The
                        engine needs it by the fourth clock after ``fe_start``.

@@ -104,6 +104,8 @@ Property                        Statement
                                 from its restart when there is one
 ``a_seq_order``                 the symbols of a carrier carry ``seq`` 0, 1, 2 and so on from
                                 reset or restart
+``a_gen_current``               a symbol carries its carrier's current generation, except in
+                                the clock of that carrier's restart
 ``a_barrier``                   no symbol with the barrier's ``seq`` leaves while the barrier
                                 holds, from the third clock after ``fs_bar``
 ``a_valid_held``                TVALID stays high until the beat is taken

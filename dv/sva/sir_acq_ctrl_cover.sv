@@ -316,7 +316,7 @@ bind sir_acq_ctrl sir_acq_ctrl_cover u_sir_acq_ctrl_cover (
     .acq_state       (acq_state),
     .acq_mode_valid  (acq_mode_valid),
     .acq_mode_car    (acq_mode_car),
-    .iss_valid       (iss_valid),
+    .iss_valid       (iss_live),
     .iss_tag         (iss_tag),
     .fs_evt_valid    (fs_evt_valid),
     .fs_evt_car      (fs_evt_car),

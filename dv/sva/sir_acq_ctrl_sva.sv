@@ -33,7 +33,13 @@ module sir_acq_ctrl_sva (
     input wire [ 31:0] rf_gen,
     input wire         acq_mode_valid,
     input wire [  3:0] acq_mode_car,
-    input wire [  1:0] acq_mode_gen
+    input wire [  1:0] acq_mode_gen,
+    input wire         queue_valid_w1,
+    input wire [ 23:0] queue_tag_w1,
+    input wire         queue_live_w1,
+    input wire         iss_valid,
+    input wire [ 23:0] iss_tag,
+    input wire         iss_live
 );
 
   localparam integer REGION = 128;
@@ -234,6 +240,25 @@ module sir_acq_ctrl_sva (
     acq_mode_valid && !(rf_restart_valid && rf_restart_car == acq_mode_car) |->
       acq_mode_gen == rf_gen[acq_mode_car*2+:2]);
 
+  // A timing output or an issued symbol can carry an old generation in the
+  // clock of its carrier's restart. The queue input and the symbol counts of
+  // the state machines never take such an item.
+  wire [3:0] queue_car = queue_tag_w1[3:0];
+  wire [3:0] iss_car = iss_tag[3:0];
+  wire queue_stale = (queue_tag_w1[5:4] != rf_gen[queue_car*2+:2]) ||
+                     (rf_restart_valid && rf_restart_car == queue_car);
+  wire iss_stale = (iss_tag[5:4] != rf_gen[iss_car*2+:2]) ||
+                   (rf_restart_valid && rf_restart_car == iss_car);
+
+  a_queue_drops_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_valid_w1 && queue_stale |-> !queue_live_w1);
+  a_queue_takes_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_valid_w1 && !queue_stale |-> queue_live_w1);
+  a_count_drops_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid && iss_stale |-> !iss_live);
+
 endmodule
 
 bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
@@ -267,5 +292,11 @@ bind sir_acq_ctrl sir_acq_ctrl_sva u_sir_acq_ctrl_sva (
     .rf_gen          (rf_gen),
     .acq_mode_valid  (acq_mode_valid),
     .acq_mode_car    (acq_mode_car),
-    .acq_mode_gen    (acq_mode_gen)
+    .acq_mode_gen    (acq_mode_gen),
+    .queue_valid_w1  (u_queue.valid_w1),
+    .queue_tag_w1    (u_queue.tag_w1),
+    .queue_live_w1   (u_queue.live_w1),
+    .iss_valid       (iss_valid),
+    .iss_tag         (iss_tag),
+    .iss_live        (iss_live)
 );

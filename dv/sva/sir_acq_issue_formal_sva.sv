@@ -165,9 +165,11 @@ module sir_acq_issue_formal_sva (
   a_seq_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_valid |-> iss_seq == next_seq_q[iss_car]);
+  // an old generation only in the clock of the carrier's restart
   a_gen_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iss_valid |-> iss_gen == rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W]);
+      iss_valid && iss_gen != rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W] |->
+        rf_restart_valid && rf_restart_car == iss_car);
   a_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_valid && !expired_d2_q[iss_car] |-> !(bar_d2_q[iss_car] && iss_seq == bar_seq_d2_q[iss_car]));

@@ -85,6 +85,7 @@ module sir_equalizer_sva (
   input wire defer_wb;
 
   wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_GEN_W-1:0] in_gen = iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
   wire [SIR_CAR_W-1:0] out_car = eq_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire [SIR_SEQ_W-1:0] out_seq = eq_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
 
@@ -93,6 +94,14 @@ module sir_equalizer_sva (
   // --------------------------------------------------------------------------
   a_iss_rate :
   assert property (@(posedge clk) disable iff (!rst_n) iss_valid |=> !iss_valid);
+
+  // A symbol issued in the clock of its carrier's restart carries the old
+  // generation. It is never accepted and does not start a new spacing.
+  wire in_stale = (in_gen != rf_gen[in_car*SIR_GEN_W+:SIR_GEN_W]) ||
+                  (rf_restart_valid && rf_restart_car == in_car);
+
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid && in_stale |-> !in_accept);
 
   reg [GAP_W-1:0] gap_q[0:NC-1];
   reg [SIR_SEQ_W-1:0] last_seq_q[0:NC-1];
@@ -113,7 +122,7 @@ module sir_equalizer_sva (
       in_seen_q <= {NC{1'b0}};
     end else begin
       for (c = 0; c < NC; c = c + 1) begin
-        if (iss_valid && (in_car == c)) begin
+        if (iss_valid && !in_stale && (in_car == c)) begin
           gap_q[c] <= {GAP_W{1'b0}};
         end else if (gap_q[c] != {GAP_W{1'b1}}) begin
           gap_q[c] <= gap_q[c] + 1'b1;

@@ -42,8 +42,8 @@ module sir_timing_sva (
   a_second_after_hold :
   assert property (@(posedge clk) disable iff (!rst_n) second_s1 |-> $past(hold_s1));
 
-  // The output stage drops a sample by the restart test alone, which holds
-  // only while a generation changes in the clock of its restart pulse.
+  // A generation changes only in the clock of its carrier's restart pulse,
+  // so a stale output is confined to that clock.
   reg [31:0] gen_prev_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,6 +52,12 @@ module sir_timing_sva (
       gen_prev_q <= rf_gen;
     end
   end
+
+  // an old generation only in the clock of the carrier's restart
+  a_stale_at_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tim_valid && (tim_tag[5:4] != rf_gen[tim_tag[3:0]*2+:2]) |->
+      rf_restart_valid && rf_restart_car == tim_tag[3:0]);
 
   // seq and first are left to the issue stage
   a_tag_clean :

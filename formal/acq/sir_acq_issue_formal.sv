@@ -226,12 +226,16 @@ module sir_acq_issue_formal (
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
+  // A symbol with an old generation is on the output only in the clock of
+  // its carrier's restart.
+  wire iss_restarted = rf_restart_valid && (rf_restart_car == iss_car);
+
   always @(posedge clk) begin
     if (rst_n && iss_valid) begin
       a_issue_gap : assert (!iss_last_q);
       a_carrier_gap : assert (since_q[iss_car] == CAR_GAP[GAP_W-1:0]);
       a_seq_order : assert (iss_seq == next_seq_q[iss_car]);
-      a_gen_current : assert (iss_gen == rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W]);
+      a_gen_current : assert (iss_gen == rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W] || iss_restarted);
       a_barrier : assert (expired_d2_q[iss_car] || !(bar_d2_q[iss_car] && iss_seq == bar_seq_d2_q[iss_car]));
     end
   end

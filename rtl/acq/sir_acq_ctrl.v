@@ -186,6 +186,12 @@ module sir_acq_ctrl (
   wire [SIR_CAR_W-1:0] iss_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
   wire evt_live = fs_evt_valid && (rf_gen[fs_evt_car*SIR_GEN_W+:SIR_GEN_W] == fs_evt_gen);
   wire [SIR_SEQ_W-1:0] iss_seq = iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+  wire [SIR_GEN_W-1:0] iss_gen = iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
+
+  // symbols counted by the state machines leave out a stale one
+  wire iss_live = iss_valid && (rf_gen[iss_car*SIR_GEN_W+:SIR_GEN_W] == iss_gen) &&
+                  !(rf_restart_valid && rf_restart_car == iss_car);
+
   wire [NC-1:0] clr_req;
   wire [NC-1:0] lol_req;
   wire [NC-1:0] mode_req;
@@ -205,7 +211,7 @@ module sir_acq_ctrl (
           .evt_valid  (evt_live && fs_evt_car == g),
           .evt        (fs_evt),
           .evt_seq    (fs_evt_seq),
-          .sym_valid  (iss_valid && iss_car == g),
+          .sym_valid  (iss_live && iss_car == g),
           .sym_sat    (iss_tag[SIR_TAG_SAT]),
           .sym_seq    (iss_seq),
           .cr_lock    (cr_lock[g]),

@@ -297,10 +297,9 @@ module sir_acq_issue (
     seq_i1 <= grant_seq;
   end
 
-  wire live_i1 = valid_i1 && (rf_gen[car_i1*SIR_GEN_W+:SIR_GEN_W] == gen_i1) &&
-                 !(rf_restart_valid && rf_restart_car == car_i1);
-
-  assign iss_valid = live_i1;
+  // Registered, so a symbol of a carrier restarted in this clock still
+  // leaves with its old generation. Every receiver drops it.
+  assign iss_valid = valid_i1;
   assign iss_tag   = {2'b00, seq_i1, 1'b0, 1'b0, rd_data[0], rd_data[1], gen_i1, car_i1};
   assign iss_mid_i = rd_data[4*SW+1-:SW];
   assign iss_mid_q = rd_data[3*SW+1-:SW];

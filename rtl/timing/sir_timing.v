@@ -453,9 +453,9 @@ module sir_timing (
     sat_s14    <= sat_s13;
   end
 
-  // A generation changes only in the clock of its restart pulse, so the
-  // restart test alone repeats the generation check of s13.
-  assign tim_valid = live_s14 && !(rf_restart_valid && rf_restart_car == car_s14);
+  // Registered, so a sample of a carrier restarted in this clock still
+  // leaves with its old generation. The acquisition queue drops it.
+  assign tim_valid = live_s14;
   assign tim_i = gain_i_s14;
   assign tim_q = gain_q_s14;
   assign tim_tag = {2'b00, {SIR_SEQ_W{1'b0}}, 1'b0, ontime_s14, retune_s14, sat_s14, gen_s14, car_s14};

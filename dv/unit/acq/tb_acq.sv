@@ -177,10 +177,21 @@ module automatic tb_acq;
   int mode_cnt[NC];
   int mode_bad_gen;
 
+  // A symbol with the old generation in the clock of its carrier's restart
+  // is dropped here as the receivers drop it. At any other time it is stale.
+  int restart_drops;
+  wire iss_at_restart = rf_restart_valid && (rf_restart_car == iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+  wire iss_old_gen = iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] !=
+                     rf_gen[iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]*SIR_GEN_W+:SIR_GEN_W];
+
   always @(posedge clk) begin
-    if (rst_n && iss_valid) begin
+    if (rst_n && iss_valid && iss_old_gen && iss_at_restart) begin
+      restart_drops++;
+      if (cycle - last_any < 2) bad_gap++;
+      last_any = cycle;
+    end else if (rst_n && iss_valid) begin
       int c = int'(iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
-      if (iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] != rf_gen[c*SIR_GEN_W+:SIR_GEN_W]) begin
+      if (iss_old_gen) begin
         bad_data++;
         $display("stale issue car %0d", c);
       end else if (expect_q[c].size() == 0) begin
@@ -205,7 +216,7 @@ module automatic tb_acq;
       last_any = cycle;
       last_issue[c] = cycle;
     end
-    if (rst_n && iss_valid) begin
+    if (rst_n && iss_valid && !(iss_old_gen && iss_at_restart)) begin
       int c = int'(iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
       int since_bar = int'(12'(iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W] - bar_seq[c]));
       if (wait_on[c] && since_bar == 0) depth_at_bar[c] = expect_q[c].size() + 1;
@@ -850,6 +861,52 @@ module automatic tb_acq;
       check(bad_data == 0, "restart: no stale or misordered symbol");
       check(next_seq[11] == 34, $sformatf("restart: new sequence from zero (%0d)", next_seq[11]));
       check(issued[12] - other_base == 20, "restart: other carrier untouched");
+    end
+
+    // ------------------------------------------------------------------------
+    // Restart in the clock of an issued symbol and of a timing sample
+    // ------------------------------------------------------------------------
+    // Carrier 11 is restarted in the clock in which one of its symbols leaves
+    // issue, and a midpoint with the old generation is on tim in that clock.
+    // The symbol is dropped, and the midpoint is never paired with the
+    // lone on-time sample that follows.
+    begin
+      int drops_before = restart_drops;
+      int bad_before = bad_data;
+      int guard = 0;
+      for (int k = 0; k < 6; k++) send_pair(11, 1'b0, 1'b1);
+      do begin
+        @(negedge clk);
+        guard++;
+      end while (!(u_dut.u_issue.rd_en && u_dut.u_issue.grant_car == 4'd11) && guard < 100);
+      check(guard < 100, "restart meets issue: carrier 11 granted");
+      @(negedge clk);
+      tim_valid = 1'b1;
+      tim_tag = '0;
+      tim_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W] = 4'd11;
+      tim_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] = rf_gen[11*SIR_GEN_W+:SIR_GEN_W];
+      tim_i = 16'h1234;
+      tim_q = 16'h4321;
+      rf_restart_valid = 1'b1;
+      rf_restart_car = 4'd11;
+      rf_gen[11*SIR_GEN_W+:SIR_GEN_W] += 1;
+      mode_rx[11] = '0;
+      expect_q[11] = {};
+      next_seq[11] = 0;
+      pair_index[11] = 0;
+      @(negedge clk);
+      tim_valid = 1'b0;
+      rf_restart_valid = 1'b0;
+      put_sample(11, 1'b1, 16'h0111, 16'h0222, 1'b0, 1'b0);
+      repeat (40) @(posedge clk);
+      check(restart_drops == drops_before + 1, $sformatf(
+            "restart meets issue: the old symbol is on the bus once and dropped (%0d)",
+            restart_drops - drops_before));
+      check(bad_data == bad_before, "restart meets issue: the old midpoint is not paired");
+      for (int k = 0; k < 4; k++) send_pair(11, 1'b0, 1'b1);
+      wait_drained(11);
+      check(bad_data == bad_before && next_seq[11] == 4, $sformatf(
+            "restart meets issue: new symbols from zero (%0d)", next_seq[11]));
     end
 
     // ------------------------------------------------------------------------

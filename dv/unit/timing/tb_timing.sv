@@ -489,6 +489,7 @@ module automatic tb_timing;
   int bend_count[NC];
   int mismatches;
   int stale_seen;
+  int restart_drops;
   int ready_low;
   int doubles_seen;
   int gap_max;
@@ -502,8 +503,14 @@ module automatic tb_timing;
   always @(posedge clk) begin
     if (rst_n && tim_valid) begin
       int c = int'(tim_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
+      // an old generation is dropped by the receiver in the clock of the
+      // carrier's restart and is stale at any other time
       if (tim_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] != rf_gen[c*SIR_GEN_W+:SIR_GEN_W]) begin
-        stale_seen++;
+        if (rf_restart_valid && rf_restart_car == c) begin
+          restart_drops++;
+        end else begin
+          stale_seen++;
+        end
       end else if (expect_q[c].size() == 0) begin
         mismatches++;
         if (mismatches < 10) $display("unexpected output car %0d", c);
@@ -636,7 +643,7 @@ module automatic tb_timing;
       check(expect_q[c].size() == 0, $sformatf(
             "%s: car %0d all outputs seen (%0d left)", name, c, expect_q[c].size()));
     end
-    check(stale_seen == 0, {name, ": no stale output"});
+    check(stale_seen == 0, {name, ": no stale output after the restart clock"});
     check(!order_bad, {name, ": midpoint and on-time alternate"});
     check(same_relays(), {name, ": filter relay as the reference"});
     if (failed == bad_before) $display("case %s ok", name);
@@ -1102,6 +1109,7 @@ module automatic tb_timing;
     // ------------------------------------------------------------------------
     for (int r = 0; r < 4; r++) detector_gain(r);
 
+    $display("outputs with the old generation in their restart clock: %0d", restart_drops);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "timing unit test failed");
     $finish;
