@@ -716,9 +716,12 @@ register, bursts in flight, sequence number, spacing counter, barrier, state
 machine, pending pulses and pending mode change to their reset values. No
 steering clear and no mode event is sent,
 because the mixer bank clears the steering and the receivers of the mode
-return to mode 0 at the restart itself. From the
-restart clock on, no pair of k's previous generation is presented on
-``iss``.
+return to mode 0 at the restart itself. A pair of k granted in the clock
+before the restart is presented on ``iss`` in the restart clock with the
+old generation, and the equalizer drops it. The state machine of k does not
+count it. From the next clock on, no pair of k's previous generation is
+presented on ``iss``. A timing sample of k on ``tim`` in the restart clock
+can likewise carry the old generation, and the queue input drops it.
 
 A carrier whose ``ENABLE`` setting is 0 stays in search, ignores events and
 issues nothing.
@@ -737,7 +740,9 @@ held barrier symbol before its expiry, every held wait within its expiry
 and the 34 clocks of a grant among 16
 requesters, reads of filled regions only, the count bound, no overflow of a
 carrier within the plan outside its restart window, bursts in flight and
-legal states. The issue proof (``make formal``, proof ``acq_issue``) and its
+legal states. It also asserts that the queue input and the symbol counts of
+the state machines take no item with an old generation or of a carrier
+restarted in that clock. The issue proof (``make formal``, proof ``acq_issue``) and its
 simulation copy (``sir_acq_issue_formal_sva``) hold every barrier from its
 arrival, take the unit's own pass decisions, model the expiry in clocks, and take an expired barrier as spent, as the issue logic
 does, so a barrier that is never released is not met again when the 12-bit
@@ -806,4 +811,8 @@ Mode events                                      mode and index of every change 
 Disabled carrier                                 no issue, stays in search
 Restart in mid traffic                           backlog dropped, seq from 0, other carrier
                                                  untouched
+Restart in the clock of an issue                 the granted pair is on ``iss`` once with
+                                                 the old generation, a midpoint with the old
+                                                 generation on ``tim`` is not paired, new
+                                                 pairs from seq 0
 ===============================================  ========================================
