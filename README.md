@@ -216,7 +216,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on a clean clone) | all pass |
-| `make test-top` | 96 top-level tests in the `.ci/run` on a clean clone: 93 passed, 3 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`, `top_header_wait_sample_gaps`) | all pass |
+| `make test-top` | 96 top-level tests in the `.ci/run` on a clean clone of commit a9f0d59: 93 passed, 3 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`, `top_header_wait_sample_gaps`) | all pass |
 | `make impl-loss` (`top_impl_loss_target_qpsk`) | QPSK, roll-off 0.35, 500 LSB rms: loss 0.20 dB (95% interval 0.15 to 0.24 dB, one sigma 0.024 dB), BER 1.26e-3 at Es/N0 9.80 dB, 1,360 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: loss 0.33 dB (95% interval 0.29 to 0.38 dB, one sigma 0.024 dB), BER 1.43e-3 at Es/N0 14.78 dB, 1,578 errors in 1,102,848 bits (359 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: loss 0.21 dB (95% interval 0.16 to 0.26 dB, one sigma 0.024 dB), BER 1.28e-3 at Es/N0 9.80 dB, 1,385 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
@@ -293,24 +293,29 @@ any other way fails the run. In short:
   `top_multi_full_plan_thresh8` and `top_multi_full_plan_thresh6` (long)
   have not been run on this design.
 - The frame delivered in reacquire after a short outage with its data half
-  a symbol off was not reproduced (27 seeds at 150 to 500 LSB rms and 20 to
-  30 dB, `top_impair_reacquire_short_outage`, and the 110 runs of
-  `top_impair_reacquire_timing_jump`, `top_impair_reacquire_levels` and
-  `top_impair_reacquire_sweep`, with the timing moved by up to 0.75 symbol
-  on the return, 150 to 1,000 LSB rms and roll-offs 0.35 and 0.05). The
-  warm-up and pull-in now restart on entry to reacquire, and no rule keeps
-  a frame sampled off its symbol timing from being delivered.
+  a symbol off was not reproduced with outages of 250 to 600 symbols
+  (`top_impair_reacquire_timing_jump`, `top_impair_reacquire_levels`,
+  `top_impair_reacquire_sweep`). In probe runs with outages of 1,000 to
+  1,060 symbols and a timing move of about half a symbol on the return,
+  5 of 31 delivered that frame wrong: the level step rises on the noise,
+  and on the return the equalizer settles half a symbol off while the
+  timing loop is on time. It is not mended.
 - After a lost header in lock the flywheel coasts on the last decoded
   length, so when the lost frame was longer, a coasted header lies in its
-  data and can decode by chance to a false frame length. In reacquire a
-  header with saturated symbols is still decoded, as in search and
-  acquire.
-- The header-wait budget counts pairs written, so whether a wait ends by
-  its release can depend on the timing of the carrier's samples
-  (`top_header_wait_sample_gaps`), and the frame synchronizer and the
-  acquisition controller can then disagree on a confirming frame. The
-  issue proof (`acq_issue`) ends a wait after 48 pairs written, not by
-  the budget, so the budget is checked in simulation only.
+  data and can decode by chance to a false frame length.
+- The header wait is decided by a budget kept in the carrier's symbol
+  domain, so its outcome no longer depends on sample timing
+  (`top_header_wait_sample_gaps` passes). At `THRESH` 0 that budget does
+  not bound the backlog of a 50 Msym/s carrier: in
+  `top_r28_long_frames_low_thresh` the input buffer fills and overflows
+  (276 counted, on a carrier one LSB of `STEP` outside the plan), and a
+  true SOF found as a free detection while the budget is short is passed
+  and fails. The unit case `unit-frame_sync bar replace` no longer reaches
+  its scenario under this rule and is listed.
+- In reacquire a header with saturated symbols is still decoded:
+  `top_impair_clip_in_header_reacquire_sweep` (long) delivers a frame with
+  a header never sent in 5 of 144 trials. A mend exists on a branch and
+  was not merged in time for this release.
 - An equalizer tap shift made at the write-back of pair B - 35, B being the
   barrier pair, is not deferred, so header symbols 0 and 1 of that frame
   can be equalized with the taps before the shift. Before a carrier's first
@@ -331,14 +336,20 @@ any other way fails the run. In short:
 - `.ci/run` limited to two cores took 88 minutes of wall time and 140
   minutes of processor time on an earlier design, against about an hour and
   120 minutes, and has not been run on two cores since.
-- The current design has not been synthesized as a whole. `make synth
-  ABC_AREA=1` met 425 MHz before placement on the design at commit a507732
-  with the earlier port delays. With the current budgets the equalizer's
-  worst path from its inputs (-375.6 ps in its own run with the earlier
-  delays) would be about 126 ps short, by arithmetic and not by a run.
+- The current design has not been synthesized as a whole. With the
+  current port budgets every unit was synthesized on its own (`make
+  synth-unit-<unit> ABC_AREA=1`) on the design at commit a9f0d59. Seven
+  met. cic_bank (-436.0 ps), timing (-278.2 ps) and acq_ctrl (-468.1 ps)
+  missed on paths from an input straight to an output, the equalizer on
+  its input path (-125.6 ps) and out_buf on its output path (-2.9 ps).
+  With the registered outputs of this release cic_bank met at +495.0 ps,
+  out_buf at +322.8 ps, timing at +267.6 ps and acq_ctrl at +92.7 ps,
+  each in its own run before the merges. The equalizer's input path is
+  not mended.
 - The port budgets changed in this release, so every layout run must be
-  laid out again. `header_dec`, `reset_sync` and `tim_mu` have met with the
-  new budgets. `make sta-block` cannot pass until every run has met.
+  laid out again. `header_dec`, `reset_sync`, `tim_mu` and `mix_cmul`
+  (11,145 cells, WC +353.7/+140.4 ps, BC +473.0/+41.2 ps) have met with
+  the new budgets. `make sta-block` cannot pass until every run has met.
 - The top level `sir_demod.v` has 665 lines that are neither blank nor
   comments, past the house limit of about 600. They are the wire
   declarations and port maps of its 13 instances, with three assigns and
