@@ -12,6 +12,7 @@
 #include "bench.h"
 #include "link.h"
 #include "regmap.h"
+#include "scoreboard.h"
 
 namespace tb {
 
@@ -205,6 +206,21 @@ int frame_before(sir::CarrierSource &source, double rate, uint64_t clock) {
   for (const sir::FrameRecord &r : source.frames())
     if (symbol_clock(rate, double(r.first_symbol)) <= clock) n = r.index;
   return n;
+}
+
+// ----------------------------------------------------------------------------
+// Sent and delivered frames
+// ----------------------------------------------------------------------------
+int frame_of(const std::vector<sir::FrameRecord> &sent, uint32_t header) {
+  for (const sir::FrameRecord &r : sent)
+    if (r.header == header) return r.index;
+  return -1;
+}
+
+const OutFrame *delivered(const Scoreboard &board, int carrier, const sir::FrameRecord &sent) {
+  for (const OutFrame &f : board.frames(carrier))
+    if (f.closed && f.first.header == sent.header) return &f;
+  return nullptr;
 }
 
 // ----------------------------------------------------------------------------

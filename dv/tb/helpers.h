@@ -13,6 +13,8 @@
 namespace tb {
 
 class Bench;
+class Scoreboard;
+struct OutFrame;
 
 // ----------------------------------------------------------------------------
 // Messages
@@ -86,6 +88,14 @@ uint64_t drain_clocks(double rate);
 size_t finished_frames(sir::CarrierSource &source, double rate);
 // index of the last frame whose SOF started on the air at or before a clock
 int frame_before(sir::CarrierSource &source, double rate, uint64_t clock);
+
+// ----------------------------------------------------------------------------
+// Sent and delivered frames
+// ----------------------------------------------------------------------------
+// index of the sent frame with a header, -1 if none was sent
+int frame_of(const std::vector<sir::FrameRecord> &sent, uint32_t header);
+// the first closed frame of a carrier with the header of a sent frame
+const OutFrame *delivered(const Scoreboard &board, int carrier, const sir::FrameRecord &sent);
 
 // ----------------------------------------------------------------------------
 // Failures

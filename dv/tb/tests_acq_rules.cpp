@@ -9,6 +9,7 @@
 
 #include "bench.h"
 #include "header_status.h"
+#include "helpers.h"
 #include "link.h"
 #include "regmap.h"
 #include "scoreboard.h"
@@ -43,12 +44,6 @@ constexpr int kDecoyStream = 99;
 // QPSK at 50 Msym/s
 CarrierParams stream_for(int frames, double offset, double phase, uint64_t seed, int length = 0) {
   return qpsk_stream(frames, kRate, kFrequency, offset, phase, seed, length);
-}
-
-int frame_of(const std::vector<FrameRecord> &sent, uint32_t header) {
-  for (const FrameRecord &r : sent)
-    if (r.header == header) return r.index;
-  return -1;
 }
 
 int first_delivered(const Scoreboard &board, int carrier, const std::vector<FrameRecord> &sent) {

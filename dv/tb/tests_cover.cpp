@@ -73,12 +73,6 @@ double steering_share(Bench &bench) {
 // ----------------------------------------------------------------------------
 // Delivered frames
 // ----------------------------------------------------------------------------
-const OutFrame *delivered(const Scoreboard &board, const FrameRecord &sent) {
-  for (const OutFrame &f : board.frames(0))
-    if (f.closed && f.first.header == sent.header) return &f;
-  return nullptr;
-}
-
 // Sent frames from index first on, with those finished by the end of the run
 SentFrames sent_from(sir::CarrierSource &source, int first) {
   SentFrames out;
@@ -109,14 +103,14 @@ CarrierResult check_part(Bench &bench, const Scoreboard &all, const SentFrames &
   o.required = part.finished;
   o.clean_flags = clean_flags;
   CarrierResult r = board.check_carrier(0, part.frames, o);
-  if (first_required && !part.frames.empty() && part.finished && !delivered(all, part.frames.front()))
+  if (first_required && !part.frames.empty() && part.finished && !delivered(all, 0, part.frames.front()))
     bench.error(format("frame %d, the first that must be delivered, never left the block", part.frames.front().index));
   return r;
 }
 
 void expect_undelivered(Bench &bench, const Scoreboard &board, sir::CarrierSource &source, int below) {
   for (const FrameRecord &r : source.frames())
-    if (r.index < below && delivered(board, r))
+    if (r.index < below && delivered(board, 0, r))
       bench.error(format("frame %d was delivered, its data must be discarded", r.index));
 }
 
@@ -261,7 +255,7 @@ Register clip_in_frame_lock("top_cover_clip_in_frame_lock", [] {
   for (size_t n = 0; n < sent.frames.size(); ++n) {
     const FrameRecord &r = sent.frames[n];
     if (r.index == hit) {
-      const OutFrame *f = delivered(board, r);
+      const OutFrame *f = delivered(board, 0, r);
       const sir::ExpectedFrame e = sir::predict(r);
       if (!f) bench.error("the frame under the burst was not delivered");
       else if (f->truncated || long(f->beats.size()) != e.beats || !f->sat)
@@ -679,10 +673,10 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   const FrameRecord *cut = nullptr;
   for (const FrameRecord &r : channel.carrier(0).frames()) {
     if (r.index == 6) cut = &r;
-    if (r.index >= 7 && r.index <= 9 && delivered(board, r))
+    if (r.index >= 7 && r.index <= 9 && delivered(board, 0, r))
       bench.error(format("frame %d was delivered, it must be discarded or dropped", r.index));
   }
-  const OutFrame *open = cut ? delivered(board, *cut) : nullptr;
+  const OutFrame *open = cut ? delivered(board, 0, *cut) : nullptr;
   if (!open || !open->truncated) bench.error("frame 6 was not started and closed with a terminator");
   const uint32_t truncated = read_counter(bench, 0, Counter::kTrunc);
   if (truncated != 2) bench.error(format("TRUNC %u, the terminator of frame 6 and the dropped frame 9 give 2", truncated));

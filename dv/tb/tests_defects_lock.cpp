@@ -36,18 +36,6 @@ constexpr double kRate = 50e6;
 // ----------------------------------------------------------------------------
 long data_start(const CarrierParams &c, int n) { return frame_start(c, n) + sir::kSofLen + sir::kHdrLen; }
 
-int index_of(const sir::CarrierSource &source, uint32_t header) {
-  for (const FrameRecord &r : source.frames())
-    if (r.header == header) return r.index;
-  return -1;
-}
-
-const OutFrame *delivered(const Scoreboard &board, int carrier, const FrameRecord &sent) {
-  for (const OutFrame &f : board.frames(carrier))
-    if (f.closed && f.first.header == sent.header) return &f;
-  return nullptr;
-}
-
 // frames with index in [first, last], and how many of them have finished
 SentFrames frames_between(sir::CarrierSource &source, double rate, int first, int last) {
   SentFrames out;
@@ -92,7 +80,7 @@ CarrierResult check_frames(Bench &bench, const Scoreboard &all, int carrier, con
 void expect_sent_headers(Bench &bench, const Scoreboard &board, sir::Channel &channel) {
   for (int k = 0; k < channel.carriers(); ++k)
     for (const OutFrame &f : board.frames(k))
-      if (index_of(channel.carrier(k), f.first.header) < 0)
+      if (frame_of(channel.carrier(k).frames(), f.first.header) < 0)
         bench.error(format("carrier %d: frame with header 0x%05x, sent by no frame, started at clock %llu "
                            "(%zu beats, sat %d)",
                            k, f.first.header, (unsigned long long)f.first_cycle, f.beats.size(), int(f.sat)));
@@ -101,7 +89,7 @@ void expect_sent_headers(Bench &bench, const Scoreboard &board, sir::Channel &ch
 void print_frames(const Scoreboard &board, sir::Channel &channel, int carrier) {
   std::string line;
   for (const OutFrame &f : board.frames(carrier))
-    line += format(" %d@%llu(%zu%s%s%s%s)", index_of(channel.carrier(carrier), f.first.header),
+    line += format(" %d@%llu(%zu%s%s%s%s)", frame_of(channel.carrier(carrier).frames(), f.first.header),
                    (unsigned long long)f.first_cycle, f.beats.size(), f.closed ? "" : " open",
                    f.truncated ? " trunc" : "", f.sat ? " sat" : "", f.lock_lost ? " lostlock" : "");
   std::printf("  carrier %d frames on the stream (index@clock(beats)):%s\n", carrier, line.empty() ? " none" : line.c_str());
@@ -196,7 +184,7 @@ Register clip_in_header("top_impair_clip_in_header_lock", [] {
       if (h.result != kResultDecoded && h.result != kResultReserved) continue;
       if (!shown.count(h.raw)) std::printf("  clock %llu: HDR_STATUS %s\n", (unsigned long long)bench.cycle(), describe(h).c_str());
       shown.insert(h.raw);
-      if (index_of(channel.carrier(0), h.header) < 0 && !wrong.raw) {
+      if (frame_of(channel.carrier(0).frames(), h.header) < 0 && !wrong.raw) {
         wrong = h;
         bench.error(format("clock %llu: HDR_STATUS shows a header that carrier 0 never sent, ",
                            (unsigned long long)bench.cycle()) + describe(h));

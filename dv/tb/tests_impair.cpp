@@ -89,12 +89,6 @@ CarrierResult check_part(Bench &bench, const Scoreboard &all, const SentFrames &
   return board.check_carrier(0, part.frames, o);
 }
 
-const OutFrame *delivered(const Scoreboard &board, const FrameRecord &sent) {
-  for (const OutFrame &f : board.frames(0))
-    if (f.first.header == sent.header) return &f;
-  return nullptr;
-}
-
 // Runs one configured carrier over its frames and checks every finished one.
 // Frames before the third are acquisition, as in section 4 of the test plan.
 void run_and_check(const std::string &name, ChannelParams &params, double bound_esn0_db) {
@@ -315,12 +309,12 @@ Register clip_in_track("top_impair_clip_in_track", [] {
       continue;
     }
     hit_seen = n < sent.finished;
-    const OutFrame *f = delivered(board, r);
+    const OutFrame *f = delivered(board, 0, r);
     const sir::ExpectedFrame e = sir::predict(r);
     if (!f) {
       bench.error("frame under the burst not delivered");
     } else {
-      if (!f->closed || f->truncated || long(f->beats.size()) != e.beats)
+      if (f->truncated || long(f->beats.size()) != e.beats)
         bench.error(format("frame under the burst has %.0f beats, model %.0f", double(f->beats.size()), e.beats));
       if (!f->sat) bench.error("frame under the burst without the saturation flag");
       if (f->lock_lost) bench.error("frame under the burst flagged with lost lock");
@@ -387,12 +381,12 @@ Register vanish_mid_frame("top_impair_vanish_mid_frame", [] {
   const SentFrames open = frames_in(channel.carrier(0), link.rate, double(frame_start(c, hit)), back_symbol);
   if (open.frames.size() != 1 || open.finished != 1) throw TestFailure("test setup: the open frame has not finished");
   const FrameRecord &gone = open.frames[0];
-  const OutFrame *f = delivered(board, gone);
+  const OutFrame *f = delivered(board, 0, gone);
   const sir::ExpectedFrame e = sir::predict(gone);
   if (!f) {
-    bench.error("the frame open when the carrier vanished never started on the stream");
+    bench.error("the frame open when the carrier vanished was not delivered");
   } else {
-    if (!f->closed || f->truncated || long(f->beats.size()) != e.beats)
+    if (f->truncated || long(f->beats.size()) != e.beats)
       bench.error(format("the open frame ended after %.0f beats (truncated %.0f), model %.0f", double(f->beats.size()),
                          f->truncated, e.beats));
     if (!f->lock_lost) bench.error("the open frame does not carry the lost-lock flag");
@@ -412,7 +406,7 @@ Register vanish_mid_frame("top_impair_vanish_mid_frame", [] {
   r = check_part(bench, board, late, o);
   report(bench, "after the return", r);
   for (const FrameRecord &sent : late.frames) {
-    const OutFrame *out = delivered(board, sent);
+    const OutFrame *out = delivered(board, 0, sent);
     if (out && (out->sat || out->lock_lost || (out->slip && &sent != &late.frames.front())))
       bench.error(format("frame %.0f after the return carries sat %.0f slip %.0f lost-lock %.0f", sent.index, out->sat,
                          out->slip, out->lock_lost));

@@ -439,18 +439,6 @@ std::string trial_name(const ClipTrial &t) {
                 t.outage ? "outage" : "faded SOF", t.offset);
 }
 
-int index_of(const sir::CarrierSource &source, uint32_t header) {
-  for (const FrameRecord &r : source.frames())
-    if (r.header == header) return r.index;
-  return -1;
-}
-
-const OutFrame *delivered(const Scoreboard &board, const FrameRecord &sent) {
-  for (const OutFrame &f : board.frames(0))
-    if (f.closed && f.first.header == sent.header) return &f;
-  return nullptr;
-}
-
 // one delivered frame against the model on a scoreboard of its own
 bool frame_right(Bench &bench, const OutFrame &out, const FrameRecord &sent) {
   auto saved = bench.sink().on_beat;
@@ -528,7 +516,7 @@ std::string clip_trial(const std::string &test, const ClipTrial &t) {
   // headers never sent
   bool false_frame = false;
   for (const OutFrame &f : board.frames(0))
-    if (index_of(channel.carrier(0), f.first.header) < 0) {
+    if (frame_of(channel.carrier(0).frames(), f.first.header) < 0) {
       false_frame = true;
       bench.error(format("frame with header 0x%05x, never sent, delivered at clock %llu (%zu beats, sat %d, %s)",
                          f.first.header, (unsigned long long)f.first_cycle, f.beats.size(), int(f.sat),
@@ -540,7 +528,7 @@ std::string clip_trial(const std::string &test, const ClipTrial &t) {
   int good_after = 0;
   for (const FrameRecord &r : channel.carrier(0).frames()) {
     if (r.index > kHitFrame + 1) break;
-    const OutFrame *f = delivered(board, r);
+    const OutFrame *f = delivered(board, 0, r);
     if (!f) continue;
     if (r.index == kHitFrame) {
       hit_delivered = true;

@@ -60,18 +60,6 @@ std::string describe(const Outage &o) {
                 sir::rolloff_value(o.rolloff), (unsigned long long)o.seed);
 }
 
-int index_of(const sir::CarrierSource &source, uint32_t header) {
-  for (const FrameRecord &r : source.frames())
-    if (r.header == header) return r.index;
-  return -1;
-}
-
-const OutFrame *delivered(const Scoreboard &board, const FrameRecord &sent) {
-  for (const OutFrame &f : board.frames(0))
-    if (f.closed && f.first.header == sent.header) return &f;
-  return nullptr;
-}
-
 // ----------------------------------------------------------------------------
 // Loop status while the frames leave
 // ----------------------------------------------------------------------------
@@ -168,7 +156,7 @@ std::string outage_run(const std::string &name, const Outage &o) {
 
   std::string line;
   for (const OutFrame &f : board.frames(0))
-    line += format(" %d@%llu(%zu%s%s%s%s)", index_of(channel.carrier(0), f.first.header),
+    line += format(" %d@%llu(%zu%s%s%s%s)", frame_of(channel.carrier(0).frames(), f.first.header),
                    (unsigned long long)f.first_cycle, f.beats.size(), f.closed ? "" : " open",
                    f.truncated ? " trunc" : "", f.slip ? " slip" : "", f.lock_lost ? " lostlock" : "");
   std::printf("  frames on the stream (index@clock(beats)):%s\n", line.empty() ? " none" : line.c_str());
@@ -178,7 +166,7 @@ std::string outage_run(const std::string &name, const Outage &o) {
   int frame_errors = 0;
   for (const FrameRecord &r : channel.carrier(0).frames()) {
     if (r.index <= kOutageFrame) continue;
-    const OutFrame *f = delivered(board, r);
+    const OutFrame *f = delivered(board, 0, r);
     if (!f) continue;
     if (found < 0) found = r.index;
 
