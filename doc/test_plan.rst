@@ -892,7 +892,8 @@ Test                          Result
 ---------------------------------------------------
 
 The tests of the following table check that a carrier in lock keeps its
-frame grid through a saturated header, an outage and faded SOFs, that a
+frame grid through a saturated header, an outage, faded SOFs and a burst
+over the SOF and header of a frame longer than the last decoded one, that a
 frame found in reacquire is delivered right or not at all, also with a
 clipping burst over its header, and that the header status shows a header
 decoded to the reserved modulation. Unless
@@ -931,6 +932,19 @@ Test                                           Feature and check
                                                model refuses. ``SOF_MISS`` counts exactly 3, the carrier is never read
                                                in search, acquire or reacquire, ``LOL`` stays clear, and every
                                                finished frame from frame 8 on is delivered clean
+``top_lost_header_longer_pilots``              QPSK and 8PSK frames of one block in turn, 20 dB, frame 6 of
+                                               two blocks without pilots and frame 7 of two blocks with
+                                               pilots. A burst of 2,125 full-scale samples with ``smp_sat``
+                                               on each starts 130 symbols before frame 7's SOF, so it covers
+                                               that SOF and header. ``HDR_STATUS``, read every 64 clocks from
+                                               frame 6 on, never shows as decoded a header that was not
+                                               sent, no such header is delivered, the carrier is never read
+                                               in search, acquire or reacquire after the burst, ``LOL``
+                                               stays clear, and every finished frame from frame 8 on is
+                                               delivered clean
+``top_lost_header_longer_eight_blocks``        the same with frame 6 of eight blocks (8,260 symbols) among
+                                               frames of one block, the burst 130 symbols before its SOF,
+                                               and every finished frame from frame 7 on delivered clean
 ``top_impair_reacquire_short_outage``          QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
                                                100. The carrier is absent from 100 symbols before the SOF of
                                                frame 5 to 150 symbols after it and returns with a new phase.
@@ -960,6 +974,12 @@ Test                                           Feature and check
                                                frame 5 is delivered
 ``top_impair_clip_in_header_reacquire_sweep``  the same with the burst at every header symbol and four
                                                seeds, 144 trials (long run)
+``top_impair_clip_in_header_reacquire_words``  trials 25, 27, 94, 99 and 133 of the sweep, whose clipped
+                                               headers decoded to words never sent, with the same checks
+``top_impair_clip_in_header_reacquire_gate``   the same checks with frame 4's SOF lost to a gate from 10
+                                               symbols before it to 40 after it, trials 25 and 60 of a
+                                               probe over every header symbol with two seeds, whose
+                                               clipped headers decoded to words never sent
 ``top_header_status_reserved``                 22 dB, code tag 0. Frame 4's header is 0x30004 (modulation 3,
                                                stream 4), sent without a bit error. Between frame 4's SOF
                                                and data symbol 400 of frame 4 ``HDR_FAIL`` counts 1 and
@@ -982,7 +1002,9 @@ some it decodes to the sent word.
 were the three reacquire outage tests, ``top_impair_reacquire_sweep`` by
 itself and the other two together, and the two tests of a clipped header in
 reacquire with ``make test-top TOP_JOBS=2`` while other jobs shared the
-machine. The other tests were run on an earlier design with ``make test-top TOP_JOBS=2
+machine. The two tests of a longer lost frame and
+the words and gate trials of a clipped header in reacquire were run together on the current
+design with ``make test-top TOP_JOBS=2``. The other tests were run on an earlier design with ``make test-top TOP_JOBS=2
 TOP_TESTS="..."`` of their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
 that the runner printed. The failing ones are listed in
@@ -1033,6 +1055,22 @@ Test                                           Result
                                                that header and ``sat`` is delivered. The header fails in
                                                108 trials and decodes to the sent word in 31, and every
                                                trial reaches reacquire
+``top_lost_header_longer_pilots``              fail, 24 s. ``HDR_FAIL`` counts 3 and ``SOF_MISS`` 4 from the
+                                               burst on, the carrier goes to reacquire and sets ``LOL``, and
+                                               frames 8 to 11 are not delivered. Frame 12, found in
+                                               reacquire, is the first delivered after the burst
+``top_lost_header_longer_eight_blocks``        fail, 28 s. ``HDR_FAIL`` counts 3 and ``SOF_MISS`` 4 from the
+                                               burst on, the carrier goes to reacquire and sets ``LOL``, and
+                                               frame 7, found in reacquire, and the later frames are
+                                               delivered clean
+``top_impair_clip_in_header_reacquire_words``  fail, 35 s. In every trial frame 5's clipped header decodes
+                                               to a word never sent with no ``HDR_FAIL``, and a frame with
+                                               that header and ``sat`` is delivered
+``top_impair_clip_in_header_reacquire_gate``   fail, 23 s. In both trials frame 5's clipped header decodes to
+                                               a word never sent (0x1a807, 0x1a001) with no ``HDR_FAIL``, and
+                                               a frame with that header and ``sat`` is delivered. In the
+                                               probe of 72 trials the header failed in 54, decoded to the
+                                               sent word in 16 and to a word never sent in 2
 =============================================  ============================================================
 
 3 Cover Points

@@ -432,11 +432,12 @@ struct ClipTrial {
   uint64_t seed = 0;
   int offset = 0;  // header symbol at which the burst starts
   bool outage = false;
+  bool gate = false;  // off from 10 symbols before the lost SOF to 40 after it
 };
 
 std::string trial_name(const ClipTrial &t) {
   return format("trial %d (seed %llu, %s, burst from header symbol %d)", t.index, (unsigned long long)t.seed,
-                t.outage ? "outage" : "faded SOF", t.offset);
+                t.gate ? "gate" : t.outage ? "outage" : "faded SOF", t.offset);
 }
 
 // one delivered frame against the model on a scoreboard of its own
@@ -464,7 +465,8 @@ std::string clip_trial(const std::string &test, const ClipTrial &t) {
   params.carriers.push_back(qpsk_stream(kClipFrames, kRate, 31.25e6, 0.001, 0.5 + 0.37 * double(t.index % 11), t.seed));
   CarrierParams &c = params.carriers[0];
   const long miss = frame_start(c, kMissFrame);
-  if (t.outage) c.absent.push_back({symbol_seconds(c, double(miss - 100)), symbol_seconds(c, 250)});
+  if (t.gate) c.absent.push_back({symbol_seconds(c, double(miss - 10)), symbol_seconds(c, 50)});
+  else if (t.outage) c.absent.push_back({symbol_seconds(c, double(miss - 100)), symbol_seconds(c, 250)});
   else c.fades.push_back({symbol_seconds(c, double(miss)), symbol_seconds(c, sir::kSofLen), -25});
   const long burst_symbol = frame_start(c, kHitFrame) + sir::kSofLen + t.offset;
   params.clips.push_back({symbol_seconds(c, double(burst_symbol)), kBurstSeconds});
@@ -541,7 +543,7 @@ std::string clip_trial(const std::string &test, const ClipTrial &t) {
       continue;
     }
     // the outage cuts the tail of the frame ahead of the lost SOF
-    if (t.outage && r.index == kMissFrame - 1) continue;
+    if ((t.outage || t.gate) && r.index == kMissFrame - 1) continue;
     if (frame_right(bench, *f, r) && r.index > kHitFrame) ++good_after;
   }
   if (!good_after) bench.error(format("no frame after frame %d delivered right", kHitFrame));
@@ -624,6 +626,32 @@ Register clip_in_header_reacquire_sweep(
       run_clip_sweep("top_impair_clip_in_header_reacquire_sweep", clip_trials(offsets, 4));
     },
     true);
+
+// Trials 25, 27, 94, 99 and 133 of the sweep, whose clipped headers decoded
+// to words never sent
+Register clip_in_header_reacquire_words("top_impair_clip_in_header_reacquire_words", [] {
+  std::vector<int> offsets;
+  for (int n = 0; n < sir::kHdrLen; ++n) offsets.push_back(n);
+  const std::vector<ClipTrial> sweep = clip_trials(offsets, 4);
+  std::vector<ClipTrial> trials;
+  for (int index : {25, 27, 94, 99, 133}) trials.push_back(sweep[size_t(index)]);
+  run_clip_sweep("top_impair_clip_in_header_reacquire_words", trials);
+});
+
+// The SOF of frame 4 lost to a gate from 10 symbols before it to 40 after
+// it, trials 25 and 60 of 72 (every header symbol, two seeds), whose
+// clipped headers decoded to words never sent
+Register clip_in_header_reacquire_gate("top_impair_clip_in_header_reacquire_gate", [] {
+  std::vector<int> offsets;
+  for (int n = 0; n < sir::kHdrLen; ++n) offsets.push_back(n);
+  const std::vector<ClipTrial> sweep = clip_trials(offsets, 2);
+  std::vector<ClipTrial> trials;
+  for (int index : {25, 60}) {
+    trials.push_back(sweep[size_t(index)]);
+    trials.back().gate = true;
+  }
+  run_clip_sweep("top_impair_clip_in_header_reacquire_gate", trials);
+});
 
 }  // namespace
 }  // namespace tb
