@@ -45,7 +45,7 @@ Module                  Contents
 ``sir_cr_blend``        block sums, pending corrections and slip flags, block
                         estimate ``sir_cr_block`` (section 5)
 ``sir_cr_lock``         gear select and lock detector (sections 3.2 and 6)
-``sir_cr_offload``      offload count, share of the loop frequency and NCO scaling
+``sir_cr_offload``      share of the loop frequency and NCO scaling
                         (section 7)
 ``sir_cr_mode``         pending mode event and applied mode bits per carrier
                         (section 9.1)
@@ -171,8 +171,8 @@ holding, or kind NONE               theta advances by f, no detector
 SOF or PILOT                        theta advances by f, no detector, block sum
 HDR                                 decision-directed, pi/2-BPSK
 DATA                                decision-directed in ``fs_mod``
-sat tag set                         theta advances by f, no detector, no offload
-                                    count, e_prev dropped
+sat tag set                         theta advances by f, no detector, no offload,
+                                    e_prev dropped
 ==================================  ================================================
 
 SOF and pilot symbols are used only for the block estimate, so that the
@@ -300,21 +300,45 @@ next SOF symbol with index 0.
 7 Frequency Offload
 ===================
 
-A counter per carrier counts the symbols of an active, not holding carrier
-that have no sat tag. At every 1024th such symbol, while ``rf_steer_en`` is
-set, part of the loop frequency moves into the NCO steering:
+While ``rf_steer_en`` is set, every symbol of an active, not holding carrier
+that has no sat tag moves a share of the loop frequency into the NCO
+steering:
 
 ::
 
-  o            = f_u >> (12 + FOFF)                (2^-20 cycles/symbol)
-  f            = f - (o << 12)
-  cr_off_delta = (o * SCALE) >> 14                 (NCO units, mod 2^32)
+  o            = f_u >> (10 + FOFF)                (2^-32 cycles/symbol)
+  f            = f - o
+  cr_off_delta = (o * SCALE + 2^25) >> 26          (NCO units, mod 2^32)
 
-``SCALE`` is U10.14 NCO units per 2^-20 cycles per symbol. ``cr_off_valid``
-is asserted 5 clocks after the symbol is accepted, with its carrier and
-generation. The offload loop has a bandwidth of about 2^-FOFF / 4096 per
-symbol. To keep it below a hundredth of the PLL bandwidth, FOFF must be at
-least 2 with the tracking gains of section 3.2.
+``SCALE`` is U10.14 NCO units per 2^-20 cycles per symbol, so the delta is
+the share in NCO units, rounded to the nearest unit. The loop gives away o
+exactly, and the difference of at most half an NCO unit per symbol is taken
+up by its integrator. ``cr_off_valid`` is asserted 5 clocks after the symbol
+is accepted, with its carrier and generation. The offload loop has a
+bandwidth of about 2^-FOFF / 4096 per symbol. To keep it below a hundredth of
+the PLL bandwidth, FOFF must be at least 2 with the tracking gains of section
+3.2.
+
+The mixer bank applies a delta to the samples that follow it, and these
+reach the loop L symbols after the symbol that sent the delta, L being the
+latency of the front end, the symbol queue and the filters. An offload sets
+no marker (front-end specification, section 1.4), and L changes with the
+backlog of the symbol queue, which every header wait raises by up to 49 pairs
+(acquisition controller specification, section 3.3). The share is
+therefore taken from every symbol, so that the shares on their way, about
+L * o, change only as slowly as f. They act on the loop as a frequency error
+that its integrator takes up, and the loop phase is off by about
+
+::
+
+  2 * pi * L * f * 2^-(10 + FOFF) / kp     (rad, f in cycles/symbol)
+
+while it does. A load sets f from the frame synchronizer's estimate, which
+was measured with the steering in effect at the SOF, and the integrator then
+takes up the shares on their way again. For L = 48, FOFF 4, a loop frequency
+of 2.4% of the symbol rate and the tracking gains the error is 0.018 rad
+(steered offload of ``make unit-carrier``, section 10). It doubles with every step of FOFF
+below that, so a small FOFF with a large loop frequency can cost decisions.
 
 8 Feedback Record
 =================
@@ -343,7 +367,7 @@ wins over a write in the same clock. Items of k in the pipeline or in the
 block estimate are dropped and write nothing. Symbols whose generation
 differs from ``rf_gen`` are dropped.
 
-The context (205 bits per carrier) is held in a 16-word RAM. Flops hold the
+The context (195 bits per carrier) is held in a 16-word RAM. Flops hold the
 context valid bits, ``cr_freq``, ``cr_lock``, the pending block corrections
 and the mode state of section 9.1. A restart also clears the carrier's
 pending mode event and sets its mode bits to 0.
@@ -432,8 +456,12 @@ lock level            as above at 1/4, 1 and 2 of ``SIR_SYM_ONE``     locked at 
                                                                       4 of a floating-point model of
                                                                       section 6, L/A on random phases
                                                                       0.972, 0.966, 0.960 (0.9 to 1.1)
-offload               FOFF 2, SCALE 1.5, 3000 symbols                 2 offloads at symbols 1023 and
-                                                                      2047, delta exact
+offload               FOFF 2, SCALE 481.9 (8.5 samples per symbol),   one offload per symbol, delta
+                      3000 symbols                                    exact
+steered offload       8PSK 20 dB, 2.4% of the symbol rate loaded,     worst 32-symbol loop phase rms
+                      tracking gains, FOFF 4, each delta applied to   0.018 rad (below 0.05), no
+                      the input 48 symbols after its symbol, 4000     wrong decision, 21.5% of the
+                      symbols                                         offset steered
 saturation            sat on 100 data symbols and one pilot           f unchanged, 1 skip, no slip
 discard               discarded frame between two frames              f unchanged, no record with dd
 isolation             two carriers alone and interleaved              bit-identical outputs and phases

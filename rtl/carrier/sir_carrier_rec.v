@@ -337,8 +337,8 @@ module sir_carrier_rec (
   wire [SIR_CR_THETA_W-1:0] corr_s1;
   wire [TABLE_W-1:0] derotate_phase_s1;
   wire [SIR_PHASE_W-1:0] phase_use_s1;
-  wire [SIR_FREQ_W-1:0] freq_coarse_s2;
-  wire [SIR_FREQ_W-1:0] off_s3;
+  wire [SIR_CR_SHARE_W-1:0] freq_upper_s2;
+  wire [SIR_CR_FRQ_W-1:0] off_s3;
   wire [SIR_CR_THETA_W-1:0] theta_next_s3;
   wire [SIR_CR_FRQ_W-1:0] freq_next_s3;
   wire [SIR_CR_MET_W-1:0] metric_next_s3;
@@ -350,7 +350,6 @@ module sir_carrier_rec (
   wire bsat_next_s1;
   wire [1:0] due_next_s1;
   wire slip_next_s1;
-  wire [SIR_CR_OFF_CNT_W-1:0] off_next_s1;
   wire [SIR_SMP_W-1:0] z_i_s5;
   wire [SIR_SMP_W-1:0] z_q_s5;
   wire [2:0] point_s6;
@@ -388,7 +387,7 @@ module sir_carrier_rec (
       .corr_s1          (corr_s1),
       .derotate_phase_s1(derotate_phase_s1),
       .phase_use_s1     (phase_use_s1),
-      .freq_coarse_s2   (freq_coarse_s2),
+      .freq_upper_s2    (freq_upper_s2),
       .off_s3           (off_s3),
       .theta_next_s3    (theta_next_s3),
       .freq_next_s3     (freq_next_s3),
@@ -476,11 +475,9 @@ module sir_carrier_rec (
       .run_s1          (run_s1),
       .sat_s1          (sat_s1),
       .gen_s1          (tag_s1[SIR_TAG_GEN_LSB+:SIR_GEN_W]),
-      .count_s1        (ctx[SIR_CR_CX_OFF+:SIR_CR_OFF_CNT_W]),
       .foff_s1         (foff_s1),
       .scale_s1        (scale_s1),
-      .count_next_s1   (off_next_s1),
-      .freq_coarse_s2  (freq_coarse_s2),
+      .freq_upper_s2   (freq_upper_s2),
       .valid_s3        (valid_s3),
       .car_s3          (car_s3),
       .off_s3          (off_s3),
@@ -516,7 +513,6 @@ module sir_carrier_rec (
     order_next_s1,
     sof_start_s1,
     block_end_s1,
-    off_next_s1,
     slip_next_s1,
     ctx[SIR_CR_CX_LOST],
     due_next_s1,

@@ -11,7 +11,8 @@ localparam integer SIR_CR_FRQ_W     = 32;  // signed, 2^-32 cycles per symbol
 localparam integer SIR_CR_ERR_W     = 16;  // signed, 4096 is one radian
 localparam integer SIR_CR_ACC_W     = 24;
 localparam integer SIR_CR_MET_W     = 16;
-localparam integer SIR_CR_OFF_CNT_W = 10;
+localparam integer SIR_CR_OFF_BASE  = 10;  // offload share f >> (10 + FOFF)
+localparam integer SIR_CR_SHARE_W   = SIR_CR_FRQ_W - SIR_CR_OFF_BASE;
 
 // ----------------------------------------------------------------------------
 // Context word
@@ -34,8 +35,7 @@ localparam integer SIR_CR_CX_AMP     = SIR_CR_CX_METRIC + SIR_CR_MET_W;
 localparam integer SIR_CR_CX_LOCK    = SIR_CR_CX_AMP + SIR_CR_MET_W;
 localparam integer SIR_CR_CX_LOST    = SIR_CR_CX_LOCK + 1;
 localparam integer SIR_CR_CX_SLIP    = SIR_CR_CX_LOST + 1;
-localparam integer SIR_CR_CX_OFF     = SIR_CR_CX_SLIP + 1;
-localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_OFF + SIR_CR_OFF_CNT_W;
+localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_SLIP + 1;
 localparam integer SIR_CR_CX_W       = SIR_CR_CX_ORDER + SIR_INDEX_W;
 
 // ----------------------------------------------------------------------------
@@ -63,8 +63,7 @@ localparam integer SIR_CR_ANN_BSAT      = SIR_CR_ANN_ACC_Q + SIR_CR_ACC_W;
 localparam integer SIR_CR_ANN_DUE       = SIR_CR_ANN_BSAT + 1;
 localparam integer SIR_CR_ANN_LOST      = SIR_CR_ANN_DUE + 2;
 localparam integer SIR_CR_ANN_SLIP      = SIR_CR_ANN_LOST + 1;
-localparam integer SIR_CR_ANN_OFF       = SIR_CR_ANN_SLIP + 1;
-localparam integer SIR_CR_ANN_BLOCK_END = SIR_CR_ANN_OFF + SIR_CR_OFF_CNT_W;
+localparam integer SIR_CR_ANN_BLOCK_END = SIR_CR_ANN_SLIP + 1;
 localparam integer SIR_CR_ANN_SOF_START = SIR_CR_ANN_BLOCK_END + 1;
 localparam integer SIR_CR_ANN_ORDER     = SIR_CR_ANN_SOF_START + 1;
 localparam integer SIR_CR_ANN_W         = SIR_CR_ANN_ORDER + SIR_INDEX_W;

@@ -16,7 +16,7 @@ module sir_cr_loop (
     corr_s1,
     derotate_phase_s1,
     phase_use_s1,
-    freq_coarse_s2,
+    freq_upper_s2,
     off_s3,
     theta_next_s3,
     freq_next_s3,
@@ -30,6 +30,7 @@ module sir_cr_loop (
 
   `include "sir_defs.vh"
   `include "sir_functions.vh"
+  `include "sir_cr_defs.vh"
 
   localparam integer THETA_W = 32;  // unsigned, 2^32 is one cycle
   localparam integer FRQ_W = 32;  // signed, 2^-32 cycles per symbol
@@ -54,8 +55,8 @@ module sir_cr_loop (
   input wire [THETA_W-1:0] corr_s1;
   output wire [TABLE_W-1:0] derotate_phase_s1;
   output wire [SIR_PHASE_W-1:0] phase_use_s1;
-  output wire [SIR_FREQ_W-1:0] freq_coarse_s2;
-  input wire [SIR_FREQ_W-1:0] off_s3;
+  output wire [SIR_CR_SHARE_W-1:0] freq_upper_s2;
+  input wire [FRQ_W-1:0] off_s3;
   output wire [THETA_W-1:0] theta_next_s3;
   output wire [FRQ_W-1:0] freq_next_s3;
   input wire [SIR_SMP_W-1:0] z_i_s6;
@@ -104,7 +105,7 @@ module sir_cr_loop (
     corr_s2      <= corr_s1;
   end
 
-  assign freq_coarse_s2 = freq_use_s2[FRQ_W-1:FRQ_SHIFT];
+  assign freq_upper_s2 = freq_use_s2[FRQ_W-1:SIR_CR_OFF_BASE];
 
   // ==========================================================================
   // Stage 3
@@ -120,7 +121,7 @@ module sir_cr_loop (
   end
 
   assign theta_next_s3 = theta_a_s3 + theta_b_s3;
-  assign freq_next_s3  = freq_a_s3 - {off_s3, {FRQ_SHIFT{1'b0}}};
+  assign freq_next_s3  = freq_a_s3 - off_s3;
 
   // ==========================================================================
   // Stage 6, phase detector

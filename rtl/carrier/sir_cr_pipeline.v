@@ -248,7 +248,6 @@ module sir_cr_pipeline (
   assign seq_wr = ann_s7[SIR_CR_ANN_TAG+SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   assign ctx_wr = {
     ann_s7[SIR_CR_ANN_ORDER+:SIR_INDEX_W],
-    ann_s7[SIR_CR_ANN_OFF+:SIR_CR_OFF_CNT_W],
     ann_s7[SIR_CR_ANN_SLIP],
     lost_d[7],
     lock_d[7],

@@ -462,6 +462,32 @@ module tb_carrier;
     repeat (40) @(negedge clk);
   endtask
 
+  // one symbol of one carrier, followed by the idle clocks of its spacing
+  task automatic issue(input int car, input int n);
+    item_t it = stim[car][n];
+    logic [SIR_TAG_W-1:0] tag = '0;
+    @(negedge clk);
+    tag[SIR_TAG_CAR_LSB+:SIR_CAR_W] = car[SIR_CAR_W-1:0];
+    tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];
+    tag[SIR_TAG_SAT] = it.sat;
+    tag[SIR_TAG_FIRST] = it.first;
+    tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W] = n[SIR_SEQ_W-1:0];
+    fs_valid = 1'b1;
+    fs_tag = tag;
+    fs_i = it.y_i[15:0];
+    fs_q = it.y_q[15:0];
+    fs_kind = it.kind[SIR_KIND_W-1:0];
+    fs_index = it.index[SIR_INDEX_W-1:0];
+    fs_mod = it.mode[1:0];
+    fs_last = it.last;
+    fs_discard = it.discard;
+    fs_load_phase = it.load_phase[15:0];
+    fs_load_freq = it.load_freq[SIR_FREQ_W-1:0];
+    @(negedge clk);
+    fs_valid = 1'b0;
+    repeat (6) @(negedge clk);
+  endtask
+
   // ==========================================================================
   // Measurements against the transmitted symbols
   // ==========================================================================
@@ -726,9 +752,12 @@ module tb_carrier;
     // ------------------------------------------------------------------------
     // 5. Frequency offload into the NCO steering
     // ------------------------------------------------------------------------
+    // cr_freq is f >> 12, so for FOFF 2 the share f >> 12 of every symbol is
+    // the cr_freq left by the symbol before, or the load at the first.
     begin
       bit exact = 1'b1;
-      int scale = 24576;
+      int scale = 7895160;
+      set_gains(6, 7, 8, 9, 12, 2, scale);
       restart(6);
       rf_steer_en = 1'b1;
       new_stream(6, 32'h0000_6666, 1.0e-3, 0.0, 25.0);
@@ -736,19 +765,71 @@ module tb_carrier;
       run(16'h0040, 32'h66, 20);
       rf_steer_en = 1'b0;
       for (int k = 0; k < off_delta[6].size(); k++) begin
+        longint share;
         longint expect_delta;
-        expect_delta = ((longint'(off_freq[6][k]) >>> 2) * scale) >>> 14;
-        if (off_delta[6][k] != int'(expect_delta)) exact = 1'b0;
-        $display("  offload at symbol %0d: freq %0d, delta %0d, expected %0d", off_pos[6][k],
-                 off_freq[6][k], off_delta[6][k], expect_delta);
+        share = (k == 0) ? longint'(stim[6][0].load_freq) : longint'(off_freq[6][k]);
+        expect_delta = (share * scale + (longint'(1) <<< 25)) >>> 26;
+        if (off_delta[6][k] != int'(expect_delta) || off_pos[6][k] != k) exact = 1'b0;
+        if (k % 1000 == 0 || k == off_delta[6].size() - 1) begin
+          $display("  offload at symbol %0d: share %0d, delta %0d, expected %0d", off_pos[6][k],
+                   share, off_delta[6][k], expect_delta);
+        end
       end
-      check(off_delta[6].size() == 2 && off_pos[6][0] == 1023 && off_pos[6][1] == 2047,
-            "offload: once every 1024 symbols while steering is enabled");
-      check(exact, "offload: delta is (f >> 2) times the scale");
-      check(o_freq[6][1025] - o_freq[6][1023] < -(o_freq[6][1023] >>> 3),
-            "offload: the loop frequency drops by the amount offloaded");
+      check(off_delta[6].size() == 3000, "offload: one share per symbol while steering is enabled");
+      check(exact, "offload: delta is f >> 12 times the scale, rounded");
       check(off_delta[1].size() == 0 && off_delta[3].size() == 0,
             "offload: none while steering is disabled");
+    end
+
+    // ------------------------------------------------------------------------
+    // 5b. Offload through a steering path with a latency
+    // ------------------------------------------------------------------------
+    // The channel takes each delta into its frequency a fixed number of
+    // symbols after the symbol that sent it, as the steering of the mixer bank
+    // reaches the loop only after the front end and the symbol queue. The
+    // loop carries an offset of 2.4% of the symbol rate, 8.5 samples per
+    // symbol, tracking gains and FOFF 4.
+    begin
+      int  car = 6;
+      int  scale = 7895160;
+      int  latency = 48;
+      int  count = 4000;
+      int  applied = 0;
+      int  errs;
+      real offset = 0.024;
+      real steer = 0.0;
+      real worst = 0.0;
+      real track_err;
+      set_gains(car, 7, 8, 8, 11, 4, scale);
+      restart_track[car] = 1'b1;
+      restart(car);
+      rf_steer_en = 1'b1;
+      new_stream(car, 32'h0000_6a6a, offset, 0.7, 20.0);
+      for (int n = 0; n < count; n++) begin
+        while (applied < off_pos[car].size() && off_pos[car][applied] + latency <= n) begin
+          steer += real'(off_delta[car][applied]) / 64.0 / real'(scale);
+          applied++;
+        end
+        ch_freq[car] = offset - steer;
+        add_data(car, 1, SIR_MOD_8PSK, n == 0, 0.7, offset, n == count - 1);
+        issue(car, n);
+      end
+      repeat (40) @(negedge clk);
+      rf_steer_en = 1'b0;
+      restart_track[car] = 1'b0;
+      for (int n = 100; n + 32 <= count; n += 8) begin
+        real rms = loop_rms(car, n, n + 32);
+        if (rms > worst) worst = rms;
+      end
+      errs = decision_errors(car, 100, count, PI / 8.0);
+      track_err = real'(o_freq[car][count-1]) / 1048576.0 + steer - offset;
+      $display("  steered offload: %0d deltas, %.2f%% of the offset steered, loop error %.2e",
+               off_delta[car].size(), 100.0 * steer / offset, track_err);
+      $display("  steered offload: worst 32-symbol loop phase rms %.4f rad, %0d errors", worst, errs);
+      check(worst < 0.05 && errs == 0,
+            "offload: no phase transient with the steering 48 symbols behind the loop");
+      check(steer > 0.15 * offset && track_err < 1.0e-4 && track_err > -1.0e-4,
+            "offload: the steering takes up the offset that the loop gives away");
     end
 
     // ------------------------------------------------------------------------
