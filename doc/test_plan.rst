@@ -260,6 +260,13 @@ Test                                        Feature and check
                                             counter must count, or the case was not reached. A's ``OVF``
                                             stays 0, and A's beats and ``HDR_FAIL`` equal those of the
                                             run with the slot disabled
+``top_loops_out_of_plan_beside_in_plan``    carrier B at R = 2, SPSFRAC 0 and ``STEP`` 1.001, 1.002 or
+                                            1.003 x 2^24, accepted and outside the plan, with a QPSK
+                                            signal at the rate of its ``STEP`` (53.2 Msym/s), beside an
+                                            in-plan QPSK carrier A at 40 Msym/s, both at 22 dB, steering
+                                            on, one child run per ``STEP``. No checker fires, A's ``OVF``
+                                            stays 0, and A's frames match the model within the link bound
+                                            from the first delivered one on
 ``top_level_full_scale_shift0``             one QPSK carrier at 50 Msym/s (R = 2, ``SHIFT`` 0), roll-off
                                             0.35, 20 dB, input at 850 LSB rms with no sample clipped
                                             (counted on a copy of the channel). The carrier reaches track
@@ -269,6 +276,18 @@ Test                                        Feature and check
                                             (308 beats). No frame is truncated, every frame has the
                                             model's beat count, ``TRUNC`` reads 0 and at least two whole
                                             8PSK frames leave
+``top_loops_offload_transient``             one carrier at 50 Msym/s, QPSK and 8PSK frames in turn, 20 dB,
+                                            offset 2.4% of the symbol rate, ``FOFF`` 4, four seeds in
+                                            child runs. ``CTRL.STEER_EN`` is cleared for 100 to 3,000
+                                            clocks at a time, with 100 to 3,000 clocks set between, until
+                                            the carrier is read in frame lock, and set from then on.
+                                            ``FREQ_OFFSET`` must then hold less than half of the offset
+                                            (the confirming retune was dropped, so carrier recovery
+                                            carries the offset), and ``FREQ_OFFSET`` must move by an
+                                            offload later, or the case was not reached. No LLR sign of a
+                                            delivered frame is wrong and at least three frames are
+                                            delivered
+``top_loops_offload_transient_foff9``       the same with ``FOFF`` 9
 ==========================================  ============================================================
 
 The block reset and the carrier restart are each tested alone, in
@@ -801,6 +820,14 @@ Test                                               Feature and check
                                                    frame 1 or 2, and the frame after the confirming one is the
                                                    first to start on the stream. The run ends soon after that
                                                    frame's first beat, so no long frame is checked to its end
+``top_loops_in_plan_thresh0_no_overflow``          one carrier inside the plan (R = 2, SPSFRAC 32 and ``STEP``
+                                                   15,790,320, the largest that meets 17 x ``STEP`` <= R x 2^27)
+                                                   with the frames and level of ``top_r28_long_frames_low_thresh``
+                                                   at ``THRESH`` = 0, four seeds in child runs. The run ends 3,000
+                                                   symbols past the SOF of frame 1. No checker fires, and from
+                                                   1,100 clocks after the restart on ``OVF`` does not count and
+                                                   the ``OVF`` bits of ``INT_STATUS`` and ``STICKY`` stay clear
+``top_loops_in_plan_thresh0_no_overflow_sweep``    the same with 24 seeds (long run)
 ``top_header_status``                              13 dB, the header of frame 4 sent with four errors that the
                                                    model refuses. After reset ``HDR_STATUS`` reads 0, and block
                                                    offsets 0x14 to 0x1C of carriers 0 and 15 and addresses
@@ -947,6 +974,13 @@ Test                                           Feature and check
 ``top_impair_reacquire_sweep`` (long)          the same outage with timing moves of 0 to 0.75 symbol at the
                                                four levels, at roll-off 0.35 with 20 and 30 dB and at
                                                roll-off 0.05 with 20 dB, two seeds each (96 runs)
+``top_loops_reacquire_timing_move``            QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
+                                               100. The carrier is absent from 100 symbols before the SOF of
+                                               frame 5 for 1,000 to 1,060 symbols, so it returns inside frame
+                                               5's data with a new phase and its symbol timing moved by 0.45
+                                               to 0.5 symbol, four seeds in child runs. The rule of
+                                               ``top_impair_reacquire_timing_jump`` applies
+``top_loops_reacquire_timing_move_sweep``      the same with 60 seeds (long run)
 ``top_impair_clip_in_header_reacquire``        20 dB, ``MISS`` = 0, ``HOLD`` = 100, steering on. Frame 4's SOF
                                                is lost to an outage from 100 symbols before it to 150 after
                                                it, with a new phase, or to a fade of 25 dB, in turn, so that
@@ -982,8 +1016,11 @@ some it decodes to the sent word.
 were the three reacquire outage tests, ``top_impair_reacquire_sweep`` by
 itself and the other two together, and the two tests of a clipped header in
 reacquire with ``make test-top TOP_JOBS=2`` while other jobs shared the
-machine. The other tests were run on an earlier design with ``make test-top TOP_JOBS=2
-TOP_TESTS="..."`` of their names and the two listed acquisition tests.
+machine. The two ``top_loops_reacquire_timing_move`` tests were run on the
+current design with ``make test-top TOP_JOBS=2``, each with other tests of
+their file, while other jobs shared the machine. The other tests were run
+on an earlier design with ``make test-top TOP_JOBS=2 TOP_TESTS="..."`` of
+their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
 that the runner printed. The failing ones are listed in
 ``dv/tests/known_issues.txt`` with their outcomes.
@@ -1033,6 +1070,14 @@ Test                                           Result
                                                that header and ``sat`` is delivered. The header fails in
                                                108 trials and decodes to the sent word in 31, and every
                                                trial reaches reacquire
+``top_loops_reacquire_timing_move``            fail, 49 s. In every run frame 6 is found in reacquire and
+                                               delivered wrong, with 952, 974, 1,048 and 89 of 2,048 signs
+                                               wrong (seeds 3829, 3807, 3823 and 3836), in seed 3829 with no
+                                               slip or lostlock flag. Every later frame is right
+``top_loops_reacquire_timing_move_sweep``      fail, 852 s on two jobs. 12 of 60 runs deliver a wrong frame,
+                                               ten of them frame 6 with 89 to 1,048 of 2,048 signs wrong, one
+                                               frame 7 (8PSK) found first with 13 of 3,072 and one frame 7
+                                               after a right frame 6 with 6 of 3,072
 =============================================  ============================================================
 
 3 Cover Points
