@@ -336,9 +336,11 @@ that its integrator takes up, and the loop phase is off by about
 while it does. A load sets f from the frame synchronizer's estimate, which
 was measured with the steering in effect at the SOF, and the integrator then
 takes up the shares on their way again. For L = 48, FOFF 4, a loop frequency
-of 2.4% of the symbol rate and the tracking gains the error is 0.018 rad
-(steered offload of ``make unit-carrier``, section 10). It doubles with every step of FOFF
-below that, so a small FOFF with a large loop frequency can cost decisions.
+of 2.4% of the symbol rate and the tracking gains the estimate is 0.018 rad,
+and the worst loop phase rms over 32 symbols at 20 dB is 0.018 rad (steered
+offload of ``make unit-carrier``, section 10). The error doubles with every
+step of FOFF below that, so a small FOFF with a large loop frequency can cost
+decisions.
 
 8 Feedback Record
 =================
