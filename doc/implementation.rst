@@ -22,58 +22,66 @@ placement, because there the synchronized reset is one unbuffered net with
 the fanout of the block. They are timed where the reset tree exists, in each
 layout run and in ``make sta-block`` (section 4).
 
-The current design has not been synthesized as a whole. With the port
-budgets of this release only the register file has been synthesized.
-``make synth-unit-regfile ABC_AREA=1`` gave 100,677 cells (13,753
-flip-flops, 7 macros, 13,488 um^2) and no negative slack, with +1,140.3 ps
-from ports to registers, +410.9 ps from registers to ports and +1,116.4 ps
-between registers.
-
-The other figures of this section and of section 2 are from ``make synth
-ABC_AREA=1`` with the earlier port delays (900 ps on every port) on the
-design at commit a507732. That design precedes the merges of this release's
-latest work, which are the saturated and lost headers, level steps both
-ways, the held 8PSK tail, the reserved header result and the search filter
-at roll-off 0.05. The units were synthesized three at a time beside test
-runs.
+The block has not been synthesized as a whole on one design, and ``make
+synth-units`` has not been run with the current port budgets. Seven units
+were synthesized on the design at commit 047ce4d with ``make
+synth-unit-<unit> ABC_AREA=1``, two at a time except the filter engine,
+whose run took 11 min 34 s and 8.6 GB at its peak in ABC. The timing unit,
+the acquisition controller, the equalizer, the frame synchronizer and
+carrier recovery are being changed in this release and were not synthesized
+on that design.
 
 1.1 Area per Unit
 -----------------
 
-The cells, flip-flops, RAM macros and area of each unit are listed in the
-following table. The area includes the macros.
+The cells, flip-flops, RAM macros and area of the seven units synthesized on
+the design at commit 047ce4d (``make synth-unit-<unit> ABC_AREA=1``) are
+listed in the following table. The area includes the macros.
 
 =================  =========  ==========  ======  ===========
 Unit                   Cells  Flip-flops  Macros  Area (um^2)
 =================  =========  ==========  ======  ===========
-``regfile``          100,677      13,753       7       13,488
-``mixer_bank``       204,044       7,094       0       23,644
-``cic_bank``         212,444      31,177       0       28,982
-``filter_engine``    448,650      36,865      86       73,106
+``regfile``           99,757      13,753       7     13,437.2
+``mixer_bank``       204,044       7,094       0     23,643.5
+``cic_bank``         212,412      31,161       0     28,958.9
+``filter_engine``    449,431      36,865      86     73,007.5
+``header_dec``         3,654         632       0        633.9
+``demapper``          27,882       3,174       0      3,667.6
+``out_buf``           47,735       7,404      16     10,910.2
+seven units        1,044,915     100,083     109    154,258.8
+=================  =========  ==========  ======  ===========
+
+The last figures of the other five units are from ``make synth ABC_AREA=1``
+on the design at commit a507732, with the earlier port delays (900 ps on
+every port), and are listed in the following table. That design precedes
+the saturated and lost headers, level steps both ways, the header-wait
+budget in the symbol domain and the search filter at roll-off 0.05.
+
+=================  =========  ==========  ======  ===========
+Unit                   Cells  Flip-flops  Macros  Area (um^2)
+=================  =========  ==========  ======  ===========
 ``timing``           111,108      13,179       0       14,681
 ``acq_ctrl``          58,410       7,432      16       11,899
 ``equalizer``        215,779      14,299      28       27,886
 ``frame_sync``       221,162      26,518      16       33,567
-``header_dec``         3,666         632       0          630
 ``carrier_rec``       55,039       7,153       0        7,407
-``demapper``          27,882       3,174       0        3,668
-``out_buf``           45,448       6,981      16       10,572
-total              1,704,309     168,257     169      249,528
 =================  =========  ==========  ======  ===========
 
-The units sum to 1.70 million cells, against the plan's early estimate of
-250,000 to 400,000 (no area target is set). The count depends on the mapping
-script. With the speed script the mixer bank came to 154,948 cells and
-19,226 um^2 (before its frequency register, 512 flip-flops fewer) and the
-output buffer to 42,341 cells. The largest contributions are the filter
-engine with its 127-tap RRC filter, the multipliers of the mixer bank (96 of
-them, 32 for the NCO's first-order correction) and of the equalizer, the
-frame synchronizer's two-lane job engine, and the flip-flops of the sixteen
-CIC lanes (four 40-bit integrators and combs per rail, and an 8-pair FIFO
-per lane).
+By this arithmetic, and not by one run, the twelve units come to about 1.71
+million cells, against the plan's early estimate of 250,000 to 400,000 (no
+area target is set). The count depends on the mapping script. With the
+speed script the mixer bank came to 154,948 cells and 19,226 um^2 (before
+its frequency register, 512 flip-flops fewer) and the output buffer to
+42,341 cells. The largest contributions are the filter engine with its
+127-tap RRC filter, the multipliers of the mixer bank (96 of them, 32 for
+the NCO's first-order correction) and of the equalizer, the frame
+synchronizer's two-lane job engine, and the flip-flops of the sixteen CIC
+lanes (four 40-bit integrators and combs per rail, and an 8-pair FIFO per
+lane).
 
 1.2 State in Flip-Flops
 -----------------------
+
 
 The constant tables and the per-carrier state held in flip-flops of the
 register file, mixer bank, CIC bank, header decoder and output buffer were
@@ -95,44 +103,59 @@ flip-flops:
 2 Timing
 ========
 
-On the design at commit a507732 the linked block meets 425 MHz before
-placement with no negative slack on its 192,017 data endpoints. The worst
-path between registers has +276.2 ps, from the carrier key of the filter
-engine's half-band context store (``u_ctx_hb.key_car_q``) to the count of
-the RRC context store (``u_ctx_rrc.cnt_q``). Ports have +511.1 ps from port
-to register (``m_axis_tready`` to the output buffer's ``range_q``) and
-+786.4 ps from register to port (the output RAM's read data to
-``m_axis_tlast``).
+On the design at commit 047ce4d each of the seven units of section 1.1 met
+425 MHz in its own run (``make synth-unit-<unit> ABC_AREA=1``) with the
+current port budgets, at the slow corner before placement. No unit has a
+path from an input to an output. The worst slack of each path group is
+listed in the following table, in ps.
 
-The worst path ending in each unit is listed in the following table. ``make
-synth-units`` writes the ten worst endpoints of every unit to
-``synth-top/timing.rpt`` in the build folder.
+=================  ================  ================  ====================
+Unit               Port to register  Register to port  Register to register
+=================  ================  ================  ====================
+``regfile``                +1,140.3            +408.1              +1,111.4
+``mixer_bank``             +1,202.5            +385.6              +1,280.7
+``cic_bank``                 +943.8            +495.0              +1,470.4
+``filter_engine``            +751.8            +286.8                +178.4
+``header_dec``             +1,331.5            +463.3              +1,310.1
+``demapper``                 +657.2            +468.7              +1,207.9
+``out_buf``                  +322.8            +455.5                +883.2
+=================  ================  ================  ====================
 
-=================  ================  ================================  ==================================
-Unit               Worst slack (ps)  Start point                       End point
-=================  ================  ================================  ==================================
-``regfile``                    +890  port ``psel``                     ``shadow_car_q[0]``
-``mixer_bank``               +1,353  port ``smp_valid``                ``sat_s0``
-``cic_bank``                 +1,307  ``u_regfile/rf_restart_car[0]``   ``order_q[376]``
-``filter_engine``              +276  ``u_ctx_hb.key_car_q[2]``         ``u_ctx_rrc.cnt_q[1]``
-``timing``                     +774  ``u_filter_engine/fe_tag[0]``     ``step_q[239]``
-``acq_ctrl``                   +466  ``u_regfile/rf_restart_car[0]``   ``u_queue.u_ram_flags.rd_data[0]``
-``equalizer``                  +536  ``u_acq_ctrl/u_issue.car_i1[1]``  ``u_fb_ram.rd_data[5]``
-``frame_sync``                 +781  ``u_corr.u_detect.c6_car[1]``     ``u_corr.u_detect.c7_limit[38]``
-``header_dec``               +1,390  ``u_chien.roots[1]``              ``hd_out_bits[16]``
-``carrier_rec``                +985  ``u_pipeline.z_i_s6[10]``         ``u_loop.err_s7[10]``
-``demapper``                 +1,051  ``u_regfile/rf_restart_car[3]``   ``nv_q[136]``
-``out_buf``                    +511  port ``m_axis_tready``            ``range_q``
-=================  ================  ================================  ==================================
+The worst path of each unit is listed in the following table. The timing
+report of a unit run is ``synth-<unit>/timing.rpt`` in the build folder, with
+the ten worst endpoints of each group.
 
-In the units' own runs the ports carried the earlier 900 ps delays, and
-three units failed there on paths that start at a port and end in a
-register, ``acq_ctrl`` by -147.1 ps, the equalizer by -375.6 ps and the
-timing unit by -2.6 ps. In the linked block these paths start at flip-flops
-of the neighbouring units and meet. The current budgets give such paths
-250 ps more (1,653 ps), which covers ``acq_ctrl`` and the timing unit but
-would leave the equalizer's path about 126 ps short, by this arithmetic and
-not by a run.
+=================  ==========  =====================================  ==================================
+Unit               Slack (ps)  Start point                            End point
+=================  ==========  =====================================  ==================================
+``regfile``            +408.1  ``rf_restart_car[2]`` (register)       port ``rf_restart_car[2]``
+``mixer_bank``         +385.6  ``valid_pipe[5]``                      port ``mix_sat[10]``
+``cic_bank``           +495.0  ``cic_valid`` (register)               port ``cic_valid``
+``filter_engine``      +178.4  ``u_ctx_hb.key_car_q[3]``              ``u_ctx_rrc.cnt_q[1]``
+``header_dec``         +463.3  ``hd_out_bits[0]``                     port ``hd_out_code[18]``
+``demapper``           +468.7  ``late_s11[56]``                       port ``dm_skip_car[0]``
+``out_buf``            +322.8  port ``rf_restart_car[1]``             ``head_q[72]``
+=================  ==========  =====================================  ==================================
+
+A path to an output port has the 600 ps that the budgets give a sending run,
+so five of the seven units have their worst slack there. The filter engine's
+worst path, from the carrier key of the half-band context store to the count
+of the RRC context store, joins the same two registers as the worst path of
+the linked block on the design at commit a507732 (+276.2 ps there).
+
+On that design, with the earlier port delays, ``make synth ABC_AREA=1``
+linked the twelve units and met with no negative slack on its 192,017 data
+endpoints.
+
+With the current budgets every unit was also synthesized on its own on the
+design at commit a9f0d59, before the registered outputs of the timing unit,
+the acquisition controller, the CIC bank and the output buffer. The frame
+synchronizer and carrier recovery met there. The equalizer missed by
+-125.6 ps on a path from an input to a register, which is not mended. The
+timing unit (-278.2 ps) and the acquisition controller (-468.1 ps) missed on
+paths from an input straight to an output, and with their outputs registered
+they met at +267.6 ps and +92.7 ps in runs made before that change was
+merged.
 
 3 Layout Runs
 =============
@@ -243,16 +266,17 @@ call).
 
 The 54 runs of ``syn/pnr/runs.mk`` are listed in the following table with
 their size after the flow's synthesis (``make pnr-synth-<run>``) and the
-state of their layout. Sizes marked * were taken on the current design, the
-others on the design before the 127-tap filter. A run marked met has met
-every check, ``header_dec``, ``reset_sync`` and ``tim_mu`` with the current
-budgets (section 3.5) and the others with the earlier port delays
-(section 3.6).
+state of their layout. Sizes marked * were taken on a design of this
+release, the others on the design before the 127-tap filter. Only the runs
+whose layout reads met with the current budgets can be used by ``make
+sta-block`` (section 3.5). A run that met with the earlier port delays
+(section 3.6) has not been laid out again with the current budgets, and its
+layout says so.
 
-==================  =================  =================================  ================================================================  ======================================  ===========================================
+==================  =================  =================================  ================================================================  ======================================  ==================================================================
 Run                 Unit               Top module                         Cut out                                                           Cells                                   Layout
-==================  =================  =================================  ================================================================  ======================================  ===========================================
-``fe_ctx_hb``       ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_hb``)                                                                        4,889 *                                 met (with the engine's own logic)
+==================  =================  =================================  ================================================================  ======================================  ==================================================================
+``fe_ctx_hb``       ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_hb``)                                                                        4,889 * (with the engine's own logic)   not relaid, met with the earlier port delays
 ``fe_top``          ``filter_engine``  ``sir_filter_engine``              all nine children                                                 284 *                                   not laid out
 ``tim_top``         ``timing``         ``sir_timing``                     ``u_farrow_i``, ``u_farrow_q``, ``u_gain``, ``u_loop``, ``u_mu``  46,274 *                                held
 ``fs_corr``         ``frame_sync``     ``sir_fs_corr``                    ``u_window``, ``u_detect``                                        16,921 *                                held
@@ -261,52 +285,52 @@ Run                 Unit               Top module                         Cut ou
 ``acq_ctrl``        ``acq_ctrl``       ``sir_acq_ctrl``                                                                                     49,422                                  held
 ``out_buf``         ``out_buf``        ``sir_out_buf``                                                                                      41,856                                  not laid out
 ``eq_top``          ``equalizer``      ``sir_equalizer``                  ``u_fir``, ``u_tapupd``, ``u_error``, ``u_centre``                44,957 *                                held
-``fe_ctx_rrc``      ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_rrc``)                                                                       30,470 * (with the engine's own logic)  running (with the engine's own logic)
-``fe_ctx_comp``     ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_comp``)                                                                      24,898 * (with the engine's own logic)  running (with the engine's own logic)
-``fe_sched``        ``filter_engine``  ``sir_fe_sched``                                                                                     2,465                                   met
+``fe_ctx_rrc``      ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_rrc``)                                                                       30,470 * (with the engine's own logic)  no result, run not finished
+``fe_ctx_comp``     ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_comp``)                                                                      24,898 * (with the engine's own logic)  no result, run not finished
+``fe_sched``        ``filter_engine``  ``sir_fe_sched``                                                                                     2,465                                   not relaid, met with the earlier port delays
 ``fe_comp``         ``filter_engine``  ``sir_fe_comp``                                                                                      27,040                                  not laid out
-``fe_halfband``     ``filter_engine``  ``sir_fe_halfband``                                                                                  16,712                                  met
+``fe_halfband``     ``filter_engine``  ``sir_fe_halfband``                                                                                  16,712                                  not relaid, met with the earlier port delays
 ``fe_rrc``          ``filter_engine``  ``sir_fe_rrc``                     ``u_fold``, ``u_mac``                                             7,934 *                                 not laid out
-``fe_rrc_fold``     ``filter_engine``  ``sir_fe_fold`` (127 taps)         ``u_window``, ``*.u_pre``                                         132 *                                   met
+``fe_rrc_fold``     ``filter_engine``  ``sir_fe_fold`` (127 taps)         ``u_window``, ``*.u_pre``                                         132 *                                   not relaid, met with the earlier port delays
 ``fe_rrc_window``   ``filter_engine``  ``sir_fe_fold_window`` (127 taps)                                                                    22,088 *                                not laid out
-``fe_rrc_pre``      ``filter_engine``  ``sir_fe_fold_pre`` (127 taps)                                                                       15,140 *                                met
+``fe_rrc_pre``      ``filter_engine``  ``sir_fe_fold_pre`` (127 taps)                                                                       15,140 *                                not relaid, met with the earlier port delays
 ``fe_rrc_mac``      ``filter_engine``  ``sir_fe_mac`` (RRC instance)      ``*.u_part``                                                      9,389 *                                 not laid out
 ``fe_mac_part``     ``filter_engine``  ``sir_fe_mac_part``                                                                                  31,381 *                                stopped in detailed routing (first attempt)
 ``fe_coef``         ``filter_engine``  ``sir_fe_coef``                                                                                      20,777                                  not laid out
 ``fe_inbuf``        ``filter_engine``  ``sir_fe_inbuf``                                                                                     6,263                                   not laid out
 ``tim_loop``        ``timing``         ``sir_timing_loop``                                                                                  27,174                                  held
-``tim_farrow``      ``timing``         ``sir_timing_farrow``                                                                                19,351                                  met
-``tim_gain``        ``timing``         ``sir_timing_gain``                                                                                  5,129                                   met
-``tim_mu``          ``timing``         ``sir_timing_mu``                                                                                    8,955                                   met
+``tim_farrow``      ``timing``         ``sir_timing_farrow``                                                                                19,351                                  not relaid, met with the earlier port delays
+``tim_gain``        ``timing``         ``sir_timing_gain``                                                                                  5,129                                   not relaid, met with the earlier port delays
+``tim_mu``          ``timing``         ``sir_timing_mu``                                                                                    8,955                                   met with the current budgets
 ``fs_top``          ``frame_sync``     ``sir_frame_sync``                 ``u_corr``, ``u_est``                                             25,945 *                                held
 ``fs_lane``         ``frame_sync``     ``sir_fs_lane`` (lane 0)           ``u_jobs``, ``u_derot``                                           39,884 *                                held
 ``fs_lane1``        ``frame_sync``     ``sir_fs_lane`` (lane 1)           ``u_jobs``, ``u_derot``                                           not sized                               held
 ``fs_jobs``         ``frame_sync``     ``sir_fs_jobs`` (lane 0)                                                                             18,351                                  held
 ``fs_jobs1``        ``frame_sync``     ``sir_fs_jobs`` (lane 1)                                                                             not sized                               held
-``fs_derot``        ``frame_sync``     ``sir_fs_derot``                                                                                     13,693                                  met
+``fs_derot``        ``frame_sync``     ``sir_fs_derot``                                                                                     13,693                                  not relaid, met with the earlier port delays
 ``fs_est``          ``frame_sync``     ``sir_fs_est``                     ``g_lane*``                                                       18,986 *                                held
-``eq_fir``          ``equalizer``      ``sir_eq_fir``                     ``*.u_tap``                                                       4,443 *                                 met
+``eq_fir``          ``equalizer``      ``sir_eq_fir``                     ``*.u_tap``                                                       4,443 *                                 not relaid, met with the earlier port delays
 ``eq_fir_tap``      ``equalizer``      ``sir_eq_fir_tap``                                                                                   16,321 *                                held
-``eq_tapupd``       ``equalizer``      ``sir_eq_tapupd``                  ``*.u_slot``                                                      1,183 *                                 met
+``eq_tapupd``       ``equalizer``      ``sir_eq_tapupd``                  ``*.u_slot``                                                      1,183 *                                 not relaid, met with the earlier port delays
 ``eq_tapupd_slot``  ``equalizer``      ``sir_eq_tapupd_slot``                                                                               16,140 *                                held
 ``eq_error``        ``equalizer``      ``sir_eq_error``                                                                                     25,656                                  held
 ``eq_centre``       ``equalizer``      ``sir_eq_centre``                                                                                    25,116 *                                held
 ``cr_top``          ``carrier_rec``    ``sir_carrier_rec``                ``u_blend``, ``u_derotate``                                       33,747 *                                not laid out
 ``cr_blend``        ``carrier_rec``    ``sir_cr_blend``                                                                                     12,630                                  not laid out
-``cr_derotate``     ``carrier_rec``    ``sir_cr_derotate``                                                                                  15,390                                  met
+``cr_derotate``     ``carrier_rec``    ``sir_cr_derotate``                                                                                  15,390                                  not relaid, met with the earlier port delays
 ``rf_top``          ``regfile``        ``sir_regfile``                    ``u_plan``, ``u_stats``, ``u_loop``                               48,878 (before ``u_loop`` was cut out)  held
 ``rf_loop``         ``regfile``        ``sir_rf_loop``                                                                                      not sized                               held
 ``rf_stats``        ``regfile``        ``sir_rf_stats``                                                                                     30,527                                  not laid out
-``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                met
+``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                not relaid, met with the earlier port delays
 ``demapper``        ``demapper``       ``sir_demapper``                                                                                     27,842                                  not laid out
 ``cic_top``         ``cic_bank``       ``sir_cic_bank``                   ``g_lane*``                                                       5,320 *                                 not laid out
 ``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  not laid out
-``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 met
+``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 not relaid, met with the earlier port delays
 ``mix_nco``         ``mixer_bank``     ``sir_nco``                                                                                          6,364                                   not laid out
-``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  not laid out
-``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met
-``reset_sync``      top level          ``sir_reset_sync``                                                                                   5                                       met
-==================  =================  =================================  ================================================================  ======================================  ===========================================
+``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  met, port budgets not known, to be relaid
+``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met with the current budgets before a decoder change, to be relaid
+``reset_sync``      top level          ``sir_reset_sync``                                                                                   5                                       met with the current budgets
+==================  =================  =================================  ================================================================  ======================================  ==================================================================
 
 A run marked held belongs to the acquisition controller, the frame
 synchronizer, the equalizer, the timing unit or the register file, whose RTL
@@ -316,12 +340,21 @@ three runs fit in the memory of the machine beside the other builds. Each
 run gets at most two attempts, and a run that misses gets one fix to its
 config, or a change to its RTL, before the second.
 
+A layout of ``mix_cmul`` met every check on the mixer's current RTL, with
+11,145 cells, +353.7 ps setup and +140.4 ps hold at WC and +473.0 ps and
++41.2 ps at BC. The port budgets it was run with are not known, so it must
+be laid out again before ``make sta-block`` can use it.
+
 3.5 Results with the Current Budgets
 ------------------------------------
 
-The runs in the following table were laid out again with the current
-budgets (``make pnr-<run>``, slack in ps). The setup slack of
-``header_dec`` at WC is set by its registered outputs, which have 600 ps.
+The runs in the following table were laid out with the current budgets
+(``make pnr-<run>``, slack in ps). ``reset_sync`` and ``tim_mu`` were laid
+out on an earlier design of this release, and their top modules are
+unchanged at commit 047ce4d. ``header_dec`` was laid out before the change
+to its reserved-modulation result and must be laid out again. The setup
+slack of ``header_dec`` at WC is set by its registered outputs, which have
+600 ps.
 
 ==============  =====  ========  =======  ========  =======  =================  ======
 Run             Cells  WC setup  WC hold  BC setup  BC hold  Router violations  Result
@@ -338,15 +371,13 @@ The runs in the following table have finished, each from ``make pnr-<run>``
 with the hold margin of 45 ps and the earlier port delays (900 ps maximum on
 every port, 250 ps minimum on inputs and 60 ps on outputs), which did not
 keep the sums of the two rules of section 3.2. Slack is given in ps, and
-cells are counted after layout without fill and tap cells. These runs must
-be laid out again with the current budgets before ``make sta-block`` can use
-them.
+cells are counted after layout without fill and tap cells. None of these
+runs has been laid out again with the current budgets, and each must be
+before ``make sta-block`` can use it.
 
 ===============  ======  ========  =======  ========  =======  =================  ======
 Run               Cells  WC setup  WC hold  BC setup  BC hold  Router violations  Result
 ===============  ======  ========  =======  ========  =======  =================  ======
-``header_dec``    5,992  +1,109.9    +62.1  +1,261.4    +41.5                  0  met
-``tim_mu``        9,110    +808.5   +104.8  +1,169.3    +42.0                  0  met
 ``fe_sched``      8,176     +49.7    +85.3    +296.9    +37.0                  0  met
 ``fs_derot``     18,522    +150.9    +66.5    +341.4    +38.9                  0  met
 ``mix_top``       6,229    +258.8    +53.8    +395.4    +41.2                  0  met
@@ -358,15 +389,13 @@ Run               Cells  WC setup  WC hold  BC setup  BC hold  Router violations
 ``fe_rrc_fold``     319    +268.3   +120.9    +396.5    +41.3                  0  met
 ``eq_tapupd``     2,586    +134.2    +69.0    +307.7    +46.9                  0  met
 ``eq_fir``        4,957  +1,003.1   +112.8  +1,224.3    +41.3                  0  met
-``reset_sync``       18  +1,195.9   +165.6  +1,306.1    +50.7                  0  met
 ``rf_plan``      18,268    +803.7    +85.0  +1,130.8    +39.2                  0  met
 ``fe_ctx_hb``    15,744    +151.4    +65.6    +343.7    +38.2                  0  met
 ===============  ======  ========  =======  ========  =======  =================  ======
 
-``fe_rrc_fold``, ``eq_tapupd``, ``eq_fir`` and ``reset_sync`` were laid out
-from the design at the start of this release's work, and the top modules of
-those runs are unchanged since. ``rf_plan`` met on its first attempt and
-``fe_ctx_hb`` on its second, both on the current design.
+``fe_rrc_fold``, ``eq_tapupd`` and ``eq_fir`` were laid out from the design
+at the start of this release's work. ``rf_plan`` met on its first attempt
+and ``fe_ctx_hb`` on its second, both on a later design of this release.
 
 3.7 Run Configurations and Open Runs
 ------------------------------------
@@ -416,12 +445,13 @@ converge. After 5, 10, 15 and 20 extra iterations 1,956, 1,758, 1,781 and
 between the RRC filter's ports and the macros, and the run was stopped in
 that step. The second run has the core at 25% utilization and places the
 cells at a density of 0.35 (``syn/pnr/fe_ctx_rrc.mk``), to leave room for
-the hold buffers. At the last update of this section it was in the
-clock-tree step. At about 74,000 cells its detailed router can need more
-memory than the machine has beside other runs.
+the hold buffers. It was started, and it has no recorded result. At about
+74,000 cells its detailed router can need more memory than the machine has
+beside other runs.
 
 The config of ``fe_ctx_comp`` sets a core utilization of 30% for the same
-reason as in ``fe_ctx_hb``. Its first run was in the clock-tree step.
+reason as in ``fe_ctx_hb``. Its first run was started, and it has no
+recorded result.
 
 The first run of ``make pnr-fe_mac_part`` (31,381 cells after synthesis)
 ended its global route with +298.0 ps of clock slack and was stopped in
