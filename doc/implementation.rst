@@ -261,6 +261,16 @@ more, because ``fe_ctx_hb`` needs more hold buffers than one call of the
 repair may insert (10,546 in its clock-tree step, 8,024 of them in the first
 call).
 
+The port delays are taken from the clock edge at the clock port of a run,
+while its flip-flops are clocked at the end of its own clock tree. A path
+from an input port therefore needs a hold delay of about the run's clock
+insertion delay, and a path to an output port loses that delay from its
+600 ps. In the clock-tree step of ``make pnr-out_buf`` on the design at
+commit 047ce4d the insertion delay to ``u_pack.in_range_s1`` was 374 ps at
+WC, 10,374 endpoints violated hold before repair, 5,673 hold buffers were
+inserted, and the path from the input ``dm_tag[23]`` to that flip-flop was
+left at -317.5 ps of hold slack.
+
 3.4 Runs
 --------
 
@@ -283,7 +293,7 @@ Run                 Unit               Top module                         Cut ou
 ``fs_corr_window``  ``frame_sync``     ``sir_fs_corr_window``                                                                               30,720 *                                held
 ``fs_corr_detect``  ``frame_sync``     ``sir_fs_corr_detect``                                                                               17,391 *                                held
 ``acq_ctrl``        ``acq_ctrl``       ``sir_acq_ctrl``                                                                                     49,422                                  held
-``out_buf``         ``out_buf``        ``sir_out_buf``                                                                                      41,856                                  not laid out
+``out_buf``         ``out_buf``        ``sir_out_buf``                                                                                      41,856                                  no result, run at 047ce4d not finished
 ``eq_top``          ``equalizer``      ``sir_equalizer``                  ``u_fir``, ``u_tapupd``, ``u_error``, ``u_centre``                44,957 *                                held
 ``fe_ctx_rrc``      ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_rrc``)                                                                       30,470 * (with the engine's own logic)  no result, run not finished
 ``fe_ctx_comp``     ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_comp``)                                                                      24,898 * (with the engine's own logic)  no result, run not finished
