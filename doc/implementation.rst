@@ -23,7 +23,7 @@ the fanout of the block. They are timed where the reset tree exists, in each
 layout run and in ``make sta-block`` (section 4).
 
 The block has not been synthesized as a whole on one design, and ``make
-synth-units`` has not been run with the current port budgets. Seven units
+synth-units`` has no result with the current port budgets. Seven units
 were synthesized on the design at commit 047ce4d with ``make
 synth-unit-<unit> ABC_AREA=1``, two at a time except the filter engine,
 whose run took 11 min 34 s and 8.6 GB at its peak in ABC. The timing unit,
@@ -55,7 +55,8 @@ The last figures of the other five units are from ``make synth ABC_AREA=1``
 on the design at commit a507732, with the earlier port delays (900 ps on
 every port), and are listed in the following table. That design precedes
 the saturated and lost headers, level steps both ways, the header-wait
-budget in the symbol domain and the search filter at roll-off 0.05.
+budget in the symbol domain, the search filter at roll-off 0.05 and the
+timing and issue outputs registered at a restart.
 
 =================  =========  ==========  ======  ===========
 Unit                   Cells  Flip-flops  Macros  Area (um^2)
@@ -81,7 +82,6 @@ lane).
 
 1.2 State in Flip-Flops
 -----------------------
-
 
 The constant tables and the per-carrier state held in flip-flops of the
 register file, mixer bank, CIC bank, header decoder and output buffer were
@@ -277,11 +277,11 @@ left at -317.5 ps of hold slack.
 The 54 runs of ``syn/pnr/runs.mk`` are listed in the following table with
 their size after the flow's synthesis (``make pnr-synth-<run>``) and the
 state of their layout. Sizes marked * were taken on a design of this
-release, the others on the design before the 127-tap filter. Only the runs
-whose layout reads met with the current budgets can be used by ``make
-sta-block`` (section 3.5). A run that met with the earlier port delays
-(section 3.6) has not been laid out again with the current budgets, and its
-layout says so.
+release, the others on the design before the 127-tap filter. ``make
+sta-block`` can use a run only if it was laid out with the current budgets
+on the design being timed (section 3.5). A run that met with the earlier
+port delays (section 3.6) has not been laid out again with the current
+budgets, and its layout says so.
 
 ==================  =================  =================================  ================================================================  ======================================  ==================================================================
 Run                 Unit               Top module                         Cut out                                                           Cells                                   Layout
