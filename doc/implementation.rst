@@ -269,7 +269,8 @@ insertion delay, and a path to an output port loses that delay from its
 commit 047ce4d the insertion delay to ``u_pack.in_range_s1`` was 374 ps at
 WC, 10,374 endpoints violated hold before repair, 5,673 hold buffers were
 inserted, and the path from the input ``dm_tag[23]`` to that flip-flop was
-left at -317.5 ps of hold slack.
+left at -317.5 ps of hold slack. The repair on global-route parasitics then
+inserted 3,574 more hold buffers and met hold with the 45 ps margin.
 
 3.4 Runs
 --------
