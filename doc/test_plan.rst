@@ -1012,15 +1012,16 @@ clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
 
+The two ``top_loops_reacquire_timing_move`` tests were run on the current
+design with ``make test-top TOP_JOBS=2``, each with other tests of their
+file, while other jobs shared the machine.
+
 ``top_header_status_reserved`` was run alone on the current design, and so
 were the three reacquire outage tests, ``top_impair_reacquire_sweep`` by
 itself and the other two together, and the two tests of a clipped header in
 reacquire with ``make test-top TOP_JOBS=2`` while other jobs shared the
-machine. The two ``top_loops_reacquire_timing_move`` tests were run on the
-current design with ``make test-top TOP_JOBS=2``, each with other tests of
-their file, while other jobs shared the machine. The other tests were run
-on an earlier design with ``make test-top TOP_JOBS=2 TOP_TESTS="..."`` of
-their names and the two listed acquisition tests.
+machine. The other tests were run on an earlier design with ``make test-top TOP_JOBS=2
+TOP_TESTS="..."`` of their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
 that the runner printed. The failing ones are listed in
 ``dv/tests/known_issues.txt`` with their outcomes.
@@ -1055,6 +1056,14 @@ Test                                           Result
                                                right
 ``top_impair_reacquire_sweep`` (long)          pass, 96 of 96 runs, 1,272 s on two jobs. Frame 6 is delivered
                                                with no wrong sign in every run, and no later frame is wrong
+``top_loops_reacquire_timing_move``            fail, 49 s. In every run frame 6 is found in reacquire and
+                                               delivered wrong, with 952, 974, 1,048 and 89 of 2,048 signs
+                                               wrong (seeds 3829, 3807, 3823 and 3836), in seed 3829 with no
+                                               slip or lostlock flag. Every later frame is right
+``top_loops_reacquire_timing_move_sweep``      fail, 852 s on two jobs. 12 of 60 runs deliver a wrong frame,
+                                               ten of them frame 6 with 89 to 1,048 of 2,048 signs wrong, one
+                                               frame 7 (8PSK) found first with 13 of 3,072 and one frame 7
+                                               after a right frame 6 with 6 of 3,072
 ``top_header_status_reserved``                 pass, 5.5 s. ``HDR_STATUS`` reads 0x00330004 (``RESULT`` 3,
                                                ``HDR`` 0x30004, ``NCORR`` 0) at data symbol 400 of frame 4,
                                                with ``HDR_FAIL`` +1 and ``HDR_CORR`` +0, and
@@ -1070,14 +1079,6 @@ Test                                           Result
                                                that header and ``sat`` is delivered. The header fails in
                                                108 trials and decodes to the sent word in 31, and every
                                                trial reaches reacquire
-``top_loops_reacquire_timing_move``            fail, 49 s. In every run frame 6 is found in reacquire and
-                                               delivered wrong, with 952, 974, 1,048 and 89 of 2,048 signs
-                                               wrong (seeds 3829, 3807, 3823 and 3836), in seed 3829 with no
-                                               slip or lostlock flag. Every later frame is right
-``top_loops_reacquire_timing_move_sweep``      fail, 852 s on two jobs. 12 of 60 runs deliver a wrong frame,
-                                               ten of them frame 6 with 89 to 1,048 of 2,048 signs wrong, one
-                                               frame 7 (8PSK) found first with 13 of 3,072 and one frame 7
-                                               after a right frame 6 with 6 of 3,072
 =============================================  ============================================================
 
 3 Cover Points
