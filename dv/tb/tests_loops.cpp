@@ -281,8 +281,9 @@ Register reacquire_timing_move_sweep(
 // ----------------------------------------------------------------------------
 // One QPSK carrier at 50 Msym/s, R 2, SPSFRAC 32 and STEP 15790320, the
 // largest STEP inside the plan, with frames of 32 blocks at 13 dB and
-// THRESH 0. The run ends 3,000 symbols past the SOF of frame 1. OVF must
-// read 0 and the OVF event must stay clear.
+// THRESH 0. The run ends 3,000 symbols past the SOF of frame 1. Past the
+// 1024 clocks after the restart OVF must not count and the OVF event must
+// stay clear.
 constexpr int kLongLength = 31;
 constexpr long kPastSof = 3000;
 constexpr uint64_t kRestartExempt = 1100;
