@@ -978,7 +978,7 @@ Test                                           Feature and check
                                                100. The carrier is absent from 100 symbols before the SOF of
                                                frame 5 for 1,000 to 1,060 symbols, so it returns inside frame
                                                5's data with a new phase and its symbol timing moved by 0.45
-                                               to 0.5 symbol, four seeds in child runs. The rule of
+                                               to 0.5 symbol, six seeds in child runs. The rule of
                                                ``top_impair_reacquire_timing_jump`` applies
 ``top_loops_reacquire_timing_move_sweep``      the same with 60 seeds (long run)
 ``top_impair_clip_in_header_reacquire``        20 dB, ``MISS`` = 0, ``HOLD`` = 100, steering on. Frame 4's SOF
@@ -1056,10 +1056,11 @@ Test                                           Result
                                                right
 ``top_impair_reacquire_sweep`` (long)          pass, 96 of 96 runs, 1,272 s on two jobs. Frame 6 is delivered
                                                with no wrong sign in every run, and no later frame is wrong
-``top_loops_reacquire_timing_move``            fail, 49 s. In every run frame 6 is found in reacquire and
-                                               delivered wrong, with 952, 974, 1,048 and 89 of 2,048 signs
-                                               wrong (seeds 3829, 3807, 3823 and 3836), in seed 3829 with no
-                                               slip or lostlock flag. Every later frame is right
+``top_loops_reacquire_timing_move``            fail, 58 s. In four of six runs frame 6 is found in
+                                               reacquire and delivered wrong, with 952, 974, 1,048 and 89 of
+                                               2,048 signs wrong (seeds 3829, 3807, 3823 and 3836), in seed
+                                               3829 with no slip or lostlock flag. Every later frame is right,
+                                               and seeds 3848 and 3810 pass
 ``top_loops_reacquire_timing_move_sweep``      fail, 852 s on two jobs. 12 of 60 runs deliver a wrong frame,
                                                ten of them frame 6 with 89 to 1,048 of 2,048 signs wrong, one
                                                frame 7 (8PSK) found first with 13 of 3,072 and one frame 7

@@ -264,7 +264,7 @@ std::vector<Outage> outage_sweep(const std::vector<uint64_t> &seeds) {
 }
 
 Register reacquire_timing_move("top_loops_reacquire_timing_move", [] {
-  outage_cases("top_loops_reacquire_timing_move", outage_sweep({3829, 3807, 3823, 3836}));
+  outage_cases("top_loops_reacquire_timing_move", outage_sweep({3829, 3807, 3823, 3836, 3848, 3810}));
 });
 
 Register reacquire_timing_move_sweep(
