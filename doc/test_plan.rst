@@ -992,7 +992,7 @@ Test                                           Feature and check
                                                100. The carrier is absent from 100 symbols before the SOF of
                                                frame 5 for 1,000 to 1,060 symbols, so it returns inside frame
                                                5's data with a new phase and its symbol timing moved by 0.45
-                                               to 0.5 symbol, four seeds in child runs. The rule of
+                                               to 0.5 symbol, six seeds in child runs. The rule of
                                                ``top_impair_reacquire_timing_jump`` applies
 ``top_loops_reacquire_timing_move_sweep``      the same with 60 seeds (long run)
 ``top_impair_clip_in_header_reacquire``        20 dB, ``MISS`` = 0, ``HOLD`` = 100, steering on. Frame 4's SOF
@@ -1032,14 +1032,17 @@ clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
 
+The two ``top_loops_reacquire_timing_move`` tests were run on the current
+design with ``make test-top TOP_JOBS=2``, each with other tests of their
+file, while other jobs shared the machine.
+
 ``top_header_status_reserved`` was run alone on the current design, and so
 were the three reacquire outage tests, ``top_impair_reacquire_sweep`` by
 itself and the other two together, and the two tests of a clipped header in
 reacquire with ``make test-top TOP_JOBS=2`` while other jobs shared the
-machine. The two tests of a longer lost frame, the words and gate trials of
-a clipped header in reacquire and the two ``top_loops_reacquire_timing_move``
-tests were run on the current design with ``make test-top TOP_JOBS=2``. The
-other tests were run on an earlier design with ``make test-top TOP_JOBS=2
+machine. The two tests of a longer lost frame and the words and gate trials
+of a clipped header in reacquire were run on the current design with
+``make test-top TOP_JOBS=2``. The other tests were run on an earlier design with ``make test-top TOP_JOBS=2
 TOP_TESTS="..."`` of their names and the two listed acquisition tests.
 The results are listed in the following table with the wall-clock time
 that the runner printed. The failing ones are listed in
@@ -1075,6 +1078,15 @@ Test                                           Result
                                                right
 ``top_impair_reacquire_sweep`` (long)          pass, 96 of 96 runs, 1,272 s on two jobs. Frame 6 is delivered
                                                with no wrong sign in every run, and no later frame is wrong
+``top_loops_reacquire_timing_move``            fail, 58 s. In four of six runs frame 6 is found in
+                                               reacquire and delivered wrong, with 952, 974, 1,048 and 89 of
+                                               2,048 signs wrong (seeds 3829, 3807, 3823 and 3836), in seed
+                                               3829 with no slip or lostlock flag. Every later frame is right,
+                                               and seeds 3848 and 3810 pass
+``top_loops_reacquire_timing_move_sweep``      fail, 852 s on two jobs. 12 of 60 runs deliver a wrong frame,
+                                               ten of them frame 6 with 89 to 1,048 of 2,048 signs wrong, one
+                                               frame 7 (8PSK) found first with 13 of 3,072 and one frame 7
+                                               after a right frame 6 with 6 of 3,072
 ``top_header_status_reserved``                 pass, 5.5 s. ``HDR_STATUS`` reads 0x00330004 (``RESULT`` 3,
                                                ``HDR`` 0x30004, ``NCORR`` 0) at data symbol 400 of frame 4,
                                                with ``HDR_FAIL`` +1 and ``HDR_CORR`` +0, and
@@ -1106,14 +1118,6 @@ Test                                           Result
                                                a frame with that header and ``sat`` is delivered. In the
                                                probe of 72 trials the header failed in 54, decoded to the
                                                sent word in 16 and to a word never sent in 2
-``top_loops_reacquire_timing_move``            fail, 49 s. In every run frame 6 is found in reacquire and
-                                               delivered wrong, with 952, 974, 1,048 and 89 of 2,048 signs
-                                               wrong (seeds 3829, 3807, 3823 and 3836), in seed 3829 with no
-                                               slip or lostlock flag. Every later frame is right
-``top_loops_reacquire_timing_move_sweep``      fail, 852 s on two jobs. 12 of 60 runs deliver a wrong frame,
-                                               ten of them frame 6 with 89 to 1,048 of 2,048 signs wrong, one
-                                               frame 7 (8PSK) found first with 13 of 3,072 and one frame 7
-                                               after a right frame 6 with 6 of 3,072
 =============================================  ============================================================
 
 3 Cover Points
