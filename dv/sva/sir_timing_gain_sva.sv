@@ -11,7 +11,10 @@ module sir_timing_gain_sva (
     input wire [ 3:0] out_car_s13,
     input wire [47:0] shift_q,
     input wire [15:0] raise_q,
-    input wire [15:0] lower_q
+    input wire [15:0] lower_q,
+    input wire        decide_s17,
+    input wire [ 3:0] car_s17,
+    input wire        lost_s17
 );
 
   default clocking cb @(posedge clk);
@@ -50,6 +53,10 @@ module sir_timing_gain_sva (
       wire       applied = applied_prev && (applied_car_prev == k);
       wire       restarted = restart_prev && (restart_car_prev == k);
 
+      // no raise is decided while the carrier is lost
+      a_no_raise_lost :
+      assert property (decide_s17 && lost_s17 && (car_s17 == k) |=> !raise_q[k]);
+
       // a pending decision is a raise or a lower, never both
       a_one_decision :
       assert property (!(raise_q[k] && lower_q[k]));
@@ -83,5 +90,8 @@ bind sir_timing_gain sir_timing_gain_sva u_sir_timing_gain_sva (
     .out_car_s13     (out_car_s13),
     .shift_q         (shift_q),
     .raise_q         (raise_q),
-    .lower_q         (lower_q)
+    .lower_q         (lower_q),
+    .decide_s17      (decide_s17),
+    .car_s17         (car_s17),
+    .lost_s17        (lost_s17)
 );

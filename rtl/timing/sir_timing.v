@@ -367,6 +367,7 @@ module sir_timing (
   wire [         15:0] mu_s5;
   wire                 track_s13;
   wire                 fresh_s13;
+  wire                 lost_s13;
 
   sir_timing_mu u_mu (
       .clk    (clk),
@@ -471,6 +472,7 @@ module sir_timing (
   wire [TIM_SYM_W-1:0] lvl_sym_s16;
   wire                 lvl_clip_s16;
   wire                 lvl_fast_s16;
+  wire                 lvl_lost_s16;
   wire [         31:0] lvl_pwr_s16;
 
   sir_timing_loop u_loop (
@@ -488,6 +490,7 @@ module sir_timing (
       .out_sym_s13     (sym_s13),
       .out_track_s13   (track_s13),
       .out_fresh_s13  (fresh_s13),
+      .out_lost_s13    (lost_s13),
       .out_sat_s13     (sat_s13),
       .out_i_s13       (y_i_s13),
       .out_q_s13       (y_q_s13),
@@ -500,6 +503,7 @@ module sir_timing (
       .lvl_sym_s16     (lvl_sym_s16),
       .lvl_clip_s16    (lvl_clip_s16),
       .lvl_fast_s16    (lvl_fast_s16),
+      .lvl_lost_s16    (lvl_lost_s16),
       .lvl_pwr_s16     (lvl_pwr_s16),
       .stat_car        (rf_stat_car),
       .stat_corr       (tim_stat_corr)
@@ -518,6 +522,7 @@ module sir_timing (
       .lvl_sym_s16     (lvl_sym_s16),
       .lvl_clip_s16    (lvl_clip_s16),
       .lvl_fast_s16    (lvl_fast_s16),
+      .lvl_lost_s16    (lvl_lost_s16),
       .lvl_pwr_s16     (lvl_pwr_s16),
       .out_valid_s13   (live_s13),
       .out_car_s13     (car_s13),
@@ -551,6 +556,7 @@ module sir_timing (
       .bend_gen_s13    (gen_s13),
       .track_s13       (track_s13),
       .fresh_s13      (fresh_s13),
+      .lost_s13        (lost_s13),
       .tim_mode_valid  (tim_mode_valid),
       .tim_mode_car    (tim_mode_car),
       .tim_mode_gen    (tim_mode_gen),

@@ -12,6 +12,7 @@ module sir_timing_gain (
     lvl_sym_s16,
     lvl_clip_s16,
     lvl_fast_s16,
+    lvl_lost_s16,
     lvl_pwr_s16,
     out_valid_s13,
     out_car_s13,
@@ -56,6 +57,7 @@ module sir_timing_gain (
   input wire [TIM_SYM_W-1:0] lvl_sym_s16;
   input wire lvl_clip_s16;
   input wire lvl_fast_s16;
+  input wire lvl_lost_s16;
   input wire [PW-1:0] lvl_pwr_s16;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
@@ -96,6 +98,7 @@ module sir_timing_gain (
   reg                 decide_s17;
   reg [SIR_CAR_W-1:0] car_s17;
   reg [       PW-1:0] level_s17;
+  reg                 lost_s17;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,6 +112,7 @@ module sir_timing_gain (
   always @(posedge clk) begin
     car_s17   <= lvl_car_s16;
     level_s17 <= level_next_s16;
+    lost_s17  <= lvl_lost_s16;
   end
 
   // ==========================================================================
@@ -138,7 +142,7 @@ module sir_timing_gain (
                                           $signed({{(LEAD_W - SHIFT_W + 1) {shift_s17[SHIFT_W-1]}}, shift_s17, 1'b0});
   wire cut_s17 = shift_s17[SHIFT_W-1];
   wire boost_s17 = !cut_s17 && (shift_s17 != {SHIFT_W{1'b0}});
-  wire raise_s17 = (shift_s17 != SHIFT_MAX) &&
+  wire raise_s17 = !lost_s17 && (shift_s17 != SHIFT_MAX) &&
                    ((out_lead_s17 <= RAISE_MAX) || (cut_s17 && (out_lead_s17 <= RAISE_MAX_CUT)));
   wire lower_s17 = (shift_s17 != SHIFT_MIN) &&
                    (boost_s17 ? (out_lead_s17 >= LOWER_MIN) : (out_lead_s17 >= LOWER_MIN_CUT));

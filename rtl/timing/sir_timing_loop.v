@@ -17,6 +17,7 @@ module sir_timing_loop (
     out_sym_s13,
     out_track_s13,
     out_fresh_s13,
+    out_lost_s13,
     out_sat_s13,
     out_i_s13,
     out_q_s13,
@@ -29,6 +30,7 @@ module sir_timing_loop (
     lvl_sym_s16,
     lvl_clip_s16,
     lvl_fast_s16,
+    lvl_lost_s16,
     lvl_pwr_s16,
     stat_car,
     stat_corr
@@ -69,6 +71,7 @@ module sir_timing_loop (
   input wire [TIM_SYM_W-1:0] out_sym_s13;
   input wire out_track_s13;
   input wire out_fresh_s13;
+  input wire out_lost_s13;
   input wire out_sat_s13;
   input wire [SIR_SMP_W-1:0] out_i_s13;
   input wire [SIR_SMP_W-1:0] out_q_s13;
@@ -81,6 +84,7 @@ module sir_timing_loop (
   output wire [TIM_SYM_W-1:0] lvl_sym_s16;
   output wire lvl_clip_s16;
   output wire lvl_fast_s16;
+  output wire lvl_lost_s16;
   output wire [TIM_PWR_W-1:0] lvl_pwr_s16;
   input wire [SIR_CAR_W-1:0] stat_car;
   output wire [TIM_CORR_W-1:0] stat_corr;
@@ -310,6 +314,7 @@ module sir_timing_loop (
   reg                        track_s14;
   reg                        pull_s14;
   reg                        fast_s14;
+  reg                        lost_s14;
   reg                        clip_s14;
   reg signed [         SW:0] diff_i_s14;
   reg signed [         SW:0] diff_q_s14;
@@ -335,6 +340,7 @@ module sir_timing_loop (
     track_s14  <= out_track_s13;
     pull_s14   <= pull_s13;
     fast_s14   <= !warmed_s13;
+    lost_s14   <= out_lost_s13;
     clip_s14   <= out_sat_s13;
     diff_i_s14 <= diff_i_s13;
     diff_q_s14 <= diff_q_s13;
@@ -356,6 +362,7 @@ module sir_timing_loop (
   reg                         track_s15;
   reg                         pull_s15;
   reg                         fast_s15;
+  reg                         lost_s15;
   reg                         clip_s15;
   reg signed  [       2*SW:0] ted_i_s15;
   reg signed  [       2*SW:0] ted_q_s15;
@@ -382,6 +389,7 @@ module sir_timing_loop (
     track_s15  <= track_s14;
     pull_s15   <= pull_s14;
     fast_s15   <= fast_s14;
+    lost_s15   <= lost_s14;
     clip_s15   <= clip_s14;
     ted_i_s15  <= diff_i_s14 * mid_i_s14;
     ted_q_s15  <= diff_q_s14 * mid_q_s14;
@@ -401,6 +409,7 @@ module sir_timing_loop (
   reg track_s16;
   reg pull_s16;
   reg fast_s16;
+  reg lost_s16;
   reg clip_s16;
   reg signed [2*SW+1:0] ted_s16;
   reg [PW-1:0] pwr_s16;
@@ -476,6 +485,7 @@ module sir_timing_loop (
     track_s16  <= track_s15;
     pull_s16   <= pull_s15;
     fast_s16   <= fast_s15;
+    lost_s16   <= lost_s15;
     clip_s16   <= clip_s15;
     ted_s16    <= ted_sum_s15;
     pwr_s16    <= pwr_sum_s15[2*SW:1];
@@ -542,6 +552,7 @@ module sir_timing_loop (
   assign lvl_sym_s16   = sym_s16;
   assign lvl_clip_s16  = clip_s16;
   assign lvl_fast_s16  = fast_s16;
+  assign lvl_lost_s16  = lost_s16;
   assign lvl_pwr_s16   = pwr_s16;
 
   reg                          valid_s17;
@@ -572,7 +583,7 @@ module sir_timing_loop (
     prop_shift_s17 <= base_sh_s16 + {1'b0, kp_s16};
     inc_shift_s17  <= base_sh_s16 + {1'b0, ki_s16};
     off_p_s17   <= frozen_s16 || (kp_field_s16 == TIM_GAIN_OFF);
-    off_i_s17   <= frozen_s16 || (ki_field_s16 == TIM_GAIN_OFF);
+    off_i_s17   <= frozen_s16 || lost_s16 || (ki_field_s16 == TIM_GAIN_OFF);
   end
 
   // ==========================================================================

@@ -21,6 +21,7 @@ module sir_timing_mode (
     bend_gen_s13,
     track_s13,
     fresh_s13,
+    lost_s13,
     tim_mode_valid,
     tim_mode_car,
     tim_mode_gen,
@@ -58,6 +59,7 @@ module sir_timing_mode (
   input wire [SIR_GEN_W-1:0] bend_gen_s13;
   output wire track_s13;
   output wire fresh_s13;
+  output wire lost_s13;
   output reg tim_mode_valid;
   output reg [SIR_CAR_W-1:0] tim_mode_car;
   output reg [SIR_GEN_W-1:0] tim_mode_gen;
@@ -117,6 +119,34 @@ module sir_timing_mode (
   // bit kept.
   assign fresh_s13  = apply_s13 && ((bits_s13[BIT_FOUND] && !next_s13[BIT_FOUND]) ||
                                     (bits_s13[BIT_TRACK] && !next_s13[BIT_TRACK]));
+
+  // ==========================================================================
+  // Reacquire after a lock
+  // ==========================================================================
+  // The carrier counts as lost from an entry to reacquire until frame lock
+  // or a return to search. The carrier may be absent, so the loop integrator
+  // is held and the level step is not raised, because either would follow
+  // the noise and meet the returning carrier off its clock and level.
+  reg  [NC-1:0] lost_q;
+
+  wire enter_s13 = apply_s13 && bits_s13[BIT_TRACK] && !next_s13[BIT_TRACK] && next_s13[BIT_FOUND];
+  wire leave_s13 = apply_s13 && (next_s13[BIT_TRACK] || !next_s13[BIT_FOUND]);
+  wire lost_new_s13 = enter_s13 || (lost_q[out_car_s13] && !leave_s13);
+
+  assign lost_s13 = lost_new_s13;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= {NC{1'b0}};
+    end else begin
+      if (ontime_s13) begin
+        lost_q[out_car_s13] <= lost_new_s13;
+      end
+      if (rf_restart_valid) begin
+        lost_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
 
   // ==========================================================================
   // Symbol count and burst ends

@@ -148,6 +148,7 @@ module automatic tb_timing;
     bit track;
     bit wide;
     bit found;
+    bit lost;
     int bends;
     longint inputs;
     longint level;
@@ -160,6 +161,7 @@ module automatic tb_timing;
   ref_t ref_state[NC];
   longint integ_log[NC][$];
   real when_log[NC][$];
+  int gain_log[NC][$];
   longint ref_cfg_step[NC];
   int ref_cfg_kp[NC];
   int ref_cfg_ki[NC];
@@ -214,6 +216,7 @@ module automatic tb_timing;
     blank.track = 0;
     blank.wide = 0;
     blank.found = 0;
+    blank.lost = 0;
     blank.bends = 0;
     blank.inputs = 0;
     ref_state[car] = blank;
@@ -321,6 +324,9 @@ module automatic tb_timing;
         // return to search or entry to reacquire: warm-up and pull-in gear
         // again from this symbol
         if ((s.found && !s.pend_mode[SIR_MODE_FOUND]) || (s.track && !s.pend_mode[SIR_MODE_TRACK])) s.warm = 0;
+        // lost from an entry to reacquire until frame lock or search
+        if (s.track && !s.pend_mode[SIR_MODE_TRACK] && s.pend_mode[SIR_MODE_FOUND]) s.lost = 1;
+        else if (s.pend_mode[SIR_MODE_TRACK] || !s.pend_mode[SIR_MODE_FOUND]) s.lost = 0;
         s.track = s.pend_mode[SIR_MODE_TRACK];
         s.pend_valid = 0;
         s.found = s.pend_mode[SIR_MODE_FOUND];
@@ -360,7 +366,7 @@ module automatic tb_timing;
       end
       prop = (frozen || kp == 15) ? 0 : clamp(wide >>> (shift + (pull ? pull_shift(kp, 4) : kp)),
                                               -1048576, 1048576);
-      inc  = (frozen || ki == 15) ? 0 : clamp(wide >>> (shift + ki), -1048576, 1048576);
+      inc  = (frozen || s.lost || ki == 15) ? 0 : clamp(wide >>> (shift + ki), -1048576, 1048576);
       s.ring[o.sym] = clamp(s.integ + inc + prop, -524288, 524288);
       s.integ = clamp(s.integ + inc, -bound, bound);
       integ_log[car].push_back(s.integ);
@@ -388,7 +394,10 @@ module automatic tb_timing;
       s.gain += s.gain_step;
       s.gain_step = 0;
     end
-    if (o.ontime) s.ontimes++;
+    if (o.ontime) begin
+      gain_log[car].push_back(s.gain);
+      s.ontimes++;
+    end
     if (s.gain >= 0) begin
       o.i = int'(clamp(longint'(o.i) <<< s.gain, -32768, 32767));
       o.q = int'(clamp(longint'(o.q) <<< s.gain, -32768, 32767));
@@ -402,7 +411,7 @@ module automatic tb_timing;
       if (!raw.sat) s.level = s.level - (s.level >> weight) + (pwr >> weight);
       if (raw.sym == 0 && !s.fast) begin
         int lead = lead_one(s.level) + 2 * s.gain;
-        bit raise = s.gain < 3 && (lead <= 20 || (s.gain < 0 && lead <= 22));
+        bit raise = !s.lost && s.gain < 3 && (lead <= 20 || (s.gain < 0 && lead <= 22));
         bit lower = s.gain > -3 && (s.gain > 0 ? lead >= 25 : lead >= 26);
         s.gain_step = raise ? 1 : lower ? -1 : 0;
       end
@@ -659,6 +668,7 @@ module automatic tb_timing;
     relay_got = {};
     for (int c = 0; c < NC; c++) begin
       when_log[c] = {};
+      gain_log[c] = {};
       expect_q[c] = {};
       bend_expect[c] = {};
       exp_count[c] = 0;
@@ -1101,8 +1111,10 @@ module automatic tb_timing;
     gear_case();
     pull_in_restart(0);
     pull_in_restart(2);
-    fresh_start_case("return to search", 1 << SIR_MODE_FOUND, 0);
-    fresh_start_case("entry to reacquire", (1 << SIR_MODE_FOUND) | (1 << SIR_MODE_TRACK), 1 << SIR_MODE_FOUND);
+    fresh_start_case("return to search", 1 << SIR_MODE_FOUND, 0, 0);
+    fresh_start_case("entry to reacquire", (1 << SIR_MODE_FOUND) | (1 << SIR_MODE_TRACK), 1 << SIR_MODE_FOUND,
+                     2000);
+    outage_in_reacquire();
 
     // ------------------------------------------------------------------------
     // Detector gain over the level range
@@ -1366,11 +1378,18 @@ module automatic tb_timing;
   // 1000, where a mode event takes it to search or to reacquire. The
   // reference without that event sets the last level step later than 128
   // samples after the drop, and the unit must match the reference with it
-  // bit-exactly and take its last step within 128 samples.
-  task automatic fresh_start_case(input string name, input int found_mode, input int drop_mode);
+  // bit-exactly. After a return to search the last step comes within 128
+  // samples of the drop. In reacquire no step is raised, and the carrier,
+  // found again at symbol lock_at, takes its last step within 128 samples
+  // of that frame lock.
+  task automatic fresh_start_case(input string name, input int found_mode, input int drop_mode,
+                                  input int lock_at);
     int drop = 1000;
     int late_step = 0;
     int late_gain = 0;
+    int from = (lock_at > 0) ? lock_at : drop;
+    int raised = 0;
+    string mark;
     restart_all();
     set_cfg(7, step_of(2.125), 7, 14, 0);
     make_psk(7, 6400, 2.125, 0.3, 3900.0, 83, xa_i, xa_q, 0.05, 99.0);
@@ -1384,6 +1403,7 @@ module automatic tb_timing;
         push_burst(7, xa_i, xa_q, n, 32, 0);
         if (n == 256) add_event(7, 200, found_mode, 0, 0);
         if (pass == 1 && n == 1024) add_event(7, drop, drop_mode, 0, 0);
+        if (pass == 1 && lock_at > 0 && n == 2400) add_event(7, lock_at, found_mode, 0, 0);
       end
       restart_marks = {};
       if (pass == 0) begin
@@ -1394,12 +1414,70 @@ module automatic tb_timing;
         run_case(name, 0);
       end
     end
-    $display("%s: gain %0d, last step %0d on-time samples after the drop (%0d without the event)", name,
-             ref_state[7].gain, ref_state[7].gain_last - drop, late_step - drop);
+    for (int k = drop; k < from && k < gain_log[7].size(); k++) begin
+      if (gain_log[7][k] > 0) raised++;
+    end
+    mark = (lock_at > 0) ? "frame lock" : "drop";
+    $display("%s: gain %0d, last step %0d on-time samples after the %s (%0d after the drop without the event)",
+             name, ref_state[7].gain, ref_state[7].gain_last - from, mark, late_step - drop);
     check(ref_state[7].gain == late_gain && ref_state[7].gain > 0,
           {name, ": same final step as without the event"});
-    check(ref_state[7].gain_last - drop <= 128, {name, ": last step within 128 on-time samples"});
+    check(ref_state[7].gain_last - from <= 128, {name, ": last step within 128 on-time samples"});
     check(late_step - drop > 128, {name, ": the reference without the event steps later"});
+    check(gain_log[7].size() > from && raised == 0, {name, ": no step raised before the frame lock"});
+  endtask
+
+  // Outage in reacquire: a carrier with a 100 ppm clock error, in frame lock
+  // from symbol 200, falls by 20 dB at on-time sample 1000, where it enters
+  // reacquire, and comes back at its level at sample 2000. Frame lock follows
+  // at sample 2400. The integrator must keep its value and the step must
+  // stay at 0 through reacquire, so the returning carrier meets the clock
+  // and level it left with.
+  task automatic outage_in_reacquire();
+    int gone = 1000;
+    int back = 2000;
+    int relock = 2400;
+    int raised = 0;
+    int moved = 0;
+    real sum = 0.0;
+    real rms;
+    string name = "outage in reacquire";
+    restart_all();
+    set_cfg(7, step_of(2.125), 7, 14, 3);
+    make_psk(7, 6400, 2.125 / 1.0001, 0.3, 3900.0, 89, xa_i, xa_q, 0.35, 20.0);
+    for (int n = int'(gone * 2.125); n < int'(back * 2.125); n++) begin
+      xa_i[n] = xa_i[n] / 10;
+      xa_q[n] = xa_q[n] / 10;
+    end
+    stim = {};
+    for (int n = 0; n < 6400; n += 32) begin
+      push_burst(7, xa_i, xa_q, n, 32, 0);
+      if (n == 256) add_event(7, 200, (1 << SIR_MODE_FOUND) | (1 << SIR_MODE_TRACK), 0, 0);
+      if (n == 1024) add_event(7, gone, 1 << SIR_MODE_FOUND, 0, 0);
+      if (n == 3200) add_event(7, relock, (1 << SIR_MODE_FOUND) | (1 << SIR_MODE_TRACK), 0, 0);
+    end
+    restart_marks = {};
+    ontime_log_i = {};
+    ontime_log_q = {};
+    log_car = 7;
+    integ_log[7] = {};
+    run_case(name, 0);
+    log_car = -1;
+    for (int k = gone; k < relock && k < gain_log[7].size(); k++) begin
+      if (gain_log[7][k] != 0) raised++;
+      if (integ_log[7][k] != integ_log[7][gone-1]) moved++;
+    end
+    for (int k = back; k < back + 100 && k < ontime_log_i.size(); k++) begin
+      sum += $itor(ontime_log_i[k]) * ontime_log_i[k] + $itor(ontime_log_q[k]) * ontime_log_q[k];
+    end
+    rms = $sqrt(sum / 100.0);
+    $display("%s: integrator %0d at the entry, %0d on-time samples off it and %0d off step 0 in reacquire, on-time rms %0.0f after the return",
+             name, integ_log[7][gone-1], moved, raised, rms);
+    check(gain_log[7].size() > relock && raised == 0, {name, ": step 0 through the outage"});
+    check(integ_log[7].size() > relock && moved == 0 && integ_log[7][gone-1] != 0,
+          {name, ": integrator held through the outage"});
+    check(ontime_log_i.size() >= back + 100 && rms >= 2048.0 && rms < 11585.0,
+          {name, ": rms in the window after the return"});
   endtask
 
   // restart case: expectations before and after the restart
