@@ -19,7 +19,13 @@ a small drift short of that limit, so a shift in lock is made only for a
 drift that the leakage cannot hold. The tap with the most energy is reported
 for the loop status register ``EQ_MAIN``.
 
-The unit is a seven-stage pipeline without stalls. The issue rules give it at
+The unit is a seven-stage pipeline without stalls behind a port register.
+Every input except ``rf_stat_car`` is registered at the port (of ``rf_cfg``
+only the fields ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK``) and used from the next
+clock, so the unit sees its pairs, records, barriers, restarts, generations
+and settings one clock after its ports, all in the same order.
+In this document a pair is accepted in the clock after it is on the port.
+The issue rules give the unit at
 most one pair every two clocks and one pair of a carrier every eight clocks.
 The filter and the tap update each use 16 real multipliers for four taps and
 handle taps 0 to 3 in the first clock after an input and taps 4 to 7 in the
@@ -86,7 +92,8 @@ offset (section 3.1):
 
 The centre tap is w3, on the on-time sample of symbol s + o. The output y(s)
 is computed when the pair with ``seq`` s + 3 (``SIR_EQ_LOOKAHEAD``) arrives
-and leaves 6 clocks after that pair is accepted, with the tag of pair s. The
+and leaves 6 clocks after that pair is accepted (7 clocks after it is on
+the port), with the tag of pair s. The
 first three pairs after a restart produce no output. A restart sets w3 to
 one, every other tap to zero and the offset to zero. The first output of a
 carrier then equals the on-time sample of its first pair.
@@ -107,7 +114,7 @@ Quantity                               Value
 =====================================  =================================================
 window offset o                        -3 to +1 symbols, 0 after a restart
 latency, input pair to output symbol   3 symbols (output s when pair s + 3 arrives),
-                                       plus 6 clocks, at every offset
+                                       plus 7 clocks from the port, at every offset
 latency in the tag                     ``SIR_TAG_EQLAT`` set on every output
 look-ahead for the header barrier      ``SIR_EQ_LOOKAHEAD`` = 3 symbols
 shifts within the range                3 towards older and 1 towards newer samples
@@ -174,8 +181,9 @@ window closed                           at pair B, and by a restart
 
 The detection is completed by the first header symbol FD - 36, the output of
 pair B - 36, and ``fs_bar`` follows that output by the 10 clocks of the frame
-synchronizer. The next pair of the carrier can reach its write-back 8 clocks
-after pair B - 36, before the barrier, so the window starts one pair later,
+synchronizer and reaches the unit one clock later, through the port
+register. The next pair of the carrier can reach its write-back 8 clocks
+after that output, before the barrier, so the window starts one pair later,
 at B - 34, which always follows the barrier. Deferring pair B - 35 only when
 the barrier has already arrived would make the taps depend on the traffic of
 other carriers (section 1). A shift made at the write-back of pair B - 36 or
@@ -255,7 +263,8 @@ The update of tap k is
 where ``step`` is ``EQ_CMA`` for a CMA error and ``EQ_LMS`` for an LMS error,
 ``clip`` limits d_k to the range of a tap, and the leak term is zero when
 ``EQ_LEAK`` is 0. The step size is thus 2^-step in natural units. Leakage
-applies at every update, with or without an error.
+applies at every update, with or without an error. For a CMA error ``leak``
+is ``EQ_LEAK``. For an LMS error it is ``EQ_LEAK + a`` (section 4.3.1).
 
 The LMS step sets the excess error of decision-directed operation, which
 dominates the 8PSK implementation loss at large steps. The tests therefore
@@ -266,14 +275,57 @@ tag is set on any pair from s-6+o to s+3. These are the pairs of the
 regressor, the pairs between it and the current input, and the current
 input. A carrier under saturation keeps its taps and its leakage stops.
 
+4.3.1 Leakage and Input Level
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The LMS update acts on the taps at a rate proportional to the power of the
+input, while the leakage acts at its own fixed rate. Against a fixed leakage
+the taps settle with a gain short of their unit by about
+2^-leak / (2^-step P), P being the input power in natural units, so a
+carrier 6 dB lower would settle with four times the deficit. For an LMS
+error the leakage is therefore lowered by one step for every halving of the
+input power below samples of about 4096, the output unit, which holds the
+deficit between a half and the whole of its value at that level. Above it
+the leakage is ``EQ_LEAK``, and the deficit is smaller. CMA acts only until
+decision-directed operation and keeps ``EQ_LEAK``.
+
+The level is a per-carrier average over both samples of the input pairs,
+kept in the history word. Both samples are taken because the LMS step
+follows the power of the whole regressor, which a timing offset moves
+between the midpoint and the on-time sample. With |x| = max(|i|, |q|) +
+(min(|i|, |q|) >> 1) for a sample x:
+
+::
+
+  m = (|mid| + |on|) >> 1
+  A = A - (A >> 6) + m                      pair without sat
+  A unchanged                               pair with sat
+
+A is 0 after a restart and is updated by every accepted pair. The update of
+the pair uses A as read, before the pair's own term. With E the position of
+the leading one of A (E at least 3, L = 0 for A below 8) and h set when the
+three bits below it are at least 011 (a mantissa of 1.375, near the square
+root of two), L = 2E + h is about twice the base-2 logarithm of A, and
+
+::
+
+  a = min(7, max(0, 36 - L))
+
+An average of 2^18 corresponds to samples of about 4096 in magnitude. The tap
+update applies the leak with the shift ``EQ_LEAK + a`` (up to 22), so every
+value of ``EQ_LEAK`` from 1 to 15 gives a leakage, and 0 gives none at any
+level. The outer-tap leakage of section 4.5 is not scaled.
+
 4.4 Feedback timing
 -------------------
 
 The record of output s-4 is read when the pair s+3 is accepted. Records must
-therefore arrive at least one clock before that pair. Because a carrier's
-pairs are at least 8 clocks apart and its output s-4 leaves 6 clocks after
-pair s-1, the path from ``eq_valid`` through the frame synchronizer and
-carrier recovery to ``cr_fb_valid`` must take at most 25 clocks. A later
+therefore reach the port at least one clock before that pair. Because a
+carrier's pairs are at least 8 clocks apart and its output s-4 leaves 7
+clocks after pair s-1 is on the port, the path from ``eq_valid`` through the
+frame synchronizer and carrier recovery to ``cr_fb_valid`` must take at most
+24 clocks. It takes 16, the 10 clocks of the frame synchronizer and the 6
+of carrier recovery. A later
 record is treated as absent, and which records are late would then depend on
 the traffic of other carriers.
 
@@ -409,11 +461,11 @@ index is presented. It is read as ``EQ_MAIN`` (Interface, section 5.6).
 6 Restart and Generations
 =========================
 
-A restart of carrier k clears, in the clock of ``rf_restart_valid``, the
-count of its inputs and the valid bits of its record slots. A clear wins over
+A restart of carrier k clears, in the clock after ``rf_restart_valid``, in
+which it leaves the port register, the count of its inputs and the valid bits of its record slots. A clear wins over
 an update in the same clock. Items of k that are in the pipeline are dropped
 at every stage and write nothing back. The next pair of k reads the default
-context: unit centre tap, zero history, zero past outputs, no pending
+context: unit centre tap, zero history and input level, zero past outputs, no pending
 error, no skipped updates, window offset 0 and no range flag. The shift decision and leakage flag of k are
 cleared, its deferral window is closed, it is no longer framed and its main
 tap is set to 3 in the same clock. A barrier of another generation is ignored. Pairs whose generation differs from
@@ -429,8 +481,9 @@ the input. They are listed in the following table.
 ===============  ==============  ====================================  ==========
 Store            Size            Contents                              Written
 ===============  ==============  ====================================  ==========
-history          16 x 852 bits   pairs s-9 to s+2, tags of s to s+2,   stage 1
-                                 sat flags of the pairs
+history          16 x 874 bits   pairs s-9 to s+2, tags of s to s+2,   stage 1
+                                 sat flags of the pairs, input level
+                                 A
 taps             16 x 397 bits   eight complex 24-bit taps, count of   stage 6
                                  updates still skipped after a shift,
                                  window offset, count of outputs
@@ -488,7 +541,7 @@ earlier                dB, LMS 2^-9, CMA 2^-9, leak 2^-12, records     its own s
                                                                        idle carrier reads 3, centre at
                                                                        most 1.11 and 1.12 taps off
                                                                        (below 1.5), decision error at
-                                                                       most 0.143 and 0.144 per 250
+                                                                       most 0.143 and 0.145 per 250
                                                                        outputs (below 0.15), the later
                                                                        case bit-identical when run
                                                                        again beside carrier 3 at
@@ -531,6 +584,10 @@ unframed               as scripted shifts, carrier not framed,         2 shifts,
                        decisions after pairs 40 (newer) and 80         to the model, outputs 39 to 78
                        (older), 200 pairs                              repeat the symbol before them,
                                                                        no flag and no range pulse
+level                  QPSK, input gains 0.5, 1.0 and 1.8, CMA 2^-7,   mean modulus 0.980, 0.981 and
+                       LMS 2^-9, leak 2^-13, records from the first    0.988 over the last 2000
+                       output, 16000 symbols each                      outputs (each above 0.95, gain
+                                                                       0.5 within 0.02 of gain 1.0)
 =====================  ==============================================  ===============================
 
 The drift and held cases run in DD-LMS from the first output, so every

@@ -159,7 +159,7 @@ fs_bar                 Takes effect at issue from the second clock after the pul
 hd_out                 Fixed latency of 8 clocks from ``hd_in``, one header per clock.
 fs_nv                  Applied by the demapper at the carrier's next symbol with the
                        ``first`` tag bit, so it is sent before that symbol arrives.
-eq to cr_fb            At most 25 clocks from ``eq_valid`` of symbol s to ``cr_fb_valid``
+eq to cr_fb            At most 24 clocks from ``eq_valid`` of symbol s to ``cr_fb_valid``
                        of s, so the record is present when the equalizer processes
                        s + ``SIR_FB_DELAY``.
 cr_fb_phase            For a pi/2-BPSK symbol of odd index it includes the quarter turn

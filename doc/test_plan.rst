@@ -106,7 +106,7 @@ Field          Rule
 ``SCALE``      round(4096 Rs / fs x 2^14)
 ``CREDIT``     floor(64 / number of carriers)
 gains          TIM_KPA 7, TIM_KIA 14, TIM_KPT 6, TIM_KIT 14, EQ_CMA 7, EQ_LMS 9,
-               EQ_LEAK 12, PLL_KPA 7, PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4,
+               EQ_LEAK 13, PLL_KPA 7, PLL_KIA 8, PLL_KPT 8, PLL_KIT 11, FOFF 4,
                DGAIN 16 (unity)
 ``THRESH``     192 (a metric 12 times the noise estimate), or the run's threshold
                option (section 7)

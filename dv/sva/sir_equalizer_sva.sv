@@ -41,6 +41,8 @@ module sir_equalizer_sva (
 
   `include "sir_defs.vh"
 
+  // The inputs are bound after the port register, so the rules are checked
+  // in the clocks in which the unit sees them.
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 2;
   localparam integer GAP_W = 4;
@@ -279,11 +281,11 @@ endmodule
 bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .clk             (clk),
     .rst_n           (rst_n),
-    .rf_gen          (rf_gen),
-    .rf_restart_valid(rf_restart_valid),
-    .rf_restart_car  (rf_restart_car),
-    .iss_valid       (iss_valid),
-    .iss_tag         (iss_tag),
+    .rf_gen          (gen_s0),
+    .rf_restart_valid(restart_valid_s0),
+    .rf_restart_car  (restart_car_s0),
+    .iss_valid       (iss_valid_s0),
+    .iss_tag         (iss_tag_s0),
     .in_accept       (in_accept),
     .count_q         (count_q),
     .valid_s1        (valid_s1),
@@ -294,7 +296,7 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .eq_tag          (eq_tag),
     .fb_write        (fb_write),
     .fb_seq          (fb_seq),
-    .fb_car_w        (cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]),
+    .fb_car_w        (fb_car_s0),
     .centre_valid_d  (centre_valid_d),
     .centre_cars     ({centre_car_d[12], centre_car_d[11], centre_car_d[10], centre_car_d[9], centre_car_d[8]}),
     .taps_we         (taps_we),
@@ -305,8 +307,8 @@ bind sir_equalizer sir_equalizer_sva u_sir_equalizer_sva (
     .offset_wr       (offset_out_s6),
     .eq_range_valid  (eq_range_valid),
     .bar_live        (bar_live),
-    .bar_car         (fs_bar_car),
-    .bar_seq         (fs_bar_seq),
+    .bar_car         (bar_car_s0),
+    .bar_seq         (bar_seq_s0),
     .eval_valid      (live_d[4]),
     .eval_car        (car_d[4]),
     .eval_seq        (seq_d[4]),

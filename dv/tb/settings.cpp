@@ -100,7 +100,7 @@ CarrierSettings compute_settings(const CarrierPlan &plan) {
   s.tim_kit = 14;
   s.eq_cma = 7;
   s.eq_lms = 9;
-  s.eq_leak = 12;
+  s.eq_leak = 13;
   s.pll_kpa = 7;
   s.pll_kia = 8;
   s.pll_kpt = 8;

@@ -4,4 +4,5 @@ rtl/equalizer/sir_eq_tapupd_slot.v
 rtl/equalizer/sir_eq_tapupd.v
 rtl/equalizer/sir_eq_error.v
 rtl/equalizer/sir_eq_centre.v
+rtl/equalizer/sir_eq_level.v
 rtl/equalizer/sir_equalizer.v

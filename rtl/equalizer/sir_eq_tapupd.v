@@ -9,7 +9,7 @@ module sir_eq_tapupd (
     input  wire [8*32-1:0] regressor,
     input  wire [    31:0] err,
     input  wire [     3:0] step_shift,
-    input  wire [     3:0] leak_shift,
+    input  wire [     4:0] leak_shift,
     input  wire            enable,
     output wire [8*48-1:0] taps_new
 );
@@ -25,7 +25,7 @@ module sir_eq_tapupd (
   // --------------------------------------------------------------------------
   reg [4:0] shift_s2;
   reg [4:0] shift_s3;
-  reg [3:0] leak_s2;
+  reg [4:0] leak_s2;
   reg       enable_s2;
   reg       enable_s3;
   reg       enable_s4;

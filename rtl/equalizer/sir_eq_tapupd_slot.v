@@ -9,7 +9,7 @@ module sir_eq_tapupd_slot (
     input  wire [47:0] w,
     input  wire [ 4:0] shift_s2,
     input  wire [ 4:0] shift_s3,
-    input  wire [ 3:0] leak_s2,
+    input  wire [ 4:0] leak_s2,
     input  wire        enable_s4,
     output wire [47:0] w_new
 );
@@ -78,8 +78,8 @@ module sir_eq_tapupd_slot (
   always @(posedge clk) begin
     grad_i_s3 <= grad_i;
     grad_q_s3 <= grad_q;
-    leak_i_s3 <= (leak_s2 == 4'd0) ? {UPD_W{1'b0}} : leak_i;
-    leak_q_s3 <= (leak_s2 == 4'd0) ? {UPD_W{1'b0}} : leak_q;
+    leak_i_s3 <= (leak_s2 == 5'd0) ? {UPD_W{1'b0}} : leak_i;
+    leak_q_s3 <= (leak_s2 == 5'd0) ? {UPD_W{1'b0}} : leak_q;
     w_i_s3    <= w_i_s2;
     w_q_s3    <= w_q_s2;
   end

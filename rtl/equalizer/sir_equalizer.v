@@ -49,10 +49,13 @@ module sir_equalizer (
   localparam integer CNT_W = 2;
   localparam integer NTAG = 3;  // tags of pairs n-3 to n-1
 
-  // history word: pairs, tags of pairs n-3 to n-1, sat flags of the pairs
+  // history word: pairs, tags of pairs n-3 to n-1, sat flags of the pairs,
+  // input level
+  localparam integer LEVEL_W = 22;
   localparam integer HIST_TAG_LSB = NPAIR * PAIR_W;
   localparam integer HIST_SAT_LSB = HIST_TAG_LSB + NTAG * SIR_TAG_W;
-  localparam integer HIST_W = HIST_SAT_LSB + NPAIR;
+  localparam integer HIST_LEVEL_LSB = HIST_SAT_LSB + NPAIR;
+  localparam integer HIST_W = HIST_LEVEL_LSB + LEVEL_W;
   // tap word: taps, count of updates still held after a shift, window
   // offset, count of outputs still flagged after a shift past the range
   localparam integer TAPS_W = NTAP * 2 * TAP_W;
@@ -142,16 +145,86 @@ module sir_equalizer (
 
   integer j;
 
+  // ==========================================================================
+  // Port register
+  // ==========================================================================
+  // Every input but the readout index is registered before use, so the
+  // whole unit runs one clock behind its ports. Of the settings only the
+  // three step fields are kept.
+  localparam integer STEPS_W = 12;
+  reg                    iss_valid_s0;
+  reg [   SIR_TAG_W-1:0] iss_tag_s0;
+  reg [   SIR_SMP_W-1:0] iss_mid_i_s0;
+  reg [   SIR_SMP_W-1:0] iss_mid_q_s0;
+  reg [   SIR_SMP_W-1:0] iss_on_i_s0;
+  reg [   SIR_SMP_W-1:0] iss_on_q_s0;
+  reg                    fb_valid_s0;
+  reg [   SIR_CAR_W-1:0] fb_car_s0;
+  reg [   SIR_GEN_W-1:0] fb_gen_s0;
+  reg [   SIR_SEQ_W-1:0] fb_seq_s0;
+  reg [ SIR_PHASE_W-1:0] fb_phase_s0;
+  reg                    fb_dd_s0;
+  reg [             1:0] fb_mod_s0;
+  reg                    bar_valid_s0;
+  reg [   SIR_CAR_W-1:0] bar_car_s0;
+  reg [   SIR_GEN_W-1:0] bar_gen_s0;
+  reg [   SIR_SEQ_W-1:0] bar_seq_s0;
+  reg                    restart_valid_s0;
+  reg [   SIR_CAR_W-1:0] restart_car_s0;
+  reg [NC*SIR_GEN_W-1:0] gen_s0;
+  reg [  NC*STEPS_W-1:0] steps_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid_s0     <= 1'b0;
+      fb_valid_s0      <= 1'b0;
+      bar_valid_s0     <= 1'b0;
+      restart_valid_s0 <= 1'b0;
+      restart_car_s0   <= {SIR_CAR_W{1'b0}};
+      gen_s0           <= {(NC * SIR_GEN_W) {1'b0}};
+    end else begin
+      iss_valid_s0     <= iss_valid;
+      fb_valid_s0      <= cr_fb_valid;
+      bar_valid_s0     <= fs_bar_valid;
+      restart_valid_s0 <= rf_restart_valid;
+      restart_car_s0   <= rf_restart_car;
+      gen_s0           <= rf_gen;
+    end
+  end
+
+  always @(posedge clk) begin
+    iss_tag_s0   <= iss_tag;
+    iss_mid_i_s0 <= iss_mid_i;
+    iss_mid_q_s0 <= iss_mid_q;
+    iss_on_i_s0  <= iss_on_i;
+    iss_on_q_s0  <= iss_on_q;
+    fb_car_s0    <= cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+    fb_gen_s0    <= cr_fb_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
+    fb_seq_s0    <= cr_fb_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+    fb_phase_s0  <= cr_fb_phase;
+    fb_dd_s0     <= cr_fb_dd;
+    fb_mod_s0    <= cr_fb_mod;
+    bar_car_s0   <= fs_bar_car;
+    bar_gen_s0   <= fs_bar_gen;
+    bar_seq_s0   <= fs_bar_seq;
+    for (j = 0; j < NC; j = j + 1) begin
+      steps_s0[j*STEPS_W+:STEPS_W] <= {
+        rf_cfg[j*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4],
+        rf_cfg[j*SIR_CFG_W+SIR_CFG_EQ_LMS_LSB+:4],
+        rf_cfg[j*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4]
+      };
+    end
+  end
 
   // ==========================================================================
   // Input acceptance
   // ==========================================================================
-  wire [SIR_CAR_W-1:0] in_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
-  wire [SIR_GEN_W-1:0] in_gen = iss_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W];
-  wire [SIR_SEQ_W-1:0] in_seq = iss_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
+  wire [SIR_CAR_W-1:0] in_car = iss_tag_s0[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+  wire [SIR_GEN_W-1:0] in_gen = iss_tag_s0[SIR_TAG_GEN_LSB+:SIR_GEN_W];
+  wire [SIR_SEQ_W-1:0] in_seq = iss_tag_s0[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   wire [SIR_SEQ_W-1:0] in_seq_fb = in_seq - FB_DELAY;
-  wire in_gen_ok = (in_gen == rf_gen[in_car*SIR_GEN_W+:SIR_GEN_W]);
-  wire in_accept = iss_valid && in_gen_ok && !restarted(rf_restart_valid, rf_restart_car, in_car);
+  wire in_gen_ok = (in_gen == gen_s0[in_car*SIR_GEN_W+:SIR_GEN_W]);
+  wire in_accept = iss_valid_s0 && in_gen_ok && !restarted(restart_valid_s0, restart_car_s0, in_car);
   wire [FB_ADDR_W-1:0] in_fb_addr = {in_car, in_seq_fb[FB_SLOTS_LOG2-1:0]};
 
   // inputs since restart, saturating at two
@@ -160,12 +233,10 @@ module sir_equalizer (
 
   wire [CNT_W-1:0] in_count = count_q[in_car*CNT_W+:CNT_W];
 
-  wire fb_write = cr_fb_valid &&
-      (cr_fb_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W] ==
-       rf_gen[cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]*SIR_GEN_W+:SIR_GEN_W]) &&
-      !restarted(rf_restart_valid, rf_restart_car, cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]);
-  wire [SIR_SEQ_W-1:0] fb_seq = cr_fb_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
-  wire [FB_ADDR_W-1:0] fb_addr = {cr_fb_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W], fb_seq[FB_SLOTS_LOG2-1:0]};
+  wire fb_write = fb_valid_s0 && (fb_gen_s0 == gen_s0[fb_car_s0*SIR_GEN_W+:SIR_GEN_W]) &&
+      !restarted(restart_valid_s0, restart_car_s0, fb_car_s0);
+  wire [SIR_SEQ_W-1:0] fb_seq = fb_seq_s0;
+  wire [FB_ADDR_W-1:0] fb_addr = {fb_car_s0, fb_seq[FB_SLOTS_LOG2-1:0]};
 
   // --------------------------------------------------------------------------
   // Per-carrier control state
@@ -182,9 +253,9 @@ module sir_equalizer (
         fb_present_q[fb_addr] <= 1'b1;
       end
       // a restart wins over both updates
-      if (rf_restart_valid) begin
-        count_q[rf_restart_car*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-        fb_present_q[rf_restart_car*FB_SLOTS+:FB_SLOTS] <= {FB_SLOTS{1'b0}};
+      if (restart_valid_s0) begin
+        count_q[restart_car_s0*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        fb_present_q[restart_car_s0*FB_SLOTS+:FB_SLOTS] <= {FB_SLOTS{1'b0}};
       end
     end
   end
@@ -254,7 +325,7 @@ module sir_equalizer (
       .clk    (clk),
       .wr_en  (fb_write),
       .wr_addr(fb_addr),
-      .wr_data({cr_fb_mod, cr_fb_dd, cr_fb_phase, fb_seq}),
+      .wr_data({fb_mod_s0, fb_dd_s0, fb_phase_s0, fb_seq}),
       .rd_en  (in_accept),
       .rd_addr(in_fb_addr),
       .rd_data(fb_rd)
@@ -287,8 +358,8 @@ module sir_equalizer (
       emit_s1    <= (in_count == CNT_STEADY);
       fb_slot_s1 <= fb_present_q[in_fb_addr];
       seq_fb_s1  <= in_seq_fb;
-      tag_s1     <= iss_tag;
-      pair_s1    <= {iss_on_q, iss_on_i, iss_mid_q, iss_mid_i};
+      tag_s1     <= iss_tag_s0;
+      pair_s1    <= {iss_on_q_s0, iss_on_i_s0, iss_mid_q_s0, iss_mid_i_s0};
     end
   end
 
@@ -308,13 +379,27 @@ module sir_equalizer (
 
   wire [NPAIR-1:0] sat_hist_s1 = hist_s1[HIST_SAT_LSB+:NPAIR];
   wire in_sat_s1 = tag_s1[SIR_TAG_SAT];
-  wire kill_s1 = restarted(rf_restart_valid, rf_restart_car, car_s1);
+  wire kill_s1 = restarted(restart_valid_s0, restart_car_s0, car_s1);
 
   // --------------------------------------------------------------------------
   // History shift, written back at once
   // --------------------------------------------------------------------------
+  wire [LEVEL_W-1:0] level_s1 = hist_s1[HIST_LEVEL_LSB+:LEVEL_W];
+  wire [LEVEL_W-1:0] level_new_s1;
+  wire [2:0] leak_add_s1;
+
+  sir_eq_level u_level (
+      .mid      (pair_s1[0+:2*SIR_SMP_W]),
+      .on       (pair_s1[2*SIR_SMP_W+:2*SIR_SMP_W]),
+      .hold     (in_sat_s1),
+      .level    (level_s1),
+      .level_new(level_new_s1),
+      .leak_add (leak_add_s1)
+  );
+
   assign hist_we = valid_s1 && !kill_s1;
   assign hist_wr = {
+    level_new_s1,
     in_sat_s1,
     sat_hist_s1[NPAIR-1:1],
     tag_s1,
@@ -388,10 +473,18 @@ module sir_equalizer (
   // Step sizes
   // --------------------------------------------------------------------------
   wire pending_dd_s1 = errw_s1[ERRW_DD];
-  wire [3:0] lms_step_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_LMS_LSB+:4];
-  wire [3:0] cma_step_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4];
+  wire [STEPS_W-1:0] steps_s1 = steps_s0[car_s1*STEPS_W+:STEPS_W];
+  wire [3:0] cma_step_s1 = steps_s1[3:0];
+  wire [3:0] lms_step_s1 = steps_s1[7:4];
   wire [3:0] step_s1 = pending_dd_s1 ? lms_step_s1 : cma_step_s1;
-  wire [3:0] leak_s1 = rf_cfg[car_s1*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4];
+  wire [3:0] leak_cfg_s1 = steps_s1[11:8];
+
+  // An LMS step acts in proportion to the input power and the leakage does
+  // not, so below an on-time rms of about 4096 an LMS update leaks one step
+  // less per halving of the power. The gain deficit is then the same at
+  // every level. CMA updates keep the set leakage.
+  wire leak_scaled_s1 = pending_dd_s1 && (leak_cfg_s1 != 4'd0);
+  wire [4:0] leak_s1 = {1'b0, leak_cfg_s1} + (leak_scaled_s1 ? {2'b00, leak_add_s1} : 5'd0);
   wire update_s1 = emit_s1 && (sat_span_s1 == {(NPAIR + 1) {1'b0}}) &&
       (settle_s1 == {SETTLE_W{1'b0}});
 
@@ -459,7 +552,7 @@ module sir_equalizer (
 
   generate
     for (g = 2; g <= 6; g = g + 1) begin : g_live
-      assign live_d[g] = valid_d[g] && !restarted(rf_restart_valid, rf_restart_car, car_d[g]);
+      assign live_d[g] = valid_d[g] && !restarted(restart_valid_s0, restart_car_s0, car_d[g]);
     end
   endgenerate
 
@@ -527,13 +620,13 @@ module sir_equalizer (
   reg [NC*SIR_SEQ_W-1:0] defer_start_q;
   reg [NC*SIR_SEQ_W-1:0] defer_end_q;
 
-  wire bar_live = fs_bar_valid &&
-      (fs_bar_gen == rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W]) &&
-      !restarted(rf_restart_valid, rf_restart_car, fs_bar_car);
-  wire [SIR_SEQ_W-1:0] bar_start = defer_start_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W];
-  wire [SIR_SEQ_W-1:0] bar_end = defer_end_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W];
-  wire [SIR_SEQ_W-1:0] bar_early = fs_bar_seq - DEFER_EARLY;
-  wire bar_extend = defer_on_q[fs_bar_car] && ((bar_early - bar_start) <= (bar_end - bar_start));
+  wire bar_live = bar_valid_s0 &&
+      (bar_gen_s0 == gen_s0[bar_car_s0*SIR_GEN_W+:SIR_GEN_W]) &&
+      !restarted(restart_valid_s0, restart_car_s0, bar_car_s0);
+  wire [SIR_SEQ_W-1:0] bar_start = defer_start_q[bar_car_s0*SIR_SEQ_W+:SIR_SEQ_W];
+  wire [SIR_SEQ_W-1:0] bar_end = defer_end_q[bar_car_s0*SIR_SEQ_W+:SIR_SEQ_W];
+  wire [SIR_SEQ_W-1:0] bar_early = bar_seq_s0 - DEFER_EARLY;
+  wire bar_extend = defer_on_q[bar_car_s0] && ((bar_early - bar_start) <= (bar_end - bar_start));
 
   // stage 4, the pair against the window of its carrier
   wire [SIR_SEQ_W-1:0] defer_start_s4 = defer_start_q[car_d[4]*SIR_SEQ_W+:SIR_SEQ_W];
@@ -561,15 +654,15 @@ module sir_equalizer (
         framed_q[car_d[4]] <= 1'b1;
       end
       if (bar_live) begin
-        defer_on_q[fs_bar_car] <= 1'b1;
-        defer_end_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq - 1'b1;
+        defer_on_q[bar_car_s0] <= 1'b1;
+        defer_end_q[bar_car_s0*SIR_SEQ_W+:SIR_SEQ_W] <= bar_seq_s0 - 1'b1;
         if (!bar_extend) begin
-          defer_start_q[fs_bar_car*SIR_SEQ_W+:SIR_SEQ_W] <= fs_bar_seq - DEFER_FIRST;
+          defer_start_q[bar_car_s0*SIR_SEQ_W+:SIR_SEQ_W] <= bar_seq_s0 - DEFER_FIRST;
         end
       end
-      if (rf_restart_valid) begin
-        defer_on_q[rf_restart_car] <= 1'b0;
-        framed_q[rf_restart_car]   <= 1'b0;
+      if (restart_valid_s0) begin
+        defer_on_q[restart_car_s0] <= 1'b0;
+        framed_q[restart_car_s0]   <= 1'b0;
       end
     end
   end
@@ -578,7 +671,7 @@ module sir_equalizer (
   // Write-back and output
   // ==========================================================================
   assign taps_we = live_d[6];
-  assign errw_we = valid_d[7] && !restarted(rf_restart_valid, rf_restart_car, car_d[7]);
+  assign errw_we = valid_d[7] && !restarted(restart_valid_s0, restart_car_s0, car_d[7]);
   assign errw_wr = {err_dd_s7, err_s7, y_s7, outs_d[7]};
 
   assign eq_valid = valid_d[6] && emit_d[6];
@@ -672,11 +765,11 @@ module sir_equalizer (
 
   wire [12:7] centre_live;
 
-  assign centre_live[7] = valid_d[7] && !restarted(rf_restart_valid, rf_restart_car, car_d[7]);
+  assign centre_live[7] = valid_d[7] && !restarted(restart_valid_s0, restart_car_s0, car_d[7]);
 
   generate
     for (g = 8; g <= 12; g = g + 1) begin : g_centre_live
-      assign centre_live[g] = centre_valid_d[g] && !restarted(rf_restart_valid, rf_restart_car, centre_car_d[g]);
+      assign centre_live[g] = centre_valid_d[g] && !restarted(restart_valid_s0, restart_car_s0, centre_car_d[g]);
     end
   endgenerate
 
@@ -710,12 +803,12 @@ module sir_equalizer (
         pull_late_q[centre_car_d[12]] <= pull_late_s12;
         main_q[centre_car_d[12]*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= main_s12;
       end
-      if (rf_restart_valid) begin
-        late_q[rf_restart_car] <= 1'b0;
-        early_q[rf_restart_car] <= 1'b0;
-        pull_q[rf_restart_car] <= 1'b0;
-        pull_late_q[rf_restart_car] <= 1'b0;
-        main_q[rf_restart_car*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= MAIN_RESET;
+      if (restart_valid_s0) begin
+        late_q[restart_car_s0] <= 1'b0;
+        early_q[restart_car_s0] <= 1'b0;
+        pull_q[restart_car_s0] <= 1'b0;
+        pull_late_q[restart_car_s0] <= 1'b0;
+        main_q[restart_car_s0*SIR_EQ_TAP_W+:SIR_EQ_TAP_W] <= MAIN_RESET;
       end
     end
   end

@@ -374,6 +374,8 @@ module tb_equalizer;
     rf_gen[car*SIR_GEN_W+:SIR_GEN_W] = rf_gen[car*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
     @(negedge clk);
     rf_restart_valid = 1'b0;
+    // the restart reaches the carrier's state one clock after the port
+    @(negedge clk);
     if (restart_framed) u_dut.framed_q[car] = 1'b1;
     out_i[car].delete();
     out_q[car].delete();
@@ -710,6 +712,32 @@ module tb_equalizer;
   int keep_tag[$];
   int keep2_i [$];
   int keep2_q [$];
+
+  // --------------------------------------------------------------------------
+  // Mean output modulus in DD-LMS at one input gain
+  // --------------------------------------------------------------------------
+  function automatic real mean_modulus(input int car, input int first, input int last);
+    real acc = 0.0;
+    for (int n = first; n < last; n++) begin
+      acc += $sqrt(real'(out_i[car][n]) ** 2 + real'(out_q[car][n]) ** 2) / ONE;
+    end
+    return acc / real'(last - first);
+  endfunction
+
+  task automatic lms_gain_run(input int car, input real gain, input int unsigned seed,
+                              input int unsigned sched_seed, output real modulus);
+    localparam int COUNT = 16000;
+    set_steps(car, 7, 9, 13);
+    make_stream(car, COUNT, seed, gain, 0.0, 0.0, 0.0);
+    resp_on[car] = 1'b1;
+    resp_phase[car] = 0;
+    resp_mod[car] = SIR_MOD_QPSK;
+    resp_start[car] = 0;
+    restart(car);
+    run(16'h0001 << car, sched_seed, 20);
+    resp_on[car] = 1'b0;
+    modulus = mean_modulus(car, COUNT - 2003, COUNT - 3);
+  endtask
 
   // --------------------------------------------------------------------------
   // Drift of the delay in DD-LMS, shifts expected
@@ -1330,6 +1358,26 @@ module tb_equalizer;
     // 15. Shifts before the first barrier keep the window
     // ------------------------------------------------------------------------
     unframed_case();
+
+    // ------------------------------------------------------------------------
+    // 16. Gain of DD-LMS at three input levels
+    // ------------------------------------------------------------------------
+    // The steps and leakage of the test plan, a clean channel and records
+    // from the first output. The LMS step grows with the input power, so a
+    // fixed leakage leaves the gain short of its unit at the low level.
+    begin
+      real gain_low;
+      real gain_unit;
+      real gain_high;
+      lms_gain_run(14, 0.5, 32'h5eed_0016, 32'h0000_1616, gain_low);
+      lms_gain_run(14, 1.0, 32'h5eed_0017, 32'h0000_1617, gain_unit);
+      lms_gain_run(14, 1.8, 32'h5eed_0018, 32'h0000_1618, gain_high);
+      $display("  level: mean modulus %.4f, %.4f and %.4f at input gains 0.5, 1.0 and 1.8",
+               gain_low, gain_unit, gain_high);
+      check(gain_low > 0.95 && gain_unit > 0.95 && gain_high > 0.95,
+            "level: DD-LMS gain within 5% of unit at input gains 0.5, 1.0 and 1.8");
+      check(gain_low > gain_unit - 0.02, "level: gain at input gain 0.5 within 0.02 of that at 1.0");
+    end
 
     $display("%0d passed, %0d failed, %0d known issues", passed, failed, known_failed);
     if (failed != 0) $fatal(1, "equalizer tests failed");
