@@ -648,9 +648,9 @@ Test                                      Result                                
 ``top_multi_isolation``                   every alone run a prefix of the shared run   bit-exact
 ========================================  ===========================================  ==========
 
-The tests of the shift deferral were run on this design in one
-``make test-top TOP_TESTS="<tests>" TOP_JOBS=2``. Their results are listed
-in the following table.
+The tests of the shift deferral were run in one ``make test-top
+TOP_TESTS="<tests>" TOP_JOBS=2`` on the design before the port register and
+the level-scaled leakage. Their results are listed in the following table.
 
 =========================================  ==========================================================
 Test                                       Result
@@ -669,6 +669,24 @@ Test                                       Result
 Without the framed rule, ``top_eq_shift_in_header`` failed with
 ``EQ_RANGE`` 5 because its carrier left search with the offset at +1, so the
 deferred shift of the first move passed the range.
+
+The implementation-loss target (Test Plan, section 4) was measured on this
+design with ``make impl-loss LONG_JOBS=2 TOP_JOBS=2``, six seeds pooled a
+point at the test plan's settings (``EQ_LEAK`` 13). The results are listed in
+the following table.
+
+==========================================  ======================================================
+Point                                       Loss (95% interval), errors in bits
+==========================================  ======================================================
+``top_impl_loss_target_qpsk``               0.16 dB (0.11 to 0.21), 1,311 in 1,081,344
+``top_impl_loss_target_8psk``               0.25 dB (0.20 to 0.30), 1,451 in 1,102,848
+``top_impl_loss_target_qpsk_rolloff_0p05``  0.17 dB (0.12 to 0.22), 1,325 in 1,081,344
+``top_impl_loss_target_8psk_rolloff_0p05``  0.26 dB (0.21 to 0.31), 1,462 in 1,105,920
+``top_impl_loss_target_8psk_rms250``        0.26 dB (0.21 to 0.31), 1,461 in 1,105,920
+``top_impl_loss_target_8psk_rms125``        0.25 dB (0.20 to 0.30), 1,455 in 1,105,920
+==========================================  ======================================================
+
+Every point meets the target of 0.4 dB.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
