@@ -23,10 +23,10 @@ The unit is a seven-stage pipeline without stalls behind a port register.
 Every input except ``rf_stat_car`` is registered at the port (of ``rf_cfg``
 only the fields ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK``) and used from the next
 clock, so the unit sees its pairs, records, barriers, restarts, generations
-and settings one clock after its ports, all in the same order.
-In this document a pair is accepted in the clock after it is on the port.
-The issue rules give the unit at
-most one pair every two clocks and one pair of a carrier every eight clocks.
+and settings one clock after its ports, all in the same order. In this
+document a pair is accepted in the clock after it is on the port. The issue
+rules give the unit at most one pair every two clocks and one pair of a
+carrier every eight clocks.
 The filter and the tap update each use 16 real multipliers for four taps and
 handle taps 0 to 3 in the first clock after an input and taps 4 to 7 in the
 second.
@@ -93,8 +93,8 @@ offset (section 3.1):
 The centre tap is w3, on the on-time sample of symbol s + o. The output y(s)
 is computed when the pair with ``seq`` s + 3 (``SIR_EQ_LOOKAHEAD``) arrives
 and leaves 6 clocks after that pair is accepted (7 clocks after it is on
-the port), with the tag of pair s. The
-first three pairs after a restart produce no output. A restart sets w3 to
+the port), with the tag of pair s. The first three pairs after a restart
+produce no output. A restart sets w3 to
 one, every other tap to zero and the offset to zero. The first output of a
 carrier then equals the on-time sample of its first pair.
 
@@ -325,8 +325,7 @@ carrier's pairs are at least 8 clocks apart and its output s-4 leaves 7
 clocks after pair s-1 is on the port, the path from ``eq_valid`` through the
 frame synchronizer and carrier recovery to ``cr_fb_valid`` must take at most
 24 clocks. It takes 16, the 10 clocks of the frame synchronizer and the 6
-of carrier recovery. A later
-record is treated as absent, and which records are late would then depend on
+of carrier recovery. A later record is treated as absent, and which records are late would then depend on
 the traffic of other carriers.
 
 Records are kept in 8 slots per carrier, addressed by the low three bits of
@@ -687,6 +686,34 @@ Point                                       Loss (95% interval), errors in bits
 ==========================================  ======================================================
 
 Every point meets the target of 0.4 dB.
+
+The top-level tests that depend on the equalizer's latency, its leakage or
+the noise seen in search were run on this design in one ``make test-top
+TOP_TESTS="<tests>" TOP_JOBS=2``. Their results are listed in the following
+table.
+
+=====================================  ===========================================================
+Test                                   Result
+=====================================  ===========================================================
+``top_eq_shift_drift``                 pass, 7 frames, 4 bit errors in 14,336 bits (bound 72)
+``top_eq_shift_in_header``             pass, 7 frames, 1 bit error in 14,336 bits (bound 72), no
+                                       header failure
+``top_impl_loss_qpsk``                 pass (smoke check), 0.02 dB
+``top_impl_loss_8psk``                 pass (smoke check), 0.24 dB
+``top_impl_loss_qpsk_rolloff_0p05``    pass (smoke check), 0.08 dB
+``top_impl_loss_8psk_rolloff_0p05``    pass (smoke check), 0.27 dB
+``top_impl_loss_8psk_sources`` (long)  pass, 0.24 dB at the default, leakage halved -0.05 dB,
+                                       step doubled +0.04 dB, step 2^-7 +0.29 dB
+``top_r21_noise_detection_rate``       pass, 13 failed headers in 5,000 symbol periods (at least
+                                       10 needed)
+``top_header_wait_sample_gaps``        pass, 2 frames, 0 bit errors in 4,096 bits with gaps,
+                                       ``HDR_FAIL`` 3 in both runs
+=====================================  ===========================================================
+
+The detection count of ``top_r21_noise_detection_rate`` depends on the
+leakage that CMA applies on noise. On a version of this design that referred
+the scaling to samples of about 8192 it was 17 with ``EQ_LEAK`` 12 and 13
+with ``EQ_LEAK`` 13.
 
 The bound checker ``dv/sva/sir_equalizer_sva.sv`` checks the issue rules, that
 no item of a carrier is in the pipeline when its next pair is accepted, the
