@@ -287,7 +287,10 @@ error the leakage is therefore lowered by one step for every halving of the
 input power below samples of about 4096, the output unit, which holds the
 deficit between a half and the whole of its value at that level. Above it
 the leakage is ``EQ_LEAK``, and the deficit is smaller. CMA acts only until
-decision-directed operation and keeps ``EQ_LEAK``.
+decision-directed operation and keeps ``EQ_LEAK``, because on noise in search
+the leakage of CMA sets the statistics that the SOF detector sees
+(``top_r21_noise_detection_rate`` needs at least 10 detections and counts 9
+with the scaling applied to CMA updates too).
 
 The level is a per-carrier average over both samples of the input pairs,
 kept in the history word. Both samples are taken because the LMS step
