@@ -149,7 +149,7 @@ Thresholds are evaluated from the 128th symbol after a restart. A detection
 is the local peak: the symbol whose metric was above the threshold and is not
 exceeded by the metric of the next symbol of the carrier. That next symbol is
 the first header symbol, and it leaves already annotated as header symbol 0.
-THRESH values between 8 and 16 are practical, and the reset value is 8
+THRESH values between 8 and 16 are practical, and the reset value is 12 (0xC0)
 (acquisition controller specification, section 5.3).
 
 The timing unit scales every carrier in steps of 6 dB, up for a weak
@@ -601,31 +601,42 @@ The false-frame rate of the acquisition controller specification, section
 detection counted in r, and its header must still decode and be confirmed.
 
 After a lost header (failed, timed out or skipped, section 11) in frame
-lock, track, hold or reacquire the flywheel stays locked and keeps the frame
-grid in two ways. It expects the next SOF where a frame of the last decoded
-length ends and treats that window exactly as one set by a decoded header,
-so a miss raises SOF_MISS and a frame is coasted from E, and more than MISS
-misses in a row raise LOCK_LOST. It also accepts a detection wherever a
-frame of any legal length ends, with the tolerance of the window. The peak
-(the last SOF symbol) may lie one symbol before or after the last symbol of
-a frame of 1092 + 1024 L or 1092 + 1056 L symbols (L from 0 to 31) that
-starts at the lost frame's first SOF symbol. These legal ends are counted
-from the first lost frame of a run, across the frames coasted after it,
-until the longest frame (33,828 symbols) has passed. A lost frame that is
-longer than the last decoded one therefore costs one coasted frame inside
-its data, and its successor is still found. After a lost header the SOF
-symbols before a window leave with kind NONE, and a window hit annotates
-only its own symbol, as SOF symbol 31.
+lock, track, hold or reacquire the length of the lost frame is not known,
+and the flywheel stays locked without it. Its successor is taken wherever a
+frame of any legal length ends, with the tolerance of the window. A
+detection is accepted when its peak (the last SOF symbol) lies one symbol
+before, on or one symbol after the last symbol of a frame of 1092 + 1024 L
+or 1092 + 1056 L symbols (L from 0 to 31, without and with pilots) that
+starts at the lost frame's first SOF symbol. No other free detection is
+accepted, and no coasted header is in flight to hold one off, so every
+legal end is tested until the longest frame (33,828 symbols) has passed.
+
+Misses are still counted at the rhythm of the last decoded length. The
+flywheel tests a window where a frame of that length would end, and a hit
+there is taken like one in a window set by a decoded header. A miss raises
+SOF_MISS, is counted and sets the next window one such length after E, but
+no frame is coasted there. No barrier is set and no header is sliced,
+because E can lie in the data of a longer lost frame. A run of faded SOFs in
+a stream of the last decoded length is therefore counted up to MISS and
+found again at its next SOF. A miss that would exceed MISS is not counted
+while a legal end can still come, and the windows go on without events. Once
+the longest frame has passed with no detection the windows stop and a miss
+is counted. When the count then exceeds MISS, SOF_MISS and LOCK_LOST are
+raised together and the carrier searches anywhere. Otherwise a detection is
+accepted anywhere from then on, and a further miss is counted every 33,830
+symbols. A lost frame of any length therefore costs no lock, whatever MISS
+is set to, when its successor's SOF is found at its legal end. After a lost
+header the SOF symbols before a window leave with kind NONE, and a window
+hit annotates only its own symbol, as SOF symbol 31.
 
 A header lost while ``acq_state`` still read acquire sets no expectation.
-If the carrier then reads a lock state, the legal ends are accepted alone, a
-miss is counted once the longest frame has passed with no detection, and
-from then on a detection is accepted anywhere and a further miss is counted
-every 33,829 symbols. A carrier that was not yet locked searches anywhere
-after a lost header, and so does every carrier while ``acq_state`` reads
-search. A detection in search starts afresh, with the flywheel off and
-carrier recovery not loaded. Free detections are ignored while the flywheel
-knows the frame length, except in acquire.
+If the carrier then reads a lock state, the legal ends are accepted alone,
+with no window, until the longest frame has passed as above. A carrier that
+was not yet locked searches anywhere after a lost header, and so does every
+carrier while ``acq_state`` reads search. A detection in search starts
+afresh, with the flywheel off and carrier recovery not loaded. Free
+detections are ignored while the flywheel knows the frame length, except in
+acquire.
 
 A carrier in acquire keeps two pending expectations, the latest and the
 held one. A header that decodes in acquire becomes the latest. The
@@ -746,13 +757,14 @@ header's barrier waits for this job (section 7).
 Every data-aided update is skipped when any symbol it uses has the ``sat``
 tag bit, and each skip gives one ``fs_skip_valid`` pulse. A saturated SOF
 symbol skips the estimate, no header is sent, and the frame ends as a failed
-header. A saturated header symbol of a frame detected in frame lock, track
-or hold ends the frame in the same way. The header is sliced but not sent,
-one skip is counted, and HDR_FAIL is raised, so the acquisition controller
-sees a lost header and the flywheel keeps the frame grid (section 8). In
-search, acquire and reacquire no frame grid is known, and a saturated header
-symbol skips only the refinement (the header is sliced with the SOF estimate)
-and the header noise, so the header is still decoded.
+header. A saturated header symbol ends the frame in the same way in every
+state, because decisions taken under a clipping burst can decode to a word
+that was never sent. The header is not sent to the decoder, the refinement
+and the header noise are skipped with it, one skip is counted and HDR_FAIL
+is raised. A frame on a grid that the flywheel knows then keeps the grid by
+the lost-header rule (section 8). One detected without a grid (in search,
+in acquire or in reacquire after a loss of lock) fails as one with a
+saturated SOF does.
 
 12 Restart and Generations
 ==========================
@@ -772,7 +784,7 @@ and pilot symbols and QPSK data from a seeded generator, applies frequency,
 phase and Gaussian noise, honours the barrier and answers ``hd_in`` with a
 stub decoder. The run stops with a failing status at the first failed check
 or assertion. A watchdog fails the run when one case, counted from its
-reset, lasts longer than 400,000 clocks (the longest case takes 217,380). A deadline plan listed in ``dv/tests/known_issues.txt``
+reset, lasts longer than 400,000 clocks (the longest case takes 308,990). A deadline plan listed in ``dv/tests/known_issues.txt``
 (as ``unit-frame_sync deadline`` and the plan's name) reports a wait past
 the bound without failing the run. The tests are listed in the following
 table.
@@ -792,26 +804,41 @@ retune         no retune after a failed header (behind a stale ok result) or
                restart between slicing and the result, next to a carrier
                that retunes
 miss           coasting over a miss into a lost frame longer than the last
-               decoded one, lock loss at MISS = 0, a lost header followed by
-               no SOF, coasted up to MISS and then lock lost
+               decoded one, whose window inside it coasts no frame, lock loss
+               at MISS = 0, a lost header followed by no SOF, misses counted
+               up to MISS and lock lost once the longest frame has passed
 fail           failed header, header-wait timeout within HDRTO + 20 clocks,
                reserved modulation, a result of a stale generation,
                detection at a legal frame end and in the window of the last
                decoded length
 sat            skips of the estimate, the refinement and the header noise,
-               a saturated SOF and a saturated header lost in frame lock
+               a saturated SOF and a saturated header lost in frame lock and
+               in reacquire
 sat_header     a burst from header symbol 24 into the data in frame lock,
                track and hold: no header sent, HDR_FAIL and one skip, the
                next SOF a hit in its window; the same in frame lock before
-               carrier recovery is loaded; in search the header decoded
+               carrier recovery is loaded; in search, acquire and reacquire
+               the header lost in the same way and the next SOF found anywhere
 lost_window    after a failed header the next SOF one symbol early or late,
                for a lost frame of the last decoded length (window hit) and
-               a longer one (one coasted frame, then a detection at its legal
-               end)
-faded          the SOFs of three frames replaced by data and their headers
-               failed: at MISS = 3 three frames coasted and the next SOF a
-               hit, at MISS = 2 lock lost at the third and the next SOF found
-               anywhere, frames of L = 0 and of L = 1 with pilots
+               a longer one (a window miss with no frame coasted, then a
+               detection at its legal end)
+faded          the SOFs of three frames replaced by data, the first coasted
+               and its header failed, the other two counted as misses with no
+               frame coasted, and the next SOF a hit, at MISS = 3 and at
+               MISS = 2 (the third miss not counted), frames of L = 0 and of
+               L = 1 with pilots
+lost_legal     a failed header on a longer frame (L = 3 with pilots, 6, 31 and
+               31 with pilots) at MISS = 0, 1 and 15, the next SOF one symbol
+               early or late: misses counted up to MISS, no LOCK_LOST, and
+               the next SOF taken at the legal end, on the last legal
+               detection symbol for the longest frame
+lost_inside    a lost frame longer than the last decoded one: the successor
+               32 symbols after the window of that length (L = 1 with pilots
+               after L = 1), seven windows in a frame of L = 7 at MISS = 3
+               after a missed SOF, and a copy of the lost header behind a
+               weakened SOF where a frame would be coasted; no header sliced
+               inside, no LOCK_LOST, and the successor taken
 restart        restart of one carrier under traffic, the other unaffected
 estimator      error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
 stages         coarse and fine SOF estimates at 4 dB against a float model of
@@ -913,7 +940,8 @@ parked retunes. ``sir_fs_slot_sva`` checks every job slot: a header or noise
 request never finds the same request still queued, a header end that comes
 with a detection is not taken for it, every request starts and
 every job ends within 8192 clocks, grants and results reach a slot only in
-the state that waits for them, and each job is committed once.
+the state that waits for them, each job is committed once, and no header
+with a saturated symbol is sent to the decoder.
 ``sir_fs_est_sva`` checks every lane: one CORDIC source per clock, a store
 read only for an issued symbol, no issue while vectoring inputs are on their
 way, tails at least two clocks apart, and load values only after a header.

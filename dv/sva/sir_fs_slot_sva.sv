@@ -23,7 +23,6 @@ module sir_fs_slot_sva (
     upd_ack,
     fin_gnt,
     fin_kind,
-    lock_q,
     sat_q
 );
 
@@ -47,7 +46,6 @@ module sir_fs_slot_sva (
   input wire upd_ack;
   input wire fin_gnt;
   input wire [5:0] fin_kind;
-  input wire lock_q;
   input wire sat_q;
 
   // slot states of sir_fs_slot
@@ -123,10 +121,9 @@ module sir_fs_slot_sva (
   a_commit_once :
   assert property (@(posedge clk) disable iff (!rst_n) fin_gnt |-> state_q == S_FIN ##1 state_q == S_IDLE);
 
-  // in lock a header with a saturated symbol never reaches the decoder
-  a_lock_sat_header_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (fin_gnt && fin_kind[FIN_HDR] && lock_q) |-> !sat_q);
+  // a header with a saturated symbol never reaches the decoder
+  a_sat_header_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) (fin_gnt && fin_kind[FIN_HDR]) |-> !sat_q);
 
 endmodule
 
@@ -151,6 +148,5 @@ bind sir_fs_slot sir_fs_slot_sva u_sir_fs_slot_sva (
     .upd_ack   (upd_ack),
     .fin_gnt   (fin_gnt),
     .fin_kind  (fin_kind),
-    .lock_q    (lock_q),
     .sat_q     (sat_q)
 );

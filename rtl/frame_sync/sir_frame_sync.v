@@ -282,7 +282,6 @@ module sir_frame_sync (
   wire [             CNT_W-1:0] det_base;
   wire                          det_refine;
   wire                          det_search;
-  wire                          det_lock;
   wire [        SIR_FREQ_W-1:0] det_cr_freq;
   wire                          hend_valid;
   wire [         SIR_CAR_W-1:0] hend_car;
@@ -380,7 +379,6 @@ module sir_frame_sync (
       .det_base        (det_base),
       .det_refine      (det_refine),
       .det_search      (det_search),
-      .det_lock        (det_lock),
       .det_cr_freq     (det_cr_freq),
       .hend_valid      (hend_valid),
       .hend_car        (hend_car),
@@ -475,7 +473,6 @@ module sir_frame_sync (
       .det_base        (det_base),
       .det_refine      (det_refine),
       .det_search      (det_search),
-      .det_lock        (det_lock),
       .det_cr_freq     (det_cr_freq),
       .hend_valid      (hend_valid),
       .hend_car        (hend_car),

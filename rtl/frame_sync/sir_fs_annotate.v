@@ -41,7 +41,6 @@ module sir_fs_annotate (
     det_base,
     det_refine,
     det_search,
-    det_lock,
     det_cr_freq,
     hend_valid,
     hend_car,
@@ -100,7 +99,6 @@ module sir_fs_annotate (
   output reg [CNT_W-1:0] det_base;
   output reg det_refine;
   output reg det_search;
-  output reg det_lock;
   output reg [SIR_FREQ_W-1:0] det_cr_freq;
   output reg hend_valid;
   output reg [SIR_CAR_W-1:0] hend_car;
@@ -138,7 +136,6 @@ module sir_fs_annotate (
       det_base       <= {CNT_W{1'b0}};
       det_refine     <= 1'b0;
       det_search     <= 1'b0;
-      det_lock       <= 1'b0;
       det_cr_freq    <= {SIR_FREQ_W{1'b0}};
       hend_valid     <= 1'b0;
       hend_car       <= {SIR_CAR_W{1'b0}};
@@ -168,7 +165,6 @@ module sir_fs_annotate (
       det_refine     <= !acq_locked || ((acq == SIR_ACQ_FRAMELOCK) && !n_crload);
       // the retune is kept for the frame that confirms a pending header
       det_search     <= o_confirm;
-      det_lock       <= acq_locked;
       det_cr_freq    <= cr_freq[c*SIR_FREQ_W+:SIR_FREQ_W];
       hend_valid     <= live && o_hend;
       hend_car       <= c;

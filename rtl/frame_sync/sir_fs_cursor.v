@@ -212,13 +212,14 @@ module sir_fs_cursor (
   localparam integer MIN_FRAME = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
   localparam integer LEGAL_FIRST = MIN_FRAME + SIR_SOF_LEN - 1;  // detection of a peak at E - 1
   localparam integer MAX_FRAME = MIN_FRAME + 31 * (SIR_BLOCK_LEN + SIR_PILOT_LEN);
-  localparam integer ANY_MISS = MAX_FRAME + SIR_SOF_LEN + 1;
+  localparam integer ANY_MISS = MAX_FRAME + SIR_SOF_LEN + 2;  // after the last legal detection
   localparam integer BAR_HDR0 = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD;
   localparam integer BAR_SOF31 = SIR_HDR_LEN + 1 + SIR_EQ_LOOKAHEAD;
   localparam integer HDR_LAST = SIR_SOF_LEN + SIR_HDR_LEN - 1;  // last header symbol after SOF symbol 0
   localparam [CNT_W-1:0] ANY_MISS_POS = ANY_MISS[CNT_W-1:0];
   localparam [CNT_W-1:0] HEND_TO_BASE = HDR_LAST[CNT_W-1:0];
   localparam [CNT_W-1:0] EXP_AFTER_FIRST = 30;  // data length plus this is E after the first data symbol
+  localparam [CNT_W-1:0] EXP_AFTER_LATE = 66;  // data length plus this is E after E + 1 of a window
   localparam [SCORE_W:0] HIT_MARGIN = 16;  // one octave in S6.4
   localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
   localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
@@ -275,6 +276,14 @@ module sir_fs_cursor (
   wire [5:0] exp_blocks = {1'b0, exp_len} + 6'd1;
   wire [CNT_W-1:0] exp_data = {exp_blocks, 10'd0} +
        (exp_pilot ? {6'd0, exp_len, 5'd0} : {CNT_W{1'b0}});
+
+  // After a lost header the flywheel runs blind. Its windows on the last
+  // decoded length count misses but coast no frame, because they can lie in
+  // the data of a longer lost frame.
+  wire blind = (fw == FW_ANY) && !confirming && !search;
+  wire [5:0] last_blocks = {1'b0, flen} + 6'd1;
+  wire [CNT_W-1:0] last_data = {last_blocks, 10'd0} +
+       (sn_fpil ? {6'd0, flen, 5'd0} : {CNT_W{1'b0}});
 
   always @(*) begin
     n_fw      = fw;
@@ -392,9 +401,9 @@ module sir_fs_cursor (
         end
         default: begin
           // Header outcome, taken at the first data symbol. A decoded header
-          // sets the expected SOF. A lost one in lock coasts on the last
-          // decoded length. In search it clears the expectation, and in
-          // acquire it leaves a pending header as it was.
+          // sets the expected SOF. A lost one in lock starts a blind window
+          // on the last decoded length. In search it clears the expectation,
+          // and in acquire it leaves a pending header as it was.
           if (part == P_FIRST) begin
             if (hst == HST_OK) begin
               n_part     = P_DATA;
@@ -506,6 +515,18 @@ module sir_fs_cursor (
           n_act  = 1'b0;
           o_kind = SIR_KIND_NONE;
         end
+      end else if (blind) begin
+        // A miss past MISS is not counted while a legal end of the lost frame
+        // can still come, so the windows go on without events and the
+        // decision waits until the longest frame has passed.
+        n_exp_act  = 1'b1;
+        n_exp_own  = 1'b1;
+        n_exp_left = last_data + EXP_AFTER_LATE;
+        if (miss_next <= {1'b0, miss_limit}) begin
+          o_evt                   = {SIR_FSE_W{1'b0}};
+          o_evt[SIR_FSE_SOF_MISS] = 1'b1;
+          n_miss                  = miss_next[3:0];
+        end
       end else if (confirming || (miss_next > {1'b0, miss_limit})) begin
         o_evt                    = {SIR_FSE_W{1'b0}};
         o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
@@ -527,7 +548,7 @@ module sir_fs_cursor (
         n_part                  = P_HDR;
         n_idx                   = 10'd1;
         n_pos                   = 16'd33;
-        n_started               = (fw == FW_ANY) && sn_started;
+        n_started               = 1'b0;
         n_fsearch               = 1'b0;
       end
     end
@@ -552,8 +573,13 @@ module sir_fs_cursor (
       n_held_score = sn_exp_score;
     end
 
-    // coasting after a lost header: count a miss once the longest frame has passed
+    // After a lost header no legal end is left once the longest frame has
+    // passed. A miss is counted, and the blind windows stop.
     if ((fw == FW_ANY) && act && (part == P_LOST) && (pos == ANY_MISS_POS)) begin
+      if (blind) begin
+        n_exp_act = 1'b0;
+        n_exp_own = 1'b0;
+      end
       if (miss_next > {1'b0, miss_limit}) begin
         o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
         o_evt[SIR_FSE_LOCK_LOST] = 1'b1;

@@ -15,7 +15,6 @@ module sir_fs_est (
     det_base,
     det_refine,
     det_search,
-    det_lock,
     det_cr_freq,
     hend_valid,
     hend_car,
@@ -69,7 +68,6 @@ module sir_fs_est (
   input wire [CNT_W-1:0] det_base;
   input wire det_refine;
   input wire det_search;
-  input wire det_lock;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire hend_valid;
   input wire [SIR_CAR_W-1:0] hend_car;
@@ -237,7 +235,6 @@ module sir_fs_est (
           .det_base        (det_base),
           .det_refine      (det_refine),
           .det_search      (det_search),
-          .det_lock        (det_lock),
           .det_cr_freq     (det_cr_freq),
           .dl_valid        (dl_valid_q2),
           .dl_car          (dl_car_q2),

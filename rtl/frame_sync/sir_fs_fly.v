@@ -47,7 +47,6 @@ module sir_fs_fly (
     det_base,
     det_refine,
     det_search,
-    det_lock,
     det_cr_freq,
     hend_valid,
     hend_car,
@@ -114,7 +113,6 @@ module sir_fs_fly (
   output wire [CNT_W-1:0] det_base;
   output wire det_refine;
   output wire det_search;
-  output wire det_lock;
   output wire [SIR_FREQ_W-1:0] det_cr_freq;
   output wire hend_valid;
   output wire [SIR_CAR_W-1:0] hend_car;
@@ -666,7 +664,6 @@ module sir_fs_fly (
       .det_base      (det_base),
       .det_refine    (det_refine),
       .det_search    (det_search),
-      .det_lock      (det_lock),
       .det_cr_freq   (det_cr_freq),
       .hend_valid    (hend_valid),
       .hend_car      (hend_car),

@@ -17,7 +17,6 @@ module sir_fs_jobs #(
     det_base,
     det_refine,
     det_search,
-    det_lock,
     det_cr_freq,
     dl_valid,
     dl_car,
@@ -113,7 +112,6 @@ module sir_fs_jobs #(
   input wire [CNT_W-1:0] det_base;
   input wire det_refine;
   input wire det_search;
-  input wire det_lock;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire dl_valid;
   input wire [CAR_W-1:0] dl_car;
@@ -325,7 +323,6 @@ module sir_fs_jobs #(
           .det_base   (det_base),
           .det_refine (det_refine),
           .det_search (det_search),
-          .det_lock   (det_lock),
           .det_cr_freq(det_cr_freq),
           .hend       (hend_valid && (hend_car == car)),
           .hend_base  (hend_base),

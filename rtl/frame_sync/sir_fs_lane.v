@@ -15,7 +15,6 @@ module sir_fs_lane #(
     det_base,
     det_refine,
     det_search,
-    det_lock,
     det_cr_freq,
     dl_valid,
     dl_car,
@@ -77,7 +76,6 @@ module sir_fs_lane #(
   input wire [CNT_W-1:0] det_base;
   input wire det_refine;
   input wire det_search;
-  input wire det_lock;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire dl_valid;
   input wire [SIR_CAR_W-1:0] dl_car;
@@ -232,7 +230,6 @@ module sir_fs_lane #(
       .det_base        (det_base),
       .det_refine      (det_refine),
       .det_search      (det_search),
-      .det_lock        (det_lock),
       .det_cr_freq     (det_cr_freq),
       .dl_valid        (dl_valid),
       .dl_car          (dl_car),

@@ -11,7 +11,6 @@ module sir_fs_slot (
     det_base,
     det_refine,
     det_search,
-    det_lock,
     det_cr_freq,
     hend,
     hend_base,
@@ -111,7 +110,6 @@ module sir_fs_slot (
   input wire [CNT_W-1:0] det_base;
   input wire det_refine;
   input wire det_search;
-  input wire det_lock;
   input wire [SIR_FREQ_W-1:0] det_cr_freq;
   input wire hend;
   input wire [CNT_W-1:0] hend_base;
@@ -175,7 +173,6 @@ module sir_fs_slot (
   reg est_ok_q;
   reg refine_r;
   reg search_r;
-  reg lock_r;
   reg [CNT_W-1:0] base_r;
   reg [SIR_FREQ_W-1:0] cr_freq_r;
   reg [SIR_HDR_LEN-1:0] code_r;
@@ -183,7 +180,6 @@ module sir_fs_slot (
   reg [3:0] state_q;
   reg kill_q;
   reg refine_q;
-  reg lock_q;
   reg sat_q;
   reg [4:0] drain_q;
   reg [CNT_W-1:0] base_job_q;
@@ -206,7 +202,6 @@ module sir_fs_slot (
       est_ok_q    <= 1'b0;
       refine_r    <= 1'b0;
       search_r    <= 1'b0;
-      lock_r      <= 1'b0;
       base_r      <= {CNT_W{1'b0}};
       cr_freq_r   <= {SIR_FREQ_W{1'b0}};
       code_r      <= {SIR_HDR_LEN{1'b0}};
@@ -234,7 +229,6 @@ module sir_fs_slot (
         est_ok_q    <= 1'b0;
         refine_r    <= det_refine;
         search_r    <= det_search;
-        lock_r      <= det_lock;
         base_r      <= det_base;
         cr_freq_r   <= det_cr_freq;
       end
@@ -313,7 +307,6 @@ module sir_fs_slot (
       gen_q      <= {SIR_GEN_W{1'b0}};
       kill_q     <= 1'b0;
       refine_q   <= 1'b0;
-      lock_q     <= 1'b0;
       search_q   <= 1'b0;
       base_q     <= {SLOT_W{1'b0}};
       base_job_q <= {CNT_W{1'b0}};
@@ -359,7 +352,6 @@ module sir_fs_slot (
           base_q <= base_r[SLOT_W-1:0];
           base_job_q <= base_r;
           refine_q <= refine_r;
-          lock_q <= lock_r;
           search_q <= search_r;
           hbits_q <= (job_q == JOB_NV) ? code_reversed(code_r) : {SIR_HDR_LEN{1'b0}};
           fin_kind <= {FIN_W{1'b0}};
@@ -464,14 +456,14 @@ module sir_fs_slot (
                 if (refine_q && (step_q == 2'd0) && !sat_q) begin
                   step_q  <= 2'd1;
                   state_q <= S_SETUP;
-                end else if (lock_q && sat_q) begin
-                  // Lost like a saturated SOF. Decisions taken under a burst
-                  // would otherwise set a false frame length in lock.
+                end else if (sat_q) begin
+                  // Lost like a saturated SOF in every state. Decisions taken
+                  // under a burst can decode to a word never sent, which would
+                  // set a false frame length or become a frame.
                   fin_kind[FIN_HFAIL] <= 1'b1;
                   fin_kind[FIN_SKIP]  <= 1'b1;
                 end else begin
-                  fin_kind[FIN_HDR]  <= 1'b1;
-                  fin_kind[FIN_SKIP] <= refine_q && (step_q == 2'd0);
+                  fin_kind[FIN_HDR] <= 1'b1;
                 end
               end
               default: begin

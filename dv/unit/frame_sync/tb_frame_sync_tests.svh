@@ -80,19 +80,6 @@ function automatic int frame_len(input int len, input bit pilot);
   return SIR_SOF_LEN + SIR_HDR_LEN + (len + 1) * SIR_BLOCK_LEN + (pilot ? len * SIR_PILOT_LEN : 0);
 endfunction
 
-// A header coasted from a missed window starts at queue index at. Its 36
-// symbols leave as header symbols and its barrier counts from the first.
-task automatic mark_coast(input int car, input int at);
-  txq[car][at-1].hdr0_mark = 1;
-  for (int n = 0; n < SIR_HDR_LEN; n++) begin
-    txq[car][at+n].kind  = SIR_KIND_HDR;
-    txq[car][at+n].index = n;
-    txq[car][at+n].first = 0;
-    txq[car][at+n].last  = 0;
-    txq[car][at+n].disc  = 0;
-  end
-endtask
-
 // after a lost header only the symbol of a window hit leaves as SOF
 task automatic mark_hit(input int car, input int at);
   txq[car][at].kind  = SIR_KIND_SOF;
@@ -472,8 +459,8 @@ task automatic test_miss();
   fexp_t x;
   int b;
   // Coast over one miss, header lost. The lost frame is longer than the
-  // last decoded one, so its window misses and that frame is coasted too,
-  // and the next SOF is taken at the legal end of the lost frame.
+  // last decoded one, so its window misses and is counted with no frame
+  // coasted, and the next SOF is taken at the legal end of the lost frame.
   do_reset(64'h5555_0000_1111_0001);
   set_acq(0, SIR_ACQ_FRAMELOCK);
   ch_freq[0] = 0.01;
@@ -486,12 +473,12 @@ task automatic test_miss();
   fail_frame[0].push_back(2);
   b = txq[0].size();
   add_frame(0, 2, 0, x);
-  mark_coast(0, b + frame_len(1, 0) + SIR_SOF_LEN);
   add_frame(0, 1, 1, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(400000);
-  expect_counts(0, 4, 4, 2, 2, 0, "miss coast");
-  check(cnt_bar[0] == 6, "miss coast barrier count");
+  expect_counts(0, 4, 4, 1, 2, 0, "miss coast");
+  check(cnt_bar[0] == 5, "miss coast barrier count");
+  check(cnt_hd_in[0] == 5, $sformatf("miss coast: %0d headers sent, 5 expected", cnt_hd_in[0]));
 
   // miss limit zero: lock lost, then search anywhere
   do_reset(64'h5555_0000_1111_0002);
@@ -512,9 +499,9 @@ task automatic test_miss();
   expect_counts(0, 4, 4, 0, 1, 1, "lock lost");
   check(cnt_bar[0] == 4, "lock lost barrier count");
 
-  // Lost header and no SOF after it: frames of the last decoded length are
-  // coasted up to MISS, the next miss loses lock, and the carrier then
-  // searches anywhere.
+  // Lost header and no SOF after it: the windows of the last decoded length
+  // count misses up to MISS with no frame coasted, lock is lost once the
+  // longest frame has passed, and the carrier then searches anywhere.
   do_reset(64'h5555_0000_1111_0003);
   set_acq(0, SIR_ACQ_FRAMELOCK);
   ch_freq[0] = 0.004;
@@ -522,15 +509,14 @@ task automatic test_miss();
   add_noise_syms(0, 100, 1);
   add_frame(0, 0, 0, fx(0, 1));
   fail_frame[0].push_back(1);
-  b = txq[0].size();
   add_frame(0, 0, 0, fx(1, 0));
-  add_noise_syms(0, 5000, 0);
-  for (int m = 1; m <= 3; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
+  add_noise_syms(0, 34000, 0);
   add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(600000);
-  expect_counts(0, 4, 3, 4, 4, 1, "coast limit");
-  check(cnt_bar[0] == 7, $sformatf("coast limit barrier count %0d", cnt_bar[0]));
+  expect_counts(0, 4, 3, 1, 4, 1, "coast limit");
+  check(cnt_bar[0] == 4, $sformatf("coast limit barrier count %0d", cnt_bar[0]));
+  check(cnt_hd_in[0] == 4, $sformatf("coast limit: %0d headers sent, 4 expected", cnt_hd_in[0]));
 endtask
 
 // --------------------------------------------------------------------------
@@ -550,11 +536,9 @@ task automatic test_fail_timeout();
   add_noise_syms(0, 100, 1);
   add_frame(0, 0, 0, fx(0, 1));
   // a failed header on a frame longer than the last decoded one, whose
-  // window misses and is coasted
+  // window misses with no frame coasted
   fail_frame[0].push_back(1);
-  b = txq[0].size();
   add_frame(0, 1, 1, fx(1, 0));
-  mark_coast(0, b + frame_len(0, 0) + SIR_SOF_LEN);
   add_frame(0, 1, 1, fx(0, 1));
   drop_frame[0].push_back(3);
   add_frame(0, 0, 0, fx(1, 0));
@@ -570,8 +554,8 @@ task automatic test_fail_timeout();
   add_frame(0, 0, 1, fx(1, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(900000);
-  expect_counts(0, 10, 7, 4, 1, 0, "fail and timeout");
-  check(cnt_rel[0] == 11, "fail and timeout release count");
+  expect_counts(0, 10, 7, 3, 1, 0, "fail and timeout");
+  check(cnt_rel[0] == 10, "fail and timeout release count");
   seen = 0;
   foreach (rel_wait[i]) begin
     if (rel_wait[i] > 100) begin
@@ -615,19 +599,22 @@ task automatic test_sat();
   check(cnt_hd_in[0] == 3, $sformatf("sat lock header count %0d", cnt_hd_in[0]));
   check(cnt_nv[0] == 3, $sformatf("sat lock noise count %0d", cnt_nv[0]));
 
-  // reacquire: a saturated header symbol skips the refinement and the noise
+  // Reacquire: a saturated header symbol loses the header as in lock. No
+  // frame grid is known, so the next SOF is a free detection.
   do_reset(64'h7777_0000_1111_0002);
   set_acq(0, SIR_ACQ_REACQ);
   ch_freq[0] = 0.002;
   add_noise_syms(0, 100, 1);
-  x = fx(0, 1);
+  x = fx(0, 0);
   x.sat_pos = 50;
   add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(300000);
-  expect_counts(0, 2, 2, 0, 0, 0, "sat acquire");
-  check(cnt_skip[0] == 2, $sformatf("sat acquire skips %0d", cnt_skip[0]));
-  check(cnt_nv[0] == 1, "sat acquire noise count");
+  expect_counts(0, 3, 2, 1, 0, 0, "sat reacquire");
+  check(cnt_skip[0] == 1, $sformatf("sat reacquire skips %0d", cnt_skip[0]));
+  check(cnt_hd_in[0] == 2, $sformatf("sat reacquire header count %0d", cnt_hd_in[0]));
+  check(cnt_nv[0] == 2, "sat reacquire noise count");
 endtask
 
 // --------------------------------------------------------------------------
