@@ -607,36 +607,46 @@ frame of any legal length ends, with the tolerance of the window. A
 detection is accepted when its peak (the last SOF symbol) lies one symbol
 before, on or one symbol after the last symbol of a frame of 1092 + 1024 L
 or 1092 + 1056 L symbols (L from 0 to 31, without and with pilots) that
-starts at the lost frame's first SOF symbol. No other free detection is
-accepted, and no coasted header is in flight to hold one off, so every
-legal end is tested until the longest frame (33,828 symbols) has passed.
+starts at the lost frame's first SOF symbol. These legal ends are counted
+from the first lost frame of a run, across the frames coasted after it,
+until the longest frame (33,828 symbols) has passed, and no other free
+detection is accepted.
 
-Misses are still counted at the rhythm of the last decoded length. The
-flywheel tests a window where a frame of that length would end, and a hit
-there is taken like one in a window set by a decoded header. A miss raises
-SOF_MISS, is counted and sets the next window one such length after E, but
-no frame is coasted there. No barrier is set and no header is sliced,
-because E can lie in the data of a longer lost frame. A run of faded SOFs in
-a stream of the last decoded length is therefore counted up to MISS and
-found again at its next SOF. A miss that would exceed MISS is not counted
-while a legal end can still come, and the windows go on without events. Once
-the longest frame has passed with no detection the windows stop and a miss
-is counted. When the count then exceeds MISS, SOF_MISS and LOCK_LOST are
-raised together and the carrier searches anywhere. Otherwise a detection is
-accepted anywhere from then on, and a further miss is counted every 33,830
-symbols. A lost frame of any length therefore costs no lock, whatever MISS
-is set to, when its successor's SOF is found at its legal end. After a lost
-header the SOF symbols before a window leave with kind NONE, and a window
-hit annotates only its own symbol, as SOF symbol 31.
+Misses are still counted and coasted at the rhythm of the last decoded
+length. The flywheel tests a window where a frame of that length would end,
+and treats it as one set by a decoded header, so a hit is an SOF and a miss
+raises SOF_MISS and coasts a frame from E, whose header is decoded. A run of
+faded SOFs in a stream of the last decoded length is therefore coasted up to
+MISS and found again at its next SOF. Two rules keep such a window from
+costing the lost frame's successor. A miss whose coasted header would still
+be in flight at a legal end (to the coasted frame's first data symbol)
+raises SOF_MISS and is counted, but no frame is coasted, because no
+detection is accepted while a header is in flight. This is the case of a
+frame of L 1 with pilots after one of L 1 without, whose legal end lies 32
+symbols after the window. A miss that would exceed MISS is not counted while
+a legal end can still come, so no frame is coasted and the windows go on
+without events, and lock is kept whatever the length of the lost frame was.
+A lost frame that is longer than the last decoded one therefore costs at
+most MISS coasted frames inside its data, and its successor is still found.
+The first window miss after the last legal end raises SOF_MISS and LOCK_LOST
+together, and the carrier then searches anywhere. After a lost header the
+SOF symbols before a window leave with kind NONE, and a window hit annotates
+only its own symbol, as SOF symbol 31.
 
-A header lost while ``acq_state`` still read acquire sets no expectation.
-If the carrier then reads a lock state, the legal ends are accepted alone,
-with no window, until the longest frame has passed as above. A carrier that
-was not yet locked searches anywhere after a lost header, and so does every
-carrier while ``acq_state`` reads search. A detection in search starts
-afresh, with the flywheel off and carrier recovery not loaded. Free
-detections are ignored while the flywheel knows the frame length, except in
-acquire.
+A frame coasted inside a longer lost frame slices its header from data, and
+such a header can decode by chance (about 2.2% of random words) and set a
+false frame length. This is listed as a weakness in
+``dv/tests/known_issues.txt``.
+
+A header lost while ``acq_state`` still read acquire sets no expectation. If
+the carrier then reads a lock state, the legal ends are accepted alone, a
+miss is counted once the longest frame has passed with no detection, and
+from then on a detection is accepted anywhere and a further miss is counted
+every 33,830 symbols. A carrier that was not yet locked searches anywhere
+after a lost header, and so does every carrier while ``acq_state`` reads
+search. A detection in search starts afresh, with the flywheel off and
+carrier recovery not loaded. Free detections are ignored while the flywheel
+knows the frame length, except in acquire.
 
 A carrier in acquire keeps two pending expectations, the latest and the
 held one. A header that decodes in acquire becomes the latest. The
@@ -804,9 +814,10 @@ retune         no retune after a failed header (behind a stale ok result) or
                restart between slicing and the result, next to a carrier
                that retunes
 miss           coasting over a miss into a lost frame longer than the last
-               decoded one, whose window inside it coasts no frame, lock loss
-               at MISS = 0, a lost header followed by no SOF, misses counted
-               up to MISS and lock lost once the longest frame has passed
+               decoded one, whose window ends 32 symbols before its legal end
+               and coasts no frame, lock loss at MISS = 0, a lost header
+               followed by no SOF, coasted up to MISS and lock lost at the
+               first window miss after the last legal end
 fail           failed header, header-wait timeout within HDRTO + 20 clocks,
                reserved modulation, a result of a stale generation,
                detection at a legal frame end and in the window of the last
@@ -821,24 +832,22 @@ sat_header     a burst from header symbol 24 into the data in frame lock,
                the header lost in the same way and the next SOF found anywhere
 lost_window    after a failed header the next SOF one symbol early or late,
                for a lost frame of the last decoded length (window hit) and
-               a longer one (a window miss with no frame coasted, then a
-               detection at its legal end)
-faded          the SOFs of three frames replaced by data, the first coasted
-               and its header failed, the other two counted as misses with no
-               frame coasted, and the next SOF a hit, at MISS = 3 and at
-               MISS = 2 (the third miss not counted), frames of L = 0 and of
-               L = 1 with pilots
+               a longer one (one coasted frame, then a detection at its legal
+               end)
+faded          the SOFs of three frames replaced by data and their headers
+               failed: at MISS = 3 three frames coasted and the next SOF a
+               hit, at MISS = 2 two coasted, the third miss not counted and
+               the next SOF a hit, frames of L = 0 and of L = 1 with pilots
 lost_legal     a failed header on a longer frame (L = 3 with pilots, 6, 31 and
                31 with pilots) at MISS = 0, 1 and 15, the next SOF one symbol
-               early or late: misses counted up to MISS, no LOCK_LOST, and
-               the next SOF taken at the legal end, on the last legal
-               detection symbol for the longest frame
+               early or late: frames coasted up to MISS, the further misses
+               not counted, no LOCK_LOST, and the next SOF taken at the legal
+               end, on the last legal detection symbol for the longest frame
 lost_inside    a lost frame longer than the last decoded one: the successor
                32 symbols after the window of that length (L = 1 with pilots
-               after L = 1), seven windows in a frame of L = 7 at MISS = 3
-               after a missed SOF, and a copy of the lost header behind a
-               weakened SOF where a frame would be coasted; no header sliced
-               inside, no LOCK_LOST, and the successor taken
+               after L = 1, no frame coasted), and seven windows in a frame of
+               L = 7 at MISS = 3 after a missed SOF (two coasted, no
+               LOCK_LOST); the successor taken at the legal end
 restart        restart of one carrier under traffic, the other unaffected
 estimator      error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
 stages         coarse and fine SOF estimates at 4 dB against a float model of

@@ -221,6 +221,11 @@ module sir_fs_cursor (
   localparam [CNT_W-1:0] EXP_AFTER_FIRST = 30;  // data length plus this is E after the first data symbol
   localparam [CNT_W-1:0] EXP_AFTER_LATE = 66;  // data length plus this is E after E + 1 of a window
   localparam [SCORE_W:0] HIT_MARGIN = 16;  // one octave in S6.4
+  // counts from which a legal end comes before the first data symbol of a frame coasted now
+  localparam integer SOON_R1024 = SIR_BLOCK_LEN - SIR_HDR_LEN;
+  localparam integer SOON_R1056 = SIR_BLOCK_LEN + SIR_PILOT_LEN - SIR_HDR_LEN;
+  localparam [9:0] SOON_1024 = SOON_R1024[9:0];
+  localparam [10:0] SOON_1056 = SOON_R1056[10:0];
   localparam [SIR_SEQ_W-1:0] BAR_FROM_HDR0 = BAR_HDR0[SIR_SEQ_W-1:0];
   localparam [SIR_SEQ_W-1:0] BAR_FROM_SOF31 = BAR_SOF31[SIR_SEQ_W-1:0];
 
@@ -277,13 +282,19 @@ module sir_fs_cursor (
   wire [CNT_W-1:0] exp_data = {exp_blocks, 10'd0} +
        (exp_pilot ? {6'd0, exp_len, 5'd0} : {CNT_W{1'b0}});
 
-  // After a lost header the flywheel runs blind. Its windows on the last
-  // decoded length count misses but coast no frame, because they can lie in
-  // the data of a longer lost frame.
+  // After a lost header the flywheel runs blind, with windows on the last
+  // decoded length and detections at the legal ends of the lost frame. A
+  // window miss coasts no frame when a legal end falls within the coasted
+  // header, whose wait would hold that detection off.
   wire blind = (fw == FW_ANY) && !confirming && !search;
   wire [5:0] last_blocks = {1'b0, flen} + 6'd1;
   wire [CNT_W-1:0] last_data = {last_blocks, 10'd0} +
        (sn_fpil ? {6'd0, flen, 5'd0} : {CNT_W{1'b0}});
+  wire legal_soon = sn_started &&
+       ((!sn_q1024[5] && (sn_r1024 >= SOON_1024) && (sn_q1024 != 6'd31)) ||
+        (!sn_q1056[5] && (sn_r1056 >= SOON_1056) && (sn_q1056 != 6'd31)));
+  // the last legal end is that of the longest frame, in the 1056 series
+  wire legal_left = !sn_started || (!sn_q1056[5] && !((sn_q1056 == 6'd31) && (sn_r1056 > 11'd2)));
 
   always @(*) begin
     n_fw      = fw;
@@ -401,9 +412,9 @@ module sir_fs_cursor (
         end
         default: begin
           // Header outcome, taken at the first data symbol. A decoded header
-          // sets the expected SOF. A lost one in lock starts a blind window
-          // on the last decoded length. In search it clears the expectation,
-          // and in acquire it leaves a pending header as it was.
+          // sets the expected SOF. A lost one in lock sets a blind window on
+          // the last decoded length. In search it clears the expectation, and
+          // in acquire it leaves a pending header as it was.
           if (part == P_FIRST) begin
             if (hst == HST_OK) begin
               n_part     = P_DATA;
@@ -515,17 +526,25 @@ module sir_fs_cursor (
           n_act  = 1'b0;
           o_kind = SIR_KIND_NONE;
         end
-      end else if (blind) begin
+      end else if (blind && ((miss_next > {1'b0, miss_limit}) || legal_soon)) begin
         // A miss past MISS is not counted while a legal end of the lost frame
-        // can still come, so the windows go on without events and the
-        // decision waits until the longest frame has passed.
-        n_exp_act  = 1'b1;
-        n_exp_own  = 1'b1;
-        n_exp_left = last_data + EXP_AFTER_LATE;
-        if (miss_next <= {1'b0, miss_limit}) begin
-          o_evt                   = {SIR_FSE_W{1'b0}};
-          o_evt[SIR_FSE_SOF_MISS] = 1'b1;
-          n_miss                  = miss_next[3:0];
+        // can still come, so the windows go on without events.
+        if ((miss_next > {1'b0, miss_limit}) && !legal_left) begin
+          o_evt                    = {SIR_FSE_W{1'b0}};
+          o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
+          o_evt[SIR_FSE_LOCK_LOST] = 1'b1;
+          n_fw                     = FW_OFF;
+          n_act                    = 1'b0;
+          o_kind                   = SIR_KIND_NONE;
+        end else begin
+          n_exp_act  = 1'b1;
+          n_exp_own  = 1'b1;
+          n_exp_left = last_data + EXP_AFTER_LATE;
+          if (miss_next <= {1'b0, miss_limit}) begin
+            o_evt                   = {SIR_FSE_W{1'b0}};
+            o_evt[SIR_FSE_SOF_MISS] = 1'b1;
+            n_miss                  = miss_next[3:0];
+          end
         end
       end else if (confirming || (miss_next > {1'b0, miss_limit})) begin
         o_evt                    = {SIR_FSE_W{1'b0}};
@@ -548,7 +567,7 @@ module sir_fs_cursor (
         n_part                  = P_HDR;
         n_idx                   = 10'd1;
         n_pos                   = 16'd33;
-        n_started               = 1'b0;
+        n_started               = blind && sn_started;
         n_fsearch               = 1'b0;
       end
     end
@@ -573,13 +592,9 @@ module sir_fs_cursor (
       n_held_score = sn_exp_score;
     end
 
-    // After a lost header no legal end is left once the longest frame has
-    // passed. A miss is counted, and the blind windows stop.
-    if ((fw == FW_ANY) && act && (part == P_LOST) && (pos == ANY_MISS_POS)) begin
-      if (blind) begin
-        n_exp_act = 1'b0;
-        n_exp_own = 1'b0;
-      end
+    // lost header without a window: count a miss once the longest frame has passed
+    if ((fw == FW_ANY) && act && (part == P_LOST) && (pos == ANY_MISS_POS) &&
+        !(blind && sn_exp_act)) begin
       if (miss_next > {1'b0, miss_limit}) begin
         o_evt[SIR_FSE_SOF_MISS]  = 1'b1;
         o_evt[SIR_FSE_LOCK_LOST] = 1'b1;

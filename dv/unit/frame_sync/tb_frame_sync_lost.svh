@@ -115,8 +115,8 @@ endtask
 // --------------------------------------------------------------------------
 // Frame 2's header fails, and the carrier's symbol count moves by drift
 // before frame 3. When frame 2 has the last decoded length, frame 3 is a hit
-// in its window. When frame 2 is longer, that window misses with no frame
-// coasted, and frame 3 is a detection at the legal end of frame 2.
+// in its window. When frame 2 is longer, that window misses and a frame is
+// coasted from it, and frame 3 is a detection at the legal end of frame 2.
 task automatic lost_window_case(input bit longer, input int drift, input longint unsigned seed);
   string tag;
   int b;
@@ -131,7 +131,9 @@ task automatic lost_window_case(input bit longer, input int drift, input longint
   add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   fail_frame[0].push_back(2);
+  b = txq[0].size();
   add_frame(0, longer ? 1 : 0, longer, fx(1, 0));
+  if (longer) mark_coast(0, b + frame_len(0, 0) + SIR_SOF_LEN);
   if (drift < 0) begin
     s = txq[0].pop_back();
   end else if (drift > 0) begin
@@ -143,8 +145,8 @@ task automatic lost_window_case(input bit longer, input int drift, input longint
   add_frame(0, 0, 0, fx(1, 1));
   add_noise_syms(0, 20, 0);
   run_until_idle(400000);
-  expect_counts(0, 5, 4, 1, longer ? 1 : 0, 0, tag);
-  check(cnt_bar[0] == 5, $sformatf("%s: %0d barriers", tag, cnt_bar[0]));
+  expect_counts(0, 5, 4, longer ? 2 : 1, longer ? 1 : 0, 0, tag);
+  check(cnt_bar[0] == (longer ? 6 : 5), $sformatf("%s: %0d barriers", tag, cnt_bar[0]));
   check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
 endtask
 
@@ -170,11 +172,10 @@ endtask
 // --------------------------------------------------------------------------
 // Faded SOFs after a lost header, counted up to MISS
 // --------------------------------------------------------------------------
-// The SOFs of frames 2 to 4 are replaced by data. Frame 2 follows a decoded
-// header and is coasted, and its header fails. Frames 3 and 4 follow a lost
-// header, so their windows count misses with no frame coasted, and frame 5 is
-// a hit in its window. At MISS 3 three misses are counted. At MISS 2 the third
-// is not counted while a legal end of frame 2 can still come.
+// The SOFs of frames 2 to 4 are replaced by data and their headers fail. At
+// MISS 3 all three are coasted and frame 5 is a hit in its window. At MISS 2
+// the third miss is not counted while a legal end of frame 2 can still come,
+// so frame 4 is not coasted and frame 5 is still a hit.
 task automatic faded_case(input int miss, input int len, input bit pilot,
                           input longint unsigned seed);
   string tag;
@@ -190,14 +191,16 @@ task automatic faded_case(input int miss, input int len, input bit pilot,
   add_noise_syms(0, 100, 1);
   add_frame(0, len, pilot, fx(0, 1));
   add_frame(0, len, pilot, fx(1, 1));
-  x = fx(1, 0);
-  x.bad_sof = 1;
-  fail_frame[0].push_back(2);
-  add_frame(0, len, pilot, x);
-  for (int f = 3; f <= 4; f++) begin
-    x = fx(0, 0);
+  for (int f = 2; f <= 4; f++) begin
+    // the first miss follows a decoded header, the others a lost one
+    x = fx(f == 2, 0);
     x.bad_sof = 1;
-    add_unseen_frame(0, len, pilot, x);
+    if (f <= miss + 1) begin
+      fail_frame[0].push_back(f);
+      add_frame(0, len, pilot, x);
+    end else begin
+      add_unseen_frame(0, len, pilot, x);
+    end
   end
   b = txq[0].size();
   add_frame(0, len, pilot, fx(0, 1));
@@ -205,9 +208,9 @@ task automatic faded_case(input int miss, input int len, input bit pilot,
   add_frame(0, len, pilot, fx(1, 1));
   add_noise_syms(0, 20, 0);
   run_until_idle(600000);
-  expect_counts(0, 4, 4, 1, (miss >= 3) ? 3 : 2, 0, tag);
-  check(cnt_bar[0] == 5, $sformatf("%s: %0d barriers, 5 expected", tag, cnt_bar[0]));
-  check(cnt_hd_in[0] == 5, $sformatf("%s: %0d headers sent, 5 expected", tag, cnt_hd_in[0]));
+  expect_counts(0, 4, 4, miss, miss, 0, tag);
+  check(cnt_bar[0] == 4 + miss, $sformatf("%s: %0d barriers, %0d expected", tag, cnt_bar[0],
+                                          4 + miss));
   check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
 endtask
 
@@ -221,14 +224,16 @@ endtask
 // Successor of a lost frame at any legal end
 // --------------------------------------------------------------------------
 // After two frames of L 0 the header of frame 2 fails, and frame 2 is longer.
-// The windows of the last decoded length lie in its data, count misses up to
-// MISS and coast no frame, and frame 3 is taken at the legal end of frame 2,
-// one symbol off by drift, with no LOCK_LOST whatever MISS is. The longest
-// frame puts frame 3 on the last legal detection symbol.
+// The windows of the last decoded length lie in its data and coast frames up
+// to MISS, the misses after that are not counted, and frame 3 is taken at the
+// legal end of frame 2, one symbol off by drift, with no LOCK_LOST whatever
+// MISS is. The longest frame puts frame 3 on the last legal detection symbol.
 task automatic lost_legal_case(input int len, input bit pilot, input int drift, input int miss,
                                input longint unsigned seed);
   string tag;
   int windows;
+  int coasts;
+  int b;
   sym_t s;
   tag = $sformatf("lost legal L %0d pilots %0d drift %0d MISS %0d", len, pilot, drift, miss);
   do_reset(seed);
@@ -241,7 +246,11 @@ task automatic lost_legal_case(input int len, input bit pilot, input int drift, 
   add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   fail_frame[0].push_back(2);
+  b = txq[0].size();
   add_frame(0, len, pilot, fx(1, 0));
+  windows = (frame_len(len, pilot) + drift - 2) / frame_len(0, 0);
+  coasts = (windows < miss) ? windows : miss;
+  for (int m = 1; m <= coasts; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
   if (drift < 0) begin
     s = txq[0].pop_back();
   end else if (drift > 0) begin
@@ -251,10 +260,9 @@ task automatic lost_legal_case(input int len, input bit pilot, input int drift, 
   add_frame(0, 0, 0, fx(1, 1));
   add_noise_syms(0, 20, 0);
   run_until_idle(400000);
-  windows = (frame_len(len, pilot) + drift - 2) / frame_len(0, 0);
-  expect_counts(0, 5, 4, 1, (windows < miss) ? windows : miss, 0, tag);
-  check(cnt_bar[0] == 5, $sformatf("%s: %0d barriers, 5 expected", tag, cnt_bar[0]));
-  check(cnt_hd_in[0] == 5, $sformatf("%s: %0d headers sent, 5 expected", tag, cnt_hd_in[0]));
+  expect_counts(0, 5, 4, 1 + coasts, coasts, 0, tag);
+  check(cnt_bar[0] == 5 + coasts, $sformatf("%s: %0d barriers", tag, cnt_bar[0]));
+  check(cnt_hd_in[0] == 5 + coasts, $sformatf("%s: %0d headers sent", tag, cnt_hd_in[0]));
   check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
 endtask
 
@@ -266,40 +274,32 @@ task automatic test_lost_legal();
 endtask
 
 // --------------------------------------------------------------------------
-// No frame coasted inside a lost frame
+// Successor of a lost frame longer than the last decoded one
 // --------------------------------------------------------------------------
-// Frame 2 is lost and longer than the last decoded frame 1. In the first
-// case frame 1 has L 1 and frame 2 L 1 with pilots, so the window of frame
-// 1's length ends 32 symbols before frame 3's SOF, which must still be taken.
-// In the second frame 2 has L 7 and its SOF is missed, so seven windows lie
-// in its data, more than MISS 3 allows. In the third the data of frame 2 holds
-// a copy of its own header where the window of the last decoded length would
-// coast one, behind an SOF with four symbols inverted, below the threshold but
-// good enough for an estimate. No header may be sliced there.
+// In the first case frame 1 has L 1 and the lost frame 2 L 1 with pilots, so
+// the window of frame 1's length ends 32 symbols before frame 3's SOF, and a
+// frame coasted there would hold off its detection. That miss coasts no
+// frame, and frame 3 is taken. In the second frame 2 has L 7 and its SOF is
+// missed, so seven windows lie in its data, more than MISS 3 allows. Two
+// frames are coasted there, the further misses are not counted, and frame 3
+// is taken at the legal end with no LOCK_LOST.
 task automatic lost_inside_case(input int kind, input longint unsigned seed);
   string tag;
   fexp_t x;
-  sym_t s;
   int b;
-  int at;
   int base_len;
-  bit base_pilot;
   int lost_len;
-  bit lost_pilot;
-  logic [SIR_HDR_LEN-1:0] code;
   tag = $sformatf("lost inside %0d", kind);
   base_len = (kind == 0) ? 1 : 0;
-  base_pilot = 0;
-  lost_len = (kind == 0) ? 1 : ((kind == 1) ? 7 : 2);
-  lost_pilot = (kind == 0);
+  lost_len = (kind == 0) ? 1 : 7;
   do_reset(seed);
   set_acq(0, SIR_ACQ_TRACK);
   ch_freq[0] = 0.009;
   ch_phase[0] = 0.3;
   set_crf(0, 0.009);
   add_noise_syms(0, 100, 1);
-  add_frame(0, base_len, base_pilot, fx(0, 1));
-  add_frame(0, base_len, base_pilot, fx(1, 1));
+  add_frame(0, base_len, 0, fx(0, 1));
+  add_frame(0, base_len, 0, fx(1, 1));
   x = fx(1, 0);
   if (kind == 1) begin
     x.bad_sof = 1;
@@ -309,33 +309,21 @@ task automatic lost_inside_case(input int kind, input longint unsigned seed);
     x.sat_last = SIR_SOF_LEN + 9;
   end
   b = txq[0].size();
-  add_frame(0, lost_len, lost_pilot, x);
-  if (kind == 2) begin
-    code = txq[0][b+SIR_SOF_LEN].code;
-    at = b + frame_len(base_len, base_pilot);
-    for (int n = 0; n < SIR_SOF_LEN; n++) begin
-      s = bpsk(SIR_SOF_WORD[31-n] ^ (n % 8 == 3), n);
-      txq[0][at+n].re = s.re;
-      txq[0][at+n].im = s.im;
-    end
-    at = at + SIR_SOF_LEN;
-    for (int n = 0; n < SIR_HDR_LEN; n++) begin
-      s = bpsk(code[35-n], n);
-      txq[0][at+n].re = s.re;
-      txq[0][at+n].im = s.im;
-    end
+  add_frame(0, lost_len, kind == 0, x);
+  if (kind == 1) begin
+    for (int m = 1; m <= 2; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
   end
   add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   add_noise_syms(0, 20, 0);
   run_until_idle(400000);
-  case (kind)
-    0: expect_counts(0, 5, 4, 1, 1, 0, tag);
-    1: expect_counts(0, 4, 4, 1, 3, 0, tag);
-    default: expect_counts(0, 5, 4, 1, 2, 0, tag);
-  endcase
-  check(cnt_bar[0] == 5, $sformatf("%s: %0d barriers, 5 expected", tag, cnt_bar[0]));
-  check(cnt_hd_in[0] == ((kind == 1) ? 5 : 4), $sformatf(
+  if (kind == 0) begin
+    expect_counts(0, 5, 4, 1, 1, 0, tag);
+  end else begin
+    expect_counts(0, 4, 4, 3, 3, 0, tag);
+  end
+  check(cnt_bar[0] == ((kind == 0) ? 5 : 7), $sformatf("%s: %0d barriers", tag, cnt_bar[0]));
+  check(cnt_hd_in[0] == ((kind == 0) ? 4 : 7), $sformatf(
         "%s: %0d headers sent", tag, cnt_hd_in[0]));
   check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
 endtask
@@ -343,7 +331,6 @@ endtask
 task automatic test_lost_inside();
   lost_inside_case(0, 64'h7575_0000_0000_0001);
   lost_inside_case(1, 64'h7575_0000_0000_0002);
-  lost_inside_case(2, 64'h7575_0000_0000_0003);
 endtask
 
 task automatic run_lost_tests();

@@ -80,6 +80,19 @@ function automatic int frame_len(input int len, input bit pilot);
   return SIR_SOF_LEN + SIR_HDR_LEN + (len + 1) * SIR_BLOCK_LEN + (pilot ? len * SIR_PILOT_LEN : 0);
 endfunction
 
+// A header coasted from a missed window starts at queue index at. Its 36
+// symbols leave as header symbols and its barrier counts from the first.
+task automatic mark_coast(input int car, input int at);
+  txq[car][at-1].hdr0_mark = 1;
+  for (int n = 0; n < SIR_HDR_LEN; n++) begin
+    txq[car][at+n].kind  = SIR_KIND_HDR;
+    txq[car][at+n].index = n;
+    txq[car][at+n].first = 0;
+    txq[car][at+n].last  = 0;
+    txq[car][at+n].disc  = 0;
+  end
+endtask
+
 // after a lost header only the symbol of a window hit leaves as SOF
 task automatic mark_hit(input int car, input int at);
   txq[car][at].kind  = SIR_KIND_SOF;
@@ -459,8 +472,9 @@ task automatic test_miss();
   fexp_t x;
   int b;
   // Coast over one miss, header lost. The lost frame is longer than the
-  // last decoded one, so its window misses and is counted with no frame
-  // coasted, and the next SOF is taken at the legal end of the lost frame.
+  // last decoded one, and its window ends 32 symbols before a legal end, so
+  // the miss is counted with no frame coasted, and the next SOF is taken at
+  // that legal end.
   do_reset(64'h5555_0000_1111_0001);
   set_acq(0, SIR_ACQ_FRAMELOCK);
   ch_freq[0] = 0.01;
@@ -499,9 +513,10 @@ task automatic test_miss();
   expect_counts(0, 4, 4, 0, 1, 1, "lock lost");
   check(cnt_bar[0] == 4, "lock lost barrier count");
 
-  // Lost header and no SOF after it: the windows of the last decoded length
-  // count misses up to MISS with no frame coasted, lock is lost once the
-  // longest frame has passed, and the carrier then searches anywhere.
+  // Lost header and no SOF after it: frames of the last decoded length are
+  // coasted up to MISS, the next misses are not counted while a legal end of
+  // the lost frame can come, lock is lost at the first miss after that, and
+  // the carrier then searches anywhere.
   do_reset(64'h5555_0000_1111_0003);
   set_acq(0, SIR_ACQ_FRAMELOCK);
   ch_freq[0] = 0.004;
@@ -509,14 +524,16 @@ task automatic test_miss();
   add_noise_syms(0, 100, 1);
   add_frame(0, 0, 0, fx(0, 1));
   fail_frame[0].push_back(1);
+  b = txq[0].size();
   add_frame(0, 0, 0, fx(1, 0));
   add_noise_syms(0, 34000, 0);
+  for (int m = 1; m <= 3; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
   add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(600000);
-  expect_counts(0, 4, 3, 1, 4, 1, "coast limit");
-  check(cnt_bar[0] == 4, $sformatf("coast limit barrier count %0d", cnt_bar[0]));
-  check(cnt_hd_in[0] == 4, $sformatf("coast limit: %0d headers sent, 4 expected", cnt_hd_in[0]));
+  expect_counts(0, 4, 3, 4, 4, 1, "coast limit");
+  check(cnt_bar[0] == 7, $sformatf("coast limit barrier count %0d", cnt_bar[0]));
+  check(cnt_hd_in[0] == 7, $sformatf("coast limit: %0d headers sent, 7 expected", cnt_hd_in[0]));
 endtask
 
 // --------------------------------------------------------------------------
@@ -536,9 +553,11 @@ task automatic test_fail_timeout();
   add_noise_syms(0, 100, 1);
   add_frame(0, 0, 0, fx(0, 1));
   // a failed header on a frame longer than the last decoded one, whose
-  // window misses with no frame coasted
+  // window misses and is coasted
   fail_frame[0].push_back(1);
+  b = txq[0].size();
   add_frame(0, 1, 1, fx(1, 0));
+  mark_coast(0, b + frame_len(0, 0) + SIR_SOF_LEN);
   add_frame(0, 1, 1, fx(0, 1));
   drop_frame[0].push_back(3);
   add_frame(0, 0, 0, fx(1, 0));
@@ -554,8 +573,8 @@ task automatic test_fail_timeout();
   add_frame(0, 0, 1, fx(1, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(900000);
-  expect_counts(0, 10, 7, 3, 1, 0, "fail and timeout");
-  check(cnt_rel[0] == 10, "fail and timeout release count");
+  expect_counts(0, 10, 7, 4, 1, 0, "fail and timeout");
+  check(cnt_rel[0] == 11, "fail and timeout release count");
   seen = 0;
   foreach (rel_wait[i]) begin
     if (rel_wait[i] > 100) begin
