@@ -794,7 +794,7 @@ and pilot symbols and QPSK data from a seeded generator, applies frequency,
 phase and Gaussian noise, honours the barrier and answers ``hd_in`` with a
 stub decoder. The run stops with a failing status at the first failed check
 or assertion. A watchdog fails the run when one case, counted from its
-reset, lasts longer than 400,000 clocks (the longest case takes 308,990). A deadline plan listed in ``dv/tests/known_issues.txt``
+reset, lasts longer than 400,000 clocks (the longest case takes 309,206). A deadline plan listed in ``dv/tests/known_issues.txt``
 (as ``unit-frame_sync deadline`` and the plan's name) reports a wait past
 the bound without failing the run. The tests are listed in the following
 table.

@@ -8,7 +8,7 @@ module tb_frame_sync;
 
   localparam integer NC = SIR_NCAR;
   localparam integer HD_LATENCY = 10;
-  localparam longint WATCHDOG = 64'd400_000;  // clocks per case, the longest takes 308,990
+  localparam longint WATCHDOG = 64'd400_000;  // clocks per case, the longest takes 309,206
   localparam real PI = 3.14159265358979323846;
 
   // ==========================================================================
