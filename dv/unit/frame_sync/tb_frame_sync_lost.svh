@@ -40,6 +40,46 @@ task automatic sat_header_case(input logic [2:0] st, input longint unsigned seed
         cnt_nv[0]));
 endtask
 
+// In search, acquire and reacquire the saturated header of a free detection
+// is lost in the same way and never reaches the decoder. The next SOF is a
+// free detection whose header decodes. In search and reacquire the SOF after
+// it is a hit. In acquire that header is pending, its window passes with no
+// SOF, and its data is discarded.
+task automatic sat_header_unlocked(input logic [2:0] st, input longint unsigned seed,
+                                   input string tag);
+  fexp_t x;
+  bit acquire;
+  acquire = (st == SIR_ACQ_ACQUIRE);
+  do_reset(seed);
+  set_acq(0, st);
+  ch_freq[0] = 0.002;
+  add_noise_syms(0, 100, 1);
+  x = fx(0, 0);
+  x.sat_pos  = SIR_SOF_LEN + 10;
+  x.sat_last = SIR_SOF_LEN + 20;
+  add_frame(0, 0, 0, x);
+  x = fx(0, 1);
+  x.search = (st != SIR_ACQ_REACQ);
+  add_frame(0, 0, 0, x);
+  if (acquire) begin
+    add_noise_syms(0, 1200, 0);
+  end else begin
+    x = fx(1, 1);
+    x.search = (st != SIR_ACQ_REACQ);
+    add_frame(0, 0, 0, x);
+  end
+  run_until_idle(300000);
+  if (acquire) begin
+    expect_counts(0, 0, 1, 1, 1, 1, tag);
+  end else begin
+    expect_counts(0, 3, 2, 1, 0, 0, tag);
+  end
+  check(cnt_hd_in[0] == (acquire ? 1 : 2) && cnt_skip[0] == 1 && cnt_nv[0] == (acquire ? 1 : 2),
+        $sformatf("%s: %0d headers sent, %0d skips, %0d noise values", tag, cnt_hd_in[0],
+                  cnt_skip[0], cnt_nv[0]));
+  check(cnt_ret[0] == 0, $sformatf("%s: %0d retunes", tag, cnt_ret[0]));
+endtask
+
 task automatic test_sat_header();
   fexp_t x;
   sat_header_case(SIR_ACQ_TRACK, 64'h7171_0000_0000_0001, "sat header track");
@@ -65,25 +105,9 @@ task automatic test_sat_header();
   check(cnt_hd_in[0] == 2 && cnt_skip[0] == 1, $sformatf(
         "sat header unloaded: %0d headers sent, %0d skips", cnt_hd_in[0], cnt_skip[0]));
 
-  // In search the header is sliced with the SOF estimate and decoded,
-  // without refinement or header noise.
-  do_reset(64'h7171_0000_0000_0005);
-  set_acq(0, SIR_ACQ_SEARCH);
-  ch_freq[0] = 0.002;
-  add_noise_syms(0, 100, 1);
-  x = fx(0, 1);
-  x.search   = 1;
-  x.sat_pos  = SIR_SOF_LEN + 10;
-  x.sat_last = SIR_SOF_LEN + 20;
-  add_frame(0, 0, 0, x);
-  x = fx(1, 1);
-  x.search = 1;
-  add_frame(0, 0, 0, x);
-  run_until_idle(300000);
-  expect_counts(0, 2, 2, 0, 0, 0, "sat header search");
-  check(cnt_hd_in[0] == 2 && cnt_skip[0] == 2 && cnt_nv[0] == 1, $sformatf(
-        "sat header search: %0d headers sent, %0d skips, %0d noise values", cnt_hd_in[0],
-        cnt_skip[0], cnt_nv[0]));
+  sat_header_unlocked(SIR_ACQ_SEARCH, 64'h7171_0000_0000_0005, "sat header search");
+  sat_header_unlocked(SIR_ACQ_ACQUIRE, 64'h7171_0000_0000_0006, "sat header acquire");
+  sat_header_unlocked(SIR_ACQ_REACQ, 64'h7171_0000_0000_0007, "sat header reacquire");
 endtask
 
 // --------------------------------------------------------------------------
@@ -134,12 +158,24 @@ task automatic test_lost_window();
   lost_window_case(1, 1, 64'h7272_0000_0000_0005);
 endtask
 
+// a frame whose SOF and header the flywheel does not see, all kind NONE
+task automatic add_unseen_frame(input int car, input int len, input bit pilot, input fexp_t x);
+  int b;
+  b = txq[car].size();
+  add_frame(car, len, pilot, x);
+  for (int n = 0; n < SIR_HDR_LEN; n++) begin
+    txq[car][b+SIR_SOF_LEN+n].kind  = SIR_KIND_NONE;
+    txq[car][b+SIR_SOF_LEN+n].index = 0;
+  end
+endtask
+
 // --------------------------------------------------------------------------
-// Faded SOFs after a lost header, coasted up to MISS
+// Faded SOFs after a lost header, counted up to MISS
 // --------------------------------------------------------------------------
 // The SOFs of frames 2 to 4 are replaced by data and their headers fail. At
 // MISS 3 all three are coasted and frame 5 is a hit in its window. At MISS 2
-// the third miss loses lock, and frame 5 is a detection anywhere.
+// the third miss is not counted while a legal end of frame 2 can still come,
+// so frame 4 is not coasted and frame 5 is still a hit.
 task automatic faded_case(input int miss, input int len, input bit pilot,
                           input longint unsigned seed);
   string tag;
@@ -159,23 +195,22 @@ task automatic faded_case(input int miss, input int len, input bit pilot,
     // the first miss follows a decoded header, the others a lost one
     x = fx(f == 2, 0);
     x.bad_sof = 1;
-    if ((f == 4) && (miss < 3)) x.chk = 0;
-    fail_frame[0].push_back(f);
-    add_frame(0, len, pilot, x);
+    if (f <= miss + 1) begin
+      fail_frame[0].push_back(f);
+      add_frame(0, len, pilot, x);
+    end else begin
+      add_unseen_frame(0, len, pilot, x);
+    end
   end
   b = txq[0].size();
   add_frame(0, len, pilot, fx(0, 1));
-  if (miss >= 3) mark_hit(0, b + SIR_SOF_LEN - 1);
+  mark_hit(0, b + SIR_SOF_LEN - 1);
   add_frame(0, len, pilot, fx(1, 1));
   add_noise_syms(0, 20, 0);
   run_until_idle(600000);
-  if (miss >= 3) begin
-    expect_counts(0, 4, 4, 3, 3, 0, tag);
-    check(cnt_bar[0] == 7, $sformatf("%s: %0d barriers, 7 expected", tag, cnt_bar[0]));
-  end else begin
-    expect_counts(0, 4, 4, 2, 3, 1, tag);
-    check(cnt_bar[0] == 6, $sformatf("%s: %0d barriers, 6 expected", tag, cnt_bar[0]));
-  end
+  expect_counts(0, 4, 4, miss, miss, 0, tag);
+  check(cnt_bar[0] == 4 + miss, $sformatf("%s: %0d barriers, %0d expected", tag, cnt_bar[0],
+                                          4 + miss));
   check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
 endtask
 
@@ -185,10 +220,125 @@ task automatic test_faded();
   faded_case(2, 0, 0, 64'h7373_0000_0000_0003);
 endtask
 
+// --------------------------------------------------------------------------
+// Successor of a lost frame at any legal end
+// --------------------------------------------------------------------------
+// After two frames of L 0 the header of frame 2 fails, and frame 2 is longer.
+// The windows of the last decoded length lie in its data and coast frames up
+// to MISS, the misses after that are not counted, and frame 3 is taken at the
+// legal end of frame 2, one symbol off by drift, with no LOCK_LOST whatever
+// MISS is. The longest frame puts frame 3 on the last legal detection symbol.
+task automatic lost_legal_case(input int len, input bit pilot, input int drift, input int miss,
+                               input longint unsigned seed);
+  string tag;
+  int windows;
+  int coasts;
+  int b;
+  sym_t s;
+  tag = $sformatf("lost legal L %0d pilots %0d drift %0d MISS %0d", len, pilot, drift, miss);
+  do_reset(seed);
+  set_cfg(0, 8'hF0, miss, 4000, 4000, 16384);
+  set_acq(0, SIR_ACQ_TRACK);
+  ch_freq[0] = -0.006;
+  ch_phase[0] = 0.55;
+  set_crf(0, -0.006);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  fail_frame[0].push_back(2);
+  b = txq[0].size();
+  add_frame(0, len, pilot, fx(1, 0));
+  windows = (frame_len(len, pilot) + drift - 2) / frame_len(0, 0);
+  coasts = (windows < miss) ? windows : miss;
+  for (int m = 1; m <= coasts; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
+  if (drift < 0) begin
+    s = txq[0].pop_back();
+  end else if (drift > 0) begin
+    add_noise_syms(0, drift, 0);
+  end
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 20, 0);
+  run_until_idle(400000);
+  expect_counts(0, 5, 4, 1 + coasts, coasts, 0, tag);
+  check(cnt_bar[0] == 5 + coasts, $sformatf("%s: %0d barriers", tag, cnt_bar[0]));
+  check(cnt_hd_in[0] == 5 + coasts, $sformatf("%s: %0d headers sent", tag, cnt_hd_in[0]));
+  check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
+endtask
+
+task automatic test_lost_legal();
+  lost_legal_case(3, 1, -1, 1, 64'h7474_0000_0000_0001);
+  lost_legal_case(6, 0, 1, 0, 64'h7474_0000_0000_0002);
+  lost_legal_case(31, 1, 1, 0, 64'h7474_0000_0000_0003);
+  lost_legal_case(31, 0, -1, 15, 64'h7474_0000_0000_0004);
+endtask
+
+// --------------------------------------------------------------------------
+// Successor of a lost frame longer than the last decoded one
+// --------------------------------------------------------------------------
+// In the first case frame 1 has L 1 and the lost frame 2 L 1 with pilots, so
+// the window of frame 1's length ends 32 symbols before frame 3's SOF, and a
+// frame coasted there would hold off its detection. That miss coasts no
+// frame, and frame 3 is taken. In the second frame 2 has L 7 and its SOF is
+// missed, so seven windows lie in its data, more than MISS 3 allows. Two
+// frames are coasted there, the further misses are not counted, and frame 3
+// is taken at the legal end with no LOCK_LOST.
+task automatic lost_inside_case(input int kind, input longint unsigned seed);
+  string tag;
+  fexp_t x;
+  int b;
+  int base_len;
+  int lost_len;
+  tag = $sformatf("lost inside %0d", kind);
+  base_len = (kind == 0) ? 1 : 0;
+  lost_len = (kind == 0) ? 1 : 7;
+  do_reset(seed);
+  set_acq(0, SIR_ACQ_TRACK);
+  ch_freq[0] = 0.009;
+  ch_phase[0] = 0.3;
+  set_crf(0, 0.009);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, base_len, 0, fx(0, 1));
+  add_frame(0, base_len, 0, fx(1, 1));
+  x = fx(1, 0);
+  if (kind == 1) begin
+    x.bad_sof = 1;
+    fail_frame[0].push_back(2);
+  end else begin
+    x.sat_pos  = SIR_SOF_LEN + 5;
+    x.sat_last = SIR_SOF_LEN + 9;
+  end
+  b = txq[0].size();
+  add_frame(0, lost_len, kind == 0, x);
+  if (kind == 1) begin
+    for (int m = 1; m <= 2; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
+  end
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 20, 0);
+  run_until_idle(400000);
+  if (kind == 0) begin
+    expect_counts(0, 5, 4, 1, 1, 0, tag);
+  end else begin
+    expect_counts(0, 4, 4, 3, 3, 0, tag);
+  end
+  check(cnt_bar[0] == ((kind == 0) ? 5 : 7), $sformatf("%s: %0d barriers", tag, cnt_bar[0]));
+  check(cnt_hd_in[0] == ((kind == 0) ? 4 : 7), $sformatf(
+        "%s: %0d headers sent", tag, cnt_hd_in[0]));
+  check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
+endtask
+
+task automatic test_lost_inside();
+  lost_inside_case(0, 64'h7575_0000_0000_0001);
+  lost_inside_case(1, 64'h7575_0000_0000_0002);
+endtask
+
 task automatic run_lost_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
   if (name == "all" || name == "sat_header") test_sat_header();
   if (name == "all" || name == "lost_window") test_lost_window();
   if (name == "all" || name == "faded") test_faded();
+  if (name == "all" || name == "lost_legal") test_lost_legal();
+  if (name == "all" || name == "lost_inside") test_lost_inside();
 endtask

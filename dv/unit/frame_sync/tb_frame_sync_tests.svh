@@ -472,8 +472,9 @@ task automatic test_miss();
   fexp_t x;
   int b;
   // Coast over one miss, header lost. The lost frame is longer than the
-  // last decoded one, so its window misses and that frame is coasted too,
-  // and the next SOF is taken at the legal end of the lost frame.
+  // last decoded one, and its window ends 32 symbols before a legal end, so
+  // the miss is counted with no frame coasted, and the next SOF is taken at
+  // that legal end.
   do_reset(64'h5555_0000_1111_0001);
   set_acq(0, SIR_ACQ_FRAMELOCK);
   ch_freq[0] = 0.01;
@@ -486,12 +487,12 @@ task automatic test_miss();
   fail_frame[0].push_back(2);
   b = txq[0].size();
   add_frame(0, 2, 0, x);
-  mark_coast(0, b + frame_len(1, 0) + SIR_SOF_LEN);
   add_frame(0, 1, 1, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(400000);
-  expect_counts(0, 4, 4, 2, 2, 0, "miss coast");
-  check(cnt_bar[0] == 6, "miss coast barrier count");
+  expect_counts(0, 4, 4, 1, 2, 0, "miss coast");
+  check(cnt_bar[0] == 5, "miss coast barrier count");
+  check(cnt_hd_in[0] == 5, $sformatf("miss coast: %0d headers sent, 5 expected", cnt_hd_in[0]));
 
   // miss limit zero: lock lost, then search anywhere
   do_reset(64'h5555_0000_1111_0002);
@@ -513,8 +514,9 @@ task automatic test_miss();
   check(cnt_bar[0] == 4, "lock lost barrier count");
 
   // Lost header and no SOF after it: frames of the last decoded length are
-  // coasted up to MISS, the next miss loses lock, and the carrier then
-  // searches anywhere.
+  // coasted up to MISS, the next misses are not counted while a legal end of
+  // the lost frame can come, lock is lost at the first miss after that, and
+  // the carrier then searches anywhere.
   do_reset(64'h5555_0000_1111_0003);
   set_acq(0, SIR_ACQ_FRAMELOCK);
   ch_freq[0] = 0.004;
@@ -524,13 +526,14 @@ task automatic test_miss();
   fail_frame[0].push_back(1);
   b = txq[0].size();
   add_frame(0, 0, 0, fx(1, 0));
-  add_noise_syms(0, 5000, 0);
+  add_noise_syms(0, 34000, 0);
   for (int m = 1; m <= 3; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
   add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(600000);
   expect_counts(0, 4, 3, 4, 4, 1, "coast limit");
   check(cnt_bar[0] == 7, $sformatf("coast limit barrier count %0d", cnt_bar[0]));
+  check(cnt_hd_in[0] == 7, $sformatf("coast limit: %0d headers sent, 7 expected", cnt_hd_in[0]));
 endtask
 
 // --------------------------------------------------------------------------
@@ -615,19 +618,22 @@ task automatic test_sat();
   check(cnt_hd_in[0] == 3, $sformatf("sat lock header count %0d", cnt_hd_in[0]));
   check(cnt_nv[0] == 3, $sformatf("sat lock noise count %0d", cnt_nv[0]));
 
-  // reacquire: a saturated header symbol skips the refinement and the noise
+  // Reacquire: a saturated header symbol loses the header as in lock. No
+  // frame grid is known, so the next SOF is a free detection.
   do_reset(64'h7777_0000_1111_0002);
   set_acq(0, SIR_ACQ_REACQ);
   ch_freq[0] = 0.002;
   add_noise_syms(0, 100, 1);
-  x = fx(0, 1);
+  x = fx(0, 0);
   x.sat_pos = 50;
   add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, fx(0, 1));
   add_frame(0, 0, 0, fx(1, 1));
   run_until_idle(300000);
-  expect_counts(0, 2, 2, 0, 0, 0, "sat acquire");
-  check(cnt_skip[0] == 2, $sformatf("sat acquire skips %0d", cnt_skip[0]));
-  check(cnt_nv[0] == 1, "sat acquire noise count");
+  expect_counts(0, 3, 2, 1, 0, 0, "sat reacquire");
+  check(cnt_skip[0] == 1, $sformatf("sat reacquire skips %0d", cnt_skip[0]));
+  check(cnt_hd_in[0] == 2, $sformatf("sat reacquire header count %0d", cnt_hd_in[0]));
+  check(cnt_nv[0] == 2, "sat reacquire noise count");
 endtask
 
 // --------------------------------------------------------------------------
