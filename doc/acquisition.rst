@@ -143,10 +143,19 @@ backlog is estimated as
   e = max(0, b + 49 - s x d)
 
 where 49 pairs is the charge of the held wait and d is the drain per symbol
-issued. A barrier within the 36 header symbols of the held one replaces it
-before its wait has begun, so its charge is returned (e = max(0, b - s x d)).
-A barrier with no held barrier since the restart, or more than 2048 symbols
-after it, starts from e = 0. A barrier holds when
+issued. A barrier names the symbol 39 or 40 places after the one that
+completed its detection, and the frame synchronizer sees a symbol only once
+the equalizer has taken the symbol 3 places after it. A barrier up to 35
+symbols after the held one was therefore completed by a symbol up to the
+held frame's last header symbol, which reaches the frame synchronizer 17
+clocks after the issue of the symbol before the held barrier. It ends the
+held wait within 19 clocks and delays the barrier symbol by at most 13
+clocks (1.5 periods at 50 Msym/s), so it is charged 2 pairs instead of 49
+(e = max(0, b + 2 - s x d)). A barrier 36 or more symbols after the held
+one was completed by a later symbol, which the frame synchronizer sees only
+after the held wait, so the held charge stays. A barrier with no held
+barrier since the restart, or more than 2048 symbols after it, starts from
+e = 0. A barrier holds when
 
 ::
 
@@ -231,7 +240,12 @@ never withheld, and the backlog is gone when the symbol 916 places after the
 barrier symbol is issued. It also writes the same barrier marks with even,
 grouped and irregular write timings and checks that every mark holds or
 passes by the reference model of this section, and that the outcomes match
-at every timing.
+at every timing. The marks include a run of free detections 36 symbols
+apart behind a held wait, as at ``THRESH`` = 0, which are passed without
+loss, and a carrier at R = 2 and ``SPSFRAC`` = 0 (d = 0) whose barrier
+comes 2,184 symbols after the held one and starts from e = 0. Each barrier
+is set 17 clocks after the issue of the symbol 36 places before it, as the
+frame synchronizer sets it.
 
 Symbols of a burst in flight that have already landed are counted twice by
 the room rule, so bursty arrival does not reduce the margins above. The
@@ -558,7 +572,12 @@ headers, 29 failed, and the decoded ones corrected 6 bits in all, so 2 or 3
 decoded. One pending window passed with SOF_MISS and LOCK_LOST, no retune
 was made and the carrier never entered frame lock. With p_h = 0.0223 this gives
 L = 9.8e-9 and F = 2.2e-10 per symbol period, about 40 false frames per
-hour of noise at 50 Msym/s and 0.8 per hour at 1 Msym/s. The same test at
+hour of noise at 50 Msym/s and 0.8 per hour at 1 Msym/s. In reacquire one
+detection whose header decodes takes the carrier to frame lock (section
+5.2), and that frame is delivered (frame synchronizer specification,
+section 9), so a carrier that holds noise in reacquire delivers a false
+frame at the rate r x p_h = 7.1e-6 per symbol period, for up to ``REACQ``
+symbols. The same test at
 ``THRESH`` = 12, on the design before the energy-scaled threshold, gave
 r = 9.0e-5 and p_c = 6.4e-3 (9 detections, 627 of 98,177 armed symbols),
 L = 8.6e-10 and F = 1.9e-11, so the lower threshold raises the false-frame

@@ -47,7 +47,6 @@ module sir_acq_ctrl_sva (
 );
 
   localparam integer REGION = 128;
-  localparam integer HDR_LEN = 36;
   localparam integer RESTART_WINDOW = 1024;
   localparam integer CFG_W = 320;
   localparam integer CFG_RATIO_LSB = 3;
@@ -85,9 +84,12 @@ module sir_acq_ctrl_sva (
   // drain per symbol is 1 - ceil((a' + 1)(b' + 1) / 256) / 1024, with a' and
   // b' the upper ten bits of ceil(2^20 / R) and ceil(2^28 / (512 + SPSFRAC)),
   // and a = 0 for R outside 2 to 128. Distances are taken on unwrapped
-  // symbol indices.
+  // symbol indices, and every decision is checked.
   localparam longint CHARGE_REF = 49 * 1024;
+  localparam longint REPLACE_REF = 2 * 1024;
   localparam longint CAP_REF = 110 * 1024;
+  localparam integer REPLACE_SPAN = 35;
+  localparam integer FORGET_SPAN = 2048;
   longint issued_q   [16];
   longint held_at_q  [16];
   longint left_q     [16];
@@ -96,7 +98,6 @@ module sir_acq_ctrl_sva (
   longint est_ref;
   longint drain_ref;
   longint dec_at;
-  bit     dec_near;
   always_comb begin
     automatic longint ratio = longint'(rf_cfg[dec_car*CFG_W+CFG_RATIO_LSB+:8]);
     automatic longint frac = longint'(rf_cfg[dec_car*CFG_W+CFG_SPSFRAC_LSB+:8]);
@@ -109,10 +110,8 @@ module sir_acq_ctrl_sva (
     if (drain_ref < 0) drain_ref = 0;
     dec_at = issued_q[dec_car] + longint'(12'(dec_seq - seq_q[dec_car*12+:12]));
     ahead = dec_at - held_at_q[dec_car];
-    dec_near = !held_any_q[dec_car] || (ahead < 2000);
-    base = !held_any_q[dec_car] ? 0 : (ahead <= HDR_LEN) ? left_q[dec_car] :
-           left_q[dec_car] + CHARGE_REF;
-    est_ref = held_any_q[dec_car] ? base - ahead * drain_ref : 0;
+    base = (ahead <= REPLACE_SPAN) ? left_q[dec_car] + REPLACE_REF : left_q[dec_car] + CHARGE_REF;
+    est_ref = (!held_any_q[dec_car] || ahead > FORGET_SPAN) ? 0 : base - ahead * drain_ref;
     if (est_ref < 0) est_ref = 0;
     need_ref = est_ref + CHARGE_REF + (dec_free ? CHARGE_REF : 0);
   end
@@ -141,10 +140,10 @@ module sir_acq_ctrl_sva (
 
   a_budget_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_live && dec_near && (need_ref <= CAP_REF) |-> dec_hold);
+    dec_live && (need_ref <= CAP_REF) |-> dec_hold);
   a_budget_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_live && dec_near && (need_ref > CAP_REF) |-> !dec_hold);
+    dec_live && (need_ref > CAP_REF) |-> !dec_hold);
 
   // A held wait ends at its release, or once the carrier has been held for 56
   // of its symbol periods, 7 R (512 + SPSFRAC) / 16 clocks, by the request clock.

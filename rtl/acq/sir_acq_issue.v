@@ -51,8 +51,10 @@ module sir_acq_issue (
   localparam integer FRAC_W = 10;
   localparam integer DEBT_W = 7 + FRAC_W;
   localparam [DEBT_W-1:0] CHARGE = 17'd50176;
+  localparam [DEBT_W-1:0] REPLACE_CHARGE = 17'd2048;
   localparam [DEBT_W-1:0] DEBT_CAP = 17'd112640;
-  localparam [SIR_SEQ_W-1:0] HOLD_REPLACE = SIR_HDR_LEN[SIR_SEQ_W-1:0];
+  localparam integer REPLACE_SPAN = SIR_HDR_LEN - 1;
+  localparam [SIR_SEQ_W-1:0] HOLD_REPLACE = REPLACE_SPAN[SIR_SEQ_W-1:0];
   localparam [SIR_SEQ_W-1:0] HOLD_FORGET = 12'd2048;
   localparam integer LIMIT_W = SIR_CFG_RATIO_W + 9;
   localparam integer LEVEL_W = 3;
@@ -292,11 +294,16 @@ module sir_acq_issue (
   reg [   DEBT_W-1:0] base_d4;
   reg [SIR_SEQ_W+FRAC_W:0] drain_d4;
 
-  // A barrier within the header of the held one replaces it before its wait
-  // began, so the held charge is returned.
+  // A barrier up to 35 symbols after the held one was completed by a header
+  // symbol of the held frame, so it ends the held wait within 19 clocks and
+  // is charged 2 pairs. One further on was completed by a later symbol, which
+  // the equalizer look-ahead keeps from the frame synchronizer until the held
+  // wait is over, so the held charge stays. One more than HOLD_FORGET
+  // symbols on starts from zero whether or not issue has reached that point.
   wire bar_replace = (bar_dist <= HOLD_REPLACE);
-  wire [DEBT_W-1:0] bar_base = !bar_recent ? {DEBT_W{1'b0}} :
-                               bar_replace ? bar_debt : bar_debt + CHARGE;
+  wire bar_stale = !bar_recent || (bar_dist > HOLD_FORGET);
+  wire [DEBT_W-1:0] bar_base = bar_stale ? {DEBT_W{1'b0}} :
+                               bar_replace ? bar_debt + REPLACE_CHARGE : bar_debt + CHARGE;
 
   wire [13:0] slope_up = slope_d2[21:8] + {13'd0, (slope_d2[7:0] != 8'd0)};
   wire [FRAC_W:0] rate_c = (slope_up >= 14'd1024) ? {(FRAC_W + 1) {1'b0}} :

@@ -497,15 +497,15 @@ module automatic tb_acq;
   // Header waits set and released by symbol index
   // ==========================================================================
   // Reference model of the wait budget of the acquisition controller
-  // specification, in 1/1024 pair, for a carrier of 8.5 clocks per symbol
-  // (R = 2, SPSFRAC = 32). A held wait is charged 49 pairs, the backlog
-  // drains by the stated rounded drain per symbol, 1 - ceil((a' + 1)(b' + 1)
-  // / 256) / 1024 with a' and b' the upper ten bits of ceil(2^20 / R) and
-  // ceil(2^28 / (512 + SPSFRAC)), a barrier within 36 symbols of the held
-  // one replaces it and gets its charge back, and a barrier holds when its
-  // wait fits under 110 pairs, a free one only with a second wait in
-  // reserve. A mark of 10000 or more is a free detection, and a negative
-  // mark a barrier that the next one replaces.
+  // specification, in 1/1024 pair, for a carrier of the given R and SPSFRAC.
+  // A held wait is charged 49 pairs, the backlog drains by the stated rounded
+  // drain per symbol, 1 - ceil((a' + 1)(b' + 1) / 256) / 1024 with a' and b'
+  // the upper ten bits of ceil(2^20 / R) and ceil(2^28 / (512 + SPSFRAC)), a
+  // barrier up to 35 symbols after the held one replaces it for a charge of
+  // 2 pairs, one more than 2048 symbols after it starts from zero, and a
+  // barrier holds when its wait fits under 110 pairs, a free one only with a
+  // second wait in reserve. A mark of 10000 or more is a free detection, and
+  // a negative mark a barrier that the next one replaces.
   function automatic int mark_at(int mark);
     int at = (mark < 0) ? -mark : mark;
     return at % 10000;
@@ -515,20 +515,23 @@ module automatic tb_acq;
     return ((mark < 0) ? -mark : mark) >= 10000;
   endfunction
 
-  function automatic string hold_rule(int marks[$]);
+  function automatic string hold_rule(int marks[$], int ratio = 2, int spsfrac = 32);
     string held = "";
     bit any = 1'b0;
     int last = 0;
     longint left = 0;
-    longint a_table = ((64'd1 << 20) + 2 - 1) / 2;
-    longint b_table = ((64'd1 << 28) + 544 - 1) / 544;
+    longint a_table = ((64'd1 << 20) + longint'(ratio) - 1) / longint'(ratio);
+    longint b_table = ((64'd1 << 28) + 512 + longint'(spsfrac) - 1) / (512 + longint'(spsfrac));
     longint drain = 1024 - (((a_table >> 10) + 1) * ((b_table >> 10) + 1) + 255) / 256;
+    if (drain < 0) drain = 0;
     foreach (marks[i]) begin
       int at = mark_at(marks[i]);
-      longint base = !any ? 0 : (at - last <= SIR_HDR_LEN) ? left : left + 49 * 1024;
-      longint est = base - longint'(at - last) * drain;
+      int ahead = at - last;
+      longint base = (!any || ahead > 2048) ? 0 :
+                     (ahead <= SIR_HDR_LEN - 1) ? left + 2 * 1024 : left + 49 * 1024;
+      longint est = base - longint'(ahead) * drain;
       bit hold;
-      if (!any || est < 0) est = 0;
+      if (est < 0) est = 0;
       hold = (est + 49 * 1024 + (mark_free(marks[i]) ? 49 * 1024 : 0)) <= 110 * 1024;
       if (hold) begin
         any  = 1'b1;
@@ -571,18 +574,20 @@ module automatic tb_acq;
     tim_valid = 1'b0;
   endtask
 
-  // One run from a restart: each barrier is set once the symbol 40 before
-  // it has been issued and released rel_delay clocks after the symbol before
-  // it has been issued, unless a later barrier came first. Returns R for a
-  // barrier whose symbol was issued after its release and P for one passed.
+  // One run from a restart: each barrier is set as the frame synchronizer
+  // sets it, 17 clocks after the issue of the symbol 36 before it, and
+  // released rel_delay clocks after the symbol before it has been issued,
+  // unless a later barrier came first. Returns R for a barrier whose symbol
+  // was issued after its release and P for one passed.
   int bars_set[NC];
 
   task automatic header_run(input int car, input int marks[$], input int rel_delay,
-                            input int timing, output string held);
+                            input int timing, output string held, input int ratio = 2,
+                            input int spsfrac = 32);
     string result[$];
     int last = 0;
     restart(car);
-    rate(car, 2, 32);
+    rate(car, ratio, spsfrac);
     bars_set[car] = 0;
     foreach (marks[i]) if (mark_at(marks[i]) > last) last = mark_at(marks[i]);
     result = {};
@@ -591,7 +596,8 @@ module automatic tb_acq;
       begin
         foreach (marks[i]) begin
           int at = mark_at(marks[i]);
-          while (next_seq[car] < at - 39) @(posedge clk);
+          while (next_seq[car] < at - 35) @(posedge clk);
+          repeat (16) @(posedge clk);
           fs_bar_free = mark_free(marks[i]);
           barrier(car, at);
           fs_bar_free = 1'b1;
@@ -990,6 +996,42 @@ module automatic tb_acq;
             "confirming wait: outcome %s by the model %s", outcome[0], hold_rule(marks)));
       check(outcome[1] == outcome[0] && outcome[2] == outcome[0],
             "confirming wait: the same outcome with every write timing");
+    end
+
+    // A run of detections 36 symbols apart behind a held wait, as at a
+    // threshold near zero. Each one is completed by the first data symbol of
+    // the frame before, which the frame synchronizer sees only after that
+    // frame's wait, so every wait is charged in full and the free detections
+    // behind it are passed.
+    begin
+      int marks[$] = '{1000, 11036, 11072, 11108, 11144, 1180, 2272};
+      string outcome[3];
+      int ovf_before = ovf_seen[9];
+      for (int timing = 0; timing < 3; timing++) begin
+        header_run(9, marks, 380, timing, outcome[timing]);
+        $display("  detections 36 apart, timing %0d: %s", timing, outcome[timing]);
+      end
+      check(outcome[0] == hold_rule(marks), $sformatf(
+            "detections 36 apart: outcome %s by the hold rule %s", outcome[0], hold_rule(marks)));
+      check(outcome[1] == outcome[0] && outcome[2] == outcome[0],
+            "detections 36 apart: the same outcome with every write timing");
+      check(ovf_seen[9] == ovf_before && bad_data == 0 && bad_gap == 0,
+            "detections 36 apart: no loss");
+    end
+
+    // A carrier that issues one symbol every 8 clocks by its settings (R = 2,
+    // SPSFRAC = 0, no drain by the rule), whose second barrier comes 2,184
+    // symbols after the first and so starts from zero, and a third 1,092
+    // symbols later. The bound checker follows the same rule at every
+    // decision.
+    begin
+      int marks[$] = '{1456, 3640, 4732};
+      string outcome;
+      header_run(9, marks, 380, 0, outcome, 2, 0);
+      $display("  barrier past the forget distance: %s", outcome);
+      check(outcome == hold_rule(marks, 2, 0), $sformatf(
+            "barrier past the forget distance: outcome %s by the hold rule %s", outcome,
+            hold_rule(marks, 2, 0)));
     end
 
     // ------------------------------------------------------------------------
