@@ -216,13 +216,13 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on a clean clone) | all pass |
-| `make test-top` | 96 top-level tests in the `.ci/run` on a clean clone of commit a9f0d59: 93 passed, 3 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`, `top_header_wait_sample_gaps`) | all pass |
-| `make impl-loss` (`top_impl_loss_target_qpsk`) | QPSK, roll-off 0.35, 500 LSB rms: loss 0.20 dB (95% interval 0.15 to 0.24 dB, one sigma 0.024 dB), BER 1.26e-3 at Es/N0 9.80 dB, 1,360 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: loss 0.33 dB (95% interval 0.29 to 0.38 dB, one sigma 0.024 dB), BER 1.43e-3 at Es/N0 14.78 dB, 1,578 errors in 1,102,848 bits (359 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: loss 0.21 dB (95% interval 0.16 to 0.26 dB, one sigma 0.024 dB), BER 1.28e-3 at Es/N0 9.80 dB, 1,385 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk_rolloff_0p05`) | 8PSK, roll-off 0.05, 500 LSB rms: loss 0.37 dB (95% interval 0.32 to 0.41 dB, one sigma 0.025 dB), BER 1.48e-3 at Es/N0 14.78 dB, 1,638 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed**, the upper end of the interval is above 0.4 dB | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk_rms250`) | 8PSK, roll-off 0.35, 250 LSB rms: loss 0.66 dB (95% interval 0.62 to 0.70 dB, one sigma 0.022 dB), BER 1.99e-3 at Es/N0 14.78 dB, 2,198 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed** | at most 0.4 dB, upper end of the 95% interval included |
-| `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): loss 0.65 dB (95% interval 0.60 to 0.69 dB, one sigma 0.022 dB), BER 1.96e-3 at Es/N0 14.78 dB, 2,165 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: **missed** | at most 0.4 dB, upper end of the 95% interval included |
+| `make test-top` | 110 top-level tests with `make test-top TOP_JOBS=7` on the current design: 108 passed, 2 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`) | all pass |
+| `make impl-loss` (`top_impl_loss_target_qpsk`) | QPSK, roll-off 0.35, 500 LSB rms: loss 0.17 dB (95% interval 0.12 to 0.21 dB, one sigma 0.024 dB), BER 1.21e-3 at Es/N0 9.80 dB, 1,313 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: loss 0.26 dB (95% interval 0.21 to 0.31 dB, one sigma 0.025 dB), BER 1.32e-3 at Es/N0 14.78 dB, 1,460 errors in 1,102,848 bits (359 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: loss 0.17 dB (95% interval 0.12 to 0.22 dB, one sigma 0.024 dB), BER 1.22e-3 at Es/N0 9.80 dB, 1,320 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk_rolloff_0p05`) | 8PSK, roll-off 0.05, 500 LSB rms: loss 0.26 dB (95% interval 0.21 to 0.31 dB, one sigma 0.025 dB), BER 1.33e-3 at Es/N0 14.78 dB, 1,468 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk_rms250`) | 8PSK, roll-off 0.35, 250 LSB rms: loss 0.26 dB (95% interval 0.21 to 0.31 dB, one sigma 0.025 dB), BER 1.32e-3 at Es/N0 14.78 dB, 1,464 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
+| `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): loss 0.25 dB (95% interval 0.20 to 0.29 dB, one sigma 0.025 dB), BER 1.31e-3 at Es/N0 14.78 dB, 1,445 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make test-top TOP_TESTS="top_impl_loss_qpsk top_impl_loss_8psk top_impl_loss_qpsk_rolloff_0p05 top_impl_loss_8psk_rolloff_0p05"` | smoke check of `make test`, which does not measure the target: one seed each, failing only when the loss at the BER two standard deviations low exceeds 0.4 dB. QPSK at roll-off 0.35: loss -0.05 dB (79 errors in 83,968 bits, one sigma 0.09 dB); 8PSK at 0.35: 0.26 dB (130 errors in 98,304 bits, 0.10 dB); QPSK at 0.05: 0.12 dB (97 errors in 83,968 bits, 0.09 dB); 8PSK at 0.05: 0.38 dB (147 errors in 98,304 bits, 0.09 dB); all pass | no loss above 0.4 dB at two standard deviations low |
 | `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on an earlier design (the test plan gives an older run, 26 in 3,293). A run on this release's design did not finish | at most 1% |
 | `make acq-trials` | 196 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header): 97 of 100 at roll-off 0.05 (trials 0, 46 and 112, offsets +7.3% to +10%, first detected at the SOF of frame 2) and 99 of 100 at 0.35 (trial 103, -9.1%). Measured at `THRESH` 12 on an earlier design of this release with the search filter and first dwell at roll-off 0.05, before its frame-sync, header-decoder, output-buffer and level-step changes; not run on the current design | at least 190 |
@@ -231,8 +231,8 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on an earlier design. With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
-| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; level steps of -1 for inputs of 9,600 and 16,000 per rail and -2 for 20,000 bring the output into its window; the fast start repeated on a return to search and on entry to reacquire, bit-exact (7,360 checks) | bounds of the test plan |
-| `make unit-equalizer` | 44 cases: scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once; a shift past the range at offset -3 flagged once; a shift requested between a detection and its barrier release made at the barrier pair; a replacing barrier that extends the deferral | no slipped symbol within the range |
+| `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; level steps of -1 for inputs of 9,600 and 16,000 per rail and -2 for 20,000 bring the output into its window; the fast start repeated on a return to search and on entry to reacquire, bit-exact, the integrator and level raises held while a carrier is lost in reacquire (7,385 checks) | bounds of the test plan |
+| `make unit-equalizer` | 46 cases, among them the LMS gain within 0.98 of its unit at input gains 0.5 to 1.8: scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once; a shift past the range at offset -3 flagged once; a shift requested between a detection and its barrier release made at the barrier pair; a replacing barrier that extends the deferral | no slipped symbol within the range |
 | `make unit-mixer` | NCO spurs 94.2 dB below the carrier | at least 66 dB |
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters; the search filter at roll-off 0.05 within 0.045 of the RRC of roll-off 0.35 (570,223 checks) | no switch bubble |
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s; with fifteen carriers searching noise at `THRESH` 0 beside one streaming carrier, 31.1 for the streaming carrier (379 detections on carrier 0) | below 48 |
@@ -241,24 +241,25 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage` | 99.2% of RTL lines (5,705 of 5,752) and 98.5% of branches (2,591 of 2,631) of the unit testbenches, 706 lines of constant tables excluded with reasons; 98 of 99 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on two cores) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on two cores, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth ABC_AREA=1` | block linked from the twelve unit netlists, slow corner before placement, with the earlier port delays of 900 ps: 1,704,309 cells, no negative slack, worst slack +276.2 ps between registers, +511.1 ps from ports and +786.4 ps to ports, on the design at the start of this release's latest work (commit a507732), before its merges (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the new budgets `header_dec`, `reset_sync` and `tim_mu` have met every check; `mix_cmul` met with the earlier budgets on the design at commit a507732 (`doc/implementation.rst`, section 3) | every run clean |
+| `make synth-unit-<unit> ABC_AREA=1` | slow corner before placement with the current port budgets, on the design at commit 047ce4d: regfile +408.1 ps, mixer_bank +385.6 ps, cic_bank +495.0 ps, filter_engine +178.4 ps, header_dec +463.3 ps, demapper +468.7 ps and out_buf +322.8 ps worst slack, all met. The equalizer with its registered inputs met at +459.6 ps on its own before the last merges. The timing, acq_ctrl, frame_sync and carrier_rec units of the current design have not been synthesized, and the block has not been linked and timed as a whole (`make synth`) with the current budgets (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
+| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `reset_sync` and `tim_mu` have met every check on the current RTL. `header_dec` and `mix_cmul` met before later changes and must be relaid, and the run of `out_buf` on commit 047ce4d had not finished (`doc/implementation.rst`, section 3) | every run clean |
 
 ## Implementation
 
-`make synth ABC_AREA=1` linked the block from the twelve unit netlists and
-met 425 MHz at the slow corner before placement, with 1,704,309 cells and
-worst slacks of +276.2 ps between registers, +511.1 ps from ports and
-+786.4 ps to ports. It was run with the earlier port delays of 900 ps on
-the design at commit a507732, and the current design has not been
-synthesized as a whole.
+With the current port budgets seven units were synthesized on their own
+(`make synth-unit-<unit> ABC_AREA=1`) on the design at commit 047ce4d and
+met 425 MHz at the slow corner before placement, and the equalizer met with
+its registered inputs before the last merges. The timing, acq_ctrl,
+frame_sync and carrier_rec units changed since and have not been
+synthesized, so the block has not been synthesized as a whole with the
+current budgets.
 
 The block is laid out in the 54 runs of `syn/pnr/runs.mk`. The port
 budgets changed in this release, so every run must be laid out again.
-With the current budgets three runs have met every check (`header_dec`,
-`reset_sync` and `tim_mu`). `make sta-block` times the block assembled
-from the routed runs, and it cannot pass until every run has been laid out
-again with the current budgets and has met.
+With the current budgets `reset_sync` and `tim_mu` have met every check on
+the current RTL. `make sta-block` times the block assembled from the
+routed runs at both corners for setup, hold, recovery and removal, and it
+cannot pass until every run has been laid out again and has met.
 
 The area per unit, the timing before placement, the port budgets, the state
 of every layout run, the timing of the assembled block and the gate-level
@@ -277,45 +278,35 @@ any other way fails the run. In short:
   the search filter at roll-off 0.05 (the RRC of roll-off 0.35) takes over
   288 symbols before the SOF of frame 1. `make acq-trials` passed 196 of
   200 (97 of 100 at roll-off 0.05, 99 of 100 at 0.35) on an earlier design
-  of this release, before its frame-sync, header-decoder, output-buffer and
-  level-step changes, and has not been run on the current design.
-- The implementation-loss target is missed by 8PSK at 125 and 250 LSB rms
-  (0.65 and 0.66 dB) and, by the upper end of its 95% interval, by 8PSK at
-  roll-off 0.05 (0.37 dB, up to 0.41 dB), in `make impl-loss` on the design
-  at commit a507732. The equalizer's leakage acts at a fixed rate while its
-  LMS step grows with the input power, so its gain falls short of its unit
-  at lower levels (0.82 of it at 150 LSB rms). With `EQ_LEAK` at 14 instead
-  of the test plan's 12, three seeds of 30 frames each gave 0.09 to 0.18 dB
-  at 250 LSB rms on a copy of the tree. The setting was not changed,
-  because the multipath and noise tests have not been run with it.
+  of this release and has not been run on the current design.
 - At `THRESH` 0 the stream with long frames is never confirmed
-  (`top_r28_long_frames_low_thresh`), and the cause is not traced.
-  `top_multi_full_plan_thresh8` and `top_multi_full_plan_thresh6` (long)
-  have not been run on this design.
-- The frame delivered in reacquire after a short outage with its data half
-  a symbol off was not reproduced with outages of 250 to 600 symbols
-  (`top_impair_reacquire_timing_jump`, `top_impair_reacquire_levels`,
-  `top_impair_reacquire_sweep`). In probe runs with outages of 1,000 to
-  1,060 symbols and a timing move of about half a symbol on the return,
-  5 of 31 delivered that frame wrong: the level step rises on the noise,
-  and on the return the equalizer settles half a symbol off while the
-  timing loop is on time. It is not mended.
-- After a lost header in lock the flywheel coasts on the last decoded
-  length, so when the lost frame was longer, a coasted header lies in its
-  data and can decode by chance to a false frame length.
-- The header wait is decided by a budget kept in the carrier's symbol
-  domain, so its outcome no longer depends on sample timing
-  (`top_header_wait_sample_gaps` passes). At `THRESH` 0 that budget does
-  not bound the backlog of a 50 Msym/s carrier: in
-  `top_r28_long_frames_low_thresh` the input buffer fills and overflows
-  (276 counted, on a carrier one LSB of `STEP` outside the plan), and a
-  true SOF found as a free detection while the budget is short is passed
-  and fails. The unit case `unit-frame_sync bar replace` no longer reaches
-  its scenario under this rule and is listed.
-- In reacquire a header with saturated symbols is still decoded:
-  `top_impair_clip_in_header_reacquire_sweep` (long) delivers a frame with
-  a header never sent in 5 of 144 trials. A mend exists on a branch and
-  was not merged in time for this release.
+  (`top_r28_long_frames_low_thresh`). A free detection is held only about
+  865 symbols after the last held one, while noise is detected every few
+  tens of symbols, so nearly every true SOF is passed and its header fails.
+  No overflow is counted. `top_multi_full_plan_thresh8` and
+  `top_multi_full_plan_thresh6` (long) have not been run on this design.
+- The first frame found in reacquire after an outage of about 1,000
+  symbols with a timing move of about half a symbol on the return can
+  still be delivered with its data half a symbol off
+  (`top_loops_reacquire_timing_move_sweep`, long). The timing integrator
+  and level raises are held while a carrier is lost, and in one traced run
+  the equalizer moved its centre tap after the return while the timing
+  loop was on time. No rule keeps such a frame from being delivered.
+- After a lost header in lock the flywheel still coasts up to `MISS`
+  frames on the last decoded length, so when the lost frame was longer a
+  coasted header lies in its data and can decode by chance to a false
+  frame length. The successor at a legal end of the lost frame is taken.
+  A carrier that is gone after a lost header raises `LOCK_LOST` only after
+  the last legal end of the lost frame.
+- `top_impair_clip_in_header_reacquire_sweep` (long) delivered a frame with
+  a header never sent in 5 of 144 trials before saturated headers were
+  lost in every state. Its five failing trials now pass in
+  `top_impair_clip_in_header_reacquire_words`.
+- A frequency offload carries no marker, so carrier recovery moves a share
+  of its frequency at every symbol and its integrator holds the shares on
+  their way. This leaves a loop phase error of about 0.018 rad at `FOFF` 4
+  with 2.4% of the symbol rate in the loop (`make unit-carrier`), and 16
+  times that at `FOFF` 0, which no test runs.
 - An equalizer tap shift made at the write-back of pair B - 35, B being the
   barrier pair, is not deferred, so header symbols 0 and 1 of that frame
   can be equalized with the taps before the shift. Before a carrier's first
@@ -331,28 +322,23 @@ any other way fails the run. In short:
   0.35.
 - `make header-error-rate`, `make cycle-slips`, `make probe-full-plan`,
   `make noise-search-long`, the noise-only probe and `make coverage
-  TOP_COV=line` were measured on earlier designs, as their rows say, and
-  `make impl-loss` on the design at commit a507732.
+  TOP_COV=line` were measured on earlier designs, as their rows say.
 - `.ci/run` limited to two cores took 88 minutes of wall time and 140
   minutes of processor time on an earlier design, against about an hour and
   120 minutes, and has not been run on two cores since.
-- The current design has not been synthesized as a whole. With the
-  current port budgets every unit was synthesized on its own (`make
-  synth-unit-<unit> ABC_AREA=1`) on the design at commit a9f0d59. Seven
-  met. cic_bank (-436.0 ps), timing (-278.2 ps) and acq_ctrl (-468.1 ps)
-  missed on paths from an input straight to an output, the equalizer on
-  its input path (-125.6 ps) and out_buf on its output path (-2.9 ps).
-  With the registered outputs of this release cic_bank met at +495.0 ps,
-  out_buf at +322.8 ps, timing at +267.6 ps and acq_ctrl at +92.7 ps,
-  each in its own run before the merges. The equalizer's input path is
-  not mended.
-- The port budgets changed in this release, so every layout run must be
-  laid out again. `header_dec`, `reset_sync`, `tim_mu` and `mix_cmul`
-  (11,145 cells, WC +353.7/+140.4 ps, BC +473.0/+41.2 ps) have met with
-  the new budgets. `make sta-block` cannot pass until every run has met.
+- The timing, acq_ctrl, frame_sync and carrier_rec units of the current
+  design have not been synthesized, and the block has not been synthesized
+  as a whole with the current port budgets.
+- Every layout run must be laid out again with the current port budgets,
+  and only `reset_sync` and `tim_mu` have met on the current RTL, so `make
+  sta-block` cannot pass. The budgets are measured from the clock port,
+  so each run's clock-tree delay (374 ps at WC in the `out_buf` run) must be
+  made up by hold buffers on its inputs. `make sta-block` models the nets
+  between runs with pin loads and an ideal clock at every run.
 - The top level `sir_demod.v` has 665 lines that are neither blank nor
   comments, past the house limit of about 600. They are the wire
   declarations and port maps of its 13 instances, with three assigns and
-  no other logic, so the file was left whole.
+  no other logic, so the file was left whole. `sir_equalizer.v` has 656
+  such lines with its registered inputs and has not been split.
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists.
