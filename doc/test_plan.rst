@@ -1032,92 +1032,35 @@ clipped header symbols decode to a word within distance 3 of a codeword
 that was not sent. With most seeds that header fails to decode, and with
 some it decodes to the sent word.
 
-The two ``top_loops_reacquire_timing_move`` tests were run on the current
-design with ``make test-top TOP_JOBS=2``, each with other tests of their
-file, while other jobs shared the machine.
-
-``top_header_status_reserved`` was run alone on the current design, and so
-were the three reacquire outage tests, ``top_impair_reacquire_sweep`` by
-itself and the other two together, and the two tests of a clipped header in
-reacquire with ``make test-top TOP_JOBS=2`` while other jobs shared the
-machine. The two tests of a longer lost frame and the words and gate trials
-of a clipped header in reacquire were run on the current design with
-``make test-top TOP_JOBS=2``. The other tests were run on an earlier design with ``make test-top TOP_JOBS=2
-TOP_TESTS="..."`` of their names and the two listed acquisition tests.
-The results are listed in the following table with the wall-clock time
-that the runner printed. The failing ones are listed in
-``dv/tests/known_issues.txt`` with their outcomes.
+The tests of this section were run on the current design, the short ones
+in one ``make test-top TOP_JOBS=7`` of the whole suite and the two long
+sweeps by name with four jobs beside it. The results are listed in the
+following table with the wall-clock time that the runner printed. The
+failing one is listed in ``dv/tests/known_issues.txt`` with its outcome.
 
 =============================================  ============================================================
 Test                                           Result
 =============================================  ============================================================
-``top_impair_clip_in_header_lock``             fail, 34 s. Carrier 0's frame 4 header decodes to 0x18104
-                                               with three corrections, a word never sent whose length field
-                                               is 2, which ``HDR_STATUS`` shows ``CONFIRMED``. A frame of 615
-                                               beats with ``sat`` is delivered, frames 5 to 10 are lost, and
-                                               carrier 0 goes to reacquire. The other carriers keep lock and
+``top_impair_clip_in_header_lock``             pass, 25 s. Carrier 0's clipped header of frame 4 is lost,
+                                               lock and the frame grid are kept, and the other carriers
                                                deliver every frame
-``top_impair_vanish_lost_header_window``       fail, 28 s. Frame 5's header fails (``HDR_FAIL`` 1), frame 6's
-                                               SOF is not taken and no miss is counted (``SOF_MISS`` 0), and
-                                               the carrier goes to reacquire and then search, delivering
-                                               nothing after frame 4 in the run
-``top_impair_faded_sofs_coast``                fail, 28 s. The coasted header of frame 5 fails, ``SOF_MISS``
-                                               counts 1, frames 6 and 7 are not coasted, frame 8's SOF is
-                                               not taken, and the carrier goes to reacquire, search and
-                                               acquire
-``top_impair_reacquire_short_outage``          pass, 32 s. Frame 6 is found in reacquire and delivered with
-                                               no wrong sign and the slip flag, and every later frame is
-                                               right. The reported frame with 511 wrong signs was not seen,
-                                               also at 25 and 30 dB, at an input of 250 and 350 LSB rms, and
-                                               with five other seeds and phases at 250 and 500 LSB rms
-``top_impair_reacquire_timing_jump``           pass, 6 of 6 runs, 171 s. In every run frame 6 is found in
-                                               reacquire and delivered with no wrong sign, three times with
-                                               the slip flag, and every later frame is right
-``top_impair_reacquire_levels``                pass, 8 of 8 runs, 198 s. Frame 6 is delivered with no wrong
-                                               sign and the slip flag in every run, and every later frame is
-                                               right
-``top_impair_reacquire_sweep`` (long)          pass, 96 of 96 runs, 1,272 s on two jobs. Frame 6 is delivered
-                                               with no wrong sign in every run, and no later frame is wrong
-``top_loops_reacquire_timing_move``            fail, 58 s. In four of six runs frame 6 is found in
-                                               reacquire and delivered wrong, with 952, 974, 1,048 and 89 of
-                                               2,048 signs wrong (seeds 3829, 3807, 3823 and 3836), in seed
-                                               3829 with no slip or lostlock flag. Every later frame is right,
-                                               and seeds 3848 and 3810 pass
-``top_loops_reacquire_timing_move_sweep``      fail, 852 s on two jobs. 12 of 60 runs deliver a wrong frame,
-                                               ten of them frame 6 with 89 to 1,048 of 2,048 signs wrong, one
-                                               frame 7 (8PSK) found first with 13 of 3,072 and one frame 7
-                                               after a right frame 6 with 6 of 3,072
-``top_header_status_reserved``                 pass, 5.5 s. ``HDR_STATUS`` reads 0x00330004 (``RESULT`` 3,
-                                               ``HDR`` 0x30004, ``NCORR`` 0) at data symbol 400 of frame 4,
-                                               with ``HDR_FAIL`` +1 and ``HDR_CORR`` +0, and
-                                               ``c_hdr_reserved_mod`` is reached once
-``top_impair_clip_in_header_reacquire``        pass, 116 s. Every trial reaches reacquire. The clipped header
-                                               fails in the five trials that start the burst at header
-                                               symbol 24 or earlier and decodes to the sent word at symbols
-                                               30 and 35
-``top_impair_clip_in_header_reacquire_sweep``  fail, 1,261 s. In 5 of 144 trials (25, 27, 94, 99 and 133,
-                                               bursts from header symbol 22 to 27) frame 5's clipped header
-                                               decodes to a word never sent (0x1a807, 0x0a085, 0x1e015,
-                                               0x1a205, 0x1a405) with no ``HDR_FAIL``, and a frame with
-                                               that header and ``sat`` is delivered. The header fails in
-                                               108 trials and decodes to the sent word in 31, and every
-                                               trial reaches reacquire
-``top_lost_header_longer_pilots``              fail, 24 s. ``HDR_FAIL`` counts 3 and ``SOF_MISS`` 4 from the
-                                               burst on, the carrier goes to reacquire and sets ``LOL``, and
-                                               frames 8 to 11 are not delivered. Frame 12, found in
-                                               reacquire, is the first delivered after the burst
-``top_lost_header_longer_eight_blocks``        fail, 28 s. ``HDR_FAIL`` counts 3 and ``SOF_MISS`` 4 from the
-                                               burst on, the carrier goes to reacquire and sets ``LOL``, and
-                                               frame 7, found in reacquire, and the later frames are
-                                               delivered clean
-``top_impair_clip_in_header_reacquire_words``  fail, 35 s. In every trial frame 5's clipped header decodes
-                                               to a word never sent with no ``HDR_FAIL``, and a frame with
-                                               that header and ``sat`` is delivered
-``top_impair_clip_in_header_reacquire_gate``   fail, 23 s. In both trials frame 5's clipped header decodes to
-                                               a word never sent (0x1a807, 0x1a001) with no ``HDR_FAIL``, and
-                                               a frame with that header and ``sat`` is delivered. In the
-                                               probe of 72 trials the header failed in 54, decoded to the
-                                               sent word in 16 and to a word never sent in 2
+``top_impair_vanish_lost_header_window``       pass, 17 s
+``top_impair_faded_sofs_coast``                pass, 17 s
+``top_impair_reacquire_short_outage``          pass, 26 s
+``top_impair_reacquire_timing_jump``           pass, 36 s
+``top_impair_reacquire_levels``                pass, 40 s
+``top_loops_reacquire_timing_move``            pass, 30 s
+``top_loops_reacquire_timing_move_sweep``      fail, 193 s on four jobs. 5 of 60 runs deliver frame 6, the
+                                               first frame after the return, with 58 to 1,020 of 2,048
+                                               signs wrong (seeds 3802, 3815, 3825, 3845 and 3849)
+``top_header_status_reserved``                 pass, 10 s
+``top_impair_clip_in_header_reacquire``        pass, 38 s. The clipped header fails in all 7 trials
+``top_impair_clip_in_header_reacquire_sweep``  pass, 325 s on four jobs. The clipped header fails in all
+                                               144 trials, and every trial reaches reacquire
+``top_impair_clip_in_header_reacquire_words``  pass, 25 s. The clipped header fails in all 5 trials
+``top_impair_clip_in_header_reacquire_gate``   pass, 20 s. The clipped header fails in both trials
+``top_lost_header_longer_pilots``              pass, 24 s
+``top_lost_header_longer_eight_blocks``        pass, 32 s
 =============================================  ============================================================
 
 3 Cover Points

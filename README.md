@@ -287,8 +287,8 @@ any other way fails the run. In short:
   `top_multi_full_plan_thresh6` (long) have not been run on this design.
 - The first frame found in reacquire after an outage of about 1,000
   symbols with a timing move of about half a symbol on the return can
-  still be delivered with its data half a symbol off
-  (`top_loops_reacquire_timing_move_sweep`, long). The timing integrator
+  still be delivered with its data half a symbol off, in 5 of 60 seeds of
+  `top_loops_reacquire_timing_move_sweep` (long). The timing integrator
   and level raises are held while a carrier is lost, and in one traced run
   the equalizer moved its centre tap after the return while the timing
   loop was on time. No rule keeps such a frame from being delivered.
@@ -298,10 +298,6 @@ any other way fails the run. In short:
   frame length. The successor at a legal end of the lost frame is taken.
   A carrier that is gone after a lost header raises `LOCK_LOST` only after
   the last legal end of the lost frame.
-- `top_impair_clip_in_header_reacquire_sweep` (long) delivered a frame with
-  a header never sent in 5 of 144 trials before saturated headers were
-  lost in every state. Its five failing trials now pass in
-  `top_impair_clip_in_header_reacquire_words`.
 - A frequency offload carries no marker, so carrier recovery moves a share
   of its frequency at every symbol and its integrator holds the shares on
   their way. This leaves a loop phase error of about 0.018 rad at `FOFF` 4
