@@ -232,6 +232,46 @@ void fail_on(const std::vector<std::string> &failures) {
   throw TestFailure(std::to_string(failures.size()) + " failures, first: " + failures.front());
 }
 
+std::string case_result(const std::vector<std::string> &failures) {
+  if (failures.empty()) return "pass";
+  std::string text;
+  for (const std::string &f : failures) text += f + "\n";
+  return text;
+}
+
+void run_cases(const std::vector<std::string> &names, const std::vector<std::function<std::string()>> &jobs) {
+  std::fflush(stdout);
+  const std::vector<ChildResult> children = run_children(jobs);
+  std::vector<std::string> failures;
+  int passed = 0;
+  for (size_t n = 0; n < children.size(); ++n) {
+    std::printf("  -- run %zu, %s\n%s", n, names[n].c_str(), children[n].log.c_str());
+    const std::string &result = children[n].result;
+    if (result.rfind("FAIL ", 0) == 0) {
+      failures.push_back(names[n] + ": " + result.substr(5));
+      continue;
+    }
+    if (result == "pass" && children[n].ok) {
+      ++passed;
+      continue;
+    }
+    if (result.empty()) failures.push_back(names[n] + ": child run returned no result");
+    size_t at = 0;
+    while (at < result.size()) {
+      size_t end = result.find('\n', at);
+      if (end == std::string::npos) end = result.size();
+      if (end > at) failures.push_back(names[n] + ": " + result.substr(at, end - at));
+      at = end + 1;
+    }
+  }
+  std::printf("  %d of %zu runs passed\n", passed, children.size());
+  if (failures.empty()) return;
+  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
+  throw TestFailure(format("%zu failures in %zu of %zu runs, first: ", failures.size(), children.size() - size_t(passed),
+                           children.size()) +
+                    failures.front());
+}
+
 // ----------------------------------------------------------------------------
 // State changes
 // ----------------------------------------------------------------------------

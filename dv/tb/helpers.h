@@ -4,6 +4,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <type_traits>
 #include <vector>
@@ -102,6 +103,12 @@ const OutFrame *delivered(const Scoreboard &board, int carrier, const sir::Frame
 // ----------------------------------------------------------------------------
 // Prints every failure and throws with the count and the first one
 void fail_on(const std::vector<std::string> &failures);
+
+// Child runs of cases. A case returns "pass" or one line per failure, and
+// run_cases prints each child's log under its name and fails on every
+// failing case, each failure line led by the name of its run.
+std::string case_result(const std::vector<std::string> &failures);
+void run_cases(const std::vector<std::string> &names, const std::vector<std::function<std::string()>> &jobs);
 
 // ----------------------------------------------------------------------------
 // State changes read from CSTATUS.ACQ

@@ -36,51 +36,6 @@ constexpr double kFrequency = 31.25e6;
 constexpr uint32_t kInPlanStep = (2u << 27) / 17;
 
 // ----------------------------------------------------------------------------
-// Child runs
-// ----------------------------------------------------------------------------
-// Every case runs in a child run that returns "pass" or one line per
-// failure. The test fails on every failing case.
-void run_cases(const std::vector<std::string> &names, const std::vector<std::function<std::string()>> &jobs) {
-  std::fflush(stdout);
-  const std::vector<ChildResult> children = run_children(jobs);
-  std::vector<std::string> failures;
-  int passed = 0;
-  for (size_t n = 0; n < children.size(); ++n) {
-    std::printf("  -- run %zu, %s\n%s", n, names[n].c_str(), children[n].log.c_str());
-    const std::string &result = children[n].result;
-    if (result.rfind("FAIL ", 0) == 0) {
-      failures.push_back(names[n] + ": " + result.substr(5));
-      continue;
-    }
-    if (result == "pass" && children[n].ok) {
-      ++passed;
-      continue;
-    }
-    if (result.empty()) failures.push_back(names[n] + ": child run returned no result");
-    size_t at = 0;
-    while (at < result.size()) {
-      size_t end = result.find('\n', at);
-      if (end == std::string::npos) end = result.size();
-      if (end > at) failures.push_back(names[n] + ": " + result.substr(at, end - at));
-      at = end + 1;
-    }
-  }
-  std::printf("  %d of %zu runs passed\n", passed, children.size());
-  if (failures.empty()) return;
-  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
-  throw TestFailure(format("%zu failures in %zu of %zu runs, first: ", failures.size(), children.size() - size_t(passed),
-                           children.size()) +
-                    failures.front());
-}
-
-std::string joined(const std::vector<std::string> &failures) {
-  if (failures.empty()) return "pass";
-  std::string text;
-  for (const std::string &f : failures) text += f + "\n";
-  return text;
-}
-
-// ----------------------------------------------------------------------------
 // Frames on the stream
 // ----------------------------------------------------------------------------
 int index_of(const sir::CarrierSource &source, uint32_t header) {
@@ -238,7 +193,7 @@ std::string outage_run(const std::string &name, const Outage &o) {
   if (!good) failures.push_back("no frame after the outage was delivered right");
   if (bench.errors() > frame_errors) failures.push_back("stream: " + bench.first_error());
   print_carrier_status(bench, 0);
-  return joined(failures);
+  return case_result(failures);
 }
 
 void outage_cases(const std::string &name, const std::vector<Outage> &cases) {
@@ -337,7 +292,7 @@ std::string overflow_run(const std::string &name, uint64_t seed) {
     failures.push_back(format("carrier within the plan overflowed, OVF %u, first read at clock %llu, OVF event %u",
                               overflows, (unsigned long long)first_overflow, event ? 1u : 0u));
   if (bench.errors()) failures.push_back("stream: " + bench.first_error());
-  return joined(failures);
+  return case_result(failures);
 }
 
 void overflow_cases(const std::string &name, const std::vector<uint64_t> &seeds) {
@@ -417,7 +372,7 @@ std::string plan_run(const std::string &name, double step_ratio, uint64_t seed) 
   const uint32_t overflow = read_counter(bench, 0, Counter::kOverflow);
   if (overflow) failures.push_back(format("carrier A: OVF %u", overflow));
   if (bench.errors()) failures.push_back(bench.first_error());
-  return joined(failures);
+  return case_result(failures);
 }
 
 Register out_of_plan_budget("top_loops_out_of_plan_beside_in_plan", [] {
@@ -543,7 +498,7 @@ std::string offload_run(const std::string &name, int offload, uint64_t seed) {
   if (checked < 3) failures.push_back(format("%d frames delivered, at least 3 expected", checked));
   if (bench.errors() > frame_errors) failures.push_back("stream: " + bench.first_error());
   print_carrier_status(bench, 0);
-  return joined(failures);
+  return case_result(failures);
 }
 
 void offload_cases(const std::string &name, int offload, const std::vector<uint64_t> &seeds) {

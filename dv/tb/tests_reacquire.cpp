@@ -132,9 +132,8 @@ std::string outage_run(const std::string &name, const Outage &o) {
     trail.add(bench.cycle(), state_of(bench, 0));
   }
   std::vector<std::string> failures;
-  const std::string tag = describe(o) + ": ";
   if (trail.last() != kTrack)
-    return "FAIL " + tag + format("test setup: carrier in %s at the outage, track expected", state_name(trail.last()));
+    return "FAIL " + format("test setup: carrier in %s at the outage, track expected", state_name(trail.last()));
   const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
   const uint32_t failed = read_counter(bench, 0, Counter::kHeaderFail);
   std::vector<LoopRead> reads;
@@ -152,7 +151,7 @@ std::string outage_run(const std::string &name, const Outage &o) {
               (unsigned long long)reacquire, (unsigned long long)relocked);
   std::printf("  states:%s, SOF_MISS +%u, HDR_FAIL +%u\n", trail.describe(outage).c_str(), missed_now, failed_now);
   if (!reacquire || !missed_now)
-    return "FAIL " + tag + "test setup: no SOF_MISS and reacquire after the outage, the case was not reached";
+    return "FAIL test setup: no SOF_MISS and reacquire after the outage, the case was not reached";
 
   std::string line;
   for (const OutFrame &f : board.frames(0))
@@ -200,58 +199,28 @@ std::string outage_run(const std::string &name, const Outage &o) {
                 r.spec.fields.modulation == sir::k8psk ? "8PSK" : "QPSK", (unsigned long long)sof_end,
                 (unsigned long long)f->first_cycle, seen.c_str(), right ? "" : ", WRONG");
     if (!right)
-      failures.push_back(tag + format("frame %d (%s%s) delivered wrong, model %ld bits with at most %ld errors, seen ",
-                                      r.index, r.spec.fields.modulation == sir::k8psk ? "8PSK" : "QPSK",
-                                      r.index == found ? ", first after the return" : "", result.bits, result.bound) +
-                         seen + format(", return at clock %llu, frame lock read at %llu, SOF sent to clock %llu",
-                                       (unsigned long long)back, (unsigned long long)relocked,
-                                       (unsigned long long)sof_end));
+      failures.push_back(format("frame %d (%s%s) delivered wrong, model %ld bits with at most %ld errors, seen ", r.index,
+                                r.spec.fields.modulation == sir::k8psk ? "8PSK" : "QPSK",
+                                r.index == found ? ", first after the return" : "", result.bits, result.bound) +
+                         seen +
+                         format(", return at clock %llu, frame lock read at %llu, SOF sent to clock %llu",
+                                (unsigned long long)back, (unsigned long long)relocked, (unsigned long long)sof_end));
   }
-  if (!good) failures.push_back(tag + "no frame after the outage was delivered right");
-  if (bench.errors() > frame_errors) failures.push_back(tag + "stream: " + bench.first_error());
+  if (!good) failures.push_back("no frame after the outage was delivered right");
+  if (bench.errors() > frame_errors) failures.push_back("stream: " + bench.first_error());
   print_carrier_status(bench, 0);
 
-  if (failures.empty()) return "pass";
-  std::string text;
-  for (const std::string &f : failures) text += f + "\n";
-  return text;
+  return case_result(failures);
 }
 
-// Runs the cases as child runs and fails on every failing case
 void outage_cases(const std::string &name, const std::vector<Outage> &cases) {
+  std::vector<std::string> names;
   std::vector<std::function<std::string()>> jobs;
-  for (const Outage &o : cases) jobs.push_back([name, o] { return outage_run(name, o); });
-  std::fflush(stdout);
-  const std::vector<ChildResult> children = run_children(jobs);
-
-  std::vector<std::string> failures;
-  int passed = 0;
-  for (size_t n = 0; n < children.size(); ++n) {
-    std::printf("  -- run %zu, %s\n%s", n, describe(cases[n]).c_str(), children[n].log.c_str());
-    const std::string &result = children[n].result;
-    if (result.rfind("FAIL ", 0) == 0) {
-      failures.push_back(result.substr(5));
-      continue;
-    }
-    if (result == "pass" && children[n].ok) {
-      ++passed;
-      continue;
-    }
-    if (result.empty()) failures.push_back(describe(cases[n]) + ": child run returned no result");
-    size_t at = 0;
-    while (at < result.size()) {
-      size_t end = result.find('\n', at);
-      if (end == std::string::npos) end = result.size();
-      if (end > at) failures.push_back(result.substr(at, end - at));
-      at = end + 1;
-    }
+  for (const Outage &o : cases) {
+    names.push_back(describe(o));
+    jobs.push_back([name, o] { return outage_run(name, o); });
   }
-  std::printf("  %d of %zu runs passed\n", passed, cases.size());
-  if (failures.empty()) return;
-  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
-  throw TestFailure(format("%zu failures in %zu of %zu runs, first: ", failures.size(), cases.size() - size_t(passed),
-                           cases.size()) +
-                    failures.front());
+  run_cases(names, jobs);
 }
 
 // ----------------------------------------------------------------------------
