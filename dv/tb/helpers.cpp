@@ -223,6 +223,18 @@ const OutFrame *delivered(const Scoreboard &board, int carrier, const sir::Frame
   return nullptr;
 }
 
+SentFrames sent_from(sir::CarrierSource &source, int first, double rate) {
+  SentFrames out;
+  const double margin = latency_symbols(rate);
+  for (const sir::FrameRecord &r : source.frames()) {
+    if (r.index < first) continue;
+    out.frames.push_back(r);
+    if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin < source.symbol_time())
+      out.finished = out.frames.size();
+  }
+  return out;
+}
+
 // ----------------------------------------------------------------------------
 // Failures
 // ----------------------------------------------------------------------------

@@ -16,6 +16,7 @@ namespace tb {
 class Bench;
 class Scoreboard;
 struct OutFrame;
+struct SentFrames;
 
 // ----------------------------------------------------------------------------
 // Messages
@@ -97,6 +98,8 @@ int frame_before(sir::CarrierSource &source, double rate, uint64_t clock);
 int frame_of(const std::vector<sir::FrameRecord> &sent, uint32_t header);
 // the first closed frame of a carrier with the header of a sent frame
 const OutFrame *delivered(const Scoreboard &board, int carrier, const sir::FrameRecord &sent);
+// sent frames from index first on, with those that have left the block by now
+SentFrames sent_from(sir::CarrierSource &source, int first, double rate);
 
 // ----------------------------------------------------------------------------
 // Failures

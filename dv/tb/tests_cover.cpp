@@ -73,19 +73,6 @@ double steering_share(Bench &bench) {
 // ----------------------------------------------------------------------------
 // Delivered frames
 // ----------------------------------------------------------------------------
-// Sent frames from index first on, with those finished by the end of the run
-SentFrames sent_from(sir::CarrierSource &source, int first) {
-  SentFrames out;
-  const double margin = latency_symbols(kRate);
-  for (const FrameRecord &r : source.frames()) {
-    if (r.index < first) continue;
-    out.frames.push_back(r);
-    if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin < source.symbol_time())
-      out.finished = out.frames.size();
-  }
-  return out;
-}
-
 // Checks the delivered frames that belong to part on a scoreboard of their
 // own, and that every finished frame of part was delivered.
 CarrierResult check_part(Bench &bench, const Scoreboard &all, const SentFrames &part, bool clean_flags,
@@ -250,7 +237,7 @@ Register clip_in_frame_lock("top_cover_clip_in_frame_lock", [] {
     bench.error("states from the burst on: " + names(log.since(start)) + ", expected hold and back to frame lock");
   if (sticky(bench) & SIR_RF_EVT_LOL_MASK) bench.error("LOL sticky bit set by the burst");
 
-  const SentFrames sent = sent_from(channel.carrier(0), 2);
+  const SentFrames sent = sent_from(channel.carrier(0), 2, kRate);
   SentFrames clean;
   for (size_t n = 0; n < sent.frames.size(); ++n) {
     const FrameRecord &r = sent.frames[n];
@@ -341,7 +328,7 @@ Register vanish_in_frame_lock("top_cover_vanish_in_frame_lock", [] {
     if (f.index == 2) early.frames.push_back(f);
   early.finished = early.frames.size();
   check_part(bench, board, early, true, false);
-  check_part(bench, board, sent_from(channel.carrier(0), 5), true);
+  check_part(bench, board, sent_from(channel.carrier(0), 5, kRate), true);
   print_delivered(board, channel.carrier(0));
   print_carrier_status(bench, 0);
   bench.expect_no_errors();
@@ -405,7 +392,7 @@ Register hold_timeout("top_cover_hold_timeout", [] {
     if (f.index >= 2 && f.index < 4) early.frames.push_back(f);
   early.finished = early.frames.size();
   check_part(bench, board, early, true, false);
-  check_part(bench, board, sent_from(channel.carrier(0), 6), true);
+  check_part(bench, board, sent_from(channel.carrier(0), 6, kRate), true);
   print_delivered(board, channel.carrier(0));
   print_carrier_status(bench, 0);
   bench.expect_no_errors();
@@ -505,7 +492,7 @@ Register confirming_fail("top_cover_confirming_header_fail", [] {
   if (!in_order(log.since(again), {kAcquire, kFrameLock}))
     bench.error("no acquire and frame lock after the refused headers: " + names(log.since(again)));
   expect_undelivered(bench, board, channel.carrier(0), 6);
-  check_part(bench, board, sent_from(channel.carrier(0), 6), true, false);
+  check_part(bench, board, sent_from(channel.carrier(0), 6, kRate), true, false);
   print_delivered(board, channel.carrier(0));
   print_carrier_status(bench, 0);
   bench.expect_no_errors();
@@ -680,7 +667,7 @@ Register reacquire_timeout("top_cover_reacquire_timeout_in_header", [] {
   if (!open || !open->truncated) bench.error("frame 6 was not started and closed with a terminator");
   const uint32_t truncated = read_counter(bench, 0, Counter::kTrunc);
   if (truncated != 2) bench.error(format("TRUNC %u, the terminator of frame 6 and the dropped frame 9 give 2", truncated));
-  check_part(bench, board, sent_from(channel.carrier(0), 10), true);
+  check_part(bench, board, sent_from(channel.carrier(0), 10, kRate), true);
   print_delivered(board, channel.carrier(0));
   print_carrier_status(bench, 0);
   bench.expect_no_errors();

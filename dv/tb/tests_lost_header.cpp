@@ -35,19 +35,6 @@ constexpr uint64_t kStatusPoll = 64;
 // ----------------------------------------------------------------------------
 // Frames after the disturbance
 // ----------------------------------------------------------------------------
-// Frames from index first on, with those finished by the end of the run
-SentFrames frames_from(sir::CarrierSource &source, int first) {
-  SentFrames out;
-  const double margin = latency_symbols(kRate);
-  for (const FrameRecord &r : source.frames()) {
-    if (r.index < first) continue;
-    out.frames.push_back(r);
-    if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin < source.symbol_time())
-      out.finished = out.frames.size();
-  }
-  return out;
-}
-
 // The delivered frames of part on a scoreboard of their own, each finished
 // one required and clean
 CarrierResult check_after(Bench &bench, const Scoreboard &all, const SentFrames &part) {
@@ -169,7 +156,7 @@ void run_longer_lost(const LongerLost &t) {
 
   print_frames(board, channel.carrier(0));
   expect_frame_at(channel.carrier(0), t.lost, frame_start(c, t.lost));
-  const SentFrames after = frames_from(channel.carrier(0), t.lost + 1);
+  const SentFrames after = sent_from(channel.carrier(0), t.lost + 1, kRate);
   if (after.finished < 3) throw TestFailure("test setup: fewer than three frames finished after the lost one");
   check_after(bench, board, after);
   print_carrier_status(bench, 0);
