@@ -3,6 +3,7 @@
 // ============================================================================
 #include "helpers.h"
 
+#include <algorithm>
 #include <cctype>
 #include <climits>
 #include <cmath>
@@ -233,6 +234,61 @@ SentFrames sent_from(sir::CarrierSource &source, int first, double rate) {
       out.finished = out.frames.size();
   }
   return out;
+}
+
+std::string stream_line(const Scoreboard &board, int carrier, const sir::CarrierSource &source) {
+  std::string line;
+  for (const OutFrame &f : board.frames(carrier))
+    line += format(" %d@%llu(%zu%s%s%s%s)", frame_of(source.frames(), f.first.header), (unsigned long long)f.first_cycle,
+                   f.beats.size(), f.closed ? "" : " open", f.truncated ? " trunc" : "", f.slip ? " slip" : "",
+                   f.lock_lost ? " lostlock" : "");
+  return line.empty() ? " none" : line;
+}
+
+// ----------------------------------------------------------------------------
+// Checks on a scoreboard of their own
+// ----------------------------------------------------------------------------
+// The check's scoreboard takes the sink callback when it is made, so the
+// callback of the bench's own scoreboard is put back at once.
+CarrierResult check_delivered(Bench &bench, const Scoreboard &all, int carrier, const SentFrames &part,
+                              CheckOptions options) {
+  auto saved = bench.sink().on_beat;
+  Scoreboard board(bench);
+  bench.sink().on_beat = saved;
+  for (const OutFrame &f : all.frames(carrier))
+    for (const sir::FrameRecord &r : part.frames)
+      if (f.closed && r.header == f.first.header) {
+        for (const Beat &beat : f.beats) board.on_beat(beat);
+        break;
+      }
+  options.required = part.finished;
+  return board.check_carrier(carrier, part.frames, options);
+}
+
+FrameCheck check_alone(Bench &bench, int carrier, const sir::FrameRecord &sent, const OutFrame &frame, double esn0_db,
+                       bool clean_flags) {
+  FrameCheck check;
+  auto saved = bench.sink().on_beat;
+  Scoreboard alone(bench);
+  bench.sink().on_beat = saved;
+  for (const Beat &beat : frame.beats) alone.on_beat(beat);
+  CheckOptions options = link_options(esn0_db, 1);
+  options.required = 1;
+  options.clean_flags = clean_flags;
+  const int before = bench.errors();
+  check.result = alone.check_carrier(carrier, {sent}, options);
+  check.errors = bench.errors() - before;
+  const sir::ExpectedFrame e = sir::predict(sent);
+  if (e.bits) {
+    const long per_symbol = sir::bits_per_symbol(e.fields.modulation);
+    const long n = std::min<long>(long(frame.llrs.size()), long(e.bits->size()));
+    for (long i = 0; i < n; ++i)
+      if (sir::llr_bit(frame.llrs[i]) != (*e.bits)[i]) {
+        if (check.first_wrong < 0) check.first_wrong = i / per_symbol;
+        check.last_wrong = i / per_symbol;
+      }
+  }
+  return check;
 }
 
 // ----------------------------------------------------------------------------

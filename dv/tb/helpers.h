@@ -9,13 +9,11 @@
 #include <type_traits>
 #include <vector>
 
+#include "scoreboard.h"
 #include "sir_channel.h"
 
 namespace tb {
 
-class Bench;
-class Scoreboard;
-struct OutFrame;
 struct SentFrames;
 
 // ----------------------------------------------------------------------------
@@ -100,6 +98,30 @@ int frame_of(const std::vector<sir::FrameRecord> &sent, uint32_t header);
 const OutFrame *delivered(const Scoreboard &board, int carrier, const sir::FrameRecord &sent);
 // sent frames from index first on, with those that have left the block by now
 SentFrames sent_from(sir::CarrierSource &source, int first, double rate);
+// the frames of a carrier on the stream, each as index@clock(beats) and its flags
+std::string stream_line(const Scoreboard &board, int carrier, const sir::CarrierSource &source);
+
+// ----------------------------------------------------------------------------
+// Checks on a scoreboard of their own
+// ----------------------------------------------------------------------------
+// The closed frames of a carrier whose header belongs to part, checked with
+// options on a scoreboard of their own. Every finished frame of part is
+// required.
+CarrierResult check_delivered(Bench &bench, const Scoreboard &all, int carrier, const SentFrames &part,
+                              CheckOptions options);
+
+// One delivered frame against the model alone. errors counts the bench errors
+// of the check, and the wrong signs lie in data symbols first_wrong to
+// last_wrong.
+struct FrameCheck {
+  CarrierResult result;
+  int errors = 0;
+  long first_wrong = -1;
+  long last_wrong = -1;
+};
+
+FrameCheck check_alone(Bench &bench, int carrier, const sir::FrameRecord &sent, const OutFrame &frame, double esn0_db,
+                       bool clean_flags);
 
 // ----------------------------------------------------------------------------
 // Failures

@@ -77,19 +77,9 @@ double steering_share(Bench &bench) {
 // own, and that every finished frame of part was delivered.
 CarrierResult check_part(Bench &bench, const Scoreboard &all, const SentFrames &part, bool clean_flags,
                          bool first_required = true) {
-  auto saved = bench.sink().on_beat;
-  Scoreboard board(bench);
-  bench.sink().on_beat = saved;
-  for (const OutFrame &f : all.frames(0))
-    for (const FrameRecord &r : part.frames)
-      if (f.closed && r.header == f.first.header) {
-        for (const Beat &beat : f.beats) board.on_beat(beat);
-        break;
-      }
   CheckOptions o = link_options(kEsN0, first_required ? int(part.finished) : 1);
-  o.required = part.finished;
   o.clean_flags = clean_flags;
-  CarrierResult r = board.check_carrier(0, part.frames, o);
+  CarrierResult r = check_delivered(bench, all, 0, part, o);
   if (first_required && !part.frames.empty() && part.finished && !delivered(all, 0, part.frames.front()))
     bench.error(format("frame %d, the first that must be delivered, never left the block", part.frames.front().index));
   return r;

@@ -442,19 +442,12 @@ std::string trial_name(const ClipTrial &t) {
 
 // one delivered frame against the model on a scoreboard of its own
 bool frame_right(Bench &bench, const OutFrame &out, const FrameRecord &sent) {
-  auto saved = bench.sink().on_beat;
-  Scoreboard board(bench);
-  bench.sink().on_beat = saved;
-  for (const Beat &beat : out.beats) board.on_beat(beat);
-  CheckOptions o = link_options(kClipEsN0, 1);
-  o.required = 1;
-  o.clean_flags = false;
-  const int errors = bench.errors();
-  const CarrierResult r = board.check_carrier(0, {sent}, o);
+  const FrameCheck check = check_alone(bench, 0, sent, out, kClipEsN0, false);
+  const CarrierResult &r = check.result;
   if (out.sat) bench.error(format("frame %d: saturation flag set, no burst in the frame", sent.index));
   std::printf("    frame %d: %ld of %ld LLR signs wrong, bound %ld%s%s\n", sent.index, r.bit_errors, r.bits, r.bound,
               out.slip ? ", slip" : "", out.lock_lost ? ", lostlock" : "");
-  return bench.errors() == errors;
+  return check.errors == 0 && !out.sat;
 }
 
 // Returns "<pass|fail> <outcome>\t<detail>", the outcome one of: failed (the

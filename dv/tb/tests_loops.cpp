@@ -36,64 +36,6 @@ constexpr double kFrequency = 31.25e6;
 constexpr uint32_t kInPlanStep = (2u << 27) / 17;
 
 // ----------------------------------------------------------------------------
-// Frames on the stream
-// ----------------------------------------------------------------------------
-int index_of(const sir::CarrierSource &source, uint32_t header) {
-  for (const FrameRecord &r : source.frames())
-    if (r.header == header) return r.index;
-  return -1;
-}
-
-const OutFrame *closed_frame(const Scoreboard &board, int carrier, const FrameRecord &sent) {
-  for (const OutFrame &f : board.frames(carrier))
-    if (f.closed && f.first.header == sent.header) return &f;
-  return nullptr;
-}
-
-std::string stream_line(const Scoreboard &board, int carrier, const sir::CarrierSource &source) {
-  std::string line;
-  for (const OutFrame &f : board.frames(carrier))
-    line += format(" %d@%llu(%zu%s%s%s%s)", index_of(source, f.first.header), (unsigned long long)f.first_cycle,
-                   f.beats.size(), f.closed ? "" : " open", f.truncated ? " trunc" : "", f.slip ? " slip" : "",
-                   f.lock_lost ? " lostlock" : "");
-  return line.empty() ? " none" : line;
-}
-
-// One delivered frame against the model alone
-struct FrameCheck {
-  CarrierResult result;
-  int errors = 0;  // scoreboard errors other than the bit count
-  long first_wrong = -1;  // data symbol of the first wrong sign
-  long last_wrong = -1;
-};
-
-FrameCheck check_alone(Bench &bench, int carrier, const FrameRecord &sent, const OutFrame &frame, double esn0_db,
-                       bool clean_flags) {
-  FrameCheck check;
-  auto saved = bench.sink().on_beat;
-  Scoreboard alone(bench);
-  bench.sink().on_beat = saved;
-  for (const Beat &beat : frame.beats) alone.on_beat(beat);
-  CheckOptions options = link_options(esn0_db, 1);
-  options.required = 1;
-  options.clean_flags = clean_flags;
-  const int before = bench.errors();
-  check.result = alone.check_carrier(carrier, {sent}, options);
-  check.errors = bench.errors() - before;
-  const sir::ExpectedFrame e = sir::predict(sent);
-  if (e.bits) {
-    const long per_symbol = sir::bits_per_symbol(e.fields.modulation);
-    const long n = std::min<long>(long(frame.llrs.size()), long(e.bits->size()));
-    for (long i = 0; i < n; ++i)
-      if (sir::llr_bit(frame.llrs[i]) != (*e.bits)[i]) {
-        if (check.first_wrong < 0) check.first_wrong = i / per_symbol;
-        check.last_wrong = i / per_symbol;
-      }
-  }
-  return check;
-}
-
-// ----------------------------------------------------------------------------
 // Reacquire after a long outage with a timing move
 // ----------------------------------------------------------------------------
 // QPSK and 8PSK frames in turn at 50 Msym/s and 20 dB, MISS 0 and HOLD 100,
@@ -168,7 +110,7 @@ std::string outage_run(const std::string &name, const Outage &o) {
   int good = 0, found = -1, frame_errors = 0;
   for (const FrameRecord &r : channel.carrier(0).frames()) {
     if (r.index <= kOutageFrame) continue;
-    const OutFrame *f = closed_frame(board, 0, r);
+    const OutFrame *f = delivered(board, 0, r);
     if (!f) continue;
     if (found < 0) found = r.index;
     const int before = bench.errors();
@@ -476,7 +418,7 @@ std::string offload_run(const std::string &name, int offload, uint64_t seed) {
   std::vector<std::string> failures;
   int checked = 0, frame_errors = 0;
   for (const FrameRecord &r : channel.carrier(0).frames()) {
-    const OutFrame *f = closed_frame(board, 0, r);
+    const OutFrame *f = delivered(board, 0, r);
     if (!f) continue;
     const int before = bench.errors();
     const FrameCheck check = check_alone(bench, 0, r, *f, params.esn0_db, true);

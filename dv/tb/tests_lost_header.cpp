@@ -38,19 +38,9 @@ constexpr uint64_t kStatusPoll = 64;
 // The delivered frames of part on a scoreboard of their own, each finished
 // one required and clean
 CarrierResult check_after(Bench &bench, const Scoreboard &all, const SentFrames &part) {
-  auto saved = bench.sink().on_beat;
-  Scoreboard board(bench);
-  bench.sink().on_beat = saved;
-  for (const OutFrame &f : all.frames(0))
-    for (const FrameRecord &r : part.frames)
-      if (f.closed && r.header == f.first.header) {
-        for (const Beat &beat : f.beats) board.on_beat(beat);
-        break;
-      }
   CheckOptions o = link_options(kEsN0, int(part.finished));
-  o.required = part.finished;
   o.clean_flags = true;
-  CarrierResult r = board.check_carrier(0, part.frames, o);
+  CarrierResult r = check_delivered(bench, all, 0, part, o);
   for (size_t n = 0; n < part.finished; ++n)
     if (!delivered(all, 0, part.frames[n]))
       bench.error(format("frame %d, finished after the lost header, was not delivered", part.frames[n].index));

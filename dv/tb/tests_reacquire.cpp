@@ -153,12 +153,7 @@ std::string outage_run(const std::string &name, const Outage &o) {
   if (!reacquire || !missed_now)
     return "FAIL test setup: no SOF_MISS and reacquire after the outage, the case was not reached";
 
-  std::string line;
-  for (const OutFrame &f : board.frames(0))
-    line += format(" %d@%llu(%zu%s%s%s%s)", frame_of(channel.carrier(0).frames(), f.first.header),
-                   (unsigned long long)f.first_cycle, f.beats.size(), f.closed ? "" : " open",
-                   f.truncated ? " trunc" : "", f.slip ? " slip" : "", f.lock_lost ? " lostlock" : "");
-  std::printf("  frames on the stream (index@clock(beats)):%s\n", line.empty() ? " none" : line.c_str());
+  std::printf("  frames on the stream (index@clock(beats)):%s\n", stream_line(board, 0, channel.carrier(0)).c_str());
 
   // each delivered frame after the outage alone against the model
   int good = 0, found = -1;
@@ -169,17 +164,10 @@ std::string outage_run(const std::string &name, const Outage &o) {
     if (!f) continue;
     if (found < 0) found = r.index;
 
-    auto saved = bench.sink().on_beat;
-    Scoreboard alone(bench);
-    bench.sink().on_beat = saved;
-    for (const Beat &beat : f->beats) alone.on_beat(beat);
-    CheckOptions options = link_options(o.esn0_db, 1);
-    options.required = 1;
-    options.clean_flags = false;
-    const int before = bench.errors();
-    const CarrierResult result = alone.check_carrier(0, {r}, options);
-    frame_errors += bench.errors() - before;
-    const bool right = bench.errors() == before && result.bit_errors <= result.bound;
+    const FrameCheck check = check_alone(bench, 0, r, *f, o.esn0_db, false);
+    const CarrierResult &result = check.result;
+    frame_errors += check.errors;
+    const bool right = check.errors == 0 && result.bit_errors <= result.bound;
     good += right;
 
     int lostlock_beat = -1;
