@@ -972,6 +972,37 @@ Test                                           Feature and check
 ``top_lost_header_longer_eight_blocks``        the same with frame 6 of eight blocks (8,260 symbols) among
                                                frames of one block, the burst 130 symbols before its SOF,
                                                and every finished frame from frame 7 on delivered clean
+``top_coast_false_length``                     QPSK and 8PSK frames of one block in turn, 20 dB, ``MISS`` =
+                                               3. Frame 6 has four blocks and follows 96 filler symbols, so
+                                               the lost frame, counted from where the grid puts its SOF, is
+                                               a legal frame of four blocks with pilots (4,260 symbols) and
+                                               frame 7 starts at its legal end. A burst of 2,125 full-scale
+                                               samples with ``smp_sat`` on each starts 40 symbols before
+                                               that grid position. Data symbols 928 to 995 of frame 6,
+                                               where the window of the last decoded length and its coasted
+                                               header fall, are sent as SOF copies: an SOF with five
+                                               symbols inverted (noiseless M / E 3.9 in the window, against
+                                               the threshold of 12) and the codeword of a header never sent
+                                               that names two blocks. The test checks these symbols against
+                                               the model's decoder first. ``HDR_STATUS``, read every 64
+                                               clocks from frame 5 on, never shows a header that was not
+                                               sent, no such header is delivered, the carrier is never read
+                                               in search, acquire or reacquire after the burst, ``LOL``
+                                               stays clear, and every finished frame from frame 7 on is
+                                               delivered clean
+``top_coast_false_length_errors``              the same with two header symbols inverted
+``top_coast_same_length``                      the same with a planted header of one block without pilots,
+                                               the last decoded length and pilot flag
+``top_coast_same_length_errors``               the same with three header symbols inverted
+``top_coast_sweep`` (long)                     both planted headers with 0 to 3 inverted header symbols and
+                                               four seeds each, with the carrier phase drawn from the seed,
+                                               in child runs (32 runs)
+``top_coast_true_header_control``              QPSK frames of one block, 20 dB, ``MISS`` = 3, the burst
+                                               over frame 6's SOF and header, and the SOFs of frames 7 and
+                                               8 20 dB down. The lost frame has the last decoded length, so
+                                               the coasted headers are the true ones. ``SOF_MISS`` counts
+                                               3, the checks of ``top_coast_false_length`` apply, and
+                                               frames 7 and 8 are delivered
 ``top_impair_reacquire_short_outage``          QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
                                                100. The carrier is absent from 100 symbols before the SOF of
                                                frame 5 to 150 symbols after it and returns with a new phase.
