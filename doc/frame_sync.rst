@@ -488,8 +488,10 @@ dropped, so only the later header's result releases the carrier.
 The result on ``hd_out`` is accepted only for a carrier with a header in
 flight and only with the current generation. Any other result is dropped. A
 result with ``ok`` and a modulation other than 3 is a success and raises
-HDR_OK. A failed result, a header that could not be sliced (section 11), and
-HDRTO clocks after ``hd_in`` without a result all raise HDR_FAIL. So does a
+HDR_OK, except for a frame coasted after a lost header, whose result must
+also meet the rule of section 8. A failed result, a header that could not
+be sliced (section 11), and HDRTO clocks after ``hd_in`` without a result
+all raise HDR_FAIL. So does a
 header that still has no result when its first data symbol reaches the
 flywheel, which treats that frame as lost (section 5), and a later result
 for it is dropped. A barrier that the acquisition controller passes comes
@@ -633,10 +635,21 @@ together, and the carrier then searches anywhere. After a lost header the
 SOF symbols before a window leave with kind NONE, and a window hit annotates
 only its own symbol, as SOF symbol 31.
 
-A frame coasted inside a longer lost frame slices its header from data, and
-such a header can decode by chance (about 2.2% of random words) and set a
-false frame length. This is listed as a weakness in
-``dv/tests/known_issues.txt``.
+A frame coasted after a lost header is sliced where no SOF was found. When
+the lost frame is longer than the last decoded one, its header lies in data,
+and a word sliced from data decodes by chance (p_h = 0.0223, acquisition
+controller specification, section 5.3). The result of such a header is
+therefore a success only when it names the last decoded length and pilot
+flag, the grid on which the frame was coasted, and was decoded with at most
+one correction. Any other result fails, with HDR_FAIL, so no frame is
+delivered, no length is taken from it, and the legal ends and windows of
+the lost header go on as before. Of the 7,807 words that decode to one
+codeword, 37 lie within one bit of it, so a word sliced from data passes
+with probability p_h x 37 / 7807 / 64 = 1.7e-6 (computed), and at most
+MISS coasted headers are tried per lost header. A true header behind a faded SOF passes
+when its frame has the last decoded length and pilot flag. At Es/N0 = 4 dB
+it has two or more bit errors in 7.4% of frames (computed) and is then lost
+like a failed header.
 
 A header lost while ``acq_state`` still read acquire sets no expectation. If
 the carrier then reads a lock state, the legal ends are accepted alone, a
@@ -848,6 +861,12 @@ lost_inside    a lost frame longer than the last decoded one: the successor
                after L = 1, no frame coasted), and seven windows in a frame of
                L = 7 at MISS = 3 after a missed SOF (two coasted, no
                LOCK_LOST); the successor taken at the legal end
+coast_word     a lost frame of L = 7 whose data at the first coasted header
+               hold a weak SOF and a header word that decodes, naming L = 31
+               with no correction or the last decoded length with three: no
+               HDR_OK, no frame loaded and the successor taken at the legal
+               end; a frame of the last decoded length with a weak SOF after
+               a lost header: its coasted header taken and the frame loaded
 restart        restart of one carrier under traffic, the other unaffected
 estimator      error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
 stages         coarse and fine SOF estimates at 4 dB against a float model of
@@ -941,10 +960,11 @@ by 16, expects 1.6e-3 cycle per symbol at 4 dB.
 The checkers ``sir_frame_sync_sva``, ``sir_fs_retune_sva`` and
 ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
 invariants, barrier pairing, one header per barrier, the release or
-replacement of every barrier within 2^17 clocks, the header wait states
-and the retune rule (a decoded header of the same carrier and generation, at
-most one retune per header, steering enabled, and no held retune after a
-restart). The retune rule is bound to ``sir_fs_retune``, which holds the
+replacement of every barrier within 2^17 clocks, the header wait states,
+the frame length and pilot flag that a header coasted after a lost header
+leaves as they were, and the retune rule (a decoded header of the same
+carrier and generation, at most one retune per header, steering enabled,
+and no held retune after a restart). The retune rule is bound to ``sir_fs_retune``, which holds the
 parked retunes. ``sir_fs_slot_sva`` checks every job slot: a header or noise
 request never finds the same request still queued, a header end that comes
 with a detection is not taken for it, every request starts and

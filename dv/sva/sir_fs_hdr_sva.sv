@@ -14,13 +14,17 @@ module sir_fs_hdr_sva (
     fs_evt,
     fs_rel_valid,
     fs_rel_car,
-    rel_pend_r
+    rel_pend_r,
+    coast_lost_r,
+    hdr_length,
+    hdr_pilot
 );
 
   `include "sir_defs.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam [1:0] HST_WAIT = 2'd1;
+  localparam [1:0] HST_OK = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -34,6 +38,9 @@ module sir_fs_hdr_sva (
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [NC-1:0] rel_pend_r;
+  input wire [NC-1:0] coast_lost_r;
+  input wire [NC*SIR_LEN_FIELD_W-1:0] hdr_length;
+  input wire [NC-1:0] hdr_pilot;
 
   // a header in flight belongs to a frame waiting for its result
   for (genvar k = 0; k < NC; k++) begin : g_car
@@ -43,6 +50,15 @@ module sir_fs_hdr_sva (
     a_release_not_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rel_pend_r[k] |-> state_flat[2*k+:2] != HST_WAIT);
+    // a header coasted after a lost header never changes the frame length
+    a_coast_keeps_grid :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        state_flat[2*k+:2] == HST_WAIT && coast_lost_r[k]
+    ) && (state_flat[2*k+:2] == HST_OK) |-> $stable(
+        hdr_length[k*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W]
+    ) && $stable(
+        hdr_pilot[k]
+    ));
   end
 
   // the noise job follows a successful result
@@ -68,5 +84,8 @@ bind sir_fs_hdr sir_fs_hdr_sva u_sir_fs_hdr_sva (
     .fs_evt      (fs_evt),
     .fs_rel_valid(fs_rel_valid),
     .fs_rel_car  (fs_rel_car),
-    .rel_pend_r  (rel_pend_r)
+    .rel_pend_r  (rel_pend_r),
+    .coast_lost_r(coast_lost_r),
+    .hdr_length  (hdr_length),
+    .hdr_pilot   (hdr_pilot)
 );

@@ -278,6 +278,7 @@ module sir_frame_sync (
   // Header wait, results and events
   // ==========================================================================
   wire                          det_valid;
+  wire                          det_coast_lost;
   wire [         SIR_CAR_W-1:0] det_car;
   wire [             CNT_W-1:0] det_base;
   wire                          det_refine;
@@ -320,6 +321,7 @@ module sir_frame_sync (
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .det_valid       (det_valid),
+      .det_coast_lost  (det_coast_lost),
       .det_car         (det_car),
       .det_seq         (det_seq),
       .sym_valid       (dl_valid[FLY]),
@@ -341,6 +343,7 @@ module sir_frame_sync (
       .hd_out_gen      (hd_out_gen),
       .hd_out_ok       (hd_out_ok),
       .hd_out_bits     (hd_out_bits),
+      .hd_out_ncorr    (hd_out_ncorr),
       .hd_out_code     (hd_out_code),
       .evt_req_valid   (evt_req_valid),
       .evt_req_car     (evt_req_car),
@@ -469,6 +472,7 @@ module sir_frame_sync (
       .ann_load_phase  (ann_load_phase),
       .ann_load_freq   (ann_load_freq),
       .det_valid       (det_valid),
+      .det_coast_lost  (det_coast_lost),
       .det_car         (det_car),
       .det_base        (det_base),
       .det_refine      (det_refine),
@@ -506,6 +510,6 @@ module sir_frame_sync (
   assign fs_load_phase = ann_load_phase;
   assign fs_load_freq = ann_load_freq;
 
-  wire unused_inputs = &{1'b0, hd_out_ncorr, corr_valid, corr_car, corr_full, out_tag[SIR_TAG_FIRST]};
+  wire unused_inputs = &{1'b0, corr_valid, corr_car, corr_full, out_tag[SIR_TAG_FIRST]};
 
 endmodule

@@ -8,6 +8,7 @@ module tb_frame_sync;
 
   localparam integer NC = SIR_NCAR;
   localparam integer HD_LATENCY = 10;
+  localparam integer PLANTED_FRAME = 100;  // first frame number of header words planted in data
   localparam longint WATCHDOG = 64'd400_000;  // clocks per case, the longest takes 309,206
   localparam real PI = 3.14159265358979323846;
 
@@ -262,6 +263,7 @@ module tb_frame_sync;
   int stale_frame[NC];
   int late_frame[NC];
   int late_delay;
+  int chance_ncorr[NC];  // corrections that the stub reports for a planted header word
   bit hd_in_bits_chk;
   int hd_in_bit_errors;
   int hd_in_bad;
@@ -324,6 +326,7 @@ module tb_frame_sync;
       rsvd_frame[k]  = -1;
       stale_frame[k] = -1;
       late_frame[k] = -1;
+      chance_ncorr[k] = 0;
       hd_ok_cycle[k] = -1;
       hdr_end_cycle[k] = -1;
     end
@@ -623,6 +626,7 @@ module tb_frame_sync;
     logic [SIR_CAR_W-1:0] car;
     logic [SIR_GEN_W-1:0] gen;
     bit ok;
+    logic [1:0] ncorr;
     logic [SIR_HDR_LEN-1:0] code;
   } hd_t;
 
@@ -654,6 +658,7 @@ module tb_frame_sync;
       h.car  = hd_in_car;
       h.gen  = hd_in_gen;
       h.code = code_now[k];
+      h.ncorr = (frame_now[k] >= PLANTED_FRAME) ? chance_ncorr[k][1:0] : 2'd0;
       if (late_frame[k] == frame_now[k]) h.due = h.due + late_delay;
       // a result of an older generation, with the opposite outcome, must be ignored
       if (stale_frame[k] == frame_now[k]) begin
@@ -674,7 +679,7 @@ module tb_frame_sync;
       hd_out_ok <= h.ok;
       hd_out_bits <= h.code[35:18];
       hd_out_code <= h.code;
-      hd_out_ncorr <= 2'd0;
+      hd_out_ncorr <= h.ok ? h.ncorr : 2'd0;
     end
     if (!rst_n) hdq.delete();
   end

@@ -333,6 +333,96 @@ task automatic test_lost_inside();
   lost_inside_case(1, 64'h7575_0000_0000_0002);
 endtask
 
+// --------------------------------------------------------------------------
+// Header words in the data of a lost frame
+// --------------------------------------------------------------------------
+// The SOF word with four symbols inverted at queue index at. Its metric stays
+// below the threshold, so a window there misses, while the estimate made on
+// it still gives the phase that slices the header after it.
+task automatic weaken_sof(input int car, input int at);
+  sym_t s;
+  for (int n = 0; n < SIR_SOF_LEN; n++) begin
+    s = bpsk(SIR_SOF_WORD[31-n] ^ ((n % 7) == 6), n);
+    txq[car][at+n].re = s.re;
+    txq[car][at+n].im = s.im;
+  end
+endtask
+
+// As in the second lost_inside case, frame 2 has L 7, its SOF is missed and
+// its header fails, so the first window of the last decoded length lies in
+// its data and coasts a frame there. The data at that coasted header is a
+// header word that decodes: one naming L 31 with no correction, or one naming
+// the last decoded length with three corrections, as a word sliced from data
+// does, behind a weak SOF that the window misses. Neither is taken, so no
+// frame is loaded from it, and frame 3 is found at the legal end of frame 2.
+// In the last case frame 3 has the last decoded length and a weak SOF, so its
+// window misses and its true header, coasted after the lost one, is taken.
+task automatic coast_word_case(input int kind, input longint unsigned seed);
+  string tag;
+  fexp_t x;
+  sym_t s;
+  logic [SIR_HDR_LEN-1:0] code;
+  int b;
+  int at;
+  tag = $sformatf("coast word %0d", kind);
+  do_reset(seed);
+  set_acq(0, SIR_ACQ_TRACK);
+  ch_freq[0] = -0.011;
+  ch_phase[0] = 0.7;
+  set_crf(0, -0.011);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  x = fx(1, 0);
+  x.bad_sof = 1;
+  fail_frame[0].push_back(2);
+  b = txq[0].size();
+  if (kind < 2) begin
+    add_frame(0, 7, 0, x);
+    hd_in_bits_chk = 0;
+    chance_ncorr[0] = (kind == 0) ? 0 : 3;
+    code = (kind == 0) ? make_code(31, 0) : make_code(0, 0);
+    at = b + frame_len(0, 0) + SIR_SOF_LEN;
+    weaken_sof(0, at - SIR_SOF_LEN);
+    for (int n = 0; n < SIR_HDR_LEN; n++) begin
+      s = bpsk(code[35-n], n);
+      txq[0][at+n].re = s.re;
+      txq[0][at+n].im = s.im;
+      txq[0][at+n].part_pos = SIR_SOF_LEN + n;
+      txq[0][at+n].frame = PLANTED_FRAME;
+      txq[0][at+n].code = code;
+    end
+    for (int m = 1; m <= 2; m++) mark_coast(0, b + m * frame_len(0, 0) + SIR_SOF_LEN);
+  end else begin
+    add_frame(0, 0, 0, x);
+    b = txq[0].size();
+    add_frame(0, 0, 0, fx(0, 1));
+    weaken_sof(0, b);
+    mark_coast(0, b + SIR_SOF_LEN);
+  end
+  add_frame(0, 0, 0, fx(kind == 2, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 20, 0);
+  run_until_idle(400000);
+  if (kind < 2) begin
+    expect_counts(0, 4, 4, 3, 3, 0, tag);
+    check(cnt_bar[0] == 7 && cnt_hd_in[0] == 7, $sformatf(
+          "%s: %0d barriers, %0d headers sent, 7 expected", tag, cnt_bar[0], cnt_hd_in[0]));
+    check(cnt_first[0] == 4, $sformatf("%s: %0d frames loaded, 4 expected", tag, cnt_first[0]));
+  end else begin
+    expect_counts(0, 4, 5, 1, 2, 0, tag);
+    check(cnt_bar[0] == 6 && cnt_hd_in[0] == 6, $sformatf(
+          "%s: %0d barriers, %0d headers sent, 6 expected", tag, cnt_bar[0], cnt_hd_in[0]));
+    check(cnt_first[0] == 5, $sformatf("%s: %0d frames loaded, 5 expected", tag, cnt_first[0]));
+  end
+endtask
+
+task automatic test_coast_word();
+  coast_word_case(0, 64'h7676_0000_0000_0001);
+  coast_word_case(1, 64'h7676_0000_0000_0002);
+  coast_word_case(2, 64'h7676_0000_0000_0003);
+endtask
+
 task automatic run_lost_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
@@ -341,4 +431,5 @@ task automatic run_lost_tests();
   if (name == "all" || name == "faded") test_faded();
   if (name == "all" || name == "lost_legal") test_lost_legal();
   if (name == "all" || name == "lost_inside") test_lost_inside();
+  if (name == "all" || name == "coast_word") test_coast_word();
 endtask
