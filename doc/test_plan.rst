@@ -863,7 +863,7 @@ segment four sources at the next delay come on and the four at the last
 delay go off, one every 12.5 symbols. Neighbouring delays are in phase, so
 the ray has no spectral null at any step.
 
-Both tests run QPSK at 50 Msym/s, roll-off 0.35 and an offset of 0.1% of the
+The tests run QPSK at 50 Msym/s, roll-off 0.35 and an offset of 0.1% of the
 symbol rate, with frames of 1,024 data symbols, pilots off and steering on.
 The ray is sent at Es/N0 = 16 dB, and the bound of section 4 is taken at
 9.80 dB, as in the multipath tests of section 5.1. ``EQ_LMS`` is 7 rather
@@ -890,6 +890,18 @@ Test                                           Feature and check
                                                frame 5, so that each shift is requested inside that frame's
                                                header. Frames 3 and 5 are delivered with their headers and
                                                correction counts, and aligned from their first data symbol
+``top_eq_shift_near_header``                   the moves with the symbol clock off by 100 to 300 ppm either
+                                               way, started so that the shift falls about 48 symbols before
+                                               to 48 after header symbol 0 of frames 3 and 5, 14 placements
+                                               in child runs, ``EQ_MAIN`` and ``EQ_RANGE`` read every 32
+                                               clocks. From frame 3 on, every frame whose header the model
+                                               decodes is delivered and right, without a range or slip flag,
+                                               except the two frames on the air where ``EQ_RANGE`` counts,
+                                               which may be lost or delivered with the range flag. At most
+                                               one range count a move, made within 1,000 symbols of its
+                                               start, and ``SLIP`` no larger than ``EQ_RANGE``
+``top_eq_shift_near_header_sweep`` (long)      the same at every second placement from 30 symbols before to
+                                               30 after header symbol 0, 31 runs
 =============================================  ============================================================
 
 The placement of the second test comes from runs on a design whose shift
@@ -995,6 +1007,20 @@ Test                                           Feature and check
                                                to 0.5 symbol, six seeds in child runs. The rule of
                                                ``top_impair_reacquire_timing_jump`` applies
 ``top_loops_reacquire_timing_move_sweep``      the same with 60 seeds (long run)
+``top_loops_reacquire_timing_move_seeds``      the same with seeds 3802, 3815, 3825, 3845 and 3849 of the
+                                               sweep, whose first frame after the return was delivered
+                                               wrong
+``top_return_outage_probe`` (long)             two carriers at 50 or 36 Msym/s, 20 dB, steering off, 24
+                                               cases in pairs of child runs. Carrier 0 (``MISS`` = 0,
+                                               ``HOLD`` = 100) is absent from 100 symbols before the SOF of
+                                               frame 5 for 200 to 3,000 symbols and returns with a new phase
+                                               and its timing moved by 0.25 to 0.5 symbol either way. Its
+                                               frames alternate so that the first whole frame after the
+                                               return is 8PSK. The 16 corners of rate, length, move and sign
+                                               come first, then drawn cases. The rule of
+                                               ``top_impair_reacquire_timing_jump`` applies to carrier 0.
+                                               Carrier 1 is never absent, and its beats must be a prefix of
+                                               a run in which carrier 0 is disabled
 ``top_impair_clip_in_header_reacquire``        20 dB, ``MISS`` = 0, ``HOLD`` = 100, steering on. Frame 4's SOF
                                                is lost to an outage from 100 symbols before it to 150 after
                                                it, with a new phase, or to a fade of 25 dB, in turn, so that
