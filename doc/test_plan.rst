@@ -1020,7 +1020,8 @@ Test                                           Feature and check
                                                come first, then drawn cases. The rule of
                                                ``top_impair_reacquire_timing_jump`` applies to carrier 0.
                                                Carrier 1 is never absent, and its beats must be a prefix of
-                                               a run in which carrier 0 is disabled
+                                               a run in which carrier 0 is disabled. The same 24 cases are
+                                               then run with carrier 0 alone at 500 LSB rms and steering on
 ``top_impair_clip_in_header_reacquire``        20 dB, ``MISS`` = 0, ``HOLD`` = 100, steering on. Frame 4's SOF
                                                is lost to an outage from 100 symbols before it to 150 after
                                                it, with a new phase, or to a fade of 25 dB, in turn, so that

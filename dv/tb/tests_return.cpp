@@ -281,7 +281,9 @@ Register timing_move_seeds("top_loops_reacquire_timing_move_seeds", [] {
 // 0.5 symbol either way. Its frames alternate between QPSK and 8PSK so that
 // the first whole frame after the return is 8PSK. Carrier 1 runs beside it
 // at the same rate and is never absent. Steering is off, so carrier 1 must
-// deliver exactly the beats of a run in which carrier 0 is disabled.
+// deliver exactly the beats of a run in which carrier 0 is disabled. The
+// same cases are also run with carrier 0 alone at the full input level and
+// steering on, as in the sweep.
 constexpr double kOtherFrequency = -70e6;
 constexpr int kFramesAfter = 4;
 
@@ -290,11 +292,12 @@ struct ReturnCase {
   long length = 1000;  // symbols
   double jump = 0.5;   // symbols
   uint64_t seed = 1;
+  bool pair = true;  // carrier 1 beside it and steering off
 };
 
 std::string describe(const ReturnCase &k) {
-  return format("%.0f Msym/s, outage %ld symbols, timing move %+.3f, seed %llu", k.rate / 1e6, k.length, k.jump,
-                (unsigned long long)k.seed);
+  return format("%.0f Msym/s, outage %ld symbols, timing move %+.3f, seed %llu%s", k.rate / 1e6, k.length, k.jump,
+                (unsigned long long)k.seed, k.pair ? "" : ", alone with steering");
 }
 
 struct ReturnChannel {
@@ -322,7 +325,8 @@ ReturnChannel return_channel(const ReturnCase &k) {
       qpsk_stream(out.frames, k.rate, kOtherFrequency, 0.001, 1.1 + 0.1 * double(k.seed % 13), k.seed + 5000);
   for (size_t n = 0; n < b.frames.size(); ++n) b.frames[n].fields.modulation = n % 2 ? sir::k8psk : sir::kQpsk;
   b.default_frame = b.frames.back();
-  out.params.carriers = {a, b};
+  out.params.carriers = {a};
+  if (k.pair) out.params.carriers.push_back(b);
   out.params.reference = 0;
   out.params.esn0_db = kOutageEsN0;
   out.params.seed = k.seed * 31 + 7;
@@ -334,7 +338,8 @@ std::string return_run(const ReturnCase &k, bool shared) {
   ReturnChannel rc = return_channel(k);
   sir::Channel channel(rc.params);
   const CarrierParams &c = rc.params.carriers[0];
-  if (frame_start(c, rc.first) < rc.gone + k.length || rc.params.carriers[0].frames[size_t(rc.first)].fields.modulation != sir::k8psk)
+  if (frame_start(c, rc.first) < rc.gone + k.length ||
+      rc.params.carriers[0].frames[size_t(rc.first)].fields.modulation != sir::k8psk)
     return "FAIL test setup: the first frame after the return is not 8PSK";
 
   std::vector<CarrierSettings> s = settings_for(rc.params);
@@ -354,7 +359,10 @@ std::string return_run(const ReturnCase &k, bool shared) {
     board.on_beat(beat);
   };
   bench.set_channel(&channel);
-  bring_up(bench, s, false);
+  if (k.pair)
+    bring_up(bench, s, false);
+  else
+    bring_up(bench, s[0]);
 
   // both runs read the same registers at the same clocks
   StateLog trail;
@@ -394,6 +402,7 @@ std::string return_run(const ReturnCase &k, bool shared) {
       if (bench.errors() > frame_errors) problems.push_back("stream: " + bench.first_error());
     }
     print_carrier_status(bench, 0);
+    if (!k.pair) return joined_failures(problems);
   } else {
     if (!beats[0].empty()) problems.push_back("beats on disabled carrier 0");
     CheckOptions o = link_options(kOutageEsN0, 1);
@@ -480,8 +489,32 @@ std::vector<ReturnCase> return_sweep(uint64_t first, int count) {
   return cases;
 }
 
+void single_cases(std::vector<ReturnCase> cases) {
+  std::vector<std::string> names;
+  std::vector<std::function<std::string()>> jobs;
+  for (ReturnCase &k : cases) {
+    k.pair = false;
+    names.push_back(describe(k));
+    jobs.push_back([k] { return return_run(k, true); });
+  }
+  run_return_cases(names, jobs);
+}
+
 Register return_probe(
-    "top_return_outage_probe", [] { return_cases(return_sweep(7101, 24)); }, true);
+    "top_return_outage_probe",
+    [] {
+      std::vector<std::string> failures;
+      for (const std::function<void()> &part : std::vector<std::function<void()>>{
+               [] { return_cases(return_sweep(7101, 24)); }, [] { single_cases(return_sweep(7101, 24)); }}) {
+        try {
+          part();
+        } catch (const TestFailure &f) {
+          failures.push_back(f.what());
+        }
+      }
+      fail_on(failures);
+    },
+    true);
 
 // ----------------------------------------------------------------------------
 // Tap shifts near a header
@@ -607,6 +640,7 @@ std::string near_run(const NearCase &k) {
   uint64_t next_state = 0;
   std::string changes, ranges;
   std::vector<RangeRead> range_reads;
+  StateLog trail;
   while (bench.cycle() < clocks) {
     bench.run(std::min(kMainPoll, clocks - bench.cycle()));
     bench.read(SIR_RF_LOOP_ADDR(0u, SIR_RF_FREQ_OFFSET));
@@ -629,6 +663,7 @@ std::string near_run(const NearCase &k) {
     range = r.data;
     if (bench.cycle() >= next_state) {
       state = state_of(bench, 0);
+      trail.add(bench.cycle(), state);
       next_state = bench.cycle() + kPollClocks;
     }
     if (bench.cycle() < later_start) at_later = state;
@@ -639,6 +674,7 @@ std::string near_run(const NearCase &k) {
   std::printf("  EQ_MAIN changes (old->new@clock(frame, symbols on the air from its header symbol 0)):%s\n",
               changes.empty() ? " none" : changes.c_str());
   std::printf("  EQ_RANGE changes:%s\n", ranges.empty() ? " none" : ranges.c_str());
+  std::printf("  states:%s\n", trail.describe().c_str());
 
   std::vector<std::string> failures;
   if (at_later != kTrack || at_earlier != kTrack)
@@ -648,8 +684,10 @@ std::string near_run(const NearCase &k) {
   // A shift past the range (Equalizer, section 4.6) can follow a move when
   // an earlier shift left the window offset at its limit. Its slip may cost
   // the frame on the air at the read and the one before it, which is still
-  // leaving the block, and the next SOF may be found a symbol off. Every
-  // other frame is delivered right and without a flag.
+  // leaving the block: such a frame may be lost, delivered with the range
+  // flag, or delivered with its data right although its header was sliced
+  // from the flagged outputs, and the next SOF may be found a symbol off.
+  // Every other frame is delivered right and without a flag.
   std::vector<int> struck;
   const uint64_t move_clocks = symbol_clock(c, double(kMoveWindow));
   for (const RangeRead &e : range_reads) {
@@ -665,6 +703,7 @@ std::string near_run(const NearCase &k) {
   if (slips > range) failures.push_back(format("SLIP counts %u, EQ_RANGE %u", slips, range));
   const uint32_t header_fails = read_counter(bench, 0, Counter::kHeaderFail);
   const int stream_errors = bench.errors();
+  const std::string first_stream_error = bench.first_error();
 
   std::vector<FrameRecord> sent;
   size_t finished_count = 0;
@@ -686,22 +725,23 @@ std::string near_run(const NearCase &k) {
       continue;
     }
     const FrameCheck check = check_frame(bench, 0, r, *f, kBoundEsN0, false);
-    const bool right = check.errors == 0 && check.result.bit_errors <= check.result.bound;
+    const bool data_right = check.result.bit_errors <= check.result.bound;
+    const bool right = check.errors == 0 && data_right;
     const std::string seen =
         format("%ld of %ld LLR signs wrong (bound %ld)", check.result.bit_errors, check.result.bits, check.result.bound) +
         (check.first_wrong >= 0 ? format(" in data symbols %ld to %ld", check.first_wrong, check.last_wrong)
                                 : std::string()) +
-        format(", slip %d, eqrange %d", int(f->slip), int(f->eq_range));
+        format(", %d corrections, slip %d, eqrange %d", f->first.corrections, int(f->slip), int(f->eq_range));
     std::printf("  frame %d delivered from clock %llu: %s%s\n", n, (unsigned long long)f->first_cycle, seen.c_str(),
                 right ? "" : ", WRONG");
-    if (!right && !(may && f->eq_range))
+    if (!right && !(may && (f->eq_range || data_right)))
       failures.push_back(format("frame %d delivered wrong%s, ", n, f->eq_range ? "" : " without the range flag") + seen);
     else if (f->eq_range && !may)
       failures.push_back(format("frame %d flagged EQRANGE with no range count near it", n));
     else if (f->slip && !may && !struck_frame(n - 1))
       failures.push_back(format("frame %d flagged slip with no range count near it", n));
   }
-  if (stream_errors) failures.push_back(format("%d stream errors, first: ", stream_errors) + bench.first_error());
+  if (stream_errors) failures.push_back(format("%d stream errors, first: ", stream_errors) + first_stream_error);
   print_carrier_status(bench, 0);
   return joined_failures(failures);
 }
