@@ -927,6 +927,29 @@ Test                          Result
                               frames 3 to 6 are not delivered, ``EQ_RANGE`` is unmapped
 ============================  ==============================================================
 
+The near-header tests were run on the current design with ``make test-top
+TOP_TESTS="<test>" TOP_JOBS=2``. Both fail and are listed in
+``dv/tests/known_issues.txt``. Their results are listed in the following
+table with the wall-clock time that the runner printed.
+
+==========================================  ============================================================
+Test                                        Result
+==========================================  ============================================================
+``top_eq_shift_near_header``                fail, 146 s. 12 of 14 placements pass. At +2 and +6 symbols
+                                            (seeds 2409 and 2411) ``EQ_RANGE`` counts 1 in the header of
+                                            frame 3, and frame 4 is lost as well
+``top_eq_shift_near_header_sweep`` (long)   fail, 389 s. 27 of 31 placements pass. At +14 and +20 symbols
+                                            frames 4 and 5 are lost after a range count in the header of
+                                            frame 3, and with two seeds the carrier is read in track only
+                                            after the later move has started
+==========================================  ============================================================
+
+A shift within the range changes no counter and no flag, so the header
+split of equalizer specification, section 3.3 (a shift made at pair B - 36
+or B - 35), cannot be seen at the ports. Each output keeps its symbol
+across such a shift, and the tests check only that the header then decodes
+as the model says.
+
 2.7 Lost Headers, Outages and Header Status in Lock
 ---------------------------------------------------
 
@@ -1089,6 +1112,24 @@ Test                                           Result
 ``top_lost_header_longer_pilots``              pass, 24 s
 ``top_lost_header_longer_eight_blocks``        pass, 32 s
 =============================================  ============================================================
+
+The tests of ``dv/tb/tests_return.cpp`` in this section were run on the
+current design by name with ``make test-top TOP_TESTS="<test>"
+TOP_JOBS=2``. Both fail and are listed in ``dv/tests/known_issues.txt``.
+Their results are listed in the following table.
+
+==============================================  ============================================================
+Test                                            Result
+==============================================  ============================================================
+``top_loops_reacquire_timing_move_seeds``       fail, 131 s. All 5 seeds deliver frame 6 with 58 to 1,020 of
+                                                2,048 signs wrong. In seeds 3802, 3825 and 3849 its data is
+                                                one symbol late
+``top_return_outage_probe`` (long)              fail, 930 s. The 24 two-carrier cases pass, and carrier 1
+                                                delivers the beats of its run alone in each. With carrier 0
+                                                alone, 4 of 24 fail: in three the first frame after the
+                                                return (8PSK) has 12 to 1,065 of 3,072 signs wrong, in one a
+                                                later frame carries the range flag
+==============================================  ============================================================
 
 3 Cover Points
 ==============
