@@ -448,19 +448,7 @@ Register coast_sweep(
             names.push_back(format("length %d, %d errors, seed %llu", length, errors, (unsigned long long)seed));
             jobs.push_back([=] { return run_coast({"top_coast_sweep", length, false, errors, seed}); });
           }
-      std::fflush(stdout);
-      const std::vector<ChildResult> children = run_children(jobs);
-      std::vector<std::string> failures;
-      for (size_t n = 0; n < children.size(); ++n) {
-        std::printf("  -- run %zu, %s\n%s", n, names[n].c_str(), children[n].log.c_str());
-        const std::string &result = children[n].result;
-        if (result == "pass" && children[n].ok) continue;
-        failures.push_back(names[n] + ": " + (result.rfind("FAIL ", 0) == 0 ? result.substr(5) : result));
-      }
-      std::printf("  %zu of %zu runs passed\n", children.size() - failures.size(), children.size());
-      if (failures.empty()) return;
-      for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
-      throw TestFailure(format("%zu of %zu runs failed, first: ", failures.size(), children.size()) + failures.front());
+      run_cases(names, jobs);
     },
     true);
 
