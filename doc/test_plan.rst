@@ -1671,12 +1671,18 @@ Test or target                              Result
                                             from clock 517,725 to 518,431, the alone runs of
                                             carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
                                             prefixes of the shared run
-``make acq-trials``                         not measured on the current design. On an
-                                            earlier design of this release, 196 of 200
-                                            trials passed by the rule of section 2.1,
-                                            against at least 190. At roll-off 0.05, 97 of
-                                            100 passed (trials 0, 46 and 112 failed), and at
-                                            0.35, 99 of 100 (trial 103, -9.1%, failed)
+``make acq-trials``                         pass, 195 of 200 trials by the rule of section
+                                            2.1, against at least 190, 97.5% (95% interval
+                                            94.3% to 99.2%), on the design at commit 15f6e2d
+                                            with ``LONG_JOBS=2`` (2,517 s). At roll-off 0.05,
+                                            96 of 100 passed (90.1% to 98.9%), and at 0.35,
+                                            99 of 100 (94.6% to 99.97%). Trials 0, 46, 112
+                                            (roll-off 0.05, +7.3% to +10%) and 103 (roll-off
+                                            0.35, -9.1%) show neither header and are
+                                            confirmed from frame 2 on. Trial 180 (roll-off
+                                            0.05, -0.9%) is confirmed by frame 1, but
+                                            ``HDR_STATUS`` also shows the header 0x1c543,
+                                            which was never sent
 ``make header-error-rate``                  not measured on the current design. Its run on
                                             two jobs was started after the trials and had
                                             not ended when this table was written. On the
