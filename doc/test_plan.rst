@@ -1430,7 +1430,7 @@ Command                                  Action
 ``make unit-build``                      builds every unit testbench without running it.
                                          ``.ci/run`` builds them in a stage of their own, and
                                          its test stage runs them as built (``UNIT_BUILT=1``)
-``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 13 minutes)
+``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 17 minutes)
 ``make full-plan``                       runs ``top_multi_full_plan``, 17 runs ``LONG_JOBS`` (3)
                                          at a time
 ``make leo-drift``                       runs ``top_impair_leo_drift``
@@ -1623,10 +1623,11 @@ Test                                Result
                                     100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
                                     dB (model 13.05 dB, channel 13.00 dB)
 ``top_cycle_slip_8psk``             pass, no slip and no rotated run in
-                                    1,024,000 data symbols of 125 frames,
-                                    46,064 bit errors in 3,072,000 (bound
-                                    57,099), on the design before the settle
-                                    wait on steering clears
+                                    1,015,808 data symbols of 124 frames,
+                                    43,880 bit errors in 3,047,424 (bound
+                                    56,646), slip counter 0, on the design
+                                    at commit 15f6e2d (``make cycle-slips``,
+                                    999 s)
 ==================================  ===========================================
 
 8.2 Sixteen Carriers, Retunes and Acquisition
