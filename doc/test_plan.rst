@@ -1694,9 +1694,11 @@ Test or target                              Result
                                             input buffer 56 of 128 pairs, deepest symbol
                                             queue 53 of 128 pairs, no overflow, on the
                                             design before the settle wait on steering clears
-``make noise-search-long``                  pass, 109 to 111 SOF detections in 10^6 symbol
-                                            periods, 2 decoded false headers, no frame on
-                                            the stream
+``make noise-search-long``                  pass, 2 SOF detections in 10^6 symbol periods
+                                            (8,500,000 clocks) at ``THRESH`` 12, both
+                                            failed headers, no decoded false header, no
+                                            frame on the stream, on the design at commit
+                                            15f6e2d (828 s)
 ==========================================  ===================================================
 
 8.3 Review Tests

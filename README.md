@@ -228,7 +228,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make acq-trials` | 195 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), 97.5% (95% interval 94.3% to 99.2%): 96 of 100 at roll-off 0.05 (90.1% to 98.9%) and 99 of 100 at 0.35 (94.6% to 99.97%). Trials 0, 46 and 112 (roll-off 0.05, 21.8 to 50 Msym/s, offsets +7.3% to +10%) and 103 (roll-off 0.35, 28.9 Msym/s, -9.1%) show neither header and are confirmed from frame 2 on. Trial 180 (roll-off 0.05, 28.9 Msym/s, -0.9%) shows frame 0's header and is confirmed by frame 1, but `HDR_STATUS` also shows a header that was never sent (0x1c543), which is not delivered. 154 trials are confirmed by the second frame. Measured at `THRESH` 12 on the design at commit 15f6e2d with `LONG_JOBS=2` (2,517 s) | at least 190 |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s and `THRESH` 12: no detection (99,845 periods armed, 256 above half the threshold), no frame, so fewer than 0.5 false frames per hour at 50 Msym/s at the 95% bound (`doc/acquisition.rst`, section 5.3). Measured on the design at the start of this release, before its merges | no frame in the run |
 | `make cycle-slips` | 1,015,808 data symbols of 8PSK at 12 dB in 124 frames: no frame flagged with a slip, no rotated run, slip counter 0, 43,880 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design at commit 15f6e2d (999 s) | no uncorrected slip |
-| `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 5 detections, 5 failed headers, no frame, on an earlier design. With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
+| `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 2 detections, 2 failed headers, no decoded false header, no frame, on the design at commit 15f6e2d (828 s). With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
 | `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; level steps of -1 for inputs of 9,600 and 16,000 per rail and -2 for 20,000 bring the output into its window; the fast start repeated on a return to search and on entry to reacquire, bit-exact, the integrator and level raises held while a carrier is lost in reacquire (7,385 checks) | bounds of the test plan |
@@ -317,9 +317,9 @@ any other way fails the run. In short:
   level (`make unit-timing`). The Gardner column sits 6% below the former
   gain at the nominal level to keep the model's excursion bound at roll-off
   0.35.
-- `make header-error-rate`, `make cycle-slips`, `make probe-full-plan`,
-  `make noise-search-long`, the noise-only probe and `make coverage
-  TOP_COV=line` were measured on earlier designs, as their rows say.
+- `make header-error-rate`, `make probe-full-plan`, the noise-only probe
+  and `make coverage TOP_COV=line` were measured on earlier designs, as
+  their rows say.
 - `.ci/run` limited to two cores took 88 minutes of wall time and 140
   minutes of processor time on an earlier design, against about an hour and
   120 minutes, and has not been run on two cores since.
