@@ -1690,10 +1690,11 @@ Test or target                              Result
                                             design before the settle wait on steering
                                             clears, 26 failures in 3,293 headers in track,
                                             0.79%, 95% upper bound 1.09%, against 1%
-``make probe-full-plan``                    0.975 engine outputs per busy clock, deepest
-                                            input buffer 56 of 128 pairs, deepest symbol
-                                            queue 53 of 128 pairs, no overflow, on the
-                                            design before the settle wait on steering clears
+``make probe-full-plan``                    0.970 engine outputs per busy clock, deepest
+                                            input buffer 52 of 128 pairs, deepest symbol
+                                            queue 22 of 128 pairs (both carrier 0), no
+                                            overflow, on the design at commit 15f6e2d with
+                                            ``LONG_JOBS=2`` (624 s)
 ``make noise-search-long``                  pass, 2 SOF detections in 10^6 symbol periods
                                             (8,500,000 clocks) at ``THRESH`` 12, both
                                             failed headers, no decoded false header, no

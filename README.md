@@ -229,7 +229,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s and `THRESH` 12: no detection (99,845 periods armed, 256 above half the threshold), no frame, so fewer than 0.5 false frames per hour at 50 Msym/s at the 95% bound (`doc/acquisition.rst`, section 5.3). Measured on the design at the start of this release, before its merges | no frame in the run |
 | `make cycle-slips` | 1,015,808 data symbols of 8PSK at 12 dB in 124 frames: no frame flagged with a slip, no rotated run, slip counter 0, 43,880 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design at commit 15f6e2d (999 s) | no uncorrected slip |
 | `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 2 detections, 2 failed headers, no decoded false header, no frame, on the design at commit 15f6e2d (828 s). With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
-| `make probe-full-plan` | engine 0.970 outputs per busy clock; input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), every carrier bit-exact shared and alone. Measured on the design before the frame-sync rules of this release | within the sizes |
+| `make probe-full-plan` | engine 0.970 outputs per busy clock (634,083 in 653,812); input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), no overflow or truncation, every carrier's alone run a prefix of the shared run and 0 bit errors. Measured on the design at commit 15f6e2d with `LONG_JOBS=2` (624 s) | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
 | `make unit-timing` | integrator excursion and timing jitter at roll-offs 0.05 to 0.35, 2 to 3 samples per symbol, clean and at 4 dB, within the model's bounds; gear change by mode event bit-exact at its symbol; pull-in from a restart to 0.131 UI rms at roll-off 0.05 and 0.087 UI at 0.20 by on-time sample 255, level steps settled by samples 100 and 80; level steps of -1 for inputs of 9,600 and 16,000 per rail and -2 for 20,000 bring the output into its window; the fast start repeated on a return to search and on entry to reacquire, bit-exact, the integrator and level raises held while a carrier is lost in reacquire (7,385 checks) | bounds of the test plan |
 | `make unit-equalizer` | 46 cases, among them the LMS gain within 0.98 of its unit at input gains 0.5 to 1.8: scripted tap shifts each way and twice in a row, every output equal to the testbench's window model with its sequence continuous; drifts of one symbol each way with one shift and 0 symbol errors in 22,997 outputs; a drift of two symbols whose second shift passes the range flags 69 outputs and pulses `EQ_RANGE` once; a shift past the range at offset -3 flagged once; a shift requested between a detection and its barrier release made at the barrier pair; a replacing barrier that extends the deferral | no slipped symbol within the range |
@@ -317,9 +317,8 @@ any other way fails the run. In short:
   level (`make unit-timing`). The Gardner column sits 6% below the former
   gain at the nominal level to keep the model's excursion bound at roll-off
   0.35.
-- `make header-error-rate`, `make probe-full-plan`, the noise-only probe
-  and `make coverage TOP_COV=line` were measured on earlier designs, as
-  their rows say.
+- `make header-error-rate`, the noise-only probe and `make coverage
+  TOP_COV=line` were measured on earlier designs, as their rows say.
 - `.ci/run` limited to two cores took 88 minutes of wall time and 140
   minutes of processor time on an earlier design, against about an hour and
   120 minutes, and has not been run on two cores since.
