@@ -1605,7 +1605,9 @@ Test                                Result
 ``top_impair_multipath_0p5_10db``   pass, 44 in 30,720 (bound 132)
 ``top_impair_multipath_1p5_6db``    pass, 19 in 28,672 (bound 125)
 ``top_impair_multipath_1p5_10db``   pass, 32 in 28,672 (bound 125)
-``top_impair_leo_drift``            pass, 115 in 81,920 (bound 307)
+``top_impair_leo_drift``            pass, 77 in 65,536 (bound 252), 4 frames
+                                    checked of 6 finished, on the design at
+                                    commit 15f6e2d (221 s)
 ``top_impair_leo_drift_short``      pass, 61 in 32,768 (bound 139)
 ``top_impair_strobe_wrap``          pass, 75 in 61,440 (bound 223), a strobe
                                     dropped every 6.54 inputs
