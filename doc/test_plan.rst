@@ -1529,7 +1529,7 @@ Command                                  Action
 ``make unit-build``                      builds every unit testbench without running it.
                                          ``.ci/run`` builds them in a stage of their own, and
                                          its test stage runs them as built (``UNIT_BUILT=1``)
-``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 13 minutes)
+``make cycle-slips``                     runs ``top_cycle_slip_8psk`` (about 17 minutes)
 ``make full-plan``                       runs ``top_multi_full_plan``, 17 runs ``LONG_JOBS`` (3)
                                          at a time
 ``make leo-drift``                       runs ``top_impair_leo_drift``
@@ -1704,7 +1704,9 @@ Test                                Result
 ``top_impair_multipath_0p5_10db``   pass, 44 in 30,720 (bound 132)
 ``top_impair_multipath_1p5_6db``    pass, 19 in 28,672 (bound 125)
 ``top_impair_multipath_1p5_10db``   pass, 32 in 28,672 (bound 125)
-``top_impair_leo_drift``            pass, 115 in 81,920 (bound 307)
+``top_impair_leo_drift``            pass, 77 in 65,536 (bound 252), 4 frames
+                                    checked of 6 finished, on the design at
+                                    commit 15f6e2d (221 s)
 ``top_impair_leo_drift_short``      pass, 61 in 32,768 (bound 139)
 ``top_impair_strobe_wrap``          pass, 75 in 61,440 (bound 223), a strobe
                                     dropped every 6.54 inputs
@@ -1722,10 +1724,11 @@ Test                                Result
                                     100 ppm, Es/N0 from ``NOISE_VAR`` 12.70
                                     dB (model 13.05 dB, channel 13.00 dB)
 ``top_cycle_slip_8psk``             pass, no slip and no rotated run in
-                                    1,024,000 data symbols of 125 frames,
-                                    46,064 bit errors in 3,072,000 (bound
-                                    57,099), on the design before the settle
-                                    wait on steering clears
+                                    1,015,808 data symbols of 124 frames,
+                                    43,880 bit errors in 3,047,424 (bound
+                                    56,646), slip counter 0, on the design
+                                    at commit 15f6e2d (``make cycle-slips``,
+                                    999 s)
 ==================================  ===========================================
 
 8.2 Sixteen Carriers, Retunes and Acquisition
@@ -1770,25 +1773,34 @@ Test or target                              Result
                                             from clock 517,725 to 518,431, the alone runs of
                                             carriers 0, 1 and 15 (7,916, 7,724 and 369 beats)
                                             prefixes of the shared run
-``make acq-trials``                         not measured on the current design. On an
-                                            earlier design of this release, 196 of 200
-                                            trials passed by the rule of section 2.1,
-                                            against at least 190. At roll-off 0.05, 97 of
-                                            100 passed (trials 0, 46 and 112 failed), and at
-                                            0.35, 99 of 100 (trial 103, -9.1%, failed)
+``make acq-trials``                         pass, 195 of 200 trials by the rule of section
+                                            2.1, against at least 190, 97.5% (95% interval
+                                            94.3% to 99.2%), on the design at commit 15f6e2d
+                                            with ``LONG_JOBS=2`` (2,517 s). At roll-off 0.05,
+                                            96 of 100 passed (90.1% to 98.9%), and at 0.35,
+                                            99 of 100 (94.6% to 99.97%). Trials 0, 46, 112
+                                            (roll-off 0.05, +7.3% to +10%) and 103 (roll-off
+                                            0.35, -9.1%) show neither header and are
+                                            confirmed from frame 2 on. Trial 180 (roll-off
+                                            0.05, -0.9%) is confirmed by frame 1, but
+                                            ``HDR_STATUS`` also shows the header 0x1c543,
+                                            which was never sent
 ``make header-error-rate``                  not measured on the current design. Its run on
                                             two jobs was started after the trials and had
                                             not ended when this table was written. On the
                                             design before the settle wait on steering
                                             clears, 26 failures in 3,293 headers in track,
                                             0.79%, 95% upper bound 1.09%, against 1%
-``make probe-full-plan``                    0.975 engine outputs per busy clock, deepest
-                                            input buffer 56 of 128 pairs, deepest symbol
-                                            queue 53 of 128 pairs, no overflow, on the
-                                            design before the settle wait on steering clears
-``make noise-search-long``                  pass, 109 to 111 SOF detections in 10^6 symbol
-                                            periods, 2 decoded false headers, no frame on
-                                            the stream
+``make probe-full-plan``                    0.970 engine outputs per busy clock, deepest
+                                            input buffer 52 of 128 pairs, deepest symbol
+                                            queue 22 of 128 pairs (both carrier 0), no
+                                            overflow, on the design at commit 15f6e2d with
+                                            ``LONG_JOBS=2`` (624 s)
+``make noise-search-long``                  pass, 2 SOF detections in 10^6 symbol periods
+                                            (8,500,000 clocks) at ``THRESH`` 12, both
+                                            failed headers, no decoded false header, no
+                                            frame on the stream, on the design at commit
+                                            15f6e2d (828 s)
 ==========================================  ===================================================
 
 8.3 Review Tests
