@@ -79,7 +79,7 @@ The findings of the first review are listed in the following table.
        roll-off 0.35. At roll-off 0.05 the first dwell after a restart ends
        after 804 symbols, so the search filter takes effect before the SOF
        of frame 1.
-     - ``unit-filter`` (search filter sets, the RRC 0.35 response at roll-off 0.05), ``unit-acq`` (wide select), ``make acq-trials`` (200 trials, roll-off 0.05 and 0.35 alternating, 196 of 200 on an earlier design of this release, before its frame-sync, header-decoder, output-buffer and level-step changes)
+     - ``unit-filter`` (search filter sets, the RRC 0.35 response at roll-off 0.05), ``unit-acq`` (wide select), ``make acq-trials`` (200 trials, roll-off 0.05 and 0.35 alternating, 195 of 200 on the design at commit 15f6e2d, 96 and 99 of 100 at roll-off 0.05 and 0.35)
    * - R7
      - Nearest-bin RRC selection from 8 bins costs about 0.33 dB for 8PSK at
        roll-off 0.05.
@@ -355,7 +355,7 @@ listed in the following table.
        decodes to the sent word, seen at the ports through the header
        status or ``TUSER``, and the share confirmed by the second frame is
        reported beside it.
-     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (196 of 200 on an earlier design of this release, before its frame-sync, header-decoder, output-buffer and level-step changes), ``top_header_status``
+     - ``top_acq_trials_subset`` (known issue), ``make acq-trials`` (195 of 200 on the design at commit 15f6e2d, 96 and 99 of 100 at roll-off 0.05 and 0.35), ``top_header_status``
    * - R25
      - The CI run took 172 minutes of processor time on eight cores, so two
        cores would need about 90 minutes, with little margin before the
