@@ -1645,7 +1645,7 @@ Test                                     Result
 ``top_multi_output_stall``               pass
 ``top_multi_fast_same_lane``             pass
 ``top_multi_worst_plan_fast_pair``       pass
-``top_multi_full_plan``                  long, pass in ``make probe-full-plan``
+``top_multi_full_plan``                  long, pass (``make probe-full-plan``)
 ``top_retune_*``                         pass, all 4
 ``top_noise_only_search``                pass
 ``top_acq_confirm_early_late``           pass
