@@ -22,21 +22,22 @@ placement, because there the synchronized reset is one unbuffered net with
 the fanout of the block. They are timed where the reset tree exists, in each
 layout run and in ``make sta-block`` (section 4).
 
-The block has not been synthesized as a whole on one design, and ``make
-synth-units`` has no result with the current port budgets. Seven units
-were synthesized on the design at commit 047ce4d with ``make
-synth-unit-<unit> ABC_AREA=1``, two at a time except the filter engine,
-whose run took 11 min 34 s and 8.6 GB at its peak in ABC. The timing unit,
-the acquisition controller, the equalizer, the frame synchronizer and
-carrier recovery are being changed in this release and were not synthesized
-on that design.
+``make -j2 synth-units ABC_AREA=1`` was run on the design at commit
+15f6e2d. It stopped when the frame synchronizer missed by -13.9 ps
+(section 2), before the demapper, the output buffer and the link of the top
+level. Those two units were then synthesized on the same commit with ``make
+synth-unit-<unit> ABC_AREA=1``, and the link and timing steps of ``make
+synth-units`` were run by hand over the twelve unit netlists (section 2.1).
+The filter engine's run took 26 min and 8.6 GB at its peak in ABC, beside
+other builds.
 
 1.1 Area per Unit
 -----------------
 
-The cells, flip-flops, RAM macros and area of the seven units synthesized on
-the design at commit 047ce4d (``make synth-unit-<unit> ABC_AREA=1``) are
-listed in the following table. The area includes the macros.
+The cells, flip-flops, RAM macros and area of the twelve units on the design
+at commit 15f6e2d (``make synth-unit-<unit> ABC_AREA=1``) are listed in the
+following table. The area includes the macros. The top level adds only the
+reset synchronizer.
 
 =================  =========  ==========  ======  ===========
 Unit                   Cells  Flip-flops  Macros  Area (um^2)
@@ -45,40 +46,27 @@ Unit                   Cells  Flip-flops  Macros  Area (um^2)
 ``mixer_bank``       204,044       7,094       0     23,643.5
 ``cic_bank``         212,412      31,161       0     28,958.9
 ``filter_engine``    449,431      36,865      86     73,007.5
+``timing``           110,265      13,215       0     14,693.1
+``acq_ctrl``          67,263       8,449      16     13,020.5
+``equalizer``        206,706      14,692      28     27,267.9
+``frame_sync``       226,297      26,535      16     34,030.5
 ``header_dec``         3,654         632       0        633.9
+``carrier_rec``       54,395       6,905       0      7,270.4
 ``demapper``          27,882       3,174       0      3,667.6
 ``out_buf``           47,735       7,404      16     10,910.2
-seven units        1,044,915     100,083     109    154,258.8
+twelve units       1,709,841     169,879     169    250,541.2
 =================  =========  ==========  ======  ===========
 
-The last figures of the other five units are from ``make synth ABC_AREA=1``
-on the design at commit a507732, with the earlier port delays (900 ps on
-every port), and are listed in the following table. That design precedes
-the saturated and lost headers, level steps both ways, the header-wait
-budget in the symbol domain, the search filter at roll-off 0.05 and the
-timing and issue outputs registered at a restart.
-
-=================  =========  ==========  ======  ===========
-Unit                   Cells  Flip-flops  Macros  Area (um^2)
-=================  =========  ==========  ======  ===========
-``timing``           111,108      13,179       0       14,681
-``acq_ctrl``          58,410       7,432      16       11,899
-``equalizer``        215,779      14,299      28       27,886
-``frame_sync``       221,162      26,518      16       33,567
-``carrier_rec``       55,039       7,153       0        7,407
-=================  =========  ==========  ======  ===========
-
-By this arithmetic, and not by one run, the twelve units come to about 1.71
-million cells, against the plan's early estimate of 250,000 to 400,000 (no
-area target is set). The count depends on the mapping script. With the
-speed script the mixer bank came to 154,948 cells and 19,226 um^2 (before
-its frequency register, 512 flip-flops fewer) and the output buffer to
-42,341 cells. The largest contributions are the filter engine with its
-127-tap RRC filter, the multipliers of the mixer bank (96 of them, 32 for
-the NCO's first-order correction) and of the equalizer, the frame
-synchronizer's two-lane job engine, and the flip-flops of the sixteen CIC
-lanes (four 40-bit integrators and combs per rail, and an 8-pair FIFO per
-lane).
+The block comes to about 1.71 million cells, against the plan's early
+estimate of 250,000 to 400,000 (no area target is set). The count depends on
+the mapping script. With the speed script the mixer bank came to 154,948
+cells and 19,226 um^2 (before its frequency register, 512 flip-flops fewer)
+and the output buffer to 42,341 cells. The largest contributions are the
+filter engine with its 127-tap RRC filter, the multipliers of the mixer bank
+(96 of them, 32 for the NCO's first-order correction) and of the equalizer,
+the frame synchronizer's two-lane job engine, and the flip-flops of the
+sixteen CIC lanes (four 40-bit integrators and combs per rail, and an 8-pair
+FIFO per lane).
 
 1.2 State in Flip-Flops
 -----------------------
@@ -100,14 +88,15 @@ flip-flops:
 - the NCO quarter-wave tables (64 x 15 bits, two per lane), which are
   constant logic
 
+
 2 Timing
 ========
 
-On the design at commit 047ce4d each of the seven units of section 1.1 met
-425 MHz in its own run (``make synth-unit-<unit> ABC_AREA=1``) with the
-current port budgets, at the slow corner before placement. No unit has a
-path from an input to an output. The worst slack of each path group is
-listed in the following table, in ps.
+On the design at commit 15f6e2d eleven of the twelve units met 425 MHz in
+their own runs (``make synth-unit-<unit> ABC_AREA=1``) with the current port
+budgets, at the slow corner before placement, and the frame synchronizer
+missed. No unit has a path from an input to an output. The worst slack of
+each path group is listed in the following table, in ps.
 
 =================  ================  ================  ====================
 Unit               Port to register  Register to port  Register to register
@@ -116,7 +105,12 @@ Unit               Port to register  Register to port  Register to register
 ``mixer_bank``             +1,202.5            +385.6              +1,280.7
 ``cic_bank``                 +943.8            +495.0              +1,470.4
 ``filter_engine``            +751.8            +286.8                +178.4
+``timing``                   +246.8            +460.0                +825.1
+``acq_ctrl``                  +80.8             +61.8                +649.7
+``equalizer``              +1,617.8            +459.6                +630.3
+``frame_sync``               +388.9             -13.9                +813.8
 ``header_dec``             +1,331.5            +463.3              +1,310.1
+``carrier_rec``              +772.8            +276.8                +975.7
 ``demapper``                 +657.2            +468.7              +1,207.9
 ``out_buf``                  +322.8            +455.5                +883.2
 =================  ================  ================  ====================
@@ -125,37 +119,57 @@ The worst path of each unit is listed in the following table. The timing
 report of a unit run is ``synth-<unit>/timing.rpt`` in the build folder, with
 the ten worst endpoints of each group.
 
-=================  ==========  =====================================  ==================================
-Unit               Slack (ps)  Start point                            End point
-=================  ==========  =====================================  ==================================
-``regfile``            +408.1  ``rf_restart_car[2]`` (register)       port ``rf_restart_car[2]``
-``mixer_bank``         +385.6  ``valid_pipe[5]``                      port ``mix_sat[10]``
-``cic_bank``           +495.0  ``cic_valid`` (register)               port ``cic_valid``
-``filter_engine``      +178.4  ``u_ctx_hb.key_car_q[3]``              ``u_ctx_rrc.cnt_q[1]``
-``header_dec``         +463.3  ``hd_out_bits[0]``                     port ``hd_out_code[18]``
-``demapper``           +468.7  ``late_s11[56]``                       port ``dm_skip_car[0]``
-``out_buf``            +322.8  port ``rf_restart_car[1]``             ``head_q[72]``
-=================  ==========  =====================================  ==================================
+=================  ==========  ==============================================  ==================================
+Unit               Slack (ps)  Start point                                     End point
+=================  ==========  ==============================================  ==================================
+``regfile``            +408.1  ``rf_restart_car[2]`` (register)                port ``rf_restart_car[2]``
+``mixer_bank``         +385.6  ``valid_pipe[5]``                               port ``mix_sat[10]``
+``cic_bank``           +495.0  ``cic_valid`` (register)                        port ``cic_valid``
+``filter_engine``      +178.4  ``u_ctx_hb.key_car_q[3]``                       ``u_ctx_rrc.cnt_q[1]``
+``timing``             +246.8  port ``fe_tag[2]``                              ``step_q[159]``
+``acq_ctrl``            +61.8  ``u_queue.u_ram_samples.g_macro.rd_bank_q[1]``  port ``iss_mid_i[15]``
+``equalizer``          +459.6  ``emit_d[0][6]``                                port ``eq_valid``
+``frame_sync``          -13.9  ``u_est.g_lane[1].u_lane.u_seq.hd_in_valid``    port ``hd_in_valid``
+``header_dec``         +463.3  ``hd_out_bits[0]``                              port ``hd_out_code[18]``
+``carrier_rec``        +276.8  ``u_blend.u_block.out_valid``                   port ``cr_skip_valid``
+``demapper``           +468.7  ``late_s11[56]``                                port ``dm_skip_car[0]``
+``out_buf``            +322.8  port ``rf_restart_car[1]``                      ``head_q[72]``
+=================  ==========  ==============================================  ==================================
 
 A path to an output port has the 600 ps that the budgets give a sending run,
-so five of the seven units have their worst slack there. The filter engine's
-worst path, from the carrier key of the half-band context store to the count
-of the RRC context store, joins the same two registers as the worst path of
-the linked block on the design at commit a507732 (+276.2 ps there).
+so nine of the twelve units have their worst slack there. The frame
+synchronizer's header-decoder valid leaves the lane's register through the
+lane select and the test of the carrier's header state, a 16-to-1
+multiplexer by carrier in ``sir_frame_sync``, and reaches the port at
+613.9 ps. The next path of that group, to ``fs_bar_free``, keeps +45.2 ps.
+The acquisition controller's worst path leaves the bank register of its
+sample RAM wrapper through the read multiplexer. The filter engine's worst
+path, from the carrier key of the half-band context store to the count of
+the RRC context store, is the only register-to-register path of the twelve
+units below +600 ps.
 
-On that design, with the earlier port delays, ``make synth ABC_AREA=1``
-linked the twelve units and met with no negative slack on its 192,017 data
-endpoints.
+2.1 Linked Block
+----------------
 
-With the current budgets every unit was also synthesized on its own on the
-design at commit a9f0d59, before the registered outputs of the timing unit,
-the acquisition controller, the CIC bank and the output buffer. The frame
-synchronizer and carrier recovery met there. The equalizer missed by
--125.6 ps on a path from an input to a register, which is not mended. The
-timing unit (-278.2 ps) and the acquisition controller (-468.1 ps) missed on
-paths from an input straight to an output, and with their outputs registered
-they met at +267.6 ps and +92.7 ps in runs made before that change was
-merged.
+The link and timing steps of ``make synth-units`` were run over the twelve
+unit netlists of commit 15f6e2d (section 1) and met 425 MHz at the slow
+corner before placement, with no negative slack on 193,680 data endpoints.
+The 114,996 reset endpoints are not timed there (section 1). The worst slack
+of each path group of the block is listed in the following table.
+
+====================  ==========  ==========================================  ================================
+Path group            Slack (ps)  Start point                                 End point
+====================  ==========  ==========================================  ================================
+register to register      +178.4  ``u_filter_engine/u_ctx_hb.key_car_q[3]``   ``u_filter_engine/u_ctx_rrc.cnt_q[1]``
+register to port          +455.5  ``u_out_buf/m_axis_tvalid``                 port ``m_axis_tvalid``
+port to register          +653.0  port ``m_axis_tready``                      ``u_out_buf/range_q``
+====================  ==========  ==========================================  ================================
+
+The block's ports have the same budgets as a run's (section 3.2). Between
+units a path is timed whole, so the paths that miss the budget of a run on
+their own can meet here. The output ``hd_in_valid``, which misses in the
+frame synchronizer's own run, ends in the header decoder, and no endpoint of
+the header decoder has less than +1,310.1 ps in the linked block.
 
 3 Layout Runs
 =============
@@ -338,8 +352,8 @@ Run                 Unit               Top module                         Cut ou
 ``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  not laid out
 ``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 not relaid, met with the earlier port delays
 ``mix_nco``         ``mixer_bank``     ``sir_nco``                                                                                          6,364                                   not laid out
-``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  met, port budgets not known, to be relaid
-``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met with the current budgets before a decoder change, to be relaid
+``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  met with the current budgets at commit 15f6e2d
+``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met with the current budgets at commit 15f6e2d
 ``reset_sync``      top level          ``sir_reset_sync``                                                                                   5                                       met with the current budgets
 ==================  =================  =================================  ================================================================  ======================================  ==================================================================
 
@@ -349,31 +363,29 @@ is being changed in this release, and it will be laid out on the changed
 design. A run marked not laid out has not been started, because only two or
 three runs fit in the memory of the machine beside the other builds. Each
 run gets at most two attempts, and a run that misses gets one fix to its
-config, or a change to its RTL, before the second.
-
-A layout of ``mix_cmul`` met every check on the mixer's current RTL, with
-11,145 cells, +353.7 ps setup and +140.4 ps hold at WC and +473.0 ps and
-+41.2 ps at BC. The port budgets it was run with are not known, so it must
-be laid out again before ``make sta-block`` can use it.
+config, or a change to its RTL, before the second. Of the 54 runs, 50 must
+still be laid out with the current budgets on the design to be timed, all
+but ``header_dec``, ``mix_cmul``, ``reset_sync`` and ``tim_mu`` (section
+3.5), before ``make sta-block`` can pass.
 
 3.5 Results with the Current Budgets
 ------------------------------------
 
 The runs in the following table were laid out with the current budgets
-(``make pnr-<run>``, slack in ps). ``reset_sync`` and ``tim_mu`` were laid
-out on an earlier design of this release, and their top modules are
-unchanged at commit 047ce4d. ``header_dec`` was laid out before the change
-to its reserved-modulation result and must be laid out again. The setup
-slack of ``header_dec`` at WC is set by its registered outputs, which have
-600 ps.
+(``make pnr-<run>``, slack in ps). ``header_dec`` and ``mix_cmul`` were
+laid out on the design at commit 15f6e2d. ``reset_sync`` and ``tim_mu`` were
+laid out on an earlier design of this release, and their top modules are
+unchanged at commit 15f6e2d. The setup slack of ``header_dec`` at WC is set
+by its registered outputs, which have 600 ps.
 
-==============  =====  ========  =======  ========  =======  =================  ======
-Run             Cells  WC setup  WC hold  BC setup  BC hold  Router violations  Result
-==============  =====  ========  =======  ========  =======  =================  ======
-``header_dec``  6,414    +292.4   +124.0    +453.9    +40.7                  0  met
-``reset_sync``     18    +392.9   +142.6    +503.1    +42.4                  0  met
-``tim_mu``      9,483    +361.3   +143.0    +480.7    +40.2                  0  met
-==============  =====  ========  =======  ========  =======  =================  ======
+==============  ======  ========  =======  ========  =======  =================  ======
+Run              Cells  WC setup  WC hold  BC setup  BC hold  Router violations  Result
+==============  ======  ========  =======  ========  =======  =================  ======
+``header_dec``   6,519    +299.0   +128.9    +455.3    +40.3                  0  met
+``mix_cmul``    11,145    +353.7   +140.4    +473.0    +41.2                  0  met
+``reset_sync``      18    +392.9   +142.6    +503.1    +42.4                  0  met
+``tim_mu``       9,483    +361.3   +143.0    +480.7    +40.2                  0  met
+==============  ======  ========  =======  ========  =======  =================  ======
 
 3.6 Results with the Earlier Port Delays
 ----------------------------------------
@@ -505,15 +517,28 @@ The target fails on a missing routed netlist or extraction, on an instance
 laid out by no run or by several, on a run port that matches no pin, on
 instances of one run that elaborate differently, on a check without a
 constrained path, and on negative slack. It cannot pass until every run has
-been laid out again with the current budgets and has met, and on the
-current build folder it stops before timing with the results of the runs
-missing.
+been laid out again with the current budgets and has met. On the design at
+commit 15f6e2d, with the layouts of ``header_dec`` and ``mix_cmul`` made on
+that commit, the elaboration found no assembly error and the target stopped
+before timing, because the other 52 runs had no routed netlist and
+extraction.
 
-``make sta-block BLOCK_TOP=sir_header_dec`` timed that run alone from its
-routed netlist and extraction and gave the same setup and hold slack as the
-run, with recovery +1,463.3 ps and removal +146.5 ps at WC, and +1,568.1 ps
-and +66.4 ps at BC. ``make sta-block BLOCK_TOP=sir_timing_mu`` gave the
-same setup and hold slack as the run, which has no flip-flop with a reset.
+``make sta-block BLOCK_TOP=sir_header_dec`` timed the layout of
+``header_dec`` at commit 15f6e2d from its routed netlist and extraction. It
+gave the same setup and hold slack as the run, with recovery and removal as
+listed in the following table (slack in ps).
+
+======  ========  ========  ========  =======
+Corner     Setup      Hold  Recovery  Removal
+======  ========  ========  ========  =======
+WC        +299.0    +128.9  +1,478.4   +135.4
+BC        +455.3     +40.3  +1,570.4    +60.8
+======  ========  ========  ========  =======
+
+``make sta-block BLOCK_TOP=sir_cmul`` on the layout of ``mix_cmul`` at that
+commit and ``make sta-block BLOCK_TOP=sir_timing_mu`` on the layout of
+``tim_mu`` gave the same setup and hold slack as their runs. Neither run has
+a flip-flop with a reset.
 Timed alone, ``sir_reset_sync`` fails in ``make sta-block``, because its
 reset input is a false path and no recovery check is left.
 
