@@ -260,6 +260,39 @@ Test                                        Feature and check
                                             counter must count, or the case was not reached. A's ``OVF``
                                             stays 0, and A's beats and ``HDR_FAIL`` equal those of the
                                             run with the slot disabled
+``top_reg_values_extremes``                 three carriers at 25 (QPSK), 12.5 (8PSK) and 25 Msym/s
+                                            (QPSK), 18 dB, steering off, each with a signal. Carrier 2
+                                            is restarted under a frame, retuned by 0.4% of its symbol
+                                            rate, shadow-written without a restart and retuned back
+                                            under a frame. Every settings field of carrier 2 is then set
+                                            to its minimum, maximum and a middle value in turn
+                                            (``RATIO`` 2, 128 and 65, ``CREDIT`` 1 to the credit left),
+                                            each with a restart and 2,600 clocks of dwell, then refused
+                                            values (``RATIO`` 0, 1, 129, 255, ``CREDIT`` 0, one past the
+                                            credit left, 255) and writes of ``INT_ENABLE``,
+                                            ``INT_STATUS``, ``STICKY``, ``CNT_CLR`` and ``RESTART`` at
+                                            their extremes, and last ``CTRL`` is toggled in every run.
+                                            Each restart is accepted or refused as the plan check of the
+                                            interface specification (section 5.5) decides, with the
+                                            right ``STATUS`` reasons and ``ACT`` words. Carrier 2 never
+                                            overflows within the plan past 1,100 clocks after its
+                                            restart, ``TRUNC`` stays 0, ``FRAMES`` equals its frames
+                                            closed whole, ``STICKY``, ``INT_STATUS``, ``CSTATUS`` and
+                                            ``GEN`` hold no bit outside their fields, a terminator
+                                            follows only a restart, and every other frame has the beats
+                                            and last-beat LLR count of its own header. Carriers 0 and 1
+                                            give the beats and counters of their alone runs up to the
+                                            first ``CTRL`` write, and their alone runs match the model
+``top_reg_values_random`` (long)            the feed of ``top_reg_values_extremes`` with 16 seeds of
+                                            random steps on carrier 2 (even seeds) or carriers 1 and 2
+                                            (odd seeds): settings with each field kept or drawn over its
+                                            whole width (``RATIO`` and ``CREDIT`` mostly within the plan
+                                            check), shadow writes alone, restarts alone and under a
+                                            frame, and writes of ``CNT_CLR``, ``STICKY``, ``INT_ENABLE``
+                                            and ``INT_STATUS``, 1,600 to 61,600 clocks apart over
+                                            420,000 clocks. The checks of ``top_reg_values_extremes``,
+                                            and the other carriers equal their alone runs over the whole
+                                            run
 ``top_loops_out_of_plan_beside_in_plan``    carrier B at R = 2, SPSFRAC 0 and ``STEP`` 1.001, 1.002 or
                                             1.003 x 2^24, accepted and outside the plan, with a QPSK
                                             signal at the rate of its ``STEP`` (53.2 Msym/s), beside an
