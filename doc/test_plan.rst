@@ -267,22 +267,23 @@ Test                                        Feature and check
                                             under a frame. Every settings field of carrier 2 is then set
                                             to its minimum, maximum and a middle value in turn
                                             (``RATIO`` 2, 128 and 65, ``CREDIT`` 1 to the credit left),
-                                            each with a restart and 2,600 clocks of dwell, then refused
+                                            each with a restart and 1,800 clocks of dwell, then refused
                                             values (``RATIO`` 0, 1, 129, 255, ``CREDIT`` 0, one past the
                                             credit left, 255) and writes of ``INT_ENABLE``,
-                                            ``INT_STATUS``, ``STICKY``, ``CNT_CLR`` and ``RESTART`` at
-                                            their extremes, and last ``CTRL`` is toggled in every run.
-                                            Each restart is accepted or refused as the plan check of the
-                                            interface specification (section 5.5) decides, with the
-                                            right ``STATUS`` reasons and ``ACT`` words. Carrier 2 never
-                                            overflows within the plan past 1,100 clocks after its
-                                            restart, ``TRUNC`` stays 0, ``FRAMES`` equals its frames
-                                            closed whole, ``STICKY``, ``INT_STATUS``, ``CSTATUS`` and
-                                            ``GEN`` hold no bit outside their fields, a terminator
+                                            ``INT_STATUS``, ``STICKY``, ``CNT_CLR`` and ``RESTART`` (GO
+                                            set) at their extremes, and last ``CTRL`` is toggled in
+                                            every run. Each restart is accepted or refused as the plan
+                                            check of the interface specification (section 5.5) decides,
+                                            with the right ``STATUS`` reasons and ``ACT`` words. Carrier
+                                            2 never overflows within the plan later than 1,100 clocks
+                                            after its restart, ``TRUNC`` stays 0, ``FRAMES`` equals its
+                                            frames closed whole, ``STICKY``, ``INT_STATUS``, ``CSTATUS``
+                                            and ``GEN`` hold no bit outside their fields, a terminator
                                             follows only a restart, and every other frame has the beats
                                             and last-beat LLR count of its own header. Carriers 0 and 1
                                             give the beats and counters of their alone runs up to the
-                                            first ``CTRL`` write, and their alone runs match the model
+                                            first ``CTRL`` write, and their frames match the model in
+                                            the shared and the alone runs
 ``top_reg_values_random`` (long)            the feed of ``top_reg_values_extremes`` with 16 seeds of
                                             random steps on carrier 2 (even seeds) or carriers 1 and 2
                                             (odd seeds): settings with each field kept or drawn over its
@@ -290,9 +291,9 @@ Test                                        Feature and check
                                             check), shadow writes alone, restarts alone and under a
                                             frame, and writes of ``CNT_CLR``, ``STICKY``, ``INT_ENABLE``
                                             and ``INT_STATUS``, 1,600 to 61,600 clocks apart over
-                                            420,000 clocks. The checks of ``top_reg_values_extremes``,
-                                            and the other carriers equal their alone runs over the whole
-                                            run
+                                            420,000 clocks, steering off. The checks of
+                                            ``top_reg_values_extremes``, and the other carriers equal
+                                            their alone runs over the whole run
 ``top_loops_out_of_plan_beside_in_plan``    carrier B at R = 2, SPSFRAC 0 and ``STEP`` 1.001, 1.002 or
                                             1.003 x 2^24, accepted and outside the plan, with a QPSK
                                             signal at the rate of its ``STEP`` (53.2 Msym/s), beside an

@@ -738,6 +738,12 @@ std::string run_plan(const RunPlan &plan) {
   if (shared) {
     driver.check_all();
     driver.check_frames();
+    // past the comparison the compared carriers still follow the model
+    for (int k : plan.compared) {
+      CheckOptions o = link_options(kEsN0 + 10 * std::log10(kLanes[0].rate / kLanes[k].rate), 2);
+      o.required = finished(channel.carrier(k), latency_symbols(kLanes[k].rate)).size();
+      board.check_carrier(k, channel.carrier(k).frames(), o);
+    }
     for (int k : plan.compared) print_carrier_status(bench, k);
     for (int k : plan.odd) print_carrier_status(bench, k);
   } else {
@@ -802,7 +808,9 @@ struct Verdict {
 Verdict run_plans(const std::vector<RunPlan> &plans) {
   std::vector<RunPlan> runs;
   std::vector<std::vector<int>> alone_of(plans.size(), std::vector<int>(kCarriers, -1));
+  std::vector<size_t> shared_of(plans.size());
   for (size_t p = 0; p < plans.size(); ++p) {
+    shared_of[p] = runs.size();
     runs.push_back(plans[p]);
     for (int k : plans[p].compared) {
       int found = -1;
@@ -821,7 +829,7 @@ Verdict run_plans(const std::vector<RunPlan> &plans) {
       if (found < 0) {
         RunPlan alone = plans[p];
         alone.alone = k;
-        alone.name = plans[p].name;
+        alone.name = plans[p].name.substr(0, plans[p].name.find(" seed"));
         found = int(runs.size());
         runs.push_back(alone);
       }
@@ -844,7 +852,7 @@ Verdict run_plans(const std::vector<RunPlan> &plans) {
       if (failure.find(p) == std::string::npos) verdict.failures.push_back(p);
   }
   for (size_t p = 0; p < plans.size(); ++p) {
-    const RunResult &shared = results[p];
+    const RunResult &shared = results[shared_of[p]];
     verdict.odd_frames += shared.odd_frames;
     std::printf("  %s: %d frames of the odd carriers closed\n", plans[p].name.c_str(), shared.odd_frames);
     for (int k : plans[p].compared) {
