@@ -294,6 +294,15 @@ Test                                        Feature and check
                                             420,000 clocks, steering off. The checks of
                                             ``top_reg_values_extremes``, and the other carriers equal
                                             their alone runs over the whole run
+``top_reg_values_in_lock`` (long)           the feed of ``top_reg_values_extremes``, one child run for
+                                            each field that acts once the carrier has acquired (the
+                                            twelve loop and equalizer gains, ``DGAIN``, ``THRESH``,
+                                            ``MISS``, ``TRKHDR``, ``HDRTO``, ``SETTLE``, ``LOL``,
+                                            ``HOLD``, ``REACQ``, ``SATTH`` and ``SCALE``) at its minimum
+                                            and at its maximum, set on carrier 2 at bring-up and held
+                                            for eight of its frames. The checks of
+                                            ``top_reg_values_extremes`` without ``CTRL`` writes, and
+                                            carriers 0 and 1 equal their alone runs over the whole run
 ``top_loops_out_of_plan_beside_in_plan``    carrier B at R = 2, SPSFRAC 0 and ``STEP`` 1.001, 1.002 or
                                             1.003 x 2^24, accepted and outside the plan, with a QPSK
                                             signal at the rate of its ``STEP`` (53.2 Msym/s), beside an

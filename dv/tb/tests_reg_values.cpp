@@ -701,6 +701,12 @@ std::string run_plan(const RunPlan &plan) {
     if (r.slverr) bench.error(format("bring-up restart of carrier %d refused", k));
   }
 
+  // the overflow count once the bring-up guard has run out
+  if (shared) {
+    bench.run(kGuardSettled);
+    driver.check_all();
+  }
+
   bool counters_read = false;
   auto maybe_read_counters = [&](uint64_t before) {
     if (counters_read || !plan.counters_at || plan.counters_at >= before) return;
@@ -740,7 +746,7 @@ std::string run_plan(const RunPlan &plan) {
     driver.check_frames();
     // past the comparison the compared carriers still follow the model
     for (int k : plan.compared) {
-      CheckOptions o = link_options(kEsN0 + 10 * std::log10(kLanes[0].rate / kLanes[k].rate), 2);
+      CheckOptions o = link_options(kEsN0 + 10 * std::log10(kLanes[0].rate / kLanes[k].rate), 1);
       o.required = finished(channel.carrier(k), latency_symbols(kLanes[k].rate)).size();
       board.check_carrier(k, channel.carrier(k).frames(), o);
     }
@@ -749,7 +755,7 @@ std::string run_plan(const RunPlan &plan) {
   } else {
     // the alone run is the reference, so its own frames must match the model
     const int k = plan.alone;
-    CheckOptions o = link_options(kEsN0 + 10 * std::log10(kLanes[0].rate / kLanes[k].rate), 2);
+    CheckOptions o = link_options(kEsN0 + 10 * std::log10(kLanes[0].rate / kLanes[k].rate), 1);
     o.required = finished(channel.carrier(k), latency_symbols(kLanes[k].rate)).size();
     const CarrierResult r = board.check_carrier(k, channel.carrier(k).frames(), o);
     print_carrier_status(bench, k);
@@ -829,7 +835,7 @@ Verdict run_plans(const std::vector<RunPlan> &plans) {
       if (found < 0) {
         RunPlan alone = plans[p];
         alone.alone = k;
-        alone.name = plans[p].name.substr(0, plans[p].name.find(" seed"));
+        alone.name = plans[p].name.substr(0, plans[p].name.find(' '));
         found = int(runs.size());
         runs.push_back(alone);
       }
@@ -1118,6 +1124,42 @@ Register random_values(
       std::vector<std::string> failures = verdict.failures;
       if (!verdict.odd_frames) failures.push_back("the odd carriers closed no frame, so their frames were not checked");
       fail_on(failures);
+    },
+    true);
+
+// ----------------------------------------------------------------------------
+// Fields that act in lock, at their extremes from the start
+// ----------------------------------------------------------------------------
+// Carrier 2 is brought up with one field at its minimum or maximum and runs
+// for eight of its frames (four of carrier 1), so that values that act only once it has acquired
+// are reached where the value allows it.
+constexpr const char *kLockFields[] = {"TIM_KPA", "TIM_KIA", "EQ_CMA",  "EQ_LMS", "EQ_LEAK", "PLL_KPA",
+                                       "PLL_KIA", "PLL_KPT", "PLL_KIT", "FOFF",   "TIM_KPT", "TIM_KIT",
+                                       "DGAIN",   "THRESH",  "MISS",    "TRKHDR", "HDRTO",   "SETTLE",
+                                       "LOL",     "HOLD",    "REACQ",   "SATTH",  "SCALE"};
+
+Register in_lock(
+    "top_reg_values_in_lock",
+    [] {
+      const uint64_t frame = symbol_clock(kLanes[kOdd].rate, sir::kSofLen + sir::kHdrLen + sir::kBlockLen);
+      std::vector<RunPlan> plans;
+      for (const char *name : kLockFields) {
+        const Field &f = field_named(name);
+        for (uint32_t v : {0u, field_mask(f)}) {
+          RunPlan plan;
+          plan.name = format("top_reg_values_in_lock %s=0x%x", name, v);
+          plan.seed = kExtremeSeed;
+          plan.samples = 8 * frame;
+          plan.compared = {0, 1};
+          plan.odd = {kOdd};
+          plan.bring_up = base_words(feed(1, kExtremeSeed));
+          set_field(plan.bring_up[kOdd], f, v);
+          plans.push_back(plan);
+        }
+      }
+      const Verdict verdict = run_plans(plans);
+      std::printf("  %d frames of carrier 2 closed in %zu runs\n", verdict.odd_frames, plans.size());
+      fail_on(verdict.failures);
     },
     true);
 
