@@ -1131,8 +1131,8 @@ Register random_values(
 // Fields that act in lock, at their extremes from the start
 // ----------------------------------------------------------------------------
 // Carrier 2 is brought up with one field at its minimum or maximum and runs
-// for eight of its frames (four of carrier 1), so that values that act only once it has acquired
-// are reached where the value allows it.
+// for eight of its frames (four of carrier 1), so that values that act only
+// once it has acquired are reached where the value allows it.
 constexpr const char *kLockFields[] = {"TIM_KPA", "TIM_KIA", "EQ_CMA",  "EQ_LMS", "EQ_LEAK", "PLL_KPA",
                                        "PLL_KIA", "PLL_KPT", "PLL_KIT", "FOFF",   "TIM_KPT", "TIM_KIT",
                                        "DGAIN",   "THRESH",  "MISS",    "TRKHDR", "HDRTO",   "SETTLE",
