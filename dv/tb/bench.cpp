@@ -256,12 +256,13 @@ ApbResult Bench::access(bool write, uint32_t addr, uint32_t data, int strb) {
   };
   apb_.push(request);
   run_until([&] { return done; }, 10000, "an APB transfer");
-  check_waits(addr, write, result);
+  check_waits(addr, write, data, strb, result);
   return result;
 }
 
-void Bench::check_waits(uint32_t addr, bool write, const ApbResult &r) {
-  const bool restart = write && (addr & 0xFFC) == SIR_RF_RESTART;
+void Bench::check_waits(uint32_t addr, bool write, uint32_t data, int strb, const ApbResult &r) {
+  // only a written GO bit starts a restart, and GO sits in byte 1
+  const bool restart = write && (addr & 0xFFC) == SIR_RF_RESTART && (data & SIR_RF_RESTART_GO_MASK) && (strb & 0x2);
   const uint32_t loop_end = SIR_RF_LOOP_BASE + 16 * SIR_RF_LOOP_STRIDE;
   const bool snapshot = !write && (addr & 0xFFC) >= SIR_RF_LOOP_BASE && (addr & 0xFFC) < loop_end &&
                         ((addr & 0xFFC) - SIR_RF_LOOP_BASE) % SIR_RF_LOOP_STRIDE == SIR_RF_FREQ_OFFSET;

@@ -138,7 +138,7 @@ class Bench {
  private:
   void drive_inputs();
   void check_stream();
-  void check_waits(uint32_t addr, bool write, const ApbResult &r);
+  void check_waits(uint32_t addr, bool write, uint32_t data, int strb, const ApbResult &r);
 
   std::string name_;
   uint64_t budget_;
