@@ -241,25 +241,27 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage` | 99.2% of RTL lines (5,705 of 5,752) and 98.5% of branches (2,591 of 2,631) of the unit testbenches, 706 lines of constant tables excluded with reasons; 98 of 99 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on two cores) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on two cores, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth-unit-<unit> ABC_AREA=1` | slow corner before placement with the current port budgets, on the design at commit 047ce4d: regfile +408.1 ps, mixer_bank +385.6 ps, cic_bank +495.0 ps, filter_engine +178.4 ps, header_dec +463.3 ps, demapper +468.7 ps and out_buf +322.8 ps worst slack, all met. The equalizer with its registered inputs met at +459.6 ps on its own before the last merges. The timing, acq_ctrl, frame_sync and carrier_rec units of the current design have not been synthesized, and the block has not been linked and timed as a whole (`make synth`) with the current budgets (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `reset_sync` and `tim_mu` have met every check on the current RTL. `header_dec` and `mix_cmul` met before later changes and must be relaid, and the run of `out_buf` on commit 047ce4d had not finished (`doc/implementation.rst`, section 3) | every run clean |
+| `make synth-unit-<unit> ABC_AREA=1` | slow corner before placement with the current port budgets, on the design at commit 15f6e2d: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, carrier_rec +276.8, demapper +468.7 and out_buf +322.8 worst slack, met; frame_sync -13.9 ps on its `hd_in_valid` output, missed. The link and timing steps of `make synth-units` run by hand over the twelve netlists: +178.4 ps on 193,680 data endpoints, 1,709,841 cells (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
+| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, and `reset_sync` and `tim_mu` on an earlier design with the same RTL; the other 50 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
 
 ## Implementation
 
-With the current port budgets seven units were synthesized on their own
-(`make synth-unit-<unit> ABC_AREA=1`) on the design at commit 047ce4d and
-met 425 MHz at the slow corner before placement, and the equalizer met with
-its registered inputs before the last merges. The timing, acq_ctrl,
-frame_sync and carrier_rec units changed since and have not been
-synthesized, so the block has not been synthesized as a whole with the
-current budgets.
+All twelve units were synthesized on their own with the current port
+budgets (`make synth-unit-<unit> ABC_AREA=1`) on the design at commit
+15f6e2d. Eleven met 425 MHz at the slow corner before placement, the
+thinnest being acq_ctrl at +61.8 ps, and frame_sync missed by 13.9 ps on
+its `hd_in_valid` output, so `make synth-units` stopped before linking the
+block. Its link and timing steps, run by hand over the twelve netlists,
+met at +178.4 ps worst slack on 193,680 data endpoints. The block has
+1,709,841 cells, 169,879 flip-flops, 169 RAM macros and 250,541 um^2.
 
 The block is laid out in the 54 runs of `syn/pnr/runs.mk`. The port
 budgets changed in this release, so every run must be laid out again.
-With the current budgets `reset_sync` and `tim_mu` have met every check on
-the current RTL. `make sta-block` times the block assembled from the
-routed runs at both corners for setup, hold, recovery and removal, and it
-cannot pass until every run has been laid out again and has met.
+With the current budgets `header_dec` and `mix_cmul` have met every check
+on the design at commit 15f6e2d, and `reset_sync` and `tim_mu` on an
+earlier design with the same RTL. `make sta-block` times the block
+assembled from the routed runs at both corners for setup, hold, recovery
+and removal, and it stops before timing while 50 runs have no result.
 
 The area per unit, the timing before placement, the port budgets, the state
 of every layout run, the timing of the assembled block and the gate-level
@@ -288,17 +290,29 @@ any other way fails the run. In short:
   `top_multi_full_plan_thresh6` (long) have not been run on this design.
 - The first frame found in reacquire after an outage of about 1,000
   symbols with a timing move of about half a symbol on the return can
-  still be delivered with its data half a symbol off, in 5 of 60 seeds of
-  `top_loops_reacquire_timing_move_sweep` (long). The timing integrator
-  and level raises are held while a carrier is lost, and in one traced run
-  the equalizer moved its centre tap after the return while the timing
-  loop was on time. No rule keeps such a frame from being delivered.
-- After a lost header in lock the flywheel still coasts up to `MISS`
-  frames on the last decoded length, so when the lost frame was longer a
-  coasted header lies in its data and can decode by chance to a false
-  frame length. The successor at a legal end of the lost frame is taken.
-  A carrier that is gone after a lost header raises `LOCK_LOST` only after
-  the last legal end of the lost frame.
+  still be delivered wrong, in 5 of 60 seeds of
+  `top_loops_reacquire_timing_move_sweep` (long) and in the five seeds of
+  `top_loops_reacquire_timing_move_seeds`, three of them one whole symbol
+  late with no flag. While the carrier is absent its equalizer adapts by
+  CMA on the noise and raises its taps, so the returning carrier leaves it
+  at about twice its unit and its taps shift while the timing loop pulls
+  the move in. No rule keeps such a frame from being delivered. With a
+  carrier alone at full level, 4 of 24 returns of `top_return_outage_probe`
+  (long) deliver a wrong frame the same way.
+- A timing move of one symbol under a symbol clock offset of 100 to 300 ppm
+  can make more than one equalizer shift and pass the range, and the frame
+  after the slipped one is then lost as well, in 2 of 14 placements of
+  `top_eq_shift_near_header` and 2 of 31 of its long sweep.
+- After a lost header in lock the flywheel coasts up to `MISS` frames on
+  the last decoded length, and a coasted header is taken only when it names
+  that length and pilot flag with at most one correction. When the lost
+  frame was longer such a header lies in its data, and a word there that
+  passes this rule (1.7e-6 of random words, computed) is delivered as a
+  frame never sent (`top_coast_same_length`, a planted exact header behind
+  a weak SOF). A frame coasted behind a faded SOF takes its load phase from
+  that SOF, and a coasted 8PSK frame was delivered wrong in 5 of 9 probe
+  runs. A carrier that is gone after a lost header raises `LOCK_LOST` only
+  after the last legal end of the lost frame.
 - A frequency offload carries no marker, so carrier recovery moves a share
   of its frequency at every symbol and its integrator holds the shares on
   their way. This leaves a loop phase error of about 0.018 rad at `FOFF` 4
@@ -317,17 +331,17 @@ any other way fails the run. In short:
   level (`make unit-timing`). The Gardner column sits 6% below the former
   gain at the nominal level to keep the model's excursion bound at roll-off
   0.35.
-- `make header-error-rate`, the noise-only probe and `make coverage
-  TOP_COV=line` were measured on earlier designs, as their rows say.
+- The noise-only probe, `make coverage TOP_COV=line` and the full plans at
+  `THRESH` 8 and 6 were measured on earlier designs or not run, as their
+  rows say.
 - `.ci/run` limited to two cores took 88 minutes of wall time and 140
   minutes of processor time on an earlier design, against about an hour and
   120 minutes, and has not been run on two cores since.
-- The timing, acq_ctrl, frame_sync and carrier_rec units of the current
-  design have not been synthesized, and the block has not been synthesized
-  as a whole with the current port budgets.
+- `make synth-units` fails on frame_sync's output `hd_in_valid` (-13.9 ps
+  at commit 15f6e2d), and the whole block was linked and timed by hand.
 - Every layout run must be laid out again with the current port budgets,
-  and only `reset_sync` and `tim_mu` have met on the current RTL, so `make
-  sta-block` cannot pass. The budgets are measured from the clock port,
+  and only `header_dec`, `mix_cmul`, `reset_sync` and `tim_mu` have met, so
+  `make sta-block` cannot pass. The budgets are measured from the clock port,
   so each run's clock-tree delay (374 ps at WC in the `out_buf` run) must be
   made up by hold buffers on its inputs. `make sta-block` models the nets
   between runs with pin loads and an ideal clock at every run.
