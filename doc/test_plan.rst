@@ -1144,9 +1144,9 @@ Test                                           Result
 ``top_lost_header_longer_eight_blocks``        pass, 32 s
 =============================================  ============================================================
 
-The tests of ``dv/tb/tests_return.cpp`` in this section were run on the
-current design by name with ``make test-top TOP_TESTS="<test>"
-TOP_JOBS=2``. Both fail and are listed in ``dv/tests/known_issues.txt``.
+The tests ``top_loops_reacquire_timing_move_seeds`` and
+``top_return_outage_probe`` were run on the current design by name with
+``make test-top TOP_TESTS="<test>" TOP_JOBS=2``. Both fail and are listed in ``dv/tests/known_issues.txt``.
 Their results are listed in the following table.
 
 ==============================================  ============================================================

@@ -239,9 +239,10 @@ SentFrames sent_from(sir::CarrierSource &source, int first, double rate) {
 std::string stream_line(const Scoreboard &board, int carrier, const sir::CarrierSource &source) {
   std::string line;
   for (const OutFrame &f : board.frames(carrier))
-    line += format(" %d@%llu(%zu%s%s%s%s)", frame_of(source.frames(), f.first.header), (unsigned long long)f.first_cycle,
-                   f.beats.size(), f.closed ? "" : " open", f.truncated ? " trunc" : "", f.slip ? " slip" : "",
-                   f.lock_lost ? " lostlock" : "");
+    line += format(" %d@%llu(%zu%s%s%s%s%s)", frame_of(source.frames(), f.first.header),
+                   (unsigned long long)f.first_cycle, f.beats.size(), f.closed ? "" : " open",
+                   f.truncated ? " trunc" : "", f.slip ? " slip" : "", f.lock_lost ? " lostlock" : "",
+                   f.eq_range ? " eqrange" : "");
   return line.empty() ? " none" : line;
 }
 

@@ -173,6 +173,11 @@ Register reacquire_timing_move_sweep(
     },
     true);
 
+// five seeds of the sweep
+Register reacquire_timing_move_seeds("top_loops_reacquire_timing_move_seeds", [] {
+  outage_cases("top_loops_reacquire_timing_move_seeds", outage_sweep({3802, 3815, 3825, 3845, 3849}));
+});
+
 // ----------------------------------------------------------------------------
 // No overflow inside the plan at THRESH 0
 // ----------------------------------------------------------------------------

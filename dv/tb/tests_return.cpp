@@ -31,109 +31,9 @@ using sir::FrameRecord;
 constexpr double kFrequency = 31.25e6;
 
 // ----------------------------------------------------------------------------
-// Child runs
+// Frames after a return
 // ----------------------------------------------------------------------------
-// Every case runs in a child run that returns "pass" or one line per
-// failure. The test fails on every failing case.
-void run_return_cases(const std::vector<std::string> &names, const std::vector<std::function<std::string()>> &jobs) {
-  std::fflush(stdout);
-  const std::vector<ChildResult> children = run_children(jobs);
-  std::vector<std::string> failures;
-  int passed = 0;
-  for (size_t n = 0; n < children.size(); ++n) {
-    std::printf("  -- run %zu, %s\n%s", n, names[n].c_str(), children[n].log.c_str());
-    const std::string &result = children[n].result;
-    if (result.rfind("FAIL ", 0) == 0) {
-      failures.push_back(names[n] + ": " + result.substr(5));
-      continue;
-    }
-    if (result == "pass" && children[n].ok) {
-      ++passed;
-      continue;
-    }
-    if (result.empty()) failures.push_back(names[n] + ": child run returned no result");
-    size_t at = 0;
-    while (at < result.size()) {
-      size_t end = result.find('\n', at);
-      if (end == std::string::npos) end = result.size();
-      if (end > at) failures.push_back(names[n] + ": " + result.substr(at, end - at));
-      at = end + 1;
-    }
-  }
-  std::printf("  %d of %zu runs passed\n", passed, children.size());
-  if (failures.empty()) return;
-  for (const std::string &f : failures) std::printf("  failure: %s\n", f.c_str());
-  throw TestFailure(format("%zu failures in %zu of %zu runs, first: ", failures.size(), children.size() - size_t(passed),
-                           children.size()) +
-                    failures.front());
-}
-
-std::string joined_failures(const std::vector<std::string> &failures) {
-  if (failures.empty()) return "pass";
-  std::string text;
-  for (const std::string &f : failures) text += f + "\n";
-  return text;
-}
-
 const char *modulation_name(const FrameRecord &r) { return r.spec.fields.modulation == sir::k8psk ? "8PSK" : "QPSK"; }
-
-// ----------------------------------------------------------------------------
-// Frames on the stream
-// ----------------------------------------------------------------------------
-int sent_index(const sir::CarrierSource &source, uint32_t header) {
-  for (const FrameRecord &r : source.frames())
-    if (r.header == header) return r.index;
-  return -1;
-}
-
-const OutFrame *closed_out(const Scoreboard &board, int carrier, const FrameRecord &sent) {
-  for (const OutFrame &f : board.frames(carrier))
-    if (f.closed && f.first.header == sent.header) return &f;
-  return nullptr;
-}
-
-std::string stream_summary(const Scoreboard &board, int carrier, const sir::CarrierSource &source) {
-  std::string line;
-  for (const OutFrame &f : board.frames(carrier))
-    line += format(" %d@%llu(%zu%s%s%s%s%s)", sent_index(source, f.first.header), (unsigned long long)f.first_cycle,
-                   f.beats.size(), f.closed ? "" : " open", f.truncated ? " trunc" : "", f.slip ? " slip" : "",
-                   f.lock_lost ? " lostlock" : "", f.eq_range ? " eqrange" : "");
-  return line.empty() ? " none" : line;
-}
-
-// One delivered frame against the model alone
-struct FrameCheck {
-  CarrierResult result;
-  int errors = 0;         // scoreboard errors other than the bit count
-  long first_wrong = -1;  // data symbol of the first wrong sign
-  long last_wrong = -1;
-};
-
-FrameCheck check_frame(Bench &bench, int carrier, const FrameRecord &sent, const OutFrame &frame, double esn0_db,
-                       bool clean_flags) {
-  FrameCheck check;
-  auto saved = bench.sink().on_beat;
-  Scoreboard alone(bench);
-  bench.sink().on_beat = saved;
-  for (const Beat &beat : frame.beats) alone.on_beat(beat);
-  CheckOptions options = link_options(esn0_db, 1);
-  options.required = 1;
-  options.clean_flags = clean_flags;
-  const int before = bench.errors();
-  check.result = alone.check_carrier(carrier, {sent}, options);
-  check.errors = bench.errors() - before;
-  const sir::ExpectedFrame e = sir::predict(sent);
-  if (e.bits) {
-    const long per_symbol = sir::bits_per_symbol(e.fields.modulation);
-    const long n = std::min<long>(long(frame.llrs.size()), long(e.bits->size()));
-    for (long i = 0; i < n; ++i)
-      if (sir::llr_bit(frame.llrs[i]) != (*e.bits)[i]) {
-        if (check.first_wrong < 0) check.first_wrong = i / per_symbol;
-        check.last_wrong = i / per_symbol;
-      }
-  }
-  return check;
-}
 
 // Every frame of a carrier from a frame on, delivered right or not at all,
 // and at least one delivered right
@@ -148,10 +48,10 @@ AfterReturn frames_after(Bench &bench, const Scoreboard &board, int carrier, con
   AfterReturn out;
   for (const FrameRecord &r : source.frames()) {
     if (r.index <= after) continue;
-    const OutFrame *f = closed_out(board, carrier, r);
+    const OutFrame *f = delivered(board, carrier, r);
     if (!f) continue;
     if (out.first_found < 0) out.first_found = r.index;
-    const FrameCheck check = check_frame(bench, carrier, r, *f, esn0_db, false);
+    const FrameCheck check = check_alone(bench, carrier, r, *f, esn0_db, false);
     const bool right = check.errors == 0 && check.result.bit_errors <= check.result.bound;
     out.right += right;
     const std::string seen =
@@ -171,109 +71,6 @@ AfterReturn frames_after(Bench &bench, const Scoreboard &board, int carrier, con
 }
 
 // ----------------------------------------------------------------------------
-// Reacquire after a long outage with a timing move, failing seeds
-// ----------------------------------------------------------------------------
-// The case of top_loops_reacquire_timing_move_sweep, copied with its
-// settings: QPSK and 8PSK frames in turn at 50 Msym/s and 20 dB, MISS 0 and
-// HOLD 100, in track. The carrier is absent from 100 symbols before the SOF
-// of frame 5 for 1,000 to 1,060 symbols and returns with a new phase and its
-// timing moved by 0.45 to 0.5 symbol. Every frame delivered from frame 6 on
-// must be within the bound at 20 dB, and a right frame must follow.
-constexpr double kMoveRate = 50e6;
-constexpr int kMoveFrames = 12;
-constexpr int kOutageFrame = 5;
-constexpr long kGoneBefore = 100;
-constexpr int kMissLimit = 0;
-constexpr int kHoldTimer = 100;
-constexpr double kOutageEsN0 = 20;
-
-struct MoveCase {
-  long length = 1000;  // symbols
-  double jump = 0.5;   // symbols
-  uint64_t seed = 1;
-};
-
-std::string describe(const MoveCase &m) {
-  return format("outage %ld symbols, timing move %.3f, seed %llu", m.length, m.jump, (unsigned long long)m.seed);
-}
-
-// the sweep's outage length and timing move of a seed
-MoveCase move_case(uint64_t seed) {
-  MoveCase m;
-  m.seed = seed;
-  m.length = 1000 + long(seed * 7 % 61);
-  m.jump = 0.45 + 0.05 * double(seed * 13 % 11) / 10;
-  return m;
-}
-
-std::string move_run(const std::string &name, const MoveCase &m) {
-  ChannelParams params;
-  params.carriers.push_back(
-      qpsk_stream(kMoveFrames, kMoveRate, kFrequency, 0.001, 0.3 + 0.1 * double(m.seed % 17), m.seed));
-  CarrierParams &c = params.carriers[0];
-  for (size_t n = 0; n < c.frames.size(); ++n) c.frames[n].fields.modulation = n % 2 ? sir::k8psk : sir::kQpsk;
-  c.default_frame = c.frames.back();
-  const long gone = frame_start(c, kOutageFrame) - kGoneBefore;
-  c.absent.push_back({symbol_seconds(c, double(gone)), symbol_seconds(c, double(m.length))});
-  c.return_timing = m.jump;
-  params.esn0_db = kOutageEsN0;
-  params.seed = m.seed * 31 + 7;
-  sir::Channel channel(params);
-
-  CarrierSettings s = settings_for(c);
-  s.miss_limit = kMissLimit;
-  s.hold_timer = kHoldTimer;
-  const uint64_t outage = symbol_clock(c, double(gone));
-  const uint64_t back = symbol_clock(c, double(gone + m.length));
-  const uint64_t clocks = symbol_clock(c, double(frame_start(c, kMoveFrames))) + 20000;
-  Bench bench(name + " " + describe(m), kRandSeed, clocks + 40000);
-  Scoreboard board(bench);
-  bench.set_channel(&channel);
-  bring_up(bench, s);
-
-  StateLog trail;
-  while (bench.cycle() < outage) {
-    bench.run(std::min(kPollClocks, outage - bench.cycle()));
-    trail.add(bench.cycle(), state_of(bench, 0));
-  }
-  if (trail.last() != kTrack)
-    return "FAIL " + format("test setup: carrier in %s at the outage, track expected", state_name(trail.last()));
-  const uint32_t missed = read_counter(bench, 0, Counter::kSofMiss);
-  while (bench.cycle() < clocks) {
-    bench.run(std::min(kPollClocks, clocks - bench.cycle()));
-    trail.add(bench.cycle(), state_of(bench, 0));
-  }
-  const uint32_t missed_now = read_counter(bench, 0, Counter::kSofMiss) - missed;
-  const uint64_t reacquire = trail.first(kReacquire, outage);
-  const uint64_t relocked = reacquire ? trail.first(kFrameLock, reacquire) : 0;
-  std::printf("  %s\n  outage at clock %llu, return at clock %llu, reacquire read at %llu, frame lock at %llu\n",
-              describe(m).c_str(), (unsigned long long)outage, (unsigned long long)back,
-              (unsigned long long)reacquire, (unsigned long long)relocked);
-  std::printf("  states:%s, SOF_MISS +%u\n", trail.describe(outage).c_str(), missed_now);
-  std::printf("  frames on the stream (index@clock(beats)):%s\n", stream_summary(board, 0, channel.carrier(0)).c_str());
-  if (!reacquire || !missed_now)
-    return "FAIL test setup: no SOF_MISS and reacquire after the outage, the case was not reached";
-
-  const int before = bench.errors();
-  AfterReturn after = frames_after(bench, board, 0, channel.carrier(0), kOutageFrame, params.esn0_db);
-  const int frame_errors = bench.errors() - before;
-  if (bench.errors() > frame_errors) after.failures.push_back("stream: " + bench.first_error());
-  print_carrier_status(bench, 0);
-  return joined_failures(after.failures);
-}
-
-Register timing_move_seeds("top_loops_reacquire_timing_move_seeds", [] {
-  std::vector<std::string> names;
-  std::vector<std::function<std::string()>> jobs;
-  for (uint64_t seed : {3802, 3815, 3825, 3845, 3849}) {
-    const MoveCase m = move_case(seed);
-    names.push_back(describe(m));
-    jobs.push_back([m] { return move_run("top_loops_reacquire_timing_move_seeds", m); });
-  }
-  run_return_cases(names, jobs);
-});
-
-// ----------------------------------------------------------------------------
 // Return probe: two carriers, one absent
 // ----------------------------------------------------------------------------
 // Carrier 0 is absent from 100 symbols before the SOF of frame 5 for 200 to
@@ -283,7 +80,13 @@ Register timing_move_seeds("top_loops_reacquire_timing_move_seeds", [] {
 // at the same rate and is never absent. Steering is off, so carrier 1 must
 // deliver exactly the beats of a run in which carrier 0 is disabled. The
 // same cases are also run with carrier 0 alone at the full input level and
-// steering on, as in the sweep.
+// steering on, as in top_loops_reacquire_timing_move_sweep, whose settings
+// both runs share: 20 dB, MISS 0 and HOLD 100.
+constexpr int kOutageFrame = 5;
+constexpr long kGoneBefore = 100;
+constexpr int kMissLimit = 0;
+constexpr int kHoldTimer = 100;
+constexpr double kOutageEsN0 = 20;
 constexpr double kOtherFrequency = -70e6;
 constexpr int kFramesAfter = 4;
 
@@ -389,7 +192,7 @@ std::string return_run(const ReturnCase &k, bool shared) {
                 describe(k).c_str(), (unsigned long long)outage, (unsigned long long)back, state_name(at_return),
                 (unsigned long long)reacquire, rc.first);
     std::printf("  states:%s, SOF_MISS +%u\n", trail.describe(outage).c_str(), missed_now);
-    std::printf("  carrier 0 frames (index@clock(beats)):%s\n", stream_summary(board, 0, channel.carrier(0)).c_str());
+    std::printf("  carrier 0 frames (index@clock(beats)):%s\n", stream_line(board, 0, channel.carrier(0)).c_str());
     if (at_outage != kTrack)
       problems.push_back(format("test setup: carrier 0 in %s at the outage, track expected", state_name(at_outage)));
     else if (!reacquire || !missed_now)
@@ -402,7 +205,7 @@ std::string return_run(const ReturnCase &k, bool shared) {
       if (bench.errors() > frame_errors) problems.push_back("stream: " + bench.first_error());
     }
     print_carrier_status(bench, 0);
-    if (!k.pair) return joined_failures(problems);
+    if (!k.pair) return case_result(problems);
   } else {
     if (!beats[0].empty()) problems.push_back("beats on disabled carrier 0");
     CheckOptions o = link_options(kOutageEsN0, 1);
@@ -412,7 +215,7 @@ std::string return_run(const ReturnCase &k, bool shared) {
                 r.bit_errors, r.bits, r.bound);
     if (bench.errors()) problems.push_back("carrier 1 alone: " + bench.first_error());
   }
-  std::printf("  carrier 1 frames (index@clock(beats)):%s\n", stream_summary(board, 1, channel.carrier(1)).c_str());
+  std::printf("  carrier 1 frames (index@clock(beats)):%s\n", stream_line(board, 1, channel.carrier(1)).c_str());
   print_carrier_status(bench, 1);
   return pack_beats(bench, problems, beats, {1});
 }
@@ -497,7 +300,7 @@ void single_cases(std::vector<ReturnCase> cases) {
     names.push_back(describe(k));
     jobs.push_back([k] { return return_run(k, true); });
   }
-  run_return_cases(names, jobs);
+  run_cases(names, jobs);
 }
 
 Register return_probe(
@@ -712,19 +515,19 @@ std::string near_run(const NearCase &k) {
     if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin < channel.carrier(0).symbol_time())
       finished_count = sent.size();
   }
-  std::printf("  frames (index@clock(beats)):%s\n", stream_summary(board, 0, channel.carrier(0)).c_str());
+  std::printf("  frames (index@clock(beats)):%s\n", stream_line(board, 0, channel.carrier(0)).c_str());
   std::printf("  EQ_RANGE %u, SLIP %u, HDR_FAIL %u\n", range, slips, header_fails);
   for (int n = kFirstChecked; n < int(finished_count); ++n) {
     const FrameRecord &r = sent[size_t(n)];
     const bool may = struck_frame(n);
-    const OutFrame *f = closed_out(board, 0, r);
+    const OutFrame *f = delivered(board, 0, r);
     if (!f) {
       std::printf("  frame %d not delivered%s\n", n, may ? ", a slip may cost it" : "");
       if (sir::predict(r).delivered && !may)
         failures.push_back(format("frame %d not delivered, the model decodes its header", n));
       continue;
     }
-    const FrameCheck check = check_frame(bench, 0, r, *f, kBoundEsN0, false);
+    const FrameCheck check = check_alone(bench, 0, r, *f, kBoundEsN0, false);
     const bool data_right = check.result.bit_errors <= check.result.bound;
     const bool right = check.errors == 0 && data_right;
     const std::string seen =
@@ -743,7 +546,7 @@ std::string near_run(const NearCase &k) {
   }
   if (stream_errors) failures.push_back(format("%d stream errors, first: ", stream_errors) + first_stream_error);
   print_carrier_status(bench, 0);
-  return joined_failures(failures);
+  return case_result(failures);
 }
 
 std::vector<NearCase> near_sweep(const std::vector<long> &placements, uint64_t first_seed) {
@@ -766,7 +569,7 @@ void near_cases(const std::vector<NearCase> &cases) {
     names.push_back(describe(k));
     jobs.push_back([k] { return near_run(k); });
   }
-  run_return_cases(names, jobs);
+  run_cases(names, jobs);
 }
 
 Register near_header("top_eq_shift_near_header", [] {
