@@ -69,7 +69,7 @@ mix_clr_*             in         steering clears taken by the mixer bank
 eq_*                  in         equalizer output symbols
 cr_freq               in         tracked frequency used in frame lock and track
 fs_*                  out        annotated symbols to carrier recovery
-hd_in_*               out        36 hard header bits to the header decoder
+hd_in_*               out        36 registered header bits to the decoder
 hd_out_*              in         header result, in order, fixed latency
 fs_bar_*, fs_rel_*    out        barrier set and release to the symbol issue
 acq_pass_*            in         barrier passed by the symbol issue
@@ -344,9 +344,9 @@ the first data symbol.
 =========================  ==========================
 Pass                       Clocks before the deadline
 =========================  ==========================
-EST pass s (0 to 2)        526 - 86 s
-refined header pass        268
-header slicing             150
+EST pass s (0 to 2)        527 - 86 s
+refined header pass        269
+header slicing             151
 noise                      66
 =========================  ==========================
 
@@ -366,7 +366,8 @@ Step                                           Clocks
 request to the first store read                8
 one pass                                       1 per symbol
 last read of a frequency pass to the next      54
-last read of a job to ``hd_in`` or ``fs_nv``   28 to 29
+last read of a job to its header or ``fs_nv``  28 to 29
+header to ``hd_in`` (port register)            1
 EST alone (96 reads)                           263
 refined HDR alone (100 reads)                  190
 HDR in frame lock and noise (36 reads each)    72 to 73
@@ -415,13 +416,13 @@ refined header passes, 2 x (64 reads + 2 vectoring)       132
 header slicing, 2 x 36 reads                              72
 noise jobs, 2 x 36 reads                                  72
 second pass end (54) less the first slicing (36)          18
-slicing to noise request (28 + 8 + 8) less 36             8
+slicing to noise request (28 + 1 + 8 + 8) less 36         9
 last noise read to the release (28 + 17)                  45
-total                                                     347
+total                                                     348
 ========================================================  ======
 
 As long as both EST jobs end before the header, the sum bounds the wait of
-the second carrier: 347 clocks, 43.4 periods of 8 clocks and 40.8 periods
+the second carrier: 348 clocks, 43.5 periods of 8 clocks and 40.9 periods
 at 50 Msym/s, against 48. Lanes are not chosen by
 load, because the pair meets the bound on one lane.
 
@@ -436,8 +437,9 @@ of an earlier decoded header, whatever number of detections it has made.
 Later detections of another carrier are due after that header. This is the
 load of the aligned case above, where the other fast carrier's jobs are due
 first, with one noise job more (36 clocks) for a carrier whose header decoded
-just before, so the sum above grows to at most 383 clocks, 47.9 periods of 8
-clocks, against 48. At 50 Msym/s it is 45.1 periods. A carrier with many
+just before, so the sum above grows to at most 384 clocks, 48.0 periods of 8
+clocks, which meets the bound of 48 with no margin. At 50 Msym/s it is 45.2
+periods. A carrier with many
 detections therefore delays only its own jobs beyond that share. The ``deadline`` test measures the worst accepted plan with fifteen
 carriers searching noise at ``THRESH`` = 1/16, carrier 0 among them on lane 0,
 beside carrier 2 with aligned frames (following table).
@@ -460,17 +462,17 @@ Plan (state)                                    Period      Longest wait        
 2 at 53 Msym/s on lane 0, 14 at 1.6 (acquire)   8 clocks    307 clocks, 38.4       20%
 worst accepted plan, above (acquire)            8 clocks    261 clocks, 32.6       32%
 1 at 53 Msym/s, 15 at 5 (acquire)               8 clocks    229 clocks, 28.6       40%
-4 at 32 Msym/s (acquire)                        13 clocks   227 clocks, 17.5       64%
+4 at 32 Msym/s (acquire)                        13 clocks   228 clocks, 17.5       63%
 16 at 8 Msym/s (acquire)                        53 clocks   586 clocks, 11.1       77%
-16 at 8 Msym/s (track)                          53 clocks   289 clocks, 5.5        89%
-worst accepted plan, 15 searching noise         8 clocks    249 clocks, 31.1       35%
+16 at 8 Msym/s (track)                          53 clocks   290 clocks, 5.5        89%
+worst accepted plan, 15 searching noise         8 clocks    259 clocks, 32.4       33%
 ==============================================  ==========  =====================  =========
 
 The longest wait is that of carrier 2 in the second plan, whose first frame
 is detected 4 clocks after that of carrier 0, so that carrier 0's passes are
 due first throughout. In the worst accepted plan the shared symbol issue of
 the testbench lets the pair's detections drift 62 clocks apart, and the
-second carrier waits less. In the last plan carrier 0 made 379 detections,
+second carrier waits less. In the last plan carrier 0 made 315 detections,
 and the wait is that of carrier 2, the only carrier with frames. The
 top-level test ``top_multi_fast_same_lane`` runs two fast carriers on one
 lane in the block (test plan, section 2.1).
@@ -479,7 +481,12 @@ lane in the block (test plan, section 2.1).
 =================================
 
 The 36 header decisions go out on ``hd_in`` with bit i equal to c_i, so
-header symbol n sets bit 35 - n. The barrier is sent at detection with
+header symbol n sets bit 35 - n. The ``hd_in`` outputs are registered, so a
+header reaches the decoder one clock after the engine sends it, and its
+result returns 9 clocks after it was sent. The header wait counts the header
+as sent from the engine's clock, and the HDRTO timer starts at ``hd_in``. A
+header of a carrier restarted in between still leaves with its old
+generation, and its result is dropped. The barrier is sent at detection with
 ``fs_bar_seq`` = ``seq`` of the first data symbol + ``SIR_EQ_LOOKAHEAD``.
 In search, acquire and reacquire a later detection can replace an open barrier of its
 carrier, and any release still queued for the earlier header is then
@@ -825,7 +832,8 @@ retune         no retune after a failed header (behind a stale ok result) or
                a timed-out header (with a late ok result), exactly one retune
                two clocks after a decoded header with the scaled delta, and a
                restart between slicing and the result, next to a carrier
-               that retunes
+               that retunes, also in the clock the header leaves the engine
+               (old generation at ``hd_in``)
 miss           coasting over a miss into a lost frame longer than the last
                decoded one, whose window ends 32 symbols before its legal end
                and coasts no frame, lock loss at MISS = 0, a lost header

@@ -97,6 +97,22 @@ module sir_frame_sync_sva (
   // of its carrier, because a later detection takes over the header wait.
   wire bar_replace = fs_bar_valid && unlocked_q[fs_bar_car];
 
+  // The header port is registered. A header that left the engine in the
+  // clock of a new barrier or a restart of its carrier belongs to the wait
+  // that ended there, so it reaches the port unmatched and is not tracked.
+  logic [NC-1:0] wait_end_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_end_q <= '0;
+    end else begin
+      for (int k = 0; k < NC; k++) begin
+        wait_end_q[k] <= (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0])) ||
+                         (rf_restart_valid && (rf_restart_car == k[SIR_CAR_W-1:0]));
+      end
+    end
+  end
+  wire hd_live = hd_in_valid && !wait_end_q[hd_in_car];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bar_open  <= '0;
@@ -113,12 +129,12 @@ module sir_frame_sync_sva (
         end else begin
           if (det_valid && (det_car == k[SIR_CAR_W-1:0])) confirmed[k] <= det_confirm;
           if (fs_ret_valid && (fs_ret_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b0;
-          if (hd_in_valid && (hd_in_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b1;
+          if (hd_live && (hd_in_car == k[SIR_CAR_W-1:0])) ret_armed[k] <= 1'b1;
           if (fs_rel_valid && (fs_rel_car == k[SIR_CAR_W-1:0])) begin
             bar_open[k] <= 1'b0;
             hd_sent[k]  <= 1'b0;
           end
-          if (hd_in_valid && (hd_in_car == k[SIR_CAR_W-1:0])) hd_sent[k] <= 1'b1;
+          if (hd_live && (hd_in_car == k[SIR_CAR_W-1:0])) hd_sent[k] <= 1'b1;
 
           // the symbol issue lets a new barrier win over a release in the same clock
           if (fs_bar_valid && (fs_bar_car == k[SIR_CAR_W-1:0])) begin
@@ -198,7 +214,7 @@ module sir_frame_sync_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fs_rel_valid |-> bar_open[fs_rel_car]);
   a_hd_in_in_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   hd_in_valid |-> bar_open[hd_in_car] && !hd_sent[hd_in_car]);
+                   hd_live |-> bar_open[hd_in_car] && !hd_sent[hd_in_car]);
 
   // a retune needs a decoded header of its carrier and generation, at most one per header
   a_ret_after_ok :

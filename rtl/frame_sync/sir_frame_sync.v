@@ -99,10 +99,10 @@ module sir_frame_sync (
   output wire fs_discard;
   output wire [SIR_PHASE_W-1:0] fs_load_phase;
   output wire [SIR_FREQ_W-1:0] fs_load_freq;
-  output wire hd_in_valid;
-  output wire [SIR_CAR_W-1:0] hd_in_car;
-  output wire [SIR_GEN_W-1:0] hd_in_gen;
-  output wire [SIR_HDR_LEN-1:0] hd_in_bits;
+  output reg hd_in_valid;
+  output reg [SIR_CAR_W-1:0] hd_in_car;
+  output reg [SIR_GEN_W-1:0] hd_in_gen;
+  output reg [SIR_HDR_LEN-1:0] hd_in_bits;
   input wire hd_out_valid;
   input wire [SIR_CAR_W-1:0] hd_out_car;
   input wire [SIR_GEN_W-1:0] hd_out_gen;
@@ -310,8 +310,30 @@ module sir_frame_sync (
 
   // A header that was lost at its first data symbol is no longer waited for,
   // so it does not go to the decoder.
-  wire job_hd_in_valid;
-  assign hd_in_valid = job_hd_in_valid && (hdr_state[hd_in_car*2+:2] == 2'd1);
+  wire                          est_hd_valid;
+  wire [         SIR_CAR_W-1:0] est_hd_car;
+  wire [         SIR_GEN_W-1:0] est_hd_gen;
+  wire [       SIR_HDR_LEN-1:0] est_hd_bits;
+  wire                          hd_send_valid;
+  assign hd_send_valid = est_hd_valid && (hdr_state[est_hd_car*2+:2] == 2'd1);
+
+  // header port register
+  // The header wait takes the header as sent when it leaves the engine, one
+  // clock ahead of the port. A header of a carrier restarted in that clock
+  // still goes out with its old generation, so its result is dropped.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_in_valid <= 1'b0;
+    end else begin
+      hd_in_valid <= hd_send_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    hd_in_car  <= est_hd_car;
+    hd_in_gen  <= est_hd_gen;
+    hd_in_bits <= est_hd_bits;
+  end
 
   sir_fs_hdr u_hdr (
       .clk             (clk),
@@ -328,8 +350,10 @@ module sir_frame_sync (
       .sym_car         (fly_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]),
       .sym_gen         (fly_tag[SIR_TAG_GEN_LSB+:SIR_GEN_W]),
       .sym_seq         (fly_tag[SIR_TAG_SEQ_LSB+:SIR_SEQ_W]),
-      .hd_in_valid     (hd_in_valid),
-      .hd_in_car       (hd_in_car),
+      .hd_in_valid     (hd_send_valid),
+      .hd_in_car       (est_hd_car),
+      .hd_reg_valid    (hd_in_valid),
+      .hd_reg_car      (hd_in_car),
       .hfail_valid     (hfail_valid),
       .hfail_car       (hfail_car),
       .pass_valid      (acq_pass_valid),
@@ -393,10 +417,10 @@ module sir_frame_sync (
       .st_wr_en        (s0_valid),
       .st_wr_addr      ({s0_car, s0_count[SLOT_W-1:0]}),
       .st_wr_data      ({s0_tag[SIR_TAG_SAT], s0_i, s0_q}),
-      .hd_in_valid     (job_hd_in_valid),
-      .hd_in_car       (hd_in_car),
-      .hd_in_gen       (hd_in_gen),
-      .hd_in_bits      (hd_in_bits),
+      .hd_in_valid     (est_hd_valid),
+      .hd_in_car       (est_hd_car),
+      .hd_in_gen       (est_hd_gen),
+      .hd_in_bits      (est_hd_bits),
       .hfail_valid     (hfail_valid),
       .hfail_car       (hfail_car),
       .nv_done_valid   (nv_done_valid),

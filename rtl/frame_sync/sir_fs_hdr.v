@@ -19,6 +19,8 @@ module sir_fs_hdr (
     sym_seq,
     hd_in_valid,
     hd_in_car,
+    hd_reg_valid,
+    hd_reg_car,
     hfail_valid,
     hfail_car,
     pass_valid,
@@ -77,6 +79,8 @@ module sir_fs_hdr (
   input wire [SIR_SEQ_W-1:0] sym_seq;
   input wire hd_in_valid;
   input wire [SIR_CAR_W-1:0] hd_in_car;
+  input wire hd_reg_valid;
+  input wire [SIR_CAR_W-1:0] hd_reg_car;
   input wire hfail_valid;
   input wire [SIR_CAR_W-1:0] hfail_car;
   input wire pass_valid;
@@ -204,6 +208,7 @@ module sir_fs_hdr (
   reg [NC-1:0] unheld;
   reg [NC-1:0] done_ok;
   reg [NC-1:0] done_fail;
+  reg [NC-1:0] loaded;
   reg [NC-1:0] expired;
   reg [NC-1:0] evt_any;
   reg [SIR_FSE_W-1:0] evt_next[0:NC-1];
@@ -215,7 +220,8 @@ module sir_fs_hdr (
 
   always @(*) begin
     for (ca = 0; ca < NC; ca = ca + 1) begin
-      expired[ca] = sent_r[ca] && (timer_r[ca] <= {{(TO_W - 1) {1'b0}}, 1'b1});
+      loaded[ca] = sent_r[ca] && hd_reg_valid && (hd_reg_car == ca[SIR_CAR_W-1:0]);
+      expired[ca] = sent_r[ca] && !loaded[ca] && (timer_r[ca] <= {{(TO_W - 1) {1'b0}}, 1'b1});
       lost[ca] = (state_r[ca] == HST_WAIT) && sym_live && (sym_car == ca[SIR_CAR_W-1:0]) &&
           (sym_seq == hdr_seq_r[ca]);
       passed[ca] = (state_r[ca] == HST_WAIT) && pass_live && (pass_car == ca[SIR_CAR_W-1:0]) &&
@@ -329,7 +335,12 @@ module sir_fs_hdr (
               pass_r[c] <= 1'b1;
             end
             if ((state_r[c] == HST_WAIT) && hd_in_valid && (hd_in_car == c[SIR_CAR_W-1:0])) begin
-              sent_r[c]  <= 1'b1;
+              sent_r[c] <= 1'b1;
+            end
+
+            // The timer starts when the header reaches the decoder port, one
+            // clock after it was sent, so HDRTO counts from the port.
+            if (loaded[c]) begin
               timer_r[c] <= rf_cfg[c*SIR_CFG_W+SIR_CFG_HDRTO_LSB+:TO_W];
             end else if (sent_r[c]) begin
               timer_r[c] <= timer_r[c] - 1'b1;

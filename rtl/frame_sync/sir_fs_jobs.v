@@ -93,9 +93,9 @@ module sir_fs_jobs #(
 
   // clocks from the start of a pass to the release of a fast carrier
   localparam [LEFT_W-1:0] LEFT_NV = 10'd66;
-  localparam [LEFT_W-1:0] LEFT_SLICE = 10'd150;
-  localparam [LEFT_W-1:0] LEFT_FOLD = 10'd268;
-  localparam [LEFT_W-1:0] LEFT_EST = 10'd526;
+  localparam [LEFT_W-1:0] LEFT_SLICE = 10'd151;
+  localparam [LEFT_W-1:0] LEFT_FOLD = 10'd269;
+  localparam [LEFT_W-1:0] LEFT_EST = 10'd527;
   localparam [LEFT_W-1:0] LEFT_EST_PASS = 10'd86;
 
   localparam [1:0] PASS_FREQ = 2'd0;

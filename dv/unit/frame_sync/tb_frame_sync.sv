@@ -252,6 +252,7 @@ module tb_frame_sync;
   int cnt_nv[NC];
   int cnt_skip[NC];
   int cnt_hd_in[NC];
+  int cnt_hd_stale[NC];
   int cnt_first[NC];
   longint last_ret_delta[NC];
   int last_nv[NC];
@@ -316,6 +317,7 @@ module tb_frame_sync;
       cnt_nv[k] = 0;
       cnt_skip[k] = 0;
       cnt_hd_in[k] = 0;
+      cnt_hd_stale[k] = 0;
       cnt_first[k] = 0;
       last_ret_delta[k] = 0;
       last_nv[k] = 0;
@@ -632,15 +634,23 @@ module tb_frame_sync;
 
   hd_t hdq[$];
 
+  // A header of a carrier restarted in the clock it left the engine reaches
+  // hd_in one clock later with the old generation.
+  bit                   restart_q;
+  logic [SIR_CAR_W-1:0] restart_car_q;
+
   always @(posedge clk) begin
     hd_t h;
     int  k;
     int  errors;
     bit  drop;
+    bit  stale;
     hd_out_valid <= 1'b0;
     if (rst_n && hd_in_valid) begin
       k = hd_in_car;
+      stale = restart_q && (restart_car_q == hd_in_car);
       cnt_hd_in[k]++;
+      if (stale) cnt_hd_stale[k]++;
       hd_in_cycle[k] = cycle;
       errors = $countones(hd_in_bits ^ code_now[k]);
       if (hd_in_bits_chk && !exempt(k, frame_now[k])) begin
@@ -649,7 +659,7 @@ module tb_frame_sync;
       end
       hd_in_bit_errors += errors;
       if (errors > 3) hd_in_bad++;
-      check(hd_in_gen == rf_gen[k*SIR_GEN_W+:SIR_GEN_W], "hd_in gen");
+      check(hd_in_gen == rf_gen[k*SIR_GEN_W+:SIR_GEN_W] - (stale ? 1'b1 : 1'b0), "hd_in gen");
       drop = 0;
       h.ok = (errors <= 3);
       foreach (fail_frame[k][i]) if (fail_frame[k][i] == frame_now[k]) h.ok = 0;
@@ -681,6 +691,8 @@ module tb_frame_sync;
       hd_out_code <= h.code;
       hd_out_ncorr <= h.ok ? h.ncorr : 2'd0;
     end
+    restart_q     = rst_n && rf_restart_valid;
+    restart_car_q = rf_restart_car;
     if (!rst_n) hdq.delete();
   end
 

@@ -429,6 +429,44 @@ task automatic test_retune();
         cnt_evt[0][SIR_FSE_HDR_FAIL]
         ));
   expect_counts(1, 2, 2, 0, 0, 0, "restart other carrier");
+
+  // restart in the clock the header leaves the engine, one clock ahead of
+  // the hd_in register, so the header goes out with its old generation
+  do_reset(64'h9999_2222_0000_0005);
+  fsm_emul = 1;
+  for (int k = 0; k < 2; k++) begin
+    set_acq(k, SIR_ACQ_SEARCH);
+    ch_freq[k] = (k == 0) ? f0 : f1;
+    add_noise_syms(k, 100 + 37 * k, 1);
+  end
+  lost.chk = 0;
+  add_frame(0, 0, 0, lost);
+  add_frame(0, 0, 0, x);
+  add_frame(0, 0, 0, conf);
+  add_frame(1, 0, 0, x);
+  add_frame(1, 0, 0, conf);
+  @(negedge clk iff (u_dut.hd_send_valid && (u_dut.est_hd_car == 4'd0)));
+  check(cnt_hd_in[0] == 0, "send restart: header at hd_in in the clock it was sent");
+  rf_restart_valid = 1'b1;
+  rf_restart_car = 4'd0;
+  rf_gen[0+:SIR_GEN_W] = rf_gen[0+:SIR_GEN_W] + 1'b1;
+  bar_on[0] = 0;
+  @(negedge clk);
+  rf_restart_valid = 1'b0;
+  run_until_idle(600000);
+  check(cnt_hd_stale[0] == 1, $sformatf(
+        "send restart: %0d headers with the old generation", cnt_hd_stale[0]));
+  check(ret_count(0, 0) == 0, "send restart: retune for the restarted header");
+  check(ret_count(0, 2) == 1, $sformatf(
+        "send restart: car 0 confirming frame retunes %0d", ret_count(0, 2)));
+  check(ret_count(1, 1) == 1, $sformatf("send restart: car 1 retunes %0d", ret_count(1, 1)));
+  check(ret_log.size() == 2, $sformatf("send restart: %0d retunes", ret_log.size()));
+  check(cnt_evt[0][SIR_FSE_HDR_OK] == 2 && cnt_evt[0][SIR_FSE_HDR_FAIL] == 0, $sformatf(
+        "send restart: car 0 HDR_OK %0d HDR_FAIL %0d",
+        cnt_evt[0][SIR_FSE_HDR_OK],
+        cnt_evt[0][SIR_FSE_HDR_FAIL]
+        ));
+  expect_counts(1, 2, 2, 0, 0, 0, "send restart other carrier");
 endtask
 
 // --------------------------------------------------------------------------
