@@ -192,7 +192,7 @@ interface specification, section 5.5 (``STEP`` at most 2^24 and at most
 (section 3.4) without harm to the others. The worst case is a 50 Msym/s
 carrier (R = 2, ``SPSFRAC`` = 32, C = 8.5 clocks), for which the table gives
 d = 58/1024 = 0.057 against the exact 1/17 = 0.059. The frame synchronizer
-releases a header at most 383 clocks after it has seen the header's last
+releases a header at most 384 clocks after it has seen the header's last
 symbol (frame synchronizer specification, section 6.2). That symbol reaches
 it 17 clocks after the issue of the symbol before the barrier, and the
 release lifts the hold 3 clocks after it leaves. The arithmetic is listed in
@@ -201,8 +201,8 @@ the following table.
 =================================  ===============================  ============
 Quantity                           Value                            Limit
 =================================  ===============================  ============
-Release, from the start of the     17 + 383 + 3 = 403 clocks,       476 clocks,
-hold                               47.4 periods                     56 periods
+Release, from the start of the     17 + 384 + 3 = 404 clocks,       476 clocks,
+hold                               47.5 periods                     56 periods
 Charge of one held wait            48 pairs, 49 with the pair in    56 pairs at
                                    flight                           expiry
 Budget cap                         110 pairs, the level of the      128 pairs
