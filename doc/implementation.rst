@@ -23,20 +23,23 @@ the fanout of the block. They are timed where the reset tree exists, in each
 layout run and in ``make sta-block`` (section 4).
 
 ``make -j2 synth-units ABC_AREA=1`` was run on the design at commit
-15f6e2d. It stopped when the frame synchronizer missed by -13.9 ps
-(section 2), before the demapper, the output buffer and the link of the top
-level. Those two units were then synthesized on the same commit with ``make
-synth-unit-<unit> ABC_AREA=1``, and the link and timing steps of ``make
-synth-units`` were run by hand over the twelve unit netlists (section 2.1).
-The filter engine's run took 26 min and 8.6 GB at its peak in ABC, beside
-other builds.
+15f6e2d. It stopped when the frame synchronizer missed by -13.9 ps on its
+header output (section 2), before the demapper, the output buffer and the
+link of the top level. Those two units were then synthesized on the same
+commit with ``make synth-unit-<unit> ABC_AREA=1``. The header output was
+then registered, and the frame synchronizer met on the design at commit
+e632357. Only the frame synchronizer's RTL differs between the two
+commits, so ``make synth-units ABC_AREA=1`` was run on e632357 with the
+other eleven unit runs of 15f6e2d taken as they were (``make -o
+synth-unit-<unit>``), and it met (section 2.1). The filter engine's run
+took 26 min and 8.6 GB at its peak in ABC, beside other builds.
 
 1.1 Area per Unit
 -----------------
 
-The cells, flip-flops, RAM macros and area of the twelve units on the design
-at commit 15f6e2d (``make synth-unit-<unit> ABC_AREA=1``) are listed in the
-following table. The area includes the macros. The top level adds only the
+The cells, flip-flops, RAM macros and area of the twelve units (``make
+synth-unit-<unit> ABC_AREA=1``, the frame synchronizer on commit e632357 and
+the others on 15f6e2d) are listed in the following table. The area includes the macros. The top level adds only the
 reset synchronizer.
 
 =================  =========  ==========  ======  ===========
@@ -49,12 +52,12 @@ Unit                   Cells  Flip-flops  Macros  Area (um^2)
 ``timing``           110,265      13,215       0     14,693.1
 ``acq_ctrl``          67,263       8,449      16     13,020.5
 ``equalizer``        206,706      14,692      28     27,267.9
-``frame_sync``       226,297      26,535      16     34,030.5
+``frame_sync``       224,225      26,596      16     33,831.3
 ``header_dec``         3,654         632       0        633.9
 ``carrier_rec``       54,395       6,905       0      7,270.4
 ``demapper``          27,882       3,174       0      3,667.6
 ``out_buf``           47,735       7,404      16     10,910.2
-twelve units       1,709,841     169,879     169    250,541.2
+twelve units       1,707,769     169,940     169    250,342.0
 =================  =========  ==========  ======  ===========
 
 The block comes to about 1.71 million cells, against the plan's early
@@ -92,10 +95,10 @@ flip-flops:
 2 Timing
 ========
 
-On the design at commit 15f6e2d eleven of the twelve units met 425 MHz in
-their own runs (``make synth-unit-<unit> ABC_AREA=1``) with the current port
-budgets, at the slow corner before placement, and the frame synchronizer
-missed. No unit has a path from an input to an output. The worst slack of
+Every unit met 425 MHz in its own run (``make synth-unit-<unit>
+ABC_AREA=1``) with the current port budgets, at the slow corner before
+placement, the frame synchronizer on the design at commit e632357 and the
+others on 15f6e2d. No unit has a path from an input to an output. The worst slack of
 each path group is listed in the following table, in ps.
 
 =================  ================  ================  ====================
@@ -108,7 +111,7 @@ Unit               Port to register  Register to port  Register to register
 ``timing``                   +246.8            +460.0                +825.1
 ``acq_ctrl``                  +80.8             +61.8                +649.7
 ``equalizer``              +1,617.8            +459.6                +630.3
-``frame_sync``               +388.9             -13.9                +813.8
+``frame_sync``               +247.3             +59.3                +779.4
 ``header_dec``             +1,331.5            +463.3              +1,310.1
 ``carrier_rec``              +772.8            +276.8                +975.7
 ``demapper``                 +657.2            +468.7              +1,207.9
@@ -129,7 +132,7 @@ Unit               Slack (ps)  Start point                                     E
 ``timing``             +246.8  port ``fe_tag[2]``                              ``step_q[159]``
 ``acq_ctrl``            +61.8  ``u_queue.u_ram_samples.g_macro.rd_bank_q[1]``  port ``iss_mid_i[15]``
 ``equalizer``          +459.6  ``emit_d[0][6]``                                port ``eq_valid``
-``frame_sync``          -13.9  ``u_est.g_lane[1].u_lane.u_seq.hd_in_valid``    port ``hd_in_valid``
+``frame_sync``          +59.3  ``u_fly.u_annotate.fs_bar_car[0]``               port ``fs_bar_free``
 ``header_dec``         +463.3  ``hd_out_bits[0]``                              port ``hd_out_code[18]``
 ``carrier_rec``        +276.8  ``u_blend.u_block.out_valid``                   port ``cr_skip_valid``
 ``demapper``           +468.7  ``late_s11[56]``                                port ``dm_skip_car[0]``
@@ -137,11 +140,13 @@ Unit               Slack (ps)  Start point                                     E
 =================  ==========  ==============================================  ==================================
 
 A path to an output port has the 600 ps that the budgets give a sending run,
-so nine of the twelve units have their worst slack there. The frame
-synchronizer's header-decoder valid leaves the lane's register through the
-lane select and the test of the carrier's header state, a 16-to-1
-multiplexer by carrier in ``sir_frame_sync``, and reaches the port at
-613.9 ps. The next path of that group, to ``fs_bar_free``, keeps +45.2 ps.
+so nine of the twelve units have their worst slack there. On 15f6e2d the
+frame synchronizer's header-decoder valid left the lane's register through
+the lane select and the test of the carrier's header state, a 16-to-1
+multiplexer by carrier, and reached the port at 613.9 ps (-13.9 ps). The
+header outputs now leave a port register. The frame synchronizer's worst
+path now runs from the barrier's carrier register through the per-carrier
+free flags to the port ``fs_bar_free``.
 The acquisition controller's worst path leaves the bank register of its
 sample RAM wrapper through the read multiplexer. The filter engine's worst
 path, from the carrier key of the half-band context store to the count of
@@ -151,10 +156,9 @@ units below +600 ps.
 2.1 Linked Block
 ----------------
 
-The link and timing steps of ``make synth-units`` were run over the twelve
-unit netlists of commit 15f6e2d (section 1) and met 425 MHz at the slow
-corner before placement, with no negative slack on 193,680 data endpoints.
-The 114,996 reset endpoints are not timed there (section 1). The worst slack
+``make synth-units ABC_AREA=1`` on commit e632357 (section 1) met 425 MHz
+at the slow corner before placement, with no negative slack on 193,741 data
+endpoints. The 115,032 reset endpoints are not timed there (section 1). The worst slack
 of each path group of the block is listed in the following table.
 
 ====================  ==========  ==========================================  ================================
@@ -166,10 +170,8 @@ port to register          +653.0  port ``m_axis_tready``                      ``
 ====================  ==========  ==========================================  ================================
 
 The block's ports have the same budgets as a run's (section 3.2). Between
-units a path is timed whole, so the paths that miss the budget of a run on
-their own can meet here. The output ``hd_in_valid``, which misses in the
-frame synchronizer's own run, ends in the header decoder, and no endpoint of
-the header decoder has less than +1,310.1 ps in the linked block.
+units a path is timed whole, so it has more room than the two budgets that
+a cut between runs gives it.
 
 3 Layout Runs
 =============

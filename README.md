@@ -241,19 +241,19 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage` | 99.2% of RTL lines (5,705 of 5,752) and 98.5% of branches (2,591 of 2,631) of the unit testbenches, 706 lines of constant tables excluded with reasons; 98 of 99 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on two cores) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on two cores, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth-unit-<unit> ABC_AREA=1` | slow corner before placement with the current port budgets, on the design at commit 15f6e2d: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, carrier_rec +276.8, demapper +468.7 and out_buf +322.8 worst slack, met; frame_sync -13.9 ps on its `hd_in_valid` output, missed. The link and timing steps of `make synth-units` run by hand over the twelve netlists: +178.4 ps on 193,680 data endpoints, 1,709,841 cells (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
+| `make synth-unit-<unit> ABC_AREA=1`, `make synth-units` | slow corner before placement with the current port budgets: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, carrier_rec +276.8, demapper +468.7 and out_buf +322.8 worst slack on commit 15f6e2d, frame_sync +59.3 on e632357 (-13.9 on 15f6e2d before its header output was registered); `make synth-units` on e632357 with those unit runs: the whole block met at +178.4 ps on 193,741 data endpoints, 1,707,769 cells (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
 | `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, and `reset_sync` and `tim_mu` on an earlier design with the same RTL; the other 50 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
 
 ## Implementation
 
 All twelve units were synthesized on their own with the current port
-budgets (`make synth-unit-<unit> ABC_AREA=1`) on the design at commit
-15f6e2d. Eleven met 425 MHz at the slow corner before placement, the
-thinnest being acq_ctrl at +61.8 ps, and frame_sync missed by 13.9 ps on
-its `hd_in_valid` output, so `make synth-units` stopped before linking the
-block. Its link and timing steps, run by hand over the twelve netlists,
-met at +178.4 ps worst slack on 193,680 data endpoints. The block has
-1,709,841 cells, 169,879 flip-flops, 169 RAM macros and 250,541 um^2.
+budgets (`make synth-unit-<unit> ABC_AREA=1`), frame_sync on the design at
+commit e632357 and the other eleven, whose RTL is the same there, on
+15f6e2d. Each met 425 MHz at the slow corner before placement, the
+thinnest being frame_sync at +59.3 ps and acq_ctrl at +61.8 ps. `make
+synth-units` on e632357, with those unit runs, linked and timed the whole
+block and met at +178.4 ps worst slack on 193,741 data endpoints. The block
+has 1,707,769 cells, 169,940 flip-flops, 169 RAM macros and 250,342 um^2.
 
 The block is laid out in the 54 runs of `syn/pnr/runs.mk`. The port
 budgets changed in this release, so every run must be laid out again.
@@ -337,8 +337,8 @@ any other way fails the run. In short:
 - `.ci/run` limited to two cores took 88 minutes of wall time and 140
   minutes of processor time on an earlier design, against about an hour and
   120 minutes, and has not been run on two cores since.
-- `make synth-units` fails on frame_sync's output `hd_in_valid` (-13.9 ps
-  at commit 15f6e2d), and the whole block was linked and timed by hand.
+- The whole-block synthesis is timed before placement with ideal clocks,
+  and recovery and removal are timed only in the layout runs.
 - Every layout run must be laid out again with the current port budgets,
   and only `header_dec`, `mix_cmul`, `reset_sync` and `tim_mu` have met, so
   `make sta-block` cannot pass. The budgets are measured from the clock port,
