@@ -1828,12 +1828,11 @@ Test or target                              Result
                                             0.05, -0.9%) is confirmed by frame 1, but
                                             ``HDR_STATUS`` also shows the header 0x1c543,
                                             which was never sent
-``make header-error-rate``                  not measured on the current design. Its run on
-                                            two jobs was started after the trials and had
-                                            not ended when this table was written. On the
-                                            design before the settle wait on steering
-                                            clears, 26 failures in 3,293 headers in track,
-                                            0.79%, 95% upper bound 1.09%, against 1%
+``make header-error-rate``                  11 failures in 3,297 headers in track, 0.33%,
+                                            95% upper bound 0.55%, against 1%, on the
+                                            design at commit d3cc8c6 with ``LONG_JOBS=2``
+                                            (2,934 s), before the frame synchronizer's
+                                            header port register
 ``make probe-full-plan``                    0.970 engine outputs per busy clock, deepest
                                             input buffer 52 of 128 pairs, deepest symbol
                                             queue 22 of 128 pairs (both carrier 0), no

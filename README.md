@@ -224,7 +224,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make impl-loss` (`top_impl_loss_target_8psk_rms250`) | 8PSK, roll-off 0.35, 250 LSB rms: loss 0.26 dB (95% interval 0.21 to 0.31 dB, one sigma 0.025 dB), BER 1.32e-3 at Es/N0 14.78 dB, 1,464 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): loss 0.25 dB (95% interval 0.20 to 0.29 dB, one sigma 0.025 dB), BER 1.31e-3 at Es/N0 14.78 dB, 1,445 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make test-top TOP_TESTS="top_impl_loss_qpsk top_impl_loss_8psk top_impl_loss_qpsk_rolloff_0p05 top_impl_loss_8psk_rolloff_0p05"` | smoke check of `make test`, which does not measure the target: one seed each, failing only when the loss at the BER two standard deviations low exceeds 0.4 dB. QPSK at roll-off 0.35: loss -0.05 dB (79 errors in 83,968 bits, one sigma 0.09 dB); 8PSK at 0.35: 0.26 dB (130 errors in 98,304 bits, 0.10 dB); QPSK at 0.05: 0.12 dB (97 errors in 83,968 bits, 0.09 dB); 8PSK at 0.05: 0.38 dB (147 errors in 98,304 bits, 0.09 dB); all pass | no loss above 0.4 dB at two standard deviations low |
-| `make header-error-rate` | 11 failures in 3,294 headers, 0.33%, 95% upper bound 0.55%, on an earlier design (the test plan gives an older run, 26 in 3,293). A run on this release's design did not finish | at most 1% |
+| `make header-error-rate` | 11 failures in 3,297 headers, 0.33%, 95% upper bound 0.55%, on the design at commit d3cc8c6, before the frame synchronizer's header port register | at most 1% |
 | `make acq-trials` | 195 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), 97.5% (95% interval 94.3% to 99.2%): 96 of 100 at roll-off 0.05 (90.1% to 98.9%) and 99 of 100 at 0.35 (94.6% to 99.97%). Trials 0, 46 and 112 (roll-off 0.05, 21.8 to 50 Msym/s, offsets +7.3% to +10%) and 103 (roll-off 0.35, 28.9 Msym/s, -9.1%) show neither header and are confirmed from frame 2 on. Trial 180 (roll-off 0.05, 28.9 Msym/s, -0.9%) shows frame 0's header and is confirmed by frame 1, but `HDR_STATUS` also shows a header that was never sent (0x1c543), which is not delivered. 154 trials are confirmed by the second frame. Measured at `THRESH` 12 on the design at commit 15f6e2d with `LONG_JOBS=2` (2,517 s) | at least 190 |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s and `THRESH` 12: no detection (99,845 periods armed, 256 above half the threshold), no frame, so fewer than 0.5 false frames per hour at 50 Msym/s at the 95% bound (`doc/acquisition.rst`, section 5.3). Measured on the design at the start of this release, before its merges | no frame in the run |
 | `make cycle-slips` | 1,015,808 data symbols of 8PSK at 12 dB in 124 frames: no frame flagged with a slip, no rotated run, slip counter 0, 43,880 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design at commit 15f6e2d (999 s) | no uncorrected slip |
