@@ -290,10 +290,10 @@ any other way fails the run. In short:
   `top_multi_full_plan_thresh6` (long) have not been run on this design.
 - The first frame found in reacquire after an outage of about 1,000
   symbols with a timing move of about half a symbol on the return can
-  still be delivered wrong, in 5 of 60 seeds of
-  `top_loops_reacquire_timing_move_sweep` (long) and in the five seeds of
-  `top_loops_reacquire_timing_move_seeds`, three of them one whole symbol
-  late with no flag. While the carrier is absent its equalizer adapts by
+  still be delivered wrong, in 8 of 60 seeds of
+  `top_loops_reacquire_timing_move_sweep` (long) and in one of the five
+  seeds of `top_loops_reacquire_timing_move_seeds`, most with no lostlock
+  flag. Which seeds fail turns on the clock of the header result. While the carrier is absent its equalizer adapts by
   CMA on the noise and raises its taps, so the returning carrier leaves it
   at about twice its unit and its taps shift while the timing loop pulls
   the move in. No rule keeps such a frame from being delivered. With a
