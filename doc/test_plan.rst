@@ -1174,9 +1174,10 @@ Test                                           Result
 ``top_impair_reacquire_timing_jump``           pass, 36 s
 ``top_impair_reacquire_levels``                pass, 40 s
 ``top_loops_reacquire_timing_move``            pass, 30 s
-``top_loops_reacquire_timing_move_sweep``      fail, 193 s on four jobs. 5 of 60 runs deliver frame 6, the
-                                               first frame after the return, with 58 to 1,020 of 2,048
-                                               signs wrong (seeds 3802, 3815, 3825, 3845 and 3849)
+``top_loops_reacquire_timing_move_sweep``      fail, 344 s on three jobs, on commit e632357. 8 of 60 runs
+                                               deliver frame 6, the first frame after the return, with 9
+                                               to 1,043 of 2,048 signs wrong (seeds 3809, 3812, 3819,
+                                               3825, 3831, 3835, 3837 and 3840)
 ``top_header_status_reserved``                 pass, 10 s
 ``top_impair_clip_in_header_reacquire``        pass, 38 s. The clipped header fails in all 7 trials
 ``top_impair_clip_in_header_reacquire_sweep``  pass, 325 s on four jobs. The clipped header fails in all
@@ -1197,7 +1198,9 @@ Test                                            Result
 ==============================================  ============================================================
 ``top_loops_reacquire_timing_move_seeds``       fail, 131 s. All 5 seeds deliver frame 6 with 58 to 1,020 of
                                                 2,048 signs wrong. In seeds 3802, 3825 and 3849 its data is
-                                                one symbol late
+                                                one symbol late. On commit e632357, with the frame
+                                                synchronizer's header port register, only seed 3825 fails
+                                                (1,011 wrong, in ``.ci/run``)
 ``top_return_outage_probe`` (long)              fail, 930 s. The 24 two-carrier cases pass, and carrier 1
                                                 delivers the beats of its run alone in each. With carrier 0
                                                 alone, 4 of 24 fail: in three the first frame after the
