@@ -59,10 +59,11 @@ tree's precompiled headers and objects through ccache, so it compiles only
 the files its fault changes, and its run stops at the first failed check.
 
 A run of `.ci/run` on a clean clone with an empty HOME on this 8-core
-machine passed in 1,303 s (22 minutes) of wall time and 135 minutes of
-processor time (7,659 s user, 443 s system): packages and Python 17 s,
-lint and elaboration 29 s, unit builds 157 s, tests and coverage 931 s,
-the planted faults 928 s beside them and the proofs 169 s. The run limited
+machine, beside a layout run, passed in 2,272 s (38 minutes) of wall time
+and 187 minutes of processor time (10,893 s user, 336 s system): packages
+and Python 18 s, lint and elaboration 32 s, unit builds 264 s, tests and
+coverage 1,212 s, the planted faults 774 s beside them and the proofs
+746 s. The run limited
 to two cores (`taskset -c 0,1`) took 88 minutes on an earlier design and
 has not been repeated. Verilator 5.052, Yosys
 with `read_slang`, slang, SymbiYosys, eqy, ccache and Python 3 with galois,
@@ -75,9 +76,9 @@ NumPy and SciPy are required. The make targets are listed in the following table
 | `make test` | every unit testbench, the model self-tests, then the top-level suite |
 | `make unit-<name>` | one unit testbench (`mixer`, `cic`, `filter`, ...) |
 | `make test-top` | the top-level suite, longest tests first and `TOP_JOBS` (2) at a time (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 169 s in the `.ci/run` on a clean clone | all pass |
-| `make coverage` | 99.2% of RTL lines (5,774 of 5,823) and 98.3% of branches (2,618 of 2,662) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on its own copy of the tree, and the equivalence proof of a row that no test can kill |
+| `make formal` | the SymbiYosys proofs of `doc/verification.rst` |
+| `make coverage` | line, branch and cover-point coverage of the unit testbenches and the cover points of the top-level run, against 90% and every cover point reached or listed |
 | `make synth` | every unit synthesized on its own, then the block linked from the unit netlists and a mapped top level, area per unit and slow-corner timing of the whole block (`make synth-units`) |
 | `make synth-unit-<unit>` | one unit (`regfile`, `mixer_bank`, `cic_bank`, ...) as the top, flattened, with the same config and SDC, its area and slow-corner timing |
 | `make pnr` | every layout run of `syn/pnr/runs.mk` through the OpenROAD flow, then `make pnr-report` (`doc/implementation.rst`, section 3) |
@@ -216,7 +217,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make lint` | Verilator `-Wall` and slang clean, waivers in `rtl/lint_waivers.vlt` with reasons, none inline | clean |
 | `make elab` | no latch, loop, undriven or multiply driven net | clean |
 | `make unit` | 12 unit testbenches, 0 failed checks, no case listed as a known issue (`.ci/run` on a clean clone) | all pass |
-| `make test-top` | 110 top-level tests with `make test-top TOP_JOBS=7` on the current design: 108 passed, 2 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`) | all pass |
+| `make test-top` | 118 top-level tests in the `.ci/run` on a clean clone of the merged design: 113 passed, 5 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`, `top_coast_same_length`, `top_eq_shift_near_header`, `top_loops_reacquire_timing_move_seeds`) | all pass |
 | `make impl-loss` (`top_impl_loss_target_qpsk`) | QPSK, roll-off 0.35, 500 LSB rms: loss 0.17 dB (95% interval 0.12 to 0.21 dB, one sigma 0.024 dB), BER 1.21e-3 at Es/N0 9.80 dB, 1,313 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_8psk`) | 8PSK, roll-off 0.35, 500 LSB rms: loss 0.26 dB (95% interval 0.21 to 0.31 dB, one sigma 0.025 dB), BER 1.32e-3 at Es/N0 14.78 dB, 1,460 errors in 1,102,848 bits (359 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make impl-loss` (`top_impl_loss_target_qpsk_rolloff_0p05`) | QPSK, roll-off 0.05, 500 LSB rms: loss 0.17 dB (95% interval 0.12 to 0.22 dB, one sigma 0.024 dB), BER 1.22e-3 at Es/N0 9.80 dB, 1,320 errors in 1,081,344 bits (528 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
@@ -237,10 +238,10 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters; the search filter at roll-off 0.05 within 0.045 of the RRC of roll-off 0.35 (570,223 checks) | no switch bubble |
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s; with fifteen carriers searching noise at `THRESH` 0 beside one streaming carrier, 31.1 for the streaming carrier (379 detections on carrier 0) | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 351 s in the `.ci/run` on two cores, and in 754 s beside other runs with the issue checker's correction | all pass |
-| `make coverage` | 99.2% of RTL lines (5,705 of 5,752) and 98.5% of branches (2,591 of 2,631) of the unit testbenches, 706 lines of constant tables excluded with reasons; 98 of 99 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on two cores) | 90%, every cover point reached or listed |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 746 s in the `.ci/run` on a clean clone | all pass |
+| `make coverage` | 99.2% of RTL lines (5,954 of 6,005) and 98.3% of branches (2,674 of 2,719) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
-| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on two cores, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
+| `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth-unit-<unit> ABC_AREA=1`, `make synth-units` | slow corner before placement with the current port budgets: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, carrier_rec +276.8, demapper +468.7 and out_buf +322.8 worst slack on commit 15f6e2d, frame_sync +59.3 on e632357 (-13.9 on 15f6e2d before its header output was registered); `make synth-units` on e632357 with those unit runs: the whole block met at +178.4 ps on 193,741 data endpoints, 1,707,769 cells (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
 | `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, and `reset_sync` and `tim_mu` on an earlier design with the same RTL; the other 50 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
 
