@@ -198,9 +198,8 @@ carrier next to one 20 dB stronger are handled. Sixteen carriers run at once
 with every carrier's stream identical to its stream alone
 (`top_multi_isolation`), under restarts, output stalls and a carrier held
 outside the plan, and in the full 16-carrier plan near 400 MS/s
-(`top_multi_full_plan`). The implementation-loss target is missed by 8PSK
-below the nominal input level, and a stream with long frames at `THRESH` 0
-is not confirmed, as listed under Known issues.
+(`top_multi_full_plan`). A stream with long frames at `THRESH` 0 is not
+confirmed, as listed under Known issues.
 
 ## Results
 
