@@ -8,6 +8,7 @@
 #include <climits>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 #include "bench.h"
@@ -391,6 +392,56 @@ void StateTrace::operator()(uint32_t state) {
   if (state != last) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
   last = state;
   if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+}
+
+// ----------------------------------------------------------------------------
+// Results of child runs as text
+// ----------------------------------------------------------------------------
+std::string result_text(const Bench &bench, const std::vector<std::string> &problems,
+                        const std::vector<std::string> &records, const std::vector<Beat> &beats) {
+  std::string text = std::to_string(bench.errors() + int(problems.size())) + "\t" +
+                     (bench.errors() ? bench.first_error() : problems.empty() ? "" : problems.front()) + "\n";
+  for (const std::string &r : records) text += r + "\n";
+  for (const Beat &b : beats)
+    text += format("B %d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle, (unsigned long long)b.data, b.user,
+                   int(b.last));
+  return text;
+}
+
+std::string read_result(const ChildResult &child, const std::function<std::string(const std::string &)> &record,
+                        std::vector<Beat> *beats, std::string *failure) {
+  failure->clear();
+  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
+  const size_t tab = child.result.find('\t'), end = child.result.find('\n');
+  if (tab == std::string::npos || end == std::string::npos) return "child run returned no result";
+  if (std::atoi(child.result.substr(0, tab).c_str()) != 0)
+    *failure = child.result.substr(0, tab) + " errors, first: " + child.result.substr(tab + 1, end - tab - 1);
+
+  size_t at = end + 1;
+  while (at < child.result.size()) {
+    size_t next = child.result.find('\n', at);
+    if (next == std::string::npos) next = child.result.size();
+    const std::string line = child.result.substr(at, next - at);
+    at = next + 1;
+    if (line.rfind("B ", 0) != 0) {
+      const std::string problem = record(line);
+      if (!problem.empty()) return problem;
+      continue;
+    }
+    Beat b;
+    unsigned long long cycle = 0, data = 0;
+    unsigned user = 0;
+    int last = 0;
+    if (std::sscanf(line.c_str(), "B %d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
+      return "unparsed beat line from a child run";
+    b.cycle = cycle;
+    b.data = data;
+    b.user = user;
+    b.last = last != 0;
+    beats->push_back(b);
+  }
+  if (!child.ok && failure->empty()) *failure = "child run failed";
+  return "";
 }
 
 }  // namespace tb

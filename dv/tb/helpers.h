@@ -169,4 +169,20 @@ struct StateTrace {
   void operator()(uint32_t state);
 };
 
+// ----------------------------------------------------------------------------
+// Results of child runs as text
+// ----------------------------------------------------------------------------
+// A head line holds the count of bench errors and problems with the first of
+// them. The caller's records follow, one a line, then one "B" line a beat.
+std::string result_text(const Bench &bench, const std::vector<std::string> &problems,
+                        const std::vector<std::string> &records, const std::vector<Beat> &beats);
+
+// Reads a result back. Beat lines are added to beats and every other line
+// goes to record, which returns why it cannot read the line, or nothing.
+// Returns the child's FAIL text, a missing head or the first unread line.
+// Otherwise returns nothing and sets failure to the child's failure, empty
+// when it passed.
+std::string read_result(const ChildResult &child, const std::function<std::string(const std::string &)> &record,
+                        std::vector<Beat> *beats, std::string *failure);
+
 }  // namespace tb

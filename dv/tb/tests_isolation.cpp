@@ -4,7 +4,6 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <functional>
 #include <string>
 #include <vector>
@@ -168,49 +167,24 @@ struct IsolationRun {
 };
 
 std::string pack_run(const Bench &bench, const IsolationRun &run) {
-  std::string text = std::to_string(bench.errors()) + "\t" + bench.first_error() + "\n";
-  text += format("C %ld %ld %ld %ld %ld\n", run.header_fail, run.overflow, run.neighbour_overflow, run.state, run.frames);
-  for (const Beat &b : run.beats)
-    text += format("B %d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle, (unsigned long long)b.data, b.user,
-                   int(b.last));
-  return text;
+  const std::string counters =
+      format("C %ld %ld %ld %ld %ld", run.header_fail, run.overflow, run.neighbour_overflow, run.state, run.frames);
+  return result_text(bench, {}, {counters}, run.beats);
 }
 
 // returns the child's failure, empty when it passed
 std::string unpack_run(const ChildResult &child, IsolationRun *run) {
-  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
-  const size_t tab = child.result.find('\t'), end = child.result.find('\n');
-  if (tab == std::string::npos || end == std::string::npos) return "child run returned no result";
-  std::string failure;
-  if (std::atoi(child.result.substr(0, tab).c_str()) != 0)
-    failure = child.result.substr(0, tab) + " errors, first: " + child.result.substr(tab + 1, end - tab - 1);
   bool counters = false;
-  size_t at = end + 1;
-  while (at < child.result.size()) {
-    size_t next = child.result.find('\n', at);
-    if (next == std::string::npos) next = child.result.size();
-    const char *line = child.result.c_str() + at;
-    if (line[0] == 'C') {
-      counters = std::sscanf(line, "C %ld %ld %ld %ld %ld", &run->header_fail, &run->overflow, &run->neighbour_overflow,
-                             &run->state, &run->frames) == 5;
-      if (!counters) return "unparsed counter line from a child run";
-    } else {
-      Beat b;
-      unsigned long long cycle = 0, data = 0;
-      unsigned user = 0;
-      int last = 0;
-      if (std::sscanf(line, "B %d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
-        return "unparsed beat line from a child run";
-      b.cycle = cycle;
-      b.data = data;
-      b.user = user;
-      b.last = last != 0;
-      run->beats.push_back(b);
-    }
-    at = next + 1;
-  }
+  auto record = [&](const std::string &line) -> std::string {
+    counters = line.rfind("C ", 0) == 0 &&
+               std::sscanf(line.c_str(), "C %ld %ld %ld %ld %ld", &run->header_fail, &run->overflow,
+                           &run->neighbour_overflow, &run->state, &run->frames) == 5;
+    return counters ? "" : "unparsed counter line from a child run";
+  };
+  std::string failure;
+  const std::string unread = read_result(child, record, &run->beats, &failure);
+  if (!unread.empty()) return unread;
   if (!counters) return "child run returned no counters";
-  if (!child.ok && failure.empty()) failure = "child run failed";
   return failure;
 }
 

@@ -6,7 +6,6 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <functional>
 #include <random>
 #include <string>
@@ -254,68 +253,50 @@ const char *counter_name(int index) {
 }
 
 std::string pack_result(const Bench &bench, const RunResult &run, const std::vector<int> &carriers) {
-  std::string text = std::to_string(bench.errors() + int(run.problems.size())) + "\t" +
-                     (bench.errors() ? bench.first_error() : run.problems.empty() ? "" : run.problems.front()) + "\n";
-  for (const std::string &p : run.problems) text += "P " + p + "\n";
-  text += format("F %d\n", run.odd_frames);
+  std::vector<std::string> records;
+  for (const std::string &p : run.problems) records.push_back("P " + p);
+  records.push_back(format("F %d", run.odd_frames));
+  std::vector<Beat> beats;
   for (int k : carriers) {
-    text += format("C %d", k);
-    for (uint32_t v : run.counters[k]) text += format(" %u", v);
-    text += "\n";
-    for (const Beat &b : run.beats[k])
-      text += format("B %d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle, (unsigned long long)b.data, b.user,
-                     int(b.last));
+    std::string counters = format("C %d", k);
+    for (uint32_t v : run.counters[k]) counters += format(" %u", v);
+    records.push_back(counters);
+    beats.insert(beats.end(), run.beats[k].begin(), run.beats[k].end());
   }
-  return text;
+  return result_text(bench, run.problems, records, beats);
 }
 
 // returns the child's failure, empty when it passed
 std::string unpack_result(const ChildResult &child, RunResult *run) {
-  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
-  const size_t tab = child.result.find('\t'), end = child.result.find('\n');
-  if (tab == std::string::npos || end == std::string::npos) return "child run returned no result";
-  std::string failure;
-  if (std::atoi(child.result.substr(0, tab).c_str()) != 0)
-    failure = child.result.substr(0, tab) + " errors, first: " + child.result.substr(tab + 1, end - tab - 1);
   bool frames_line = false;
-  size_t at = end + 1;
-  while (at < child.result.size()) {
-    size_t next = child.result.find('\n', at);
-    if (next == std::string::npos) next = child.result.size();
-    const std::string line = child.result.substr(at, next - at);
-    at = next + 1;
+  auto record = [&](const std::string &line) -> std::string {
     if (line.rfind("P ", 0) == 0) {
       run->problems.push_back(line.substr(2));
-    } else if (line.rfind("F ", 0) == 0) {
-      frames_line = std::sscanf(line.c_str(), "F %d", &run->odd_frames) == 1;
-    } else if (line.rfind("C ", 0) == 0) {
-      int k = 0, used = 0;
-      if (std::sscanf(line.c_str(), "C %d%n", &k, &used) != 1 || k < 0 || k >= kCarriers)
-        return "unparsed counter line from a child run";
-      const char *p = line.c_str() + used;
-      for (int i = 0; i <= kCounterCount; ++i) {
-        unsigned value = 0;
-        int more = 0;
-        if (std::sscanf(p, " %u%n", &value, &more) != 1) return "unparsed counter line from a child run";
-        run->counters[k][size_t(i)] = value;
-        p += more;
-      }
-    } else {
-      Beat b;
-      unsigned long long cycle = 0, data = 0;
-      unsigned user = 0;
-      int last = 0;
-      if (std::sscanf(line.c_str(), "B %d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
-        return "unparsed beat line from a child run";
-      b.cycle = cycle;
-      b.data = data;
-      b.user = user;
-      b.last = last != 0;
-      run->beats[b.dest & (kCarriers - 1)].push_back(b);
+      return "";
     }
-  }
+    if (line.rfind("F ", 0) == 0) {
+      frames_line = std::sscanf(line.c_str(), "F %d", &run->odd_frames) == 1;
+      return "";
+    }
+    int k = 0, used = 0;
+    if (line.rfind("C ", 0) != 0 || std::sscanf(line.c_str(), "C %d%n", &k, &used) != 1 || k < 0 || k >= kCarriers)
+      return "unparsed counter line from a child run";
+    const char *p = line.c_str() + used;
+    for (int i = 0; i <= kCounterCount; ++i) {
+      unsigned value = 0;
+      int more = 0;
+      if (std::sscanf(p, " %u%n", &value, &more) != 1) return "unparsed counter line from a child run";
+      run->counters[k][size_t(i)] = value;
+      p += more;
+    }
+    return "";
+  };
+  std::string failure;
+  std::vector<Beat> beats;
+  const std::string unread = read_result(child, record, &beats, &failure);
+  if (!unread.empty()) return unread;
+  for (const Beat &b : beats) run->beats[b.dest & (kCarriers - 1)].push_back(b);
   if (!frames_line) return "child run returned no frame count";
-  if (!child.ok && failure.empty()) failure = "child run failed";
   return failure;
 }
 
