@@ -10,6 +10,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <random>
 
 #include "bench.h"
 #include "link.h"
@@ -442,6 +443,79 @@ std::string read_result(const ChildResult &child, const std::function<std::strin
   }
   if (!child.ok && failure->empty()) *failure = "child run failed";
   return "";
+}
+
+// ----------------------------------------------------------------------------
+// Channel with a moving ray
+// ----------------------------------------------------------------------------
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+constexpr double kRayRate = 50e6;
+constexpr double kRayFrequency = 31.25e6;
+constexpr double kRayOffset = 0.001;       // share of the symbol rate
+constexpr double kRayPositionStep = 0.25;  // symbols
+constexpr double kRayRms = 500;            // LSB, the whole ray
+
+// phase added to a source when it returns from its first absence
+double return_phase(uint64_t seed) {
+  std::mt19937_64 rng(seed * 104729 + 3);
+  return std::uniform_real_distribution<double>(0, 2 * kPi)(rng);
+}
+
+// symbols at which source j of a segment comes on and the one it replaces goes off
+double on_symbol(const RayMove &move, int segment, int j) {
+  return double(move.start) + double(move.step) * (segment * kRaySources + j);
+}
+
+double off_symbol(const RayMove &move, int segment, int j) {
+  return on_symbol(move, segment, j) + 0.5 * double(move.step);
+}
+
+}  // namespace
+
+sir::CarrierParams ray_plan(int frames) { return qpsk_stream(frames, kRayRate, kRayFrequency, kRayOffset, 0, 1); }
+
+sir::ChannelParams ray_channel(int frames, const RayMove &later, const RayMove &earlier, double ppm, uint64_t seed) {
+  const double phase = 0.4 + 0.23 * double(seed % 11);
+  sir::CarrierParams base = qpsk_stream(frames, kRayRate, kRayFrequency, kRayOffset, phase, seed);
+  base.clock_ppm = ppm;
+  const double jump = return_phase(seed);
+  constexpr double kForever = 1.0;  // seconds, past every run
+
+  // A source that comes on takes the return phase, so one that is on from
+  // the start is given it ahead.
+  sir::ChannelParams params;
+  auto add = [&](double delay, double on, double off) {
+    sir::CarrierParams c = base;
+    c.timing_offset = delay;
+    if (on < 0)
+      c.phase = phase + jump;
+    else
+      c.absent.push_back({0, symbol_seconds(base, on)});
+    if (off >= 0) c.absent.push_back({symbol_seconds(base, off), kForever});
+    params.carriers.push_back(c);
+  };
+  const int last = kRayPositions - 1;
+  for (int p = 0; p < kRayPositions; ++p)
+    for (int j = 0; j < kRaySources; ++j) {
+      const double on = p == 0 ? -1 : on_symbol(later, p - 1, j);
+      const double off = p < last ? off_symbol(later, p, j) : off_symbol(earlier, 0, j);
+      add(kRayPositionStep * p, on, off);
+    }
+  for (int p = last - 1; p >= 0; --p)
+    for (int j = 0; j < kRaySources; ++j) {
+      const int segment = last - 1 - p;
+      add(kRayPositionStep * p, on_symbol(earlier, segment, j), p > 0 ? off_symbol(earlier, segment + 1, j) : -1);
+    }
+
+  // The noise and the level are set per source, as if the sources were
+  // independent carriers. The whole ray adds kRaySources sources in amplitude.
+  params.esn0_db = kRayEsN0 - 20 * std::log10(double(kRaySources));
+  const double noise_factor = sir::kSampleRate / kRayRate / std::pow(10.0, params.esn0_db / 10);
+  params.total_rms = kRayRms / kRaySources * std::sqrt(double(params.carriers.size()) + noise_factor);
+  params.seed = seed + 1;
+  return params;
 }
 
 }  // namespace tb

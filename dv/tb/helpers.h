@@ -185,4 +185,31 @@ std::string result_text(const Bench &bench, const std::vector<std::string> &prob
 std::string read_result(const ChildResult &child, const std::function<std::string(const std::string &)> &record,
                         std::vector<Beat> *beats, std::string *failure);
 
+// ----------------------------------------------------------------------------
+// Channel with a moving ray
+// ----------------------------------------------------------------------------
+// The channel model has a static echo only. The ray is therefore made of
+// sources with the same seed, hence the same symbols, at delays a quarter
+// symbol apart, each switched on or off once. A move takes the ray one symbol
+// later or earlier in four segments, and in each segment the kRaySources
+// sources of the next delay come on and those of the last one go off, one
+// every half step. Neighbouring delays are in phase, so the ray never has a
+// spectral null.
+constexpr int kRaySources = 4;    // sources that make up one position of the ray
+constexpr int kRayPositions = 5;  // ray delays 0, 1/4, 1/2, 3/4 and 1 symbol
+constexpr double kRayEsN0 = 16;   // dB, the whole ray
+
+struct RayMove {
+  long start = 0;  // symbol of the carrier at the first step
+  long step = 0;   // symbols between two sources of one delay
+};
+
+// Numbered QPSK frames at 50 Msym/s and 31.25 MHz, 0.1% of the symbol rate
+// off, with phase 0 and seed 1, for the symbol positions of a plan
+sir::CarrierParams ray_plan(int frames);
+
+// The ray of those frames with the symbols and phase of seed, 500 LSB rms,
+// moved later and back, with the symbol clock off by ppm
+sir::ChannelParams ray_channel(int frames, const RayMove &later, const RayMove &earlier, double ppm, uint64_t seed);
+
 }  // namespace tb

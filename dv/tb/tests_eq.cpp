@@ -2,10 +2,8 @@
 // tests_eq.cpp : equalizer tap shifts in track
 // ============================================================================
 #include <algorithm>
-#include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <random>
 #include <string>
 #include <vector>
 
@@ -27,99 +25,25 @@ using sir::CarrierParams;
 using sir::ChannelParams;
 using sir::FrameRecord;
 
-constexpr double kPi = 3.14159265358979323846;
-constexpr double kRate = 50e6;
-constexpr double kFrequency = 31.25e6;
-constexpr double kOffset = 0.001;       // share of the symbol rate
 constexpr int kFrameLength = sir::kSofLen + sir::kHdrLen + sir::kBlockLen;
-constexpr int kSubRays = 4;             // sources that make up one position of the ray
-constexpr int kPositions = 5;           // ray delays 0, 1/4, 1/2, 3/4 and 1 symbol
-constexpr double kPositionStep = 0.25;  // symbols
-constexpr double kRayRms = 500;         // LSB, the whole ray
-constexpr double kEsN0 = 16;            // dB, the whole ray
-constexpr double kBoundEsN0 = 9.80;     // QPSK at BER 1e-3
-constexpr int kEqLms = 7;               // LMS step 2^-7
-constexpr uint64_t kMainPoll = 64;      // clocks between EQ_MAIN snapshots
+constexpr double kBoundEsN0 = 9.80;         // QPSK at BER 1e-3
+constexpr int kEqLms = 7;                   // LMS step 2^-7
+constexpr uint64_t kMainPoll = 64;          // clocks between EQ_MAIN snapshots
 constexpr int kCentreTap = 3;
 constexpr uint32_t kEqRangeOffset = 0x05C;  // carrier page, RO
 
 // ----------------------------------------------------------------------------
-// Channel with a moving ray
+// Moves of the ray
 // ----------------------------------------------------------------------------
-// The channel model has a static echo only. The ray is therefore made of
-// sources with the same seed, hence the same symbols, at delays a quarter
-// symbol apart, each switched on or off once. A move takes the ray one symbol
-// later or earlier in four segments, and in each segment the kSubRays sources
-// of the next delay come on and those of the last one go off, one every half
-// step. Neighbouring delays are in phase, so the ray never has a spectral
-// null. The LMS step is raised to 2^-7 so that the equalizer follows a move
-// well ahead of the timing loop and takes up the symbol of delay itself.
-struct Move {
-  long start = 0;  // symbol of the carrier at the first step
-  long step = 0;   // symbols between two sources of one delay
-};
-
+// The LMS step is raised to 2^-7 so that the equalizer follows a move of the
+// ray well ahead of the timing loop and takes up the symbol of delay itself.
 struct ShiftPlan {
   int frames = 7;
-  Move later;    // the ray one symbol later
-  Move earlier;  // and back
+  RayMove later;    // the ray one symbol later
+  RayMove earlier;  // and back
   std::vector<int> header_frames;  // frames whose header sees a shift requested
   uint64_t seed = 1;
 };
-
-// phase added to a source when it returns from its first absence
-double return_phase(uint64_t seed) {
-  std::mt19937_64 rng(seed * 104729 + 3);
-  return std::uniform_real_distribution<double>(0, 2 * kPi)(rng);
-}
-
-// symbols at which source j of a segment comes on and the one it replaces goes off
-double on_symbol(const Move &move, int segment, int j) {
-  return double(move.start) + double(move.step) * (segment * kSubRays + j);
-}
-
-double off_symbol(const Move &move, int segment, int j) { return on_symbol(move, segment, j) + 0.5 * double(move.step); }
-
-ChannelParams shift_channel(const ShiftPlan &plan) {
-  const double phase = 0.4 + 0.23 * double(plan.seed % 11);
-  const CarrierParams base = qpsk_stream(plan.frames, kRate, kFrequency, kOffset, phase, plan.seed);
-  const double jump = return_phase(plan.seed);
-  constexpr double kForever = 1.0;  // seconds, past every run
-
-  // A source that comes on takes the return phase, so one that is on from
-  // the start is given it ahead.
-  ChannelParams params;
-  auto add = [&](double delay, double on, double off) {
-    CarrierParams c = base;
-    c.timing_offset = delay;
-    if (on < 0)
-      c.phase = phase + jump;
-    else
-      c.absent.push_back({0, symbol_seconds(base, on)});
-    if (off >= 0) c.absent.push_back({symbol_seconds(base, off), kForever});
-    params.carriers.push_back(c);
-  };
-  const int last = kPositions - 1;
-  for (int p = 0; p < kPositions; ++p)
-    for (int j = 0; j < kSubRays; ++j) {
-      const double on = p == 0 ? -1 : on_symbol(plan.later, p - 1, j);
-      const double off = p < last ? off_symbol(plan.later, p, j) : off_symbol(plan.earlier, 0, j);
-      add(kPositionStep * p, on, off);
-    }
-  for (int p = last - 1; p >= 0; --p)
-    for (int j = 0; j < kSubRays; ++j) {
-      const int segment = last - 1 - p;
-      add(kPositionStep * p, on_symbol(plan.earlier, segment, j), p > 0 ? off_symbol(plan.earlier, segment + 1, j) : -1);
-    }
-
-  // The noise and the level are set per source, as if the sources were
-  // independent carriers. The whole ray adds kSubRays sources in amplitude.
-  params.esn0_db = kEsN0 - 20 * std::log10(double(kSubRays));
-  const double noise_factor = sir::kSampleRate / kRate / std::pow(10.0, params.esn0_db / 10);
-  params.total_rms = kRayRms / kSubRays * std::sqrt(double(params.carriers.size()) + noise_factor);
-  params.seed = plan.seed + 1;
-  return params;
-}
 
 // ----------------------------------------------------------------------------
 // Main tap log
@@ -175,7 +99,7 @@ void print_changes(const std::vector<MainRead> &log, const CarrierParams &c) {
 // Run and checks
 // ----------------------------------------------------------------------------
 void run_shift(const std::string &name, const ShiftPlan &plan) {
-  ChannelParams params = shift_channel(plan);
+  ChannelParams params = ray_channel(plan.frames, plan.later, plan.earlier, 0, plan.seed);
   sir::Channel channel(params);
   const CarrierParams &c = params.carriers[0];
   const uint64_t clocks = symbol_clock(c, double(frame_start(c, plan.frames))) + 20000;
@@ -186,7 +110,7 @@ void run_shift(const std::string &name, const ShiftPlan &plan) {
   settings.eq_lms = kEqLms;
   bring_up(bench, settings);
 
-  const long move_symbols = long(kPositions - 1) * kSubRays;
+  const long move_symbols = long(kRayPositions - 1) * kRaySources;
   const uint64_t later_start = symbol_clock(c, double(plan.later.start));
   const uint64_t earlier_start = symbol_clock(c, double(plan.earlier.start));
   std::printf("  moves from clock %llu and %llu, %ld symbols each\n", (unsigned long long)later_start,
@@ -252,7 +176,7 @@ void run_shift(const std::string &name, const ShiftPlan &plan) {
   // every frame from the third on, aligned and within the bound
   std::vector<FrameRecord> sent;
   size_t finished_frames = 0;
-  const double margin = latency_symbols(kRate);
+  const double margin = latency_symbols(c.symbol_rate);
   for (const FrameRecord &r : channel.carrier(0).frames()) {
     sent.push_back(r);
     if (double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + margin < channel.carrier(0).symbol_time())
@@ -262,7 +186,7 @@ void run_shift(const std::string &name, const ShiftPlan &plan) {
   o.required = finished_frames;
   const CarrierResult r = board.check_carrier(0, sent, o);
   std::printf("  %zu frames finished, Es/N0 %.2f dB of the ray on the air, bound at %.2f dB less %.1f dB, %d misaligned\n",
-              finished_frames, kEsN0, kBoundEsN0, kLinkLoss, r.misaligned);
+              finished_frames, kRayEsN0, kBoundEsN0, kLinkLoss, r.misaligned);
   for (int n : plan.header_frames) {
     const OutFrame *out = nullptr;
     for (const OutFrame &f : board.frames(0))
@@ -281,11 +205,9 @@ void run_shift(const std::string &name, const ShiftPlan &plan) {
 // ----------------------------------------------------------------------------
 // Tests
 // ----------------------------------------------------------------------------
-CarrierParams plan_carrier(int frames) { return qpsk_stream(frames, kRate, kFrequency, kOffset, 0, 1); }
-
 Register drift("top_eq_shift_drift", [] {
   ShiftPlan plan;
-  const CarrierParams c = plan_carrier(plan.frames);
+  const CarrierParams c = ray_plan(plan.frames);
   plan.later = {data_start(c, 3) + 100, 25};
   plan.earlier = {data_start(c, 5) + 100, 25};
   plan.seed = 2301;
@@ -298,7 +220,7 @@ Register drift("top_eq_shift_drift", [] {
 // that symbol inside the frame's header, which then failed to decode.
 Register in_header("top_eq_shift_in_header", [] {
   ShiftPlan plan;
-  const CarrierParams c = plan_carrier(plan.frames);
+  const CarrierParams c = ray_plan(plan.frames);
   plan.later = {frame_start(c, 3) + 50 - 445, 25};
   plan.earlier = {frame_start(c, 5) + 50 - 420, 25};
   plan.header_frames = {3, 5};

@@ -322,40 +322,25 @@ Register return_probe(
 // ----------------------------------------------------------------------------
 // Tap shifts near a header
 // ----------------------------------------------------------------------------
-// The moving ray of top_eq_shift_drift, copied: the ray is made of sources
-// with the same symbols at delays a quarter symbol apart, each switched on or
-// off once, and a move takes it one symbol later or earlier in four segments.
-// The symbol clock is also off by 100 to 300 ppm either way. The moves start
-// so that the shift they ask for falls about 48 symbols before to 48 symbols
-// after header symbol 0 of frames 3 and 5, one placement per run. Every
-// header that the model decodes is delivered, and every delivered frame is
-// right, except where EQ_RANGE counts a shift past the range.
-constexpr double kPi = 3.14159265358979323846;
-constexpr double kShiftRate = 50e6;
-constexpr double kShiftOffset = 0.001;          // share of the symbol rate
+// The moving ray of top_eq_shift_drift, with the symbol clock off by 100 to
+// 300 ppm either way. The moves start so that the shift they ask for falls
+// about 48 symbols before to 48 symbols after header symbol 0 of frames 3 and
+// 5, one placement per run. Every header that the model decodes is delivered,
+// and every delivered frame is right, except where EQ_RANGE counts a shift
+// past the range.
 constexpr int kShiftFrames = 7;
-constexpr int kSubRays = 4;                     // sources that make up one position of the ray
-constexpr int kPositions = 5;                   // ray delays 0, 1/4, 1/2, 3/4 and 1 symbol
-constexpr double kPositionStep = 0.25;          // symbols
-constexpr double kRayRms = 500;                 // LSB, the whole ray
-constexpr double kRayEsN0 = 16;                 // dB, the whole ray
-constexpr double kBoundEsN0 = 9.80;             // QPSK at BER 1e-3
-constexpr int kEqLms = 7;                       // LMS step 2^-7
-constexpr long kLaterLead = 445 - 18;           // move start ahead of header symbol 0, later move
-constexpr long kEarlierLead = 420 - 18;         // and back
-constexpr long kMoveWindow = 1000;              // symbols from a move's start that hold its shift
-constexpr int kFirstChecked = 3;                // first frame that must be delivered
-constexpr uint64_t kMainPoll = 32;              // clocks between EQ_MAIN reads
-constexpr uint32_t kEqRangeOffset = 0x05C;      // carrier page, RO
+constexpr double kBoundEsN0 = 9.80;         // QPSK at BER 1e-3
+constexpr int kEqLms = 7;                   // LMS step 2^-7
+constexpr long kLaterLead = 445 - 18;       // move start ahead of header symbol 0, later move
+constexpr long kEarlierLead = 420 - 18;     // and back
+constexpr long kMoveWindow = 1000;          // symbols from a move's start that hold its shift
+constexpr int kFirstChecked = 3;            // first frame that must be delivered
+constexpr uint64_t kMainPoll = 32;          // clocks between EQ_MAIN reads
+constexpr uint32_t kEqRangeOffset = 0x05C;  // carrier page, RO
 
 struct RangeRead {
   uint64_t clock = 0;
   int frame = 0;  // on the air at the read
-};
-
-struct Move {
-  long start = 0;  // symbol of the carrier at the first step
-  long step = 0;   // symbols between two sources of one delay
 };
 
 struct NearCase {
@@ -368,62 +353,13 @@ std::string describe(const NearCase &k) {
   return format("placement %+ld symbols, %+.0f ppm, seed %llu", k.placement, k.ppm, (unsigned long long)k.seed);
 }
 
-double return_phase(uint64_t seed) {
-  std::mt19937_64 rng(seed * 104729 + 3);
-  return std::uniform_real_distribution<double>(0, 2 * kPi)(rng);
-}
-
-double on_symbol(const Move &move, int segment, int j) {
-  return double(move.start) + double(move.step) * (segment * kSubRays + j);
-}
-
-double off_symbol(const Move &move, int segment, int j) { return on_symbol(move, segment, j) + 0.5 * double(move.step); }
-
-ChannelParams ray_channel(const Move &later, const Move &earlier, double ppm, uint64_t seed) {
-  const double phase = 0.4 + 0.23 * double(seed % 11);
-  CarrierParams base = qpsk_stream(kShiftFrames, kShiftRate, kFrequency, kShiftOffset, phase, seed);
-  base.clock_ppm = ppm;
-  const double jump = return_phase(seed);
-  constexpr double kForever = 1.0;  // seconds, past every run
-
-  ChannelParams params;
-  auto add = [&](double delay, double on, double off) {
-    CarrierParams c = base;
-    c.timing_offset = delay;
-    if (on < 0)
-      c.phase = phase + jump;
-    else
-      c.absent.push_back({0, symbol_seconds(base, on)});
-    if (off >= 0) c.absent.push_back({symbol_seconds(base, off), kForever});
-    params.carriers.push_back(c);
-  };
-  const int last = kPositions - 1;
-  for (int p = 0; p < kPositions; ++p)
-    for (int j = 0; j < kSubRays; ++j) {
-      const double on = p == 0 ? -1 : on_symbol(later, p - 1, j);
-      const double off = p < last ? off_symbol(later, p, j) : off_symbol(earlier, 0, j);
-      add(kPositionStep * p, on, off);
-    }
-  for (int p = last - 1; p >= 0; --p)
-    for (int j = 0; j < kSubRays; ++j) {
-      const int segment = last - 1 - p;
-      add(kPositionStep * p, on_symbol(earlier, segment, j), p > 0 ? off_symbol(earlier, segment + 1, j) : -1);
-    }
-
-  params.esn0_db = kRayEsN0 - 20 * std::log10(double(kSubRays));
-  const double noise_factor = sir::kSampleRate / kShiftRate / std::pow(10.0, params.esn0_db / 10);
-  params.total_rms = kRayRms / kSubRays * std::sqrt(double(params.carriers.size()) + noise_factor);
-  params.seed = seed + 1;
-  return params;
-}
-
 std::string near_run(const NearCase &k) {
-  const CarrierParams plan = qpsk_stream(kShiftFrames, kShiftRate, kFrequency, kShiftOffset, 0, 1);
+  const CarrierParams plan = ray_plan(kShiftFrames);
   const long header3 = frame_start(plan, 3) + sir::kSofLen;
   const long header5 = frame_start(plan, 5) + sir::kSofLen;
-  const Move later = {header3 + k.placement - kLaterLead, 25};
-  const Move earlier = {header5 + k.placement - kEarlierLead, 25};
-  ChannelParams params = ray_channel(later, earlier, k.ppm, k.seed);
+  const RayMove later = {header3 + k.placement - kLaterLead, 25};
+  const RayMove earlier = {header5 + k.placement - kEarlierLead, 25};
+  ChannelParams params = ray_channel(kShiftFrames, later, earlier, k.ppm, k.seed);
   sir::Channel channel(params);
   const CarrierParams &c = params.carriers[0];
   const uint64_t clocks = symbol_clock(c, double(frame_start(c, kShiftFrames))) + 20000;
@@ -436,7 +372,7 @@ std::string near_run(const NearCase &k) {
 
   const uint64_t later_start = symbol_clock(c, double(later.start));
   const uint64_t earlier_start = symbol_clock(c, double(earlier.start));
-  const double margin = latency_symbols(kShiftRate);
+  const double margin = latency_symbols(c.symbol_rate);
   const long first_header = frame_start(plan, 0) + sir::kSofLen;
   const long frame_length = frame_start(plan, 1) - frame_start(plan, 0);
   uint32_t main_tap = 3, range = 0, state = kSearch, at_later = kSearch, at_earlier = kSearch;
