@@ -518,4 +518,18 @@ sir::ChannelParams ray_channel(int frames, const RayMove &later, const RayMove &
   return params;
 }
 
+// ----------------------------------------------------------------------------
+// Lanes of a channel plan
+// ----------------------------------------------------------------------------
+sir::CarrierParams lane_carrier(const Lane &lane, uint64_t seed) {
+  sir::CarrierParams c;
+  c.symbol_rate = lane.rate;
+  c.frequency = lane.frequency;
+  c.rolloff = lane.rolloff;
+  c.freq_offset = 0.001 * lane.rate;
+  c.phase = 0.4 + 0.29 * double(seed % 11);
+  c.seed = seed;
+  return c;
+}
+
 }  // namespace tb

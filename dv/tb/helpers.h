@@ -212,4 +212,18 @@ sir::CarrierParams ray_plan(int frames);
 // moved later and back, with the symbol clock off by ppm
 sir::ChannelParams ray_channel(int frames, const RayMove &later, const RayMove &earlier, double ppm, uint64_t seed);
 
+// ----------------------------------------------------------------------------
+// Lanes of a channel plan
+// ----------------------------------------------------------------------------
+struct Lane {
+  double rate;
+  double frequency;
+  int modulation;
+  int rolloff;
+};
+
+// A lane's carrier with no frames yet, 0.1% of its symbol rate off, with the
+// symbols and phase of seed
+sir::CarrierParams lane_carrier(const Lane &lane, uint64_t seed);
+
 }  // namespace tb

@@ -28,22 +28,9 @@ using sir::FrameRecord;
 
 constexpr uint64_t kDrainClocks = 20000;
 
-struct Lane {
-  double rate;
-  double frequency;
-  int modulation;
-  int rolloff;
-};
-
 // Back-to-back frames of one block, every header numbered
 CarrierParams carrier_for(const Lane &lane, int frames, uint64_t seed) {
-  CarrierParams c;
-  c.symbol_rate = lane.rate;
-  c.frequency = lane.frequency;
-  c.rolloff = lane.rolloff;
-  c.freq_offset = 0.001 * lane.rate;
-  c.phase = 0.4 + 0.29 * double(seed % 11);
-  c.seed = seed;
+  CarrierParams c = lane_carrier(lane, seed);
   number_frames(c, frames, lane.modulation);
   return c;
 }

@@ -49,27 +49,14 @@ constexpr uint32_t kWordMasks[kCfgWords] = {SIR_RF_CFG_MASK0, SIR_RF_CFG_MASK1, 
 // ----------------------------------------------------------------------------
 // Carriers 0 and 1 are compared with their alone runs. Carrier 2 carries a
 // QPSK signal of its own, so that its settings meet a real signal.
-struct Lane {
-  double rate;
-  double frequency;
-  int modulation;
-  int rolloff;
-};
-
 constexpr Lane kLanes[kPlanCarriers] = {
     {25e6, -120e6, sir::kQpsk, 3},
     {12.5e6, -60e6, sir::k8psk, 2},
     {25e6, 70e6, sir::kQpsk, 1},
 };
 
-CarrierParams lane_carrier(const Lane &lane, uint64_t clocks, uint64_t seed) {
-  CarrierParams c;
-  c.symbol_rate = lane.rate;
-  c.frequency = lane.frequency;
-  c.rolloff = lane.rolloff;
-  c.freq_offset = 0.001 * lane.rate;
-  c.phase = 0.4 + 0.29 * double(seed % 11);
-  c.seed = seed;
+CarrierParams plan_carrier(const Lane &lane, uint64_t clocks, uint64_t seed) {
+  CarrierParams c = lane_carrier(lane, seed);
   const int frame = sir::kSofLen + sir::kHdrLen + sir::kBlockLen;
   const int frames = int(double(clocks) * lane.rate / sir::kSampleRate / frame) + 2;
   for (int n = 0; n < frames; ++n) {
@@ -88,7 +75,7 @@ CarrierParams lane_carrier(const Lane &lane, uint64_t clocks, uint64_t seed) {
 
 ChannelParams feed(uint64_t clocks, uint64_t seed) {
   ChannelParams params;
-  for (int k = 0; k < kPlanCarriers; ++k) params.carriers.push_back(lane_carrier(kLanes[k], clocks, seed * 10 + k));
+  for (int k = 0; k < kPlanCarriers; ++k) params.carriers.push_back(plan_carrier(kLanes[k], clocks, seed * 10 + k));
   params.reference = 0;
   params.esn0_db = kEsN0;
   params.seed = seed;
