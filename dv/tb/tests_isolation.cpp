@@ -69,16 +69,7 @@ CarrierParams carrier_of(int frames, int rolloff, double frequency, uint64_t see
   c.freq_offset = 0.001 * kRate;
   c.phase = 0.3 + 0.1 * double(seed % 17);
   c.seed = seed;
-  for (int n = 0; n < frames; ++n) {
-    FrameSpec f;
-    f.fields.modulation = sir::kQpsk;
-    f.fields.code = n & 7;
-    f.fields.stream = n & 127;
-    c.frames.push_back(f);
-  }
-  c.default_frame = c.frames.back();
-  c.number_streams = true;
-  c.frames.front().gap_before = kLeadIn;
+  number_frames(c, frames, sir::kQpsk);
   return c;
 }
 

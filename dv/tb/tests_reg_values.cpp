@@ -880,69 +880,55 @@ RunPlan extremes_plan() {
   const uint64_t frame = symbol_clock(kLanes[kOdd].rate, sir::kSofLen + sir::kHdrLen + sir::kBlockLen);
   uint64_t at = 3 * frame;
 
+  // each step starts where the dwell of the last one ends
+  auto add = [&](Step s, uint64_t dwell) {
+    s.at = at;
+    s.carrier = kOdd;
+    plan.steps.push_back(s);
+    at += dwell;
+  };
   auto settings = [&](const std::string &what, const Words &w, uint64_t dwell) {
     Step s;
     s.kind = Step::kSettings;
-    s.at = at;
-    s.carrier = kOdd;
     s.words = w;
     s.what = what;
-    plan.steps.push_back(s);
-    at += dwell;
+    add(s, dwell);
   };
   auto global = [&](Step::Kind kind, uint32_t value, int strobes, const std::string &what, uint64_t dwell) {
     Step s;
     s.kind = kind;
-    s.at = at;
-    s.carrier = kOdd;
     s.value = value;
     s.strobes = strobes;
     s.what = what;
-    plan.steps.push_back(s);
-    at += dwell;
+    add(s, dwell);
+  };
+  // a step that waits for a frame of the carrier on the stream
+  auto on_frame = [&](Step::Kind kind, const Words &w, const std::string &what) {
+    Step s;
+    s.kind = kind;
+    s.words = w;
+    s.on_open_frame = true;
+    s.wait = 4 * frame;
+    s.must_reach = true;
+    s.what = what;
+    add(s, 4 * frame + frame);
   };
 
   // changes while the carrier runs: restart under a frame, retune and back
-  {
-    Step s;
-    s.kind = Step::kRestartOnly;
-    s.at = at;
-    s.carrier = kOdd;
-    s.on_open_frame = true;
-    s.wait = 4 * frame;
-    s.must_reach = true;
-    s.what = "restart while a frame is on the stream";
-    plan.steps.push_back(s);
-    at += 4 * frame + frame;
-  }
+  on_frame(Step::kRestartOnly, Words{}, "restart while a frame is on the stream");
   Words retuned = base;
   set_field(retuned, field_named("FREQ"), get_field(base, "FREQ") + uint32_t(0.004 * 4294967296.0 * 25e6 / sir::kSampleRate));
   settings("retune by 0.4% of the symbol rate", retuned, frame);
+  Words inverted = base;
+  for (int j = 0; j < kCfgWords; ++j) inverted[size_t(j)] ^= 0xFFFFFFFFu;
   {
     Step s;
     s.kind = Step::kShadowOnly;
-    s.at = at;
-    s.carrier = kOdd;
-    Words w = base;
-    for (int j = 0; j < kCfgWords; ++j) w[size_t(j)] ^= 0xFFFFFFFFu;
-    s.words = w;
+    s.words = inverted;
     s.what = "every shadow bit inverted, no restart";
-    plan.steps.push_back(s);
-    at += 2000;
+    add(s, 2000);
   }
-  {
-    Step s;
-    s.kind = Step::kSettings;
-    s.at = at;
-    s.carrier = kOdd;
-    s.words = base;
-    s.on_open_frame = true;
-    s.wait = 4 * frame;
-    s.must_reach = true;
-    s.what = "retune back while a frame is on the stream";
-    plan.steps.push_back(s);
-    at += 4 * frame + frame;
-  }
+  on_frame(Step::kSettings, base, "retune back while a frame is on the stream");
 
   // every field at its minimum, maximum and a middle value
   for (const Field &f : kFields)
