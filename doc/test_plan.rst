@@ -953,21 +953,19 @@ and 410 symbols (back) ahead of symbol 50 of a frame made that frame's
 header fail, and moves started 400 and 390 symbols ahead put the symbol at
 the end of the header or at the first data symbol.
 
-Both tests fail on the current design, whose shift repeats or drops a
-symbol, and are listed in ``dv/tests/known_issues.txt``. They were run with
-``make test-top TOP_TESTS="top_eq_shift_drift top_eq_shift_in_header"`` and
-took 15 s and 14 s. The results are listed in the following table.
+Both tests pass on the current design. They were run in one ``make
+test-top TOP_TESTS="<tests>" TOP_JOBS=3`` and took 27 s and 20 s. The
+results are listed in the following table.
 
 ============================  ==============================================================
 Test                          Result
 ============================  ==============================================================
-``top_eq_shift_drift``        fail. ``EQ_MAIN`` reads 3 after both moves, so the taps shifted
-                              each way, but frame 3 is delivered one symbol late from data
-                              symbol 576 and frame 5 one symbol early from data symbol 512,
-                              frame 6 is lost with two failed headers, 1,005 bit errors in
-                              12,288 (bound 64), ``SLIP`` 0, and ``EQ_RANGE`` is unmapped
-``top_eq_shift_in_header``    fail. The header of frame 3 fails, the carrier reacquires and
-                              frames 3 to 6 are not delivered, ``EQ_RANGE`` is unmapped
+``top_eq_shift_drift``        pass. ``EQ_MAIN`` reads 3 before the first move, after it and
+                              after the second, 7 frames, 4 bit errors in 14,336 bits (bound
+                              72), none misaligned, ``SLIP`` 0 and ``EQ_RANGE`` 0
+``top_eq_shift_in_header``    pass. Frames 3 and 5 are delivered with no header failure, 7
+                              frames, 1 bit error in 14,336 bits (bound 72), none misaligned,
+                              ``SLIP`` 0 and ``EQ_RANGE`` 0
 ============================  ==============================================================
 
 The near-header tests were run on the current design with ``make test-top
