@@ -8,7 +8,9 @@
 #include <climits>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
+#include <random>
 
 #include "bench.h"
 #include "link.h"
@@ -391,6 +393,143 @@ void StateTrace::operator()(uint32_t state) {
   if (state != last) std::printf("  clock %llu: %s\n", (unsigned long long)bench.cycle(), state_name(state));
   last = state;
   if (!locked && (state == kFrameLock || state == kTrack)) locked = bench.cycle();
+}
+
+// ----------------------------------------------------------------------------
+// Results of child runs as text
+// ----------------------------------------------------------------------------
+std::string result_text(const Bench &bench, const std::vector<std::string> &problems,
+                        const std::vector<std::string> &records, const std::vector<Beat> &beats) {
+  std::string text = std::to_string(bench.errors() + int(problems.size())) + "\t" +
+                     (bench.errors() ? bench.first_error() : problems.empty() ? "" : problems.front()) + "\n";
+  for (const std::string &r : records) text += r + "\n";
+  for (const Beat &b : beats)
+    text += format("B %d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle, (unsigned long long)b.data, b.user,
+                   int(b.last));
+  return text;
+}
+
+std::string read_result(const ChildResult &child, const std::function<std::string(const std::string &)> &record,
+                        std::vector<Beat> *beats, std::string *failure) {
+  failure->clear();
+  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
+  const size_t tab = child.result.find('\t'), end = child.result.find('\n');
+  if (tab == std::string::npos || end == std::string::npos) return "child run returned no result";
+  if (std::atoi(child.result.substr(0, tab).c_str()) != 0)
+    *failure = child.result.substr(0, tab) + " errors, first: " + child.result.substr(tab + 1, end - tab - 1);
+
+  size_t at = end + 1;
+  while (at < child.result.size()) {
+    size_t next = child.result.find('\n', at);
+    if (next == std::string::npos) next = child.result.size();
+    const std::string line = child.result.substr(at, next - at);
+    at = next + 1;
+    if (line.rfind("B ", 0) != 0) {
+      const std::string problem = record(line);
+      if (!problem.empty()) return problem;
+      continue;
+    }
+    Beat b;
+    unsigned long long cycle = 0, data = 0;
+    unsigned user = 0;
+    int last = 0;
+    if (std::sscanf(line.c_str(), "B %d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
+      return "unparsed beat line from a child run";
+    b.cycle = cycle;
+    b.data = data;
+    b.user = user;
+    b.last = last != 0;
+    beats->push_back(b);
+  }
+  if (!child.ok && failure->empty()) *failure = "child run failed";
+  return "";
+}
+
+// ----------------------------------------------------------------------------
+// Channel with a moving ray
+// ----------------------------------------------------------------------------
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+constexpr double kRayRate = 50e6;
+constexpr double kRayFrequency = 31.25e6;
+constexpr double kRayOffset = 0.001;       // share of the symbol rate
+constexpr double kRayPositionStep = 0.25;  // symbols
+constexpr double kRayRms = 500;            // LSB, the whole ray
+
+// phase added to a source when it returns from its first absence
+double return_phase(uint64_t seed) {
+  std::mt19937_64 rng(seed * 104729 + 3);
+  return std::uniform_real_distribution<double>(0, 2 * kPi)(rng);
+}
+
+// symbols at which source j of a segment comes on and the one it replaces goes off
+double on_symbol(const RayMove &move, int segment, int j) {
+  return double(move.start) + double(move.step) * (segment * kRaySources + j);
+}
+
+double off_symbol(const RayMove &move, int segment, int j) {
+  return on_symbol(move, segment, j) + 0.5 * double(move.step);
+}
+
+}  // namespace
+
+sir::CarrierParams ray_plan(int frames) { return qpsk_stream(frames, kRayRate, kRayFrequency, kRayOffset, 0, 1); }
+
+sir::ChannelParams ray_channel(int frames, const RayMove &later, const RayMove &earlier, double ppm, uint64_t seed) {
+  const double phase = 0.4 + 0.23 * double(seed % 11);
+  sir::CarrierParams base = qpsk_stream(frames, kRayRate, kRayFrequency, kRayOffset, phase, seed);
+  base.clock_ppm = ppm;
+  const double jump = return_phase(seed);
+  constexpr double kForever = 1.0;  // seconds, past every run
+
+  // A source that comes on takes the return phase, so one that is on from
+  // the start is given it ahead.
+  sir::ChannelParams params;
+  auto add = [&](double delay, double on, double off) {
+    sir::CarrierParams c = base;
+    c.timing_offset = delay;
+    if (on < 0)
+      c.phase = phase + jump;
+    else
+      c.absent.push_back({0, symbol_seconds(base, on)});
+    if (off >= 0) c.absent.push_back({symbol_seconds(base, off), kForever});
+    params.carriers.push_back(c);
+  };
+  const int last = kRayPositions - 1;
+  for (int p = 0; p < kRayPositions; ++p)
+    for (int j = 0; j < kRaySources; ++j) {
+      const double on = p == 0 ? -1 : on_symbol(later, p - 1, j);
+      const double off = p < last ? off_symbol(later, p, j) : off_symbol(earlier, 0, j);
+      add(kRayPositionStep * p, on, off);
+    }
+  for (int p = last - 1; p >= 0; --p)
+    for (int j = 0; j < kRaySources; ++j) {
+      const int segment = last - 1 - p;
+      add(kRayPositionStep * p, on_symbol(earlier, segment, j), p > 0 ? off_symbol(earlier, segment + 1, j) : -1);
+    }
+
+  // The noise and the level are set per source, as if the sources were
+  // independent carriers. The whole ray adds kRaySources sources in amplitude.
+  params.esn0_db = kRayEsN0 - 20 * std::log10(double(kRaySources));
+  const double noise_factor = sir::kSampleRate / kRayRate / std::pow(10.0, params.esn0_db / 10);
+  params.total_rms = kRayRms / kRaySources * std::sqrt(double(params.carriers.size()) + noise_factor);
+  params.seed = seed + 1;
+  return params;
+}
+
+// ----------------------------------------------------------------------------
+// Lanes of a channel plan
+// ----------------------------------------------------------------------------
+sir::CarrierParams lane_carrier(const Lane &lane, uint64_t seed) {
+  sir::CarrierParams c;
+  c.symbol_rate = lane.rate;
+  c.frequency = lane.frequency;
+  c.rolloff = lane.rolloff;
+  c.freq_offset = 0.001 * lane.rate;
+  c.phase = 0.4 + 0.29 * double(seed % 11);
+  c.seed = seed;
+  return c;
 }
 
 }  // namespace tb

@@ -169,4 +169,61 @@ struct StateTrace {
   void operator()(uint32_t state);
 };
 
+// ----------------------------------------------------------------------------
+// Results of child runs as text
+// ----------------------------------------------------------------------------
+// A head line holds the count of bench errors and problems with the first of
+// them. The caller's records follow, one a line, then one "B" line a beat.
+std::string result_text(const Bench &bench, const std::vector<std::string> &problems,
+                        const std::vector<std::string> &records, const std::vector<Beat> &beats);
+
+// Reads a result back. Beat lines are added to beats and every other line
+// goes to record, which returns why it cannot read the line, or nothing.
+// Returns the child's FAIL text, a missing head or the first unread line.
+// Otherwise returns nothing and sets failure to the child's failure, empty
+// when it passed.
+std::string read_result(const ChildResult &child, const std::function<std::string(const std::string &)> &record,
+                        std::vector<Beat> *beats, std::string *failure);
+
+// ----------------------------------------------------------------------------
+// Channel with a moving ray
+// ----------------------------------------------------------------------------
+// The channel model has a static echo only. The ray is therefore made of
+// sources with the same seed, hence the same symbols, at delays a quarter
+// symbol apart, each switched on or off once. A move takes the ray one symbol
+// later or earlier in four segments, and in each segment the kRaySources
+// sources of the next delay come on and those of the last one go off, one
+// every half step. Neighbouring delays are in phase, so the ray never has a
+// spectral null.
+constexpr int kRaySources = 4;    // sources that make up one position of the ray
+constexpr int kRayPositions = 5;  // ray delays 0, 1/4, 1/2, 3/4 and 1 symbol
+constexpr double kRayEsN0 = 16;   // dB, the whole ray
+
+struct RayMove {
+  long start = 0;  // symbol of the carrier at the first step
+  long step = 0;   // symbols between two sources of one delay
+};
+
+// Numbered QPSK frames at 50 Msym/s and 31.25 MHz, 0.1% of the symbol rate
+// off, with phase 0 and seed 1, for the symbol positions of a plan
+sir::CarrierParams ray_plan(int frames);
+
+// The ray of those frames with the symbols and phase of seed, 500 LSB rms,
+// moved later and back, with the symbol clock off by ppm
+sir::ChannelParams ray_channel(int frames, const RayMove &later, const RayMove &earlier, double ppm, uint64_t seed);
+
+// ----------------------------------------------------------------------------
+// Lanes of a channel plan
+// ----------------------------------------------------------------------------
+struct Lane {
+  double rate;
+  double frequency;
+  int modulation;
+  int rolloff;
+};
+
+// A lane's carrier with no frames yet, 0.1% of its symbol rate off, with the
+// symbols and phase of seed
+sir::CarrierParams lane_carrier(const Lane &lane, uint64_t seed);
+
 }  // namespace tb

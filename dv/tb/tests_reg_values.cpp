@@ -6,7 +6,6 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <functional>
 #include <random>
 #include <string>
@@ -50,27 +49,14 @@ constexpr uint32_t kWordMasks[kCfgWords] = {SIR_RF_CFG_MASK0, SIR_RF_CFG_MASK1, 
 // ----------------------------------------------------------------------------
 // Carriers 0 and 1 are compared with their alone runs. Carrier 2 carries a
 // QPSK signal of its own, so that its settings meet a real signal.
-struct Lane {
-  double rate;
-  double frequency;
-  int modulation;
-  int rolloff;
-};
-
 constexpr Lane kLanes[kPlanCarriers] = {
     {25e6, -120e6, sir::kQpsk, 3},
     {12.5e6, -60e6, sir::k8psk, 2},
     {25e6, 70e6, sir::kQpsk, 1},
 };
 
-CarrierParams lane_carrier(const Lane &lane, uint64_t clocks, uint64_t seed) {
-  CarrierParams c;
-  c.symbol_rate = lane.rate;
-  c.frequency = lane.frequency;
-  c.rolloff = lane.rolloff;
-  c.freq_offset = 0.001 * lane.rate;
-  c.phase = 0.4 + 0.29 * double(seed % 11);
-  c.seed = seed;
+CarrierParams plan_carrier(const Lane &lane, uint64_t clocks, uint64_t seed) {
+  CarrierParams c = lane_carrier(lane, seed);
   const int frame = sir::kSofLen + sir::kHdrLen + sir::kBlockLen;
   const int frames = int(double(clocks) * lane.rate / sir::kSampleRate / frame) + 2;
   for (int n = 0; n < frames; ++n) {
@@ -89,7 +75,7 @@ CarrierParams lane_carrier(const Lane &lane, uint64_t clocks, uint64_t seed) {
 
 ChannelParams feed(uint64_t clocks, uint64_t seed) {
   ChannelParams params;
-  for (int k = 0; k < kPlanCarriers; ++k) params.carriers.push_back(lane_carrier(kLanes[k], clocks, seed * 10 + k));
+  for (int k = 0; k < kPlanCarriers; ++k) params.carriers.push_back(plan_carrier(kLanes[k], clocks, seed * 10 + k));
   params.reference = 0;
   params.esn0_db = kEsN0;
   params.seed = seed;
@@ -254,68 +240,50 @@ const char *counter_name(int index) {
 }
 
 std::string pack_result(const Bench &bench, const RunResult &run, const std::vector<int> &carriers) {
-  std::string text = std::to_string(bench.errors() + int(run.problems.size())) + "\t" +
-                     (bench.errors() ? bench.first_error() : run.problems.empty() ? "" : run.problems.front()) + "\n";
-  for (const std::string &p : run.problems) text += "P " + p + "\n";
-  text += format("F %d\n", run.odd_frames);
+  std::vector<std::string> records;
+  for (const std::string &p : run.problems) records.push_back("P " + p);
+  records.push_back(format("F %d", run.odd_frames));
+  std::vector<Beat> beats;
   for (int k : carriers) {
-    text += format("C %d", k);
-    for (uint32_t v : run.counters[k]) text += format(" %u", v);
-    text += "\n";
-    for (const Beat &b : run.beats[k])
-      text += format("B %d %llu %llx %x %d\n", b.dest, (unsigned long long)b.cycle, (unsigned long long)b.data, b.user,
-                     int(b.last));
+    std::string counters = format("C %d", k);
+    for (uint32_t v : run.counters[k]) counters += format(" %u", v);
+    records.push_back(counters);
+    beats.insert(beats.end(), run.beats[k].begin(), run.beats[k].end());
   }
-  return text;
+  return result_text(bench, run.problems, records, beats);
 }
 
 // returns the child's failure, empty when it passed
 std::string unpack_result(const ChildResult &child, RunResult *run) {
-  if (child.result.rfind("FAIL ", 0) == 0) return child.result.substr(5);
-  const size_t tab = child.result.find('\t'), end = child.result.find('\n');
-  if (tab == std::string::npos || end == std::string::npos) return "child run returned no result";
-  std::string failure;
-  if (std::atoi(child.result.substr(0, tab).c_str()) != 0)
-    failure = child.result.substr(0, tab) + " errors, first: " + child.result.substr(tab + 1, end - tab - 1);
   bool frames_line = false;
-  size_t at = end + 1;
-  while (at < child.result.size()) {
-    size_t next = child.result.find('\n', at);
-    if (next == std::string::npos) next = child.result.size();
-    const std::string line = child.result.substr(at, next - at);
-    at = next + 1;
+  auto record = [&](const std::string &line) -> std::string {
     if (line.rfind("P ", 0) == 0) {
       run->problems.push_back(line.substr(2));
-    } else if (line.rfind("F ", 0) == 0) {
-      frames_line = std::sscanf(line.c_str(), "F %d", &run->odd_frames) == 1;
-    } else if (line.rfind("C ", 0) == 0) {
-      int k = 0, used = 0;
-      if (std::sscanf(line.c_str(), "C %d%n", &k, &used) != 1 || k < 0 || k >= kCarriers)
-        return "unparsed counter line from a child run";
-      const char *p = line.c_str() + used;
-      for (int i = 0; i <= kCounterCount; ++i) {
-        unsigned value = 0;
-        int more = 0;
-        if (std::sscanf(p, " %u%n", &value, &more) != 1) return "unparsed counter line from a child run";
-        run->counters[k][size_t(i)] = value;
-        p += more;
-      }
-    } else {
-      Beat b;
-      unsigned long long cycle = 0, data = 0;
-      unsigned user = 0;
-      int last = 0;
-      if (std::sscanf(line.c_str(), "B %d %llu %llx %x %d", &b.dest, &cycle, &data, &user, &last) != 5)
-        return "unparsed beat line from a child run";
-      b.cycle = cycle;
-      b.data = data;
-      b.user = user;
-      b.last = last != 0;
-      run->beats[b.dest & (kCarriers - 1)].push_back(b);
+      return "";
     }
-  }
+    if (line.rfind("F ", 0) == 0) {
+      frames_line = std::sscanf(line.c_str(), "F %d", &run->odd_frames) == 1;
+      return "";
+    }
+    int k = 0, used = 0;
+    if (line.rfind("C ", 0) != 0 || std::sscanf(line.c_str(), "C %d%n", &k, &used) != 1 || k < 0 || k >= kCarriers)
+      return "unparsed counter line from a child run";
+    const char *p = line.c_str() + used;
+    for (int i = 0; i <= kCounterCount; ++i) {
+      unsigned value = 0;
+      int more = 0;
+      if (std::sscanf(p, " %u%n", &value, &more) != 1) return "unparsed counter line from a child run";
+      run->counters[k][size_t(i)] = value;
+      p += more;
+    }
+    return "";
+  };
+  std::string failure;
+  std::vector<Beat> beats;
+  const std::string unread = read_result(child, record, &beats, &failure);
+  if (!unread.empty()) return unread;
+  for (const Beat &b : beats) run->beats[b.dest & (kCarriers - 1)].push_back(b);
   if (!frames_line) return "child run returned no frame count";
-  if (!child.ok && failure.empty()) failure = "child run failed";
   return failure;
 }
 
@@ -912,69 +880,55 @@ RunPlan extremes_plan() {
   const uint64_t frame = symbol_clock(kLanes[kOdd].rate, sir::kSofLen + sir::kHdrLen + sir::kBlockLen);
   uint64_t at = 3 * frame;
 
+  // each step starts where the dwell of the last one ends
+  auto add = [&](Step s, uint64_t dwell) {
+    s.at = at;
+    s.carrier = kOdd;
+    plan.steps.push_back(s);
+    at += dwell;
+  };
   auto settings = [&](const std::string &what, const Words &w, uint64_t dwell) {
     Step s;
     s.kind = Step::kSettings;
-    s.at = at;
-    s.carrier = kOdd;
     s.words = w;
     s.what = what;
-    plan.steps.push_back(s);
-    at += dwell;
+    add(s, dwell);
   };
   auto global = [&](Step::Kind kind, uint32_t value, int strobes, const std::string &what, uint64_t dwell) {
     Step s;
     s.kind = kind;
-    s.at = at;
-    s.carrier = kOdd;
     s.value = value;
     s.strobes = strobes;
     s.what = what;
-    plan.steps.push_back(s);
-    at += dwell;
+    add(s, dwell);
+  };
+  // a step that waits for a frame of the carrier on the stream
+  auto on_frame = [&](Step::Kind kind, const Words &w, const std::string &what) {
+    Step s;
+    s.kind = kind;
+    s.words = w;
+    s.on_open_frame = true;
+    s.wait = 4 * frame;
+    s.must_reach = true;
+    s.what = what;
+    add(s, 4 * frame + frame);
   };
 
   // changes while the carrier runs: restart under a frame, retune and back
-  {
-    Step s;
-    s.kind = Step::kRestartOnly;
-    s.at = at;
-    s.carrier = kOdd;
-    s.on_open_frame = true;
-    s.wait = 4 * frame;
-    s.must_reach = true;
-    s.what = "restart while a frame is on the stream";
-    plan.steps.push_back(s);
-    at += 4 * frame + frame;
-  }
+  on_frame(Step::kRestartOnly, Words{}, "restart while a frame is on the stream");
   Words retuned = base;
   set_field(retuned, field_named("FREQ"), get_field(base, "FREQ") + uint32_t(0.004 * 4294967296.0 * 25e6 / sir::kSampleRate));
   settings("retune by 0.4% of the symbol rate", retuned, frame);
+  Words inverted = base;
+  for (int j = 0; j < kCfgWords; ++j) inverted[size_t(j)] ^= 0xFFFFFFFFu;
   {
     Step s;
     s.kind = Step::kShadowOnly;
-    s.at = at;
-    s.carrier = kOdd;
-    Words w = base;
-    for (int j = 0; j < kCfgWords; ++j) w[size_t(j)] ^= 0xFFFFFFFFu;
-    s.words = w;
+    s.words = inverted;
     s.what = "every shadow bit inverted, no restart";
-    plan.steps.push_back(s);
-    at += 2000;
+    add(s, 2000);
   }
-  {
-    Step s;
-    s.kind = Step::kSettings;
-    s.at = at;
-    s.carrier = kOdd;
-    s.words = base;
-    s.on_open_frame = true;
-    s.wait = 4 * frame;
-    s.must_reach = true;
-    s.what = "retune back while a frame is on the stream";
-    plan.steps.push_back(s);
-    at += 4 * frame + frame;
-  }
+  on_frame(Step::kSettings, base, "retune back while a frame is on the stream");
 
   // every field at its minimum, maximum and a middle value
   for (const Field &f : kFields)
