@@ -15,6 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cic/sir_cic.v" -match "*'pair_full'*"
 // localparam include files of the filter engine, each module uses a subset
 lint_off -rule UNUSEDPARAM -file "*rtl/filter/sir_fe_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*rtl/filter/sir_fe_tables.vh" -match "*"
+// state encodings of the frame synchronizer, each module uses a subset
+lint_off -rule UNUSEDPARAM -file "*rtl/frame_sync/sir_fs_defs.vh" -match "*"
 // the coefficient store tests restarts only, the generation bus serves its checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/filter/sir_fe_coef.v" -match "*'rf_gen'*"
 // rounding and flooring drop the fraction bits below the kept result

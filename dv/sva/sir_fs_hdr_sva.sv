@@ -21,10 +21,9 @@ module sir_fs_hdr_sva (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
-  localparam [1:0] HST_WAIT = 2'd1;
-  localparam [1:0] HST_OK = 2'd2;
 
   input wire clk;
   input wire rst_n;

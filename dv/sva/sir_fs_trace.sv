@@ -31,12 +31,10 @@ module sir_fs_trace (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer CNT_W = 16;
   localparam integer SCORE_W = 11;
-
-  localparam [2:0] P_HDR = 3'd1;
-  localparam [2:0] P_FIRST = 3'd2;
 
   input wire clk;
   input wire rst_n;

@@ -1,3 +1,4 @@
++incdir+rtl/frame_sync
 rtl/frame_sync/sir_cordic.v
 rtl/frame_sync/sir_fs_corr_window.v
 rtl/frame_sync/sir_fs_corr_detect.v

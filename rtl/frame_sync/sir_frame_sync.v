@@ -70,6 +70,7 @@ module sir_frame_sync (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
 
@@ -315,7 +316,7 @@ module sir_frame_sync (
   wire [         SIR_GEN_W-1:0] est_hd_gen;
   wire [       SIR_HDR_LEN-1:0] est_hd_bits;
   wire                          hd_send_valid;
-  assign hd_send_valid = est_hd_valid && (hdr_state[est_hd_car*2+:2] == 2'd1);
+  assign hd_send_valid = est_hd_valid && (hdr_state[est_hd_car*2+:2] == HST_WAIT);
 
   // header port register
   // The header wait takes the header as sent when it leaves the engine, one

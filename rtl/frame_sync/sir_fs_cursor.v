@@ -93,6 +93,7 @@ module sir_fs_cursor (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 16;
@@ -189,27 +190,6 @@ module sir_fs_cursor (
   // ==========================================================================
   // Constants
   // ==========================================================================
-  // flywheel modes
-  localparam [1:0] FW_OFF = 2'd0;
-  localparam [1:0] FW_KNOWN = 2'd1;
-  localparam [1:0] FW_ANY = 2'd2;
-
-  // cursor parts
-  localparam [2:0] P_SOF = 3'd0;
-  localparam [2:0] P_HDR = 3'd1;
-  localparam [2:0] P_FIRST = 3'd2;
-  localparam [2:0] P_DATA = 3'd3;
-  localparam [2:0] P_PILOT = 3'd4;
-  localparam [2:0] P_LOST = 3'd5;
-
-  // settle states
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_MARK = 2'd1;
-  localparam [1:0] ST_RUN = 2'd2;
-
-  localparam [1:0] HST_OK = 2'd2;
-
-
   localparam integer SETTLE_SYMS = 64;
   localparam integer MIN_FRAME = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
   localparam integer LEGAL_FIRST = MIN_FRAME + SIR_SOF_LEN - 1;  // detection of a peak at E - 1

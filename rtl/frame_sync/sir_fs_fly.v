@@ -65,6 +65,7 @@ module sir_fs_fly (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 16;
@@ -129,16 +130,6 @@ module sir_fs_fly (
   output wire [SIR_GEN_W-1:0] fs_bar_gen;
   output wire [SIR_SEQ_W-1:0] fs_bar_seq;
   output wire fs_bar_free;
-
-  // ==========================================================================
-  // Constants
-  // ==========================================================================
-  localparam [1:0] FW_OFF = 2'd0;
-
-  localparam [2:0] P_SOF = 3'd0;
-
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_MARK = 2'd1;
 
   // ==========================================================================
   // Per-carrier context

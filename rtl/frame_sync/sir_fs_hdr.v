@@ -58,6 +58,7 @@ module sir_fs_hdr (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam integer TO_W = 16;
@@ -115,12 +116,6 @@ module sir_fs_hdr (
   output reg [SIR_GEN_W-1:0] fs_evt_gen;
   output reg [SIR_FSE_W-1:0] fs_evt;
   output reg [SIR_SEQ_W-1:0] fs_evt_seq;
-
-  // header states
-  localparam [1:0] HST_IDLE = 2'd0;
-  localparam [1:0] HST_WAIT = 2'd1;
-  localparam [1:0] HST_OK = 2'd2;
-  localparam [1:0] HST_FAIL = 2'd3;
 
   function automatic [SIR_GEN_W-1:0] gen_of(input [SIR_CAR_W-1:0] car);
     gen_of = rf_gen[car*SIR_GEN_W+:SIR_GEN_W];

@@ -69,6 +69,7 @@ module sir_fs_lock (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer CNT_W = 16;
   localparam integer SCORE_W = 11;  // S6.4, log2 of the normalized metric
@@ -140,16 +141,6 @@ module sir_fs_lock (
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam [1:0] FW_OFF = 2'd0;
-  localparam [1:0] FW_ANY = 2'd2;
-
-  localparam [2:0] P_HDR = 3'd1;
-  localparam [2:0] P_LOST = 3'd5;
-
-  localparam [1:0] ST_IDLE = 2'd0;
-
-  localparam [1:0] HST_WAIT = 2'd1;
-
   // position after the first symbol whose SOF window lies wholly in the header
   localparam integer CLEAR_POS = 2 * SIR_SOF_LEN + 1;
   localparam [CNT_W-1:0] REPLACE_POS = CLEAR_POS[CNT_W-1:0];
