@@ -495,8 +495,8 @@ dropped, so only the later header's result releases the carrier.
 The result on ``hd_out`` is accepted only for a carrier with a header in
 flight and only with the current generation. Any other result is dropped. A
 result with ``ok`` and a modulation other than 3 is a success and raises
-HDR_OK, except for a frame coasted after a lost header, whose result must
-also meet the rule of section 8. A failed result, a header that could not
+HDR_OK, except for a coasted frame, whose result must also meet the rule of
+section 8. A failed result, a header that could not
 be sliced (section 11), and HDRTO clocks after ``hd_in`` without a result
 all raise HDR_FAIL. So does a
 header that still has no result when its first data symbol reaches the
@@ -546,6 +546,27 @@ header is decoded as for a hit at E. When the miss count would exceed MISS,
 the event is SOF_MISS and LOCK_LOST together, no frame is processed, and the
 carrier searches anywhere. An early hit at E - 1 is taken even when E would
 also pass, and a symbol outside the window never counts as the expected SOF.
+
+A coasted header is sliced where no SOF was found. The carrier may be gone
+there, or the window may lie in the data of a longer lost frame, and a word
+sliced from noise or data decodes by chance (p_h = 0.0223, acquisition
+controller specification, section 5.3). The result of a coasted header is
+therefore a success only when it names the last decoded length and pilot
+flag, the grid on which the frame was coasted, and was decoded with at most
+one correction. The rule holds for every coasted frame, whether the miss
+followed a decoded or a lost header. Any other result fails with HDR_FAIL,
+so no frame is delivered and no length is taken from it, and the frame is
+lost like one whose header failed. The window of the last decoded length
+and the legal ends of the lost frame then follow (below), so a carrier that
+is absent over one SOF is found again at its return. Of the 7,807 words
+that decode to one codeword, 37 lie within one bit of it, so a word sliced
+from noise or data passes with probability p_h x 37 / 7807 / 64 = 1.7e-6
+(computed), and at most MISS coasted headers are tried between two
+detections. A true header behind a faded SOF passes when its frame has the
+last decoded length and pilot flag. At Es/N0 = 4 dB it has two or more bit
+errors in 7.4% of frames (computed). Such a header, and one whose frame
+changed its length or pilot flag behind the faded SOF, is lost like a
+failed header, and the next frame is found in the window or at a legal end.
 
 A header that decodes while ``acq_state`` reads search or acquire is a
 header found in search, and its expected SOF confirms it (acquisition
@@ -641,22 +662,6 @@ The first window miss after the last legal end raises SOF_MISS and LOCK_LOST
 together, and the carrier then searches anywhere. After a lost header the
 SOF symbols before a window leave with kind NONE, and a window hit annotates
 only its own symbol, as SOF symbol 31.
-
-A frame coasted after a lost header is sliced where no SOF was found. When
-the lost frame is longer than the last decoded one, its header lies in data,
-and a word sliced from data decodes by chance (p_h = 0.0223, acquisition
-controller specification, section 5.3). The result of such a header is
-therefore a success only when it names the last decoded length and pilot
-flag, the grid on which the frame was coasted, and was decoded with at most
-one correction. Any other result fails, with HDR_FAIL, so no frame is
-delivered, no length is taken from it, and the legal ends and windows of
-the lost header go on as before. Of the 7,807 words that decode to one
-codeword, 37 lie within one bit of it, so a word sliced from data passes
-with probability p_h x 37 / 7807 / 64 = 1.7e-6 (computed), and at most
-MISS coasted headers are tried per lost header. A true header behind a faded SOF passes
-when its frame has the last decoded length and pilot flag. At Es/N0 = 4 dB
-it has two or more bit errors in 7.4% of frames (computed) and is then lost
-like a failed header.
 
 A header lost while ``acq_state`` still read acquire sets no expectation. If
 the carrier then reads a lock state, the legal ends are accepted alone, a
@@ -875,6 +880,14 @@ coast_word     a lost frame of L = 7 whose data at the first coasted header
                HDR_OK, no frame loaded and the successor taken at the legal
                end; a frame of the last decoded length with a weak SOF after
                a lost header: its coasted header taken and the frame loaded
+coast_miss     a weak SOF after two decoded frames of L = 0, its window missed
+               and its frame coasted, with a header word that decodes with
+               two corrections, naming L = 20 in frame lock, track, hold and
+               reacquire, or the last decoded length: HDR_FAIL, no frame
+               loaded and the next SOF a hit in the window; the same word in
+               a longer frame (L = 1 with pilots): one more coast in its data
+               and the next SOF taken at its legal end; the frame's true
+               header of the last decoded length taken and the frame loaded
 restart        restart of one carrier under traffic, the other unaffected
 estimator      error bounds at offsets of 0, ±5% and ±10%, ideal and 4 dB
 stages         coarse and fine SOF estimates at 4 dB against a float model of
@@ -969,9 +982,9 @@ The checkers ``sir_frame_sync_sva``, ``sir_fs_retune_sva`` and
 ``sir_fs_hdr_sva`` cover the input rate, the fixed latency, annotation
 invariants, barrier pairing, one header per barrier, the release or
 replacement of every barrier within 2^17 clocks, the header wait states,
-the frame length and pilot flag that a header coasted after a lost header
-leaves as they were, and the retune rule (a decoded header of the same
-carrier and generation, at most one retune per header, steering enabled,
+the frame length and pilot flag that a coasted header leaves as they were,
+the one correction at most that it is taken with, and the retune rule (a
+decoded header of the same carrier and generation, at most one retune per header, steering enabled,
 and no held retune after a restart). The retune rule is bound to ``sir_fs_retune``, which holds the
 parked retunes. ``sir_fs_slot_sva`` checks every job slot: a header or noise
 request never finds the same request still queued, a header end that comes

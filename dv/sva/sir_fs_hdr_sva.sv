@@ -5,8 +5,16 @@
 module sir_fs_hdr_sva (
     clk,
     rst_n,
+    det_valid,
+    det_coast,
+    det_car,
+    evt_req_valid,
+    evt_req_car,
+    evt_req,
     hd_out_valid,
+    hd_out_car,
     hd_out_ok,
+    hd_out_ncorr,
     nv_req_valid,
     state_flat,
     sent_r,
@@ -15,7 +23,7 @@ module sir_fs_hdr_sva (
     fs_rel_valid,
     fs_rel_car,
     rel_pend_r,
-    coast_lost_r,
+    coast_r,
     hdr_length,
     hdr_pilot
 );
@@ -24,11 +32,20 @@ module sir_fs_hdr_sva (
   `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
+  localparam [1:0] COAST_NCORR_MAX = 2'd1;
 
   input wire clk;
   input wire rst_n;
+  input wire det_valid;
+  input wire det_coast;
+  input wire [SIR_CAR_W-1:0] det_car;
+  input wire evt_req_valid;
+  input wire [SIR_CAR_W-1:0] evt_req_car;
+  input wire [SIR_FSE_W-1:0] evt_req;
   input wire hd_out_valid;
+  input wire [SIR_CAR_W-1:0] hd_out_car;
   input wire hd_out_ok;
+  input wire [1:0] hd_out_ncorr;
   input wire nv_req_valid;
   input wire [2*NC-1:0] state_flat;
   input wire [NC-1:0] sent_r;
@@ -37,7 +54,7 @@ module sir_fs_hdr_sva (
   input wire fs_rel_valid;
   input wire [SIR_CAR_W-1:0] fs_rel_car;
   input wire [NC-1:0] rel_pend_r;
-  input wire [NC-1:0] coast_lost_r;
+  input wire [NC-1:0] coast_r;
   input wire [NC*SIR_LEN_FIELD_W-1:0] hdr_length;
   input wire [NC-1:0] hdr_pilot;
 
@@ -49,16 +66,24 @@ module sir_fs_hdr_sva (
     a_release_not_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rel_pend_r[k] |-> state_flat[2*k+:2] != HST_WAIT);
-    // a header coasted after a lost header never changes the frame length
+    // a coasted header keeps the frame length and pilot flag, with one correction at most
     a_coast_keeps_grid :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        state_flat[2*k+:2] == HST_WAIT && coast_lost_r[k]
+        state_flat[2*k+:2] == HST_WAIT && coast_r[k]
     ) && (state_flat[2*k+:2] == HST_OK) |-> $stable(
         hdr_length[k*SIR_LEN_FIELD_W+:SIR_LEN_FIELD_W]
     ) && $stable(
         hdr_pilot[k]
+    ) && $past(
+        hd_out_valid && hd_out_ok && (hd_out_car == k) && (hd_out_ncorr <= COAST_NCORR_MAX)
     ));
   end
+
+  // a detection raised with SOF_MISS is a coasted frame, and no other one is
+  a_coast_on_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) det_valid |-> det_coast == (
+      evt_req_valid && (evt_req_car == det_car) && evt_req[SIR_FSE_SOF_MISS] && !evt_req[SIR_FSE_SOF]
+  ));
 
   // the noise job follows a successful result
   a_noise_after_ok :
@@ -72,19 +97,27 @@ module sir_fs_hdr_sva (
 endmodule
 
 bind sir_fs_hdr sir_fs_hdr_sva u_sir_fs_hdr_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .hd_out_valid(hd_out_valid),
-    .hd_out_ok   (hd_out_ok),
-    .nv_req_valid(nv_req_valid),
-    .state_flat  (hdr_state),
-    .sent_r      (sent_r),
-    .fs_evt_valid(fs_evt_valid),
-    .fs_evt      (fs_evt),
-    .fs_rel_valid(fs_rel_valid),
-    .fs_rel_car  (fs_rel_car),
-    .rel_pend_r  (rel_pend_r),
-    .coast_lost_r(coast_lost_r),
-    .hdr_length  (hdr_length),
-    .hdr_pilot   (hdr_pilot)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .det_valid    (det_valid),
+    .det_coast    (det_coast),
+    .det_car      (det_car),
+    .evt_req_valid(evt_req_valid),
+    .evt_req_car  (evt_req_car),
+    .evt_req      (evt_req),
+    .hd_out_valid (hd_out_valid),
+    .hd_out_car   (hd_out_car),
+    .hd_out_ok    (hd_out_ok),
+    .hd_out_ncorr (hd_out_ncorr),
+    .nv_req_valid (nv_req_valid),
+    .state_flat   (hdr_state),
+    .sent_r       (sent_r),
+    .fs_evt_valid (fs_evt_valid),
+    .fs_evt       (fs_evt),
+    .fs_rel_valid (fs_rel_valid),
+    .fs_rel_car   (fs_rel_car),
+    .rel_pend_r   (rel_pend_r),
+    .coast_r      (coast_r),
+    .hdr_length   (hdr_length),
+    .hdr_pilot    (hdr_pilot)
 );

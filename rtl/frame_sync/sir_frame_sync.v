@@ -279,7 +279,7 @@ module sir_frame_sync (
   // Header wait, results and events
   // ==========================================================================
   wire                          det_valid;
-  wire                          det_coast_lost;
+  wire                          det_coast;
   wire [         SIR_CAR_W-1:0] det_car;
   wire [             CNT_W-1:0] det_base;
   wire                          det_refine;
@@ -344,7 +344,7 @@ module sir_frame_sync (
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .det_valid       (det_valid),
-      .det_coast_lost  (det_coast_lost),
+      .det_coast       (det_coast),
       .det_car         (det_car),
       .det_seq         (det_seq),
       .sym_valid       (dl_valid[FLY]),
@@ -497,7 +497,7 @@ module sir_frame_sync (
       .ann_load_phase  (ann_load_phase),
       .ann_load_freq   (ann_load_freq),
       .det_valid       (det_valid),
-      .det_coast_lost  (det_coast_lost),
+      .det_coast       (det_coast),
       .det_car         (det_car),
       .det_base        (det_base),
       .det_refine      (det_refine),

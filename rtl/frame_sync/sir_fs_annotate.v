@@ -20,7 +20,7 @@ module sir_fs_annotate (
     o_last,
     o_discard,
     o_det,
-    o_coast_lost,
+    o_coast,
     o_base,
     o_bar_seq,
     o_hend,
@@ -38,7 +38,7 @@ module sir_fs_annotate (
     ann_load_phase,
     ann_load_freq,
     det_valid,
-    det_coast_lost,
+    det_coast,
     det_car,
     det_base,
     det_refine,
@@ -80,7 +80,7 @@ module sir_fs_annotate (
   input wire o_last;
   input wire o_discard;
   input wire o_det;
-  input wire o_coast_lost;
+  input wire o_coast;
   input wire [CNT_W-1:0] o_base;
   input wire [SIR_SEQ_W-1:0] o_bar_seq;
   input wire o_hend;
@@ -98,7 +98,7 @@ module sir_fs_annotate (
   output reg [SIR_PHASE_W-1:0] ann_load_phase;
   output reg [SIR_FREQ_W-1:0] ann_load_freq;
   output reg det_valid;
-  output reg det_coast_lost;
+  output reg det_coast;
   output reg [SIR_CAR_W-1:0] det_car;
   output reg [CNT_W-1:0] det_base;
   output reg det_refine;
@@ -136,7 +136,7 @@ module sir_fs_annotate (
       ann_load_phase <= {SIR_PHASE_W{1'b0}};
       ann_load_freq  <= {SIR_FREQ_W{1'b0}};
       det_valid      <= 1'b0;
-      det_coast_lost <= 1'b0;
+      det_coast      <= 1'b0;
       det_car        <= {SIR_CAR_W{1'b0}};
       det_base       <= {CNT_W{1'b0}};
       det_refine     <= 1'b0;
@@ -165,7 +165,7 @@ module sir_fs_annotate (
       ann_load_phase <= o_first ? load_phase[c*SIR_PHASE_W+:SIR_PHASE_W] : {SIR_PHASE_W{1'b0}};
       ann_load_freq  <= o_first ? load_freq[c*SIR_FREQ_W+:SIR_FREQ_W] : {SIR_FREQ_W{1'b0}};
       det_valid      <= live && o_det;
-      det_coast_lost <= o_coast_lost;
+      det_coast      <= o_coast;
       det_car        <= c;
       det_base       <= o_base;
       det_refine     <= !acq_locked || ((acq == SIR_ACQ_FRAMELOCK) && !n_crload);

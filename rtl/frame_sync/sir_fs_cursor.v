@@ -81,7 +81,7 @@ module sir_fs_cursor (
     o_last,
     o_discard,
     o_det,
-    o_coast_lost,
+    o_coast,
     o_base,
     o_bar_seq,
     o_hend,
@@ -177,7 +177,7 @@ module sir_fs_cursor (
   output reg o_last;
   output reg o_discard;
   output reg o_det;
-  output reg o_coast_lost;
+  output reg o_coast;
   output reg [CNT_W-1:0] o_base;
   output reg [SIR_SEQ_W-1:0] o_bar_seq;
   output reg o_hend;
@@ -315,7 +315,7 @@ module sir_fs_cursor (
     o_last    = 1'b0;
     o_discard = 1'b0;
     o_det     = 1'b0;
-    o_coast_lost = 1'b0;
+    o_coast   = 1'b0;
     o_base    = sym_count - 16'd32;
     o_bar_seq = sym_seq + BAR_FROM_HDR0;
     o_hend    = 1'b0;
@@ -544,7 +544,7 @@ module sir_fs_cursor (
         o_evt                   = {SIR_FSE_W{1'b0}};
         o_evt[SIR_FSE_SOF_MISS] = 1'b1;
         o_det                   = 1'b1;
-        o_coast_lost            = blind;
+        o_coast                 = 1'b1;
         o_discard               = 1'b0;
         n_miss                  = miss_next[3:0];
         n_act                   = 1'b1;

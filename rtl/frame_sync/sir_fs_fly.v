@@ -43,7 +43,7 @@ module sir_fs_fly (
     ann_load_phase,
     ann_load_freq,
     det_valid,
-    det_coast_lost,
+    det_coast,
     det_car,
     det_base,
     det_refine,
@@ -111,7 +111,7 @@ module sir_fs_fly (
   output wire [SIR_PHASE_W-1:0] ann_load_phase;
   output wire [SIR_FREQ_W-1:0] ann_load_freq;
   output wire det_valid;
-  output wire det_coast_lost;
+  output wire det_coast;
   output wire [SIR_CAR_W-1:0] det_car;
   output wire [CNT_W-1:0] det_base;
   output wire det_refine;
@@ -357,7 +357,7 @@ module sir_fs_fly (
   wire [SIR_INDEX_W-1:0] cur_o_index;
   wire cur_o_discard;
   wire cur_o_det;
-  wire cur_o_coast_lost;
+  wire cur_o_coast;
   wire cur_o_hend;
   wire [SIR_FSE_W-1:0] cur_o_evt;
 
@@ -440,7 +440,7 @@ module sir_fs_fly (
       .o_last      (cur_o_last),
       .o_discard   (cur_o_discard),
       .o_det       (cur_o_det),
-      .o_coast_lost(cur_o_coast_lost),
+      .o_coast     (cur_o_coast),
       .o_base      (o_base),
       .o_bar_seq   (o_bar_seq),
       .o_hend      (cur_o_hend),
@@ -638,7 +638,7 @@ module sir_fs_fly (
       .o_last        (o_last),
       .o_discard     (o_discard),
       .o_det         (o_det),
-      .o_coast_lost  (cur_o_coast_lost && o_det),
+      .o_coast       (cur_o_coast && o_det),
       .o_base        (o_base),
       .o_bar_seq     (o_bar_seq),
       .o_hend        (o_hend),
@@ -656,7 +656,7 @@ module sir_fs_fly (
       .ann_load_phase(ann_load_phase),
       .ann_load_freq (ann_load_freq),
       .det_valid     (det_valid),
-      .det_coast_lost(det_coast_lost),
+      .det_coast     (det_coast),
       .det_car       (det_car),
       .det_base      (det_base),
       .det_refine    (det_refine),

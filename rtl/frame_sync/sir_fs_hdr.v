@@ -10,7 +10,7 @@ module sir_fs_hdr (
     rf_restart_valid,
     rf_restart_car,
     det_valid,
-    det_coast_lost,
+    det_coast,
     det_car,
     det_seq,
     sym_valid,
@@ -62,7 +62,7 @@ module sir_fs_hdr (
 
   localparam integer NC = SIR_NCAR;
   localparam integer TO_W = 16;
-  localparam [1:0] COAST_NCORR_MAX = 2'd1;  // corrections allowed after a lost header
+  localparam [1:0] COAST_NCORR_MAX = 2'd1;  // corrections allowed in a coasted header
 
   input wire clk;
   input wire rst_n;
@@ -71,7 +71,7 @@ module sir_fs_hdr (
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire det_valid;
-  input wire det_coast_lost;
+  input wire det_coast;
   input wire [SIR_CAR_W-1:0] det_car;
   input wire [SIR_SEQ_W-1:0] det_seq;
   input wire sym_valid;
@@ -152,7 +152,7 @@ module sir_fs_hdr (
   reg [SIR_LEN_FIELD_W-1:0] length_r[0:NC-1];
   reg [NC-1:0] pilot_r;
   reg [NC-1:0] sent_r;
-  reg [NC-1:0] coast_lost_r;
+  reg [NC-1:0] coast_r;
   reg [TO_W-1:0] timer_r[0:NC-1];
   reg [SIR_FSE_W-1:0] evt_pend_r[0:NC-1];
   reg [SIR_SEQ_W-1:0] evt_seq_r[0:NC-1];
@@ -169,15 +169,15 @@ module sir_fs_hdr (
   wire [SIR_LEN_FIELD_W-1:0] out_length = hd_out_bits[SIR_HDR_LENGTH_LSB+:SIR_LEN_FIELD_W];
   wire out_pilot = hd_out_bits[SIR_HDR_PILOT];
 
-  // A frame coasted after a lost header is sliced where no SOF was found, and
-  // inside a longer lost frame that is data, which decodes by chance. Its
-  // header is taken only when it names the grid it was coasted on, the last
-  // decoded length and pilot flag, with at most one correction, because a
-  // word sliced from data that decodes lies at distance 2 or 3 from its
-  // codeword in 99.5% of cases.
+  // A coasted header is sliced where no SOF was found, over noise when the
+  // carrier is gone or over the data of a longer lost frame, and either
+  // decodes by chance. It is taken only when it names the grid it was coasted
+  // on, the last decoded length and pilot flag, with at most one correction,
+  // because a word sliced from noise or data that decodes lies at distance 2
+  // or 3 from its codeword in 99.5% of cases.
   wire out_fits = (out_length == length_r[hd_out_car]) && (out_pilot == pilot_r[hd_out_car]) &&
        (hd_out_ncorr <= COAST_NCORR_MAX);
-  wire out_good = hd_out_ok && (out_mod != SIR_MOD_RSVD) && (!coast_lost_r[hd_out_car] || out_fits);
+  wire out_good = hd_out_ok && (out_mod != SIR_MOD_RSVD) && (!coast_r[hd_out_car] || out_fits);
 
   // The flywheel step takes the header outcome at the frame's first data
   // symbol. A header still waiting there is lost, so it ends as a failure in
@@ -275,7 +275,7 @@ module sir_fs_hdr (
       end
       pilot_r      <= {NC{1'b0}};
       sent_r       <= {NC{1'b0}};
-      coast_lost_r <= {NC{1'b0}};
+      coast_r      <= {NC{1'b0}};
       pass_r       <= {NC{1'b0}};
       rel_pend_r   <= {NC{1'b0}};
       nv_wait_r    <= {NC{1'b0}};
@@ -307,13 +307,13 @@ module sir_fs_hdr (
           // still queued for the older header is dropped. It would otherwise
           // lift the new barrier before the new header's result.
           if (det_valid && (det_car == c[SIR_CAR_W-1:0])) begin
-            state_r[c]      <= HST_WAIT;
-            sent_r[c]       <= 1'b0;
-            coast_lost_r[c] <= det_coast_lost;
-            pass_r[c]       <= 1'b0;
-            hdr_seq_r[c]    <= det_seq;
-            rel_pend_r[c]   <= 1'b0;
-            nv_wait_r[c]    <= 1'b0;
+            state_r[c]    <= HST_WAIT;
+            sent_r[c]     <= 1'b0;
+            coast_r[c]    <= det_coast;
+            pass_r[c]     <= 1'b0;
+            hdr_seq_r[c]  <= det_seq;
+            rel_pend_r[c] <= 1'b0;
+            nv_wait_r[c]  <= 1'b0;
           end else if (done_ok[c] || done_fail[c]) begin
             state_r[c]    <= done_ok[c] ? HST_OK : HST_FAIL;
             sent_r[c]     <= 1'b0;

@@ -423,6 +423,84 @@ task automatic test_coast_word();
   coast_word_case(2, 64'h7676_0000_0000_0003);
 endtask
 
+// --------------------------------------------------------------------------
+// Header coasted where no SOF was found, after a decoded header
+// --------------------------------------------------------------------------
+// Frames 0 and 1 have L 0 and decode. The SOF of frame 2 is weak, so its
+// window misses after a decoded header and a frame is coasted there. In the
+// first three cases the word at that header decodes as a word sliced from
+// noise does: naming L 20 with two corrections, or the last decoded length
+// and pilot flag with two corrections. It is refused with HDR_FAIL, no frame
+// is loaded from it, and the lost-header rules go on. Frame 3 is then a hit
+// in the window of the last decoded length, or, when frame 2 is longer (L 1
+// with pilots), is taken at its legal end after one more coast in its data.
+// In the last case frame 2 has the last decoded length and its true header,
+// which is taken and its frame loaded.
+task automatic coast_miss_case(input int kind, input logic [2:0] st, input longint unsigned seed,
+                               input string tag);
+  fexp_t x;
+  sym_t s;
+  logic [SIR_HDR_LEN-1:0] code;
+  bit longer;
+  bit planted;
+  int b;
+  int at;
+  longer  = (kind == 2);
+  planted = (kind != 3);
+  do_reset(seed);
+  set_acq(0, st);
+  ch_freq[0] = 0.004;
+  ch_phase[0] = 0.35;
+  set_crf(0, 0.004);
+  add_noise_syms(0, 100, 1);
+  add_frame(0, 0, 0, fx(0, 1));
+  add_frame(0, 0, 0, fx(1, 1));
+  b = txq[0].size();
+  add_frame(0, longer ? 1 : 0, longer, fx(1, !planted));
+  weaken_sof(0, b);
+  if (planted) begin
+    chance_ncorr[0] = 2;
+    code = (kind == 1) ? make_code(0, 0) : make_code(20, 0);
+    at = b + SIR_SOF_LEN;
+    for (int n = 0; n < SIR_HDR_LEN; n++) begin
+      s = bpsk(code[35-n], n);
+      txq[0][at+n].re = s.re;
+      txq[0][at+n].im = s.im;
+      txq[0][at+n].frame = PLANTED_FRAME;
+      txq[0][at+n].code = code;
+    end
+  end
+  if (longer) begin
+    hd_in_bits_chk = 0;
+    mark_coast(0, b + frame_len(0, 0) + SIR_SOF_LEN);
+  end
+  b = txq[0].size();
+  add_frame(0, 0, 0, fx(!planted, 1));
+  if (planted && !longer) mark_hit(0, b + SIR_SOF_LEN - 1);
+  add_frame(0, 0, 0, fx(1, 1));
+  add_noise_syms(0, 20, 0);
+  run_until_idle(400000);
+  if (!planted) begin
+    expect_counts(0, 4, 5, 0, 1, 0, tag);
+  end else begin
+    expect_counts(0, 4, 4, longer ? 2 : 1, longer ? 2 : 1, 0, tag);
+  end
+  check(cnt_bar[0] == (longer ? 6 : 5) && cnt_hd_in[0] == (longer ? 6 : 5), $sformatf(
+        "%s: %0d barriers, %0d headers sent", tag, cnt_bar[0], cnt_hd_in[0]));
+  check(cnt_first[0] == (planted ? 4 : 5), $sformatf(
+        "%s: %0d frames loaded", tag, cnt_first[0]));
+endtask
+
+task automatic test_coast_miss();
+  coast_miss_case(0, SIR_ACQ_TRACK, 64'h7777_0000_0000_0001, "coast miss length track");
+  coast_miss_case(0, SIR_ACQ_FRAMELOCK, 64'h7777_0000_0000_0002, "coast miss length frame lock");
+  coast_miss_case(0, SIR_ACQ_HOLD, 64'h7777_0000_0000_0003, "coast miss length hold");
+  coast_miss_case(0, SIR_ACQ_REACQ, 64'h7777_0000_0000_0004, "coast miss length reacquire");
+  coast_miss_case(1, SIR_ACQ_TRACK, 64'h7777_0000_0000_0005, "coast miss corrections");
+  coast_miss_case(2, SIR_ACQ_TRACK, 64'h7777_0000_0000_0006, "coast miss longer");
+  coast_miss_case(3, SIR_ACQ_TRACK, 64'h7777_0000_0000_0007, "coast miss true header");
+endtask
+
 task automatic run_lost_tests();
   string name;
   if (!$value$plusargs("test=%s", name)) name = "all";
@@ -432,4 +510,5 @@ task automatic run_lost_tests();
   if (name == "all" || name == "lost_legal") test_lost_legal();
   if (name == "all" || name == "lost_inside") test_lost_inside();
   if (name == "all" || name == "coast_word") test_coast_word();
+  if (name == "all" || name == "coast_miss") test_coast_miss();
 endtask
