@@ -70,6 +70,7 @@ module sir_frame_sync (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
 
@@ -278,7 +279,7 @@ module sir_frame_sync (
   // Header wait, results and events
   // ==========================================================================
   wire                          det_valid;
-  wire                          det_coast_lost;
+  wire                          det_coast;
   wire [         SIR_CAR_W-1:0] det_car;
   wire [             CNT_W-1:0] det_base;
   wire                          det_refine;
@@ -315,7 +316,7 @@ module sir_frame_sync (
   wire [         SIR_GEN_W-1:0] est_hd_gen;
   wire [       SIR_HDR_LEN-1:0] est_hd_bits;
   wire                          hd_send_valid;
-  assign hd_send_valid = est_hd_valid && (hdr_state[est_hd_car*2+:2] == 2'd1);
+  assign hd_send_valid = est_hd_valid && (hdr_state[est_hd_car*2+:2] == HST_WAIT);
 
   // header port register
   // The header wait takes the header as sent when it leaves the engine, one
@@ -343,7 +344,7 @@ module sir_frame_sync (
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .det_valid       (det_valid),
-      .det_coast_lost  (det_coast_lost),
+      .det_coast       (det_coast),
       .det_car         (det_car),
       .det_seq         (det_seq),
       .sym_valid       (dl_valid[FLY]),
@@ -496,7 +497,7 @@ module sir_frame_sync (
       .ann_load_phase  (ann_load_phase),
       .ann_load_freq   (ann_load_freq),
       .det_valid       (det_valid),
-      .det_coast_lost  (det_coast_lost),
+      .det_coast       (det_coast),
       .det_car         (det_car),
       .det_base        (det_base),
       .det_refine      (det_refine),

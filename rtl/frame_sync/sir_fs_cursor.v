@@ -81,7 +81,7 @@ module sir_fs_cursor (
     o_last,
     o_discard,
     o_det,
-    o_coast_lost,
+    o_coast,
     o_base,
     o_bar_seq,
     o_hend,
@@ -93,6 +93,7 @@ module sir_fs_cursor (
 );
 
   `include "sir_defs.vh"
+  `include "sir_fs_defs.vh"
 
   localparam integer NC = SIR_NCAR;
   localparam integer CNT_W = 16;
@@ -176,7 +177,7 @@ module sir_fs_cursor (
   output reg o_last;
   output reg o_discard;
   output reg o_det;
-  output reg o_coast_lost;
+  output reg o_coast;
   output reg [CNT_W-1:0] o_base;
   output reg [SIR_SEQ_W-1:0] o_bar_seq;
   output reg o_hend;
@@ -189,27 +190,6 @@ module sir_fs_cursor (
   // ==========================================================================
   // Constants
   // ==========================================================================
-  // flywheel modes
-  localparam [1:0] FW_OFF = 2'd0;
-  localparam [1:0] FW_KNOWN = 2'd1;
-  localparam [1:0] FW_ANY = 2'd2;
-
-  // cursor parts
-  localparam [2:0] P_SOF = 3'd0;
-  localparam [2:0] P_HDR = 3'd1;
-  localparam [2:0] P_FIRST = 3'd2;
-  localparam [2:0] P_DATA = 3'd3;
-  localparam [2:0] P_PILOT = 3'd4;
-  localparam [2:0] P_LOST = 3'd5;
-
-  // settle states
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_MARK = 2'd1;
-  localparam [1:0] ST_RUN = 2'd2;
-
-  localparam [1:0] HST_OK = 2'd2;
-
-
   localparam integer SETTLE_SYMS = 64;
   localparam integer MIN_FRAME = SIR_SOF_LEN + SIR_HDR_LEN + SIR_BLOCK_LEN;
   localparam integer LEGAL_FIRST = MIN_FRAME + SIR_SOF_LEN - 1;  // detection of a peak at E - 1
@@ -335,7 +315,7 @@ module sir_fs_cursor (
     o_last    = 1'b0;
     o_discard = 1'b0;
     o_det     = 1'b0;
-    o_coast_lost = 1'b0;
+    o_coast   = 1'b0;
     o_base    = sym_count - 16'd32;
     o_bar_seq = sym_seq + BAR_FROM_HDR0;
     o_hend    = 1'b0;
@@ -564,7 +544,7 @@ module sir_fs_cursor (
         o_evt                   = {SIR_FSE_W{1'b0}};
         o_evt[SIR_FSE_SOF_MISS] = 1'b1;
         o_det                   = 1'b1;
-        o_coast_lost            = blind;
+        o_coast                 = 1'b1;
         o_discard               = 1'b0;
         n_miss                  = miss_next[3:0];
         n_act                   = 1'b1;
