@@ -1081,6 +1081,32 @@ Test                                           Feature and check
                                                the coasted headers are the true ones. ``SOF_MISS`` counts
                                                3, the checks of ``top_coast_false_length`` apply, and
                                                frames 7 and 8 are delivered
+``top_coast_absent_carrier``                   random pi/2-BPSK, QPSK and 8PSK frames of one and two blocks
+                                               with and without pilots, 20 dB, the timers of section 1.3.
+                                               Five times, three frames apart from frame 8, the carrier is
+                                               absent for 352 symbols from data symbol 801 of a frame of one
+                                               block, over the SOF and header of the next frame (two blocks
+                                               with pilots), and returns with a new phase. The seeds are
+                                               those of ``dv/tests/cases/coast_absent_carrier_seeds.txt``,
+                                               in child runs. Each outage counts ``SOF_MISS``,
+                                               ``HDR_STATUS``, read every 64 clocks, never shows a header
+                                               that was not sent as confirmed, no such header is delivered,
+                                               the carrier is never read in search, acquire or reacquire
+                                               after the first outage, ``LOL`` stays clear, and every
+                                               finished frame after an outage frame is delivered right, the
+                                               first one with ``slip`` and ``lostlock`` allowed and the one
+                                               cut by the next outage compared up to its data symbol 801
+``top_coast_absent_carrier_sweep`` (long)      the same with 40 seeds from 6101
+``top_coast_faded_sof_8psk``                   random 8PSK frames of one and two blocks with and without
+                                               pilots, 20 dB, 200 LSB rms. The SOFs of frames 5, 8, 11, 14
+                                               and 17 are 25 dB down, and their headers and data keep their
+                                               level, eight seeds in child runs. ``SOF_MISS`` counts, a
+                                               frame behind a faded SOF is delivered with its hard decisions
+                                               within the bound or not delivered, the carrier is never read
+                                               in search, acquire or reacquire after the first fade, and
+                                               every other finished frame from frame 6 on is delivered
+                                               right, the first after each faded SOF with ``slip`` and
+                                               ``lostlock`` allowed
 ``top_impair_reacquire_short_outage``          QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
                                                100. The carrier is absent from 100 symbols before the SOF of
                                                frame 5 to 150 symbols after it and returns with a new phase.
