@@ -1119,6 +1119,29 @@ Test                                           Feature and check
                                                Carrier 1 is never absent, and its beats must be a prefix of
                                                a run in which carrier 0 is disabled. The same 24 cases are
                                                then run with carrier 0 alone at 500 LSB rms and steering on
+``top_return_timing_move_miss0``               QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
+                                               100, four seeds in child runs. The carrier is absent from 100
+                                               symbols before the SOFs of frames 5, 10 and 15 for 1,000 to
+                                               1,060 symbols each and returns inside that frame's data with
+                                               a new phase and its timing moved by 0.45 to 0.5 symbol, ahead
+                                               for an even seed and back for an odd one. Each outage must
+                                               give ``SOF_MISS`` and reacquire. Every delivered frame matches
+                                               the sent data, the frame cut by an outage up to 16 data
+                                               symbols before the cut, and a header never sent is allowed
+                                               only while the carrier is away. Every frame from the second
+                                               after the one a return falls in to the one before the next
+                                               cut is delivered
+``top_return_timing_move_miss0_sweep`` (long)  the same with 24 seeds
+``top_return_to_search_offset``                8PSK and QPSK frames in turn at -3.5% of the symbol rate,
+                                               20 dB, ``THRESH`` = 8, ``LOL`` = 2,404 and ``REACQ`` = 2,148
+                                               symbols, four seeds. The carrier is absent for 14,000 symbols
+                                               from 100 to 1,000 symbols (drawn) before the SOF of frame 7,
+                                               must be read in reacquire and then search while away, and
+                                               returns with a new phase and the same timing. The checks of
+                                               delivered frames of ``top_return_timing_move_miss0`` apply,
+                                               and every frame from the fourth whole frame after the return
+                                               on is delivered
+``top_return_to_search_offset_sweep`` (long)   the same with 24 seeds
 ``top_impair_clip_in_header_reacquire``        20 dB, ``MISS`` = 0, ``HOLD`` = 100, steering on. Frame 4's SOF
                                                is lost to an outage from 100 symbols before it to 150 after
                                                it, with a new phase, or to a fade of 25 dB, in turn, so that
