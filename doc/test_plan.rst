@@ -1134,7 +1134,7 @@ Test                                           Feature and check
 ``top_return_timing_move_miss0_sweep`` (long)  the same with 24 seeds
 ``top_return_to_search_offset``                8PSK and QPSK frames in turn at -3.5% of the symbol rate,
                                                20 dB, ``THRESH`` = 8, ``LOL`` = 2,404 and ``REACQ`` = 2,148
-                                               symbols, four seeds. The carrier is absent for 14,000 symbols
+                                               symbols, three seeds. The carrier is absent for 14,000 symbols
                                                from 100 to 1,000 symbols (drawn) before the SOF of frame 7,
                                                must be read in reacquire and then search while away, and
                                                returns with a new phase and the same timing. The checks of
@@ -1230,6 +1230,34 @@ Test                                            Result
                                                 return (8PSK) has 12 to 1,065 of 3,072 signs wrong, in one a
                                                 later frame carries the range flag
 ==============================================  ============================================================
+
+The tests of returns with a timing move or through search were run on the
+current design by name with ``make test-top TOP_TESTS="<test>" TOP_JOBS=3``
+on a shared machine, so the times are long. All four fail. Their results
+are listed in the following table.
+
+=============================================  ============================================================
+Test                                           Result
+=============================================  ============================================================
+``top_return_timing_move_miss0``               fail, 218 s. Seeds 4101, 4106 and 4112 fail and 4104 passes.
+                                               The first frame after a return is delivered wrong: frame 11
+                                               (8PSK) with 1,841 of 3,072 signs wrong, slip and lostlock
+                                               set, frame 6 (QPSK) with 36 of 2,048 wrong and slip set,
+                                               and frame 11 with 12 of 3,072 wrong and no flag
+``top_return_timing_move_miss0_sweep`` (long)  fail, 890 s on three jobs. 15 of 24 runs fail. 17 frames
+                                               are the first delivered after a return, with 5 to 1,841
+                                               signs wrong, two of them with no flag. In one run the frame
+                                               after such a frame has 61 of 3,072 wrong, and in another the
+                                               second frame after the one the return falls in is not
+                                               delivered
+``top_return_to_search_offset``                fail. Seed 4213 delivers frame 22 (8PSK), the first frame
+                                               after the return and the one after the confirming frame,
+                                               with 1,398 of 3,072 signs wrong and lostlock set, and frame
+                                               23 (QPSK) with 994 of 2,048 wrong, one symbol dropped, and
+                                               slip and the range flag set. Seeds 4201 and 4207 pass
+``top_return_to_search_offset_sweep`` (long)   fail, 1,279 s on three jobs. Seed 4213 fails as above, and
+                                               the other 23 runs pass. Hold is read in no run
+=============================================  ============================================================
 
 3 Cover Points
 ==============

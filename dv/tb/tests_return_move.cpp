@@ -459,7 +459,7 @@ void search_cases(const std::string &name, const std::vector<uint64_t> &seeds) {
 }
 
 Register return_to_search_offset("top_return_to_search_offset", [] {
-  search_cases("top_return_to_search_offset", {4201, 4202, 4203, 4204});
+  search_cases("top_return_to_search_offset", {4201, 4207, 4213});
 });
 
 Register return_to_search_offset_sweep(
