@@ -1250,11 +1250,11 @@ Test                                           Result
                                                after such a frame has 61 of 3,072 wrong, and in another the
                                                second frame after the one the return falls in is not
                                                delivered
-``top_return_to_search_offset``                fail. Seed 4213 delivers frame 22 (8PSK), the first frame
-                                               after the return and the one after the confirming frame,
-                                               with 1,398 of 3,072 signs wrong and lostlock set, and frame
-                                               23 (QPSK) with 994 of 2,048 wrong, one symbol dropped, and
-                                               slip and the range flag set. Seeds 4201 and 4207 pass
+``top_return_to_search_offset``                fail, 163 s. Seed 4213 delivers frame 22 (8PSK), the first
+                                               frame after the return and the one after the confirming
+                                               frame, with 1,398 of 3,072 signs wrong and lostlock set, and
+                                               frame 23 (QPSK) with 994 of 2,048 wrong, one symbol dropped,
+                                               and slip and the range flag set. Seeds 4201 and 4207 pass
 ``top_return_to_search_offset_sweep`` (long)   fail, 1,279 s on three jobs. Seed 4213 fails as above, and
                                                the other 23 runs pass. Hold is read in no run
 =============================================  ============================================================

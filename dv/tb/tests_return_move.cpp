@@ -130,7 +130,7 @@ bool finished_frame(sir::CarrierSource &source, const FrameRecord &r) {
   return double(r.first_symbol + sir::frame_symbols(r.spec.fields)) + latency_symbols(kRate) < source.symbol_time();
 }
 
-// Frames delivered with a header that was never sent, each as index@clock
+// closed frames with a header that no sent frame carries
 std::vector<const OutFrame *> unsent_frames(const Scoreboard &board, const sir::CarrierSource &source) {
   std::vector<const OutFrame *> out;
   for (const OutFrame &f : board.frames(0))
