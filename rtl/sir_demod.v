@@ -140,6 +140,7 @@ module sir_demod (
   wire [             1:0] fs_mod;
   wire                    fs_last;
   wire                    fs_discard;
+  wire                    fs_coast;
   wire [ SIR_PHASE_W-1:0] fs_load_phase;
   wire [  SIR_FREQ_W-1:0] fs_load_freq;
   wire                    fs_bar_valid;
@@ -559,6 +560,7 @@ module sir_demod (
       .fs_mod          (fs_mod),
       .fs_last         (fs_last),
       .fs_discard      (fs_discard),
+      .fs_coast        (fs_coast),
       .fs_load_phase   (fs_load_phase),
       .fs_load_freq    (fs_load_freq),
       .hd_in_valid     (hd_in_valid),
@@ -639,6 +641,7 @@ module sir_demod (
       .fs_mod          (fs_mod),
       .fs_last         (fs_last),
       .fs_discard      (fs_discard),
+      .fs_coast        (fs_coast),
       .fs_load_phase   (fs_load_phase),
       .fs_load_freq    (fs_load_freq),
       .cr_valid        (cr_valid),

@@ -11,10 +11,15 @@ module sir_carrier_rec_sva (
     rf_steer_en,
     fs_valid,
     fs_tag,
+    fs_kind,
+    fs_index,
+    fs_discard,
+    fs_coast,
     in_accept,
     valid_s1,
     car_s1,
     apply_s1,
+    load_s1,
     valid_d,
     car_stages,
     block_busy,
@@ -41,10 +46,15 @@ module sir_carrier_rec_sva (
   input wire rf_steer_en;
   input wire fs_valid;
   input wire [SIR_TAG_W-1:0] fs_tag;
+  input wire [SIR_KIND_W-1:0] fs_kind;
+  input wire [SIR_INDEX_W-1:0] fs_index;
+  input wire fs_discard;
+  input wire fs_coast;
   input wire in_accept;
   input wire valid_s1;
   input wire [SIR_CAR_W-1:0] car_s1;
   input wire apply_s1;
+  input wire load_s1;
   input wire [7:2] valid_d;
   input wire [6*SIR_CAR_W-1:0] car_stages;
   input wire [NC-1:0] block_busy;
@@ -118,6 +128,48 @@ module sir_carrier_rec_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && apply_s1) |-> !block_busy[car_s1]);
 
   // --------------------------------------------------------------------------
+  // Coasted frames
+  // --------------------------------------------------------------------------
+  // The flag comes with header symbol 0. The frame's first data symbol never
+  // takes the load values, and the SOF before the flag gives no correction.
+  a_coast_on_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fs_valid && fs_coast) |-> ((fs_kind == SIR_KIND_HDR) && (fs_index == {SIR_INDEX_W{1'b0}})));
+
+  wire in_hdr_start = (fs_kind == SIR_KIND_HDR) && (fs_index == {SIR_INDEX_W{1'b0}});
+  reg [NC-1:0] coast_last_q;
+  reg [NC-1:0] coast_open_q;
+  reg coast_last_s1;
+  reg coast_open_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coast_last_q  <= {NC{1'b0}};
+      coast_open_q  <= {NC{1'b0}};
+      coast_last_s1 <= 1'b0;
+      coast_open_s1 <= 1'b0;
+    end else begin
+      if (in_accept) begin
+        coast_last_s1 <= coast_last_q[in_car];
+        coast_open_s1 <= coast_open_q[in_car];
+        coast_last_q[in_car] <= fs_coast;
+        coast_open_q[in_car] <= in_hdr_start ? fs_coast :
+            (coast_open_q[in_car] && !fs_tag[SIR_TAG_FIRST] && !fs_discard);
+      end
+      if (rf_restart_valid) begin
+        coast_last_q[rf_restart_car] <= 1'b0;
+        coast_open_q[rf_restart_car] <= 1'b0;
+      end
+    end
+  end
+
+  a_coast_no_load :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && load_s1) |-> !coast_open_s1);
+
+  a_coast_no_block :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && apply_s1) |-> !coast_last_s1);
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   a_fb_with_symbol :
@@ -154,10 +206,15 @@ bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
     .rf_steer_en(rf_steer_en),
     .fs_valid(fs_valid),
     .fs_tag(fs_tag),
+    .fs_kind(fs_kind),
+    .fs_index(fs_index),
+    .fs_discard(fs_discard),
+    .fs_coast(fs_coast),
     .in_accept(in_accept),
     .valid_s1(valid_s1),
     .car_s1(car_s1),
     .apply_s1(u_blend.apply_s1),
+    .load_s1(load_s1),
     .valid_d(u_pipeline.valid_d),
     .car_stages({
       u_pipeline.car_d[7], u_pipeline.car_d[6], u_pipeline.car_d[5], u_pipeline.car_d[4], car_s3, car_s2

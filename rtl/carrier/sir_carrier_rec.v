@@ -24,6 +24,7 @@ module sir_carrier_rec (
     fs_mod,
     fs_last,
     fs_discard,
+    fs_coast,
     fs_load_phase,
     fs_load_freq,
     cr_valid,
@@ -93,6 +94,7 @@ module sir_carrier_rec (
   input wire [1:0] fs_mod;
   input wire fs_last;
   input wire fs_discard;
+  input wire fs_coast;
   input wire [SIR_PHASE_W-1:0] fs_load_phase;
   input wire [SIR_FREQ_W-1:0] fs_load_freq;
   output wire cr_valid;
@@ -233,6 +235,7 @@ module sir_carrier_rec (
   reg [            1:0] mod_s1;
   reg                   last_s1;
   reg                   discard_s1;
+  reg                   coast_s1;
   reg [SIR_PHASE_W-1:0] load_phase_s1;
   reg [ SIR_FREQ_W-1:0] load_freq_s1;
   reg                   track_s1;
@@ -257,6 +260,7 @@ module sir_carrier_rec (
     mod_s1        <= fs_mod;
     last_s1       <= fs_last;
     discard_s1    <= fs_discard;
+    coast_s1      <= fs_coast;
     load_phase_s1 <= fs_load_phase;
     load_freq_s1  <= fs_load_freq;
     track_s1      <= mode_track;
@@ -279,12 +283,34 @@ module sir_carrier_rec (
   wire block_start_s1 = (index_s1 == {SIR_INDEX_W{1'b0}});
   wire sof_start_s1 = kind_sof && block_start_s1;
   wire sat_s1 = tag_s1[SIR_TAG_SAT];
-  wire load_s1 = tag_s1[SIR_TAG_FIRST] && !discard_s1;
+  wire first_s1 = tag_s1[SIR_TAG_FIRST] && !discard_s1;
+
   // A carrier in search has lost its signal, so it stays inactive until its
   // next load. Its first SOF after the return is then not read against the
   // phase it held before.
-  wire active_s1 = (ctx[SIR_CR_CX_ACTIVE] && !search_s1) || load_s1;
-  wire hold_s1 = (ctx[SIR_CR_CX_HOLD] && !sof_start_s1 && !load_s1) || discard_s1;
+  wire was_active_s1 = ctx[SIR_CR_CX_ACTIVE] && !search_s1;
+
+  // The SOF of a coasted frame was not found, so its estimate is mostly
+  // noise. The frame keeps the loop's own phase and frequency when the loop
+  // was active and locked at every symbol from header symbol 0, which
+  // carries the flag, to the first data symbol. Otherwise it is marked
+  // discard up to the next SOF or first data symbol rather than delivered
+  // with an unknown phase. A header that lifts the lock again is not enough,
+  // because pi/2-BPSK leaves the QPSK and 8PSK ambiguity open.
+  wire hdr_start_s1 = kind_hdr && block_start_s1;
+  wire untrusted_s1 = !was_active_s1 || !ctx[SIR_CR_CX_LOCK];
+  wire coasted_s1 = ctx[SIR_CR_CX_COAST] && !hdr_start_s1;
+  wire pending_s1 = coasted_s1 && !tag_s1[SIR_TAG_FIRST] && !discard_s1;
+  wire drop_pend_s1 = ctx[SIR_CR_CX_DROP] || untrusted_s1;
+  wire load_s1 = first_s1 && !coasted_s1;
+  wire drop_s1 = first_s1 && coasted_s1 && drop_pend_s1;
+  wire coast_next_s1 = hdr_start_s1 ? coast_s1 : pending_s1;
+  wire drop_next_s1 = hdr_start_s1 ? (coast_s1 && untrusted_s1) :
+       pending_s1 ? drop_pend_s1 :
+       drop_s1 || (ctx[SIR_CR_CX_DROP] && !coasted_s1 && !sof_start_s1 && !first_s1);
+
+  wire active_s1 = was_active_s1 || load_s1;
+  wire hold_s1 = (ctx[SIR_CR_CX_HOLD] && !sof_start_s1 && !first_s1) || discard_s1 || drop_s1;
   wire run_s1 = active_s1 && !hold_s1;
   wire known_s1 = run_s1 && (kind_sof || kind_pilot);
   wire decide_s1 = run_s1 && (kind_hdr || kind_data);
@@ -435,7 +461,7 @@ module sir_carrier_rec (
       .block_start_s1  (block_start_s1),
       .sof_start_s1    (sof_start_s1),
       .block_end_s1    (block_end_s1),
-      .sof_moved_s1    (sof_moved_s1),
+      .block_drop_s1   (sof_moved_s1 || (coast_s1 && hdr_start_s1)),
       .sat_s1          (sat_s1),
       .acc_i_s1        (ctx[SIR_CR_CX_ACC_I+:SIR_CR_ACC_W]),
       .acc_q_s1        (ctx[SIR_CR_CX_ACC_Q+:SIR_CR_ACC_W]),
@@ -511,6 +537,8 @@ module sir_carrier_rec (
   // packed highest field first, in the order of sir_cr_defs.vh
   wire [SIR_CR_ANN_W-1:0] ann_s1 = {
     order_next_s1,
+    drop_next_s1,
+    coast_next_s1,
     sof_start_s1,
     block_end_s1,
     slip_next_s1,
@@ -519,7 +547,7 @@ module sir_carrier_rec (
     bsat_next_s1,
     acc_q_next_s1,
     acc_i_next_s1,
-    load_s1 ? mod_s1 : ctx[SIR_CR_CX_MOD+:2],
+    first_s1 ? mod_s1 : ctx[SIR_CR_CX_MOD+:2],
     hold_s1,
     active_s1,
     fb_phase_s1,
@@ -529,7 +557,7 @@ module sir_carrier_rec (
     known_s1,
     sym_parity_s1,
     sym_mod_s1,
-    discard_s1,
+    discard_s1 || (drop_next_s1 && !coast_next_s1),
     last_s1,
     mod_s1,
     index_s1,

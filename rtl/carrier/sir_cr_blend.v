@@ -13,7 +13,7 @@ module sir_cr_blend (
     block_start_s1,
     sof_start_s1,
     block_end_s1,
-    sof_moved_s1,
+    block_drop_s1,
     sat_s1,
     acc_i_s1,
     acc_q_s1,
@@ -64,7 +64,7 @@ module sir_cr_blend (
   input wire block_start_s1;
   input wire sof_start_s1;
   input wire block_end_s1;
-  input wire sof_moved_s1;
+  input wire block_drop_s1;
   input wire sat_s1;
   input wire [ACC_W-1:0] acc_i_s1;
   input wire [ACC_W-1:0] acc_q_s1;
@@ -129,11 +129,12 @@ module sir_cr_blend (
   wire apply_s1 = (due_s1 == DUE_APPLY);
 
   // Correction two symbols after the block end. An SOF moved one symbol
-  // late ends a second time in the next symbol, which drops the correction
-  // of the first end.
+  // late ends a second time in the next symbol, and the first header symbol
+  // of a coasted frame follows an SOF that was not found. Both drop the
+  // correction of the block that ended just before.
   assign corr_s1 = apply_s1 ? corr_delta_q[car_s1*THETA_W+:THETA_W] : {THETA_W{1'b0}};
   assign due_next_s1 = block_end_s1 ? DUE_START :
-                       sof_moved_s1 ? DUE_NONE :
+                       block_drop_s1 ? DUE_NONE :
                        (due_s1 != DUE_NONE) ? due_s1 - 2'd1 : DUE_NONE;
   wire slip_apply_s1 = apply_s1 && corr_slip_q[car_s1];
   assign slip_next_s1 = (slip_s1 && !sof_start_s1) || slip_apply_s1;

@@ -35,7 +35,9 @@ localparam integer SIR_CR_CX_AMP     = SIR_CR_CX_METRIC + SIR_CR_MET_W;
 localparam integer SIR_CR_CX_LOCK    = SIR_CR_CX_AMP + SIR_CR_MET_W;
 localparam integer SIR_CR_CX_LOST    = SIR_CR_CX_LOCK + 1;
 localparam integer SIR_CR_CX_SLIP    = SIR_CR_CX_LOST + 1;
-localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_SLIP + 1;
+localparam integer SIR_CR_CX_COAST   = SIR_CR_CX_SLIP + 1;
+localparam integer SIR_CR_CX_DROP    = SIR_CR_CX_COAST + 1;
+localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_DROP + 1;
 localparam integer SIR_CR_CX_W       = SIR_CR_CX_ORDER + SIR_INDEX_W;
 
 // ----------------------------------------------------------------------------
@@ -65,5 +67,7 @@ localparam integer SIR_CR_ANN_LOST      = SIR_CR_ANN_DUE + 2;
 localparam integer SIR_CR_ANN_SLIP      = SIR_CR_ANN_LOST + 1;
 localparam integer SIR_CR_ANN_BLOCK_END = SIR_CR_ANN_SLIP + 1;
 localparam integer SIR_CR_ANN_SOF_START = SIR_CR_ANN_BLOCK_END + 1;
-localparam integer SIR_CR_ANN_ORDER     = SIR_CR_ANN_SOF_START + 1;
+localparam integer SIR_CR_ANN_COAST     = SIR_CR_ANN_SOF_START + 1;
+localparam integer SIR_CR_ANN_DROP      = SIR_CR_ANN_COAST + 1;
+localparam integer SIR_CR_ANN_ORDER     = SIR_CR_ANN_DROP + 1;
 localparam integer SIR_CR_ANN_W         = SIR_CR_ANN_ORDER + SIR_INDEX_W;

@@ -248,6 +248,8 @@ module sir_cr_pipeline (
   assign seq_wr = ann_s7[SIR_CR_ANN_TAG+SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   assign ctx_wr = {
     ann_s7[SIR_CR_ANN_ORDER+:SIR_INDEX_W],
+    ann_s7[SIR_CR_ANN_DROP],
+    ann_s7[SIR_CR_ANN_COAST],
     ann_s7[SIR_CR_ANN_SLIP],
     lost_d[7],
     lock_d[7],

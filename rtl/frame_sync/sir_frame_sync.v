@@ -27,6 +27,7 @@ module sir_frame_sync (
     fs_mod,
     fs_last,
     fs_discard,
+    fs_coast,
     fs_load_phase,
     fs_load_freq,
     hd_in_valid,
@@ -97,6 +98,7 @@ module sir_frame_sync (
   output wire [1:0] fs_mod;
   output wire fs_last;
   output wire fs_discard;
+  output wire fs_coast;
   output wire [SIR_PHASE_W-1:0] fs_load_phase;
   output wire [SIR_FREQ_W-1:0] fs_load_freq;
   output reg hd_in_valid;
@@ -531,6 +533,7 @@ module sir_frame_sync (
   assign fs_mod = ann_mod;
   assign fs_last = ann_last;
   assign fs_discard = ann_discard;
+  assign fs_coast = det_valid && evt_req[SIR_FSE_SOF_MISS];
   assign fs_load_phase = ann_load_phase;
   assign fs_load_freq = ann_load_freq;
 

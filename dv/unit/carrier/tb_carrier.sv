@@ -40,6 +40,7 @@ module tb_carrier;
   logic [              1:0] fs_mod;
   logic                     fs_last;
   logic                     fs_discard;
+  logic                     fs_coast;
   logic [  SIR_PHASE_W-1:0] fs_load_phase;
   logic [   SIR_FREQ_W-1:0] fs_load_freq;
   wire                      cr_valid;
@@ -91,6 +92,7 @@ module tb_carrier;
       .fs_mod          (fs_mod),
       .fs_last         (fs_last),
       .fs_discard      (fs_discard),
+      .fs_coast        (fs_coast),
       .fs_load_phase   (fs_load_phase),
       .fs_load_freq    (fs_load_freq),
       .cr_valid        (cr_valid),
@@ -158,6 +160,7 @@ module tb_carrier;
     int  mode;
     bit  last;
     bit  discard;
+    bit  coast;
     bit  first;
     bit  sat;
     int  load_phase;
@@ -228,6 +231,7 @@ module tb_carrier;
     it.mode = mode;
     it.last = last;
     it.discard = 1'b0;
+    it.coast = 1'b0;
     it.first = first;
     it.sat = 1'b0;
     it.load_phase = 0;
@@ -321,6 +325,7 @@ module tb_carrier;
   int o_freq[NC][$];
   int o_fb_phase[NC][$];
   bit o_fb_dd[NC][$];
+  bit o_discard[NC][$];
   int off_delta[NC][$];
   int off_freq[NC][$];
   int off_pos[NC][$];
@@ -337,6 +342,7 @@ module tb_carrier;
     o_freq[car].delete();
     o_fb_phase[car].delete();
     o_fb_dd[car].delete();
+    o_discard[car].delete();
     off_delta[car].delete();
     off_freq[car].delete();
     off_pos[car].delete();
@@ -389,6 +395,7 @@ module tb_carrier;
       o_freq[c].push_back(int'($signed(cr_freq[c*SIR_FREQ_W+:SIR_FREQ_W])));
       o_fb_phase[c].push_back(int'(cr_fb_phase));
       o_fb_dd[c].push_back(cr_fb_dd);
+      o_discard[c].push_back(cr_discard);
     end
     if (cr_off_valid) begin
       c = cr_off_car;
@@ -450,6 +457,7 @@ module tb_carrier;
         fs_mod = it.mode[1:0];
         fs_last = it.last;
         fs_discard = it.discard;
+        fs_coast = it.coast;
         fs_load_phase = it.load_phase[15:0];
         fs_load_freq = it.load_freq[SIR_FREQ_W-1:0];
         last_issue[pick] = cycle;
@@ -481,6 +489,7 @@ module tb_carrier;
     fs_mod = it.mode[1:0];
     fs_last = it.last;
     fs_discard = it.discard;
+    fs_coast = it.coast;
     fs_load_phase = it.load_phase[15:0];
     fs_load_freq = it.load_freq[SIR_FREQ_W-1:0];
     @(negedge clk);
@@ -597,6 +606,7 @@ module tb_carrier;
     fs_mod = '0;
     fs_last = 1'b0;
     fs_discard = 1'b0;
+    fs_coast = 1'b0;
     fs_load_phase = '0;
     fs_load_freq = '0;
     for (int c = 0; c < NC; c++) begin
@@ -1210,6 +1220,72 @@ module tb_carrier;
                slip_count[car], phase_rms(car, sof_at + 34, sof_at + 69));
       check(slip_count[car] == 0 && !flagged && phase_rms(car, sof_at + 34, sof_at + 69) < 0.05,
             $sformatf("moved SOF: one symbol %s gives no correction and no slip", name[late]));
+    end
+
+    // ------------------------------------------------------------------------
+    // 16. Frame coasted behind a missed SOF
+    // ------------------------------------------------------------------------
+    // The flag comes with header symbol 0, and the load values are those of
+    // an estimate over the missed SOF, 2*pi/8 + 0.15 rad off. The SOF itself
+    // is sent turned by 2*pi/8, so that its block would give a slip. A
+    // locked loop must keep its own phase and frequency and take no block
+    // correction. A loop that lost lock on random QPSK phases before the SOF
+    // must mark the frame discard, and the next frame, loaded at a found
+    // SOF, is delivered again.
+    for (int lost = 0; lost < 2; lost++) begin
+      string name[2] = '{"locked", "unlocked"};
+      int car = 2 + lost;
+      int sof_at;
+      int data_at;
+      int next_at;
+      int errs;
+      int rot;
+      int marked = 0;
+      int marked_next = 0;
+      int dd = 0;
+      bit locked_before;
+      restart(car);
+      new_stream(car, 32'h0000_1616 + lost, 1.0e-4, 0.4, 20.0);
+      add_data(car, 800, SIR_MOD_8PSK, 1'b1, 0.4, 1.0e-4, 1'b0);
+      if (lost == 1) begin
+        ch_random[car] = 1'b1;
+        add_data(car, 1000, SIR_MOD_QPSK, 1'b0, 0.0, 0.0, 1'b0);
+        ch_random[car] = 1'b0;
+      end
+      add_data(car, 50, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b1);
+      sof_at = stim[car].size();
+      ch_phase[car] += TWO_PI / 8.0;
+      add_sof(car);
+      ch_phase[car] -= TWO_PI / 8.0;
+      add_header(car, SIR_MOD_8PSK);
+      stim[car][sof_at+SIR_SOF_LEN].coast = 1'b1;
+      data_at = stim[car].size();
+      add_data(car, 1024, SIR_MOD_8PSK, 1'b1, ch_phase[car] + TWO_PI / 8.0 + 0.15, 3.0e-4, 1'b1);
+      add_sof(car);
+      add_header(car, SIR_MOD_8PSK);
+      next_at = stim[car].size();
+      add_data(car, 300, SIR_MOD_8PSK, 1'b1, ch_phase[car], 1.0e-4, 1'b1);
+      run(16'h0001 << car, 32'h1717 + lost, 20);
+      locked_before = o_lock[car][sof_at-1];
+      rot = rotation(car, data_at + 20, data_at + 1024);
+      errs = decision_errors(car, data_at, data_at + 1024, PI / 8.0);
+      for (int n = data_at; n < data_at + 1024; n++) begin
+        if (o_discard[car][n]) marked++;
+        if (o_fb_dd[car][n]) dd++;
+      end
+      for (int n = sof_at; n < data_at; n++) if (o_discard[car][n]) marked++;
+      for (int n = next_at; n < stim[car].size(); n++) if (o_discard[car][n]) marked_next++;
+      $display("  coast %s: lock %0d before the SOF, rotation %0d, %0d errors, %0d slips,",
+               name[lost], locked_before, rot, errs, slip_count[car]);
+      $display("    %0d symbols marked discard, %0d with dd", marked, dd);
+      if (lost == 0) begin
+        check(locked_before && rot == 0 && errs == 0 && slip_count[car] == 0 && marked == 0,
+              "coast: a locked loop keeps its own phase and takes no block correction");
+      end else begin
+        check(!locked_before && marked == 1024 && dd == 0 && marked_next == 0 &&
+              decision_errors(car, next_at, next_at + 300, PI / 8.0) == 0,
+              "coast: an unlocked loop marks the coasted frame discard");
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
