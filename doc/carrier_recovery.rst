@@ -8,8 +8,11 @@ Carrier Recovery (sir_carrier_rec)
 Carrier recovery derotates every symbol of the frame synchronizer output with
 a per-carrier second-order PLL. The phase detector is decision-directed on
 header and data symbols and is chosen by modulation. The loop is loaded from
-the frame synchronizer at the first data symbol of a frame, which resolves the
-phase ambiguity. At the end of every pilot block and of every SOF a
+the frame synchronizer at the first data symbol of a frame whose SOF was
+found, which resolves the phase ambiguity. A frame coasted behind a missed
+SOF keeps the loop's own phase and frequency when the loop was active and
+locked from its header symbol 0 to its first data symbol, and is otherwise
+marked discard (section 4). At the end of every pilot block and of every SOF a
 data-aided estimate from the 32 known symbols is blended into the phase, and a
 difference close to a nonzero multiple of 2*pi/M is repaired and counted as a
 cycle slip. A lock detector, a slow offload of the frequency integrator into
@@ -71,6 +74,7 @@ Port                            Dir     Meaning
                                         (section 9.1)
 ``fs_*``                        in      symbol with tag, kind, index, modulation, last, discard,
                                         load phase (U16) and load frequency (2^-20 cycles/symbol)
+``fs_coast``                    in      header symbol 0 of a frame coasted behind a missed SOF
 ``cr_valid`` to ``cr_discard``  out     derotated symbol, Q3.12, with the annotations of ``fs``
 ``cr_slip``                     out     a slip was repaired in this frame or carried over to it
 ``cr_lost``                     out     lock was lost earlier in this frame
@@ -166,7 +170,13 @@ until the next SOF symbol with index 0.
 Symbol                              Action
 ==================================  ================================================
 carrier not active                  derotated by theta = 0, no loop update
-first data symbol, not discard      load theta and f, decision-directed in ``fs_mod``
+first data symbol, not discard,     load theta and f, decision-directed in ``fs_mod``
+not coasted
+first data symbol of a coasted      keep theta and f, decision-directed in ``fs_mod``,
+frame, loop trusted                 if the loop was active and locked at every symbol
+                                    from header symbol 0
+first data symbol of a coasted      holding, data and pilots marked ``cr_discard`` up to
+frame, loop not trusted             the next SOF symbol with index 0 or first data symbol
 holding, or kind NONE               theta advances by f, no detector
 SOF or PILOT                        theta advances by f, no detector, block sum
 HDR                                 decision-directed, pi/2-BPSK
@@ -178,6 +188,14 @@ sat tag set                         theta advances by f, no detector, no offload
 SOF and pilot symbols are used only for the block estimate, so that the
 estimate sees the phase error of the decision-directed loop. Header symbols
 keep the loop running between the SOF and the next load.
+
+A frame is coasted from ``fs_coast`` on header symbol 0 until its first data
+symbol, a symbol marked ``fs_discard`` or the next header symbol 0. The
+estimate of a missed SOF is mostly noise, and the header's pi/2-BPSK
+decisions leave the QPSK and 8PSK ambiguity open, so the loop's own phase is
+used only when the lock detector was set throughout. A loop that lost lock,
+for example on a carrier that was absent and came back with a new phase, or
+a carrier that is not active, does not deliver the frame.
 
 5 Block Estimate and Cycle Slips
 ================================
@@ -205,7 +223,8 @@ window is thus the whole decision sector of k. A slip can be partly pulled
 back while its block is summed, for instance by the equalizer, which adapts
 on the known symbols with its own pi/2-BPSK decisions. With a window of half
 the sector (tan(pi/(2M))) such a block gave no correction, so the slip was
-neither repaired nor counted. A near estimate gives the correction
+neither repaired nor counted. The block of an SOF followed by ``fs_coast`` gives no correction, because
+that SOF was not found. A near estimate gives the correction
 ``corr = k * 2^29 + Im(rot) * 1844 (mod 2^32)``, a rotation by k times pi/4
 plus half of the residual for a block of unit amplitude. A nonzero k is a
 cycle slip. An estimate that is not near gives no correction. A block with
@@ -242,7 +261,7 @@ flagged on the rest of its frame. A slip found at an SOF is flagged from the
 second header symbol on, which is the next frame, because the last beat of
 the previous frame may already have left. Blocks are not used before the
 first load after a restart. Note that the load at the next first data symbol
-replaces theta in any case.
+replaces theta, except in a coasted frame.
 
 The flywheel accepts an SOF one symbol before or after its predicted end
 (frame synchronizer specification, section 8). By then the SOF symbols ahead
@@ -369,7 +388,7 @@ wins over a write in the same clock. Items of k in the pipeline or in the
 block estimate are dropped and write nothing. Symbols whose generation
 differs from ``rf_gen`` are dropped.
 
-The context (195 bits per carrier) is held in a 16-word RAM. Flops hold the
+The context (197 bits per carrier) is held in a 16-word RAM. Flops hold the
 context valid bits, ``cr_freq``, ``cr_lock``, the pending block corrections
 and the mode state of section 9.1. A restart also clears the carrier's
 pending mode event and sets its mode bits to 0.
@@ -480,6 +499,10 @@ mode events           QPSK 12 dB, 2400 symbols, tracking bit at       feedback p
 moved SOF             8PSK 25 dB, an SOF one symbol early and one     no slip counted or flagged,
                       late, annotated as the flywheel sends them      header phase rms 0.039 and
                                                                       0.036 rad (below 0.05)
+coasted frame         8PSK 20 dB, SOF turned by 2*pi/8, load values   locked: no rotation, no wrong
+                      2*pi/8 + 0.15 rad off, locked, and unlocked     decision, no slip. Unlocked:
+                      by 1000 random QPSK phases before the SOF       1024 data symbols marked
+                                                                      discard, next frame unmarked
 ====================  ==============================================  ===============================
 
 The fall times of the lock level test differ because the loop gain follows
@@ -493,7 +516,10 @@ The bound checker ``dv/sva/sir_carrier_rec_sva.sv`` checks the input rules,
 that no item of a carrier is in the pipeline when its next symbol is
 accepted, that a block correction is stored before the symbol that applies
 it and that a slip is counted only by that symbol, the output generation and
-order, that offloads follow ``rf_steer_en``, and the mode rule of section 9.1.
+order, that offloads follow ``rf_steer_en``, the mode rule of section 9.1,
+and that ``fs_coast`` comes only on header symbol 0, that the first data
+symbol of a coasted frame is not loaded and that the SOF before the flag
+gives no correction.
 
 11 Implementation Loss
 ======================
@@ -528,9 +554,8 @@ row of the next table). Its eight T/2 taps see an input power near one per
 tap and update with a delay of five symbols, so a step of 2^-7 leaves an
 excess error that is a sizeable part of the noise at the 8PSK operating
 point, equally in phase and in amplitude. The test plan therefore sets
-``EQ_LMS`` to 9. ``EQ_LEAK`` stays at 12, because with ``EQ_LEAK`` 14 the
-8PSK link at 50 Msym/s with pilots (``top_link_50m_8psk_pilots``) delivered
-no frame.
+``EQ_LMS`` to 9. The test plan sets ``EQ_LEAK`` to 13 (equalizer
+specification, section 4.3.1).
 
 The share of each source is found by running the 8PSK test channel, with the
 same seeds, once with the default settings and once with one source changed.
@@ -553,7 +578,8 @@ demapper scaling            gain halved (``DGAIN`` 8)                 0.00 dB
 ==========================  ========================================  ============
 
 The sources were measured with the former tracking gains (``PLL_KPT`` 9,
-``PLL_KIT`` 12). With those gains and the present RTL the two totals above
+``PLL_KIT`` 12), and the row "leakage halved (``EQ_LEAK`` 13)" against a
+default ``EQ_LEAK`` of 12. With those gains and the present RTL the two totals above
 were 0.32 dB and 0.20 dB, so the wider tracking loop of section 3.2 changes
 them by 0.01 dB.
 

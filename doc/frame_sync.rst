@@ -542,7 +542,9 @@ a confirming SOF. A hit raises SOF and clears the miss count.
 
 The decision on a miss is made at E + 1. A miss raises SOF_MISS and the
 frame is coasted from E: the barrier is set, the estimate is made and the
-header is decoded as for a hit at E. When the miss count would exceed MISS,
+header is decoded as for a hit at E, and ``fs_coast`` on header symbol 0
+tells carrier recovery not to load the estimate (carrier recovery
+specification, section 4). When the miss count would exceed MISS,
 the event is SOF_MISS and LOCK_LOST together, no frame is processed, and the
 carrier searches anywhere. An early hit at E - 1 is taken even when E would
 also pass, and a symbol outside the window never counts as the expected SOF.
