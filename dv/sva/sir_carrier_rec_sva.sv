@@ -20,6 +20,16 @@ module sir_carrier_rec_sva (
     car_s1,
     apply_s1,
     load_s1,
+    first_s1,
+    drop_s1,
+    phase_use_s1,
+    load_phase_s1,
+    wb_valid,
+    wb_car,
+    wb_kind,
+    wb_index,
+    err_s7,
+    level_s7,
     valid_d,
     car_stages,
     block_busy,
@@ -55,6 +65,16 @@ module sir_carrier_rec_sva (
   input wire [SIR_CAR_W-1:0] car_s1;
   input wire apply_s1;
   input wire load_s1;
+  input wire first_s1;
+  input wire drop_s1;
+  input wire [SIR_PHASE_W-1:0] phase_use_s1;
+  input wire [SIR_PHASE_W-1:0] load_phase_s1;
+  input wire wb_valid;
+  input wire [SIR_CAR_W-1:0] wb_car;
+  input wire [SIR_KIND_W-1:0] wb_kind;
+  input wire [SIR_INDEX_W-1:0] wb_index;
+  input wire [15:0] err_s7;
+  input wire [15:0] level_s7;
   input wire [7:2] valid_d;
   input wire [6*SIR_CAR_W-1:0] car_stages;
   input wire [NC-1:0] block_busy;
@@ -169,6 +189,37 @@ module sir_carrier_rec_sva (
   a_coast_no_block :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && apply_s1) |-> !coast_last_s1);
 
+  // A coasted frame keeps the loop phase only when the decision-directed
+  // sums over header symbols 0 to 34 give 256 * abs(E) < 69 * L and the
+  // load estimate lies within a quarter cycle of the loop phase.
+  localparam integer HDR_TAN = 69;
+  localparam integer HDR_SUMMED = SIR_HDR_LEN - 1;
+
+  longint hdr_e[NC];
+  longint hdr_l[NC];
+
+  always @(posedge clk) begin
+    if (wb_valid && (wb_kind == SIR_KIND_HDR) && (wb_index < HDR_SUMMED)) begin
+      hdr_e[wb_car] <= ((wb_index == 0) ? 0 : hdr_e[wb_car]) + longint'($signed(err_s7));
+      hdr_l[wb_car] <= ((wb_index == 0) ? 0 : hdr_l[wb_car]) + longint'($signed(level_s7));
+    end
+  end
+
+  wire [SIR_PHASE_W-1:0] est_diff_s1 = load_phase_s1 - phase_use_s1;
+  wire signed [SIR_PHASE_W-1:0] est_diff_signed_s1 = est_diff_s1;
+  wire est_near_s1 = (est_diff_signed_s1 >= -16384) && (est_diff_signed_s1 < 16384);
+  longint hdr_e_mag_s1;
+  bit hdr_ok_s1;
+
+  always @(*) begin
+    hdr_e_mag_s1 = (hdr_e[car_s1] < 0) ? -hdr_e[car_s1] : hdr_e[car_s1];
+    hdr_ok_s1 = (256 * hdr_e_mag_s1 < HDR_TAN * hdr_l[car_s1]);
+  end
+
+  a_coast_header_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_s1 && first_s1 && coast_open_s1 && !drop_s1) |-> (hdr_ok_s1 && est_near_s1));
+
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
@@ -215,6 +266,16 @@ bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
     .car_s1(car_s1),
     .apply_s1(u_blend.apply_s1),
     .load_s1(load_s1),
+    .first_s1(first_s1),
+    .drop_s1(drop_s1),
+    .phase_use_s1(phase_use_s1),
+    .load_phase_s1(load_phase_s1),
+    .wb_valid(u_pipeline.ctx_we),
+    .wb_car(u_pipeline.ctx_wr_car),
+    .wb_kind(u_pipeline.ann_d[7][SIR_CR_ANN_KIND+:SIR_KIND_W]),
+    .wb_index(u_pipeline.ann_d[7][SIR_CR_ANN_INDEX+:SIR_INDEX_W]),
+    .err_s7(err_s7),
+    .level_s7(level_s7),
     .valid_d(u_pipeline.valid_d),
     .car_stages({
       u_pipeline.car_d[7], u_pipeline.car_d[6], u_pipeline.car_d[5], u_pipeline.car_d[4], car_s3, car_s2

@@ -291,19 +291,45 @@ module sir_carrier_rec (
   wire was_active_s1 = ctx[SIR_CR_CX_ACTIVE] && !search_s1;
 
   // The SOF of a coasted frame was not found, so its estimate is mostly
-  // noise. The frame keeps the loop's own phase and frequency when the loop
-  // was active and locked at every symbol from header symbol 0, which
-  // carries the flag, to the first data symbol. Otherwise it is marked
-  // discard up to the next SOF or first data symbol rather than delivered
-  // with an unknown phase. A header that lifts the lock again is not enough,
-  // because pi/2-BPSK leaves the QPSK and 8PSK ambiguity open.
+  // noise. The frame keeps the loop's own phase and frequency only when the
+  // loop was active and locked at every symbol from header symbol 0, which
+  // carries the flag, to the first data symbol, the header error of that
+  // phase is below 15 degrees and the estimate lies within 90 degrees of
+  // it. Otherwise it is marked discard up to the next SOF or first data
+  // symbol rather than delivered with an unknown phase. The lock detector
+  // alone is not enough, because a carrier that returns with a new phase
+  // before the lock falls keeps it set.
   wire hdr_start_s1 = kind_hdr && block_start_s1;
   wire untrusted_s1 = !was_active_s1 || !ctx[SIR_CR_CX_LOCK];
   wire coasted_s1 = ctx[SIR_CR_CX_COAST] && !hdr_start_s1;
   wire pending_s1 = coasted_s1 && !tag_s1[SIR_TAG_FIRST] && !discard_s1;
   wire drop_pend_s1 = ctx[SIR_CR_CX_DROP] || untrusted_s1;
   wire load_s1 = first_s1 && !coasted_s1;
-  wire drop_s1 = first_s1 && coasted_s1 && drop_pend_s1;
+
+  // Header error sums of a coasted frame. The context holds the error and
+  // level of the previous symbol, so header symbols 0 to 34 are summed and
+  // the check on the sums is written back with them.
+  wire [SIR_CR_HACC_W-1:0] hacc_e_s1 = ctx[SIR_CR_CX_HACC_E+:SIR_CR_HACC_W];
+  wire [SIR_CR_HACC_W-1:0] hacc_l_s1 = ctx[SIR_CR_CX_HACC_L+:SIR_CR_HACC_W];
+  wire [SIR_CR_ERR_W-1:0] prev_err_s1 = ctx[SIR_CR_CX_ERR+:SIR_CR_ERR_W];
+  wire [SIR_CR_ERR_W-1:0] prev_level_s1 = ctx[SIR_CR_CX_LEVEL+:SIR_CR_ERR_W];
+  wire [SIR_CR_HACC_W-1:0] prev_err_ext_s1 = {
+    {(SIR_CR_HACC_W - SIR_CR_ERR_W) {prev_err_s1[SIR_CR_ERR_W-1]}}, prev_err_s1
+  };
+  wire [SIR_CR_HACC_W-1:0] prev_level_ext_s1 = {
+    {(SIR_CR_HACC_W - SIR_CR_ERR_W) {1'b0}}, prev_level_s1
+  };
+  wire [SIR_CR_HACC_W-1:0] hacc_e_next_s1 = hdr_start_s1 ? {SIR_CR_HACC_W{1'b0}} :
+       pending_s1 ? hacc_e_s1 + prev_err_ext_s1 : hacc_e_s1;
+  wire [SIR_CR_HACC_W-1:0] hacc_l_next_s1 = hdr_start_s1 ? {SIR_CR_HACC_W{1'b0}} :
+       pending_s1 ? hacc_l_s1 + prev_level_ext_s1 : hacc_l_s1;
+
+  // estimate of the missed SOF against the loop phase, modulo pi
+  wire [SIR_PHASE_W-1:0] est_diff_s1 = load_phase_s1 -
+       ctx[SIR_CR_CX_THETA+SIR_CR_THETA_W-1-:SIR_PHASE_W];
+  wire est_near_s1 = (est_diff_s1[SIR_PHASE_W-1] == est_diff_s1[SIR_PHASE_W-2]);
+  wire hdr_bad_s1 = ctx[SIR_CR_CX_HBAD] || !est_near_s1;
+  wire drop_s1 = first_s1 && coasted_s1 && (drop_pend_s1 || hdr_bad_s1);
   wire coast_next_s1 = hdr_start_s1 ? coast_s1 : pending_s1;
   wire drop_next_s1 = hdr_start_s1 ? (coast_s1 && untrusted_s1) :
        pending_s1 ? drop_pend_s1 :
@@ -537,6 +563,8 @@ module sir_carrier_rec (
   // packed highest field first, in the order of sir_cr_defs.vh
   wire [SIR_CR_ANN_W-1:0] ann_s1 = {
     order_next_s1,
+    hacc_l_next_s1,
+    hacc_e_next_s1,
     drop_next_s1,
     coast_next_s1,
     sof_start_s1,

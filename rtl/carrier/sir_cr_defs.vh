@@ -13,6 +13,8 @@ localparam integer SIR_CR_ACC_W     = 24;
 localparam integer SIR_CR_MET_W     = 16;
 localparam integer SIR_CR_OFF_BASE  = 10;  // offload share f >> (10 + FOFF)
 localparam integer SIR_CR_SHARE_W   = SIR_CR_FRQ_W - SIR_CR_OFF_BASE;
+localparam integer SIR_CR_HACC_W    = 22;  // header sums, up to 64 symbols
+localparam integer SIR_CR_HDR_TAN   = 69;  // 256 * tan(15 deg), header error limit
 
 // ----------------------------------------------------------------------------
 // Context word
@@ -37,7 +39,10 @@ localparam integer SIR_CR_CX_LOST    = SIR_CR_CX_LOCK + 1;
 localparam integer SIR_CR_CX_SLIP    = SIR_CR_CX_LOST + 1;
 localparam integer SIR_CR_CX_COAST   = SIR_CR_CX_SLIP + 1;
 localparam integer SIR_CR_CX_DROP    = SIR_CR_CX_COAST + 1;
-localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_DROP + 1;
+localparam integer SIR_CR_CX_HACC_E  = SIR_CR_CX_DROP + 1;
+localparam integer SIR_CR_CX_HACC_L  = SIR_CR_CX_HACC_E + SIR_CR_HACC_W;
+localparam integer SIR_CR_CX_HBAD    = SIR_CR_CX_HACC_L + SIR_CR_HACC_W;
+localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_HBAD + 1;
 localparam integer SIR_CR_CX_W       = SIR_CR_CX_ORDER + SIR_INDEX_W;
 
 // ----------------------------------------------------------------------------
@@ -69,5 +74,7 @@ localparam integer SIR_CR_ANN_BLOCK_END = SIR_CR_ANN_SLIP + 1;
 localparam integer SIR_CR_ANN_SOF_START = SIR_CR_ANN_BLOCK_END + 1;
 localparam integer SIR_CR_ANN_COAST     = SIR_CR_ANN_SOF_START + 1;
 localparam integer SIR_CR_ANN_DROP      = SIR_CR_ANN_COAST + 1;
-localparam integer SIR_CR_ANN_ORDER     = SIR_CR_ANN_DROP + 1;
+localparam integer SIR_CR_ANN_HACC_E    = SIR_CR_ANN_DROP + 1;
+localparam integer SIR_CR_ANN_HACC_L    = SIR_CR_ANN_HACC_E + SIR_CR_HACC_W;
+localparam integer SIR_CR_ANN_ORDER     = SIR_CR_ANN_HACC_L + SIR_CR_HACC_W;
 localparam integer SIR_CR_ANN_W         = SIR_CR_ANN_ORDER + SIR_INDEX_W;

@@ -236,6 +236,24 @@ module sir_cr_pipeline (
   assign acc_i_s6 = ann_s6[SIR_CR_ANN_ACC_I+:SIR_CR_ACC_W];
   assign acc_q_s6 = ann_s6[SIR_CR_ANN_ACC_Q+:SIR_CR_ACC_W];
 
+  // --------------------------------------------------------------------------
+  // Header error check, 256 * abs(E) < 69 * L
+  // --------------------------------------------------------------------------
+  localparam integer HCMP_W = SIR_CR_HACC_W + 8;
+  localparam [7:0] HDR_TAN = SIR_CR_HDR_TAN[7:0];
+
+  wire [SIR_CR_HACC_W-1:0] hacc_e_s6 = ann_s6[SIR_CR_ANN_HACC_E+:SIR_CR_HACC_W];
+  wire [SIR_CR_HACC_W-1:0] hacc_l_s6 = ann_s6[SIR_CR_ANN_HACC_L+:SIR_CR_HACC_W];
+  wire [SIR_CR_HACC_W-1:0] hacc_e_mag_s6 = hacc_e_s6[SIR_CR_HACC_W-1] ? -hacc_e_s6 : hacc_e_s6;
+  wire [HCMP_W-1:0] hdr_err_s6 = {hacc_e_mag_s6, 8'd0};
+  wire [HCMP_W-1:0] hdr_limit_s6 = {8'd0, hacc_l_s6} * HDR_TAN;
+  reg hbad_s7;
+
+  // the strict compare fails a header with no level at all
+  always @(posedge clk) begin
+    hbad_s7 <= !(hdr_err_s6 < hdr_limit_s6);
+  end
+
   // ==========================================================================
   // Stage 7, write-back
   // ==========================================================================
@@ -248,6 +266,9 @@ module sir_cr_pipeline (
   assign seq_wr = ann_s7[SIR_CR_ANN_TAG+SIR_TAG_SEQ_LSB+:SIR_SEQ_W];
   assign ctx_wr = {
     ann_s7[SIR_CR_ANN_ORDER+:SIR_INDEX_W],
+    hbad_s7,
+    ann_s7[SIR_CR_ANN_HACC_L+:SIR_CR_HACC_W],
+    ann_s7[SIR_CR_ANN_HACC_E+:SIR_CR_HACC_W],
     ann_s7[SIR_CR_ANN_DROP],
     ann_s7[SIR_CR_ANN_COAST],
     ann_s7[SIR_CR_ANN_SLIP],

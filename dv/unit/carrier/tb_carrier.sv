@@ -1288,6 +1288,141 @@ module tb_carrier;
       end
     end
 
+    // ------------------------------------------------------------------------
+    // 17. Carrier back with a new phase before a coasted header
+    // ------------------------------------------------------------------------
+    // The SOF is sent 40 dB down, so it is missed, and the carrier returns
+    // at header symbol 0 turned by the given angle. The lock detector has no
+    // time to fall. The loop runs in the tracking gear. The load values are
+    // an estimate 0.3 rad from the new phase. The coasted frame must be
+    // marked discard, and the next frame, loaded at a found SOF, is
+    // delivered again.
+    for (int k = 0; k < 5; k++) begin
+      real turn_deg[5] = '{25.0, 30.0, 40.0, 100.0, 170.0};
+      real est_off[5] = '{0.3, 0.3, 0.3, -0.3, -0.3};
+      int car = 4 + k;
+      int sof_at;
+      int data_at;
+      int next_at;
+      int marked = 0;
+      int marked_next = 0;
+      int dd = 0;
+      int errs_next;
+      bit locked_before;
+      restart_track[car] = 1'b1;
+      restart(car);
+      new_stream(car, 32'h0000_1818 + k, 1.0e-4, 0.4, 20.0);
+      add_data(car, 800, SIR_MOD_8PSK, 1'b1, 0.4, 1.0e-4, 1'b0);
+      add_data(car, 50, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b1);
+      sof_at = stim[car].size();
+      ch_gain[car] = 0.01;
+      add_sof(car);
+      ch_gain[car] = 1.0;
+      ch_phase[car] += turn_deg[k] * PI / 180.0;
+      add_header(car, SIR_MOD_8PSK);
+      stim[car][sof_at+SIR_SOF_LEN].coast = 1'b1;
+      data_at = stim[car].size();
+      add_data(car, 1024, SIR_MOD_8PSK, 1'b1, ch_phase[car] + est_off[k], 1.0e-4, 1'b1);
+      add_sof(car);
+      add_header(car, SIR_MOD_8PSK);
+      next_at = stim[car].size();
+      add_data(car, 300, SIR_MOD_8PSK, 1'b1, ch_phase[car], 1.0e-4, 1'b1);
+      run(16'h0001 << car, 32'h1919 + k, 20);
+      locked_before = o_lock[car][sof_at-1];
+      for (int n = sof_at; n < data_at + 1024; n++) begin
+        if (o_discard[car][n]) marked++;
+        if (n >= data_at && o_fb_dd[car][n]) dd++;
+      end
+      for (int n = next_at; n < stim[car].size(); n++) if (o_discard[car][n]) marked_next++;
+      errs_next = decision_errors(car, next_at, next_at + 300, PI / 8.0);
+      $display("  new phase %0.1f deg: lock %0d before the SOF, %0d marked discard, %0d with dd,",
+               turn_deg[k], locked_before, marked, dd);
+      $display("    next frame %0d marked, %0d errors", marked_next, errs_next);
+      check(locked_before && marked == 1024 && dd == 0 && marked_next == 0 && errs_next == 0,
+            $sformatf("coast: a carrier back turned by %0.1f deg marks the coasted frame discard",
+                      turn_deg[k]));
+    end
+
+    // ------------------------------------------------------------------------
+    // 18. Faded SOF, phase unchanged
+    // ------------------------------------------------------------------------
+    // The SOF is sent 25 dB down and the estimate is 25 deg or -40 deg off.
+    // The loop runs in the tracking gear. The header shows the loop phase is
+    // still right, so the frame keeps it.
+    for (int k = 0; k < 2; k++) begin
+      real est_deg[2] = '{25.0, -40.0};
+      int car = 9 + k;
+      int sof_at;
+      int data_at;
+      int errs;
+      int rot;
+      int marked = 0;
+      bit locked_before;
+      restart_track[car] = 1'b1;
+      restart(car);
+      new_stream(car, 32'h0000_1a1a + k, 1.0e-4, 0.4, 20.0);
+      add_data(car, 800, SIR_MOD_8PSK, 1'b1, 0.4, 1.0e-4, 1'b0);
+      add_data(car, 50, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b1);
+      sof_at = stim[car].size();
+      ch_gain[car] = 0.0562;
+      add_sof(car);
+      ch_gain[car] = 1.0;
+      add_header(car, SIR_MOD_8PSK);
+      stim[car][sof_at+SIR_SOF_LEN].coast = 1'b1;
+      data_at = stim[car].size();
+      add_data(car, 1024, SIR_MOD_8PSK, 1'b1, ch_phase[car] + est_deg[k] * PI / 180.0, 3.0e-4,
+               1'b1);
+      run(16'h0001 << car, 32'h1b1b + k, 20);
+      locked_before = o_lock[car][sof_at-1];
+      rot = rotation(car, data_at + 20, data_at + 1024);
+      errs = decision_errors(car, data_at, data_at + 1024, PI / 8.0);
+      for (int n = sof_at; n < data_at + 1024; n++) if (o_discard[car][n]) marked++;
+      $display("  faded SOF, estimate %0.1f deg: lock %0d, rotation %0d, %0d errors, %0d slips,",
+               est_deg[k], locked_before, rot, errs, slip_count[car]);
+      $display("    %0d marked discard", marked);
+      check(locked_before && rot == 0 && errs == 0 && slip_count[car] == 0 && marked == 0,
+            $sformatf("coast: a faded SOF with the phase unchanged, estimate %0.1f deg, is delivered",
+                      est_deg[k]));
+    end
+
+    // ------------------------------------------------------------------------
+    // 19. Spread of the header error, floating-point model
+    // ------------------------------------------------------------------------
+    // Mean error atan(E / L) of a held phase over the 35 summed header
+    // symbols. Three times its rms at Es/N0 = 4 dB must stay below the
+    // 15 deg limit of the coast rule.
+    for (int k = 0; k < 2; k++) begin
+      real esn0_db[2] = '{4.0, 20.0};
+      int trials = 20000;
+      int over = 0;
+      real acc = 0.0;
+      real rms_deg;
+      real sigma = $sqrt(0.5 / (10.0 ** (esn0_db[k] / 10.0)));
+      ch_rng[0] = 32'h0000_1c1c + k;
+      for (int t = 0; t < trials; t++) begin
+        real e_sum = 0.0;
+        real l_sum = 0.0;
+        real mean_deg;
+        for (int n = 0; n < SIR_HDR_LEN - 1; n++) begin
+          real re = 1.0 + sigma * gauss(0);
+          real im = sigma * gauss(0);
+          if (re < 0.0) begin
+            re = -re;
+            im = -im;
+          end
+          e_sum += im;
+          l_sum += re;
+        end
+        mean_deg = $atan2(e_sum, l_sum) * 180.0 / PI;
+        acc += mean_deg ** 2;
+        if (mean_deg > 15.0 || mean_deg < -15.0) over++;
+      end
+      rms_deg = $sqrt(acc / real'(trials));
+      $display("  header error at %0.0f dB: rms %0.2f deg, %0d of %0d trials above 15 deg",
+               esn0_db[k], rms_deg, over, trials);
+      if (k == 0) check(3.0 * rms_deg < 15.0, "header error: 3 rms at 4 dB below the coast limit");
+    end
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "carrier recovery tests failed");
     $finish;
