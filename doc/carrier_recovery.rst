@@ -11,8 +11,8 @@ header and data symbols and is chosen by modulation. The loop is loaded from
 the frame synchronizer at the first data symbol of a frame whose SOF was
 found, which resolves the phase ambiguity. A frame coasted behind a missed
 SOF keeps the loop's own phase and frequency when the loop was active and
-locked from its header symbol 0 to its first data symbol, and is otherwise
-marked discard (section 4). At the end of every pilot block and of every SOF a
+locked from its header symbol 0 to its first data symbol and its header and
+SOF estimate confirm that phase, and is otherwise marked discard (section 4). At the end of every pilot block and of every SOF a
 data-aided estimate from the 32 known symbols is blended into the phase, and a
 difference close to a nonzero multiple of 2*pi/M is repaired and counted as a
 cycle slip. A lock detector, a slow offload of the frequency integrator into
@@ -172,11 +172,10 @@ Symbol                              Action
 carrier not active                  derotated by theta = 0, no loop update
 first data symbol, not discard,     load theta and f, decision-directed in ``fs_mod``
 not coasted
-first data symbol of a coasted      keep theta and f, decision-directed in ``fs_mod``,
-frame, loop trusted                 if the loop was active and locked at every symbol
-                                    from header symbol 0
+first data symbol of a coasted      keep theta and f, decision-directed in ``fs_mod``
+frame, phase confirmed
 first data symbol of a coasted      holding, data and pilots marked ``cr_discard`` up to
-frame, loop not trusted             the next SOF symbol with index 0 or first data symbol
+frame, phase not confirmed          the next SOF symbol with index 0 or first data symbol
 holding, or kind NONE               theta advances by f, no detector
 SOF or PILOT                        theta advances by f, no detector, block sum
 HDR                                 decision-directed, pi/2-BPSK
@@ -191,11 +190,42 @@ keep the loop running between the SOF and the next load.
 
 A frame is coasted from ``fs_coast`` on header symbol 0 until its first data
 symbol, a symbol marked ``fs_discard`` or the next header symbol 0. The
-estimate of a missed SOF is mostly noise, and the header's pi/2-BPSK
-decisions leave the QPSK and 8PSK ambiguity open, so the loop's own phase is
-used only when the lock detector was set throughout. A loop that lost lock,
-for example on a carrier that was absent and came back with a new phase, or
-a carrier that is not active, does not deliver the frame.
+estimate of a missed SOF is mostly noise, so the loop's own phase is
+confirmed at the first data symbol only when all of the following hold:
+
+- the carrier was active and the lock detector set at every symbol from
+  header symbol 0,
+- the sums E of the decision-directed error and L of the level over header
+  symbols 0 to 34 meet ``256 * abs(E) < 69 * L``, a mean header error below
+  15 degrees,
+- the load phase of the SOF estimate lies within a quarter cycle of theta.
+
+The lock detector alone is not enough, because a carrier that is absent for
+fewer decision-directed symbols than the detector needs to fall (about 270)
+and returns with a new phase keeps it set. The header sees that phase modulo
+pi, because pi/2-BPSK decisions are ambiguous by pi, and the estimate
+resolves the ambiguity. Its error is typically 25 degrees behind an SOF
+faded by 25 dB at Es/N0 = 20 dB, and random when the carrier was absent
+during the SOF, so a return turned by close to pi is then caught only half
+of the time. The loop runs during the header, so a turned phase reads
+smaller than it is, but the phase at the first data symbol is closer still.
+In the tracking gear (``PLL_KPT`` 9) a turn of 22.5 degrees reads as 18.5
+degrees at 20 dB.
+
+The limit of 15 degrees leaves 7.5 degrees of the 8PSK decision sector. The
+spread of the mean error of a held phase over the 35 summed symbols, from
+the floating-point model of ``make unit-carrier``, is listed in the
+following table.
+
+==========  ============  ========================
+Es/N0       rms error     trials above 15 degrees
+==========  ============  ========================
+4 dB        4.31 deg      12 of 20000
+20 dB       0.69 deg      0 of 20000
+==========  ============  ========================
+
+A frame that is not confirmed is not delivered, as for a carrier that lost
+lock or is not active.
 
 5 Block Estimate and Cycle Slips
 ================================
@@ -388,7 +418,7 @@ wins over a write in the same clock. Items of k in the pipeline or in the
 block estimate are dropped and write nothing. Symbols whose generation
 differs from ``rf_gen`` are dropped.
 
-The context (197 bits per carrier) is held in a 16-word RAM. Flops hold the
+The context (242 bits per carrier) is held in a 16-word RAM. Flops hold the
 context valid bits, ``cr_freq``, ``cr_lock``, the pending block corrections
 and the mode state of section 9.1. A restart also clears the carrier's
 pending mode event and sets its mode bits to 0.
@@ -503,6 +533,15 @@ coasted frame         8PSK 20 dB, SOF turned by 2*pi/8, load values   locked: no
                       2*pi/8 + 0.15 rad off, locked, and unlocked     decision, no slip. Unlocked:
                       by 1000 random QPSK phases before the SOF       1024 data symbols marked
                                                                       discard, next frame unmarked
+coast, new phase      8PSK 20 dB, tracking gear, SOF 40 dB down,      1024 data symbols marked
+                      carrier turned by 25, 30, 40, 100 and 170       discard, lock still set, next
+                      degrees from header symbol 0, load values       frame unmarked with no wrong
+                      0.3 rad from the new phase                      decision
+coast, faded SOF      8PSK 20 dB, tracking gear, SOF 25 dB down,      no rotation, no wrong
+                      phase unchanged, load values 25 and -40         decision, no slip, nothing
+                      degrees off                                     marked discard
+header error          floating-point model of the summed header       3 times the rms at 4 dB
+                      error, 20000 trials at 4 and 20 dB              below 15 degrees
 ====================  ==============================================  ===============================
 
 The fall times of the lock level test differ because the loop gain follows
@@ -518,8 +557,10 @@ accepted, that a block correction is stored before the symbol that applies
 it and that a slip is counted only by that symbol, the output generation and
 order, that offloads follow ``rf_steer_en``, the mode rule of section 9.1,
 and that ``fs_coast`` comes only on header symbol 0, that the first data
-symbol of a coasted frame is not loaded and that the SOF before the flag
-gives no correction.
+symbol of a coasted frame is not loaded, that the SOF before the flag
+gives no correction and that a coasted frame keeps the loop phase only when
+its own sums of the header error and the estimate meet the rule of
+section 4.
 
 11 Implementation Loss
 ======================
