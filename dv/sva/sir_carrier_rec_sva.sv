@@ -21,6 +21,7 @@ module sir_carrier_rec_sva (
     apply_s1,
     load_s1,
     first_s1,
+    mod_s1,
     drop_s1,
     phase_use_s1,
     load_phase_s1,
@@ -66,6 +67,7 @@ module sir_carrier_rec_sva (
   input wire apply_s1;
   input wire load_s1;
   input wire first_s1;
+  input wire [1:0] mod_s1;
   input wire drop_s1;
   input wire [SIR_PHASE_W-1:0] phase_use_s1;
   input wire [SIR_PHASE_W-1:0] load_phase_s1;
@@ -190,9 +192,9 @@ module sir_carrier_rec_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (valid_s1 && apply_s1) |-> !coast_last_s1);
 
   // A coasted frame keeps the loop phase only when the decision-directed
-  // sums over header symbols 0 to 34 give 256 * abs(E) < 69 * L and the
-  // load estimate lies within a quarter cycle of the loop phase.
-  localparam integer HDR_TAN = 69;
+  // sums over header symbols 0 to 34 give 256 * abs(E) < T * L, T = 68,
+  // 147 and 443 for 8PSK, QPSK and BPSK data, and the load estimate lies
+  // within a quarter cycle of the loop phase.
   localparam integer HDR_SUMMED = SIR_HDR_LEN - 1;
 
   longint hdr_e[NC];
@@ -209,11 +211,17 @@ module sir_carrier_rec_sva (
   wire signed [SIR_PHASE_W-1:0] est_diff_signed_s1 = est_diff_s1;
   wire est_near_s1 = (est_diff_signed_s1 >= -16384) && (est_diff_signed_s1 < 16384);
   longint hdr_e_mag_s1;
+  longint hdr_tan_s1;
   bit hdr_ok_s1;
 
   always @(*) begin
+    case (mod_s1)
+      SIR_MOD_8PSK: hdr_tan_s1 = 68;
+      SIR_MOD_QPSK: hdr_tan_s1 = 147;
+      default:      hdr_tan_s1 = 443;
+    endcase
     hdr_e_mag_s1 = (hdr_e[car_s1] < 0) ? -hdr_e[car_s1] : hdr_e[car_s1];
-    hdr_ok_s1 = (256 * hdr_e_mag_s1 < HDR_TAN * hdr_l[car_s1]);
+    hdr_ok_s1 = (256 * hdr_e_mag_s1 < hdr_tan_s1 * hdr_l[car_s1]);
   end
 
   a_coast_header_checked :
@@ -267,6 +275,7 @@ bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
     .apply_s1(u_blend.apply_s1),
     .load_s1(load_s1),
     .first_s1(first_s1),
+    .mod_s1(mod_s1),
     .drop_s1(drop_s1),
     .phase_use_s1(phase_use_s1),
     .load_phase_s1(load_phase_s1),

@@ -294,8 +294,8 @@ module sir_carrier_rec (
   // noise. The frame keeps the loop's own phase and frequency only when the
   // loop was active and locked at every symbol from header symbol 0, which
   // carries the flag, to the first data symbol, the header error of that
-  // phase is below 15 degrees and the estimate lies within 90 degrees of
-  // it. Otherwise it is marked discard up to the next SOF or first data
+  // phase is within the limit of the frame's modulation and the estimate
+  // lies within 90 degrees of it. Otherwise it is marked discard up to the next SOF or first data
   // symbol rather than delivered with an unknown phase. The lock detector
   // alone is not enough, because a carrier that returns with a new phase
   // before the lock falls keeps it set.
@@ -328,7 +328,18 @@ module sir_carrier_rec (
   wire [SIR_PHASE_W-1:0] est_diff_s1 = load_phase_s1 -
        ctx[SIR_CR_CX_THETA+SIR_CR_THETA_W-1-:SIR_PHASE_W];
   wire est_near_s1 = (est_diff_s1[SIR_PHASE_W-1] == est_diff_s1[SIR_PHASE_W-2]);
-  wire hdr_bad_s1 = ctx[SIR_CR_CX_HBAD] || !est_near_s1;
+  wire [2:0] hbad_s1 = ctx[SIR_CR_CX_HBAD+:3];
+  reg hdr_over_s1;
+
+  always @(*) begin
+    case (mod_s1)
+      SIR_MOD_8PSK: hdr_over_s1 = hbad_s1[2];
+      SIR_MOD_QPSK: hdr_over_s1 = hbad_s1[1];
+      default:      hdr_over_s1 = hbad_s1[0];
+    endcase
+  end
+
+  wire hdr_bad_s1 = hdr_over_s1 || !est_near_s1;
   wire drop_s1 = first_s1 && coasted_s1 && (drop_pend_s1 || hdr_bad_s1);
   wire coast_next_s1 = hdr_start_s1 ? coast_s1 : pending_s1;
   wire drop_next_s1 = hdr_start_s1 ? (coast_s1 && untrusted_s1) :
@@ -336,7 +347,11 @@ module sir_carrier_rec (
        drop_s1 || (ctx[SIR_CR_CX_DROP] && !coasted_s1 && !sof_start_s1 && !first_s1);
 
   wire active_s1 = was_active_s1 || load_s1;
-  wire hold_s1 = (ctx[SIR_CR_CX_HOLD] && !sof_start_s1 && !first_s1) || discard_s1 || drop_s1;
+  // Header symbol 0 of a coasted frame ends a hold, so that its header is
+  // decision-directed and its error summed.
+  wire coast_start_s1 = coast_s1 && hdr_start_s1;
+  wire hold_s1 = (ctx[SIR_CR_CX_HOLD] && !sof_start_s1 && !first_s1 && !coast_start_s1) ||
+       discard_s1 || drop_s1;
   wire run_s1 = active_s1 && !hold_s1;
   wire known_s1 = run_s1 && (kind_sof || kind_pilot);
   wire decide_s1 = run_s1 && (kind_hdr || kind_data);
@@ -487,7 +502,7 @@ module sir_carrier_rec (
       .block_start_s1  (block_start_s1),
       .sof_start_s1    (sof_start_s1),
       .block_end_s1    (block_end_s1),
-      .block_drop_s1   (sof_moved_s1 || (coast_s1 && hdr_start_s1)),
+      .block_drop_s1   (sof_moved_s1 || coast_start_s1),
       .sat_s1          (sat_s1),
       .acc_i_s1        (ctx[SIR_CR_CX_ACC_I+:SIR_CR_ACC_W]),
       .acc_q_s1        (ctx[SIR_CR_CX_ACC_Q+:SIR_CR_ACC_W]),

@@ -14,7 +14,12 @@ localparam integer SIR_CR_MET_W     = 16;
 localparam integer SIR_CR_OFF_BASE  = 10;  // offload share f >> (10 + FOFF)
 localparam integer SIR_CR_SHARE_W   = SIR_CR_FRQ_W - SIR_CR_OFF_BASE;
 localparam integer SIR_CR_HACC_W    = 22;  // header sums, up to 64 symbols
-localparam integer SIR_CR_HDR_TAN   = 69;  // 256 * tan(15 deg), header error limit
+
+// header error limits as 256 * tan, 15, 30 and 60 deg for 8PSK, QPSK and BPSK data
+localparam integer SIR_CR_HDR_TAN_8PSK = 68;
+localparam integer SIR_CR_HDR_TAN_QPSK = 147;
+localparam integer SIR_CR_HDR_TAN_BPSK = 443;
+localparam integer SIR_CR_HDR_TAN_W    = 9;
 
 // ----------------------------------------------------------------------------
 // Context word
@@ -42,7 +47,7 @@ localparam integer SIR_CR_CX_DROP    = SIR_CR_CX_COAST + 1;
 localparam integer SIR_CR_CX_HACC_E  = SIR_CR_CX_DROP + 1;
 localparam integer SIR_CR_CX_HACC_L  = SIR_CR_CX_HACC_E + SIR_CR_HACC_W;
 localparam integer SIR_CR_CX_HBAD    = SIR_CR_CX_HACC_L + SIR_CR_HACC_W;
-localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_HBAD + 1;
+localparam integer SIR_CR_CX_ORDER   = SIR_CR_CX_HBAD + 3;
 localparam integer SIR_CR_CX_W       = SIR_CR_CX_ORDER + SIR_INDEX_W;
 
 // ----------------------------------------------------------------------------

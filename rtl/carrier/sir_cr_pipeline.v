@@ -237,21 +237,29 @@ module sir_cr_pipeline (
   assign acc_q_s6 = ann_s6[SIR_CR_ANN_ACC_Q+:SIR_CR_ACC_W];
 
   // --------------------------------------------------------------------------
-  // Header error check, 256 * abs(E) < 69 * L
+  // Header error check, 256 * abs(E) < tan * L for each modulation
   // --------------------------------------------------------------------------
-  localparam integer HCMP_W = SIR_CR_HACC_W + 8;
-  localparam [7:0] HDR_TAN = SIR_CR_HDR_TAN[7:0];
+  localparam integer TAN_W = SIR_CR_HDR_TAN_W;
+  localparam integer HCMP_W = SIR_CR_HACC_W + TAN_W;
+  localparam [TAN_W-1:0] TAN_8PSK = SIR_CR_HDR_TAN_8PSK[TAN_W-1:0];
+  localparam [TAN_W-1:0] TAN_QPSK = SIR_CR_HDR_TAN_QPSK[TAN_W-1:0];
+  localparam [TAN_W-1:0] TAN_BPSK = SIR_CR_HDR_TAN_BPSK[TAN_W-1:0];
 
   wire [SIR_CR_HACC_W-1:0] hacc_e_s6 = ann_s6[SIR_CR_ANN_HACC_E+:SIR_CR_HACC_W];
   wire [SIR_CR_HACC_W-1:0] hacc_l_s6 = ann_s6[SIR_CR_ANN_HACC_L+:SIR_CR_HACC_W];
   wire [SIR_CR_HACC_W-1:0] hacc_e_mag_s6 = hacc_e_s6[SIR_CR_HACC_W-1] ? -hacc_e_s6 : hacc_e_s6;
-  wire [HCMP_W-1:0] hdr_err_s6 = {hacc_e_mag_s6, 8'd0};
-  wire [HCMP_W-1:0] hdr_limit_s6 = {8'd0, hacc_l_s6} * HDR_TAN;
-  reg hbad_s7;
+  wire [HCMP_W-1:0] hdr_err_s6 = {1'b0, hacc_e_mag_s6, 8'd0};
+  wire [HCMP_W-1:0] hdr_level_s6 = {{TAN_W{1'b0}}, hacc_l_s6};
+  wire [HCMP_W-1:0] limit_8psk_s6 = hdr_level_s6 * TAN_8PSK;
+  wire [HCMP_W-1:0] limit_qpsk_s6 = hdr_level_s6 * TAN_QPSK;
+  wire [HCMP_W-1:0] limit_bpsk_s6 = hdr_level_s6 * TAN_BPSK;
+  reg [2:0] hbad_s7;
 
-  // the strict compare fails a header with no level at all
+  // the strict compares fail a header with no level at all
   always @(posedge clk) begin
-    hbad_s7 <= !(hdr_err_s6 < hdr_limit_s6);
+    hbad_s7[2] <= !(hdr_err_s6 < limit_8psk_s6);
+    hbad_s7[1] <= !(hdr_err_s6 < limit_qpsk_s6);
+    hbad_s7[0] <= !(hdr_err_s6 < limit_bpsk_s6);
   end
 
   // ==========================================================================

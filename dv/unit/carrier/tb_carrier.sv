@@ -1292,14 +1292,15 @@ module tb_carrier;
     // 17. Carrier back with a new phase before a coasted header
     // ------------------------------------------------------------------------
     // The SOF is sent 40 dB down, so it is missed, and the carrier returns
-    // at header symbol 0 turned by the given angle. The lock detector has no
+    // at header symbol 0 turned by the given angle, 8PSK and one QPSK frame. The lock detector has no
     // time to fall. The loop runs in the tracking gear. The load values are
     // an estimate 0.3 rad from the new phase. The coasted frame must be
     // marked discard, and the next frame, loaded at a found SOF, is
     // delivered again.
-    for (int k = 0; k < 5; k++) begin
-      real turn_deg[5] = '{25.0, 30.0, 40.0, 100.0, 170.0};
-      real est_off[5] = '{0.3, 0.3, 0.3, -0.3, -0.3};
+    for (int k = 0; k < 6; k++) begin
+      real turn_deg[6] = '{25.0, 30.0, 40.0, 100.0, 170.0, 45.0};
+      real est_off[6] = '{0.3, 0.3, 0.3, -0.3, -0.3, 0.3};
+      int mode = (k == 5) ? SIR_MOD_QPSK : SIR_MOD_8PSK;
       int car = 4 + k;
       int sof_at;
       int data_at;
@@ -1312,21 +1313,21 @@ module tb_carrier;
       restart_track[car] = 1'b1;
       restart(car);
       new_stream(car, 32'h0000_1818 + k, 1.0e-4, 0.4, 20.0);
-      add_data(car, 800, SIR_MOD_8PSK, 1'b1, 0.4, 1.0e-4, 1'b0);
-      add_data(car, 50, SIR_MOD_8PSK, 1'b0, 0.0, 0.0, 1'b1);
+      add_data(car, 800, mode, 1'b1, 0.4, 1.0e-4, 1'b0);
+      add_data(car, 50, mode, 1'b0, 0.0, 0.0, 1'b1);
       sof_at = stim[car].size();
       ch_gain[car] = 0.01;
       add_sof(car);
       ch_gain[car] = 1.0;
       ch_phase[car] += turn_deg[k] * PI / 180.0;
-      add_header(car, SIR_MOD_8PSK);
+      add_header(car, mode);
       stim[car][sof_at+SIR_SOF_LEN].coast = 1'b1;
       data_at = stim[car].size();
-      add_data(car, 1024, SIR_MOD_8PSK, 1'b1, ch_phase[car] + est_off[k], 1.0e-4, 1'b1);
+      add_data(car, 1024, mode, 1'b1, ch_phase[car] + est_off[k], 1.0e-4, 1'b1);
       add_sof(car);
-      add_header(car, SIR_MOD_8PSK);
+      add_header(car, mode);
       next_at = stim[car].size();
-      add_data(car, 300, SIR_MOD_8PSK, 1'b1, ch_phase[car], 1.0e-4, 1'b1);
+      add_data(car, 300, mode, 1'b1, ch_phase[car], 1.0e-4, 1'b1);
       run(16'h0001 << car, 32'h1919 + k, 20);
       locked_before = o_lock[car][sof_at-1];
       for (int n = sof_at; n < data_at + 1024; n++) begin
@@ -1334,7 +1335,8 @@ module tb_carrier;
         if (n >= data_at && o_fb_dd[car][n]) dd++;
       end
       for (int n = next_at; n < stim[car].size(); n++) if (o_discard[car][n]) marked_next++;
-      errs_next = decision_errors(car, next_at, next_at + 300, PI / 8.0);
+      errs_next = decision_errors(car, next_at, next_at + 300,
+                                  (mode == SIR_MOD_QPSK) ? PI / 4.0 : PI / 8.0);
       $display("  new phase %0.1f deg: lock %0d before the SOF, %0d marked discard, %0d with dd,",
                turn_deg[k], locked_before, marked, dd);
       $display("    next frame %0d marked, %0d errors", marked_next, errs_next);
