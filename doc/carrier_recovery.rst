@@ -164,7 +164,7 @@ first load after its restart. A symbol that arrives while the applied found
 bit of the carrier is clear (section 9.1) makes it inactive again until its
 next load, so that the first SOF after a reacquisition is not compared with
 the phase held before the loss. It holds from a symbol marked ``fs_discard``
-until the next SOF symbol with index 0.
+until the next SOF symbol with index 0 or header symbol 0 of a coasted frame.
 
 ==================================  ================================================
 Symbol                              Action
@@ -196,26 +196,26 @@ confirmed at the first data symbol only when all of the following hold:
 - the carrier was active and the lock detector set at every symbol from
   header symbol 0,
 - the sums E of the decision-directed error and L of the level over header
-  symbols 0 to 34 meet ``256 * abs(E) < 69 * L``, a mean header error below
-  15 degrees,
+  symbols 0 to 34 meet ``256 * abs(E) < T * L``, with T = 68, 147 and 443
+  for 8PSK, QPSK and pi/2-BPSK data, a mean header error below 15, 30 and 60
+  degrees,
 - the load phase of the SOF estimate lies within a quarter cycle of theta.
 
 The lock detector alone is not enough, because a carrier that is absent for
-fewer decision-directed symbols than the detector needs to fall (about 270)
-and returns with a new phase keeps it set. The header sees that phase modulo
+fewer decision-directed symbols than the detector needs to fall and returns with a new phase keeps it set. The header sees that phase modulo
 pi, because pi/2-BPSK decisions are ambiguous by pi, and the estimate
-resolves the ambiguity. Its error is typically 25 degrees behind an SOF
-faded by 25 dB at Es/N0 = 20 dB, and random when the carrier was absent
-during the SOF, so a return turned by close to pi is then caught only half
-of the time. The loop runs during the header, so a turned phase reads
+resolves the ambiguity. The estimate is close behind a faded SOF but random
+when the carrier was absent during the SOF, so a return turned by close to
+pi is then caught only half of the time. The loop runs during the header, so a turned phase reads
 smaller than it is, but the phase at the first data symbol is closer still.
-In the tracking gear (``PLL_KPT`` 9) a turn of 22.5 degrees reads as 18.5
-degrees at 20 dB.
+In the tracking gear (``PLL_KPT`` 9) an 8PSK frame at 20 dB is not delivered
+after a turn of 25 degrees or more (``make unit-carrier``).
 
-The limit of 15 degrees leaves 7.5 degrees of the 8PSK decision sector. The
-spread of the mean error of a held phase over the 35 summed symbols, from
-the floating-point model of ``make unit-carrier``, is listed in the
-following table.
+Each limit is two thirds of half the decision sector of the data
+modulation, so the 8PSK limit leaves a margin of 7.5 degrees. The spread of
+the mean error of a held phase over the 35 summed symbols, from the
+floating-point model of ``make unit-carrier``, is listed in the following
+table.
 
 ==========  ============  ========================
 Es/N0       rms error     trials above 15 degrees
@@ -541,7 +541,7 @@ coast, faded SOF      8PSK 20 dB, tracking gear, SOF 25 dB down,      no rotatio
                       phase unchanged, load values 25 and -40         decision, no slip, nothing
                       degrees off                                     marked discard
 header error          floating-point model of the summed header       3 times the rms at 4 dB
-                      error, 20000 trials at 4 and 20 dB              below 15 degrees
+                      error, 20000 trials at 4 and 20 dB              below the 8PSK limit
 ====================  ==============================================  ===============================
 
 The fall times of the lock level test differ because the loop gain follows
