@@ -418,7 +418,7 @@ wins over a write in the same clock. Items of k in the pipeline or in the
 block estimate are dropped and write nothing. Symbols whose generation
 differs from ``rf_gen`` are dropped.
 
-The context (242 bits per carrier) is held in a 16-word RAM. Flops hold the
+The context (244 bits per carrier) is held in a 16-word RAM. Flops hold the
 context valid bits, ``cr_freq``, ``cr_lock``, the pending block corrections
 and the mode state of section 9.1. A restart also clears the carrier's
 pending mode event and sets its mode bits to 0.
