@@ -145,7 +145,9 @@ cplx CarrierSource::next() {
   for (const Interval &gap : p_.absent)
     if (t >= gap.start && t < gap.start + gap.length) absent = true;
   if (absent_ && !absent) {
-    phase_ += std::uniform_real_distribution<double>(0, 2 * kPi)(rng_);
+    const double step = std::uniform_real_distribution<double>(0, 2 * kPi)(rng_);
+    phase_ += returns_ < p_.return_phase.size() ? p_.return_phase[returns_] : step;
+    ++returns_;
     tau_ += p_.return_timing * kShapeSps;
   }
   absent_ = absent;

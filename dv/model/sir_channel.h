@@ -54,6 +54,7 @@ struct CarrierParams {
   double echo_delay = 0;      // second ray, symbols
   cplx echo_gain = 0;
   std::vector<Interval> absent;  // carrier off, returns with a new phase
+  std::vector<double> return_phase;  // phase step at each return, rad, random past its end
   double return_timing = 0;      // symbols ahead at each return, -1 to 1
   std::vector<Fade> fades;
   uint64_t seed = 1;
@@ -123,6 +124,7 @@ class CarrierSource {
   double noise_phase_ = 0;
   double step_ = 0;
   bool absent_ = false;
+  size_t returns_ = 0;
   bool keep_ = true;
 };
 
