@@ -1105,6 +1105,22 @@ Test                                           Feature and check
                                                every other finished frame from frame 6 on is delivered
                                                right, the first after each faded SOF with ``slip`` and
                                                ``lostlock`` allowed
+``top_coast_short_outage_new_phase``           random QPSK and 8PSK frames of one and two blocks, with and
+                                               without pilots, 20 dB, the timers of section 1.3. Eight
+                                               times, three frames apart from frame 5, the carrier is absent
+                                               from 10 to 40 symbols before an SOF to between the SOF's last
+                                               symbol and header symbol 3, and returns with a phase step of
+                                               180 degrees, 25 to 45 degrees, 90 degrees or none, in turn.
+                                               The frames on both sides of the outage have the same length
+                                               and pilot flag. Three seeds from 6301 in child runs. A coasted
+                                               frame is delivered with its hard decisions within the bound
+                                               or not delivered, ``HDR_STATUS`` never shows a header that was
+                                               not sent as confirmed, the carrier is never read in search,
+                                               acquire or reacquire after the first outage, ``LOL`` stays
+                                               clear, and every finished frame after an outage frame is
+                                               delivered right, the first one with ``slip`` and ``lostlock``
+                                               allowed and the one cut by the next outage compared up to 8
+                                               data symbols before the outage
 ``top_impair_reacquire_short_outage``          QPSK and 8PSK frames in turn, 20 dB, ``MISS`` = 0, ``HOLD`` =
                                                100. The carrier is absent from 100 symbols before the SOF of
                                                frame 5 to 150 symbols after it and returns with a new phase.

@@ -437,5 +437,139 @@ constexpr int kFadedSeeds = 8;
 
 Register faded_sof_8psk("top_coast_faded_sof_8psk", [] { run_faded_seeds(kFadedSeed, kFadedSeeds); });
 
+// ============================================================================
+// Short outage over an SOF, back with a new phase
+// ============================================================================
+// One carrier at 50 Msym/s, 20 dB, random QPSK and 8PSK frames, the timers
+// of the test plan, in track. Every third frame from frame 5 loses its SOF to
+// an outage that starts 10 to 40 symbols ahead of it and ends between the
+// SOF's last symbol and header symbol 3, and the carrier returns with a phase
+// step of 180 degrees, 25 to 45 degrees, 90 degrees or none, in that order.
+// The frame behind the outage and the one ahead of it share their length and
+// pilot flag, so the coasted header can pass the rule of a coasted frame. A
+// coasted frame must be delivered with the data that was sent or not be
+// delivered. Lock must be kept, and every frame after it must be delivered
+// right.
+constexpr int kFirstShort = 5;
+constexpr int kShortSpacing = 3;
+constexpr int kShortOutages = 8;
+constexpr long kCutMargin = 8;  // data symbols kept clear of the outage's filter span
+constexpr double kRadian = 3.14159265358979323846 / 180;
+
+struct ShortOutage {
+  int frame = 0;
+  long before = 0;  // outage symbols ahead of the SOF
+  long header = 0;  // header symbols lost
+  double step = 0;  // degrees
+};
+
+std::string run_short(uint64_t seed) {
+  const int frames = kFirstShort + kShortSpacing * kShortOutages;
+  ChannelParams params;
+  params.carriers.push_back(random_stream(frames, seed, {sir::kQpsk, sir::k8psk}));
+  CarrierParams &c = params.carriers[0];
+  std::mt19937_64 draw(seed * 389 + 17);
+  std::vector<ShortOutage> outages;
+  for (int k = 0; k < kShortOutages; ++k) {
+    ShortOutage o;
+    o.frame = kFirstShort + kShortSpacing * k;
+    o.before = 10 + long(draw() % 31);
+    o.header = long(draw() % 4);
+    const double steps[] = {180, 25 + double(draw() % 21), 90, 0};
+    o.step = steps[k % 4];
+    outages.push_back(o);
+
+    // same grid on both sides of the outage
+    sir::HeaderFields &ahead = c.frames[size_t(o.frame - 1)].fields;
+    sir::HeaderFields &behind = c.frames[size_t(o.frame)].fields;
+    ahead.length = k % 2;
+    ahead.pilots = k % 4 == 3;
+    behind.length = ahead.length;
+    behind.pilots = ahead.pilots;
+  }
+  c.default_frame = c.frames.back();
+
+  std::vector<uint64_t> starts;
+  for (const ShortOutage &o : outages) {
+    const long first = frame_start(c, o.frame) - o.before;
+    const long symbols = o.before + sir::kSofLen + o.header;
+    c.absent.push_back({symbol_seconds(c, double(first)), symbol_seconds(c, double(symbols))});
+    c.return_phase.push_back(o.step * kRadian);
+    starts.push_back(symbol_clock(c, double(first)));
+    std::printf("  outage over the SOF of frame %d (%s), symbols %ld to %ld, %ld header symbols lost, phase step %.0f "
+                "degrees\n",
+                o.frame, frame_name(c.frames[size_t(o.frame)].fields).c_str(), first, first + symbols - 1, o.header,
+                o.step);
+  }
+  params.esn0_db = kEsN0;
+  params.seed = seed * 7 + 29;
+  sir::Channel channel(params);
+
+  const uint64_t end = symbol_clock(c, double(frame_start(c, frames))) + 20000;
+  Bench bench(format("top_coast_short_outage_new_phase seed %llu", (unsigned long long)seed), kRandSeed,
+              end + 40000);
+  Scoreboard board(bench);
+  const Watched w = run_watched(bench, channel, board, settings_for(c), starts, end, true);
+  for (size_t k = 0; k < outages.size(); ++k)
+    std::printf("  outage over frame %d: SOF_MISS +%u, HDR_FAIL +%u\n", outages[k].frame, w.missed[k], w.failed[k]);
+
+  // coasted frames right or not delivered
+  for (const ShortOutage &o : outages) {
+    const FrameRecord *r = sent_frame(channel.carrier(0), o.frame);
+    if (!r) throw TestFailure(format("test setup: frame %d never sent", o.frame));
+    const OutFrame *f = delivered(board, 0, *r);
+    if (!f) {
+      std::printf("  frame %d (%s), phase step %.0f degrees: not delivered\n", o.frame,
+                  frame_name(r->spec.fields).c_str(), o.step);
+      continue;
+    }
+    const Signs s = compare_signs(*r, *f);
+    std::printf("  frame %d (%s), phase step %.0f degrees: %ld of %ld LLR signs wrong (bound %ld)%s%s\n", o.frame,
+                frame_name(r->spec.fields).c_str(), o.step, s.wrong, s.bits, s.bound, f->slip ? ", slip" : "",
+                f->lock_lost ? ", lostlock" : "");
+    if (s.wrong > s.bound)
+      bench.error(format("frame %d (%s) coasted over a short outage, back with a phase step of %.0f degrees, "
+                         "delivered with %ld of %ld LLR signs wrong (bound %ld), data symbols %ld to %ld, slip %d",
+                         o.frame, frame_name(r->spec.fields).c_str(), o.step, s.wrong, s.bits, s.bound, s.first,
+                         s.last, int(f->slip)));
+  }
+
+  // later frames right up to the next outage
+  for (size_t k = 0; k < outages.size(); ++k) {
+    const bool next = k + 1 < outages.size();
+    const int last = next ? outages[k + 1].frame - 1 : 1 << 20;
+    std::set<int> cut;
+    long cut_at = 0;
+    if (next) {
+      const sir::HeaderFields &f = c.frames[size_t(last)].fields;
+      cut.insert(last);
+      cut_at = (f.length + 1) * long(sir::kBlockLen) - outages[k + 1].before - kCutMargin;
+    }
+    check_after(bench, board, frames_between(channel.carrier(0), outages[k].frame + 1, last),
+                format("after the outage over frame %d (phase step %.0f degrees)", outages[k].frame, outages[k].step),
+                cut, cut_at);
+  }
+  for (const ShortOutage &o : outages) expect_frame_at(channel.carrier(0), o.frame, frame_start(c, o.frame));
+  print_carrier_status(bench, 0);
+  bench.expect_no_errors();
+  return "pass";
+}
+
+void run_short_seeds(uint64_t first, int count) {
+  std::vector<std::string> names;
+  std::vector<std::function<std::string()>> jobs;
+  for (int n = 0; n < count; ++n) {
+    const uint64_t seed = first + uint64_t(n);
+    names.push_back(format("seed %llu", (unsigned long long)seed));
+    jobs.push_back([seed] { return run_short(seed); });
+  }
+  run_cases(names, jobs);
+}
+
+constexpr uint64_t kShortSeed = 6301;
+constexpr int kShortSeeds = 3;
+
+Register short_outage_new_phase("top_coast_short_outage_new_phase", [] { run_short_seeds(kShortSeed, kShortSeeds); });
+
 }  // namespace
 }  // namespace tb
