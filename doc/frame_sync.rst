@@ -214,6 +214,8 @@ fs_discard      data and pilots of a frame detected in the search or acquire
                 the next detection
 fs_load_phase   phase at the first data symbol, only with ``first``
 fs_load_freq    frequency, 2^-20 cycle per symbol, only with ``first``
+fs_coast        header symbol 0 of a frame coasted after a missed SOF
+                (section 8)
 ==============  ===============================================================
 
 SOF symbols are annotated only when the flywheel expects them. After a free
