@@ -286,33 +286,41 @@ any other way fails the run. In short:
   (`top_r28_long_frames_low_thresh`). A free detection is held only about
   865 symbols after the last held one, while noise is detected every few
   tens of symbols, so nearly every true SOF is passed and its header fails.
-  No overflow is counted. `top_multi_full_plan_thresh8` and
-  `top_multi_full_plan_thresh6` (long) have not been run on this design.
+  No overflow is counted. On the design at commit 7b8b1e2
+  `top_multi_full_plan_thresh8` (long) passed, and in
+  `top_multi_full_plan_thresh6` (long) carrier 0 delivered frame 4 first,
+  where the test allows frame 3 at the latest (not traced).
 - The first frame found in reacquire after an outage of about 1,000
   symbols with a timing move of about half a symbol on the return can
   still be delivered wrong, in 8 of 60 seeds of
-  `top_loops_reacquire_timing_move_sweep` (long) and in one of the five
-  seeds of `top_loops_reacquire_timing_move_seeds`, most with no lostlock
-  flag. Which seeds fail turns on the clock of the header result. While the carrier is absent its equalizer adapts by
-  CMA on the noise and raises its taps, so the returning carrier leaves it
-  at about twice its unit and its taps shift while the timing loop pulls
-  the move in. No rule keeps such a frame from being delivered. With a
-  carrier alone at full level, 4 of 24 returns of `top_return_outage_probe`
-  (long) deliver a wrong frame the same way.
+  `top_loops_reacquire_timing_move_sweep` (long), in one of the five seeds
+  of `top_loops_reacquire_timing_move_seeds`, and with `MISS` 0 and `HOLD`
+  100 in 3 of the 4 seeds of `top_return_timing_move_miss0` (15 of 24 of
+  its long sweep on the design at commit 7b8b1e2), some with no flag. While
+  the carrier is absent its equalizer adapts by CMA on the noise and raises
+  its taps, and its timing integrator takes in noise until the reacquire
+  entry holds it. After the return the equalizer's outputs of two to three
+  units move its taps by about 0.1 unit per update, and the taps shift back
+  and forth while the timing loop pulls the move in. No rule keeps a frame
+  whose data are off the symbol timing from being delivered. With a carrier alone at full level, 4 of 24 returns of
+  `top_return_outage_probe` (long) deliver a wrong frame the same way.
 - A timing move of one symbol under a symbol clock offset of 100 to 300 ppm
   can make more than one equalizer shift and pass the range, and the frame
   after the slipped one is then lost as well, in 2 of 14 placements of
   `top_eq_shift_near_header` and 2 of 31 of its long sweep.
-- After a lost header in lock the flywheel coasts up to `MISS` frames on
-  the last decoded length, and a coasted header is taken only when it names
-  that length and pilot flag with at most one correction. When the lost
-  frame was longer such a header lies in its data, and a word there that
-  passes this rule (1.7e-6 of random words, computed) is delivered as a
-  frame never sent (`top_coast_same_length`, a planted exact header behind
-  a weak SOF). A frame coasted behind a faded SOF takes its load phase from
-  that SOF, and a coasted 8PSK frame was delivered wrong in 5 of 9 probe
-  runs. A carrier that is gone after a lost header raises `LOCK_LOST` only
-  after the last legal end of the lost frame.
+- After a missed SOF in frame lock, track, hold or reacquire the flywheel
+  coasts a frame, and its header is taken only when it names the last
+  decoded length and pilot flag with at most one correction. A word sliced
+  from noise or from a longer lost frame's data that passes this rule
+  (1.7e-6 of random words, computed) is delivered as a frame never sent
+  (`top_coast_same_length`, a planted exact header behind a weak SOF), and a
+  true frame of another length behind a faded SOF is lost. A coasted frame
+  keeps the loop's phase only when its header symbols and the SOF estimate
+  confirm that phase, and is otherwise not delivered. A carrier that is
+  absent over such an SOF and returns turned by close to pi can still have
+  its frame delivered rotated by pi (reasoned, not probed). A carrier that
+  is gone after a lost header raises `LOCK_LOST` only after the last legal
+  end of the lost frame.
 - A frequency offload carries no marker, so carrier recovery moves a share
   of its frequency at every symbol and its integrator holds the shares on
   their way. This leaves a loop phase error of about 0.018 rad at `FOFF` 4
