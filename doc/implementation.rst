@@ -349,11 +349,11 @@ Run                 Unit               Top module                         Cut ou
 ``rf_loop``         ``regfile``        ``sir_rf_loop``                                                                                      not sized                               held
 ``rf_stats``        ``regfile``        ``sir_rf_stats``                                                                                     30,527                                  not laid out
 ``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                not relaid, met with the earlier port delays
-``demapper``        ``demapper``       ``sir_demapper``                                                                                     27,842                                  not laid out
+``demapper``        ``demapper``       ``sir_demapper``                                                                                     27,842                                  met with the current budgets at commit 7b8b1e2
 ``cic_top``         ``cic_bank``       ``sir_cic_bank``                   ``g_lane*``                                                       5,320 *                                 not laid out
 ``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  not laid out
 ``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 not relaid, met with the earlier port delays
-``mix_nco``         ``mixer_bank``     ``sir_nco``                                                                                          6,364                                   not laid out
+``mix_nco``         ``mixer_bank``     ``sir_nco``                                                                                          6,364                                   met with the current budgets at commit 7b8b1e2
 ``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  met with the current budgets at commit 15f6e2d
 ``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met with the current budgets at commit 15f6e2d
 ``reset_sync``      top level          ``sir_reset_sync``                                                                                   5                                       met with the current budgets
@@ -365,19 +365,21 @@ is being changed in this release, and it will be laid out on the changed
 design. A run marked not laid out has not been started, because only two or
 three runs fit in the memory of the machine beside the other builds. Each
 run gets at most two attempts, and a run that misses gets one fix to its
-config, or a change to its RTL, before the second. Of the 54 runs, 50 must
+config, or a change to its RTL, before the second. Of the 54 runs, 48 must
 still be laid out with the current budgets on the design to be timed, all
-but ``header_dec``, ``mix_cmul``, ``reset_sync`` and ``tim_mu`` (section
-3.5), before ``make sta-block`` can pass.
+but ``header_dec``, ``mix_cmul``, ``demapper``, ``mix_nco``, ``reset_sync``
+and ``tim_mu`` (section 3.5), before ``make sta-block`` can pass.
 
 3.5 Results with the Current Budgets
 ------------------------------------
 
 The runs in the following table were laid out with the current budgets
 (``make pnr-<run>``, slack in ps). ``header_dec`` and ``mix_cmul`` were
-laid out on the design at commit 15f6e2d. ``reset_sync`` and ``tim_mu`` were
+laid out on the design at commit 15f6e2d, and ``demapper`` and ``mix_nco``
+on the design at commit 7b8b1e2. ``reset_sync`` and ``tim_mu`` were
 laid out on an earlier design of this release, and their top modules are
-unchanged at commit 15f6e2d. The setup slack of ``header_dec`` at WC is set
+unchanged at commit 15f6e2d. The RTL of these six runs is that of the
+current design. The setup slack of ``header_dec`` at WC is set
 by its registered outputs, which have 600 ps.
 
 ==============  ======  ========  =======  ========  =======  =================  ======
@@ -385,6 +387,8 @@ Run              Cells  WC setup  WC hold  BC setup  BC hold  Router violations 
 ==============  ======  ========  =======  ========  =======  =================  ======
 ``header_dec``   6,519    +299.0   +128.9    +455.3    +40.3                  0  met
 ``mix_cmul``    11,145    +353.7   +140.4    +473.0    +41.2                  0  met
+``demapper``    42,321    +170.9   +133.5    +415.4    +37.0                  0  met
+``mix_nco``      7,433    +289.8   +129.7    +450.9    +37.8                  0  met
 ``reset_sync``      18    +392.9   +142.6    +503.1    +42.4                  0  met
 ``tim_mu``       9,483    +361.3   +143.0    +480.7    +40.2                  0  met
 ==============  ======  ========  =======  ========  =======  =================  ======

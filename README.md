@@ -242,7 +242,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth-unit-<unit> ABC_AREA=1`, `make synth-units` | slow corner before placement with the current port budgets: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, carrier_rec +276.8, demapper +468.7 and out_buf +322.8 worst slack on commit 15f6e2d, frame_sync +59.3 on e632357 (-13.9 on 15f6e2d before its header output was registered); `make synth-units` on e632357 with those unit runs: the whole block met at +178.4 ps on 193,741 data endpoints, 1,707,769 cells (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, and `reset_sync` and `tim_mu` on an earlier design with the same RTL; the other 50 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
+| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, `demapper` (WC +170.9/+133.5 ps, BC +415.4/+37.0 ps) and `mix_nco` on 7b8b1e2, and `reset_sync` and `tim_mu` on an earlier design, all with the RTL of the current design; the other 48 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
 
 ## Implementation
 
@@ -258,10 +258,11 @@ has 1,707,769 cells, 169,940 flip-flops, 169 RAM macros and 250,342 um^2.
 The block is laid out in the 54 runs of `syn/pnr/runs.mk`. The port
 budgets changed in this release, so every run must be laid out again.
 With the current budgets `header_dec` and `mix_cmul` have met every check
-on the design at commit 15f6e2d, and `reset_sync` and `tim_mu` on an
-earlier design with the same RTL. `make sta-block` times the block
+on the design at commit 15f6e2d, `demapper` and `mix_nco` on 7b8b1e2, and
+`reset_sync` and `tim_mu` on an earlier design, each with the RTL of the
+current design. `make sta-block` times the block
 assembled from the routed runs at both corners for setup, hold, recovery
-and removal, and it stops before timing while 50 runs have no result.
+and removal, and it stops before timing while 48 runs have no result.
 
 The area per unit, the timing before placement, the port budgets, the state
 of every layout run, the timing of the assembled block and the gate-level
