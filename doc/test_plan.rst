@@ -1271,13 +1271,13 @@ Test                                            Result
                                                 later frame carries the range flag
 ==============================================  ============================================================
 
-The tests of returns with a timing move or through search were run on the
-current design by name with ``make test-top TOP_TESTS="<test>" TOP_JOBS=3``
-on a shared machine, so the times are long. All four fail. Their results
-are listed in the following table.
+The tests of returns with a timing move or through search were run by name
+with ``make test-top TOP_TESTS="<test>" TOP_JOBS=3`` on the design at commit
+7b8b1e2, on a shared machine, so the times are long. All four failed there.
+Their results are listed in the following table.
 
 =============================================  ============================================================
-Test                                           Result
+Test                                           Result on the design at commit 7b8b1e2
 =============================================  ============================================================
 ``top_return_timing_move_miss0``               fail, 218 s. Seeds 4101, 4106 and 4112 fail and 4104 passes.
                                                The first frame after a return is delivered wrong: frame 11
@@ -1298,6 +1298,12 @@ Test                                           Result
 ``top_return_to_search_offset_sweep`` (long)   fail, 1,279 s on three jobs. Seed 4213 fails as above, and
                                                the other 23 runs pass. Hold is read in no run
 =============================================  ============================================================
+
+On the current design, in one ``make test-top TOP_JOBS=6``,
+``top_return_timing_move_miss0`` fails in the same three seeds with the
+same frames (listed in ``dv/tests/known_issues.txt``) and
+``top_return_to_search_offset`` passes in all three seeds. The two long
+sweeps were not run on the current design.
 
 3 Cover Points
 ==============
