@@ -34,12 +34,19 @@ other eleven unit runs of 15f6e2d taken as they were (``make -o
 synth-unit-<unit>``), and it met (section 2.1). The filter engine's run
 took 26 min and 8.6 GB at its peak in ABC, beside other builds.
 
+The frame synchronizer and carrier recovery were changed after that, for
+coasted frames, and both were synthesized again with ``make
+synth-unit-<unit> ABC_AREA=1`` on the design at commit ec19d2b, whose RTL
+is the current one. Carrier recovery met. The frame synchronizer missed by
+-17.9 ps on the path to ``fs_bar_free`` (section 2). ``make synth-units``
+was not run again on that design.
+
 1.1 Area per Unit
 -----------------
 
 The cells, flip-flops, RAM macros and area of the twelve units (``make
-synth-unit-<unit> ABC_AREA=1``, the frame synchronizer on commit e632357 and
-the others on 15f6e2d) are listed in the following table. The area includes the macros. The top level adds only the
+synth-unit-<unit> ABC_AREA=1``, the frame synchronizer and carrier recovery
+on commit ec19d2b and the others on 15f6e2d) are listed in the following table. The area includes the macros. The top level adds only the
 reset synchronizer.
 
 =================  =========  ==========  ======  ===========
@@ -52,12 +59,12 @@ Unit                   Cells  Flip-flops  Macros  Area (um^2)
 ``timing``           110,265      13,215       0     14,693.1
 ``acq_ctrl``          67,263       8,449      16     13,020.5
 ``equalizer``        206,706      14,692      28     27,267.9
-``frame_sync``       224,225      26,596      16     33,831.3
+``frame_sync``       227,209      26,595      16     34,117.5
 ``header_dec``         3,654         632       0        633.9
-``carrier_rec``       54,395       6,905       0      7,270.4
+``carrier_rec``       59,775       8,018       0      8,112.0
 ``demapper``          27,882       3,174       0      3,667.6
 ``out_buf``           47,735       7,404      16     10,910.2
-twelve units       1,707,769     169,940     169    250,342.0
+twelve units       1,716,133     171,052     169    251,469.8
 =================  =========  ==========  ======  ===========
 
 The block comes to about 1.71 million cells, against the plan's early
@@ -95,10 +102,11 @@ flip-flops:
 2 Timing
 ========
 
-Every unit met 425 MHz in its own run (``make synth-unit-<unit>
+Eleven units met 425 MHz in their own runs (``make synth-unit-<unit>
 ABC_AREA=1``) with the current port budgets, at the slow corner before
-placement, the frame synchronizer on the design at commit e632357 and the
-others on 15f6e2d. No unit has a path from an input to an output. The worst slack of
+placement, carrier recovery on the design at commit ec19d2b and the others
+on 15f6e2d. The frame synchronizer missed by -17.9 ps on ec19d2b, and had
+met at +59.3 ps on e632357 with the same path as its worst. No unit has a path from an input to an output. The worst slack of
 each path group is listed in the following table, in ps.
 
 =================  ================  ================  ====================
@@ -111,9 +119,9 @@ Unit               Port to register  Register to port  Register to register
 ``timing``                   +246.8            +460.0                +825.1
 ``acq_ctrl``                  +80.8             +61.8                +649.7
 ``equalizer``              +1,617.8            +459.6                +630.3
-``frame_sync``               +247.3             +59.3                +779.4
+``frame_sync``               +359.0             -17.9                +816.4
 ``header_dec``             +1,331.5            +463.3              +1,310.1
-``carrier_rec``              +772.8            +276.8                +975.7
+``carrier_rec``              +683.8            +284.1                +956.6
 ``demapper``                 +657.2            +468.7              +1,207.9
 ``out_buf``                  +322.8            +455.5                +883.2
 =================  ================  ================  ====================
@@ -132,9 +140,9 @@ Unit               Slack (ps)  Start point                                     E
 ``timing``             +246.8  port ``fe_tag[2]``                              ``step_q[159]``
 ``acq_ctrl``            +61.8  ``u_queue.u_ram_samples.g_macro.rd_bank_q[1]``  port ``iss_mid_i[15]``
 ``equalizer``          +459.6  ``emit_d[0][6]``                                port ``eq_valid``
-``frame_sync``          +59.3  ``u_fly.u_annotate.fs_bar_car[0]``               port ``fs_bar_free``
+``frame_sync``          -17.9  ``u_fly.u_annotate.fs_bar_car[0]``               port ``fs_bar_free``
 ``header_dec``         +463.3  ``hd_out_bits[0]``                              port ``hd_out_code[18]``
-``carrier_rec``        +276.8  ``u_blend.u_block.out_valid``                   port ``cr_skip_valid``
+``carrier_rec``        +284.1  ``u_blend.u_block.out_valid``                   port ``cr_skip_valid``
 ``demapper``           +468.7  ``late_s11[56]``                                port ``dm_skip_car[0]``
 ``out_buf``            +322.8  port ``rf_restart_car[1]``                      ``head_q[72]``
 =================  ==========  ==============================================  ==================================
@@ -146,7 +154,10 @@ the lane select and the test of the carrier's header state, a 16-to-1
 multiplexer by carrier, and reached the port at 613.9 ps (-13.9 ps). The
 header outputs now leave a port register. The frame synchronizer's worst
 path now runs from the barrier's carrier register through the per-carrier
-free flags to the port ``fs_bar_free``.
+free flags to the port ``fs_bar_free``. On ec19d2b the mapping drives the
+carrier select through five buffers in a row, and the path reaches the port
+at 617.9 ps, which misses the 600 ps budget. The RTL of that path did not
+change between the two commits, and it has not been mended.
 The acquisition controller's worst path leaves the bank register of its
 sample RAM wrapper through the read multiplexer. The filter engine's worst
 path, from the carrier key of the half-band context store to the count of

@@ -241,19 +241,22 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage` | 99.2% of RTL lines (5,954 of 6,005) and 98.3% of branches (2,674 of 2,719) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth-unit-<unit> ABC_AREA=1`, `make synth-units` | slow corner before placement with the current port budgets: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, carrier_rec +276.8, demapper +468.7 and out_buf +322.8 worst slack on commit 15f6e2d, frame_sync +59.3 on e632357 (-13.9 on 15f6e2d before its header output was registered); `make synth-units` on e632357 with those unit runs: the whole block met at +178.4 ps on 193,741 data endpoints, 1,707,769 cells (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
+| `make synth-unit-<unit> ABC_AREA=1`, `make synth-units` | slow corner before placement with the current port budgets: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, demapper +468.7 and out_buf +322.8 worst slack on commit 15f6e2d, carrier_rec +284.1 on ec19d2b; frame_sync missed at -17.9 ps on ec19d2b (path to the port `fs_bar_free`, +59.3 on e632357); `make synth-units` on e632357 with the unit runs of that time: the whole block met at +178.4 ps on 193,741 data endpoints, 1,707,769 cells, not run again on ec19d2b (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
 | `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, `demapper` (WC +170.9/+133.5 ps, BC +415.4/+37.0 ps) and `mix_nco` on 7b8b1e2, and `reset_sync` and `tim_mu` on an earlier design, all with the RTL of the current design; the other 48 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
 
 ## Implementation
 
 All twelve units were synthesized on their own with the current port
-budgets (`make synth-unit-<unit> ABC_AREA=1`), frame_sync on the design at
-commit e632357 and the other eleven, whose RTL is the same there, on
-15f6e2d. Each met 425 MHz at the slow corner before placement, the
-thinnest being frame_sync at +59.3 ps and acq_ctrl at +61.8 ps. `make
-synth-units` on e632357, with those unit runs, linked and timed the whole
-block and met at +178.4 ps worst slack on 193,741 data endpoints. The block
-has 1,707,769 cells, 169,940 flip-flops, 169 RAM macros and 250,342 um^2.
+budgets (`make synth-unit-<unit> ABC_AREA=1`), frame_sync and carrier_rec
+on the design at commit ec19d2b, whose RTL is the current one, and the
+other ten, whose RTL is the same there, on 15f6e2d. Eleven met 425 MHz at
+the slow corner before placement, the thinnest being acq_ctrl at +61.8 ps.
+frame_sync missed by -17.9 ps on its path to the port `fs_bar_free`, which
+met at +59.3 ps with the same RTL on e632357. `make synth-units` on
+e632357, with the unit runs of that design, linked and timed the whole block
+and met at +178.4 ps worst slack on 193,741 data endpoints, and was not run
+again. With the two new unit runs the block has 1,716,133 cells, 171,052
+flip-flops, 169 RAM macros and 251,470 um^2.
 
 The block is laid out in the 54 runs of `syn/pnr/runs.mk`. The port
 budgets changed in this release, so every run must be laid out again.
@@ -322,6 +325,14 @@ any other way fails the run. In short:
   its frame delivered rotated by pi (reasoned, not probed). A carrier that
   is gone after a lost header raises `LOCK_LOST` only after the last legal
   end of the lost frame.
+- In `top_coast_absent_carrier_sweep` (long) three of 40 seeds lose lock
+  after an outage over an SOF: the frame after the lost one is not found at
+  the lost frame's legal end, and the carrier passes `LOL` into reacquire.
+  No frame is delivered wrong. The sweep passes 40 of 40 without the
+  carrier-recovery rule for coasted frames, which is therefore involved.
+  Not traced.
+- `make synth-unit-frame_sync` misses 425 MHz by -17.9 ps on the path to
+  the port `fs_bar_free` (section 2 of `doc/implementation.rst`).
 - A frequency offload carries no marker, so carrier recovery moves a share
   of its frequency at every symbol and its integrator holds the shares on
   their way. This leaves a loop phase error of about 0.018 rad at `FOFF` 4
