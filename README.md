@@ -75,10 +75,10 @@ NumPy and SciPy are required. The make targets are listed in the following table
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | every unit testbench, the model self-tests, then the top-level suite |
 | `make unit-<name>` | one unit testbench (`mixer`, `cic`, `filter`, ...) |
-| `make test-top` | the top-level suite, longest tests first and `TOP_JOBS` (2) at a time (`TOP_TESTS=<name>` for one test, `TOP_TESTS=long` for the long ones) |
+| `make test-top` | 123 top-level tests in the `.ci/run` on a clean clone of the merged design (2,315 s, 8 cores, beside a layout run): 117 passed, 6 failed as listed known issues with their listed outcomes (`top_acq_trials_subset`, `top_r28_long_frames_low_thresh`, `top_coast_same_length`, `top_eq_shift_near_header`, `top_loops_reacquire_timing_move_seeds`, `top_return_timing_move_miss0`) | all pass |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on its own copy of the tree, and the equivalence proof of a row that no test can kill |
 | `make formal` | the SymbiYosys proofs of `doc/verification.rst` |
-| `make coverage` | line, branch and cover-point coverage of the unit testbenches and the cover points of the top-level run, against 90% and every cover point reached or listed |
+| `make coverage` | 99.2% of RTL lines (5,973 of 6,024) and 98.4% of branches (2,690 of 2,735) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
 | `make synth` | every unit synthesized on its own, then the block linked from the unit netlists and a mapped top level, area per unit and slow-corner timing of the whole block (`make synth-units`) |
 | `make synth-unit-<unit>` | one unit (`regfile`, `mixer_bank`, `cic_bank`, ...) as the top, flattened, with the same config and SDC, its area and slow-corner timing |
 | `make pnr` | every layout run of `syn/pnr/runs.mk` through the OpenROAD flow, then `make pnr-report` (`doc/implementation.rst`, section 3) |
@@ -225,9 +225,9 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make impl-loss` (`top_impl_loss_target_8psk_rms125`) | 8PSK, roll-off 0.35, 125 LSB rms (one of sixteen equal carriers at 500 LSB in all): loss 0.25 dB (95% interval 0.20 to 0.29 dB, one sigma 0.025 dB), BER 1.31e-3 at Es/N0 14.78 dB, 1,445 errors in 1,105,920 bits (360 frames of 6 seeds), 1% offset, +100 ppm, 50 Msym/s: met | at most 0.4 dB, upper end of the 95% interval included |
 | `make test-top TOP_TESTS="top_impl_loss_qpsk top_impl_loss_8psk top_impl_loss_qpsk_rolloff_0p05 top_impl_loss_8psk_rolloff_0p05"` | smoke check of `make test`, which does not measure the target: one seed each, failing only when the loss at the BER two standard deviations low exceeds 0.4 dB. QPSK at roll-off 0.35: loss -0.05 dB (79 errors in 83,968 bits, one sigma 0.09 dB); 8PSK at 0.35: 0.26 dB (130 errors in 98,304 bits, 0.10 dB); QPSK at 0.05: 0.12 dB (97 errors in 83,968 bits, 0.09 dB); 8PSK at 0.05: 0.38 dB (147 errors in 98,304 bits, 0.09 dB); all pass | no loss above 0.4 dB at two standard deviations low |
 | `make header-error-rate` | 11 failures in 3,297 headers, 0.33%, 95% upper bound 0.55%, on the design at commit d3cc8c6, before the frame synchronizer's header port register | at most 1% |
-| `make acq-trials` | 195 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), 97.5% (95% interval 94.3% to 99.2%): 96 of 100 at roll-off 0.05 (90.1% to 98.9%) and 99 of 100 at 0.35 (94.6% to 99.97%). Trials 0, 46 and 112 (roll-off 0.05, 21.8 to 50 Msym/s, offsets +7.3% to +10%) and 103 (roll-off 0.35, 28.9 Msym/s, -9.1%) show neither header and are confirmed from frame 2 on. Trial 180 (roll-off 0.05, 28.9 Msym/s, -0.9%) shows frame 0's header and is confirmed by frame 1, but `HDR_STATUS` also shows a header that was never sent (0x1c543), which is not delivered. 154 trials are confirmed by the second frame. Measured at `THRESH` 12 on the design at commit 15f6e2d with `LONG_JOBS=2` (2,517 s) | at least 190 |
+| `make acq-trials` | 195 of 200 trials by the requirement's rule (header of frame 0 or 1 decoded to the sent word and seen at the ports, no wrong header), 97.5% (95% interval 94.3% to 99.2%): 96 of 100 at roll-off 0.05 (90.1% to 98.9%) and 99 of 100 at 0.35 (94.6% to 99.97%). Trials 0, 46 and 112 (roll-off 0.05, 21.8 to 50 Msym/s, offsets +7.3% to +10%) and 103 (roll-off 0.35, 28.9 Msym/s, -9.1%) show neither header and are confirmed from frame 2 on. Trial 180 (roll-off 0.05, 28.9 Msym/s, -0.9%) shows frame 0's header and is confirmed by frame 1, but `HDR_STATUS` also shows a header that was never sent (0x1c543), which is not delivered. 154 trials are confirmed by the second frame. Measured at `THRESH` 12 on the design at commit 7b8b1e2 with `LONG_JOBS=2` (3,277 s on a shared machine), with the same failing trials as on 15f6e2d. The merged design differs from it in coasted frames only, which acquisition does not reach, and was not measured | at least 190 |
 | `make test-top TOP_TESTS="top_noise_only_search +sir_probe"` | 10^5 symbol periods of noise at 50 Msym/s and `THRESH` 12: no detection (99,845 periods armed, 256 above half the threshold), no frame, so fewer than 0.5 false frames per hour at 50 Msym/s at the 95% bound (`doc/acquisition.rst`, section 5.3). Measured on the design at the start of this release, before its merges | no frame in the run |
-| `make cycle-slips` | 1,015,808 data symbols of 8PSK at 12 dB in 124 frames: no frame flagged with a slip, no rotated run, slip counter 0, 43,880 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design at commit 15f6e2d (999 s) | no uncorrected slip |
+| `make cycle-slips` | 1,015,808 data symbols of 8PSK at 12 dB in 124 frames: no frame flagged with a slip, no rotated run, slip counter 0, 43,918 bit errors in 3,047,424 bits within the bound of 56,646. Measured on the design at commit 7b8b1e2 (903 s) | no uncorrected slip |
 | `make noise-search-long` | 10^6 symbol periods of noise at `THRESH` 12: 2 detections, 2 failed headers, no decoded false header, no frame, on the design at commit 15f6e2d (828 s). With `SIR_THRESH=8` on the merged design before the frame-sync octave rules: 243 failed headers, 9 corrected, no frame, no checker fired, 8.5 M clocks | no frame |
 | `make probe-full-plan` | engine 0.970 outputs per busy clock (634,083 in 653,812); input buffer deepest 52 of 128 entries (carrier 0), symbol queue deepest 22 of 128 (carrier 0), no overflow or truncation, every carrier's alone run a prefix of the shared run and 0 bit errors. Measured on the design at commit 15f6e2d with `LONG_JOBS=2` (624 s) | within the sizes |
 | `make test-model` | loop models within the test plan's bounds, timing loop per roll-off and gear (excursion and jitter, section 4.1 of the test plan) | bounds of the test plan |
@@ -237,7 +237,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make unit-filter` | 0.988 engine outputs per busy clock at the plan limit, no idle clock between bursts of different carriers or filters; the search filter at roll-off 0.05 within 0.045 of the RRC of roll-off 0.35 (570,223 checks) | no switch bubble |
 | `make unit-frame_sync` | every carrier of seven plans with a header at once: longest header wait 38.4 of 48 symbol periods with two carriers at 53 Msym/s on one lane, 32.6 at the worst plan that the plan check accepts, 11.1 with sixteen at 8 Msym/s; with fifteen carriers searching noise at `THRESH` 0 beside one streaming carrier, 31.1 for the streaming carrier (379 detections on carrier 0) | below 48 |
 | `make unit-header` | 9,500 header vectors from galois, weights 0 to 6, all 325 R3 patterns, 19,032 checks | bit-exact |
-| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 746 s in the `.ci/run` on a clean clone | all pass |
+| `make formal` | 9 proofs pass: 4 unbounded, 5 bounded at depths 10 to 40 (`doc/verification.rst`), the longest, `acq_issue`, in 455 s in the `.ci/run` on a clean clone | all pass |
 | `make coverage` | 99.2% of RTL lines (5,954 of 6,005) and 98.3% of branches (2,674 of 2,719) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
