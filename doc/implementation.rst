@@ -361,9 +361,9 @@ Run                 Unit               Top module                         Cut ou
 ``rf_stats``        ``regfile``        ``sir_rf_stats``                                                                                     30,527                                  not laid out
 ``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                not relaid, met with the earlier port delays
 ``demapper``        ``demapper``       ``sir_demapper``                                                                                     27,842                                  met with the current budgets at commit 7b8b1e2
-``cic_top``         ``cic_bank``       ``sir_cic_bank``                   ``g_lane*``                                                       5,320 *                                 not laid out
-``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  not laid out
-``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 not relaid, met with the earlier port delays
+``cic_top``         ``cic_bank``       ``sir_cic_bank``                   ``g_lane*``                                                       5,320 *                                 missed setup at commit 7b8b1e2 (section 3.5)
+``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  missed setup at commit 7b8b1e2 (section 3.5)
+``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 missed setup at commit 7b8b1e2 (section 3.5)
 ``mix_nco``         ``mixer_bank``     ``sir_nco``                                                                                          6,364                                   met with the current budgets at commit 7b8b1e2
 ``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  met with the current budgets at commit 15f6e2d
 ``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met with the current budgets at commit 15f6e2d
@@ -390,7 +390,9 @@ laid out on the design at commit 15f6e2d, and ``demapper`` and ``mix_nco``
 on the design at commit 7b8b1e2. ``reset_sync`` and ``tim_mu`` were
 laid out on an earlier design of this release, and their top modules are
 unchanged at commit 15f6e2d. The RTL of these six runs is that of the
-current design. The setup slack of ``header_dec`` at WC is set
+current design. ``cic_lane``, ``cic_top`` and ``mix_top`` were laid out on
+7b8b1e2 in their first attempt with the current budgets and missed setup at
+both corners; their failing paths have not been read. The setup slack of ``header_dec`` at WC is set
 by its registered outputs, which have 600 ps.
 
 ==============  ======  ========  =======  ========  =======  =================  ======
@@ -400,6 +402,9 @@ Run              Cells  WC setup  WC hold  BC setup  BC hold  Router violations 
 ``mix_cmul``    11,145    +353.7   +140.4    +473.0    +41.2                  0  met
 ``demapper``    42,321    +170.9   +133.5    +415.4    +37.0                  0  met
 ``mix_nco``      7,433    +289.8   +129.7    +450.9    +37.8                  0  met
+``cic_lane``    25,300    -161.5   +102.4    -103.3    +35.2                  0  missed
+``cic_top``      9,946    -499.4   +108.7    -259.1    +42.6                  0  missed
+``mix_top``      8,899    -225.7    +77.3    -132.9    +38.3                  0  missed
 ``reset_sync``      18    +392.9   +142.6    +503.1    +42.4                  0  met
 ``tim_mu``       9,483    +361.3   +143.0    +480.7    +40.2                  0  met
 ==============  ======  ========  =======  ========  =======  =================  ======

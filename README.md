@@ -242,7 +242,7 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
 | `make synth-unit-<unit> ABC_AREA=1`, `make synth-units` | slow corner before placement with the current port budgets: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, demapper +468.7 and out_buf +322.8 worst slack on commit 15f6e2d, carrier_rec +284.1 on ec19d2b; frame_sync missed at -17.9 ps on ec19d2b (path to the port `fs_bar_free`, +59.3 on e632357); `make synth-units` on e632357 with the unit runs of that time: the whole block met at +178.4 ps on 193,741 data endpoints, 1,707,769 cells, not run again on ec19d2b (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, `demapper` (WC +170.9/+133.5 ps, BC +415.4/+37.0 ps) and `mix_nco` on 7b8b1e2, and `reset_sync` and `tim_mu` on an earlier design, all with the RTL of the current design; the other 48 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
+| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, `demapper` (WC +170.9/+133.5 ps, BC +415.4/+37.0 ps) and `mix_nco` on 7b8b1e2, and `reset_sync` and `tim_mu` on an earlier design, all with the RTL of the current design; `cic_lane` (WC -161.5 ps), `cic_top` (-499.4 ps) and `mix_top` (-225.7 ps) missed setup on 7b8b1e2 in their first attempt; the other 45 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
 
 ## Implementation
 
