@@ -325,17 +325,17 @@ Run                 Unit               Top module                         Cut ou
 ``eq_top``          ``equalizer``      ``sir_equalizer``                  ``u_fir``, ``u_tapupd``, ``u_error``, ``u_centre``                44,957 *                                held
 ``fe_ctx_rrc``      ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_rrc``)                                                                       30,470 * (with the engine's own logic)  no result, run not finished
 ``fe_ctx_comp``     ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_comp``)                                                                      24,898 * (with the engine's own logic)  no result, run not finished
-``fe_sched``        ``filter_engine``  ``sir_fe_sched``                                                                                     2,465                                   not relaid, met with the earlier port delays
+``fe_sched``        ``filter_engine``  ``sir_fe_sched``                                                                                     2,465                                   missed setup at commit 91b7b90 (section 3.5)
 ``fe_comp``         ``filter_engine``  ``sir_fe_comp``                                                                                      27,040                                  not laid out
 ``fe_halfband``     ``filter_engine``  ``sir_fe_halfband``                                                                                  16,712                                  not relaid, met with the earlier port delays
 ``fe_rrc``          ``filter_engine``  ``sir_fe_rrc``                     ``u_fold``, ``u_mac``                                             7,934 *                                 not laid out
 ``fe_rrc_fold``     ``filter_engine``  ``sir_fe_fold`` (127 taps)         ``u_window``, ``*.u_pre``                                         132 *                                   not relaid, met with the earlier port delays
 ``fe_rrc_window``   ``filter_engine``  ``sir_fe_fold_window`` (127 taps)                                                                    22,088 *                                not laid out
-``fe_rrc_pre``      ``filter_engine``  ``sir_fe_fold_pre`` (127 taps)                                                                       15,140 *                                not relaid, met with the earlier port delays
+``fe_rrc_pre``      ``filter_engine``  ``sir_fe_fold_pre`` (127 taps)                                                                       15,140 *                                met with the current budgets at commit 91b7b90
 ``fe_rrc_mac``      ``filter_engine``  ``sir_fe_mac`` (RRC instance)      ``*.u_part``                                                      9,389 *                                 not laid out
 ``fe_mac_part``     ``filter_engine``  ``sir_fe_mac_part``                                                                                  31,381 *                                stopped in detailed routing (first attempt)
 ``fe_coef``         ``filter_engine``  ``sir_fe_coef``                                                                                      20,777                                  not laid out
-``fe_inbuf``        ``filter_engine``  ``sir_fe_inbuf``                                                                                     6,263                                   not laid out
+``fe_inbuf``        ``filter_engine``  ``sir_fe_inbuf``                                                                                     6,263                                   missed setup at commit 91b7b90 (section 3.5)
 ``tim_loop``        ``timing``         ``sir_timing_loop``                                                                                  27,174                                  held
 ``tim_farrow``      ``timing``         ``sir_timing_farrow``                                                                                19,351                                  not relaid, met with the earlier port delays
 ``tim_gain``        ``timing``         ``sir_timing_gain``                                                                                  5,129                                   not relaid, met with the earlier port delays
@@ -359,7 +359,7 @@ Run                 Unit               Top module                         Cut ou
 ``rf_top``          ``regfile``        ``sir_regfile``                    ``u_plan``, ``u_stats``, ``u_loop``                               48,878 (before ``u_loop`` was cut out)  held
 ``rf_loop``         ``regfile``        ``sir_rf_loop``                                                                                      not sized                               held
 ``rf_stats``        ``regfile``        ``sir_rf_stats``                                                                                     30,527                                  not laid out
-``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                not relaid, met with the earlier port delays
+``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                met with the current budgets at commit 91b7b90
 ``demapper``        ``demapper``       ``sir_demapper``                                                                                     27,842                                  met with the current budgets at commit 7b8b1e2
 ``cic_top``         ``cic_bank``       ``sir_cic_bank``                   ``g_lane*``                                                       5,320 *                                 missed setup at commit 7b8b1e2 (section 3.5)
 ``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  missed setup at commit 7b8b1e2 (section 3.5)
@@ -376,10 +376,11 @@ is being changed in this release, and it will be laid out on the changed
 design. A run marked not laid out has not been started, because only two or
 three runs fit in the memory of the machine beside the other builds. Each
 run gets at most two attempts, and a run that misses gets one fix to its
-config, or a change to its RTL, before the second. Of the 54 runs, 48 must
+config, or a change to its RTL, before the second. Of the 54 runs, 46 must
 still be laid out with the current budgets on the design to be timed, all
-but ``header_dec``, ``mix_cmul``, ``demapper``, ``mix_nco``, ``reset_sync``
-and ``tim_mu`` (section 3.5), before ``make sta-block`` can pass.
+but ``header_dec``, ``mix_cmul``, ``demapper``, ``mix_nco``, ``rf_plan``,
+``fe_rrc_pre``, ``reset_sync`` and ``tim_mu`` (section 3.5), before ``make
+sta-block`` can pass.
 
 3.5 Results with the Current Budgets
 ------------------------------------
@@ -387,12 +388,14 @@ and ``tim_mu`` (section 3.5), before ``make sta-block`` can pass.
 The runs in the following table were laid out with the current budgets
 (``make pnr-<run>``, slack in ps). ``header_dec`` and ``mix_cmul`` were
 laid out on the design at commit 15f6e2d, and ``demapper`` and ``mix_nco``
-on the design at commit 7b8b1e2. ``reset_sync`` and ``tim_mu`` were
+on the design at commit 7b8b1e2, ``rf_plan``, ``fe_rrc_pre``,
+``fe_inbuf`` and ``fe_sched`` on 91b7b90. ``reset_sync`` and ``tim_mu`` were
 laid out on an earlier design of this release, and their top modules are
-unchanged at commit 15f6e2d. The RTL of these six runs is that of the
+unchanged at commit 15f6e2d. The RTL of every run in the table is that of the
 current design. ``cic_lane``, ``cic_top`` and ``mix_top`` were laid out on
 7b8b1e2 in their first attempt with the current budgets and missed setup at
-both corners; their failing paths have not been read. The setup slack of ``header_dec`` at WC is set
+both corners, and ``fe_inbuf`` and ``fe_sched`` on 91b7b90 in theirs;
+their failing paths have not been read. The setup slack of ``header_dec`` at WC is set
 by its registered outputs, which have 600 ps.
 
 ==============  ======  ========  =======  ========  =======  =================  ======
@@ -405,6 +408,10 @@ Run              Cells  WC setup  WC hold  BC setup  BC hold  Router violations 
 ``cic_lane``    25,300    -161.5   +102.4    -103.3    +35.2                  0  missed
 ``cic_top``      9,946    -499.4   +108.7    -259.1    +42.6                  0  missed
 ``mix_top``      8,899    -225.7    +77.3    -132.9    +38.3                  0  missed
+``rf_plan``     19,576    +277.3   +137.8    +443.0    +38.9                  0  met
+``fe_rrc_pre``  34,395    +275.8   +149.0    +434.2    +45.8                  0  met
+``fe_inbuf``    16,209    -265.3   +129.8      +9.1    +28.8                  0  missed
+``fe_sched``    10,016    -445.4   +115.4    -229.9    +31.2                  0  missed
 ``reset_sync``      18    +392.9   +142.6    +503.1    +42.4                  0  met
 ``tim_mu``       9,483    +361.3   +143.0    +480.7    +40.2                  0  met
 ==============  ======  ========  =======  ========  =======  =================  ======

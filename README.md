@@ -63,9 +63,11 @@ machine, beside a layout run, passed in 2,272 s (38 minutes) of wall time
 and 187 minutes of processor time (10,893 s user, 336 s system): packages
 and Python 18 s, lint and elaboration 32 s, unit builds 264 s, tests and
 coverage 1,212 s, the planted faults 774 s beside them and the proofs
-746 s. The run limited
-to two cores (`taskset -c 0,1`) took 88 minutes on an earlier design and
-has not been repeated. Verilator 5.052, Yosys
+746 s. The same run on a
+clean clone of commit 91b7b90 limited to two cores (`taskset -c 6,7`, with
+other work on the other six) passed in 6,007 s (100 minutes) and 193
+minutes of processor time: unit builds 481 s, tests and coverage 5,013 s,
+the planted faults 3,759 s beside them and the proofs 463 s. Verilator 5.052, Yosys
 with `read_slang`, slang, SymbiYosys, eqy, ccache and Python 3 with galois,
 NumPy and SciPy are required. The make targets are listed in the following table.
 
@@ -261,11 +263,14 @@ flip-flops, 169 RAM macros and 251,470 um^2.
 The block is laid out in the 54 runs of `syn/pnr/runs.mk`. The port
 budgets changed in this release, so every run must be laid out again.
 With the current budgets `header_dec` and `mix_cmul` have met every check
-on the design at commit 15f6e2d, `demapper` and `mix_nco` on 7b8b1e2, and
+on the design at commit 15f6e2d, `demapper` and `mix_nco` on 7b8b1e2,
+`rf_plan` and `fe_rrc_pre` on 91b7b90, and
 `reset_sync` and `tim_mu` on an earlier design, each with the RTL of the
 current design. `make sta-block` times the block
 assembled from the routed runs at both corners for setup, hold, recovery
-and removal, and it stops before timing while 48 runs have no result.
+and removal, and it stops before timing while 46 runs have no result. `fe_inbuf` and
+`fe_sched` missed setup in their first layout with the current budgets on
+91b7b90.
 
 The area per unit, the timing before placement, the port budgets, the state
 of every layout run, the timing of the assembled block and the gate-level
@@ -354,9 +359,8 @@ any other way fails the run. In short:
 - The noise-only probe, `make coverage TOP_COV=line` and the full plans at
   `THRESH` 8 and 6 were measured on earlier designs or not run, as their
   rows say.
-- `.ci/run` limited to two cores took 88 minutes of wall time and 140
-  minutes of processor time on an earlier design, against about an hour and
-  120 minutes, and has not been run on two cores since.
+- `.ci/run` limited to two cores took 100 minutes of wall time on commit
+  91b7b90, within the limit of 120 minutes but far from the aim of 30.
 - The whole-block synthesis is timed before placement with ideal clocks,
   and recovery and removal are timed only in the layout runs.
 - Every layout run must be laid out again with the current port budgets,
