@@ -423,9 +423,10 @@ The runs in the following table have finished, each from ``make pnr-<run>``
 with the hold margin of 45 ps and the earlier port delays (900 ps maximum on
 every port, 250 ps minimum on inputs and 60 ps on outputs), which did not
 keep the sums of the two rules of section 3.2. Slack is given in ps, and
-cells are counted after layout without fill and tap cells. None of these
-runs has been laid out again with the current budgets, and each must be
-before ``make sta-block`` can use it.
+cells are counted after layout without fill and tap cells. ``mix_top``,
+``fe_sched``, ``rf_plan`` and ``fe_rrc_pre`` have since been laid out with
+the current budgets (section 3.5). Each of the others must be before ``make
+sta-block`` can use it.
 
 ===============  ======  ========  =======  ========  =======  =================  ======
 Run               Cells  WC setup  WC hold  BC setup  BC hold  Router violations  Result

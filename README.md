@@ -268,9 +268,9 @@ on the design at commit 15f6e2d, `demapper` and `mix_nco` on 7b8b1e2,
 `reset_sync` and `tim_mu` on an earlier design, each with the RTL of the
 current design. `make sta-block` times the block
 assembled from the routed runs at both corners for setup, hold, recovery
-and removal, and it stops before timing while 46 runs have no result. `fe_inbuf` and
-`fe_sched` missed setup in their first layout with the current budgets on
-91b7b90.
+and removal, and it cannot time the block while 46 runs have no layout
+that met with the current budgets. `fe_inbuf` and `fe_sched` missed setup
+in their first layout with the current budgets on 91b7b90.
 
 The area per unit, the timing before placement, the port budgets, the state
 of every layout run, the timing of the assembled block and the gate-level
@@ -364,7 +364,8 @@ any other way fails the run. In short:
 - The whole-block synthesis is timed before placement with ideal clocks,
   and recovery and removal are timed only in the layout runs.
 - Every layout run must be laid out again with the current port budgets,
-  and only `header_dec`, `mix_cmul`, `reset_sync` and `tim_mu` have met, so
+  and only `header_dec`, `mix_cmul`, `demapper`, `mix_nco`, `rf_plan`,
+  `fe_rrc_pre`, `reset_sync` and `tim_mu` have met, so
   `make sta-block` cannot pass. The budgets are measured from the clock port,
   so each run's clock-tree delay (374 ps at WC in the `out_buf` run) must be
   made up by hold buffers on its inputs. `make sta-block` models the nets
