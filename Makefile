@@ -128,6 +128,10 @@ test: unit test-model test-top
 # ----------------------------------------------------------------------------
 # Synthesis of the full design, timed at the slow corner
 # ----------------------------------------------------------------------------
+# The area script of ABC maps both the synthesis and the layout runs,
+# because the flow's speed script takes far longer on the multipliers.
+ABC_AREA ?= 1
+
 SIR_UNITS := regfile mixer_bank cic_bank filter_engine timing acq_ctrl equalizer \
              frame_sync header_dec carrier_rec demapper out_buf
 
@@ -163,7 +167,7 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 	mkdir -p $(BUILD)/synth-$*
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/synth-$*/orfs SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
-	  SIR_UNITS= DESIGN_NAME=sir_$* DESIGN_NICKNAME=sir_$* synth \
+	  SIR_UNITS= DESIGN_NAME=sir_$* DESIGN_NICKNAME=sir_$* ABC_AREA=$(ABC_AREA) synth \
 	  > $(BUILD)/synth-$*/flow.log 2>&1 || (tail -20 $(BUILD)/synth-$*/flow.log; exit 1)
 	set -o pipefail; python3 tools/synth_area.py \
 	  $(BUILD)/synth-$*/orfs/reports/asap7/sir_$*/base/synth_stat.txt | tee $(BUILD)/synth-$*/area.rpt
@@ -184,11 +188,9 @@ include syn/pnr/runs.mk
 PNR_HOME  ?= $(BUILD)/pnr
 NUM_CORES ?= 2
 
-# The runs are mapped with the ABC area script, as in make synth, because the
-# speed script takes far longer on the multipliers.
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/$*.mk \
   WORK_HOME=$(abspath $(PNR_HOME))/$* SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
-  DESIGN_NICKNAME=$* NUM_CORES=$(NUM_CORES) ABC_AREA=1
+  DESIGN_NICKNAME=$* NUM_CORES=$(NUM_CORES) ABC_AREA=$(ABC_AREA)
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
 
