@@ -135,7 +135,14 @@ ABC_AREA ?= 1
 SIR_UNITS := regfile mixer_bank cic_bank filter_engine timing acq_ctrl equalizer \
              frame_sync header_dec carrier_rec demapper out_buf
 
-synth: synth-units
+# synth synthesizes every unit, also after one has missed, links the block
+# and then fails unless every unit and the block met.
+synth:
+	-$(MAKE) -k $(addprefix synth-unit-,$(SIR_UNITS))
+	$(MAKE) synth-link
+	status=0; for u in $(SIR_UNITS); do \
+	  $(call sta_met,$(BUILD)/synth-$$u/timing.rpt) || { echo "synth: $$u missed"; status=1; }; done; \
+	exit $$status
 
 # sta_met fails unless the report holds exactly one result line of
 # syn/sta.tcl with no negative slack.
@@ -145,10 +152,13 @@ sta_met = awk '/^sta: worst slack / { lines++; ok = ($$0 ~ /^sta: worst slack -?
 # One unit as the top, flattened, with the same config and SDC.
 # synth-units then links the unit netlists under the top level's own netlist
 # and times the whole block, paths between units included.
-.PHONY: synth-units $(addprefix synth-unit-,$(SIR_UNITS))
+.PHONY: synth-units synth-link $(addprefix synth-unit-,$(SIR_UNITS))
 UNIT_NETLISTS = $(foreach u,$(SIR_UNITS),$(BUILD)/synth-$(u)/orfs/results/asap7/sir_$(u)/base/1_2_yosys.v)
 
 synth-units: $(addprefix synth-unit-,$(SIR_UNITS))
+	$(MAKE) synth-link
+
+synth-link:
 	mkdir -p $(BUILD)/synth-top
 	SIR_ROOT=$(CURDIR) SIR_UNITS="$(SIR_UNITS)" SIR_RTL_FILES="$(RTL_FILES)" \
 	  SIR_CELL_LIBS="$(filter-out %fakeregfile_32x46.lib %fakeregfile_64x64.lib %fakeregfile_128x64.lib,$(STA_LIBS))" \
@@ -186,7 +196,7 @@ $(addprefix synth-unit-,$(SIR_UNITS)): synth-unit-%:
 include syn/pnr/runs.mk
 
 PNR_HOME  ?= $(BUILD)/pnr
-NUM_CORES ?= 2
+NUM_CORES ?= $(shell nproc)
 
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/$*.mk \
   WORK_HOME=$(abspath $(PNR_HOME))/$* SIR_ROOT=$(CURDIR) SIR_RTL_FILES="$(RTL_FILES)" \
@@ -194,7 +204,10 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/$*.m
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
 
-pnr: $(addprefix pnr-,$(PNR_RUNS))
+# pnr lays out every run, also after one has failed, and then fails unless
+# every run has a report and met.
+pnr:
+	-$(MAKE) -k $(addprefix pnr-,$(PNR_RUNS))
 	python3 tools/pnr_report.py $(PNR_HOME) $(PNR_RUNS)
 
 pnr-report:
