@@ -71,11 +71,10 @@ def locate(modules, top, name):
     if "/" not in name:
         # a port, or a pin of a cut instance named <instance>__<pin>
         if "__" in name:
-            instance, pin = name.split("__", 1)
-            instance = re.sub(r"_\d+_$", "", instance)
-            for label, module in modules.get(top, {}).items():
-                if instance.endswith(label):
-                    return module, pin
+            instance, pin = name.rsplit("__", 1)
+            label = re.sub(r"_\d+_$", "", instance.split("__")[-1])
+            if label in modules.get(top, {}):
+                return modules[top][label], pin
         return top, name
     cell = name.rsplit("/", 1)[0].lstrip("\\")
     cell = re.sub(r"\$.*$", "", cell)
