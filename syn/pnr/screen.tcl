@@ -87,6 +87,7 @@ proc screen_group {group from to listed_below} {
     return
   }
   puts [format "screen: worst %s %.1f" $group [get_property [lindex $worst 0] slack]]
+  screen_paths worst_$group $worst
   set args [lreplace $args 2 3 -group_path_count 100000]
   screen_paths $group [find_timing_paths {*}$args -slack_max $listed_below]
 }
