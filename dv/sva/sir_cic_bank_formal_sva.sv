@@ -115,7 +115,7 @@ bind sir_cic_bank sir_cic_bank_formal_sva #(
     .rf_restart_valid(rf_restart_valid),
     .rf_restart_car  (rf_restart_car),
     .pair_push       (pair_push),
-    .pair_pop        (pair_pop),
+    .pair_pop        (grant),
     .push_data       ({
       g_lane[15].u_cic.pair_word[PAIR_DATA_W-1:0],
       g_lane[14].u_cic.pair_word[PAIR_DATA_W-1:0],

@@ -67,6 +67,7 @@ module sir_cic_bank_formal (
   wire [NC-1:0] push;
   wire [SEQ_W-1:0] push_seq[0:NC-1];
   wire [3:0] lane_count[0:NC-1];
+  wire [NC-1:0] pop;
 
   genvar g;
   generate
@@ -74,6 +75,7 @@ module sir_cic_bank_formal (
       assign push[g]       = u_dut.g_lane[g].u_cic.pair_push;
       assign push_seq[g]   = u_dut.g_lane[g].u_cic.push_count_q;
       assign lane_count[g] = u_dut.g_lane[g].u_cic.pair_count;
+      assign pop[g]        = u_dut.g_lane[g].u_cic.pair_pop;
 
 `ifdef FORMAL_BOUNDS
       always @(posedge clk) begin
@@ -184,7 +186,7 @@ module sir_cic_bank_formal (
       a_order_room : assert (u_dut.order_count_q <= NC);
       a_wait_bound : assert (!track_q || track_age_q <= WAIT_MAX);
 `else
-      a_one_pop : assert ((u_dut.pair_pop & (u_dut.pair_pop - 1'b1)) == {NC{1'b0}});
+      a_one_pop : assert ((pop & (pop - 1'b1)) == {NC{1'b0}});
       if (cic_valid) begin
         a_no_loss_no_dup : assert (out_seq == expect_q[out_car]);
       end

@@ -5,7 +5,9 @@
 module sir_cic (
     clk,
     rst_n,
-    clear,
+    car,
+    restart_valid,
+    restart_car,
     enable,
     ratio,
     shift,
@@ -17,7 +19,9 @@ module sir_cic (
     in_retune,
     in_gen,
     pair_push,
-    pair_pop,
+    pop_first,
+    pop_second,
+    pop_first_car,
     pair_empty,
     pair_head,
     pair_count
@@ -37,7 +41,9 @@ module sir_cic (
 
   input wire clk;
   input wire rst_n;
-  input wire clear;
+  input wire [SIR_CAR_W-1:0] car;
+  input wire restart_valid;
+  input wire [SIR_CAR_W-1:0] restart_car;
   input wire enable;
   input wire [RATIO_W-1:0] ratio;
   input wire [SHIFT_W-1:0] shift;
@@ -49,10 +55,16 @@ module sir_cic (
   input wire in_retune;
   input wire [SIR_GEN_W-1:0] in_gen;
   output wire pair_push;
-  input wire pair_pop;
+  input wire pop_first;
+  input wire pop_second;
+  input wire [SIR_CAR_W-1:0] pop_first_car;
   output wire pair_empty;
   output wire [PAIR_W-1:0] pair_head;
   output wire [FIFO_DEPTH_LOG2:0] pair_count;
+
+  // restart and pop as in the lane
+  wire clear = restart_valid && (restart_car == car);
+  wire pair_pop = pop_first || (pop_second && restart_valid && (restart_car == pop_first_car));
 
   // Left undriven, so the proof treats it as a free input
   wire free_push;

@@ -5,7 +5,9 @@
 module sir_cic (
     clk,
     rst_n,
-    clear,
+    car,
+    restart_valid,
+    restart_car,
     enable,
     ratio,
     shift,
@@ -17,7 +19,9 @@ module sir_cic (
     in_retune,
     in_gen,
     pair_push,
-    pair_pop,
+    pop_first,
+    pop_second,
+    pop_first_car,
     pair_empty,
     pair_head,
     pair_count
@@ -38,7 +42,9 @@ module sir_cic (
 
   input wire clk;
   input wire rst_n;
-  input wire clear;
+  input wire [SIR_CAR_W-1:0] car;
+  input wire restart_valid;
+  input wire [SIR_CAR_W-1:0] restart_car;
   input wire enable;
   input wire [RATIO_W-1:0] ratio;
   input wire [SHIFT_W-1:0] shift;
@@ -50,10 +56,21 @@ module sir_cic (
   input wire in_retune;
   input wire [SIR_GEN_W-1:0] in_gen;
   output wire pair_push;
-  input wire pair_pop;
+  input wire pop_first;
+  input wire pop_second;
+  input wire [SIR_CAR_W-1:0] pop_first_car;
   output wire pair_empty;
   output wire [PAIR_W-1:0] pair_head;
   output wire [FIFO_DEPTH_LOG2:0] pair_count;
+
+  // ==========================================================================
+  // Restart and pop
+  // ==========================================================================
+  // The bank's pop leaves from flops, so it names the first and second lane
+  // of its oldest entry. The second lane takes the pop when the first one
+  // restarts in this clock.
+  wire clear = restart_valid && (restart_car == car);
+  wire pair_pop = pop_first || (pop_second && restart_valid && (restart_car == pop_first_car));
 
   // ==========================================================================
   // Input and decimation window
@@ -316,6 +333,7 @@ module sir_cic (
   reg  [SIR_CIC_W-1:0] first_q_q;
   reg  [          1:0] first_flags_q;
   wire [   PAIR_W-1:0] pair_word;
+  wire                 pair_write;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +353,9 @@ module sir_cic (
     end
   end
 
-  assign pair_push = out_valid_q && half_q && !clear;
+  // The push leaves from flops, and the bank drops it in a restart clock.
+  assign pair_push  = out_valid_q && half_q;
+  assign pair_write = pair_push && !clear;
   assign pair_word = {gen, first_flags_q | out_flags_q, out_q_q, out_i_q, first_q_q, first_i_q};
 
   // ==========================================================================
@@ -350,7 +370,7 @@ module sir_cic (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (clear),
-      .wr_en  (pair_push),
+      .wr_en  (pair_write),
       .wr_data(pair_word),
       .rd_en  (pair_pop),
       .rd_data(pair_head),

@@ -70,8 +70,10 @@ module sir_cic_bank (
   // ==========================================================================
   // Decimators
   // ==========================================================================
-  wire [NC-1:0] pair_push;
-  wire [NC-1:0] pair_pop;
+  wire [NC-1:0] lane_push;
+  reg [NC-1:0] pop_first_q;
+  reg [NC-1:0] pop_second_q;
+  reg [SIR_CAR_W-1:0] pop_first_car_q;
   wire [PAIR_W-1:0] pair_head[0:NC-1];
   wire [NC-1:0] pair_empty;
   wire [FIFO_DEPTH_LOG2:0] pair_count[0:NC-1];
@@ -79,25 +81,33 @@ module sir_cic_bank (
   genvar lane;
   generate
     for (lane = 0; lane < NC; lane = lane + 1) begin : g_lane
+      localparam [SIR_CAR_W-1:0] CAR = lane;
+
+      // Each lane decodes the restart ports itself, so that no restart path
+      // leaves the bank in the clock it arrives.
       sir_cic u_cic (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (restart_hit[lane]),
-          .enable    (rf_enable[lane]),
-          .ratio     (rf_ratio[lane*RATIO_W+:RATIO_W]),
-          .shift     (rf_shift[lane*SHIFT_W+:SHIFT_W]),
-          .gen       (rf_gen[lane*SIR_GEN_W+:SIR_GEN_W]),
-          .in_valid  (mix_valid),
-          .in_i      (mix_i[lane*SIR_MIX_W+:SIR_MIX_W]),
-          .in_q      (mix_q[lane*SIR_MIX_W+:SIR_MIX_W]),
-          .in_sat    (mix_sat[lane]),
-          .in_retune (mix_retune[lane]),
-          .in_gen    (mix_gen[lane*SIR_GEN_W+:SIR_GEN_W]),
-          .pair_push (pair_push[lane]),
-          .pair_pop  (pair_pop[lane]),
-          .pair_empty(pair_empty[lane]),
-          .pair_head (pair_head[lane]),
-          .pair_count(pair_count[lane])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .car          (CAR),
+          .restart_valid(rf_restart_valid),
+          .restart_car  (rf_restart_car),
+          .enable       (rf_enable[lane]),
+          .ratio        (rf_ratio[lane*RATIO_W+:RATIO_W]),
+          .shift        (rf_shift[lane*SHIFT_W+:SHIFT_W]),
+          .gen          (rf_gen[lane*SIR_GEN_W+:SIR_GEN_W]),
+          .in_valid     (mix_valid),
+          .in_i         (mix_i[lane*SIR_MIX_W+:SIR_MIX_W]),
+          .in_q         (mix_q[lane*SIR_MIX_W+:SIR_MIX_W]),
+          .in_sat       (mix_sat[lane]),
+          .in_retune    (mix_retune[lane]),
+          .in_gen       (mix_gen[lane*SIR_GEN_W+:SIR_GEN_W]),
+          .pair_push    (lane_push[lane]),
+          .pop_first    (pop_first_q[lane]),
+          .pop_second   (pop_second_q[lane]),
+          .pop_first_car(pop_first_car_q),
+          .pair_empty   (pair_empty[lane]),
+          .pair_head    (pair_head[lane]),
+          .pair_count   (pair_count[lane])
       );
     end
   endgenerate
@@ -113,9 +123,12 @@ module sir_cic_bank (
   reg [ORDER_DEPTH_LOG2-1:0] order_tail_q;
   reg [ORDER_DEPTH_LOG2:0] order_count_q;
   wire order_empty = (order_count_q == {(ORDER_DEPTH_LOG2 + 1) {1'b0}});
+  wire [NC-1:0] pair_push = lane_push & ~restart_hit;
   wire order_push = |pair_push;
-  wire [NC-1:0] head_mask = order_empty ? {NC{1'b0}} : (order_q[order_head_q] & ~restart_hit);
-  wire [NC-1:0] grant = head_mask & (~head_mask + 1'b1);
+  wire [NC-1:0] head_entry = order_empty ? {NC{1'b0}} : order_q[order_head_q];
+  wire [NC-1:0] head_mask = head_entry & ~restart_hit;
+  wire first_restart = |(pop_first_q & restart_hit);
+  wire [NC-1:0] grant = first_restart ? pop_second_q : pop_first_q;
   wire [NC-1:0] head_rest = head_mask & ~grant;
   wire order_pop = !order_empty && (head_rest == {NC{1'b0}});
 
@@ -159,6 +172,47 @@ module sir_cic_bank (
   end
 
   // ==========================================================================
+  // Lane pops
+  // ==========================================================================
+  // The lowest two carriers of the oldest entry are registered from the
+  // entry's next state, so the pops leave the bank from flops. The first
+  // lane pops unless the second one sees the first restart in this clock,
+  // which each lane decodes for itself. The grant is the same choice.
+  // Slots outside the queue hold zero, because an entry leaves only empty.
+  wire [ORDER_DEPTH_LOG2-1:0] head_next = order_pop ? order_head_q + 1'b1 : order_head_q;
+  wire [NC-1:0] entry_next =
+      (order_push && (order_tail_q == head_next)) ? pair_push :
+      (!order_empty && (order_head_q == head_next)) ? head_rest :
+      (order_q[head_next] & ~restart_hit);
+  wire [NC-1:0] first_next = entry_next & (~entry_next + 1'b1);
+  wire [NC-1:0] entry_rest_next = entry_next & ~first_next;
+  wire [NC-1:0] second_next = entry_rest_next & (~entry_rest_next + 1'b1);
+  reg [SIR_CAR_W-1:0] first_car_next;
+
+  integer f;
+
+  always @(*) begin
+    first_car_next = {SIR_CAR_W{1'b0}};
+    for (f = 0; f < NC; f = f + 1) begin
+      if (first_next[f]) begin
+        first_car_next = first_car_next | f[SIR_CAR_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_first_q     <= {NC{1'b0}};
+      pop_second_q    <= {NC{1'b0}};
+      pop_first_car_q <= {SIR_CAR_W{1'b0}};
+    end else begin
+      pop_first_q     <= first_next;
+      pop_second_q    <= second_next;
+      pop_first_car_q <= first_car_next;
+    end
+  end
+
+  // ==========================================================================
   // Output
   // ==========================================================================
   reg  [SIR_CAR_W-1:0] out_car_q;
@@ -170,8 +224,6 @@ module sir_cic_bank (
   reg  [SIR_GEN_W-1:0] grant_cur_gen;
   wire [SIR_GEN_W-1:0] out_gen = out_pair_q[PAIR_GEN_LSB+:SIR_GEN_W];
   reg  [SIR_TAG_W-1:0] out_tag;
-
-  assign pair_pop = grant;
 
   integer g;
 

@@ -8,6 +8,8 @@ module sir_cmul (
     x_q_s3,
     cos_s3,
     sin_s3,
+    x_valid_s5,
+    x_sat_s5,
     y_i_s6,
     y_q_s6,
     y_sat_s6
@@ -29,6 +31,8 @@ module sir_cmul (
   input wire [SIR_ADC_W-1:0] x_q_s3;
   input wire [COS_W-1:0] cos_s3;
   input wire [COS_W-1:0] sin_s3;
+  input wire x_valid_s5;
+  input wire x_sat_s5;
   output reg [SIR_MIX_W-1:0] y_i_s6;
   output reg [SIR_MIX_W-1:0] y_q_s6;
   output reg y_sat_s6;
@@ -66,6 +70,8 @@ module sir_cmul (
   // ==========================================================================
   // Saturate
   // ==========================================================================
+  // The flag carries the input sample's own saturation, so that it leaves
+  // the lane ready for the bus.
   wire high_i_s5 = round_i_s5 > OUT_MAX;
   wire low_i_s5 = round_i_s5 < OUT_MIN;
   wire high_q_s5 = round_q_s5 > OUT_MAX;
@@ -78,7 +84,7 @@ module sir_cmul (
     y_q_s6   <= high_q_s5 ? OUT_MAX[SIR_MIX_W-1:0] :
                 low_q_s5  ? OUT_MIN[SIR_MIX_W-1:0] :
                 round_q_s5[SIR_MIX_W-1:0];
-    y_sat_s6 <= high_i_s5 | low_i_s5 | high_q_s5 | low_q_s5;
+    y_sat_s6 <= x_valid_s5 & (x_sat_s5 | high_i_s5 | low_i_s5 | high_q_s5 | low_q_s5);
   end
 
 endmodule

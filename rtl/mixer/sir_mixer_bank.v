@@ -163,7 +163,7 @@ module sir_mixer_bank (
   // Sideband delay
   // ==========================================================================
   reg     [            5:0] valid_pipe;
-  reg     [            5:0] sat_pipe;
+  reg     [            4:0] sat_pipe;
   reg     [  GEN_ALL_W-1:0] gen_pipe   [1:6];
   reg     [2*SIR_ADC_W-1:0] x_pipe     [1:3];
 
@@ -178,7 +178,7 @@ module sir_mixer_bank (
   end
 
   always @(posedge clk) begin
-    sat_pipe    <= {sat_pipe[4:0], sat_s0};
+    sat_pipe    <= {sat_pipe[3:0], sat_s0};
     gen_pipe[1] <= gen_s0;
     x_pipe[1]   <= {x_q_s0, x_i_s0};
     for (stage = 2; stage <= 6; stage = stage + 1) begin
@@ -193,7 +193,7 @@ module sir_mixer_bank (
   // Lanes
   // ==========================================================================
   wire [NC-1:0] retune_s3;
-  wire [NC-1:0] prod_sat_s6;
+  wire [NC-1:0] sat_s6;
   wire [NC*SIR_NCO_W-1:0] offset_all;
   reg  [NC-1:0] retune_s4;
   reg  [NC-1:0] retune_s5;
@@ -202,13 +202,18 @@ module sir_mixer_bank (
   genvar lane;
   generate
     for (lane = 0; lane < NC; lane = lane + 1) begin : g_lane
+      localparam [SIR_CAR_W-1:0] CAR = lane;
       wire signed [COS_W-1:0] cos_s3;
       wire signed [COS_W-1:0] sin_s3;
 
+      // Each NCO decodes the restart ports itself, so that no restart path
+      // leaves the bank in the clock it arrives.
       sir_nco u_nco (
           .clk          (clk),
           .rst_n        (rst_n),
-          .clear        (restart_hit[lane]),
+          .car          (CAR),
+          .restart_valid(rf_restart_valid),
+          .restart_car  (rf_restart_car),
           .steer_ret    (ret_hit_q[lane]),
           .steer_off    (off_hit_q[lane]),
           .steer_clr    (clr_hit_q[lane]),
@@ -223,14 +228,16 @@ module sir_mixer_bank (
       );
 
       sir_cmul u_cmul (
-          .clk     (clk),
-          .x_i_s3  (x_pipe[3][SIR_ADC_W-1:0]),
-          .x_q_s3  (x_pipe[3][2*SIR_ADC_W-1:SIR_ADC_W]),
-          .cos_s3  (cos_s3),
-          .sin_s3  (sin_s3),
-          .y_i_s6  (mix_i[lane*SIR_MIX_W+:SIR_MIX_W]),
-          .y_q_s6  (mix_q[lane*SIR_MIX_W+:SIR_MIX_W]),
-          .y_sat_s6(prod_sat_s6[lane])
+          .clk       (clk),
+          .x_i_s3    (x_pipe[3][SIR_ADC_W-1:0]),
+          .x_q_s3    (x_pipe[3][2*SIR_ADC_W-1:SIR_ADC_W]),
+          .cos_s3    (cos_s3),
+          .sin_s3    (sin_s3),
+          .x_valid_s5(valid_pipe[4]),
+          .x_sat_s5  (sat_pipe[4]),
+          .y_i_s6    (mix_i[lane*SIR_MIX_W+:SIR_MIX_W]),
+          .y_q_s6    (mix_q[lane*SIR_MIX_W+:SIR_MIX_W]),
+          .y_sat_s6  (sat_s6[lane])
       );
     end
   endgenerate
@@ -245,7 +252,7 @@ module sir_mixer_bank (
   // Outputs
   // ==========================================================================
   assign mix_valid  = valid_pipe[5];
-  assign mix_sat    = {NC{valid_pipe[5]}} & ({NC{sat_pipe[5]}} | prod_sat_s6);
+  assign mix_sat    = sat_s6;
   assign mix_retune = {NC{valid_pipe[5]}} & retune_s6;
   assign mix_gen    = gen_pipe[6];
 

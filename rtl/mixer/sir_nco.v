@@ -5,7 +5,9 @@
 module sir_nco (
     clk,
     rst_n,
-    clear,
+    car,
+    restart_valid,
+    restart_car,
     steer_ret,
     steer_off,
     steer_clr,
@@ -45,7 +47,9 @@ module sir_nco (
 
   input wire clk;
   input wire rst_n;
-  input wire clear;
+  input wire [SIR_CAR_W-1:0] car;
+  input wire restart_valid;
+  input wire [SIR_CAR_W-1:0] restart_car;
   input wire steer_ret;
   input wire steer_off;
   input wire steer_clr;
@@ -57,6 +61,11 @@ module sir_nco (
   output reg signed [COS_W-1:0] nco_cos_s3;
   output reg signed [COS_W-1:0] nco_sin_s3;
   output wire [SIR_NCO_W-1:0] nco_offset;
+
+  // ==========================================================================
+  // Restart decode
+  // ==========================================================================
+  wire clear = restart_valid && (restart_car == car);
 
   // ==========================================================================
   // Steering offset

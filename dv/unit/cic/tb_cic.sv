@@ -577,6 +577,44 @@ module tb_cic;
     check(stale_on_bus - stale_start == 14, "restart on the bus: every aimed restart meets its pair");
   endtask
 
+  // Restart the first carrier of the oldest arbiter entry while another
+  // carrier waits behind it. The waiting carrier keeps the clock, so a pair
+  // is on the bus in the clock after the restart.
+  task automatic test_restart_first_in_entry();
+    int ratios [NC];
+    int shifts [NC];
+    bit enables[NC];
+    int aimed = 0;
+    int met = 0;
+    bit check_next = 0;
+    int restarted = 0;
+    for (int k = 0; k < NC; k++) begin
+      ratios[k]  = 9;
+      shifts[k]  = safe_shift(9);
+      enables[k] = 1'b1;
+    end
+    load_plan(ratios, shifts, enables);
+    for (int n = 0; n < 3000; n++) begin
+      drive_samples(1000, 10, 0);
+      if (check_next) begin
+        check_next = 0;
+        if (cic_valid && int'(cic_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W]) != restarted) met++;
+      end
+      if (n > 100 && (n % 97) == 0 && $countones(u_dut.pop_first_q) == 1 &&
+          u_dut.pop_second_q != '0) begin
+        restarted  = $clog2(u_dut.pop_first_q);
+        restart(restarted);
+        check_next = 1;
+        aimed++;
+      end
+      tick();
+    end
+    drain(200);
+    $display("restart of the first carrier in an entry: %0d aimed, %0d kept the bus busy", aimed,
+             met);
+    check(aimed >= 5 && met == aimed, "restart of the first carrier in an entry keeps the clock");
+  endtask
+
   task automatic test_limit(string name, int ratios[NC], bit enables[NC], int clocks);
     int shifts[NC];
     for (int k = 0; k < NC; k++) begin
@@ -624,6 +662,7 @@ module tb_cic;
     test_flags();
     test_restart_midstream();
     test_restart_on_bus();
+    test_restart_first_in_entry();
     test_reset_in_traffic();
 
     // 3 x R2 + 13 x R34 is exactly 400 MS/s
