@@ -64,7 +64,8 @@ module sir_cic (
 
   // restart and pop as in the lane
   wire clear = restart_valid && (restart_car == car);
-  wire pair_pop = pop_first || (pop_second && restart_valid && (restart_car == pop_first_car));
+  wire pair_pop = (pop_first && !clear) ||
+      (pop_second && restart_valid && (restart_car == pop_first_car));
 
   // Left undriven, so the proof treats it as a free input
   wire free_push;

@@ -70,7 +70,8 @@ module sir_cic (
   // of its oldest entry. The second lane takes the pop when the first one
   // restarts in this clock.
   wire clear = restart_valid && (restart_car == car);
-  wire pair_pop = pop_first || (pop_second && restart_valid && (restart_car == pop_first_car));
+  wire pair_pop = (pop_first && !clear) ||
+      (pop_second && restart_valid && (restart_car == pop_first_car));
 
   // ==========================================================================
   // Input and decimation window
