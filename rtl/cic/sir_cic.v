@@ -76,14 +76,14 @@ module sir_cic (
   // ==========================================================================
   // Input and decimation window
   // ==========================================================================
-  wire               accept = in_valid && enable && (in_gen == gen) && !clear;
+  wire accept = in_valid && enable && (in_gen == gen) && !clear;
 
-  reg  [RATIO_W-1:0] count_q;
-  reg                win_sat_q;
-  reg                win_retune_q;
-  wire               window_end = (count_q + 1'b1) == ratio;
-  wire               win_sat = win_sat_q | in_sat;
-  wire               win_retune = win_retune_q | in_retune;
+  reg [RATIO_W-1:0] count_q;
+  reg win_sat_q;
+  reg win_retune_q;
+  wire window_end = (count_q + 1'b1) == ratio;
+  wire win_sat = win_sat_q | in_sat;
+  wire win_retune = win_retune_q | in_retune;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,7 +357,7 @@ module sir_cic (
   // The push leaves from flops, and the bank drops it in a restart clock.
   assign pair_push  = out_valid_q && half_q;
   assign pair_write = pair_push && !clear;
-  assign pair_word = {gen, first_flags_q | out_flags_q, out_q_q, out_i_q, first_q_q, first_i_q};
+  assign pair_word  = {gen, first_flags_q | out_flags_q, out_q_q, out_i_q, first_q_q, first_i_q};
 
   // ==========================================================================
   // Pair FIFO

@@ -215,17 +215,17 @@ module sir_cic_bank (
   // ==========================================================================
   // Output
   // ==========================================================================
-  reg  [SIR_CAR_W-1:0] out_car_q;
-  reg  [   PAIR_W-1:0] out_pair_q;
-  reg                  out_valid_q;
-  reg  [SIR_CAR_W-1:0] grant_car;
-  reg  [   PAIR_W-1:0] grant_pair;
-  wire [SIR_GEN_W-1:0] grant_gen = grant_pair[PAIR_GEN_LSB+:SIR_GEN_W];
-  reg  [SIR_GEN_W-1:0] grant_cur_gen;
-  wire [SIR_GEN_W-1:0] out_gen = out_pair_q[PAIR_GEN_LSB+:SIR_GEN_W];
-  reg  [SIR_TAG_W-1:0] out_tag;
+  reg     [SIR_CAR_W-1:0] out_car_q;
+  reg     [   PAIR_W-1:0] out_pair_q;
+  reg                     out_valid_q;
+  reg     [SIR_CAR_W-1:0] grant_car;
+  reg     [   PAIR_W-1:0] grant_pair;
+  wire    [SIR_GEN_W-1:0] grant_gen = grant_pair[PAIR_GEN_LSB+:SIR_GEN_W];
+  reg     [SIR_GEN_W-1:0] grant_cur_gen;
+  wire    [SIR_GEN_W-1:0] out_gen = out_pair_q[PAIR_GEN_LSB+:SIR_GEN_W];
+  reg     [SIR_TAG_W-1:0] out_tag;
 
-  integer g;
+  integer                 g;
 
   always @(*) begin
     grant_car     = {SIR_CAR_W{1'b0}};
@@ -258,7 +258,7 @@ module sir_cic_bank (
   // generation, because withdrawing it here would put the register file's
   // restart ports in front of an output port.
   assign cic_valid = out_valid_q;
-  assign cic_data = out_pair_q[PAIR_DATA_W-1:0];
+  assign cic_data  = out_pair_q[PAIR_DATA_W-1:0];
 
   always @(*) begin
     out_tag = {SIR_TAG_W{1'b0}};
