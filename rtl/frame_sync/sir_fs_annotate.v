@@ -28,6 +28,7 @@ module sir_fs_annotate (
     o_evt,
     o_confirm,
     n_crload,
+    n_bar_free,
     ann_valid,
     ann_kind,
     ann_index,
@@ -55,7 +56,8 @@ module sir_fs_annotate (
     fs_bar_valid,
     fs_bar_car,
     fs_bar_gen,
-    fs_bar_seq
+    fs_bar_seq,
+    fs_bar_free
 );
 
   `include "sir_defs.vh"
@@ -88,6 +90,7 @@ module sir_fs_annotate (
   input wire [SIR_FSE_W-1:0] o_evt;
   input wire o_confirm;
   input wire n_crload;
+  input wire n_bar_free;
   output reg ann_valid;
   output reg [SIR_KIND_W-1:0] ann_kind;
   output reg [SIR_INDEX_W-1:0] ann_index;
@@ -116,6 +119,7 @@ module sir_fs_annotate (
   output reg [SIR_CAR_W-1:0] fs_bar_car;
   output reg [SIR_GEN_W-1:0] fs_bar_gen;
   output reg [SIR_SEQ_W-1:0] fs_bar_seq;
+  output reg fs_bar_free;
 
   wire [SIR_CAR_W-1:0] c = sym_car;
   wire acq_locked = (acq == SIR_ACQ_FRAMELOCK) || (acq == SIR_ACQ_TRACK) || (acq == SIR_ACQ_HOLD);
@@ -154,6 +158,7 @@ module sir_fs_annotate (
       fs_bar_car     <= {SIR_CAR_W{1'b0}};
       fs_bar_gen     <= {SIR_GEN_W{1'b0}};
       fs_bar_seq     <= {SIR_SEQ_W{1'b0}};
+      fs_bar_free    <= 1'b0;
     end else begin
       ann_valid      <= live;
       ann_kind       <= o_kind;
@@ -184,6 +189,7 @@ module sir_fs_annotate (
       fs_bar_car     <= c;
       fs_bar_gen     <= sym_gen;
       fs_bar_seq     <= o_bar_seq;
+      fs_bar_free    <= n_bar_free;
     end
   end
 

@@ -620,6 +620,12 @@ module sir_fs_fly (
   // ==========================================================================
   // Outputs
   // ==========================================================================
+  // A barrier leaves with the context write of its detection and carries the
+  // free flag that write leaves in the carrier's context. The flag is taken
+  // from the next context here, so the port leaves a register.
+  wire bar_kill = rf_restart_valid && (rf_restart_car == c);
+  wire n_bar_free = live ? n_free : (free_r[c] && !bar_kill);
+
   sir_fs_annotate u_annotate (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -646,6 +652,7 @@ module sir_fs_fly (
       .o_evt         (o_evt),
       .o_confirm     ((o_confirm || lock_confirm) && !settle_to),
       .n_crload      (n_crload),
+      .n_bar_free    (n_bar_free),
       .ann_valid     (ann_valid),
       .ann_kind      (ann_kind),
       .ann_index     (ann_index),
@@ -673,11 +680,8 @@ module sir_fs_fly (
       .fs_bar_valid  (fs_bar_valid),
       .fs_bar_car    (fs_bar_car),
       .fs_bar_gen    (fs_bar_gen),
-      .fs_bar_seq    (fs_bar_seq)
+      .fs_bar_seq    (fs_bar_seq),
+      .fs_bar_free   (fs_bar_free)
   );
-
-  // A barrier leaves with the context write of its detection, so the
-  // carrier's free flag is already the detection's own.
-  assign fs_bar_free = free_r[fs_bar_car];
 
 endmodule

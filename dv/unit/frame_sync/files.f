@@ -10,4 +10,5 @@ dv/sva/sir_fs_retune_sva.sv
 dv/sva/sir_fs_fly_sva.sv
 dv/sva/sir_fs_trace.sv
 dv/unit/frame_sync/sir_fs_mac_norm_sva.sv
+dv/unit/frame_sync/sir_fs_bar_free_sva.sv
 dv/unit/frame_sync/tb_frame_sync.sv
