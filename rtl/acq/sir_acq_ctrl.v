@@ -130,6 +130,7 @@ module sir_acq_ctrl (
   // ==========================================================================
   wire [NC*PTR_W-1:0] wr_ptr;
   wire [NC*PTR_W-1:0] rd_ptr;
+  wire [      NC-1:0] rd_ahead;
   wire                rd_en;
   wire [  ADDR_W-1:0] rd_addr;
   wire [ ENTRY_W-1:0] rd_data;
@@ -151,6 +152,7 @@ module sir_acq_ctrl (
       .fe_start_car    (fe_start_car),
       .fe_start_gen    (fe_start_gen),
       .rd_ptr          (rd_ptr),
+      .rd_ahead        (rd_ahead),
       .rd_en           (rd_en),
       .rd_addr         (rd_addr),
       .rd_data         (rd_data),
@@ -172,6 +174,7 @@ module sir_acq_ctrl (
       .rf_restart_car  (rf_restart_car),
       .wr_ptr          (wr_ptr),
       .rd_ptr          (rd_ptr),
+      .rd_ahead        (rd_ahead),
       .rd_en           (rd_en),
       .rd_addr         (rd_addr),
       .rd_data         (rd_data),

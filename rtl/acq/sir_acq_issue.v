@@ -11,6 +11,7 @@ module sir_acq_issue (
     rf_restart_car,
     wr_ptr,
     rd_ptr,
+    rd_ahead,
     rd_en,
     rd_addr,
     rd_data,
@@ -67,6 +68,7 @@ module sir_acq_issue (
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire [NC*PTR_W-1:0] wr_ptr;
   output wire [NC*PTR_W-1:0] rd_ptr;
+  output wire [NC-1:0] rd_ahead;
   output wire rd_en;
   output wire [ADDR_W-1:0] rd_addr;
   input wire [ENTRY_W-1:0] rd_data;
@@ -190,36 +192,51 @@ module sir_acq_issue (
     end
   end
 
-  wire [NC-1:0] restart_mask = rf_restart_valid ? ({{(NC - 1) {1'b0}}, 1'b1} << rf_restart_car) :
-                                                  {NC{1'b0}};
-  wire [NC-1:0] eligible = request_q & ~restart_mask;
+  // A grant can fall only on the clock after this one, so the queue reads
+  // the head pair of every carrier that will request there.
+  assign rd_ahead = slot_q ? candidates[LEVEL_W] : {NC{1'b0}};
+
+  function automatic [SIR_CAR_W-1:0] lowest_set;
+    input [NC-1:0] bits;
+    integer b;
+    begin
+      lowest_set = {SIR_CAR_W{1'b0}};
+      for (b = NC - 1; b >= 0; b = b - 1) begin
+        if (bits[b]) begin
+          lowest_set = b[SIR_CAR_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   wire [NC-1:0] rotated;
 
   generate
     for (g = 0; g < NC; g = g + 1) begin : g_rotate
       wire [SIR_CAR_W-1:0] index = rr_q + g[SIR_CAR_W-1:0];
-      assign rotated[g] = eligible[index];
+      assign rotated[g] = request_q[index];
     end
   endgenerate
 
-  reg [SIR_CAR_W-1:0] offset;
-  integer b;
-  always @(*) begin
-    offset = {SIR_CAR_W{1'b0}};
-    for (b = NC - 1; b >= 0; b = b - 1) begin
-      if (rotated[b]) begin
-        offset = b[SIR_CAR_W-1:0];
-      end
-    end
-  end
+  // First and second requester in round-robin order, both from registers.
+  // A restart masks one carrier at most, so it only chooses between them
+  // and stays off the priority search.
+  wire [NC-1:0] rotated_rest = rotated & (rotated - 1'b1);
+  wire [SIR_CAR_W-1:0] first_car = rr_q + lowest_set(rotated);
+  wire [SIR_CAR_W-1:0] second_car = rr_q + lowest_set(rotated_rest);
+  wire [PTR_W-1:0] first_ptr = rd_ptr_q[first_car*PTR_W+:PTR_W];
+  wire [PTR_W-1:0] second_ptr = rd_ptr_q[second_car*PTR_W+:PTR_W];
+  wire [SIR_SEQ_W-1:0] first_seq = seq_q[first_car*SIR_SEQ_W+:SIR_SEQ_W];
+  wire [SIR_SEQ_W-1:0] second_seq = seq_q[second_car*SIR_SEQ_W+:SIR_SEQ_W];
+  wire first_masked = rf_restart_valid && (rf_restart_car == first_car);
 
   // Grants fall on even clocks only, so a carrier issuing every 8 clocks
   // keeps its slot and is never pushed back by a grant in the clock before.
-  wire grant = !slot_q && (eligible != {NC{1'b0}});
-  wire [SIR_CAR_W-1:0] grant_car = rr_q + offset;
-  wire [PTR_W-1:0] grant_ptr = rd_ptr_q[grant_car*PTR_W+:PTR_W];
-  wire [SIR_SEQ_W-1:0] grant_seq = seq_q[grant_car*SIR_SEQ_W+:SIR_SEQ_W];
+  wire grant = !slot_q && (rotated != {NC{1'b0}}) &&
+               (!first_masked || (rotated_rest != {NC{1'b0}}));
+  wire [SIR_CAR_W-1:0] grant_car = first_masked ? second_car : first_car;
+  wire [PTR_W-1:0] grant_ptr = first_masked ? second_ptr : first_ptr;
+  wire [SIR_SEQ_W-1:0] grant_seq = first_masked ? second_seq : first_seq;
 
   wire bar_live = fs_bar_valid && (rf_gen[fs_bar_car*SIR_GEN_W+:SIR_GEN_W] == fs_bar_gen);
   wire rel_live = fs_rel_valid && (rf_gen[fs_rel_car*SIR_GEN_W+:SIR_GEN_W] == fs_rel_gen);

@@ -19,6 +19,7 @@ module sir_acq_queue (
     fe_start_car,
     fe_start_gen,
     rd_ptr,
+    rd_ahead,
     rd_en,
     rd_addr,
     rd_data,
@@ -57,6 +58,7 @@ module sir_acq_queue (
   input wire [SIR_CAR_W-1:0] fe_start_car;
   input wire [SIR_GEN_W-1:0] fe_start_gen;
   input wire [NC*PTR_W-1:0] rd_ptr;
+  input wire [NC-1:0] rd_ahead;
   input wire rd_en;
   input wire [ADDR_W-1:0] rd_addr;
   output wire [ENTRY_W-1:0] rd_data;
@@ -156,7 +158,6 @@ module sir_acq_queue (
   wire full_w1 = count_w1[PTR_W-1];
   wire pair_w1 = live_w1 && ontime_w1 && mid_ok_q[car_w1];
   wire write_w1 = pair_w1 && !full_w1;
-  wire [ADDR_W-1:0] wr_addr_w1 = {car_w1, wr_ptr_w1[REGION_LOG2-1:0]};
   wire [ENTRY_W-1:0] wr_data_w1 = {
     mid_i_q[car_w1*SW+:SW],
     mid_q_q[car_w1*SW+:SW],
@@ -183,33 +184,64 @@ module sir_acq_queue (
     end
   end
 
-  // Samples and flags sit in separate arrays so that the 64-bit samples
-  // fill whole register-file macros, one per carrier region.
-  sir_ram_1r1w #(
-      .DATA_W(4 * SW),
-      .ADDR_W(ADDR_W)
-  ) u_ram_samples (
-      .clk    (clk),
-      .wr_en  (write_w1),
-      .wr_addr(wr_addr_w1),
-      .wr_data(wr_data_w1[ENTRY_W-1:2]),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data[ENTRY_W-1:2])
-  );
+  // ==========================================================================
+  // Pair arrays, one region per carrier
+  // ==========================================================================
+  // Each carrier reads its head pair in the clock before a grant can fall,
+  // at its read pointer, which a grant alone moves. The grant then only
+  // picks a head, so the issue ports start at a register. Samples and flags
+  // sit in separate arrays so that the 64-bit samples fill whole
+  // register-file macros.
+  wire [NC*ENTRY_W-1:0] head;
 
-  sir_ram_1r1w #(
-      .DATA_W(2),
-      .ADDR_W(ADDR_W)
-  ) u_ram_flags (
-      .clk    (clk),
-      .wr_en  (write_w1),
-      .wr_addr(wr_addr_w1),
-      .wr_data(wr_data_w1[1:0]),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data[1:0])
-  );
+  genvar g;
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_region
+      wire region_wr = write_w1 && (car_w1 == g);
+      wire [REGION_LOG2-1:0] region_rd_addr = rd_ptr[g*PTR_W+:REGION_LOG2];
+
+      sir_ram_1r1w #(
+          .DATA_W(4 * SW),
+          .ADDR_W(REGION_LOG2)
+      ) u_ram_samples (
+          .clk    (clk),
+          .wr_en  (region_wr),
+          .wr_addr(wr_ptr_w1[REGION_LOG2-1:0]),
+          .wr_data(wr_data_w1[ENTRY_W-1:2]),
+          .rd_en  (rd_ahead[g]),
+          .rd_addr(region_rd_addr),
+          .rd_data(head[g*ENTRY_W+2+:4*SW])
+      );
+
+      sir_ram_1r1w #(
+          .DATA_W(2),
+          .ADDR_W(REGION_LOG2)
+      ) u_ram_flags (
+          .clk    (clk),
+          .wr_en  (region_wr),
+          .wr_addr(wr_ptr_w1[REGION_LOG2-1:0]),
+          .wr_data(wr_data_w1[1:0]),
+          .rd_en  (rd_ahead[g]),
+          .rd_addr(region_rd_addr),
+          .rd_data(head[g*ENTRY_W+:2])
+      );
+    end
+  endgenerate
+
+  // granted head, held until the next grant
+  wire [SIR_CAR_W-1:0] rd_car = rd_addr[ADDR_W-1-:SIR_CAR_W];
+  reg  [  ENTRY_W-1:0] rd_data_q;
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_data_q <= head[rd_car*ENTRY_W+:ENTRY_W];
+    end
+  end
+
+  assign rd_data = rd_data_q;
+
+  // the read address of a granted pair is its carrier's read pointer
+  wire unused_rd_addr = ^rd_addr[REGION_LOG2-1:0];
 
   // ==========================================================================
   // Bursts in flight and room
@@ -225,7 +257,6 @@ module sir_acq_queue (
 
   wire [NC*FLIGHT_W-1:0] flight_next;
 
-  genvar g;
   generate
     for (g = 0; g < NC; g = g + 1) begin : g_flight
       wire up = start_live && (fe_start_car == g);

@@ -365,9 +365,6 @@ module sir_timing (
   // Interpolation, stages s1 to s13
   // ==========================================================================
   wire [         15:0] mu_s5;
-  wire                 track_s13;
-  wire                 fresh_s13;
-  wire                 lost_s13;
 
   sir_timing_mu u_mu (
       .clk    (clk),
@@ -422,7 +419,10 @@ module sir_timing (
   // ==========================================================================
   // Output, stage s14
   // ==========================================================================
-  wire live_s13 = valid_s13 && out_s13 && (rf_gen[car_s13*SIR_GEN_W+:SIR_GEN_W] == gen_s13) &&
+  // The loop and the level steps take the sample before its generation
+  // check and make that check themselves, so no port of theirs waits on it.
+  wire sample_s13 = valid_s13 && out_s13;
+  wire live_s13 = sample_s13 && (rf_gen[car_s13*SIR_GEN_W+:SIR_GEN_W] == gen_s13) &&
                   !(rf_restart_valid && rf_restart_car == car_s13);
   wire bend_s13 = valid_s13 && last_s13;
 
@@ -465,7 +465,7 @@ module sir_timing (
   assign tim_bend_gen = gen_s14;
 
   // ==========================================================================
-  // Gardner loop, stages s13 to s18
+  // Gardner loop and mode events, stages s13 to s18
   // ==========================================================================
   wire                 lvl_valid_s16;
   wire [SIR_CAR_W-1:0] lvl_car_s16;
@@ -483,14 +483,16 @@ module sir_timing (
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .nominal         (nominal_q),
-      .out_valid_s13   (live_s13),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
+      .out_valid_s13   (sample_s13),
       .out_car_s13     (car_s13),
       .out_gen_s13     (gen_s13),
       .out_ontime_s13  (ontime_s13),
       .out_sym_s13     (sym_s13),
-      .out_track_s13   (track_s13),
-      .out_fresh_s13  (fresh_s13),
-      .out_lost_s13    (lost_s13),
       .out_sat_s13     (sat_s13),
       .out_i_s13       (y_i_s13),
       .out_q_s13       (y_q_s13),
@@ -505,6 +507,12 @@ module sir_timing (
       .lvl_fast_s16    (lvl_fast_s16),
       .lvl_lost_s16    (lvl_lost_s16),
       .lvl_pwr_s16     (lvl_pwr_s16),
+      .bend_valid_s13  (bend_s13),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide),
       .stat_car        (rf_stat_car),
       .stat_corr       (tim_stat_corr)
   );
@@ -515,6 +523,7 @@ module sir_timing (
   sir_timing_gain u_gain (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
       .lvl_valid_s16   (lvl_valid_s16),
@@ -524,44 +533,15 @@ module sir_timing (
       .lvl_fast_s16    (lvl_fast_s16),
       .lvl_lost_s16    (lvl_lost_s16),
       .lvl_pwr_s16     (lvl_pwr_s16),
-      .out_valid_s13   (live_s13),
+      .out_valid_s13   (sample_s13),
       .out_car_s13     (car_s13),
+      .out_gen_s13     (gen_s13),
       .out_ontime_s13  (ontime_s13),
       .out_sym_s13     (sym_s13),
       .out_i_s13       (y_i_s13),
       .out_q_s13       (y_q_s13),
       .gain_i_s14      (gain_i_s14),
       .gain_q_s14      (gain_q_s14)
-  );
-
-  // ==========================================================================
-  // Mode events
-  // ==========================================================================
-  sir_timing_mode u_mode (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rf_gen          (rf_gen),
-      .rf_restart_valid(rf_restart_valid),
-      .rf_restart_car  (rf_restart_car),
-      .acq_mode_valid  (acq_mode_valid),
-      .acq_mode_car    (acq_mode_car),
-      .acq_mode_gen    (acq_mode_gen),
-      .acq_mode_seq    (acq_mode_seq),
-      .acq_mode        (acq_mode),
-      .out_valid_s13   (live_s13),
-      .out_car_s13     (car_s13),
-      .out_ontime_s13  (ontime_s13),
-      .bend_valid_s13  (bend_s13),
-      .bend_car_s13    (car_s13),
-      .bend_gen_s13    (gen_s13),
-      .track_s13       (track_s13),
-      .fresh_s13      (fresh_s13),
-      .lost_s13        (lost_s13),
-      .tim_mode_valid  (tim_mode_valid),
-      .tim_mode_car    (tim_mode_car),
-      .tim_mode_gen    (tim_mode_gen),
-      .tim_mode_burst  (tim_mode_burst),
-      .tim_mode_wide   (tim_mode_wide)
   );
 
 endmodule

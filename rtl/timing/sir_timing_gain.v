@@ -5,6 +5,7 @@
 module sir_timing_gain (
     clk,
     rst_n,
+    rf_gen,
     rf_restart_valid,
     rf_restart_car,
     lvl_valid_s16,
@@ -16,6 +17,7 @@ module sir_timing_gain (
     lvl_pwr_s16,
     out_valid_s13,
     out_car_s13,
+    out_gen_s13,
     out_ontime_s13,
     out_sym_s13,
     out_i_s13,
@@ -50,6 +52,7 @@ module sir_timing_gain (
 
   input wire clk;
   input wire rst_n;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire lvl_valid_s16;
@@ -61,6 +64,7 @@ module sir_timing_gain (
   input wire [PW-1:0] lvl_pwr_s16;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
+  input wire [SIR_GEN_W-1:0] out_gen_s13;
   input wire out_ontime_s13;
   input wire [TIM_SYM_W-1:0] out_sym_s13;
   input wire [SW-1:0] out_i_s13;
@@ -151,7 +155,9 @@ module sir_timing_gain (
   // Step update, stage s13
   // ==========================================================================
   wire [SHIFT_W-1:0] shift_s13 = shift_q[out_car_s13*SHIFT_W+:SHIFT_W];
-  wire apply_s13 = out_valid_s13 && out_ontime_s13 && (out_sym_s13 == {TIM_SYM_W{1'b0}});
+  wire live_s13 = out_valid_s13 && (rf_gen[out_car_s13*SIR_GEN_W+:SIR_GEN_W] == out_gen_s13) &&
+                  !(rf_restart_valid && rf_restart_car == out_car_s13);
+  wire apply_s13 = live_s13 && out_ontime_s13 && (out_sym_s13 == {TIM_SYM_W{1'b0}});
   wire [   SHIFT_W-1:0] shift_new_s13 = raise_q[out_car_s13] ? shift_s13 + 1'b1 :
                                         lower_q[out_car_s13] ? shift_s13 - 1'b1 : shift_s13;
   wire [SHIFT_W-1:0] out_shift_s13 = apply_s13 ? shift_new_s13 : shift_s13;

@@ -1,5 +1,5 @@
 // ============================================================================
-// sir_timing_loop.v : timing detector, normalization and gears
+// sir_timing_loop.v : timing detector, gears and mode events
 // ============================================================================
 
 module sir_timing_loop (
@@ -10,14 +10,16 @@ module sir_timing_loop (
     rf_restart_valid,
     rf_restart_car,
     nominal,
+    acq_mode_valid,
+    acq_mode_car,
+    acq_mode_gen,
+    acq_mode_seq,
+    acq_mode,
     out_valid_s13,
     out_car_s13,
     out_gen_s13,
     out_ontime_s13,
     out_sym_s13,
-    out_track_s13,
-    out_fresh_s13,
-    out_lost_s13,
     out_sat_s13,
     out_i_s13,
     out_q_s13,
@@ -32,6 +34,12 @@ module sir_timing_loop (
     lvl_fast_s16,
     lvl_lost_s16,
     lvl_pwr_s16,
+    bend_valid_s13,
+    tim_mode_valid,
+    tim_mode_car,
+    tim_mode_gen,
+    tim_mode_burst,
+    tim_mode_wide,
     stat_car,
     stat_corr
 );
@@ -64,14 +72,16 @@ module sir_timing_loop (
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire [SIR_NCAR*TIM_STEP_W-1:0] nominal;
+  input wire acq_mode_valid;
+  input wire [SIR_CAR_W-1:0] acq_mode_car;
+  input wire [SIR_GEN_W-1:0] acq_mode_gen;
+  input wire [SIR_SEQ_W-1:0] acq_mode_seq;
+  input wire [SIR_MODE_W-1:0] acq_mode;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
   input wire [SIR_GEN_W-1:0] out_gen_s13;
   input wire out_ontime_s13;
   input wire [TIM_SYM_W-1:0] out_sym_s13;
-  input wire out_track_s13;
-  input wire out_fresh_s13;
-  input wire out_lost_s13;
   input wire out_sat_s13;
   input wire [SIR_SMP_W-1:0] out_i_s13;
   input wire [SIR_SMP_W-1:0] out_q_s13;
@@ -86,6 +96,12 @@ module sir_timing_loop (
   output wire lvl_fast_s16;
   output wire lvl_lost_s16;
   output wire [TIM_PWR_W-1:0] lvl_pwr_s16;
+  input wire bend_valid_s13;
+  output wire tim_mode_valid;
+  output wire [SIR_CAR_W-1:0] tim_mode_car;
+  output wire [SIR_GEN_W-1:0] tim_mode_gen;
+  output wire [SIR_BURST_CNT_W-1:0] tim_mode_burst;
+  output wire tim_mode_wide;
   input wire [SIR_CAR_W-1:0] stat_car;
   output wire [TIM_CORR_W-1:0] stat_corr;
 
@@ -233,6 +249,39 @@ module sir_timing_loop (
   wire live_s13 = out_valid_s13 && live(
       out_car_s13, out_gen_s13, rf_gen, rf_restart_valid, rf_restart_car
   );
+
+  // loop gear and reacquire state of this sample
+  wire track_s13;
+  wire fresh_s13;
+  wire lost_s13;
+
+  sir_timing_mode u_mode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_gen          (rf_gen),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .acq_mode_valid  (acq_mode_valid),
+      .acq_mode_car    (acq_mode_car),
+      .acq_mode_gen    (acq_mode_gen),
+      .acq_mode_seq    (acq_mode_seq),
+      .acq_mode        (acq_mode),
+      .out_valid_s13   (live_s13),
+      .out_car_s13     (out_car_s13),
+      .out_ontime_s13  (out_ontime_s13),
+      .bend_valid_s13  (bend_valid_s13),
+      .bend_car_s13    (out_car_s13),
+      .bend_gen_s13    (out_gen_s13),
+      .track_s13       (track_s13),
+      .fresh_s13       (fresh_s13),
+      .lost_s13        (lost_s13),
+      .tim_mode_valid  (tim_mode_valid),
+      .tim_mode_car    (tim_mode_car),
+      .tim_mode_gen    (tim_mode_gen),
+      .tim_mode_burst  (tim_mode_burst),
+      .tim_mode_wide   (tim_mode_wide)
+  );
+
   wire signed [SW-1:0] prev_i_s13 = prev_i_q[out_car_s13*SW+:SW];
   wire signed [SW-1:0] prev_q_s13 = prev_q_q[out_car_s13*SW+:SW];
   wire signed [SW-1:0] mid_i_s13 = mid_i_q[out_car_s13*SW+:SW];
@@ -253,7 +302,7 @@ module sir_timing_loop (
   // A return to search or an entry to reacquire runs the warm-up and the
   // pull-in gear again from this sample, because the carrier may come back
   // at another level and timing.
-  wire [TIM_WARM_W-1:0] warm_s13 = out_fresh_s13 ? {TIM_WARM_W{1'b0}} :
+  wire [TIM_WARM_W-1:0] warm_s13 = fresh_s13 ? {TIM_WARM_W{1'b0}} :
                                                     warm_q[out_car_s13*TIM_WARM_W+:TIM_WARM_W];
   wire warmed_s13 = (warm_s13 >= TIM_WARM);
   wire pull_s13 = warmed_s13 && (warm_s13 != TIM_PULL_END) && modulus_s13;
@@ -337,10 +386,10 @@ module sir_timing_loop (
     sym_s14    <= out_sym_s13;
     frozen_s14 <= frozen_s13;
     modulus_s14 <= modulus_s13;
-    track_s14  <= out_track_s13;
+    track_s14  <= track_s13;
     pull_s14   <= pull_s13;
     fast_s14   <= !warmed_s13;
-    lost_s14   <= out_lost_s13;
+    lost_s14   <= lost_s13;
     clip_s14   <= out_sat_s13;
     diff_i_s14 <= diff_i_s13;
     diff_q_s14 <= diff_q_s13;
