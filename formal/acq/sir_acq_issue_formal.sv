@@ -65,6 +65,7 @@ module sir_acq_issue_formal (
       .rf_restart_car  (rf_restart_car),
       .wr_ptr          (wr_ptr),
       .rd_ptr          (rd_ptr),
+      .rd_ahead        (),
       .rd_en           (rd_en),
       .rd_addr         (rd_addr),
       .rd_data         (rd_data),
