@@ -45,6 +45,7 @@ module sir_timing (
   localparam integer TIM_SYM_W = 4;
   localparam integer TIM_CORR_W = 21;
   localparam integer CW = TIM_CORR_W;
+  localparam integer TIM_CORR_MAX = 524288;  // as in sir_timing_pi
 
   // The loop correction of symbol n is loaded at the on-time strobe of
   // symbol n + TIM_LOOP_DELAY. It can be read 19 clocks after its strobe
@@ -246,11 +247,43 @@ module sir_timing (
   // ==========================================================================
   // Loop correction ring
   // ==========================================================================
-  wire                        upd_valid_s18;
+  // The loop hands over its registered integrator and PI terms, and the step
+  // correction is formed and checked against the generation here.
+  localparam integer AW = CW + 3;
+  localparam signed [31:0] CORR_HI_INT = TIM_CORR_MAX;
+  localparam signed [31:0] CORR_LO_INT = -TIM_CORR_MAX;
+  localparam signed [AW-1:0] CORR_HI = CORR_HI_INT[AW-1:0];
+  localparam signed [AW-1:0] CORR_LO = CORR_LO_INT[AW-1:0];
+
+  function automatic signed [CW-1:0] clamp_corr;
+    input signed [AW-1:0] value;
+    begin
+      if (value > CORR_HI) begin
+        clamp_corr = CORR_HI[CW-1:0];
+      end else if (value < CORR_LO) begin
+        clamp_corr = CORR_LO[CW-1:0];
+      end else begin
+        clamp_corr = value[CW-1:0];
+      end
+    end
+  endfunction
+
+  wire                        upd_sample_s18;
   wire        [SIR_CAR_W-1:0] upd_car_s18;
+  wire        [SIR_GEN_W-1:0] upd_gen_s18;
   wire        [TIM_SYM_W-1:0] upd_sym_s18;
-  wire signed [       CW-1:0] upd_step_s18;
-  wire        [          7:0] upd_idx_s18 = upd_car_s18 * TIM_LOOP_DELAY[3:0] + {4'd0, upd_sym_s18};
+  wire signed [       CW-1:0] upd_integ_s18;
+  wire signed [         CW:0] upd_inc_s18;
+  wire signed [         CW:0] upd_prop_s18;
+
+  wire upd_valid_s18 = upd_sample_s18 &&
+                       (rf_gen[upd_car_s18*SIR_GEN_W+:SIR_GEN_W] == upd_gen_s18) &&
+                       !(rf_restart_valid && rf_restart_car == upd_car_s18);
+  wire signed [AW-1:0] upd_sum_s18 = $signed({{(AW - CW) {upd_integ_s18[CW-1]}}, upd_integ_s18}) +
+                                     $signed({{(AW - CW - 1) {upd_inc_s18[CW]}}, upd_inc_s18}) +
+                                     $signed({{(AW - CW - 1) {upd_prop_s18[CW]}}, upd_prop_s18});
+  wire signed [CW-1:0] upd_step_s18 = clamp_corr(upd_sum_s18);
+  wire [7:0] upd_idx_s18 = upd_car_s18 * TIM_LOOP_DELAY[3:0] + {4'd0, upd_sym_s18};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,6 +502,7 @@ module sir_timing (
   // ==========================================================================
   wire                 lvl_valid_s16;
   wire [SIR_CAR_W-1:0] lvl_car_s16;
+  wire [SIR_GEN_W-1:0] lvl_gen_s16;
   wire [TIM_SYM_W-1:0] lvl_sym_s16;
   wire                 lvl_clip_s16;
   wire                 lvl_fast_s16;
@@ -496,12 +530,16 @@ module sir_timing (
       .out_sat_s13     (sat_s13),
       .out_i_s13       (y_i_s13),
       .out_q_s13       (y_q_s13),
-      .upd_valid_s18   (upd_valid_s18),
+      .upd_valid_s18   (upd_sample_s18),
       .upd_car_s18     (upd_car_s18),
+      .upd_gen_s18     (upd_gen_s18),
       .upd_sym_s18     (upd_sym_s18),
-      .upd_step_s18    (upd_step_s18),
+      .upd_integ_s18   (upd_integ_s18),
+      .upd_inc_s18     (upd_inc_s18),
+      .upd_prop_s18    (upd_prop_s18),
       .lvl_valid_s16   (lvl_valid_s16),
       .lvl_car_s16     (lvl_car_s16),
+      .lvl_gen_s16     (lvl_gen_s16),
       .lvl_sym_s16     (lvl_sym_s16),
       .lvl_clip_s16    (lvl_clip_s16),
       .lvl_fast_s16    (lvl_fast_s16),
@@ -528,6 +566,7 @@ module sir_timing (
       .rf_restart_car  (rf_restart_car),
       .lvl_valid_s16   (lvl_valid_s16),
       .lvl_car_s16     (lvl_car_s16),
+      .lvl_gen_s16     (lvl_gen_s16),
       .lvl_sym_s16     (lvl_sym_s16),
       .lvl_clip_s16    (lvl_clip_s16),
       .lvl_fast_s16    (lvl_fast_s16),

@@ -10,6 +10,7 @@ module sir_timing_gain (
     rf_restart_car,
     lvl_valid_s16,
     lvl_car_s16,
+    lvl_gen_s16,
     lvl_sym_s16,
     lvl_clip_s16,
     lvl_fast_s16,
@@ -57,6 +58,7 @@ module sir_timing_gain (
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire lvl_valid_s16;
   input wire [SIR_CAR_W-1:0] lvl_car_s16;
+  input wire [SIR_GEN_W-1:0] lvl_gen_s16;
   input wire [TIM_SYM_W-1:0] lvl_sym_s16;
   input wire lvl_clip_s16;
   input wire lvl_fast_s16;
@@ -77,6 +79,10 @@ module sir_timing_gain (
   // ==========================================================================
   reg [NC*PW-1:0] level_q;
 
+  wire lvl_live_s16 = lvl_valid_s16 &&
+                      (rf_gen[lvl_car_s16*SIR_GEN_W+:SIR_GEN_W] == lvl_gen_s16) &&
+                      !(rf_restart_valid && rf_restart_car == lvl_car_s16);
+
   // The warm-up of the loop weighs every sample by 1/8 instead of 1/128,
   // so that a carrier far from the initial level settles within it.
   wire [PW-1:0] level_s16 = level_q[lvl_car_s16*PW+:PW];
@@ -90,7 +96,7 @@ module sir_timing_gain (
     if (!rst_n) begin
       level_q <= {NC{LEVEL_INIT}};
     end else begin
-      if (lvl_valid_s16) begin
+      if (lvl_live_s16) begin
         level_q[lvl_car_s16*PW+:PW] <= level_next_s16;
       end
       if (rf_restart_valid) begin
@@ -108,8 +114,7 @@ module sir_timing_gain (
     if (!rst_n) begin
       decide_s17 <= 1'b0;
     end else begin
-      decide_s17 <= lvl_valid_s16 && !lvl_fast_s16 && (lvl_sym_s16 == {TIM_SYM_W{1'b0}}) &&
-                    !(rf_restart_valid && rf_restart_car == lvl_car_s16);
+      decide_s17 <= lvl_live_s16 && !lvl_fast_s16 && (lvl_sym_s16 == {TIM_SYM_W{1'b0}});
     end
   end
 

@@ -25,10 +25,14 @@ module sir_timing_loop (
     out_q_s13,
     upd_valid_s18,
     upd_car_s18,
+    upd_gen_s18,
     upd_sym_s18,
-    upd_step_s18,
+    upd_integ_s18,
+    upd_inc_s18,
+    upd_prop_s18,
     lvl_valid_s16,
     lvl_car_s16,
+    lvl_gen_s16,
     lvl_sym_s16,
     lvl_clip_s16,
     lvl_fast_s16,
@@ -87,10 +91,14 @@ module sir_timing_loop (
   input wire [SIR_SMP_W-1:0] out_q_s13;
   output wire upd_valid_s18;
   output wire [SIR_CAR_W-1:0] upd_car_s18;
+  output wire [SIR_GEN_W-1:0] upd_gen_s18;
   output wire [TIM_SYM_W-1:0] upd_sym_s18;
-  output wire [TIM_CORR_W-1:0] upd_step_s18;
+  output wire [TIM_CORR_W-1:0] upd_integ_s18;
+  output wire [TIM_CORR_W:0] upd_inc_s18;
+  output wire [TIM_CORR_W:0] upd_prop_s18;
   output wire lvl_valid_s16;
   output wire [SIR_CAR_W-1:0] lvl_car_s16;
+  output wire [SIR_GEN_W-1:0] lvl_gen_s16;
   output wire [TIM_SYM_W-1:0] lvl_sym_s16;
   output wire lvl_clip_s16;
   output wire lvl_fast_s16;
@@ -596,8 +604,10 @@ module sir_timing_loop (
     end
   end
 
-  assign lvl_valid_s16 = live_s16;
+  // the level steps make the generation check themselves
+  assign lvl_valid_s16 = valid_s16;
   assign lvl_car_s16   = car_s16;
+  assign lvl_gen_s16   = gen_s16;
   assign lvl_sym_s16   = sym_s16;
   assign lvl_clip_s16  = clip_s16;
   assign lvl_fast_s16  = fast_s16;
@@ -663,8 +673,11 @@ module sir_timing_loop (
       .off_i_s17       (off_i_s17),
       .upd_valid_s18   (upd_valid_s18),
       .upd_car_s18     (upd_car_s18),
+      .upd_gen_s18     (upd_gen_s18),
       .upd_sym_s18     (upd_sym_s18),
-      .upd_step_s18    (upd_step_s18),
+      .upd_integ_s18   (upd_integ_s18),
+      .upd_inc_s18     (upd_inc_s18),
+      .upd_prop_s18    (upd_prop_s18),
       .stat_car        (stat_car),
       .stat_corr       (stat_corr)
   );

@@ -27,8 +27,11 @@ module sir_timing_pi #(
     off_i_s17,
     upd_valid_s18,
     upd_car_s18,
+    upd_gen_s18,
     upd_sym_s18,
-    upd_step_s18,
+    upd_integ_s18,
+    upd_inc_s18,
+    upd_prop_s18,
     stat_car,
     stat_corr
 );
@@ -60,8 +63,11 @@ module sir_timing_pi #(
   input wire off_i_s17;
   output wire upd_valid_s18;
   output wire [SIR_CAR_W-1:0] upd_car_s18;
+  output wire [SIR_GEN_W-1:0] upd_gen_s18;
   output wire [TIM_SYM_W-1:0] upd_sym_s18;
-  output wire [TIM_CORR_W-1:0] upd_step_s18;
+  output wire [TIM_CORR_W-1:0] upd_integ_s18;
+  output wire [TIM_CORR_W:0] upd_inc_s18;
+  output wire [TIM_CORR_W:0] upd_prop_s18;
   input wire [SIR_CAR_W-1:0] stat_car;
   output wire [TIM_CORR_W-1:0] stat_corr;
 
@@ -131,37 +137,19 @@ module sir_timing_pi #(
   end
 
   // ==========================================================================
-  // Stage s18: integrator and step correction
+  // Stage s18: integrator
   // ==========================================================================
-  // Both sums are formed from the old integrator so that one adder level
-  // closes the recursion. They differ only while the integrator saturates.
+  // The step correction, the old integrator plus both terms, is formed by the
+  // ring writer in sir_timing, so the ports of this loop start at registers.
   localparam integer AW = CW + 3;
-  localparam signed [31:0] CORR_HI_INT = TIM_CORR_MAX;
-  localparam signed [31:0] CORR_LO_INT = -TIM_CORR_MAX;
-  localparam signed [AW-1:0] CORR_HI = CORR_HI_INT[AW-1:0];
-  localparam signed [AW-1:0] CORR_LO = CORR_LO_INT[AW-1:0];
-
-  function automatic signed [CW-1:0] clamp;
-    input signed [AW-1:0] value;
-    begin
-      if (value > CORR_HI) begin
-        clamp = CORR_HI[CW-1:0];
-      end else if (value < CORR_LO) begin
-        clamp = CORR_LO[CW-1:0];
-      end else begin
-        clamp = value[CW-1:0];
-      end
-    end
-  endfunction
 
   reg [NC*CW-1:0] integ_q;
+  reg signed [CW-1:0] integ_s18;
 
   wire live_s18 = valid_s18 && (rf_gen[car_s18*SIR_GEN_W+:SIR_GEN_W] == gen_s18) &&
                   !restarted(rf_restart_valid, rf_restart_car, car_s18);
-  wire signed [CW-1:0] integ_s18 = integ_q[car_s18*CW+:CW];
   wire signed [AW-1:0] integ_sum_s18 = {{(AW - CW) {integ_s18[CW-1]}}, integ_s18} +
                                        {{(AW - TW) {inc_s18[TW-1]}}, inc_s18};
-  wire signed [AW-1:0] step_sum_s18 = integ_sum_s18 + {{(AW - TW) {prop_s18[TW-1]}}, prop_s18};
 
   // anti-windup bound, a fixed fraction of the carrier's nominal step
   wire signed [AW-1:0] bound_hi_s18 = {{(AW - TIM_STEP_W + TIM_BOUND_SHIFT) {1'b0}}, bound_s18};
@@ -183,13 +171,28 @@ module sir_timing_pi #(
     end
   end
 
+  // The integrator of the next sample is read here with this clock's update
+  // or restart of its carrier already applied, as integ_q will hold it.
+  always @(posedge clk) begin
+    if (restarted(rf_restart_valid, rf_restart_car, car_s17)) begin
+      integ_s18 <= {CW{1'b0}};
+    end else if (live_s18 && (car_s18 == car_s17)) begin
+      integ_s18 <= integ_next_s18[CW-1:0];
+    end else begin
+      integ_s18 <= integ_q[car_s17*CW+:CW];
+    end
+  end
+
 
   wire unused_bits = ^{nominal, integ_next_s18[AW-1:CW]};
 
-  assign upd_valid_s18 = live_s18;
+  assign upd_valid_s18 = valid_s18;
   assign upd_car_s18   = car_s18;
+  assign upd_gen_s18   = gen_s18;
   assign upd_sym_s18   = sym_s18;
-  assign upd_step_s18  = clamp(step_sum_s18);
+  assign upd_integ_s18 = integ_s18;
+  assign upd_inc_s18   = inc_s18;
+  assign upd_prop_s18  = prop_s18;
 
   // ==========================================================================
   // Integrator readout
