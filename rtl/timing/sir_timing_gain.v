@@ -5,10 +5,12 @@
 module sir_timing_gain (
     clk,
     rst_n,
+    rf_gen,
     rf_restart_valid,
     rf_restart_car,
     lvl_valid_s16,
     lvl_car_s16,
+    lvl_gen_s16,
     lvl_sym_s16,
     lvl_clip_s16,
     lvl_fast_s16,
@@ -16,6 +18,7 @@ module sir_timing_gain (
     lvl_pwr_s16,
     out_valid_s13,
     out_car_s13,
+    out_gen_s13,
     out_ontime_s13,
     out_sym_s13,
     out_i_s13,
@@ -50,10 +53,12 @@ module sir_timing_gain (
 
   input wire clk;
   input wire rst_n;
+  input wire [NC*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
   input wire lvl_valid_s16;
   input wire [SIR_CAR_W-1:0] lvl_car_s16;
+  input wire [SIR_GEN_W-1:0] lvl_gen_s16;
   input wire [TIM_SYM_W-1:0] lvl_sym_s16;
   input wire lvl_clip_s16;
   input wire lvl_fast_s16;
@@ -61,6 +66,7 @@ module sir_timing_gain (
   input wire [PW-1:0] lvl_pwr_s16;
   input wire out_valid_s13;
   input wire [SIR_CAR_W-1:0] out_car_s13;
+  input wire [SIR_GEN_W-1:0] out_gen_s13;
   input wire out_ontime_s13;
   input wire [TIM_SYM_W-1:0] out_sym_s13;
   input wire [SW-1:0] out_i_s13;
@@ -72,6 +78,10 @@ module sir_timing_gain (
   // Level average, stage s16
   // ==========================================================================
   reg [NC*PW-1:0] level_q;
+
+  wire lvl_live_s16 = lvl_valid_s16 &&
+                      (rf_gen[lvl_car_s16*SIR_GEN_W+:SIR_GEN_W] == lvl_gen_s16) &&
+                      !(rf_restart_valid && rf_restart_car == lvl_car_s16);
 
   // The warm-up of the loop weighs every sample by 1/8 instead of 1/128,
   // so that a carrier far from the initial level settles within it.
@@ -86,7 +96,7 @@ module sir_timing_gain (
     if (!rst_n) begin
       level_q <= {NC{LEVEL_INIT}};
     end else begin
-      if (lvl_valid_s16) begin
+      if (lvl_live_s16) begin
         level_q[lvl_car_s16*PW+:PW] <= level_next_s16;
       end
       if (rf_restart_valid) begin
@@ -104,8 +114,7 @@ module sir_timing_gain (
     if (!rst_n) begin
       decide_s17 <= 1'b0;
     end else begin
-      decide_s17 <= lvl_valid_s16 && !lvl_fast_s16 && (lvl_sym_s16 == {TIM_SYM_W{1'b0}}) &&
-                    !(rf_restart_valid && rf_restart_car == lvl_car_s16);
+      decide_s17 <= lvl_live_s16 && !lvl_fast_s16 && (lvl_sym_s16 == {TIM_SYM_W{1'b0}});
     end
   end
 
@@ -151,7 +160,9 @@ module sir_timing_gain (
   // Step update, stage s13
   // ==========================================================================
   wire [SHIFT_W-1:0] shift_s13 = shift_q[out_car_s13*SHIFT_W+:SHIFT_W];
-  wire apply_s13 = out_valid_s13 && out_ontime_s13 && (out_sym_s13 == {TIM_SYM_W{1'b0}});
+  wire live_s13 = out_valid_s13 && (rf_gen[out_car_s13*SIR_GEN_W+:SIR_GEN_W] == out_gen_s13) &&
+                  !(rf_restart_valid && rf_restart_car == out_car_s13);
+  wire apply_s13 = live_s13 && out_ontime_s13 && (out_sym_s13 == {TIM_SYM_W{1'b0}});
   wire [   SHIFT_W-1:0] shift_new_s13 = raise_q[out_car_s13] ? shift_s13 + 1'b1 :
                                         lower_q[out_car_s13] ? shift_s13 - 1'b1 : shift_s13;
   wire [SHIFT_W-1:0] out_shift_s13 = apply_s13 ? shift_new_s13 : shift_s13;
