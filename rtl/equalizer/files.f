@@ -5,4 +5,5 @@ rtl/equalizer/sir_eq_tapupd.v
 rtl/equalizer/sir_eq_error.v
 rtl/equalizer/sir_eq_centre.v
 rtl/equalizer/sir_eq_level.v
+rtl/equalizer/sir_eq_read.v
 rtl/equalizer/sir_equalizer.v

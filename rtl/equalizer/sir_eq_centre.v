@@ -4,7 +4,7 @@
 
 module sir_eq_centre (
     input  wire            clk,
-    input  wire [8*48-1:0] taps,
+    input  wire [8*28-1:0] taps_top,
     output reg  [     2:0] main,
     output wire            late,
     output wire            early,
@@ -12,13 +12,13 @@ module sir_eq_centre (
     output wire            pull_late
 );
 
-  // The taps enter in stage 6 and the outputs are valid in stage 12. The
-  // main tap has the largest |re| + |im|. The centre is taken from the taps
-  // smoothed by [1 2 1], which removes the part of the taps near half the
-  // T/2 rate. The signal has no energy there, so LMS leaves that part to the
-  // leakage, and it would move the centre without moving the response.
+  // The top bits of the taps enter in stage 7, each tap with its real part
+  // in the low bits, and the outputs are valid in stage 12. The main tap has
+  // the largest |re| + |im|. The centre is taken from the taps smoothed by
+  // [1 2 1], which removes the part of the taps near half the T/2 rate. The
+  // signal has no energy there, so LMS leaves that part to the leakage, and
+  // it would move the centre without moving the response.
   localparam integer NTAP = 8;
-  localparam integer TAP_W = 24;
   localparam integer TOP_W = 14;  // tap bits 23 to 10, unit 2^10
   localparam integer L1_W = TOP_W;
   localparam integer SMO_W = TOP_W + 3;
@@ -36,18 +36,21 @@ module sir_eq_centre (
   // --------------------------------------------------------------------------
   // Stage 7, top bits of the taps
   // --------------------------------------------------------------------------
-  reg [(NTAP+2)*TOP_W-1:0] top_re_s7;
-  reg [(NTAP+2)*TOP_W-1:0] top_im_s7;
+  wire [(NTAP+2)*TOP_W-1:0] top_re_s7;
+  wire [(NTAP+2)*TOP_W-1:0] top_im_s7;
 
   // with a zero tap beside each end
-  always @(posedge clk) begin
-    top_re_s7 <= {((NTAP + 2) * TOP_W) {1'b0}};
-    top_im_s7 <= {((NTAP + 2) * TOP_W) {1'b0}};
-    for (k = 0; k < NTAP; k = k + 1) begin
-      top_re_s7[(k+1)*TOP_W+:TOP_W] <= taps[k*48+TAP_W-TOP_W+:TOP_W];
-      top_im_s7[(k+1)*TOP_W+:TOP_W] <= taps[k*48+TAP_W+TAP_W-TOP_W+:TOP_W];
+  assign top_re_s7[0+:TOP_W] = {TOP_W{1'b0}};
+  assign top_im_s7[0+:TOP_W] = {TOP_W{1'b0}};
+  assign top_re_s7[(NTAP+1)*TOP_W+:TOP_W] = {TOP_W{1'b0}};
+  assign top_im_s7[(NTAP+1)*TOP_W+:TOP_W] = {TOP_W{1'b0}};
+
+  generate
+    for (g = 0; g < NTAP; g = g + 1) begin : g_top
+      assign top_re_s7[(g+1)*TOP_W+:TOP_W] = taps_top[g*2*TOP_W+:TOP_W];
+      assign top_im_s7[(g+1)*TOP_W+:TOP_W] = taps_top[g*2*TOP_W+TOP_W+:TOP_W];
     end
-  end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Stage 8, smoothed taps and |re| + |im|

@@ -80,7 +80,6 @@ module sir_equalizer (
   localparam integer FB_W = FB_MOD_LSB + 2;
 
   localparam [CNT_W-1:0] CNT_STEADY = 2'd3;
-  localparam [TAP_W-1:0] TAP_ONE = 24'h10_0000;
   localparam integer CENTRE = 3;
   localparam [SIR_EQ_TAP_W-1:0] MAIN_RESET = CENTRE[SIR_EQ_TAP_W-1:0];
   // A shift by one symbol leaves the errors of the five outputs made with
@@ -91,11 +90,12 @@ module sir_equalizer (
   localparam integer PULL_DIST = 2;
   localparam integer PULL_SHIFT = 11;
   localparam integer SHIFT_W = SHIFT_TAPS * 2 * TAP_W;
+  // the centre takes tap bits 23 to 10
+  localparam integer CENTRE_TOP_W = 14;
+  localparam integer CENTRE_TOP_LSB = TAP_W - CENTRE_TOP_W;
   // window offset range in symbols, signed
   localparam [OFFSET_W-1:0] OFFSET_MAX = 3'sd1;
   localparam [OFFSET_W-1:0] OFFSET_MIN = -3'sd3;
-  localparam integer WINDOW_BASE = NPAIR - 4;  // pair index of the oldest window pair at offset 0
-  localparam integer REGRESSOR_BASE = NPAIR - 9;
   // A shift past the range flags 69 outputs, so that at least one data
   // symbol of the frame carries the flag whatever part of the frame the
   // shift lands in (an SOF and header are 68 symbols), while the data of
@@ -148,10 +148,9 @@ module sir_equalizer (
   // ==========================================================================
   // Port register
   // ==========================================================================
-  // Every input but the readout index is registered before use, so the
-  // whole unit runs one clock behind its ports. Of the settings only the
-  // three step fields are kept.
-  localparam integer STEPS_W = 12;
+  // Every input but the readout index, the step fields and the address of
+  // the context reads is registered before use, so the whole unit runs one
+  // clock behind its ports.
   reg                    iss_valid_s0;
   reg [   SIR_TAG_W-1:0] iss_tag_s0;
   reg [   SIR_SMP_W-1:0] iss_mid_i_s0;
@@ -172,7 +171,6 @@ module sir_equalizer (
   reg                    restart_valid_s0;
   reg [   SIR_CAR_W-1:0] restart_car_s0;
   reg [NC*SIR_GEN_W-1:0] gen_s0;
-  reg [  NC*STEPS_W-1:0] steps_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,13 +205,6 @@ module sir_equalizer (
     bar_car_s0   <= fs_bar_car;
     bar_gen_s0   <= fs_bar_gen;
     bar_seq_s0   <= fs_bar_seq;
-    for (j = 0; j < NC; j = j + 1) begin
-      steps_s0[j*STEPS_W+:STEPS_W] <= {
-        rf_cfg[j*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4],
-        rf_cfg[j*SIR_CFG_W+SIR_CFG_EQ_LMS_LSB+:4],
-        rf_cfg[j*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4]
-      };
-    end
   end
 
   // ==========================================================================
@@ -279,6 +270,13 @@ module sir_equalizer (
   reg [SIR_CAR_W-1:0] car_s6;
   reg [SIR_CAR_W-1:0] car_s7;
 
+  // The context words are read from the port, a clock ahead of the feedback
+  // store, so that the filter and the update take them from registers. A
+  // carrier's taps are written back at least one clock before its next pair
+  // is read. The history word holds through stage 1, where it is written
+  // back, because the next pair comes two clocks later at the earliest.
+  wire [SIR_CAR_W-1:0] port_car = iss_tag[SIR_TAG_CAR_LSB+:SIR_CAR_W];
+
   sir_ram_1r1w #(
       .DATA_W(HIST_W),
       .ADDR_W(SIR_CAR_W)
@@ -287,8 +285,8 @@ module sir_equalizer (
       .wr_en  (hist_we),
       .wr_addr(car_s1),
       .wr_data(hist_wr),
-      .rd_en  (in_accept),
-      .rd_addr(in_car),
+      .rd_en  (iss_valid),
+      .rd_addr(port_car),
       .rd_data(hist_rd)
   );
 
@@ -300,8 +298,8 @@ module sir_equalizer (
       .wr_en  (taps_we),
       .wr_addr(car_s6),
       .wr_data(taps_wr),
-      .rd_en  (in_accept),
-      .rd_addr(in_car),
+      .rd_en  (iss_valid),
+      .rd_addr(port_car),
       .rd_data(taps_rd)
   );
 
@@ -313,10 +311,28 @@ module sir_equalizer (
       .wr_en  (errw_we),
       .wr_addr(car_s7),
       .wr_data(errw_wr),
-      .rd_en  (in_accept),
-      .rd_addr(in_car),
+      .rd_en  (iss_valid),
+      .rd_addr(port_car),
       .rd_data(errw_rd)
   );
+
+  // The error word of a carrier's previous pair can be written in the clock
+  // of the read, which then returns the old word, so the written word is
+  // kept for a clock and taken instead.
+  reg errw_hit_s0;
+  reg [ERRW_W-1:0] errw_last_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      errw_hit_s0 <= 1'b0;
+    end else begin
+      errw_hit_s0 <= errw_we && (car_s7 == port_car);
+    end
+  end
+
+  always @(posedge clk) begin
+    errw_last_s0 <= errw_wr;
+  end
 
   sir_ram_1r1w #(
       .DATA_W(FB_W),
@@ -329,6 +345,57 @@ module sir_equalizer (
       .rd_en  (in_accept),
       .rd_addr(in_fb_addr),
       .rd_data(fb_rd)
+  );
+
+  // ==========================================================================
+  // Stage 0, context of the accepted pair
+  // ==========================================================================
+  wire [PAIR_W-1:0] pair_s0 = {iss_on_q_s0, iss_on_i_s0, iss_mid_q_s0, iss_mid_i_s0};
+  wire [ERRW_W-1:0] errw_s0 = errw_hit_s0 ? errw_last_s0 : errw_rd;
+
+  wire [TAPS_W-1:0] taps_s1;
+  wire [SETTLE_W-1:0] settle_s1;
+  wire [OFFSET_W-1:0] offset_s1;
+  wire [FLAG_W-1:0] flag_s1;
+  wire [4*PAIR_W-1:0] window_s1;
+  wire [4*PAIR_W-1:0] regressor_s1;
+  wire update_s1;
+  wire [LEVEL_W-1:0] level_new_s1;
+  wire [SIR_TAG_EQLAT-1:0] out_tag_s1;
+  wire [ERRW_W-1:0] errw_s1;
+  wire [3:0] step_s1;
+  wire [4:0] leak_s1;
+
+  sir_eq_read u_read (
+      .clk          (clk),
+      .load         (in_accept),
+      .count        (in_count),
+      .pair         (pair_s0),
+      .sat          (iss_tag_s0[SIR_TAG_SAT]),
+      .hist_pairs_rd(hist_rd[HIST_TAG_LSB-1:0]),
+      .hist_sat_rd  (hist_rd[HIST_SAT_LSB+:NPAIR]),
+      .level_rd     (hist_rd[HIST_LEVEL_LSB+:LEVEL_W]),
+      .out_tag_rd   (hist_rd[HIST_TAG_LSB+:SIR_TAG_EQLAT]),
+      .taps_rd      (taps_rd[TAPS_W-1:0]),
+      .settle_rd    (taps_rd[TAPR_SETTLE_LSB+:SETTLE_W]),
+      .offset_rd    (taps_rd[TAPR_OFFSET_LSB+:OFFSET_W]),
+      .flag_rd      (taps_rd[TAPR_FLAG_LSB+:FLAG_W]),
+      .errw_rd      (errw_s0),
+      .cma_step     (rf_cfg[in_car*SIR_CFG_W+SIR_CFG_EQ_CMA_LSB+:4]),
+      .lms_step     (rf_cfg[in_car*SIR_CFG_W+SIR_CFG_EQ_LMS_LSB+:4]),
+      .leak_cfg     (rf_cfg[in_car*SIR_CFG_W+SIR_CFG_EQ_LEAK_LSB+:4]),
+      .taps         (taps_s1),
+      .settle       (settle_s1),
+      .offset       (offset_s1),
+      .flag         (flag_s1),
+      .window       (window_s1),
+      .regressor    (regressor_s1),
+      .update       (update_s1),
+      .level_new    (level_new_s1),
+      .out_tag      (out_tag_s1),
+      .errw         (errw_s1),
+      .step         (step_s1),
+      .leak         (leak_s1)
   );
 
   // ==========================================================================
@@ -359,97 +426,31 @@ module sir_equalizer (
       fb_slot_s1 <= fb_present_q[in_fb_addr];
       seq_fb_s1  <= in_seq_fb;
       tag_s1     <= iss_tag_s0;
-      pair_s1    <= {iss_on_q_s0, iss_on_i_s0, iss_mid_q_s0, iss_mid_i_s0};
+      pair_s1    <= pair_s0;
     end
   end
 
-  // defaults after a restart: unit centre tap, empty history
-  wire [TAPS_W-1:0] taps_default = {
-    {(TAPS_W - CENTRE * 2 * TAP_W - TAP_W) {1'b0}}, TAP_ONE, {(CENTRE * 2 * TAP_W) {1'b0}}
-  };
   wire [HIST_W-1:0] hist_s1 = fresh_s1 ? {HIST_W{1'b0}} : hist_rd;
-  wire [TAPS_W-1:0] taps_s1 = fresh_s1 ? taps_default : taps_rd[TAPS_W-1:0];
-  wire [SETTLE_W-1:0] settle_s1 = fresh_s1 ? {SETTLE_W{1'b0}} : taps_rd[TAPR_SETTLE_LSB+:SETTLE_W];
   wire [SETTLE_W-1:0] settle_next_s1 = (settle_s1 == {SETTLE_W{1'b0}}) ? settle_s1 : settle_s1 - 1'b1;
-  wire [OFFSET_W-1:0] offset_s1 = fresh_s1 ? {OFFSET_W{1'b0}} : taps_rd[TAPR_OFFSET_LSB+:OFFSET_W];
-  wire [FLAG_W-1:0] flag_s1 = fresh_s1 ? {FLAG_W{1'b0}} : taps_rd[TAPR_FLAG_LSB+:FLAG_W];
   wire flag_on_s1 = (flag_s1 != {FLAG_W{1'b0}});
   wire [FLAG_W-1:0] flag_next_s1 = flag_on_s1 ? flag_s1 - 1'b1 : flag_s1;
-  wire [ERRW_W-1:0] errw_s1 = fresh_s1 ? {ERRW_W{1'b0}} : errw_rd;
 
-  wire [NPAIR-1:0] sat_hist_s1 = hist_s1[HIST_SAT_LSB+:NPAIR];
   wire in_sat_s1 = tag_s1[SIR_TAG_SAT];
   wire kill_s1 = restarted(restart_valid_s0, restart_car_s0, car_s1);
 
   // --------------------------------------------------------------------------
   // History shift, written back at once
   // --------------------------------------------------------------------------
-  wire [LEVEL_W-1:0] level_s1 = hist_s1[HIST_LEVEL_LSB+:LEVEL_W];
-  wire [LEVEL_W-1:0] level_new_s1;
-  wire [2:0] leak_add_s1;
-
-  sir_eq_level u_level (
-      .mid      (pair_s1[0+:2*SIR_SMP_W]),
-      .on       (pair_s1[2*SIR_SMP_W+:2*SIR_SMP_W]),
-      .hold     (in_sat_s1),
-      .level    (level_s1),
-      .level_new(level_new_s1),
-      .leak_add (leak_add_s1)
-  );
-
   assign hist_we = valid_s1 && !kill_s1;
   assign hist_wr = {
     level_new_s1,
     in_sat_s1,
-    sat_hist_s1[NPAIR-1:1],
+    hist_s1[HIST_SAT_LSB+1+:NPAIR-1],
     tag_s1,
     hist_s1[HIST_TAG_LSB+SIR_TAG_W+:(NTAG-1)*SIR_TAG_W],
     pair_s1,
     hist_s1[HIST_TAG_LSB-1:PAIR_W]
   };
-
-  // --------------------------------------------------------------------------
-  // Window and regressor at the carrier's offset
-  // --------------------------------------------------------------------------
-  // Output s = n - 3 is filtered from pairs s-1+o to s+2+o and the update
-  // uses the pairs of output s-5, s-6+o to s-3+o. Pair n sits at index
-  // NPAIR, the oldest kept pair at index 0.
-  wire [(NPAIR+1)*PAIR_W-1:0] pairs_s1 = {pair_s1, hist_s1[HIST_TAG_LSB-1:0]};
-  wire [OFFSET_W-1:0] offset_index_s1 = offset_s1 - OFFSET_MIN;
-
-  reg [4*PAIR_W-1:0] window_s1;
-  reg [4*PAIR_W-1:0] regressor_s1;
-  reg [NPAIR:0] sat_span_s1;
-
-  always @(*) begin
-    case (offset_index_s1)
-      3'd0: begin
-        window_s1    = pairs_s1[(WINDOW_BASE-3)*PAIR_W+:4*PAIR_W];
-        regressor_s1 = pairs_s1[(REGRESSOR_BASE-3)*PAIR_W+:4*PAIR_W];
-        sat_span_s1  = {in_sat_s1, sat_hist_s1};
-      end
-      3'd1: begin
-        window_s1    = pairs_s1[(WINDOW_BASE-2)*PAIR_W+:4*PAIR_W];
-        regressor_s1 = pairs_s1[(REGRESSOR_BASE-2)*PAIR_W+:4*PAIR_W];
-        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:1], 1'b0};
-      end
-      3'd2: begin
-        window_s1    = pairs_s1[(WINDOW_BASE-1)*PAIR_W+:4*PAIR_W];
-        regressor_s1 = pairs_s1[(REGRESSOR_BASE-1)*PAIR_W+:4*PAIR_W];
-        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:2], 2'b00};
-      end
-      3'd4: begin
-        window_s1    = pairs_s1[(WINDOW_BASE+1)*PAIR_W+:4*PAIR_W];
-        regressor_s1 = pairs_s1[(REGRESSOR_BASE+1)*PAIR_W+:4*PAIR_W];
-        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:4], 4'b0000};
-      end
-      default: begin
-        window_s1    = pairs_s1[WINDOW_BASE*PAIR_W+:4*PAIR_W];
-        regressor_s1 = pairs_s1[REGRESSOR_BASE*PAIR_W+:4*PAIR_W];
-        sat_span_s1  = {in_sat_s1, sat_hist_s1[NPAIR-1:3], 3'b000};
-      end
-    endcase
-  end
 
   wire [NTAP*2*COEF_W-1:0] coefs_s1;
 
@@ -469,24 +470,8 @@ module sir_equalizer (
   wire fb_hit_s1 = fb_slot_s1 && (fb_rd[SIR_SEQ_W-1:0] == seq_fb_s1);
   wire fb_dd_s1 = fb_hit_s1 && fb_rd[FB_DD];
 
-  // --------------------------------------------------------------------------
-  // Step sizes
-  // --------------------------------------------------------------------------
+  // mode of the pending error, LMS when set
   wire pending_dd_s1 = errw_s1[ERRW_DD];
-  wire [STEPS_W-1:0] steps_s1 = steps_s0[car_s1*STEPS_W+:STEPS_W];
-  wire [3:0] cma_step_s1 = steps_s1[3:0];
-  wire [3:0] lms_step_s1 = steps_s1[7:4];
-  wire [3:0] step_s1 = pending_dd_s1 ? lms_step_s1 : cma_step_s1;
-  wire [3:0] leak_cfg_s1 = steps_s1[11:8];
-
-  // An LMS step acts in proportion to the input power and the leakage does
-  // not, so below an on-time rms of about 4096 an LMS update leaks one step
-  // less per halving of the power. The gain deficit is then the same at
-  // every level. CMA updates keep the set leakage.
-  wire leak_scaled_s1 = pending_dd_s1 && (leak_cfg_s1 != 4'd0);
-  wire [4:0] leak_s1 = {1'b0, leak_cfg_s1} + (leak_scaled_s1 ? {2'b00, leak_add_s1} : 5'd0);
-  wire update_s1 = emit_s1 && (sat_span_s1 == {(NPAIR + 1) {1'b0}}) &&
-      (settle_s1 == {SETTLE_W{1'b0}});
 
   // ==========================================================================
   // Datapath
@@ -587,11 +572,7 @@ module sir_equalizer (
       flag_d[j] <= flag_d[j-1];
     end
     // every output leaves at the longer latency
-    tag_d[2] <= {
-      flag_on_s1,
-      1'b1,
-      hist_s1[HIST_TAG_LSB+:SIR_TAG_EQLAT]
-    };
+    tag_d[2]  <= {flag_on_s1, 1'b1, out_tag_s1};
     outs_d[2] <= errw_s1[NOUT*SMP2_W-1:SMP2_W];
     for (j = 3; j <= 7; j = j + 1) begin
       car_d[j]  <= car_d[j-1];
@@ -743,6 +724,15 @@ module sir_equalizer (
     end
   end
 
+  // top bits of the written taps, the centre needs no more
+  reg [NTAP*2*CENTRE_TOP_W-1:0] taps_top_s7;
+
+  always @(posedge clk) begin
+    for (j = 0; j < 2 * NTAP; j = j + 1) begin
+      taps_top_s7[j*CENTRE_TOP_W+:CENTRE_TOP_W] <= taps_out_s6[j*TAP_W+CENTRE_TOP_LSB+:CENTRE_TOP_W];
+    end
+  end
+
   wire [SIR_EQ_TAP_W-1:0] main_s12;
   wire late_s12;
   wire early_s12;
@@ -751,7 +741,7 @@ module sir_equalizer (
 
   sir_eq_centre u_centre (
       .clk      (clk),
-      .taps     (taps_out_s6),
+      .taps_top (taps_top_s7),
       .main     (main_s12),
       .late     (late_s12),
       .early    (early_s12),
