@@ -6,10 +6,10 @@ module sir_eq_centre (
     input  wire            clk,
     input  wire [8*28-1:0] taps_top,
     output reg  [     2:0] main,
-    output wire            late,
-    output wire            early,
-    output wire            pull,
-    output wire            pull_late
+    output reg             late,
+    output reg             early,
+    output reg             pull,
+    output reg             pull_late
 );
 
   // The top bits of the taps enter in stage 7, each tap with its real part
@@ -154,36 +154,32 @@ module sir_eq_centre (
   end
 
   // --------------------------------------------------------------------------
-  // Stage 12, total energy and moment
+  // Stage 12, total energy and moment, decisions
   // --------------------------------------------------------------------------
-  reg [SUM_W-1:0] sum_s12;
-  reg signed [MOM_W:0] mom_s12;
-
-  always @(posedge clk) begin
-    sum_s12 <= {1'b0, sum_early_s11} + {1'b0, sum_late_s11};
-    mom_s12 <= $signed({1'b0, mom_late_s11}) - $signed({1'b0, mom_early_s11});
-    main    <= main_s11;
-  end
+  wire [SUM_W-1:0] sum_s11 = {1'b0, sum_early_s11} + {1'b0, sum_late_s11};
+  wire signed [MOM_W:0] mom_s11 = $signed({1'b0, mom_late_s11}) - $signed({1'b0, mom_early_s11});
 
   // centre = moment / sum, compared with +-1.125 taps as 8 * moment against 9 * sum
-  wire signed [DIFF_W-1:0] mom8 = {{(DIFF_W - MOM_W - 4) {mom_s12[MOM_W]}}, mom_s12, 3'b000};
+  wire signed [DIFF_W-1:0] mom8 = {{(DIFF_W - MOM_W - 4) {mom_s11[MOM_W]}}, mom_s11, 3'b000};
   wire signed [DIFF_W-1:0] sum9 = $signed(
-      {{(DIFF_W - SUM_W - 3) {1'b0}}, sum_s12, 3'b000}
+      {{(DIFF_W - SUM_W - 3) {1'b0}}, sum_s11, 3'b000}
   ) + $signed(
-      {{(DIFF_W - SUM_W) {1'b0}}, sum_s12}
+      {{(DIFF_W - SUM_W) {1'b0}}, sum_s11}
   );
 
-  assign late  = (mom8 > sum9);
-  assign early = (mom8 < -sum9);
-
   // outer-tap leakage past 1.0625 taps, as 16 |moment| against 17 * sum
-  wire [MOM_W-1:0] mom_abs = mom_s12[MOM_W] ? -mom_s12[MOM_W-1:0] : mom_s12[MOM_W-1:0];
+  wire [MOM_W-1:0] mom_abs = mom_s11[MOM_W] ? -mom_s11[MOM_W-1:0] : mom_s11[MOM_W-1:0];
   wire [DIFF_W-1:0] mom16 = {1'b0, mom_abs, 4'b0000};
-  wire [DIFF_W-1:0] sum17 = {{(DIFF_W - SUM_W - 4) {1'b0}}, sum_s12, 4'b0000} +
-      {{(DIFF_W - SUM_W) {1'b0}}, sum_s12};
+  wire [DIFF_W-1:0] sum17 = {{(DIFF_W - SUM_W - 4) {1'b0}}, sum_s11, 4'b0000} +
+      {{(DIFF_W - SUM_W) {1'b0}}, sum_s11};
 
-  assign pull = (mom16 > sum17);
-  assign pull_late = !mom_s12[MOM_W];
+  always @(posedge clk) begin
+    late      <= (mom8 > sum9);
+    early     <= (mom8 < -sum9);
+    pull      <= (mom16 > sum17);
+    pull_late <= !mom_s11[MOM_W];
+    main      <= main_s11;
+  end
 
   // --------------------------------------------------------------------------
   // Helpers
