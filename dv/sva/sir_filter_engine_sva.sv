@@ -226,7 +226,7 @@ bind sir_filter_engine sir_filter_engine_sva u_sir_filter_engine_sva (
     .adv             (adv),
     .mul_valid       (u_rrc.pre_valid),
     .mul_info        (u_rrc.pre_info),
-    .coef_swap       (coef_swap),
+    .coef_swap       (u_coef.swap),
     .coef_car        (u_coef.sh_car_q),
     .coef_gen        (u_coef.sh_gen_q),
     .coef_wide       (u_coef.sh_wide_q)

@@ -15,8 +15,9 @@ module sir_fe_coef (
     want_gen,
     want_wide,
     commit,
-    ready,
-    swap,
+    engine_ready,
+    engine_valid,
+    swap_sel,
     shadow,
     locked,
     pending
@@ -64,8 +65,9 @@ module sir_fe_coef (
   input wire [SIR_GEN_W-1:0] want_gen;
   input wire want_wide;
   input wire commit;
-  output wire ready;
-  input wire swap;
+  input wire engine_ready;
+  input wire engine_valid;
+  input wire swap_sel;
   output wire [SET_W-1:0] shadow;
   output wire locked;
   output wire pending;
@@ -269,6 +271,9 @@ module sir_fe_coef (
   reg sh_pend_wide_q;
   wire [SET_W-1:0] rd_data;
 
+  // the RRC filter marks the switch, which is taken when the engine steps
+  wire swap = swap_sel && (engine_ready || !engine_valid);
+
   wire sh_match = want_valid && (want_car == sh_car_q) && (want_gen == sh_gen_q) &&
       (want_wide == sh_wide_q);
   wire sh_restart = rf_restart_valid && (rf_restart_car == sh_car_q);
@@ -282,7 +287,6 @@ module sir_fe_coef (
   wire load_wide = sh_pend_q ? sh_pend_wide_q : want_wide;
   wire load_match = (sh_car_q == load_car) && (sh_gen_q == load_gen) && (sh_wide_q == load_wide);
 
-  assign ready   = (sh_state_q == SH_FULL) && sh_match && !sh_pend_q;
   assign locked  = (sh_state_q == SH_LOCK);
   assign pending = sh_pend_q;
 

@@ -5,11 +5,11 @@
 module sir_fe_comp (
     clk,
     rst_n,
-    adv,
+    engine_ready,
+    engine_valid,
     in_valid,
     in_info,
     in_data,
-    ctx_swap,
     ctx_old_valid,
     ctx_old_car,
     ctx_old_gen,
@@ -31,11 +31,11 @@ module sir_fe_comp (
 
   input wire clk;
   input wire rst_n;
-  input wire adv;
+  input wire engine_ready;
+  input wire engine_valid;
   input wire in_valid;
   input wire [SIR_FE_INFO_W-1:0] in_info;
   input wire [SIR_FE_CPX_W-1:0] in_data;
-  output wire ctx_swap;
   output wire ctx_old_valid;
   output wire [SIR_CAR_W-1:0] ctx_old_car;
   output wire [SIR_GEN_W-1:0] ctx_old_gen;
@@ -49,22 +49,26 @@ module sir_fe_comp (
   wire [   SIR_FE_INFO_W-1:0] pre_info;
   wire [2*U*SIR_FE_PRE_W-1:0] pre_data;
   reg  [           SET_W-1:0] coef;
+  wire                        win_valid;
+  wire [   SIR_FE_INFO_W-1:0] win_info;
 
   sir_fe_fold #(
       .N(N)
   ) u_fold (
       .clk          (clk),
       .rst_n        (rst_n),
-      .adv          (adv),
+      .engine_ready (engine_ready),
+      .engine_valid (engine_valid),
       .in_valid     (in_valid),
       .in_info      (in_info),
       .in_data      (in_data),
-      .ctx_swap     (ctx_swap),
       .ctx_old_valid(ctx_old_valid),
       .ctx_old_car  (ctx_old_car),
       .ctx_old_gen  (ctx_old_gen),
       .ctx_old      (ctx_old),
       .ctx_shadow   (ctx_shadow),
+      .win_valid    (win_valid),
+      .win_info     (win_info),
       .pre_valid    (pre_valid),
       .pre_info     (pre_info),
       .pre_data     (pre_data)
@@ -86,17 +90,22 @@ module sir_fe_comp (
       .SHIFT(SIR_FE_COMP_FRAC),
       .LANES(2)
   ) u_mac (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adv      (adv),
-      .in_valid (pre_valid),
-      .in_info  (pre_info),
-      .in_pre   (pre_data),
-      .in_coef  (coef),
-      .in_extra ({(2 * SIR_FE_ACC_W) {1'b0}}),
-      .out_valid(out_valid),
-      .out_info (out_info),
-      .out_data (out_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .engine_ready (engine_ready),
+      .engine_valid (engine_valid),
+      .in_valid     (pre_valid),
+      .in_info      (pre_info),
+      .in_pre       (pre_data),
+      .in_coef      (coef),
+      .in_shadow    ({SET_W{1'b0}}),
+      .in_shadow_sel(1'b0),
+      .in_extra     ({(2 * SIR_FE_ACC_W) {1'b0}}),
+      .out_valid    (out_valid),
+      .out_info     (out_info),
+      .out_data     (out_data)
   );
+
+  wire unused_win = ^{win_valid, win_info};
 
 endmodule

@@ -7,16 +7,18 @@ module sir_fe_fold #(
 ) (
     clk,
     rst_n,
-    adv,
+    engine_ready,
+    engine_valid,
     in_valid,
     in_info,
     in_data,
-    ctx_swap,
     ctx_old_valid,
     ctx_old_car,
     ctx_old_gen,
     ctx_old,
     ctx_shadow,
+    win_valid,
+    win_info,
     pre_valid,
     pre_info,
     pre_data
@@ -31,16 +33,18 @@ module sir_fe_fold #(
 
   input wire clk;
   input wire rst_n;
-  input wire adv;
+  input wire engine_ready;
+  input wire engine_valid;
   input wire in_valid;
   input wire [SIR_FE_INFO_W-1:0] in_info;
   input wire [SIR_FE_CPX_W-1:0] in_data;
-  output wire ctx_swap;
   output wire ctx_old_valid;
   output wire [SIR_CAR_W-1:0] ctx_old_car;
   output wire [SIR_GEN_W-1:0] ctx_old_gen;
   output wire [CTX_W-1:0] ctx_old;
   input wire [CTX_W-1:0] ctx_shadow;
+  output wire win_valid;
+  output wire [SIR_FE_INFO_W-1:0] win_info;
   output wire pre_valid;
   output wire [SIR_FE_INFO_W-1:0] pre_info;
   output wire [2*U*SIR_FE_PRE_W-1:0] pre_data;
@@ -55,11 +59,11 @@ module sir_fe_fold #(
 
   wire [SIR_CAR_W-1:0] in_car = in_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W];
   wire [SIR_GEN_W-1:0] in_gen = in_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W];
+  wire adv = engine_ready || !engine_valid;
   wire step = adv && in_valid;
 
-  wire swap_sel = in_valid && (!own_valid_q || (own_car_q != in_car) || (own_gen_q != in_gen));
-
-  assign ctx_swap      = adv && swap_sel;
+  // The context store and the window each find the swap from the incoming
+  // sample and the owner, so that no swap leaves the fold.
   assign ctx_old_valid = own_valid_q;
   assign ctx_old_car   = own_car_q;
   assign ctx_old_gen   = own_gen_q;
@@ -80,12 +84,18 @@ module sir_fe_fold #(
   sir_fe_fold_window #(
       .N(N)
   ) u_window (
-      .clk       (clk),
-      .step      (step),
-      .swap_sel  (swap_sel),
-      .in_data   (in_data),
-      .ctx_shadow(ctx_shadow),
-      .win       (win)
+      .clk         (clk),
+      .engine_ready(engine_ready),
+      .engine_valid(engine_valid),
+      .in_valid    (in_valid),
+      .in_car      (in_car),
+      .in_gen      (in_gen),
+      .own_valid   (own_valid_q),
+      .own_car     (own_car_q),
+      .own_gen     (own_gen_q),
+      .in_data     (in_data),
+      .ctx_shadow  (ctx_shadow),
+      .win         (win)
   );
 
   // ==========================================================================
@@ -129,14 +139,17 @@ module sir_fe_fold #(
       sir_fe_fold_pre #(
           .N(N)
       ) u_pre (
-          .clk(clk),
-          .adv(adv),
-          .smp(smp),
-          .pre(pre_lanes[lane*U*SIR_FE_PRE_W+:U*SIR_FE_PRE_W])
+          .clk         (clk),
+          .engine_ready(engine_ready),
+          .engine_valid(engine_valid),
+          .smp         (smp),
+          .pre         (pre_lanes[lane*U*SIR_FE_PRE_W+:U*SIR_FE_PRE_W])
       );
     end
   endgenerate
 
+  assign win_valid = win_valid_q;
+  assign win_info  = win_info_q;
   assign pre_valid = pre_valid_q;
   assign pre_info  = pre_info_q;
   assign pre_data  = pre_lanes;

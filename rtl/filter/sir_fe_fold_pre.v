@@ -6,7 +6,8 @@ module sir_fe_fold_pre #(
     parameter integer N = 9
 ) (
     clk,
-    adv,
+    engine_ready,
+    engine_valid,
     smp,
     pre
 );
@@ -17,11 +18,15 @@ module sir_fe_fold_pre #(
   localparam integer U = (N + 1) / 2;
 
   input wire clk;
-  input wire adv;
+  input wire engine_ready;
+  input wire engine_valid;
   input wire [N*SIR_SMP_W-1:0] smp;
   output wire [U*SIR_FE_PRE_W-1:0] pre;
 
   reg [U*SIR_FE_PRE_W-1:0] pre_q;
+
+  // engine step
+  wire adv = engine_ready || !engine_valid;
 
   // the centre tap of an odd filter has no partner
   integer u;

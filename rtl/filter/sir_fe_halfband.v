@@ -5,12 +5,12 @@
 module sir_fe_halfband (
     clk,
     rst_n,
-    adv,
+    engine_ready,
+    engine_valid,
     in_valid,
     in_info,
     in_satth,
     in_pair,
-    ctx_swap,
     ctx_old_valid,
     ctx_old_car,
     ctx_old_gen,
@@ -36,12 +36,12 @@ module sir_fe_halfband (
 
   input wire clk;
   input wire rst_n;
-  input wire adv;
+  input wire engine_ready;
+  input wire engine_valid;
   input wire in_valid;
   input wire [SIR_FE_INFO_W-1:0] in_info;
   input wire [7:0] in_satth;
   input wire [SIR_FE_BUF_W-1:0] in_pair;
-  output wire ctx_swap;
   output wire ctx_old_valid;
   output wire [SIR_CAR_W-1:0] ctx_old_car;
   output wire [SIR_GEN_W-1:0] ctx_old_gen;
@@ -64,15 +64,16 @@ module sir_fe_halfband (
   wire [SIR_CAR_W-1:0] in_car = in_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W];
   wire [SIR_GEN_W-1:0] in_gen = in_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W];
   wire in_sat = in_pair[SIR_FE_BUF_SAT];
+  wire adv = engine_ready || !engine_valid;
   wire step = adv && in_valid;
 
   wire [CTX_W-1:0] cur_ctx = {count_q, hist_q, win_q[SMP_BITS-1:0]};
+  // the context store finds the same swap from the sample and the owner
   wire swap_sel = in_valid && (!own_valid_q || (own_car_q != in_car) || (own_gen_q != in_gen));
   wire [CTX_W-1:0] base = swap_sel ? ctx_shadow : cur_ctx;
   wire [SIR_FE_SAT_HIST-1:0] base_hist = base[HIST_LSB+:SIR_FE_SAT_HIST];
   wire [SIR_FE_SAT_CNT_W-1:0] base_count = base[CNT_LSB+:SIR_FE_SAT_CNT_W];
 
-  assign ctx_swap      = adv && swap_sel;
   assign ctx_old_valid = own_valid_q;
   assign ctx_old_car   = own_car_q;
   assign ctx_old_gen   = own_gen_q;
@@ -177,17 +178,20 @@ module sir_fe_halfband (
       .SHIFT(SIR_FE_HB_FRAC),
       .LANES(2)
   ) u_mac (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adv      (adv),
-      .in_valid (pre_valid_q),
-      .in_info  (pre_info_q),
-      .in_pre   (pre_q),
-      .in_coef  (SIR_FE_HB_COEF),
-      .in_extra (extra_q),
-      .out_valid(out_valid),
-      .out_info (out_info),
-      .out_data (out_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .engine_ready (engine_ready),
+      .engine_valid (engine_valid),
+      .in_valid     (pre_valid_q),
+      .in_info      (pre_info_q),
+      .in_pre       (pre_q),
+      .in_coef      (SIR_FE_HB_COEF),
+      .in_shadow    ({(U * SIR_FE_COEF_W) {1'b0}}),
+      .in_shadow_sel(1'b0),
+      .in_extra     (extra_q),
+      .out_valid    (out_valid),
+      .out_info     (out_info),
+      .out_data     (out_data)
   );
 
 endmodule

@@ -10,11 +10,14 @@ module sir_fe_mac #(
 ) (
     clk,
     rst_n,
-    adv,
+    engine_ready,
+    engine_valid,
     in_valid,
     in_info,
     in_pre,
     in_coef,
+    in_shadow,
+    in_shadow_sel,
     in_extra,
     out_valid,
     out_info,
@@ -27,11 +30,14 @@ module sir_fe_mac #(
 
   input wire clk;
   input wire rst_n;
-  input wire adv;
+  input wire engine_ready;
+  input wire engine_valid;
   input wire in_valid;
   input wire [SIR_FE_INFO_W-1:0] in_info;
   input wire [LANES*TERMS*SIR_FE_PRE_W-1:0] in_pre;
   input wire [TERMS*SIR_FE_COEF_W-1:0] in_coef;
+  input wire [TERMS*SIR_FE_COEF_W-1:0] in_shadow;
+  input wire in_shadow_sel;
   input wire [LANES*SIR_FE_ACC_W-1:0] in_extra;
   output wire out_valid;
   output wire [SIR_FE_INFO_W-1:0] out_info;
@@ -61,6 +67,9 @@ module sir_fe_mac #(
   localparam signed [SIR_FE_ACC_W-1:0] ROUND = 1 <<< (SHIFT - 1);
   localparam signed [SIR_FE_ACC_W-1:0] SMP_MAX = (1 <<< (SIR_SMP_W - 1)) - 1;
   localparam signed [SIR_FE_ACC_W-1:0] SMP_MIN = -(1 <<< (SIR_SMP_W - 1));
+
+  // engine step
+  wire adv = engine_ready || !engine_valid;
 
   // ==========================================================================
   // Sideband pipeline
@@ -112,15 +121,18 @@ module sir_fe_mac #(
         localparam integer PART_EXTRA = (EXTRA != 0 && TERMS >= FIRST && TERMS < LAST) ? 1 : 0;
         wire [PART_LEAVES*SIR_FE_PRE_W-1:0] part_pre;
         wire [PART_LEAVES*COEF_W-1:0] part_coef;
+        wire [PART_LEAVES*COEF_W-1:0] part_shadow;
 
         for (j = 0; j < PART_LEAVES; j = j + 1) begin : g_leaf
           if (j < PART_TERMS) begin : g_term
             assign part_pre[j*SIR_FE_PRE_W+:SIR_FE_PRE_W] =
                 in_pre[(lane*TERMS+FIRST+j)*SIR_FE_PRE_W+:SIR_FE_PRE_W];
             assign part_coef[j*COEF_W+:COEF_W] = in_coef[(FIRST+j)*COEF_W+:COEF_W];
+            assign part_shadow[j*COEF_W+:COEF_W] = in_shadow[(FIRST+j)*COEF_W+:COEF_W];
           end else begin : g_pad
             assign part_pre[j*SIR_FE_PRE_W+:SIR_FE_PRE_W] = {SIR_FE_PRE_W{1'b0}};
             assign part_coef[j*COEF_W+:COEF_W] = {COEF_W{1'b0}};
+            assign part_shadow[j*COEF_W+:COEF_W] = {COEF_W{1'b0}};
           end
         end
 
@@ -129,12 +141,15 @@ module sir_fe_mac #(
             .TERMS (PART_TERMS),
             .EXTRA (PART_EXTRA)
         ) u_part (
-            .clk     (clk),
-            .adv     (adv),
-            .in_pre  (part_pre),
-            .in_coef (part_coef),
-            .in_extra(in_extra[lane*SIR_FE_ACC_W+:SIR_FE_ACC_W]),
-            .out_sum (part_sum[k])
+            .clk          (clk),
+            .engine_ready (engine_ready),
+            .engine_valid (engine_valid),
+            .in_pre       (part_pre),
+            .in_coef      (part_coef),
+            .in_shadow    (part_shadow),
+            .in_shadow_sel(in_shadow_sel),
+            .in_extra     (in_extra[lane*SIR_FE_ACC_W+:SIR_FE_ACC_W]),
+            .out_sum      (part_sum[k])
         );
       end
 

@@ -71,6 +71,9 @@ module sir_filter_engine (
   // ==========================================================================
   // Nets
   // ==========================================================================
+  // The engine steps while its output register is empty or taken. Each
+  // filter and store forms the step itself from fe_ready and out_valid_q,
+  // so that the step never passes a laid-out unit from input to output.
   reg                              out_valid_q;
   wire                             adv = fe_ready || !out_valid_q;
 
@@ -93,7 +96,6 @@ module sir_filter_engine (
   wire                             commit_ctx;
   wire                             commit_coef;
   wire [                      2:0] ctx_ready;
-  wire                             coef_ready;
 
   wire                             hb_valid;
   wire [        SIR_FE_INFO_W-1:0] hb_info;
@@ -105,25 +107,22 @@ module sir_filter_engine (
   wire [        SIR_FE_INFO_W-1:0] rrc_info;
   wire [         SIR_FE_CPX_W-1:0] rrc_data;
 
-  wire                             hb_swap;
   wire                             hb_old_valid;
   wire [            SIR_CAR_W-1:0] hb_old_car;
   wire [            SIR_GEN_W-1:0] hb_old_gen;
   wire [             HB_CTX_W-1:0] hb_old;
   wire [             HB_CTX_W-1:0] hb_shadow;
-  wire                             comp_swap;
   wire                             comp_old_valid;
   wire [            SIR_CAR_W-1:0] comp_old_car;
   wire [            SIR_GEN_W-1:0] comp_old_gen;
   wire [           COMP_CTX_W-1:0] comp_old;
   wire [           COMP_CTX_W-1:0] comp_shadow;
-  wire                             rrc_swap;
   wire                             rrc_old_valid;
   wire [            SIR_CAR_W-1:0] rrc_old_car;
   wire [            SIR_GEN_W-1:0] rrc_old_gen;
   wire [            RRC_CTX_W-1:0] rrc_old;
   wire [            RRC_CTX_W-1:0] rrc_shadow;
-  wire                             coef_swap;
+  wire                             coef_swap_sel;
   wire [            RRC_SET_W-1:0] coef_shadow;
   wire [                      2:0] ctx_locked;
   wire [                      2:0] ctx_pending;
@@ -197,12 +196,12 @@ module sir_filter_engine (
   sir_fe_halfband u_halfband (
       .clk          (clk),
       .rst_n        (rst_n),
-      .adv          (adv),
+      .engine_ready (fe_ready),
+      .engine_valid (out_valid_q),
       .in_valid     (iss_valid),
       .in_info      (iss_info),
       .in_satth     (iss_satth),
       .in_pair      (rd_data),
-      .ctx_swap     (hb_swap),
       .ctx_old_valid(hb_old_valid),
       .ctx_old_car  (hb_old_car),
       .ctx_old_gen  (hb_old_gen),
@@ -216,11 +215,11 @@ module sir_filter_engine (
   sir_fe_comp u_comp (
       .clk          (clk),
       .rst_n        (rst_n),
-      .adv          (adv),
+      .engine_ready (fe_ready),
+      .engine_valid (out_valid_q),
       .in_valid     (hb_valid),
       .in_info      (hb_info),
       .in_data      (hb_data),
-      .ctx_swap     (comp_swap),
       .ctx_old_valid(comp_old_valid),
       .ctx_old_car  (comp_old_car),
       .ctx_old_gen  (comp_old_gen),
@@ -234,17 +233,17 @@ module sir_filter_engine (
   sir_fe_rrc u_rrc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .adv          (adv),
+      .engine_ready (fe_ready),
+      .engine_valid (out_valid_q),
       .in_valid     (comp_valid),
       .in_info      (comp_info),
       .in_data      (comp_data),
-      .ctx_swap     (rrc_swap),
       .ctx_old_valid(rrc_old_valid),
       .ctx_old_car  (rrc_old_car),
       .ctx_old_gen  (rrc_old_gen),
       .ctx_old      (rrc_old),
       .ctx_shadow   (rrc_shadow),
-      .coef_swap    (coef_swap),
+      .coef_swap_sel(coef_swap_sel),
       .coef_shadow  (coef_shadow),
       .out_valid    (rrc_valid),
       .out_info     (rrc_info),
@@ -268,7 +267,11 @@ module sir_filter_engine (
       .want_gen        (want_gen),
       .commit          (commit_ctx),
       .ready           (ctx_ready[0]),
-      .swap            (hb_swap),
+      .engine_ready    (fe_ready),
+      .engine_valid    (out_valid_q),
+      .in_valid        (iss_valid),
+      .in_car          (iss_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W]),
+      .in_gen          (iss_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W]),
       .old_valid       (hb_old_valid),
       .old_car         (hb_old_car),
       .old_gen         (hb_old_gen),
@@ -292,7 +295,11 @@ module sir_filter_engine (
       .want_gen        (want_gen),
       .commit          (commit_ctx),
       .ready           (ctx_ready[1]),
-      .swap            (comp_swap),
+      .engine_ready    (fe_ready),
+      .engine_valid    (out_valid_q),
+      .in_valid        (hb_valid),
+      .in_car          (hb_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W]),
+      .in_gen          (hb_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W]),
       .old_valid       (comp_old_valid),
       .old_car         (comp_old_car),
       .old_gen         (comp_old_gen),
@@ -316,7 +323,11 @@ module sir_filter_engine (
       .want_gen        (want_gen),
       .commit          (commit_ctx),
       .ready           (ctx_ready[2]),
-      .swap            (rrc_swap),
+      .engine_ready    (fe_ready),
+      .engine_valid    (out_valid_q),
+      .in_valid        (comp_valid),
+      .in_car          (comp_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W]),
+      .in_gen          (comp_info[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W]),
       .old_valid       (rrc_old_valid),
       .old_car         (rrc_old_car),
       .old_gen         (rrc_old_gen),
@@ -339,8 +350,9 @@ module sir_filter_engine (
       .want_gen        (want_gen),
       .want_wide       (want_wide),
       .commit          (commit_coef),
-      .ready           (coef_ready),
-      .swap            (coef_swap),
+      .engine_ready    (fe_ready),
+      .engine_valid    (out_valid_q),
+      .swap_sel        (coef_swap_sel),
       .shadow          (coef_shadow),
       .locked          (coef_locked),
       .pending         (coef_pending)
@@ -388,6 +400,6 @@ module sir_filter_engine (
   assign fe_last  = out_last_q;
 
   wire unused_info = ^{rrc_info[SIR_FE_INFO_WIDE], rrc_info[SIR_FE_INFO_CLS_LSB+:2], ctx_locked[0],
-                      ctx_pending[0], ctx_ready[2:1], coef_ready};
+                      ctx_pending[0], ctx_ready[2:1]};
 
 endmodule
