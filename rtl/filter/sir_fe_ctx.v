@@ -16,7 +16,11 @@ module sir_fe_ctx #(
     want_gen,
     commit,
     ready,
-    swap,
+    engine_ready,
+    engine_valid,
+    in_valid,
+    in_car,
+    in_gen,
     old_valid,
     old_car,
     old_gen,
@@ -52,7 +56,11 @@ module sir_fe_ctx #(
   input wire [SIR_GEN_W-1:0] want_gen;
   input wire commit;
   output wire ready;
-  input wire swap;
+  input wire engine_ready;
+  input wire engine_valid;
+  input wire in_valid;
+  input wire [SIR_CAR_W-1:0] in_car;
+  input wire [SIR_GEN_W-1:0] in_gen;
   input wire old_valid;
   input wire [SIR_CAR_W-1:0] old_car;
   input wire [SIR_GEN_W-1:0] old_gen;
@@ -81,6 +89,11 @@ module sir_fe_ctx #(
   // ==========================================================================
   // Conditions
   // ==========================================================================
+  // A sample of another owner enters the filter's delay line as the engine
+  // steps. The store compares it here, and the filter does the same.
+  wire swap = (engine_ready || !engine_valid) && in_valid &&
+      (!old_valid || (old_car != in_car) || (old_gen != in_gen));
+
   wire key_restart = rf_restart_valid && (rf_restart_car == key_car_q);
   wire want_restart = rf_restart_valid && (rf_restart_car == want_car);
   wire want_match = want_valid && (want_car == key_car_q) && (want_gen == key_gen_q);
