@@ -5,32 +5,26 @@
 module sir_fs_est_sva (
     clk,
     rst_n,
-    p1_valid,
+    sym_valid,
     vec_valid,
     st_rd_en,
     iss_valid_q,
     tail_gnt_q,
-    tail_busy,
-    hd_in_valid,
-    hfail_valid,
-    ld_valid
+    tail_busy
 );
 
   input wire clk;
   input wire rst_n;
-  input wire p1_valid;
+  input wire sym_valid;
   input wire vec_valid;
   input wire st_rd_en;
   input wire iss_valid_q;
   input wire tail_gnt_q;
   input wire tail_busy;
-  input wire hd_in_valid;
-  input wire hfail_valid;
-  input wire ld_valid;
 
-  // the CORDIC has one source per clock
+  // the CORDIC has one source per clock, the vectoring inputs one clock late
   a_cordic_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(p1_valid && vec_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(sym_valid && $past(vec_valid)));
 
   // the store is read only for an issued symbol
   a_read_issued :
@@ -44,25 +38,47 @@ module sir_fs_est_sva (
   a_tail_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) tail_gnt_q |=> !tail_gnt_q);
 
-  // one header outcome per clock, and the load values follow the header
-  a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hd_in_valid && hfail_valid));
-
-  a_load_after_header :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_valid |-> $past(hd_in_valid));
-
 endmodule
 
 bind sir_fs_lane sir_fs_est_sva u_sir_fs_est_sva (
     .clk        (clk),
     .rst_n      (rst_n),
-    .p1_valid   (p1_valid),
+    .sym_valid  (sym_valid),
     .vec_valid  (vec_valid),
     .st_rd_en   (st_rd_en),
     .iss_valid_q(iss_valid_q),
     .tail_gnt_q (tail_gnt_q),
-    .tail_busy  (tail_busy),
-    .hd_in_valid(hd_in_valid),
-    .hfail_valid(hfail_valid),
-    .ld_valid   (ld_valid)
+    .tail_busy  (tail_busy)
+);
+
+module sir_fs_commit_sva (
+    clk,
+    rst_n,
+    hd_ok,
+    hfail_ok,
+    ld_ok
+);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] hd_ok;
+  input wire [1:0] hfail_ok;
+  input wire [1:0] ld_ok;
+
+  // one header outcome per lane and clock, and the load values follow the
+  // header of their lane
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) (hd_ok & hfail_ok) == 2'b00);
+
+  a_load_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n) (ld_ok & ~$past(hd_ok, 2)) == 2'b00);
+
+endmodule
+
+bind sir_fs_est sir_fs_commit_sva u_sir_fs_commit_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .hd_ok   (hd_ok),
+    .hfail_ok(hfail_ok),
+    .ld_ok   (ld_ok)
 );

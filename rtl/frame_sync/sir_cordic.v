@@ -51,59 +51,53 @@ module sir_cordic #(
     endcase
   endfunction
 
-  reg               valid_q                                                         [0:ITER];
-  reg               vector_q                                                        [0:ITER];
-  reg  [DATA_W-1:0] x_q                                                             [0:ITER];
-  reg  [DATA_W-1:0] y_q                                                             [0:ITER];
-  reg  [ ANG_W-1:0] z_q                                                             [0:ITER];
-  reg  [ TAG_W-1:0] tag_q                                                           [0:ITER];
+  reg               valid_q [1:ITER];
+  reg               vector_q[1:ITER];
+  reg  [DATA_W-1:0] x_q     [1:ITER];
+  reg  [DATA_W-1:0] y_q     [1:ITER];
+  reg  [ ANG_W-1:0] z_q     [1:ITER];
+  reg  [ TAG_W-1:0] tag_q   [1:ITER];
 
   // --------------------------------------------------------------------------
   // Quadrant pre-rotation
   // --------------------------------------------------------------------------
+  // The pre-rotation shares the clock of the first micro-rotation.
   wire              in_x_neg = in_x[DATA_W-1];
   wire              in_y_neg = in_y[DATA_W-1];
   wire              in_z_high = !in_angle[ANG_W-1] && (in_angle > QUARTER);
   wire              in_z_low = in_angle[ANG_W-1] && (in_angle < (~QUARTER + 18'd1));
+  reg  [DATA_W-1:0] pre_x;
+  reg  [DATA_W-1:0] pre_y;
+  reg  [ ANG_W-1:0] pre_z;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q[0] <= 1'b0;
-    end else begin
-      valid_q[0] <= in_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    vector_q[0] <= in_vector;
-    tag_q[0]    <= in_tag;
+  always @(*) begin
     if (in_vector) begin
       if (in_x_neg && !in_y_neg) begin
-        x_q[0] <= in_y;
-        y_q[0] <= -in_x;
-        z_q[0] <= QUARTER;
+        pre_x = in_y;
+        pre_y = -in_x;
+        pre_z = QUARTER;
       end else if (in_x_neg) begin
-        x_q[0] <= -in_y;
-        y_q[0] <= in_x;
-        z_q[0] <= ~QUARTER + 18'd1;
+        pre_x = -in_y;
+        pre_y = in_x;
+        pre_z = ~QUARTER + 18'd1;
       end else begin
-        x_q[0] <= in_x;
-        y_q[0] <= in_y;
-        z_q[0] <= {ANG_W{1'b0}};
+        pre_x = in_x;
+        pre_y = in_y;
+        pre_z = {ANG_W{1'b0}};
       end
     end else begin
       if (in_z_high) begin
-        x_q[0] <= -in_y;
-        y_q[0] <= in_x;
-        z_q[0] <= in_angle - QUARTER;
+        pre_x = -in_y;
+        pre_y = in_x;
+        pre_z = in_angle - QUARTER;
       end else if (in_z_low) begin
-        x_q[0] <= in_y;
-        y_q[0] <= -in_x;
-        z_q[0] <= in_angle + QUARTER;
+        pre_x = in_y;
+        pre_y = -in_x;
+        pre_z = in_angle + QUARTER;
       end else begin
-        x_q[0] <= in_x;
-        y_q[0] <= in_y;
-        z_q[0] <= in_angle;
+        pre_x = in_x;
+        pre_y = in_y;
+        pre_z = in_angle;
       end
     end
   end
@@ -114,29 +108,52 @@ module sir_cordic #(
   genvar s;
   generate
     for (s = 0; s < ITER; s = s + 1) begin : g_stage
-      wire              up = vector_q[s] ? y_q[s][DATA_W-1] : !z_q[s][ANG_W-1];
-      wire [DATA_W-1:0] x_shift = $signed(x_q[s]) >>> s;
-      wire [DATA_W-1:0] y_shift = $signed(y_q[s]) >>> s;
+      wire              valid;
+      wire              vector;
+      wire [DATA_W-1:0] x;
+      wire [DATA_W-1:0] y;
+      wire [ ANG_W-1:0] z;
+      wire [ TAG_W-1:0] tag;
+
+      if (s == 0) begin : g_first
+        assign valid  = in_valid;
+        assign vector = in_vector;
+        assign x      = pre_x;
+        assign y      = pre_y;
+        assign z      = pre_z;
+        assign tag    = in_tag;
+      end else begin : g_next
+        assign valid  = valid_q[s];
+        assign vector = vector_q[s];
+        assign x      = x_q[s];
+        assign y      = y_q[s];
+        assign z      = z_q[s];
+        assign tag    = tag_q[s];
+      end
+
+      wire              up = vector ? y[DATA_W-1] : !z[ANG_W-1];
+      wire [DATA_W-1:0] x_shift = $signed(x) >>> s;
+      wire [DATA_W-1:0] y_shift = $signed(y) >>> s;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_q[s+1] <= 1'b0;
         end else begin
-          valid_q[s+1] <= valid_q[s];
+          valid_q[s+1] <= valid;
         end
       end
 
       always @(posedge clk) begin
-        vector_q[s+1] <= vector_q[s];
-        tag_q[s+1]    <= tag_q[s];
+        vector_q[s+1] <= vector;
+        tag_q[s+1]    <= tag;
         if (up) begin
-          x_q[s+1] <= x_q[s] - y_shift;
-          y_q[s+1] <= y_q[s] + x_shift;
-          z_q[s+1] <= z_q[s] - atan_step(s);
+          x_q[s+1] <= x - y_shift;
+          y_q[s+1] <= y + x_shift;
+          z_q[s+1] <= z - atan_step(s);
         end else begin
-          x_q[s+1] <= x_q[s] + y_shift;
-          y_q[s+1] <= y_q[s] - x_shift;
-          z_q[s+1] <= z_q[s] + atan_step(s);
+          x_q[s+1] <= x + y_shift;
+          y_q[s+1] <= y - x_shift;
+          z_q[s+1] <= z + atan_step(s);
         end
       end
     end

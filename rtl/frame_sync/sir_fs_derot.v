@@ -10,7 +10,6 @@ module sir_fs_derot #(
     rst_n,
     iss_valid_q,
     iss_slot_q,
-    slot_base,
     slot_n,
     slot_ramp,
     slot_pass,
@@ -20,12 +19,9 @@ module sir_fs_derot #(
     vec_sel,
     vec_x,
     vec_y,
-    st_rd_en,
-    st_rd_addr,
     st_rd_data,
-    p1_valid,
-    p1_slot,
-    p1_sat,
+    sym_valid,
+    sym_slot,
     cd_out_valid,
     cd_out_x,
     cd_out_y,
@@ -37,7 +33,6 @@ module sir_fs_derot #(
 
   localparam integer SLOT_W = 7;
   localparam integer ST_W = 2 * SIR_SMP_W + 1;
-  localparam integer ST_ADDR_W = CW + SLOT_W;
 
   // ==========================================================================
   // Constants
@@ -55,7 +50,6 @@ module sir_fs_derot #(
   input wire rst_n;
   input wire iss_valid_q;
   input wire [CW-1:0] iss_slot_q;
-  input wire [NC*SLOT_W-1:0] slot_base;
   input wire [NC*7-1:0] slot_n;
   input wire [NC*PH_W-1:0] slot_ramp;
   input wire [NC*2-1:0] slot_pass;
@@ -65,12 +59,9 @@ module sir_fs_derot #(
   input wire vec_sel;
   input wire [CD_W-1:0] vec_x;
   input wire [CD_W-1:0] vec_y;
-  output wire st_rd_en;
-  output wire [ST_ADDR_W-1:0] st_rd_addr;
   input wire [ST_W-1:0] st_rd_data;
-  output reg p1_valid;
-  output reg [CW-1:0] p1_slot;
-  output wire p1_sat;
+  output reg sym_valid;
+  output reg [CW-1:0] sym_slot;
   output wire cd_out_valid;
   output wire [CD_W-1:0] cd_out_x;
   output wire [CD_W-1:0] cd_out_y;
@@ -83,39 +74,24 @@ module sir_fs_derot #(
   wire [          6:0] iss_n = slot_n[iss_slot_q*7+:7];
   wire [     PH_W-1:0] ramp_cur = slot_ramp[iss_slot_q*PH_W+:PH_W];
 
-  // store address of each slot, one clock ahead
-  //
-  // Base plus index is summed from the previous clock's slot registers, plus
-  // one for the slot issued then, so the address leaves through a mux only.
-  // A slot issues only while running, where its base holds and its index
-  // steps by one per issue, so the sum can be stale only in a clock where
-  // that slot cannot issue.
-  reg  [NC*SLOT_W-1:0] addr_next_q;
-
-  genvar slot;
-
-  generate
-    for (slot = 0; slot < NC; slot = slot + 1) begin : g_addr
-      localparam [CW-1:0] SLOT_ID = slot;
-
-      always @(posedge clk) begin
-        addr_next_q[slot*SLOT_W+:SLOT_W] <= slot_base[slot*SLOT_W+:SLOT_W] + slot_n[slot*7+:7]
-                                          + {{(SLOT_W - 1) {1'b0}}, iss_valid_q && (iss_slot_q == SLOT_ID)};
-      end
-    end
-  endgenerate
-
-  assign st_rd_en   = iss_valid_q;
-  assign st_rd_addr = {iss_slot_q, addr_next_q[iss_slot_q*SLOT_W+:SLOT_W]};
-
-  reg [      6:0] p1_n;
-  reg [ANG_W-1:0] p1_angle;
+  // The store word of an issue arrives two clocks later, from the output
+  // register behind the store banks. The symbol's slot values are looked up
+  // in the clock after the issue and carried along with it.
+  reg              p1_valid;
+  reg  [     CW-1:0] p1_slot;
+  reg  [        6:0] p1_n;
+  reg  [  ANG_W-1:0] p1_angle;
+  reg  [        6:0] sym_n;
+  reg  [  ANG_W-1:0] sym_angle;
+  reg                sym_neg;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid <= 1'b0;
+      p1_valid  <= 1'b0;
+      sym_valid <= 1'b0;
     end else begin
-      p1_valid <= iss_valid_q;
+      p1_valid  <= iss_valid_q;
+      sym_valid <= p1_valid;
     end
   end
 
@@ -128,9 +104,6 @@ module sir_fs_derot #(
     p1_angle <= ramp_neg[PH_W-1:PH_W-ANG_W] + {{(ANG_W - 1) {1'b0}}, ramp_neg[PH_W-ANG_W-1]};
   end
 
-  wire [SIR_SMP_W-1:0] p1_i = st_rd_data[2*SIR_SMP_W-1:SIR_SMP_W];
-  wire [SIR_SMP_W-1:0] p1_q = st_rd_data[SIR_SMP_W-1:0];
-  assign p1_sat = st_rd_data[ST_W-1];
   wire [1:0] p1_pass = slot_pass[p1_slot*2+:2];
   wire [5:0] p1_h = p1_n[5:0] - 6'd32;
   wire p1_sof = (p1_n < 7'd32);
@@ -140,22 +113,56 @@ module sir_fs_derot #(
   // the folded pass slices the header and leaves its signs to the slicer
   wire p1_neg = (p1_pass != PASS_SLICE) && !((p1_pass == PASS_FOLD) && !p1_sof) && p1_bit;
 
+  always @(posedge clk) begin
+    sym_n     <= p1_n;
+    sym_slot  <= p1_slot;
+    sym_angle <= p1_angle;
+    sym_neg   <= p1_neg;
+  end
+
+  wire [SIR_SMP_W-1:0] sym_i = st_rd_data[2*SIR_SMP_W-1:SIR_SMP_W];
+  wire [SIR_SMP_W-1:0] sym_q = st_rd_data[SIR_SMP_W-1:0];
+
   // multiply by (-j)^(n mod 2) and by the known symbol sign
-  reg [SIR_SMP_W:0] p1_x;
-  reg [SIR_SMP_W:0] p1_y;
+  reg [SIR_SMP_W:0] sym_x;
+  reg [SIR_SMP_W:0] sym_y;
 
   always @(*) begin
-    if (p1_n[0]) begin
-      p1_x = {p1_q[SIR_SMP_W-1], p1_q};
-      p1_y = -{p1_i[SIR_SMP_W-1], p1_i};
+    if (sym_n[0]) begin
+      sym_x = {sym_q[SIR_SMP_W-1], sym_q};
+      sym_y = -{sym_i[SIR_SMP_W-1], sym_i};
     end else begin
-      p1_x = {p1_i[SIR_SMP_W-1], p1_i};
-      p1_y = {p1_q[SIR_SMP_W-1], p1_q};
+      sym_x = {sym_i[SIR_SMP_W-1], sym_i};
+      sym_y = {sym_q[SIR_SMP_W-1], sym_q};
     end
-    if (p1_neg) begin
-      p1_x = -p1_x;
-      p1_y = -p1_y;
+    if (sym_neg) begin
+      sym_x = -sym_x;
+      sym_y = -sym_y;
     end
+  end
+
+  wire unused_sat = &{1'b0, st_rd_data[ST_W-1]};
+
+  // vectoring inputs, one clock behind the lane like the symbols
+  reg              vec_valid_q;
+  reg              vec_sel_q;
+  reg [    CW-1:0] vec_slot_q;
+  reg [  CD_W-1:0] vec_x_q;
+  reg [  CD_W-1:0] vec_y_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_valid_q <= 1'b0;
+    end else begin
+      vec_valid_q <= vec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    vec_sel_q  <= vec_sel;
+    vec_slot_q <= vec_slot;
+    vec_x_q    <= vec_x;
+    vec_y_q    <= vec_y;
   end
 
   // ==========================================================================
@@ -172,18 +179,18 @@ module sir_fs_derot #(
   always @(*) begin
     cd_in_valid  = 1'b0;
     cd_in_vector = 1'b0;
-    cd_in_x      = {{(CD_W - SIR_SMP_W - 5) {p1_x[SIR_SMP_W]}}, p1_x, 4'd0};
-    cd_in_y      = {{(CD_W - SIR_SMP_W - 5) {p1_y[SIR_SMP_W]}}, p1_y, 4'd0};
-    cd_in_angle  = p1_angle;
-    cd_in_tag    = {1'b0, p1_slot, p1_n};
-    if (p1_valid) begin
+    cd_in_x      = {{(CD_W - SIR_SMP_W - 5) {sym_x[SIR_SMP_W]}}, sym_x, 4'd0};
+    cd_in_y      = {{(CD_W - SIR_SMP_W - 5) {sym_y[SIR_SMP_W]}}, sym_y, 4'd0};
+    cd_in_angle  = sym_angle;
+    cd_in_tag    = {1'b0, sym_slot, sym_n};
+    if (sym_valid) begin
       cd_in_valid = 1'b1;
-    end else if (vec_valid) begin
+    end else if (vec_valid_q) begin
       cd_in_valid  = 1'b1;
       cd_in_vector = 1'b1;
-      cd_in_x      = vec_x;
-      cd_in_y      = vec_y;
-      cd_in_tag    = {1'b1, vec_slot, 6'd0, vec_sel};
+      cd_in_x      = vec_x_q;
+      cd_in_y      = vec_y_q;
+      cd_in_tag    = {1'b1, vec_slot_q, 6'd0, vec_sel_q};
     end
   end
 

@@ -79,24 +79,24 @@ module sir_fs_est (
   input wire st_wr_en;
   input wire [ST_ADDR_W-1:0] st_wr_addr;
   input wire [ST_W-1:0] st_wr_data;
-  output wire hd_in_valid;
-  output wire [SIR_CAR_W-1:0] hd_in_car;
-  output wire [SIR_GEN_W-1:0] hd_in_gen;
-  output wire [SIR_HDR_LEN-1:0] hd_in_bits;
-  output wire hfail_valid;
-  output wire [SIR_CAR_W-1:0] hfail_car;
-  output wire nv_done_valid;
-  output wire [SIR_CAR_W-1:0] nv_done_car;
+  output reg hd_in_valid;
+  output reg [SIR_CAR_W-1:0] hd_in_car;
+  output reg [SIR_GEN_W-1:0] hd_in_gen;
+  output reg [SIR_HDR_LEN-1:0] hd_in_bits;
+  output reg hfail_valid;
+  output reg [SIR_CAR_W-1:0] hfail_car;
+  output reg nv_done_valid;
+  output reg [SIR_CAR_W-1:0] nv_done_car;
   output wire ret_valid;
   output wire [SIR_CAR_W-1:0] ret_car;
   output wire [SIR_GEN_W-1:0] ret_gen;
   output wire [SIR_NCO_W-1:0] ret_delta;
-  output wire nv_valid;
-  output wire [SIR_CAR_W-1:0] nv_car;
-  output wire [SIR_GEN_W-1:0] nv_gen;
-  output wire [SIR_NV_W-1:0] nv_value;
-  output wire skip_valid;
-  output wire [SIR_CAR_W-1:0] skip_car;
+  output reg nv_valid;
+  output reg [SIR_CAR_W-1:0] nv_car;
+  output reg [SIR_GEN_W-1:0] nv_gen;
+  output reg [SIR_NV_W-1:0] nv_value;
+  output reg skip_valid;
+  output reg [SIR_CAR_W-1:0] skip_car;
   output wire [NC*SIR_PHASE_W-1:0] load_phase;
   output wire [NC*SIR_FREQ_W-1:0] load_freq;
 
@@ -108,19 +108,47 @@ module sir_fs_est (
   localparam integer ACC_W = 44;
   localparam integer HOR_W = 18;  // deadline horizon in clocks
   localparam integer PER_W = 18;  // 128 symbol periods in clocks
+  localparam integer FIN_W = 6;
   // periods from a detection to the end of a header wait
   localparam integer HOR_SYMS = SIR_HDR_LEN + SIR_EQ_LOOKAHEAD + SIR_SQ_HOLD_MAX;
+
+  // commit kinds
+  localparam integer FIN_HDR = 0;
+  localparam integer FIN_NV = 1;
+  localparam integer FIN_HFAIL = 2;
+  localparam integer FIN_SKIP = 3;
+  localparam integer FIN_NV_END = 5;
+
+  function automatic [SIR_HDR_LEN-1:0] code_reversed(input [SIR_HDR_LEN-1:0] code);
+    integer i;
+    begin
+      for (i = 0; i < SIR_HDR_LEN; i = i + 1) begin
+        code_reversed[i] = code[SIR_HDR_LEN-1-i];
+      end
+    end
+  endfunction
+
+  function automatic gen_match(input [SIR_CAR_W-1:0] car, input [SIR_GEN_W-1:0] gen);
+    gen_match = (rf_gen[car*SIR_GEN_W+:SIR_GEN_W] == gen) &&
+        !(rf_restart_valid && (rf_restart_car == car));
+  endfunction
 
   // ==========================================================================
   // Symbol store, banked by the lowest carrier bit
   // ==========================================================================
   // Even carriers are written to bank 0 and odd ones to bank 1, so each lane
-  // reads its own bank once per clock.
+  // reads its own bank once per clock. The read word is registered once more
+  // behind the bank mux, and the lane takes it two clocks after the issue.
   wire [SIR_CAR_W-1:0] wr_car = st_wr_addr[ST_ADDR_W-1:SLOT_W];
   wire [BANK_W-1:0] wr_bank_addr = {wr_car[SIR_CAR_W-1:1], st_wr_addr[SLOT_W-1:0]};
   wire [NL-1:0] rd_en;
   wire [NL*BANK_W-1:0] rd_addr;
   wire [NL*ST_W-1:0] rd_data;
+  reg [NL*ST_W-1:0] rd_data_q;
+
+  always @(posedge clk) begin
+    rd_data_q <= rd_data;
+  end
 
   genvar b;
   generate
@@ -193,28 +221,25 @@ module sir_fs_est (
     end
   end
 
-  wire [NL-1:0] l_hd_valid;
-  wire [NL*SIR_CAR_W-1:0] l_hd_car;
-  wire [NL*SIR_GEN_W-1:0] l_hd_gen;
-  wire [NL*SIR_HDR_LEN-1:0] l_hd_bits;
-  wire [NL-1:0] l_hfail_valid;
-  wire [NL*SIR_CAR_W-1:0] l_hfail_car;
-  wire [NL-1:0] l_nv_valid;
-  wire [NL-1:0] l_nv_done;
-  wire [NL*SIR_CAR_W-1:0] l_nv_done_car;
-  wire [NL*SIR_CAR_W-1:0] l_nv_car;
-  wire [NL*SIR_GEN_W-1:0] l_nv_gen;
-  wire [NL*SIR_NV_W-1:0] l_nv_value;
-  wire [NL-1:0] l_skip_valid;
-  wire [NL*SIR_CAR_W-1:0] l_skip_car;
   wire [NL-1:0] l_cm_valid;
   wire [NL*SIR_CAR_W-1:0] l_cm_car;
   wire [NL*SIR_FREQ_W-1:0] l_cm_freq;
   wire [NL*ACC_W-1:0] l_cm_acc_re;
-  wire [NL-1:0] l_park_valid;
-  wire [NL*SIR_CAR_W-1:0] l_park_car;
-  wire [NL-1:0] l_ld_valid;
-  wire [NL*SIR_CAR_W-1:0] l_ld_car;
+  wire [NL-1:0] l_c1_live;
+  wire [NL*FIN_W-1:0] l_c1_kind;
+  wire [NL*SIR_GEN_W-1:0] l_c1_gen;
+  wire [NL*SIR_HDR_LEN-1:0] l_c1_hbits;
+  wire [NL-1:0] l_c2_valid;
+  wire [NL-1:0] l_c2_live;
+  wire [NL*FIN_W-1:0] l_c2_kind;
+  wire [NL*SIR_CAR_W-1:0] l_c2_car;
+  wire [NL*SIR_GEN_W-1:0] l_c2_gen;
+  wire [NL-1:0] l_c3_valid;
+  wire [NL-1:0] l_c3_live;
+  wire [NL*FIN_W-1:0] l_c3_kind;
+  wire [NL-1:0] l_c3_search;
+  wire [NL*SIR_CAR_W-1:0] l_c3_car;
+  wire [NL*SIR_GEN_W-1:0] l_c3_gen;
   wire [NL*SIR_PHASE_W-1:0] l_ld_phase;
   wire [NL*SIR_FREQ_W-1:0] l_ld_freq;
   wire [42:0] nv_prod_q;
@@ -248,31 +273,27 @@ module sir_fs_est (
           .sym_count       (sym_count),
           .st_rd_en        (rd_en[l]),
           .st_rd_addr      (rd_addr[l*BANK_W+:BANK_W]),
-          .st_rd_data      (rd_data[l*ST_W+:ST_W]),
-          .hd_in_valid     (l_hd_valid[l]),
-          .hd_in_car       (l_hd_car[l*SIR_CAR_W+:SIR_CAR_W]),
-          .hd_in_gen       (l_hd_gen[l*SIR_GEN_W+:SIR_GEN_W]),
-          .hd_in_bits      (l_hd_bits[l*SIR_HDR_LEN+:SIR_HDR_LEN]),
-          .hfail_valid     (l_hfail_valid[l]),
-          .hfail_car       (l_hfail_car[l*SIR_CAR_W+:SIR_CAR_W]),
-          .nv_valid        (l_nv_valid[l]),
-          .nv_done_valid   (l_nv_done[l]),
-          .nv_done_car     (l_nv_done_car[l*SIR_CAR_W+:SIR_CAR_W]),
-          .nv_car          (l_nv_car[l*SIR_CAR_W+:SIR_CAR_W]),
-          .nv_gen          (l_nv_gen[l*SIR_GEN_W+:SIR_GEN_W]),
-          .nv_value        (l_nv_value[l*SIR_NV_W+:SIR_NV_W]),
-          .skip_valid      (l_skip_valid[l]),
-          .skip_car        (l_skip_car[l*SIR_CAR_W+:SIR_CAR_W]),
+          .st_rd_data      (rd_data_q[l*ST_W+:ST_W]),
           .fin_turn        (turn_q == l[0]),
-          .nv_prod_q       (nv_prod_q),
           .cm_valid        (l_cm_valid[l]),
           .cm_car          (l_cm_car[l*SIR_CAR_W+:SIR_CAR_W]),
           .cm_freq         (l_cm_freq[l*SIR_FREQ_W+:SIR_FREQ_W]),
           .cm_acc_re       (l_cm_acc_re[l*ACC_W+:ACC_W]),
-          .park_valid      (l_park_valid[l]),
-          .park_car        (l_park_car[l*SIR_CAR_W+:SIR_CAR_W]),
-          .ld_valid        (l_ld_valid[l]),
-          .ld_car          (l_ld_car[l*SIR_CAR_W+:SIR_CAR_W]),
+          .c1_live         (l_c1_live[l]),
+          .c1_kind         (l_c1_kind[l*FIN_W+:FIN_W]),
+          .c1_gen          (l_c1_gen[l*SIR_GEN_W+:SIR_GEN_W]),
+          .c1_hbits        (l_c1_hbits[l*SIR_HDR_LEN+:SIR_HDR_LEN]),
+          .c2_valid        (l_c2_valid[l]),
+          .c2_live         (l_c2_live[l]),
+          .c2_kind         (l_c2_kind[l*FIN_W+:FIN_W]),
+          .c2_car          (l_c2_car[l*SIR_CAR_W+:SIR_CAR_W]),
+          .c2_gen          (l_c2_gen[l*SIR_GEN_W+:SIR_GEN_W]),
+          .c3_valid        (l_c3_valid[l]),
+          .c3_live         (l_c3_live[l]),
+          .c3_kind         (l_c3_kind[l*FIN_W+:FIN_W]),
+          .c3_search       (l_c3_search[l]),
+          .c3_car          (l_c3_car[l*SIR_CAR_W+:SIR_CAR_W]),
+          .c3_gen          (l_c3_gen[l*SIR_GEN_W+:SIR_GEN_W]),
           .ld_phase        (l_ld_phase[l*SIR_PHASE_W+:SIR_PHASE_W]),
           .ld_freq         (l_ld_freq[l*SIR_FREQ_W+:SIR_FREQ_W])
       );
@@ -280,39 +301,95 @@ module sir_fs_est (
   endgenerate
 
   // ==========================================================================
-  // Result merge
+  // Commit checks and result merge
   // ==========================================================================
-  wire hd_sel = l_hd_valid[1];
-  wire hfail_sel = l_hfail_valid[1];
-  wire nv_sel = l_nv_valid[1];
-  wire skip_sel = l_skip_valid[1];
-  wire nv_done_sel = l_nv_done[1];
-  wire cm_sel = l_cm_valid[1];
-  wire unused_cm = &{1'b0, l_cm_valid[0]};
-  wire park_sel = l_park_valid[1];
-  wire ld_sel = l_ld_valid[1];
+  // A lane's commit stands if its carrier was neither restarted nor moved to
+  // a new generation since the job started, checked again in every stage.
+  wire [NL-1:0] c1_ok;
+  wire [NL-1:0] c2_ok;
+  wire [NL-1:0] c3_ok;
+  wire [NL-1:0] hd_ok;
+  wire [NL-1:0] hfail_ok;
+  wire [NL-1:0] skip_ok;
+  wire [NL-1:0] nv_ok;
+  wire [NL-1:0] nv_done_ok;
+  wire [NL-1:0] ld_ok;
+  wire [NL-1:0] park_ok;
 
-  assign hd_in_valid   = |l_hd_valid;
-  assign hd_in_car     = l_hd_car[hd_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign hd_in_gen     = l_hd_gen[hd_sel*SIR_GEN_W+:SIR_GEN_W];
-  assign hd_in_bits    = l_hd_bits[hd_sel*SIR_HDR_LEN+:SIR_HDR_LEN];
-  assign hfail_valid   = |l_hfail_valid;
-  assign hfail_car     = l_hfail_car[hfail_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign nv_valid      = |l_nv_valid;
-  assign nv_car        = l_nv_car[nv_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign nv_gen        = l_nv_gen[nv_sel*SIR_GEN_W+:SIR_GEN_W];
-  assign nv_value      = l_nv_value[nv_sel*SIR_NV_W+:SIR_NV_W];
-  assign skip_valid    = |l_skip_valid;
-  assign nv_done_valid = |l_nv_done;
-  assign nv_done_car   = l_nv_done_car[nv_done_sel*SIR_CAR_W+:SIR_CAR_W];
-  assign skip_car      = l_skip_car[skip_sel*SIR_CAR_W+:SIR_CAR_W];
+  genvar m;
+  generate
+    for (m = 0; m < NL; m = m + 1) begin : g_check
+      assign c1_ok[m] = l_cm_valid[m] && l_c1_live[m] &&
+          gen_match(l_cm_car[m*SIR_CAR_W+:SIR_CAR_W], l_c1_gen[m*SIR_GEN_W+:SIR_GEN_W]);
+      assign c2_ok[m] = l_c2_valid[m] && l_c2_live[m] &&
+          gen_match(l_c2_car[m*SIR_CAR_W+:SIR_CAR_W], l_c2_gen[m*SIR_GEN_W+:SIR_GEN_W]);
+      assign c3_ok[m] = l_c3_valid[m] && l_c3_live[m] &&
+          gen_match(l_c3_car[m*SIR_CAR_W+:SIR_CAR_W], l_c3_gen[m*SIR_GEN_W+:SIR_GEN_W]);
+      assign hd_ok[m] = c1_ok[m] && l_c1_kind[m*FIN_W+FIN_HDR];
+      assign hfail_ok[m] = c1_ok[m] && l_c1_kind[m*FIN_W+FIN_HFAIL];
+      assign skip_ok[m] = c1_ok[m] && l_c1_kind[m*FIN_W+FIN_SKIP];
+      assign nv_ok[m] = c2_ok[m] && l_c2_kind[m*FIN_W+FIN_NV];
+      assign nv_done_ok[m] = c2_ok[m] && l_c2_kind[m*FIN_W+FIN_NV_END];
+      assign ld_ok[m] = c3_ok[m] && l_c3_kind[m*FIN_W+FIN_HDR];
+      assign park_ok[m] = ld_ok[m] && l_c3_search[m];
+    end
+  endgenerate
+
+  // Commits alternate between the lanes, so lane 1 is taken when it has a
+  // result and lane 0 otherwise.
+  wire hd_sel = hd_ok[1];
+  wire hfail_sel = hfail_ok[1];
+  wire skip_sel = skip_ok[1];
+  wire nv_sel = nv_ok[1];
+  wire nv_done_sel = nv_done_ok[1];
+  wire cm_sel = l_cm_valid[1];
+  wire park_sel = park_ok[1];
+  wire ld_sel = ld_ok[1];
+  wire unused_cm = &{1'b0, l_cm_valid[0]};
+
+  // header, failure and skip pulses one clock after the grant, noise two later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_in_valid   <= 1'b0;
+      hd_in_car     <= {SIR_CAR_W{1'b0}};
+      hd_in_gen     <= {SIR_GEN_W{1'b0}};
+      hd_in_bits    <= {SIR_HDR_LEN{1'b0}};
+      hfail_valid   <= 1'b0;
+      hfail_car     <= {SIR_CAR_W{1'b0}};
+      skip_valid    <= 1'b0;
+      skip_car      <= {SIR_CAR_W{1'b0}};
+      nv_valid      <= 1'b0;
+      nv_done_valid <= 1'b0;
+      nv_done_car   <= {SIR_CAR_W{1'b0}};
+      nv_car        <= {SIR_CAR_W{1'b0}};
+      nv_gen        <= {SIR_GEN_W{1'b0}};
+      nv_value      <= {SIR_NV_W{1'b0}};
+    end else begin
+      hd_in_valid   <= |hd_ok;
+      hd_in_car     <= l_cm_car[hd_sel*SIR_CAR_W+:SIR_CAR_W];
+      hd_in_gen     <= l_c1_gen[hd_sel*SIR_GEN_W+:SIR_GEN_W];
+      hd_in_bits    <= code_reversed(l_c1_hbits[hd_sel*SIR_HDR_LEN+:SIR_HDR_LEN]);
+      hfail_valid   <= |hfail_ok;
+      hfail_car     <= l_cm_car[hfail_sel*SIR_CAR_W+:SIR_CAR_W];
+      skip_valid    <= |skip_ok;
+      skip_car      <= l_cm_car[skip_sel*SIR_CAR_W+:SIR_CAR_W];
+      nv_valid      <= |nv_ok;
+      nv_done_valid <= |nv_done_ok;
+      nv_done_car   <= l_c2_car[nv_done_sel*SIR_CAR_W+:SIR_CAR_W];
+      nv_car        <= l_c2_car[nv_sel*SIR_CAR_W+:SIR_CAR_W];
+      nv_gen        <= l_c2_gen[nv_sel*SIR_GEN_W+:SIR_GEN_W];
+      nv_value      <= (nv_prod_q[42:32] != 11'd0) ? {SIR_NV_W{1'b1}} : nv_prod_q[31:16];
+    end
+  end
+
+  wire unused_kind = &{1'b0, l_c1_kind, l_c2_kind, l_c3_kind, nv_prod_q[15:0]};
 
   // ==========================================================================
   // Load values
   // ==========================================================================
   reg [SIR_PHASE_W-1:0] load_phase_r[0:NC-1];
   reg [SIR_FREQ_W-1:0] load_freq_r[0:NC-1];
-  wire [SIR_CAR_W-1:0] ld_car = l_ld_car[ld_sel*SIR_CAR_W+:SIR_CAR_W];
+  wire [SIR_CAR_W-1:0] ld_car = l_c3_car[ld_sel*SIR_CAR_W+:SIR_CAR_W];
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
@@ -321,7 +398,7 @@ module sir_fs_est (
         load_phase_r[c] <= {SIR_PHASE_W{1'b0}};
         load_freq_r[c]  <= {SIR_FREQ_W{1'b0}};
       end
-    end else if (|l_ld_valid) begin
+    end else if (|ld_ok) begin
       load_phase_r[ld_car] <= l_ld_phase[ld_sel*SIR_PHASE_W+:SIR_PHASE_W];
       load_freq_r[ld_car]  <= l_ld_freq[ld_sel*SIR_FREQ_W+:SIR_FREQ_W];
     end
@@ -353,8 +430,8 @@ module sir_fs_est (
       .cm_car          (l_cm_car[cm_sel*SIR_CAR_W+:SIR_CAR_W]),
       .cm_freq         (l_cm_freq[cm_sel*SIR_FREQ_W+:SIR_FREQ_W]),
       .cm_acc_re       (l_cm_acc_re[cm_sel*ACC_W+:ACC_W]),
-      .park_valid      (|l_park_valid),
-      .park_car        (l_park_car[park_sel*SIR_CAR_W+:SIR_CAR_W]),
+      .park_valid      (|park_ok),
+      .park_car        (l_c3_car[park_sel*SIR_CAR_W+:SIR_CAR_W]),
       .nv_prod_q       (nv_prod_q),
       .ret_valid       (ret_valid),
       .ret_car         (ret_car),

@@ -32,20 +32,26 @@ module sir_fs_jobs #(
     fin_turn,
     ramp_ack,
     ramp_ack_slot,
-    ramp_value,
+    ramp_phase,
+    ramp_prod,
     upd_valid,
     upd_slot,
-    upd_freq,
-    upd_phase,
+    upd_freq_in,
+    upd_step,
+    upd_phase_in,
+    upd_mul,
+    upd_ang,
     upd_ref,
-    p1_sat_valid,
-    p1_slot,
+    sym_valid,
+    sym_slot,
+    sym_sat,
     slice_we,
     slice_slot,
     slice_index,
     slice_bit,
     iss_valid_q,
     iss_slot_q,
+    st_rd_addr,
     ramp_gnt_q,
     ramp_slot_q,
     tail_gnt_q,
@@ -54,7 +60,7 @@ module sir_fs_jobs #(
     fin_slot_q,
     slot_clear,
     slot_busy,
-    slot_live,
+    slot_kill,
     slot_kind,
     slot_gen,
     slot_job,
@@ -64,7 +70,6 @@ module sir_fs_jobs #(
     slot_first,
     slot_last,
     slot_bshift,
-    slot_base,
     slot_search,
     slot_freq,
     slot_phase,
@@ -90,6 +95,7 @@ module sir_fs_jobs #(
   localparam integer HOR_W = 18;  // deadline horizon in clocks
   localparam integer TIME_W = 20;  // deadline clock, compared modulo 2^20
   localparam integer LEFT_W = 10;
+  localparam integer ANG_W = 18;  // CORDIC angle, 2^-18 cycle
 
   // clocks from the start of a pass to the release of a fast carrier
   localparam [LEFT_W-1:0] LEFT_NV = 10'd66;
@@ -127,20 +133,26 @@ module sir_fs_jobs #(
   input wire fin_turn;
   input wire ramp_ack;
   input wire [CW-1:0] ramp_ack_slot;
-  input wire [PH_W-1:0] ramp_value;
+  input wire [PH_W-1:0] ramp_phase;
+  input wire [PH_W-1:0] ramp_prod;
   input wire upd_valid;
   input wire [CW-1:0] upd_slot;
-  input wire [SIR_FREQ_W-1:0] upd_freq;
-  input wire [PH_W-1:0] upd_phase;
+  input wire [SIR_FREQ_W-1:0] upd_freq_in;
+  input wire [SIR_FREQ_W-1:0] upd_step;
+  input wire [PH_W-1:0] upd_phase_in;
+  input wire [PH_W-1:0] upd_mul;
+  input wire [ANG_W-1:0] upd_ang;
   input wire [REF_W-1:0] upd_ref;
-  input wire p1_sat_valid;
-  input wire [CW-1:0] p1_slot;
+  input wire sym_valid;
+  input wire [CW-1:0] sym_slot;
+  input wire sym_sat;
   input wire slice_we;
   input wire [CW-1:0] slice_slot;
   input wire [5:0] slice_index;
   input wire slice_bit;
   output reg iss_valid_q;
   output reg [CW-1:0] iss_slot_q;
+  output reg [CW+SLOT_W-1:0] st_rd_addr;
   output reg ramp_gnt_q;
   output reg [CW-1:0] ramp_slot_q;
   output reg tail_gnt_q;
@@ -149,7 +161,7 @@ module sir_fs_jobs #(
   output reg [CW-1:0] fin_slot_q;
   output wire [NC-1:0] slot_clear;
   output wire [NC-1:0] slot_busy;
-  output wire [NC-1:0] slot_live;
+  output wire [NC-1:0] slot_kill;
   output wire [NC*FIN_W-1:0] slot_kind;
   output wire [NC*SIR_GEN_W-1:0] slot_gen;
   output wire [NC*2-1:0] slot_job;
@@ -159,7 +171,6 @@ module sir_fs_jobs #(
   output wire [NC*7-1:0] slot_first;
   output wire [NC*7-1:0] slot_last;
   output wire [NC*3-1:0] slot_bshift;
-  output wire [NC*SLOT_W-1:0] slot_base;
   output wire [NC-1:0] slot_search;
   output wire [NC*SIR_FREQ_W-1:0] slot_freq;
   output wire [NC*PH_W-1:0] slot_phase;
@@ -306,6 +317,26 @@ module sir_fs_jobs #(
   end
 
   // ==========================================================================
+  // Store read address
+  // ==========================================================================
+  // The address of the issued symbol is registered with the grant, from the
+  // slot's base and index plus one for the slot issued now, so the store sees
+  // it straight from a register.
+  wire [NC*SLOT_W-1:0] slot_base;
+  wire [NC*SLOT_W-1:0] addr_next;
+
+  always @(posedge clk) begin
+    st_rd_addr <= {iss_pick[CW-1:0], addr_next[iss_pick[CW-1:0]*SLOT_W+:SLOT_W]};
+  end
+
+  // ==========================================================================
+  // Pass start and update values
+  // ==========================================================================
+  wire [PH_W-1:0] ramp_value = ramp_phase + ramp_prod;
+  wire [SIR_FREQ_W-1:0] upd_freq = upd_freq_in + upd_step;
+  wire [PH_W-1:0] upd_phase = upd_phase_in + upd_mul + {upd_ang, 3'd0};
+
+  // ==========================================================================
   // Job slots
   // ==========================================================================
   genvar k;
@@ -338,7 +369,7 @@ module sir_fs_jobs #(
           .upd_freq   (upd_freq),
           .upd_phase  (upd_phase),
           .upd_ref    (upd_ref),
-          .p1_sat     (p1_sat_valid && (p1_slot == me)),
+          .p1_sat     (sym_valid && sym_sat && (sym_slot == me)),
           .slice_we   (slice_we && (slice_slot == me)),
           .slice_index(slice_index),
           .slice_bit  (slice_bit),
@@ -350,7 +381,7 @@ module sir_fs_jobs #(
           .fin_kind   (slot_kind[k*FIN_W+:FIN_W]),
           .clear      (slot_clear[k]),
           .busy       (slot_busy[k]),
-          .live       (slot_live[k]),
+          .kill_q     (slot_kill[k]),
           .gen_q      (slot_gen[k*SIR_GEN_W+:SIR_GEN_W]),
           .job_q      (slot_job[k*2+:2]),
           .step_q     (slot_step[k*2+:2]),
@@ -369,6 +400,8 @@ module sir_fs_jobs #(
       );
 
       assign slot_left[k*LEFT_W+:LEFT_W] = left(slot_pass[k*2+:2], slot_step[k*2+:2]);
+      assign addr_next[k*SLOT_W+:SLOT_W] = slot_base[k*SLOT_W+:SLOT_W] + slot_n[k*7+:7]
+          + {{(SLOT_W - 1) {1'b0}}, iss_valid_q && (iss_slot_q == me)};
     end
   endgenerate
 

@@ -29,30 +29,26 @@ module sir_fs_lane #(
     st_rd_en,
     st_rd_addr,
     st_rd_data,
-    hd_in_valid,
-    hd_in_car,
-    hd_in_gen,
-    hd_in_bits,
-    hfail_valid,
-    hfail_car,
-    nv_valid,
-    nv_done_valid,
-    nv_done_car,
-    nv_car,
-    nv_gen,
-    nv_value,
-    skip_valid,
-    skip_car,
     fin_turn,
-    nv_prod_q,
     cm_valid,
     cm_car,
     cm_freq,
     cm_acc_re,
-    park_valid,
-    park_car,
-    ld_valid,
-    ld_car,
+    c1_live,
+    c1_kind,
+    c1_gen,
+    c1_hbits,
+    c2_valid,
+    c2_live,
+    c2_kind,
+    c2_car,
+    c2_gen,
+    c3_valid,
+    c3_live,
+    c3_kind,
+    c3_search,
+    c3_car,
+    c3_gen,
     ld_phase,
     ld_freq
 );
@@ -90,30 +86,26 @@ module sir_fs_lane #(
   output wire st_rd_en;
   output wire [ST_ADDR_W-1:0] st_rd_addr;
   input wire [ST_W-1:0] st_rd_data;
-  output wire hd_in_valid;
-  output wire [SIR_CAR_W-1:0] hd_in_car;
-  output wire [SIR_GEN_W-1:0] hd_in_gen;
-  output wire [SIR_HDR_LEN-1:0] hd_in_bits;
-  output wire hfail_valid;
-  output wire [SIR_CAR_W-1:0] hfail_car;
-  output wire nv_valid;
-  output wire nv_done_valid;
-  output wire [SIR_CAR_W-1:0] nv_done_car;
-  output wire [SIR_CAR_W-1:0] nv_car;
-  output wire [SIR_GEN_W-1:0] nv_gen;
-  output wire [SIR_NV_W-1:0] nv_value;
-  output wire skip_valid;
-  output wire [SIR_CAR_W-1:0] skip_car;
   input wire fin_turn;
-  input wire [42:0] nv_prod_q;
   output wire cm_valid;
   output wire [SIR_CAR_W-1:0] cm_car;
   output wire [SIR_FREQ_W-1:0] cm_freq;
   output wire [43:0] cm_acc_re;
-  output wire park_valid;
-  output wire [SIR_CAR_W-1:0] park_car;
-  output wire ld_valid;
-  output wire [SIR_CAR_W-1:0] ld_car;
+  output wire c1_live;
+  output wire [5:0] c1_kind;
+  output wire [SIR_GEN_W-1:0] c1_gen;
+  output wire [SIR_HDR_LEN-1:0] c1_hbits;
+  output wire c2_valid;
+  output wire c2_live;
+  output wire [5:0] c2_kind;
+  output wire [SIR_CAR_W-1:0] c2_car;
+  output wire [SIR_GEN_W-1:0] c2_gen;
+  output wire c3_valid;
+  output wire c3_live;
+  output wire [5:0] c3_kind;
+  output wire c3_search;
+  output wire [SIR_CAR_W-1:0] c3_car;
+  output wire [SIR_GEN_W-1:0] c3_gen;
   output wire [SIR_PHASE_W-1:0] ld_phase;
   output wire [SIR_FREQ_W-1:0] ld_freq;
 
@@ -147,7 +139,7 @@ module sir_fs_lane #(
   // slot registers
   wire [NC-1:0] slot_clear;
   wire [NC-1:0] slot_busy;
-  wire [NC-1:0] slot_live;
+  wire [NC-1:0] slot_kill;
   wire [NC*FIN_W-1:0] slot_kind;
   wire [NC*SIR_GEN_W-1:0] slot_gen;
   wire [NC*2-1:0] slot_job;
@@ -157,7 +149,6 @@ module sir_fs_lane #(
   wire [NC*7-1:0] slot_first;
   wire [NC*7-1:0] slot_last;
   wire [NC*3-1:0] slot_bshift;
-  wire [NC*SLOT_W-1:0] slot_base;
   wire [NC-1:0] slot_search;
   wire [NC*SIR_FREQ_W-1:0] slot_freq;
   wire [NC*PH_W-1:0] slot_phase;
@@ -166,9 +157,8 @@ module sir_fs_lane #(
   wire [NC*SIR_HDR_LEN-1:0] slot_hbits;
 
   // symbol path
-  wire p1_valid;
-  wire [CW-1:0] p1_slot;
-  wire p1_sat;
+  wire sym_valid;
+  wire [CW-1:0] sym_slot;
   wire cd_out_valid;
   wire [CD_W-1:0] cd_out_x;
   wire [CD_W-1:0] cd_out_y;
@@ -188,7 +178,8 @@ module sir_fs_lane #(
   // pass ends
   wire ramp_ack;
   wire [CW-1:0] ramp_ack_slot;
-  wire [PH_W-1:0] ramp_value;
+  wire [PH_W-1:0] ramp_phase;
+  wire [PH_W-1:0] ramp_prod;
   wire [ACC_W-1:0] tail_re;
   wire [ACC_W-1:0] tail_im;
   wire [SUM_W-1:0] sum_re;
@@ -205,8 +196,11 @@ module sir_fs_lane #(
   wire [ANG_W-1:0] ang_sum;
   wire upd_valid;
   wire [CW-1:0] upd_slot;
-  wire [SIR_FREQ_W-1:0] upd_freq;
-  wire [PH_W-1:0] upd_phase;
+  wire [SIR_FREQ_W-1:0] upd_freq_in;
+  wire [SIR_FREQ_W-1:0] upd_step;
+  wire [PH_W-1:0] upd_phase_in;
+  wire [PH_W-1:0] upd_mul;
+  wire [ANG_W-1:0] upd_ang;
   wire [REF_W-1:0] upd_ref;
 
   // commit
@@ -245,20 +239,26 @@ module sir_fs_lane #(
       .fin_turn        (fin_turn),
       .ramp_ack        (ramp_ack),
       .ramp_ack_slot   (ramp_ack_slot),
-      .ramp_value      (ramp_value),
+      .ramp_phase      (ramp_phase),
+      .ramp_prod       (ramp_prod),
       .upd_valid       (upd_valid),
       .upd_slot        (upd_slot),
-      .upd_freq        (upd_freq),
-      .upd_phase       (upd_phase),
+      .upd_freq_in     (upd_freq_in),
+      .upd_step        (upd_step),
+      .upd_phase_in    (upd_phase_in),
+      .upd_mul         (upd_mul),
+      .upd_ang         (upd_ang),
       .upd_ref         (upd_ref),
-      .p1_sat_valid    (p1_valid && p1_sat),
-      .p1_slot         (p1_slot),
+      .sym_valid       (sym_valid),
+      .sym_slot        (sym_slot),
+      .sym_sat         (st_rd_data[ST_W-1]),
       .slice_we        (slice_we),
       .slice_slot      (slice_slot),
       .slice_index     (slice_index),
       .slice_bit       (slice_bit),
       .iss_valid_q     (iss_valid_q),
       .iss_slot_q      (iss_slot_q),
+      .st_rd_addr      (st_rd_addr),
       .ramp_gnt_q      (ramp_gnt_q),
       .ramp_slot_q     (ramp_slot_q),
       .tail_gnt_q      (tail_gnt_q),
@@ -267,7 +267,7 @@ module sir_fs_lane #(
       .fin_slot_q      (fin_slot_q),
       .slot_clear      (slot_clear),
       .slot_busy       (slot_busy),
-      .slot_live       (slot_live),
+      .slot_kill       (slot_kill),
       .slot_kind       (slot_kind),
       .slot_gen        (slot_gen),
       .slot_job        (slot_job),
@@ -277,7 +277,6 @@ module sir_fs_lane #(
       .slot_first      (slot_first),
       .slot_last       (slot_last),
       .slot_bshift     (slot_bshift),
-      .slot_base       (slot_base),
       .slot_search     (slot_search),
       .slot_freq       (slot_freq),
       .slot_phase      (slot_phase),
@@ -289,6 +288,8 @@ module sir_fs_lane #(
   // ==========================================================================
   // Store read and derotation
   // ==========================================================================
+  assign st_rd_en = iss_valid_q;
+
   sir_fs_derot #(
       .NC(NC),
       .CW(CW)
@@ -297,7 +298,6 @@ module sir_fs_lane #(
       .rst_n       (rst_n),
       .iss_valid_q (iss_valid_q),
       .iss_slot_q  (iss_slot_q),
-      .slot_base   (slot_base),
       .slot_n      (slot_n),
       .slot_ramp   (slot_ramp),
       .slot_pass   (slot_pass),
@@ -307,12 +307,9 @@ module sir_fs_lane #(
       .vec_sel     (vec_sel),
       .vec_x       (vec_x),
       .vec_y       (vec_y),
-      .st_rd_en    (st_rd_en),
-      .st_rd_addr  (st_rd_addr),
       .st_rd_data  (st_rd_data),
-      .p1_valid    (p1_valid),
-      .p1_slot     (p1_slot),
-      .p1_sat      (p1_sat),
+      .sym_valid   (sym_valid),
+      .sym_slot    (sym_slot),
       .cd_out_valid(cd_out_valid),
       .cd_out_x    (cd_out_x),
       .cd_out_y    (cd_out_y),
@@ -392,7 +389,7 @@ module sir_fs_lane #(
       .rf_gen          (rf_gen),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
-      .slot_live       (slot_live),
+      .slot_kill       (slot_kill),
       .slot_kind       (slot_kind),
       .slot_gen        (slot_gen),
       .slot_first      (slot_first),
@@ -407,7 +404,8 @@ module sir_fs_lane #(
       .ramp_slot_q     (ramp_slot_q),
       .ramp_ack        (ramp_ack),
       .ramp_ack_slot   (ramp_ack_slot),
-      .ramp_value      (ramp_value),
+      .ramp_phase      (ramp_phase),
+      .ramp_prod       (ramp_prod),
       .tail_gnt_q      (tail_gnt_q),
       .tail_slot_q     (tail_slot_q),
       .tail_re         (tail_re),
@@ -426,37 +424,36 @@ module sir_fs_lane #(
       .ang_sum         (ang_sum),
       .upd_valid       (upd_valid),
       .upd_slot        (upd_slot),
-      .upd_freq        (upd_freq),
-      .upd_phase       (upd_phase),
+      .upd_freq_in     (upd_freq_in),
+      .upd_step        (upd_step),
+      .upd_phase_in    (upd_phase_in),
+      .upd_mul         (upd_mul),
+      .upd_ang         (upd_ang),
       .upd_ref         (upd_ref),
       .fin_gnt_q       (fin_gnt_q),
       .fin_slot_q      (fin_slot_q),
       .fin_re          (fin_re),
-      .nv_prod_q       (nv_prod_q),
       .cm_valid        (cm_valid),
       .cm_car          (cm_car),
       .cm_freq         (cm_freq),
       .cm_acc_re       (cm_acc_re),
-      .park_valid      (park_valid),
-      .park_car        (park_car),
-      .ld_valid        (ld_valid),
-      .ld_car          (ld_car),
-      .ld_phase        (ld_phase),
-      .ld_freq         (ld_freq),
-      .hd_in_valid     (hd_in_valid),
-      .hd_in_car       (hd_in_car),
-      .hd_in_gen       (hd_in_gen),
-      .hd_in_bits      (hd_in_bits),
-      .hfail_valid     (hfail_valid),
-      .hfail_car       (hfail_car),
-      .nv_valid        (nv_valid),
-      .nv_done_valid   (nv_done_valid),
-      .nv_done_car     (nv_done_car),
-      .nv_car          (nv_car),
-      .nv_gen          (nv_gen),
-      .nv_value        (nv_value),
-      .skip_valid      (skip_valid),
-      .skip_car        (skip_car)
+      .c1_live         (c1_live),
+      .c1_kind         (c1_kind),
+      .c1_gen          (c1_gen),
+      .c1_hbits        (c1_hbits),
+      .c2_valid        (c2_valid),
+      .c2_live         (c2_live),
+      .c2_kind         (c2_kind),
+      .c2_car          (c2_car),
+      .c2_gen          (c2_gen),
+      .c3_valid        (c3_valid),
+      .c3_live         (c3_live),
+      .c3_kind         (c3_kind),
+      .c3_search       (c3_search),
+      .c3_car          (c3_car),
+      .c3_gen          (c3_gen),
+      .c3_theta        (ld_phase),
+      .c3_freq         (ld_freq)
   );
 
   wire unused_bits = &{1'b0, slot_busy, slot_job, slot_step};

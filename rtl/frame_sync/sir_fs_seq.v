@@ -12,7 +12,7 @@ module sir_fs_seq #(
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
-    slot_live,
+    slot_kill,
     slot_kind,
     slot_gen,
     slot_first,
@@ -27,7 +27,8 @@ module sir_fs_seq #(
     ramp_slot_q,
     ramp_ack,
     ramp_ack_slot,
-    ramp_value,
+    ramp_phase,
+    ramp_prod,
     tail_gnt_q,
     tail_slot_q,
     tail_re,
@@ -46,37 +47,36 @@ module sir_fs_seq #(
     ang_sum,
     upd_valid,
     upd_slot,
-    upd_freq,
-    upd_phase,
+    upd_freq_in,
+    upd_step,
+    upd_phase_in,
+    upd_mul,
+    upd_ang,
     upd_ref,
     fin_gnt_q,
     fin_slot_q,
     fin_re,
-    nv_prod_q,
     cm_valid,
     cm_car,
     cm_freq,
     cm_acc_re,
-    park_valid,
-    park_car,
-    ld_valid,
-    ld_car,
-    ld_phase,
-    ld_freq,
-    hd_in_valid,
-    hd_in_car,
-    hd_in_gen,
-    hd_in_bits,
-    hfail_valid,
-    hfail_car,
-    nv_valid,
-    nv_done_valid,
-    nv_done_car,
-    nv_car,
-    nv_gen,
-    nv_value,
-    skip_valid,
-    skip_car
+    c1_live,
+    c1_kind,
+    c1_gen,
+    c1_hbits,
+    c2_valid,
+    c2_live,
+    c2_kind,
+    c2_car,
+    c2_gen,
+    c3_valid,
+    c3_live,
+    c3_kind,
+    c3_search,
+    c3_car,
+    c3_gen,
+    c3_theta,
+    c3_freq
 );
 
   `include "sir_defs.vh"
@@ -99,19 +99,12 @@ module sir_fs_seq #(
   localparam [REF_W-1:0] LOAD_REF = 8'd136;  // twice the first data symbol index
   localparam [SIR_PHASE_W-1:0] QUARTER_PI = 16'd8192;
 
-  // commit kinds
-  localparam integer FIN_HDR = 0;
-  localparam integer FIN_NV = 1;
-  localparam integer FIN_HFAIL = 2;
-  localparam integer FIN_SKIP = 3;
-  localparam integer FIN_NV_END = 5;
-
   input wire clk;
   input wire rst_n;
   input wire [NCAR*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [CAR_W-1:0] rf_restart_car;
-  input wire [NC-1:0] slot_live;
+  input wire [NC-1:0] slot_kill;
   input wire [NC*FIN_W-1:0] slot_kind;
   input wire [NC*SIR_GEN_W-1:0] slot_gen;
   input wire [NC*7-1:0] slot_first;
@@ -126,7 +119,8 @@ module sir_fs_seq #(
   input wire [CW-1:0] ramp_slot_q;
   output reg ramp_ack;
   output reg [CW-1:0] ramp_ack_slot;
-  output wire [PH_W-1:0] ramp_value;
+  output reg [PH_W-1:0] ramp_phase;
+  output reg [PH_W-1:0] ramp_prod;
   input wire tail_gnt_q;
   input wire [CW-1:0] tail_slot_q;
   input wire [ACC_W-1:0] tail_re;
@@ -145,46 +139,36 @@ module sir_fs_seq #(
   input wire [ANG_W-1:0] ang_sum;
   output reg upd_valid;
   output reg [CW-1:0] upd_slot;
-  output wire [SIR_FREQ_W-1:0] upd_freq;
-  output wire [PH_W-1:0] upd_phase;
+  output reg [SIR_FREQ_W-1:0] upd_freq_in;
+  output reg [SIR_FREQ_W-1:0] upd_step;
+  output reg [PH_W-1:0] upd_phase_in;
+  output reg [PH_W-1:0] upd_mul;
+  output reg [ANG_W-1:0] upd_ang;
   output reg [REF_W-1:0] upd_ref;
   input wire fin_gnt_q;
   input wire [CW-1:0] fin_slot_q;
   input wire [ACC_W-1:0] fin_re;
-  input wire [42:0] nv_prod_q;
   output reg cm_valid;
   output reg [CAR_W-1:0] cm_car;
   output reg [SIR_FREQ_W-1:0] cm_freq;
   output reg [ACC_W-1:0] cm_acc_re;
-  output wire park_valid;
-  output wire [CAR_W-1:0] park_car;
-  output wire ld_valid;
-  output wire [CAR_W-1:0] ld_car;
-  output wire [SIR_PHASE_W-1:0] ld_phase;
-  output wire [SIR_FREQ_W-1:0] ld_freq;
-  output reg hd_in_valid;
-  output reg [CAR_W-1:0] hd_in_car;
-  output reg [SIR_GEN_W-1:0] hd_in_gen;
-  output reg [SIR_HDR_LEN-1:0] hd_in_bits;
-  output reg hfail_valid;
-  output reg [CAR_W-1:0] hfail_car;
-  output reg nv_valid;
-  output reg nv_done_valid;
-  output reg [CAR_W-1:0] nv_done_car;
-  output reg [CAR_W-1:0] nv_car;
-  output reg [SIR_GEN_W-1:0] nv_gen;
-  output reg [SIR_NV_W-1:0] nv_value;
-  output reg skip_valid;
-  output reg [CAR_W-1:0] skip_car;
-
-  function automatic [SIR_HDR_LEN-1:0] code_reversed(input [SIR_HDR_LEN-1:0] code);
-    integer i;
-    begin
-      for (i = 0; i < SIR_HDR_LEN; i = i + 1) begin
-        code_reversed[i] = code[SIR_HDR_LEN-1-i];
-      end
-    end
-  endfunction
+  output reg c1_live;
+  output reg [FIN_W-1:0] c1_kind;
+  output reg [SIR_GEN_W-1:0] c1_gen;
+  output reg [SIR_HDR_LEN-1:0] c1_hbits;
+  output reg c2_valid;
+  output reg c2_live;
+  output reg [FIN_W-1:0] c2_kind;
+  output reg [CAR_W-1:0] c2_car;
+  output reg [SIR_GEN_W-1:0] c2_gen;
+  output reg c3_valid;
+  output reg c3_live;
+  output reg [FIN_W-1:0] c3_kind;
+  output reg c3_search;
+  output reg [CAR_W-1:0] c3_car;
+  output reg [SIR_GEN_W-1:0] c3_gen;
+  output reg [SIR_PHASE_W-1:0] c3_theta;
+  output reg [SIR_FREQ_W-1:0] c3_freq;
 
   function automatic gen_match(input [CAR_W-1:0] car, input [SIR_GEN_W-1:0] gen);
     gen_match = (rf_gen[car*SIR_GEN_W+:SIR_GEN_W] == gen) &&
@@ -197,8 +181,6 @@ module sir_fs_seq #(
   wire [SIR_FREQ_W-1:0] ramp_freq = slot_freq[ramp_slot_q*SIR_FREQ_W+:SIR_FREQ_W];
   wire [REF_W-1:0] ramp_ofs = {slot_first[ramp_slot_q*7+:7], 1'b0} -
        slot_ref[ramp_slot_q*REF_W+:REF_W];
-  reg [PH_W-1:0] ramp_prod_q;
-  reg [PH_W-1:0] ramp_phase_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,11 +193,9 @@ module sir_fs_seq #(
   end
 
   always @(posedge clk) begin
-    ramp_prod_q  <= $signed(ramp_freq) * $signed(ramp_ofs);
-    ramp_phase_q <= slot_phase[ramp_slot_q*PH_W+:PH_W];
+    ramp_prod  <= $signed(ramp_freq) * $signed(ramp_ofs);
+    ramp_phase <= slot_phase[ramp_slot_q*PH_W+:PH_W];
   end
-
-  assign ramp_value = ramp_phase_q + ramp_prod_q;
 
   // ==========================================================================
   // Pass end: normalisation and vectoring
@@ -294,7 +274,7 @@ module sir_fs_seq #(
   wire [6:0] upd_first = slot_first[vec_done_slot*7+:7];
   wire [6:0] upd_last = slot_last[vec_done_slot*7+:7];
   wire [2:0] upd_bshift = slot_bshift[vec_done_slot*3+:3];
-  wire [SIR_FREQ_W-1:0] upd_freq_in = slot_freq[vec_done_slot*SIR_FREQ_W+:SIR_FREQ_W];
+  wire [SIR_FREQ_W-1:0] slot_freq_done = slot_freq[vec_done_slot*SIR_FREQ_W+:SIR_FREQ_W];
   wire [REF_W-1:0] pass_ref = {1'b0, upd_first} + {1'b0, upd_last};
   wire [REF_W-1:0] upd_ofs = pass_ref - slot_ref[vec_done_slot*REF_W+:REF_W];
 
@@ -311,12 +291,6 @@ module sir_fs_seq #(
     endcase
   end
 
-  reg [SIR_FREQ_W-1:0] u_freq_q;
-  reg [SIR_FREQ_W-1:0] u_step_q;
-  reg [PH_W-1:0] u_phase_q;
-  reg [PH_W-1:0] u_mul_q;
-  reg [ANG_W-1:0] u_ang_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_valid <= 1'b0;
@@ -328,48 +302,28 @@ module sir_fs_seq #(
   end
 
   always @(posedge clk) begin
-    u_freq_q  <= upd_freq_in;
-    u_step_q  <= freq_step;
-    u_phase_q <= slot_phase[vec_done_slot*PH_W+:PH_W];
-    u_mul_q   <= $signed(upd_freq_in) * $signed(upd_ofs);
-    u_ang_q   <= ang_sum;
-    upd_ref   <= pass_ref;
+    upd_freq_in  <= slot_freq_done;
+    upd_step     <= freq_step;
+    upd_phase_in <= slot_phase[vec_done_slot*PH_W+:PH_W];
+    upd_mul      <= $signed(slot_freq_done) * $signed(upd_ofs);
+    upd_ang      <= ang_sum;
+    upd_ref      <= pass_ref;
   end
-
-  assign upd_freq  = u_freq_q + u_step_q;
-  assign upd_phase = u_phase_q + u_mul_q + {u_ang_q, 3'd0};
 
   // ==========================================================================
   // Commit
   // ==========================================================================
-  reg [FIN_W-1:0] c1_kind;
-  reg [SIR_GEN_W-1:0] c1_gen;
-  reg c1_live;
   reg c1_search;
   reg [PH_W-1:0] c1_phase;
   reg [REF_W-1:0] c1_ref;
-  reg [SIR_HDR_LEN-1:0] c1_hbits;
-  reg c2_valid;
-  reg c3_valid;
-  reg [FIN_W-1:0] c2_kind;
-  reg [FIN_W-1:0] c3_kind;
-  reg [CAR_W-1:0] c2_car;
-  reg [CAR_W-1:0] c3_car;
-  reg [SIR_GEN_W-1:0] c2_gen;
-  reg [SIR_GEN_W-1:0] c3_gen;
-  reg c2_live;
-  reg c3_live;
   reg c2_search;
-  reg c3_search;
   reg [SIR_FREQ_W-1:0] c2_freq;
-  reg [SIR_FREQ_W-1:0] c3_freq;
   reg [PH_W-1:0] c2_phase;
   reg [PH_W-1:0] c2_mul;
-  reg [SIR_PHASE_W-1:0] c3_theta;
 
-  wire c1_ok = cm_valid && c1_live && gen_match(cm_car, c1_gen);
-  wire c2_ok = c2_valid && c2_live && gen_match(c2_car, c2_gen);
-  wire c3_ok = c3_valid && c3_live && gen_match(c3_car, c3_gen);
+  // The generation checks of the later stages and the result ports are in
+  // the estimator, behind the merge of the lanes.
+  wire [CAR_W-1:0] fin_car = {fin_slot_q, LANE_BIT};
   wire [REF_W-1:0] load_ofs = LOAD_REF - c1_ref;
   wire [PH_W-1:0] phase_68 = c2_phase + c2_mul;
 
@@ -386,12 +340,12 @@ module sir_fs_seq #(
   end
 
   always @(posedge clk) begin
-    cm_car    <= {fin_slot_q, LANE_BIT};
+    cm_car    <= fin_car;
     cm_freq   <= slot_freq[fin_slot_q*SIR_FREQ_W+:SIR_FREQ_W];
     cm_acc_re <= fin_re;
     c1_kind   <= slot_kind[fin_slot_q*FIN_W+:FIN_W];
     c1_gen    <= slot_gen[fin_slot_q*SIR_GEN_W+:SIR_GEN_W];
-    c1_live   <= slot_live[fin_slot_q];
+    c1_live   <= !slot_kill[fin_slot_q] && gen_match(fin_car, slot_gen[fin_slot_q*SIR_GEN_W+:SIR_GEN_W]);
     c1_search <= slot_search[fin_slot_q];
     c1_phase  <= slot_phase[fin_slot_q*PH_W+:PH_W];
     c1_ref    <= slot_ref[fin_slot_q*REF_W+:REF_W];
@@ -413,53 +367,6 @@ module sir_fs_seq #(
     c3_theta  <= phase_68[PH_W-1:PH_W-SIR_PHASE_W] - QUARTER_PI;
   end
 
-  // header, failure and skip pulses one clock after the grant, noise two later
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hd_in_valid <= 1'b0;
-      hd_in_car   <= {CAR_W{1'b0}};
-      hd_in_gen   <= {SIR_GEN_W{1'b0}};
-      hd_in_bits  <= {SIR_HDR_LEN{1'b0}};
-      hfail_valid <= 1'b0;
-      hfail_car   <= {CAR_W{1'b0}};
-      skip_valid  <= 1'b0;
-      skip_car    <= {CAR_W{1'b0}};
-      nv_valid    <= 1'b0;
-      nv_done_valid <= 1'b0;
-      nv_done_car <= {CAR_W{1'b0}};
-      nv_car      <= {CAR_W{1'b0}};
-      nv_gen      <= {SIR_GEN_W{1'b0}};
-      nv_value    <= {SIR_NV_W{1'b0}};
-    end else begin
-      hd_in_valid <= c1_ok && c1_kind[FIN_HDR];
-      hd_in_car   <= cm_car;
-      hd_in_gen   <= c1_gen;
-      hd_in_bits  <= code_reversed(c1_hbits);
-      hfail_valid <= c1_ok && c1_kind[FIN_HFAIL];
-      hfail_car   <= cm_car;
-      skip_valid  <= c1_ok && c1_kind[FIN_SKIP];
-      skip_car    <= cm_car;
-      nv_valid    <= c2_ok && c2_kind[FIN_NV];
-      nv_done_valid <= c2_ok && c2_kind[FIN_NV_END];
-      nv_done_car <= c2_car;
-      nv_car      <= c2_car;
-      nv_gen      <= c2_gen;
-      nv_value    <= (nv_prod_q[42:32] != 11'd0) ? {SIR_NV_W{1'b1}} : nv_prod_q[31:16];
-    end
-  end
-
-  assign park_valid = c3_ok && c3_kind[FIN_HDR] && c3_search;
-  assign park_car   = c3_car;
-  assign ld_valid   = c3_ok && c3_kind[FIN_HDR];
-  assign ld_car     = c3_car;
-  assign ld_phase   = c3_theta;
-  assign ld_freq    = c3_freq;
-
-  wire unused_bits = &{
-    1'b0,
-    nv_prod_q[15:0],
-    phase_68[PH_W-SIR_PHASE_W-1:0],
-    c3_kind[FIN_W-1:1]
-  };
+  wire unused_bits = &{1'b0, phase_68[PH_W-SIR_PHASE_W-1:0]};
 
 endmodule

@@ -38,7 +38,7 @@ module sir_fs_slot (
     fin_kind,
     clear,
     busy,
-    live,
+    kill_q,
     gen_q,
     job_q,
     step_q,
@@ -137,7 +137,7 @@ module sir_fs_slot (
   output reg [FIN_W-1:0] fin_kind;
   output wire clear;
   output wire busy;
-  output wire live;
+  output reg kill_q;
   output reg [SIR_GEN_W-1:0] gen_q;
   output reg [1:0] job_q;
   output reg [1:0] step_q;
@@ -178,7 +178,6 @@ module sir_fs_slot (
   reg [SIR_HDR_LEN-1:0] code_r;
 
   reg [3:0] state_q;
-  reg kill_q;
   reg refine_q;
   reg sat_q;
   reg [4:0] drain_q;
@@ -191,6 +190,7 @@ module sir_fs_slot (
 
   wire start_job = (state_q == S_IDLE) && (nv_pend_q || est_pend_q || hdr_pend_q);
   wire [1:0] pick_job = nv_pend_q ? JOB_NV : (est_pend_q ? JOB_EST : JOB_HDR);
+  wire live = !kill_q && (gen_q == gen) && !restart;
   wire est_end = fin_gnt && fin_kind[FIN_EST] && live;
 
   always @(posedge clk or negedge rst_n) begin
@@ -291,7 +291,6 @@ module sir_fs_slot (
   wire arrived = (stored > {{(CNT_W - 7) {1'b0}}, n_next});
   wire hdr_wait = (job_q == JOB_HDR) && !hend_seen_q && !kill_q;
 
-  assign live     = !kill_q && (gen_q == gen) && !restart;
   assign busy     = (state_q != S_IDLE);
   assign iss_req  = (state_q == S_RUN) && arrived && !kill_q && !(iss_now && last_op);
   assign ramp_req = (state_q == S_RAMP);

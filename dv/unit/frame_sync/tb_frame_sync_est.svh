@@ -106,7 +106,7 @@ for (genvar l = 0; l < 2; l++) begin : g_est_probe
     step = int'(u_dut.u_est.g_lane[l].u_lane.slot_step[slot*2+:2]);
     if (rst_n && est_probe_on && u_dut.u_est.g_lane[l].u_lane.upd_valid &&
         (u_dut.u_est.g_lane[l].u_lane.slot_job[slot*2+:2] == EST_JOB_EST) && (step != 1)) begin
-      est_probe(2 * slot + l, step, u_dut.u_est.g_lane[l].u_lane.upd_freq);
+      est_probe(2 * slot + l, step, u_dut.u_est.g_lane[l].u_lane.u_jobs.upd_freq);
     end
   end
 end
