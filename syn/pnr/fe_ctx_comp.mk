@@ -10,9 +10,10 @@ export SIR_PNR_INSTANCE   = */u_ctx_comp
 # which make sta-block compares with the port of this run.
 export VERILOG_TOP_PARAMS = CTX_W 256 WORD_LOG2 0
 
-# As in fe_ctx_hb, the data pins of the context macros and the old_ctx inputs
-# need chains of hold buffers, which are built from HB4xp67. The other xp
-# cells stay out of use.
+# The 4,096-bit context file stays in flops (the RAM wrapper maps only larger
+# arrays to macros), and its register-to-register paths and the old_ctx
+# inputs need hold buffers. As in fe_ctx_hb they are built from HB4xp67, and
+# the other xp cells stay out of use.
 export SIR_MAX_BUFFER_PERCENT = 100
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* \
   HB1xp*_ASAP7* HB2xp*_ASAP7* HB3xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
