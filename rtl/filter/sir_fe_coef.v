@@ -18,6 +18,7 @@ module sir_fe_coef (
     engine_ready,
     engine_valid,
     swap_sel,
+    active,
     shadow,
     locked,
     pending
@@ -68,6 +69,7 @@ module sir_fe_coef (
   input wire engine_ready;
   input wire engine_valid;
   input wire swap_sel;
+  output wire [SET_W-1:0] active;
   output wire [SET_W-1:0] shadow;
   output wire locked;
   output wire pending;
@@ -359,6 +361,17 @@ module sir_fe_coef (
   end
 
   assign shadow = sh_q;
+
+  // The set in use by the RRC filter is held here, so that it loads from
+  // the shadow inside the store and not through the filter's ports.
+  reg [SET_W-1:0] active_q;
+  always @(posedge clk) begin
+    if (swap) begin
+      active_q <= sh_q;
+    end
+  end
+
+  assign active = active_q;
 
   // ==========================================================================
   // Coefficient store

@@ -16,6 +16,7 @@ module sir_fe_rrc (
     ctx_old,
     ctx_shadow,
     coef_swap_sel,
+    coef_active,
     coef_shadow,
     out_valid,
     out_info,
@@ -44,6 +45,7 @@ module sir_fe_rrc (
   output wire [CTX_W-1:0] ctx_old;
   input wire [CTX_W-1:0] ctx_shadow;
   output wire coef_swap_sel;
+  input wire [SET_W-1:0] coef_active;
   input wire [SET_W-1:0] coef_shadow;
   output wire out_valid;
   output wire [SIR_FE_INFO_W-1:0] out_info;
@@ -84,14 +86,14 @@ module sir_fe_rrc (
   // burst with a new carrier, generation or filter choice meets it. The
   // switch is found one clock ahead, from the window stage of the fold, so
   // that the store and the MAC take it from a register. The step of the
-  // fold's multiply-stage registers is repeated here for that.
+  // fold's multiply-stage registers is repeated here for that. The active
+  // set itself is held in the coefficient store.
   wire adv = engine_ready || !engine_valid;
 
   reg set_valid_q;
   reg [SIR_CAR_W-1:0] set_car_q;
   reg [SIR_GEN_W-1:0] set_gen_q;
   reg set_wide_q;
-  reg [SET_W-1:0] set_q;
   reg coef_sel_q;
 
   wire [SIR_CAR_W-1:0] pre_car = pre_info[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W];
@@ -134,12 +136,6 @@ module sir_fe_rrc (
     end
   end
 
-  always @(posedge clk) begin
-    if (coef_swap) begin
-      set_q <= coef_shadow;
-    end
-  end
-
   sir_fe_mac #(
       .TERMS(U),
       .EXTRA(0),
@@ -153,7 +149,7 @@ module sir_fe_rrc (
       .in_valid     (pre_valid),
       .in_info      (pre_info),
       .in_pre       (pre_data),
-      .in_coef      (set_q),
+      .in_coef      (coef_active),
       .in_shadow    (coef_shadow),
       .in_shadow_sel(coef_sel_q),
       .in_extra     ({(2 * SIR_FE_ACC_W) {1'b0}}),

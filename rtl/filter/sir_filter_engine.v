@@ -123,6 +123,7 @@ module sir_filter_engine (
   wire [            RRC_CTX_W-1:0] rrc_old;
   wire [            RRC_CTX_W-1:0] rrc_shadow;
   wire                             coef_swap_sel;
+  wire [            RRC_SET_W-1:0] coef_active;
   wire [            RRC_SET_W-1:0] coef_shadow;
   wire [                      2:0] ctx_locked;
   wire [                      2:0] ctx_pending;
@@ -244,6 +245,7 @@ module sir_filter_engine (
       .ctx_old      (rrc_old),
       .ctx_shadow   (rrc_shadow),
       .coef_swap_sel(coef_swap_sel),
+      .coef_active  (coef_active),
       .coef_shadow  (coef_shadow),
       .out_valid    (rrc_valid),
       .out_info     (rrc_info),
@@ -353,6 +355,7 @@ module sir_filter_engine (
       .engine_ready    (fe_ready),
       .engine_valid    (out_valid_q),
       .swap_sel        (coef_swap_sel),
+      .active          (coef_active),
       .shadow          (coef_shadow),
       .locked          (coef_locked),
       .pending         (coef_pending)
