@@ -272,7 +272,7 @@ bind sir_carrier_rec sir_carrier_rec_sva u_sir_carrier_rec_sva (
     .in_accept(in_accept),
     .valid_s1(valid_s1),
     .car_s1(car_s1),
-    .apply_s1(u_blend.apply_s1),
+    .apply_s1(u_corr.apply_s1),
     .load_s1(load_s1),
     .first_s1(first_s1),
     .mod_s1(mod_s1),

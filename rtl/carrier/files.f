@@ -7,6 +7,7 @@ rtl/carrier/sir_cr_rotate.v
 rtl/carrier/sir_cr_block.v
 rtl/carrier/sir_cr_loop.v
 rtl/carrier/sir_cr_lock.v
+rtl/carrier/sir_cr_corr.v
 rtl/carrier/sir_cr_blend.v
 rtl/carrier/sir_cr_offload.v
 rtl/carrier/sir_cr_mode.v

@@ -417,11 +417,9 @@ module sir_carrier_rec (
   wire bsat_next_s1;
   wire [1:0] due_next_s1;
   wire slip_next_s1;
-  wire [SIR_SMP_W-1:0] z_i_s5;
-  wire [SIR_SMP_W-1:0] z_q_s5;
-  wire [2:0] point_s6;
   wire [SIR_SMP_W-1:0] z_i_s6;
   wire [SIR_SMP_W-1:0] z_q_s6;
+  wire [2:0] point_s6;
   wire [SIR_CR_ERR_W-1:0] err_s7;
   wire [SIR_CR_ERR_W-1:0] level_s7;
   wire [SIR_CR_ACC_W-1:0] acc_i_s7;
@@ -430,7 +428,7 @@ module sir_carrier_rec (
   // annotation fields from the pipeline
   wire ann3_lost;
   wire ann3_sof_start;
-  wire [2:0] ann5_point;
+  wire [2:0] ann6_point;
   wire ann6_pd;
   wire ann6_known;
   wire [SIR_CR_ACC_W-1:0] ann6_acc_i;
@@ -439,6 +437,10 @@ module sir_carrier_rec (
   wire [SIR_CAR_W-1:0] car_s7;
   wire [1:0] ann7_mod_next;
   wire ann7_bsat;
+  wire block_valid;
+  wire [SIR_CAR_W-1:0] block_car;
+  wire [SIR_CR_THETA_W-1:0] block_delta;
+  wire block_slip;
 
   sir_cr_loop u_loop (
       .clk              (clk),
@@ -491,11 +493,15 @@ module sir_carrier_rec (
       .lost_next_s3  (lost_next_s3)
   );
 
-  sir_cr_blend u_blend (
+  sir_cr_corr u_corr (
       .clk             (clk),
       .rst_n           (rst_n),
       .rf_restart_valid(rf_restart_valid),
       .rf_restart_car  (rf_restart_car),
+      .block_valid     (block_valid),
+      .block_car       (block_car),
+      .block_delta     (block_delta),
+      .block_slip      (block_slip),
       .valid_s1        (valid_s1 && !kill_s1),
       .car_s1          (car_s1),
       .known_s1        (known_s1),
@@ -515,9 +521,18 @@ module sir_carrier_rec (
       .due_next_s1     (due_next_s1),
       .slip_next_s1    (slip_next_s1),
       .corr_s1         (corr_s1),
-      .z_i_s5          (z_i_s5),
-      .z_q_s5          (z_q_s5),
-      .point_s5        (ann5_point),
+      .cr_slip_valid   (cr_slip_valid),
+      .cr_slip_car     (cr_slip_car)
+  );
+
+  sir_cr_blend u_blend (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rf_restart_valid(rf_restart_valid),
+      .rf_restart_car  (rf_restart_car),
+      .z_i_s6          (z_i_s6),
+      .z_q_s6          (z_q_s6),
+      .point_s6        (ann6_point),
       .known_s6        (ann6_known),
       .acc_i_s6        (ann6_acc_i),
       .acc_q_s6        (ann6_acc_q),
@@ -527,8 +542,10 @@ module sir_carrier_rec (
       .car_s7          (car_s7),
       .mod_s7          (ann7_mod_next),
       .bsat_s7         (ann7_bsat),
-      .cr_slip_valid   (cr_slip_valid),
-      .cr_slip_car     (cr_slip_car),
+      .block_valid     (block_valid),
+      .block_car       (block_car),
+      .block_delta     (block_delta),
+      .block_slip      (block_slip),
       .cr_skip_valid   (cr_skip_valid),
       .cr_skip_car     (cr_skip_car)
   );
@@ -557,16 +574,28 @@ module sir_carrier_rec (
   // ==========================================================================
   // Derotation, z = y * exp(-j*theta)
   // ==========================================================================
+  // The phase and the sample go to the derotator one stage late, so that
+  // its phase input comes from a flop. Its output is then due at stage 6.
+  reg [TABLE_W-1:0] derotate_phase_s2;
+  reg [SIR_SMP_W-1:0] y_i_s2;
+  reg [SIR_SMP_W-1:0] y_q_s2;
+
+  always @(posedge clk) begin
+    derotate_phase_s2 <= derotate_phase_s1;
+    y_i_s2            <= y_i_s1;
+    y_q_s2            <= y_q_s1;
+  end
+
   // the table outputs are used only by the equalizer
   sir_cr_derotate u_derotate (
       .clk  (clk),
-      .phase(derotate_phase_s1),
-      .in_i (y_i_s1),
-      .in_q (y_q_s1),
+      .phase(derotate_phase_s2),
+      .in_i (y_i_s2),
+      .in_q (y_q_s2),
       .cos_q(),
       .sin_q(),
-      .out_i(z_i_s5),
-      .out_q(z_q_s5)
+      .out_i(z_i_s6),
+      .out_q(z_q_s6)
   );
 
   // ==========================================================================
@@ -625,11 +654,9 @@ module sir_carrier_rec (
       .valid_s3        (valid_s3),
       .lost_s3         (ann3_lost),
       .sof_start_s3    (ann3_sof_start),
-      .z_i_s5          (z_i_s5),
-      .z_q_s5          (z_q_s5),
-      .known_point_s5  (ann5_point),
       .z_i_s6          (z_i_s6),
       .z_q_s6          (z_q_s6),
+      .known_point_s6  (ann6_point),
       .point_s6        (point_s6),
       .pd_s6           (ann6_pd),
       .known_s6        (ann6_known),

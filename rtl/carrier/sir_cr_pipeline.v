@@ -19,11 +19,9 @@ module sir_cr_pipeline (
     valid_s3,
     lost_s3,
     sof_start_s3,
-    z_i_s5,
-    z_q_s5,
-    known_point_s5,
     z_i_s6,
     z_q_s6,
+    known_point_s6,
     point_s6,
     pd_s6,
     known_s6,
@@ -79,12 +77,10 @@ module sir_cr_pipeline (
   output wire valid_s3;
   output wire lost_s3;
   output wire sof_start_s3;
-  input wire [SIR_SMP_W-1:0] z_i_s5;
-  input wire [SIR_SMP_W-1:0] z_q_s5;
-  output wire [2:0] known_point_s5;
-  output reg [SIR_SMP_W-1:0] z_i_s6;
-  output reg [SIR_SMP_W-1:0] z_q_s6;
-  output reg [2:0] point_s6;
+  input wire [SIR_SMP_W-1:0] z_i_s6;
+  input wire [SIR_SMP_W-1:0] z_q_s6;
+  output wire [2:0] known_point_s6;
+  output wire [2:0] point_s6;
   output wire pd_s6;
   output wire known_s6;
   output wire [SIR_CR_ACC_W-1:0] acc_i_s6;
@@ -105,8 +101,8 @@ module sir_cr_pipeline (
   output wire [SIR_SEQ_W-1:0] seq_wr;
   output reg cr_valid;
   output reg [SIR_TAG_W-1:0] cr_tag;
-  output reg [SIR_SMP_W-1:0] cr_i;
-  output reg [SIR_SMP_W-1:0] cr_q;
+  output wire [SIR_SMP_W-1:0] cr_i;
+  output wire [SIR_SMP_W-1:0] cr_q;
   output reg [SIR_KIND_W-1:0] cr_kind;
   output reg [SIR_INDEX_W-1:0] cr_index;
   output reg [1:0] cr_mod;
@@ -181,26 +177,9 @@ module sir_cr_pipeline (
   assign sof_start_s3 = ann_d[3][SIR_CR_ANN_SOF_START];
 
   // ==========================================================================
-  // Stage 5, decision and output
+  // Stage 5, output
   // ==========================================================================
   wire [SIR_CR_ANN_W-1:0] ann_s5 = ann_d[5];
-  wire [2:0] point_dd_s5;
-
-  assign known_point_s5 = ann_s5[SIR_CR_ANN_POINT+:3];
-
-  sir_cr_slicer u_slicer (
-      .z_i   (z_i_s5),
-      .z_q   (z_q_s5),
-      .mode  (ann_s5[SIR_CR_ANN_SYM_MOD+:2]),
-      .parity(ann_s5[SIR_CR_ANN_PARITY]),
-      .point (point_dd_s5)
-  );
-
-  always @(posedge clk) begin
-    point_s6 <= point_dd_s5;
-    z_i_s6   <= z_i_s5;
-    z_q_s6   <= z_q_s5;
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,8 +191,6 @@ module sir_cr_pipeline (
 
   always @(posedge clk) begin
     cr_tag      <= ann_s5[SIR_CR_ANN_TAG+:SIR_TAG_W];
-    cr_i        <= z_i_s5;
-    cr_q        <= z_q_s5;
     cr_kind     <= ann_s5[SIR_CR_ANN_KIND+:SIR_KIND_W];
     cr_index    <= ann_s5[SIR_CR_ANN_INDEX+:SIR_INDEX_W];
     cr_mod      <= ann_s5[SIR_CR_ANN_MOD+:2];
@@ -226,15 +203,30 @@ module sir_cr_pipeline (
     cr_fb_mod   <= ann_s5[SIR_CR_ANN_SYM_MOD+:2];
   end
 
+  // The derotator takes its phase one stage late, so that the phase goes to
+  // it from a flop. Its output flop then stands in for the stage 6 flop of
+  // the output sample and of the decision.
+  assign cr_i = z_i_s6;
+  assign cr_q = z_q_s6;
+
   // ==========================================================================
-  // Stage 6, phase detector and block sum
+  // Stage 6, decision, phase detector and block sum
   // ==========================================================================
   wire [SIR_CR_ANN_W-1:0] ann_s6 = ann_d[6];
 
-  assign pd_s6    = ann_s6[SIR_CR_ANN_PD];
-  assign known_s6 = ann_s6[SIR_CR_ANN_KNOWN];
-  assign acc_i_s6 = ann_s6[SIR_CR_ANN_ACC_I+:SIR_CR_ACC_W];
-  assign acc_q_s6 = ann_s6[SIR_CR_ANN_ACC_Q+:SIR_CR_ACC_W];
+  sir_cr_slicer u_slicer (
+      .z_i   (z_i_s6),
+      .z_q   (z_q_s6),
+      .mode  (ann_s6[SIR_CR_ANN_SYM_MOD+:2]),
+      .parity(ann_s6[SIR_CR_ANN_PARITY]),
+      .point (point_s6)
+  );
+
+  assign known_point_s6 = ann_s6[SIR_CR_ANN_POINT+:3];
+  assign pd_s6          = ann_s6[SIR_CR_ANN_PD];
+  assign known_s6       = ann_s6[SIR_CR_ANN_KNOWN];
+  assign acc_i_s6       = ann_s6[SIR_CR_ANN_ACC_I+:SIR_CR_ACC_W];
+  assign acc_q_s6       = ann_s6[SIR_CR_ANN_ACC_Q+:SIR_CR_ACC_W];
 
   // --------------------------------------------------------------------------
   // Header error check, 256 * abs(E) < tan * L for each modulation
@@ -299,7 +291,8 @@ module sir_cr_pipeline (
     theta_d[7]
   };
 
-  assign block_valid_s7 = ctx_we && ann_s7[SIR_CR_ANN_BLOCK_END];
+  // the block estimate drops a restarted carrier at its own input
+  assign block_valid_s7 = valid_d[7] && ann_s7[SIR_CR_ANN_BLOCK_END];
   assign car_s7 = car_d[7];
   assign mod_next_s7 = ann_s7[SIR_CR_ANN_MOD_NEXT+:2];
   assign bsat_s7 = ann_s7[SIR_CR_ANN_BSAT];
