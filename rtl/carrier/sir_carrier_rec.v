@@ -576,7 +576,7 @@ module sir_carrier_rec (
   // ==========================================================================
   // The phase and the sample go to the derotator one stage late, so that
   // its phase input comes from a flop. Its output is then due at stage 6.
-  reg [TABLE_W-1:0] derotate_phase_s2;
+  reg [  TABLE_W-1:0] derotate_phase_s2;
   reg [SIR_SMP_W-1:0] y_i_s2;
   reg [SIR_SMP_W-1:0] y_q_s2;
 
