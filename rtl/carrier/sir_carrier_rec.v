@@ -575,7 +575,8 @@ module sir_carrier_rec (
   // Derotation, z = y * exp(-j*theta)
   // ==========================================================================
   // The phase and the sample go to the derotator one stage late, so that
-  // its phase input comes from a flop. Its output is then due at stage 6.
+  // its phase input comes from a flop. Its output flop then stands in for
+  // the stage 6 flop of the output sample, and the decision moves to stage 6.
   reg [  TABLE_W-1:0] derotate_phase_s2;
   reg [SIR_SMP_W-1:0] y_i_s2;
   reg [SIR_SMP_W-1:0] y_q_s2;
@@ -678,8 +679,6 @@ module sir_carrier_rec (
       .seq_wr          (seq_wr),
       .cr_valid        (cr_valid),
       .cr_tag          (cr_tag),
-      .cr_i            (cr_i),
-      .cr_q            (cr_q),
       .cr_kind         (cr_kind),
       .cr_index        (cr_index),
       .cr_mod          (cr_mod),
@@ -692,6 +691,8 @@ module sir_carrier_rec (
       .cr_fb_mod       (cr_fb_mod)
   );
 
+  assign cr_i        = z_i_s6;
+  assign cr_q        = z_q_s6;
   assign cr_fb_valid = cr_valid;
   assign cr_fb_tag   = cr_tag;
 

@@ -43,8 +43,6 @@ module sir_cr_pipeline (
     seq_wr,
     cr_valid,
     cr_tag,
-    cr_i,
-    cr_q,
     cr_kind,
     cr_index,
     cr_mod,
@@ -101,8 +99,6 @@ module sir_cr_pipeline (
   output wire [SIR_SEQ_W-1:0] seq_wr;
   output reg cr_valid;
   output reg [SIR_TAG_W-1:0] cr_tag;
-  output wire [SIR_SMP_W-1:0] cr_i;
-  output wire [SIR_SMP_W-1:0] cr_q;
   output reg [SIR_KIND_W-1:0] cr_kind;
   output reg [SIR_INDEX_W-1:0] cr_index;
   output reg [1:0] cr_mod;
@@ -202,12 +198,6 @@ module sir_cr_pipeline (
     cr_fb_dd    <= ann_s5[SIR_CR_ANN_KNOWN] || ann_s5[SIR_CR_ANN_DECIDE];
     cr_fb_mod   <= ann_s5[SIR_CR_ANN_SYM_MOD+:2];
   end
-
-  // The derotator takes its phase one stage late, so that the phase goes to
-  // it from a flop. Its output flop then stands in for the stage 6 flop of
-  // the output sample and of the decision.
-  assign cr_i = z_i_s6;
-  assign cr_q = z_q_s6;
 
   // ==========================================================================
   // Stage 6, decision, phase detector and block sum
