@@ -221,6 +221,12 @@ $(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
 
 PNR_BASE = $(PNR_HOME)/$*/$(1)/asap7/$*/base
 
+# pnr-screen-<run> times the run's synthesized netlist with the run's SDC and
+# ideal clocks, before any layout, by path group (syn/pnr/screen.tcl)
+.PHONY: $(addprefix pnr-screen-,$(PNR_RUNS))
+$(addprefix pnr-screen-,$(PNR_RUNS)): pnr-screen-%: pnr-synth-%
+	python3 tools/pnr_screen.py $(call PNR_BASE,results)/1_2_yosys.v $* $(PNR_HOME)/$*/screen.rpt
+
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	mkdir -p $(PNR_HOME)/$*
 	$(PNR_FLOW) synth > $(PNR_HOME)/$*/flow.log 2>&1 || (tail -30 $(PNR_HOME)/$*/flow.log; exit 1)
