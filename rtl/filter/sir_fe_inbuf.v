@@ -5,7 +5,6 @@
 module sir_fe_inbuf (
     clk,
     rst_n,
-    adv,
     rf_gen,
     rf_restart_valid,
     rf_restart_car,
@@ -30,7 +29,6 @@ module sir_fe_inbuf (
 
   input wire clk;
   input wire rst_n;
-  input wire adv;
   input wire [SIR_NCAR*SIR_GEN_W-1:0] rf_gen;
   input wire rf_restart_valid;
   input wire [SIR_CAR_W-1:0] rf_restart_car;
@@ -86,7 +84,7 @@ module sir_fe_inbuf (
   wire accept = in_current && !in_full;
   wire drop = in_current && in_full;
   wire in_retune = in_tag_q[SIR_TAG_RETUNE] || retune_q[in_car];
-  wire rd_go = rd_valid && adv && !(rf_restart_valid && (rf_restart_car == rd_car));
+  wire rd_go = rd_valid && !(rf_restart_valid && (rf_restart_car == rd_car));
 
   integer k;
   always @(posedge clk or negedge rst_n) begin
@@ -146,9 +144,7 @@ module sir_fe_inbuf (
   // ==========================================================================
   // The write lands one clock after the pointer moves. A pair becomes
   // available to the scheduler only through avail_q, one clock later still,
-  // so no read can reach a pair before its write. The read word passes the
-  // output register with adv, a stage behind the read, because the bank
-  // select of the macros leaves no time for the halfband on the same clock.
+  // so no read can reach a pair before its write.
   wire [SIR_FE_REGION_LOG2-1:0] wr_slot = wr_ptr_q[in_car][SIR_FE_REGION_LOG2-1:0];
   wire [SIR_FE_REGION_LOG2-1:0] rd_slot = rd_ptr_q[rd_car][SIR_FE_REGION_LOG2-1:0];
   reg                           wr_en_s1;
@@ -170,9 +166,6 @@ module sir_fe_inbuf (
     end
   end
 
-  wire [SIR_FE_BUF_W-1:0] rd_word_s2;
-  reg  [SIR_FE_BUF_W-1:0] rd_data_s3;
-
   sir_ram_1r1w #(
       .DATA_W(SIR_FE_BUF_W),
       .ADDR_W(ADDR_W)
@@ -183,16 +176,8 @@ module sir_fe_inbuf (
       .wr_data(wr_data_s1),
       .rd_en  (rd_go),
       .rd_addr({rd_car, rd_slot}),
-      .rd_data(rd_word_s2)
+      .rd_data(rd_data)
   );
-
-  always @(posedge clk) begin
-    if (adv) begin
-      rd_data_s3 <= rd_word_s2;
-    end
-  end
-
-  assign rd_data = rd_data_s3;
 
   wire unused_tag = ^in_tag_q[SIR_TAG_W-1:SIR_TAG_RETUNE+1];
 

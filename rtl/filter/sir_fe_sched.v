@@ -19,9 +19,8 @@ module sir_fe_sched (
     avail,
     coef_ok,
     ctx_ready,
-    ctx_pending,
     ctx_locked,
-    coef_pending,
+    coef_ready,
     coef_locked,
     res_valid,
     res_car,
@@ -58,9 +57,6 @@ module sir_fe_sched (
   localparam integer START_SPAN = 4;
   localparam integer DECIDE_SPAN = 3;
   localparam integer CAND_W = 1 + SIR_CAR_W + SIR_FE_PTR_W;
-  localparam integer RESTART_SPAN = 4;
-  // context stores past the half-band, comp and RRC
-  localparam integer CTX_LATE = 2;
 
   input wire clk;
   input wire rst_n;
@@ -78,9 +74,8 @@ module sir_fe_sched (
   input wire [SIR_NCAR*SIR_FE_PTR_W-1:0] avail;
   input wire [SIR_NCAR-1:0] coef_ok;
   input wire ctx_ready;
-  input wire [CTX_LATE-1:0] ctx_pending;
-  input wire [CTX_LATE-1:0] ctx_locked;
-  input wire coef_pending;
+  input wire ctx_locked;
+  input wire coef_ready;
   input wire coef_locked;
   output wire res_valid;
   output wire [SIR_CAR_W-1:0] res_car;
@@ -120,8 +115,8 @@ module sir_fe_sched (
   reg     [      SIR_CAR_W-1:0] prep_car_q;
   reg     [     START_SPAN-1:0] start_hist_valid_q;
   reg     [      SIR_CAR_W-1:0] start_hist_car_q    [ 0:START_SPAN-1];
-  reg     [    DECIDE_SPAN-2:0] decide_hist_valid_q;
-  reg     [      SIR_CAR_W-1:0] decide_hist_car_q   [0:DECIDE_SPAN-2];
+  reg     [    DECIDE_SPAN-1:0] decide_hist_valid_q;
+  reg     [      SIR_CAR_W-1:0] decide_hist_car_q   [0:DECIDE_SPAN-1];
 
   reg     [SIR_NCAR*CAND_W-1:0] cand1_q;
   reg     [   GROUP*CAND_W-1:0] cand2_q;
@@ -149,14 +144,6 @@ module sir_fe_sched (
     end
   end
 
-  wire    [         CAND_W-1:0] cand3_next = better(
-      better(
-          cand2_q[0*CAND_W+:CAND_W], cand2_q[1*CAND_W+:CAND_W]
-      ),
-      better(
-          cand2_q[2*CAND_W+:CAND_W], cand2_q[3*CAND_W+:CAND_W])
-  );
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand1_q <= {(SIR_NCAR * CAND_W) {1'b0}};
@@ -173,62 +160,50 @@ module sir_fe_sched (
                 cand1_q[(4*k+2)*CAND_W+:CAND_W], cand1_q[(4*k+3)*CAND_W+:CAND_W])
         );
       end
-      cand3_q <= cand3_next;
+      cand3_q <= better(
+          better(
+              cand2_q[0*CAND_W+:CAND_W], cand2_q[1*CAND_W+:CAND_W]
+          ),
+          better(
+              cand2_q[2*CAND_W+:CAND_W], cand2_q[3*CAND_W+:CAND_W])
+      );
     end
   end
 
-  wire [SIR_CAR_W-1:0] next_car = cand3_next[SIR_FE_PTR_W+:SIR_CAR_W];
   wire                 cand_valid = cand3_q[CAND_W-1];
   wire [SIR_CAR_W-1:0] cand_car = cand3_q[SIR_FE_PTR_W+:SIR_CAR_W];
 
-  // ==========================================================================
-  // Stale candidate
-  // ==========================================================================
-  // Restarts and decisions seen while the candidate was in flight are matched
-  // one clock ahead, against the candidate entering cand3_q, so that
-  // res_valid needs no compare. A restart in the clock of the decision is
-  // left out of res_valid, and the buffer drops that reservation itself.
-  reg  [RESTART_SPAN-2:0] rst_hist_valid_q;
-  reg  [   SIR_CAR_W-1:0] rst_hist_car_q   [0:RESTART_SPAN-2];
-  reg                     stale_next;
-  reg                     cand_stale_q;
-  wire                    decide;
+  // restarts and decisions seen while the candidate was in flight
+  reg  [          3:0] rst_hist_valid_q;
+  reg  [SIR_CAR_W-1:0] rst_hist_car_q                              [0:3];
+  reg                  cand_stale;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rst_hist_valid_q <= {(RESTART_SPAN - 1) {1'b0}};
-      for (k = 0; k < RESTART_SPAN - 1; k = k + 1) begin
+      rst_hist_valid_q <= 4'd0;
+      for (k = 0; k < 4; k = k + 1) begin
         rst_hist_car_q[k] <= {SIR_CAR_W{1'b0}};
       end
     end else begin
-      rst_hist_valid_q  <= {rst_hist_valid_q[RESTART_SPAN-3:0], rf_restart_valid};
+      rst_hist_valid_q  <= {rst_hist_valid_q[2:0], rf_restart_valid};
       rst_hist_car_q[0] <= rf_restart_car;
-      for (k = 1; k < RESTART_SPAN - 1; k = k + 1) begin
+      for (k = 1; k < 4; k = k + 1) begin
         rst_hist_car_q[k] <= rst_hist_car_q[k-1];
       end
     end
   end
 
   always @(*) begin
-    stale_next = (rf_restart_valid && (rf_restart_car == next_car)) ||
-        (decide && (cand_car == next_car));
-    for (k = 0; k < RESTART_SPAN - 1; k = k + 1) begin
-      if (rst_hist_valid_q[k] && (rst_hist_car_q[k] == next_car)) begin
-        stale_next = 1'b1;
+    cand_stale = rf_restart_valid && (rf_restart_car == cand_car);
+    for (k = 0; k < 4; k = k + 1) begin
+      if (rst_hist_valid_q[k] && (rst_hist_car_q[k] == cand_car)) begin
+        cand_stale = 1'b1;
       end
     end
-    for (k = 0; k < DECIDE_SPAN - 1; k = k + 1) begin
-      if (decide_hist_valid_q[k] && (decide_hist_car_q[k] == next_car)) begin
-        stale_next = 1'b1;
+    for (k = 0; k < DECIDE_SPAN; k = k + 1) begin
+      if (decide_hist_valid_q[k] && (decide_hist_car_q[k] == cand_car)) begin
+        cand_stale = 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_stale_q <= 1'b0;
-    end else begin
-      cand_stale_q <= stale_next;
     end
   end
 
@@ -278,9 +253,7 @@ module sir_fe_sched (
     end
   end
 
-  wire cand_restart = rf_restart_valid && (rf_restart_car == cand_car);
-  wire pick = !prep_valid_q && cand_valid && !cand_stale_q;
-  assign decide = pick && !cand_restart;
+  wire decide = !prep_valid_q && cand_valid && !cand_stale;
   wire cand_ctx = !last_valid_q || (cand_car != last_car_q) || (cand_gen != last_gen_q);
   wire cand_coef = cand_ctx || (cand_wide != last_wide_q);
 
@@ -297,9 +270,8 @@ module sir_fe_sched (
   // A shadow may be committed while it still loads or stores, or while it
   // waits for the previous burst, when the two bursts are SPACE steps apart.
   wire spaced = (space_q >= SPACE);
-  wire ctx_free = ctx_ready && !(|ctx_pending);
-  wire units_ready = (!prep_ctx_q || (ctx_free && (!(|ctx_locked) || spaced))) &&
-      (!prep_coef_q || (!coef_pending && (!coef_locked || spaced)));
+  wire units_ready = (!prep_ctx_q || (ctx_ready && (!ctx_locked || spaced))) &&
+      (!prep_coef_q || (coef_ready && (!coef_locked || spaced)));
   wire start = prep_valid_q && !prep_restart && units_ready && (!run_q || run_end);
 
   // filter choice per carrier, taken at the decision
@@ -396,11 +368,11 @@ module sir_fe_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_hist_valid_q  <= {START_SPAN{1'b0}};
-      decide_hist_valid_q <= {(DECIDE_SPAN - 1) {1'b0}};
+      decide_hist_valid_q <= {DECIDE_SPAN{1'b0}};
       for (h = 0; h < START_SPAN; h = h + 1) begin
         start_hist_car_q[h] <= {SIR_CAR_W{1'b0}};
       end
-      for (h = 0; h < DECIDE_SPAN - 1; h = h + 1) begin
+      for (h = 0; h < DECIDE_SPAN; h = h + 1) begin
         decide_hist_car_q[h] <= {SIR_CAR_W{1'b0}};
       end
     end else begin
@@ -409,73 +381,45 @@ module sir_fe_sched (
       for (h = 1; h < START_SPAN; h = h + 1) begin
         start_hist_car_q[h] <= start_hist_car_q[h-1];
       end
-      decide_hist_valid_q  <= {decide_hist_valid_q[DECIDE_SPAN-3:0], decide};
+      decide_hist_valid_q  <= {decide_hist_valid_q[DECIDE_SPAN-2:0], decide};
       decide_hist_car_q[0] <= cand_car;
-      for (h = 1; h < DECIDE_SPAN - 1; h = h + 1) begin
+      for (h = 1; h < DECIDE_SPAN; h = h + 1) begin
         decide_hist_car_q[h] <= decide_hist_car_q[h-1];
       end
     end
   end
 
-  // ==========================================================================
-  // Commits
-  // ==========================================================================
-  // The stores take the commit of a start one clock later, from a register.
-  // The want is held through that clock, because a store that holds the
-  // wanted line only takes a commit while the want still names the line.
-  reg commit_ctx_q;
-  reg commit_coef_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_ctx_q  <= 1'b0;
-      commit_coef_q <= 1'b0;
-    end else begin
-      commit_ctx_q  <= start && prep_ctx_q;
-      commit_coef_q <= start && prep_coef_q;
-    end
-  end
-
-  // The buffer gates the read with adv and with a restart of the carrier in
-  // the same clock, which together with run_dead_q make an issue that reads.
-  assign res_valid   = pick;
+  assign res_valid   = decide;
   assign res_car     = cand_car;
-  assign rd_valid    = run_q && !run_dead_q;
+  assign rd_valid    = issue && !run_dead;
   assign rd_car      = run_car_q;
-  assign want_ctx    = (prep_valid_q && prep_ctx_q) || commit_ctx_q;
-  assign want_coef   = (prep_valid_q && prep_coef_q) || commit_coef_q;
+  assign want_ctx    = prep_valid_q && prep_ctx_q;
+  assign want_coef   = prep_valid_q && prep_coef_q;
   assign want_car    = prep_car_q;
   assign want_gen    = prep_gen_q;
   assign want_wide   = prep_wide_q;
-  assign commit_ctx  = commit_ctx_q;
-  assign commit_coef = commit_coef_q;
+  assign commit_ctx  = start && prep_ctx_q;
+  assign commit_coef = start && prep_coef_q;
 
   // ==========================================================================
-  // Issue registers
+  // Issue register, aligned with the buffer read data
   // ==========================================================================
-  // Stage 1 is aligned with the RAM read and stage 2 with the buffer's output
-  // register, which the halfband reads. Both move with adv.
-  reg                     iss_valid_s1;
-  reg [SIR_FE_INFO_W-1:0] iss_info_s1;
-  reg [              7:0] iss_satth_s1;
-  reg                     iss_valid_s2;
-  reg [SIR_FE_INFO_W-1:0] iss_info_s2;
-  reg [              7:0] iss_satth_s2;
+  reg                     iss_valid_q;
+  reg [SIR_FE_INFO_W-1:0] iss_info_q;
+  reg [              7:0] iss_satth_q;
   reg                     start_valid_q;
   reg [    SIR_CAR_W-1:0] start_car_q;
   reg [    SIR_GEN_W-1:0] start_gen_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_valid_s1  <= 1'b0;
-      iss_valid_s2  <= 1'b0;
+      iss_valid_q   <= 1'b0;
       start_valid_q <= 1'b0;
       start_car_q   <= {SIR_CAR_W{1'b0}};
       start_gen_q   <= {SIR_GEN_W{1'b0}};
     end else begin
       if (adv) begin
-        iss_valid_s1 <= issue;
-        iss_valid_s2 <= iss_valid_s1;
+        iss_valid_q <= issue;
       end
       start_valid_q <= start;
       start_car_q   <= prep_car_q;
@@ -485,21 +429,19 @@ module sir_fe_sched (
 
   always @(posedge clk) begin
     if (adv) begin
-      iss_info_s1 <= {SIR_FE_INFO_W{1'b0}};
-      iss_info_s1[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W] <= run_car_q;
-      iss_info_s1[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W] <= run_gen_q;
-      iss_info_s1[SIR_FE_INFO_WIDE] <= run_wide_q;
-      iss_info_s1[SIR_FE_INFO_CLS_LSB+:2] <= run_cls_q;
-      iss_info_s1[SIR_FE_INFO_LAST] <= (run_cnt_q == LAST_OUT);
-      iss_satth_s1 <= run_satth_q;
-      iss_info_s2 <= iss_info_s1;
-      iss_satth_s2 <= iss_satth_s1;
+      iss_info_q <= {SIR_FE_INFO_W{1'b0}};
+      iss_info_q[SIR_FE_INFO_CAR_LSB+:SIR_CAR_W] <= run_car_q;
+      iss_info_q[SIR_FE_INFO_GEN_LSB+:SIR_GEN_W] <= run_gen_q;
+      iss_info_q[SIR_FE_INFO_WIDE] <= run_wide_q;
+      iss_info_q[SIR_FE_INFO_CLS_LSB+:2] <= run_cls_q;
+      iss_info_q[SIR_FE_INFO_LAST] <= (run_cnt_q == LAST_OUT);
+      iss_satth_q <= run_satth_q;
     end
   end
 
-  assign iss_valid      = iss_valid_s2;
-  assign iss_info       = iss_info_s2;
-  assign iss_satth      = iss_satth_s2;
+  assign iss_valid      = iss_valid_q;
+  assign iss_info       = iss_info_q;
+  assign iss_satth      = iss_satth_q;
   assign fe_start_valid = start_valid_q;
   assign fe_start_car   = start_car_q;
   assign fe_start_gen   = start_gen_q;

@@ -453,7 +453,7 @@ module tb_filter;
       mon_item.p.retune = cic_tag[SIR_TAG_RETUNE];
 
       // a decision sees the events of earlier clocks, and a restart wins
-      if (u_dut.u_sched.decide) mode_decide(int'(u_dut.u_sched.res_car));
+      if (u_dut.u_sched.res_valid) mode_decide(int'(u_dut.u_sched.res_car));
       if (tim_mode_valid) begin
         mode_event(int'(tim_mode_car), int'(tim_mode_gen), int'(tim_mode_burst), tim_mode_wide);
       end
