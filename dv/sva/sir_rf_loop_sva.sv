@@ -65,7 +65,7 @@ module sir_rf_loop_sva #(
   // --------------------------------------------------------------------------
   a_snapshot_only_when_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !snap_take ##1 $stable(read_car) |-> $stable(read_hdr));
+      !snap_take ##1 $stable(read_car) |=> $stable(read_hdr));
 
 endmodule
 

@@ -197,9 +197,7 @@ module sir_regfile (
   // loop status block, eight words per carrier
   // The block base is not aligned to the block size, so the offset is taken first.
   localparam integer LOOP_OFFSET_W = LOOP_WORD_W + SIR_CAR_W;
-  wire [LOOP_OFFSET_W-1:0] loop_offset = dec_gword[LOOP_OFFSET_W-1:0] - GI_LOOP[LOOP_OFFSET_W-1:0];
-  wire [SIR_CAR_W-1:0] loop_car = loop_offset[LOOP_WORD_W+:SIR_CAR_W];
-  wire [LOOP_WORD_W-1:0] loop_word = loop_offset[LOOP_WORD_W-1:0];
+  wire [LOOP_WORD_W-1:0] loop_word = dec_gword[LOOP_WORD_W-1:0] - GI_LOOP[LOOP_WORD_W-1:0];
   wire hit_loop = !page_car && (dec_gword >= GI_LOOP[9:0]) && (dec_gword < GI_LOOP_END[9:0]);
   wire hit_freq_offset = hit_loop && (loop_word == LI_FREQ_OFFSET[LOOP_WORD_W-1:0]);
   wire hit_rate_corr = hit_loop && (loop_word == LI_RATE_CORR[LOOP_WORD_W-1:0]);
@@ -222,10 +220,68 @@ module sir_regfile (
       hit_sticky || hit_cnt_clr;
   wire dec_error = !(hit_ro || hit_rw) || (write_q && hit_ro);
   wire dec_write = (state_q == ST_DECODE) && write_q && !dec_error;
-  wire snap_start = (state_q == ST_DECODE) && !write_q && hit_freq_offset;
 
   wire [3:0] act_index = dec_word[3:0] - WI_ACT[3:0];
   wire [3:0] cnt_index = hit_eq_range ? SIR_RF_CNT_EQ_RANGE[3:0] : {1'b0, dec_word[2:0]};
+
+  // ==========================================================================
+  // Strobes decoded ahead
+  // ==========================================================================
+  // The strobes to the statistics and the snapshot are decoded from the APB
+  // bus in the clock that takes the transfer, so that they leave registers in
+  // the decode clock. Each of them is a write or read of one word that always
+  // decodes without error.
+  wire take = (state_q == ST_IDLE) && psel && penable;
+  wire take_write = take && pwrite;
+  wire next_page_car = paddr[11];
+  wire [4:0] next_word = paddr[6:2];
+  wire [9:0] next_gword = paddr[11:2];
+  wire [LOOP_WORD_W-1:0] next_loop_word = next_gword[LOOP_WORD_W-1:0] - GI_LOOP[LOOP_WORD_W-1:0];
+  wire next_hit_freq_offset = !next_page_car && (next_gword >= GI_LOOP[9:0]) &&
+      (next_gword < GI_LOOP_END[9:0]) && (next_loop_word == LI_FREQ_OFFSET[LOOP_WORD_W-1:0]);
+
+  reg [NCNT-1:0] next_cnt_mask;
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < NCNT; b = b + 1) begin
+      next_cnt_mask[b] = pwdata[b] && pstrb[b>>3];
+    end
+  end
+
+  reg snap_start_q;
+  reg cnt_clr_valid_q;
+  reg sticky_clr_valid_q;
+  reg [SIR_CAR_W-1:0] clr_car_q;
+  reg [NCNT-1:0] cnt_clr_mask_q;
+  reg [NEVT-1:0] sticky_clr_mask_q;
+  reg [NEVT-1:0] int_clr_mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_start_q       <= 1'b0;
+      cnt_clr_valid_q    <= 1'b0;
+      sticky_clr_valid_q <= 1'b0;
+      clr_car_q          <= {SIR_CAR_W{1'b0}};
+      cnt_clr_mask_q     <= {NCNT{1'b0}};
+      sticky_clr_mask_q  <= {NEVT{1'b0}};
+      int_clr_mask_q     <= {NEVT{1'b0}};
+    end else begin
+      snap_start_q       <= take && !pwrite && next_hit_freq_offset;
+      cnt_clr_valid_q    <= take_write && next_page_car && (next_word == WI_CNT_CLR[4:0]);
+      sticky_clr_valid_q <= take_write && pstrb[0] && next_page_car &&
+          (next_word == WI_STICKY[4:0]);
+      int_clr_mask_q     <= (take_write && pstrb[0] && (next_gword == GI_INT_STATUS[9:0])) ?
+          pwdata[NEVT-1:0] : {NEVT{1'b0}};
+      if (take_write) begin
+        clr_car_q         <= paddr[10:7];
+        cnt_clr_mask_q    <= next_cnt_mask;
+        sticky_clr_mask_q <= pwdata[NEVT-1:0];
+      end
+    end
+  end
+
+  wire snap_start = snap_start_q;
 
   // ==========================================================================
   // Control registers
@@ -295,9 +351,10 @@ module sir_regfile (
 
   // A row never written since reset reads as the reset value, because RAMs
   // have no reset. Its first write merges into that value.
+  // row_valid_q is the valid bit of the row on the RAM output.
   reg  [          NC-1:0] shadow_valid_q;
-  wire [   SIR_CFG_W-1:0] shadow_row = shadow_valid_q[shadow_car_q] ?
-      (shadow_rd_row & CFG_MASK) : CFG_RESET;
+  reg                     row_valid_q;
+  wire [   SIR_CFG_W-1:0] shadow_row = row_valid_q ? (shadow_rd_row & CFG_MASK) : CFG_RESET;
 
   wire                    shadow_wr_en = dec_write && hit_cfg;
   reg  [   SIR_CFG_W-1:0] shadow_wr_row;
@@ -312,9 +369,13 @@ module sir_regfile (
     if (!rst_n) begin
       shadow_car_q   <= {SIR_CAR_W{1'b0}};
       shadow_valid_q <= {NC{1'b0}};
+      row_valid_q    <= 1'b0;
     end else begin
       if (shadow_rd_en) begin
         shadow_car_q <= shadow_rd_car;
+        row_valid_q  <= shadow_valid_q[shadow_rd_car];
+      end else if (shadow_wr_en && (dec_car == shadow_car_q)) begin
+        row_valid_q <= 1'b1;
       end
       if (shadow_wr_en) begin
         shadow_valid_q[dec_car] <= 1'b1;
@@ -343,8 +404,14 @@ module sir_regfile (
   reg [NC*SIR_GEN_W-1:0] gen_q;
   reg restart_valid_q;
   reg [SIR_CAR_W-1:0] restart_out_car_q;
+  reg refuse_q;
 
-  wire plan_start = (state_q == ST_GUARD) && (guard_q[chk_car_q] == {GUARD_W{1'b0}});
+  // guard_state_q is set in ST_GUARD and chk_free_q while the guard of
+  // chk_car_q is zero, so that the plan starts from two flops.
+  reg guard_state_q;
+  reg chk_free_q;
+
+  wire plan_start = guard_state_q && chk_free_q;
   wire plan_done;
   wire plan_ok;
   wire plan_rate;
@@ -353,6 +420,10 @@ module sir_regfile (
   wire plan_range;
   wire commit = (state_q == ST_CHECK) && plan_done && plan_ok;
   wire refuse = (state_q == ST_CHECK) && plan_done && !plan_ok;
+
+  wire [SIR_CAR_W-1:0] chk_car_next = go ? go_car : chk_car_q;
+  wire chk_free_next = !(commit && (chk_car_q == chk_car_next)) &&
+      (guard_q[chk_car_next] <= {{(GUARD_W - 1) {1'b0}}, 1'b1});
 
   reg [NC*32-1:0] act_word0;
   integer c;
@@ -363,6 +434,9 @@ module sir_regfile (
     end
   end
 
+  // The plan stores the committed candidate one clock late, from
+  // restart_valid_q. The candidate holds until the next start, which comes
+  // after the response of the transfer at the earliest.
   sir_rf_plan u_plan (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -370,7 +444,7 @@ module sir_regfile (
       .start_car      (chk_car_q),
       .start_word     (shadow_row[31:0]),
       .act_word       (act_word0),
-      .commit         (commit),
+      .commit         (restart_valid_q),
       .done           (plan_done),
       .ok             (plan_ok),
       .refused_rate   (plan_rate),
@@ -385,6 +459,9 @@ module sir_regfile (
       gen_q             <= {(NC * SIR_GEN_W) {1'b0}};
       restart_valid_q   <= 1'b0;
       restart_out_car_q <= {SIR_CAR_W{1'b0}};
+      refuse_q          <= 1'b0;
+      guard_state_q     <= 1'b0;
+      chk_free_q        <= 1'b1;
       chk_car_q         <= {SIR_CAR_W{1'b0}};
       refused_car_q     <= {SIR_CAR_W{1'b0}};
       refused_rate_q    <= 1'b0;
@@ -393,9 +470,10 @@ module sir_regfile (
       refused_range_q   <= 1'b0;
     end else begin
       restart_valid_q <= commit;
-      if (go) begin
-        chk_car_q <= go_car;
-      end
+      refuse_q        <= refuse;
+      guard_state_q   <= go || (guard_state_q && !plan_start);
+      chk_free_q      <= chk_free_next;
+      chk_car_q       <= chk_car_next;
       if (commit) begin
         active_q[chk_car_q*SIR_CFG_W+:SIR_CFG_W] <= shadow_row;
         gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] <= gen_q[chk_car_q*SIR_GEN_W+:SIR_GEN_W] + 1'b1;
@@ -435,14 +513,14 @@ module sir_regfile (
   // ==========================================================================
   wire [NC*NCNT*32-1:0] cnt_flat;
   wire [NC*NEVT-1:0] sticky_flat;
-  wire [NEVT-1:0] int_status;
+  wire [NEVT-1:0] stats_int_status;
   reg irq_q;
 
-  wire cnt_clr_valid = dec_write && hit_cnt_clr;
-  wire [NCNT-1:0] cnt_clr_mask = wdata_q[NCNT-1:0] & byte_mask[NCNT-1:0];
-  wire sticky_clr_valid = dec_write && hit_sticky && strb_q[0];
-  wire [      NEVT-1:0] int_clr_mask = (dec_write && hit_int_status && strb_q[0]) ?
-      wdata_q[NEVT-1:0] : {NEVT{1'b0}};
+  // A refusal reaches the statistics from refuse_q, one clock late. Its
+  // interrupt bit is merged here for that clock, so the interrupt status and
+  // irq keep their timing.
+  wire [NEVT-1:0] refuse_bit = {{(NEVT - 1) {1'b0}}, refuse_q} << SIR_RF_EVT_REFUSED;
+  wire [NEVT-1:0] int_status = stats_int_status | refuse_bit;
 
   sir_rf_stats u_stats (
       .clk             (clk),
@@ -475,18 +553,18 @@ module sir_regfile (
       .dm_skip_car     (dm_skip_car),
       .eq_range_valid  (eq_range_valid),
       .eq_range_car    (eq_range_car),
-      .refused_valid   (refuse),
-      .refused_car     (chk_car_q),
-      .cnt_clr_valid   (cnt_clr_valid),
-      .cnt_clr_car     (dec_car),
-      .cnt_clr_mask    (cnt_clr_mask),
-      .sticky_clr_valid(sticky_clr_valid),
-      .sticky_clr_car  (dec_car),
-      .sticky_clr_mask (wdata_q[NEVT-1:0]),
-      .int_clr_mask    (int_clr_mask),
+      .refused_valid   (refuse_q),
+      .refused_car     (refused_car_q),
+      .cnt_clr_valid   (cnt_clr_valid_q),
+      .cnt_clr_car     (clr_car_q),
+      .cnt_clr_mask    (cnt_clr_mask_q),
+      .sticky_clr_valid(sticky_clr_valid_q),
+      .sticky_clr_car  (clr_car_q),
+      .sticky_clr_mask (sticky_clr_mask_q),
+      .int_clr_mask    (int_clr_mask_q),
       .cnt_flat        (cnt_flat),
       .sticky_flat     (sticky_flat),
-      .int_status      (int_status)
+      .int_status      (stats_int_status)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -500,6 +578,8 @@ module sir_regfile (
   // ==========================================================================
   // Loop status snapshot
   // ==========================================================================
+  // The loop status block takes the APB word address straight from the bus
+  // and registers its read data in the clock that takes the transfer.
   wire snap_take;
   wire [SIR_TIM_CORR_W-1:0] snap_corr;
   wire [SIR_NV_W-1:0] snap_nv;
@@ -524,14 +604,12 @@ module sir_regfile (
       .hd_out_bits     (hd_out_bits),
       .hd_out_ncorr    (hd_out_ncorr),
       .snap_start      (snap_start),
-      .snap_car        (loop_car),
-      .snap_busy       (state_q == ST_SNAP),
       .snap_take       (snap_take),
       .stat_car        (rf_stat_car),
       .tim_stat_corr   (tim_stat_corr),
       .dm_stat_nv      (dm_stat_nv),
       .eq_stat_main    (eq_stat_main),
-      .read_car        (loop_car),
+      .read_word       (paddr[LOOP_OFFSET_W+1:2]),
       .read_corr       (snap_corr),
       .read_nv         (snap_nv),
       .read_main       (snap_main),

@@ -20,14 +20,12 @@ module sir_rf_loop (
     hd_out_bits,
     hd_out_ncorr,
     snap_start,
-    snap_car,
-    snap_busy,
     snap_take,
     stat_car,
     tim_stat_corr,
     dm_stat_nv,
     eq_stat_main,
-    read_car,
+    read_word,
     read_corr,
     read_nv,
     read_main,
@@ -39,6 +37,9 @@ module sir_rf_loop (
 
   localparam integer NC = SIR_NCAR;
   localparam integer HDR_W = SIR_RF_HDR_STATUS_W;
+  localparam integer LOOP_WORD_W = $clog2(SIR_RF_LOOP_STRIDE / 4);
+  localparam integer READ_WORD_W = LOOP_WORD_W + SIR_CAR_W;
+  localparam integer GI_LOOP = SIR_RF_LOOP_BASE / 4;
 
   input wire clk;
   input wire rst_n;
@@ -63,8 +64,6 @@ module sir_rf_loop (
 
   // snapshot request from the transfer sequencer
   input wire snap_start;
-  input wire [SIR_CAR_W-1:0] snap_car;
-  input wire snap_busy;
   output wire snap_take;
   output wire [SIR_CAR_W-1:0] stat_car;
 
@@ -74,11 +73,11 @@ module sir_rf_loop (
   input wire [SIR_EQ_TAP_W-1:0] eq_stat_main;
 
   // read data of the addressed carrier
-  input wire [SIR_CAR_W-1:0] read_car;
-  output wire [SIR_TIM_CORR_W-1:0] read_corr;
-  output wire [SIR_NV_W-1:0] read_nv;
-  output wire [SIR_EQ_TAP_W-1:0] read_main;
-  output wire [HDR_W-1:0] read_hdr;
+  input wire [READ_WORD_W-1:0] read_word;
+  output reg [SIR_TIM_CORR_W-1:0] read_corr;
+  output reg [SIR_NV_W-1:0] read_nv;
+  output reg [SIR_EQ_TAP_W-1:0] read_main;
+  output reg [HDR_W-1:0] read_hdr;
 
   // ==========================================================================
   // Header event stage
@@ -225,6 +224,18 @@ module sir_rf_loop (
   endgenerate
 
   // ==========================================================================
+  // Read address
+  // ==========================================================================
+  // read_word is the APB word address of every clock. The clock in which the
+  // sequencer takes a transfer is the only one that matters, so the carrier
+  // and the read data are sampled at every edge and hold that transfer's
+  // values while it is decoded. No snapshot is taken in that clock.
+  wire [READ_WORD_W-1:0] read_offset = read_word - GI_LOOP[READ_WORD_W-1:0];
+  wire [SIR_CAR_W-1:0] read_car = read_offset[LOOP_WORD_W+:SIR_CAR_W];
+  wire unused_read = ^read_offset[LOOP_WORD_W-1:0];
+  reg [SIR_CAR_W-1:0] read_car_q;
+
+  // ==========================================================================
   // Snapshot timing
   // ==========================================================================
   // The units sample the requested carrier SIR_STAT_LAT clocks after the
@@ -236,6 +247,7 @@ module sir_rf_loop (
   localparam [SNAP_WAIT_W-1:0] SNAP_TAKE = SIR_STAT_LAT[SNAP_WAIT_W-1:0];
 
   reg [SIR_CAR_W-1:0] stat_car_q;
+  reg snap_busy_q;
   reg [SNAP_WAIT_W-1:0] snap_wait_q;
   reg [HDR_W-1:0] hdr_sample_q;
   reg [SIR_TIM_CORR_W-1:0] snap_corr_q[0:NC-1];
@@ -243,18 +255,23 @@ module sir_rf_loop (
   reg [SIR_EQ_TAP_W-1:0] snap_main_q[0:NC-1];
   reg [HDR_W-1:0] snap_hdr_q[0:NC-1];
 
-  assign snap_take = snap_busy && (snap_wait_q == SNAP_TAKE);
+  assign snap_take = snap_busy_q && (snap_wait_q == SNAP_TAKE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_car_q   <= {SIR_CAR_W{1'b0}};
       stat_car_q   <= {SIR_CAR_W{1'b0}};
+      snap_busy_q  <= 1'b0;
       snap_wait_q  <= {SNAP_WAIT_W{1'b0}};
       hdr_sample_q <= {HDR_W{1'b0}};
     end else begin
+      read_car_q <= read_car;
       if (snap_start) begin
-        stat_car_q  <= snap_car;
+        stat_car_q  <= read_car_q;
+        snap_busy_q <= 1'b1;
         snap_wait_q <= {SNAP_WAIT_W{1'b0}};
-      end else if (snap_busy) begin
+      end else if (snap_busy_q) begin
+        snap_busy_q <= !snap_take;
         snap_wait_q <= snap_wait_q + 1'b1;
       end
       hdr_sample_q <= status_flat[stat_car_q*HDR_W+:HDR_W];
@@ -283,12 +300,18 @@ module sir_rf_loop (
   end
 
   // ==========================================================================
+  // Read data
+  // ==========================================================================
+  always @(posedge clk) begin
+    read_corr <= snap_corr_q[read_car];
+    read_nv   <= snap_nv_q[read_car];
+    read_main <= snap_main_q[read_car];
+    read_hdr  <= snap_hdr_q[read_car];
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign stat_car  = stat_car_q;
-  assign read_corr = snap_corr_q[read_car];
-  assign read_nv   = snap_nv_q[read_car];
-  assign read_main = snap_main_q[read_car];
-  assign read_hdr  = snap_hdr_q[read_car];
+  assign stat_car = stat_car_q;
 
 endmodule
