@@ -342,10 +342,18 @@ module sir_regfile (
 
   // One RAM row per carrier. The row of the addressed carrier is read when a
   // transfer is taken and the row of the restarted carrier when a restart is
-  // requested. No other read is made until the transfer ends, so the row
-  // stays on the RAM output for the decode, the plan check and the commit.
-  wire                    shadow_rd_en = ((state_q == ST_IDLE) && psel && penable) || go;
-  wire [   SIR_CAR_W-1:0] shadow_rd_car = go ? go_car : paddr[10:7];
+  // requested. A transfer that requests a restart reads the restarted row
+  // already when it is taken, so the plan's word register holds that row in
+  // the first clock of ST_GUARD. No other read is made until the transfer
+  // ends, so the row stays on the RAM output for the decode, the plan check
+  // and the commit.
+  wire next_go = take_write && (next_gword == GI_RESTART[9:0]) && pstrb[1] &&
+      pwdata[SIR_RF_RESTART_GO];
+  wire [SIR_CAR_W-1:0] next_go_car = pstrb[0] ? pwdata[SIR_RF_RESTART_CAR_LSB+:SIR_CAR_W] :
+      restart_car_q;
+
+  wire                    shadow_rd_en = take || go;
+  wire [   SIR_CAR_W-1:0] shadow_rd_car = go ? go_car : next_go ? next_go_car : paddr[10:7];
   reg  [   SIR_CAR_W-1:0] shadow_car_q;
   wire [   SIR_CFG_W-1:0] shadow_rd_row;
 
@@ -412,6 +420,12 @@ module sir_regfile (
   reg chk_free_q;
 
   wire plan_start = guard_state_q && chk_free_q;
+
+  reg [31:0] plan_word_q;
+
+  always @(posedge clk) begin
+    plan_word_q <= shadow_row[31:0];
+  end
   wire plan_done;
   wire plan_ok;
   wire plan_rate;
@@ -442,7 +456,7 @@ module sir_regfile (
       .rst_n          (rst_n),
       .start          (plan_start),
       .start_car      (chk_car_q),
-      .start_word     (shadow_row[31:0]),
+      .start_word     (plan_word_q),
       .act_word       (act_word0),
       .commit         (restart_valid_q),
       .done           (plan_done),

@@ -249,13 +249,18 @@ module sir_rf_loop (
   reg [SIR_CAR_W-1:0] stat_car_q;
   reg snap_busy_q;
   reg [SNAP_WAIT_W-1:0] snap_wait_q;
+  reg snap_take_q;
   reg [HDR_W-1:0] hdr_sample_q;
   reg [SIR_TIM_CORR_W-1:0] snap_corr_q[0:NC-1];
   reg [SIR_NV_W-1:0] snap_nv_q[0:NC-1];
   reg [SIR_EQ_TAP_W-1:0] snap_main_q[0:NC-1];
   reg [HDR_W-1:0] snap_hdr_q[0:NC-1];
 
-  assign snap_take = snap_busy_q && (snap_wait_q == SNAP_TAKE);
+  wire snap_busy_next = snap_start || (snap_busy_q && !snap_take_q);
+  wire [SNAP_WAIT_W-1:0] snap_wait_next = snap_start ? {SNAP_WAIT_W{1'b0}} :
+      snap_busy_q ? (snap_wait_q + 1'b1) : snap_wait_q;
+
+  assign snap_take = snap_take_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,16 +268,15 @@ module sir_rf_loop (
       stat_car_q   <= {SIR_CAR_W{1'b0}};
       snap_busy_q  <= 1'b0;
       snap_wait_q  <= {SNAP_WAIT_W{1'b0}};
+      snap_take_q  <= 1'b0;
       hdr_sample_q <= {HDR_W{1'b0}};
     end else begin
-      read_car_q <= read_car;
+      read_car_q  <= read_car;
+      snap_busy_q <= snap_busy_next;
+      snap_wait_q <= snap_wait_next;
+      snap_take_q <= snap_busy_next && (snap_wait_next == SNAP_TAKE);
       if (snap_start) begin
-        stat_car_q  <= read_car_q;
-        snap_busy_q <= 1'b1;
-        snap_wait_q <= {SNAP_WAIT_W{1'b0}};
-      end else if (snap_busy_q) begin
-        snap_busy_q <= !snap_take;
-        snap_wait_q <= snap_wait_q + 1'b1;
+        stat_car_q <= read_car_q;
       end
       hdr_sample_q <= status_flat[stat_car_q*HDR_W+:HDR_W];
     end
