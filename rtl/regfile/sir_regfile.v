@@ -421,11 +421,13 @@ module sir_regfile (
 
   wire plan_start = guard_state_q && chk_free_q;
 
+  // plan word, taken from the restarted row
   reg [31:0] plan_word_q;
 
   always @(posedge clk) begin
     plan_word_q <= shadow_row[31:0];
   end
+
   wire plan_done;
   wire plan_ok;
   wire plan_rate;
