@@ -421,11 +421,23 @@ module sir_regfile (
 
   wire plan_start = guard_state_q && chk_free_q;
 
-  // plan word, taken from the restarted row
+  // plan word and carrier
+  // plan_car_q is loaded from the bus with the early read of the restarted
+  // row. It equals chk_car_q from the decode clock on, and as a flop of its
+  // own it drives only the plan.
   reg [31:0] plan_word_q;
+  reg [SIR_CAR_W-1:0] plan_car_q;
 
   always @(posedge clk) begin
     plan_word_q <= shadow_row[31:0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_car_q <= {SIR_CAR_W{1'b0}};
+    end else if (next_go) begin
+      plan_car_q <= next_go_car;
+    end
   end
 
   wire plan_done;
@@ -457,7 +469,7 @@ module sir_regfile (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (plan_start),
-      .start_car      (chk_car_q),
+      .start_car      (plan_car_q),
       .start_word     (plan_word_q),
       .act_word       (act_word0),
       .commit         (restart_valid_q),
