@@ -31,7 +31,6 @@ module sir_fs_derot #(
 
   `include "sir_defs.vh"
 
-  localparam integer SLOT_W = 7;
   localparam integer ST_W = 2 * SIR_SMP_W + 1;
 
   // ==========================================================================
