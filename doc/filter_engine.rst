@@ -85,6 +85,8 @@ The buffer is one ``sir_ram_1r1w`` of 2048 words of 66 bits (the pair, the
 saturation flag and the retune marker), addressed by carrier and a 7-bit
 slot. Each carrier has a write pointer, a read pointer and a reservation
 pointer, all cleared by its restart. A region of 128 pairs is four bursts.
+The word read for an issued pair passes an output register that moves with
+the output stage, so it reaches the half-band one clock after the read.
 
 An overflow cannot happen for a carrier within the plan (interface
 specification, section 5.5), and the bound checker ``sir_filter_engine_sva``
@@ -121,6 +123,11 @@ and a carrier restarted in the last four clocks. Other carriers are not held
 back. At the start ``fe_start_valid`` pulses for one clock with the carrier
 and generation, in the clock of the first issue. ``acq_room`` must reflect
 that burst no later than the fourth clock after the pulse.
+
+The selector matches the restarts and decisions of the last clocks one
+clock ahead, against the candidate entering its last stage. The scheduler
+takes the ready, pending and lock state of each store directly and forms the
+start condition from them.
 
 The filter of a burst, RRC or search filter, is chosen at its decision and
 kept for the whole burst. The choice is never read from a level set behind
@@ -189,11 +196,16 @@ carrier or generation reaches the filter's delay-line stage, the line is
 exchanged with a shadow register in that clock. The shadow then holds the
 previous owner's line, which is written to the filter's context RAM, and
 afterwards the next prepared carrier's line is read into it. A burst of the
-same carrier and generation as the previous one needs no exchange.
+same carrier and generation as the previous one needs no exchange. Each
+context store decides the exchange itself from the sample entering the
+delay-line stage, the recorded owner and the engine step, and every filter
+forms the step from ``fe_ready`` and the valid bit of the output register.
 
 A shadow loads the line of the prepared burst as soon as it is free. The
-start of a burst commits every shadow that the burst needs. A shadow that
-holds the line at that moment is locked for the burst. Any other shadow
+start of a burst commits every shadow that the burst needs, in the clock
+after the start, and the scheduler keeps asking for the burst's line through
+that clock. A shadow that holds the line at that moment is locked for the
+burst. Any other shadow
 keeps the commitment as pending: it finishes its store or waits for the
 previous burst's exchange, then loads the committed line ahead of any newer
 request and locks it. A pending load ignores restarts, because the samples
@@ -221,7 +233,7 @@ generation changes only with a restart, in its clock or the next one. Each store
 a current store and cleared by a restart (the clear wins). A load of a
 carrier whose bit is clear returns the zero context, so a restart takes
 effect in one clock without a RAM walk. With the burst schedule above the RRC
-line is exchanged 15 clocks after the first issue, stored in 4 clocks and
+line is exchanged 16 clocks after the first issue, stored in 4 clocks and
 reloaded in 6, well inside the 32 clocks of a burst.
 
 5 Filters
@@ -318,8 +330,11 @@ latches the settings, one clock after the pick, and a restart of the carrier
 from the pick to the last write leaves it unscheduled until it is formed
 again. The former keeps no generation, because a restart after the pick
 marks the carrier pending again. The set used by a burst is loaded into a
-shadow register and switched in the multiply stage of the first sample of
-the burst.
+shadow register of the coefficient store, which also holds the active set.
+The RRC stage finds the switch one clock ahead, from the window stage of its
+fold, and a select in front of the multipliers takes the shadow set in the
+multiply stage of the first sample of the burst. The store forms the swap
+from that select and the engine step.
 
 The grid is the coarsest power-of-two grid whose interpolation mismatch
 costs at most half of the 0.05 dB allowance. The mismatch loss is the
@@ -438,11 +453,11 @@ the ``fe_start`` pulse (which is the clock of the first issue), without
 ===================================  =======
 Event                                Clocks
 ===================================  =======
-half-band delay-line exchange        1
-compensator delay-line exchange      8
-RRC delay-line exchange              15
-RRC coefficient switch               17
-first output (``fe_valid``)          26
+half-band delay-line exchange        2
+compensator delay-line exchange      9
+RRC delay-line exchange              16
+RRC coefficient switch               18
+first output (``fe_valid``)          27
 ===================================  =======
 
 At the plan limit of 400 MS/s (0.94 pairs per clock) the engine is busy 94%
