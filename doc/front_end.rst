@@ -113,7 +113,9 @@ With c and s the signed table values of the sample's phase, the lane output is
 which is rounding half up. The gain is 32767/32768. The clamp to -2048..2047
 is needed because a full-scale input at 45 degrees reaches 2895. If either
 component is clamped, ``mix_sat`` of that lane is set. ``mix_sat`` also
-carries ``smp_sat`` of the sample in every lane.
+carries ``smp_sat`` of the sample in every lane. The complex multiplier forms
+the flag in the register of its stage-6 result, so ``mix_sat`` leaves a flop
+together with its sample.
 
 1.4 Steering
 ------------
@@ -151,7 +153,8 @@ pulse. The frame synchronizer starts its settle wait from these pulses.
 ``rf_restart_valid`` for carrier k in clock r clears its phase, offset and
 marker. The sample presented in clock r is the first sample of the new
 generation. It is mixed with phase 0 and tagged with ``rf_gen`` of clock r.
-This assumes that the register file presents the new generation and the new
+Each NCO compares ``rf_restart_car`` with its own carrier number, so the
+restart takes effect in clock r without a register in between. This assumes that the register file presents the new generation and the new
 frequency word in the restart clock itself.
 
 1.6 Pipeline
@@ -259,6 +262,13 @@ the set of lanes that pushed. In every clock in which the queue holds an
 entry, the arbiter grants the lowest lane of the oldest entry, pops that
 lane's FIFO and registers the pair onto the bus. Pairs therefore leave in the
 order of their push clock, with ties by carrier index, at one pair per clock.
+
+The arbiter registers the lowest and the second lowest lane of the entry that
+will be the oldest in the next clock, with the number of the lowest. In that
+clock the grant goes to the lowest lane, or to the second when the lowest
+restarts, which is the same choice as the lowest lane that does not restart.
+Each lane decodes the restart of its carrier from ``rf_restart`` itself, so
+the pop of a lane comes from these registers and its own compare.
 
 A popped pair whose generation differs from ``rf_gen`` is dropped, and a lane
 is not granted in the clock of its restart. The bus is driven from flops
