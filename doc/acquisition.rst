@@ -71,12 +71,18 @@ never what the burst computes.
 ----------------
 
 The queue holds 2,048 pairs in 16 regions of 128 pairs, one per carrier.
-Region k occupies addresses ``k * 128`` to ``k * 128 + 127``. The samples
-are kept in a ``sir_ram_1r1w`` of 2,048 words of 64 bits, which maps to one
-128-word register-file macro per region, and the two flag bits in a second
-``sir_ram_1r1w`` of 2,048 words of 2 bits. Both are written and read
-together. Each carrier has an 8-bit write pointer and an 8-bit read pointer,
-and its count is their difference.
+Each region has its own pair of ``sir_ram_1r1w``, one of 128 words of 64
+bits for the samples, which maps to one register-file macro, and one of 128
+words of 2 bits for the flags. Both are written and read together. Each
+carrier has an 8-bit write pointer and an 8-bit read pointer, and its count
+is their difference.
+
+Every region reads its head pair at its read pointer in the clock before a
+grant can fall, for each carrier whose request is registered then. The
+grant only selects one of the 16 heads into the output register, so the
+read address never depends on the grant. Only a grant moves a read pointer,
+and a full region takes no write, so the head read ahead is still the pair
+at the pointer when the grant falls.
 
 The entry layout, with the flags in bits 1 and 0, is given in the following
 table.
@@ -313,7 +319,9 @@ issue. Each carrier's fill gives it a level, the count divided by 16 (7 for a
 full region). Only the requesters of the highest level are kept, and these
 requests are registered. Grants are made in even clocks only, counted from
 reset, one at most, in round-robin order among the kept requests starting
-after the last granted carrier. The resulting rates are one symbol every two
+after the last granted carrier. The first and second requesters in that
+order are found from registers, and a restart of the first in the grant
+clock passes the grant to the second. The resulting rates are one symbol every two
 clocks overall (212.5 Msym/s) and one symbol per carrier every eight clocks
 (53.1 Msym/s). A carrier issuing every eight clocks keeps its slot, so a
 grant of another carrier never delays it by one clock, and a backlogged
