@@ -24,14 +24,17 @@ Every input except ``rf_stat_car`` is registered at the port (of ``rf_cfg``
 only the fields ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK``) and used from the next
 clock, so the unit sees its pairs, records, barriers, restarts, generations
 and settings one clock after its ports, all in the same order. In this
-document a pair is accepted in the clock after it is on the port. The issue
+document a pair is accepted in the clock after it is on the port. Only the
+read address of the context stores is taken from the port itself (section
+7). The issue
 rules give the unit at most one pair every two clocks and one pair of a
 carrier every eight clocks.
 The filter and the tap update each use 16 real multipliers for four taps and
 handle taps 0 to 3 in the first clock after an input and taps 4 to 7 in the
 second.
-The context of a carrier is read in the clock of its input and written back
-within seven clocks. Every per-carrier recursion therefore closes before the
+The context of a carrier is read with the carrier of the pair on the port,
+one clock before the pair is accepted, and written back within seven clocks
+of the acceptance. Every per-carrier recursion therefore closes before the
 next input of that carrier. The LMS error needs the phase that carrier
 recovery used on an earlier output, and the taps are adapted with a fixed
 delay of five symbols for that reason. The output of a carrier is therefore a function of its own inputs,
@@ -364,7 +367,9 @@ centre without moving the response. E_k uses bits 23 to 10 of each tap part,
 and then bits 15 to 5 of the magnitude of each part of v_k, with the one's
 complement standing in for the magnitude. The division is not formed: c is
 compared with 1.125 as 8 M against 9 S, M and S being the two sums, and
-|c| with 1.0625 as 16 |M| against 17 S.
+|c| with 1.0625 as 16 |M| against 17 S. The top tap bits are taken from a
+register loaded with the written taps, and the decisions on c leave the
+measurement from registers.
 
 When c > 1.125, the next update of the carrier writes its new taps one
 symbol earlier, w_k = w_(k+2) for k up to 5 and w6 = w7 = 0, and raises the
@@ -477,8 +482,12 @@ carries the old generation.
 7 Storage
 =========
 
-The context of a carrier is held in three RAM words, all read in the clock of
-the input. They are listed in the following table.
+The context of a carrier is held in three RAM words, all read at the carrier
+of the pair on the port, so that stage 1 takes them from the RAM registers.
+The error word of a carrier's previous pair can be written in the clock of
+that read, because a carrier's pairs may be exactly eight clocks apart. The
+written word is then held for a clock and taken instead of the RAM word. The
+stores are listed in the following table.
 
 ===============  ==============  ====================================  ==========
 Store            Size            Contents                              Written
