@@ -33,7 +33,10 @@ division by a power of two) and ``sat16`` limits a value to -32768 to 32767.
 
 The unit is split into the modules listed in the following table. The top
 module holds the context store and the symbol classes of stage 1, and
-connects the others by name. The layouts of the context word and of the
+connects the others by name. The derotator takes its phase and sample from
+stage-2 registers, and its output register holds the derotated symbol of
+stage 6, which the decision uses and the top module drives onto ``cr_i`` and
+``cr_q``. The layouts of the context word and of the
 annotations that follow a symbol through stages 2 to 7 are shared by the top
 and the pipeline through ``sir_cr_defs.vh``.
 
@@ -41,11 +44,13 @@ and the pipeline through ``sir_cr_defs.vh``.
 Module                  Contents
 ======================  ==========================================================
 ``sir_carrier_rec``     input acceptance, context RAM, symbol classes, derotation
-``sir_cr_pipeline``     annotations of stages 2 to 7, decision, output and
-                        feedback record, write-back
+``sir_cr_pipeline``     annotations of stages 2 to 7, decision at stage 6,
+                        output valid and feedback record, write-back
 ``sir_cr_loop``         loop state, proportional and integral terms, phase
                         detector (sections 3.2 and 3.3)
-``sir_cr_blend``        block sums, pending corrections and slip flags, block
+``sir_cr_corr``         block bookkeeping of stage 1, pending corrections and
+                        slip flags (section 5)
+``sir_cr_blend``        known-point products of stage 6, block sums, block
                         estimate ``sir_cr_block`` (section 5)
 ``sir_cr_lock``         gear select and lock detector (sections 3.2 and 6)
 ``sir_cr_offload``      share of the loop frequency and NCO scaling
