@@ -18,9 +18,9 @@ flywheel (``sir_fs_fly``) and the job engine (``sir_fs_est``) are each split
 into the steps of one symbol or one job, and the rows under them name these
 steps.
 
-==================  =============================================================
+==================  ================================================================
 Module              Function
-==================  =============================================================
+==================  ================================================================
 sir_fs_corr         previous-symbol store and differential product
 sir_fs_corr_window  product gain, lag history, lag group sums
 sir_fs_corr_detect  correlation metric, noise estimate, threshold, peak
@@ -28,19 +28,19 @@ sir_fs_fly          per-carrier flywheel context, its snapshot and update
 sir_fs_cursor       frame cursor, settle wait, legal frame ends, miss counting
 sir_fs_lock         free detection, settle timeout and loss of lock
 sir_fs_annotate     symbol annotation, job requests, events and barrier set
-sir_fs_est          job engine: store banks, two lanes, result merge, load values
+sir_fs_est          job engine: store banks, two lanes, checked commits, load values
 sir_fs_lane         one lane, the jobs of the eight carriers of one store bank
-sir_fs_jobs         job slots of a lane, deadlines and grants
+sir_fs_jobs         job slots, deadlines, grants, store read address, update sums
 sir_fs_slot         one carrier's requests, pass program and job state
-sir_fs_derot        symbol store read, ramp derotation, CORDIC input
+sir_fs_derot        ramp derotation of the read symbol, CORDIC input
 sir_fs_lag          per-slot block means, lag products, slicer
 sir_fs_mac          complex multiply and per-slot accumulators
 sir_fs_norm         scaling of the two vectors of a pass for the CORDIC
-sir_fs_seq          pass ends, estimate update, ramp start and job commit
+sir_fs_seq          pass ends, update operands, ramp start and commit stages
 sir_fs_retune       retune and noise scaling, parked search retunes
 sir_fs_hdr          header wait timers, results, release and event arbitration
 sir_cordic          pipelined CORDIC (16 iterations, rotation and vectoring)
-==================  =============================================================
+==================  ================================================================
 
 The inputs are rated for at most one symbol every two clocks and at most one
 symbol of a carrier every 8 clocks. Every per-carrier recursion of the symbol
@@ -316,7 +316,10 @@ The engine has two lanes (``sir_fs_lane``), one per store bank, so lane 0
 serves the even carriers and lane 1 the odd ones. Each lane takes one symbol
 operation per clock from any of its eight slots: a store read, the
 derotation in the CORDIC, the block means and lag products, and the slicer.
-The operation carries its slot through the pipeline, and the block sums,
+The read address leaves a register in the lane's job block, and the store
+word is registered once more behind the bank select, so it reaches the lane
+two clocks after the issue. The operation carries its slot through the
+pipeline, and the block sums,
 mean sums and product accumulators are kept per slot, so the passes of
 different carriers interleave clock by clock and the latency from one pass
 into the next is filled with other carriers' work.
@@ -327,7 +330,9 @@ lane's CORDIC, which takes two issue clocks, and the estimate update then
 applies the step. The ramp start of the next pass is one multiply. The
 commit sends a job's results (header to the decoder, noise, HDR_FAIL, skip,
 parked retune and load values), one job per clock, with the lanes taking
-alternate clocks.
+alternate clocks. Each lane presents its commit stages as registers, and the
+engine checks their generation and restart, merges the lanes and registers
+the results.
 
 Grants go by deadline. A header wait is bounded in the carrier's own
 symbols, so at detection the engine turns the bound into a clock: the slot's
@@ -511,7 +516,8 @@ timeout or as a header that could not be sliced. A header wait that the
 controller did not hold, or that expired there, therefore reaches both
 units as a failed header, whenever the carrier's samples arrive. ``fs_bar_free`` is set
 with a barrier whose detection is free, that is neither a window hit nor a
-coasted frame. A failure
+coasted frame. The annotation step registers it in every clock from the free
+flag that the carrier's flywheel context holds after that clock's update. A failure
 releases the barrier at once. A success releases it once the header noise of
 the frame has been sent or dropped (section 10), because the demapper applies
 that value only if it arrives before the first data symbol. Releases and
@@ -1004,4 +1010,6 @@ confirmation leaves no expectation of its carrier and that a restart drops
 the held one, and its cover point ``c_held_confirm`` records a confirmation
 in the held window.
 The unit testbench also binds ``sir_fs_mac_norm_sva``, which checks that the
-scaling of each pass keeps the sign of both vectors.
+scaling of each pass keeps the sign of both vectors, and
+``sir_fs_bar_free_sva``, which checks in every clock that ``fs_bar_free``
+equals the free flag of the context of ``fs_bar_car``.
