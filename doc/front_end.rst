@@ -343,6 +343,9 @@ restart with a pair of the carrier on    each of 14 pairs stays on the bus with
 the bus, 3 x R2 + 13 x R34               its previous generation and is the
                                          carrier's next pair, the pairs after it
                                          equal a fresh start
+restart of the first lane of the oldest  in all 17 aimed cases the waiting lane is
+entry while another lane waits, R = 9    granted and its pair is on the bus in the
+                                         clock after the restart
 limit plans, all windows aligned         no overflow, largest FIFO level 4 for
                                          3 x R2 + 13 x R34, 1 for the others
 reset in traffic, both units             pipelines empty, samples from the first
