@@ -485,7 +485,7 @@ table. Busy clocks are counted as in section 12, and clocks held by
 ======================  =========================================  ==========
 Case                    Measured                                   Capacity
 ======================  =========================================  ==========
-plan limit              9,448 outputs in 9,566 unheld busy clocks  0.9877
+plan limit              9,448 outputs in 9,565 unheld busy clocks  0.9878
                         over 10,000 clocks at 0.941 pairs per
                         clock with 2% fe_ready holds, largest
                         region fill 79 pairs
@@ -497,7 +497,7 @@ search filter switches  200 clocks of one carrier whose filter     1.0000
                         issued in every clock
 ======================  =========================================  ==========
 
-At the plan limit the 118 busy clocks without output fall between a carrier
+At the plan limit the 117 busy clocks without output fall between a carrier
 becoming eligible and its first issue, when no burst had been prepared
 before the running one ended. No burst that was prepared in time waits for a
 context or a coefficient set.
@@ -596,7 +596,7 @@ search response     the search set of roll-off 0.05 at every grid point,
 
 Every phase ends by draining and checking that each carrier has produced one
 output for every pair of its complete bursts. The run on the fixed seed
-takes about 159,000 clocks and makes about 570,000 checks with no failure.
+takes about 170,000 clocks and makes about 634,000 checks with no failure.
 The same testbench passes with the seeds 1 to 5, 11 and 99.
 
 12 Probe
