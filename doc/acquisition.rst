@@ -315,17 +315,17 @@ is an error, and the checker ``sir_acq_ctrl_sva`` asserts that none occurs.
 
 A carrier requests issue when it is enabled, its region holds a pair, it is
 not held at its barrier, and eight or more clocks have passed since its last
-issue. Each carrier's fill gives it a level, the count divided by 16 (7 for a
-full region). Only the requesters of the highest level are kept, and these
+issue. Each carrier's fill gives it a level, the count divided by 16 (7 for
+a full region). Only the requesters of the highest level are kept, and these
 requests are registered. Grants are made in even clocks only, counted from
 reset, one at most, in round-robin order among the kept requests starting
 after the last granted carrier. The first and second requesters in that
 order are found from registers, and a restart of the first in the grant
-clock passes the grant to the second. The resulting rates are one symbol every two
-clocks overall (212.5 Msym/s) and one symbol per carrier every eight clocks
-(53.1 Msym/s). A carrier issuing every eight clocks keeps its slot, so a
-grant of another carrier never delays it by one clock, and a backlogged
-carrier is served ahead of carriers with less queued.
+clock passes the grant to the second. The resulting rates are one symbol
+every two clocks overall (212.5 Msym/s) and one symbol per carrier every
+eight clocks (53.1 Msym/s). A carrier issuing every eight clocks keeps its
+slot, so a grant of another carrier never delays it by one clock, and a
+backlogged carrier is served ahead of carriers with less queued.
 
 A grant reads the pair from the queue. ``iss_valid`` is asserted in the next
 clock with the pair and its tag. ``iss_tag.seq`` is the carrier's own 12-bit

@@ -154,8 +154,9 @@ pulse. The frame synchronizer starts its settle wait from these pulses.
 marker. The sample presented in clock r is the first sample of the new
 generation. It is mixed with phase 0 and tagged with ``rf_gen`` of clock r.
 Each NCO compares ``rf_restart_car`` with its own carrier number, so the
-restart takes effect in clock r without a register in between. This assumes that the register file presents the new generation and the new
-frequency word in the restart clock itself.
+restart takes effect in clock r without a register in between. This assumes
+that the register file presents the new generation and the new frequency
+word in the restart clock itself.
 
 1.6 Pipeline
 ------------
