@@ -25,8 +25,7 @@ only the fields ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK``) and used from the next
 clock, so the unit sees its pairs, records, barriers, restarts, generations
 and settings one clock after its ports, all in the same order. In this
 document a pair is accepted in the clock after it is on the port. Only the
-read address of the context stores is taken from the port itself (section
-7). The issue
+reads of the context stores are addressed from the port itself (section 7). The issue
 rules give the unit at most one pair every two clocks and one pair of a
 carrier every eight clocks.
 The filter and the tap update each use 16 real multipliers for four taps and
