@@ -25,9 +25,9 @@ only the fields ``EQ_CMA``, ``EQ_LMS`` and ``EQ_LEAK``) and used from the next
 clock, so the unit sees its pairs, records, barriers, restarts, generations
 and settings one clock after its ports, all in the same order. In this
 document a pair is accepted in the clock after it is on the port. Only the
-reads of the context stores are addressed from the port itself (section 7). The issue
-rules give the unit at most one pair every two clocks and one pair of a
-carrier every eight clocks.
+reads of the context stores are addressed from the port itself (section 7).
+The issue rules give the unit at most one pair every two clocks and one pair
+of a carrier every eight clocks.
 The filter and the tap update each use 16 real multipliers for four taps and
 handle taps 0 to 3 in the first clock after an input and taps 4 to 7 in the
 second.
