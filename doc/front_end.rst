@@ -113,7 +113,9 @@ With c and s the signed table values of the sample's phase, the lane output is
 which is rounding half up. The gain is 32767/32768. The clamp to -2048..2047
 is needed because a full-scale input at 45 degrees reaches 2895. If either
 component is clamped, ``mix_sat`` of that lane is set. ``mix_sat`` also
-carries ``smp_sat`` of the sample in every lane.
+carries ``smp_sat`` of the sample in every lane. The complex multiplier forms
+the flag in the register of its stage-6 result, so ``mix_sat`` leaves a flop
+together with its sample.
 
 1.4 Steering
 ------------
@@ -151,8 +153,10 @@ pulse. The frame synchronizer starts its settle wait from these pulses.
 ``rf_restart_valid`` for carrier k in clock r clears its phase, offset and
 marker. The sample presented in clock r is the first sample of the new
 generation. It is mixed with phase 0 and tagged with ``rf_gen`` of clock r.
-This assumes that the register file presents the new generation and the new
-frequency word in the restart clock itself.
+Each NCO compares ``rf_restart_car`` with its own carrier number, so the
+restart takes effect in clock r without a register in between. This assumes
+that the register file presents the new generation and the new frequency
+word in the restart clock itself.
 
 1.6 Pipeline
 ------------
@@ -260,6 +264,13 @@ entry, the arbiter grants the lowest lane of the oldest entry, pops that
 lane's FIFO and registers the pair onto the bus. Pairs therefore leave in the
 order of their push clock, with ties by carrier index, at one pair per clock.
 
+The arbiter registers the lowest and the second lowest lane of the entry that
+will be the oldest in the next clock, with the number of the lowest. In that
+clock the grant goes to the lowest lane, or to the second when the lowest
+restarts, which is the same choice as the lowest lane that does not restart.
+Each lane decodes the restart of its carrier from ``rf_restart`` itself, so
+the pop of a lane comes from these registers and its own compare.
+
 A popped pair whose generation differs from ``rf_gen`` is dropped, and a lane
 is not granted in the clock of its restart. The bus is driven from flops
 only, so no input of the bank reaches ``cic_valid``, ``cic_tag`` or
@@ -333,6 +344,9 @@ restart with a pair of the carrier on    each of 14 pairs stays on the bus with
 the bus, 3 x R2 + 13 x R34               its previous generation and is the
                                          carrier's next pair, the pairs after it
                                          equal a fresh start
+restart of the first lane of the oldest  in all 17 aimed cases the waiting lane is
+entry while another lane waits, R = 9    granted and its pair is on the bus in the
+                                         clock after the restart
 limit plans, all windows aligned         no overflow, largest FIFO level 4 for
                                          3 x R2 + 13 x R34, 1 for the others
 reset in traffic, both units             pipelines empty, samples from the first
