@@ -85,8 +85,6 @@ The buffer is one ``sir_ram_1r1w`` of 2048 words of 66 bits (the pair, the
 saturation flag and the retune marker), addressed by carrier and a 7-bit
 slot. Each carrier has a write pointer, a read pointer and a reservation
 pointer, all cleared by its restart. A region of 128 pairs is four bursts.
-The word read for an issued pair passes an output register that moves with
-the output stage, so it reaches the half-band one clock after the read.
 
 An overflow cannot happen for a carrier within the plan (interface
 specification, section 5.5), and the bound checker ``sir_filter_engine_sva``
@@ -123,11 +121,6 @@ and a carrier restarted in the last four clocks. Other carriers are not held
 back. At the start ``fe_start_valid`` pulses for one clock with the carrier
 and generation, in the clock of the first issue. ``acq_room`` must reflect
 that burst no later than the fourth clock after the pulse.
-
-The selector matches the restarts and decisions of the last clocks one
-clock ahead, against the candidate entering its last stage. The scheduler
-takes the ready, pending and lock state of each store directly and forms the
-start condition from them.
 
 The filter of a burst, RRC or search filter, is chosen at its decision and
 kept for the whole burst. The choice is never read from a level set behind
@@ -202,10 +195,8 @@ delay-line stage, the recorded owner and the engine step, and every filter
 forms the step from ``fe_ready`` and the valid bit of the output register.
 
 A shadow loads the line of the prepared burst as soon as it is free. The
-start of a burst commits every shadow that the burst needs, in the clock
-after the start, and the scheduler keeps asking for the burst's line through
-that clock. A shadow that holds the line at that moment is locked for the
-burst. Any other shadow
+start of a burst commits every shadow that the burst needs. A shadow that
+holds the line at that moment is locked for the burst. Any other shadow
 keeps the commitment as pending: it finishes its store or waits for the
 previous burst's exchange, then loads the committed line ahead of any newer
 request and locks it. A pending load ignores restarts, because the samples
@@ -233,7 +224,7 @@ generation changes only with a restart, in its clock or the next one. Each store
 a current store and cleared by a restart (the clear wins). A load of a
 carrier whose bit is clear returns the zero context, so a restart takes
 effect in one clock without a RAM walk. With the burst schedule above the RRC
-line is exchanged 16 clocks after the first issue, stored in 4 clocks and
+line is exchanged 15 clocks after the first issue, stored in 4 clocks and
 reloaded in 6, well inside the 32 clocks of a burst.
 
 5 Filters
@@ -453,11 +444,11 @@ the ``fe_start`` pulse (which is the clock of the first issue), without
 ===================================  =======
 Event                                Clocks
 ===================================  =======
-half-band delay-line exchange        2
-compensator delay-line exchange      9
-RRC delay-line exchange              16
-RRC coefficient switch               18
-first output (``fe_valid``)          27
+half-band delay-line exchange        1
+compensator delay-line exchange      8
+RRC delay-line exchange              15
+RRC coefficient switch               17
+first output (``fe_valid``)          26
 ===================================  =======
 
 At the plan limit of 400 MS/s (0.94 pairs per clock) the engine is busy 94%
@@ -485,7 +476,7 @@ table. Busy clocks are counted as in section 12, and clocks held by
 ======================  =========================================  ==========
 Case                    Measured                                   Capacity
 ======================  =========================================  ==========
-plan limit              9,448 outputs in 9,565 unheld busy clocks  0.9878
+plan limit              9,448 outputs in 9,566 unheld busy clocks  0.9877
                         over 10,000 clocks at 0.941 pairs per
                         clock with 2% fe_ready holds, largest
                         region fill 79 pairs
@@ -497,7 +488,7 @@ search filter switches  200 clocks of one carrier whose filter     1.0000
                         issued in every clock
 ======================  =========================================  ==========
 
-At the plan limit the 117 busy clocks without output fall between a carrier
+At the plan limit the 118 busy clocks without output fall between a carrier
 becoming eligible and its first issue, when no burst had been prepared
 before the running one ended. No burst that was prepared in time waits for a
 context or a coefficient set.
