@@ -22,52 +22,49 @@ placement, because there the synchronized reset is one unbuffered net with
 the fanout of the block. They are timed where the reset tree exists, in each
 layout run and in ``make sta-block`` (section 4).
 
-``make -j2 synth-units ABC_AREA=1`` was run on the design at commit
-15f6e2d. It stopped when the frame synchronizer missed by -13.9 ps on its
-header output (section 2), before the demapper, the output buffer and the
-link of the top level. Those two units were then synthesized on the same
-commit with ``make synth-unit-<unit> ABC_AREA=1``. The header output was
-then registered, and the frame synchronizer met on the design at commit
-e632357. Only the frame synchronizer's RTL differs between the two
-commits, so ``make synth-units ABC_AREA=1`` was run on e632357 with the
-other eleven unit runs of 15f6e2d taken as they were (``make -o
-synth-unit-<unit>``), and it met (section 2.1). The filter engine's run
-took 26 min and 8.6 GB at its peak in ABC, beside other builds.
+``make synth`` synthesizes every unit also after one has missed, then
+links the block and fails unless every unit and the block met. It maps with
+the area script of ABC by default (``ABC_AREA`` in the Makefile), as the
+layout runs do. A run from a clean checkout with the flow's default, the
+speed script, stopped after 61 minutes when the timing unit missed by
+-202.0 ps from an input to a register, which the area script maps at
++246.8 ps on the same RTL.
 
-The frame synchronizer and carrier recovery were changed after that, for
-coasted frames, and both were synthesized again with ``make
-synth-unit-<unit> ABC_AREA=1`` on the design at commit ec19d2b, whose RTL
-is the current one. Carrier recovery met. The frame synchronizer missed by
--17.9 ps on the path to ``fs_bar_free`` (section 2). ``make synth-units``
-was not run again on that design.
+The units were synthesized with ``make synth-unit-<unit> BUILD=...`` on the
+release design at commit 95a89b4, eleven of them while other builds ran,
+and all eleven met (sections 1.1 and 2). The filter engine's run was ended
+by the machine running out of memory in ABC (it needs about 8.6 GB), was
+started again on the same commit, and its result is given in section 2 where
+it finished. ``make synth-link``, which links the unit netlists and times
+the whole block, has not been run on this design.
 
 1.1 Area per Unit
 -----------------
 
-The cells, flip-flops, RAM macros and area of the twelve units (``make
-synth-unit-<unit> ABC_AREA=1``, the frame synchronizer and carrier recovery
-on commit ec19d2b and the others on 15f6e2d) are listed in the following table. The area includes the macros. The top level adds only the
-reset synchronizer.
+The cells, flip-flops, RAM macros and area of the units (``make
+synth-unit-<unit>`` on commit 95a89b4, the filter engine on 15f6e2d before
+this release's port-path changes) are listed in the following table. The
+area includes the macros. The top level adds only the reset synchronizer.
 
 =================  =========  ==========  ======  ===========
 Unit                   Cells  Flip-flops  Macros  Area (um^2)
 =================  =========  ==========  ======  ===========
-``regfile``           99,757      13,753       7     13,437.2
-``mixer_bank``       204,044       7,094       0     23,643.5
-``cic_bank``         212,412      31,161       0     28,958.9
+``regfile``          102,478      13,886       7     13,675.3
+``mixer_bank``       195,282       7,093       0     22,837.4
+``cic_bank``         202,357      31,196       0     27,916.0
 ``filter_engine``    449,431      36,865      86     73,007.5
-``timing``           110,265      13,215       0     14,693.1
-``acq_ctrl``          67,263       8,449      16     13,020.5
-``equalizer``        206,706      14,692      28     27,267.9
-``frame_sync``       227,209      26,595      16     34,117.5
+``timing``           110,837      13,236       0     14,671.7
+``acq_ctrl``          69,413       9,516      16     13,425.4
+``equalizer``        164,636      15,735      28     23,915.5
+``frame_sync``       225,902      26,473      16     33,967.6
 ``header_dec``         3,654         632       0        633.9
-``carrier_rec``       59,775       8,018       0      8,112.0
+``carrier_rec``       58,148       7,988       0      7,945.3
 ``demapper``          27,882       3,174       0      3,667.6
 ``out_buf``           47,735       7,404      16     10,910.2
-twelve units       1,716,133     171,052     169    251,469.8
+twelve units       1,657,755     173,198     169    246,573.4
 =================  =========  ==========  ======  ===========
 
-The block comes to about 1.71 million cells, against the plan's early
+The block comes to about 1.66 million cells, against the plan's early
 estimate of 250,000 to 400,000 (no area target is set). The count depends on
 the mapping script. With the speed script the mixer bank came to 154,948
 cells and 19,226 um^2 (before its frequency register, 512 flip-flops fewer)
@@ -102,72 +99,42 @@ flip-flops:
 2 Timing
 ========
 
-Eleven units met 425 MHz in their own runs (``make synth-unit-<unit>
-ABC_AREA=1``) with the current port budgets, at the slow corner before
-placement, carrier recovery on the design at commit ec19d2b and the others
-on 15f6e2d. The frame synchronizer missed by -17.9 ps on ec19d2b, and had
-met at +59.3 ps on e632357 with the same path as its worst. No unit has a path from an input to an output. The worst slack of
-each path group is listed in the following table, in ps.
+Eleven units met 425 MHz in their own runs (``make synth-unit-<unit>``)
+with the current port budgets, at the slow corner before placement, on the
+release design at commit 95a89b4. No unit has a path from an input to an
+output. The worst slack of each path group is listed in the following table,
+in ps. The filter engine's row is from commit 15f6e2d, before this
+release's changes to its filters and stores.
 
 =================  ================  ================  ====================
 Unit               Port to register  Register to port  Register to register
 =================  ================  ================  ====================
-``regfile``                +1,140.3            +408.1              +1,111.4
-``mixer_bank``             +1,202.5            +385.6              +1,280.7
-``cic_bank``                 +943.8            +495.0              +1,470.4
+``regfile``                  +872.4            +244.5              +1,081.6
+``mixer_bank``             +1,218.4            +378.7              +1,281.0
+``cic_bank``                 +414.8            +495.0                +968.2
 ``filter_engine``            +751.8            +286.8                +178.4
-``timing``                   +246.8            +460.0                +825.1
-``acq_ctrl``                  +80.8             +61.8                +649.7
-``equalizer``              +1,617.8            +459.6                +630.3
-``frame_sync``               +359.0             -17.9                +816.4
+``timing``                   +118.7            +460.0                +731.5
+``acq_ctrl``                 +404.1            +416.3                +744.3
+``equalizer``                +571.6            +459.6                +953.0
+``frame_sync``               +413.1            +397.4                +853.9
 ``header_dec``             +1,331.5            +463.3              +1,310.1
-``carrier_rec``              +683.8            +284.1                +956.6
+``carrier_rec``              +768.5            +290.7                +843.6
 ``demapper``                 +657.2            +468.7              +1,207.9
 ``out_buf``                  +322.8            +455.5                +883.2
 =================  ================  ================  ====================
 
-The worst path of each unit is listed in the following table. The timing
-report of a unit run is ``synth-<unit>/timing.rpt`` in the build folder, with
-the ten worst endpoints of each group.
-
-=================  ==========  ==============================================  ==================================
-Unit               Slack (ps)  Start point                                     End point
-=================  ==========  ==============================================  ==================================
-``regfile``            +408.1  ``rf_restart_car[2]`` (register)                port ``rf_restart_car[2]``
-``mixer_bank``         +385.6  ``valid_pipe[5]``                               port ``mix_sat[10]``
-``cic_bank``           +495.0  ``cic_valid`` (register)                        port ``cic_valid``
-``filter_engine``      +178.4  ``u_ctx_hb.key_car_q[3]``                       ``u_ctx_rrc.cnt_q[1]``
-``timing``             +246.8  port ``fe_tag[2]``                              ``step_q[159]``
-``acq_ctrl``            +61.8  ``u_queue.u_ram_samples.g_macro.rd_bank_q[1]``  port ``iss_mid_i[15]``
-``equalizer``          +459.6  ``emit_d[0][6]``                                port ``eq_valid``
-``frame_sync``          -17.9  ``u_fly.u_annotate.fs_bar_car[0]``               port ``fs_bar_free``
-``header_dec``         +463.3  ``hd_out_bits[0]``                              port ``hd_out_code[18]``
-``carrier_rec``        +284.1  ``u_blend.u_block.out_valid``                   port ``cr_skip_valid``
-``demapper``           +468.7  ``late_s11[56]``                                port ``dm_skip_car[0]``
-``out_buf``            +322.8  port ``rf_restart_car[1]``                      ``head_q[72]``
-=================  ==========  ==============================================  ==================================
-
-A path to an output port has the 600 ps that the budgets give a sending run,
-so nine of the twelve units have their worst slack there. On 15f6e2d the
-frame synchronizer's header-decoder valid left the lane's register through
-the lane select and the test of the carrier's header state, a 16-to-1
-multiplexer by carrier, and reached the port at 613.9 ps (-13.9 ps). The
-header outputs now leave a port register. The frame synchronizer's worst
-path now runs from the barrier's carrier register through the per-carrier
-free flags to the port ``fs_bar_free``. On ec19d2b the mapping drives the
-carrier select through five buffers in a row, and the path reaches the port
-at 617.9 ps, which misses the 600 ps budget. The RTL of that path did not
-change between the two commits, and it has not been mended.
-The acquisition controller's worst path leaves the bank register of its
-sample RAM wrapper through the read multiplexer. The filter engine's worst
-path, from the carrier key of the half-band context store to the count of
-the RRC context store, is the only register-to-register path of the twelve
-units below +600 ps.
+The frame synchronizer's barrier free flag now leaves a register (it missed
+by -17.9 ps before), and the acquisition controller reads each carrier's
+head sample one clock ahead into a register, so its outputs no longer pass
+the RAM's read multiplexer (+61.8 ps before). The timing unit's thinnest
+path runs from an input to a register. The timing report of a unit run is
+``synth-<unit>/timing.rpt`` in the build folder, with the ten worst
+endpoints of each group.
 
 2.1 Linked Block
 ----------------
 
-``make synth-units ABC_AREA=1`` on commit e632357 (section 1) met 425 MHz
+On commit e632357, before this release's port-path changes, ``make synth-units`` met 425 MHz
 at the slow corner before placement, with no negative slack on 193,741 data
 endpoints. The 115,032 reset endpoints are not timed there (section 1). The worst slack
 of each path group of the block is listed in the following table.
@@ -311,110 +278,126 @@ on the design being timed (section 3.5). A run that met with the earlier
 port delays (section 3.6) has not been laid out again with the current
 budgets, and its layout says so.
 
-==================  =================  =================================  ================================================================  ======================================  ==================================================================
+==================  =================  =================================  ================================================================  ======================================  ========================================================================================================================
 Run                 Unit               Top module                         Cut out                                                           Cells                                   Layout
-==================  =================  =================================  ================================================================  ======================================  ==================================================================
-``fe_ctx_hb``       ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_hb``)                                                                        4,889 * (with the engine's own logic)   not relaid, met with the earlier port delays
-``fe_top``          ``filter_engine``  ``sir_filter_engine``              all nine children                                                 284 *                                   not laid out
-``tim_top``         ``timing``         ``sir_timing``                     ``u_farrow_i``, ``u_farrow_q``, ``u_gain``, ``u_loop``, ``u_mu``  46,274 *                                held
-``fs_corr``         ``frame_sync``     ``sir_fs_corr``                    ``u_window``, ``u_detect``                                        16,921 *                                held
-``fs_corr_window``  ``frame_sync``     ``sir_fs_corr_window``                                                                               30,720 *                                held
-``fs_corr_detect``  ``frame_sync``     ``sir_fs_corr_detect``                                                                               17,391 *                                held
-``acq_ctrl``        ``acq_ctrl``       ``sir_acq_ctrl``                                                                                     49,422                                  held
-``out_buf``         ``out_buf``        ``sir_out_buf``                                                                                      41,856                                  no result, run at 047ce4d not finished
-``eq_top``          ``equalizer``      ``sir_equalizer``                  ``u_fir``, ``u_tapupd``, ``u_error``, ``u_centre``                44,957 *                                held
-``fe_ctx_rrc``      ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_rrc``)                                                                       30,470 * (with the engine's own logic)  no result, run not finished
-``fe_ctx_comp``     ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_comp``)                                                                      24,898 * (with the engine's own logic)  no result, run not finished
-``fe_sched``        ``filter_engine``  ``sir_fe_sched``                                                                                     2,465                                   missed setup at commit 91b7b90 (section 3.5)
-``fe_comp``         ``filter_engine``  ``sir_fe_comp``                                                                                      27,040                                  not laid out
-``fe_halfband``     ``filter_engine``  ``sir_fe_halfband``                                                                                  16,712                                  not relaid, met with the earlier port delays
-``fe_rrc``          ``filter_engine``  ``sir_fe_rrc``                     ``u_fold``, ``u_mac``                                             7,934 *                                 not laid out
-``fe_rrc_fold``     ``filter_engine``  ``sir_fe_fold`` (127 taps)         ``u_window``, ``*.u_pre``                                         132 *                                   not relaid, met with the earlier port delays
-``fe_rrc_window``   ``filter_engine``  ``sir_fe_fold_window`` (127 taps)                                                                    22,088 *                                not laid out
-``fe_rrc_pre``      ``filter_engine``  ``sir_fe_fold_pre`` (127 taps)                                                                       15,140 *                                met with the current budgets at commit 91b7b90
-``fe_rrc_mac``      ``filter_engine``  ``sir_fe_mac`` (RRC instance)      ``*.u_part``                                                      9,389 *                                 not laid out
-``fe_mac_part``     ``filter_engine``  ``sir_fe_mac_part``                                                                                  31,381 *                                stopped in detailed routing (first attempt)
-``fe_coef``         ``filter_engine``  ``sir_fe_coef``                                                                                      20,777                                  not laid out
-``fe_inbuf``        ``filter_engine``  ``sir_fe_inbuf``                                                                                     6,263                                   missed setup at commit 91b7b90 (section 3.5)
-``tim_loop``        ``timing``         ``sir_timing_loop``                                                                                  27,174                                  held
-``tim_farrow``      ``timing``         ``sir_timing_farrow``                                                                                19,351                                  not relaid, met with the earlier port delays
-``tim_gain``        ``timing``         ``sir_timing_gain``                                                                                  5,129                                   not relaid, met with the earlier port delays
+==================  =================  =================================  ================================================================  ======================================  ========================================================================================================================
+``fe_ctx_hb``       ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_hb``)                                                                        4,889 * (with the engine's own logic)   no result: passed the clock-tree step, detailed routing ended by lack of memory; misses setup on ``ready`` (section 3.7)
+``fe_top``          ``filter_engine``  ``sir_filter_engine``              all nine children                                                 284 *                                   missed setup at commit 7ae699d (WC -151.2), paths into the scheduler
+``tim_top``         ``timing``         ``sir_timing``                     ``u_farrow_i``, ``u_farrow_q``, ``u_gain``, ``u_loop``, ``u_mu``  46,274 *                                not laid out with the current RTL, a run was stopped in the clock-tree step
+``fs_corr``         ``frame_sync``     ``sir_fs_corr``                    ``u_window``, ``u_detect``                                        16,921 *                                not laid out, screen clean
+``fs_corr_window``  ``frame_sync``     ``sir_fs_corr_window``                                                                               30,720 *                                not laid out, screen clean
+``fs_corr_detect``  ``frame_sync``     ``sir_fs_corr_detect``                                                                               17,391 *                                not laid out, screen clean
+``acq_ctrl``        ``acq_ctrl``       ``sir_acq_ctrl``                                                                                     49,422                                  not laid out with the current RTL, a run was stopped in the clock-tree step
+``out_buf``         ``out_buf``        ``sir_out_buf``                                                                                      41,856                                  no result, a run at commit 3f07944 was stopped in global routing
+``eq_top``          ``equalizer``      ``sir_equalizer``                  ``u_fir``, ``u_tapupd``, ``u_error``, ``u_centre``                44,957 *                                not laid out with the current RTL, a stopped run had WC -170.3 setup after the clock-tree step
+``fe_ctx_rrc``      ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_rrc``)                                                                       30,470 * (with the engine's own logic)  not laid out with its current config
+``fe_ctx_comp``     ``filter_engine``  ``sir_fe_ctx`` (``u_ctx_comp``)                                                                      24,898 * (with the engine's own logic)  missed setup at commit cbd84c5 (WC -261.8) on ``ready``
+``fe_sched``        ``filter_engine``  ``sir_fe_sched``                                                                                     2,465                                   missed setup at commit 91b7b90 (WC -445.4), paths from inputs to outputs
+``fe_comp``         ``filter_engine``  ``sir_fe_comp``                                                                                      27,040                                  not laid out, screen clean
+``fe_halfband``     ``filter_engine``  ``sir_fe_halfband``                                                                                  16,712                                  not laid out with the current RTL, screen clean
+``fe_rrc``          ``filter_engine``  ``sir_fe_rrc``                     ``u_fold``, ``u_mac``                                             7,934 *                                 met at commit 8df20b8
+``fe_rrc_fold``     ``filter_engine``  ``sir_fe_fold`` (127 taps)         ``u_window``, ``*.u_pre``                                         132 *                                   met at commit 7ae699d
+``fe_rrc_window``   ``filter_engine``  ``sir_fe_fold_window`` (127 taps)                                                                    22,088 *                                not laid out, screen clean
+``fe_rrc_pre``      ``filter_engine``  ``sir_fe_fold_pre`` (127 taps)                                                                       15,140 *                                met at commit 91b7b90, not laid out with the current RTL
+``fe_rrc_mac``      ``filter_engine``  ``sir_fe_mac`` (RRC instance)      ``*.u_part``                                                      9,389 *                                 met at commit 3f07944, not laid out with the current RTL
+``fe_mac_part``     ``filter_engine``  ``sir_fe_mac_part``                                                                                  31,381 *                                not laid out, screen clean
+``fe_coef``         ``filter_engine``  ``sir_fe_coef``                                                                                      20,777                                  not laid out, screen clean
+``fe_inbuf``        ``filter_engine``  ``sir_fe_inbuf``                                                                                     6,263                                   missed setup at commit 91b7b90 (WC -265.3), RAM read to output
+``tim_loop``        ``timing``         ``sir_timing_loop``                                                                                  27,174                                  not laid out, screen clean
+``tim_farrow``      ``timing``         ``sir_timing_farrow``                                                                                19,351                                  met at commit 3f07944
+``tim_gain``        ``timing``         ``sir_timing_gain``                                                                                  5,129                                   met at commit 400563f
 ``tim_mu``          ``timing``         ``sir_timing_mu``                                                                                    8,955                                   met with the current budgets
-``fs_top``          ``frame_sync``     ``sir_frame_sync``                 ``u_corr``, ``u_est``                                             25,945 *                                held
-``fs_lane``         ``frame_sync``     ``sir_fs_lane`` (lane 0)           ``u_jobs``, ``u_derot``                                           39,884 *                                held
-``fs_lane1``        ``frame_sync``     ``sir_fs_lane`` (lane 1)           ``u_jobs``, ``u_derot``                                           not sized                               held
-``fs_jobs``         ``frame_sync``     ``sir_fs_jobs`` (lane 0)                                                                             18,351                                  held
-``fs_jobs1``        ``frame_sync``     ``sir_fs_jobs`` (lane 1)                                                                             not sized                               held
-``fs_derot``        ``frame_sync``     ``sir_fs_derot``                                                                                     13,693                                  not relaid, met with the earlier port delays
-``fs_est``          ``frame_sync``     ``sir_fs_est``                     ``g_lane*``                                                       18,986 *                                held
-``eq_fir``          ``equalizer``      ``sir_eq_fir``                     ``*.u_tap``                                                       4,443 *                                 not relaid, met with the earlier port delays
-``eq_fir_tap``      ``equalizer``      ``sir_eq_fir_tap``                                                                                   16,321 *                                held
-``eq_tapupd``       ``equalizer``      ``sir_eq_tapupd``                  ``*.u_slot``                                                      1,183 *                                 not relaid, met with the earlier port delays
-``eq_tapupd_slot``  ``equalizer``      ``sir_eq_tapupd_slot``                                                                               16,140 *                                held
-``eq_error``        ``equalizer``      ``sir_eq_error``                                                                                     25,656                                  held
-``eq_centre``       ``equalizer``      ``sir_eq_centre``                                                                                    25,116 *                                held
-``cr_top``          ``carrier_rec``    ``sir_carrier_rec``                ``u_blend``, ``u_derotate``                                       33,747 *                                not laid out
-``cr_blend``        ``carrier_rec``    ``sir_cr_blend``                                                                                     12,630                                  not laid out
-``cr_derotate``     ``carrier_rec``    ``sir_cr_derotate``                                                                                  15,390                                  not relaid, met with the earlier port delays
-``rf_top``          ``regfile``        ``sir_regfile``                    ``u_plan``, ``u_stats``, ``u_loop``                               48,878 (before ``u_loop`` was cut out)  held
-``rf_loop``         ``regfile``        ``sir_rf_loop``                                                                                      not sized                               held
-``rf_stats``        ``regfile``        ``sir_rf_stats``                                                                                     30,527                                  not laid out
-``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                met with the current budgets at commit 91b7b90
-``demapper``        ``demapper``       ``sir_demapper``                                                                                     27,842                                  met with the current budgets at commit 7b8b1e2
-``cic_top``         ``cic_bank``       ``sir_cic_bank``                   ``g_lane*``                                                       5,320 *                                 missed setup at commit 7b8b1e2 (section 3.5)
-``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  missed setup at commit 7b8b1e2 (section 3.5)
-``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 missed setup at commit 7b8b1e2 (section 3.5)
-``mix_nco``         ``mixer_bank``     ``sir_nco``                                                                                          6,364                                   met with the current budgets at commit 7b8b1e2
-``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  met with the current budgets at commit 15f6e2d
-``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met with the current budgets at commit 15f6e2d
+``fs_top``          ``frame_sync``     ``sir_frame_sync``                 ``u_corr``, ``u_est``                                             25,945 *                                not laid out with the current RTL, a run was stopped in global routing
+``fs_lane``         ``frame_sync``     ``sir_fs_lane`` (lane 0)           ``u_jobs``, ``u_derot``                                           39,884 *                                not laid out, screen clean
+``fs_lane1``        ``frame_sync``     ``sir_fs_lane`` (lane 1)           ``u_jobs``, ``u_derot``                                           not sized                               not laid out, screen clean
+``fs_jobs``         ``frame_sync``     ``sir_fs_jobs`` (lane 0)                                                                             18,351                                  not laid out, screen clean
+``fs_jobs1``        ``frame_sync``     ``sir_fs_jobs`` (lane 1)                                                                             not sized                               not laid out, screen clean
+``fs_derot``        ``frame_sync``     ``sir_fs_derot``                                                                                     13,693                                  not laid out with the current RTL, screen clean
+``fs_est``          ``frame_sync``     ``sir_fs_est``                     ``g_lane*``                                                       18,986 *                                not laid out, screen clean
+``eq_fir``          ``equalizer``      ``sir_eq_fir``                     ``*.u_tap``                                                       4,443 *                                 met at commit 3f07944
+``eq_fir_tap``      ``equalizer``      ``sir_eq_fir_tap``                                                                                   16,321 *                                not laid out, screen clean
+``eq_tapupd``       ``equalizer``      ``sir_eq_tapupd``                  ``*.u_slot``                                                      1,183 *                                 not laid out with the current budgets, input to output (screen -223.4)
+``eq_tapupd_slot``  ``equalizer``      ``sir_eq_tapupd_slot``                                                                               16,140 *                                not laid out, screen clean
+``eq_error``        ``equalizer``      ``sir_eq_error``                                                                                     25,656                                  not laid out, register to output (screen -216.8)
+``eq_centre``       ``equalizer``      ``sir_eq_centre``                                                                                    25,116 *                                not laid out, screen clean
+``cr_top``          ``carrier_rec``    ``sir_carrier_rec``                ``u_blend``, ``u_derotate``                                       33,747 *                                not laid out, screen clean
+``cr_blend``        ``carrier_rec``    ``sir_cr_blend``                                                                                     12,630                                  not laid out, screen clean
+``cr_derotate``     ``carrier_rec``    ``sir_cr_derotate``                                                                                  15,390                                  met at commit 3f07944
+``rf_top``          ``regfile``        ``sir_regfile``                    ``u_plan``, ``u_stats``, ``u_loop``                               48,878 (before ``u_loop`` was cut out)  not laid out, screen clean
+``rf_loop``         ``regfile``        ``sir_rf_loop``                                                                                      not sized                               not laid out, screen clean
+``rf_stats``        ``regfile``        ``sir_rf_stats``                                                                                     30,527                                  not laid out, screen clean
+``rf_plan``         ``regfile``        ``sir_rf_plan``                                                                                      13,397 *                                met at commit 91b7b90
+``demapper``        ``demapper``       ``sir_demapper``                                                                                     27,842                                  met at commit 7b8b1e2
+``cic_top``         ``cic_bank``       ``sir_cic_bank``                   ``g_lane*``                                                       5,320 *                                 met at commit 46d2dd9
+``cic_lane``        ``cic_bank``       ``sir_cic``                                                                                          16,995                                  not laid out with the current RTL, screen clean
+``mix_top``         ``mixer_bank``     ``sir_mixer_bank``                 ``g_lane*``                                                       3,553 *                                 met at commit 400563f
+``mix_nco``         ``mixer_bank``     ``sir_nco``                                                                                          6,364                                   met at commit 400563f
+``mix_cmul``        ``mixer_bank``     ``sir_cmul``                                                                                         10,889                                  met at commit 15f6e2d, not laid out with the current RTL
+``header_dec``      ``header_dec``     ``sir_header_dec``                                                                                   3,666                                   met at commit 15f6e2d
 ``reset_sync``      top level          ``sir_reset_sync``                                                                                   5                                       met with the current budgets
-==================  =================  =================================  ================================================================  ======================================  ==================================================================
+==================  =================  =================================  ================================================================  ======================================  ========================================================================================================================
 
-A run marked held belongs to the acquisition controller, the frame
-synchronizer, the equalizer, the timing unit or the register file, whose RTL
-is being changed in this release, and it will be laid out on the changed
-design. A run marked not laid out has not been started, because only two or
-three runs fit in the memory of the machine beside the other builds. Each
-run gets at most two attempts, and a run that misses gets one fix to its
-config, or a change to its RTL, before the second. Of the 54 runs, 46 must
-still be laid out with the current budgets on the design to be timed, all
-but ``header_dec``, ``mix_cmul``, ``demapper``, ``mix_nco``, ``rf_plan``,
-``fe_rrc_pre``, ``reset_sync`` and ``tim_mu`` (section 3.5), before ``make
-sta-block`` can pass.
+A run listed as met at a commit was laid out with the current budgets on
+that commit, and the RTL of its top and its cut-out children is the same on
+the release design at commit 95a89b4 (``cic_top`` differs only in
+formatting). A run listed as screen clean has no path from an input to an
+output and no register-to-output path below +200 ps in the screen of
+section 3.8 on the release design, and has not been laid out with its
+current RTL. Of the 54 runs, 14 have met with the current budgets and the
+release RTL. ``fe_sched`` and ``fe_inbuf`` missed with the release RTL.
+``fe_top`` and ``fe_ctx_comp`` missed on earlier commits, and the paths that
+failed are unchanged on the release design. The other 36 have no result
+with the current budgets and the release RTL, so ``make pnr`` and ``make
+sta-block`` fail. The cell counts were taken before this release's
+port-path changes.
 
 3.5 Results with the Current Budgets
 ------------------------------------
 
 The runs in the following table were laid out with the current budgets
-(``make pnr-<run>``, slack in ps). ``header_dec`` and ``mix_cmul`` were
-laid out on the design at commit 15f6e2d, and ``demapper`` and ``mix_nco``
-on the design at commit 7b8b1e2, ``rf_plan``, ``fe_rrc_pre``,
-``fe_inbuf`` and ``fe_sched`` on 91b7b90. ``reset_sync`` and ``tim_mu`` were
-laid out on an earlier design of this release, and their top modules are
-unchanged at commit 15f6e2d. The RTL of every run in the table is that of the
-current design. ``cic_lane``, ``cic_top`` and ``mix_top`` were laid out on
-7b8b1e2 in their first attempt with the current budgets and missed setup at
-both corners, and ``fe_inbuf`` and ``fe_sched`` on 91b7b90 in theirs;
-their failing paths have not been read. The setup slack of ``header_dec`` at WC is set
-by its registered outputs, which have 600 ps.
+(``make pnr-<run>``, slack in ps), each on the commit given. Release RTL
+says whether the RTL of the run is that of the release design at commit
+95a89b4. ``reset_sync`` and ``tim_mu`` were laid out on an earlier design of
+this release, and their top modules are unchanged since. Cells are counted
+after layout without fill and tap cells.
 
-==============  ======  ========  =======  ========  =======  =================  ======
-Run              Cells  WC setup  WC hold  BC setup  BC hold  Router violations  Result
-==============  ======  ========  =======  ========  =======  =================  ======
-``header_dec``   6,519    +299.0   +128.9    +455.3    +40.3                  0  met
-``mix_cmul``    11,145    +353.7   +140.4    +473.0    +41.2                  0  met
-``demapper``    42,321    +170.9   +133.5    +415.4    +37.0                  0  met
-``mix_nco``      7,433    +289.8   +129.7    +450.9    +37.8                  0  met
-``cic_lane``    25,300    -161.5   +102.4    -103.3    +35.2                  0  missed
-``cic_top``      9,946    -499.4   +108.7    -259.1    +42.6                  0  missed
-``mix_top``      8,899    -225.7    +77.3    -132.9    +38.3                  0  missed
-``rf_plan``     19,576    +277.3   +137.8    +443.0    +38.9                  0  met
-``fe_rrc_pre``  34,395    +275.8   +149.0    +434.2    +45.8                  0  met
-``fe_inbuf``    16,209    -265.3   +129.8      +9.1    +28.8                  0  missed
-``fe_sched``    10,016    -445.4   +115.4    -229.9    +31.2                  0  missed
-``reset_sync``      18    +392.9   +142.6    +503.1    +42.4                  0  met
-``tim_mu``       9,483    +361.3   +143.0    +480.7    +40.2                  0  met
-==============  ======  ========  =======  ========  =======  =================  ======
+===============  =======  ======  ========  =======  ========  =======  =================  ======  ===========
+Run              Commit    Cells  WC setup  WC hold  BC setup  BC hold  Router violations  Result  Release RTL
+===============  =======  ======  ========  =======  ========  =======  =================  ======  ===========
+``header_dec``   15f6e2d   6,519    +299.0   +128.9    +455.3    +40.3                  0  met     yes
+``demapper``     7b8b1e2  42,321    +170.9   +133.5    +415.4    +37.0                  0  met     yes
+``reset_sync``   earlier      18    +392.9   +142.6    +503.1    +42.4                  0  met     yes
+``tim_mu``       earlier   9,483    +361.3   +143.0    +480.7    +40.2                  0  met     yes
+``rf_plan``      91b7b90  19,576    +277.3   +137.8    +443.0    +38.9                  0  met     yes
+``cr_derotate``  3f07944  16,041    +243.6   +103.1    +426.8    +35.0                  0  met     yes
+``eq_fir``       3f07944   6,558    +334.7   +117.0    +472.1    +41.1                  0  met     yes
+``tim_farrow``   3f07944  21,305    +335.2   +134.4    +464.3    +37.6                  0  met     yes
+``tim_gain``     400563f  10,113    +101.7   +127.9    +467.0    +42.9                  0  met     yes
+``mix_nco``      400563f   7,668    +284.8   +128.1    +448.8    +37.8                  0  met     yes
+``mix_top``      400563f   8,729    +109.8   +115.9    +376.4    +43.7                  0  met     yes
+``cic_top``      46d2dd9  11,470    +101.8   +122.2    +426.5    +41.6                  0  met     yes
+``fe_rrc_fold``  7ae699d     460    +313.5   +107.0    +471.9    +43.9                  0  met     yes
+``fe_rrc``       8df20b8     228    +364.7   +100.3    +494.0    +43.8                  0  met     yes
+``fe_sched``     91b7b90  10,016    -445.4   +115.4    -229.9    +31.2                  0  missed  yes
+``fe_inbuf``     91b7b90  16,209    -265.3   +129.8      +9.1    +28.8                  0  missed  yes
+``fe_top``       7ae699d     766    -151.2    +57.6     -99.1    +27.4                  0  missed  no
+``fe_ctx_comp``  cbd84c5  27,650    -261.8   +127.8    -147.3    +33.1                  0  missed  no
+``mix_cmul``     15f6e2d  11,145    +353.7   +140.4    +473.0    +41.2                  0  met     no
+``fe_rrc_pre``   91b7b90  34,395    +275.8   +149.0    +434.2    +45.8                  0  met     no
+``fe_rrc_mac``   3f07944  15,541    +322.8   +134.9    +462.9    +40.8                  0  met     no
+``cic_lane``     7b8b1e2  25,300    -161.5   +102.4    -103.3    +35.2                  0  missed  no
+===============  =======  ======  ========  =======  ========  =======  =================  ======  ===========
+
+``fe_sched`` misses on paths from its restart, store-ready and step inputs
+to its commit, reservation and read outputs, and ``fe_inbuf`` on its RAM
+read through a 16-way bank select to ``rd_data``. A mend that registered
+these outputs delayed the engine's output by one clock, and with it
+``top_loops_reacquire_timing_move`` and ``top_return_timing_move_miss0``
+delivered a frame wrong after a return, which both did not before, so it
+was not taken. ``fe_sched`` met at WC +146.9 ps with it. ``fe_top`` misses
+on the step and the stores' ready, lock and pending terms from its inputs
+to the scheduler's pins. ``cic_lane``, ``mix_cmul``, ``fe_rrc_pre`` and
+``fe_rrc_mac`` have changed RTL and have not been laid out again.
 
 3.6 Results with the Earlier Port Delays
 ----------------------------------------
@@ -471,40 +454,33 @@ The config of ``reset_sync`` sets the die by size and clears the
 utilization that the shared config sets. With both set, its first run
 stopped at the floorplan.
 
-``make pnr-fe_ctx_hb`` has 1,500 port bits and 5,084 cells after synthesis
-(20,733 before the feedthrough rule). Its config (``syn/pnr/fe_ctx_hb.mk``)
-sets the core to 30% utilization (7,958 um^2), because at 40% the 15
-context macros with their halos take 3,145 of the 5,975 um^2 of core. At
-40% the first run on the current design stopped in the clock-tree step.
-Repair inserted 9,356 hold buffers (8,130 in its first call), and detailed
-placement then failed on seven cells, six of them input buffers. The second
-run met. Its clock-tree step inserted 8,513 hold buffers and ended with hold
-met at 45 ps, its global route had no overflow, and detailed routing took
-1 h 56 min on 2 cores at a peak of 5.4 GB, from 3,502 violations after its
-first iteration through 727, 533 and 12 to none after its fifth. A run on a
-slightly earlier design (1,498 port bits, 5,041 cells) had no overflow in
-global routing and met hold at 45 ps after the clock-tree step, but detailed
-routing had 1,104 violations after its first iteration and the run did not
-finish.
+The three context-file runs (``fe_ctx_hb``, ``fe_ctx_comp`` and
+``fe_ctx_rrc``) lay out ``sir_fe_ctx``, whose data pins of the context
+macros hold 50 ps past the clock on top of the clock uncertainty, and whose
+``old_ctx`` inputs reach the shadow register 50 ps after the clock. Both
+need chains of hold buffers at BC. The platform keeps every xp67 cell out of
+use, the hold buffers ``HB1xp67`` to ``HB4xp67`` among them, so repair built
+the chains from ``BUFx2``. With the current budgets the clock-tree step of
+``make pnr-fe_ctx_hb`` inserted 16,802 of them, and detailed placement
+failed on 614 cells (``DPL-0036``), nearly all within 20 um of the bottom
+edge, where 363 of the 1,384 pins had been placed. The configs of the three
+runs now let ``HB4xp67`` back in (about 37 ps at BC against 11 ps for
+``BUFx2``, in 1.4 times the area), keep the other xp cells out, place at a
+density of 0.40 and put the pins six tracks apart (``fe_ctx_rrc``: 25%,
+0.35 and two tracks, for its 8,238 port bits). ``fe_ctx_hb`` then passed
+the clock-tree step with 5,148 hold buffers and hold met at 44.4 ps, and its
+global route had no overflow. Its detailed routing was ended by the
+machine running out of memory, so it has no result.
+``fe_ctx_comp`` has no macros (256 bits by 16 entries stay in flip-flops).
 
-``make pnr-fe_ctx_rrc`` has 8,238 port bits and 30,470 cells after
-synthesis. The macros of the RRC context file need hold buffers on every
-data pin, as in ``fe_ctx_hb``. The first run, in a core of 19,418 um^2
-sized from its cells, inserted 34,612 of them in its clock-tree step
-(24,810 in its first call), which took the run to 74,089 cells, with hold
-met at 45 ps and +325.9 ps of setup slack. Its global route did not
-converge. After 5, 10, 15 and 20 extra iterations 1,956, 1,758, 1,781 and
-1,862 global-routing cells still overflowed, mostly with the context buses
-between the RRC filter's ports and the macros, and the run was stopped in
-that step. The second run has the core at 25% utilization and places the
-cells at a density of 0.35 (``syn/pnr/fe_ctx_rrc.mk``), to leave room for
-the hold buffers. It was started, and it has no recorded result. At about
-74,000 cells its detailed router can need more memory than the machine has
-beside other runs.
-
-The config of ``fe_ctx_comp`` sets a core utilization of 30% for the same
-reason as in ``fe_ctx_hb``. Its first run was started, and it has no
-recorded result.
+The three runs miss setup on the output ``ready`` whatever the floorplan,
+because ``ready`` compares the inputs ``want_valid``, ``want_car`` and
+``want_gen`` with the stored key, which is a path from input ports to an
+output port. ``make pnr-fe_ctx_comp`` on the design at commit cbd84c5 routed
+with no violation and met hold, and missed setup only there, by -261.8 ps at
+WC and -147.3 ps at BC. The mend needs the comparison against a registered
+copy of the wanted key on the scheduler's side, and it has not been made.
+``fe_ctx_rrc`` has not been run with its current config.
 
 The first run of ``make pnr-fe_mac_part`` (31,381 cells after synthesis)
 ended its global route with +298.0 ps of clock slack and was stopped in
@@ -514,6 +490,34 @@ after global routing and was stopped in detailed routing when the machine
 ran out of memory (the router at about 7 GB beside other runs), so it has no
 result. An earlier run of ``make pnr-cic_top`` was stopped in detailed
 placement and has no result either.
+
+3.8 Port Paths before Layout
+----------------------------
+
+A run fails setup on any path from an input port to an output port, and on
+a path from a register to an output port that takes more than the 600 ps of
+its budget less the run's clock insertion delay. ``make
+pnr-screen-<run>`` synthesizes a run as its layout does and times the
+netlist with the run's SDC and ideal clocks (``syn/pnr/screen.tcl`` through
+``tools/pnr_screen.py``). It prints the worst slack of each of the four port
+groups, the number of input-output port pairs with a path between them, and
+the worst path of each group with the RTL signals at its ends. On runs laid
+out with the current budgets, a plain registered output lost 136 to 164 ps
+of slack from the screen to the routed result, and up to 245 ps in larger
+runs (clock insertion delay, the load of the flip-flop and the output
+buffer), so a register-to-output slack below about +200 ps in the screen
+fails after layout. The screen does not time hold, recovery or removal.
+
+Every run's ports were screened on the design at commit 3f07944, and 22 of
+the 37 runs screened had negative slack before layout. Most of these paths
+are created by the cut: glue logic of a parent run between its own inputs,
+or a register, and the pins of a child that is laid out in another run. A
+generation or restart check on the way from a child's output to another
+child's input, a decode of the bus address into a child's strobe, and a
+handshake formed from the step of the engine and a stored key are typical.
+They were moved into the child that uses them, computed one clock ahead
+from registers, or registered with the same cycle behaviour at the unit's
+ports. The state of each run is listed in section 3.4.
 
 4 Assembled-Block Timing
 ========================

@@ -34,6 +34,7 @@ opt_clean
 gold-nomatch *ang_sum*
 gold-nomatch *u_ang_q*
 gold-nomatch *upd_phase*
+gold-nomatch *upd_ang*
 gold-nomatch *vec_done
 gold-nomatch *upd_valid
 gold-nomatch *upd_ack

@@ -81,10 +81,11 @@ NumPy and SciPy are required. The make targets are listed in the following table
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on its own copy of the tree, and the equivalence proof of a row that no test can kill |
 | `make formal` | the SymbiYosys proofs of `doc/verification.rst` |
 | `make coverage` | 99.2% of RTL lines (5,973 of 6,024) and 98.4% of branches (2,690 of 2,735) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
-| `make synth` | every unit synthesized on its own, then the block linked from the unit netlists and a mapped top level, area per unit and slow-corner timing of the whole block (`make synth-units`) |
+| `make synth` | every unit synthesized on its own with the ABC area script, also after one has missed, then the block linked from the unit netlists and a mapped top level, area per unit and slow-corner timing of the whole block; fails unless every unit and the block met (`make synth-units` stops at the first miss) |
 | `make synth-unit-<unit>` | one unit (`regfile`, `mixer_bank`, `cic_bank`, ...) as the top, flattened, with the same config and SDC, its area and slow-corner timing |
-| `make pnr` | every layout run of `syn/pnr/runs.mk` through the OpenROAD flow, then `make pnr-report` (`doc/implementation.rst`, section 3) |
+| `make pnr` | every layout run of `syn/pnr/runs.mk` through the OpenROAD flow, one after the other on every core, also after one has failed, then `make pnr-report`, which fails unless every run has a result and met (`doc/implementation.rst`, section 3) |
 | `make pnr-<run>`, `make pnr-report` | one layout run; the one-line summary of every run, which fails on a missing report, negative slack, a router violation or an unrouted net |
+| `make pnr-screen-<run>` | a run's synthesized netlist timed with its SDC and ideal clocks before layout, worst slack of each port path group and the paths from inputs to outputs |
 | `make sta-block` | the block assembled from the routed netlists and extractions of the layout runs, timed at WC and BC for setup, hold, recovery and removal; fails on a missing run result (`BLOCK_TOP=<module>` for one unit or run) |
 | `make gate-x`, `make gate-x-units` | the synthesized netlist from unknown state in Icarus, control outputs known after reset; the same on the units that drive them |
 | `make gate-sim` | unit netlists of `make synth` under their unit testbenches in Verilator with the ASAP7 cell models |
@@ -243,34 +244,37 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage` | 99.2% of RTL lines (5,954 of 6,005) and 98.3% of branches (2,674 of 2,719) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth-unit-<unit> ABC_AREA=1`, `make synth-units` | slow corner before placement with the current port budgets: regfile +408.1 ps, mixer_bank +385.6, cic_bank +495.0, filter_engine +178.4, timing +246.8, acq_ctrl +61.8, equalizer +459.6, header_dec +463.3, demapper +468.7 and out_buf +322.8 worst slack on commit 15f6e2d, carrier_rec +284.1 on ec19d2b; frame_sync missed at -17.9 ps on ec19d2b (path to the port `fs_bar_free`, +59.3 on e632357); `make synth-units` on e632357 with the unit runs of that time: the whole block met at +178.4 ps on 193,741 data endpoints, 1,707,769 cells, not run again on ec19d2b (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
-| `make pnr-<run>` | 54 runs. The port budgets changed in this release, so every run must be laid out again. With the current budgets `header_dec` (WC +299.0/+128.9 ps, BC +455.3/+40.3 ps) and `mix_cmul` met every check on commit 15f6e2d, `demapper` (WC +170.9/+133.5 ps, BC +415.4/+37.0 ps) and `mix_nco` on 7b8b1e2, and `reset_sync` and `tim_mu` on an earlier design, all with the RTL of the current design; `cic_lane` (WC -161.5 ps), `cic_top` (-499.4 ps) and `mix_top` (-225.7 ps) missed setup on 7b8b1e2 in their first attempt; the other 45 have no result with the current budgets, so `make sta-block` stops before timing (`doc/implementation.rst`, sections 3 and 4) | every run clean |
+| `make synth-unit-<unit>` | slow corner before placement with the current port budgets on commit 95a89b4: regfile +244.5 ps, mixer_bank +378.7, cic_bank +414.8, timing +118.7, acq_ctrl +404.1, equalizer +459.6, frame_sync +397.4, header_dec +463.3, carrier_rec +290.7, demapper +468.7 and out_buf +322.8 worst slack; filter_engine +178.4 on 15f6e2d, before this release's changes to its filters (its run on 95a89b4 ran out of memory); `make synth-link` not run on 95a89b4 (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
+| `make pnr-<run>` | 54 runs. With the current budgets and the release RTL 14 met every check (`header_dec`, `demapper`, `reset_sync`, `tim_mu`, `rf_plan`, `cr_derotate`, `eq_fir`, `tim_farrow`, `tim_gain`, `mix_nco`, `mix_top`, `cic_top`, `fe_rrc_fold`, `fe_rrc`), `fe_sched` (WC -445.4 ps) and `fe_inbuf` (WC -265.3 ps) missed setup, `fe_top` (WC -151.2 ps) and `fe_ctx_comp` (WC -261.8 ps) missed on earlier commits with the failing paths unchanged, and 36 have no result, so `make pnr` and `make sta-block` fail (`doc/implementation.rst`, sections 3.4 and 3.5) | every run clean |
 
 ## Implementation
 
-All twelve units were synthesized on their own with the current port
-budgets (`make synth-unit-<unit> ABC_AREA=1`), frame_sync and carrier_rec
-on the design at commit ec19d2b, whose RTL is the current one, and the
-other ten, whose RTL is the same there, on 15f6e2d. Eleven met 425 MHz at
-the slow corner before placement, the thinnest being acq_ctrl at +61.8 ps.
-frame_sync missed by -17.9 ps on its path to the port `fs_bar_free`, which
-met at +59.3 ps with the same RTL on e632357. `make synth-units` on
-e632357, with the unit runs of that design, linked and timed the whole block
-and met at +178.4 ps worst slack on 193,741 data endpoints, and was not run
-again. With the two new unit runs the block has 1,716,133 cells, 171,052
-flip-flops, 169 RAM macros and 251,470 um^2.
+Eleven of the twelve units were synthesized on their own on the release
+design at commit 95a89b4 (`make synth-unit-<unit>`, ABC area script, the
+default of `make synth`), and all met 425 MHz at the slow corner before
+placement, the thinnest being the timing unit at +118.7 ps. The filter
+engine's run on that commit ran out of memory beside other builds, and it
+met at +178.4 ps on 15f6e2d, before this release's changes to its filters
+and stores. `make synth-link` has not linked and timed the whole block on
+95a89b4. The units come to 1.66 million cells, 173,198 flip-flops, 169 RAM
+macros and 246,573 um^2.
 
-The block is laid out in the 54 runs of `syn/pnr/runs.mk`. The port
-budgets changed in this release, so every run must be laid out again.
-With the current budgets `header_dec` and `mix_cmul` have met every check
-on the design at commit 15f6e2d, `demapper` and `mix_nco` on 7b8b1e2,
-`rf_plan` and `fe_rrc_pre` on 91b7b90, and
-`reset_sync` and `tim_mu` on an earlier design, each with the RTL of the
-current design. `make sta-block` times the block
-assembled from the routed runs at both corners for setup, hold, recovery
-and removal, and it cannot time the block while 46 runs have no layout
-that met with the current budgets. `fe_inbuf` and `fe_sched` missed setup
-in their first layout with the current budgets on 91b7b90.
+The block is far larger than a layout run on this machine takes, so it is
+laid out unit by unit at its full size of 16 carriers, from one config
+(`syn/config.mk`) and one SDC (`syn/sir_demod.sdc`). A unit past about
+40,000 cells is laid out as its submodules, each cut-out child in a run of
+its own with its pins as ports under the same budgets, and a repeated block
+(an NCO, a CIC lane, a part of the RRC filter's MAC, an equalizer slot) is
+laid out once. `syn/pnr/runs.mk` lists the 54 runs, and every unit and
+every submodule of the block is in one of them. `make pnr` lays out every
+run and fails unless each has routed with no violation and no negative
+setup or hold slack at WC and BC. `make pnr-screen-<run>` finds a run's
+paths from inputs to outputs before layout, which the budgets give no time.
+This release removed such paths from 22 runs. With the current budgets and
+the release RTL 14 runs have met, `fe_sched` and `fe_inbuf` missed setup,
+`fe_top` and `fe_ctx_comp` missed on earlier commits with the failing paths
+unchanged, and 36 runs have no result, so `make pnr` and `make sta-block`
+fail.
 
 The area per unit, the timing before placement, the port budgets, the state
 of every layout run, the timing of the assembled block and the gate-level
@@ -336,8 +340,6 @@ any other way fails the run. In short:
   No frame is delivered wrong. The sweep passes 40 of 40 without the
   carrier-recovery rule for coasted frames, which is therefore involved.
   Not traced.
-- `make synth-unit-frame_sync` misses 425 MHz by -17.9 ps on the path to
-  the port `fs_bar_free` (section 2 of `doc/implementation.rst`).
 - A frequency offload carries no marker, so carrier recovery moves a share
   of its frequency at every symbol and its integrator holds the shares on
   their way. This leaves a loop phase error of about 0.018 rad at `FOFF` 4
@@ -363,17 +365,29 @@ any other way fails the run. In short:
   91b7b90, within the limit of 120 minutes but far from the aim of 30.
 - The whole-block synthesis is timed before placement with ideal clocks,
   and recovery and removal are timed only in the layout runs.
-- Every layout run must be laid out again with the current port budgets,
-  and only `header_dec`, `mix_cmul`, `demapper`, `mix_nco`, `rf_plan`,
-  `fe_rrc_pre`, `reset_sync` and `tim_mu` have met, so
-  `make sta-block` cannot pass. The budgets are measured from the clock port,
-  so each run's clock-tree delay (374 ps at WC in the `out_buf` run) must be
-  made up by hold buffers on its inputs. `make sta-block` models the nets
-  between runs with pin loads and an ideal clock at every run.
+- `make pnr` fails. With the current budgets and the release RTL 14 of
+  the 54 runs have met and 36 have no result (listed in section 3.4 of
+  `doc/implementation.rst`). `fe_sched` misses setup by -445.4 ps at WC
+  and `fe_inbuf` by -265.3 ps on paths from inputs or a RAM read to their
+  outputs, because the mend that registered them delayed the filter
+  engine's output by one clock and two return tests then delivered a frame
+  wrong. `fe_top` misses by -151.2 ps on the step and store terms into the
+  scheduler, and the three context-file runs miss on `ready`, which compares
+  the inputs with the stored key (`fe_ctx_comp` -261.8 ps); `fe_ctx_hb`
+  passes the clock-tree step with its current config but has no routed
+  result. `eq_tapupd` has a path from an input to an output (-223.4 ps in
+  the screen) and `eq_error` a register-to-output path at -216.8 ps, neither
+  mended, and `eq_top` had -170.3 ps of setup after the clock-tree step.
+  The budgets are measured from the clock port, so each run's clock-tree
+  delay (374 ps at WC in the `out_buf` run) must be made up by hold
+  buffers on its inputs. `make sta-block` models the nets between runs
+  with pin loads and an ideal clock at every run.
+- `make synth` has not passed on the release design: the filter engine's
+  unit run ran out of memory and `make synth-link` was not run.
 - The top level `sir_demod.v` has 665 lines that are neither blank nor
   comments, past the house limit of about 600. They are the wire
   declarations and port maps of its 13 instances, with three assigns and
-  no other logic, so the file was left whole. `sir_equalizer.v` has 656
-  such lines with its registered inputs and has not been split.
+  no other logic, so the file was left whole. `sir_equalizer.v` has 643
+  such lines and has not been split further.
 - The whole netlist is too large for gate-level simulation here, so
   `make gate-sim` and `make gate-x-units` run on unit netlists.
