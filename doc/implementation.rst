@@ -31,19 +31,19 @@ speed script, stopped after 61 minutes when the timing unit missed by
 +246.8 ps on the same RTL.
 
 The units were synthesized with ``make synth-unit-<unit> BUILD=...`` on the
-release design at commit 95a89b4, eleven of them while other builds ran,
-and all eleven met (sections 1.1 and 2). The filter engine's run was ended
-by the machine running out of memory in ABC (it needs about 8.6 GB), was
-started again on the same commit, and its result is given in section 2 where
-it finished. ``make synth-link``, which links the unit netlists and times
-the whole block, has not been run on this design.
+release design at commit 95a89b4, while other builds ran, and all twelve
+met (sections 1.1 and 2). The filter engine's first run was ended by the
+machine running out of memory in ABC (it needs about 8.6 GB) and was run
+again alone. ``make synth-link`` then linked and timed the whole block, which
+met at +263.4 ps on 196,934 data endpoints (section 2.1 gives the earlier
+linked run by path group), so each step of ``make synth`` met on this design,
+though not in one run of the target.
 
 1.1 Area per Unit
 -----------------
 
 The cells, flip-flops, RAM macros and area of the units (``make
-synth-unit-<unit>`` on commit 95a89b4, the filter engine on 15f6e2d before
-this release's port-path changes) are listed in the following table. The
+synth-unit-<unit>`` on commit 95a89b4) are listed in the following table. The
 area includes the macros. The top level adds only the reset synchronizer.
 
 =================  =========  ==========  ======  ===========
@@ -52,7 +52,7 @@ Unit                   Cells  Flip-flops  Macros  Area (um^2)
 ``regfile``          102,478      13,886       7     13,675.3
 ``mixer_bank``       195,282       7,093       0     22,837.4
 ``cic_bank``         202,357      31,196       0     27,916.0
-``filter_engine``    449,431      36,865      86     73,007.5
+``filter_engine``    440,370      36,866      86     72,509.1
 ``timing``           110,837      13,236       0     14,671.7
 ``acq_ctrl``          69,413       9,516      16     13,425.4
 ``equalizer``        164,636      15,735      28     23,915.5
@@ -61,10 +61,10 @@ Unit                   Cells  Flip-flops  Macros  Area (um^2)
 ``carrier_rec``       58,148       7,988       0      7,945.3
 ``demapper``          27,882       3,174       0      3,667.6
 ``out_buf``           47,735       7,404      16     10,910.2
-twelve units       1,657,755     173,198     169    246,573.4
+twelve units       1,648,694     173,199     169    246,075.0
 =================  =========  ==========  ======  ===========
 
-The block comes to about 1.66 million cells, against the plan's early
+The block comes to about 1.65 million cells, against the plan's early
 estimate of 250,000 to 400,000 (no area target is set). The count depends on
 the mapping script. With the speed script the mixer bank came to 154,948
 cells and 19,226 um^2 (before its frequency register, 512 flip-flops fewer)
@@ -99,12 +99,11 @@ flip-flops:
 2 Timing
 ========
 
-Eleven units met 425 MHz in their own runs (``make synth-unit-<unit>``)
+All twelve units met 425 MHz in their own runs (``make synth-unit-<unit>``)
 with the current port budgets, at the slow corner before placement, on the
 release design at commit 95a89b4. No unit has a path from an input to an
 output. The worst slack of each path group is listed in the following table,
-in ps. The filter engine's row is from commit 15f6e2d, before this
-release's changes to its filters and stores.
+in ps.
 
 =================  ================  ================  ====================
 Unit               Port to register  Register to port  Register to register
@@ -112,7 +111,7 @@ Unit               Port to register  Register to port  Register to register
 ``regfile``                  +872.4            +244.5              +1,081.6
 ``mixer_bank``             +1,218.4            +378.7              +1,281.0
 ``cic_bank``                 +414.8            +495.0                +968.2
-``filter_engine``            +751.8            +286.8                +178.4
+``filter_engine``            +759.3            +295.3                +263.4
 ``timing``                   +118.7            +460.0                +731.5
 ``acq_ctrl``                 +404.1            +416.3                +744.3
 ``equalizer``                +571.6            +459.6                +953.0

@@ -244,20 +244,18 @@ the frame synchronizer's rule that frame flags go only on data symbols.
 | `make coverage` | 99.2% of RTL lines (5,954 of 6,005) and 98.3% of branches (2,674 of 2,719) of the unit testbenches, 706 lines of constant tables excluded with reasons; 100 of 101 cover points of the unit and top-level runs reached, the other one (`c_acq_overflow_to_search`) listed as a known issue with its reason (`.ci/run` on a clean clone) | 90%, every cover point reached or listed |
 | `make coverage TOP_COV=line` | 99.4% of lines (5,456 of 5,488) and 99.2% of branches (5,723 of 5,767) merged over the 12 unit testbenches and all 70 top-level tests of `make test`, 706 lines of constant tables excluded with reasons (`dv/coverage/exclusions.txt`); 96 of 97 cover points reached, 1 listed. Measured on the design before the header-end, correlator-split, shared mode-receiver and level-step register changes of this release | 90% |
 | `make mutants` | 34 rows of planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`), 31 joined: M01, M26 and M27 are retired because their lines were rewritten, and M34 is joined as an equivalence proof by eqy (`dv/mutants/M34.eqy`). In the `.ci/run` on a clean clone, 28 joined rows were killed, M34 was proved equivalent, and the 2 waived rows M07 and M17 survived as their reasons say | all killed, at most 2 waived |
-| `make synth-unit-<unit>` | slow corner before placement with the current port budgets on commit 95a89b4: regfile +244.5 ps, mixer_bank +378.7, cic_bank +414.8, timing +118.7, acq_ctrl +404.1, equalizer +459.6, frame_sync +397.4, header_dec +463.3, carrier_rec +290.7, demapper +468.7 and out_buf +322.8 worst slack; filter_engine +178.4 on 15f6e2d, before this release's changes to its filters (its run on 95a89b4 ran out of memory); `make synth-link` not run on 95a89b4 (`doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
+| `make synth-unit-<unit>`, `make synth-link` | slow corner before placement with the current port budgets on commit 95a89b4: regfile +244.5 ps, mixer_bank +378.7, cic_bank +414.8, filter_engine +263.4, timing +118.7, acq_ctrl +404.1, equalizer +459.6, frame_sync +397.4, header_dec +463.3, carrier_rec +290.7, demapper +468.7 and out_buf +322.8 worst slack; the linked block met at +263.4 ps on 196,934 data endpoints (each step run on its own, not as one `make synth`; `doc/implementation.rst`, sections 1 and 2) | 425 MHz, no negative slack |
 | `make pnr-<run>` | 54 runs. With the current budgets and the release RTL 14 met every check (`header_dec`, `demapper`, `reset_sync`, `tim_mu`, `rf_plan`, `cr_derotate`, `eq_fir`, `tim_farrow`, `tim_gain`, `mix_nco`, `mix_top`, `cic_top`, `fe_rrc_fold`, `fe_rrc`), `fe_sched` (WC -445.4 ps) and `fe_inbuf` (WC -265.3 ps) missed setup, `fe_top` (WC -151.2 ps) and `fe_ctx_comp` (WC -261.8 ps) missed on earlier commits with the failing paths unchanged, and 36 have no result, so `make pnr` and `make sta-block` fail (`doc/implementation.rst`, sections 3.4 and 3.5) | every run clean |
 
 ## Implementation
 
-Eleven of the twelve units were synthesized on their own on the release
-design at commit 95a89b4 (`make synth-unit-<unit>`, ABC area script, the
-default of `make synth`), and all met 425 MHz at the slow corner before
-placement, the thinnest being the timing unit at +118.7 ps. The filter
-engine's run on that commit ran out of memory beside other builds, and it
-met at +178.4 ps on 15f6e2d, before this release's changes to its filters
-and stores. `make synth-link` has not linked and timed the whole block on
-95a89b4. The units come to 1.66 million cells, 173,198 flip-flops, 169 RAM
-macros and 246,573 um^2.
+The twelve units were synthesized on their own on the release design at
+commit 95a89b4 (`make synth-unit-<unit>`, ABC area script, the default of
+`make synth`), and all met 425 MHz at the slow corner before placement, the
+thinnest being the timing unit at +118.7 ps. `make synth-link` then linked
+and timed the whole block, which met at +263.4 ps on 196,934 data
+endpoints. The units come to 1.65 million cells, 173,199 flip-flops, 169 RAM
+macros and 246,075 um^2.
 
 The block is far larger than a layout run on this machine takes, so it is
 laid out unit by unit at its full size of 16 carriers, from one config
@@ -382,8 +380,9 @@ any other way fails the run. In short:
   delay (374 ps at WC in the `out_buf` run) must be made up by hold
   buffers on its inputs. `make sta-block` models the nets between runs
   with pin loads and an ideal clock at every run.
-- `make synth` has not passed on the release design: the filter engine's
-  unit run ran out of memory and `make synth-link` was not run.
+- `make synth` was run on the release design as its steps, not in one run
+  of the target, because the filter engine's first unit run ran out of
+  memory beside other builds.
 - The top level `sir_demod.v` has 665 lines that are neither blank nor
   comments, past the house limit of about 600. They are the wire
   declarations and port maps of its 13 instances, with three assigns and
